@@ -1,0 +1,333 @@
+Kalocsa-NPU architecture
+========================
+
+Kalocsa-NPU sits between one 100 GbE MAC and the host DMA engine. Every frame is stored
+whole in the on-chip packet buffer and its first 128 bytes are parsed. The packet then
+takes the lock of its flow, its flow state is found on chip or fetched from DRAM, and a
+firmware thread is woken with the parsed fields and the state already in its I/O bank.
+When the thread executes ``done``, its result words tell the editor what to send, and a
+reorder buffer releases packets in ingress order.
+
+.. code-block:: text
+
+    MAC rx --> kn_rx --> kn_fex --> kn_dsp <--> kn_fsc <--> kn_flk <--> AXI4 master (DRAM)
+    host inject -^ |                |  ^                      ^
+    (via kn_hif)   v                v  | retire               |
+                kn_pbuf        kn_cluster (16 x kn_eng) <--> kn_mtr
+                   ^                |                       kn_age (aging, scrub)
+                   |                v
+    MAC tx <-- kn_tx <-- kn_fmo <-- kn_ord
+    host punt <- kn_hif <-/
+    kn_csr (AXI4-Lite slave)    kn_err (log, counters, irq)
+
+Rates and budgets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - 64-byte frame interval at 100 Gb/s (84 bytes on the wire)
+     - 6.72 ns, 3.86 cycles
+   * - Issue slots per packet per thread at 148.8 Mpps
+     - 64 × 3.86 / 4 = 61.8
+   * - Firmware budget per packet
+     - 48 instructions on average, a mean meter wait of 4 slots, and 2 slots from the retire read to the next wake
+   * - Cluster capacity at that budget
+     - One packet per 3.4 cycles, and one per 3.6 cycles with one engine quarantined
+   * - Sustained acceptance of every unit outside the cluster
+     - One packet per 3 cycles
+   * - 64-byte cache-hit latency at low load
+     - About 300 cycles (receive 10, parse 20, dispatch 25, firmware 210, retire and release 35). The limit is 700.
+   * - DRAM read latency
+     - 300 ns, which is 173 cycles, and two dependent reads per miss
+   * - Outstanding DRAM reads
+     - 128, with the read-slot index as ARID
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Job
+   * - Receive and packet buffer
+     - ``kn_rx``, ``kn_pbuf``
+     - Assembles MAC and injected frames into 128-byte cells, computes the frame's one's-complement sum, drops and counts by reason, assigns sequence numbers, and passes a descriptor and the first 128 bytes to the parser
+   * - Field extraction engine
+     - ``kn_fex``
+     - Microcoded parser, field vector, flow key, flow hash, checksum and length checks, malformed codes
+   * - Flow lookup
+     - ``kn_flk``
+     - Bucket and entry reads, signature and key compare, insert, delete, AXI4 master, write buffer
+   * - Flow-state cache
+     - ``kn_fsc``
+     - 4,096 lines in 512 sets of 8 ways, write-back, SECDED, poison, fetch queue, last-seen stamps
+   * - Flow-ordered dispatcher
+     - ``kn_dsp``
+     - Lock table, waiter lists, context pool, ready list, thread assignment, bank load, retire, handoff, reissue
+   * - Engine cluster
+     - ``kn_cluster``, ``kn_eng``
+     - 16 RV32IM four-thread barrel engines, I/O banks, dispatch and retire buses, meter request network
+   * - Meter unit
+     - ``kn_mtr``
+     - 16,384 srTCM meters, pipelined read-modify-write with bypass
+   * - Field modification engine
+     - ``kn_fmo``
+     - Header edits, incremental checksums, VLAN push and pop, up to two outputs
+   * - Order restorer and transmit
+     - ``kn_ord``, ``kn_tx``
+     - 512-slot reorder buffer, cell reads, realignment, MAC and punt streams, cell freeing
+   * - Error manager
+     - ``kn_err``
+     - Error log, interrupt causes, quarantine on parity error
+   * - Host path and control
+     - ``kn_hif``, ``kn_csr``
+     - Punt and inject queues, AXI4-Lite register file, load windows, counters
+   * - Aging and scrub
+     - ``kn_age``
+     - Bucket table walk for idle flows, rewrite of corrected ECC rows
+
+Common modules (``kn_ram_sp``, ``kn_ram_1r1w``, ``kn_secded_enc``, ``kn_secded_dec``,
+``kn_fifo``, ``kn_arb_rr``, ``kn_rst_sync``) are shared by every unit. Arrays over 4,096
+bits sit behind the RAM wrappers, which map them to the ASAP7 fakeram macros in synthesis.
+The macros have one port and no write mask, so every large memory writes whole rows.
+
+Unit interfaces
+---------------
+
+Every interface below is a valid/ready handshake unless it says otherwise. A transfer
+happens in a cycle where both are high. Field layouts are the ones of the include files
+(``kn_fields.vh``).
+
+Receive to parser
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``rx_fex_valid``, ``rx_fex_ready``
+     - 1
+     - Handshake, one transfer per good frame
+   * - ``rx_fex_desc``
+     - ``KN_DESC_W``
+     - Head cell, length, port, timestamp, sequence number, frame sum, host flag
+   * - ``rx_fex_hdr``
+     - 1,024
+     - First 128 bytes of the frame, byte 0 in bits 7:0, zero past the frame's end
+
+``kn_rx`` holds a frame's descriptor until the parser takes it. The buffer has room for
+the descriptors of at least four frames, so that back-to-back minimum frames never wait
+for the parser at its sustained rate.
+
+Context pool, parser and dispatcher
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dsp_fex_ctx_valid``, ``dsp_fex_ctx_ready``, ``dsp_fex_ctx``
+     - 1, 1, 8
+     - A free context. The parser takes one before it accepts a new frame.
+   * - ``dsp_fex_rei_valid``, ``dsp_fex_rei_ready``
+     - 1
+     - A reissued packet, which enters ahead of new frames
+   * - ``dsp_fex_rei_ctx``, ``dsp_fex_rei_desc``
+     - 8, ``KN_DESC_W``
+     - Its own context and its descriptor. The parser reads the header cell itself.
+   * - ``fex_dsp_valid``, ``fex_dsp_ready``
+     - 1
+     - A parsed packet
+   * - ``fex_dsp_ctx``, ``fex_dsp_desc``
+     - 8, ``KN_DESC_W``
+     - Context and descriptor
+   * - ``fex_dsp_fields``
+     - 512
+     - Bank words 0 to 15 as dispatched, with the status field zero
+   * - ``fex_dsp_key``, ``fex_dsp_hash``
+     - 320, 64
+     - Flow key and flow hash
+   * - ``fex_dsp_reissue``
+     - 1
+     - The packet is a reissue and keeps its lock
+
+New packets leave the parser in sequence-number order, whatever their header depths, so
+packets of one flow reach the lock table in ingress order. Reissued packets are not held
+back by this rule.
+
+Packet buffer ports
+~~~~~~~~~~~~~~~~~~~
+
+``kn_pbuf`` has one write port for ``kn_rx``, two read ports and a free port. Each read
+port takes a cell index and answers with the corrected cell after a fixed latency, with no
+backpressure on the answer, so a requester issues only when it has room.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``tx_pbuf_rd_valid``, ``tx_pbuf_rd_ready``, ``tx_pbuf_rd_cell``
+     - 1, 1, 11
+     - Transmit read request
+   * - ``pbuf_tx_rd_valid``, ``pbuf_tx_rd_data``, ``pbuf_tx_rd_next``, ``pbuf_tx_rd_uncorr``
+     - 1, 1,024, 11, 2
+     - Answer: the cell, the next cell of its chain, an uncorrectable flag for each 64-byte half
+   * - ``fex_pbuf_rd_*``, ``pbuf_fex_rd_*``
+     - as above
+     - Reissue header read port, same form
+   * - ``tx_pbuf_free_valid``, ``tx_pbuf_free_ready``
+     - 1
+     - Free a whole frame
+   * - ``tx_pbuf_free_head``, ``tx_pbuf_free_cells``
+     - 11, 8
+     - Head cell and number of cells of the frame
+
+The free port walks the link list at one cell per cycle. Transmit reads have priority over
+reissue reads, and writes from ``kn_rx`` have priority over both, so the receive path never
+waits.
+
+Dispatch bus
+~~~~~~~~~~~~
+
+The dispatcher writes a free thread's bank in two beats and then starts it. There is no
+ready signal. The dispatcher only addresses a thread that it knows is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dsp_cl_valid``
+     - 1
+     - A beat
+   * - ``dsp_cl_thread``
+     - 6
+     - Engine (bits 5:2) and thread (bits 1:0)
+   * - ``dsp_cl_beat``
+     - 1
+     - 0 for bank words 0 to 15, 1 for words 16 to 31
+   * - ``dsp_cl_data``
+     - 512
+     - Bank words
+   * - ``dsp_cl_entry``
+     - 13
+     - Entry byte address, valid with beat 1, which also starts the thread
+
+Beat 0 and beat 1 of one thread are sent in consecutive cycles.
+
+Retire bus
+~~~~~~~~~~
+
+The cluster collects threads that have executed ``done`` or were killed, reads their banks
+and sends them to the dispatcher in two consecutive beats. There is no ready signal,
+because retire never waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cl_dsp_valid``
+     - 1
+     - A beat
+   * - ``cl_dsp_thread``
+     - 6
+     - The retiring thread
+   * - ``cl_dsp_beat``
+     - 1
+     - 0 for words 0 to 15, 1 for words 16 to 31
+   * - ``cl_dsp_data``
+     - 512
+     - Bank words
+   * - ``cl_dsp_done``
+     - 32
+     - The ``done`` operand, valid with beat 0
+   * - ``cl_dsp_result0``, ``cl_dsp_result1``, ``cl_dsp_results``
+     - 32, 32, 2
+     - The result words and how many were emitted, valid with beat 0
+   * - ``cl_dsp_fault``
+     - 4
+     - The fault code, zero after a normal ``done``, valid with beat 0
+
+A thread becomes free in the cycle after its beat 1 is sent. The cluster also reports
+``cl_dsp_idle`` (one bit per thread, high when free) and ``cl_dsp_failed`` (one bit per
+engine that had an imem parity error and whose threads must be reissued).
+
+Meter network
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cl_mtr_valid``, ``cl_mtr_ready``
+     - 1
+     - One request from the round-robin arbiter over the 16 engines
+   * - ``cl_mtr_thread``, ``cl_mtr_index``
+     - 6, 14
+     - Requesting thread and meter
+   * - ``cl_mtr_bytes``, ``cl_mtr_color``, ``cl_mtr_ts``
+     - 16, 2, 48
+     - Byte count, pre-color, ingress timestamp
+   * - ``mtr_cl_valid``, ``mtr_cl_thread``, ``mtr_cl_color``
+     - 1, 6, 2
+     - The result, without backpressure
+
+Retire to reorder buffer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The dispatcher writes one record into the reorder slot of the packet's sequence number at
+retire, and for packets that the dispatcher ends itself (malformed drop and punt actions).
+The reorder buffer accepts one record every cycle, so there is no ready signal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``dsp_ord_valid``, ``dsp_ord_seq``
+     - 1, 9
+     - Record and its slot
+   * - ``dsp_ord_desc``
+     - ``KN_DESC_W``
+     - The packet's descriptor
+   * - ``dsp_ord_results``, ``dsp_ord_result0``, ``dsp_ord_result1``
+     - 2, 32, 32
+     - Number of outputs and their result words
+   * - ``dsp_ord_edit``
+     - 512
+     - Bank words 8 to 23 at retire (addresses, ports, VLAN, MACs)
+   * - ``dsp_ord_hdr_info``
+     - 32
+     - Bank word 5 at dispatch (protocol and header offsets) with word 0 bits 27:21 above it, from the context
+   * - ``dsp_ord_punt_reason``
+     - 8
+     - For a hardware punt, the reason, and the packet is sent unmodified
+
+Control and counters
+~~~~~~~~~~~~~~~~~~~~
+
+``kn_csr`` owns every register of the map and drives each configuration value to its unit
+as a plain wire named ``cfg_*``. Counters live in ``kn_csr`` too. A unit raises one bit of
+the ``cnt_event`` vector (``KN_CNT_NUM`` bits, indexed by the ``KN_CNT_*`` localparams) for
+one cycle per event. A unit that can see two events of one kind in a cycle raises them in
+consecutive cycles through its own small counter. Load windows are served by write and read
+ports that ``kn_csr`` drives into the unit that owns the memory (``csr_imem_*``,
+``csr_dmem_*``, ``csr_ucode_*``, ``csr_mtr_*``), each a request with a one-cycle or longer
+answer and a SLVERR flag.

@@ -331,3 +331,93 @@ consecutive cycles through its own small counter. Load windows are served by wri
 ports that ``kn_csr`` drives into the unit that owns the memory (``csr_imem_*``,
 ``csr_dmem_*``, ``csr_ucode_*``, ``csr_mtr_*``), each a request with a one-cycle or longer
 answer and a SLVERR flag.
+
+Engine ports
+~~~~~~~~~~~~
+
+``kn_cluster`` instantiates 16 ``kn_eng``. The engine's own testbench drives these ports
+directly, so they are part of the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronized reset
+   * - ``cfg_watchdog``
+     - in
+     - 16
+     - Instruction limit per packet
+   * - ``eng_quarantine``
+     - in
+     - 1
+     - While high, threads that are free stay free and the load windows may write imem and dmem
+   * - ``disp_valid``, ``disp_tid``, ``disp_beat``, ``disp_data``, ``disp_entry``
+     - in
+     - 1, 2, 1, 512, 13
+     - Dispatch beats for thread ``disp_tid``, as on the dispatch bus. Beat 1 starts the thread at ``disp_entry``.
+   * - ``ret_valid``, ``ret_ready``
+     - out, in
+     - 1
+     - Retire beats. The engine offers one thread at a time, beat 0 then beat 1.
+   * - ``ret_tid``, ``ret_beat``, ``ret_data``
+     - out
+     - 2, 1, 512
+     - Thread, beat and bank words
+   * - ``ret_done``, ``ret_result0``, ``ret_result1``, ``ret_results``, ``ret_fault``
+     - out
+     - 32, 32, 32, 2, 4
+     - Valid with beat 0, as on the retire bus
+   * - ``idle``
+     - out
+     - 4
+     - One bit per thread, high when free. A thread is freed in the cycle after its beat 1 is taken.
+   * - ``mtr_req_valid``, ``mtr_req_ready``
+     - out, in
+     - 1
+     - Meter request
+   * - ``mtr_req_tid``, ``mtr_req_index``, ``mtr_req_bytes``, ``mtr_req_color``, ``mtr_req_ts``
+     - out
+     - 2, 14, 16, 2, 48
+     - Thread, meter, byte count, pre-color and timestamp (from bank words 2 and 3 at dispatch)
+   * - ``mtr_rsp_valid``, ``mtr_rsp_tid``, ``mtr_rsp_color``
+     - in
+     - 1, 2, 2
+     - Meter result for a thread of this engine
+   * - ``csr_imem_we``, ``csr_imem_re``, ``csr_imem_addr``, ``csr_imem_wdata``
+     - in
+     - 1, 1, 11, 32
+     - imem load window (word address)
+   * - ``csr_dmem_we``, ``csr_dmem_re``, ``csr_dmem_addr``, ``csr_dmem_wdata``
+     - in
+     - 1, 1, 11, 32
+     - dmem load window (bits 10:9 thread, bits 8:0 word)
+   * - ``csr_rdata``, ``csr_rvalid``
+     - out
+     - 32, 1
+     - Read answer, one or more cycles after a read
+   * - ``parity_error``
+     - out
+     - 1
+     - Pulses when a fetch finds an imem parity error. The thread that fetched stops.
+   * - ``trace_valid``, ``trace_tid``, ``trace_pc``, ``trace_insn``
+     - out
+     - 1, 2, 32, 32
+     - One retired instruction per pulse, in each thread's program order
+   * - ``trace_rd``, ``trace_rd_data``
+     - out
+     - 5, 32
+     - Destination register and value written (``trace_rd`` is zero when none)
+   * - ``trace_mem_we``, ``trace_mem_addr``, ``trace_mem_data``, ``trace_mem_size``
+     - out
+     - 1, 32, 32, 2
+     - A store, its byte address, data (aligned to bit 0) and size (0 byte, 1 half, 2 word)
+
+The trace ports report an instruction when it writes back. An instruction that kills the
+thread is not reported. The dispatch writes must not be sent to a thread that is not
+free, and the imem and dmem windows must not write while the engine is in service.

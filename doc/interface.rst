@@ -871,6 +871,42 @@ status ``ALIAS`` cannot change the other flow's line, so its ``write``, ``insert
 The order in which packets of different flows reach the cache, the meters or the
 bucket table is free, except that inserts into one bucket are decided in retire order.
 
+Stamps and aging
+~~~~~~~~~~~~~~~~
+
+Every lookup and retire of a flow sets its last-seen stamp to the packet's ingress
+timestamp bits 51:20, and every retire stores the aging class from ``done``. When either
+changes, the line is marked dirty, so the stamp survives an eviction even when firmware
+only ever retires ``discard``. The age check of a flow deletes it when the current stamp
+less its stored stamp exceeds ``AGE_TIMEOUT`` of its class. A flow whose lock is held is
+skipped by the age check.
+
+Uncorrectable tag errors
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A double-bit error in a cache tag hides which flow the line belongs to. When the line is
+dirty, the block takes the flow key from the line's data, recomputes its hash and writes the
+entry to DRAM with its poison bit set, and lookups to that cache set wait until that write is
+in the write buffer. The flow then reads as ``POISONED`` until a ``relearn`` retire. A clean
+line with a bad tag is dropped, and the flow is read again from DRAM.
+
+Translated flows
+~~~~~~~~~~~~~~~~
+
+A reply to a connection whose addresses or ports were rewritten (source NAT) has a key that
+no canonical ordering maps to the original flow. Firmware links the two with a redirect
+entry. When ``done`` has bit 8 (``REDIRECT``) set with the ``write`` or ``insert``
+disposition, the block also inserts, at retire and while the lock is held, an entry under
+the key of the first output as edited (its rewritten addresses and ports, ordered in the
+canonical way). That entry has bit 5 of its hardware byte set, and its bytes 48 to 55 hold
+the original flow's hash and bytes 56 to 59 the original entry index. A packet whose lookup
+finds a redirect entry joins the original flow's lock, in order with the original flow's
+own packets, and is dispatched with the original flow's line, status ``HIT`` and bank word 0
+bit 29 set. A ``delete`` of the original flow also deletes its redirect entry.
+
+Redirect entries are not built yet. The firewall firmware in this release keeps the reply
+direction's state in a separate flow and documents the limitation.
+
 Meters
 ------
 

@@ -1,0 +1,159 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported the faults
+they could show. A second reading of the plan added the cases R-1 to R-6. Each row gives the
+failing case, its severity, the fix that the architecture and this specification now carry,
+and the test or run that covers it. "No test yet" means that the unit is not built and the
+case is in its test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - P2 of flow F reads F's lock as held, P1 retires with no waiters and frees the lock, then P2 links onto the freed entry, which may belong to another flow by then. P2 is never dispatched and the reorder buffer stops.
+     - Serious
+     - Lookups, joins, handoffs and frees are read-modify-writes in one pipeline stage that owns the lock table, with a bypass from updates in flight.
+     - ``make model`` (both models, with the fix off as a counterexample). No RTL test yet.
+   * - DR-2
+     - P1 retires ``write`` straight to waiter P2 and the cache keeps the old line. P2 retires ``discard`` or is killed, and P3 reads the old line.
+     - Serious
+     - Every write, insert or relearn retire writes the whole line to the cache or fetch queue and hands the waiter the same line. A discard hands the unchanged line.
+     - ``make model``. No RTL test yet.
+   * - DR-3
+     - P1 retires ``delete`` while P2 waits. P2 is handed P1's state as if found, writes it back and reinstalls a dead entry whose eviction later overwrites another flow's entry.
+     - Serious
+     - After a delete, or any retire that leaves no entry, the head waiter performs its own lookup (see R-4).
+     - ``make model``. No RTL test yet.
+   * - DR-4
+     - A dirty line S0 is evicted, reinstalled from the write buffer, updated to S1 and freed. The next packet reads S0 from the write buffer because it was searched before the cache.
+     - Serious
+     - The search order is the retire bus, the fetch queue, the cache, the newest write-buffer entry, then DRAM.
+     - ``make model``. No RTL test yet.
+   * - DR-5
+     - A thread executes ``done`` while the retire bus is busy, and the dispatcher loads the next packet into its bank before the retire read.
+     - Serious
+     - A thread is free, running or waiting for its retire read, and only the retire read frees it.
+     - ``make test-eng`` (retire port held busy)
+   * - DR-6
+     - Meter refill was timed at the meter unit, so colors depended on processing delays and could not be checked exactly.
+     - Serious
+     - Every meter request carries the ingress timestamp. An older timestamp adds no tokens.
+     - No test yet (meter unit not built)
+   * - DR-7
+     - Flow A's insert writes a slot. Flow B's bucket read, issued before that write completed, returns the old bucket after the write left the pending table, and B claims the same slot.
+     - Serious
+     - A returning read is patched with every write to its line that had not completed when the read was issued. Writes to one line are issued in order with one AXI ID.
+     - ``make model``. No RTL test yet.
+   * - DR-8
+     - A corrected row's queued rewrite of v0 lands after a newer write of v1.
+     - Serious
+     - Every write to a row cancels its queued rewrite. Meter rewrites go through the meter pipeline.
+     - ``make test-fe`` (packet buffer). Other memories: no test yet.
+   * - DR-9
+     - A lock owner is reissued after an engine failure, and its waiter runs first on the stale state.
+     - Serious
+     - A reissued packet keeps its lock and its waiters stay queued behind it.
+     - ``make model``. No RTL test yet.
+   * - DR-10
+     - One flow fills every context with waiters, the parser stalls holding new frames, and a reissue cannot re-enter the parser.
+     - Serious
+     - A packet takes its context when it enters the parser and keeps it until retire. Reissues bring their own context and enter ahead of new frames.
+     - No test yet (dispatcher not built)
+   * - DR-11
+     - A dirty line's write-back returns SLVERR and leaves the write buffer, and the next miss reads an older entry as valid.
+     - Serious
+     - A failed write stays in the write buffer marked poisoned until a write of the slot's poison bit completes.
+     - No test yet (flow lookup not built)
+   * - DR-12
+     - Eight locked flows pin a set, and a not-found flow's insert waits for a free way while the pin holders wait behind it.
+     - Serious
+     - A fill that finds its set fully pinned is not installed, and its retire writes through the write buffer. Retire never waits for a free way.
+     - ``make model``. No RTL test yet.
+   * - DR-13
+     - Reset ends mid-traffic and frames run on default table bases and random imem. Table initialization under traffic let a lock holder reinstall a cleared line.
+     - Serious
+     - Receive is disabled and engines are quarantined when reset ends. Table initialization is refused unless receive is off and the block has drained. imem writes to an engine in service return SLVERR.
+     - ``make test-csr-smoke`` for the register side. System test: no test yet.
+   * - DR-14
+     - A flow whose packets retire ``discard`` never refreshed its last-seen time, and aging deleted it mid-connection.
+     - Serious
+     - A last-seen stamp and the aging class are kept beside each tag and updated at every lookup and retire.
+     - No test yet (cache not built)
+   * - DR-15
+     - Recovery from an uncorrectable state error had no disposition to write fresh state.
+     - Minor
+     - ``relearn`` is a disposition.
+     - No test yet
+   * - DR-16
+     - The lock table as a one-port RAM needs four accesses per packet and cannot be searched by hash.
+     - Serious
+     - The lock table is a 256-entry CAM in flops.
+     - No test yet (dispatcher not built)
+   * - DR-17
+     - The cluster's capacity was overstated, and a hung thread stopped all output with no set limit.
+     - Serious
+     - The rate table states the cluster's capacity. The watchdog limit resets to 256 instructions.
+     - ``make test-eng`` (watchdog). Target (d): no test yet.
+   * - DR-18
+     - Uniform traffic over 10,000 flows cannot reach 95% hits.
+     - Serious
+     - The target (a) traffic is shaped and the hit rate is measured.
+     - No test yet (system harness not built)
+   * - DR-19
+     - Writing one beat per cycle into one-port 1,024-bit rows needs four accesses for a 65-byte frame.
+     - Minor
+     - Receive stages each cell and writes it in one access.
+     - ``make test-fe`` (65- and 129-byte frames at line rate)
+   * - DR-20
+     - A 16-entry write buffer caps target (b) near 50 Mpps.
+     - Minor
+     - The write buffer has 64 entries.
+     - No test yet (flow lookup not built)
+   * - DR-21
+     - Meter waits of up to 30 cycles when many engines call at once.
+     - Minor
+     - The budget states 4 slots as a mean.
+     - No test yet
+   * - DR-22
+     - A hit released behind a two-read miss comes close to the 700-cycle latency limit.
+     - Minor
+     - Target (c) is measured on all-hit traffic and on hits behind misses.
+     - No test yet
+   * - R-1
+     - A reply to a translated connection (source NAT) has a key that no canonical ordering maps to the original flow, so it finds no state and the firewall cannot pass it.
+     - Serious
+     - The specification's "Translated flows" rule: ``done`` can insert a redirect entry under the translated key, and a packet that finds it joins the original flow's lock.
+     - Not built. The firewall firmware documents the limitation.
+   * - R-2
+     - A flow that only retires ``discard`` is installed clean, its new stamp is lost on a clean eviction, and aging deletes a live flow.
+     - Serious
+     - A change of the stamp or the aging class marks the line dirty. A fill that was not installed is written at retire when its stamp changed.
+     - No test yet (cache not built)
+   * - R-3
+     - An IPv6 packet with two extension headers is overtaken in the parser by a short packet of the same flow, which takes the lock first.
+     - Serious
+     - New packets leave the parser in sequence order. Reissues are exempt.
+     - ``make test-fe`` (ordering case) and an assertion in the parser's checker
+   * - R-4
+     - A SYN waiting behind a delete was dispatched as NOT_FOUND and never auto-inserted.
+     - Minor
+     - After a retire that leaves no entry, the head waiter performs its own lookup, including auto-insert.
+     - ``make model``. No RTL test yet.
+   * - R-5
+     - A waiter whose flow has the same lock identity as the retiring flow is handed the other flow's state.
+     - Serious
+     - At handoff the waiter's key is compared with the retiring packet's key, and a mismatch makes the waiter look up on its own. An ALIAS packet cannot write the other flow's line.
+     - ``make model``. No RTL test yet.
+   * - R-6
+     - A double-bit error in a dirty line's tag hides the line, and the flow continues on stale DRAM state.
+     - Serious
+     - An uncorrectable tag of a dirty line poisons the flow named by the key in its data line, and lookups to the set wait until the poison is visible.
+     - No test yet (cache not built)

@@ -421,3 +421,81 @@ directly, so they are part of the specification.
 The trace ports report an instruction when it writes back. An instruction that kills the
 thread is not reported. The dispatch writes must not be sent to a thread that is not
 free, and the imem and dmem windows must not write while the engine is in service.
+
+Flow-state path
+~~~~~~~~~~~~~~~
+
+``kn_dsp`` sends the cache one ordered command stream. Lookups and retire writes travel
+in it in the order that the lock stage produced them, so a lookup that follows the retire
+which freed a lock always sees that retire's line. ``kn_dsp`` queues retire commands in
+front of this channel (at most one per thread), so a busy cache never stalls the retire
+bus.
+
+.. list-table:: Dispatcher to cache
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dsp_fsc_valid``, ``dsp_fsc_ready``
+     - 1
+     - One command
+   * - ``dsp_fsc_op``
+     - 2
+     - 0 lookup, 1 retire, 2 age check
+   * - ``dsp_fsc_ctx``
+     - 8
+     - The packet's context
+   * - ``dsp_fsc_hash``, ``dsp_fsc_key``
+     - 64, 320
+     - Flow hash and key
+   * - ``dsp_fsc_stamp``, ``dsp_fsc_class``
+     - 32, 3
+     - Last-seen stamp and, for a retire, the aging class
+   * - ``dsp_fsc_syn``
+     - 1
+     - Lookup: the packet may be auto-inserted
+   * - ``dsp_fsc_disp``
+     - 3
+     - Retire: the disposition after the alias rule (an ``ALIAS`` packet's write becomes discard)
+   * - ``dsp_fsc_line``
+     - 512
+     - Retire: the whole new line (key from the context, hardware word, state words)
+   * - ``dsp_fsc_unlock``
+     - 1
+     - Retire: the lock is freed by this retire, so the line is unpinned
+
+.. list-table:: Cache to dispatcher
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``fsc_dsp_valid``
+     - 1
+     - One answer, without backpressure
+   * - ``fsc_dsp_op``
+     - 2
+     - 0 lookup answer, 1 retire outcome
+   * - ``fsc_dsp_ctx``
+     - 8
+     - The packet's context
+   * - ``fsc_dsp_status``
+     - 4
+     - Lookup status, or for a retire outcome ``HIT`` when the flow's entry exists afterwards and ``NOT_FOUND`` when it does not
+   * - ``fsc_dsp_line``
+     - 512
+     - The newest line of the flow (lookup answers)
+
+Lookup answers may come in any order across contexts. A retire outcome is sent for every
+retire whose lock has a waiter (``dsp_fsc_unlock`` low). An ``insert`` outcome waits for the
+insert decision in ``kn_flk``, and the head waiter is made ready only after it, with the
+retired line if the entry exists and the keys match, and otherwise through its own lookup.
+
+``kn_fsc`` and ``kn_flk`` talk over three channels: a miss request (context, hash, key,
+auto-insert flag, stamp) answered by a fill (context, status, line, entry index), a write
+channel for evictions, retire write-throughs, inserts and deletes (entry index, line,
+kind), and an insert decision answer (context, entry index or full). The write buffer,
+read slots and pending-insert table sit in ``kn_flk``. The fetch queue, pin bits and
+stamps sit in ``kn_fsc``. The entry index of each cached line is kept beside its tag, so
+an eviction needs no lookup.

@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Run the mutant table against the tests that must catch each fault.
+
+Every row whose unit is listed in enabled_units.txt is applied to its own copy of the RTL tree
+under <build-dir>/<id>/rtl, and its test target is built and run by make with RTL_DIR and
+BUILD_DIR pointed at that copy. Each target is first run once on an unmodified copy, since a
+target that already fails would appear to catch every fault.
+
+Outcomes:
+    KILLED            the test failed, by a check, an assertion or its cycle watchdog
+    SURVIVED          the test passed with the fault in place
+    NOT-KILLED-BUILD  the target did not build with the fault in place
+    TIMEOUT           the build or the test ran past the wall-clock limit
+    LINE-GONE         the old text is no longer in the file
+    BASELINE-FAIL     the target fails without any fault
+
+Only KILLED, and SURVIVED for a row listed in waivers.tsv (at most two rows, each with a
+reason), count as passed. Anything else fails the run.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "target"]
+MAX_WAIVERS = 2
+
+
+def read_rows(path, columns):
+    rows = []
+    with open(path) as table:
+        for text in table:
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if fields[0] == columns[0]:
+                continue
+            rows.append(dict(zip(columns, fields)))
+    return rows
+
+
+def read_units(path):
+    with open(path) as listing:
+        return [line.split("#")[0].strip() for line in listing if line.split("#")[0].strip()]
+
+
+def make(target, rtl_dir, build_dir, log_path, timeout):
+    """Run one make target; return its exit code, or None on time-out."""
+    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
+    command = ["make", "--no-print-directory", "-C", ROOT, f"RTL_DIR={rtl_dir}", f"BUILD_DIR={build_dir}", target]
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=environment,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def apply_fault(row, rtl_copy):
+    """Replace the row's old line in the copy; return a note, or None if the line is gone."""
+    path = os.path.join(rtl_copy, row["file"])
+    if not os.path.exists(path):
+        return None
+    with open(path) as source:
+        lines = source.read().split("\n")
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    wanted = int(row["line"]) - 1
+    index = min(matches, key=lambda candidate: abs(candidate - wanted))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as source:
+        source.write("\n".join(lines))
+    return "" if index == wanted else f" (line moved to {index + 1})"
+
+
+def run_row(row, build_dir, timeout):
+    started = time.time()
+    work = os.path.join(build_dir, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    rtl_copy = os.path.join(work, "rtl")
+    shutil.copytree(os.path.join(ROOT, "rtl"), rtl_copy)
+    note = apply_fault(row, rtl_copy)
+    if note is None:
+        return "LINE-GONE", "", 0.0
+    build_output = os.path.join(work, "build")
+    status = make(row["target"] + ".build", rtl_copy, build_output, os.path.join(work, "build.log"), timeout)
+    if status is None:
+        return "TIMEOUT", note, time.time() - started
+    if status != 0:
+        return "NOT-KILLED-BUILD", note, time.time() - started
+    status = make(row["target"], rtl_copy, build_output, os.path.join(work, "test.log"), timeout)
+    if status is None:
+        return "TIMEOUT", note, time.time() - started
+    return ("KILLED" if status != 0 else "SURVIVED"), note, time.time() - started
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
+    parser.add_argument("--units", default=os.path.join(HERE, "enabled_units.txt"))
+    parser.add_argument("--waivers", default=os.path.join(HERE, "waivers.tsv"))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per build and per test")
+    parser.add_argument("--only", nargs="*", help="run just these row ids")
+    args = parser.parse_args()
+    build_dir = os.path.abspath(args.build_dir)
+
+    units = read_units(args.units)
+    if not units:
+        print(f"mutants: no unit is enabled yet in {os.path.relpath(args.units, ROOT)}, so no mutant runs")
+        return 0
+
+    rows = [row for row in read_rows(args.table, COLUMNS) if row["unit"] in units]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    empty = [unit for unit in units if not any(row["unit"] == unit for row in rows)]
+    if empty and not args.only:
+        print(f"mutants: FAIL, enabled units without rows: {' '.join(empty)}")
+        return 1
+
+    waivers = read_rows(args.waivers, ["id", "reason"])
+    waived = {waiver["id"] for waiver in waivers if waiver.get("reason", "").strip()}
+    if len(waivers) > MAX_WAIVERS or len(waived) != len(waivers):
+        print(f"mutants: FAIL, {args.waivers} must hold at most {MAX_WAIVERS} rows, each with a reason")
+        return 1
+
+    print(f"mutants: {len(rows)} rows for {' '.join(units)}, {args.jobs} at a time")
+    os.makedirs(build_dir, exist_ok=True)
+
+    # Run every target once without a fault
+    targets = sorted({row["target"] for row in rows})
+    broken = set()
+    for target in targets:
+        work = os.path.join(build_dir, "baseline")
+        os.makedirs(work, exist_ok=True)
+        log = os.path.join(work, f"{target}.log")
+        status = make(target, os.path.join(ROOT, "rtl"), work, log, args.timeout)
+        print(f"mutants: baseline {target}: {'pass' if status == 0 else 'FAIL, see ' + log}")
+        if status != 0:
+            broken.add(target)
+
+    passed = 0
+    failed = 0
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for row in rows:
+            if row["target"] in broken:
+                outcomes[row["id"]] = "BASELINE-FAIL"
+                print(f"{row['id']} BASELINE-FAIL {row['file']}:{row['line']} {row['target']}")
+                failed += 1
+            else:
+                futures[pool.submit(run_row, row, build_dir, args.timeout)] = row
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, note, seconds = future.result()
+            outcomes[row["id"]] = outcome
+            ok = outcome == "KILLED" or (outcome == "SURVIVED" and row["id"] in waived)
+            passed += ok
+            failed += not ok
+            waiver_note = " (waived)" if outcome == "SURVIVED" and row["id"] in waived else ""
+            print(f"{row['id']} {outcome}{waiver_note} {row['file']}:{row['line']}{note} "
+                  f"{row['class']} {row['target']} ({seconds:.0f} s)")
+
+    counts = {}
+    for outcome in outcomes.values():
+        counts[outcome] = counts.get(outcome, 0) + 1
+    print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

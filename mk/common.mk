@@ -1,0 +1,129 @@
+# Shared rules
+#
+# Every unit adds a fragment mk/<unit>.mk. A fragment only appends to the lists below and adds
+# rules for its own targets, because fragments are read in name order.
+#
+#   TEST_TARGETS += test-<name>
+#       A self-checking test. The fragment defines two targets: test-<name>.build compiles
+#       everything the test needs, and test-<name> depends on it and runs the test, failing
+#       when the test fails. Declare both .PHONY. Both must read RTL only through $(RTL_DIR)
+#       and write only under $(BUILD_DIR)/<unit>/, so the mutant runner can point them at a
+#       copy of the RTL and a build folder of its own.
+#   LINT_TOPS += <top>:<file list>
+#   ELAB_TOPS += <top>:<file list>
+#       A build top and the .f file that compiles it, for example
+#       kn_fex:$(RTL_DIR)/fex/kn_fex.f. File lists are read with -F, so the paths in them
+#       are relative to the file list itself. A file list may also carry +define+ and -G options.
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+KN_BUILD_JOBS ?= 2
+KN_TEST_TIMEOUT ?= 1800
+
+# Lint waivers, each with its reason, live in this one file
+KN_LINT_WAIVERS = $(wildcard $(RTL_DIR)/lint_waivers.vlt)
+
+# Testbench builds start from random state and run with assertions on. Bound checkers sample
+# rst_n in disable iff, which Verilator reports as SYNCASYNCNET against the RTL's asynchronous
+# reset, so that warning is off for testbench builds only.
+KN_VERILATOR_FLAGS = --cc --exe --build -Wall -Wno-SYNCASYNCNET --assert \
+    --x-assign unique --x-initial unique -j $(KN_BUILD_JOBS) -MAKEFLAGS OPT_FAST=-O1 \
+    -CFLAGS -I$(abspath $(DV_DIR)/common)
+
+# Checkers and binds for the common modules
+KN_COMMON_SVA = -F $(DV_DIR)/sva/common_sva.f
+
+.PHONY: all lint test elab mutants clean
+
+all: lint test elab
+
+# Report the result files in $(1) as one line each and a total; $(2) is the expected count
+define kn_summary
+	@expected=$(2); passed=0; failed=0; \
+	for status in $(1)/*.status; do \
+	  [ -e "$$status" ] || continue; \
+	  name=$$(basename "$$status" .status); \
+	  if grep -qx pass "$$status"; then passed=$$((passed + 1)); echo "  PASS $$name"; \
+	  else failed=$$((failed + 1)); echo "  FAIL $$name"; fi; \
+	done; \
+	missing=$$((expected - passed - failed)); \
+	if [ $$missing -gt 0 ]; then echo "  $$missing did not report"; failed=$$((failed + missing)); fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+endef
+
+kn_top = $(word 1,$(subst @, ,$(1)))
+kn_list = $(word 2,$(subst @, ,$(1)))
+kn_key = $(subst /,_,$(subst @,-,$(1)))
+
+# Lint
+lint:
+	@rm -rf $(BUILD_DIR)/lint && mkdir -p $(BUILD_DIR)/lint
+	@echo "lint: $(words $(LINT_TOPS)) tops"
+	@$(if $(LINT_TOPS),$(MAKE) --no-print-directory $(foreach top,$(LINT_TOPS),lint-one/$(subst :,@,$(top))),true)
+	@echo "lint summary:"
+	$(call kn_summary,$(BUILD_DIR)/lint,$(words $(LINT_TOPS)))
+
+lint-one/%:
+	@log=$(BUILD_DIR)/lint/$(call kn_key,$*).log; \
+	if $(VERILATOR) --lint-only -Wall --quiet --top-module $(call kn_top,$*) \
+	      -F $(call kn_list,$*) $(KN_LINT_WAIVERS) > $$log 2>&1 && \
+	   $(SLANG) -q -Wextra -Werror --top $(call kn_top,$*) -F $(call kn_list,$*) >> $$log 2>&1; then \
+	  echo pass > $(BUILD_DIR)/lint/$(call kn_key,$*).status; \
+	  echo "lint $(call kn_top,$*) ($(call kn_list,$*)): pass"; \
+	else \
+	  echo fail > $(BUILD_DIR)/lint/$(call kn_key,$*).status; \
+	  echo "lint $(call kn_top,$*) ($(call kn_list,$*)): FAIL"; cat $$log; \
+	fi
+
+# Elaboration checks
+elab:
+	@rm -rf $(BUILD_DIR)/elab && mkdir -p $(BUILD_DIR)/elab
+	@echo "elab: $(words $(ELAB_TOPS)) tops"
+	@$(if $(ELAB_TOPS),$(MAKE) --no-print-directory $(foreach top,$(ELAB_TOPS),elab-one/$(subst :,@,$(top))),true)
+	@echo "elab summary:"
+	$(call kn_summary,$(BUILD_DIR)/elab,$(words $(ELAB_TOPS)))
+
+# Fail on any latch after proc, then on loops, undriven and multiply driven nets across the
+# flattened design
+elab-one/%:
+	@log=$(BUILD_DIR)/elab/$(call kn_key,$*).log; \
+	if TMPDIR=/tmp $(YOSYS) -q -l $$log -p "read_slang --top $(call kn_top,$*) -F $(call kn_list,$*); \
+	      hierarchy -check -top $(call kn_top,$*); proc; \
+	      select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	      flatten; check -assert" > /dev/null 2>&1; then \
+	  echo pass > $(BUILD_DIR)/elab/$(call kn_key,$*).status; \
+	  echo "elab $(call kn_top,$*) ($(call kn_list,$*)): pass"; \
+	else \
+	  echo fail > $(BUILD_DIR)/elab/$(call kn_key,$*).status; \
+	  echo "elab $(call kn_top,$*) ($(call kn_list,$*)): FAIL"; \
+	  grep -iE "warning|error|latch" $$log | head -40; \
+	fi
+
+# Tests, run in parallel, each into its own log
+test:
+	@rm -rf $(BUILD_DIR)/tests && mkdir -p $(BUILD_DIR)/tests
+	@echo "test: $(words $(TEST_TARGETS)) targets"
+	@$(if $(TEST_TARGETS),$(MAKE) --no-print-directory $(addprefix run-test/,$(TEST_TARGETS)),true)
+	@echo "test summary:"
+	$(call kn_summary,$(BUILD_DIR)/tests,$(words $(TEST_TARGETS)))
+
+run-test/%:
+	@echo "test $*: started"
+	@log=$(BUILD_DIR)/tests/$*.log; \
+	if timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $* > $$log 2>&1; then \
+	  echo pass > $(BUILD_DIR)/tests/$*.status; \
+	  echo "test $*: pass ($$(tail -n 1 $$log))"; \
+	else \
+	  echo fail > $(BUILD_DIR)/tests/$*.status; \
+	  echo "test $*: FAIL, last lines of $$log:"; tail -n 25 $$log; \
+	fi
+
+# Planted test bugs for the units listed in $(DV_DIR)/mutants/enabled_units.txt
+mutants:
+	@$(PYTHON) $(DV_DIR)/mutants/run_mutants.py --build-dir $(BUILD_DIR)/mutants
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,2 @@
+-GN=64
+-F ../common.f

@@ -1,0 +1,2 @@
+-GSTAGES=3
+-F ../common.f

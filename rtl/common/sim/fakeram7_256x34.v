@@ -1,0 +1,23 @@
+// Behavioral model of fakeram7_256x34
+module fakeram7_256x34 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [33:0] wd_in,
+    output reg  [33:0] rd_out
+);
+
+  reg [33:0] mem[0:255]  /*verilator public_flat_rw*/;
+
+  // Read on every enabled cycle, returning the old row during a write
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule

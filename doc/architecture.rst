@@ -122,6 +122,15 @@ Receive to parser
      - 1,024
      - First 128 bytes of the frame, byte 0 in bits 7:0, zero past the frame's end
 
+The frame sum in the descriptor is the 16-bit one's-complement sum (end-around carry, not
+inverted) of the frame's bytes taken as big-endian 16-bit words from byte 0, with an odd
+last byte padded with zero. It stops at the L3 end when the frame is IP: ``kn_rx`` reads
+the EtherType after up to two VLAN tags (0x8100 or 0x88A8) in the first beat and, for
+IPv4, ends the sum at the L3 offset plus the total length, and for IPv6 at the L3 offset
+plus 40 plus the payload length, when that point is inside the frame. For other frames,
+and when the length points past the frame's end, the sum covers the whole frame. This lets
+the parser check the L4 checksum of any frame, whatever follows the L3 end.
+
 ``kn_rx`` holds a frame's descriptor until the parser takes it. The buffer has room for
 the descriptors of at least four frames, so that back-to-back minimum frames never wait
 for the parser at its sustained rate.

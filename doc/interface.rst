@@ -1070,8 +1070,18 @@ The parser gives each packet one malformed code, the first that applies in parse
      - ``BUFFER_ERROR``
      - The header read on a reissue had an uncorrectable error
 
+Each header is checked in this order: truncation (the frame ends inside the header), then
+the 128-byte window (the header extends past byte 127), then its own fields (version,
+lengths, offsets, checksums). ``BUFFER_ERROR`` takes precedence over every other code. For
+TCP only the fixed 20 bytes are checked against the window, and options past byte 127 are
+not an error. An extension header is checked against the window over its whole length. A
+packet whose IPv4 or IPv6 header is malformed has no flow key, whatever its code's action.
+
 The L3 payload is bounded by the IPv4 total length or the IPv6 payload length, not by the
-frame, so Ethernet padding is never part of it. The L4 checksum is checked only for
+frame, so Ethernet padding and any other bytes after the L3 end are never part of it. An
+IPv6 packet is a fragment when it has a Fragment header with M set or a non-zero offset,
+and a non-first fragment when the offset is non-zero. The IPv6 pseudo-header uses the
+destination address of the IPv6 header, even when a Routing header is present. The L4 checksum is checked only for
 unfragmented packets. The recognized IPv6 extension headers are Hop-by-Hop (0), Routing
 (43), Destination Options (60) and Fragment (44). Any other next header ends the chain.
 

@@ -1,4 +1,4 @@
 `verilator_config
 
-// Each module includes the whole set of shared localparams and uses only a part of them
-lint_off -rule UNUSEDPARAM -file "*/rtl/include/*"
+// Each module includes the whole set of shared KN_ localparams and uses only a part of them
+lint_off -rule UNUSEDPARAM -file "*" -match "*Parameter is not used: 'KN_*"

@@ -1,0 +1,343 @@
+Firmware
+========
+
+The engines run three test applications: IPv4 forwarding, srTCM marking with DiffServ
+remarking, and a stateful TCP firewall with source NAT. They share one C source tree under
+``fw/``. The same C is built for RV32IM as engine firmware and natively for the reference
+model, so the two can be compared packet by packet.
+
+Each application handles a packet in one call. The dispatcher starts the thread at the
+entry function of the packet's class, the entry reads the fields and flow state from the
+I/O bank, writes any edit values back into the bank, emits zero to two result words, and
+ends with ``done``. No application keeps per-packet state in dmem, so every thread can run
+any packet and the native build needs only one copy of the tables.
+
+Building
+--------
+
+``make fw`` builds every application into ``build/fw/`` with ``riscv64-unknown-elf-gcc
+-march=rv32im -mabi=ilp32 -O2 -nostdlib -ffreestanding``. Each application gives these files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``<app>.elf``
+     - Linked program with symbols
+   * - ``<app>.imem.bin``, ``.imem.hex``
+     - imem image from byte address 0, one 32-bit word per hex line
+   * - ``<app>.dmem.bin``, ``.dmem.hex``
+     - dmem image from byte address 0 (tables, data and zeroed bss)
+   * - ``<app>.dispatch.bin``, ``.dispatch.hex``
+     - The 16 ``DISPATCH`` register values, class 0 first
+   * - ``<app>.lst``
+     - Disassembly
+
+To load an application, you write the imem image to every engine, the dmem image to every
+thread (the dmem broadcast window does this in one pass), and the dispatch image to
+``DISPATCH[0]`` to ``DISPATCH[15]``, all while the engines are quarantined.
+
+Memory layout
+~~~~~~~~~~~~~
+
+The linker script ``fw/kn_fw.ld`` places ``.text`` in imem at address 0, with the start-up
+code first. Read-only data, data and bss are placed together in dmem from address 0. The
+hardware sets ``sp`` to 0x0800 at dispatch, and the link fails if the dmem image leaves less
+than 256 bytes below it for the stack. Because dmem starts at address 0, the linker reaches
+any dmem symbol with a single instruction relative to ``x0``.
+
+Start-up code
+~~~~~~~~~~~~~
+
+``fw/crt0.S`` holds ``kn_entry_default`` at imem address 0. ``DISPATCH`` resets to 0, so a
+class that the loaded firmware does not handle lands there. It emits a punt with reason 63
+and ends with ``discard``. An application names this entry in its dispatch table for every
+class it leaves alone.
+
+Firmware interface
+------------------
+
+``fw/include/kn_fw.h`` is the only header an application needs. It defines the bank word
+indices, field macros and codes of the interface specification, and this API.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - RV32IM build
+     - Native build
+   * - ``kn_bank[i]``
+     - Bank word i through a pointer to 0x1000
+     - Word i of ``kn_host_bank``, owned by the host harness
+   * - ``kn_emit(word)``
+     - ``emit`` (custom-0, funct3 2)
+     - ``kn_host_emit``
+   * - ``kn_meter(index, operand)``
+     - ``meter`` (custom-0, funct3 1), returns the color
+     - ``kn_host_meter``
+   * - ``kn_done(operand)``
+     - ``done`` (custom-0, funct3 0), does not return
+     - ``kn_host_done``, which returns
+   * - ``KN_DISPATCH_TABLE``
+     - Entry table in section ``.kn_dispatch``, which is not loaded
+     - Array ``kn_dispatch_table``
+
+Because the native ``kn_done`` returns, an entry must end with ``kn_done`` and do nothing
+after it. The applications compute the ``done`` operand in one function and pass it to
+``kn_done`` in a one-line entry. The bank pointer is produced by an empty ``asm`` statement so
+that gcc keeps it in one register instead of rebuilding 0x1000 before every access.
+
+``fw/include/kn_fw_util.h`` adds the IPv4 and MAC literals used by the tables and three
+endings shared by the applications: pass to the MAC unmodified, punt with a reason, and drop.
+All three use the ``discard`` disposition.
+
+.. list-table:: Punt reasons set by firmware
+   :header-rows: 1
+
+   * - Reason
+     - Meaning
+   * - 1
+     - Not IPv4 (forwarding)
+   * - 2
+     - No route (forwarding)
+   * - 3
+     - Flow lookup error (firewall)
+   * - 4
+     - Punted by the class rule (firewall)
+   * - 63
+     - Class not handled by the loaded firmware
+
+IPv4 forwarding
+---------------
+
+``fw/apps/ipv4_fwd.c`` forwards IPv4 packets (classes 1 to 4) on a next-hop table. It uses no
+flow state, and every packet ends with ``discard``.
+
+1. A packet whose TTL is 0 or 1 is dropped.
+2. The first octet of the destination address indexes a 256-entry route table in dmem. Entry 0
+   means no route, and the packet is punted with reason 2.
+3. The next-hop entry holds four words in the layout of bank words 18 to 21 (destination and
+   source MAC). They are copied into the bank and one result word is emitted with ``DEST`` MAC,
+   ``DST_MAC``, ``SRC_MAC`` and ``TTL_DEC``.
+
+Packets of classes 0, 5 to 8 and 10 are punted with reason 1, and malformed packets (class
+9) are dropped. The route and next-hop tables are ``const`` data in dmem, so you can change
+them through the dmem load window while the engines are quarantined.
+
+srTCM marking
+-------------
+
+``fw/apps/srtcm.c`` meters every IP packet (classes 1 to 8) with the meter unit and remarks
+its DSCP by color. The meters themselves (CIR, CBS, EBS, color-blind or color-aware) are set
+through the meter configuration window.
+
+.. list-table:: srTCM flow state
+   :header-rows: 1
+
+   * - State word
+     - Contents
+   * - 0
+     - Bit 31 set when bits 13:0 hold the flow's meter index
+   * - 1
+     - Green packets
+   * - 2
+     - Yellow packets
+   * - 3
+     - Red packets
+
+The meter is chosen as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lookup status
+     - Meter
+     - Disposition
+   * - ``HIT`` or ``NEW`` with a meter in the state
+     - The state's meter
+     - ``write``
+   * - ``HIT`` or ``NEW`` without one
+     - Key hash, stored in the state
+     - ``write``
+   * - ``NOT_FOUND``
+     - Key hash, stored in fresh state
+     - ``insert``
+   * - ``POISONED``
+     - Key hash, stored in fresh state
+     - ``relearn``
+   * - ``TABLE_FULL``, ``LOOKUP_ERROR``, ``ALIAS``
+     - Key hash
+     - ``discard``
+   * - ``NO_FLOW``
+     - Meter 0
+     - Ignored
+
+The key hash is the XOR of the key words that hold both addresses, both ports, the protocol
+and the key type, multiplied by 0x9E3779B1, and its top 14 bits are the meter index. IPv6
+keys also fold in the upper 96 bits of both addresses.
+
+The byte count is the frame length from bank word 1. The pre-color comes from a 64-entry
+table indexed by the incoming DSCP, which marks AF12, AF22, AF32 and AF42 yellow, AF13, AF23,
+AF33 and AF43 red, and everything else green. A color-blind meter ignores it. Green packets
+are sent with DSCP 10 (AF11), yellow ones with DSCP 12 (AF12), and red ones are dropped.
+Every packet counts its color in the state and retires with aging class 2. Classes 0 and 10
+are passed unmodified and malformed packets are dropped.
+
+Stateful firewall with NAT
+--------------------------
+
+``fw/apps/firewall.c`` tracks IPv4 TCP connections (class 1) in the flow state and translates
+the source of inside hosts that connect to the outside. The inside network is 10.0.0.0/8 and
+its public address is 198.51.100.1. Auto-insert (``CTRL.AUTO_INSERT``) is expected to be on.
+
+.. list-table:: Firewall flow state
+   :header-rows: 1
+
+   * - State word
+     - Bits
+     - Contents
+   * - 0
+     - 1:0
+     - Connection state: 0 none, 1 SYN seen, 2 established
+   * - 0
+     - 2
+     - The connection is translated
+   * - 0
+     - 3
+     - Direction bit of the packet that opened the connection
+   * - 0
+     - 31:16
+     - Translated source port
+   * - 1
+     - 
+     - Public address, in bank byte order
+   * - 2
+     - 
+     - Packets of the connection
+   * - 3
+     - 
+     - Bytes of the connection (frame lengths)
+
+A TCP packet is handled in this order.
+
+1. ``LOOKUP_ERROR`` is punted with reason 3. ``NO_FLOW`` and ``TABLE_FULL`` are dropped.
+2. A packet without a connection (any status but ``HIT``, or a ``HIT`` whose state is 0) opens
+   one only if it is a SYN without ACK, RST and FIN whose source is inside. The state is
+   written with connection state 1 and the packet is sent with disposition ``insert``
+   (``relearn`` for ``POISONED``) and aging class 1. If the destination is outside, the
+   connection is translated: the new source port is 0xC000 plus 14 bits of the source port and
+   address folded together, and the packet is sent with ``SRC_ADDR`` and ``SRC_PORT`` set to the
+   public address and that port. Any other packet without a connection is dropped, with
+   ``delete`` when auto-insert created the entry for it (``NEW``) and ``discard`` otherwise.
+3. A packet of a known connection that carries RST or FIN is sent and the connection is
+   deleted.
+4. Otherwise the first ACK after the SYN moves the connection to established, the packet and
+   byte counts are updated, and the packet is sent with ``write`` and aging class 2 once
+   established (1 before).
+
+A packet of a translated connection is translated again only when it comes from the side that
+opened it. Other classes follow a per-class rule table in dmem: IPv4 and IPv6 UDP and ICMP
+pass, IPv6 TCP and ARP are punted with reason 4, and everything else is dropped. Malformed
+packets are dropped.
+
+Limitation of the NAT
+~~~~~~~~~~~~~~~~~~~~~
+
+The reply direction of a translated connection does not find its flow. A reply is addressed
+to the public address and the translated port, so its flow key differs from the key of the
+original connection (inside address and port), and the lookup returns ``NOT_FOUND``. The
+firewall then drops the reply as a packet without a connection. A translated connection
+therefore never sees its SYN-ACK or any other reply, and it becomes established only through
+the inside host's own ACK.
+
+Reverse translation needs a second table entry keyed by the translated 5-tuple and a way
+for firmware to insert it, which the ``done`` dispositions do not provide. Connections
+between two inside hosts are not translated, and both of their directions share one key, so
+they are tracked in full. Only IPv4 TCP is tracked, and UDP and ICMP are never translated.
+
+Instructions per packet
+-----------------------
+
+The budget is 48 instructions per packet on average. The counts below were measured with the
+project's instruction-set simulator on the representative traffic that ``make test-iss``
+generates (4,000 packets per application, fixed seed), and on the engine RTL by ``make
+test-eng`` (600 packets per application, another seed, four threads, random meter latency and
+retire backpressure).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Application
+     - Traffic
+     - Simulator
+     - Engine RTL
+   * - IPv4 forwarding
+     - 80% IPv4 (a few with TTL 0 or 1, a few unrouted), 10% IPv6, 10% ARP, other and malformed
+     - 20.0
+     - 20.1
+   * - srTCM marking
+     - 48 flows of IPv4 and IPv6 TCP and UDP, 2% lookup errors, ARP, fragments and malformed
+     - 39.5
+     - 42.1
+   * - Firewall with NAT
+     - TCP sessions (translated, inside to inside, refused from outside, ended by FIN or RST)
+       mixed with 15% UDP, ICMP, IPv6, ARP and malformed
+     - 38.9
+     - 41.7
+
+Every application is below the budget. The counts include the ``done`` instruction and exclude
+cycles spent waiting for the meter.
+
+Verification
+------------
+
+The reference for the engines is the project's own RV32IM instruction-set simulator
+(``dv/iss``), written from the RISC-V unprivileged ISA and the interface specification. It
+replaces Spike, which is not served by Debian or PyPI. It models one thread's registers,
+``pc``, dmem, I/O bank, result registers and watchdog count, every fault kind, the address map
+and the register state at dispatch. It produces one commit record per instruction in the form
+of the engine's trace ports, and the harness supplies meter colors through a callback.
+
+``make test-iss`` checks the simulator and the firmware without RTL. It runs the hand-written
+cases in ``dv/tests/cases/eng`` against the expected values written in each case, runs random
+instruction streams that must end in ``done`` or in the one fault planted in them, and runs
+each application natively and on the simulator over the same banks, requiring the same bank,
+result words, ``done`` operand and meter requests for every packet.
+
+``make test-eng`` runs ``kn_eng`` on Verilator against the simulator. Every trace record is
+compared with the simulator's step of the same thread, and every retire with the simulator's
+bank, result words, ``done`` operand and fault code. The groups are the directed cases (each
+twice on one thread and then on all four threads), watchdog limits of 1, 10, 37 and 1,000, the
+retire port held low until every thread waits for its retire read, an imem parity error
+planted through the RAM model, a reset while all four threads run followed by an imem write
+in the first cycle after it, random instruction streams on four threads with random meter
+latency and retire backpressure, and the three applications. dmem is read back through the
+load window and compared after each group.
+
+Interpretations
+~~~~~~~~~~~~~~~
+
+The simulator resolves these points of the interface specification. A directed case covers
+each of them, so ``make test-eng`` fails if the engine decides one differently.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour modelled
+   * - Watchdog
+     - The thread is killed after exactly ``WATCHDOG`` instructions without ``done``. The last of them
+       is traced.
+   * - Jump or taken branch to an address that is not a multiple of 4
+     - Misaligned fault (code 3) on the jump itself, which is not traced and writes no register
+   * - Fetch at 0x2000 or above
+     - Access fault (code 4) at the fetch. The jump that led there is traced.
+   * - Access that is both misaligned and outside dmem and the bank
+     - Misaligned fault (code 3)
+   * - ``FENCE``
+     - Executes as a no-op
+   * - ``FENCE.I``, CSR instructions, ``MRET``, ``WFI``
+     - Illegal instruction (code 2)
+   * - Meter timestamp
+     - Taken from bank words 2 and 3 as dispatched, even after firmware overwrites them

@@ -1,0 +1,13 @@
+# Store past the bank
+#include "kn_test.h"
+
+TEST_BEGIN
+  # Mark the bank so the retire read shows what ran before the fault
+  lui x10, 0x1
+  li x1, 0x0f0f0000 + 4
+  sw x1, 80(x10)
+  sb x1, 128(x10)
+  KN_DONE(x0)
+
+KN_EXPECT(4, 0, 0, 0, 0, 0)
+KN_EXPECT_BANK(20, 0x0f0f0000 + 4)

@@ -1,0 +1,514 @@
+// Engine cluster
+module kn_cluster (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [ 15:0] cfg_watchdog,
+    input  wire [ 15:0] cfg_quarantine,
+    input  wire         dsp_cl_valid,
+    input  wire [  5:0] dsp_cl_thread,
+    input  wire         dsp_cl_beat,
+    input  wire [511:0] dsp_cl_data,
+    input  wire [ 12:0] dsp_cl_entry,
+    output wire         cl_dsp_valid,
+    output wire [  5:0] cl_dsp_thread,
+    output wire         cl_dsp_beat,
+    output wire [511:0] cl_dsp_data,
+    output wire [ 31:0] cl_dsp_done,
+    output wire [ 31:0] cl_dsp_result0,
+    output wire [ 31:0] cl_dsp_result1,
+    output wire [  1:0] cl_dsp_results,
+    output wire [  3:0] cl_dsp_fault,
+    output wire [ 63:0] cl_dsp_idle,
+    output wire [ 15:0] cl_dsp_failed,
+    output wire         cl_mtr_valid,
+    input  wire         cl_mtr_ready,
+    output wire [  5:0] cl_mtr_thread,
+    output wire [ 13:0] cl_mtr_index,
+    output wire [ 15:0] cl_mtr_bytes,
+    output wire [  1:0] cl_mtr_color,
+    output wire [ 47:0] cl_mtr_ts,
+    input  wire         mtr_cl_valid,
+    input  wire [  5:0] mtr_cl_thread,
+    input  wire [  1:0] mtr_cl_color,
+    input  wire         csr_imem_we,
+    input  wire         csr_imem_re,
+    input  wire [  3:0] csr_imem_engine,
+    input  wire         csr_imem_all,
+    input  wire [ 10:0] csr_imem_addr,
+    input  wire [ 31:0] csr_imem_wdata,
+    input  wire         csr_dmem_we,
+    input  wire         csr_dmem_re,
+    input  wire [  3:0] csr_dmem_engine,
+    input  wire         csr_dmem_all,
+    input  wire [ 10:0] csr_dmem_addr,
+    input  wire [ 31:0] csr_dmem_wdata,
+    output wire         cl_csr_rvalid,
+    output wire [ 31:0] cl_csr_rdata,
+    output wire [ 31:0] cnt_event,
+    output wire         cl_err_valid,
+    output wire [  4:0] cl_err_code,
+    output wire [  3:0] cl_err_engine,
+    output wire [  1:0] cl_err_thread,
+    output wire [  3:0] cl_err_fault,
+    output wire [ 15:0] cl_trace_valid,
+    output wire [ 31:0] cl_trace_tid,
+    output wire [511:0] cl_trace_pc,
+    output wire [511:0] cl_trace_insn,
+    output wire [ 79:0] cl_trace_rd,
+    output wire [511:0] cl_trace_rd_data,
+    output wire [ 15:0] cl_trace_mem_we,
+    output wire [511:0] cl_trace_mem_addr,
+    output wire [511:0] cl_trace_mem_data,
+    output wire [ 31:0] cl_trace_mem_size
+);
+
+  `include "kn_defs.vh"
+
+  localparam integer ENGINES = KN_ENGINES;
+  localparam integer TPE = KN_THREADS_PER_ENG;
+
+  genvar engine;
+  integer                   position;
+
+  // Per-engine wires
+  wire    [    ENGINES-1:0] ret_valid;
+  wire    [    ENGINES-1:0] ret_ready;
+  wire    [  ENGINES*2-1:0] ret_tid;
+  wire    [    ENGINES-1:0] ret_beat;
+  wire    [ENGINES*512-1:0] ret_data;
+  wire    [ ENGINES*32-1:0] ret_done;
+  wire    [ ENGINES*32-1:0] ret_result0;
+  wire    [ ENGINES*32-1:0] ret_result1;
+  wire    [  ENGINES*2-1:0] ret_results;
+  wire    [  ENGINES*4-1:0] ret_fault;
+  wire    [ENGINES*TPE-1:0] engine_idle;
+  wire    [    ENGINES-1:0] mtr_req_valid;
+  wire    [    ENGINES-1:0] mtr_req_ready;
+  wire    [  ENGINES*2-1:0] mtr_req_tid;
+  wire    [ ENGINES*14-1:0] mtr_req_index;
+  wire    [ ENGINES*16-1:0] mtr_req_bytes;
+  wire    [  ENGINES*2-1:0] mtr_req_color;
+  wire    [ ENGINES*48-1:0] mtr_req_ts;
+  wire    [ ENGINES*32-1:0] csr_rdata;
+  wire    [    ENGINES-1:0] csr_rvalid;
+  wire    [    ENGINES-1:0] parity_error;
+  wire    [ENGINES*TPE-1:0] engine_pending;
+
+  // Dispatch slice, central stage
+  reg                       dispatch_valid;
+  reg     [KN_THREAD_W-1:0] dispatch_thread;
+  reg                       dispatch_beat;
+  reg     [          511:0] dispatch_data;
+  reg     [           12:0] dispatch_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_valid <= 1'b0;
+    end else begin
+      dispatch_valid <= dsp_cl_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dsp_cl_valid) begin
+      dispatch_thread <= dsp_cl_thread;
+      dispatch_beat   <= dsp_cl_beat;
+      dispatch_data   <= dsp_cl_data;
+      dispatch_entry  <= dsp_cl_entry;
+    end
+  end
+
+  // Quarantine delayed by the two dispatch stages, so an engine judges a beat 0 by the bit
+  // the dispatcher saw when it sent it
+  reg [ENGINES-1:0] quarantine_slice;
+  reg [ENGINES-1:0] quarantine_engine;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quarantine_slice  <= {ENGINES{1'b1}};
+      quarantine_engine <= {ENGINES{1'b1}};
+    end else begin
+      quarantine_slice  <= cfg_quarantine;
+      quarantine_engine <= quarantine_slice;
+    end
+  end
+
+  // Load window slice
+  reg imem_we;
+  reg imem_re;
+  reg [ENGINES-1:0] imem_select;
+  reg [KN_IMEM_ADDR_W-1:0] imem_addr;
+  reg [31:0] imem_wdata;
+  reg dmem_we;
+  reg dmem_re;
+  reg [ENGINES-1:0] dmem_select;
+  reg [KN_IMEM_ADDR_W-1:0] dmem_addr;
+  reg [31:0] dmem_wdata;
+
+  // Broadcasts reach only the quarantined engines
+  wire [ENGINES-1:0] imem_target = csr_imem_all ? cfg_quarantine : ({{(ENGINES - 1) {1'b0}}, 1'b1} << csr_imem_engine);
+  wire [ENGINES-1:0] dmem_target = csr_dmem_all ? cfg_quarantine : ({{(ENGINES - 1) {1'b0}}, 1'b1} << csr_dmem_engine);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      imem_we <= 1'b0;
+      imem_re <= 1'b0;
+      dmem_we <= 1'b0;
+      dmem_re <= 1'b0;
+    end else begin
+      imem_we <= csr_imem_we;
+      imem_re <= csr_imem_re;
+      dmem_we <= csr_dmem_we;
+      dmem_re <= csr_dmem_re;
+    end
+  end
+
+  always @(posedge clk) begin
+    imem_select <= imem_target;
+    imem_addr   <= csr_imem_addr;
+    imem_wdata  <= csr_imem_wdata;
+    dmem_select <= dmem_target;
+    dmem_addr   <= csr_dmem_addr;
+    dmem_wdata  <= csr_dmem_wdata;
+  end
+
+  // Meter responses
+  reg                   response_valid;
+  reg [KN_THREAD_W-1:0] response_thread;
+  reg [            1:0] response_color;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_valid <= 1'b0;
+    end else begin
+      response_valid <= mtr_cl_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    response_thread <= mtr_cl_thread;
+    response_color  <= mtr_cl_color;
+  end
+
+  // Failed engines, cleared by the first imem write after the parity error
+  reg [ENGINES-1:0] failed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed <= {ENGINES{1'b0}};
+    end else begin
+      failed <= (failed & ~({ENGINES{imem_we}} & imem_select)) | parity_error;
+    end
+  end
+
+  assign cl_dsp_failed = failed;
+
+  // Engines
+  generate
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
+      // Dispatch slice, engine stage
+      reg          disp_valid;
+      reg  [  1:0] disp_tid;
+      reg          disp_beat;
+      reg  [511:0] disp_data;
+      reg  [ 12:0] disp_entry;
+      wire         addressed = dispatch_valid & (dispatch_thread[KN_THREAD_W-1:KN_TID_W] == engine);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          disp_valid <= 1'b0;
+        end else begin
+          disp_valid <= addressed;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (addressed) begin
+          disp_tid   <= dispatch_thread[KN_TID_W-1:0];
+          disp_beat  <= dispatch_beat;
+          disp_data  <= dispatch_data;
+          disp_entry <= dispatch_entry;
+        end
+      end
+
+      assign engine_pending[engine*TPE+:TPE] = disp_valid ? ({{(TPE - 1) {1'b0}}, 1'b1} << disp_tid) : {TPE{1'b0}};
+
+      kn_eng u_eng (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .cfg_watchdog  (cfg_watchdog),
+          .eng_quarantine(quarantine_engine[engine]),
+          .disp_valid    (disp_valid),
+          .disp_tid      (disp_tid),
+          .disp_beat     (disp_beat),
+          .disp_data     (disp_data),
+          .disp_entry    (disp_entry),
+          .ret_valid     (ret_valid[engine]),
+          .ret_ready     (ret_ready[engine]),
+          .ret_tid       (ret_tid[engine*2+:2]),
+          .ret_beat      (ret_beat[engine]),
+          .ret_data      (ret_data[engine*512+:512]),
+          .ret_done      (ret_done[engine*32+:32]),
+          .ret_result0   (ret_result0[engine*32+:32]),
+          .ret_result1   (ret_result1[engine*32+:32]),
+          .ret_results   (ret_results[engine*2+:2]),
+          .ret_fault     (ret_fault[engine*4+:4]),
+          .idle          (engine_idle[engine*TPE+:TPE]),
+          .mtr_req_valid (mtr_req_valid[engine]),
+          .mtr_req_ready (mtr_req_ready[engine]),
+          .mtr_req_tid   (mtr_req_tid[engine*2+:2]),
+          .mtr_req_index (mtr_req_index[engine*14+:14]),
+          .mtr_req_bytes (mtr_req_bytes[engine*16+:16]),
+          .mtr_req_color (mtr_req_color[engine*2+:2]),
+          .mtr_req_ts    (mtr_req_ts[engine*48+:48]),
+          .mtr_rsp_valid (response_valid & (response_thread[KN_THREAD_W-1:KN_TID_W] == engine)),
+          .mtr_rsp_tid   (response_thread[KN_TID_W-1:0]),
+          .mtr_rsp_color (response_color),
+          .csr_imem_we   (imem_we & imem_select[engine]),
+          .csr_imem_re   (imem_re & imem_select[engine]),
+          .csr_imem_addr (imem_addr),
+          .csr_imem_wdata(imem_wdata),
+          .csr_dmem_we   (dmem_we & dmem_select[engine]),
+          .csr_dmem_re   (dmem_re & dmem_select[engine]),
+          .csr_dmem_addr (dmem_addr),
+          .csr_dmem_wdata(dmem_wdata),
+          .csr_rdata     (csr_rdata[engine*32+:32]),
+          .csr_rvalid    (csr_rvalid[engine]),
+          .parity_error  (parity_error[engine]),
+          .trace_valid   (cl_trace_valid[engine]),
+          .trace_tid     (cl_trace_tid[engine*2+:2]),
+          .trace_pc      (cl_trace_pc[engine*32+:32]),
+          .trace_insn    (cl_trace_insn[engine*32+:32]),
+          .trace_rd      (cl_trace_rd[engine*5+:5]),
+          .trace_rd_data (cl_trace_rd_data[engine*32+:32]),
+          .trace_mem_we  (cl_trace_mem_we[engine]),
+          .trace_mem_addr(cl_trace_mem_addr[engine*32+:32]),
+          .trace_mem_data(cl_trace_mem_data[engine*32+:32]),
+          .trace_mem_size(cl_trace_mem_size[engine*2+:2])
+      );
+    end
+  endgenerate
+
+  // Idle, held low while a beat 0 for the thread is still in the dispatch slices
+  reg [KN_THREADS-1:0] idle_q;
+  reg [KN_THREADS-1:0] dispatch_pending;
+
+  always @(*) begin
+    dispatch_pending = {KN_THREADS{1'b0}};
+    if (dsp_cl_valid) begin
+      dispatch_pending[dsp_cl_thread] = 1'b1;
+    end
+    if (dispatch_valid) begin
+      dispatch_pending[dispatch_thread] = 1'b1;
+    end
+    dispatch_pending = dispatch_pending | engine_pending;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= {KN_THREADS{1'b0}};
+    end else begin
+      idle_q <= engine_idle & ~dispatch_pending;
+    end
+  end
+
+  assign cl_dsp_idle = idle_q;
+
+  // Retire arbitration, a whole thread per grant
+  reg                 second_beat;
+  reg  [KN_ENG_W-1:0] second_engine;
+  wire [ ENGINES-1:0] retire_grant;
+  wire [KN_ENG_W-1:0] retire_grant_index;
+  wire                retire_take = ~second_beat & (|ret_valid);
+
+  kn_arb_rr #(
+      .N(ENGINES)
+  ) u_retire_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (second_beat ? {ENGINES{1'b0}} : ret_valid),
+      .advance    (retire_take),
+      .grant      (retire_grant),
+      .grant_index(retire_grant_index)
+  );
+
+  assign ret_ready = second_beat ? ({{(ENGINES - 1) {1'b0}}, 1'b1} << second_engine) : retire_grant;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_beat   <= 1'b0;
+      second_engine <= {KN_ENG_W{1'b0}};
+    end else begin
+      second_beat <= retire_take;
+      if (retire_take) begin
+        second_engine <= retire_grant_index;
+      end
+    end
+  end
+
+  // Retire slices
+  wire [   KN_ENG_W-1:0] retire_engine = second_beat ? second_engine : retire_grant_index;
+  wire                   retire_beat_valid = second_beat | retire_take;
+  reg                    stage_valid;
+  reg  [KN_THREAD_W-1:0] stage_thread;
+  reg                    stage_beat;
+  reg  [          511:0] stage_data;
+  reg  [           31:0] stage_done;
+  reg  [           31:0] stage_result0;
+  reg  [           31:0] stage_result1;
+  reg  [            1:0] stage_results;
+  reg  [            3:0] stage_fault;
+  reg                    out_valid;
+  reg  [KN_THREAD_W-1:0] out_thread;
+  reg                    out_beat;
+  reg  [          511:0] out_data;
+  reg  [           31:0] out_done;
+  reg  [           31:0] out_result0;
+  reg  [           31:0] out_result1;
+  reg  [            1:0] out_results;
+  reg  [            3:0] out_fault;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      out_valid   <= 1'b0;
+    end else begin
+      stage_valid <= retire_beat_valid;
+      out_valid   <= stage_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retire_beat_valid) begin
+      stage_thread  <= {retire_engine, ret_tid[retire_engine*2+:2]};
+      stage_beat    <= ret_beat[retire_engine];
+      stage_data    <= ret_data[retire_engine*512+:512];
+      stage_done    <= ret_done[retire_engine*32+:32];
+      stage_result0 <= ret_result0[retire_engine*32+:32];
+      stage_result1 <= ret_result1[retire_engine*32+:32];
+      stage_results <= ret_results[retire_engine*2+:2];
+      stage_fault   <= ret_fault[retire_engine*4+:4];
+    end
+    if (stage_valid) begin
+      out_thread  <= stage_thread;
+      out_beat    <= stage_beat;
+      out_data    <= stage_data;
+      out_done    <= stage_done;
+      out_result0 <= stage_result0;
+      out_result1 <= stage_result1;
+      out_results <= stage_results;
+      out_fault   <= stage_fault;
+    end
+  end
+
+  assign cl_dsp_valid   = out_valid;
+  assign cl_dsp_thread  = out_thread;
+  assign cl_dsp_beat    = out_beat;
+  assign cl_dsp_data    = out_data;
+  assign cl_dsp_done    = out_done;
+  assign cl_dsp_result0 = out_result0;
+  assign cl_dsp_result1 = out_result1;
+  assign cl_dsp_results = out_results;
+  assign cl_dsp_fault   = out_fault;
+
+  // Fault events from beat 0 on the retire bus, at most one per cycle
+  wire fault_beat = out_valid & ~out_beat & (out_fault != KN_FAULT_NONE);
+  wire parity_beat = fault_beat & (out_fault == KN_FAULT_PARITY);
+
+  assign cl_err_valid  = fault_beat;
+  assign cl_err_code   = parity_beat ? KN_EV_PARITY : KN_EV_THREAD_FAULT;
+  assign cl_err_engine = out_thread[KN_THREAD_W-1:KN_TID_W];
+  assign cl_err_thread = out_thread[KN_TID_W-1:0];
+  assign cl_err_fault  = out_fault;
+
+  generate
+    for (engine = 0; engine < KN_CNT_NUM; engine = engine + 1) begin : g_count
+      if (engine == KN_CNT_THREAD_FAULTS) begin : g_faults
+        assign cnt_event[engine] = fault_beat & ~parity_beat;
+      end else if (engine == KN_CNT_PARITY) begin : g_parity
+        assign cnt_event[engine] = parity_beat;
+      end else begin : g_other
+        assign cnt_event[engine] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Meter requests, one output register fed round-robin
+  reg                    request_valid;
+  reg  [KN_THREAD_W-1:0] request_thread;
+  reg  [ KN_METER_W-1:0] request_index;
+  reg  [           15:0] request_bytes;
+  reg  [            1:0] request_color;
+  reg  [    KN_TS_W-1:0] request_ts;
+  wire [    ENGINES-1:0] meter_grant;
+  wire [   KN_ENG_W-1:0] meter_grant_index;
+  wire                   meter_take = (~request_valid | cl_mtr_ready) & (|mtr_req_valid);
+
+  kn_arb_rr #(
+      .N(ENGINES)
+  ) u_meter_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (mtr_req_valid),
+      .advance    (meter_take),
+      .grant      (meter_grant),
+      .grant_index(meter_grant_index)
+  );
+
+  assign mtr_req_ready = meter_take ? meter_grant : {ENGINES{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid <= 1'b0;
+    end else if (meter_take) begin
+      request_valid <= 1'b1;
+    end else if (cl_mtr_ready) begin
+      request_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (meter_take) begin
+      request_thread <= {meter_grant_index, mtr_req_tid[meter_grant_index*2+:2]};
+      request_index  <= mtr_req_index[meter_grant_index*14+:14];
+      request_bytes  <= mtr_req_bytes[meter_grant_index*16+:16];
+      request_color  <= mtr_req_color[meter_grant_index*2+:2];
+      request_ts     <= mtr_req_ts[meter_grant_index*48+:48];
+    end
+  end
+
+  assign cl_mtr_valid  = request_valid;
+  assign cl_mtr_thread = request_thread;
+  assign cl_mtr_index  = request_index;
+  assign cl_mtr_bytes  = request_bytes;
+  assign cl_mtr_color  = request_color;
+  assign cl_mtr_ts     = request_ts;
+
+  // Load window answer, only the addressed engine answers
+  reg        answer_valid;
+  reg [31:0] answer_data;
+  reg [31:0] answer_mux;
+
+  always @(*) begin
+    answer_mux = 32'd0;
+    for (position = 0; position < ENGINES; position = position + 1) begin
+      answer_mux = answer_mux | (csr_rdata[position*32+:32] & {32{csr_rvalid[position]}});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_valid <= 1'b0;
+    end else begin
+      answer_valid <= |csr_rvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    answer_data <= answer_mux;
+  end
+
+  assign cl_csr_rvalid = answer_valid;
+  assign cl_csr_rdata  = answer_data;
+
+endmodule

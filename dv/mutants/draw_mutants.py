@@ -209,6 +209,7 @@ def main():
     parser.add_argument("--unit", required=True, help="unit folder under the RTL tree, e.g. fex")
     parser.add_argument("--count", type=int, required=True, help="number of lines to draw")
     parser.add_argument("--target", required=True, help="test target that must catch these faults")
+    parser.add_argument("--files", default="*.v", help="file name pattern inside the unit folder")
     parser.add_argument("--rtl-dir", default="rtl")
     parser.add_argument("--table", default=TABLE)
     args = parser.parse_args()
@@ -217,7 +218,7 @@ def main():
     taken = {(row["file"], row["line"]) for row in rows}
     unit_dir = os.path.join(args.rtl_dir, args.unit)
     files = sorted(
-        path for path in glob.glob(os.path.join(unit_dir, "**", "*.v"), recursive=True)
+        path for path in glob.glob(os.path.join(unit_dir, "**", args.files), recursive=True)
         if f"{os.sep}sim{os.sep}" not in path
     )
     print(f"draw: {len(files)} files under {unit_dir}")

@@ -124,7 +124,12 @@ backpressured when the inject queue is full and while MAC frames are being recei
 AXI4 DRAM master
 ~~~~~~~~~~~~~~~~
 
-Every transfer is one 64-byte beat (``axlen`` 0, ``axsize`` 6, ``axburst`` INCR) at a
+The master's signals are named ``m_axi_`` followed by the AXI4 name: ``awid``, ``awaddr``,
+``awlen``, ``awsize``, ``awburst``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``,
+``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``,
+``arlen``, ``arsize``, ``arburst``, ``arvalid``, ``arready``, ``rid``, ``rdata``, ``rresp``,
+``rlast``, ``rvalid`` and ``rready``. Other AXI4 signals are not present and take their
+defaults. Every transfer is one 64-byte beat (``axlen`` 0, ``axsize`` 6, ``axburst`` INCR) at a
 64-byte aligned address. Reads use ``arid`` equal to the read-slot index, up to 128
 outstanding, and their data may return in any order across IDs. Writes to one 64-byte
 line are issued in order with one AXI ID. Bucket-slot writes use byte strobes. Entry-line
@@ -134,7 +139,10 @@ described under Errors.
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
 
-The slave has a 20-bit byte address, 32-bit data and ``wstrb``. Registers are accessed
+The slave's signals are ``s_axil_awaddr``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``,
+``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``, ``araddr``, ``arvalid``, ``arready``,
+``rdata``, ``rresp``, ``rvalid`` and ``rready``, with the ``s_axil_`` prefix on each. There are
+no ``prot`` signals. The slave has a 20-bit byte address, 32-bit data and ``wstrb``. Registers are accessed
 as whole words and a write with ``wstrb`` other than all ones is answered with SLVERR
 and has no effect. The slave accepts one transaction at a time, and a read and a write
 that are presented in the same cycle are served write first. An access to an address
@@ -378,7 +386,7 @@ Each counter is 32 bits and wraps. Counter n is read at 0x01000 + 4n.
      - Punts dropped because the punt queue was full
    * - 18
      - ``OUT_DROPS``
-     - Packets whose outcome was a drop
+     - Packets that left no output (no result word, only drop destinations, or a malformed drop action), once per packet
    * - 19
      - ``THREAD_FAULTS``
      - Threads killed by the watchdog or a fault
@@ -620,7 +628,8 @@ Other values are integers.
      - Flow state (16 bytes)
 
 Fields that the packet does not have are zero. Words 16 to 31 are the flow's 64-byte
-entry line as described under Flow table. For status ``NOT_FOUND``, ``TABLE_FULL``,
+entry line as described under Flow table. Word 27 holds the last-seen stamp as it was
+before this packet's lookup, so firmware can see how long the flow was idle. For status ``NOT_FOUND``, ``TABLE_FULL``,
 ``LOOKUP_ERROR`` and ``NO_FLOW`` the key is the packet's own and words 26 to 31 are zero.
 
 .. list-table:: Bank at retire
@@ -718,7 +727,7 @@ reaches zero still sends the packet, and firmware is expected to check the TTL. 
 is edited from the original frame, never from the other output.
 
 Transmitted frames carry the ingress ``timestamp`` in ``tuser``, port 0 on the MAC stream,
-and the reason on the punt stream. A packet punted by the hardware (a fault or a
+and the ingress port and the reason on the punt stream. A packet punted by the hardware (a fault or a
 malformed action) is sent to the host unmodified.
 
 Flow state
@@ -851,6 +860,12 @@ A lookup first searches the chip, in this order: the line being retired in the s
 the fetch queue, the cache, and the newest write-buffer entry of the line. If none has the
 flow, it reads bucket ``hash & (2^BUCKET_LOG2 - 1)``, compares the eight signatures, and
 reads the entries of the matching valid slots in slot order until the full key matches.
+An entry that auto-insert created stays in the table whatever the packet's thread does
+afterwards, including when it is killed. After ``TABLE_FULL`` an ``insert`` retire tries
+the bucket again and leaves no entry if it is still full. After ``LOOKUP_ERROR`` every
+disposition acts as ``discard``, because the flow's entry may exist. A ``delete`` writes the
+slot's eight bytes as zero with byte strobes and leaves the entry line as it was.
+
 When ``CTRL.AUTO_INSERT`` is set and the packet is a TCP segment with SYN set and ACK clear,
 a flow that is not found is inserted in the lowest free slot of its bucket, with zero state,
 and the packet is dispatched with status ``NEW``. A bucket with no free slot gives

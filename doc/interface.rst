@@ -975,6 +975,15 @@ order between engines is round-robin and otherwise free.
 
 Configuring a meter sets ``Tc`` to ``CBS`` × 2^16, ``Te`` to ``EBS`` × 2^16 and ``last`` to
 zero. A command is ordered with the packet operations on the same meter by acceptance.
+``METER_OPS`` counts packet operations when their color is returned, and commands are not
+counted.
+
+The meter memory is not cleared by reset. A meter that was never configured or initialized
+gives a defined but arbitrary answer, usually red with an uncorrectable error logged, so you
+must configure every meter that firmware uses, or run table initialization, before
+metering. An uncorrectable error in a meter's state restarts it with full buckets and
+``last`` set to the operation's timestamp (zero for a read command). One operation that
+meets several errors on its row logs one event, the uncorrectable one if there is one.
 
 Errors
 ------

@@ -324,7 +324,7 @@ The reorder buffer accepts one record every cycle, so there is no ready signal.
      - Bank words 8 to 23 at retire (addresses, ports, VLAN, MACs)
    * - ``dsp_ord_hdr_info``
      - 32
-     - Bank word 5 at dispatch (protocol and header offsets) with word 0 bits 27:21 above it, from the context
+     - From the context: protocol (bits 7:0), L3 offset (15:8), L4 offset (23:16), and bank word 0 bits 27:21 at dispatch in bits 31:25 (key type, VLAN count, IPv4 options, fragment). Key type is 0 for non-first fragments.
    * - ``dsp_ord_punt_reason``
      - 8
      - For a hardware punt, the reason, and the packet is sent unmodified

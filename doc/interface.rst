@@ -723,12 +723,14 @@ checksum of zero over IPv4 stays zero. ICMP over IPv4 has no pseudo-header and i
 changed by address edits. Edits that do not apply to the packet (an address edit on a
 non-IP frame, a port edit on a packet without TCP or UDP, a VLAN pop without a tag, a TTL
 decrement of zero) are skipped, and the rest of the output is sent. A TTL decrement that
-reaches zero still sends the packet, and firmware is expected to check the TTL. Each output
+reaches zero still sends the packet, and firmware is expected to check the TTL. A UDP
+checksum that becomes zero through an edit is sent as 0xFFFF. A frame that a VLAN pop makes
+shorter than 60 bytes is sent without padding. Each output
 is edited from the original frame, never from the other output.
 
 Transmitted frames carry the ingress ``timestamp`` in ``tuser``, port 0 on the MAC stream,
 and the ingress port and the reason on the punt stream. A packet punted by the hardware (a fault or a
-malformed action) is sent to the host unmodified.
+malformed action) is sent to the host unmodified, and its result words are ignored.
 
 Flow state
 ----------

@@ -1,0 +1,237 @@
+Receive and parser test plan
+============================
+
+The front-end testbench runs ``kn_rx``, ``kn_pbuf`` and ``kn_fex`` together under
+Verilator, with assertions on. The testbench plays every unit around them: the MAC and the
+host inject source, the dispatcher (free contexts, reissues and the parser output), the
+transmit path (cell reads and frees), the reorder buffer (sequence number releases) and the
+register block (configuration wires and the microcode window). Every parsed packet is
+checked against a parser model written from the interface specification alone, so the
+expected values never come from the design.
+
+Running the tests
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``make test-parse-model``
+     - The parser model against hand-computed frames, an independent table CRC and the
+       expectations that the frame generator takes from scapy
+   * - ``make test-fe``
+     - The testbench cases below, one fresh model instance and reset per case
+   * - ``make fe-cases``
+     - Only the frame generator
+
+Both test targets accept ``RTL_DIR`` and build under ``build/fe``. The frame generator
+needs scapy, which Debian installs as ``python3-scapy`` for ``/usr/bin/python3``, and the
+makefile picks the first interpreter that can import it. You can run a single case with
+``build/fe/obj/Vkn_fe_tb --cases=build/fe/cases --only=NAME``. Each case prints its
+progress and its errors (input frame, field, expected and seen value), and the run ends
+with a ``N passed, N failed`` line.
+
+Test frames
+-----------
+
+``dv/tests/cases/fe/gen_fe_pcaps.py`` builds the frames with scapy at test time and writes
+one pcap with nanosecond stamps and one manifest per group into ``build/fe/cases``. The
+manifest gives the generator's own expectation for each frame (code, class, VLAN count,
+offsets, protocol and ports). The pcap stamps become the ingress timestamps, and MAC frames
+take port ``i mod 15``. Frames shorter than 60 bytes are padded with 0xA5, so the padding
+is never zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Frames
+   * - ``clean``
+     - IPv4 and IPv6 with TCP, UDP, ICMP and ICMPv6 (echo and others), a zero UDP checksum,
+       GRE, no next header, ARP, LLDP, MPLS, both directions of each flow, and a bad ICMPv4
+       checksum, which is not checked
+   * - ``vlan``
+     - 0, 1 and 2 tags with 802.1Q and 802.1ad, and three tags
+   * - ``ipv6ext``
+     - 0, 1 and 2 extension headers of each kind, a first fragment, a later fragment and
+       three headers
+   * - ``ipv4``
+     - 1, 2 and 10 option words, options behind two tags, first, middle and last fragments,
+       and a first fragment with a bad TCP checksum
+   * - ``malformed``
+     - Codes 3 to 18 that fit a 60-byte frame, with pairs of faults that test the order
+   * - ``checksum``
+     - Bad IPv4, TCP, UDP and ICMPv6 checksums, a checksum over 300 payload bytes, trailers
+       after the IP end in frames over 128 bytes, and TCP options past the window
+   * - ``padding``
+     - 60-byte frames whose IP length ends before the frame
+   * - ``short``
+     - Codes 1, 3, 9, 13 and 18 in frames shorter than 60 bytes
+   * - ``beyond``
+     - Extension, TCP, UDP and ICMPv6 headers that cross byte 128, and a TCP header that
+       ends at byte 126
+   * - ``order``
+     - An IPv6 frame with two extension headers followed by a short frame of the same flow
+   * - ``rate_tcp64``, ``rate_deep``
+     - 64-byte Ethernet, IPv4 and TCP, and 98-byte frames with two tags, IPv6, two extension
+       headers and TCP
+   * - ``mix``
+     - 600 frames drawn with a fixed seed from the groups above
+
+Parser model
+------------
+
+``dv/model/kn_parse_model.h`` gives ``parse_frame``, which takes the frame bytes, the port,
+the timestamp and the configuration (hash seed and malformed actions) and returns bank words
+0 to 15, the malformed code, the class, the key with its direction bit and the CRC-64 flow
+hash. The hash is a bitwise CRC, and the model test compares it with a table CRC and with the
+CRC-64/ECMA-182 check value. The model reads the whole frame, so the L4 checksum covers every
+byte of the L3 payload, however long the frame is.
+
+The model returns a care mask with each word. Where the specification leaves a field open,
+the mask clears it and the field is not compared:
+
+* For a packet whose parse stopped at a malformed header, only the status, code, port,
+  reissue bit, length and timestamp are compared, and the class when the action dispatches
+  the packet. Every field and the key are compared for ``L4_CSUM``, because the whole header
+  chain was parsed.
+* The key, hash, key type and direction bit are not compared for non-first fragments, for
+  malformed packets whose action is not 0, or for frames without an IP header.
+* The L3 offset is not compared for frames without an IP header, the L4 offset not for
+  packets without TCP, UDP or ICMP, and the destination port of word 6 not for ICMP echo.
+
+The model follows these readings of the specification:
+
+* Checks within one header run in the order of their codes, truncation before the window
+  check, and a check whose bytes lie past byte 128 is never made. A UDP header that
+  crosses byte 128 is therefore ``BEYOND_WINDOW``, not ``UDP_LEN``.
+* Only the fixed part of a header must fit in the window (TCP 20 bytes, UDP and ICMP 8
+  bytes, and the whole of each extension header).
+* A third VLAN TPID gives ``VLAN_DEPTH`` before the third tag is read.
+* An IPv6 packet is fragmented when it has a Fragment header with M set or a non-zero
+  offset, and it is a non-first fragment when the offset is non-zero.
+* ``BUFFER_ERROR`` replaces every other code.
+
+Testbench
+---------
+
+The C++ bench (``dv/fe/kn_fe_bench.cpp``) drives the wrapper ``kn_fe_tb`` one clock at a
+time. It computes each frame's fate when its last beat is taken: receive disabled at the
+first beat, MAC error, runt, oversize and, in the capacity cases only, no free cell or no
+sequence number. Good frames take the next sequence number in the order of their last
+beats across both sources. The bench then checks the following for every packet:
+
+* New packets leave the parser in sequence order, with a context that the parser holds.
+* The descriptor carries the sequence number, length, port (15 for injected frames),
+  timestamp, host flag and the frame's one's-complement sum.
+* Words 0 to 15, the key and the hash equal the model's under its care mask.
+* Every cell read back through the transmit port equals the frame, and the uncorrectable
+  flags are set only where the case planted a double-bit error.
+* The counter events of the three units equal the counts of the bench.
+* ``s_mac_tready`` is low in reset and initialization and high in every later cycle.
+* After a drained case, ``pbuf_free_count`` is 2,048.
+
+A cycle watchdog stops a case that runs past 2,000,000 cycles, and a drain that does not
+finish in 400,000 cycles lists the packets that never came out. The MAC paces frames at
+line rate, (length + 24) × 8 bits at 100 Gb/s, so a 60-byte frame takes 3.86 cycles.
+
+Cases
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Case
+     - What it checks
+     - Status
+   * - ``clean_traffic``
+     - Clean, VLAN, extension, option and padding groups at line rate, 70% output ready
+     - Pass
+   * - ``malformed_codes``
+     - Malformed, checksum and beyond groups, default actions
+     - Fails, see below
+   * - ``malformed_actions``
+     - The same with random actions and a non-zero seed
+     - Fails, see below
+   * - ``short_frames``
+     - Codes 1, 3, 9, 13 and 18 with ``MIN_FRAME`` 1
+     - Pass
+   * - ``random_mix_with_inject``
+     - 600 mixed frames, one in eight injected, random actions, 80% output ready
+     - Fails, see below
+   * - ``flow_order``
+     - Deep and short frames of one flow back to back and at line rate
+     - Pass
+   * - ``frame_sizes_line_rate``
+     - 60, 64, 65, 128, 129 and 9,000-byte frames at line rate, alone and mixed, no drop
+     - Pass
+   * - ``one_write_per_cell``
+     - 400 frames of 65 and 129 bytes at line rate while transmit reads are issued every
+       cycle. Reads may stall at most once per cell written.
+     - Pass (600 stalls for 600 cells)
+   * - ``drop_reasons``
+     - MAC error, runt, oversize and disabled drops with both sources, the precedence of
+       the reasons, and ``MIN_FRAME`` and ``MAX_FRAME`` at their edges
+     - Pass
+   * - ``no_free_cell_and_leak``
+     - Frees withheld: exactly 2,048 one-cell frames are taken and the rest dropped as
+       ``NO_CELL``. After 300 frames of mixed sizes and drops, the fill is repeated.
+     - Pass
+   * - ``no_sequence_number``
+     - Releases withheld: exactly 512 frames are taken and the rest dropped as ``NO_CELL``
+     - Pass
+   * - ``ecc_correct_detect``
+     - Single-bit errors in the buffer RAM model are corrected on transmit and reissue
+       reads. Double-bit errors set the flag of their half and give a reissue
+       ``BUFFER_ERROR``. Every error event names a corrupted row, and the counters follow
+       the events.
+     - Pass
+   * - ``reissue``
+     - Reissues with their own contexts while new frames arrive, with word 0 bit 28 set
+     - Pass
+   * - ``receive_disabled``
+     - The enable seen at the first beat decides, in both directions, and a whole group
+       is dropped while disabled
+     - Pass
+   * - ``reset_mid_frame``
+     - Reset while parsed packets wait at a 20% ready output and a 9,000-byte frame is
+       arriving, then clean and malformed traffic
+     - Pass
+   * - ``first_cycle_after_init``
+     - The microcode is loaded during initialization and a frame is presented in the first
+       cycle after ``rx_init_done``
+     - Pass
+   * - ``inject_source``
+     - MAC and injected frames back to back at once
+     - Pass
+   * - ``context_wait``
+     - Contexts withheld for 18 cycles in every 78 at line rate, no drop
+     - Pass
+   * - ``parser_rate_tcp64``
+     - 64-byte TCP frames every 3 cycles: at most 3.0 cycles per packet, no growth in
+       latency
+     - Pass (3.00)
+   * - ``parser_rate_deepest``
+     - 98-byte deepest frames at their line rate of 5.61 cycles
+     - Pass (5.63 measured at a 5.61 pace)
+
+Known failures
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Input
+     - Expected
+     - Seen
+   * - ``beyond_udp``: two tags, IPv6, a 64-byte Hop-by-Hop header and UDP at byte 126,
+       so the UDP length field is past the window
+     - ``BEYOND_WINDOW`` (20)
+     - ``UDP_LEN`` (17), from a length read as zero
+   * - ``trailer_v4_tcp_bad_sum``, ``trailer_v6_udp_bad_sum``: frames of 220 and 200 bytes
+       with bytes after the IP end and a bad L4 checksum
+     - ``L4_CSUM`` (19) and class 9
+     - Code 0, because the parser skips the L4 checksum of such frames

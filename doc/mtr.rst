@@ -1,0 +1,320 @@
+Meter unit
+==========
+
+``kn_mtr`` holds the 16,384 single-rate three-color meters (RFC 2697) and applies the token
+arithmetic of the specification (Interface specification, section "Meters") exactly. Every
+meter is one row of a one-port SECDED-protected memory. Each operation reads its row,
+computes the refill, the color and the charge, and writes the whole row back, all in one
+fixed-length pipeline. Meter requests from the cluster, configuration commands from
+``kn_csr`` and table initialization share that pipeline, so every operation on a meter
+takes effect in the order in which the unit accepted it.
+
+The pipeline accepts one operation every second cycle, because each operation needs one
+read and one write of the single RAM port. The result comes 11 cycles after acceptance.
+Operations on the same meter may follow each other at the full rate, and each sees the
+result of the one before it through the bypass described below.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronized reset, active low
+   * - ``cl_mtr_valid``, ``cl_mtr_ready``
+     - in, out
+     - 1
+     - Meter request from the cluster's arbiter
+   * - ``cl_mtr_thread``, ``cl_mtr_index``
+     - in
+     - 6, 14
+     - Requesting thread and meter
+   * - ``cl_mtr_bytes``, ``cl_mtr_color``, ``cl_mtr_ts``
+     - in
+     - 16, 2, 48
+     - Byte count, pre-color (3 counts as red), ingress timestamp in ns
+   * - ``mtr_cl_valid``, ``mtr_cl_thread``, ``mtr_cl_color``
+     - out
+     - 1, 6, 2
+     - Result (0 green, 1 yellow, 2 red), without backpressure
+   * - ``csr_mtr_valid``, ``csr_mtr_ready``
+     - in, out
+     - 1
+     - Configuration command
+   * - ``csr_mtr_write``, ``csr_mtr_index``
+     - in
+     - 1, 14
+     - 1 configures the meter, 0 reads it
+   * - ``csr_mtr_cir``, ``csr_mtr_cbs``, ``csr_mtr_ebs``, ``csr_mtr_aware``
+     - in
+     - 24, 24, 24, 1
+     - New configuration, used by a configure command only
+   * - ``mtr_csr_rvalid``
+     - out
+     - 1
+     - Answer to a command, one for every read and every configure
+   * - ``mtr_csr_tc``, ``mtr_csr_te``, ``mtr_csr_last``
+     - out
+     - 40, 40, 48
+     - Tokens and last update of the meter after the command, valid with ``mtr_csr_rvalid``
+   * - ``mtr_init_start``
+     - in
+     - 1
+     - One-cycle pulse that starts table initialization
+   * - ``mtr_init_busy``
+     - out
+     - 1
+     - High from the cycle after the pulse until the last row is written
+   * - ``mtr_err_valid``, ``mtr_err_code``
+     - out
+     - 1, 5
+     - Memory error event, ``KN_EV_ECC_CORR`` or ``KN_EV_ECC_UNCORR``
+   * - ``mtr_err_row``, ``mtr_err_syndrome``
+     - out
+     - 14, 8
+     - Meter index and the syndrome of the reported codeword
+   * - ``mtr_cnt_ops``, ``mtr_cnt_corrected``, ``mtr_cnt_uncorrected``
+     - out
+     - 1 each
+     - One-cycle pulses for ``METER_OPS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``
+
+``csr_mtr_ready`` and ``cl_mtr_ready`` are low while ``rst_n`` is low and in the first cycle
+after it rises. Every output is a register except the two ready signals and
+``mtr_init_busy``, which are decoded from registers and, for ``cl_mtr_ready``, from
+``csr_mtr_valid``.
+
+Accepting operations
+--------------------
+
+An operation is accepted in a cycle when no operation was accepted in the previous cycle
+and no write is due in the next cycle. In a stream without idle cycles the reads and the
+writes fall on alternating cycles, so the unit then accepts exactly every second cycle.
+After an idle gap of odd length, one acceptance can be pushed back by a cycle.
+
+Table initialization has priority, then a configuration command, then a cluster request.
+``cl_mtr_ready`` is therefore low while ``csr_mtr_valid`` is high. Both readies stay low while
+``mtr_init_busy`` is high.
+
+A meter request is counted on ``mtr_cnt_ops`` when its result is sent. Commands and
+initialization are not counted.
+
+Pipeline and latency
+--------------------
+
+The operation accepted in cycle ``c`` is in stage ``k`` in cycle ``c + k``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Read the row. Pick up the newest configuration of an older operation on the same row.
+   * - 2
+     - Check and correct the four codewords.
+   * - 3, 4
+     - Select the configuration and last update, apply a command or a memory error, and compute
+       ``t - last`` in two 24-bit halves. Produce ``dt``, the new ``last`` and the newer flag.
+   * - 5 to 7
+     - Multiply ``dt`` by CIR: four 8 x 24 partial products, two pair sums, the full 56-bit
+       product.
+   * - 8
+     - Clamp the refill and precompute the terms that involve only the configuration and the
+       byte count.
+   * - 9, 10
+     - Select the tokens, refill both buckets, choose the color and charge the bucket.
+   * - 11
+     - Send the result or the command answer. Encode the new row.
+   * - 12
+     - Write the row.
+
+The result latency is 11 cycles from acceptance for every operation. The cluster sees
+``mtr_cl_valid`` 11 cycles after the cycle in which ``cl_mtr_valid`` and ``cl_mtr_ready``
+were both high, and ``kn_csr`` sees ``mtr_csr_rvalid`` at the same distance from its command.
+
+No stage holds more than one wide carry chain. The 32 x 24 multiply is split over three
+stages, and the refill is clamped to 2^41 - 1 tokens before the bucket stages. The clamp never
+changes a result, because a refill of that size fills both buckets from empty. The bucket
+stages then need one 42-bit sum in stage 9 and 26-bit compares in stage 10, because CBS, EBS
+and the byte count have no fractional bits.
+
+Bypass
+------
+
+The row of an operation is read 11 cycles before it is written, so up to five older
+operations on the same row can still be in flight when a new operation reads it. The unit
+never stalls for this. Each operation instead collects the results of the older operations
+on its row while it moves down the pipeline:
+
+* the configuration and last update are final in stage 5. In stage 1 the operation takes
+  them from the youngest matching operation in stages 5 to 11, in stage 2 from a match in
+  stage 5, and in stage 3 from a match in stage 5 directly, in place of the row read;
+* the tokens are final in stage 11. In stages 1 to 8 the operation takes them from a match
+  in stage 11, and in stage 9 it uses a match in stage 11 directly.
+
+Because every older operation passes through stages 5 and 11 in order, the last value taken
+is always that of the youngest older operation, which is what the row would hold had the
+operations run one at a time. When no older operation matches, the row read is used. Two
+operations on the same meter therefore behave exactly as if the second started after the
+first had written its row, at any spacing.
+
+Row layout
+----------
+
+A row holds four 72-bit codewords, each stored as ``{check[7:0], data[63:0]}`` with the
+Hsiao code of the common SECDED modules. Word ``w`` occupies row bits ``72w + 71`` to ``72w``.
+The configuration and the state sit in separate codewords, so an error in one does not
+touch the other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Data bits
+     - Field
+   * - 0
+     - 23:0, 47:24, 63:48
+     - CIR, CBS, EBS bits 15:0
+   * - 1
+     - 7:0, 8, 9, 63:10
+     - EBS bits 23:16, color-aware, lost configuration, zero
+   * - 2
+     - 39:0, 63:40
+     - Tc, ``last`` bits 23:0
+   * - 3
+     - 39:0, 63:40
+     - Te, ``last`` bits 47:24
+
+The RAM instance is ``u_rows`` (a ``kn_ram_sp`` of 16,384 x 288 bits). Synthesis maps it to
+an 8 x 8 grid of fakeram7_2048x39 macros. A testbench can reach the rows through
+``KnRamBackdoor`` with the scope ``<top>.u_rows``.
+
+Configuration and reads
+-----------------------
+
+A configure command writes CIR, CBS, EBS and the color mode, clears the lost flag, sets
+``Tc = CBS × 2^16``, ``Te = EBS × 2^16`` and ``last = 0``, and answers with these values. A
+read command returns the tokens and ``last`` as the meter holds them after every operation
+accepted before it, and writes the row back unchanged. Neither command refills or charges
+the meter.
+
+Table initialization
+--------------------
+
+A pulse on ``mtr_init_start`` walks the rows from 0 to 16,383 through the pipeline, one
+every second cycle, and gives each meter the reset configuration: CIR, CBS and EBS of zero,
+color-blind, ``Tc = Te = 0`` and ``last = 0``. It takes about 32,780 cycles. ``mtr_init_busy`` stays
+high until the last row has been written, and requests and commands wait for it. Operations
+accepted before the pulse complete normally. A pulse while initialization runs starts it
+again from row 0. A meter in the reset configuration returns red for every request with a
+nonzero byte count.
+
+The unit does not initialize the memory after reset, because software configures every
+meter it uses or runs table initialization. An unconfigured row holds whatever the memory
+held. It is checked like any other row, so a request or a read always gives a defined
+answer, never an unknown value:
+
+* in most rows one of the configuration words fails the check, the meter returns red and
+  an uncorrectable error is logged, as described below;
+* otherwise the meter runs with whatever configuration and tokens the row decodes to.
+
+In Verilator builds the memory starts from random values. In a four-state simulator the
+memory models start at X, so you must run table initialization or configure a meter before
+you meter with it.
+
+Memory errors
+-------------
+
+Only meter requests and read commands check the row they read, and only when the row read
+is used, that is when no older operation on the same row is still in flight. Configure
+commands and initialization overwrite the whole row and ignore what they read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Behavior
+   * - Correctable, in any word
+     - The data is corrected. The operation writes the corrected row back as its own write,
+       so no separate rewrite is queued.
+   * - Uncorrectable, in word 2 or 3
+     - The meter restarts with full buckets (``Tc = CBS × 2^16``, ``Te = EBS × 2^16``) and
+       ``last`` set to the request's timestamp, then the request is applied. A read command
+       restarts the meter with ``last = 0``.
+   * - Uncorrectable, in word 0 or 1
+     - The configuration is replaced by zeros with the lost flag set, and the state restarts
+       as above. The meter returns red, without charging, until it is configured again.
+
+An operation that sees errors logs one event on ``mtr_err_*`` four cycles after acceptance
+(``KN_EV_ECC_UNCORR`` when any word is uncorrectable, else ``KN_EV_ECC_CORR``), with the
+syndrome of the lowest word of that kind. ``mtr_cnt_corrected`` and ``mtr_cnt_uncorrected``
+pulse in the same cycle, both of them when the row has both kinds of error.
+
+Reset
+-----
+
+A reset ends every operation in flight without an answer. An operation whose write had not
+happened leaves its row as it was, because every write is a whole row in one cycle. The
+memory keeps its contents through reset.
+
+Verification
+------------
+
+``dv/sva/kn_mtr_chk.sv`` is bound to every instance and checks that requesters hold their
+transfers, that no two operations are accepted in consecutive cycles, that nothing is taken
+during initialization, that every request and command is answered once, in order and after
+exactly 11 cycles, and that events and counters agree.
+
+``make test-mtr-smoke`` runs a short self-checking test against a reference srTCM model
+written from the specification. It covers reset and a command in the first cycle after it,
+a read of a never-written meter, table initialization, configure and read commands,
+random traffic on 51 meters, the same meter at every spacing from 2 to 16 cycles,
+timestamps that go back, long idle times, commands mixed into traffic, correctable and
+uncorrectable errors in every word through the RAM backdoor, and a reset under traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+   * - Issue rate with a request offered every cycle
+     - 0.500 operations per cycle
+   * - Result latency
+     - 11 cycles for every operation, so 11.0 on average
+   * - Table initialization
+     - 32,780 cycles from the pulse to ``mtr_init_busy`` low
+
+Synthesis
+---------
+
+``make synth-mtr`` synthesizes ``kn_mtr`` alone in the reference flow with the configuration
+in ``syn/mtr`` and then times the netlist at the slow corner with ideal clocks. The build goes
+to ``build/mtr/syn``. Placement has not been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Standard cells and macros
+     - 23,079 instances, 64 of them fakeram7_2048x39
+   * - Worst path into a flop
+     - +370 ps slack (stage 5 partial product, then the stage 9 refill sum)
+   * - Worst path from a row read
+     - +543 ps slack (macro output through the SECDED check)
+   * - Worst path to an output port
+     - +608 ps slack (``cl_mtr_ready``)
+   * - Worst path into a macro pin
+     - -1,351 ps slack
+
+The macro input pins fail only because the netlist drives the shared address, enable and
+write-enable nets of the 64 macros from single gates, which placement buffers. Every such
+net starts at a flop (``ram_addr_q``, ``stage_valid``, ``write_row_q``) with at most two gates
+after it, so you should rerun the numbers after placement before you rely on them.

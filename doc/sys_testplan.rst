@@ -1,0 +1,278 @@
+System test plan
+================
+
+The system testbench runs the whole block (``kn_top``) on Verilator against models of the
+MAC, the host and the flow-table DRAM, and compares every output with a transaction-level
+reference model. The reference model and the tests are written from the interface
+specification alone. Where the two disagree, the specification decides which one is fixed.
+
+Harness
+-------
+
+Each case resets the block, brings it up the way software would, sends the frames of one pcap
+on the MAC receive stream (and, in one case, on the inject stream), and waits until every
+predicted output has been seen. The block is then left to drain, and its counters, its
+flow table in DRAM and its meters are read back and compared with the model.
+
+.. list-table:: Harness parts
+   :header-rows: 1
+
+   * - Part
+     - File
+     - What it does
+   * - MAC model
+     - ``dv/sys/kn_sys_models.cpp``
+     - Sends frames at a set fraction of 100 Gb/s (FCS, preamble and gap counted, so 60-byte
+       frames at full load are 148.8 Mpps) with the first-beat time in ``tuser``. It flags any
+       cycle in which receive is backpressured after initialization. It receives the transmit
+       stream with random or burst backpressure, checks ``tkeep``, ``tuser`` and the hold rule,
+       and writes the frames to ``build/sys/run/<case>.mac.pcap``.
+   * - Host model
+     - ``dv/sys/kn_sys_models.cpp``
+     - Injects frames, and receives the punt stream with backpressure into ``<case>.host.pcap``.
+   * - DRAM model
+     - ``dv/sys/kn_sys_models.cpp``
+     - AXI4 slave over a sparse byte-addressed memory. Reads take their data when they are
+       accepted and return after 173 cycles plus an optional random jitter, in any order across
+       IDs. Write responses are independent of reads, so a read can return after later writes.
+       Every channel can stall at random. SLVERR and DECERR are returned by 64-byte line or
+       at a rate. It checks single 64-byte INCR beats, aligned addresses, at most 128 reads
+       outstanding, no ARID reused while outstanding, one AWID per line in flight and full
+       strobes on entry lines.
+   * - AXI4-Lite driver and bring-up
+     - ``dv/sys/kn_bringup.cpp``
+     - Reads ``ID``, waits for ``STATUS.INIT_DONE``, loads the microcode of ``kn_ucode.h``,
+       the imem and dmem images through the broadcast windows and the dispatch table of the
+       firmware build, sets the table registers, runs table initialization for tables of up to
+       4,096 buckets, configures the meters, clears ``QUARANTINE`` and sets ``CTRL``.
+   * - Reference model
+     - ``dv/model/kn_ref_model.cpp``
+     - Described below.
+   * - Scoreboard
+     - ``dv/sys/kn_scoreboard.cpp``
+     - Compares the two output streams with the model, frame by frame and in order, and checks
+       the counters and ``STATUS.DRAINED`` at the end.
+   * - Traffic
+     - ``dv/tests/cases/sys/gen_sys_traffic.py``
+     - Builds the pcaps with scapy into ``build/sys/cases``.
+
+Reference model
+---------------
+
+The model takes each frame in the order in which sequence numbers are given. It applies the
+receive drops, runs the parser model for bank words 0 to 15, looks the flow up in its own copy
+of the flow table, laid out in bytes exactly as the bucket and entry lines are in DRAM, and
+fills words 16 to 31 from the entry line. It then runs the application C, built natively,
+on that bank. The result words go through the editor model to give the output frames, and the
+``done`` operand is applied to the table: insert in the lowest free slot, delete, write,
+relearn, or the aging class and stamp alone. Meter calls run on the srTCM model with the
+packet's ingress timestamp, in model order.
+
+The model keeps three invariants and checks them again over its own records at the end of
+every case:
+
+* each packet has one sequence number and exactly one outcome (receive drop, malformed drop,
+  hardware punt, or zero to two outputs from firmware);
+* each packet of a flow sees the version of the flow's line that the previous packet left;
+* meter tokens stay within their burst sizes, and the block's token counts, read back through
+  the meter window, equal the model's exactly.
+
+Where the specification leaves an outcome open, the model says so instead of guessing:
+
+.. list-table:: Outcomes the model leaves open
+   :header-rows: 1
+
+   * - Situation
+     - Handling
+   * - A meter used by more than one flow, including meter 0 of ``NO_FLOW`` packets
+     - The order of operations is free, so the scoreboard accepts the output of any color and
+       the token counts and state of that meter are not compared.
+   * - Two keys with equal hash bits 40:0 (``ALIAS``)
+     - The packet is marked undecidable and the case fails. The traffic has none.
+   * - A failing DRAM read on a flow that may be cached
+     - Marked undecidable. The error cases fail only lines of flows that are not in the table.
+   * - An ``insert`` disposition after ``TABLE_FULL`` or ``LOOKUP_ERROR``
+     - Marked undecidable. The applications never do this.
+   * - Entry lines in DRAM at the end
+     - The cache is write-back, so the state, stamp and aging class may be any version the flow
+       has held. The key and valid bit must be exact, and so must every bucket slot.
+   * - ``OUT_DROPS``
+     - Counted once for each packet that leaves no output on either stream.
+   * - Punts missing from the host stream
+     - Accepted only when ``PUNT_DROPS`` counts exactly as many.
+   * - Order between the MAC and host streams
+     - Not checked. The punt queue sits between the order restorer and the host port, so the
+       two ports do not show release order. Each stream is checked in sequence order.
+   * - The port field of ``tuser`` on the punt stream
+     - Not checked.
+
+The model is built with the native firmware objects and these libraries: the parser model,
+the meter model, the editor model, and the native shim and image loader of the instruction-set
+simulator.
+
+Cases
+-----
+
+``make test-sys`` runs these cases. Each one passes only if every output matches, no output is
+missing or extra, the counters agree, ``STATUS.DRAINED`` is set, no port breaks its protocol,
+the flow table in DRAM agrees, and the meters read back exactly.
+
+.. list-table:: System cases
+   :header-rows: 1
+
+   * - Case
+     - Firmware
+     - Traffic and conditions
+     - Checks in particular
+   * - ``fwd_clean``
+     - ipv4_fwd
+     - 300 frames at 60% load: routed, unrouted and expiring IPv4, VLAN-tagged, IPv6, ARP, 60 to
+       4,054 bytes
+     - MAC rewrite, TTL decrement and checksum update, punt reasons 1 and 2
+   * - ``fwd_backpressure``
+     - ipv4_fwd
+     - As above, with 30% transmit and punt backpressure in bursts of 20, and DRAM jitter and
+       stalls
+     - Order and hold rules under backpressure
+   * - ``srtcm_clean``
+     - srtcm
+     - 480 frames on 32 IPv4 and IPv6 flows at 40% load, color-blind meters
+     - Colors, DSCP remark, exact tokens
+   * - ``srtcm_aware``
+     - srtcm
+     - Same frames, color-aware meters with a small CBS
+     - Pre-colors from DSCP
+   * - ``fw_tcp``
+     - firewall
+     - 12 interleaved TCP sessions (translated, inside to inside, FIN and RST endings), a refused
+       outside SYN, stray data, a repeated SYN, and UDP, ICMP, IPv6 and ARP
+     - Auto-insert, delete, NAT rewrite, flow order
+   * - ``fw_tcp_backpressure``
+     - firewall
+     - As above with 50% transmit backpressure in bursts of 50 and DRAM stalls
+     - Two outputs and writes under backpressure
+   * - ``fw_lookup_error``
+     - firewall
+     - Bucket reads of two flows that are not in the table return SLVERR
+     - ``LOOKUP_ERROR`` status, punt reason 3, ``AXI_ERRORS``
+   * - ``fw_inject``
+     - firewall
+     - Every third frame comes from the host, with a 200-cycle gap after it
+     - Inject path, host port 15, ``INJECT_FRAMES``
+   * - ``watchdog_fwd``
+     - ipv4_fwd
+     - ``WATCHDOG`` of 1
+     - Every packet punted unmodified with reason 0x81, ``THREAD_FAULTS``
+   * - ``malformed``
+     - ipv4_fwd
+     - Malformed headers, bad IPv4 and L4 checksums, truncated frames, a runt and an oversize
+       frame, between clean frames, with drop, punt and no-flow actions set for some codes
+     - Malformed actions, punt reason 0xC0 + code, receive drop counters
+   * - ``table_full``
+     - firewall
+     - One bucket, ten SYNs, then data, an RST and a new SYN
+     - ``TABLE_FULL`` twice, the freed slot reused
+   * - ``target_c_hits``, ``target_c_mixed``
+     - firewall
+     - 64-byte frames at 80% load, all hits after a warm-up, or hits behind new flows
+     - Target (c)
+   * - ``target_b``
+     - firewall
+     - 4,000 64-byte frames, each of a flow preloaded into DRAM and never cached
+     - Target (b)
+   * - ``reset_mid_traffic``
+     - ipv4_fwd
+     - Reset 600 cycles into traffic at 80% load, an ID read in the first cycle after reset
+       ends, then ``fwd_clean`` in full on the same block
+     - Ports quiet in reset, ``RX_ENABLE`` clear and ``QUARANTINE`` all ones after it
+
+Targets
+-------
+
+The targets are measured by the cases below. ``make test-sys`` runs (b) and (c), and
+``make test-sys-targets`` runs (a), (b) and (c) with 210,000 frames for (a).
+
+.. list-table:: Target measurements
+   :header-rows: 1
+
+   * - Target
+     - Traffic
+     - Measurement and pass rule
+   * - (a) 148.8 Mpps, 95% hits
+     - 10,000 firewall TCP flows between inside hosts, each a SYN and then 20 ACKs of 64 bytes.
+       At most 1,024 flows are open at once and are visited in a shuffled round, so a flow's
+       packets are about 1,024 frames apart. The 10,000 SYNs are the warm-up, and the 200,000
+       ACKs are measured.
+     - Output rate over the middle 90% of MAC frames at least 148.8 Mpps, and
+       ``CACHE_HITS / (CACHE_HITS + CACHE_MISSES)`` over the run at least 0.95
+   * - (b) 75 Mpps, all misses
+     - 4,000 ACKs of 64 bytes, each of its own established flow written into DRAM before
+       traffic, at full load
+     - Output rate at least 75 Mpps with no frame lost
+   * - (c) 700 cycles
+     - 256 flows of 16 ACKs after their SYNs, or 512 flows of 8 ACKs with new flows opening
+       throughout, at 80% load
+     - Largest first-beat to first-beat latency of a packet whose lookup hit, at most 700
+       cycles
+
+Self-test
+---------
+
+``make test-sysmodel`` checks the harness without the block. It runs in under a second and
+needs no RTL.
+
+.. list-table:: Self-test groups
+   :header-rows: 1
+
+   * - Group
+     - Checks
+   * - Streams
+     - Beats and ``tkeep`` of 130- and 64-byte frames, reassembly under backpressure, ``tuser``
+       time, a gap in ``tkeep`` flagged
+   * - DRAM model
+     - 128 reads outstanding and returned out of order with the written data, latency, byte
+       strobes, read data fixed at acceptance, a write completing before an older read,
+       SLVERR and DECERR by address and at a rate, and each protocol check made to fire
+   * - srTCM
+     - Six 1,000-byte packets on one meter (1 Gb/s, CBS 1,500, EBS 3,000) give green, three
+       yellow, red and green after 125 us, with the token counts and state counters worked out
+       by hand
+   * - ipv4_fwd
+     - Every IPv4 packet of ``fwd_clean`` against the route table typed in again, with the
+       header checksum recomputed
+   * - Firewall
+     - Translated port and address of every outgoing SYN worked out by hand, with both
+       checksums recomputed. The one-bucket case counted by hand (two ``TABLE_FULL``, nine
+       inserts, one delete, 19 outputs), and a flipped state bit in DRAM found.
+   * - Errors
+     - Two lookup errors punted with reason 3, every packet killed at ``WATCHDOG`` 1
+   * - Scoreboard
+     - Clean outputs pass, and a changed byte and a missing frame each fail
+   * - Flow state
+     - Status, key and state words of every TCP and UDP packet agree with the engine
+       verifier's flow table (``dv/iss``), which keeps flows in a map instead of DRAM lines
+   * - Invariants
+     - The model's invariants on every case, and no undecidable packet
+
+It also compiles the testbench against a shell with the ports of ``kn_top``, so the testbench
+keeps building before the top level exists.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Status
+   * - ``test-sysmodel``
+     - Passes, 408 checks.
+   * - ``test-sys``
+     - Fails, because ``rtl/kn_top.v`` and ``rtl/kn_top.f`` do not exist yet. No case has run
+       on the block.
+   * - ``test-sys-targets``
+     - Fails for the same reason. Targets (a), (b) and (c) have not been measured.
+
+Not covered yet: injected ECC, parity and DRAM write errors with target (d), aging, the
+redirect entries (not built), reset of the block during table initialization, and
+commit-trace comparison against the instruction-set simulator at the top level.

@@ -96,7 +96,9 @@ All four streams carry whole frames without the FCS. Byte 0 of a frame is in
 ``tdata[7:0]`` of its first beat, and every beat but the last has all 64 ``tkeep`` bits
 set. The last beat has ``tlast`` set and a contiguous run of low ``tkeep`` bits. ``tuser``
 is 64 bits wide and is valid on every beat. The block samples it on the last beat of a
-received frame and drives the same value on every beat of a transmitted frame.
+received frame and drives the same value on every beat of a transmitted frame, except that
+the ``error`` bit of an aborted frame is set on its last beat only, because the error is
+found while the frame is already being sent.
 
 .. list-table:: tuser fields
    :header-rows: 1

@@ -148,7 +148,10 @@ no ``prot`` signals. The slave has a 20-bit byte address, 32-bit data and ``wstr
 as whole words and a write with ``wstrb`` other than all ones is answered with SLVERR
 and has no effect. The slave accepts one transaction at a time, and a read and a write
 that are presented in the same cycle are served write first. An access to an address
-that is not in the map returns SLVERR, and a read of it returns zero.
+that is not in the map returns SLVERR, and a read of it returns zero. The two low address
+bits are ignored. A write to a read-only register is ignored and answered OKAY, and a read
+of a write-only register or a broadcast window returns zero with OKAY. An access that the
+unit behind it does not answer within 1,024 cycles is answered SLVERR.
 
 Register map
 ------------
@@ -241,6 +244,11 @@ Register map
      - RW
      - 0
      - Two bits per malformed code: codes 0 to 15 in ``_LO``, 16 to 31 in ``_HI``
+   * - 0x000C8
+     - ``HOST_QUEUE``
+     - RO
+     - 0
+     - Bits 7:0 beats in the punt queue, bits 15:8 beats in the inject queue
    * - 0x00100 to 0x00128
      - ``MTR_*``
      - RW
@@ -291,13 +299,13 @@ Register map
      - 8 KB per engine. Writes return SLVERR unless the engine is quarantined.
    * - 0x40000 to 0x41FFF
      - imem broadcast
-     - Write only. Writes every quarantined engine and returns SLVERR if any engine is in service.
+     - Write only. Writes every engine, and returns SLVERR without writing if any engine is in service.
    * - 0x80000 + 0x2000e + 0x800t
      - dmem of thread t of engine e
      - 2 KB per thread. Writes return SLVERR unless the engine is quarantined.
    * - 0xA0000 to 0xA07FF
      - dmem broadcast
-     - Write only. Writes the same offset in every thread of every quarantined engine.
+     - Write only. Writes the same offset in every thread of every engine, and returns SLVERR without writing if any engine is in service.
 
 Reads of imem and dmem through the windows return the stored word and are allowed at any
 time. An imem read does not check parity.

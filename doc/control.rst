@@ -502,5 +502,9 @@ checkers enabled. It covers an access in the first cycle after reset, every rese
 the stored bits of every read-write register, every SLVERR case above, the write-first
 rule, the counters, table initialization, every window, the bus timeout, the meter
 commands, quarantine by parity, the cause bits, and the log with a burst and an overflow.
-``make test-regs-header`` checks every value of the C register header against the RTL.
-``kn_hif`` is covered by its checker and by the system tests.
+``make test-hif-smoke`` sends punted frames of 60 to 9,100 bytes against a host that is
+always ready, slow or mostly stalled, and injected frames under receive backpressure. A
+model of the admission rule decides which frames must arrive, and every arriving beat,
+the drop and frame counts, and the inject port are checked. ``make test-regs-header``
+checks every value of the C register header against the RTL, and it fails on any name
+that is missing on one side.

@@ -1,0 +1,8 @@
+-F ../common/common.f
++incdir+../include
++incdir+.
+kn_csr_axil.v
+kn_csr_mtr.v
+kn_csr.v
+kn_err.v
+kn_hif.v

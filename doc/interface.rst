@@ -529,7 +529,9 @@ Dispositions
      - The state words replace the flow's state and clear its poison.
 
 Values 5 to 7 act as ``discard``. The aging class is stored with the flow at every
-retire, whatever the disposition, unless the flow is deleted. A packet dispatched with
+retire, whatever the disposition, unless the flow is deleted. A killed thread has no
+``done``, so its packet changes neither the state words nor the aging class, and a packet
+dispatched with status ``ALIAS`` changes neither of them in the other flow's line. A packet dispatched with
 status ``NO_FLOW`` has no flow, and its disposition is ignored.
 
 I/O bank

@@ -1,0 +1,318 @@
+Flow-ordered dispatcher
+=======================
+
+``kn_dsp`` gives each parsed packet the lock of its flow, asks the flow-state cache for the
+flow's line, and loads the packet into a free thread once its state is known. At retire it
+writes the packet's record into the reorder buffer, sends the line that the retire leaves to
+the cache, and passes the lock and the same line to the next packet of the flow. The unit
+holds 256 contexts, a 256-entry lock table and the waiter and ready lists, which are linked
+through the contexts so that no queue between them can fill.
+
+The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains four
+modules: ``kn_dsp`` (context pool, entry, lock glue, handoff, ready list),
+``kn_dsp_lock`` (lock table), ``kn_dsp_dispatch`` (thread assignment and bank load) and
+``kn_dsp_retire`` (retire bus and reorder records). Layouts private to the unit are in
+``kn_dsp_defs.vh``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronized reset
+   * - ``cfg_dispatch``
+     - in
+     - 208
+     - Entry byte address of class k in bits 13k+12:13k
+   * - ``cfg_mal_action``
+     - in
+     - 64
+     - Two bits per malformed code
+   * - ``cfg_quarantine``
+     - in
+     - 16
+     - Engines that receive no new packet
+   * - ``cfg_auto_insert``
+     - in
+     - 1
+     - ``CTRL.AUTO_INSERT``, folded into ``dsp_fsc_syn``
+   * - ``dsp_fex_ctx_*``
+     - out, in, out
+     - 1, 1, 8
+     - Free contexts offered to the parser
+   * - ``dsp_fex_rei_*``
+     - out, in, out, out
+     - 1, 1, 8, ``KN_DESC_W``
+     - Reissued packets with their own context and descriptor
+   * - ``fex_dsp_*``
+     - in, out, in
+     - as in the architecture
+     - Parsed packets
+   * - ``dsp_fsc_*``
+     - out, in
+     - as in the architecture
+     - Ordered command stream to the cache (lookup and retire)
+   * - ``fsc_dsp_*``
+     - in
+     - as in the architecture
+     - Lookup answers and retire outcomes, without backpressure
+   * - ``dsp_cl_*``
+     - out
+     - 1, 6, 1, 512, 13
+     - Dispatch bus
+   * - ``cl_dsp_*``
+     - in
+     - as in the architecture
+     - Retire bus, ``cl_dsp_idle`` (64) and ``cl_dsp_failed`` (16)
+   * - ``dsp_ord_*``
+     - out
+     - as in the architecture
+     - One record per packet into the reorder buffer
+   * - ``status_drained``
+     - out
+     - 1
+     - High when no context is in use (``STATUS.DRAINED``)
+
+No channel has a field beyond those of the architecture. The unit raises no counter event,
+because every counter that its packets touch is counted by the parser, the cache, flow
+lookup, the cluster or the back end.
+
+Context life
+------------
+
+A context is offered to the parser from a bitmap of free contexts, lowest index first, and
+the parser holds it from the frame's entry to the end of the packet. When a parsed packet is
+taken, its context is written into four one-port arrays, each of which sees at most two
+accesses per pass of a packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Contents
+     - Written
+     - Read
+   * - Fields
+     - Bank words 0 to 15 and the packet's key
+     - Entry
+     - Dispatch
+   * - Line
+     - Lookup status and the 64-byte line
+     - Lookup answer or handoff
+     - Dispatch
+   * - Retire view
+     - Key, hash and descriptor
+     - Entry
+     - Retire
+   * - Waiter view
+     - Key, hash, stamp and auto-insert flag
+     - Entry
+     - Release of the lock owner ahead of this packet
+
+A thread record (context, status, header information and bank words 26 to 31 as dispatched)
+is written at dispatch into a 64-entry 1R1W array and read at retire. The context returns to
+the pool when the packet has ended. That is at retire when the packet holds no lock, when
+its retire frees the lock, or when the cache's retire outcome arrives when the lock passed
+to a waiter of the same key. A malformed packet that is dropped or punted frees its context
+as soon as its record is written.
+
+Entry
+-----
+
+Each packet is sorted by its malformed code and key type.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packet
+     - Handling
+   * - Code with action 2
+     - Record with no result word (drop), no dispatch
+   * - Code with action 3
+     - Record with ``dsp_ord_punt_reason`` 0xC0 + code, no dispatch
+   * - Key type 0, or code with action 1
+     - Dispatched with ``NO_FLOW``, words 16 to 31 zero, no lock
+   * - Flow key
+     - Lock stage, then lookup or wait
+   * - Reissue of a lock owner
+     - Ready list at once with its saved status and line
+   * - Reissue of a packet without a lock
+     - Handled as a new packet, but never takes a lock
+
+The entry accepts one packet every second cycle.
+
+Lock stage
+----------
+
+The lock table is a CAM in flops. An entry holds the lock hash (flow-hash bits 40:0) and the
+head and tail of the flow's list, whose head is the owner. Operations pass through two
+stages. The first compares the hash with all 256 entries. The second corrects that match for
+the update of the previous cycle (an entry just freed is dropped, and an entry just
+allocated for the same hash is taken), reads the matching entry, and writes it back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Table
+     - Result
+   * - Arrival, hash found
+     - The packet is linked at the tail
+     - It waits
+   * - Arrival, hash not found
+     - A free entry is allocated
+     - Lookup command to the cache
+   * - Release, no waiter
+     - The entry is freed
+     - Retire command with ``dsp_fsc_unlock`` set
+   * - Release with a waiter
+     - The head moves to the next context
+     - Retire command, then the handoff below
+
+A release enters the stage ahead of a new packet. Arrivals are held back while every entry is
+either valid or claimed by an arrival in the stage, so a full table stalls new lookups and
+never a release. Because the pool and the table both have 256 entries, the stall cannot occur
+with a full pool.
+
+Handoff
+-------
+
+While a release is in the first stage, the head waiter's key is read from the waiter view,
+and the second stage compares it with the retiring packet's key. The outcome depends on the
+retiring packet's status, its disposition after the rules in the table below, and that
+comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``dsp_fsc_unlock``
+     - Head waiter
+   * - Waiter of another key
+     - 1
+     - Own lookup at once
+   * - HIT, NEW or POISONED, retired ``write``, ``insert``, ``relearn`` or ``discard``
+     - 0
+     - Ready with the retired line, status ``POISONED`` when the line's poison bit stays set,
+       otherwise ``HIT``
+   * - NOT_FOUND or TABLE_FULL, retired ``insert``
+     - 0
+     - Waits for the retire outcome, then ready with the line on ``HIT``, or its own lookup
+   * - ``delete``, a fault, ``LOOKUP_ERROR``, ``ALIAS``, or no entry left
+     - 0
+     - Own lookup at once
+
+The disposition that reaches the cache in ``dsp_fsc_disp`` follows these rules:
+
+* values 5 to 7, a fault (``cl_dsp_fault`` non-zero), and every disposition of a packet
+  dispatched ``LOOKUP_ERROR`` or ``ALIAS`` become ``discard``;
+* ``insert`` of a packet dispatched ``HIT``, ``NEW`` or ``POISONED`` becomes ``write``.
+
+Note that an ``ALIAS`` packet's ``delete`` also becomes ``discard``, because the line it
+was given belongs to another flow.
+
+The retire line carries the key from the context, the hardware byte (valid, poison cleared
+by ``relearn``, the aging class from ``done``), the stamp (ingress timestamp bits 51:20) and
+the state words. The state words come from the retire bank for ``write``, ``insert`` and
+``relearn``, and from the dispatched line for ``discard``. A retire command is sent for every
+packet that held a lock, so the cache always learns the new stamp and class.
+
+Dispatch
+--------
+
+The ready list is served in order. Free threads are taken round-robin in engine-interleaved
+order (thread t of engine e is slot t × 16 + e), skipping engines that are quarantined or
+failed and threads that are not idle. Beat 0 carries bank words 0 to 15 with the status in
+word 0 bits 3:0 and bit 28 set for a reissue. Beat 1 carries the line for ``HIT``, ``NEW``,
+``POISONED`` and ``ALIAS``, and otherwise the packet's own key with words 26 to 31 zero. The
+entry address is ``DISPATCH`` of the packet's class. If the engine is quarantined in the
+cycle that beat 0 is on the bus, the beat is withdrawn and sent again to another thread.
+
+A packet is dispatched only while the running threads plus the entries of the 64-deep retire
+queue are fewer than 64, so a retire never finds that queue full.
+
+Retire and reissue
+------------------
+
+The retire bus is read without backpressure. The reorder record is written two cycles after
+beat 1, with bank words 8 to 23 as the edit words and the header information saved at
+dispatch. A fault gives a record with no result word and reason 0x80 + fault code.
+
+A packet is reissued when its thread retires with fault code 8 or was running on an engine
+whose ``cl_dsp_failed`` bit rose. It keeps its context, its lock and its waiters, writes no
+record, and goes to ``dsp_fex_rei_*``. On its return from the parser it skips the lock stage
+and the lookup, and it is dispatched with the status and line of its first run and bank word
+0 bit 28 set.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - Packet taken from the parser
+     - Lookup command offered to the cache
+     - 4
+   * - Lookup answer
+     - Beat 0 on the dispatch bus, with a free thread and an empty ready list
+     - 4
+   * - Beat 1 of the retire bus
+     - Reorder record
+     - 2
+   * - Beat 1 of the retire bus
+     - Retire command offered to the cache, with an idle lock stage
+     - About 8
+   * - Beat 1 of the retire bus
+     - Head waiter on the ready list after a direct handoff
+     - About 10
+
+The dispatch bus carries one packet every three cycles.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``make test-dsp-smoke``
+     - 3,000 packets over 12 flows that share 5 lock hashes, against models of the parser,
+       the cache (random delays, answers out of order) and the cluster (random run times),
+       with the bound checkers. Every dispatched packet is checked for its status and for the
+       state that the previous packet of its flow left, the lock for one packet in service at
+       a time and for sequence order, and every packet for exactly one correct record. Drops,
+       punts, ``NO_FLOW`` packets, faults, deletes, inserts and parity-error reissues are
+       mixed in, and the test ends drained with every flow unpinned.
+   * - ``make formal-dsp``
+     - ``kn_dsp_lock`` with 2 entries, 4 contexts and 2-bit hashes against a reference of
+       every context's lock state, bounded to 13 cycles from reset (about three minutes with
+       abc bmc3). It is run by hand and is not part of CI.
+
+The sby file also has a ``prove`` task (abc pdr), which did not converge within
+ten minutes. The bounded proof and the checker ``kn_dsp_lock_chk`` (in ``dv/sva/kn_dsp_chk.sv``) hold the same
+properties. Arrivals come only from idle contexts and releases only from owners. An
+allocation happens only when no context holds or waits on the hash, a join only when one
+holds it, and a free only without waiters. A pass goes to the oldest waiter of the hash, and
+the count of valid entries always equals the count of holders, so no entry outlives its last
+packet.
+
+Limitations
+-----------
+
+* The meter journal is not built. A reissued packet charges its meters again.
+* Age checks (``dsp_fsc_op`` 2) are not issued, because no port from ``kn_age`` exists yet.
+* A reissued packet's new parse replaces its fields and key in the fields array. When the
+  reissue read has an uncorrectable error, a packet that was dispatched without a line shows
+  the new (zero) key in words 16 to 25.

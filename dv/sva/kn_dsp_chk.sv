@@ -1,0 +1,244 @@
+// Dispatcher checkers
+
+// The lock checker shares this file with the unit checker
+/* verilator lint_off DECLFILENAME */
+
+// Dispatcher ports and queues
+module kn_dsp_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         dsp_fsc_valid,
+    input logic         dsp_fsc_ready,
+    input logic [  1:0] dsp_fsc_op,
+    input logic [  7:0] dsp_fsc_ctx,
+    input logic         dsp_fex_ctx_valid,
+    input logic         dsp_fex_ctx_ready,
+    input logic [  7:0] dsp_fex_ctx,
+    input logic         fex_dsp_ready,
+    input logic         dsp_cl_valid,
+    input logic [  5:0] dsp_cl_thread,
+    input logic         dsp_cl_beat,
+    input logic [ 63:0] cl_dsp_idle,
+    input logic         rel_push,
+    input logic         rel_push_ready,
+    input logic [  8:0] ready_count,
+    input logic [255:0] ctx_free,
+    input logic         status_drained
+);
+
+  // Cache commands hold until taken
+  a_fsc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_fsc_valid && !dsp_fsc_ready |=> dsp_fsc_valid && $stable(
+      dsp_fsc_op
+  ) && $stable(
+      dsp_fsc_ctx
+  ));
+
+  // Context offers hold until taken and never name a free context
+  a_ctx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_fex_ctx_valid && !dsp_fex_ctx_ready |=> dsp_fex_ctx_valid && $stable(
+      dsp_fex_ctx
+  ));
+  a_ctx_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) dsp_fex_ctx_valid |-> !ctx_free[dsp_fex_ctx]);
+
+  // Beat 0 goes to a free thread, and beat 1 of the same thread follows at once
+  a_beat0_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_cl_valid && !dsp_cl_beat |-> cl_dsp_idle[dsp_cl_thread]);
+  a_beat1_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_cl_valid && !dsp_cl_beat |=> dsp_cl_valid && dsp_cl_beat && $stable(
+      dsp_cl_thread
+  ));
+
+  // Retire never waits
+  a_retire_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_push |-> rel_push_ready);
+
+  // The ready list never holds more than the pool
+  a_ready_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_count <= 9'd256);
+
+  // Drained only with every context free
+  a_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) status_drained |-> $past(
+      ctx_free
+  ) == '1 || $past(
+      dsp_fex_ctx_valid
+  ));
+
+  // Nothing is accepted in reset or in the first cycle after it
+  a_reset_ready :
+  assert property (@(posedge clk) $rose(rst_n) |-> !fex_dsp_ready);
+
+endmodule
+
+// Lock table against a reference of every context's lock state
+module kn_dsp_lock_chk #(
+    parameter int LOCK_W = 8,
+    parameter int CTXS   = 256,
+    parameter int CTX_W  = 8,
+    parameter int HASH_W = 41
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              op_valid,
+    input logic              op_ready,
+    input logic              op_release,
+    input logic [ CTX_W-1:0] op_ctx,
+    input logic [HASH_W-1:0] op_hash,
+    input logic              res_valid,
+    input logic              res_ready,
+    input logic [       1:0] res_kind,
+    input logic [ CTX_W-1:0] res_ctx,
+    input logic [ CTX_W-1:0] res_waiter,
+    input logic [HASH_W-1:0] res_hash,
+    input logic [  LOCK_W:0] used
+);
+
+  typedef enum logic [2:0] {
+    IDLE,
+    ARRIVING,
+    WAITING,
+    OWNER,
+    RELEASING
+  } state_t;
+
+  state_t                       state                             [CTXS];
+  logic            [HASH_W-1:0] flow                              [CTXS];
+  longint unsigned              arrival                           [CTXS];
+  longint unsigned              arrivals;
+  logic                         holder;
+  logic                         waiter;
+  logic                         oldest;
+  int                           holders;
+
+  wire                          op_fire = op_valid && op_ready;
+  wire                          res_fire = res_valid && res_ready;
+
+  // Holders and waiters of the result's flow
+  always_comb begin
+    holder  = 1'b0;
+    waiter  = 1'b0;
+    oldest  = 1'b1;
+    holders = 0;
+    for (int c = 0; c < CTXS; c++) begin
+      if (state[c] == OWNER || state[c] == RELEASING) holders++;
+      if (c != int'(res_ctx) && flow[c] == res_hash) begin
+        if (state[c] == OWNER || state[c] == RELEASING) holder = 1'b1;
+        if (state[c] == WAITING) begin
+          waiter = 1'b1;
+          if (c != int'(res_waiter) && arrival[c] < arrival[res_waiter]) oldest = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Track the reference
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTXS; c++) begin
+        state[c] <= IDLE;
+        flow[c] <= '0;
+        arrival[c] <= 0;
+      end
+      arrivals <= 0;
+    end else begin
+      if (res_fire) begin
+        case (res_kind)
+          2'd0: state[res_ctx] <= OWNER;
+          2'd1: state[res_ctx] <= WAITING;
+          2'd2: state[res_ctx] <= IDLE;
+          default: begin
+            state[res_ctx] <= IDLE;
+            state[res_waiter] <= OWNER;
+          end
+        endcase
+      end
+      if (op_fire) begin
+        state[op_ctx] <= op_release ? RELEASING : ARRIVING;
+        if (!op_release) begin
+          flow[op_ctx] <= op_hash;
+          arrival[op_ctx] <= arrivals;
+          arrivals <= arrivals + 1;
+        end
+      end
+    end
+  end
+
+  // Legal operations: arrivals from idle contexts, releases from owners of their own lock
+  a_arrive_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) op_fire && !op_release |-> state[op_ctx] == IDLE);
+  a_release_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_fire && op_release |-> state[op_ctx] == OWNER && flow[op_ctx] == op_hash);
+
+  // One owner per lock
+  a_alloc_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_kind == 2'd0 |-> state[res_ctx] == ARRIVING && !holder && !waiter);
+  a_join_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_kind == 2'd1 |-> state[res_ctx] == ARRIVING && holder);
+
+  // No lost waiter: a lock is freed only without waiters, and passes to the oldest
+  a_free_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_kind == 2'd2 |-> state[res_ctx] == RELEASING && !waiter);
+  a_pass_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_kind == 2'd3 |-> state[res_ctx] == RELEASING && state[res_waiter] == WAITING
+      && flow[res_waiter] == res_hash && oldest);
+
+  // Every lock is freed with its last holder
+  a_no_leak :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(used) == holders);
+
+endmodule
+
+bind kn_dsp_lock kn_dsp_lock_chk #(
+    .LOCK_W(LOCK_W),
+    .CTXS  (CTXS),
+    .CTX_W (CTX_W),
+    .HASH_W(HASH_W)
+) u_kn_dsp_lock_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .op_valid  (op_valid),
+    .op_ready  (op_ready),
+    .op_release(op_release),
+    .op_ctx    (op_ctx),
+    .op_hash   (op_hash),
+    .res_valid (res_valid),
+    .res_ready (res_ready),
+    .res_kind  (res_kind),
+    .res_ctx   (res_ctx),
+    .res_waiter(res_waiter),
+    .res_hash  (res_hash),
+    .used      (used)
+);
+
+bind kn_dsp kn_dsp_chk u_kn_dsp_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .dsp_fsc_valid    (dsp_fsc_valid),
+    .dsp_fsc_ready    (dsp_fsc_ready),
+    .dsp_fsc_op       (dsp_fsc_op),
+    .dsp_fsc_ctx      (dsp_fsc_ctx),
+    .dsp_fex_ctx_valid(dsp_fex_ctx_valid),
+    .dsp_fex_ctx_ready(dsp_fex_ctx_ready),
+    .dsp_fex_ctx      (dsp_fex_ctx),
+    .fex_dsp_ready    (fex_dsp_ready),
+    .dsp_cl_valid     (dsp_cl_valid),
+    .dsp_cl_thread    (dsp_cl_thread),
+    .dsp_cl_beat      (dsp_cl_beat),
+    .cl_dsp_idle      (cl_dsp_idle),
+    .rel_push         (rel_push),
+    .rel_push_ready   (rel_push_ready),
+    .ready_count      (ready_count),
+    .ctx_free         (ctx_free),
+    .status_drained   (status_drained)
+);

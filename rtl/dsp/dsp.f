@@ -1,0 +1,11 @@
++incdir+../include
++incdir+../common
++incdir+.
+../common/kn_ram_sp.v
+../common/kn_ram_1r1w.v
+../common/kn_fifo.v
+../common/kn_arb_rr.v
+kn_dsp_lock.v
+kn_dsp_retire.v
+kn_dsp_dispatch.v
+kn_dsp.v

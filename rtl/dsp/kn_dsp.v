@@ -1,0 +1,939 @@
+// Flow-ordered dispatcher
+module kn_dsp (
+    clk,
+    rst_n,
+    cfg_dispatch,
+    cfg_mal_action,
+    cfg_quarantine,
+    cfg_auto_insert,
+    dsp_fex_ctx_valid,
+    dsp_fex_ctx_ready,
+    dsp_fex_ctx,
+    dsp_fex_rei_valid,
+    dsp_fex_rei_ready,
+    dsp_fex_rei_ctx,
+    dsp_fex_rei_desc,
+    fex_dsp_valid,
+    fex_dsp_ready,
+    fex_dsp_ctx,
+    fex_dsp_desc,
+    fex_dsp_fields,
+    fex_dsp_key,
+    fex_dsp_hash,
+    fex_dsp_reissue,
+    dsp_fsc_valid,
+    dsp_fsc_ready,
+    dsp_fsc_op,
+    dsp_fsc_ctx,
+    dsp_fsc_hash,
+    dsp_fsc_key,
+    dsp_fsc_stamp,
+    dsp_fsc_class,
+    dsp_fsc_syn,
+    dsp_fsc_disp,
+    dsp_fsc_line,
+    dsp_fsc_unlock,
+    fsc_dsp_valid,
+    fsc_dsp_op,
+    fsc_dsp_ctx,
+    fsc_dsp_status,
+    fsc_dsp_line,
+    dsp_cl_valid,
+    dsp_cl_thread,
+    dsp_cl_beat,
+    dsp_cl_data,
+    dsp_cl_entry,
+    cl_dsp_valid,
+    cl_dsp_thread,
+    cl_dsp_beat,
+    cl_dsp_data,
+    cl_dsp_done,
+    cl_dsp_result0,
+    cl_dsp_result1,
+    cl_dsp_results,
+    cl_dsp_fault,
+    cl_dsp_idle,
+    cl_dsp_failed,
+    dsp_ord_valid,
+    dsp_ord_seq,
+    dsp_ord_desc,
+    dsp_ord_results,
+    dsp_ord_result0,
+    dsp_ord_result1,
+    dsp_ord_edit,
+    dsp_ord_hdr_info,
+    dsp_ord_punt_reason,
+    status_drained
+);
+
+  `include "kn_defs.vh"
+  `include "kn_dsp_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [KN_CLASSES*13-1:0] cfg_dispatch;
+  input wire [2*KN_MAL_CODES-1:0] cfg_mal_action;
+  input wire [KN_ENGINES-1:0] cfg_quarantine;
+  input wire cfg_auto_insert;
+  output wire dsp_fex_ctx_valid;
+  input wire dsp_fex_ctx_ready;
+  output wire [KN_CTX_W-1:0] dsp_fex_ctx;
+  output wire dsp_fex_rei_valid;
+  input wire dsp_fex_rei_ready;
+  output wire [KN_CTX_W-1:0] dsp_fex_rei_ctx;
+  output wire [KN_DESC_W-1:0] dsp_fex_rei_desc;
+  input wire fex_dsp_valid;
+  output wire fex_dsp_ready;
+  input wire [KN_CTX_W-1:0] fex_dsp_ctx;
+  input wire [KN_DESC_W-1:0] fex_dsp_desc;
+  input wire [511:0] fex_dsp_fields;
+  input wire [KN_KEY_W-1:0] fex_dsp_key;
+  input wire [KN_HASH_W-1:0] fex_dsp_hash;
+  input wire fex_dsp_reissue;
+  output wire dsp_fsc_valid;
+  input wire dsp_fsc_ready;
+  output wire [1:0] dsp_fsc_op;
+  output wire [KN_CTX_W-1:0] dsp_fsc_ctx;
+  output wire [KN_HASH_W-1:0] dsp_fsc_hash;
+  output wire [KN_KEY_W-1:0] dsp_fsc_key;
+  output wire [KN_STAMP_W-1:0] dsp_fsc_stamp;
+  output wire [KN_AGE_CLASS_W-1:0] dsp_fsc_class;
+  output wire dsp_fsc_syn;
+  output wire [2:0] dsp_fsc_disp;
+  output wire [KN_LINE_W-1:0] dsp_fsc_line;
+  output wire dsp_fsc_unlock;
+  input wire fsc_dsp_valid;
+  input wire [1:0] fsc_dsp_op;
+  input wire [KN_CTX_W-1:0] fsc_dsp_ctx;
+  input wire [KN_STATUS_W-1:0] fsc_dsp_status;
+  input wire [KN_LINE_W-1:0] fsc_dsp_line;
+  output wire dsp_cl_valid;
+  output wire [KN_THREAD_W-1:0] dsp_cl_thread;
+  output wire dsp_cl_beat;
+  output wire [KN_DATA_W-1:0] dsp_cl_data;
+  output wire [12:0] dsp_cl_entry;
+  input wire cl_dsp_valid;
+  input wire [KN_THREAD_W-1:0] cl_dsp_thread;
+  input wire cl_dsp_beat;
+  input wire [KN_DATA_W-1:0] cl_dsp_data;
+  input wire [31:0] cl_dsp_done;
+  input wire [31:0] cl_dsp_result0;
+  input wire [31:0] cl_dsp_result1;
+  input wire [1:0] cl_dsp_results;
+  input wire [3:0] cl_dsp_fault;
+  input wire [KN_THREADS-1:0] cl_dsp_idle;
+  input wire [KN_ENGINES-1:0] cl_dsp_failed;
+  output wire dsp_ord_valid;
+  output wire [KN_SEQ_W-1:0] dsp_ord_seq;
+  output wire [KN_DESC_W-1:0] dsp_ord_desc;
+  output wire [1:0] dsp_ord_results;
+  output wire [31:0] dsp_ord_result0;
+  output wire [31:0] dsp_ord_result1;
+  output wire [511:0] dsp_ord_edit;
+  output wire [31:0] dsp_ord_hdr_info;
+  output wire [7:0] dsp_ord_punt_reason;
+  output reg status_drained;
+
+  localparam integer REL_DEPTH = 64;
+  localparam integer CMD_W = 2 + KN_CTX_W + 1 + KN_DSP_PAY_W;
+  localparam integer HAND_W = KN_DSP_D_W + 2 * KN_CTX_W + KN_DSP_PAY_W;
+  localparam integer REI_W = KN_CTX_W + KN_DESC_W;
+
+  localparam [1:0] ACT_LOCK = 2'd0;
+  localparam [1:0] ACT_READY = 2'd1;
+  localparam [1:0] ACT_RECORD = 2'd2;
+
+  localparam H_EMPTY = 1'b0;
+  localparam H_DECIDE = 1'b1;
+
+  integer i;
+
+  // Ports accept nothing in reset and in the first cycle after it
+  reg active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else begin
+      active <= 1'b1;
+    end
+  end
+
+  // Handshakes between the stages below
+  wire entry_done;
+  wire lock_arrive_ready;
+  wire ready_entry_grant;
+  wire drop_taken;
+
+  reg [KN_CTX_W-1:0] hand_w;
+
+  // Per-context flags
+  reg [KN_CTXS-1:0] ctx_free;
+  reg [KN_CTXS-1:0] owner;
+  reg [KN_CTXS-1:0] no_lock;
+  reg [KN_CTXS-1:0] reissued;
+  reg [KN_CTXS-1:0] expect_outcome;
+  reg [KN_CTXS-1:0] wait_outcome;
+  reg [KN_CTXS-1:0] outcome_seen;
+  reg [KN_CTXS-1:0] outcome_hit;
+
+  // ---------------------------------------------------------------------------
+  // Context pool
+  // ---------------------------------------------------------------------------
+
+  reg offer_valid;
+  reg [KN_CTX_W-1:0] offer_ctx;
+  reg [KN_CTX_W-1:0] lowest_free;
+
+  always @(*) begin
+    lowest_free = {KN_CTX_W{1'b0}};
+    for (i = KN_CTXS - 1; i >= 0; i = i - 1) begin
+      if (ctx_free[i]) lowest_free = i[KN_CTX_W-1:0];
+    end
+  end
+
+  wire offer_load = active && !offer_valid && (|ctx_free);
+  assign dsp_fex_ctx_valid = offer_valid;
+  assign dsp_fex_ctx = offer_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid <= 1'b0;
+      offer_ctx   <= {KN_CTX_W{1'b0}};
+    end else if (offer_load) begin
+      offer_valid <= 1'b1;
+      offer_ctx   <= lowest_free;
+    end else if (dsp_fex_ctx_ready) begin
+      offer_valid <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context arrays
+  // ---------------------------------------------------------------------------
+
+  wire a_rd_en;
+  wire [KN_CTX_W-1:0] a_rd_addr;
+  wire [KN_DSP_A_W-1:0] a_rd_data;
+  wire a_wr_en;
+  wire [KN_CTX_W-1:0] entry_ctx_addr;
+  reg [KN_DSP_A_W-1:0] a_wr_data;
+
+  kn_ram_sp #(
+      .WIDTH(KN_DSP_A_W),
+      .DEPTH(KN_CTXS)
+  ) u_fields (
+      .clk    (clk),
+      .rd_en  (a_rd_en),
+      .wr_en  (a_wr_en),
+      .addr   (a_rd_en ? a_rd_addr : entry_ctx_addr),
+      .wr_data(a_wr_data),
+      .rd_data(a_rd_data)
+  );
+
+  wire b_answer;
+  wire b_hand;
+  wire b_rd_req;
+  wire b_rd_grant;
+  wire [KN_CTX_W-1:0] b_rd_addr;
+  wire [KN_DSP_B_W-1:0] b_rd_data;
+  wire [KN_CTX_W-1:0] hand_waiter;
+  wire [KN_DSP_B_W-1:0] hand_b_data;
+
+  kn_ram_sp #(
+      .WIDTH(KN_DSP_B_W),
+      .DEPTH(KN_CTXS)
+  ) u_line (
+      .clk    (clk),
+      .rd_en  (b_rd_grant),
+      .wr_en  (b_answer || b_hand),
+      .addr   (b_answer ? fsc_dsp_ctx : (b_hand ? hand_waiter : b_rd_addr)),
+      .wr_data(b_answer ? {fsc_dsp_status, fsc_dsp_line} : hand_b_data),
+      .rd_data(b_rd_data)
+  );
+
+  wire c_rd_en;
+  wire [KN_CTX_W-1:0] c_rd_addr;
+  wire [KN_DSP_C_W-1:0] c_rd_data;
+  wire c_wr_en;
+  reg [KN_DSP_C_W-1:0] c_wr_data;
+
+  kn_ram_sp #(
+      .WIDTH(KN_DSP_C_W),
+      .DEPTH(KN_CTXS)
+  ) u_retire_view (
+      .clk    (clk),
+      .rd_en  (c_rd_en),
+      .wr_en  (c_wr_en),
+      .addr   (c_rd_en ? c_rd_addr : entry_ctx_addr),
+      .wr_data(c_wr_data),
+      .rd_data(c_rd_data)
+  );
+
+  wire d_rd_en;
+  wire [KN_CTX_W-1:0] peek_waiter_addr;
+  wire [KN_DSP_D_W-1:0] d_rd_data;
+  wire d_wr_en;
+  reg [KN_DSP_D_W-1:0] d_wr_data;
+
+  kn_ram_sp #(
+      .WIDTH(KN_DSP_D_W),
+      .DEPTH(KN_CTXS)
+  ) u_waiter_view (
+      .clk    (clk),
+      .rd_en  (d_rd_en),
+      .wr_en  (d_wr_en),
+      .addr   (d_rd_en ? peek_waiter_addr : entry_ctx_addr),
+      .wr_data(d_wr_data),
+      .rd_data(d_rd_data)
+  );
+
+  wire t_rd_en;
+  wire [KN_THREAD_W-1:0] t_rd_addr;
+  wire [KN_DSP_T_W-1:0] t_rd_data;
+  wire t_wr_en;
+  wire [KN_THREAD_W-1:0] t_wr_addr;
+  wire [KN_DSP_T_W-1:0] t_wr_data;
+
+  kn_ram_1r1w #(
+      .WIDTH(KN_DSP_T_W),
+      .DEPTH(KN_THREADS)
+  ) u_threads (
+      .clk    (clk),
+      .wr_en  (t_wr_en),
+      .wr_addr(t_wr_addr),
+      .wr_data(t_wr_data),
+      .rd_en  (t_rd_en),
+      .rd_addr(t_rd_addr),
+      .rd_data(t_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Entry from the parser
+  // ---------------------------------------------------------------------------
+
+  reg entry_valid;
+  reg [1:0] entry_action;
+  reg entry_need_a;
+  reg entry_need_c;
+  reg entry_need_d;
+  reg [KN_CTX_W-1:0] entry_ctx;
+  reg [KN_DESC_W-1:0] entry_desc;
+  reg [31:0] entry_hdr_info;
+  reg [7:0] entry_punt_reason;
+  reg [KN_DSP_PAY_W-1:0] entry_payload;
+
+  wire [31:0] in_word0 = fex_dsp_fields[31:0];
+  wire [31:0] in_word5 = fex_dsp_fields[KN_BW_L4*32+:32];
+  wire [KN_MAL_W-1:0] in_code = in_word0[KN_INFO_MAL_LSB+:KN_MAL_W];
+  wire [1:0] in_action = in_code == KN_MAL_NONE ? KN_MACT_FLOW : cfg_mal_action[{in_code, 1'b0}+:2];
+  wire [1:0] in_key_type = in_word0[KN_INFO_KEY_TYPE_LSB+:2];
+  wire [KN_CLASS_W-1:0] in_class = in_word0[KN_INFO_CLASS_LSB+:KN_CLASS_W];
+  wire [7:0] in_flags = in_word5[KN_L4W_FLAGS_LSB+:8];
+  wire in_tcp = in_class == KN_CLASS_IPV4_TCP || in_class == KN_CLASS_IPV6_TCP;
+  wire in_syn = cfg_auto_insert && in_tcp && in_flags[1] && !in_flags[4];
+  wire in_owner = fex_dsp_reissue && owner[fex_dsp_ctx];
+  wire in_ended = !in_owner && (in_action == KN_MACT_DROP || in_action == KN_MACT_PUNT);
+  wire in_no_flow = !in_owner && !in_ended && (in_key_type == KN_KEY_NONE ||
+                    in_action == KN_MACT_NO_FLOW || fex_dsp_reissue);
+
+  assign fex_dsp_ready = active && !entry_valid;
+  wire entry_take = fex_dsp_valid && fex_dsp_ready;
+
+  wire [KN_STAMP_W-1:0] in_stamp = {
+    {(KN_STAMP_W - KN_DSP_STAMP_BITS) {1'b0}},
+    fex_dsp_desc[KN_DESC_TS_LSB+KN_STAMP_SHIFT+:KN_DSP_STAMP_BITS]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid  <= 1'b0;
+      entry_need_a <= 1'b0;
+      entry_need_c <= 1'b0;
+      entry_need_d <= 1'b0;
+    end else begin
+      if (entry_take) begin
+        entry_valid  <= 1'b1;
+        entry_need_a <= !in_ended;
+        entry_need_c <= !in_ended && !in_owner;
+        entry_need_d <= !in_ended && !in_owner && !in_no_flow;
+      end else begin
+        if (a_wr_en) entry_need_a <= 1'b0;
+        if (c_wr_en) entry_need_c <= 1'b0;
+        if (d_wr_en) entry_need_d <= 1'b0;
+        if (entry_done) entry_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (entry_take) begin
+      entry_ctx <= fex_dsp_ctx;
+      entry_desc <= fex_dsp_desc;
+      entry_action <= in_ended ? ACT_RECORD : ((in_owner || in_no_flow) ? ACT_READY : ACT_LOCK);
+      entry_hdr_info <= {in_word0[27:21], 1'b0, in_word5[31:16], in_word5[7:0]};
+      entry_punt_reason <= in_action == KN_MACT_PUNT ? (KN_PUNT_MALFORMED | {3'd0, in_code}) : 8'd0;
+      entry_payload <= {
+        {KN_STATUS_W{1'b0}},
+        2'd0,
+        in_syn,
+        3'd0,
+        {KN_AGE_CLASS_W{1'b0}},
+        in_stamp,
+        fex_dsp_hash,
+        {(KN_LINE_W - KN_KEY_W) {1'b0}},
+        fex_dsp_key
+      };
+      a_wr_data <= {fex_dsp_key, fex_dsp_fields};
+      c_wr_data <= {fex_dsp_desc, fex_dsp_hash, fex_dsp_key};
+      d_wr_data <= {in_syn, in_stamp, fex_dsp_hash, fex_dsp_key};
+    end
+  end
+
+  // Write each array when its port is free
+  assign entry_ctx_addr = entry_ctx;
+  assign a_wr_en = entry_valid && entry_need_a && !a_rd_en;
+  assign c_wr_en = entry_valid && entry_need_c && !c_rd_en;
+  assign d_wr_en = entry_valid && entry_need_d && !d_rd_en;
+  wire entry_written = (!entry_need_a || a_wr_en) && (!entry_need_c || c_wr_en) &&
+                       (!entry_need_d || d_wr_en);
+
+  assign entry_done = entry_valid && entry_written &&
+                    ((entry_action == ACT_LOCK && lock_arrive_ready) ||
+                     (entry_action == ACT_READY && ready_entry_grant) ||
+                     (entry_action == ACT_RECORD && drop_taken));
+
+  // ---------------------------------------------------------------------------
+  // Retire
+  // ---------------------------------------------------------------------------
+
+  wire rel_push;
+  wire [KN_DSP_REL_W-1:0] rel_push_data;
+  wire retired;
+  wire [KN_THREAD_W-1:0] retired_thread;
+  wire [KN_THREADS-1:0] reissue_mark;
+  wire [KN_THREAD_W:0] running_count;
+
+  kn_dsp_retire u_retire (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cl_dsp_valid    (cl_dsp_valid),
+      .cl_dsp_thread   (cl_dsp_thread),
+      .cl_dsp_beat     (cl_dsp_beat),
+      .cl_dsp_data     (cl_dsp_data),
+      .cl_dsp_done     (cl_dsp_done),
+      .cl_dsp_result0  (cl_dsp_result0),
+      .cl_dsp_result1  (cl_dsp_result1),
+      .cl_dsp_results  (cl_dsp_results),
+      .cl_dsp_fault    (cl_dsp_fault),
+      .reissue_mark    (reissue_mark),
+      .t_rd_en         (t_rd_en),
+      .t_rd_addr       (t_rd_addr),
+      .t_rd_data       (t_rd_data),
+      .c_rd_en         (c_rd_en),
+      .c_rd_addr       (c_rd_addr),
+      .c_rd_data       (c_rd_data),
+      .drop_valid      (entry_valid && entry_action == ACT_RECORD),
+      .drop_taken      (drop_taken),
+      .drop_desc       (entry_desc),
+      .drop_hdr_info   (entry_hdr_info),
+      .drop_punt_reason(entry_punt_reason),
+      .ord_valid       (dsp_ord_valid),
+      .ord_seq         (dsp_ord_seq),
+      .ord_desc        (dsp_ord_desc),
+      .ord_results     (dsp_ord_results),
+      .ord_result0     (dsp_ord_result0),
+      .ord_result1     (dsp_ord_result1),
+      .ord_edit        (dsp_ord_edit),
+      .ord_hdr_info    (dsp_ord_hdr_info),
+      .ord_punt_reason (dsp_ord_punt_reason),
+      .rel_valid       (rel_push),
+      .rel_data        (rel_push_data),
+      .retired         (retired),
+      .retired_thread  (retired_thread)
+  );
+
+  // Queue retires in front of the lock stage. Dispatch keeps room for every running thread,
+  // so a push never finds the queue full.
+  wire rel_push_ready;
+  wire rel_valid;
+  wire rel_ready;
+  wire [KN_DSP_REL_W-1:0] rel_data;
+  wire [6:0] rel_count;
+
+  kn_fifo #(
+      .WIDTH(KN_DSP_REL_W),
+      .DEPTH(REL_DEPTH)
+  ) u_retire_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rel_push),
+      .in_ready (rel_push_ready),
+      .in_data  (rel_push_data),
+      .out_valid(rel_valid),
+      .out_ready(rel_ready),
+      .out_data (rel_data),
+      .count    (rel_count)
+  );
+
+  wire [1:0] rel_kind = rel_data[KN_DSP_REL_KIND_LSB+:2];
+  wire [KN_CTX_W-1:0] rel_ctx = rel_data[KN_DSP_REL_CTX_LSB+:KN_CTX_W];
+  wire [KN_DESC_W-1:0] rel_desc = rel_data[KN_DSP_REL_DESC_LSB+:KN_DESC_W];
+  wire [KN_DSP_PAY_W-1:0] rel_payload = rel_data[KN_DSP_REL_PAY_LSB+:KN_DSP_PAY_W];
+
+  // Reissue queue
+  wire rei_push_ready;
+  wire [3:0] rei_count;
+
+  kn_fifo #(
+      .WIDTH  (REI_W),
+      .DEPTH  (8),
+      .USE_RAM(0)
+  ) u_reissue_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rel_valid && rel_kind == KN_DSP_REL_REISSUE),
+      .in_ready (rei_push_ready),
+      .in_data  ({rel_ctx, rel_desc}),
+      .out_valid(dsp_fex_rei_valid),
+      .out_ready(dsp_fex_rei_ready),
+      .out_data ({dsp_fex_rei_ctx, dsp_fex_rei_desc}),
+      .count    (rei_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lock stage
+  // ---------------------------------------------------------------------------
+
+  wire lock_op_ready;
+  wire rel_lock = rel_valid && rel_kind == KN_DSP_REL_LOCK;
+  wire lock_op_valid = rel_lock || (entry_valid && entry_action == ACT_LOCK && entry_written);
+  wire res_valid;
+  wire res_ready;
+  wire [1:0] res_kind;
+  wire [KN_CTX_W-1:0] res_ctx;
+  wire [KN_CTX_W-1:0] res_waiter;
+  wire [KN_LOCK_HASH_W-1:0] res_hash;
+  wire [KN_LOCK_W-1:0] res_lock;
+  wire [KN_DSP_PAY_W-1:0] res_payload;
+  wire [KN_LOCK_W:0] locks_used;
+  wire peek_valid;
+  wire [KN_CTX_W-1:0] peek_waiter;
+  wire peek_move;
+
+  wire [KN_DSP_PAY_W-1:0] lock_op_payload = rel_lock ? rel_payload : entry_payload;
+  wire [KN_LOCK_HASH_W-1:0] lock_op_hash = lock_op_payload[KN_DSP_PAY_HASH_LSB+:KN_LOCK_HASH_W];
+
+  kn_dsp_lock #(
+      .LOCKS    (KN_LOCKS),
+      .LOCK_W   (KN_LOCK_W),
+      .CTXS     (KN_CTXS),
+      .CTX_W    (KN_CTX_W),
+      .HASH_W   (KN_LOCK_HASH_W),
+      .PAYLOAD_W(KN_DSP_PAY_W)
+  ) u_lock (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .op_valid   (lock_op_valid),
+      .op_ready   (lock_op_ready),
+      .op_release (rel_lock),
+      .op_ctx     (rel_lock ? rel_ctx : entry_ctx),
+      .op_hash    (lock_op_hash),
+      .op_payload (lock_op_payload),
+      .res_valid  (res_valid),
+      .res_ready  (res_ready),
+      .res_kind   (res_kind),
+      .res_ctx    (res_ctx),
+      .res_waiter (res_waiter),
+      .res_hash   (res_hash),
+      .res_lock   (res_lock),
+      .res_payload(res_payload),
+      .peek_valid (peek_valid),
+      .peek_waiter(peek_waiter),
+      .peek_move  (peek_move),
+      .used       (locks_used)
+  );
+
+  assign lock_arrive_ready = lock_op_ready && !rel_lock;
+
+  // Read the head waiter's key while its release is searched, and compare it at the update.
+  // A waiter of another key unpins the retiring line and looks its own state up.
+  reg peek_loaded;
+  reg [KN_DSP_D_W-1:0] waiter_view;
+
+  assign d_rd_en = peek_valid;
+  assign peek_waiter_addr = peek_waiter;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peek_loaded <= 1'b0;
+    end else begin
+      peek_loaded <= peek_move;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (peek_loaded) begin
+      waiter_view <= d_rd_data;
+    end
+  end
+
+  wire [KN_DSP_D_W-1:0] res_view = peek_loaded ? d_rd_data : waiter_view;
+  wire same_key = res_view[KN_KEY_W-1:0] == res_payload[KN_DSP_PAY_LINE_LSB+:KN_KEY_W];
+  wire pass_other = res_kind == KN_DSP_RES_PASS && !same_key;
+  wire [1:0] res_mode = pass_other ? KN_DSP_MODE_RELOOKUP : res_payload[KN_DSP_PAY_MODE_LSB+:2];
+
+  // Retire queue head: release a lock, free a context, or reissue
+  assign rel_ready = (rel_kind == KN_DSP_REL_LOCK && lock_op_ready) || rel_kind == KN_DSP_REL_FREE ||
+                     (rel_kind == KN_DSP_REL_REISSUE && rei_push_ready);
+  wire rel_free = rel_valid && rel_kind == KN_DSP_REL_FREE;
+
+  // ---------------------------------------------------------------------------
+  // Cache command stream
+  // ---------------------------------------------------------------------------
+
+  wire cmd_ready;
+  wire hand_lookup;
+  wire [CMD_W-1:0] hand_cmd;
+  wire hand_ready_space;
+  wire res_needs_cmd = res_kind != KN_DSP_RES_JOIN;
+  wire res_needs_hand = res_kind == KN_DSP_RES_PASS;
+  assign res_ready = (!res_needs_cmd || (cmd_ready && !hand_lookup)) &&
+                     (!res_needs_hand || hand_ready_space);
+  wire res_fire = res_valid && res_ready;
+  wire res_cmd = res_fire && res_needs_cmd;
+
+  wire [1:0] res_op = res_kind == KN_DSP_RES_ALLOC ? KN_DSP_OP_LOOKUP : KN_DSP_OP_RETIRE;
+  wire res_unlock = res_kind == KN_DSP_RES_FREE || pass_other;
+  wire [CMD_W-1:0] res_cmd_data = {res_op, res_ctx, res_unlock, res_payload};
+  wire [KN_DSP_PAY_W-1:0] res_hand_payload = {
+    res_payload[KN_DSP_PAY_W-1:KN_DSP_PAY_MODE_LSB+2],
+    res_mode,
+    res_payload[KN_DSP_PAY_MODE_LSB-1:0]
+  };
+
+  wire [CMD_W-1:0] cmd_out;
+  wire [2:0] cmd_count;
+
+  kn_fifo #(
+      .WIDTH  (CMD_W),
+      .DEPTH  (4),
+      .USE_RAM(0)
+  ) u_command_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (hand_lookup || res_cmd),
+      .in_ready (cmd_ready),
+      .in_data  (hand_lookup ? hand_cmd : res_cmd_data),
+      .out_valid(dsp_fsc_valid),
+      .out_ready(dsp_fsc_ready),
+      .out_data (cmd_out),
+      .count    (cmd_count)
+  );
+
+  wire [KN_DSP_PAY_W-1:0] cmd_payload = cmd_out[KN_DSP_PAY_W-1:0];
+  assign dsp_fsc_op = cmd_out[CMD_W-1-:2];
+  assign dsp_fsc_ctx = cmd_out[CMD_W-3-:KN_CTX_W];
+  assign dsp_fsc_unlock = cmd_out[KN_DSP_PAY_W];
+  assign dsp_fsc_line = dsp_fsc_op == KN_DSP_OP_RETIRE ? cmd_payload[KN_DSP_PAY_LINE_LSB+:KN_LINE_W] :
+      {KN_LINE_W{1'b0}};
+  assign dsp_fsc_key = cmd_payload[KN_DSP_PAY_LINE_LSB+:KN_KEY_W];
+  assign dsp_fsc_hash = cmd_payload[KN_DSP_PAY_HASH_LSB+:KN_HASH_W];
+  assign dsp_fsc_stamp = cmd_payload[KN_DSP_PAY_STAMP_LSB+:KN_STAMP_W];
+  assign dsp_fsc_class = cmd_payload[KN_DSP_PAY_CLASS_LSB+:KN_AGE_CLASS_W];
+  assign dsp_fsc_disp = cmd_payload[KN_DSP_PAY_DISP_LSB+:3];
+  assign dsp_fsc_syn = cmd_payload[KN_DSP_PAY_SYN];
+
+  // ---------------------------------------------------------------------------
+  // Handoff to the head waiter
+  // ---------------------------------------------------------------------------
+
+  wire hand_valid;
+  wire hand_pop;
+  wire [1:0] hand_count;
+  wire [HAND_W-1:0] hand_head;
+
+  kn_fifo #(
+      .WIDTH  (HAND_W),
+      .DEPTH  (2),
+      .USE_RAM(0)
+  ) u_handoff_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (res_fire && res_needs_hand),
+      .in_ready (hand_ready_space),
+      .in_data  ({res_view, res_waiter, res_ctx, res_hand_payload}),
+      .out_valid(hand_valid),
+      .out_ready(hand_pop),
+      .out_data (hand_head),
+      .count    (hand_count)
+  );
+
+  reg hand_state;
+  reg [KN_CTX_W-1:0] hand_c;
+  reg [KN_DSP_PAY_W-1:0] hand_payload;
+  reg [KN_DSP_D_W-1:0] hand_view;
+
+  // Parked insert handoff, waiting for the insert outcome
+  reg park_valid;
+  reg [KN_CTX_W-1:0] park_w;
+  reg [KN_CTX_W-1:0] park_c;
+  reg [KN_LINE_W-1:0] park_line;
+  reg [KN_DSP_D_W-1:0] park_view;
+
+  wire [KN_LINE_W-1:0] hand_line = hand_payload[KN_DSP_PAY_LINE_LSB+:KN_LINE_W];
+  wire [1:0] hand_mode = hand_payload[KN_DSP_PAY_MODE_LSB+:2];
+  wire [KN_STATUS_W-1:0] hand_status = hand_payload[KN_DSP_PAY_HSTATUS_LSB+:KN_STATUS_W];
+
+  wire park_ready = park_valid && outcome_seen[park_c];
+  wire park_hit = park_ready && outcome_hit[park_c];
+  wire deciding = hand_state == H_DECIDE && !park_ready;
+  wire hand_direct = deciding && hand_mode == KN_DSP_MODE_DIRECT;
+  wire hand_park = deciding && hand_mode == KN_DSP_MODE_WAIT && !park_valid;
+  wire hand_relookup = deciding && hand_mode != KN_DSP_MODE_WAIT && !hand_direct;
+  wire park_relookup = park_ready && !park_hit;
+
+  // Line writes and ready pushes wait for answers from the cache
+  wire answer = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_LOOKUP;
+  wire hand_write_want = park_hit || hand_direct;
+  wire hand_write_ok = !answer;
+  assign b_answer = answer;
+  assign b_hand = hand_write_want && hand_write_ok;
+  assign b_rd_grant = b_rd_req && !answer && !b_hand;
+  assign hand_waiter = park_hit ? park_w : hand_w;
+  assign hand_b_data = park_hit ? {KN_ST_HIT, park_line} : {hand_status, hand_line};
+
+  assign hand_lookup = (park_relookup || hand_relookup) && cmd_ready;
+  wire [KN_DSP_D_W-1:0] lookup_view = park_relookup ? park_view : hand_view;
+  wire [  KN_CTX_W-1:0] lookup_ctx = park_relookup ? park_w : hand_w;
+  assign hand_cmd = {
+    KN_DSP_OP_LOOKUP,
+    lookup_ctx,
+    1'b0,
+    {KN_STATUS_W{1'b0}},
+    2'd0,
+    lookup_view[KN_DSP_D_W-1],
+    3'd0,
+    {KN_AGE_CLASS_W{1'b0}},
+    lookup_view[KN_KEY_W+KN_HASH_W+:KN_STAMP_W],
+    lookup_view[KN_KEY_W+:KN_HASH_W],
+    {(KN_LINE_W - KN_KEY_W) {1'b0}},
+    lookup_view[KN_KEY_W-1:0]
+  };
+
+  wire hand_ready_push = b_hand;
+  wire park_done = park_ready && (park_hit ? b_hand : hand_lookup);
+  wire decide_done = deciding && (hand_park || (hand_direct && b_hand) ||
+                                  (hand_relookup && hand_lookup && !park_relookup));
+
+  assign hand_pop = hand_valid && (hand_state == H_EMPTY);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_state <= H_EMPTY;
+      park_valid <= 1'b0;
+    end else begin
+      case (hand_state)
+        H_EMPTY: if (hand_pop) hand_state <= H_DECIDE;
+        default: if (decide_done) hand_state <= H_EMPTY;
+      endcase
+      if (hand_park) begin
+        park_valid <= 1'b1;
+      end else if (park_done) begin
+        park_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hand_pop) begin
+      hand_view <= hand_head[HAND_W-1-:KN_DSP_D_W];
+      hand_w <= hand_head[2*KN_CTX_W+KN_DSP_PAY_W-1-:KN_CTX_W];
+      hand_c <= hand_head[KN_CTX_W+KN_DSP_PAY_W-1-:KN_CTX_W];
+      hand_payload <= hand_head[KN_DSP_PAY_W-1:0];
+    end
+    if (hand_park) begin
+      park_w <= hand_w;
+      park_c <= hand_c;
+      park_line <= hand_line;
+      park_view <= hand_view;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ready list, linked through the contexts
+  // ---------------------------------------------------------------------------
+
+  reg [KN_CTX_W-1:0] ready_next[KN_CTXS];
+  reg [KN_CTX_W-1:0] ready_head;
+  reg [KN_CTX_W-1:0] ready_tail;
+  reg [KN_CTX_W:0] ready_count;
+  wire ready_pop;
+
+  // Answers push first, then handoffs, then the parser side
+  assign ready_entry_grant = !answer && !hand_ready_push;
+  wire entry_ready_push = entry_valid && entry_action == ACT_READY && entry_written &&
+                          ready_entry_grant;
+  wire ready_push = answer || hand_ready_push || entry_ready_push;
+  wire [KN_CTX_W-1:0] ready_push_ctx = answer ? fsc_dsp_ctx : (hand_ready_push ? hand_waiter : entry_ctx);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_head  <= {KN_CTX_W{1'b0}};
+      ready_tail  <= {KN_CTX_W{1'b0}};
+      ready_count <= {(KN_CTX_W + 1) {1'b0}};
+    end else begin
+      if (ready_push && (ready_count == 0 || (ready_pop && ready_count == 1))) begin
+        ready_head <= ready_push_ctx;
+      end else if (ready_pop) begin
+        ready_head <= ready_next[ready_head];
+      end
+      if (ready_push) begin
+        ready_tail <= ready_push_ctx;
+      end
+      if (ready_push && !ready_pop) begin
+        ready_count <= ready_count + 1'b1;
+      end else if (ready_pop && !ready_push) begin
+        ready_count <= ready_count - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ready_push && ready_count != 0) begin
+      ready_next[ready_tail] <= ready_push_ctx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+
+  wire [KN_THREAD_W+1:0] reserved = {1'b0, running_count} + {{(KN_THREAD_W - 5) {1'b0}}, rel_count};
+
+  kn_dsp_dispatch u_dispatch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_dispatch  (cfg_dispatch),
+      .cfg_quarantine(cfg_quarantine),
+      .cl_dsp_idle   (cl_dsp_idle),
+      .cl_dsp_failed (cl_dsp_failed),
+      .allow         (reserved < REL_DEPTH[KN_THREAD_W+1:0]),
+      .ready_valid   (ready_count != 0),
+      .ready_ctx     (ready_head),
+      .ready_no_lock (no_lock[ready_head]),
+      .ready_reissued(reissued[ready_head]),
+      .ready_pop     (ready_pop),
+      .a_rd_en       (a_rd_en),
+      .a_rd_addr     (a_rd_addr),
+      .a_rd_data     (a_rd_data),
+      .b_rd_req      (b_rd_req),
+      .b_rd_grant    (b_rd_grant),
+      .b_rd_addr     (b_rd_addr),
+      .b_rd_data     (b_rd_data),
+      .t_wr_en       (t_wr_en),
+      .t_wr_addr     (t_wr_addr),
+      .t_wr_data     (t_wr_data),
+      .dsp_cl_valid  (dsp_cl_valid),
+      .dsp_cl_thread (dsp_cl_thread),
+      .dsp_cl_beat   (dsp_cl_beat),
+      .dsp_cl_data   (dsp_cl_data),
+      .dsp_cl_entry  (dsp_cl_entry),
+      .retired       (retired),
+      .retired_thread(retired_thread),
+      .running_count (running_count),
+      .reissue_mark  (reissue_mark)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Context flags
+  // ---------------------------------------------------------------------------
+
+  wire outcome = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_RETIRE && expect_outcome[fsc_dsp_ctx];
+  wire entry_ended = entry_done && entry_action == ACT_RECORD;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_free <= {KN_CTXS{1'b1}};
+      owner <= {KN_CTXS{1'b0}};
+      no_lock <= {KN_CTXS{1'b0}};
+      reissued <= {KN_CTXS{1'b0}};
+      expect_outcome <= {KN_CTXS{1'b0}};
+      wait_outcome <= {KN_CTXS{1'b0}};
+      outcome_seen <= {KN_CTXS{1'b0}};
+      outcome_hit <= {KN_CTXS{1'b0}};
+    end else begin
+      if (offer_load) begin
+        ctx_free[lowest_free] <= 1'b0;
+      end
+
+      // Entry
+      if (entry_take) begin
+        reissued[fex_dsp_ctx] <= fex_dsp_reissue;
+        if (!in_owner) begin
+          no_lock[fex_dsp_ctx] <= in_no_flow || in_ended;
+        end
+      end
+      if (entry_ended) begin
+        ctx_free[entry_ctx] <= 1'b1;
+      end
+
+      // Retire without a lock
+      if (rel_free) begin
+        ctx_free[rel_ctx] <= 1'b1;
+      end
+
+      // Lock results
+      if (res_fire) begin
+        case (res_kind)
+          KN_DSP_RES_ALLOC: owner[res_ctx] <= 1'b1;
+          KN_DSP_RES_FREE: begin
+            owner[res_ctx] <= 1'b0;
+            ctx_free[res_ctx] <= 1'b1;
+          end
+          KN_DSP_RES_PASS: begin
+            owner[res_ctx] <= 1'b0;
+            owner[res_waiter] <= 1'b1;
+            if (pass_other) begin
+              ctx_free[res_ctx] <= 1'b1;
+            end else begin
+              expect_outcome[res_ctx] <= 1'b1;
+              wait_outcome[res_ctx]   <= res_mode == KN_DSP_MODE_WAIT;
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // Retire outcomes free the context, except a parked insert, which frees it when resolved
+      if (outcome) begin
+        if (wait_outcome[fsc_dsp_ctx]) begin
+          outcome_seen[fsc_dsp_ctx] <= 1'b1;
+          outcome_hit[fsc_dsp_ctx]  <= fsc_dsp_status == KN_ST_HIT;
+        end else begin
+          expect_outcome[fsc_dsp_ctx] <= 1'b0;
+          ctx_free[fsc_dsp_ctx] <= 1'b1;
+        end
+      end
+      if (park_done) begin
+        outcome_seen[park_c] <= 1'b0;
+        wait_outcome[park_c] <= 1'b0;
+        expect_outcome[park_c] <= 1'b0;
+        ctx_free[park_c] <= 1'b1;
+      end
+    end
+  end
+
+  // Drained when every context is free
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_drained <= 1'b0;
+    end else begin
+      status_drained <= (&ctx_free) || (offer_valid && ctx_free == ~({{(KN_CTXS - 1) {1'b0}}, 1'b1} << offer_ctx));
+    end
+  end
+
+  wire unused = ^{res_hash, res_lock, locks_used, rel_push_ready, rei_count, cmd_count, hand_count,
+                 in_word0, in_flags, hand_payload};
+
+endmodule

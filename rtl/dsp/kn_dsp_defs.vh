@@ -1,0 +1,59 @@
+// Dispatcher layouts
+
+// Context arrays: fields and key, line, retire view, waiter view
+localparam integer KN_DSP_A_W = KN_KEY_W + 512;
+localparam integer KN_DSP_B_W = KN_STATUS_W + KN_LINE_W;
+localparam integer KN_DSP_C_KEY_LSB = 0;
+localparam integer KN_DSP_C_HASH_LSB = KN_KEY_W;
+localparam integer KN_DSP_C_DESC_LSB = KN_KEY_W + KN_HASH_W;
+localparam integer KN_DSP_C_W = KN_DSP_C_DESC_LSB + KN_DESC_W;
+localparam integer KN_DSP_D_W = KN_KEY_W + KN_HASH_W + KN_STAMP_W + 1;
+
+// Thread record, written at dispatch and read at retire
+localparam integer KN_DSP_T_TAIL_LSB = 0;
+localparam integer KN_DSP_T_HDR_LSB = 192;
+localparam integer KN_DSP_T_NOLOCK = 224;
+localparam integer KN_DSP_T_STATUS_LSB = 225;
+localparam integer KN_DSP_T_CTX_LSB = 229;
+localparam integer KN_DSP_T_W = 237;
+
+// Lock operation payload: line (key in bits 319:0 for an arrival), hash, stamp, class,
+// disposition, auto-insert flag, handoff mode and handoff status
+localparam integer KN_DSP_PAY_LINE_LSB = 0;
+localparam integer KN_DSP_PAY_HASH_LSB = KN_LINE_W;
+localparam integer KN_DSP_PAY_STAMP_LSB = KN_DSP_PAY_HASH_LSB + KN_HASH_W;
+localparam integer KN_DSP_PAY_CLASS_LSB = KN_DSP_PAY_STAMP_LSB + KN_STAMP_W;
+localparam integer KN_DSP_PAY_DISP_LSB = KN_DSP_PAY_CLASS_LSB + KN_AGE_CLASS_W;
+localparam integer KN_DSP_PAY_SYN = KN_DSP_PAY_DISP_LSB + 3;
+localparam integer KN_DSP_PAY_MODE_LSB = KN_DSP_PAY_SYN + 1;
+localparam integer KN_DSP_PAY_HSTATUS_LSB = KN_DSP_PAY_MODE_LSB + 2;
+localparam integer KN_DSP_PAY_W = KN_DSP_PAY_HSTATUS_LSB + KN_STATUS_W;
+
+// Retire queue entry
+localparam integer KN_DSP_REL_PAY_LSB = 0;
+localparam integer KN_DSP_REL_DESC_LSB = KN_DSP_PAY_W;
+localparam integer KN_DSP_REL_CTX_LSB = KN_DSP_REL_DESC_LSB + KN_DESC_W;
+localparam integer KN_DSP_REL_KIND_LSB = KN_DSP_REL_CTX_LSB + KN_CTX_W;
+localparam integer KN_DSP_REL_W = KN_DSP_REL_KIND_LSB + 2;
+
+localparam [1:0] KN_DSP_REL_LOCK = 2'd0;
+localparam [1:0] KN_DSP_REL_FREE = 2'd1;
+localparam [1:0] KN_DSP_REL_REISSUE = 2'd2;
+
+// How the head waiter gets its state
+localparam [1:0] KN_DSP_MODE_DIRECT = 2'd0;
+localparam [1:0] KN_DSP_MODE_RELOOKUP = 2'd1;
+localparam [1:0] KN_DSP_MODE_WAIT = 2'd2;
+
+// Lock results
+localparam [1:0] KN_DSP_RES_ALLOC = 2'd0;
+localparam [1:0] KN_DSP_RES_JOIN = 2'd1;
+localparam [1:0] KN_DSP_RES_FREE = 2'd2;
+localparam [1:0] KN_DSP_RES_PASS = 2'd3;
+
+// Cache commands
+localparam [1:0] KN_DSP_OP_LOOKUP = 2'd0;
+localparam [1:0] KN_DSP_OP_RETIRE = 2'd1;
+
+// Last-seen stamp bits taken from an ingress timestamp (bits 51:20, of which 47:20 exist)
+localparam integer KN_DSP_STAMP_BITS = KN_TS_W - KN_STAMP_SHIFT;

@@ -1,0 +1,275 @@
+// Flow lock table
+module kn_dsp_lock #(
+    parameter LOCKS     = 256,
+    parameter LOCK_W    = 8,
+    parameter CTXS      = 256,
+    parameter CTX_W     = 8,
+    parameter HASH_W    = 41,
+    parameter PAYLOAD_W = 1
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 op_valid,
+    output wire                 op_ready,
+    input  wire                 op_release,
+    input  wire [    CTX_W-1:0] op_ctx,
+    input  wire [   HASH_W-1:0] op_hash,
+    input  wire [PAYLOAD_W-1:0] op_payload,
+    output wire                 res_valid,
+    input  wire                 res_ready,
+    output wire [          1:0] res_kind,
+    output wire [    CTX_W-1:0] res_ctx,
+    output wire [    CTX_W-1:0] res_waiter,
+    output wire [   HASH_W-1:0] res_hash,
+    output wire [   LOCK_W-1:0] res_lock,
+    output wire [PAYLOAD_W-1:0] res_payload,
+    output wire                 peek_valid,
+    output wire [    CTX_W-1:0] peek_waiter,
+    output wire                 peek_move,
+    output reg  [     LOCK_W:0] used
+);
+
+  localparam [1:0] RES_ALLOC = 2'd0;
+  localparam [1:0] RES_JOIN = 2'd1;
+  localparam [1:0] RES_FREE = 2'd2;
+  localparam [1:0] RES_PASS = 2'd3;
+
+  integer i;
+  integer j;
+  integer k;
+
+  // Table and waiter links
+  reg [LOCKS-1:0] entry_valid;
+  reg [HASH_W-1:0] entry_hash[LOCKS];
+  reg [CTX_W-1:0] entry_head[LOCKS];
+  reg [CTX_W-1:0] entry_tail[LOCKS];
+  reg [CTX_W-1:0] next_waiter[CTXS];
+
+  // Search stage
+  reg s1_valid;
+  reg s1_release;
+  reg [CTX_W-1:0] s1_ctx;
+  reg [HASH_W-1:0] s1_hash;
+  reg [PAYLOAD_W-1:0] s1_payload;
+
+  // Update stage
+  reg s2_valid;
+  reg s2_release;
+  reg [CTX_W-1:0] s2_ctx;
+  reg [HASH_W-1:0] s2_hash;
+  reg [PAYLOAD_W-1:0] s2_payload;
+  reg [LOCKS-1:0] s2_match;
+  reg s2_same;
+
+  // Effects of the previous update, for the bypass
+  reg last_alloc;
+  reg [LOCK_W-1:0] last_alloc_index;
+  reg last_free;
+  reg [LOCK_W-1:0] last_free_index;
+
+  reg free_any;
+  reg [LOCK_W-1:0] free_index;
+
+  // Compare every entry with the searching hash
+  reg [LOCKS-1:0] s1_match;
+
+  always @(*) begin
+    for (i = 0; i < LOCKS; i = i + 1) begin
+      s1_match[i] = entry_valid[i] && (entry_hash[i] == s1_hash);
+    end
+  end
+
+  wire s1_same = s2_valid && (s2_hash == s1_hash);
+
+  // Correct the stale match with the update of the previous cycle
+  reg [LOCKS-1:0] match;
+
+  always @(*) begin
+    match = s2_match;
+    if (last_free) begin
+      match[last_free_index] = 1'b0;
+    end
+    if (s2_same && last_alloc) begin
+      match = {LOCKS{1'b0}};
+      match[last_alloc_index] = 1'b1;
+    end
+  end
+
+  // Read the matching entry
+  reg [ CTX_W-1:0] hit_head;
+  reg [ CTX_W-1:0] hit_tail;
+  reg [LOCK_W-1:0] hit_index;
+
+  always @(*) begin
+    hit_head  = {CTX_W{1'b0}};
+    hit_tail  = {CTX_W{1'b0}};
+    hit_index = {LOCK_W{1'b0}};
+    for (j = 0; j < LOCKS; j = j + 1) begin
+      hit_head  = hit_head | ({CTX_W{match[j]}} & entry_head[j]);
+      hit_tail  = hit_tail | ({CTX_W{match[j]}} & entry_tail[j]);
+      hit_index = hit_index | ({LOCK_W{match[j]}} & j[LOCK_W-1:0]);
+    end
+  end
+
+  wire hit = |match;
+  wire last_waiter = hit_head == hit_tail;
+  wire need_alloc = !s2_release && !hit;
+
+  reg [1:0] kind;
+
+  always @(*) begin
+    if (!s2_release) begin
+      kind = hit ? RES_JOIN : RES_ALLOC;
+    end else begin
+      kind = last_waiter ? RES_FREE : RES_PASS;
+    end
+  end
+
+  // Handshakes
+  assign res_valid = s2_valid && (!need_alloc || free_any);
+  wire s2_done = res_valid && res_ready;
+  wire s2_free = !s2_valid || s2_done;
+  wire s1_move = s1_valid && s2_free;
+
+  // Keep one entry per arrival in flight, so an allocation never finds the table full
+  wire [LOCK_W+1:0] claimed = {1'b0, used} + {{(LOCK_W + 1) {1'b0}}, s1_valid && !s1_release}
+                              + {{(LOCK_W + 1) {1'b0}}, s2_valid && !s2_release};
+  wire room = claimed < LOCKS;
+  assign op_ready = (!s1_valid || s2_free) && (op_release || room);
+  wire op_fire = op_valid && op_ready;
+
+  assign res_kind = kind;
+  assign res_ctx = s2_ctx;
+  assign res_waiter = next_waiter[s2_ctx];
+  assign res_hash = s2_hash;
+  assign res_lock = need_alloc ? free_index : hit_index;
+  assign res_payload = s2_payload;
+
+  wire do_alloc = s2_done && kind == RES_ALLOC;
+  wire do_join = s2_done && kind == RES_JOIN;
+  wire do_free = s2_done && kind == RES_FREE;
+  wire do_pass = s2_done && kind == RES_PASS;
+
+  // Name the head waiter of a release one stage early, so the caller can read its key
+  assign peek_valid  = s1_valid && s1_release;
+  assign peek_waiter = (do_join && hit_tail == s1_ctx) ? s2_ctx : next_waiter[s1_ctx];
+  assign peek_move   = s1_move && s1_release;
+
+  // Pipeline registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s2_same <= 1'b0;
+      s2_match <= {LOCKS{1'b0}};
+      last_alloc <= 1'b0;
+      last_free <= 1'b0;
+      last_alloc_index <= {LOCK_W{1'b0}};
+      last_free_index <= {LOCK_W{1'b0}};
+    end else begin
+      if (op_fire) begin
+        s1_valid <= 1'b1;
+      end else if (s1_move) begin
+        s1_valid <= 1'b0;
+      end
+
+      if (s1_move) begin
+        s2_valid <= 1'b1;
+        s2_match <= s1_match;
+        s2_same  <= s1_same;
+      end else if (s2_done) begin
+        s2_valid <= 1'b0;
+        s2_same  <= 1'b0;
+      end else begin
+        // Hold the corrected match while stalled, because the bypass looks back one cycle only
+        s2_match <= match;
+        s2_same  <= 1'b0;
+      end
+
+      last_alloc <= do_alloc;
+      last_alloc_index <= free_index;
+      last_free <= do_free;
+      last_free_index <= hit_index;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_fire) begin
+      s1_release <= op_release;
+      s1_ctx <= op_ctx;
+      s1_hash <= op_hash;
+      s1_payload <= op_payload;
+    end
+    if (s1_move) begin
+      s2_release <= s1_release;
+      s2_ctx <= s1_ctx;
+      s2_hash <= s1_hash;
+      s2_payload <= s1_payload;
+    end
+  end
+
+  // Table update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid <= {LOCKS{1'b0}};
+      used <= {(LOCK_W + 1) {1'b0}};
+    end else begin
+      if (do_alloc) begin
+        entry_valid[free_index] <= 1'b1;
+      end
+      if (do_free) begin
+        entry_valid[hit_index] <= 1'b0;
+      end
+      if (do_alloc) begin
+        used <= used + 1'b1;
+      end else if (do_free) begin
+        used <= used - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (do_alloc) begin
+      entry_hash[free_index] <= s2_hash;
+      entry_head[free_index] <= s2_ctx;
+      entry_tail[free_index] <= s2_ctx;
+    end
+    if (do_join) begin
+      entry_tail[hit_index] <= s2_ctx;
+      next_waiter[hit_tail] <= s2_ctx;
+    end
+    if (do_pass) begin
+      entry_head[hit_index] <= next_waiter[s2_ctx];
+    end
+  end
+
+  // Pick a free entry for the next cycle, skipping the one allocated now
+  reg [LOCKS-1:0] taken;
+
+  always @(*) begin
+    taken = entry_valid;
+    if (do_alloc) begin
+      taken[free_index] = 1'b1;
+    end
+  end
+
+  reg [LOCK_W-1:0] lowest_free;
+
+  always @(*) begin
+    lowest_free = {LOCK_W{1'b0}};
+    for (k = LOCKS - 1; k >= 0; k = k - 1) begin
+      if (!taken[k]) lowest_free = k[LOCK_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_any   <= 1'b0;
+      free_index <= {LOCK_W{1'b0}};
+    end else begin
+      free_any   <= !(&taken);
+      free_index <= lowest_free;
+    end
+  end
+
+endmodule

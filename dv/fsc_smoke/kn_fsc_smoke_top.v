@@ -1,0 +1,295 @@
+// Flow-state smoke test top
+module kn_fsc_smoke_top (
+    clk,
+    rst_n,
+    cfg_table_init_start,
+    dsp_fsc_valid,
+    dsp_fsc_ready,
+    dsp_fsc_op,
+    dsp_fsc_ctx,
+    dsp_fsc_hash,
+    dsp_fsc_key,
+    dsp_fsc_stamp,
+    dsp_fsc_class,
+    dsp_fsc_syn,
+    dsp_fsc_disp,
+    dsp_fsc_line,
+    dsp_fsc_unlock,
+    dsp_fsc_entry,
+    fsc_dsp_valid,
+    fsc_dsp_op,
+    fsc_dsp_ctx,
+    fsc_dsp_status,
+    fsc_dsp_line,
+    fsc_dsp_entry,
+    cfg_bucket_base,
+    cfg_entry_base,
+    cfg_bucket_log2,
+    cfg_auto_insert,
+    flk_init_busy,
+    flk_idle,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    fsc_cnt_event,
+    flk_cnt_event,
+    fsc_ev_valid,
+    flk_ev_valid
+);
+  `include "kn_defs.vh"
+  `include "kn_fsc_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cfg_table_init_start;
+  input wire dsp_fsc_valid;
+  output wire dsp_fsc_ready;
+  input wire [1:0] dsp_fsc_op;
+  input wire [KN_CTX_W-1:0] dsp_fsc_ctx;
+  input wire [KN_HASH_W-1:0] dsp_fsc_hash;
+  input wire [KN_KEY_W-1:0] dsp_fsc_key;
+  input wire [KN_STAMP_W-1:0] dsp_fsc_stamp;
+  input wire [KN_AGE_CLASS_W-1:0] dsp_fsc_class;
+  input wire dsp_fsc_syn;
+  input wire [2:0] dsp_fsc_disp;
+  input wire [KN_LINE_W-1:0] dsp_fsc_line;
+  input wire dsp_fsc_unlock;
+  input wire [FS_ENTRY_W:0] dsp_fsc_entry;
+  output wire fsc_dsp_valid;
+  output wire [1:0] fsc_dsp_op;
+  output wire [KN_CTX_W-1:0] fsc_dsp_ctx;
+  output wire [KN_STATUS_W-1:0] fsc_dsp_status;
+  output wire [KN_LINE_W-1:0] fsc_dsp_line;
+  output wire [FS_ENTRY_W:0] fsc_dsp_entry;
+  input wire [KN_DRAM_ADDR_W-1:0] cfg_bucket_base;
+  input wire [KN_DRAM_ADDR_W-1:0] cfg_entry_base;
+  input wire [4:0] cfg_bucket_log2;
+  input wire cfg_auto_insert;
+  output wire flk_init_busy;
+  output wire flk_idle;
+  output wire [KN_AXI_ID_W-1:0] m_axi_awid;
+  output wire [KN_DRAM_ADDR_W-1:0] m_axi_awaddr;
+  output wire [7:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [KN_LINE_W-1:0] m_axi_wdata;
+  output wire [KN_LINE_W/8-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [KN_AXI_ID_W-1:0] m_axi_bid;
+  input wire [1:0] m_axi_bresp;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  output wire [KN_AXI_ID_W-1:0] m_axi_arid;
+  output wire [KN_DRAM_ADDR_W-1:0] m_axi_araddr;
+  output wire [7:0] m_axi_arlen;
+  output wire [2:0] m_axi_arsize;
+  output wire [1:0] m_axi_arburst;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [KN_AXI_ID_W-1:0] m_axi_rid;
+  input wire [KN_LINE_W-1:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+  output wire [KN_CNT_NUM-1:0] fsc_cnt_event;
+  output wire [KN_CNT_NUM-1:0] flk_cnt_event;
+  output wire fsc_ev_valid;
+  output wire flk_ev_valid;
+
+  wire fsc_flk_miss_valid;
+  wire fsc_flk_miss_ready;
+  wire [KN_CTX_W-1:0] fsc_flk_miss_ctx;
+  wire [KN_HASH_W-1:0] fsc_flk_miss_hash;
+  wire [KN_KEY_W-1:0] fsc_flk_miss_key;
+  wire fsc_flk_miss_syn;
+  wire fsc_flk_miss_age;
+  wire [KN_STAMP_W-1:0] fsc_flk_miss_stamp;
+  wire fsc_flk_wr_valid;
+  wire fsc_flk_wr_ready;
+  wire [1:0] fsc_flk_wr_kind;
+  wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
+  wire [FS_ENTRY_W-1:0] fsc_flk_wr_entry;
+  wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
+  wire [KN_LINE_W-1:0] fsc_flk_wr_line;
+  wire flk_fsc_fill_valid;
+  wire flk_fsc_fill_ready;
+  wire [KN_CTX_W-1:0] flk_fsc_fill_ctx;
+  wire [KN_STATUS_W-1:0] flk_fsc_fill_status;
+  wire [FS_ENTRY_W-1:0] flk_fsc_fill_entry;
+  wire [KN_HASH_W-1:0] flk_fsc_fill_hash;
+  wire [KN_LINE_W-1:0] flk_fsc_fill_line;
+  wire flk_fsc_ins_valid;
+  wire flk_fsc_ins_ready;
+  wire [KN_CTX_W-1:0] flk_fsc_ins_ctx;
+  wire flk_fsc_ins_ok;
+  wire [FS_ENTRY_W-1:0] flk_fsc_ins_entry;
+  wire [4:0] fsc_ev_code;
+  wire [31:0] fsc_ev_addr;
+  wire [31:0] fsc_ev_syndrome;
+  wire [4:0] flk_ev_code;
+  wire [31:0] flk_ev_addr;
+  wire [31:0] flk_ev_syndrome;
+
+  kn_fsc u_fsc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_table_init_start(cfg_table_init_start),
+      .dsp_fsc_valid(dsp_fsc_valid),
+      .dsp_fsc_ready(dsp_fsc_ready),
+      .dsp_fsc_op(dsp_fsc_op),
+      .dsp_fsc_ctx(dsp_fsc_ctx),
+      .dsp_fsc_hash(dsp_fsc_hash),
+      .dsp_fsc_key(dsp_fsc_key),
+      .dsp_fsc_stamp(dsp_fsc_stamp),
+      .dsp_fsc_class(dsp_fsc_class),
+      .dsp_fsc_syn(dsp_fsc_syn),
+      .dsp_fsc_disp(dsp_fsc_disp),
+      .dsp_fsc_line(dsp_fsc_line),
+      .dsp_fsc_unlock(dsp_fsc_unlock),
+      .dsp_fsc_entry(dsp_fsc_entry),
+      .fsc_dsp_valid(fsc_dsp_valid),
+      .fsc_dsp_op(fsc_dsp_op),
+      .fsc_dsp_ctx(fsc_dsp_ctx),
+      .fsc_dsp_status(fsc_dsp_status),
+      .fsc_dsp_line(fsc_dsp_line),
+      .fsc_dsp_entry(fsc_dsp_entry),
+      .fsc_flk_miss_valid(fsc_flk_miss_valid),
+      .fsc_flk_miss_ready(fsc_flk_miss_ready),
+      .fsc_flk_miss_ctx(fsc_flk_miss_ctx),
+      .fsc_flk_miss_hash(fsc_flk_miss_hash),
+      .fsc_flk_miss_key(fsc_flk_miss_key),
+      .fsc_flk_miss_syn(fsc_flk_miss_syn),
+      .fsc_flk_miss_age(fsc_flk_miss_age),
+      .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
+      .fsc_flk_wr_valid(fsc_flk_wr_valid),
+      .fsc_flk_wr_ready(fsc_flk_wr_ready),
+      .fsc_flk_wr_kind(fsc_flk_wr_kind),
+      .fsc_flk_wr_ctx(fsc_flk_wr_ctx),
+      .fsc_flk_wr_entry(fsc_flk_wr_entry),
+      .fsc_flk_wr_hash(fsc_flk_wr_hash),
+      .fsc_flk_wr_line(fsc_flk_wr_line),
+      .flk_fsc_fill_valid(flk_fsc_fill_valid),
+      .flk_fsc_fill_ready(flk_fsc_fill_ready),
+      .flk_fsc_fill_ctx(flk_fsc_fill_ctx),
+      .flk_fsc_fill_status(flk_fsc_fill_status),
+      .flk_fsc_fill_entry(flk_fsc_fill_entry),
+      .flk_fsc_fill_hash(flk_fsc_fill_hash),
+      .flk_fsc_fill_line(flk_fsc_fill_line),
+      .flk_fsc_ins_valid(flk_fsc_ins_valid),
+      .flk_fsc_ins_ready(flk_fsc_ins_ready),
+      .flk_fsc_ins_ctx(flk_fsc_ins_ctx),
+      .flk_fsc_ins_ok(flk_fsc_ins_ok),
+      .flk_fsc_ins_entry(flk_fsc_ins_entry),
+      .cnt_event(fsc_cnt_event),
+      .ev_valid(fsc_ev_valid),
+      .ev_code(fsc_ev_code),
+      .ev_addr(fsc_ev_addr),
+      .ev_syndrome(fsc_ev_syndrome)
+  );
+
+  kn_flk u_flk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_bucket_base(cfg_bucket_base),
+      .cfg_entry_base(cfg_entry_base),
+      .cfg_bucket_log2(cfg_bucket_log2),
+      .cfg_auto_insert(cfg_auto_insert),
+      .cfg_table_init_start(cfg_table_init_start),
+      .flk_init_busy(flk_init_busy),
+      .flk_idle(flk_idle),
+      .fsc_flk_miss_valid(fsc_flk_miss_valid),
+      .fsc_flk_miss_ready(fsc_flk_miss_ready),
+      .fsc_flk_miss_ctx(fsc_flk_miss_ctx),
+      .fsc_flk_miss_hash(fsc_flk_miss_hash),
+      .fsc_flk_miss_key(fsc_flk_miss_key),
+      .fsc_flk_miss_syn(fsc_flk_miss_syn),
+      .fsc_flk_miss_age(fsc_flk_miss_age),
+      .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
+      .fsc_flk_wr_valid(fsc_flk_wr_valid),
+      .fsc_flk_wr_ready(fsc_flk_wr_ready),
+      .fsc_flk_wr_kind(fsc_flk_wr_kind),
+      .fsc_flk_wr_ctx(fsc_flk_wr_ctx),
+      .fsc_flk_wr_entry(fsc_flk_wr_entry),
+      .fsc_flk_wr_hash(fsc_flk_wr_hash),
+      .fsc_flk_wr_line(fsc_flk_wr_line),
+      .flk_fsc_fill_valid(flk_fsc_fill_valid),
+      .flk_fsc_fill_ready(flk_fsc_fill_ready),
+      .flk_fsc_fill_ctx(flk_fsc_fill_ctx),
+      .flk_fsc_fill_status(flk_fsc_fill_status),
+      .flk_fsc_fill_entry(flk_fsc_fill_entry),
+      .flk_fsc_fill_hash(flk_fsc_fill_hash),
+      .flk_fsc_fill_line(flk_fsc_fill_line),
+      .flk_fsc_ins_valid(flk_fsc_ins_valid),
+      .flk_fsc_ins_ready(flk_fsc_ins_ready),
+      .flk_fsc_ins_ctx(flk_fsc_ins_ctx),
+      .flk_fsc_ins_ok(flk_fsc_ins_ok),
+      .flk_fsc_ins_entry(flk_fsc_ins_entry),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .cnt_event(flk_cnt_event),
+      .ev_valid(flk_ev_valid),
+      .ev_code(flk_ev_code),
+      .ev_addr(flk_ev_addr),
+      .ev_syndrome(flk_ev_syndrome)
+  );
+
+  wire unused = |{fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome};
+endmodule

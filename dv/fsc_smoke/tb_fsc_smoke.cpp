@@ -1,0 +1,664 @@
+// Flow-state smoke test
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <random>
+#include <vector>
+
+#include "Vkn_fsc_smoke_top.h"
+#include "kn_ram_backdoor.h"
+#include "verilated.h"
+
+namespace {
+
+const uint64_t kBucketBase = 0x100000000ull;
+const uint64_t kEntryBase = 0x200000000ull;
+const int kBucketLog2 = 12;
+const int kFlows = 64;
+const int kMaxCycles = 3000000;
+const int kWaitLimit = 40000;
+
+enum Status { HIT = 0, NEW = 1, NOT_FOUND = 2, TABLE_FULL = 3, LOOKUP_ERROR = 4, POISONED = 5, ALIAS = 6 };
+enum Disp { WRITE = 0, DISCARD = 1, INSERT = 2, DELETE = 3, RELEARN = 4 };
+
+struct Line {
+  uint8_t b[64];
+};
+
+struct Read {
+  int id;
+  uint64_t addr;
+  uint64_t due;
+};
+
+struct Write {
+  uint64_t due;
+  int resp;
+};
+
+struct Command {
+  int op;
+  int ctx;
+  uint64_t hash;
+  uint8_t key[40];
+  uint32_t stamp;
+  int klass;
+  bool syn;
+  int disp;
+  Line line;
+  bool unlock;
+  uint32_t entry;
+};
+
+enum FlowState { IDLE, WAIT_LOOKUP, HOLD, WAIT_OUTCOME, DONE };
+
+struct Flow {
+  int id;
+  uint64_t hash;
+  uint8_t key[40];
+  bool exists = false;
+  uint8_t state[16] = {};
+  FlowState fsm = IDLE;
+  uint64_t since = 0;
+  uint64_t hold_until = 0;
+  int status = 0;
+  uint32_t entry = 0;
+  bool syn = false;
+  int expect_outcome = -1;
+  int expect_lookup = -1;
+  bool pending_exists = false;
+  uint8_t pending_state[16] = {};
+  bool then_unlock = false;
+};
+
+std::mt19937_64 rng(20261220);
+Vkn_fsc_smoke_top* top;
+uint64_t cycle = 0;
+int passed = 0;
+int failed = 0;
+std::map<uint64_t, Line> dram;
+std::deque<Read> reads;
+std::deque<uint64_t> aw_queue;
+std::deque<std::pair<Line, uint64_t>> w_queue;
+std::deque<Write> b_queue;
+bool r_busy = false;
+bool fixed_dram = false;
+const uint64_t kFixedLatency = 173;
+Read r_current;
+std::map<uint64_t, int> read_errors;
+std::deque<Command> commands;
+std::vector<Flow> flows;
+int count_hits = 0;
+int count_misses = 0;
+int count_corrected = 0;
+int count_uncorrected = 0;
+
+void check(bool ok, const char* what, int flow, int seen, int expected) {
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    if (failed <= 20) {
+      std::printf("FAIL cycle %llu flow %d: %s (seen %d, expected %d)\n", (unsigned long long)cycle, flow,
+                  what, seen, expected);
+    }
+  }
+}
+
+template <std::size_t N>
+void put_bytes(VlWide<N>& wide, const uint8_t* bytes, int count) {
+  for (std::size_t word = 0; word < N; word++) wide[word] = 0;
+  for (int i = 0; i < count; i++) wide[i / 4] |= (uint32_t)bytes[i] << (8 * (i % 4));
+}
+
+template <std::size_t N>
+void get_bytes(const VlWide<N>& wide, uint8_t* bytes, int count) {
+  for (int i = 0; i < count; i++) bytes[i] = (wide[i / 4] >> (8 * (i % 4))) & 0xff;
+}
+
+// Flow keys and hashes chosen so that four cache sets hold sixteen flows each
+void make_flow(Flow& flow, int id, uint64_t hash) {
+  flow.id = id;
+  flow.hash = hash;
+  for (int i = 0; i < 40; i++) flow.key[i] = (uint8_t)((id * 31 + i * 7) & 0xff);
+  std::memcpy(flow.key, &id, 4);
+  flow.key[36] = 6;
+  flow.key[37] = 1;
+  flow.key[38] = 0;
+  flow.key[39] = 0;
+}
+
+uint64_t spread_hash(int id) {
+  uint64_t sig = ((uint64_t)id * 2654435761ull) & 0x7fffff;
+  return (uint64_t)(id & 3) | ((uint64_t)id << 9) | (sig << 41);
+}
+
+void send_lookup(Flow& flow, bool syn) {
+  Command command = {};
+  command.op = 0;
+  command.ctx = flow.id;
+  command.hash = flow.hash;
+  std::memcpy(command.key, flow.key, 40);
+  command.stamp = (uint32_t)(cycle / 64);
+  command.syn = syn;
+  commands.push_back(command);
+  flow.syn = syn;
+  flow.fsm = WAIT_LOOKUP;
+  flow.since = cycle;
+}
+
+void send_retire(Flow& flow, int disp, const uint8_t* state, bool unlock) {
+  Command command = {};
+  command.op = 1;
+  command.ctx = flow.id;
+  command.hash = flow.hash;
+  std::memcpy(command.key, flow.key, 40);
+  command.stamp = (uint32_t)(cycle / 64);
+  command.klass = (int)(rng() % 8);
+  command.disp = disp;
+  std::memcpy(command.line.b, flow.key, 40);
+  command.line.b[40] = 1;
+  std::memcpy(command.line.b + 48, state, 16);
+  command.unlock = unlock;
+  command.entry = flow.entry;
+  commands.push_back(command);
+}
+
+void drive_command() {
+  if (commands.empty()) {
+    top->dsp_fsc_valid = 0;
+    return;
+  }
+  const Command& command = commands.front();
+  top->dsp_fsc_valid = 1;
+  top->dsp_fsc_op = command.op;
+  top->dsp_fsc_ctx = command.ctx;
+  top->dsp_fsc_hash = command.hash;
+  put_bytes(top->dsp_fsc_key, command.key, 40);
+  top->dsp_fsc_stamp = command.stamp;
+  top->dsp_fsc_class = command.klass;
+  top->dsp_fsc_syn = command.syn;
+  top->dsp_fsc_disp = command.disp;
+  put_bytes(top->dsp_fsc_line, command.line.b, 64);
+  top->dsp_fsc_unlock = command.unlock;
+  top->dsp_fsc_entry = command.entry;
+}
+
+// DRAM model with random latency, out-of-order read returns and in-order writes
+void drive_dram() {
+  top->m_axi_arready = fixed_dram || (rng() % 4) != 0;
+  top->m_axi_awready = fixed_dram || (rng() % 4) != 0;
+  top->m_axi_wready = fixed_dram || (rng() % 4) != 0;
+  if (!r_busy && !reads.empty()) {
+    std::vector<std::size_t> due;
+    for (std::size_t i = 0; i < reads.size(); i++)
+      if (reads[i].due <= cycle) due.push_back(i);
+    if (!due.empty()) {
+      std::size_t pick = due[rng() % due.size()];
+      r_current = reads[pick];
+      reads.erase(reads.begin() + pick);
+      r_busy = true;
+    }
+  }
+  top->m_axi_rvalid = r_busy;
+  if (r_busy) {
+    Line line = {};
+    auto found = dram.find(r_current.addr);
+    if (found != dram.end()) line = found->second;
+    put_bytes(top->m_axi_rdata, line.b, 64);
+    top->m_axi_rid = r_current.id;
+    top->m_axi_rlast = 1;
+    auto error = read_errors.find(r_current.addr);
+    top->m_axi_rresp = (error != read_errors.end() && error->second > 0) ? 2 : 0;
+  }
+  top->m_axi_bvalid = !b_queue.empty() && b_queue.front().due <= cycle;
+  top->m_axi_bresp = b_queue.empty() ? 0 : b_queue.front().resp;
+  top->m_axi_bid = 0;
+}
+
+void sample_dram() {
+  if (top->m_axi_arvalid && top->m_axi_arready) {
+    check(top->m_axi_arlen == 0 && top->m_axi_arsize == 6 && (top->m_axi_araddr & 63) == 0,
+          "read is one aligned 64-byte beat", -1, 0, 0);
+    reads.push_back({(int)top->m_axi_arid, top->m_axi_araddr,
+                     cycle + (fixed_dram ? kFixedLatency : 20 + rng() % 80)});
+  }
+  if (r_busy && top->m_axi_rready) {
+    auto error = read_errors.find(r_current.addr);
+    if (error != read_errors.end() && error->second > 0) error->second--;
+    r_busy = false;
+  }
+  if (top->m_axi_awvalid && top->m_axi_awready) aw_queue.push_back(top->m_axi_awaddr);
+  if (top->m_axi_wvalid && top->m_axi_wready) {
+    Line line;
+    get_bytes(top->m_axi_wdata, line.b, 64);
+    w_queue.push_back({line, top->m_axi_wstrb});
+  }
+  if (top->m_axi_bvalid && top->m_axi_bready) b_queue.pop_front();
+  while (!aw_queue.empty() && !w_queue.empty()) {
+    uint64_t addr = aw_queue.front();
+    Line& target = dram[addr];
+    for (int i = 0; i < 64; i++)
+      if ((w_queue.front().second >> i) & 1) target.b[i] = w_queue.front().first.b[i];
+    aw_queue.pop_front();
+    w_queue.pop_front();
+    b_queue.push_back({cycle + 5 + rng() % 40, 0});
+  }
+}
+
+// Miss-rate measurement: contexts are reused, so answers go to this pool instead of the flows
+bool storm = false;
+struct StormContext {
+  bool busy;
+  int flow;
+};
+std::vector<StormContext> storm_pool;
+std::vector<Flow> storm_flows;
+int storm_answers = 0;
+
+void storm_answer(int op, int ctx, int status, const Line& line) {
+  if (op != 0 || ctx >= (int)storm_pool.size() || !storm_pool[ctx].busy) {
+    check(false, "storm answer for a busy context", ctx, op, 0);
+    return;
+  }
+  Flow& flow = storm_flows[storm_pool[ctx].flow];
+  check(status == HIT, "storm lookup found in DRAM", flow.id, status, HIT);
+  check(std::memcmp(line.b, flow.key, 40) == 0 && std::memcmp(line.b + 48, flow.state, 16) == 0,
+        "storm line matches DRAM", flow.id, line.b[48], flow.state[0]);
+  Command command = {};
+  command.op = 1;
+  command.ctx = ctx;
+  command.hash = flow.hash;
+  std::memcpy(command.key, flow.key, 40);
+  command.disp = DISCARD;
+  std::memcpy(command.line.b, line.b, 64);
+  command.unlock = true;
+  commands.push_back(command);
+  storm_pool[ctx].busy = false;
+  storm_answers++;
+}
+
+void answer(int op, int ctx, int status, const Line& line, uint32_t entry) {
+  if (storm) {
+    storm_answer(op, ctx, status, line);
+    return;
+  }
+  if (ctx >= (int)flows.size()) {
+    check(false, "answer for an unknown context", ctx, status, 0);
+    return;
+  }
+  Flow& flow = flows[ctx];
+  if (op == 0) {
+    check(flow.fsm == WAIT_LOOKUP, "lookup answer only after a lookup", flow.id, flow.fsm, WAIT_LOOKUP);
+    if (flow.fsm != WAIT_LOOKUP) return;
+    int expected = flow.exists ? HIT : (flow.syn ? NEW : NOT_FOUND);
+    if (flow.expect_lookup >= 0) expected = flow.expect_lookup;
+    check(status == expected, "lookup status", flow.id, status, expected);
+    if (status == HIT || status == NEW) {
+      check(std::memcmp(line.b, flow.key, 40) == 0, "line holds the flow's key", flow.id, line.b[0], flow.key[0]);
+      uint8_t zero[16] = {};
+      const uint8_t* state = status == NEW ? zero : flow.state;
+      check(std::memcmp(line.b + 48, state, 16) == 0, "line holds the newest state", flow.id, line.b[48],
+            state[0]);
+      check((entry >> 22) & 1, "answer carries the entry index", flow.id, entry, 1 << 22);
+    }
+    if (status == NEW) {
+      flow.exists = true;
+      std::memset(flow.state, 0, 16);
+    }
+    flow.status = status;
+    flow.entry = entry;
+    flow.fsm = HOLD;
+    flow.hold_until = cycle + rng() % 60;
+  } else {
+    check(flow.fsm == WAIT_OUTCOME, "retire outcome only when one is due", flow.id, flow.fsm, WAIT_OUTCOME);
+    if (flow.fsm != WAIT_OUTCOME) return;
+    check(status == flow.expect_outcome, "retire outcome status", flow.id, status, flow.expect_outcome);
+    flow.exists = flow.pending_exists;
+    std::memcpy(flow.state, flow.pending_state, 16);
+    if (status == HIT) flow.entry = entry;
+    if (flow.then_unlock) {
+      send_retire(flow, DISCARD, flow.state, true);
+    }
+    flow.fsm = IDLE;
+  }
+}
+
+void sample_answer() {
+  if (!top->fsc_dsp_valid) return;
+  Line line;
+  get_bytes(top->fsc_dsp_line, line.b, 64);
+  answer(top->fsc_dsp_op, top->fsc_dsp_ctx, top->fsc_dsp_status, line, top->fsc_dsp_entry);
+}
+
+// Retire a flow that holds its lock with a random disposition
+void retire_flow(Flow& flow) {
+  uint8_t state[16];
+  for (int i = 0; i < 16; i++) state[i] = (uint8_t)rng();
+  bool found = flow.status == HIT || flow.status == NEW;
+  int choice = (int)(rng() % 100);
+  flow.then_unlock = false;
+  if (found) {
+    if (choice < 45) {
+      send_retire(flow, WRITE, state, true);
+      std::memcpy(flow.state, state, 16);
+      flow.fsm = IDLE;
+    } else if (choice < 60) {
+      send_retire(flow, WRITE, state, false);
+      flow.pending_exists = true;
+      std::memcpy(flow.pending_state, state, 16);
+      flow.expect_outcome = HIT;
+      flow.then_unlock = true;
+      flow.fsm = WAIT_OUTCOME;
+    } else if (choice < 85) {
+      send_retire(flow, DISCARD, state, true);
+      flow.fsm = IDLE;
+    } else {
+      send_retire(flow, DELETE, state, true);
+      flow.exists = false;
+      flow.fsm = IDLE;
+    }
+  } else if (flow.status == NOT_FOUND && choice < 60) {
+    send_retire(flow, INSERT, state, false);
+    flow.pending_exists = true;
+    std::memcpy(flow.pending_state, state, 16);
+    flow.expect_outcome = HIT;
+    flow.fsm = WAIT_OUTCOME;
+  } else {
+    send_retire(flow, DISCARD, state, true);
+    flow.fsm = IDLE;
+  }
+  flow.since = cycle;
+}
+
+void tick() {
+  drive_command();
+  drive_dram();
+  top->clk = 0;
+  top->eval();
+  bool command_taken = top->dsp_fsc_valid && top->dsp_fsc_ready;
+  count_hits += (top->fsc_cnt_event >> 12) & 1;
+  count_misses += (top->fsc_cnt_event >> 13) & 1;
+  count_corrected += (top->fsc_cnt_event >> 20) & 1;
+  count_uncorrected += (top->fsc_cnt_event >> 21) & 1;
+  sample_answer();
+  sample_dram();
+  top->clk = 1;
+  top->eval();
+  if (command_taken) commands.pop_front();
+  cycle++;
+}
+
+bool run_until(bool (*done)(), int limit, const char* what) {
+  for (int i = 0; i < limit; i++) {
+    if (done()) return true;
+    tick();
+  }
+  check(false, what, -1, 0, 1);
+  return false;
+}
+
+bool all_idle() {
+  if (!commands.empty()) return false;
+  for (auto& flow : flows)
+    if (flow.fsm != IDLE && flow.fsm != DONE) return false;
+  return true;
+}
+
+// Random traffic over the flows in [first, last) with at most `active` locked at once
+void traffic(int first, int last, int operations, int active, int syn_percent) {
+  int started = 0;
+  uint64_t start = cycle;
+  while ((started < operations || !all_idle()) && cycle - start < (uint64_t)kMaxCycles) {
+    int busy = 0;
+    for (int i = first; i < last; i++)
+      if (flows[i].fsm != IDLE) busy++;
+    if (started < operations && busy < active && commands.size() < 4) {
+      int pick = first + (int)(rng() % (last - first));
+      if (flows[pick].fsm == IDLE) {
+        send_lookup(flows[pick], (int)(rng() % 100) < syn_percent);
+        started++;
+      }
+    }
+    for (int i = first; i < last; i++) {
+      Flow& flow = flows[i];
+      if (flow.fsm == HOLD && cycle >= flow.hold_until && commands.size() < 6) retire_flow(flow);
+      if ((flow.fsm == WAIT_LOOKUP || flow.fsm == WAIT_OUTCOME) && cycle - flow.since > (uint64_t)kWaitLimit) {
+        check(false, "answer within the wait limit", flow.id, flow.fsm, 0);
+        flow.fsm = IDLE;
+      }
+    }
+    tick();
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  top = new Vkn_fsc_smoke_top;
+  top->rst_n = 1;
+  top->clk = 0;
+  top->eval();
+  top->rst_n = 0;
+  top->cfg_bucket_base = kBucketBase;
+  top->cfg_entry_base = kEntryBase;
+  top->cfg_bucket_log2 = kBucketLog2;
+  top->cfg_auto_insert = 1;
+  top->cfg_table_init_start = 0;
+  for (int i = 0; i < 5; i++) tick();
+  top->rst_n = 1;
+  for (int i = 0; i < 5; i++) tick();
+
+  // Dirty the table, then initialize it
+  for (int b = 0; b < (1 << kBucketLog2); b += 97) dram[kBucketBase + 64ull * b].b[4] = 0xff;
+  std::printf("table initialization\n");
+  top->cfg_table_init_start = 1;
+  tick();
+  top->cfg_table_init_start = 0;
+  tick();
+  run_until([] { return !top->flk_init_busy; }, 200000, "table initialization ends");
+  int dirty_buckets = 0;
+  for (int b = 0; b < (1 << kBucketLog2); b++) {
+    auto found = dram.find(kBucketBase + 64ull * b);
+    if (found == dram.end()) {
+      dirty_buckets++;
+      continue;
+    }
+    for (int i = 0; i < 64; i++)
+      if (found->second.b[i]) dirty_buckets++;
+  }
+  check(dirty_buckets == 0, "every bucket line written with zeros", -1, dirty_buckets, 0);
+
+  for (int i = 0; i < kFlows; i++) {
+    Flow flow;
+    make_flow(flow, i, spread_hash(i));
+    flows.push_back(flow);
+  }
+
+  std::printf("auto-insert of %d flows\n", kFlows);
+  traffic(0, kFlows, kFlows * 2, 8, 100);
+  std::printf("  %d passed, %d failed so far\n", passed, failed);
+
+  std::printf("random lookups and retires with evictions\n");
+  traffic(0, kFlows, 4000, 12, 30);
+  std::printf("  %d passed, %d failed so far\n", passed, failed);
+
+  // Nine flows of one bucket: the ninth auto-insert finds it full
+  std::printf("full bucket\n");
+  for (int i = 0; i < 9; i++) {
+    Flow flow;
+    make_flow(flow, kFlows + i, 0x805ull | ((uint64_t)(i + 1) << 12) | ((uint64_t)(i + 7) << 41));
+    flows.push_back(flow);
+  }
+  for (int i = 0; i < 9; i++) {
+    Flow& flow = flows[kFlows + i];
+    flow.expect_lookup = i == 8 ? TABLE_FULL : -1;
+    send_lookup(flow, true);
+    for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
+    check(flow.fsm == HOLD, "full-bucket lookup answered", flow.id, flow.fsm, HOLD);
+    send_retire(flow, DISCARD, flow.state, true);
+    flow.fsm = IDLE;
+    run_until(all_idle, 20000, "full-bucket retire taken");
+  }
+
+  // A bucket read error ends only that lookup
+  std::printf("bucket read error\n");
+  {
+    Flow flow;
+    make_flow(flow, 120, spread_hash(120) | 0x1ull);
+    flows.resize(121);
+    flows[120] = flow;
+    uint64_t bucket = flow.hash & ((1ull << kBucketLog2) - 1);
+    read_errors[kBucketBase + 64 * bucket] = 1;
+    flows[120].expect_lookup = LOOKUP_ERROR;
+    send_lookup(flows[120], false);
+    for (int i = 0; i < kWaitLimit && flows[120].fsm == WAIT_LOOKUP; i++) tick();
+    check(flows[120].fsm == HOLD, "errored lookup answered", 120, flows[120].fsm, HOLD);
+    send_retire(flows[120], DISCARD, flows[120].state, true);
+    flows[120].fsm = IDLE;
+    run_until(all_idle, 20000, "errored lookup retire taken");
+  }
+
+  // Four flows alone in set 9 stay cached, so errors planted in its data rows are seen
+  std::printf("data array errors\n");
+  {
+    KnRamBackdoor data(top->contextp(), "TOP.kn_fsc_smoke_top.u_fsc.u_data");
+    const int first = 121;
+    flows.resize(first + 4);
+    for (int i = 0; i < 4; i++) {
+      make_flow(flows[first + i], first + i, 9ull | ((uint64_t)(first + i) << 9) | ((uint64_t)(first + i) << 41));
+    }
+    for (int round = 0; round < 2; round++) {
+      for (int i = 0; i < 4; i++) {
+        Flow& flow = flows[first + i];
+        send_lookup(flow, true);
+        for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
+        uint8_t state[16];
+        for (int b = 0; b < 16; b++) state[b] = (uint8_t)rng();
+        send_retire(flow, WRITE, state, true);
+        std::memcpy(flow.state, state, 16);
+        flow.fsm = IDLE;
+        run_until(all_idle, 20000, "set 9 retire taken");
+      }
+    }
+    for (int i = 0; i < 100; i++) tick();
+    int corrected_before = count_corrected;
+    for (int way = 0; way < 8; way++) data.flip(9 * 8 + way, 3);
+    for (int i = 0; i < 4; i++) {
+      Flow& flow = flows[first + i];
+      send_lookup(flow, false);
+      for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
+      send_retire(flow, DISCARD, flow.state, true);
+      flow.fsm = IDLE;
+      run_until(all_idle, 20000, "corrected lookup retire taken");
+    }
+    for (int i = 0; i < 20; i++) tick();
+    check(count_corrected - corrected_before == 4, "single-bit data errors counted", -1,
+          count_corrected - corrected_before, 4);
+
+    // Two bits in the state words poison the flow until a relearn
+    int uncorrected_before = count_uncorrected;
+    for (int way = 0; way < 8; way++) {
+      data.flip(9 * 8 + way, 7 * 72 + 1);
+      data.flip(9 * 8 + way, 7 * 72 + 2);
+    }
+    Flow& flow = flows[first];
+    flow.expect_lookup = POISONED;
+    send_lookup(flow, false);
+    for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
+    uint8_t state[16];
+    for (int b = 0; b < 16; b++) state[b] = (uint8_t)(b + 1);
+    send_retire(flow, RELEARN, state, true);
+    std::memcpy(flow.state, state, 16);
+    flow.fsm = IDLE;
+    run_until(all_idle, 20000, "relearn retire taken");
+    flow.expect_lookup = -1;
+    send_lookup(flow, false);
+    for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
+    send_retire(flow, DISCARD, flow.state, true);
+    flow.fsm = IDLE;
+    run_until(all_idle, 20000, "lookup after relearn retired");
+    for (int i = 0; i < 20; i++) tick();
+    check(count_uncorrected - uncorrected_before == 1, "double-bit data error counted", -1,
+          count_uncorrected - uncorrected_before, 1);
+  }
+
+  // Every lookup misses and reads a bucket and an entry at 300 ns
+  std::printf("all-miss rate at %llu cycles of DRAM latency\n", (unsigned long long)kFixedLatency);
+  {
+    const int count = 2000;
+    const int first_id = 1000;
+    for (int i = 0; i < count; i++) {
+      Flow flow;
+      int id = first_id + i;
+      uint64_t set = 16 + i % 496;
+      make_flow(flow, id, set | ((uint64_t)(id * 8 + 5) << 9) | (((uint64_t)id * 2654435761ull & 0x7fffff) << 41));
+      for (int b = 0; b < 16; b++) flow.state[b] = (uint8_t)rng();
+      uint64_t bucket = flow.hash & ((1ull << kBucketLog2) - 1);
+      Line& bucket_line = dram[kBucketBase + 64 * bucket];
+      int slot = 0;
+      while (slot < 8 && (bucket_line.b[slot * 8 + 4] & 1)) slot++;
+      if (slot == 8) {
+        check(false, "storm flow placed", id, 8, 0);
+        continue;
+      }
+      uint32_t sig = (uint32_t)(flow.hash >> 32);
+      std::memcpy(bucket_line.b + slot * 8, &sig, 4);
+      bucket_line.b[slot * 8 + 4] = 1;
+      Line entry_line = {};
+      std::memcpy(entry_line.b, flow.key, 40);
+      entry_line.b[40] = 1;
+      std::memcpy(entry_line.b + 48, flow.state, 16);
+      dram[kEntryBase + 64 * (bucket * 8 + slot)] = entry_line;
+      storm_flows.push_back(flow);
+    }
+    storm_pool.assign(200, {false, 0});
+    storm = true;
+    fixed_dram = true;
+    int next = 0;
+    uint64_t start = cycle;
+    while (storm_answers < (int)storm_flows.size() && cycle - start < 400000) {
+      if (commands.size() < 2 && next < (int)storm_flows.size()) {
+        for (int ctx = 0; ctx < (int)storm_pool.size(); ctx++) {
+          if (!storm_pool[ctx].busy) {
+            storm_pool[ctx] = {true, next};
+            Flow& flow = storm_flows[next++];
+            Command command = {};
+            command.op = 0;
+            command.ctx = ctx;
+            command.hash = flow.hash;
+            std::memcpy(command.key, flow.key, 40);
+            commands.push_back(command);
+            break;
+          }
+        }
+      }
+      tick();
+      if ((cycle - start) % 50000 == 0) {
+        std::printf("  cycle %llu: %d answered, %zu commands waiting, %zu reads out\n",
+                    (unsigned long long)(cycle - start), storm_answers, commands.size(), reads.size());
+      }
+    }
+    uint64_t spent = cycle - start;
+    double rate = storm_answers * 575.0 / (double)spent;
+    std::printf("  %d lookups in %llu cycles, %.1f Mpps at 575 MHz\n", storm_answers, (unsigned long long)spent,
+                rate);
+    check(storm_answers == (int)storm_flows.size(), "every storm lookup answered", -1, storm_answers,
+          (int)storm_flows.size());
+    check(rate >= 75.0, "all-miss rate of at least 75 Mpps", -1, (int)rate, 75);
+    for (int i = 0; i < 2000; i++) tick();
+    storm = false;
+    fixed_dram = false;
+  }
+
+  for (int i = 0; i < 2000; i++) tick();
+  std::printf("counters: %d hits, %d misses, %d corrected, %d uncorrected\n", count_hits, count_misses,
+              count_corrected, count_uncorrected);
+  check(count_hits > 0 && count_misses > 0, "hits and misses counted", -1, count_hits, count_misses);
+  delete top;
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

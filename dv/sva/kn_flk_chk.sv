@@ -1,0 +1,116 @@
+// Flow lookup checker
+module kn_flk_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [  6:0] m_axi_arid,
+    input logic [ 39:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [ 39:0] m_axi_awaddr,
+    input logic [  6:0] m_axi_awid,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [ 63:0] m_axi_wstrb,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic [  6:0] m_axi_rid,
+    input logic [127:0] slot_busy_q,
+    input logic         p_read,
+    input logic [  6:0] free_slot,
+    input logic         fill_push,
+    input logic         fill_in_ready,
+    input logic         entry_push,
+    input logic         entry_in_ready,
+    input logic         ins_push,
+    input logic         ins_in_ready,
+    input logic         wb_push,
+    input logic [  6:0] wb_free
+);
+
+  // AXI4 masters hold their requests until accepted
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ));
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awid
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wstrb
+  ));
+
+  // Single aligned beats
+  a_ar_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arlen == 8'd0 && m_axi_araddr[5:0] == 6'd0);
+
+  a_aw_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awaddr[5:0] == 6'd0);
+
+  // Read slots: a new read takes a free slot, and a return names a busy one
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) p_read |-> !slot_busy_q[free_slot]);
+
+  a_return_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready |-> slot_busy_q[m_axi_rid]);
+
+  // Queues behind the return pipeline never overflow
+  a_fill_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_push |-> fill_in_ready);
+
+  a_entry_room :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_push |-> entry_in_ready);
+
+  a_insert_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_push |-> ins_in_ready);
+
+  a_write_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_push |-> wb_free != 7'd0);
+
+endmodule
+
+bind kn_flk kn_flk_chk u_kn_flk_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_arid    (m_axi_arid),
+    .m_axi_araddr  (m_axi_araddr),
+    .m_axi_arlen   (m_axi_arlen),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_awid    (m_axi_awid),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_wstrb   (m_axi_wstrb),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .m_axi_rid     (m_axi_rid),
+    .slot_busy_q   (slot_busy_q),
+    .p_read        (p_read),
+    .free_slot     (free_slot),
+    .fill_push     (fill_push),
+    .fill_in_ready (fill_in_ready),
+    .entry_push    (entry_push),
+    .entry_in_ready(entry_in_ready),
+    .ins_push      (ins_push),
+    .ins_in_ready  (ins_in_ready),
+    .wb_push       (wb_push),
+    .wb_free       (wb_free)
+);

@@ -1,0 +1,82 @@
+// Flow-state cache checker
+module kn_fsc_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       fsc_flk_miss_valid,
+    input logic       fsc_flk_miss_ready,
+    input logic [7:0] fsc_flk_miss_ctx,
+    input logic       fsc_flk_wr_valid,
+    input logic       fsc_flk_wr_ready,
+    input logic [1:0] fsc_flk_wr_kind,
+    input logic       install_write,
+    input logic [7:0] set_valid,
+    input logic [7:0] set_pin,
+    input logic [2:0] install_way,
+    input logic       c_tag_write,
+    input logic       a_issue,
+    input logic       data_rd,
+    input logic       data_wr,
+    input logic       c_valid_q,
+    input logic       c_first_q,
+    input logic       fq_full,
+    input logic       fill_take,
+    input logic       fill_has_line
+);
+
+  // Channels hold a request until it is taken
+  a_miss_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_flk_miss_valid && !fsc_flk_miss_ready |=> fsc_flk_miss_valid && $stable(
+      fsc_flk_miss_ctx
+  ));
+
+  a_write_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsc_flk_wr_valid && !fsc_flk_wr_ready |=> fsc_flk_wr_valid && $stable(
+      fsc_flk_wr_kind
+  ));
+
+  // A pinned line is never a victim
+  a_pinned_never_evicted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_write |-> !(set_valid[install_way] && set_pin[install_way]));
+
+  // The tag array is read or written, never both
+  a_tag_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(c_tag_write && a_issue));
+
+  a_data_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(data_rd && data_wr));
+
+  // A fill with a line always finds room in the fetch queue
+  a_fill_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take && fill_has_line |-> !fq_full);
+
+  a_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) c_first_q |-> c_valid_q);
+
+endmodule
+
+bind kn_fsc kn_fsc_chk u_kn_fsc_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fsc_flk_miss_valid(fsc_flk_miss_valid),
+    .fsc_flk_miss_ready(fsc_flk_miss_ready),
+    .fsc_flk_miss_ctx  (fsc_flk_miss_ctx),
+    .fsc_flk_wr_valid  (fsc_flk_wr_valid),
+    .fsc_flk_wr_ready  (fsc_flk_wr_ready),
+    .fsc_flk_wr_kind   (fsc_flk_wr_kind),
+    .install_write     (install_write),
+    .set_valid         (set_valid),
+    .set_pin           (set_pin),
+    .install_way       (install_way),
+    .c_tag_write       (c_tag_write),
+    .a_issue           (a_issue),
+    .data_rd           (data_rd),
+    .data_wr           (data_wr),
+    .c_valid_q         (c_valid_q),
+    .c_first_q         (c_first_q),
+    .fq_full           (fq_full),
+    .fill_take         (fill_take),
+    .fill_has_line     (fill_has_line)
+);

@@ -1,0 +1,13 @@
+-F ../common/common.f
++incdir+../include
++incdir+.
+kn_fsc_word_enc.v
+kn_fsc_word_dec.v
+kn_fsc_line_enc.v
+kn_fsc_line_dec.v
+kn_fsc_victim.v
+kn_fsc_fq.v
+kn_fsc_events.v
+kn_fsc.v
+kn_flk_wbuf.v
+kn_flk.v

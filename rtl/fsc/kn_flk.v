@@ -1,0 +1,1007 @@
+// Flow lookup
+module kn_flk (
+    clk,
+    rst_n,
+    cfg_bucket_base,
+    cfg_entry_base,
+    cfg_bucket_log2,
+    cfg_auto_insert,
+    cfg_table_init_start,
+    flk_init_busy,
+    flk_idle,
+    fsc_flk_miss_valid,
+    fsc_flk_miss_ready,
+    fsc_flk_miss_ctx,
+    fsc_flk_miss_hash,
+    fsc_flk_miss_key,
+    fsc_flk_miss_syn,
+    fsc_flk_miss_age,
+    fsc_flk_miss_stamp,
+    fsc_flk_wr_valid,
+    fsc_flk_wr_ready,
+    fsc_flk_wr_kind,
+    fsc_flk_wr_ctx,
+    fsc_flk_wr_entry,
+    fsc_flk_wr_hash,
+    fsc_flk_wr_line,
+    flk_fsc_fill_valid,
+    flk_fsc_fill_ready,
+    flk_fsc_fill_ctx,
+    flk_fsc_fill_status,
+    flk_fsc_fill_entry,
+    flk_fsc_fill_hash,
+    flk_fsc_fill_line,
+    flk_fsc_ins_valid,
+    flk_fsc_ins_ready,
+    flk_fsc_ins_ctx,
+    flk_fsc_ins_ok,
+    flk_fsc_ins_entry,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    cnt_event,
+    ev_valid,
+    ev_code,
+    ev_addr,
+    ev_syndrome
+);
+  `include "kn_defs.vh"
+  `include "kn_fsc_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [KN_DRAM_ADDR_W-1:0] cfg_bucket_base;
+  input wire [KN_DRAM_ADDR_W-1:0] cfg_entry_base;
+  input wire [4:0] cfg_bucket_log2;
+  input wire cfg_auto_insert;
+  input wire cfg_table_init_start;
+  output wire flk_init_busy;
+  output wire flk_idle;
+  input wire fsc_flk_miss_valid;
+  output wire fsc_flk_miss_ready;
+  input wire [KN_CTX_W-1:0] fsc_flk_miss_ctx;
+  input wire [KN_HASH_W-1:0] fsc_flk_miss_hash;
+  input wire [KN_KEY_W-1:0] fsc_flk_miss_key;
+  input wire fsc_flk_miss_syn;
+  input wire fsc_flk_miss_age;
+  input wire [KN_STAMP_W-1:0] fsc_flk_miss_stamp;
+  input wire fsc_flk_wr_valid;
+  output wire fsc_flk_wr_ready;
+  input wire [1:0] fsc_flk_wr_kind;
+  input wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
+  input wire [FS_ENTRY_W-1:0] fsc_flk_wr_entry;
+  input wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
+  input wire [KN_LINE_W-1:0] fsc_flk_wr_line;
+  output wire flk_fsc_fill_valid;
+  input wire flk_fsc_fill_ready;
+  output wire [KN_CTX_W-1:0] flk_fsc_fill_ctx;
+  output wire [KN_STATUS_W-1:0] flk_fsc_fill_status;
+  output wire [FS_ENTRY_W-1:0] flk_fsc_fill_entry;
+  output wire [KN_HASH_W-1:0] flk_fsc_fill_hash;
+  output wire [KN_LINE_W-1:0] flk_fsc_fill_line;
+  output wire flk_fsc_ins_valid;
+  input wire flk_fsc_ins_ready;
+  output wire [KN_CTX_W-1:0] flk_fsc_ins_ctx;
+  output wire flk_fsc_ins_ok;
+  output wire [FS_ENTRY_W-1:0] flk_fsc_ins_entry;
+  output wire [KN_AXI_ID_W-1:0] m_axi_awid;
+  output wire [KN_DRAM_ADDR_W-1:0] m_axi_awaddr;
+  output wire [7:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [KN_LINE_W-1:0] m_axi_wdata;
+  output wire [KN_LINE_W/8-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [KN_AXI_ID_W-1:0] m_axi_bid;
+  input wire [1:0] m_axi_bresp;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  output reg [KN_AXI_ID_W-1:0] m_axi_arid;
+  output reg [KN_DRAM_ADDR_W-1:0] m_axi_araddr;
+  output wire [7:0] m_axi_arlen;
+  output wire [2:0] m_axi_arsize;
+  output wire [1:0] m_axi_arburst;
+  output reg m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [KN_AXI_ID_W-1:0] m_axi_rid;
+  input wire [KN_LINE_W-1:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+  output wire [KN_CNT_NUM-1:0] cnt_event;
+  output reg ev_valid;
+  output reg [4:0] ev_code;
+  output reg [31:0] ev_addr;
+  output reg [31:0] ev_syndrome;
+  integer index_1;
+  integer index_2;
+  integer index_3;
+  integer index_4;
+  integer index_5;
+  integer claim_1;
+
+  localparam ADDR_W = KN_DRAM_ADDR_W - 6;
+  localparam SLOT_W = KN_AXI_ID_W;
+  localparam WB_INDEX_W = 6;
+  localparam CLAIMS = 16;
+  localparam LOOKUP_LIMIT = KN_READ_SLOTS - 12;
+  localparam CLAIM_W = 4;
+  localparam BUCKET_W = KN_BUCKET_LOG2_MAX;
+  localparam ROW_W = KN_HASH_W + KN_LINE_W;
+  localparam FILL_W = KN_CTX_W + KN_STATUS_W + FS_ENTRY_W + KN_HASH_W + KN_LINE_W;
+  localparam INS_W = KN_CTX_W + 1 + FS_ENTRY_W;
+  localparam ENTRY_REQ_W = KN_CTX_W + FS_ENTRY_W;
+  localparam BUCKET_REQ_W = KN_CTX_W + BUCKET_W;
+  localparam [1:0] KIND_LINE = 2'd0;
+  localparam [1:0] KIND_SLOT = 2'd1;
+  localparam [1:0] KIND_ZERO = 2'd2;
+  localparam [1:0] CLAIM_ENTRY = 2'd1;
+  localparam [1:0] CLAIM_READY = 2'd2;
+  localparam [1:0] CLAIM_SLOT = 2'd3;
+
+
+  reg active_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Single-beat transfers
+  assign m_axi_awlen   = 8'd0;
+  assign m_axi_awsize  = 3'd6;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_wlast   = 1'b1;
+  assign m_axi_arlen   = 8'd0;
+  assign m_axi_arsize  = 3'd6;
+  assign m_axi_arburst = 2'b01;
+
+  wire [BUCKET_W-1:0] bucket_mask = ~({BUCKET_W{1'b1}} << cfg_bucket_log2);
+
+  // Per-context lookup state
+  reg [7:0] lookups_q;
+  wire lookup_end;
+  reg [KN_CTXS-1:0] ctx_syn_q;
+  reg [KN_CTXS-1:0] ctx_age_q;
+  reg [KN_CTXS-1:0] ctx_insert_q;
+  reg [KN_CTXS-1:0] ctx_auto_q;
+  reg [7:0] ctx_match_q[0:KN_CTXS-1];
+  reg [2:0] ctx_slot_q[0:KN_CTXS-1];
+
+  // Claims of the pending-insert table
+  reg [CLAIMS-1:0] claim_valid_q;
+  reg [2*CLAIMS-1:0] claim_state_q;
+  reg [CLAIMS-1:0] cancel_mask;
+  reg [CLAIMS-1:0] ready_mask;
+  reg [BUCKET_W-1:0] claim_bucket_q[0:CLAIMS-1];
+  reg [2:0] claim_slot_q[0:CLAIMS-1];
+  reg [KN_SIG_W-1:0] claim_sig_q[0:CLAIMS-1];
+  reg [CLAIMS-1:0] claim_deleted_q;
+
+  // Final return stage
+  reg r2_valid_q;
+  reg [KN_CTX_W-1:0] r2_ctx_q;
+  reg r2_bucket_q;
+  reg r2_error_q;
+  reg [7:0] r2_match_q;
+  reg [7:0] r2_free_q;
+  reg r2_key_match_q;
+  reg r2_poison_q;
+  reg [KN_LINE_W-1:0] r2_data_q;
+  reg [KN_LINE_W-1:0] r2_line_q;
+  reg [KN_HASH_W-1:0] r2_hash_q;
+  reg [BUCKET_W-1:0] r2_bucket_index_q;
+  reg [4:0] claims_free;
+  reg [2:0] r2_next_slot_after;
+
+  // Write buffer
+  reg wb_push;
+  reg [1:0] wb_push_kind;
+  reg [ADDR_W-1:0] wb_push_addr;
+  reg [2:0] wb_push_slot;
+  reg [63:0] wb_push_word;
+  reg [KN_LINE_W-1:0] wb_push_data;
+  reg wb_push_claim;
+  reg [CLAIM_W-1:0] wb_push_claim_index;
+  wire [WB_INDEX_W:0] wb_free;
+  wire wb_empty;
+  wire [ADDR_W-1:0] patch_addr;
+  wire [7:0] patch_valid;
+  wire [8*64-1:0] patch_word;
+  wire [ADDR_W-1:0] held_addr;
+  wire [7:0] held_mask;
+  wire [ADDR_W-1:0] serve_addr;
+  wire serve_hit;
+  wire [WB_INDEX_W-1:0] serve_index;
+  wire serve_error;
+  wire serve_read;
+  wire [KN_LINE_W-1:0] serve_data;
+  wire read_issue;
+  wire [SLOT_W-1:0] read_issue_slot;
+  wire [ADDR_W-1:0] read_issue_addr;
+  wire read_return;
+  wire [SLOT_W-1:0] read_return_slot;
+  wire [ADDR_W-1:0] return_addr;
+  wire done_valid;
+  wire done_claim;
+  wire [CLAIM_W-1:0] done_claim_index;
+  wire done_slot_kind;
+  wire done_error;
+  wire [ADDR_W-1:0] done_addr;
+
+  kn_flk_wbuf #(
+      .ENTRIES(KN_WBUF_ENTRIES),
+      .INDEX_W(WB_INDEX_W),
+      .SLOTS  (KN_READ_SLOTS),
+      .SLOT_W (SLOT_W),
+      .ADDR_W (ADDR_W),
+      .CLAIM_W(CLAIM_W)
+  ) u_wbuf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push            (wb_push),
+      .push_kind       (wb_push_kind),
+      .push_addr       (wb_push_addr),
+      .push_slot       (wb_push_slot),
+      .push_word       (wb_push_word),
+      .push_data       (wb_push_data),
+      .push_claim      (wb_push_claim),
+      .push_claim_index(wb_push_claim_index),
+      .free_count      (wb_free),
+      .empty           (wb_empty),
+      .patch_addr      (patch_addr),
+      .patch_valid     (patch_valid),
+      .patch_word      (patch_word),
+      .held_addr       (held_addr),
+      .held_mask       (held_mask),
+      .serve_addr      (serve_addr),
+      .serve_hit       (serve_hit),
+      .serve_index     (serve_index),
+      .serve_error     (serve_error),
+      .serve_read      (serve_read),
+      .serve_data      (serve_data),
+      .read_issue      (read_issue),
+      .read_issue_slot (read_issue_slot),
+      .read_issue_addr (read_issue_addr),
+      .read_return     (read_return),
+      .read_return_slot(read_return_slot),
+      .return_addr     (return_addr),
+      .done_valid      (done_valid),
+      .done_claim      (done_claim),
+      .done_claim_index(done_claim_index),
+      .done_slot_kind  (done_slot_kind),
+      .done_error      (done_error),
+      .done_addr       (done_addr),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_bresp     (m_axi_bresp)
+  );
+
+  // Every write uses one ID, so writes to a line complete in issue order
+  assign m_axi_awid = {KN_AXI_ID_W{1'b0}};
+
+  // Queues between the stages
+  wire fill_push;
+  wire [FILL_W-1:0] fill_push_data;
+  wire fill_in_ready;
+  wire [3:0] fill_count;
+  wire [FILL_W-1:0] fill_out_data;
+  wire ins_push;
+  wire [INS_W-1:0] ins_push_data;
+  wire ins_in_ready;
+  wire [2:0] ins_count;
+  wire [INS_W-1:0] ins_out_data;
+  wire entry_push;
+  wire [ENTRY_REQ_W-1:0] entry_push_data;
+  wire entry_in_ready;
+  wire [3:0] entry_count;
+  wire entry_out_valid;
+  wire entry_pop;
+  wire [ENTRY_REQ_W-1:0] entry_out_data;
+  wire bucket_push;
+  wire [BUCKET_REQ_W-1:0] bucket_push_data;
+  wire bucket_in_ready;
+  wire [2:0] bucket_count;
+  wire bucket_out_valid;
+  wire bucket_pop;
+  wire [BUCKET_REQ_W-1:0] bucket_out_data;
+
+  kn_fifo #(
+      .WIDTH  (FILL_W),
+      .DEPTH  (8),
+      .USE_RAM(0)
+  ) u_fill_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fill_push),
+      .in_ready (fill_in_ready),
+      .in_data  (fill_push_data),
+      .out_valid(flk_fsc_fill_valid),
+      .out_ready(flk_fsc_fill_ready),
+      .out_data (fill_out_data),
+      .count    (fill_count)
+  );
+
+  assign {flk_fsc_fill_ctx, flk_fsc_fill_status, flk_fsc_fill_entry, flk_fsc_fill_hash,
+          flk_fsc_fill_line} = fill_out_data;
+
+  kn_fifo #(
+      .WIDTH  (INS_W),
+      .DEPTH  (4),
+      .USE_RAM(0)
+  ) u_insert_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ins_push),
+      .in_ready (ins_in_ready),
+      .in_data  (ins_push_data),
+      .out_valid(flk_fsc_ins_valid),
+      .out_ready(flk_fsc_ins_ready),
+      .out_data (ins_out_data),
+      .count    (ins_count)
+  );
+
+  assign {flk_fsc_ins_ctx, flk_fsc_ins_ok, flk_fsc_ins_entry} = ins_out_data;
+
+  kn_fifo #(
+      .WIDTH  (ENTRY_REQ_W),
+      .DEPTH  (8),
+      .USE_RAM(0)
+  ) u_entry_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (entry_push),
+      .in_ready (entry_in_ready),
+      .in_data  (entry_push_data),
+      .out_valid(entry_out_valid),
+      .out_ready(entry_pop),
+      .out_data (entry_out_data),
+      .count    (entry_count)
+  );
+
+  kn_fifo #(
+      .WIDTH  (BUCKET_REQ_W),
+      .DEPTH  (4),
+      .USE_RAM(0)
+  ) u_bucket_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bucket_push),
+      .in_ready (bucket_in_ready),
+      .in_data  (bucket_push_data),
+      .out_valid(bucket_out_valid),
+      .out_ready(bucket_pop),
+      .out_data (bucket_out_data),
+      .count    (bucket_count)
+  );
+
+  // Context rows, written at intake and read at every return
+  wire ctx_write;
+  wire [KN_CTX_W-1:0] ctx_write_index;
+  wire [ROW_W-1:0] ctx_write_row;
+  wire ctx_read;
+  wire [KN_CTX_W-1:0] ctx_read_index;
+  wire [ROW_W-1:0] ctx_row;
+
+  kn_ram_sp #(
+      .WIDTH(ROW_W),
+      .DEPTH(KN_CTXS)
+  ) u_ctx_rows (
+      .clk    (clk),
+      .rd_en  (ctx_read),
+      .wr_en  (ctx_write && !ctx_read),
+      .addr   (ctx_read ? ctx_read_index : ctx_write_index),
+      .wr_data(ctx_write_row),
+      .rd_data(ctx_row)
+  );
+
+  // Table initialization
+  reg init_busy_q;
+  reg init_walk_q;
+  reg [BUCKET_W:0] init_index_q;
+  wire init_push;
+  assign flk_init_busy = init_busy_q;
+
+  // Intake of the write channel, then misses
+  wire r2_bucket_push;
+  wire r2_wb_push;
+  wire claim_push;
+  wire r0_take;
+  wire wr_is_insert = fsc_flk_wr_kind == FS_WR_INSERT;
+  wire wr_is_delete = fsc_flk_wr_kind == FS_WR_DELETE;
+  wire lookup_room = lookups_q < LOOKUP_LIMIT[7:0];
+  wire intake_open = active_q && !init_busy_q && !r0_take && !r2_bucket_push;
+  wire wb_open = !r2_wb_push && !claim_push && wb_free > 7'd8;
+  assign fsc_flk_wr_ready = intake_open && (wr_is_insert ? bucket_in_ready && lookup_room : wb_open);
+  wire wr_take = fsc_flk_wr_valid && fsc_flk_wr_ready;
+  assign fsc_flk_miss_ready = intake_open && !fsc_flk_wr_valid && bucket_in_ready && lookup_room;
+  wire miss_take = fsc_flk_miss_valid && fsc_flk_miss_ready;
+  wire [KN_LINE_W-1:0] miss_line;
+
+  assign miss_line[KN_KEY_W-1:0] = fsc_flk_miss_key;
+  assign miss_line[FS_HW_LSB+:32] = 32'd1 << KN_HW_VALID;
+  assign miss_line[FS_STAMP_LSB+:KN_STAMP_W] = fsc_flk_miss_stamp;
+  assign miss_line[KN_LINE_W-1:FS_STAMP_LSB+KN_STAMP_W] = {(KN_LINE_W - FS_STAMP_LSB - KN_STAMP_W) {1'b0}};
+
+  assign ctx_write = (wr_take && wr_is_insert) || miss_take;
+  assign ctx_write_index = miss_take ? fsc_flk_miss_ctx : fsc_flk_wr_ctx;
+  assign ctx_write_row = miss_take ? {fsc_flk_miss_hash, miss_line} : {fsc_flk_wr_hash, fsc_flk_wr_line};
+  wire [KN_HASH_W-1:0] intake_hash = miss_take ? fsc_flk_miss_hash : fsc_flk_wr_hash;
+  wire intake_bucket_push = ctx_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_syn_q    <= {KN_CTXS{1'b0}};
+      ctx_age_q    <= {KN_CTXS{1'b0}};
+      ctx_insert_q <= {KN_CTXS{1'b0}};
+      ctx_auto_q   <= {KN_CTXS{1'b0}};
+    end else begin
+      if (ctx_write) begin
+        ctx_syn_q[ctx_write_index]    <= miss_take && fsc_flk_miss_syn;
+        ctx_age_q[ctx_write_index]    <= miss_take && fsc_flk_miss_age;
+        ctx_insert_q[ctx_write_index] <= !miss_take;
+        ctx_auto_q[ctx_write_index]   <= 1'b0;
+      end
+      if (r2_bucket_push) begin
+        ctx_insert_q[r2_ctx_q] <= 1'b1;
+        ctx_auto_q[r2_ctx_q]   <= 1'b1;
+      end
+    end
+  end
+
+  // Limit the lookups in flight below the read slots. Each lookup holds at most one slot, so an
+  // entry read always finds a free slot and the return pipeline can never wait for one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookups_q <= 8'd0;
+    end else if (ctx_write && !lookup_end) begin
+      lookups_q <= lookups_q + 8'd1;
+    end else if (lookup_end && !ctx_write) begin
+      lookups_q <= lookups_q - 8'd1;
+    end
+  end
+
+  // Read requests, entry reads first
+  reg p_valid_q;
+  reg [KN_CTX_W-1:0] p_ctx_q;
+  reg p_bucket_q;
+  reg [ADDR_W-1:0] p_addr_q;
+  wire p_leave;
+  wire p_load = !p_valid_q || p_leave;
+  assign entry_pop  = p_load && entry_out_valid;
+  assign bucket_pop = p_load && !entry_out_valid && bucket_out_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p_valid_q <= 1'b0;
+    end else if (p_load) begin
+      p_valid_q <= entry_out_valid || bucket_out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (entry_pop) begin
+      p_ctx_q <= entry_out_data[FS_ENTRY_W+:KN_CTX_W];
+      p_bucket_q <= 1'b0;
+      p_addr_q   <= cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
+          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, entry_out_data[FS_ENTRY_W-1:0]};
+    end else if (bucket_pop) begin
+      p_ctx_q <= bucket_out_data[BUCKET_W+:KN_CTX_W];
+      p_bucket_q <= 1'b1;
+      p_addr_q   <= cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+          {{(ADDR_W - BUCKET_W) {1'b0}}, bucket_out_data[BUCKET_W-1:0]};
+    end
+  end
+
+  // Read slots
+  reg [KN_READ_SLOTS-1:0] slot_busy_q;
+  reg [KN_CTX_W-1:0] slot_ctx_q[0:KN_READ_SLOTS-1];
+  reg [KN_READ_SLOTS-1:0] slot_bucket_q;
+  reg [SLOT_W-1:0] free_slot;
+  reg slot_found;
+
+  always @(*) begin
+    slot_found = 1'b0;
+    free_slot  = {SLOT_W{1'b0}};
+    for (index_1 = KN_READ_SLOTS - 1; index_1 >= 0; index_1 = index_1 - 1) begin
+      if (!slot_busy_q[index_1]) begin
+        slot_found = 1'b1;
+        free_slot  = index_1[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // Entry lines with a pending whole-line write are read from the write buffer
+  reg serve_q;
+  reg [KN_CTX_W-1:0] serve_ctx_q;
+  reg serve_error_q;
+  wire ar_free = !m_axi_arvalid || m_axi_arready;
+  wire p_serve = p_valid_q && !p_bucket_q && serve_hit;
+  wire serve_port = !(wb_push && wb_push_kind == KIND_LINE);
+  assign serve_read = p_serve && serve_port;
+  wire p_read = p_valid_q && !p_serve && ar_free && slot_found;
+  assign p_leave = serve_read || p_read;
+  assign serve_addr = p_addr_q;
+  assign read_issue = p_read;
+  assign read_issue_slot = free_slot;
+  assign read_issue_addr = p_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_arvalid <= 1'b0;
+      serve_q <= 1'b0;
+    end else begin
+      if (p_read) begin
+        m_axi_arvalid <= 1'b1;
+      end else if (m_axi_arready) begin
+        m_axi_arvalid <= 1'b0;
+      end
+      serve_q <= serve_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p_read) begin
+      m_axi_arid   <= free_slot;
+      m_axi_araddr <= {p_addr_q, 6'd0};
+    end
+    if (serve_read) begin
+      serve_ctx_q   <= p_ctx_q;
+      serve_error_q <= serve_error;
+    end
+  end
+
+  // Return pipeline admission leaves room for everything the three stages can push
+  wire admit = fill_count <= 4'd5 && entry_count <= 4'd5 && ins_count <= 3'd1 &&
+      bucket_count <= 3'd1 && wb_free > 7'd3 && claims_free > 5'd2;
+  assign m_axi_rready = active_q && admit && !serve_q;
+  wire axi_take = m_axi_rvalid && m_axi_rready;
+  assign r0_take = axi_take || serve_q;
+  assign read_return = axi_take;
+  assign read_return_slot = m_axi_rid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q <= {KN_READ_SLOTS{1'b0}};
+    end else begin
+      if (axi_take) begin
+        slot_busy_q[m_axi_rid] <= 1'b0;
+      end
+      if (p_read) begin
+        slot_busy_q[free_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p_read) begin
+      slot_ctx_q[free_slot]    <= p_ctx_q;
+      slot_bucket_q[free_slot] <= p_bucket_q;
+    end
+  end
+
+  // Return stage 1: context row read
+  reg r1_valid_q;
+  reg [KN_CTX_W-1:0] r1_ctx_q;
+  reg r1_bucket_q;
+  reg [KN_LINE_W-1:0] r1_data_q;
+  reg r1_error_q;
+  reg r1_poison_q;
+  reg [ADDR_W-1:0] r1_addr_q;
+  wire [KN_CTX_W-1:0] r0_ctx = serve_q ? serve_ctx_q : slot_ctx_q[m_axi_rid];
+  assign ctx_read = r0_take;
+  assign ctx_read_index = r0_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= r0_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r0_take) begin
+      r1_ctx_q    <= r0_ctx;
+      r1_bucket_q <= !serve_q && slot_bucket_q[m_axi_rid];
+      r1_data_q   <= serve_q ? serve_data : m_axi_rdata;
+      r1_error_q  <= !serve_q && m_axi_rresp[1];
+      r1_poison_q <= serve_q && serve_error_q;
+      r1_addr_q   <= return_addr;
+    end
+  end
+
+  // Return stage 2: patch the bucket, compare signatures or the key
+  wire [KN_HASH_W-1:0] row_hash = ctx_row[KN_LINE_W+:KN_HASH_W];
+  wire [KN_LINE_W-1:0] row_line = ctx_row[KN_LINE_W-1:0];
+  wire [BUCKET_W-1:0] row_bucket = row_hash[BUCKET_W-1:0] & bucket_mask;
+  wire [KN_SIG_W-1:0] row_sig = row_hash[KN_HASH_SIG_LSB+:KN_SIG_W];
+  reg [8*64-1:0] bucket_words;
+  reg [7:0] slot_valid;
+  reg [7:0] sig_match;
+  assign patch_addr = r1_addr_q;
+
+  always @(*) begin
+    for (index_2 = 0; index_2 < 8; index_2 = index_2 + 1) begin
+      bucket_words[index_2*64+:64] = patch_valid[index_2] ? patch_word[index_2*64+:64] :
+          r1_data_q[index_2*64+:64];
+    end
+
+    // A claimed slot counts as valid until its own slot write is queued
+    if (!ctx_insert_q[r1_ctx_q]) begin
+      for (index_2 = 0; index_2 < CLAIMS; index_2 = index_2 + 1) begin
+        if (claim_valid_q[index_2] && !claim_deleted_q[index_2] && claim_state_q[index_2*2+:2] != CLAIM_SLOT &&
+            claim_bucket_q[index_2] == row_bucket) begin
+          bucket_words[claim_slot_q[index_2]*64+:64] = {30'd0, 1'b0, 1'b1, claim_sig_q[index_2]};
+        end
+      end
+    end
+    for (index_2 = 0; index_2 < 8; index_2 = index_2 + 1) begin
+      slot_valid[index_2] = bucket_words[index_2*64+KN_SLOT_VALID];
+      sig_match[index_2] = slot_valid[index_2] &&
+          bucket_words[index_2*64+KN_SLOT_SIG_LSB+:KN_SIG_W] == row_sig;
+    end
+  end
+
+  wire key_match = r1_data_q[KN_KEY_W-1:0] == row_line[KN_KEY_W-1:0] &&
+      r1_data_q[FS_HW_LSB+KN_HW_VALID];
+  wire entry_poison = r1_poison_q || r1_data_q[FS_HW_LSB+KN_HW_POISON];
+
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r2_valid_q <= 1'b0;
+    end else begin
+      r2_valid_q <= r1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r1_valid_q) begin
+      r2_ctx_q          <= r1_ctx_q;
+      r2_bucket_q       <= r1_bucket_q;
+      r2_error_q        <= r1_error_q;
+      r2_match_q        <= r1_bucket_q ? sig_match : ctx_match_q[r1_ctx_q];
+      r2_free_q         <= ~slot_valid;
+      r2_key_match_q    <= key_match;
+      r2_poison_q       <= entry_poison;
+      r2_data_q         <= r1_data_q;
+      r2_line_q         <= row_line;
+      r2_hash_q         <= row_hash;
+      r2_bucket_index_q <= row_bucket;
+    end
+  end
+
+  // Return stage 3: decide
+  wire r2_insert = ctx_insert_q[r2_ctx_q];
+  wire r2_age = ctx_age_q[r2_ctx_q];
+  wire r2_auto = ctx_auto_q[r2_ctx_q] || (ctx_syn_q[r2_ctx_q] && cfg_auto_insert);
+  reg [7:0] claimed_mask;
+  reg [2:0] next_slot;
+  reg [2:0] claim_slot;
+  reg [CLAIM_W-1:0] claim_free_index;
+  wire [7:0] candidates = r2_free_q & ~claimed_mask & ~held_mask;
+  assign held_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+      {{(ADDR_W - BUCKET_W) {1'b0}}, r2_bucket_index_q};
+
+  always @(*) begin
+    claimed_mask = 8'd0;
+    claims_free = 5'd0;
+    claim_free_index = {CLAIM_W{1'b0}};
+    for (index_3 = CLAIMS - 1; index_3 >= 0; index_3 = index_3 - 1) begin
+      if (claim_valid_q[index_3] && claim_bucket_q[index_3] == r2_bucket_index_q) begin
+        claimed_mask[claim_slot_q[index_3]] = 1'b1;
+      end
+      if (!claim_valid_q[index_3]) begin
+        claims_free = claims_free + 5'd1;
+        claim_free_index = index_3[CLAIM_W-1:0];
+      end
+    end
+    next_slot  = 3'd0;
+    claim_slot = 3'd0;
+    for (index_3 = 7; index_3 >= 0; index_3 = index_3 - 1) begin
+      if (r2_match_q[index_3]) begin
+        next_slot = index_3[2:0];
+      end
+      if (candidates[index_3]) begin
+        claim_slot = index_3[2:0];
+      end
+    end
+  end
+
+  wire [FS_ENTRY_W-1:0] r2_entry_base = {
+    {(FS_ENTRY_W - 3 - BUCKET_W) {1'b0}}, r2_bucket_index_q, 3'd0
+  };
+  wire [FS_ENTRY_W-1:0] r2_current_entry = r2_entry_base | {{(FS_ENTRY_W - 3) {1'b0}},
+      ctx_slot_q[r2_ctx_q]};
+  wire [FS_ENTRY_W-1:0] r2_next_entry = r2_entry_base | {{(FS_ENTRY_W - 3) {1'b0}}, next_slot};
+  wire [FS_ENTRY_W-1:0] r2_claim_entry = r2_entry_base | {{(FS_ENTRY_W - 3) {1'b0}}, claim_slot};
+  wire [7:0] r2_rest = r2_match_q & ~(8'd1 << next_slot);
+  wire [7:0] r2_remaining = r2_bucket_q ? r2_match_q : r2_match_q & ~(8'd1 << ctx_slot_q[r2_ctx_q]);
+  wire r2_found = r2_valid_q && !r2_error_q && !r2_bucket_q && r2_key_match_q;
+  wire r2_more = |r2_remaining;
+  wire r2_decide = r2_valid_q && !r2_error_q && r2_bucket_q && r2_insert;
+  wire r2_none = r2_valid_q && !r2_error_q && !r2_found && !r2_decide && !r2_more;
+  wire r2_claim = (r2_decide || (r2_none && r2_bucket_q && r2_auto)) && |candidates;
+  wire r2_full = (r2_decide || (r2_none && r2_bucket_q && r2_auto)) && !(|candidates);
+  wire r2_reread = r2_none && !r2_bucket_q && r2_auto;
+  wire [2:0] r2_read_slot = r2_next_slot_after;
+
+  always @(*) begin
+    r2_next_slot_after = 3'd0;
+    for (index_4 = 7; index_4 >= 0; index_4 = index_4 - 1) begin
+      if (r2_remaining[index_4]) begin
+        r2_next_slot_after = index_4[2:0];
+      end
+    end
+  end
+
+  wire r2_entry_read = r2_valid_q && !r2_error_q && !r2_found && !r2_decide && r2_more;
+  assign entry_push = r2_entry_read;
+  assign entry_push_data = {r2_ctx_q, r2_entry_base | {{(FS_ENTRY_W - 3) {1'b0}}, r2_read_slot}};
+  assign r2_bucket_push = r2_reread;
+  assign bucket_push = r2_bucket_push || (intake_bucket_push && !r2_bucket_push);
+  assign bucket_push_data = r2_bucket_push ? {r2_ctx_q, r2_bucket_index_q} :
+      {ctx_write_index, intake_hash[BUCKET_W-1:0] & bucket_mask};
+
+  always @(posedge clk) begin
+    if (r2_entry_read) begin
+      ctx_match_q[r2_ctx_q] <= r2_remaining & ~(8'd1 << r2_read_slot);
+      ctx_slot_q[r2_ctx_q]  <= r2_read_slot;
+    end
+  end
+
+  // Answers
+  wire [KN_LINE_W-1:0] new_line = r2_line_q;
+  wire [KN_LINE_W-1:0] found_line = r2_data_q;
+
+  wire r2_lookup_end = r2_valid_q && !r2_insert &&
+      (r2_error_q || r2_found || (r2_none && !r2_reread));
+  reg [KN_STATUS_W-1:0] fill_status;
+  always @(*) begin
+    if (r2_error_q) begin
+      fill_status = KN_ST_LOOKUP_ERROR;
+    end else if (r2_found) begin
+      fill_status = r2_poison_q ? KN_ST_POISONED : KN_ST_HIT;
+    end else if (r2_claim) begin
+      fill_status = KN_ST_NEW;
+    end else if (r2_full) begin
+      fill_status = KN_ST_TABLE_FULL;
+    end else begin
+      fill_status = KN_ST_NOT_FOUND;
+    end
+  end
+
+  wire r2_auto_insert = r2_insert && ctx_auto_q[r2_ctx_q];
+  assign fill_push = r2_lookup_end || (r2_valid_q && r2_auto_insert && (r2_claim || r2_full || r2_error_q));
+  assign fill_push_data = {
+    r2_ctx_q,
+    r2_auto_insert && r2_error_q ? KN_ST_LOOKUP_ERROR : fill_status,
+    r2_found ? r2_current_entry : r2_claim_entry,
+    r2_hash_q,
+    r2_found ? found_line : new_line
+  };
+  assign ins_push = r2_valid_q && r2_insert && !r2_auto_insert && (r2_claim || r2_full || r2_error_q);
+  assign ins_push_data = {r2_ctx_q, r2_claim, r2_claim_entry};
+  assign lookup_end = fill_push || ins_push;
+
+  // Write buffer pushes: claims, then claim slot writes, then intake and initialization
+  reg [CLAIM_W-1:0] ready_claim;
+  reg ready_found;
+  always @(*) begin
+    ready_found = 1'b0;
+    ready_claim = {CLAIM_W{1'b0}};
+    for (index_5 = CLAIMS - 1; index_5 >= 0; index_5 = index_5 - 1) begin
+      if (claim_valid_q[index_5] && !claim_deleted_q[index_5] && claim_state_q[index_5*2+:2] == CLAIM_READY) begin
+        ready_found = 1'b1;
+        ready_claim = index_5[CLAIM_W-1:0];
+      end
+    end
+  end
+
+  assign r2_wb_push = r2_claim;
+  assign claim_push = !r2_wb_push && ready_found && wb_free > 7'd3;
+  wire intake_wb_push = wr_take && (fsc_flk_wr_kind == FS_WR_LINE || wr_is_delete);
+  assign init_push = init_walk_q && !r2_wb_push && !claim_push && wb_free > 7'd8;
+  wire [KN_LINE_W-1:0] claim_line = {
+    r2_line_q[KN_LINE_W-1:FS_HW_LSB+8],
+    r2_line_q[FS_HW_LSB+:8] | (8'd1 << KN_HW_VALID),
+    r2_line_q[FS_HW_LSB-1:0]
+  };
+  wire [BUCKET_W-1:0] wr_bucket = fsc_flk_wr_entry[FS_ENTRY_W-1:3];
+
+  always @(*) begin
+    wb_push = 1'b0;
+    wb_push_kind = KIND_LINE;
+    wb_push_addr = cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
+        {{(ADDR_W - FS_ENTRY_W) {1'b0}}, fsc_flk_wr_entry};
+    wb_push_slot = fsc_flk_wr_entry[2:0];
+    wb_push_word = 64'd0;
+    wb_push_data = fsc_flk_wr_line;
+    wb_push_claim = 1'b0;
+    wb_push_claim_index = claim_free_index;
+    if (r2_wb_push) begin
+      wb_push = 1'b1;
+      wb_push_addr = cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
+          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, r2_claim_entry};
+      wb_push_data = claim_line;
+      wb_push_claim = 1'b1;
+    end else if (claim_push) begin
+      wb_push = 1'b1;
+      wb_push_kind = KIND_SLOT;
+      wb_push_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+          {{(ADDR_W - BUCKET_W) {1'b0}}, claim_bucket_q[ready_claim]};
+      wb_push_slot = claim_slot_q[ready_claim];
+      wb_push_word = {30'd0, 1'b0, 1'b1, claim_sig_q[ready_claim]};
+      wb_push_claim = 1'b1;
+      wb_push_claim_index = ready_claim;
+    end else if (intake_wb_push) begin
+      wb_push = 1'b1;
+      if (wr_is_delete) begin
+        wb_push_kind = KIND_SLOT;
+        wb_push_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+            {{(ADDR_W - BUCKET_W) {1'b0}}, wr_bucket};
+      end
+    end else if (init_push) begin
+      wb_push = 1'b1;
+      wb_push_kind = KIND_ZERO;
+      wb_push_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+          {{(ADDR_W - BUCKET_W - 1) {1'b0}}, init_index_q};
+    end
+  end
+
+  // Pending-insert table
+  always @(*) begin
+    for (claim_1 = 0; claim_1 < CLAIMS; claim_1 = claim_1 + 1) begin
+      ready_mask[claim_1] = claim_state_q[claim_1*2+:2] == CLAIM_READY;
+      cancel_mask[claim_1] = intake_wb_push && wr_is_delete && claim_valid_q[claim_1] &&
+          claim_state_q[claim_1*2+:2] != CLAIM_SLOT && claim_bucket_q[claim_1] == wr_bucket &&
+          claim_slot_q[claim_1] == fsc_flk_wr_entry[2:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_valid_q   <= {CLAIMS{1'b0}};
+      claim_deleted_q <= {CLAIMS{1'b0}};
+      claim_state_q   <= {2 * CLAIMS{1'b0}};
+    end else begin
+      // A delete cancels a claim whose slot write is not queued yet
+      claim_deleted_q <= claim_deleted_q | cancel_mask;
+      claim_valid_q   <= claim_valid_q & ~((cancel_mask | claim_deleted_q) & ready_mask);
+
+      if (done_valid && done_claim) begin
+        if (done_slot_kind || claim_deleted_q[done_claim_index]) begin
+          claim_valid_q[done_claim_index] <= 1'b0;
+        end else begin
+          claim_state_q[done_claim_index*2+:2] <= CLAIM_READY;
+        end
+      end
+      if (claim_push) begin
+        claim_state_q[ready_claim*2+:2] <= CLAIM_SLOT;
+      end
+
+      if (r2_claim) begin
+        claim_valid_q[claim_free_index] <= 1'b1;
+        claim_deleted_q[claim_free_index] <= 1'b0;
+        claim_state_q[claim_free_index*2+:2] <= CLAIM_ENTRY;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r2_claim) begin
+      claim_bucket_q[claim_free_index] <= r2_bucket_index_q;
+      claim_slot_q[claim_free_index]   <= claim_slot;
+      claim_sig_q[claim_free_index]    <= r2_hash_q[KN_HASH_SIG_LSB+:KN_SIG_W];
+    end
+  end
+
+  // Table initialization walk
+  wire [BUCKET_W:0] bucket_count_cfg = {{BUCKET_W{1'b0}}, 1'b1} << cfg_bucket_log2;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy_q  <= 1'b0;
+      init_walk_q  <= 1'b0;
+      init_index_q <= {(BUCKET_W + 1) {1'b0}};
+    end else if (cfg_table_init_start && !init_busy_q) begin
+      init_busy_q  <= 1'b1;
+      init_walk_q  <= 1'b1;
+      init_index_q <= {(BUCKET_W + 1) {1'b0}};
+    end else begin
+      if (init_push) begin
+        init_index_q <= init_index_q + 1'b1;
+        if (init_index_q + 1'b1 == bucket_count_cfg) begin
+          init_walk_q <= 1'b0;
+        end
+      end
+      if (init_busy_q && !init_walk_q && wb_empty) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign flk_idle = wb_empty && ~|slot_busy_q && !p_valid_q && !r1_valid_q && !r2_valid_q &&
+      ~|claim_valid_q;
+
+  // Events
+  wire read_error = r2_valid_q && r2_error_q;
+  wire write_error = done_valid && done_error;
+  reg [1:0] axi_errors_q;
+  reg [KN_CNT_NUM-1:0] cnt_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_q <= {KN_CNT_NUM{1'b0}};
+      axi_errors_q <= 2'd0;
+      ev_valid <= 1'b0;
+    end else begin
+      axi_errors_q <= axi_errors_q + {1'b0, read_error} + {1'b0, write_error} -
+          {1'b0, axi_errors_q != 2'd0};
+      cnt_q <= {KN_CNT_NUM{1'b0}};
+      cnt_q[KN_CNT_TABLE_FULL] <= r2_valid_q && r2_full;
+      cnt_q[KN_CNT_LOOKUP_ERROR] <= read_error && !(r2_insert && !r2_auto_insert);
+      cnt_q[KN_CNT_INSERTS] <= r2_claim;
+      cnt_q[KN_CNT_DELETES] <= intake_wb_push && wr_is_delete;
+      cnt_q[KN_CNT_AXI_ERRORS] <= axi_errors_q != 2'd0;
+      ev_valid <= read_error || write_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_error) begin
+      ev_code <= KN_EV_AXI_RD_ERR;
+      ev_addr <= {r2_ctx_q, 24'd0};
+      ev_syndrome <= 32'd0;
+    end else begin
+      ev_code <= KN_EV_AXI_WR_ERR;
+      ev_addr <= done_addr[31:0];
+      ev_syndrome <= 32'd0;
+    end
+  end
+
+  assign cnt_event = cnt_q;
+
+  wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_age, intake_hash[KN_HASH_W-1:BUCKET_W],
+      cfg_bucket_base[5:0], cfg_entry_base[5:0], m_axi_rlast, fill_in_ready, ins_in_ready, entry_in_ready,
+      r2_rest, r2_next_entry, done_addr[ADDR_W-1:32], bucket_count_cfg};
+endmodule

@@ -1,0 +1,389 @@
+// Flow lookup write buffer
+module kn_flk_wbuf #(
+    parameter ENTRIES = 64,
+    parameter INDEX_W = 6,
+    parameter SLOTS   = 128,
+    parameter SLOT_W  = 7,
+    parameter ADDR_W  = 34,
+    parameter CLAIM_W = 4
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               push,
+    input  wire [        1:0] push_kind,
+    input  wire [ ADDR_W-1:0] push_addr,
+    input  wire [        2:0] push_slot,
+    input  wire [       63:0] push_word,
+    input  wire [      511:0] push_data,
+    input  wire               push_claim,
+    input  wire [CLAIM_W-1:0] push_claim_index,
+    output wire [  INDEX_W:0] free_count,
+    output wire               empty,
+    input  wire [ ADDR_W-1:0] patch_addr,
+    output reg  [        7:0] patch_valid,
+    output reg  [   8*64-1:0] patch_word,
+    input  wire [ ADDR_W-1:0] held_addr,
+    output reg  [        7:0] held_mask,
+    input  wire [ ADDR_W-1:0] serve_addr,
+    output reg                serve_hit,
+    output reg  [INDEX_W-1:0] serve_index,
+    output reg                serve_error,
+    input  wire               serve_read,
+    output wire [      511:0] serve_data,
+    input  wire               read_issue,
+    input  wire [ SLOT_W-1:0] read_issue_slot,
+    input  wire [ ADDR_W-1:0] read_issue_addr,
+    input  wire               read_return,
+    input  wire [ SLOT_W-1:0] read_return_slot,
+    output wire [ ADDR_W-1:0] return_addr,
+    output wire               done_valid,
+    output wire               done_claim,
+    output wire [CLAIM_W-1:0] done_claim_index,
+    output wire               done_slot_kind,
+    output wire               done_error,
+    output wire [ ADDR_W-1:0] done_addr,
+    output reg                m_axi_awvalid,
+    input  wire               m_axi_awready,
+    output reg  [ ADDR_W+5:0] m_axi_awaddr,
+    output reg                m_axi_wvalid,
+    input  wire               m_axi_wready,
+    output reg  [      511:0] m_axi_wdata,
+    output reg  [       63:0] m_axi_wstrb,
+    input  wire               m_axi_bvalid,
+    output wire               m_axi_bready,
+    input  wire [        1:0] m_axi_bresp
+);
+  localparam [1:0] KIND_LINE = 2'd0;
+  localparam [1:0] KIND_SLOT = 2'd1;
+  localparam [1:0] KIND_ZERO = 2'd2;
+  integer                     index_1;
+  integer                     slot_1;
+  integer                     index_2;
+  integer                     index_3;
+  integer                     index_4;
+  integer                     entry_1;
+
+  reg     [      ENTRIES-1:0] valid_q;
+  reg     [      ENTRIES-1:0] done_q;
+  reg     [      ENTRIES-1:0] error_q;
+  reg     [      ENTRIES-1:0] newer_q;
+  reg     [      ENTRIES-1:0] claim_q;
+  reg     [              1:0] kind_q       [0:ENTRIES-1];
+  reg     [       ADDR_W-1:0] addr_q       [0:ENTRIES-1];
+  reg     [              2:0] slot_q       [0:ENTRIES-1];
+  reg     [             63:0] word_q       [0:ENTRIES-1];
+  reg     [      CLAIM_W-1:0] claim_index_q[0:ENTRIES-1];
+  reg     [        SLOTS-1:0] slot_busy_q;
+  reg     [       ADDR_W-1:0] slot_addr_q  [  0:SLOTS-1];
+  wire    [SLOTS*ENTRIES-1:0] slot_mask;
+  reg     [      ENTRIES-1:0] release_mask;
+  reg     [      ENTRIES-1:0] newer_mask;
+  reg     [      ENTRIES-1:0] issue_match;
+  reg     [      ENTRIES-1:0] retained;
+  reg     [      INDEX_W-1:0] free_index;
+  reg                         free_found;
+  reg     [        INDEX_W:0] used_count;
+  genvar slot_index;
+
+  assign free_count = ENTRIES[INDEX_W:0] - used_count;
+  assign empty = ~|valid_q;
+
+  // Lowest free entry
+  always @(*) begin
+    free_found = 1'b0;
+    free_index = {INDEX_W{1'b0}};
+    for (index_1 = ENTRIES - 1; index_1 >= 0; index_1 = index_1 - 1) begin
+      if (!valid_q[index_1]) begin
+        free_found = 1'b1;
+        free_index = index_1[INDEX_W-1:0];
+      end
+    end
+    used_count = {(INDEX_W + 1) {1'b0}};
+    for (index_1 = 0; index_1 < ENTRIES; index_1 = index_1 + 1) begin
+      used_count = used_count + {{INDEX_W{1'b0}}, valid_q[index_1]};
+    end
+  end
+
+  // Reads that were outstanding while an entry was pending keep it
+  always @(*) begin
+    retained = {ENTRIES{1'b0}};
+    for (slot_1 = 0; slot_1 < SLOTS; slot_1 = slot_1 + 1) begin
+      retained = retained | slot_mask[slot_1*ENTRIES+:ENTRIES];
+    end
+  end
+
+  // Newest slot words of a bucket line for a returning read
+  always @(*) begin
+    patch_valid = 8'd0;
+    patch_word  = {8 * 64{1'b0}};
+    for (index_2 = 0; index_2 < ENTRIES; index_2 = index_2 + 1) begin
+      if (valid_q[index_2] && !newer_q[index_2] && kind_q[index_2] == KIND_SLOT &&
+          addr_q[index_2] == patch_addr) begin
+        patch_valid[slot_q[index_2]] = 1'b1;
+        patch_word[slot_q[index_2]*64+:64] = word_q[index_2];
+      end
+    end
+  end
+
+  // Slot writes still in flight, which an insert must not claim
+  always @(*) begin
+    held_mask = 8'd0;
+    for (index_3 = 0; index_3 < ENTRIES; index_3 = index_3 + 1) begin
+      if (valid_q[index_3] && !done_q[index_3] && kind_q[index_3] == KIND_SLOT &&
+          addr_q[index_3] == held_addr) begin
+        held_mask[slot_q[index_3]] = 1'b1;
+      end
+    end
+  end
+
+  // Newest whole-line write of an entry line
+  always @(*) begin
+    serve_hit   = 1'b0;
+    serve_index = {INDEX_W{1'b0}};
+    serve_error = 1'b0;
+    for (index_4 = 0; index_4 < ENTRIES; index_4 = index_4 + 1) begin
+      if (valid_q[index_4] && !newer_q[index_4] && kind_q[index_4] == KIND_LINE &&
+          addr_q[index_4] == serve_addr) begin
+        serve_hit   = 1'b1;
+        serve_index = index_4[INDEX_W-1:0];
+        serve_error = error_q[index_4];
+      end
+    end
+  end
+
+  // Issue and response queues in push order
+  wire               push_take = push && free_found;
+  wire               issue_valid;
+  wire [INDEX_W-1:0] issue_index;
+  wire               issue_pop;
+  wire               bq_valid;
+  wire [INDEX_W-1:0] bq_index;
+  wire               bq_push_ready;
+  wire               iq_push_ready;
+  wire [  INDEX_W:0] iq_count;
+  wire [  INDEX_W:0] bq_count;
+
+  kn_fifo #(
+      .WIDTH  (INDEX_W),
+      .DEPTH  (ENTRIES),
+      .USE_RAM(0)
+  ) u_issue_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push_take),
+      .in_ready (iq_push_ready),
+      .in_data  (free_index),
+      .out_valid(issue_valid),
+      .out_ready(issue_pop),
+      .out_data (issue_index),
+      .count    (iq_count)
+  );
+
+  // Data RAM, written at push and read for serving and issue
+  wire ram_write = push_take && push_kind == KIND_LINE;
+  wire issue_line = issue_valid && kind_q[issue_index] == KIND_LINE;
+  wire aw_free = !m_axi_awvalid && !m_axi_wvalid;
+  reg stage_valid_q;
+  reg [INDEX_W-1:0] stage_index_q;
+  reg stage_from_ram_q;
+  reg [511:0] ram_data_hold;
+  reg ram_fresh_q;
+  wire stage_free = !stage_valid_q || aw_free;
+  wire issue_read = issue_line && stage_free && !ram_write && !serve_read && bq_push_ready;
+  assign issue_pop = issue_valid && stage_free && bq_push_ready && (!issue_line || issue_read);
+  wire [511:0] ram_data;
+
+  kn_ram_sp #(
+      .WIDTH(512),
+      .DEPTH(ENTRIES)
+  ) u_data (
+      .clk    (clk),
+      .rd_en  (issue_read || (serve_read && !ram_write)),
+      .wr_en  (ram_write),
+      .addr   (ram_write ? free_index : (serve_read ? serve_index : issue_index)),
+      .wr_data(push_data),
+      .rd_data(ram_data)
+  );
+
+  assign serve_data = ram_data;
+
+  // Issue stage, then the AW and W registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      m_axi_awvalid <= 1'b0;
+      m_axi_wvalid  <= 1'b0;
+    end else begin
+      if (issue_pop) begin
+        stage_valid_q <= 1'b1;
+      end else if (stage_valid_q && aw_free) begin
+        stage_valid_q <= 1'b0;
+      end
+      if (stage_valid_q && aw_free) begin
+        m_axi_awvalid <= 1'b1;
+        m_axi_wvalid  <= 1'b1;
+      end else begin
+        if (m_axi_awready) begin
+          m_axi_awvalid <= 1'b0;
+        end
+        if (m_axi_wready) begin
+          m_axi_wvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_pop) begin
+      stage_index_q <= issue_index;
+      stage_from_ram_q <= issue_line;
+    end
+    if (stage_valid_q && aw_free) begin
+      m_axi_awaddr <= {addr_q[stage_index_q], 6'd0};
+      case (kind_q[stage_index_q])
+        KIND_SLOT: begin
+          m_axi_wdata <= {448'd0, word_q[stage_index_q]} << (slot_q[stage_index_q] * 64);
+          m_axi_wstrb <= 64'hff << (slot_q[stage_index_q] * 8);
+        end
+        KIND_ZERO: begin
+          m_axi_wdata <= 512'd0;
+          m_axi_wstrb <= {64{1'b1}};
+        end
+        default: begin
+          m_axi_wdata <= ram_fresh_q ? ram_data : ram_data_hold;
+          m_axi_wstrb <= {64{1'b1}};
+        end
+      endcase
+    end
+  end
+
+  // Keep the RAM word of the staged entry until the AW and W registers are free
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_fresh_q <= 1'b0;
+    end else begin
+      ram_fresh_q <= issue_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ram_fresh_q) begin
+      ram_data_hold <= ram_data;
+    end
+  end
+
+  kn_fifo #(
+      .WIDTH  (INDEX_W),
+      .DEPTH  (ENTRIES),
+      .USE_RAM(0)
+  ) u_response_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_pop),
+      .in_ready (bq_push_ready),
+      .in_data  (issue_index),
+      .out_valid(bq_valid),
+      .out_ready(m_axi_bvalid),
+      .out_data (bq_index),
+      .count    (bq_count)
+  );
+
+  assign m_axi_bready = 1'b1;
+  assign return_addr  = slot_addr_q[read_return_slot];
+  wire b_take = m_axi_bvalid && bq_valid;
+  assign done_valid = b_take;
+  assign done_claim = claim_q[bq_index];
+  assign done_claim_index = claim_index_q[bq_index];
+  assign done_slot_kind = kind_q[bq_index] == KIND_SLOT;
+  assign done_error = m_axi_bresp[1];
+  assign done_addr = addr_q[bq_index];
+
+  // Entries to release, and entries that a new write replaces
+  always @(*) begin
+    for (entry_1 = 0; entry_1 < ENTRIES; entry_1 = entry_1 + 1) begin
+      release_mask[entry_1] = valid_q[entry_1] && done_q[entry_1] && !retained[entry_1] &&
+          (!error_q[entry_1] || newer_q[entry_1]);
+      newer_mask[entry_1] = push_take && valid_q[entry_1] && addr_q[entry_1] == push_addr &&
+          (push_kind != KIND_SLOT || kind_q[entry_1] != KIND_SLOT || slot_q[entry_1] == push_slot);
+      issue_match[entry_1] = (valid_q[entry_1] && !done_q[entry_1] && addr_q[entry_1] == read_issue_addr) ||
+          (push_take && free_index == entry_1[INDEX_W-1:0] && push_addr == read_issue_addr);
+    end
+  end
+
+  // Entry state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {ENTRIES{1'b0}};
+      done_q  <= {ENTRIES{1'b0}};
+      error_q <= {ENTRIES{1'b0}};
+      newer_q <= {ENTRIES{1'b0}};
+      claim_q <= {ENTRIES{1'b0}};
+    end else begin
+      valid_q <= valid_q & ~release_mask;
+      newer_q <= newer_q | newer_mask;
+      if (b_take) begin
+        done_q[bq_index]  <= 1'b1;
+        error_q[bq_index] <= m_axi_bresp[1];
+      end
+      if (push_take) begin
+        valid_q[free_index] <= 1'b1;
+        done_q[free_index]  <= 1'b0;
+        error_q[free_index] <= 1'b0;
+        newer_q[free_index] <= 1'b0;
+        claim_q[free_index] <= push_claim;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_take) begin
+      kind_q[free_index]        <= push_kind;
+      addr_q[free_index]        <= push_addr;
+      slot_q[free_index]        <= push_slot;
+      word_q[free_index]        <= push_word;
+      claim_index_q[free_index] <= push_claim_index;
+    end
+  end
+
+  // Read slots and the writes each one must still see
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q <= {SLOTS{1'b0}};
+    end else begin
+      if (read_return) begin
+        slot_busy_q[read_return_slot] <= 1'b0;
+      end
+      if (read_issue) begin
+        slot_busy_q[read_issue_slot] <= 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
+      reg [ENTRIES-1:0] mask_q;
+
+      assign slot_mask[slot_index*ENTRIES+:ENTRIES] = mask_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mask_q <= {ENTRIES{1'b0}};
+        end else if (read_issue && read_issue_slot == slot_index) begin
+          mask_q <= issue_match;
+        end else if (read_return && read_return_slot == slot_index) begin
+          mask_q <= {ENTRIES{1'b0}};
+        end else if (push_take && slot_busy_q[slot_index] && slot_addr_q[slot_index] == push_addr) begin
+          mask_q[free_index] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (read_issue) begin
+      slot_addr_q[read_issue_slot] <= read_issue_addr;
+    end
+  end
+
+  wire unused = |{m_axi_bresp[0], iq_count, bq_count, stage_from_ram_q, iq_push_ready};
+endmodule

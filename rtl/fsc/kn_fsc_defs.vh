@@ -1,0 +1,13 @@
+// Flow-state path local definitions
+
+// Entry index width
+localparam integer FS_ENTRY_W = KN_BUCKET_LOG2_MAX + 3;
+
+// Write channel kinds
+localparam [1:0] FS_WR_LINE = 2'd0;
+localparam [1:0] FS_WR_INSERT = 2'd1;
+localparam [1:0] FS_WR_DELETE = 2'd2;
+
+// Line byte positions as bit offsets
+localparam integer FS_HW_LSB = KN_LINE_HW * 8;
+localparam integer FS_STAMP_LSB = KN_LINE_STAMP * 8;

@@ -1,0 +1,180 @@
+// Fetch queue
+module kn_fsc_fq #(
+    parameter DEPTH   = 8,
+    parameter INDEX_W = 3,
+    parameter HASH_W  = 41,
+    parameter ENTRY_W = 22,
+    parameter LINE_W  = 512
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               clear,
+    input  wire               push,
+    input  wire [ HASH_W-1:0] push_hash,
+    input  wire [ENTRY_W-1:0] push_entry,
+    input  wire [ LINE_W-1:0] push_line,
+    input  wire [       31:0] push_stamp,
+    input  wire [        2:0] push_class,
+    input  wire               push_poison,
+    input  wire               push_pin,
+    input  wire [ HASH_W-1:0] search_hash,
+    output reg                hit,
+    output reg  [INDEX_W-1:0] hit_index,
+    input  wire               update,
+    input  wire [INDEX_W-1:0] update_index,
+    input  wire               update_line,
+    input  wire [ LINE_W-1:0] update_line_data,
+    input  wire               update_stamp,
+    input  wire [       31:0] update_stamp_data,
+    input  wire               update_class,
+    input  wire [        2:0] update_class_data,
+    input  wire               update_pin,
+    input  wire               update_pin_data,
+    input  wire               update_poison,
+    input  wire               update_poison_data,
+    input  wire               update_kill,
+    input  wire               pop,
+    output wire               head_valid,
+    output wire [INDEX_W-1:0] head_index,
+    output wire [INDEX_W-1:0] tail_index,
+    output wire [ HASH_W-1:0] head_hash,
+    output wire               full,
+    output wire [  INDEX_W:0] count,
+    output wire               entry_live,
+    output wire               entry_pin,
+    output wire               entry_dirty,
+    output wire               entry_poison,
+    output wire [ HASH_W-1:0] entry_hash,
+    output wire [ENTRY_W-1:0] entry_entry,
+    output wire [ LINE_W-1:0] entry_line,
+    output wire [       31:0] entry_stamp,
+    output wire [        2:0] entry_class,
+    input  wire [INDEX_W-1:0] read_index
+);
+  reg [DEPTH-1:0] live_q;
+  reg [DEPTH-1:0] pin_q;
+  reg [DEPTH-1:0] dirty_q;
+  reg [DEPTH-1:0] poison_q;
+  reg [HASH_W-1:0] hash_q[0:DEPTH-1];
+  reg [ENTRY_W-1:0] entry_q[0:DEPTH-1];
+  reg [LINE_W-1:0] line_q[0:DEPTH-1];
+  reg [31:0] stamp_q[0:DEPTH-1];
+  reg [2:0] class_q[0:DEPTH-1];
+  reg [INDEX_W-1:0] head_q;
+  reg [INDEX_W-1:0] tail_q;
+  reg [INDEX_W:0] count_q;
+  integer index;
+
+  assign head_valid = count_q != {(INDEX_W + 1) {1'b0}};
+  assign head_index = head_q;
+  assign tail_index = tail_q;
+  assign head_hash = hash_q[head_q];
+  assign full = count_q == DEPTH[INDEX_W:0];
+  assign count = count_q;
+
+  // Read port for the entry in the execute stage
+  assign entry_live = live_q[read_index];
+  assign entry_pin = pin_q[read_index];
+  assign entry_dirty = dirty_q[read_index];
+  assign entry_poison = poison_q[read_index];
+  assign entry_hash = hash_q[read_index];
+  assign entry_entry = entry_q[read_index];
+  assign entry_line = line_q[read_index];
+  assign entry_stamp = stamp_q[read_index];
+  assign entry_class = class_q[read_index];
+
+  // Search every live entry by lock identity
+  always @(*) begin
+    hit = 1'b0;
+    hit_index = {INDEX_W{1'b0}};
+    for (index = 0; index < DEPTH; index = index + 1) begin
+      if (live_q[index] && hash_q[index] == search_hash) begin
+        hit = 1'b1;
+        hit_index = index[INDEX_W-1:0];
+      end
+    end
+  end
+
+  // Pointers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= {INDEX_W{1'b0}};
+      tail_q  <= {INDEX_W{1'b0}};
+      count_q <= {(INDEX_W + 1) {1'b0}};
+    end else if (clear) begin
+      head_q  <= {INDEX_W{1'b0}};
+      tail_q  <= {INDEX_W{1'b0}};
+      count_q <= {(INDEX_W + 1) {1'b0}};
+    end else begin
+      if (push) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // Entry state bits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q   <= {DEPTH{1'b0}};
+      pin_q    <= {DEPTH{1'b0}};
+      dirty_q  <= {DEPTH{1'b0}};
+      poison_q <= {DEPTH{1'b0}};
+    end else if (clear) begin
+      live_q <= {DEPTH{1'b0}};
+      pin_q  <= {DEPTH{1'b0}};
+    end else begin
+      if (pop) begin
+        live_q[head_q] <= 1'b0;
+        pin_q[head_q]  <= 1'b0;
+      end
+      if (update) begin
+        if (update_stamp || update_class || update_line) begin
+          dirty_q[update_index] <= 1'b1;
+        end
+        if (update_pin) begin
+          pin_q[update_index] <= update_pin_data;
+        end
+        if (update_poison) begin
+          poison_q[update_index] <= update_poison_data;
+        end
+        if (update_kill) begin
+          live_q[update_index] <= 1'b0;
+        end
+      end
+      if (push) begin
+        live_q[tail_q]   <= 1'b1;
+        pin_q[tail_q]    <= push_pin;
+        dirty_q[tail_q]  <= 1'b1;
+        poison_q[tail_q] <= push_poison;
+      end
+    end
+  end
+
+  // Entry payload
+  always @(posedge clk) begin
+    if (update && update_line) begin
+      line_q[update_index] <= update_line_data;
+    end
+    if (update && update_stamp) begin
+      stamp_q[update_index] <= update_stamp_data;
+    end
+    if (update && update_class) begin
+      class_q[update_index] <= update_class_data;
+    end
+    if (push) begin
+      hash_q[tail_q]  <= push_hash;
+      entry_q[tail_q] <= push_entry;
+      line_q[tail_q]  <= push_line;
+      stamp_q[tail_q] <= push_stamp;
+      class_q[tail_q] <= push_class;
+    end
+  end
+endmodule

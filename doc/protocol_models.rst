@@ -1,0 +1,435 @@
+Protocol models
+===============
+
+The flow lock, the state handoff and the three-way bypass are shared by ``kn_dsp``,
+``kn_fsc`` and ``kn_flk``. Two Murphi models of that protocol are checked with rumur at the
+smallest sizes at which requests collide. The message model (``dv/murphi/kn_protocol.m``)
+treats the three units as processes that exchange messages. The pipeline model
+(``dv/murphi/kn_pipeline.m``) steps the dispatch, retire and fill path one clock cycle at a
+time, with every table that path reads and writes. Both follow the hazard rules of the
+architecture specification (section "Flow state"), add no stall or bypass of their own, and
+settle each question that the rules leave open as listed under "Decisions the specification
+must record".
+
+You run both models with ``make model``, which calls ``dv/murphi/run_models.sh`` with the
+build folder ``build/model``. The target is not part of CI. It needs the Debian package
+``rumur`` and a C compiler. The script copies each model and one variant per fix into the
+build folder, generates and compiles every verifier (``cc -O2 -mcx16``, four at a time), runs
+them one after another on eight threads with state packing off, and ends with a line
+``N passed, N failed``. A model with every fix passes when rumur finds no error. A variant
+passes when rumur reports a violation. You can set ``KN_MODEL_THREADS`` and ``KN_MODEL_JOBS`` to change the thread count
+and the number of parallel compiles.
+
+Each fix is a Boolean constant at the top of its model, for example ``FIX_DR1 : true;``. A
+variant is made by ``sed`` on a copy in the build folder, so the shipped models always have
+every fix on.
+
+Message model
+-------------
+
+The dispatcher holds the lock table, the waiter lists, the ready list and the threads. A new
+packet takes or joins its lock in one read-modify-write. The owner sends a lookup to the
+cache. At retire, the dispatcher applies the disposition, sends any state write to the cache
+and hands the lock to the head waiter or frees it. The cache searches its fetch queue and its
+way, pins the owner's line, installs fills, evicts dirty victims and forwards misses, inserts
+and deletes to flow lookup. Flow lookup reads the bucket and the entry through its read slots,
+claims slots in the pending-insert table, and owns the write buffer. DRAM applies each write
+and returns its B response in one step.
+
+Two channels carry requests in order: dispatcher to cache and cache to flow lookup. Their
+order matters, because a retire write, an unpin and the next packet's lookup must reach the
+cache in the order the dispatcher sent them. Results travel back at once (a state or insert
+result from the cache to the dispatcher, and a fill from flow lookup to the cache), because
+each packet has at most one result outstanding and no order depends on them. A message that
+the receiving state does not expect stops the check with an ``error`` statement.
+
+.. list-table:: Message model sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Flows
+     - 2 (A and B), sharing one cache set and one bucket, plus a third flow that only owns a
+       bucket slot
+   * - Packets
+     - 3, each of either flow, each with or without TCP SYN
+   * - Threads
+     - 2, on two engines
+   * - Lock table
+     - 2 entries
+   * - Cache
+     - 1 set of 1 way, with dirty and pin bits
+   * - Fetch queue
+     - 1 entry
+   * - Write buffer
+     - 8 entries (never full, checked by an assertion)
+   * - Bucket
+     - 2 slots, each owning one entry line
+   * - DRAM read slots
+     - 2
+   * - Channels
+     - 6 messages each (never full, checked by an assertion)
+   * - Errors
+     - at most one per run: a watchdog kill, an engine parity error or a read SLVERR
+
+The initial state is chosen among 32 combinations: flows A and B can share the lock hash or
+not, the third flow can hold the last slot or not, and each of A and B is absent, in DRAM, or
+cached dirty over an older DRAM copy. Firmware chooses any disposition that the packet's
+status allows (write, discard and delete after FOUND or INSERTED, insert and discard after
+NOT_FOUND, and discard after TABLE_FULL or LOOKUP_ERROR).
+
+Pipeline model
+--------------
+
+One rule is one clock cycle. In each cycle the environment supplies at most one event: a
+packet arrival, a thread's ``done`` with its disposition, a watchdog kill, an engine parity
+error, a DRAM read return or a DRAM write completion. The stages then advance in this order.
+
+1. The retire stage writes the line of a write or insert into the fetch queue, the cache or a
+   free way, or writes it through the write buffer when every way is pinned, and issues the
+   release of the lock.
+2. The state stage searches the retire bus, the fetch queue, the cache, the newest write-buffer
+   entry of the line and DRAM, in that order, and pins the line it finds.
+3. The fetch queue installs its head line in an unpinned way, evicting a dirty victim to the
+   write buffer, or drops a fill that finds the set fully pinned.
+4. The lock pipeline writes the operation in its second stage and reads the table for the
+   operation entering its first stage. A release takes the first stage ahead of a new packet.
+   The first stage sees the second stage's write through the bypass.
+5. The ready list dispatches its head to the lowest free thread.
+
+.. list-table:: Pipeline model sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Flows
+     - 2, sharing one cache set, each with one DRAM entry line
+   * - Packets
+     - 3
+   * - Threads
+     - 2, on two engines
+   * - Lock table
+     - 3 entries in a two-stage read-modify-write pipeline
+   * - Cache
+     - 1 set of 1 way, with dirty and pin bits
+   * - Fetch queue
+     - 1 entry
+   * - Write buffer
+     - 3 entries, completing in issue order
+   * - DRAM read slots
+     - 2
+   * - Errors
+     - at most one per run: a watchdog kill or an engine parity error
+
+The initial state has the same choices as in the message model, without the third flow.
+
+What the models check
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - How it is checked
+   * - Ownership
+     - Invariants: no two packets whose flows share a lock hash own a lock at once, every owner
+       matches its lock entry, and a packet that looks up, waits on the ready list, runs or
+       retires owns its lock.
+   * - Data
+     - Each flow has a reference state (exists, version). Every write, insert and delete
+       updates it at retire, and an auto-insert updates it when the slot is claimed. When a
+       packet becomes ready, its status and line must match the reference (key, existence and
+       version). A SYN that is dispatched as NOT_FOUND is a violation.
+   * - DRAM
+     - Invariant: a valid slot always names the flow whose key its entry line holds. A slot
+       claim in a bucket that the reference says is full is a violation.
+   * - Bypass
+     - Invariant: the cached copy of a line is never older than a write of it that is still in
+       the write buffer.
+   * - Order
+     - At retire, every earlier packet of the same flow has retired, including across a
+       reissue.
+   * - Deadlock
+     - The message model uses rumur's stuck check, and a rule that is enabled only when every
+       packet has retired and every queue is empty. In the pipeline model the clock rule is
+       always enabled, so rumur's stuttering check is used and a drained state toggles a bit.
+       A hung packet then shows as a state whose every successor is itself.
+   * - Leaks
+     - Invariant: when every packet has retired and every queue is empty, no lock entry is
+       valid, no line is pinned and no thread is busy.
+
+Every rule either advances a packet, drains a queue or, in the pipeline model, is an idle
+cycle, so the models have no cycles of states other than idle ones. A rumur ``liveness``
+property was tried on the message model and dropped, because proving it took far longer than
+the five minutes allowed.
+
+Results
+-------
+
+The runs below were measured with ``make model`` on an eight-core machine that was running
+other builds at the same time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Check time
+     - Result
+   * - ``kn_protocol``
+     - 12,843,807
+     - 46,856,267
+     - 145 s
+     - No error
+   * - ``kn_pipeline``
+     - 212,862
+     - 1,023,322
+     - 2 s
+     - No error
+
+The whole target, with the 21 verifiers generated and compiled, took 5 minutes 15 seconds and
+reported 21 passed, 0 failed. Every variant stopped within 10 seconds. With state packing on
+(rumur's default) the message model took 230 to 340 seconds, depending on the load, so the
+script turns packing off. Its state vector is 774 bits.
+
+Each variant stops at the first violation that rumur's breadth-first search meets, so the
+counterexample is the shortest one and not always the case in the design review.
+
+.. list-table:: Variants with one fix off
+   :header-rows: 1
+
+   * - Constant
+     - Rule it switches off
+     - Message model reports
+     - Pipeline model reports
+   * - ``FIX_DR1``
+     - Lock lookups, joins, handoffs and frees are one read-modify-write with a bypass
+     - Deadlock: a packet joins a lock entry freed between its read and its update
+     - Two owners of one lock: two packets of a flow on consecutive cycles both allocate
+   * - ``FIX_DR2``
+     - Every write retire writes the cache, and a discard hands on the unchanged line
+     - Stale state: a discard hands on state words used as scratch
+     - Stale state, the same case
+   * - ``FIX_DR3``
+     - After a delete the waiter gets no entry
+     - State of a deleted flow: the waiter gets the deleted line as found
+     - State of a deleted flow, the same case
+   * - ``FIX_DR4``
+     - Search order puts the cache ahead of the write buffer
+     - State of a deleted flow: a write buffer searched by key ahead of the cache returns the
+       entry line of a deleted insert
+     - Existing flow as NOT_FOUND: the write buffer's older delete hides the re-inserted line
+       in the cache
+   * - ``FIX_DR7``
+     - Returning reads are patched, and writes to one line complete in order
+     - State of a deleted flow: an unpatched bucket read misses the pending slot invalidate
+     - Not modelled
+   * - ``FIX_DR9``
+     - A reissued packet keeps its lock
+     - Order: the waiter runs and retires ahead of the reissued packet
+     - Order, the same case
+   * - ``FIX_DR12``
+     - A fully pinned set drops the fill, and retire writes through the write buffer
+     - Deadlock: an insert's retire write waits for a way while the pin holder's release is
+       queued behind it
+     - Deadlock: the retire stage waits for a way while the pin holder waits for the retire
+       stage
+   * - ``FIX_CLAIM_VISIBLE``
+     - A lookup counts a claimed slot as valid until its slot write is queued
+     - Existing flow as NOT_FOUND after its auto-insert
+     - Not modelled
+   * - ``FIX_DELETE_HOLD``
+     - An insert skips a slot whose invalidate has not completed
+     - DRAM pairs a valid slot of the deleted flow with the new flow's entry line
+     - Not modelled
+   * - ``FIX_DELETE_CLAIM``
+     - A delete cancels the slot write of an insert whose entry line has not landed
+     - State of a deleted flow: the claimed slot still leads to the entry line
+     - Not modelled
+   * - ``FIX_RELOOKUP``
+     - After a retire that leaves no entry, the head waiter does its own lookup
+     - A SYN behind a delete is dispatched as NOT_FOUND and never inserted
+     - Not modelled
+   * - ``FIX_KEY_COMPARE``
+     - At handoff a waiter of another key does its own lookup
+     - Another flow's state: a waiter of flow B receives flow A's line
+     - Another flow's state, the same case
+
+With ``FIX_DR2`` off and the scratch case removed, the pipeline model also finds the lost
+write of the design review. P1 hands its written line only to the waiter P2, P2's engine
+fails, and the reissued P2 reads the older line from the cache.
+
+Decisions the specification must record
+---------------------------------------
+
+The architecture specification leaves the following open. The models implement each choice
+as stated here, and the specification must record them.
+
+1. After a retire that leaves no entry (a delete, a failed insert, an age-check delete, or a
+   discard or kill of a packet that had no entry), the head waiter does its own lookup while
+   holding the lock, and that lookup auto-inserts a SYN. The specification's rule that such
+   a waiter is dispatched as NOT_FOUND is replaced, because a SYN behind a delete would
+   otherwise never be inserted.
+2. At every handoff the head waiter's full key is compared with the retiring packet's key.
+   If they differ, the waiter does its own lookup and the retiring flow's line is unpinned.
+   Two flows with equal lock-hash bits otherwise pass state to each other.
+3. A returning read is patched with every write to its line that was in the write buffer at
+   any time while the read was outstanding, oldest first, and that write stays in the write
+   buffer until all such reads have returned. Writes queued after the read was issued are
+   included, because a slot claimed after a bucket read was issued can otherwise complete,
+   leave the pending-insert table and be claimed again from the stale bucket.
+4. An insert claims the lowest slot that the patched bucket shows free, that is not in the
+   pending-insert table, and whose invalidate is not still waiting for its B response. The
+   new entry line could otherwise reach DRAM while the slot still names the deleted flow.
+5. A lookup counts every slot in the pending-insert table whose slot write is not yet queued
+   as valid with its signature. Otherwise a flow whose auto-inserted line is evicted clean
+   before its entry write completes is reported as NOT_FOUND.
+6. A delete of a slot whose insert has not yet written its entry line marks the claim, and
+   the claim then ends without its slot write. The delete's invalidate could otherwise be
+   overtaken by the insert's slot write and bring the deleted flow back.
+7. The write buffer is searched only for the entry line that the bucket read points to,
+   after the fetch queue and the cache have missed. A search by key ahead of the cache
+   returns lines of deleted flows.
+8. A NOT_FOUND or TABLE_FULL lookup puts nothing in the fetch queue. An auto-insert
+   dispatches the packet as INSERTED with the new line, which is installed clean because its
+   entry write is already queued.
+9. An insert at retire reads the bucket again in ``kn_flk``. The retire stage does not wait
+   for it. The context keeps the lock, and the handoff happens when the insert result
+   returns. A successful insert then writes its line through the normal retire write.
+10. A retire write of a line that is neither in the fetch queue nor in the cache installs it
+    pinned in an unpinned way, evicting the victim, or writes it through the write buffer
+    when every way is pinned. A fill dropped from a fully pinned set writes its data to the
+    write buffer if a retire wrote into it while it was queued.
+11. A line is pinned when its owner's lookup finds it or its fill is queued. It is unpinned
+    when the lock is freed or passes to a waiter of another key. The unpin request travels
+    to ``kn_fsc`` in order with retire writes and lookups.
+12. A delete invalidates the cache line and any fetch-queue entry of the flow without
+    writing them back, and queues the slot invalidate.
+13. A packet dispatched with LOOKUP_ERROR can only retire as discard, and its head waiter
+    does its own lookup. The models let firmware choose only the dispositions listed under
+    "Message model". The specification must state what the hardware does with any other.
+14. A reissued packet keeps its lock, enters ahead of new packets and looks its state up
+    again. A kill frees the thread at once and hands the lock on through the retire stage.
+15. Victims are chosen among invalid ways first, then unpinned ways.
+
+The pipeline model also found that, with the lock release passing through the lock pipeline
+before the next owner's state lookup, a state lookup never meets a retire of its own flow on
+the retire bus in the same cycle. The model stops with an error if it does. The retire bus is
+still searched first, because a different retire timing in the RTL would need it.
+
+What the models leave out
+-------------------------
+
+* Poison, ECC errors and scrub rewrites (hazard rule 7). Relearn takes the write path.
+* The ALIAS status. Flows have distinct cache tags and bucket signatures.
+* Age checks, meters, the reorder buffer and the retire read.
+* DRAM write errors. Reads sample DRAM when they are issued, and the patch covers any write
+  that lands later.
+* A full write buffer, a full lock table and full channels in the message model. Assertions
+  show that none of them fills at these sizes.
+* A second way. With two flows a second way removes every eviction, and a third flow with
+  packets would multiply a state count that already takes about four minutes to check.
+* In the pipeline model, buckets, slot claims, SYN auto-insert and read errors, which the
+  message model covers. A miss is one DRAM read of the flow's entry line, and at most one
+  environment event happens per cycle.
+* More than one error per run.
+
+Directed tests
+--------------
+
+Each counterexample becomes a directed test. Flows A and B share a cache set and a bucket,
+and P0, P1 and P2 arrive in that order. Every expected outcome is the one with the fix in
+place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Case
+     - Initial state
+     - Events
+     - Expected outcome
+   * - ``kn_dsp``
+     - DR-1 lookup against a free in flight
+     - A cached dirty (v1), lock table empty
+     - P0 (A) takes the lock and retires ``write`` v2 while P1 (A) is between its lock-table
+       read and its update
+     - P1 takes a new lock and reads v2, and never waits on the freed entry
+   * - ``kn_dsp``
+     - DR-1 back-to-back lookups
+     - A absent, lock table empty
+     - P0 (A) and P1 (A) reach the lock stage on consecutive cycles
+     - P0 owns the lock, P1 joins it as a waiter
+   * - ``kn_dsp``
+     - DR-2 lost write
+     - A cached dirty (v1)
+     - P0 (A) retires ``write`` v2 with P1 (A) waiting, P1's engine has a parity error
+     - The reissued P1 reads v2
+   * - ``kn_dsp``
+     - DR-2 scratch discard
+     - A in DRAM (v0)
+     - P0 (A) changes its state words and retires ``discard`` with P1 (A) waiting
+     - P1 receives v0
+   * - ``kn_dsp``
+     - DR-3 delete with a waiter
+     - B cached dirty (v1)
+     - P0 (B) retires ``delete`` with P1 (B, no SYN) waiting
+     - P1 looks up again and is dispatched NOT_FOUND
+   * - ``kn_dsp``
+     - SYN behind a delete
+     - A cached dirty, the third flow in slot 1
+     - P0 (A) retires ``delete`` with P1 (A, SYN) waiting
+     - P1 is auto-inserted in slot 0 and dispatched INSERTED
+   * - ``kn_dsp``
+     - Lock-hash alias
+     - A and B share the lock hash, A cached dirty (v1)
+     - P0 (A) retires ``write`` v2 with P1 (B) waiting
+     - P1 does its own lookup and gets B's state (NOT_FOUND here), never A's line
+   * - ``kn_dsp``
+     - DR-9 reissue
+     - B cached dirty
+     - P0 (B) runs with P1 (B) waiting, P0's engine has a parity error
+     - P0 keeps the lock and retires before P1, and P1 sees P0's result
+   * - ``kn_fsc``
+     - DR-4 search order
+     - A cached dirty (v1)
+     - P0 (A) retires ``delete`` with P1 (A) waiting, P1 retires ``insert`` (v2) into the
+       cache, P2 (A) looks up while the delete's write is still in the write buffer
+     - P2 hits the cache and reads v2
+   * - ``kn_fsc``
+     - DR-4 write buffer by key
+     - B in DRAM, A absent
+     - P0 (A, SYN) is auto-inserted and retires ``delete`` with P1 (A) waiting, while the
+       insert's entry write is still in the write buffer
+     - P1 is dispatched NOT_FOUND
+   * - ``kn_fsc``
+     - DR-12 fully pinned set
+     - A cached dirty, B absent
+     - P0 (A) runs, P2 (B) misses and retires ``insert`` before P0 retires
+     - B's line is written through the write buffer, P0 retires, nothing hangs
+   * - ``kn_flk``
+     - DR-7 unpatched bucket read
+     - A cached dirty
+     - P0 (A) retires ``delete`` with P1 (A) waiting, P1's bucket read is issued before the
+       invalidate completes and returns after it
+     - P1 is dispatched NOT_FOUND
+   * - ``kn_flk``
+     - Claimed slot visible to lookups
+     - A cached dirty, B absent
+     - P0 (B, SYN) is auto-inserted and killed with P2 (B) waiting, P1 (A) hits and pins A's
+       line, so B's fill is dropped from the fully pinned set, and P2 looks up before B's
+       entry write completes
+     - P2 finds B in the claimed slot and reads its line from the write buffer
+   * - ``kn_flk``
+     - Insert into a slot being deleted
+     - A in slot 0 cached dirty, the third flow in slot 1
+     - P0 (A) retires ``delete``, P1 (B, SYN) reads the bucket before the invalidate completes
+     - P1 gets TABLE_FULL if its read returns before the invalidate completes, and slot 0
+       otherwise. DRAM never holds slot 0 valid for A with B's entry line.
+   * - ``kn_flk``
+     - Delete during an insert
+     - A and B share the lock hash, B cached dirty, A absent
+     - P0 (A, SYN) is auto-inserted and retires ``delete`` before its entry write completes,
+       P1 (A) waits
+     - P1 is dispatched NOT_FOUND, and slot 1 stays invalid in DRAM

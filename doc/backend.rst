@@ -5,8 +5,11 @@ The back end turns retire records into frames on the MAC and punt streams. ``kn_
 each record in the reorder slot of its sequence number and releases the slots in sequence
 order. ``kn_fmo`` reads the header cell of each released packet and edits one copy of it for
 every output. ``kn_tx`` reads the rest of the frame from the packet buffer, realigns it behind
-the edited header and streams it, then frees the frame's cells. The three modules are placed
-side by side at the top level, and ``kn_tx`` owns the transmit read port of ``kn_pbuf``.
+the edited header and streams it, then frees the frame's cells. You connect the three modules
+in a row at the top level and give ``kn_tx`` the transmit read port and the free port of
+``kn_pbuf``. ``kn_fmo`` reads its header cells through ``kn_tx``. The ``cnt_event`` outputs of
+``kn_fmo`` and ``kn_tx`` are ORed into the counter vector, and ``ord_idle`` and ``tx_idle``
+feed the drained status.
 
 Reorder buffer
 --------------
@@ -75,7 +78,7 @@ valid and nothing is queued, for the drained status.
      - 1
      - No record held
 
-A record must only be written to a slot that holds no record. The checker fails otherwise.
+You must only write a record to a slot that holds no record. The checker fails otherwise.
 
 Header info word
 ~~~~~~~~~~~~~~~~
@@ -321,6 +324,10 @@ any read.
      - out, in, out
      - 1, 1, 512, 64, 1, 64
      - Punt stream to ``kn_hif``
+   * - ``tx_hif_tlen``
+     - out
+     - 14
+     - Length in bytes of the punt frame on the stream, after any VLAN push or pop, held on every beat
    * - ``tx_idle``
      - out
      - 1
@@ -352,23 +359,32 @@ one 64-byte frame per 3.86 cycles and about 21.7 bytes per cycle for long frames
      - 209 cycles per frame, 0.67 beats per cycle
 
 A long frame streams at two beats per chain step, which is 0.67 beats per cycle at a read
-latency of 3, or about twice the line rate. One beat per cycle within a long frame needs a read
-latency of 2 or less.
+latency of 3, or about twice the line rate. If you need one beat per cycle within a long frame,
+the buffer must answer within 2 cycles.
 
 Verification
 ------------
 
-``make test-ord-smoke`` runs ``kn_rx``, ``kn_pbuf`` and the three modules together with the
-bound checkers. The testbench builds IPv4, IPv6 and ARP frames with up to two tags, IPv4
+You run ``make test-ord-smoke`` to check ``kn_rx``, ``kn_pbuf`` and the three modules together
+with the bound checkers. The testbench builds IPv4, IPv6 and ARP frames with up to two tags, IPv4
 options, IPv6 extension headers and fragments, retires their records out of order with random
 result words and edit values, and compares every output frame with an edit model written from
 the interface specification. It also recomputes the checksums of the edited frames, plants
 double-bit errors in header and body cells, holds the streams back for up to 20,000 cycles,
 checks the counters and that every cell comes back, and measures the rates above.
 
-``make formal-ord`` proves the reorder buffer at 8 slots (``SEQ_W`` 3) with SymbiYosys. The
-properties are the ones of ``kn_ord_chk``: every release is of the next slot in order and that
-slot was written, records leave in sequence order and never before their release, the record
-that leaves a watched slot carries the data written to it, and a written head slot is released
-within two cycles in which the output is ready and no record is written. The ``prove`` task
-runs ``abc pdr`` and the ``bmc`` task runs 24 steps.
+``make formal-ord`` proves the reorder buffer with SymbiYosys at 4 and 8 slots (``SEQ_W`` 2 and
+3). Both proofs are complete, not bounded, because ``abc pdr`` finds an inductive invariant, and
+together they take about 30 seconds. The environment writes a record only to a slot that holds
+none, with its own sequence number in the descriptor. The properties are the ones of
+``kn_ord_chk``:
+
+* every release is of the next slot in order, and that slot was written;
+* records leave in sequence order, and never before their release;
+* the record that leaves a watched slot carries the data written to it (8 bits of
+  ``result0`` stand for the record, since the storage treats every bit alike);
+* a written head slot is released within two cycles in which the output is ready and no
+  record is written.
+
+In simulation the checker compares the whole ``result0`` of every record instead of a watched
+slot.

@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported the faults
-they could show. A second reading of the plan added the cases R-1 to R-6. Each row gives the
+they could show. A second reading of the plan added the cases R-1 to R-6, and the protocol models found M-1 to M-3. Each row gives the
 failing case, its severity, the fix that the architecture and this specification now carry,
 and the test or run that covers it. "No test yet" means that the unit is not built and the
 case is in its test plan.
@@ -21,22 +21,22 @@ case is in its test plan.
      - P2 of flow F reads F's lock as held, P1 retires with no waiters and frees the lock, then P2 links onto the freed entry, which may belong to another flow by then. P2 is never dispatched and the reorder buffer stops.
      - Serious
      - Lookups, joins, handoffs and frees are read-modify-writes in one pipeline stage that owns the lock table, with a bypass from updates in flight.
-     - ``make model`` (both models, with the fix off as a counterexample). No RTL test yet.
+     - ``make model`` (variants ``kn_protocol_no_dr1``, ``kn_pipeline_no_dr1`` fail). RTL: ``make test-dsp-smoke`` and the lock-table checker.
    * - DR-2
      - P1 retires ``write`` straight to waiter P2 and the cache keeps the old line. P2 retires ``discard`` or is killed, and P3 reads the old line.
      - Serious
      - Every write, insert or relearn retire writes the whole line to the cache or fetch queue and hands the waiter the same line. A discard hands the unchanged line.
-     - ``make model``. No RTL test yet.
+     - ``make model`` (variants ``kn_protocol_no_dr2``, ``kn_pipeline_no_dr2`` fail). RTL test: no passing test yet.
    * - DR-3
      - P1 retires ``delete`` while P2 waits. P2 is handed P1's state as if found, writes it back and reinstalls a dead entry whose eviction later overwrites another flow's entry.
      - Serious
      - After a delete, or any retire that leaves no entry, the head waiter performs its own lookup (see R-4).
-     - ``make model``. No RTL test yet.
+     - ``make model`` (variants ``kn_protocol_no_dr3``, ``kn_pipeline_no_dr3`` fail). RTL test: no passing test yet.
    * - DR-4
      - A dirty line S0 is evicted, reinstalled from the write buffer, updated to S1 and freed. The next packet reads S0 from the write buffer because it was searched before the cache.
      - Serious
      - The search order is the retire bus, the fetch queue, the cache, the newest write-buffer entry, then DRAM.
-     - ``make model``. No RTL test yet.
+     - ``make model`` (variants ``kn_protocol_no_dr4``, ``kn_pipeline_no_dr4`` fail). RTL test: no passing test yet.
    * - DR-5
      - A thread executes ``done`` while the retire bus is busy, and the dispatcher loads the next packet into its bank before the retire read.
      - Serious
@@ -51,7 +51,7 @@ case is in its test plan.
      - Flow A's insert writes a slot. Flow B's bucket read, issued before that write completed, returns the old bucket after the write left the pending table, and B claims the same slot.
      - Serious
      - A returning read is patched with every write to its line that had not completed when the read was issued. Writes to one line are issued in order with one AXI ID.
-     - ``make model``. No RTL test yet.
+     - ``make model`` (variant ``kn_protocol_no_dr7`` fails). RTL test: no passing test yet.
    * - DR-8
      - A corrected row's queued rewrite of v0 lands after a newer write of v1.
      - Serious
@@ -61,7 +61,7 @@ case is in its test plan.
      - A lock owner is reissued after an engine failure, and its waiter runs first on the stale state.
      - Serious
      - A reissued packet keeps its lock and its waiters stay queued behind it.
-     - ``make model``. No RTL test yet.
+     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). RTL: ``make test-dsp-smoke`` (parity reissues).
    * - DR-10
      - One flow fills every context with waiters, the parser stalls holding new frames, and a reissue cannot re-enter the parser.
      - Serious
@@ -76,7 +76,7 @@ case is in its test plan.
      - Eight locked flows pin a set, and a not-found flow's insert waits for a free way while the pin holders wait behind it.
      - Serious
      - A fill that finds its set fully pinned is not installed, and its retire writes through the write buffer. Retire never waits for a free way.
-     - ``make model``. No RTL test yet.
+     - ``make model`` (variants ``kn_protocol_no_dr12``, ``kn_pipeline_no_dr12`` fail). RTL test: no passing test yet.
    * - DR-13
      - Reset ends mid-traffic and frames run on default table bases and random imem. Table initialization under traffic let a lock holder reinstall a cleared line.
      - Serious
@@ -146,14 +146,29 @@ case is in its test plan.
      - A SYN waiting behind a delete was dispatched as NOT_FOUND and never auto-inserted.
      - Minor
      - After a retire that leaves no entry, the head waiter performs its own lookup, including auto-insert.
-     - ``make model``. No RTL test yet.
+     - ``make model`` (variant ``kn_protocol_no_relookup`` fails). RTL test: no passing test yet.
    * - R-5
      - A waiter whose flow has the same lock identity as the retiring flow is handed the other flow's state.
      - Serious
      - At handoff the waiter's key is compared with the retiring packet's key, and a mismatch makes the waiter look up on its own. An ALIAS packet cannot write the other flow's line.
-     - ``make model``. No RTL test yet.
+     - ``make model`` (variants ``kn_protocol_no_key_compare``, ``kn_pipeline_no_key_compare`` fail). RTL test: no passing test yet.
    * - R-6
      - A double-bit error in a dirty line's tag hides the line, and the flow continues on stale DRAM state.
      - Serious
      - An uncorrectable tag of a dirty line poisons the flow named by the key in its data line, and lookups to the set wait until the poison is visible.
      - No test yet (cache not built)
+   * - M-1
+     - An insert reuses a slot whose delete has not completed, and the new entry line reaches DRAM while the slot still names the deleted flow.
+     - Serious
+     - An insert skips a slot whose delete is still pending.
+     - ``make model`` (variant ``kn_protocol_no_delete_hold`` fails). RTL test: no passing test yet.
+   * - M-2
+     - A delete of a flow whose insert is still writing its entry line is overtaken by the insert's slot write, and the flow comes back.
+     - Serious
+     - The delete cancels the pending insert's slot write.
+     - ``make model`` (variant ``kn_protocol_no_delete_claim`` fails). RTL test: no passing test yet.
+   * - M-3
+     - An auto-inserted flow whose line leaves the cache before its entry write completes is looked up as NOT_FOUND.
+     - Serious
+     - A lookup treats a claimed slot as valid with its signature.
+     - ``make model`` (variant ``kn_protocol_no_claim_visible`` fails). RTL test: no passing test yet.

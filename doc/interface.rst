@@ -900,6 +900,32 @@ status ``ALIAS`` cannot change the other flow's line, so its ``write``, ``insert
 The order in which packets of different flows reach the cache, the meters or the
 bucket table is free, except that inserts into one bucket are decided in retire order.
 
+Table update rules
+~~~~~~~~~~~~~~~~~~
+
+These rules were settled with the lock-and-bypass protocol models (see "Lock-and-bypass
+protocol models", section "Decisions the specification must record"). They fix what you see
+in DRAM and in the lookup status when requests meet on one bucket or one entry.
+
+* A returning bucket or entry read is patched with every write to its line that was pending
+  at any time while the read was outstanding, oldest first, and each such write stays pending
+  until the read has returned.
+* An insert claims the lowest slot that the patched bucket shows free, that no pending insert
+  has claimed, and whose delete has completed.
+* A lookup treats a claimed slot as valid with its signature until the claim's slot write is
+  queued.
+* A delete of a flow whose insert is still pending cancels that insert's slot write.
+* The write buffer is searched only for the entry line that the bucket points to, after the
+  fetch queue and the cache have missed.
+* A ``NOT_FOUND`` or ``TABLE_FULL`` lookup installs nothing. An auto-insert dispatches the
+  packet as ``NEW`` with the new line.
+* An ``insert`` retire reads the bucket again. The lock stays with the packet until the
+  insert is decided, and the head waiter then gets the new line or looks up on its own.
+* A delete drops the cached line without writing it back, and writes the slot as zero.
+* A reissued packet keeps its lock, enters ahead of new packets, and is dispatched with the
+  newest line of its flow.
+* A victim is chosen among invalid ways first, then among unpinned ways by pseudo-LRU.
+
 Stamps and aging
 ~~~~~~~~~~~~~~~~
 

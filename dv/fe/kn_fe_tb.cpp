@@ -1,0 +1,578 @@
+// Receive and parser testbench
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "kn_fe_bench.h"
+#include "kn_known.h"
+#include "kn_pcap.h"
+#include "verilated.h"
+
+using namespace kn;
+
+namespace {
+
+std::string cases_dir = "build/fe/cases";
+uint64_t next_timestamp = 1000000;
+
+std::vector<FrameSpec> load_group(Bench &bench, const std::string &group) {
+  std::vector<PcapRecord> records;
+  std::vector<CaseExpectation> manifest;
+  std::string problem;
+  const std::string base = cases_dir + "/fe_" + group;
+  std::vector<FrameSpec> frames;
+  if (!read_pcap(base + ".pcap", records, problem) || !read_manifest(base + ".txt", manifest, problem)) {
+    bench.error(problem);
+    return frames;
+  }
+  for (size_t i = 0; i < records.size(); i++) {
+    FrameSpec frame;
+    frame.name = group + "/" + (i < manifest.size() ? manifest[i].name : std::to_string(i));
+    frame.data = records[i].data;
+    frame.port = unsigned(i % 15);
+    frame.timestamp = records[i].timestamp_ns;
+    frames.push_back(frame);
+  }
+  return frames;
+}
+
+FrameSpec make_frame(const std::string &name, size_t length, unsigned seed) {
+  FrameSpec frame;
+  frame.name = name;
+  frame.data.resize(length);
+  std::mt19937 random(seed);
+  for (auto &byte : frame.data) byte = uint8_t(random());
+  // Give the frame an unknown EtherType so that the parse is short
+  if (length >= 14) {
+    frame.data[12] = 0x88;
+    frame.data[13] = 0xB5;
+  }
+  frame.port = seed % 15;
+  frame.timestamp = next_timestamp;
+  next_timestamp += 1000;
+  return frame;
+}
+
+void send_all(Bench &bench, std::vector<FrameSpec> frames, Pace pace, bool host = false) {
+  for (auto &frame : frames) {
+    frame.pace = pace;
+    bench.send(frame, host);
+  }
+}
+
+void finish(Bench &bench) {
+  bench.drain();
+  bench.check_counters();
+  if (!bench.hold_frees && !bench.hold_tx && bench.free_count() != kCells) {
+    bench.error("free cell count is " + std::to_string(bench.free_count()) + " after every frame was freed");
+  }
+}
+
+// Traffic groups through the whole front end
+void run_group(Bench &bench, const std::string &group, double ready) {
+  bench.out_ready_probability = ready;
+  auto frames = load_group(bench, group);
+  std::printf("  %s: %zu frames\n", group.c_str(), frames.size());
+  send_all(bench, frames, Pace::kLine);
+  finish(bench);
+}
+
+void case_clean(Bench &bench) {
+  for (const char *group : {"clean", "vlan", "ipv6ext", "ipv4", "padding"}) run_group(bench, group, 0.7);
+}
+
+void case_malformed(Bench &bench) {
+  for (const char *group : {"malformed", "checksum", "beyond"}) run_group(bench, group, 0.7);
+}
+
+void case_malformed_actions(Bench &bench) {
+  std::mt19937 random(5);
+  for (unsigned code = 1; code < 32; code++) bench.parse.set_action(code, random() & 3);
+  bench.parse.seed = 0xFEEDFACECAFEBEEFull;
+  for (const char *group : {"malformed", "checksum", "beyond"}) run_group(bench, group, 0.5);
+}
+
+void case_short(Bench &bench) {
+  bench.min_frame = 1;
+  run_group(bench, "short", 0.8);
+}
+
+void case_mix(Bench &bench) {
+  std::mt19937 random(77);
+  for (unsigned code = 1; code < 32; code++) bench.parse.set_action(code, random() % 3);
+  bench.parse.seed = 0x0123456789ABCDEFull;
+  bench.out_ready_probability = 0.8;
+  auto frames = load_group(bench, "mix");
+  std::printf("  mix: %zu frames, one in eight injected\n", frames.size());
+
+  // Keep MAC and host traffic together under the parser's sustained rate
+  for (size_t i = 0; i < frames.size(); i++) {
+    const bool host = i % 8 == 7;
+    frames[i].pace = Pace::kLine;
+    frames[i].idle_before = host ? 24 : 0;
+    bench.send(frames[i], host);
+  }
+  finish(bench);
+}
+
+// Deep headers followed by a short frame of the same flow
+void case_flow_order(Bench &bench) {
+  auto frames = load_group(bench, "order");
+  std::printf("  %zu frames back to back, twice\n", frames.size());
+  send_all(bench, frames, Pace::kBackToBack);
+  bench.drain();
+  send_all(bench, frames, Pace::kLine);
+  finish(bench);
+}
+
+void case_sizes(Bench &bench) {
+  const size_t sizes[] = {60, 64, 65, 128, 129, 9000};
+  unsigned count = 0;
+  for (size_t size : sizes) {
+    for (unsigned i = 0; i < 24; i++) {
+      FrameSpec frame = make_frame("size" + std::to_string(size) + "_" + std::to_string(i), size, count++);
+      frame.pace = Pace::kLine;
+      bench.send(frame);
+    }
+  }
+  for (unsigned i = 0; i < 120; i++) {
+    FrameSpec frame = make_frame("mixed_size_" + std::to_string(i), sizes[i % 6], count++);
+    frame.pace = Pace::kLine;
+    bench.send(frame);
+  }
+  std::printf("  %u frames at line rate\n", count);
+  finish(bench);
+}
+
+// One cell write per cell: transmit reads may lose at most one cycle per cell written
+void case_cell_writes(Bench &bench) {
+  const auto head = make_frame("warmup", 60, 1);
+  bench.send(head);
+  bench.drain();
+  const unsigned flood_cell = bench.delivered().back()->head;
+  bench.hold_frees = true;
+  bench.hold_tx = true;
+  bench.set_read_flood(true, flood_cell);
+  const uint64_t stalls_before = bench.read_stalls();
+  const uint64_t reads_before = bench.reads_issued();
+  const uint64_t start = bench.cycle();
+
+  unsigned cells = 0;
+  for (unsigned i = 0; i < 400; i++) {
+    const size_t size = i % 2 ? 129 : 65;
+    FrameSpec frame = make_frame("dr19_" + std::to_string(i), size, 100 + i);
+    frame.pace = Pace::kLine;
+    cells += unsigned((size + 127) / 128);
+    bench.send(frame);
+  }
+  bench.run_until([&] { return bench.mac_frames() >= 401; }, 20000);
+  bench.run(40);
+  const uint64_t stalls = bench.read_stalls() - stalls_before;
+  const uint64_t cycles = bench.cycle() - start;
+  std::printf("  %u cells in %llu cycles, %llu reads, %llu read stalls\n", cells, (unsigned long long)cycles,
+              (unsigned long long)(bench.reads_issued() - reads_before), (unsigned long long)stalls);
+  if (stalls > cells) bench.error("transmit reads stalled " + std::to_string(stalls) + " times for " + std::to_string(cells) + " cell writes");
+  bench.set_read_flood(false);
+  bench.run(20);
+  bench.hold_tx = false;
+  bench.hold_frees = false;
+  finish(bench);
+}
+
+// Every receive drop reason, with the reasons in precedence order
+void case_drops(Bench &bench) {
+  unsigned seed = 500;
+  auto send = [&](const std::string &name, size_t size, bool error, bool host = false) {
+    FrameSpec frame = make_frame(name, size, seed++);
+    frame.mac_error = error;
+    frame.pace = Pace::kLine;
+    bench.send(frame, host);
+  };
+  send("good", 64, false);
+  send("mac_error", 64, true);
+  send("mac_error_long", 3000, true);
+  send("runt_59", 59, false);
+  send("runt_1", 1, false);
+  send("mac_error_and_runt", 20, true);
+  send("largest_default", 9216, false);
+  send("oversize_default", 9217, false);
+  send("mac_error_and_oversize", 9300, true);
+  send("host_runt", 40, false, true);
+  send("host_error", 100, true, true);
+  send("host_good", 100, false, true);
+  bench.drain();
+
+  bench.min_frame = 64;
+  bench.max_frame = 1518;
+  send("runt_63", 63, false);
+  send("min_64", 64, false);
+  send("max_1518", 1518, false);
+  send("oversize_1519", 1519, false);
+  bench.drain();
+
+  // Disabled wins over every other reason
+  bench.rx_enable = false;
+  bench.run(8);
+  send("disabled", 64, false);
+  send("disabled_error", 64, true);
+  send("disabled_runt", 10, false);
+  send("disabled_host", 80, false, true);
+  bench.drain();
+  bench.rx_enable = true;
+  bench.run(8);
+  send("enabled_again", 64, false);
+  finish(bench);
+}
+
+// Withheld frees run the buffer out of cells, exactly at its size
+unsigned fill_buffer(Bench &bench, const std::string &label) {
+  bench.strict_capacity = true;
+  bench.hold_frees = true;
+  const size_t before = bench.delivered().size();
+  const uint64_t drops_before = bench.counter(kCntDropNoCell);
+  for (unsigned i = 0; i < kCells + 40; i++) {
+    FrameSpec frame = make_frame(label + std::to_string(i), 128, 9000 + i);
+    frame.pace = Pace::kLine;
+    bench.send(frame);
+  }
+  bench.drain();
+  const unsigned accepted = unsigned(bench.delivered().size() - before);
+  std::printf("  %s: %u frames of one cell accepted, %llu dropped for no cell\n", label.c_str(), accepted,
+              (unsigned long long)(bench.counter(kCntDropNoCell) - drops_before));
+  bench.hold_frees = false;
+  bench.drain();
+  bench.strict_capacity = false;
+  return accepted;
+}
+
+void case_no_cell(Bench &bench) {
+  bench.read_cells = false;
+  const unsigned first = fill_buffer(bench, "fill_a_");
+
+  // Mix sizes and drop reasons between the two fills
+  bench.read_cells = true;
+  bench.out_ready_probability = 0.6;
+  std::mt19937 random(31);
+  for (unsigned i = 0; i < 300; i++) {
+    const size_t size = i % 3 ? 1 + random() % 300 : 1 + random() % 9400;
+    FrameSpec frame = make_frame("mixed_" + std::to_string(i), size, 4000 + i);
+    frame.mac_error = random() % 7 == 0;
+    frame.pace = Pace::kLine;
+    bench.send(frame);
+  }
+  bench.drain();
+  std::printf("  mixed sizes: %zu frames delivered in all, %u cells free\n", bench.delivered().size(), bench.free_count());
+
+  bench.read_cells = false;
+  const unsigned second = fill_buffer(bench, "fill_b_");
+  if (first != kCells || second != kCells) {
+    bench.error("buffer held " + std::to_string(first) + " and then " + std::to_string(second) + " cells, expected " + std::to_string(kCells));
+  }
+  bench.check_counters();
+}
+
+void case_no_seq(Bench &bench) {
+  bench.strict_capacity = true;
+  bench.hold_releases = true;
+  bench.read_cells = false;
+  for (unsigned i = 0; i < kSeqSlots + 20; i++) {
+    FrameSpec frame = make_frame("seq_" + std::to_string(i), 60, 7000 + i);
+    frame.pace = Pace::kLine;
+    bench.send(frame);
+  }
+  bench.drain();
+  std::printf("  %zu delivered with releases withheld\n", bench.delivered().size());
+  bench.hold_releases = false;
+  bench.drain();
+  for (unsigned i = 0; i < 40; i++) {
+    FrameSpec frame = make_frame("after_" + std::to_string(i), 60, 7600 + i);
+    frame.pace = Pace::kLine;
+    bench.send(frame);
+  }
+  bench.strict_capacity = false;
+  finish(bench);
+}
+
+// Single-bit correction and double-bit detection in the packet buffer
+void case_ecc(Bench &bench) {
+  bench.hold_tx = true;
+  auto frames = load_group(bench, "clean");
+  for (unsigned i = 0; i < 5; i++) {
+    frames[i].pace = Pace::kLine;
+    bench.send(frames[i]);
+  }
+  FrameSpec body = make_frame("three_cells", 300, 42);
+  body.pace = Pace::kLine;
+  bench.send(body);
+  bench.drain();
+  auto held = bench.held_packets();
+  if (held.size() != 6) {
+    bench.error("expected six held packets, found " + std::to_string(held.size()));
+    return;
+  }
+
+  // Single-bit errors are corrected on transmit and reissue reads
+  bench.corrupt_cell(held[0]->head, 1, 0);
+  bench.corrupt_cell(held[1]->head, 1, 1);
+  bench.corrupt_cell(held[3]->head, 1, 0);
+  bench.reissue(held[3], false);
+
+  // Double-bit errors set the half flag and give a reissue BUFFER_ERROR
+  bench.corrupt_cell(held[2]->head, 2, 1);
+  held[2]->uncorrectable[0] = 2;
+  bench.corrupt_cell(held[4]->head, 2, 0);
+  held[4]->uncorrectable[0] = 1;
+  bench.reissue(held[4], true);
+  bench.reissue(held[5], false);
+  bench.run(200);
+  bench.hold_tx = false;
+  bench.drain();
+
+  // Every logged buffer event names a corrupted row with the right kind
+  const std::set<unsigned> single = {held[0]->head, held[1]->head, held[3]->head};
+  const std::set<unsigned> dual = {held[2]->head, held[4]->head};
+  std::set<unsigned> corrected_rows;
+  std::set<unsigned> uncorrected_rows;
+  for (const auto &event : bench.buffer_events()) {
+    std::printf("  buffer event @%llu: code %u row %u\n", (unsigned long long)event.cycle, event.code, event.row);
+    if (event.code == 0 && single.count(event.row)) {
+      corrected_rows.insert(event.row);
+      bench.expect_counter(kCntEccCorrected, 1);
+    } else if (event.code == 1 && dual.count(event.row)) {
+      uncorrected_rows.insert(event.row);
+      bench.expect_counter(kCntEccUncorrected, 1);
+    } else {
+      bench.error("buffer event code " + std::to_string(event.code) + " for row " + std::to_string(event.row));
+    }
+  }
+
+  // The scrubber may find a row before or after the reads, so the counters follow the log
+  bench.expect_counter(kCntMalformed, 1);
+  bench.check_counters();
+  if (corrected_rows != single) bench.error("not every single-bit row was logged as corrected");
+  if (uncorrected_rows != dual) bench.error("not every double-bit row was logged as uncorrectable");
+}
+
+void case_reissue(Bench &bench) {
+  bench.hold_tx = true;
+  auto frames = load_group(bench, "ipv6ext");
+  send_all(bench, frames, Pace::kLine);
+  bench.drain();
+  auto held = bench.held_packets();
+  std::printf("  reissuing %zu packets while new frames arrive\n", held.size());
+  for (const auto &packet : held) {
+    bench.reissue(packet, false);
+    if (packet->expect.code != kMalNone) bench.expect_counter(kCntMalformed, 1);
+  }
+  auto more = load_group(bench, "vlan");
+  send_all(bench, more, Pace::kLine);
+  bench.run(100);
+  bench.hold_tx = false;
+  finish(bench);
+}
+
+void case_rx_disabled(Bench &bench) {
+  // Toggle the enable while a long frame arrives: the first beat decides
+  bench.rx_enable = true;
+  FrameSpec accepted = make_frame("enabled_at_first_beat", 1000, 1);
+  bench.send(accepted);
+  bench.run_until([&] { return bench.mac_beats() >= 2; }, 5000);
+  bench.rx_enable = false;
+  bench.drain();
+
+  FrameSpec dropped = make_frame("disabled_at_first_beat", 1000, 2);
+  bench.send(dropped);
+  const uint64_t beats = bench.mac_beats();
+  bench.run_until([&] { return bench.mac_beats() >= beats + 2; }, 5000);
+  bench.rx_enable = true;
+  bench.drain();
+
+  bench.rx_enable = false;
+  run_group(bench, "clean", 1.0);
+  bench.rx_enable = true;
+  run_group(bench, "clean", 1.0);
+}
+
+void bring_up(Bench &bench);
+
+void case_reset_mid_frame(Bench &bench) {
+  bench.out_ready_probability = 0.2;
+  auto frames = load_group(bench, "ipv6ext");
+  send_all(bench, frames, Pace::kLine);
+  FrameSpec jumbo = make_frame("jumbo_cut_by_reset", 9000, 3);
+  bench.send(jumbo);
+  const uint64_t beats_before = frames.size() * 2;
+  bench.run_until([&] { return bench.mac_beats() >= beats_before + 4; }, 20000);
+  std::printf("  reset after %llu beats with %zu packets delivered\n", (unsigned long long)bench.mac_beats(),
+              bench.delivered().size());
+  bench.reset(5);
+  bring_up(bench);
+  run_group(bench, "clean", 0.8);
+  run_group(bench, "malformed", 0.8);
+}
+
+void case_first_cycle(Bench &bench) {
+  bench.reset(4);
+  bench.load_microcode();
+  if (bench.init_done()) bench.error("initialization ended before the microcode was loaded");
+  bench.rx_enable = true;
+  FrameSpec frame = make_frame("first_cycle", 64, 9);
+  bench.send(frame);
+  uint64_t done_cycle = 0;
+  bench.run_until([&] {
+    if (bench.init_done() && !done_cycle) done_cycle = bench.cycle();
+    return bench.mac_beats() > 0;
+  }, 20000);
+  if (!bench.init_done()) bench.error("initialization did not finish");
+  std::printf("  initialization done at cycle %llu, frame taken at %llu\n", (unsigned long long)done_cycle,
+              (unsigned long long)bench.cycle());
+  if (bench.cycle() != done_cycle + 1) bench.error("frame was not taken in the first cycle after initialization");
+  finish(bench);
+}
+
+void check_rate(Bench &bench, const std::string &group, double pace, double limit) {
+  bench.out_ready_probability = 1.0;
+  bench.context_return_delay = 4;
+  auto frames = load_group(bench, group);
+  const int first_id = int(bench.delivered().size());
+  for (auto &frame : frames) {
+    frame.pace = Pace::kFixed;
+    frame.interval = pace;
+    bench.send(frame);
+  }
+  bench.drain();
+  const RateSample sample = bench.rate(first_id, first_id + int(frames.size()) - 1);
+  const double measured = sample.cycles_per_packet();
+  std::printf("  %s: %u packets sent every %.2f cycles, %.2f cycles per packet out, latency %llu to %llu\n",
+              group.c_str(), sample.packets, pace, measured, (unsigned long long)sample.first_latency,
+              (unsigned long long)sample.last_latency);
+  if (sample.packets != frames.size()) bench.error(group + ": not every frame was delivered");
+  if (measured > limit + 0.05) bench.error(group + ": " + std::to_string(measured) + " cycles per packet, limit " + std::to_string(limit));
+  if (sample.last_latency > sample.first_latency + 8) bench.error(group + ": parse latency grows, so the parser falls behind");
+  bench.check_counters();
+}
+
+void case_rate_tcp64(Bench &bench) { check_rate(bench, "rate_tcp64", 3.0, 3.0); }
+
+void case_rate_deep(Bench &bench) {
+  const double line = wire_cycles(98);
+  check_rate(bench, "rate_deep", line, line);
+}
+
+void case_inject(Bench &bench) {
+  auto frames = load_group(bench, "clean");
+  auto more = load_group(bench, "ipv4");
+  for (auto &frame : frames) frame.pace = Pace::kBackToBack;
+  for (auto &frame : more) frame.pace = Pace::kBackToBack;
+  send_all(bench, frames, Pace::kLine, false);
+  send_all(bench, more, Pace::kBackToBack, true);
+  bench.out_ready_probability = 0.6;
+  finish(bench);
+}
+
+// The parser takes a frame only with a context in hand
+void case_context_wait(Bench &bench) {
+  for (unsigned i = 0; i < 120; i++) {
+    FrameSpec frame = make_frame("context_wait_" + std::to_string(i), 128, 300 + i);
+    frame.pace = Pace::kLine;
+    bench.send(frame);
+  }
+  for (unsigned round = 0; round < 12; round++) {
+    bench.run(60);
+    bench.hold_contexts = true;
+    bench.run(18);
+    bench.hold_contexts = false;
+  }
+  finish(bench);
+}
+
+struct Case {
+  const char *name;
+  std::function<void(Bench &)> body;
+};
+
+void bring_up(Bench &bench) {
+  if (!bench.wait_init()) bench.error("initialization did not finish");
+  bench.load_microcode();
+  bench.rx_enable = true;
+  bench.run(4);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->assertOn(true);
+  context->randReset(2);
+  context->randSeed(20261);
+  std::string only;
+  std::string known_list;
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    if (arg.rfind("--cases=", 0) == 0) cases_dir = arg.substr(8);
+    if (arg.rfind("--only=", 0) == 0) only = arg.substr(7);
+    if (arg.rfind("--known=", 0) == 0) known_list = arg.substr(8);
+  }
+
+  const std::vector<Case> cases = {
+      {"clean_traffic", case_clean},
+      {"malformed_codes", case_malformed},
+      {"malformed_actions", case_malformed_actions},
+      {"short_frames", case_short},
+      {"random_mix_with_inject", case_mix},
+      {"flow_order", case_flow_order},
+      {"frame_sizes_line_rate", case_sizes},
+      {"one_write_per_cell", case_cell_writes},
+      {"drop_reasons", case_drops},
+      {"no_free_cell_and_leak", case_no_cell},
+      {"no_sequence_number", case_no_seq},
+      {"ecc_correct_detect", case_ecc},
+      {"reissue", case_reissue},
+      {"receive_disabled", case_rx_disabled},
+      {"reset_mid_frame", case_reset_mid_frame},
+      {"first_cycle_after_init", case_first_cycle},
+      {"inject_source", case_inject},
+      {"context_wait", case_context_wait},
+      {"parser_rate_tcp64", case_rate_tcp64},
+      {"parser_rate_deepest", case_rate_deep},
+  };
+
+  int passed = 0;
+  int failed = 0;
+  int known = 0;
+  uint64_t seed = 1;
+  for (const auto &test : cases) {
+    if (!only.empty() && only != test.name) continue;
+    std::printf("case %s\n", test.name);
+    std::fflush(stdout);
+    Bench bench(context.get(), seed++);
+    bench.reset();
+    if (std::string(test.name) != "first_cycle_after_init") bring_up(bench);
+    test.body(bench);
+    std::string reason;
+    const bool listed = kn_known_failure(known_list, "test-fe", test.name, &reason);
+    if (bench.error_count() == 0 && listed) {
+      failed++;
+      std::printf("  FAIL: passes but is listed as a known failure\n");
+    } else if (bench.error_count() == 0) {
+      passed++;
+      std::printf("  pass (%llu cycles)\n", (unsigned long long)bench.cycle());
+    } else if (listed) {
+      known++;
+      std::printf("  known failure: %u errors (%s)\n", bench.error_count(), reason.c_str());
+    } else {
+      failed++;
+      std::printf("  FAIL: %u errors\n", bench.error_count());
+    }
+    std::fflush(stdout);
+  }
+  if (known) std::printf("%d known failures, listed in the known-failure list\n", known);
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,36 @@
+// Meter row and operation codes
+
+// Every meter module includes the whole set and uses a part of it
+/* verilator lint_off UNUSEDPARAM */
+
+localparam integer MTR_BYTES_W = 16;
+localparam integer MTR_WORD_W = 72;
+localparam integer MTR_WORDS = 4;
+localparam integer MTR_ROW_W = MTR_WORDS * MTR_WORD_W;
+
+// Configuration vector, stored as data bits 63:0 of word 0 and 9:0 of word 1
+localparam integer MTR_CFG_CIR_LSB = 0;
+localparam integer MTR_CFG_CBS_LSB = 24;
+localparam integer MTR_CFG_EBS_LSB = 48;
+localparam integer MTR_CFG_AWARE = 72;
+localparam integer MTR_CFG_LOST = 73;
+localparam integer MTR_CFG_W = 74;
+
+// State, stored as {last[23:0], Tc} in word 2 and {last[47:24], Te} in word 3
+localparam integer MTR_LAST_SPLIT = 24;
+localparam integer MTR_TOKENS_W = 2 * KN_TOKEN_W;
+
+// Operation kinds in the pipeline
+localparam [1:0] MTR_OP_METER = 2'd0;
+localparam [1:0] MTR_OP_READ = 2'd1;
+localparam [1:0] MTR_OP_CONFIG = 2'd2;
+localparam [1:0] MTR_OP_INIT = 2'd3;
+
+// Stage of the row read, of the first front stage, of the first bucket stage and of the write
+localparam integer MTR_READ_STAGE = 1;
+localparam integer MTR_FRONT_STAGE = 3;
+localparam integer MTR_BUCKET_STAGE = 9;
+localparam integer MTR_RESULT_STAGE = 11;
+localparam integer MTR_WRITE_STAGE = 12;
+
+/* verilator lint_on UNUSEDPARAM */

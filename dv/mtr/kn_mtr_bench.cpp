@@ -1,0 +1,764 @@
+// Meter unit testbench
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vkn_mtr_tb.h"
+#include "kn_mtr_model.h"
+#include "kn_ram_backdoor.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr unsigned kThreads = 64;
+constexpr uint64_t kWatchdogCycles = 4000000;
+constexpr unsigned kAnswerTimeout = 400;
+constexpr unsigned kCommandTimeout = 2000;
+
+struct Request {
+  unsigned thread = 0;
+  unsigned index = 0;
+  unsigned bytes = 0;
+  unsigned color = 0;
+  uint64_t timestamp = 0;
+  uint64_t presented = 0;
+};
+
+struct Pending {
+  bool busy = false;
+  unsigned index = 0;
+  unsigned expected = 0;
+  bool color_known = true;
+  uint64_t accepted = 0;
+  uint64_t presented = 0;
+};
+
+struct Command {
+  bool write = false;
+  unsigned index = 0;
+  uint32_t cir = 0;
+  uint32_t cbs = 0;
+  uint32_t ebs = 0;
+  bool aware = false;
+};
+
+struct Event {
+  unsigned code;
+  unsigned row;
+};
+
+struct Expectation {
+  Command command;
+  bool check_values = false;
+  uint64_t tc = 0;
+  uint64_t te = 0;
+  uint64_t last = 0;
+  uint64_t accepted = 0;
+};
+
+class MeterBench {
+ public:
+  explicit MeterBench(VerilatedContext* context) : context_(context), top_(new Vkn_mtr_tb(context)), random_(20261220) {}
+
+  ~MeterBench() { top_->final(); }
+
+  unsigned passed() const { return passed_; }
+  unsigned failed() const { return failed_; }
+
+  void check(bool condition, const char* what, const std::string& detail = "") {
+    if (condition) {
+      passed_++;
+      return;
+    }
+    failed_++;
+    if (failed_ <= 40) std::printf("FAIL cycle %" PRIu64 " %s %s\n", cycle_, what, detail.c_str());
+  }
+
+  // Reset
+  void reset(unsigned cycles = 8) {
+    top_->rst_n = 0;
+    clear_inputs();
+    for (unsigned i = 0; i < cycles; i++) {
+      step();
+      check(!top_->cl_mtr_ready && !top_->csr_mtr_ready, "ready in reset");
+      check(!top_->mtr_cl_valid && !top_->mtr_csr_rvalid, "answer in reset");
+    }
+    for (auto& pending : threads_) pending = Pending{};
+    request_valid_ = false;
+    command_valid_ = false;
+    answers_.clear();
+    top_->rst_n = 1;
+  }
+
+  void power_on() {
+    top_->rst_n = 1;
+    top_->clk = 0;
+    clear_inputs();
+    top_->eval();
+    reset();
+  }
+
+  // Signals
+  void clear_inputs() {
+    top_->cl_mtr_valid = 0;
+    top_->csr_mtr_valid = 0;
+    top_->mtr_init_start = 0;
+  }
+
+  // One clock. Handshakes and answers are sampled just before the rising edge.
+  void step() {
+    top_->clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+    sample();
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    cycle_++;
+
+    // Drop a valid only after the edge that took it
+    if (request_taken_) top_->cl_mtr_valid = 0;
+    if (command_taken_) top_->csr_mtr_valid = 0;
+    request_taken_ = false;
+    command_taken_ = false;
+    if (cycle_ > kWatchdogCycles) {
+      std::printf("FAIL watchdog: %" PRIu64 " cycles\n", cycle_);
+      std::printf("%u passed, %u failed\n", passed_, failed_ + 1);
+      std::exit(1);
+    }
+  }
+
+  void sample() {
+    if (!top_->rst_n) return;
+
+    // Packet operation accepted
+    if (top_->cl_mtr_valid && top_->cl_mtr_ready) {
+      Pending& pending = threads_[request_.thread];
+      check(!pending.busy, "request from a busy thread");
+      pending.busy = true;
+      pending.index = request_.index;
+      pending.accepted = cycle_;
+      pending.presented = request_.presented;
+      pending.color_known = model_.state(request_.index).known || model_.state(request_.index).lost;
+      pending.expected = model_.apply(request_.index, request_.timestamp, request_.bytes, request_.color);
+      accepted_ops_++;
+      request_valid_ = false;
+      request_taken_ = true;
+      last_accept_ = cycle_;
+    }
+
+    // Command accepted
+    if (top_->csr_mtr_valid && top_->csr_mtr_ready) {
+      Expectation answer;
+      answer.command = command_;
+      answer.accepted = cycle_;
+      if (command_.write) {
+        model_.configure(command_.index, command_.cir, command_.cbs, command_.ebs, command_.aware);
+      } else {
+        const kn::MeterState& meter = model_.state(command_.index);
+        answer.check_values = meter.known;
+        answer.tc = meter.tc;
+        answer.te = meter.te;
+        answer.last = meter.last;
+      }
+      answers_.push_back(answer);
+      command_valid_ = false;
+      command_taken_ = true;
+    }
+
+    // Result
+    if (top_->mtr_cl_valid) {
+      const unsigned thread = top_->mtr_cl_thread;
+      Pending& pending = threads_[thread];
+      char text[160];
+      if (!pending.busy) {
+        std::snprintf(text, sizeof text, "thread %u", thread);
+        check(false, "result without a request", text);
+      } else {
+        std::snprintf(text, sizeof text, "thread %u meter %u color %u expected %u", thread, pending.index,
+                      top_->mtr_cl_color, pending.expected);
+        if (pending.color_known) check(top_->mtr_cl_color == pending.expected, "color", text);
+        colors_[std::min<unsigned>(top_->mtr_cl_color, 3)]++;
+        latency_accept_ += cycle_ - pending.accepted;
+        latency_present_ += cycle_ - pending.presented;
+        latency_count_++;
+        pending.busy = false;
+        answered_ops_++;
+      }
+    }
+
+    // Command answer
+    if (top_->mtr_csr_rvalid) {
+      if (answers_.empty()) {
+        check(false, "command answer without a command");
+      } else {
+        const Expectation answer = answers_.front();
+        answers_.pop_front();
+        if (!answer.command.write && answer.check_values) {
+          char text[200];
+          std::snprintf(text, sizeof text,
+                        "meter %u Tc %" PRIu64 " Te %" PRIu64 " last %" PRIu64 ", expected %" PRIu64 " %" PRIu64
+                        " %" PRIu64,
+                        answer.command.index, static_cast<uint64_t>(top_->mtr_csr_tc),
+                        static_cast<uint64_t>(top_->mtr_csr_te), static_cast<uint64_t>(top_->mtr_csr_last),
+                        answer.tc, answer.te, answer.last);
+          check(top_->mtr_csr_tc == answer.tc && top_->mtr_csr_te == answer.te &&
+                    top_->mtr_csr_last == answer.last,
+                "read command", text);
+        }
+      }
+    }
+
+    // Counters
+    ops_counted_ += top_->mtr_cnt_ops;
+    corrected_counted_ += top_->mtr_cnt_corrected;
+    uncorrected_counted_ += top_->mtr_cnt_uncorrected;
+    if (top_->mtr_err_valid) events_.push_back(Event{top_->mtr_err_code, top_->mtr_err_row});
+  }
+
+  // Stimulus
+  bool thread_idle(unsigned thread) const { return !threads_[thread].busy && !(request_valid_ && request_.thread == thread); }
+
+  int idle_thread() {
+    const unsigned start = random_() % kThreads;
+    for (unsigned i = 0; i < kThreads; i++) {
+      const unsigned thread = (start + i) % kThreads;
+      if (thread_idle(thread)) return static_cast<int>(thread);
+    }
+    return -1;
+  }
+
+  bool present(unsigned index, unsigned bytes, unsigned color, uint64_t timestamp) {
+    if (request_valid_) return false;
+    if (command_valid_ && command_.index == index) return false;
+    const int thread = idle_thread();
+    if (thread < 0) return false;
+    request_ = Request{static_cast<unsigned>(thread), index, bytes & 0xffff, color & 3, timestamp & kn::kTimeMask, cycle_};
+    request_valid_ = true;
+    top_->cl_mtr_valid = 1;
+    top_->cl_mtr_thread = request_.thread;
+    top_->cl_mtr_index = request_.index;
+    top_->cl_mtr_bytes = request_.bytes;
+    top_->cl_mtr_color = request_.color;
+    top_->cl_mtr_ts = request_.timestamp;
+    return true;
+  }
+
+  bool issue_command(const Command& command) {
+    if (command_valid_ || !answers_.empty()) return false;
+    if (request_valid_ && request_.index == command.index) return false;
+    command_ = command;
+    command_valid_ = true;
+    top_->csr_mtr_valid = 1;
+    top_->csr_mtr_write = command.write;
+    top_->csr_mtr_index = command.index;
+    top_->csr_mtr_cir = command.cir;
+    top_->csr_mtr_cbs = command.cbs;
+    top_->csr_mtr_ebs = command.ebs;
+    top_->csr_mtr_aware = command.aware;
+    return true;
+  }
+
+  // Runs one command to its answer
+  void command(const Command& command) {
+    unsigned waited = 0;
+    while (!issue_command(command)) {
+      step();
+      check(++waited < kCommandTimeout, "command slot never freed");
+      if (waited >= kCommandTimeout) return;
+    }
+    wait_commands();
+  }
+
+  void configure(unsigned index, uint32_t cir, uint32_t cbs, uint32_t ebs, bool aware) {
+    command(Command{true, index, cir, cbs, ebs, aware});
+  }
+
+  void read(unsigned index) { command(Command{false, index, 0, 0, 0, false}); }
+
+  void wait_commands() {
+    unsigned waited = 0;
+    while ((command_valid_ || !answers_.empty()) && waited < kCommandTimeout) {
+      step();
+      waited++;
+    }
+    check(!command_valid_ && answers_.empty(), "command answered", std::to_string(waited) + " cycles");
+    if (command_valid_ || !answers_.empty()) {
+      command_valid_ = false;
+      top_->csr_mtr_valid = 0;
+      answers_.clear();
+    }
+  }
+
+  // Holds an operation until it is accepted and answered
+  void operate(unsigned index, unsigned bytes, unsigned color, uint64_t timestamp) {
+    unsigned waited = 0;
+    while (!present(index, bytes, color, timestamp) && waited++ < kCommandTimeout) step();
+    while (request_valid_ && waited++ < kCommandTimeout) step();
+    drain();
+  }
+
+  void drain() {
+    unsigned waited = 0;
+    while ((request_valid_ || busy_threads() > 0 || command_valid_ || !answers_.empty()) && waited < kAnswerTimeout) {
+      step();
+      waited++;
+    }
+    char text[64];
+    std::snprintf(text, sizeof text, "%u operations unanswered", busy_threads() + (request_valid_ ? 1 : 0));
+    check(busy_threads() == 0 && !request_valid_, "every operation answered", text);
+    check(!command_valid_ && answers_.empty(), "every command answered");
+    for (auto& pending : threads_) pending.busy = false;
+    request_valid_ = false;
+    command_valid_ = false;
+    top_->cl_mtr_valid = 0;
+    top_->csr_mtr_valid = 0;
+    answers_.clear();
+  }
+
+  unsigned busy_threads() const {
+    unsigned count = 0;
+    for (const auto& pending : threads_) count += pending.busy;
+    return count;
+  }
+
+  uint64_t now_ns() const { return time_base_ + cycle_ * 1739 / 1000; }
+
+  uint64_t random_range(uint64_t low, uint64_t high) { return low + random_() % (high - low + 1); }
+
+  uint32_t log_uniform(unsigned bits) {
+    const unsigned width = random_() % (bits + 1);
+    return width == 0 ? 0 : static_cast<uint32_t>(random_() & ((uint64_t{1} << width) - 1));
+  }
+
+  // Random traffic over a hot and a wide set of meters, with commands mixed in
+  void random_traffic(const char* name, unsigned operations, unsigned hot_count, unsigned wide_count,
+                      unsigned offer_percent, unsigned command_percent) {
+    std::printf("case %s: %u operations\n", name, operations);
+    std::vector<unsigned> meters;
+    while (meters.size() < hot_count + wide_count) {
+      const unsigned index = random_() % kn::kMeters;
+      if (std::find(meters.begin(), meters.end(), index) == meters.end()) meters.push_back(index);
+    }
+    for (unsigned index : meters) configure(index, random_rate(), log_uniform(20), log_uniform(20), random_() & 1);
+
+    const uint64_t start_ops = accepted_ops_;
+    std::vector<uint64_t> seen_ts(kn::kMeters, 0);
+    unsigned commands = 0;
+    while (accepted_ops_ - start_ops < operations) {
+      if (!request_valid_ && random_() % 100 < offer_percent) {
+        const bool hot = random_() % 100 < 60;
+        const unsigned index = hot ? meters[random_() % hot_count] : meters[hot_count + random_() % wide_count];
+        const unsigned kind = random_() % 100;
+        uint64_t timestamp = now_ns();
+        if (kind < 15) timestamp = seen_ts[index];
+        else if (kind < 35) timestamp -= std::min<uint64_t>(timestamp, random_range(1, 3000));
+        else if (kind < 37) time_base_ += random_range(uint64_t{1} << 20, uint64_t{1} << 34);
+        timestamp = std::max<uint64_t>(timestamp, 1);
+        if (present(index, random_bytes(), random_() & 3, timestamp)) seen_ts[index] = std::max(seen_ts[index], timestamp);
+      }
+      if (!command_valid_ && answers_.empty() && random_() % 1000 < command_percent) {
+        const unsigned index = meters[random_() % hot_count];
+        if (random_() % 4 == 0) {
+          issue_command(Command{true, index, random_rate(), log_uniform(20), log_uniform(20), static_cast<bool>(random_() & 1)});
+        } else {
+          issue_command(Command{false, index, 0, 0, 0, false});
+        }
+        commands++;
+      }
+      step();
+    }
+    drain();
+    for (unsigned i = 0; i < hot_count; i++) read(meters[i]);
+    std::printf("  %u commands, colors %u green %u yellow %u red\n", commands, colors_[0], colors_[1], colors_[2]);
+  }
+
+  uint32_t random_rate() {
+    switch (random_() % 4) {
+      case 0: return log_uniform(24);
+      case 1: return static_cast<uint32_t>(random_range(1000, 20000));
+      case 2: return static_cast<uint32_t>(random_range(1, 2000));
+      default: return static_cast<uint32_t>(random_range(0, 0xffffff));
+    }
+  }
+
+  unsigned random_bytes() {
+    switch (random_() % 8) {
+      case 0: return 64;
+      case 1: return 1518;
+      case 2: return static_cast<unsigned>(random_range(0, 65535));
+      case 3: return 0;
+      default: return static_cast<unsigned>(random_range(60, 1518));
+    }
+  }
+
+  // Back-to-back operations on one meter, which use the pipeline bypass
+  void same_meter_bursts() {
+    std::printf("case same_meter_bursts\n");
+    const unsigned index = 4242;
+    configure(index, 3000, 20000, 30000, false);
+    for (unsigned burst = 0; burst < 40; burst++) {
+      const unsigned length = 4 + random_() % 60;
+      unsigned sent = 0;
+      const uint64_t base = now_ns();
+      while (sent < length) {
+        if (!request_valid_) {
+          const unsigned kind = random_() % 4;
+          const uint64_t timestamp = kind == 0 ? base : (kind == 1 ? base - 50 : base + sent * 3);
+          if (present(index, random_bytes() % 2000, random_() & 3, timestamp)) sent++;
+        }
+        step();
+      }
+      drain();
+      read(index);
+      if (burst % 5 == 4) configure(index, random_rate(), log_uniform(16), log_uniform(16), random_() & 1);
+    }
+
+    // Two meters that alternate, for a bypass between neighbours
+    configure(index + 1, 5000, 4000, 4000, true);
+    for (unsigned i = 0; i < 400; i++) {
+      if (!request_valid_) present(index + (i & 1), random_bytes() % 1600, random_() & 3, now_ns());
+      step();
+    }
+    drain();
+    read(index);
+    read(index + 1);
+  }
+
+  // Timestamps older than, equal to and far beyond the last update
+  void time_edges() {
+    std::printf("case time_edges\n");
+    const unsigned index = 777;
+    configure(index, 8192, 1500, 3000, false);
+    const uint64_t t = now_ns() + 100000;
+    operate(index, 1000, 0, t);
+    operate(index, 1000, 0, t);
+    operate(index, 1000, 0, t - 1);
+    operate(index, 1000, 0, t - 90000);
+    read(index);
+
+    // Idle for more than 2^32 ns, which saturates at full buckets
+    configure(index, 0xffffff, 0xffffff, 0xffffff, false);
+    operate(index, 65535, 0, t);
+    operate(index, 65535, 2, t);
+    read(index);
+    operate(index, 1, 0, t + (uint64_t{1} << 40));
+    read(index);
+
+    // dt itself saturates at 2^32 - 1 with a slow rate
+    configure(index, 1, 0xffffff, 0, false);
+    for (unsigned i = 0; i < 256; i++) {
+      if (!request_valid_) present(index, 65535, 0, 0);
+      while (request_valid_) step();
+    }
+    drain();
+    read(index);
+    operate(index, 1, 0, uint64_t{1} << 33);
+    read(index);
+    operate(index, 0, 0, kn::kTimeMask);
+    read(index);
+  }
+
+  // Color-aware and color-blind modes with every pre-color
+  void color_modes() {
+    std::printf("case color_modes\n");
+    for (unsigned aware = 0; aware < 2; aware++) {
+      const unsigned index = 9000 + aware;
+      configure(index, 0, 1000, 1000, aware);
+      for (unsigned i = 0; i < 48; i++) operate(index, 100, i & 3, 10 + i);
+      read(index);
+    }
+  }
+
+  // Configure and read commands racing operations on the same meter
+  void commands_in_flight() {
+    std::printf("case commands_in_flight\n");
+    const unsigned index = 12345;
+    configure(index, 40000, 3000, 6000, false);
+    for (unsigned round = 0; round < 300; round++) {
+      const unsigned lead = random_() % 6;
+      for (unsigned i = 0; i < lead; i++) {
+        while (!present(index, random_bytes() % 1600, random_() & 3, now_ns())) step();
+        while (request_valid_) step();
+      }
+      if (round % 3 == 0) {
+        issue_command(Command{true, index, random_rate(), log_uniform(14), log_uniform(14), static_cast<bool>(random_() & 1)});
+      } else {
+        issue_command(Command{false, index, 0, 0, 0, false});
+      }
+      const unsigned trail = random_() % 6;
+      for (unsigned i = 0; i < trail; i++) {
+        while (!present(index, random_bytes() % 1600, random_() & 3, now_ns())) step();
+        while (request_valid_) step();
+      }
+      drain();
+    }
+    read(index);
+  }
+
+  // Throughput with every thread offering, on many meters and on one
+  void issue_rate(const char* name, bool one_meter) {
+    std::printf("case %s\n", name);
+    std::vector<unsigned> meters;
+    for (unsigned i = 0; i < 64; i++) meters.push_back(one_meter ? 100 : 200 + i * 37);
+    for (unsigned i = 0; i < (one_meter ? 1u : 64u); i++) configure(meters[i], random_rate(), 50000, 50000, false);
+
+    const unsigned target = 4000;
+    const uint64_t start_ops = accepted_ops_;
+    uint64_t first = 0;
+    latency_accept_ = 0;
+    latency_present_ = 0;
+    latency_count_ = 0;
+    while (accepted_ops_ - start_ops < target) {
+      if (!request_valid_) present(meters[random_() % 64], random_bytes() % 1600, 0, now_ns());
+      step();
+      if (first == 0 && accepted_ops_ > start_ops) first = last_accept_;
+    }
+    const uint64_t last = last_accept_;
+    drain();
+    const double cycles_per_op = static_cast<double>(last - first) / (target - 1);
+    const double latency = static_cast<double>(latency_accept_) / std::max<uint64_t>(latency_count_, 1);
+    std::printf("  %.3f cycles per operation, mean latency %.2f cycles from acceptance\n", cycles_per_op, latency);
+    char text[96];
+    std::snprintf(text, sizeof text, "%.3f cycles per operation", cycles_per_op);
+    check(cycles_per_op <= 2.0, "one operation per 2 cycles", text);
+    std::snprintf(text, sizeof text, "%.2f cycles", latency);
+    check(latency < 16.0, "mean latency under 16 cycles", text);
+    read(meters[0]);
+  }
+
+  // Latency from the first cycle a request is presented, at about a packet's rate
+  void latency_at_load() {
+    std::printf("case latency_at_load\n");
+    for (unsigned i = 0; i < 32; i++) configure(300 + i, random_rate(), 20000, 20000, false);
+    latency_present_ = 0;
+    latency_count_ = 0;
+    const uint64_t start_ops = accepted_ops_;
+    while (accepted_ops_ - start_ops < 3000) {
+      if (!request_valid_ && random_() % 4 == 0) present(300 + random_() % 32, random_bytes() % 1600, 0, now_ns());
+      step();
+    }
+    drain();
+    const double latency = static_cast<double>(latency_present_) / std::max<uint64_t>(latency_count_, 1);
+    std::printf("  mean latency %.2f cycles from issue\n", latency);
+    char text[64];
+    std::snprintf(text, sizeof text, "%.2f cycles", latency);
+    check(latency < 16.0, "mean issue-to-result latency under 16 cycles", text);
+  }
+
+  // Counter outputs agree with the operations seen
+  void counters() {
+    std::printf("case counters\n");
+    char text[96];
+    std::snprintf(text, sizeof text, "%" PRIu64 " counted, %" PRIu64 " accepted", ops_counted_, accepted_ops_);
+    check(ops_counted_ == accepted_ops_, "METER_OPS events", text);
+    check(answered_ops_ == accepted_ops_, "every operation answered once");
+  }
+
+  // Reset in mid-traffic, then an operation in the first cycle after it ends
+  void reset_in_traffic() {
+    std::printf("case reset_in_traffic\n");
+    const unsigned idle_meter = 15000;
+    configure(idle_meter, 8192, 10000, 10000, false);
+    operate(idle_meter, 100, 0, now_ns());
+    for (unsigned i = 0; i < 16; i++) configure(400 + i, random_rate(), 5000, 5000, false);
+    for (unsigned i = 0; i < 200; i++) {
+      if (!request_valid_) present(400 + random_() % 16, random_bytes() % 1600, random_() & 3, now_ns());
+      step();
+    }
+    for (unsigned i = 0; i < 16; i++) model_.forget(400 + i);
+    reset(5);
+
+    // First cycle out of reset
+    present(idle_meter, 200, 0, now_ns());
+    unsigned waited = 0;
+    while (request_valid_ && waited++ < 20000) step();
+    check(!request_valid_, "operation after reset accepted");
+    drain();
+    read(idle_meter);
+    for (unsigned i = 0; i < 16; i++) configure(400 + i, random_rate(), 5000, 5000, false);
+    for (unsigned i = 0; i < 16; i++) read(400 + i);
+  }
+
+  // Bit errors planted in the meter rows
+  void memory_errors() {
+    std::printf("case memory_errors\n");
+    if (!rows_) rows_.reset(new KnRamBackdoor(context_, "TOP.kn_mtr_tb.u_mtr.u_rows"));
+    const uint64_t corrected = corrected_counted_;
+    const uint64_t uncorrected = uncorrected_counted_;
+    events_.clear();
+    unsigned expect_corrected = 0;
+    unsigned expect_uncorrected = 0;
+    std::vector<unsigned> rows;
+
+    for (unsigned trial = 0; trial < 64; trial++) {
+      const unsigned index = 5000 + trial;
+      const unsigned word = trial % 4;
+      const unsigned kind = (trial / 4) % 4;
+      const bool aware = trial & 1;
+      configure(index, 20000 + trial, 3000 + trial, 4000, aware);
+      operate(index, 500, 0, now_ns());
+      read(index);
+      rows.push_back(index);
+
+      // Let the last write-back land, which comes a cycle after its answer
+      for (unsigned i = 0; i < 4; i++) step();
+
+      // One bit anywhere in the codeword, or two in it
+      const unsigned first = random_() % 72;
+      unsigned second = random_() % 72;
+      while (second == first) second = random_() % 72;
+      rows_->flip(index, 72 * word + first);
+      const bool uncorrectable = kind >= 2;
+      if (uncorrectable) rows_->flip(index, 72 * word + second);
+
+      // Found by a request or by a read command
+      const bool by_read = kind == 3;
+      if (uncorrectable && word >= 2) model_.restart(index);
+      if (uncorrectable && word < 2) model_.lose_configuration(index);
+      if (by_read) {
+        read(index);
+      } else {
+        operate(index, 700, aware ? trial % 3 : 0, now_ns());
+      }
+      expect_corrected += !uncorrectable;
+      expect_uncorrected += uncorrectable;
+
+      // The row was written back, so it is clean again
+      operate(index, 100, 0, now_ns());
+      read(index);
+      if (uncorrectable && word < 2) {
+        operate(index, 0, 0, now_ns());
+        configure(index, 8192, 1000, 1000, false);
+        operate(index, 200, 0, now_ns());
+        read(index);
+      }
+    }
+
+    char text[128];
+    std::snprintf(text, sizeof text, "%" PRIu64 " corrected, %" PRIu64 " uncorrectable, expected %u and %u",
+                  corrected_counted_ - corrected, uncorrected_counted_ - uncorrected, expect_corrected,
+                  expect_uncorrected);
+    check(corrected_counted_ - corrected == expect_corrected && uncorrected_counted_ - uncorrected == expect_uncorrected,
+          "ECC counters", text);
+    unsigned corr_events = 0;
+    unsigned uncorr_events = 0;
+    bool rows_right = true;
+    for (const Event& event : events_) {
+      corr_events += event.code == 0;
+      uncorr_events += event.code == 1;
+      rows_right = rows_right && std::find(rows.begin(), rows.end(), event.row) != rows.end();
+    }
+    std::snprintf(text, sizeof text, "%u corrected and %u uncorrectable events", corr_events, uncorr_events);
+    check(corr_events == expect_corrected && uncorr_events == expect_uncorrected && rows_right, "error events", text);
+  }
+
+  // Table initialization gives every meter the reset configuration
+  void table_init() {
+    std::printf("case table_init\n");
+    top_->mtr_init_start = 1;
+    step();
+    top_->mtr_init_start = 0;
+    for (unsigned index = 0; index < kn::kMeters; index++) model_.configure(index, 0, 0, 0, false);
+    unsigned waited = 0;
+    while (!top_->mtr_init_busy && waited++ < 4) step();
+    check(top_->mtr_init_busy, "initialization busy");
+
+    // A request waits for the end of initialization
+    const uint64_t accepted = accepted_ops_;
+    present(31, 40, 0, now_ns());
+    waited = 0;
+    bool closed = true;
+    while (top_->mtr_init_busy && waited < 40000) {
+      closed = closed && !top_->cl_mtr_ready && !top_->csr_mtr_ready;
+      step();
+      waited++;
+    }
+    check(closed && accepted_ops_ == accepted, "nothing accepted during initialization");
+    std::printf("  %u cycles\n", waited);
+    check(!top_->mtr_init_busy, "initialization ends");
+    drain();
+    for (unsigned i = 0; i < 40; i++) {
+      const unsigned index = random_() % kn::kMeters;
+      read(index);
+      operate(index, i % 5 == 0 ? 0 : 1 + random_() % 1500, random_() & 3, now_ns());
+    }
+    read(0);
+    read(kn::kMeters - 1);
+  }
+
+  // A meter that was never written still answers once
+  void never_written() {
+    std::printf("case never_written\n");
+    for (unsigned i = 0; i < 8; i++) {
+      operate(16000 + i, 100, 0, now_ns());
+      read(16000 + i);
+    }
+  }
+
+  uint64_t cycle() const { return cycle_; }
+
+ private:
+  VerilatedContext* context_;
+  std::unique_ptr<Vkn_mtr_tb> top_;
+  std::mt19937_64 random_;
+  kn::MeterModel model_;
+  Pending threads_[kThreads];
+  Request request_;
+  bool request_valid_ = false;
+  bool request_taken_ = false;
+  bool command_taken_ = false;
+  Command command_;
+  bool command_valid_ = false;
+  std::deque<Expectation> answers_;
+  uint64_t cycle_ = 0;
+  uint64_t time_base_ = 1000;
+  uint64_t accepted_ops_ = 0;
+  uint64_t answered_ops_ = 0;
+  uint64_t ops_counted_ = 0;
+  uint64_t corrected_counted_ = 0;
+  uint64_t uncorrected_counted_ = 0;
+  std::vector<Event> events_;
+  std::unique_ptr<KnRamBackdoor> rows_;
+  uint64_t last_accept_ = 0;
+  uint64_t latency_accept_ = 0;
+  uint64_t latency_present_ = 0;
+  uint64_t latency_count_ = 0;
+  unsigned colors_[4] = {0, 0, 0, 0};
+  unsigned passed_ = 0;
+  unsigned failed_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->randReset(2);
+  MeterBench bench(context.get());
+
+  bench.power_on();
+  bench.never_written();
+  bench.time_edges();
+  bench.color_modes();
+  bench.same_meter_bursts();
+  bench.commands_in_flight();
+  bench.random_traffic("random_traffic", 200000, 8, 120, 70, 20);
+  bench.issue_rate("issue_rate_many_meters", false);
+  bench.issue_rate("issue_rate_one_meter", true);
+  bench.latency_at_load();
+  bench.memory_errors();
+  bench.counters();
+  bench.table_init();
+  bench.reset_in_traffic();
+
+  std::printf("%" PRIu64 " cycles\n", bench.cycle());
+  std::printf("%u passed, %u failed\n", bench.passed(), bench.failed());
+  return bench.failed() ? 1 : 0;
+}

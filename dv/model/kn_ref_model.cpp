@@ -1,0 +1,573 @@
+// System reference model
+#include "kn_ref_model.h"
+
+#include <cstdio>
+#include <cstring>
+
+#include "kn_native.h"
+#include "kn_parse_model.h"
+
+namespace kn {
+
+namespace {
+
+constexpr unsigned kStatusHit = 0;
+constexpr unsigned kStatusNew = 1;
+constexpr unsigned kStatusNotFound = 2;
+constexpr unsigned kStatusTableFull = 3;
+constexpr unsigned kStatusLookupError = 4;
+constexpr unsigned kStatusPoisoned = 5;
+constexpr unsigned kStatusNoFlow = 7;
+
+constexpr unsigned kDispWrite = 0;
+constexpr unsigned kDispInsert = 2;
+constexpr unsigned kDispDelete = 3;
+constexpr unsigned kDispRelearn = 4;
+
+constexpr unsigned kActionDropCode = 2;
+constexpr unsigned kActionPuntCode = 3;
+constexpr unsigned kPuntFault = 0x80;
+constexpr unsigned kPuntMalformed = 0xC0;
+
+constexpr unsigned kLineHw = 40;
+constexpr unsigned kLineStamp = 44;
+constexpr unsigned kLineState = 48;
+constexpr uint8_t kHwValid = 0x01;
+constexpr uint8_t kHwPoison = 0x02;
+constexpr uint8_t kHwClassMask = 0x1c;
+
+constexpr uint64_t kSlotValid = 1ull << 32;
+constexpr uint64_t kSlotPoison = 1ull << 33;
+constexpr uint64_t kLockMask = (1ull << 41) - 1;
+
+constexpr uint8_t kProtoTcp = 6;
+constexpr uint8_t kTcpSyn = 0x02;
+constexpr uint8_t kTcpAck = 0x10;
+
+const char *const kCounterNames[kCounters] = {
+    "RX_FRAMES",      "RX_DROP_MAC_ERROR", "RX_DROP_NO_CELL", "RX_DROP_RUNT",
+    "RX_DROP_OVERSIZE", "RX_DROP_DISABLED", "INJECT_FRAMES",  "MALFORMED",
+    "TABLE_FULL",     "LOOKUP_ERROR",      "INSERTS",         "DELETES",
+    "CACHE_HITS",     "CACHE_MISSES",      "TX_FRAMES",       "TX_ABORTED",
+    "PUNT_FRAMES",    "PUNT_DROPS",        "OUT_DROPS",       "THREAD_FAULTS",
+    "ECC_CORRECTED",  "ECC_UNCORRECTED",   "PARITY",          "AXI_ERRORS",
+    "AGED",           "METER_OPS",         "COUNTER26",       "COUNTER27",
+    "COUNTER28",      "COUNTER29",         "COUNTER30",       "COUNTER31",
+};
+
+uint32_t get32(const uint8_t *bytes) {
+  return bytes[0] | bytes[1] << 8 | bytes[2] << 16 | uint32_t(bytes[3]) << 24;
+}
+
+void put32(uint8_t *bytes, uint32_t value) {
+  for (unsigned i = 0; i < 4; i++) bytes[i] = uint8_t(value >> (8 * i));
+}
+
+uint64_t get64(const uint8_t *bytes) { return get32(bytes) | uint64_t(get32(bytes + 4)) << 32; }
+
+void put64(uint8_t *bytes, uint64_t value) {
+  put32(bytes, uint32_t(value));
+  put32(bytes + 4, uint32_t(value >> 32));
+}
+
+const kn_entry_fn *dispatch_table(App app) {
+  switch (app) {
+    case App::kIpv4Forward:
+      return kn_dispatch_ipv4_fwd;
+    case App::kSrtcm:
+      return kn_dispatch_srtcm;
+    default:
+      return kn_dispatch_firewall;
+  }
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+}  // namespace
+
+const char *counter_name(unsigned index) { return index < kCounters ? kCounterNames[index] : "?"; }
+
+bool counter_exact(unsigned index) {
+  switch (index) {
+    case kCntCacheHits:
+    case kCntCacheMisses:
+    case kCntAxiErrors:
+    case kCntEccCorrected:
+    case kCntEccUncorrected:
+    case kCntRxDropNoCell:
+    case kCntPuntDrops:
+    case kCntPuntFrames:
+      return false;
+    default:
+      return index <= kCntMeterOps;
+  }
+}
+
+uint32_t stamp_of(uint64_t timestamp) { return uint32_t(timestamp >> 20); }
+
+uint64_t make_tuser(unsigned port, bool error, unsigned reason, uint64_t timestamp) {
+  return (port & 0xfu) | (error ? 0x10u : 0u) | uint64_t(reason & 0xffu) << 8 |
+         (timestamp & ((1ull << 48) - 1)) << 16;
+}
+
+unsigned tuser_port(uint64_t tuser) { return tuser & 0xf; }
+bool tuser_error(uint64_t tuser) { return (tuser >> 4) & 1; }
+unsigned tuser_reason(uint64_t tuser) { return (tuser >> 8) & 0xff; }
+uint64_t tuser_timestamp(uint64_t tuser) { return tuser >> 16; }
+
+RefModel::RefModel(const RefConfig &config) : config_(config) {}
+
+void RefModel::configure_meter(unsigned index, const MeterConfig &meter) {
+  meters_.configure(index, meter.cir, meter.cbs, meter.ebs, meter.aware);
+}
+
+uint64_t RefModel::bucket_address(uint32_t bucket) const {
+  return config_.bucket_base + 64ull * bucket;
+}
+
+uint64_t RefModel::entry_address(uint32_t entry) const {
+  return config_.entry_base + 64ull * entry;
+}
+
+Line &RefModel::line_at(uint64_t address) {
+  auto found = table_.find(address);
+  if (found == table_.end()) found = table_.emplace(address, Line{}).first;
+  return found->second;
+}
+
+uint64_t RefModel::slot(uint32_t bucket, unsigned way) {
+  return get64(line_at(bucket_address(bucket)).data() + 8 * way);
+}
+
+void RefModel::set_slot(uint32_t bucket, unsigned way, uint64_t value) {
+  put64(line_at(bucket_address(bucket)).data() + 8 * way, value);
+}
+
+void RefModel::record_version(int entry) {
+  entries_[entry].history.push_back(line_at(entry_address(entry)));
+  versions_[entry]++;
+}
+
+bool RefModel::meter_shared(unsigned index) const {
+  auto found = meter_users_.find(index);
+  return found != meter_users_.end() && found->second.size() > 1;
+}
+
+unsigned RefModel::uncertain_packets() const {
+  unsigned count = 0;
+  for (const RefPacket &packet : packets_) count += !packet.uncertain.empty();
+  return count;
+}
+
+const RefPacket &RefModel::receive(const std::vector<uint8_t> &frame, uint64_t tuser,
+                                   bool injected) {
+  packets_.emplace_back();
+  RefPacket &packet = packets_.back();
+  packet.index = packets_.size() - 1;
+  packet.injected = injected;
+  packet.frame = frame;
+  packet.tuser = tuser;
+  packet.timestamp = tuser_timestamp(tuser);
+
+  // Receive drops, first reason in specification order
+  const size_t length = frame.size();
+  int drop = -1;
+  if (!config_.rx_enable) drop = kCntRxDropDisabled;
+  else if (tuser_error(tuser)) drop = kCntRxDropMacError;
+  else if (length < config_.min_frame) drop = kCntRxDropRunt;
+  else if (length > config_.max_frame) drop = kCntRxDropOversize;
+  if (drop >= 0) {
+    packet.outcome = Outcome::kRxDrop;
+    packet.rx_counter = drop;
+    counters_[drop]++;
+    return packet;
+  }
+  counters_[injected ? kCntInjectFrames : kCntRxFrames]++;
+  packet.seq = next_seq_++ & 511;
+
+  // Parse
+  FrameInfo info;
+  info.port = injected ? 15 : tuser_port(tuser);
+  info.timestamp = packet.timestamp;
+  ParseConfig parse_config;
+  parse_config.seed = config_.seed;
+  parse_config.malformed_actions = config_.malformed_actions;
+  const ParseResult parsed = parse_frame(frame, info, parse_config);
+  packet.code = parsed.code;
+  packet.packet_class = parsed.packet_class;
+  if (parsed.code != kMalNone) counters_[kCntMalformed]++;
+
+  // Malformed actions that bypass firmware
+  const unsigned action = parse_config.action(parsed.code);
+  if (parsed.code != kMalNone && action == kActionDropCode) {
+    packet.outcome = Outcome::kMalformedDrop;
+    counters_[kCntOutDrops]++;
+    return packet;
+  }
+  if (parsed.code != kMalNone && action == kActionPuntCode) {
+    packet.outcome = Outcome::kHardwarePunt;
+    packet.outputs.push_back(punt_output(frame, kPuntMalformed + parsed.code));
+    packet.outputs.back().tuser = make_tuser(0, false, kPuntMalformed + parsed.code, packet.timestamp);
+    counters_[kCntPuntFrames]++;
+    return packet;
+  }
+
+  // Flow lookup
+  for (unsigned i = 0; i < kFieldWords; i++) packet.bank[i] = parsed.words[i];
+  packet.flow_key = parsed.flow_key;
+  packet.key = parsed.key;
+  packet.hash = parsed.hash;
+  Lookup found;
+  if (!packet.flow_key) {
+    found.status = kStatusNoFlow;
+  } else {
+    auto known = lock_keys_.emplace(packet.hash & kLockMask, packet.key).first;
+    if (known->second != packet.key) packet.uncertain = "lock identity shared with another key";
+    const uint32_t fields = packet.bank[5];
+    const bool syn = (fields & 0xff) == kProtoTcp && ((fields >> 8) & (kTcpSyn | kTcpAck)) == kTcpSyn;
+    found = lookup(packet, syn);
+  }
+  packet.status = found.status;
+  packet.entry = found.entry;
+  if (found.entry >= 0) {
+    packet.generation = generations_[found.entry];
+    packet.version = versions_[found.entry];
+  }
+
+  // Bank words 16 to 31
+  packet.bank[0] = (packet.bank[0] & ~0xfu) | packet.status;
+  const bool has_line = found.status == kStatusHit || found.status == kStatusNew ||
+                        found.status == kStatusPoisoned;
+  if (has_line) {
+    for (unsigned i = 0; i < 16; i++) packet.bank[16 + i] = get32(found.line.data() + 4 * i);
+  } else {
+    for (unsigned i = 0; i < 10; i++) packet.bank[16 + i] = get32(packet.key.data() + 4 * i);
+  }
+
+  run_firmware(packet);
+  return packet;
+}
+
+uint64_t RefModel::bucket_line_of(const std::vector<uint8_t> &frame) const {
+  ParseConfig parse_config;
+  parse_config.seed = config_.seed;
+  parse_config.malformed_actions = config_.malformed_actions;
+  const ParseResult parsed = parse_frame(frame, FrameInfo(), parse_config);
+  if (!parsed.flow_key) return 0;
+  return bucket_address(uint32_t(parsed.hash) & (buckets() - 1));
+}
+
+bool RefModel::preload(const std::vector<uint8_t> &frame, const uint32_t state[4],
+                       unsigned age_class) {
+  ParseConfig parse_config;
+  parse_config.seed = config_.seed;
+  const ParseResult parsed = parse_frame(frame, FrameInfo(), parse_config);
+  if (!parsed.flow_key) return false;
+  RefPacket packet;
+  packet.key = parsed.key;
+  packet.hash = parsed.hash;
+  int entry = -1;
+  const uint64_t inserts = counters_[kCntInserts];
+  const uint64_t full = counters_[kCntTableFull];
+  const bool placed = insert(packet, state, age_class, &entry);
+  counters_[kCntInserts] = inserts;
+  counters_[kCntTableFull] = full;
+  lock_keys_.emplace(packet.hash & kLockMask, packet.key);
+  return placed;
+}
+
+RefModel::Lookup RefModel::lookup(const RefPacket &packet, bool syn) {
+  Lookup result;
+  const uint32_t bucket = uint32_t(packet.hash) & (buckets() - 1);
+  const uint32_t signature = uint32_t(packet.hash >> 32);
+  const auto &errors = config_.read_error_lines;
+  bool error = errors.count(bucket_address(bucket)) != 0;
+
+  // Walk the matching slots in order until the key matches
+  for (unsigned way = 0; way < 8 && result.entry < 0; way++) {
+    const uint64_t value = slot(bucket, way);
+    if (!(value & kSlotValid) || uint32_t(value) != signature) continue;
+    const uint32_t entry = bucket * 8 + way;
+    const Line &line = line_at(entry_address(entry));
+    if (errors.count(entry_address(entry))) error = true;
+    if (std::memcmp(line.data(), packet.key.data(), 40) == 0) result.entry = entry;
+  }
+
+  if (error && result.entry < 0) {
+    result.status = kStatusLookupError;
+    counters_[kCntLookupError]++;
+    return result;
+  }
+  if (error) {
+    const_cast<RefPacket &>(packet).uncertain = "hit on a flow whose DRAM read would fail";
+  }
+
+  // Found: the lookup refreshes the last-seen stamp
+  if (result.entry >= 0) {
+    Line &line = line_at(entry_address(result.entry));
+    const bool poisoned = (line[kLineHw] & kHwPoison) || (slot(bucket, result.entry & 7) & kSlotPoison);
+    put32(line.data() + kLineStamp, stamp_of(packet.timestamp));
+    result.status = poisoned ? kStatusPoisoned : kStatusHit;
+    result.line = line;
+    return result;
+  }
+
+  // Not found: auto-insert a TCP SYN
+  if (config_.auto_insert && syn) {
+    const uint32_t state[4] = {};
+    int entry = -1;
+    if (!insert(packet, state, 0, &entry)) {
+      result.status = kStatusTableFull;
+      return result;
+    }
+    result.status = kStatusNew;
+    result.entry = entry;
+    result.line = line_at(entry_address(entry));
+    return result;
+  }
+  result.status = kStatusNotFound;
+  return result;
+}
+
+bool RefModel::insert(const RefPacket &packet, const uint32_t state[4], unsigned age_class,
+                      int *entry) {
+  const uint32_t bucket = uint32_t(packet.hash) & (buckets() - 1);
+  for (unsigned way = 0; way < 8; way++) {
+    if (slot(bucket, way) & kSlotValid) continue;
+
+    // Entry line first, then the slot
+    const uint32_t index = bucket * 8 + way;
+    Line &line = line_at(entry_address(index));
+    line.fill(0);
+    std::memcpy(line.data(), packet.key.data(), 40);
+    line[kLineHw] = uint8_t(kHwValid | (age_class & 7) << 2);
+    put32(line.data() + kLineStamp, stamp_of(packet.timestamp));
+    for (unsigned i = 0; i < 4; i++) put32(line.data() + kLineState + 4 * i, state[i]);
+    set_slot(bucket, way, kSlotValid | uint32_t(packet.hash >> 32));
+
+    RefEntry &record = entries_[index];
+    record.valid = true;
+    record.key = packet.key;
+    record.history.clear();
+    record.inexact = false;
+    generations_[index]++;
+    record_version(index);
+    counters_[kCntInserts]++;
+    *entry = index;
+    return true;
+  }
+  counters_[kCntTableFull]++;
+  return false;
+}
+
+void RefModel::run_firmware(RefPacket &packet) {
+  const kn_entry_fn *table = dispatch_table(config_.app);
+  std::string identity = packet.flow_key ? "flow " + hex(packet.hash & kLockMask)
+                                         : "packet " + std::to_string(packet.index);
+
+  // Meter operations take effect in model order
+  Thread::MeterHandler meter = [&](const MeterRequest &request) {
+    meters_used_.insert(request.index);
+    meter_users_[request.index].insert(identity);
+    counters_[kCntMeterOps]++;
+    const unsigned color =
+        meters_.apply(request.index, request.timestamp, request.bytes, request.color);
+    packet.colors.push_back(color);
+    return color;
+  };
+  if (config_.watchdog_kills_all) {
+    packet.retire.fault = kFaultWatchdog;
+  } else {
+    packet.retire = run_native(table, packet.bank, meter, &packet.meter_requests);
+  }
+  for (const MeterRequest &request : packet.meter_requests) {
+    if (meter_shared(request.index)) packet.meter_order_free = true;
+  }
+
+  // A fault punts the frame unmodified and leaves the flow as it was
+  if (packet.retire.fault != kFaultNone) {
+    packet.outcome = Outcome::kHardwarePunt;
+    counters_[kCntThreadFaults]++;
+    counters_[kCntPuntFrames]++;
+    const unsigned reason = kPuntFault + packet.retire.fault;
+    packet.outputs.push_back(punt_output(packet.frame, reason));
+    packet.outputs.back().tuser = make_tuser(0, false, reason, packet.timestamp);
+    return;
+  }
+
+  packet.outcome = Outcome::kFirmware;
+  packet.outputs = outputs_of(packet, packet.retire);
+  for (const RefOutput &output : packet.outputs) {
+    counters_[output.dest == 1 ? kCntTxFrames : kCntPuntFrames]++;
+  }
+  if (packet.outputs.empty()) counters_[kCntOutDrops]++;
+
+  // Outputs for the other colors of a single meter operation
+  if (packet.meter_requests.size() == 1) {
+    for (unsigned color = 0; color < 3; color++) {
+      Thread::MeterHandler forced = [color](const MeterRequest &) { return color; };
+      const Retire other = run_native(table, packet.bank, forced, nullptr);
+      packet.alternatives.push_back(outputs_of(packet, other));
+    }
+  }
+
+  retire(packet);
+}
+
+std::vector<RefOutput> RefModel::outputs_of(const RefPacket &packet, const Retire &retire) const {
+  std::vector<RefOutput> outputs;
+  for (unsigned i = 0; i < retire.results && i < 2; i++) {
+    RefOutput output = edit_output(packet.frame, retire.result[i], &retire.bank[8]);
+    if (output.dest != 1 && output.dest != 2) continue;
+    output.tuser = make_tuser(0, false, output.dest == 2 ? output.reason : 0, packet.timestamp);
+    outputs.push_back(output);
+  }
+  return outputs;
+}
+
+void RefModel::retire(RefPacket &packet) {
+  const unsigned status = packet.status;
+  const unsigned disposition = packet.retire.done & 7;
+  const unsigned age_class = (packet.retire.done >> 4) & 7;
+  if (status == kStatusNoFlow) return;
+
+  // Not found: only an insert has an effect
+  if (status == kStatusNotFound) {
+    if (disposition != kDispInsert) return;
+    uint32_t state[4];
+    for (unsigned i = 0; i < 4; i++) state[i] = packet.retire.bank[28 + i];
+    int entry = -1;
+    insert(packet, state, age_class, &entry);
+    return;
+  }
+  if (status == kStatusTableFull || status == kStatusLookupError) {
+    if (disposition == kDispInsert) packet.uncertain = "insert after a lookup that found no slot";
+    return;
+  }
+
+  // The flow exists
+  const int entry = packet.entry;
+  if (entry < 0) return;
+  if (disposition == kDispDelete) {
+    set_slot(entry / 8, entry % 8, 0);
+    entries_[entry].valid = false;
+    counters_[kCntDeletes]++;
+    return;
+  }
+  Line &line = line_at(entry_address(entry));
+  if (disposition == kDispWrite || disposition == kDispInsert || disposition == kDispRelearn) {
+    for (unsigned i = 0; i < 4; i++) put32(line.data() + kLineState + 4 * i, packet.retire.bank[28 + i]);
+  }
+  if (disposition == kDispRelearn) line[kLineHw] &= uint8_t(~kHwPoison);
+  line[kLineHw] = uint8_t((line[kLineHw] & ~kHwClassMask) | age_class << 2);
+  put32(line.data() + kLineStamp, stamp_of(packet.timestamp));
+  if (packet.meter_order_free) entries_[entry].inexact = true;
+  record_version(entry);
+}
+
+std::vector<std::string> RefModel::compare_table(
+    const std::function<Line(uint64_t address)> &read_line) const {
+  std::vector<std::string> mismatches;
+
+  // Every bucket: slot valid and poison bits, and the signature of a valid slot
+  for (uint32_t bucket = 0; bucket < buckets(); bucket++) {
+    const uint64_t address = bucket_address(bucket);
+    auto known = table_.find(address);
+    const Line expected = known == table_.end() ? Line{} : known->second;
+    const Line seen = read_line(address);
+    for (unsigned way = 0; way < 8; way++) {
+      const uint64_t want = get64(expected.data() + 8 * way);
+      const uint64_t have = get64(seen.data() + 8 * way);
+      const uint64_t mask = (want & kSlotValid) ? (kSlotValid | kSlotPoison | 0xffffffffull)
+                                                : (kSlotValid | kSlotPoison);
+      if ((want & mask) != (have & mask)) {
+        mismatches.push_back("bucket " + std::to_string(bucket) + " slot " + std::to_string(way) +
+                             " is " + hex(have) + ", expected " + hex(want));
+      }
+    }
+  }
+
+  // Every live entry: its key, and a stamp, class and state that the flow has had
+  for (const auto &[entry, record] : entries_) {
+    if (!record.valid) continue;
+    const Line seen = read_line(entry_address(entry));
+    const std::string name = "entry " + std::to_string(entry);
+    if (std::memcmp(seen.data(), record.key.data(), 40) != 0) {
+      mismatches.push_back(name + ": key differs");
+      continue;
+    }
+    if (!(seen[kLineHw] & kHwValid)) mismatches.push_back(name + ": valid bit clear");
+    bool stamp = false;
+    bool age_class = false;
+    bool state = record.inexact;
+    for (const Line &version : record.history) {
+      stamp |= get32(seen.data() + kLineStamp) == get32(version.data() + kLineStamp);
+      age_class |= (seen[kLineHw] & kHwClassMask) == (version[kLineHw] & kHwClassMask);
+      state |= std::memcmp(seen.data() + kLineState, version.data() + kLineState, 16) == 0;
+    }
+    if (!stamp) mismatches.push_back(name + ": stamp " + hex(get32(seen.data() + kLineStamp)) + " never held");
+    if (!age_class) mismatches.push_back(name + ": aging class never held");
+    if (!state) mismatches.push_back(name + ": state never held by the flow");
+  }
+  return mismatches;
+}
+
+std::vector<std::string> RefModel::check_invariants() const {
+  std::vector<std::string> faults;
+  std::map<int, const RefPacket *> last_of_entry;
+  unsigned expected_seq = 0;
+
+  for (const RefPacket &packet : packets_) {
+    const std::string name = "packet " + std::to_string(packet.index);
+    if (packet.outcome == Outcome::kRxDrop) {
+      if (!packet.outputs.empty()) faults.push_back(name + ": receive drop with outputs");
+      continue;
+    }
+
+    // One sequence number each, in arrival order
+    if (packet.seq != expected_seq) faults.push_back(name + ": sequence number out of order");
+    expected_seq = (expected_seq + 1) & 511;
+
+    // One outcome: outputs only from firmware or a hardware punt, at most two
+    if (packet.outputs.size() > 2) faults.push_back(name + ": more than two outputs");
+    if (packet.outcome == Outcome::kMalformedDrop && !packet.outputs.empty()) {
+      faults.push_back(name + ": dropped packet with outputs");
+    }
+    if (packet.outcome == Outcome::kHardwarePunt &&
+        (packet.outputs.size() != 1 || packet.outputs[0].dest != 2 ||
+         packet.outputs[0].frame != packet.frame)) {
+      faults.push_back(name + ": hardware punt is not one unmodified host frame");
+    }
+
+    // Each packet of a flow sees the version its predecessor left
+    if (packet.entry < 0 || packet.outcome != Outcome::kFirmware) continue;
+    auto previous = last_of_entry.find(packet.entry);
+    if (previous != last_of_entry.end()) {
+      const RefPacket &before = *previous->second;
+      const unsigned disposition = before.retire.done & 7;
+      const bool wrote = before.status != kStatusNoFlow && disposition != kDispDelete &&
+                         before.retire.fault == kFaultNone;
+      const uint64_t next = before.version + (wrote ? 1 : 0);
+      if (before.generation == packet.generation && packet.version != next) {
+        faults.push_back(name + ": saw state version " + std::to_string(packet.version) +
+                         ", expected " + std::to_string(next));
+      }
+    }
+    last_of_entry[packet.entry] = &packet;
+  }
+
+  // Meter state within its configured bounds
+  for (unsigned index : meters_used_) {
+    const MeterState &meter = meters_.state(index);
+    if (meter.tc > (uint64_t(meter.cbs) << 16) || meter.te > (uint64_t(meter.ebs) << 16)) {
+      faults.push_back("meter " + std::to_string(index) + ": tokens above the burst size");
+    }
+  }
+  return faults;
+}
+
+}  // namespace kn

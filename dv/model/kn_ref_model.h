@@ -1,0 +1,235 @@
+// System reference model
+#ifndef KN_REF_MODEL_H
+#define KN_REF_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "kn_iss.h"
+#include "kn_mtr_model.h"
+#include "kn_traffic.h"
+
+namespace kn {
+
+using Line = std::array<uint8_t, 64>;
+
+// Counter indices of the register map
+enum RefCounter : unsigned {
+  kCntRxFrames = 0,
+  kCntRxDropMacError = 1,
+  kCntRxDropNoCell = 2,
+  kCntRxDropRunt = 3,
+  kCntRxDropOversize = 4,
+  kCntRxDropDisabled = 5,
+  kCntInjectFrames = 6,
+  kCntMalformed = 7,
+  kCntTableFull = 8,
+  kCntLookupError = 9,
+  kCntInserts = 10,
+  kCntDeletes = 11,
+  kCntCacheHits = 12,
+  kCntCacheMisses = 13,
+  kCntTxFrames = 14,
+  kCntTxAborted = 15,
+  kCntPuntFrames = 16,
+  kCntPuntDrops = 17,
+  kCntOutDrops = 18,
+  kCntThreadFaults = 19,
+  kCntEccCorrected = 20,
+  kCntEccUncorrected = 21,
+  kCntParity = 22,
+  kCntAxiErrors = 23,
+  kCntAged = 24,
+  kCntMeterOps = 25,
+  kCounters = 32,
+};
+
+const char *counter_name(unsigned index);
+
+// Counters whose value follows from the traffic alone
+bool counter_exact(unsigned index);
+
+struct RefConfig {
+  App app = App::kIpv4Forward;
+  uint64_t seed = 0;
+  unsigned bucket_log2 = 10;
+  uint64_t bucket_base = 0x0000100000ull;
+  uint64_t entry_base = 0x0001000000ull;
+  bool auto_insert = true;
+  bool rx_enable = true;
+  uint64_t malformed_actions = 0;
+  unsigned min_frame = 60;
+  unsigned max_frame = 9216;
+
+  // A WATCHDOG of 1 kills every thread on its first instruction
+  bool watchdog_kills_all = false;
+
+  // 64-byte lines whose DRAM reads return an error
+  std::set<uint64_t> read_error_lines;
+};
+
+struct MeterConfig {
+  uint32_t cir = 0;
+  uint32_t cbs = 0;
+  uint32_t ebs = 0;
+  bool aware = false;
+};
+
+enum class Outcome {
+  kRxDrop,         // dropped and counted by receive
+  kMalformedDrop,  // malformed action 2
+  kHardwarePunt,   // malformed action 3 or a thread fault
+  kFirmware,       // ran firmware, zero to two outputs
+};
+
+struct RefOutput {
+  unsigned dest = 0;  // 1 MAC, 2 host
+  unsigned reason = 0;
+  uint64_t tuser = 0;
+  std::vector<uint8_t> frame;
+
+  // Checksum fields where 0x0000 and 0xFFFF are both right
+  std::vector<unsigned> either_zero;
+};
+
+struct RefPacket {
+  uint64_t index = 0;
+  bool injected = false;
+  std::vector<uint8_t> frame;
+  uint64_t tuser = 0;
+  uint64_t timestamp = 0;
+
+  Outcome outcome = Outcome::kRxDrop;
+  unsigned rx_counter = 0;
+  unsigned seq = 0;
+
+  unsigned code = 0;
+  unsigned packet_class = 0;
+  unsigned status = 0;
+  bool flow_key = false;
+  std::array<uint8_t, 40> key{};
+  uint64_t hash = 0;
+  int entry = -1;
+  uint64_t generation = 0;
+  uint64_t version = 0;
+
+  uint32_t bank[32] = {};
+  Retire retire;
+  std::vector<MeterRequest> meter_requests;
+  std::vector<unsigned> colors;
+
+  std::vector<RefOutput> outputs;
+
+  // Outputs for every other meter color, accepted when the packet's meter is shared by
+  // several flows and the order of their operations is free
+  std::vector<std::vector<RefOutput>> alternatives;
+  bool meter_order_free = false;
+
+  // The specification leaves the outcome open (for example an alias or a hit on a line
+  // whose DRAM read would fail), so the packet cannot be checked
+  std::string uncertain;
+};
+
+// One flow entry as the table should hold it, with every version it went through
+struct RefEntry {
+  bool valid = false;
+  std::array<uint8_t, 40> key{};
+  std::vector<Line> history;
+  bool inexact = false;
+};
+
+class RefModel {
+ public:
+  explicit RefModel(const RefConfig &config);
+
+  const RefConfig &config() const { return config_; }
+  void configure_meter(unsigned index, const MeterConfig &meter);
+
+  // Process one received or injected frame, in the order of sequence assignment
+  const RefPacket &receive(const std::vector<uint8_t> &frame, uint64_t tuser, bool injected);
+
+  // Bucket line that the lookup of a frame reads first, or 0 when it has no flow key
+  uint64_t bucket_line_of(const std::vector<uint8_t> &frame) const;
+
+  // Write a flow into the table before traffic, as software would; not counted as an insert
+  bool preload(const std::vector<uint8_t> &frame, const uint32_t state[4], unsigned age_class);
+
+  const std::vector<RefPacket> &packets() const { return packets_; }
+  const std::array<uint64_t, kCounters> &counters() const { return counters_; }
+
+  // Flow table as the specification lays it out in DRAM
+  const std::map<uint64_t, Line> &table() const { return table_; }
+  const std::map<uint32_t, RefEntry> &entries() const { return entries_; }
+  uint64_t bucket_address(uint32_t bucket) const;
+  uint64_t entry_address(uint32_t entry) const;
+  uint32_t buckets() const { return 1u << config_.bucket_log2; }
+
+  const MeterModel &meters() const { return meters_; }
+  const std::set<unsigned> &meters_used() const { return meters_used_; }
+  bool meter_shared(unsigned index) const;
+
+  // Compare a DRAM image with the model's table; each mismatch is one line of text
+  std::vector<std::string> compare_table(
+      const std::function<Line(uint64_t address)> &read_line) const;
+
+  // The invariants the model keeps by construction, checked again from its own records
+  std::vector<std::string> check_invariants() const;
+
+  unsigned uncertain_packets() const;
+
+ private:
+  struct Lookup {
+    unsigned status = 0;
+    int entry = -1;
+    Line line{};
+  };
+
+  Lookup lookup(const RefPacket &packet, bool syn);
+  bool insert(const RefPacket &packet, const uint32_t state[4], unsigned age_class, int *entry);
+  void retire(RefPacket &packet);
+  void run_firmware(RefPacket &packet);
+  std::vector<RefOutput> outputs_of(const RefPacket &packet, const Retire &retire) const;
+
+  Line &line_at(uint64_t address);
+  uint64_t slot(uint32_t bucket, unsigned way);
+  void set_slot(uint32_t bucket, unsigned way, uint64_t value);
+  void record_version(int entry);
+
+  RefConfig config_;
+  std::vector<RefPacket> packets_;
+  std::array<uint64_t, kCounters> counters_{};
+  std::map<uint64_t, Line> table_;
+  std::map<uint32_t, RefEntry> entries_;
+  std::map<uint32_t, uint64_t> versions_;
+  std::map<uint32_t, uint64_t> generations_;
+  std::map<uint64_t, std::array<uint8_t, 40>> lock_keys_;
+  MeterModel meters_;
+  std::set<unsigned> meters_used_;
+  std::map<unsigned, std::set<std::string>> meter_users_;
+  unsigned next_seq_ = 0;
+};
+
+// Stamp kept in an entry line: ingress timestamp bits 51:20
+uint32_t stamp_of(uint64_t timestamp);
+
+// Editor model, built in its own file because its header clashes with the parser model's
+RefOutput edit_output(const std::vector<uint8_t> &frame, uint32_t result, const uint32_t edit[16]);
+RefOutput punt_output(const std::vector<uint8_t> &frame, unsigned reason);
+bool output_matches(const RefOutput &expected, const std::vector<uint8_t> &seen,
+                    std::string *difference);
+
+// tuser fields
+uint64_t make_tuser(unsigned port, bool error, unsigned reason, uint64_t timestamp);
+unsigned tuser_port(uint64_t tuser);
+bool tuser_error(uint64_t tuser);
+unsigned tuser_reason(uint64_t tuser);
+uint64_t tuser_timestamp(uint64_t tuser);
+
+}  // namespace kn
+
+#endif

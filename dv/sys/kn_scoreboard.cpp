@@ -1,0 +1,211 @@
+// Output scoreboard against the reference model
+#include "kn_scoreboard.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace kn {
+namespace sys {
+
+namespace {
+
+constexpr unsigned kDestMac = 1;
+constexpr unsigned kDestHost = 2;
+constexpr uint64_t kPortMask = 0xf;
+
+std::vector<const RefOutput *> outputs_to(const std::vector<RefOutput> &outputs, unsigned dest) {
+  std::vector<const RefOutput *> selected;
+  for (const RefOutput &output : outputs) {
+    if (output.dest == dest) selected.push_back(&output);
+  }
+  return selected;
+}
+
+}  // namespace
+
+void LatencyStats::add(uint64_t value) {
+  minimum = count ? std::min(minimum, value) : value;
+  maximum = std::max(maximum, value);
+  count++;
+  total += value;
+  samples.push_back(value);
+}
+
+uint64_t LatencyStats::percentile(double fraction) const {
+  if (samples.empty()) return 0;
+  std::vector<uint64_t> sorted = samples;
+  std::sort(sorted.begin(), sorted.end());
+  const size_t index = std::min(sorted.size() - 1, size_t(fraction * double(sorted.size())));
+  return sorted[index];
+}
+
+void Scoreboard::check(bool ok, const std::string &text) {
+  checks_++;
+  if (ok) return;
+  failures_++;
+  if (messages_.size() < 40) messages_.push_back(text);
+}
+
+void Scoreboard::expect(const RefPacket &packet, uint64_t ingress_cycle) {
+  for (unsigned dest : {kDestMac, kDestHost}) {
+    std::deque<Expected> &queue = dest == kDestMac ? mac_ : host_;
+
+    // Every list of outputs the packet may have, the model's own first
+    std::vector<std::vector<const RefOutput *>> lists;
+    lists.push_back(outputs_to(packet.outputs, dest));
+    if (packet.meter_order_free) {
+      for (const auto &alternative : packet.alternatives) lists.push_back(outputs_to(alternative, dest));
+    }
+    size_t most = 0;
+    for (const auto &list : lists) most = std::max(most, list.size());
+
+    for (size_t k = 0; k < most; k++) {
+      Expected expected;
+      expected.packet = packet.index;
+      expected.output = unsigned(k);
+      expected.ingress_cycle = ingress_cycle;
+      expected.model_sends = k < lists[0].size();
+      for (const auto &list : lists) {
+        if (k < list.size()) expected.candidates.push_back(*list[k]);
+        else expected.optional = true;
+      }
+      queue.push_back(expected);
+    }
+  }
+}
+
+void Scoreboard::match(std::deque<Expected> &queue, const SentFrame &frame, unsigned dest) {
+  const char *stream = dest == kDestMac ? "MAC" : "host";
+  const uint64_t count = dest == kDestMac ? mac_frames_ : host_frames_;
+  if (first_output_ == 0) first_output_ = frame.first_cycle;
+  last_output_ = frame.last_cycle;
+  if (queue.empty()) {
+    check(false, std::string("unexpected ") + stream + " frame " + std::to_string(count) + " of " +
+                     std::to_string(frame.bytes.size()) + " bytes at cycle " +
+                     std::to_string(frame.first_cycle));
+    return;
+  }
+
+  // Look past entries that may be left out: punts dropped for a full punt queue and outputs
+  // that an order-free meter color removes
+  const uint64_t mask = dest == kDestMac ? ~uint64_t{0} : ~kPortMask;
+  std::string difference;
+  size_t found = queue.size();
+  size_t choice = 0;
+  for (size_t i = 0; i < queue.size() && i < 64 && found == queue.size(); i++) {
+    for (size_t j = 0; j < queue[i].candidates.size(); j++) {
+      const RefOutput &candidate = queue[i].candidates[j];
+      std::string why;
+      bool same = output_matches(candidate, frame.bytes, &why);
+      if (same && (frame.tuser & mask) != (candidate.tuser & mask)) {
+        char text[96];
+        std::snprintf(text, sizeof text, "tuser 0x%016llx, expected 0x%016llx",
+                      static_cast<unsigned long long>(frame.tuser),
+                      static_cast<unsigned long long>(candidate.tuser));
+        why = text;
+        same = false;
+      }
+      if (i == 0 && difference.empty()) difference = why;
+      if (same) {
+        found = i;
+        choice = j;
+        break;
+      }
+    }
+    if (!queue[i].optional && dest != kDestHost) break;
+  }
+
+  if (found == queue.size()) {
+    const Expected &expected = queue.front();
+    check(false, std::string(stream) + " frame " + std::to_string(count) + " (packet " +
+                     std::to_string(expected.packet) + " output " + std::to_string(expected.output) +
+                     "): " + difference);
+    queue.pop_front();
+    return;
+  }
+
+  // Account for the entries passed over, then take the match
+  for (size_t i = 0; i < found; i++) {
+    if (queue.front().optional) order_free_resolved_++;
+    else punts_skipped_++;
+    queue.pop_front();
+  }
+  const Expected expected = queue.front();
+  queue.pop_front();
+  check(true, "");
+  if (!expected.model_sends || choice != 0) order_free_resolved_++;
+  if (dest == kDestMac) {
+    mac_latency_.add(frame.first_cycle - expected.ingress_cycle);
+    packet_latency_.push_back({expected.packet, frame.first_cycle - expected.ingress_cycle});
+  }
+}
+
+void Scoreboard::mac_frame(const SentFrame &frame) {
+  mac_cycles_.push_back(frame.first_cycle);
+  match(mac_, frame, kDestMac);
+  mac_frames_++;
+}
+
+void Scoreboard::host_frame(const SentFrame &frame) {
+  match(host_, frame, kDestHost);
+  host_frames_++;
+}
+
+void Scoreboard::finish(const RefModel &model, const FinalState &state) {
+  // Outputs that never came
+  unsigned missing = 0;
+  for (const Expected &expected : mac_) {
+    if (expected.optional) continue;
+    missing++;
+    if (missing <= 5) check(false, "missing MAC output of packet " + std::to_string(expected.packet));
+  }
+  for (const Expected &expected : host_) {
+    if (!expected.optional) punts_skipped_++;
+  }
+  if (missing > 5) check(false, std::to_string(missing - 5) + " more MAC outputs missing");
+  mac_.clear();
+  host_.clear();
+
+  // Counters that follow from the traffic
+  const auto &expected = model.counters();
+  for (unsigned n = 0; n < kCounters; n++) {
+    if (!counter_exact(n)) continue;
+    if (n == kCntOutDrops && order_free_resolved_ > 0) continue;
+    if (n == kCntTxFrames && order_free_resolved_ > 0) continue;
+    const uint32_t want = uint32_t(expected[n]);
+    char text[96];
+    std::snprintf(text, sizeof text, "counter %s is %u, expected %u", counter_name(n),
+                  state.counters[n], want);
+    check(state.counters[n] == want, text);
+  }
+
+  // Counters that follow from what was seen at the ports
+  const struct {
+    unsigned index;
+    uint64_t want;
+  } seen[] = {
+      {kCntTxFrames, mac_frames_},
+      {kCntPuntFrames, host_frames_},
+      {kCntPuntDrops, punts_skipped_},
+      {kCntAxiErrors, state.dram_error_responses},
+      {kCntRxDropNoCell, 0},
+      {kCntEccCorrected, 0},
+      {kCntEccUncorrected, 0},
+      {kCntParity, 0},
+  };
+  for (const auto &item : seen) {
+    char text[96];
+    std::snprintf(text, sizeof text, "counter %s is %u, expected %llu", counter_name(item.index),
+                  state.counters[item.index], static_cast<unsigned long long>(item.want));
+    check(state.counters[item.index] == uint32_t(item.want), text);
+  }
+
+  // Nothing left in flight, and no error logged by a clean run
+  check(state.drained, "STATUS.DRAINED is clear at the end");
+  if (state.dram_error_responses == 0 && expected[kCntThreadFaults] == 0) {
+    check(state.log_count == 0, "error log holds " + std::to_string(state.log_count) + " entries");
+  }
+}
+
+}  // namespace sys
+}  // namespace kn

@@ -1,0 +1,594 @@
+// Harness self-test without the design
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "kn_pcap.h"
+#include "kn_ref_model.h"
+#include "kn_scoreboard.h"
+#include "kn_sys_cases.h"
+#include "kn_sys_models.h"
+
+using kn::Line;
+using kn::RefConfig;
+using kn::RefModel;
+using kn::RefPacket;
+using kn::sys::AxiRequest;
+using kn::sys::DramConfig;
+using kn::sys::DramModel;
+using kn::sys::LineBytes;
+
+namespace {
+
+unsigned passed = 0;
+unsigned failed = 0;
+
+void check(bool ok, const std::string &text) {
+  if (ok) {
+    passed++;
+    return;
+  }
+  failed++;
+  std::printf("  FAIL %s\n", text.c_str());
+}
+
+uint16_t be16(const std::vector<uint8_t> &frame, size_t offset) {
+  return uint16_t(frame[offset] << 8 | frame[offset + 1]);
+}
+
+// Plain one's-complement sum, written here apart from the models
+uint32_t sum16(const uint8_t *data, size_t length, uint32_t sum = 0) {
+  for (size_t i = 0; i + 1 < length; i += 2) sum += uint32_t(data[i]) << 8 | data[i + 1];
+  if (length & 1) sum += uint32_t(data[length - 1]) << 8;
+  while (sum >> 16) sum = (sum & 0xffff) + (sum >> 16);
+  return sum;
+}
+
+bool ipv4_checksum_ok(const std::vector<uint8_t> &frame, size_t l3) {
+  const size_t length = (frame[l3] & 0xf) * 4;
+  return sum16(&frame[l3], length) == 0xffff;
+}
+
+bool tcp_checksum_ok(const std::vector<uint8_t> &frame, size_t l3) {
+  const size_t header = (frame[l3] & 0xf) * 4;
+  const size_t total = be16(frame, l3 + 2);
+  const size_t l4_length = total - header;
+  uint32_t sum = sum16(&frame[l3 + 12], 8);
+  sum = sum16(nullptr, 0, sum + frame[l3 + 9] + uint32_t(l4_length));
+  sum = sum16(&frame[l3 + header], l4_length, sum);
+  return sum == 0xffff;
+}
+
+std::vector<std::vector<uint8_t>> load_frames(const std::string &path) {
+  std::vector<kn::PcapRecord> records;
+  std::string error;
+  std::vector<std::vector<uint8_t>> frames;
+  if (!kn::read_pcap(path, records, error)) {
+    check(false, error);
+    return frames;
+  }
+  for (auto &record : records) frames.push_back(record.data);
+  return frames;
+}
+
+// Run the model over a case's pcap, paced like the testbench
+RefModel *run_case(const kn::sys::SysCase &item, const std::string &directory) {
+  const auto frames = load_frames(directory + "/" + item.pcap);
+  RefModel *model = new RefModel(kn::sys::case_config(item, frames));
+  for (unsigned index = 0; index < kn::kMeters; index++) model->configure_meter(index, item.meter);
+  const auto starts = kn::sys::pace(frames, item.load, 100);
+  for (size_t i = 0; i < frames.size(); i++) {
+    const bool injected = item.inject_every && i % item.inject_every == item.inject_every - 1;
+    model->receive(frames[i], kn::make_tuser(0, false, 0, kn::sys::cycle_ns(starts[i])), injected);
+  }
+  return model;
+}
+
+// Flow state against the engine verifier's own flow table, which keeps flows in a map
+void test_flow_table(const std::string &directory) {
+  std::printf("flow state against an independent flow table\n");
+  for (const auto &item : kn::sys::sys_cases()) {
+    if (item.large || item.preload || item.name == "table_full" || item.name == "malformed" ||
+        !item.error_sources.empty() || item.watchdog == 1) {
+      continue;
+    }
+    RefModel *model = run_case(item, directory);
+    kn::FlowTable table;
+    table.auto_insert = item.auto_insert;
+    unsigned compared = 0;
+    unsigned differ = 0;
+    for (const RefPacket &packet : model->packets()) {
+      const uint32_t *bank = packet.bank;
+      const unsigned protocol = bank[5] & 0xff;
+      if (packet.outcome != kn::Outcome::kFirmware || packet.code != 0 || (protocol != 6 && protocol != 17)) continue;
+
+      // The parsed fields as that table takes them
+      kn::Packet fields;
+      fields.packet_class = (bank[0] >> 4) & 0xf;
+      fields.key_type = (bank[0] >> 21) & 3;
+      fields.ethertype = bank[1] >> 16;
+      fields.proto = uint8_t(protocol);
+      fields.tcp_flags = uint8_t(bank[5] >> 8);
+      fields.sport = uint16_t(bank[6]);
+      fields.dport = uint16_t(bank[6] >> 16);
+      fields.fragment = (bank[0] >> 27) & 1;
+      fields.timestamp = bank[2] | uint64_t(bank[3] & 0xffff) << 32;
+      const unsigned words = fields.key_type == 2 ? 4 : 1;
+      for (unsigned i = 0; i < 4 * words; i++) {
+        fields.src[i] = uint8_t(bank[8 + i / 4] >> (8 * (i % 4)));
+        fields.dst[i] = uint8_t(bank[12 + i / 4] >> (8 * (i % 4)));
+      }
+
+      uint32_t other[32];
+      const uint32_t status = table.dispatch(fields, other);
+      const bool same = status == packet.status && std::memcmp(&other[16], &bank[16], 40) == 0 &&
+                        std::memcmp(&other[28], &bank[28], 16) == 0;
+      if (!same && differ++ < 3) {
+        check(false, item.name + " packet " + std::to_string(packet.index) + ": status " +
+                         std::to_string(packet.status) + ", other table says " + std::to_string(status));
+      }
+      table.retire(packet.retire);
+      compared++;
+    }
+    check(differ == 0 && compared > 0, item.name + ": flow state agrees on " + std::to_string(compared) + " packets");
+    delete model;
+  }
+}
+
+// Model invariants on every small case
+void test_invariants(const std::string &directory) {
+  std::printf("model invariants on the generated traffic\n");
+  for (const auto &item : kn::sys::sys_cases()) {
+    if (item.large || item.preload) continue;
+    RefModel *model = run_case(item, directory);
+    const auto faults = model->check_invariants();
+    for (const auto &fault : faults) check(false, item.name + ": " + fault);
+    check(faults.empty(), item.name + ": invariants");
+    check(model->uncertain_packets() == 0, item.name + ": packets the model cannot decide");
+    unsigned outputs = 0;
+    unsigned order_free = 0;
+    for (const RefPacket &packet : model->packets()) {
+      outputs += unsigned(packet.outputs.size());
+      order_free += packet.meter_order_free;
+    }
+    std::printf("  %-20s %5zu packets, %5u outputs, %3llu inserts, %3llu deletes, %u order-free\n",
+                item.name.c_str(), model->packets().size(), outputs,
+                static_cast<unsigned long long>(model->counters()[kn::kCntInserts]),
+                static_cast<unsigned long long>(model->counters()[kn::kCntDeletes]), order_free);
+    check(outputs > 0, item.name + ": some outputs");
+    delete model;
+  }
+}
+
+// IPv4 forwarding, with the route table of the firmware typed in again
+void test_forwarding(const std::string &directory) {
+  std::printf("ipv4_fwd against hand rules\n");
+  const std::map<unsigned, unsigned> route = {{10, 1}, {20, 1}, {30, 1}, {100, 2}, {172, 2}, {192, 3},
+                                               {198, 3}, {203, 3}, {1, 2}, {8, 2}, {9, 1}};
+  RefModel *model = run_case(kn::sys::sys_cases()[0], directory);
+  unsigned checked = 0;
+  for (const RefPacket &packet : model->packets()) {
+    const auto &frame = packet.frame;
+    size_t l3 = 14;
+    unsigned type = be16(frame, 12);
+    if (type == 0x8100) {
+      l3 = 18;
+      type = be16(frame, 16);
+    }
+    const std::string name = "fwd packet " + std::to_string(packet.index);
+    if (type != 0x0800) {
+      check(packet.outputs.size() == 1 && packet.outputs[0].dest == 2 && packet.outputs[0].reason == 1 &&
+                packet.outputs[0].frame == frame,
+            name + ": not IPv4 punted with reason 1");
+      continue;
+    }
+    const unsigned ttl = frame[l3 + 8];
+    auto hop = route.find(frame[l3 + 16]);
+    if (ttl <= 1) {
+      check(packet.outputs.empty(), name + ": expiring packet dropped");
+    } else if (hop == route.end()) {
+      check(packet.outputs.size() == 1 && packet.outputs[0].dest == 2 && packet.outputs[0].reason == 2,
+            name + ": unrouted packet punted with reason 2");
+    } else {
+      const uint8_t dst[6] = {0x02, 0, 0, 0, uint8_t(hop->second), uint8_t(hop->second)};
+      const uint8_t src[6] = {0x02, 0x4b, 0x4e, 0x00, 0x00, 0x01};
+      bool ok = packet.outputs.size() == 1 && packet.outputs[0].dest == 1;
+      if (ok) {
+        const auto &out = packet.outputs[0].frame;
+        ok = out.size() == frame.size() && std::memcmp(out.data(), dst, 6) == 0 &&
+             std::memcmp(out.data() + 6, src, 6) == 0 && out[l3 + 8] == ttl - 1 &&
+             ipv4_checksum_ok(out, l3) &&
+             std::memcmp(out.data() + l3 + 20, frame.data() + l3 + 20, frame.size() - l3 - 20) == 0;
+      }
+      check(ok, name + ": forwarded with new MACs, TTL less one and a valid header checksum");
+    }
+    checked++;
+  }
+  std::printf("  %u IPv4 packets checked\n", checked);
+  delete model;
+}
+
+// Firewall table rules on one bucket, counted by hand
+void test_table_full(const std::string &directory) {
+  std::printf("firewall with one bucket\n");
+  kn::sys::SysCase item;
+  for (const auto &candidate : kn::sys::sys_cases()) {
+    if (candidate.name == "table_full") item = candidate;
+  }
+  RefModel *model = run_case(item, directory);
+  const auto &counters = model->counters();
+  check(counters[kn::kCntTableFull] == 2, "two SYNs find the bucket full");
+  check(counters[kn::kCntInserts] == 9, "nine inserts");
+  check(counters[kn::kCntDeletes] == 1, "one delete by RST");
+  unsigned sent = 0;
+  for (const RefPacket &packet : model->packets()) sent += unsigned(packet.outputs.size());
+  check(sent == 19, "19 frames sent, " + std::to_string(sent) + " seen");
+  const auto &packets = model->packets();
+  check(packets[8].status == 3 && packets[9].status == 3, "ninth and tenth SYN see TABLE_FULL");
+  check(packets[18].status == 2 && packets[18].outputs.empty(), "data of a refused flow is NOT_FOUND");
+  check(packets[21].status == 1 && packets[21].entry == 0, "a later SYN takes the freed slot 0");
+
+  // The table as DRAM would hold it, and a corrupted copy that must fail
+  auto image = [&](uint64_t address) {
+    auto found = model->table().find(address);
+    return found == model->table().end() ? Line{} : found->second;
+  };
+  check(model->compare_table(image).empty(), "table compares with itself");
+  auto corrupt = [&](uint64_t address) {
+    Line line = image(address);
+    if (address == model->entry_address(3)) line[50] ^= 1;
+    return line;
+  };
+  check(model->compare_table(corrupt).size() == 1, "a flipped state bit is found");
+  delete model;
+}
+
+// Firewall NAT of an inside SYN to the outside, computed by hand
+void test_firewall_nat(const std::string &directory) {
+  std::printf("firewall translation\n");
+  kn::sys::SysCase item = kn::sys::sys_cases()[4];
+  RefModel *model = run_case(item, directory);
+  unsigned translated = 0;
+  for (const RefPacket &packet : model->packets()) {
+    const auto &frame = packet.frame;
+    if (be16(frame, 12) != 0x0800 || frame[23] != 6 || packet.outputs.empty()) continue;
+    const uint8_t *src = &frame[26];
+    const uint8_t *dst = &frame[30];
+    const uint8_t flags = frame[47];
+    if (src[0] != 10 || dst[0] == 10 || flags != 0x02) continue;
+
+    const uint32_t source = src[0] | src[1] << 8 | src[2] << 16 | uint32_t(src[3]) << 24;
+    const uint32_t ports = be16(frame, 34) | uint32_t(be16(frame, 36)) << 16;
+    const unsigned port = 0xc000 | ((ports ^ source ^ (source >> 16)) & 0x3fff);
+    const auto &out = packet.outputs[0].frame;
+    const uint8_t public_address[4] = {198, 51, 100, 1};
+    check(std::memcmp(&out[26], public_address, 4) == 0 && be16(out, 34) == port &&
+              ipv4_checksum_ok(out, 14) && tcp_checksum_ok(out, 14),
+          "SYN of packet " + std::to_string(packet.index) + " translated to port " + std::to_string(port));
+    translated++;
+  }
+  check(translated == 8, "8 translated SYNs, " + std::to_string(translated) + " seen");
+  delete model;
+}
+
+// srTCM colors for one flow, computed by hand
+void test_meter() {
+  std::printf("srTCM colors and tokens\n");
+  RefConfig config;
+  config.app = kn::App::kSrtcm;
+  RefModel model(config);
+  const kn::MeterConfig meter = {8192, 1500, 3000, false};
+  for (unsigned index = 0; index < kn::kMeters; index++) model.configure_meter(index, meter);
+
+  // A 1000-byte UDP frame
+  std::vector<uint8_t> frame(1000, 0);
+  const uint8_t header[] = {0x02, 0x4b, 0x4e, 0, 0, 1, 2, 0, 0, 0, 0x10, 1, 0x08, 0x00,
+                            0x45, 0, 0x03, 0xd6, 0, 0, 0, 0, 64, 17, 0, 0, 10, 0, 0, 1, 10, 0, 0, 2,
+                            0x12, 0x34, 0x56, 0x78, 0x03, 0xc2, 0, 0};
+  std::memcpy(frame.data(), header, sizeof header);
+  const uint16_t checksum = uint16_t(~sum16(&frame[14], 20));
+  frame[24] = checksum >> 8;
+  frame[25] = checksum & 0xff;
+
+  const uint64_t times[] = {1000, 1000, 1000, 1000, 1000, 126000};
+  const unsigned want[] = {0, 1, 1, 1, 2, 0};
+  for (unsigned i = 0; i < 6; i++) {
+    const RefPacket &packet = model.receive(frame, kn::make_tuser(0, false, 0, times[i]), false);
+    check(packet.colors.size() == 1 && packet.colors[0] == want[i],
+          "packet " + std::to_string(i) + " color " + std::to_string(want[i]));
+    const unsigned dscp = want[i] == 0 ? 10 : 12;
+    const bool sent = packet.outputs.size() == 1 && (packet.outputs[0].frame[15] >> 2) == dscp;
+    check(want[i] == 2 ? packet.outputs.empty() : sent, "packet " + std::to_string(i) + " remarked by color");
+  }
+  const RefPacket &last = model.packets().back();
+  const unsigned index = last.meter_requests.at(0).index;
+  const kn::MeterState &state = model.meters().state(index);
+  check(state.tc == (500ull << 16) && state.te == (3000ull << 16) && state.last == 126000,
+        "tokens after the refill: Tc 500, Te 3000 bytes");
+  const uint32_t *words = &last.retire.bank[28];
+  check(words[1] == 2 && words[2] == 3 && words[3] == 1, "state counts 2 green, 3 yellow and 1 red");
+  check(model.counters()[kn::kCntMeterOps] == 6, "six meter operations");
+}
+
+// Failing bucket reads end the lookup, and the firewall punts with reason 3
+void test_lookup_error(const std::string &directory) {
+  std::printf("lookup errors and watchdog kills\n");
+  for (const auto &item : kn::sys::sys_cases()) {
+    if (item.name == "fw_lookup_error") {
+      RefModel *model = run_case(item, directory);
+      unsigned punted = 0;
+      for (const RefPacket &packet : model->packets()) {
+        if (packet.status == 4) punted += packet.outputs.size() == 1 && packet.outputs[0].reason == 3;
+      }
+      check(model->config().read_error_lines.size() == 2, "two failing bucket lines");
+      check(model->counters()[kn::kCntLookupError] == 2 && punted == 2, "two lookups fail and are punted with reason 3");
+      delete model;
+    }
+    if (item.name == "watchdog_fwd") {
+      RefModel *model = run_case(item, directory);
+      bool all = true;
+      for (const RefPacket &packet : model->packets()) {
+        all = all && packet.outputs.size() == 1 && packet.outputs[0].reason == 0x81 &&
+              packet.outputs[0].frame == packet.frame;
+      }
+      check(all && model->counters()[kn::kCntThreadFaults] == 300, "every packet killed and punted unmodified with 0x81");
+      delete model;
+    }
+  }
+}
+
+// Scoreboard on the model's own outputs, then with one fault of each kind
+void test_scoreboard(const std::string &directory) {
+  std::printf("scoreboard\n");
+  for (int fault = 0; fault < 3; fault++) {
+    RefModel *model = run_case(kn::sys::sys_cases()[4], directory);
+    kn::sys::Scoreboard board;
+    kn::sys::FinalState state;
+    uint64_t cycle = 1000;
+    bool planted = false;
+    for (const RefPacket &packet : model->packets()) {
+      board.expect(packet, cycle);
+      for (const auto &output : packet.outputs) {
+        kn::sys::SentFrame seen;
+        seen.bytes = output.frame;
+        seen.tuser = output.tuser;
+        seen.first_cycle = seen.last_cycle = cycle + 300;
+        if (fault == 1 && !planted && output.dest == 1 && packet.index > 10) {
+          seen.bytes[seen.bytes.size() - 1] ^= 0x40;
+          planted = true;
+        }
+        if (fault == 2 && !planted && output.dest == 1 && packet.index > 10) {
+          planted = true;
+          continue;
+        }
+        if (output.dest == 1) board.mac_frame(seen);
+        else board.host_frame(seen);
+      }
+      cycle += 10;
+    }
+    for (unsigned n = 0; n < kn::kCounters; n++) state.counters[n] = uint32_t(model->counters()[n]);
+    state.counters[kn::kCntTxFrames] = uint32_t(board.mac_frames());
+    state.drained = true;
+    board.finish(*model, state);
+    if (fault == 0) check(board.failures() == 0 && board.checks() > 100, "clean outputs pass");
+    else check(board.failures() > 0, fault == 1 ? "a changed byte fails" : "a missing frame fails");
+    delete model;
+  }
+}
+
+// DRAM model as an AXI4 slave, driven here as the master
+struct Master {
+  DramModel dram;
+  AxiRequest request;
+  uint64_t cycle = 0;
+  std::map<unsigned, std::pair<uint64_t, LineBytes>> returned;
+  std::vector<unsigned> order;
+  std::map<unsigned, uint64_t> issued;
+  std::map<unsigned, unsigned> resp;
+
+  explicit Master(const DramConfig &config) : dram(config) {}
+
+  void step() {
+    dram.prepare(cycle);
+    request.r_ready = true;
+    request.b_ready = true;
+    const auto response = dram.response();
+    if (response.r_valid) {
+      returned[response.r_id] = {cycle, response.r_data};
+      resp[response.r_id] = response.r_resp;
+      order.push_back(response.r_id);
+    }
+    const bool ar = request.ar_valid && response.ar_ready;
+    const bool aw = request.aw_valid && response.aw_ready;
+    const bool w = request.w_valid && response.w_ready;
+    dram.clock(request, cycle);
+    if (ar) {
+      issued[request.ar_id] = cycle;
+      request.ar_valid = false;
+    }
+    if (aw) request.aw_valid = false;
+    if (w) request.w_valid = false;
+    cycle++;
+  }
+
+  void read(unsigned id, uint64_t address) {
+    request.ar_valid = true;
+    request.ar_id = id;
+    request.ar_addr = address;
+    request.ar_len = 0;
+    request.ar_size = 6;
+    request.ar_burst = 1;
+    while (request.ar_valid) step();
+  }
+
+  void write(unsigned id, uint64_t address, uint8_t fill, uint64_t strobe) {
+    request.aw_valid = request.w_valid = true;
+    request.aw_id = id;
+    request.aw_addr = address;
+    request.aw_size = 6;
+    request.aw_burst = 1;
+    request.w_data.fill(fill);
+    request.w_strb = strobe;
+    request.w_last = true;
+    while (request.aw_valid || request.w_valid) step();
+  }
+
+  void drain() {
+    for (unsigned i = 0; i < 2000 && !dram.idle(); i++) step();
+  }
+};
+
+void test_dram() {
+  std::printf("DRAM model ordering and errors\n");
+  DramConfig config;
+  config.read_latency = 400;
+  config.write_latency = 20;
+  config.jitter = 50;
+  config.ar_stall = 0.3;
+  config.aw_stall = 0.3;
+  config.w_stall = 0.3;
+  config.entry_base = 0x100000;
+  config.entry_bytes = 0x100000;
+  config.read_errors[0x8000] = kn::sys::kRespSlverr;
+  config.read_errors[0x8040] = kn::sys::kRespDecerr;
+  Master master(config);
+
+  // 128 lines, then 128 reads outstanding at once
+  for (unsigned i = 0; i < 128; i++) master.write(i % 4, 0x1000 + 64 * i, uint8_t(i), ~0ull);
+  master.drain();
+  for (unsigned i = 0; i < 128; i++) master.read(i, 0x1000 + 64 * i);
+  master.drain();
+  bool data = master.returned.size() == 128;
+  bool latency = true;
+  for (unsigned i = 0; i < 128 && data; i++) {
+    data = master.returned[i].second[0] == uint8_t(i) && master.returned[i].second[63] == uint8_t(i);
+    latency = latency && master.returned[i].first >= master.issued[i] + 400;
+  }
+  check(data, "128 reads return the written lines");
+  check(latency, "no read returns before its latency");
+  check(master.dram.max_outstanding_reads() == 128, "128 reads outstanding at once");
+  check(master.dram.reordered_reads() > 10, "reads return out of order across IDs");
+  check(master.dram.errors().empty(), "a legal master raises no protocol error");
+
+  // Byte strobes on a bucket line
+  master.write(5, 0x1000, 0xee, 0xff00);
+  master.drain();
+  const LineBytes line = master.dram.read_line(0x1000);
+  check(line[0] == 0 && line[8] == 0xee && line[15] == 0xee && line[16] == 0, "strobes write bytes 8 to 15 only");
+
+  // A read keeps the data of its acceptance, and a later write can complete before it
+  master.returned.clear();
+  master.read(7, 0x1040);
+  master.write(9, 0x1040, 0x77, ~0ull);
+  master.write(9, 0x2040, 0x55, ~0ull);
+  master.drain();
+  check(master.returned[7].second[0] == 1, "a read returns the line as it was when accepted");
+  check(master.dram.reads_after_writes() > 0, "a write completes before an older read");
+
+  // Error responses by address
+  master.read(20, 0x8000);
+  master.read(21, 0x8040);
+  master.read(22, 0x8080);
+  master.drain();
+  check(master.resp[20] == kn::sys::kRespSlverr && master.resp[21] == kn::sys::kRespDecerr &&
+            master.resp[22] == kn::sys::kRespOkay,
+        "SLVERR and DECERR by address");
+  check(master.dram.error_responses() == 2, "two error responses counted");
+
+  // Protocol checks that must fire
+  master.read(30, 0x3000);
+  master.read(30, 0x3040);
+  master.write(1, 0x100040, 0x11, 0xff);
+  master.request.ar_valid = true;
+  master.request.ar_id = 31;
+  master.request.ar_addr = 0x3080;
+  master.request.ar_len = 3;
+  while (master.request.ar_valid) master.step();
+  master.drain();
+  const auto &errors = master.dram.errors();
+  auto has = [&](const char *text) {
+    for (const auto &error : errors) {
+      if (error.find(text) != std::string::npos) return true;
+    }
+    return false;
+  };
+  check(has("reused while outstanding"), "a reused ARID is flagged");
+  check(has("without every strobe"), "a partial entry write is flagged");
+  check(has("not one 64-byte INCR beat"), "a burst is flagged");
+
+  // Over 128 outstanding
+  DramConfig small;
+  small.read_latency = 500;
+  Master crowded(small);
+  for (unsigned i = 0; i < 129; i++) crowded.read(i, 64 * i);
+  check(!crowded.dram.errors().empty(), "a 129th outstanding read is flagged");
+
+  // Errors at a rate
+  DramConfig rated;
+  rated.read_error_rate = 0.25;
+  rated.seed = 9;
+  Master random_errors(rated);
+  for (unsigned i = 0; i < 100; i++) random_errors.read(i, 64 * i);
+  random_errors.drain();
+  check(random_errors.dram.error_responses() > 10 && random_errors.dram.error_responses() < 45,
+        "about a quarter of reads fail at rate 0.25");
+}
+
+// Stream source and sink, with backpressure and a bad tkeep
+void test_streams() {
+  std::printf("stream source and sink\n");
+  kn::sys::StreamSource source;
+  kn::sys::StreamSink sink("test");
+  sink.set_backpressure(0.4, 3, 5);
+  std::vector<uint8_t> bytes(130);
+  for (size_t i = 0; i < bytes.size(); i++) bytes[i] = uint8_t(i * 7);
+  source.push({bytes, 3, false}, 10);
+  source.push({std::vector<uint8_t>(64, 1), 3, false}, 10);
+  unsigned beats = 0;
+  for (uint64_t cycle = 0; cycle < 200; cycle++) {
+    source.prepare(cycle);
+    sink.prepare(cycle);
+    if (source.beat().valid && sink.ready()) beats++;
+    kn::sys::SentFrame sent;
+    sink.clock(source.beat(), cycle);
+    source.clock(sink.ready(), cycle, &sent);
+  }
+  check(beats == 4, "130 and 64 bytes take three and one beats");
+  check(sink.frames().size() == 2 && sink.frames()[0].bytes == bytes, "frames reassembled");
+  check(!sink.frames().empty() && kn::tuser_port(sink.frames()[0].tuser) == 3 &&
+            kn::tuser_timestamp(sink.frames()[0].tuser) == kn::sys::cycle_ns(10),
+        "tuser carries port and first-beat time");
+  check(sink.errors().empty(), "no stream protocol error");
+  check(source.stall_cycles() > 0, "backpressure stalled the source");
+
+  kn::sys::StreamSink strict("strict");
+  kn::sys::Beat beat;
+  beat.valid = true;
+  beat.last = true;
+  beat.keep = 0x5;
+  strict.prepare(0);
+  strict.clock(beat, 0);
+  check(!strict.errors().empty(), "a gap in tkeep is flagged");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string directory = argc > 1 ? argv[1] : "build/sys/cases";
+  std::printf("system harness self-test, cases in %s\n", directory.c_str());
+  test_streams();
+  test_dram();
+  test_meter();
+  test_forwarding(directory);
+  test_firewall_nat(directory);
+  test_table_full(directory);
+  test_lookup_error(directory);
+  test_scoreboard(directory);
+  test_flow_table(directory);
+  test_invariants(directory);
+  std::printf("%u passed, %u failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,123 @@
+# System testbench, reference model and system traffic
+
+BUILD_DIR ?= build
+RTL_DIR ?= rtl
+DV_DIR ?= dv
+VERILATOR ?= verilator
+
+SYS_BUILD = $(BUILD_DIR)/sys
+SYS_CASES = $(SYS_BUILD)/cases
+SYS_GENERATOR = $(DV_DIR)/tests/cases/sys/gen_sys_traffic.py
+SYS_APPS = ipv4_fwd srtcm firewall
+SYS_FW_IMAGES = $(foreach app,$(SYS_APPS),$(addprefix $(BUILD_DIR)/fw/$(app),.imem.bin .dmem.bin .dispatch.bin))
+SYS_INCLUDES = -I$(DV_DIR)/sys -I$(DV_DIR)/model -I$(DV_DIR)/iss -I$(DV_DIR)/fe -Isw/include
+SYS_CXXFLAGS = -std=c++17 -O2 -Wall -Wextra $(SYS_INCLUDES)
+
+# The editor model and the parser model both define kn::ones_sum, so the editor's copy is
+# renamed where it is compiled
+SYS_EDIT_RENAME = -Dones_sum=kn_edit_ones_sum
+
+SYS_MODEL_SOURCES = $(DV_DIR)/model/kn_ref_model.cpp $(DV_DIR)/model/kn_parse_model.cpp \
+    $(DV_DIR)/model/kn_mtr_model.cpp $(DV_DIR)/iss/kn_native.cpp $(DV_DIR)/iss/kn_iss.cpp \
+    $(DV_DIR)/iss/kn_traffic.cpp $(DV_DIR)/iss/kn_image.cpp $(DV_DIR)/fe/kn_pcap.cpp \
+    $(DV_DIR)/sys/kn_sys_models.cpp $(DV_DIR)/sys/kn_scoreboard.cpp $(DV_DIR)/sys/kn_bringup.cpp
+SYS_EDIT_SOURCES = $(DV_DIR)/model/kn_edit_model.cpp $(DV_DIR)/sys/kn_ref_edit.cpp
+SYS_HEADERS = $(wildcard $(DV_DIR)/sys/*.h $(DV_DIR)/model/*.h $(DV_DIR)/iss/*.h $(DV_DIR)/fe/kn_pcap.h \
+    sw/include/*.h fw/include/*.h)
+SYS_OBJECTS = $(addprefix $(SYS_BUILD)/obj/,$(notdir $(SYS_MODEL_SOURCES:.cpp=.o) $(SYS_EDIT_SOURCES:.cpp=.o))) \
+    $(addprefix $(SYS_BUILD)/native/,$(addsuffix .o,$(SYS_APPS)))
+
+# The generator needs scapy, which Debian installs for its own interpreter
+SYS_PYTHON = $(firstword $(foreach python,$(PYTHON) python3 /usr/bin/python3,\
+               $(shell $(python) -c 'import scapy.all' > /dev/null 2>&1 && echo $(python))) \
+               missing-python3-scapy)
+
+TEST_TARGETS += test-sysmodel
+
+.PHONY: sys-cases sys-cases-large test-sysmodel test-sysmodel.build test-sys test-sys.build \
+    test-sys-targets test-sys-targets.build
+
+sys-cases: $(SYS_CASES)/generated
+sys-cases-large: $(SYS_CASES)/generated-large
+
+$(SYS_CASES)/generated: $(SYS_GENERATOR)
+	@mkdir -p $(@D)
+	$(SYS_PYTHON) $(SYS_GENERATOR) $(SYS_CASES)
+	@touch $@
+
+$(SYS_CASES)/generated-large: $(SYS_GENERATOR)
+	@mkdir -p $(@D)
+	$(SYS_PYTHON) $(SYS_GENERATOR) --large $(SYS_CASES)
+	@touch $@ $(SYS_CASES)/generated
+
+# Objects of the models and the port models
+$(SYS_BUILD)/obj/%.o: $(DV_DIR)/model/%.cpp $(SYS_HEADERS)
+	@mkdir -p $(@D)
+	$(CXX) $(SYS_CXXFLAGS) $(if $(filter kn_edit_model,$*),$(SYS_EDIT_RENAME)) -c $< -o $@
+
+$(SYS_BUILD)/obj/%.o: $(DV_DIR)/iss/%.cpp $(SYS_HEADERS)
+	@mkdir -p $(@D)
+	$(CXX) $(SYS_CXXFLAGS) -c $< -o $@
+
+$(SYS_BUILD)/obj/%.o: $(DV_DIR)/fe/%.cpp $(SYS_HEADERS)
+	@mkdir -p $(@D)
+	$(CXX) $(SYS_CXXFLAGS) -c $< -o $@
+
+$(SYS_BUILD)/obj/%.o: $(DV_DIR)/sys/%.cpp $(SYS_HEADERS)
+	@mkdir -p $(@D)
+	$(CXX) $(SYS_CXXFLAGS) $(if $(filter kn_ref_edit,$*),$(SYS_EDIT_RENAME)) -c $< -o $@
+
+# Native build of the applications for the reference model
+$(SYS_BUILD)/native/%.o: fw/apps/%.c $(wildcard fw/include/*.h)
+	@mkdir -p $(@D)
+	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Ifw/include -Dkn_dispatch_table=kn_dispatch_$* -c $< -o $@
+
+# Self-test of the model, scoreboard and port models, and a compile of the testbench against
+# a shell with the ports of kn_top
+$(SYS_BUILD)/test_sysmodel: $(DV_DIR)/sys/test_sysmodel.cpp $(SYS_OBJECTS)
+	$(CXX) $(SYS_CXXFLAGS) $^ -o $@
+
+SYS_TB_FLAGS = -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -O1 \
+    $(foreach dir,sys model iss fe,-CFLAGS -I$(abspath $(DV_DIR)/$(dir))) -CFLAGS -I$(abspath sw/include) \
+    -LDFLAGS "$(abspath $(SYS_OBJECTS))"
+
+$(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/tb_sys.cpp $(DV_DIR)/sys/kn_top_shell.v $(SYS_OBJECTS)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j $(KN_BUILD_JOBS) --prefix Vkn_top --top-module kn_top_shell \
+	    -Mdir $(@D) -o $(@F) $(SYS_TB_FLAGS) $(DV_DIR)/sys/kn_top_shell.v $(abspath $(DV_DIR)/sys/tb_sys.cpp)
+
+test-sysmodel.build: $(SYS_BUILD)/test_sysmodel $(SYS_BUILD)/shell/Vkn_top $(SYS_CASES)/generated
+
+test-sysmodel: test-sysmodel.build
+	$(SYS_BUILD)/test_sysmodel $(SYS_CASES)
+
+# The whole block. Its list is rtl/kn_top.f when the top level exists; until then the target
+# fails, because a check that cannot run fails.
+SYS_TOP_LIST = $(RTL_DIR)/kn_top.f
+SYS_RTL = $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.f $(RTL_DIR)/*/*.v $(RTL_DIR)/*/*.vh $(RTL_DIR)/include/*.vh)
+SYS_SVA = $(wildcard $(DV_DIR)/sva/*.sv)
+
+$(SYS_BUILD)/obj_top/Vkn_top: $(DV_DIR)/sys/tb_sys.cpp $(SYS_OBJECTS) $(SYS_RTL) $(SYS_SVA)
+	@if [ ! -f $(RTL_DIR)/kn_top.v ] || [ ! -f $(SYS_TOP_LIST) ]; then \
+	  echo "test-sys: $(RTL_DIR)/kn_top.v or $(SYS_TOP_LIST) does not exist, so the system test cannot run"; \
+	  echo "0 passed, 1 failed"; exit 1; fi
+	@mkdir -p $(@D)
+	$(VERILATOR) $(KN_VERILATOR_FLAGS) -Wno-UNUSEDPARAM --top-module kn_top -Mdir $(@D) -o $(@F) \
+	    -F $(SYS_TOP_LIST) $(KN_COMMON_SVA) $(KN_LINT_WAIVERS) $(SYS_TB_FLAGS) \
+	    $(abspath $(DV_DIR)/sys/tb_sys.cpp)
+
+test-sys.build: $(SYS_BUILD)/obj_top/Vkn_top $(SYS_FW_IMAGES) $(SYS_CASES)/generated
+
+# Cases whose input checksums are all good, so tshark must find the transmitted ones good too
+SYS_CLEAN_CASES = fwd_clean fwd_backpressure srtcm_clean srtcm_aware fw_tcp fw_tcp_backpressure \
+    fw_lookup_error fw_inject table_full target_b target_c_hits target_c_mixed
+
+test-sys: test-sys.build
+	$(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run
+	sh $(DV_DIR)/sys/check_checksums.sh $(foreach case,$(SYS_CLEAN_CASES),$(SYS_BUILD)/run/$(case).mac.pcap)
+
+# Targets (a), (b) and (c), outside the regular test list because (a) runs 210,000 frames
+test-sys-targets.build: $(SYS_BUILD)/obj_top/Vkn_top $(SYS_FW_IMAGES) $(SYS_CASES)/generated-large
+
+test-sys-targets: test-sys-targets.build
+	$(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run --targets

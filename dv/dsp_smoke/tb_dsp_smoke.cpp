@@ -102,6 +102,7 @@ struct Answer {
 };
 std::vector<Answer> answers;
 std::map<int, bool> last_unlocked;
+int entries_returned = 0;
 
 // Cluster model
 struct Thread {
@@ -205,6 +206,10 @@ void step_parser() {
   }
 }
 
+// Entry index that the cache model gives each flow
+uint32_t entry_of(int flow) { return ((uint32_t)flow * 5u + 3u) & 0x3fffffu; }
+const uint32_t kEntryValid = 1u << 22;
+
 // Cache model: commands in order, answers later and out of order
 void sample_cache() {
   if (!(dut->dsp_fsc_valid && dut->dsp_fsc_ready)) return;
@@ -224,9 +229,22 @@ void sample_cache() {
   } else {
     int disp = dut->dsp_fsc_disp;
     uint32_t state = (uint32_t)get_bits(dut->dsp_fsc_line, 384, 32);
+
+    // Check the entry index that comes back with the retire
+    const uint32_t entry = dut->dsp_fsc_entry;
+    const bool line_valid = get_bits(dut->dsp_fsc_line, 320, 1) != 0;
+    if (entry & kEntryValid) {
+      check((entry & ~kEntryValid) == entry_of(flow), "retire returns the flow's entry index", -1);
+      entries_returned++;
+    }
+    if (line_valid && disp != kInsert) {
+      check((entry & kEntryValid) != 0, "retire of a found flow carries its entry index", -1);
+    }
+
     if (disp == kWrite || disp == kInsert || disp == 4) store[flow] = Entry{state};
     if (disp == kDelete) store.erase(flow);
-    if (!dut->dsp_fsc_unlock) {
+    // Inserts are answered even when they unlock, because flow lookup names them by context
+    if (!dut->dsp_fsc_unlock || disp == kInsert) {
       Answer a{cycle + (uint64_t)rand_range(1, 25), 1, ctx, store.count(flow) ? kHit : kNotFound, false, flow, 0};
       answers.push_back(a);
     }
@@ -243,6 +261,8 @@ void drive_cache() {
       dut->fsc_dsp_op = a.op;
       dut->fsc_dsp_ctx = a.ctx;
       dut->fsc_dsp_status = a.status;
+      const bool found = a.op == 0 ? a.has_line : a.status == kHit;
+      dut->fsc_dsp_entry = found ? (kEntryValid | entry_of(a.flow)) : 0;
       for (int w = 0; w < 16; w++) dut->fsc_dsp_line[w] = 0;
       if (a.has_line) {
         dut->fsc_dsp_line[0] = 0x0a000000u + a.flow;
@@ -471,6 +491,8 @@ int main(int argc, char** argv) {
   }
   std::printf("dsp smoke: %d packets reissued\n", reissued);
   check(reissued > 0, "reissue path exercised", -1);
+  std::printf("dsp smoke: %d retires returned an entry index\n", entries_returned);
+  check(entries_returned > 0, "entry index path exercised", -1);
   check(dut->status_drained, "drained after the traffic", -1);
   for (const auto& flow : last_unlocked) {
     check(flow.second, "every flow's last command unpins its line", flow.first);

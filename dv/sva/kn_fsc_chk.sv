@@ -19,8 +19,7 @@ module kn_fsc_chk (
     input logic       c_valid_q,
     input logic       c_first_q,
     input logic       fq_full,
-    input logic       fill_take,
-    input logic       fill_has_line
+    input logic [3:0] fq_count
 );
 
   // Channels hold a request until it is taken
@@ -48,9 +47,10 @@ module kn_fsc_chk (
   a_data_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(data_rd && data_wr));
 
-  // A fill with a line always finds room in the fetch queue
-  a_fill_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_take && fill_has_line |-> !fq_full);
+  // A fill that finds the fetch queue full is answered without a push, so the queue never
+  // overflows
+  a_fq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_count <= 4'd8 && (fq_full == (fq_count == 4'd8)));
 
   a_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) c_first_q |-> c_valid_q);
@@ -77,6 +77,5 @@ bind kn_fsc kn_fsc_chk u_kn_fsc_chk (
     .c_valid_q         (c_valid_q),
     .c_first_q         (c_first_q),
     .fq_full           (fq_full),
-    .fill_take         (fill_take),
-    .fill_has_line     (fill_has_line)
+    .fq_count          (fq_count)
 );

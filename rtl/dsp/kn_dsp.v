@@ -33,11 +33,13 @@ module kn_dsp (
     dsp_fsc_disp,
     dsp_fsc_line,
     dsp_fsc_unlock,
+    dsp_fsc_entry,
     fsc_dsp_valid,
     fsc_dsp_op,
     fsc_dsp_ctx,
     fsc_dsp_status,
     fsc_dsp_line,
+    fsc_dsp_entry,
     dsp_cl_valid,
     dsp_cl_thread,
     dsp_cl_beat,
@@ -102,11 +104,13 @@ module kn_dsp (
   output wire [2:0] dsp_fsc_disp;
   output wire [KN_LINE_W-1:0] dsp_fsc_line;
   output wire dsp_fsc_unlock;
+  output wire [KN_DSP_ENTRY_W-1:0] dsp_fsc_entry;
   input wire fsc_dsp_valid;
   input wire [1:0] fsc_dsp_op;
   input wire [KN_CTX_W-1:0] fsc_dsp_ctx;
   input wire [KN_STATUS_W-1:0] fsc_dsp_status;
   input wire [KN_LINE_W-1:0] fsc_dsp_line;
+  input wire [KN_DSP_ENTRY_W-1:0] fsc_dsp_entry;
   output wire dsp_cl_valid;
   output wire [KN_THREAD_W-1:0] dsp_cl_thread;
   output wire dsp_cl_beat;
@@ -248,7 +252,7 @@ module kn_dsp (
       .rd_en  (b_rd_grant),
       .wr_en  (b_answer || b_hand),
       .addr   (b_answer ? fsc_dsp_ctx : (b_hand ? hand_waiter : b_rd_addr)),
-      .wr_data(b_answer ? {fsc_dsp_status, fsc_dsp_line} : hand_b_data),
+      .wr_data(b_answer ? {fsc_dsp_entry, fsc_dsp_status, fsc_dsp_line} : hand_b_data),
       .rd_data(b_rd_data)
   );
 
@@ -374,6 +378,7 @@ module kn_dsp (
       entry_hdr_info <= {in_word0[27:21], 1'b0, in_word5[31:16], in_word5[7:0]};
       entry_punt_reason <= in_action == KN_MACT_PUNT ? (KN_PUNT_MALFORMED | {3'd0, in_code}) : 8'd0;
       entry_payload <= {
+        {KN_DSP_ENTRY_W{1'b0}},
         {KN_STATUS_W{1'b0}},
         2'd0,
         in_syn,
@@ -506,7 +511,62 @@ module kn_dsp (
   // ---------------------------------------------------------------------------
 
   wire lock_op_ready;
-  wire rel_lock = rel_valid && rel_kind == KN_DSP_REL_LOCK;
+  // An insert of a flow that was not found is decided before its lock is released, so the next
+  // packet of the flow can never look up ahead of the new entry. The retire queue head sends the
+  // insert to the cache, waits for the decision and then releases the lock as a write of the
+  // inserted line, or as a discard when the insert failed.
+  localparam [1:0] I_IDLE = 2'd0;
+  localparam [1:0] I_WAIT = 2'd1;
+  localparam [1:0] I_RELEASE = 2'd2;
+
+  reg [1:0] insert_state;
+  reg [KN_CTX_W-1:0] insert_ctx;
+  reg insert_ok;
+  reg [KN_DSP_ENTRY_W-1:0] insert_entry;
+  wire insert_cmd;
+
+  wire rel_insert = rel_valid && rel_kind == KN_DSP_REL_LOCK &&
+                    rel_payload[KN_DSP_PAY_MODE_LSB+:2] == KN_DSP_MODE_WAIT;
+  wire insert_outcome = insert_state == I_WAIT && fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_RETIRE &&
+                        fsc_dsp_ctx == insert_ctx;
+  wire rel_lock = rel_valid && rel_kind == KN_DSP_REL_LOCK &&
+                  (!rel_insert || insert_state == I_RELEASE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_state <= I_IDLE;
+    end else begin
+      case (insert_state)
+        I_IDLE:  if (insert_cmd) insert_state <= I_WAIT;
+        I_WAIT:  if (insert_outcome) insert_state <= I_RELEASE;
+        default: if (lock_op_ready) insert_state <= I_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (insert_cmd) begin
+      insert_ctx <= rel_ctx;
+    end
+    if (insert_outcome) begin
+      insert_ok <= fsc_dsp_status == KN_ST_HIT;
+      insert_entry <= fsc_dsp_entry;
+    end
+  end
+
+  // Release payload after the decision
+  reg [KN_DSP_PAY_W-1:0] insert_payload;
+
+  always @(*) begin
+    insert_payload = rel_payload;
+    insert_payload[KN_DSP_PAY_DISP_LSB+:3] = insert_ok ? KN_DISP_WRITE : KN_DISP_DISCARD;
+    insert_payload[KN_DSP_PAY_MODE_LSB+:2] = insert_ok ? KN_DSP_MODE_DIRECT : KN_DSP_MODE_RELOOKUP;
+    insert_payload[KN_DSP_PAY_HSTATUS_LSB+:KN_STATUS_W] = KN_ST_HIT;
+    insert_payload[KN_DSP_PAY_ENTRY_LSB+:KN_DSP_ENTRY_W] = insert_ok ? insert_entry :
+        {KN_DSP_ENTRY_W{1'b0}};
+    insert_payload[KN_DSP_PAY_LINE_LSB+KN_LINE_HW*8+KN_HW_VALID] = insert_ok;
+  end
+
   wire lock_op_valid = rel_lock || (entry_valid && entry_action == ACT_LOCK && entry_written);
   wire res_valid;
   wire res_ready;
@@ -521,7 +581,8 @@ module kn_dsp (
   wire [KN_CTX_W-1:0] peek_waiter;
   wire peek_move;
 
-  wire [KN_DSP_PAY_W-1:0] lock_op_payload = rel_lock ? rel_payload : entry_payload;
+  wire [KN_DSP_PAY_W-1:0] lock_op_payload = rel_lock ? (rel_insert ? insert_payload : rel_payload) :
+      entry_payload;
   wire [KN_LOCK_HASH_W-1:0] lock_op_hash = lock_op_payload[KN_DSP_PAY_HASH_LSB+:KN_LOCK_HASH_W];
 
   kn_dsp_lock #(
@@ -584,7 +645,8 @@ module kn_dsp (
   wire [1:0] res_mode = pass_other ? KN_DSP_MODE_RELOOKUP : res_payload[KN_DSP_PAY_MODE_LSB+:2];
 
   // Retire queue head: release a lock, free a context, or reissue
-  assign rel_ready = (rel_kind == KN_DSP_REL_LOCK && lock_op_ready) || rel_kind == KN_DSP_REL_FREE ||
+  assign rel_ready = (rel_kind == KN_DSP_REL_LOCK && lock_op_ready && (!rel_insert ||
+                     insert_state == I_RELEASE)) || rel_kind == KN_DSP_REL_FREE ||
                      (rel_kind == KN_DSP_REL_REISSUE && rei_push_ready);
   wire rel_free = rel_valid && rel_kind == KN_DSP_REL_FREE;
 
@@ -605,12 +667,16 @@ module kn_dsp (
 
   wire [1:0] res_op = res_kind == KN_DSP_RES_ALLOC ? KN_DSP_OP_LOOKUP : KN_DSP_OP_RETIRE;
   wire res_unlock = res_kind == KN_DSP_RES_FREE || pass_other;
+
   wire [CMD_W-1:0] res_cmd_data = {res_op, res_ctx, res_unlock, res_payload};
   wire [KN_DSP_PAY_W-1:0] res_hand_payload = {
     res_payload[KN_DSP_PAY_W-1:KN_DSP_PAY_MODE_LSB+2],
     res_mode,
     res_payload[KN_DSP_PAY_MODE_LSB-1:0]
   };
+
+  assign insert_cmd = insert_state == I_IDLE && rel_insert && cmd_ready && !hand_lookup && !res_cmd;
+  wire [CMD_W-1:0] insert_cmd_data = {KN_DSP_OP_RETIRE, rel_ctx, 1'b0, rel_payload};
 
   wire [CMD_W-1:0] cmd_out;
   wire [2:0] cmd_count;
@@ -622,9 +688,9 @@ module kn_dsp (
   ) u_command_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (hand_lookup || res_cmd),
+      .in_valid (hand_lookup || res_cmd || insert_cmd),
       .in_ready (cmd_ready),
-      .in_data  (hand_lookup ? hand_cmd : res_cmd_data),
+      .in_data  (hand_lookup ? hand_cmd : (res_cmd ? res_cmd_data : insert_cmd_data)),
       .out_valid(dsp_fsc_valid),
       .out_ready(dsp_fsc_ready),
       .out_data (cmd_out),
@@ -643,6 +709,7 @@ module kn_dsp (
   assign dsp_fsc_class = cmd_payload[KN_DSP_PAY_CLASS_LSB+:KN_AGE_CLASS_W];
   assign dsp_fsc_disp = cmd_payload[KN_DSP_PAY_DISP_LSB+:3];
   assign dsp_fsc_syn = cmd_payload[KN_DSP_PAY_SYN];
+  assign dsp_fsc_entry = cmd_payload[KN_DSP_PAY_ENTRY_LSB+:KN_DSP_ENTRY_W];
 
   // ---------------------------------------------------------------------------
   // Handoff to the head waiter
@@ -684,6 +751,31 @@ module kn_dsp (
   wire [KN_LINE_W-1:0] hand_line = hand_payload[KN_DSP_PAY_LINE_LSB+:KN_LINE_W];
   wire [1:0] hand_mode = hand_payload[KN_DSP_PAY_MODE_LSB+:2];
   wire [KN_STATUS_W-1:0] hand_status = hand_payload[KN_DSP_PAY_HSTATUS_LSB+:KN_STATUS_W];
+  wire [KN_DSP_ENTRY_W-1:0] hand_entry = hand_payload[KN_DSP_PAY_ENTRY_LSB+:KN_DSP_ENTRY_W];
+
+  // Keep the entry of each insert outcome until its parked handoff is resolved. At most four
+  // contexts wait for an outcome: two in the handoff queue, one deciding and one parked.
+  localparam integer OUTCOMES = 4;
+
+  reg [OUTCOMES-1:0] outcome_used;
+  reg [KN_CTX_W-1:0] outcome_ctx[OUTCOMES];
+  reg [KN_DSP_ENTRY_W-1:0] outcome_entry[OUTCOMES];
+  reg [1:0] outcome_free_slot;
+  reg [KN_DSP_ENTRY_W-1:0] park_entry;
+  wire outcome_store;
+  integer slot;
+  integer clear_slot;
+
+  always @(*) begin
+    outcome_free_slot = 2'd0;
+    park_entry = {KN_DSP_ENTRY_W{1'b0}};
+    for (slot = OUTCOMES - 1; slot >= 0; slot = slot - 1) begin
+      if (!outcome_used[slot]) outcome_free_slot = slot[1:0];
+    end
+    for (slot = 0; slot < OUTCOMES; slot = slot + 1) begin
+      if (outcome_used[slot] && outcome_ctx[slot] == park_c) park_entry = outcome_entry[slot];
+    end
+  end
 
   wire park_ready = park_valid && outcome_seen[park_c];
   wire park_hit = park_ready && outcome_hit[park_c];
@@ -701,7 +793,8 @@ module kn_dsp (
   assign b_hand = hand_write_want && hand_write_ok;
   assign b_rd_grant = b_rd_req && !answer && !b_hand;
   assign hand_waiter = park_hit ? park_w : hand_w;
-  assign hand_b_data = park_hit ? {KN_ST_HIT, park_line} : {hand_status, hand_line};
+  assign hand_b_data = park_hit ? {park_entry, KN_ST_HIT, park_line} :
+      {hand_entry, hand_status, hand_line};
 
   assign hand_lookup = (park_relookup || hand_relookup) && cmd_ready;
   wire [KN_DSP_D_W-1:0] lookup_view = park_relookup ? park_view : hand_view;
@@ -710,6 +803,7 @@ module kn_dsp (
     KN_DSP_OP_LOOKUP,
     lookup_ctx,
     1'b0,
+    {KN_DSP_ENTRY_W{1'b0}},
     {KN_STATUS_W{1'b0}},
     2'd0,
     lookup_view[KN_DSP_D_W-1],
@@ -727,6 +821,24 @@ module kn_dsp (
                                   (hand_relookup && hand_lookup && !park_relookup));
 
   assign hand_pop = hand_valid && (hand_state == H_EMPTY);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outcome_used <= {OUTCOMES{1'b0}};
+    end else begin
+      for (clear_slot = 0; clear_slot < OUTCOMES; clear_slot = clear_slot + 1) begin
+        if (park_done && outcome_ctx[clear_slot] == park_c) outcome_used[clear_slot] <= 1'b0;
+      end
+      if (outcome_store) outcome_used[outcome_free_slot] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (outcome_store) begin
+      outcome_ctx[outcome_free_slot]   <= fsc_dsp_ctx;
+      outcome_entry[outcome_free_slot] <= fsc_dsp_entry;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -809,6 +921,10 @@ module kn_dsp (
   // Dispatch
   // ---------------------------------------------------------------------------
 
+  // Leave room for the packet between the ready list and its start and for the retire that is
+  // between the bus and the queue, which neither count covers
+  localparam integer REL_ROOM = REL_DEPTH - 2;
+
   wire [KN_THREAD_W+1:0] reserved = {1'b0, running_count} + {{(KN_THREAD_W - 5) {1'b0}}, rel_count};
 
   kn_dsp_dispatch u_dispatch (
@@ -818,7 +934,7 @@ module kn_dsp (
       .cfg_quarantine(cfg_quarantine),
       .cl_dsp_idle   (cl_dsp_idle),
       .cl_dsp_failed (cl_dsp_failed),
-      .allow         (reserved < REL_DEPTH[KN_THREAD_W+1:0]),
+      .allow         (reserved < REL_ROOM[KN_THREAD_W+1:0]),
       .ready_valid   (ready_count != 0),
       .ready_ctx     (ready_head),
       .ready_no_lock (no_lock[ready_head]),
@@ -850,6 +966,7 @@ module kn_dsp (
   // ---------------------------------------------------------------------------
 
   wire outcome = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_RETIRE && expect_outcome[fsc_dsp_ctx];
+  assign outcome_store = outcome && wait_outcome[fsc_dsp_ctx];
   wire entry_ended = entry_done && entry_action == ACT_RECORD;
 
   always @(posedge clk or negedge rst_n) begin

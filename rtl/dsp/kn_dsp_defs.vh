@@ -1,8 +1,11 @@
 // Dispatcher layouts
 
+// Flow entry index with its valid bit on top
+localparam integer KN_DSP_ENTRY_W = KN_BUCKET_LOG2_MAX + 4;
+
 // Context arrays: fields and key, line, retire view, waiter view
 localparam integer KN_DSP_A_W = KN_KEY_W + 512;
-localparam integer KN_DSP_B_W = KN_STATUS_W + KN_LINE_W;
+localparam integer KN_DSP_B_W = KN_DSP_ENTRY_W + KN_STATUS_W + KN_LINE_W;
 localparam integer KN_DSP_C_KEY_LSB = 0;
 localparam integer KN_DSP_C_HASH_LSB = KN_KEY_W;
 localparam integer KN_DSP_C_DESC_LSB = KN_KEY_W + KN_HASH_W;
@@ -15,10 +18,11 @@ localparam integer KN_DSP_T_HDR_LSB = 192;
 localparam integer KN_DSP_T_NOLOCK = 224;
 localparam integer KN_DSP_T_STATUS_LSB = 225;
 localparam integer KN_DSP_T_CTX_LSB = 229;
-localparam integer KN_DSP_T_W = 237;
+localparam integer KN_DSP_T_ENTRY_LSB = 237;
+localparam integer KN_DSP_T_W = KN_DSP_T_ENTRY_LSB + KN_DSP_ENTRY_W;
 
 // Lock operation payload: line (key in bits 319:0 for an arrival), hash, stamp, class,
-// disposition, auto-insert flag, handoff mode and handoff status
+// disposition, auto-insert flag, handoff mode, handoff status and entry index
 localparam integer KN_DSP_PAY_LINE_LSB = 0;
 localparam integer KN_DSP_PAY_HASH_LSB = KN_LINE_W;
 localparam integer KN_DSP_PAY_STAMP_LSB = KN_DSP_PAY_HASH_LSB + KN_HASH_W;
@@ -27,7 +31,8 @@ localparam integer KN_DSP_PAY_DISP_LSB = KN_DSP_PAY_CLASS_LSB + KN_AGE_CLASS_W;
 localparam integer KN_DSP_PAY_SYN = KN_DSP_PAY_DISP_LSB + 3;
 localparam integer KN_DSP_PAY_MODE_LSB = KN_DSP_PAY_SYN + 1;
 localparam integer KN_DSP_PAY_HSTATUS_LSB = KN_DSP_PAY_MODE_LSB + 2;
-localparam integer KN_DSP_PAY_W = KN_DSP_PAY_HSTATUS_LSB + KN_STATUS_W;
+localparam integer KN_DSP_PAY_ENTRY_LSB = KN_DSP_PAY_HSTATUS_LSB + KN_STATUS_W;
+localparam integer KN_DSP_PAY_W = KN_DSP_PAY_ENTRY_LSB + KN_DSP_ENTRY_W;
 
 // Retire queue entry
 localparam integer KN_DSP_REL_PAY_LSB = 0;

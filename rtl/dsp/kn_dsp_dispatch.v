@@ -87,6 +87,7 @@ module kn_dsp_dispatch (
   reg [KN_KEY_W-1:0] key;
   reg [KN_LINE_W-1:0] line;
   reg [KN_STATUS_W-1:0] status;
+  reg [KN_DSP_ENTRY_W-1:0] entry;
   reg out_valid;
   reg [KN_THREADS-1:0] running;
   reg [KN_ENGINES-1:0] failed_q;
@@ -138,6 +139,8 @@ module kn_dsp_dispatch (
   wire line_read = b_rd_req && b_rd_grant;
 
   wire [KN_STATUS_W-1:0] read_status = no_lock ? KN_ST_NO_FLOW : b_rd_data[KN_LINE_W+:KN_STATUS_W];
+  wire [KN_DSP_ENTRY_W-1:0] read_entry = no_lock ? {KN_DSP_ENTRY_W{1'b0}} :
+      b_rd_data[KN_LINE_W+KN_STATUS_W+:KN_DSP_ENTRY_W];
 
   // Bank words
   wire [KN_STATUS_W-1:0] send_status = state == D_BEAT0 ? read_status : status;
@@ -206,6 +209,7 @@ module kn_dsp_dispatch (
     if (state == D_BEAT0) begin
       status <= send_status;
       line   <= send_line;
+      entry  <= read_entry;
     end
   end
 
@@ -226,9 +230,11 @@ module kn_dsp_dispatch (
 
   // Record the thread's packet when beat 0 is taken
   wire started = state == D_BEAT1 && !refused;
-  assign t_wr_en   = started;
+  assign t_wr_en = started;
   assign t_wr_addr = dsp_cl_thread;
-  assign t_wr_data = {ctx, status, no_lock, hdr_info, has_line ? line[KN_LINE_W-1:320] : 192'd0};
+  assign t_wr_data = {
+    entry, ctx, status, no_lock, hdr_info, has_line ? line[KN_LINE_W-1:320] : 192'd0
+  };
 
   // Running threads and reissue marks of failed engines
   wire [KN_ENGINES-1:0] failing = cl_dsp_failed & ~failed_q;

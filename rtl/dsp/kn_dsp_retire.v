@@ -141,17 +141,24 @@ module kn_dsp_retire (
   wire no_lock = thread_row[KN_DSP_T_NOLOCK];
   wire [31:0] hdr_info = thread_row[KN_DSP_T_HDR_LSB+:32];
   wire [191:0] old_tail = thread_row[KN_DSP_T_TAIL_LSB+:192];
+  wire [KN_DSP_ENTRY_W-1:0] entry = thread_row[KN_DSP_T_ENTRY_LSB+:KN_DSP_ENTRY_W];
   wire [KN_DESC_W-1:0] desc = c_rd_data[KN_DSP_C_DESC_LSB+:KN_DESC_W];
   wire [KN_HASH_W-1:0] hash = c_rd_data[KN_DSP_C_HASH_LSB+:KN_HASH_W];
   wire [KN_KEY_W-1:0] key = c_rd_data[KN_DSP_C_KEY_LSB+:KN_KEY_W];
 
-  wire [KN_STAMP_W-1:0] stamp = {
+  wire [KN_STAMP_W-1:0] own_stamp = {
     {(KN_STAMP_W - KN_DSP_STAMP_BITS) {1'b0}},
     desc[KN_DESC_TS_LSB+KN_STAMP_SHIFT+:KN_DSP_STAMP_BITS]
   };
-  wire [KN_AGE_CLASS_W-1:0] age_class = done[KN_DONE_CLASS_LSB+:KN_AGE_CLASS_W];
   wire [2:0] disp = done[KN_DONE_DISP_LSB+:3];
   wire faulted = fault != KN_FAULT_NONE;
+
+  // A killed thread has no done, and an alias packet may not touch the other flow, so both keep
+  // the dispatched class. The kill still stamps the line, the alias leaves the stamp alone.
+  wire keep_class = faulted || status == KN_ST_ALIAS;
+  wire [KN_AGE_CLASS_W-1:0] old_class = old_tail[KN_HW_CLASS_LSB+:KN_AGE_CLASS_W];
+  wire [KN_AGE_CLASS_W-1:0] age_class = keep_class ? old_class :
+      done[KN_DONE_CLASS_LSB+:KN_AGE_CLASS_W];
   wire reissue = fault == KN_FAULT_PARITY || mark;
   wire has_line = status == KN_ST_HIT || status == KN_ST_NEW || status == KN_ST_POISONED;
 
@@ -176,6 +183,7 @@ module kn_dsp_retire (
   wire old_poison = old_tail[KN_HW_POISON];
   wire poison = has_line && old_poison && disp_effective != KN_DISP_RELEARN;
   wire line_valid = has_line || disp_effective == KN_DISP_INSERT;
+  wire [KN_STAMP_W-1:0] stamp = status == KN_ST_ALIAS ? old_tail[32+:KN_STAMP_W] : own_stamp;
 
   // Build the line the retire leaves
   wire [7:0] hw_byte = {3'd0, age_class, poison, line_valid};
@@ -201,7 +209,7 @@ module kn_dsp_retire (
   wire [KN_STATUS_W-1:0] hand_status = poison ? KN_ST_POISONED : KN_ST_HIT;
 
   wire [KN_DSP_PAY_W-1:0] payload = {
-    hand_status, mode, 1'b0, disp_effective, age_class, stamp, hash, line
+    entry, hand_status, mode, 1'b0, disp_effective, age_class, stamp, hash, line
   };
   wire [1:0] kind = reissue ? KN_DSP_REL_REISSUE : (no_lock ? KN_DSP_REL_FREE : KN_DSP_REL_LOCK);
 

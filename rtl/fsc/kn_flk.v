@@ -444,6 +444,7 @@ module kn_flk (
 
   // Intake of the write channel, then misses
   wire r2_bucket_push;
+  wire r2_reread;
   wire r2_wb_push;
   wire claim_push;
   wire r0_take;
@@ -482,7 +483,7 @@ module kn_flk (
         ctx_insert_q[ctx_write_index] <= !miss_take;
         ctx_auto_q[ctx_write_index]   <= 1'b0;
       end
-      if (r2_bucket_push) begin
+      if (r2_reread) begin
         ctx_insert_q[r2_ctx_q] <= 1'b1;
         ctx_auto_q[r2_ctx_q]   <= 1'b1;
       end
@@ -593,7 +594,7 @@ module kn_flk (
 
   // Return pipeline admission leaves room for everything the three stages can push
   wire admit = fill_count <= 4'd5 && entry_count <= 4'd5 && ins_count <= 3'd1 &&
-      bucket_count <= 3'd1 && wb_free > 7'd3 && claims_free > 5'd2;
+      bucket_count <= 3'd1;
   assign m_axi_rready = active_q && admit && !serve_q;
   wire axi_take = m_axi_rvalid && m_axi_rready;
   assign r0_take = axi_take || serve_q;
@@ -762,9 +763,14 @@ module kn_flk (
   wire r2_more = |r2_remaining;
   wire r2_decide = r2_valid_q && !r2_error_q && r2_bucket_q && r2_insert;
   wire r2_none = r2_valid_q && !r2_error_q && !r2_found && !r2_decide && !r2_more;
-  wire r2_claim = (r2_decide || (r2_none && r2_bucket_q && r2_auto)) && |candidates;
+  // A claim that finds no free write-buffer entry or claim reads the bucket again instead of
+  // holding the return pipeline, because both free up only as reads return
+  wire claim_room = wb_free != {(WB_INDEX_W + 1) {1'b0}} && claims_free != 5'd0;
+  wire r2_want_claim = (r2_decide || (r2_none && r2_bucket_q && r2_auto)) && |candidates;
+  wire r2_claim = r2_want_claim && claim_room;
+  wire r2_retry = r2_valid_q && !r2_error_q && r2_want_claim && !claim_room;
   wire r2_full = (r2_decide || (r2_none && r2_bucket_q && r2_auto)) && !(|candidates);
-  wire r2_reread = r2_none && !r2_bucket_q && r2_auto;
+  assign r2_reread = r2_none && !r2_bucket_q && r2_auto;
   wire [2:0] r2_read_slot = r2_next_slot_after;
 
   always @(*) begin
@@ -779,7 +785,7 @@ module kn_flk (
   wire r2_entry_read = r2_valid_q && !r2_error_q && !r2_found && !r2_decide && r2_more;
   assign entry_push = r2_entry_read;
   assign entry_push_data = {r2_ctx_q, r2_entry_base | {{(FS_ENTRY_W - 3) {1'b0}}, r2_read_slot}};
-  assign r2_bucket_push = r2_reread;
+  assign r2_bucket_push = r2_reread || r2_retry;
   assign bucket_push = r2_bucket_push || (intake_bucket_push && !r2_bucket_push);
   assign bucket_push_data = r2_bucket_push ? {r2_ctx_q, r2_bucket_index_q} :
       {ctx_write_index, intake_hash[BUCKET_W-1:0] & bucket_mask};
@@ -796,7 +802,7 @@ module kn_flk (
   wire [KN_LINE_W-1:0] found_line = r2_data_q;
 
   wire r2_lookup_end = r2_valid_q && !r2_insert &&
-      (r2_error_q || r2_found || (r2_none && !r2_reread));
+      (r2_error_q || r2_found || (r2_none && !r2_reread && !r2_retry));
   reg [KN_STATUS_W-1:0] fill_status;
   always @(*) begin
     if (r2_error_q) begin

@@ -204,7 +204,6 @@ module kn_fsc (
   wire                               d_from_ram = d_src_q != 2'd0;
   wire                               d_data_ue = d_valid_q && d_from_ram && |data_rd_ue;
   reg                                install_busy_q;
-  reg  [                KN_CTXS-1:0] insert_unlock_q;
   reg  [                KN_CTXS-1:0] age_ctx_q;
   reg  [                KN_CTXS-1:0] error_ctx_q;
 
@@ -304,7 +303,7 @@ module kn_fsc (
       .clk               (clk),
       .rst_n             (rst_n),
       .clear             (clear),
-      .push              (fill_take && fill_has_line),
+      .push              (fill_take && fill_has_line && !fq_full),
       .push_hash         (flk_fsc_fill_hash[KN_LOCK_HASH_W-1:0]),
       .push_entry        (flk_fsc_fill_entry),
       .push_line         (flk_fsc_fill_line),
@@ -620,7 +619,6 @@ module kn_fsc (
   reg answer_class_ram;
   reg count_hit;
   reg count_miss;
-  reg defer_insert;
 
   // Merge the hardware byte and stamp of a line
   function automatic [KN_LINE_W-1:0] merge_line;
@@ -684,7 +682,6 @@ module kn_fsc (
     answer_class_ram = 1'b0;
     count_hit = 1'b0;
     count_miss = 1'b0;
-    defer_insert = 1'b0;
     if (c_go) begin
       case (c_op_q)
         OP_LOOKUP, OP_AGE: begin
@@ -716,7 +713,7 @@ module kn_fsc (
           end
         end
         OP_RETIRE: begin
-          answer = !c_unlock_q;
+          answer = !c_unlock_q || disp_insert;
           answer_op = 2'd1;
           answer_line = c_line_q;
           answer_status = (on_chip && !disp_delete) ? KN_ST_HIT : KN_ST_NOT_FOUND;
@@ -751,8 +748,7 @@ module kn_fsc (
             if (disp_insert) begin
               wr_send = 1'b1;
               wr_kind = FS_WR_INSERT;
-              defer_insert = 1'b1;
-              answer = 1'b0;
+              answer  = 1'b0;
             end else if (entry_known && (disp_write || disp_keep)) begin
               // Write a discard through as well, so the flow keeps its new stamp
               wr_send = 1'b1;
@@ -909,11 +905,10 @@ module kn_fsc (
     end
   end
 
-  // Insert outcomes wait for the decision
+  // Per-context lookup flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      insert_unlock_q <= {KN_CTXS{1'b0}};
-      age_ctx_q <= {KN_CTXS{1'b0}};
+      age_ctx_q   <= {KN_CTXS{1'b0}};
       error_ctx_q <= {KN_CTXS{1'b0}};
     end else begin
       if (c_go && (is_lookup || is_retire)) begin
@@ -921,9 +916,6 @@ module kn_fsc (
       end
       if (fill_take) begin
         error_ctx_q[flk_fsc_fill_ctx] <= flk_fsc_fill_status == KN_ST_LOOKUP_ERROR;
-      end
-      if (defer_insert) begin
-        insert_unlock_q[c_ctx_q] <= c_unlock_q;
       end
       if (miss_send) begin
         age_ctx_q[c_ctx_q] <= is_age;
@@ -1093,11 +1085,14 @@ module kn_fsc (
   // Answers, fills and insert decisions share the output
   assign fill_has_line = flk_fsc_fill_status == KN_ST_HIT || flk_fsc_fill_status == KN_ST_NEW ||
       flk_fsc_fill_status == KN_ST_POISONED;
-  assign flk_fsc_fill_ready = active_q && !d_valid_q && !fq_full && !clear;
+  // A fill that finds the fetch queue full is answered and not installed, like one that finds
+  // its set pinned. Waiting for room would stall the read returns behind evictions that wait for
+  // those same reads.
+  assign flk_fsc_fill_ready = active_q && !d_valid_q && !clear;
   assign fill_take = flk_fsc_fill_valid && flk_fsc_fill_ready;
   assign flk_fsc_ins_ready = active_q && !d_valid_q && !flk_fsc_fill_valid;
   wire ins_take = flk_fsc_ins_valid && flk_fsc_ins_ready;
-  wire ins_answer = ins_take && !insert_unlock_q[flk_fsc_ins_ctx];
+  wire ins_answer = ins_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

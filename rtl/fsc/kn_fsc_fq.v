@@ -152,7 +152,7 @@ module kn_fsc_fq #(
       if (push) begin
         live_q[tail_q]   <= 1'b1;
         pin_q[tail_q]    <= push_pin;
-        dirty_q[tail_q]  <= 1'b1;
+        dirty_q[tail_q]  <= 1'b0;
         poison_q[tail_q] <= push_poison;
       end
     end

@@ -1,0 +1,613 @@
+// Flow-state testbench
+#include "kn_fs_bench.h"
+
+#include <cstdio>
+#include <cstring>
+
+#include "Vkn_fs_tb.h"
+#include "verilated.h"
+
+namespace kn {
+namespace fs {
+
+namespace {
+
+// Descriptor fields
+constexpr unsigned kDescHead = 0;
+constexpr unsigned kDescLen = 11;
+constexpr unsigned kDescPort = 25;
+constexpr unsigned kDescTs = 29;
+constexpr unsigned kDescSeq = 77;
+constexpr unsigned kDescWords = 4;
+
+constexpr unsigned kDispatchEntryW = 13;
+
+template <typename Wide>
+void put_bits(Wide &wide, unsigned lsb, unsigned width, uint64_t value) {
+  for (unsigned i = 0; i < width; i++) {
+    const unsigned bit = lsb + i;
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) {
+      wide[bit / 32] |= mask;
+    } else {
+      wide[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename Wide>
+uint64_t get_bits(const Wide &wide, unsigned lsb, unsigned width) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width; i++) {
+    const unsigned bit = lsb + i;
+    value |= uint64_t((wide[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+std::string hex32(uint32_t value) {
+  char text[12];
+  std::snprintf(text, sizeof text, "%08x", value);
+  return text;
+}
+
+}  // namespace
+
+FsBench::FsBench(VerilatedContext *context, Vkn_fs_tb *top) : context_(context), top_(top) {}
+
+void FsBench::expect(bool condition, const std::string &what) {
+  checks_++;
+  if (!condition) fail(what);
+}
+
+void FsBench::fail(const std::string &what) {
+  errors_++;
+  if (++printed_ <= 25) std::printf("    ERROR cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+}
+
+void FsBench::clear_inputs() {
+  top_->dsp_fex_ctx_ready = 0;
+  top_->dsp_fex_rei_ready = 1;
+  top_->fex_dsp_valid = 0;
+  top_->fex_dsp_reissue = 0;
+  top_->cl_dsp_valid = 0;
+  top_->cl_dsp_idle = 0;
+  top_->cl_dsp_failed = 0;
+  top_->cfg_table_init_start = 0;
+}
+
+void FsBench::start(const BenchConfig &config) {
+  config_ = config;
+  config_.dram.entry_base = config.table.entry_base;
+  config_.dram.entry_bytes = 64ull * 8 << config.table.bucket_log2;
+  ref_.reset(new FsRef(config.table));
+  dram_.reset(new sys::DramModel(config_.dram));
+  random_.seed(config.seed);
+  timestamp_ = 1ull << 24;
+  next_seq_ = 0;
+  printed_ = 0;
+  packets_.clear();
+  by_timestamp_.clear();
+  by_seq_.clear();
+  queue_.clear();
+  contexts_.clear();
+  contexts_seen_.clear();
+  contexts_out_.clear();
+  presenting_ = false;
+  threads_ = {};
+  retire_queue_.clear();
+  retiring_ = -1;
+  loading_ = -1;
+  dispatched_ = 0;
+  dispatch_log_.clear();
+  writes_open_ = peak_reads_ = peak_writes_ = 0;
+  policy_ = [](const BenchPacket &, std::mt19937_64 &) { return Plan(); };
+
+  // Configuration as kn_csr drives it
+  top_->cfg_bucket_base = config.table.bucket_base;
+  top_->cfg_entry_base = config.table.entry_base;
+  top_->cfg_bucket_log2 = config.table.bucket_log2;
+  top_->cfg_auto_insert = config.table.auto_insert;
+  top_->cfg_mal_action = config.malformed_actions;
+  top_->cfg_quarantine = 0;
+  for (unsigned k = 0; k < 16; k++) put_bits(top_->cfg_dispatch, k * kDispatchEntryW, kDispatchEntryW, 0x100 + 4 * k);
+
+  // Drive rst_n high first so that Verilator sees its fall
+  clear_inputs();
+  top_->rst_n = 1;
+  top_->clk = 0;
+  top_->eval();
+  top_->rst_n = 0;
+  for (unsigned i = 0; i < 8; i++) {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+  }
+  top_->rst_n = 1;
+  cycle_ = 0;
+  last_progress_ = 0;
+}
+
+void FsBench::reset_in_traffic(unsigned cycles) {
+  std::printf("    reset for %u cycles with %u packets in flight\n", cycles, ref_->pending());
+  top_->rst_n = 0;
+  clear_inputs();
+  for (unsigned i = 0; i < cycles; i++) {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+  }
+  dram_->reset();
+
+  // Packets in flight are lost with the reset; packets still queued are sent again
+  std::vector<uint64_t> requeue;
+  for (auto &item : packets_) {
+    BenchPacket &packet = item.second;
+    if (packet.recorded) continue;
+    packet.recorded = true;
+    packet.retired = true;
+  }
+  for (uint64_t id : queue_) requeue.push_back(id);
+  queue_.clear();
+  by_seq_.clear();
+  contexts_.clear();
+  contexts_out_.clear();
+  contexts_seen_.clear();
+  presenting_ = false;
+  threads_ = {};
+  retire_queue_.clear();
+  retiring_ = -1;
+  loading_ = -1;
+  writes_open_ = 0;
+
+  // The on-chip state is gone, so the table restarts from what reached DRAM
+  std::unique_ptr<FsRef> fresh(new FsRef(config_.table));
+  for (uint32_t bucket = 0; bucket < (1u << config_.table.bucket_log2); bucket++) {
+    const Line row = dram_->read_line(fresh->bucket_address(bucket));
+    for (unsigned way = 0; way < 8; way++) {
+      const uint64_t slot = get64(row.data() + 8 * way);
+      if (!(slot & kSlotValid)) continue;
+      const Line entry = dram_->read_line(fresh->entry_address(bucket * 8 + way));
+      Key key;
+      std::memcpy(key.data(), entry.data(), 40);
+      const uint64_t hash = flow_hash(key.data(), 40, config_.table.seed);
+      if (uint32_t(hash >> 32) != uint32_t(slot) || fresh->bucket_of(hash) != bucket) {
+        fail("after reset, bucket " + std::to_string(bucket) + " slot " + std::to_string(way) +
+             " names an entry whose key does not hash to it");
+        continue;
+      }
+      fresh->adopt(key, hash, bucket * 8 + way, entry);
+    }
+  }
+  ref_.swap(fresh);
+  for (uint64_t id : requeue) {
+    BenchPacket &packet = packets_[id];
+    packet.recorded = false;
+    packet.retired = false;
+    queue_.push_back(id);
+  }
+  top_->rst_n = 1;
+  last_progress_ = cycle_;
+}
+
+void FsBench::preload(const FlowSpec &flow, const uint32_t state[4], unsigned age_class, bool poison) {
+  const Key key = key_of(flow);
+  const uint64_t hash = flow_hash(key.data(), 40, config_.table.seed);
+  Line line;
+  const int entry = ref_->preload(key, hash, state, age_class, stamp_of(timestamp_), poison, &line);
+  if (entry < 0) {
+    fail("preload into a full bucket");
+    return;
+  }
+  const uint32_t bucket = unsigned(entry) / 8;
+  Line row = dram_->read_line(ref_->bucket_address(bucket));
+  put64(row.data() + 8 * (entry % 8), kSlotValid | (hash >> 32));
+  dram_->write_line(ref_->bucket_address(bucket), row);
+  dram_->write_line(ref_->entry_address(unsigned(entry)), line);
+}
+
+void FsBench::set_read_error(uint64_t address, bool on) {
+  ref_->set_read_error(address, on);
+  if (on) {
+    dram_->config().read_errors[address & ~63ull] = sys::kRespSlverr;
+  } else {
+    dram_->config().read_errors.erase(address & ~63ull);
+  }
+}
+
+uint64_t FsBench::send(const FlowSpec &flow, unsigned tcp_flags, uint64_t not_before) {
+  ParseConfig parse;
+  parse.seed = config_.table.seed;
+  parse.malformed_actions = config_.malformed_actions;
+  const std::vector<uint8_t> bytes = build_frame(flow, tcp_flags, 64);
+  const bool syn = flow.protocol == 6 && (tcp_flags & (kTcpSyn | kTcpAck)) == kTcpSyn;
+  return send_frame(bytes, syn, not_before);
+}
+
+uint64_t FsBench::send_frame(const std::vector<uint8_t> &bytes, bool syn, uint64_t not_before) {
+  ParseConfig parse;
+  parse.seed = config_.table.seed;
+  parse.malformed_actions = config_.malformed_actions;
+  BenchPacket packet;
+  packet.id = next_id_++;
+  timestamp_ += (1ull << 20) + (random_() & 0xfff);
+  FrameInfo info;
+  info.timestamp = timestamp_;
+  packet.frame.bytes = bytes;
+  packet.frame.parse = parse_frame(bytes, info, parse);
+  packet.frame.packet.id = packet.id;
+  packet.frame.packet.key = packet.frame.parse.key;
+  packet.frame.packet.hash = packet.frame.parse.hash;
+  packet.frame.packet.flow_key = packet.frame.parse.flow_key;
+  packet.frame.packet.syn = syn && packet.frame.parse.flow_key;
+  packet.frame.packet.timestamp = timestamp_;
+  auto &words = packet.frame.parse.words;
+  words[0] &= ~0xFu;
+  words[2] = uint32_t(timestamp_);
+  words[3] = (words[3] & 0xFFFF0000u) | uint32_t(timestamp_ >> 32 & 0xFFFF);
+  const unsigned code = packet.frame.parse.code;
+  const unsigned action = code ? unsigned(config_.malformed_actions >> (2 * code)) & 3 : 0;
+  if (action >= 2) packet.malformed_action = action;
+  packet.sent_cycle = not_before;
+  by_timestamp_[timestamp_] = packet.id;
+  packets_[packet.id] = packet;
+  queue_.push_back(packet.id);
+  return packet.id;
+}
+
+void FsBench::retire_now(uint64_t id) {
+  for (Thread &thread : threads_) {
+    if (thread.id == id && thread.state == Thread::kRunning) {
+      thread.held = false;
+      thread.done_at = cycle_;
+    }
+  }
+}
+
+void FsBench::drive() {
+  // Parser side: take every free context, present the oldest queued packet
+  top_->dsp_fex_ctx_ready = 1;
+  if (!presenting_ && !queue_.empty() && !contexts_.empty()) {
+    BenchPacket &packet = packets_[queue_.front()];
+    if (packet.sent_cycle <= cycle_) {
+      packet.context = contexts_.front();
+      packet.seq = next_seq_;
+      contexts_.pop_front();
+      queue_.pop_front();
+      presented_ = packet.id;
+      presenting_ = true;
+      const auto &parse = packet.frame.parse;
+      for (unsigned i = 0; i < kDescWords; i++) top_->fex_dsp_desc[i] = 0;
+      put_bits(top_->fex_dsp_desc, kDescHead, 11, packet.id & 0x7ff);
+      put_bits(top_->fex_dsp_desc, kDescLen, 14, packet.frame.bytes.size());
+      put_bits(top_->fex_dsp_desc, kDescPort, 4, 0);
+      put_bits(top_->fex_dsp_desc, kDescTs, 48, packet.frame.packet.timestamp);
+      put_bits(top_->fex_dsp_desc, kDescSeq, 9, packet.seq);
+      for (unsigned i = 0; i < 16; i++) top_->fex_dsp_fields[i] = parse.words[i];
+      for (unsigned i = 0; i < 10; i++) top_->fex_dsp_key[i] = get32(packet.frame.packet.key.data() + 4 * i);
+      top_->fex_dsp_hash = packet.frame.packet.hash;
+      top_->fex_dsp_ctx = packet.context;
+    }
+  }
+  top_->fex_dsp_valid = presenting_;
+
+  // Cluster: idle bits, then the retire bus
+  uint64_t idle = 0;
+  for (unsigned t = 0; t < 64; t++) {
+    if (t < config_.threads && threads_[t].state == Thread::kFree) idle |= 1ull << t;
+    Thread &thread = threads_[t];
+    if (thread.state == Thread::kRunning && !thread.held && thread.done_at <= cycle_) {
+      thread.state = Thread::kDone;
+      retire_queue_.push_back(t);
+    }
+  }
+  top_->cl_dsp_idle = idle;
+  top_->cl_dsp_valid = 0;
+  if (retiring_ < 0 && !retire_queue_.empty()) {
+    retiring_ = int(retire_queue_.front());
+    retire_queue_.pop_front();
+    retire_beat_ = 0;
+  }
+  if (retiring_ >= 0) {
+    Thread &thread = threads_[unsigned(retiring_)];
+    const BenchPacket &packet = packets_[thread.id];
+    top_->cl_dsp_valid = 1;
+    top_->cl_dsp_thread = unsigned(retiring_);
+    top_->cl_dsp_beat = retire_beat_;
+    for (unsigned i = 0; i < 16; i++) top_->cl_dsp_data[i] = packet.retire_bank[16 * retire_beat_ + i];
+    const Plan &plan = packet.plan;
+    const bool done = retire_beat_ == 0 && !plan.fault;
+    top_->cl_dsp_done = done ? (plan.disposition & 7) | (plan.age_class & 7) << 4 : 0;
+    top_->cl_dsp_result0 = plan.result[0];
+    top_->cl_dsp_result1 = plan.result[1];
+    top_->cl_dsp_results = plan.results;
+    top_->cl_dsp_fault = plan.fault;
+  }
+}
+
+void FsBench::on_dispatch_beat() {
+  const unsigned t = top_->dsp_cl_thread;
+  const unsigned beat = top_->dsp_cl_beat;
+  Thread &thread = threads_[t];
+  if (beat == 0) {
+    if (loading_ >= 0) fail("dispatch beat 0 while thread " + std::to_string(loading_) + " waits for beat 1");
+    if (t >= config_.threads || thread.state != Thread::kFree) {
+      fail("dispatch to thread " + std::to_string(t) + " that is not free");
+    }
+    for (unsigned i = 0; i < 16; i++) thread.bank[i] = top_->dsp_cl_data[i];
+    thread.state = Thread::kLoading;
+    loading_ = int(t);
+    return;
+  }
+  if (loading_ != int(t)) {
+    fail("dispatch beat 1 to thread " + std::to_string(t) + " without its beat 0 in the cycle before");
+    return;
+  }
+  loading_ = -1;
+  for (unsigned i = 0; i < 16; i++) thread.bank[16 + i] = top_->dsp_cl_data[i];
+
+  // Find the packet by its timestamp
+  const uint64_t timestamp = thread.bank[2] | uint64_t(thread.bank[3] & 0xFFFF) << 32;
+  auto found = by_timestamp_.find(timestamp);
+  if (found == by_timestamp_.end()) {
+    fail("dispatch of an unknown packet (timestamp " + std::to_string(timestamp) + ")");
+    thread.state = Thread::kFree;
+    return;
+  }
+  BenchPacket &packet = packets_[found->second];
+  last_progress_ = cycle_;
+  if (packet.dispatched) fail("packet " + std::to_string(packet.id) + " dispatched twice");
+  if (packet.malformed_action) fail("packet " + std::to_string(packet.id) + " with a drop or punt action was dispatched");
+  packet.dispatched = true;
+  packet.dispatch_cycle = cycle_;
+  packet.thread = t;
+  std::memcpy(packet.bank, thread.bank, sizeof packet.bank);
+  dispatched_++;
+  dispatch_log_.push_back(cycle_);
+
+  // Words 0 to 15 as the parser gave them, with the status filled in
+  const unsigned status = thread.bank[0] & 0xF;
+  packet.status = status;
+  for (unsigned i = 0; i < 16; i++) {
+    const uint32_t want = packet.frame.parse.words[i];
+    const uint32_t seen = i == 0 ? thread.bank[0] & ~0xFu : thread.bank[i];
+    expect(seen == want, "packet " + std::to_string(packet.id) + " bank word " + std::to_string(i) +
+                             " expected " + hex32(want) + " seen " + hex32(seen));
+  }
+  const unsigned packet_class = (thread.bank[0] >> 4) & 0xF;
+  expect(top_->dsp_cl_entry == 0x100 + 4 * packet_class,
+         "packet " + std::to_string(packet.id) + " entry address from the wrong dispatch table row");
+
+  // Status and line against the reference
+  const std::string mismatch = ref_->dispatch(packet.id, status, thread.bank + 16);
+  expect(mismatch.empty(), mismatch);
+
+  // The cluster's plan for this packet
+  packet.plan = policy_(packet, random_);
+  std::memcpy(packet.retire_bank, thread.bank, sizeof packet.retire_bank);
+  for (unsigned i = 8; i < 28; i++) packet.retire_bank[i] = uint32_t(random_());
+  for (unsigned i = 0; i < 4; i++) packet.retire_bank[28 + i] = packet.plan.state[i];
+  thread.id = packet.id;
+  thread.state = Thread::kRunning;
+  thread.held = packet.plan.delay >= 1000000000u;
+  thread.done_at = cycle_ + packet.plan.delay;
+}
+
+void FsBench::on_ord_record() {
+  const unsigned seq = top_->dsp_ord_seq;
+  auto found = by_seq_.find(seq);
+  if (found == by_seq_.end()) {
+    fail("reorder record for sequence number " + std::to_string(seq) + " with no packet in flight");
+    return;
+  }
+  BenchPacket &packet = packets_[found->second];
+  by_seq_.erase(found);
+  last_progress_ = cycle_;
+  const std::string name = "packet " + std::to_string(packet.id) + " record: ";
+  packet.recorded = true;
+  contexts_out_.erase(packet.context);
+
+  uint32_t desc[kDescWords] = {};
+  for (unsigned i = 0; i < kDescWords; i++) desc[i] = top_->dsp_ord_desc[i];
+  expect(get_bits(desc, kDescTs, 48) == packet.frame.packet.timestamp && get_bits(desc, kDescSeq, 9) == seq &&
+             get_bits(desc, kDescLen, 14) == packet.frame.bytes.size(),
+         name + "descriptor differs from the one sent");
+
+  const auto &words = packet.frame.parse.words;
+  const uint32_t info = top_->dsp_ord_hdr_info;
+  expect((info & 0xFF) == (words[5] & 0xFF) && ((info >> 8) & 0xFF) == ((words[5] >> 16) & 0xFF) &&
+             ((info >> 16) & 0xFF) == ((words[5] >> 24) & 0xFF) && (info >> 25) == ((words[0] >> 21) & 0x7F),
+         name + "header info " + hex32(info));
+
+  const unsigned reason = top_->dsp_ord_punt_reason;
+  if (packet.malformed_action == 2) {
+    expect(top_->dsp_ord_results == 0 && reason == 0, name + "malformed drop must leave no output");
+    return;
+  }
+  if (packet.malformed_action == 3) {
+    expect(reason == 0xC0 + packet.frame.parse.code, name + "malformed punt reason " + std::to_string(reason));
+    return;
+  }
+  if (!packet.retired) {
+    fail(name + "written before the packet retired");
+    return;
+  }
+  const Plan &plan = packet.plan;
+  if (plan.fault) {
+    expect(reason == 0x80 + plan.fault, name + "fault punt reason " + std::to_string(reason));
+    return;
+  }
+  expect(reason == 0, name + "punt reason set after a normal done");
+  expect(top_->dsp_ord_results == plan.results, name + "result count");
+  if (plan.results >= 1) expect(top_->dsp_ord_result0 == plan.result[0], name + "result word 0");
+  if (plan.results >= 2) expect(top_->dsp_ord_result1 == plan.result[1], name + "result word 1");
+  bool edits = true;
+  for (unsigned i = 0; i < 16; i++) edits = edits && top_->dsp_ord_edit[i] == packet.retire_bank[8 + i];
+  expect(edits, name + "edit words differ from bank words 8 to 23 at retire");
+}
+
+void FsBench::sample() {
+  // Reorder buffer first, because a context may come back in the cycle of its record
+  if (top_->dsp_ord_valid) on_ord_record();
+
+  // Parser side
+  if (top_->dsp_fex_ctx_valid) {
+    const unsigned context = top_->dsp_fex_ctx;
+    if (contexts_out_.count(context)) fail("context " + std::to_string(context) + " offered while its packet is in flight");
+    for (unsigned held : contexts_) {
+      if (held == context) fail("context " + std::to_string(context) + " offered twice");
+    }
+    contexts_.push_back(context);
+    contexts_seen_.insert(context);
+  }
+  if (presenting_ && top_->fex_dsp_ready) {
+    BenchPacket &packet = packets_[presented_];
+    presenting_ = false;
+    contexts_out_.insert(packet.context);
+    if (by_seq_.count(packet.seq)) fail("sequence number reused while in flight");
+    by_seq_[packet.seq] = packet.id;
+    next_seq_ = (next_seq_ + 1) % 512;
+    ref_->arrive(packet.frame.packet);
+    last_progress_ = cycle_;
+  }
+  if (top_->dsp_fex_rei_valid) fail("reissue offered although no engine failed");
+
+  // Cluster
+  if (top_->dsp_cl_valid) on_dispatch_beat();
+  if (retiring_ >= 0) {
+    Thread &thread = threads_[unsigned(retiring_)];
+    BenchPacket &packet = packets_[thread.id];
+    if (retire_beat_ == 0) {
+      const Plan &plan = packet.plan;
+      ref_->retire(packet.id, plan.disposition, plan.age_class, plan.state, plan.fault != 0);
+      packet.retired = true;
+      last_progress_ = cycle_;
+      retire_beat_ = 1;
+    } else {
+      thread.state = Thread::kFree;
+      thread.id = 0;
+      retiring_ = -1;
+    }
+  }
+}
+
+void FsBench::step() {
+  dram_->prepare(cycle_);
+  const sys::AxiResponse &response = dram_->response();
+  top_->m_axi_awready = response.aw_ready;
+  top_->m_axi_wready = response.w_ready;
+  top_->m_axi_bvalid = response.b_valid;
+  top_->m_axi_bid = response.b_id;
+  top_->m_axi_bresp = response.b_resp;
+  top_->m_axi_arready = response.ar_ready;
+  top_->m_axi_rvalid = response.r_valid;
+  top_->m_axi_rid = response.r_id;
+  for (unsigned i = 0; i < 16; i++) top_->m_axi_rdata[i] = get32(response.r_data.data() + 4 * i);
+  top_->m_axi_rresp = response.r_resp;
+  top_->m_axi_rlast = response.r_last;
+  drive();
+
+  top_->clk = 0;
+  top_->eval();
+
+  sys::AxiRequest request;
+  request.aw_valid = top_->m_axi_awvalid;
+  request.aw_id = top_->m_axi_awid;
+  request.aw_addr = top_->m_axi_awaddr;
+  request.aw_len = top_->m_axi_awlen;
+  request.aw_size = top_->m_axi_awsize;
+  request.aw_burst = top_->m_axi_awburst;
+  request.w_valid = top_->m_axi_wvalid;
+  for (unsigned i = 0; i < 16; i++) put32(request.w_data.data() + 4 * i, top_->m_axi_wdata[i]);
+  request.w_strb = top_->m_axi_wstrb;
+  request.w_last = top_->m_axi_wlast;
+  request.b_ready = top_->m_axi_bready;
+  request.ar_valid = top_->m_axi_arvalid;
+  request.ar_id = top_->m_axi_arid;
+  request.ar_addr = top_->m_axi_araddr;
+  request.ar_len = top_->m_axi_arlen;
+  request.ar_size = top_->m_axi_arsize;
+  request.ar_burst = top_->m_axi_arburst;
+  request.r_ready = top_->m_axi_rready;
+  if (request.aw_valid && response.aw_ready) writes_open_++;
+  if (response.b_valid && request.b_ready && writes_open_) writes_open_--;
+  sample();
+
+  top_->clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  const size_t errors_before = dram_->errors().size();
+  dram_->clock(request, cycle_);
+  for (size_t i = errors_before; i < dram_->errors().size(); i++) fail(dram_->errors()[i]);
+  peak_reads_ = std::max<uint64_t>(peak_reads_, dram_->outstanding_reads());
+  peak_writes_ = std::max(peak_writes_, writes_open_);
+  cycle_++;
+}
+
+bool FsBench::quiet() const {
+  if (!queue_.empty() || presenting_ || retiring_ >= 0 || !retire_queue_.empty()) return false;
+  for (const Thread &thread : threads_) {
+    if (thread.state != Thread::kFree) return false;
+  }
+  for (const auto &item : packets_) {
+    if (!item.second.recorded) return false;
+  }
+  return true;
+}
+
+bool FsBench::run_until(const std::function<bool()> &done, uint64_t limit) {
+  const uint64_t end = cycle_ + limit;
+  while (!done()) {
+    if (cycle_ >= end || cycle_ >= config_.cycle_limit) {
+      fail("watchdog: condition not reached by cycle " + std::to_string(cycle_));
+      return false;
+    }
+    if (cycle_ - last_progress_ > config_.stall_limit) {
+      std::string stuck;
+      unsigned listed = 0;
+      for (const auto &item : packets_) {
+        const BenchPacket &packet = item.second;
+        if (packet.recorded || listed >= 6) continue;
+        listed++;
+        stuck += " " + std::to_string(packet.id) + (packet.dispatched ? (packet.retired ? "(retired)" : "(running)") : "(waiting)");
+      }
+      fail("no progress for " + std::to_string(config_.stall_limit) + " cycles; stuck packets:" + stuck);
+      return false;
+    }
+    step();
+  }
+  return true;
+}
+
+bool FsBench::drain(uint64_t limit) {
+  if (!run_until([this] { return quiet(); }, limit)) return false;
+
+  // Let the write buffer empty and the contexts come back
+  uint64_t still = 0;
+  return run_until(
+      [&] {
+        still = (dram_->idle() && writes_open_ == 0) ? still + 1 : 0;
+        return still > 300;
+      },
+      limit);
+}
+
+void FsBench::finish_checks(bool check_table) {
+  for (const auto &item : packets_) {
+    const BenchPacket &packet = item.second;
+    expect(packet.recorded, "packet " + std::to_string(packet.id) + " never reached the reorder buffer");
+  }
+  expect(contexts_.size() == 256 && contexts_out_.empty(),
+         "contexts back in the pool: " + std::to_string(contexts_.size()) + " of 256");
+  for (unsigned t = 0; t < 64; t++) expect(threads_[t].state == Thread::kFree, "thread " + std::to_string(t) + " not free");
+  if (check_table) {
+    auto problems = ref_->check_dram([this](uint64_t address) { return dram_->read_line(address); });
+    for (const auto &problem : problems) fail("DRAM: " + problem);
+    expect(problems.empty(), "DRAM table matches the reference");
+  }
+}
+
+}  // namespace fs
+}  // namespace kn

@@ -1,0 +1,177 @@
+// Flow-state testbench
+#ifndef KN_FS_BENCH_H
+#define KN_FS_BENCH_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "kn_fs_ref.h"
+#include "kn_fs_traffic.h"
+#include "kn_sys_models.h"
+
+class Vkn_fs_tb;
+class VerilatedContext;
+
+namespace kn {
+namespace fs {
+
+// What the cluster does with a dispatched packet
+struct Plan {
+  unsigned delay = 40;
+  unsigned disposition = kDiscard;
+  unsigned age_class = 0;
+  uint32_t state[4] = {};
+  unsigned fault = 0;
+  unsigned results = 1;
+  uint32_t result[2] = {1, 0};
+  uint32_t scribble = 0;
+};
+
+struct BenchPacket {
+  uint64_t id = 0;
+  Frame frame;
+  unsigned seq = 0;
+  unsigned context = 0;
+  uint64_t sent_cycle = 0;
+  uint64_t dispatch_cycle = 0;
+  bool dispatched = false;
+  bool retired = false;
+  bool recorded = false;
+  unsigned status = 0;
+  unsigned thread = 0;
+  uint32_t bank[32] = {};
+  uint32_t retire_bank[32] = {};
+  Plan plan;
+
+  // Outcome without dispatch: 2 drop, 3 punt
+  unsigned malformed_action = 0;
+};
+
+struct BenchConfig {
+  FsConfig table;
+  uint64_t malformed_actions = 0;
+  sys::DramConfig dram;
+  unsigned threads = 64;
+  uint64_t cycle_limit = 400000;
+  uint64_t stall_limit = 20000;
+  uint64_t seed = 1;
+};
+
+using Policy = std::function<Plan(const BenchPacket &packet, std::mt19937_64 &random)>;
+
+class FsBench {
+ public:
+  FsBench(VerilatedContext *context, Vkn_fs_tb *top);
+
+  // Reset the design and the models and apply the configuration
+  void start(const BenchConfig &config);
+
+  // Assert rst_n in mid-traffic, then rebuild the reference from DRAM
+  void reset_in_traffic(unsigned cycles);
+
+  void set_policy(const Policy &policy) { policy_ = policy; }
+  FsRef &ref() { return *ref_; }
+  sys::DramModel &dram() { return *dram_; }
+  std::mt19937_64 &random() { return random_; }
+  uint64_t cycle() const { return cycle_; }
+
+  // Put a flow into the DRAM table as software would
+  void preload(const FlowSpec &flow, const uint32_t state[4], unsigned age_class, bool poison);
+  void set_read_error(uint64_t address, bool on);
+
+  // Queue a packet for the parser side; not_before holds it back until that cycle
+  uint64_t send(const FlowSpec &flow, unsigned tcp_flags, uint64_t not_before = 0);
+  uint64_t send_frame(const std::vector<uint8_t> &bytes, bool syn, uint64_t not_before = 0);
+
+  // Step the clock; run until a condition or the limits; drain until nothing is in flight
+  void step();
+  bool run_until(const std::function<bool()> &done, uint64_t limit);
+  bool drain(uint64_t limit = 200000);
+
+  // Check that every context came back and the DRAM table matches the reference
+  void finish_checks(bool check_table);
+
+  const BenchPacket &packet(uint64_t id) const { return packets_.at(id); }
+  unsigned dispatched_count() const { return dispatched_; }
+  bool dispatched(uint64_t id) const { return packets_.at(id).dispatched; }
+  bool retired(uint64_t id) const { return packets_.at(id).retired; }
+  void retire_now(uint64_t id);
+
+  // Performance figures seen on the ports
+  uint64_t peak_reads() const { return peak_reads_; }
+  uint64_t peak_writes() const { return peak_writes_; }
+  const std::vector<uint64_t> &dispatch_cycles() const { return dispatch_log_; }
+
+  unsigned errors() const { return errors_; }
+  unsigned checks() const { return checks_; }
+  void expect(bool condition, const std::string &what);
+  void fail(const std::string &what);
+
+ private:
+  struct Thread {
+    enum { kFree, kLoading, kRunning, kDone } state = kFree;
+    uint64_t id = 0;
+    uint64_t done_at = 0;
+    bool held = false;
+    uint32_t bank[32] = {};
+  };
+
+  void drive();
+  void sample();
+  void on_dispatch_beat();
+  void on_ord_record();
+  void start_retire();
+  void clear_inputs();
+  bool quiet() const;
+
+  VerilatedContext *context_;
+  Vkn_fs_tb *top_;
+  BenchConfig config_;
+  std::unique_ptr<FsRef> ref_;
+  std::unique_ptr<sys::DramModel> dram_;
+  std::mt19937_64 random_{1};
+  Policy policy_;
+  uint64_t cycle_ = 0;
+  uint64_t last_progress_ = 0;
+
+  std::map<uint64_t, BenchPacket> packets_;
+  std::map<uint64_t, uint64_t> by_timestamp_;
+  std::map<unsigned, uint64_t> by_seq_;
+  std::deque<uint64_t> queue_;
+  std::deque<unsigned> contexts_;
+  std::set<unsigned> contexts_seen_;
+  std::set<unsigned> contexts_out_;
+  bool presenting_ = false;
+  uint64_t presented_ = 0;
+  uint64_t next_id_ = 1;
+  unsigned next_seq_ = 0;
+  uint64_t timestamp_ = 1ull << 24;
+
+  std::array<Thread, 64> threads_;
+  std::deque<unsigned> retire_queue_;
+  int retiring_ = -1;
+  unsigned retire_beat_ = 0;
+  int loading_ = -1;
+
+  unsigned dispatched_ = 0;
+  std::vector<uint64_t> dispatch_log_;
+  uint64_t writes_open_ = 0;
+  uint64_t peak_reads_ = 0;
+  uint64_t peak_writes_ = 0;
+  unsigned errors_ = 0;
+  unsigned printed_ = 0;
+  unsigned checks_ = 0;
+};
+
+}  // namespace fs
+}  // namespace kn
+
+#endif

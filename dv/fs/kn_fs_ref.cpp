@@ -1,0 +1,423 @@
+// Flow-state reference
+#include "kn_fs_ref.h"
+
+#include <cstdio>
+#include <cstring>
+
+namespace kn {
+namespace fs {
+
+namespace {
+
+const char *const kStatusNames[8] = {"HIT",          "NEW",      "NOT_FOUND", "TABLE_FULL",
+                                     "LOOKUP_ERROR", "POISONED", "ALIAS",     "NO_FLOW"};
+
+struct Choice {
+  unsigned status = 0;
+  Line line{};
+  bool any_stamp = false;
+  bool zero_stamp_too = false;
+  const char *why = "";
+};
+
+bool same_line(const Choice &choice, const Line &seen) {
+  for (unsigned i = 0; i < 64; i++) {
+    const bool stamp = i >= kLineStamp && i < kLineStamp + 4;
+    if (stamp && choice.any_stamp) continue;
+    if (choice.line[i] == seen[i]) continue;
+    if (stamp && choice.zero_stamp_too && get32(seen.data() + kLineStamp) == 0) continue;
+    return false;
+  }
+  return true;
+}
+
+Line own_key_line(const Key &key) {
+  Line line{};
+  std::memcpy(line.data(), key.data(), 40);
+  return line;
+}
+
+}  // namespace
+
+const char *status_name(unsigned status) { return status < 8 ? kStatusNames[status] : "?"; }
+
+uint32_t stamp_of(uint64_t timestamp) { return uint32_t(timestamp >> 20); }
+
+uint32_t get32(const uint8_t *bytes) {
+  return bytes[0] | bytes[1] << 8 | bytes[2] << 16 | uint32_t(bytes[3]) << 24;
+}
+
+void put32(uint8_t *bytes, uint32_t value) {
+  for (unsigned i = 0; i < 4; i++) bytes[i] = uint8_t(value >> (8 * i));
+}
+
+uint64_t get64(const uint8_t *bytes) { return get32(bytes) | uint64_t(get32(bytes + 4)) << 32; }
+
+void put64(uint8_t *bytes, uint64_t value) {
+  put32(bytes, uint32_t(value));
+  put32(bytes + 4, uint32_t(value >> 32));
+}
+
+std::string line_text(const Line &line) {
+  std::string text;
+  char word[12];
+  for (unsigned i = 0; i < 16; i++) {
+    std::snprintf(word, sizeof word, "%s%08x", i ? " " : "", get32(line.data() + 4 * i));
+    text += word;
+  }
+  return text;
+}
+
+FsRef::FsRef(const FsConfig &config) : config_(config) {}
+
+bool FsRef::exists(const Key &key) const {
+  auto found = flows_.find(key);
+  return found != flows_.end() && found->second.exists;
+}
+
+Line FsRef::newest(const Key &key) const {
+  auto found = flows_.find(key);
+  return found == flows_.end() ? Line{} : found->second.line;
+}
+
+unsigned FsRef::pending() const {
+  unsigned count = 0;
+  for (const auto &item : records_) count += item.second.retired ? 0 : 1;
+  return count;
+}
+
+int FsRef::preload(const Key &key, uint64_t hash, const uint32_t state[4], unsigned age_class,
+                   uint32_t stamp, bool poison, Line *line) {
+  const uint32_t bucket_index = bucket_of(hash);
+  Bucket &bucket = buckets_[bucket_index];
+  std::set<unsigned> used;
+  for (const Key &member : bucket.members) {
+    if (flows_[member].preload_entry >= 0) used.insert(unsigned(flows_[member].preload_entry & 7));
+  }
+  if (bucket.members.size() >= 8) return -1;
+  unsigned way = 0;
+  while (used.count(way)) way++;
+
+  Flow &flow = flows_[key];
+  flow = Flow();
+  flow.exists = true;
+  flow.hash = hash;
+  flow.preload_entry = int(bucket_index * 8 + way);
+  flow.line = own_key_line(key);
+  flow.line[kLineHw] = uint8_t(kHwValid | (poison ? kHwPoison : 0) | (age_class & 7) << 2);
+  put32(flow.line.data() + kLineStamp, stamp);
+  for (unsigned i = 0; i < 4; i++) put32(flow.line.data() + kLineState + 4 * i, state[i]);
+  flow.history.push_back(flow.line);
+  bucket.members.insert(key);
+  *line = flow.line;
+  return flow.preload_entry;
+}
+
+void FsRef::adopt(const Key &key, uint64_t hash, uint32_t entry, const Line &line) {
+  Flow &flow = flows_[key];
+  flow = Flow();
+  flow.exists = true;
+  flow.hash = hash;
+  flow.preload_entry = int(entry);
+  flow.line = line;
+  flow.history.push_back(line);
+  buckets_[bucket_of(hash)].members.insert(key);
+}
+
+void FsRef::set_read_error(uint64_t address, bool on) {
+  if (on) {
+    read_errors_.insert(address & ~63ull);
+  } else {
+    read_errors_.erase(address & ~63ull);
+  }
+}
+
+void FsRef::arrive(const FsPacket &packet) {
+  FsRecord &record = records_[packet.id];
+  record = FsRecord();
+  record.packet = packet;
+  if (packet.flow_key && packet.syn) waiting_syn_.insert(packet.id);
+}
+
+bool FsRef::may_error(const FsPacket &packet) const {
+  const uint32_t bucket = bucket_of(packet.hash);
+  if (read_errors_.count(bucket_address(bucket))) return true;
+  for (unsigned way = 0; way < 8; way++) {
+    if (read_errors_.count(entry_address(bucket * 8 + way))) return true;
+  }
+  return false;
+}
+
+void FsRef::create(const FsPacket &packet, const uint32_t state[4], unsigned age_class) {
+  Flow &flow = flows_[packet.key];
+  flow.exists = true;
+  flow.hash = packet.hash;
+  flow.stamp_open = false;
+  flow.preload_entry = -1;
+  flow.line = own_key_line(packet.key);
+  flow.line[kLineHw] = uint8_t(kHwValid | (age_class & 7) << 2);
+  put32(flow.line.data() + kLineStamp, stamp_of(packet.timestamp));
+  for (unsigned i = 0; i < 4; i++) put32(flow.line.data() + kLineState + 4 * i, state[i]);
+  flow.history.clear();
+  flow.history.push_back(flow.line);
+  Bucket &bucket = buckets_[bucket_of(packet.hash)];
+  bucket.members.insert(packet.key);
+  bucket.recent_inserts++;
+  inserts_++;
+}
+
+void FsRef::erase(const Key &key) {
+  Flow &flow = flows_[key];
+  flow.exists = false;
+  Bucket &bucket = buckets_[bucket_of(flow.hash)];
+  bucket.members.erase(key);
+  bucket.recent_deletes++;
+  deletes_++;
+}
+
+void FsRef::settle() {
+  for (auto &item : buckets_) {
+    item.second.recent_deletes = 0;
+    item.second.recent_inserts = 0;
+  }
+}
+
+std::string FsRef::expect_text(const FsRecord &record,
+                               const std::vector<std::pair<unsigned, Line>> &choices,
+                               unsigned status, const Line &seen) const {
+  char head[96];
+  std::snprintf(head, sizeof head, "packet %llu hash %016llx: seen %s",
+                (unsigned long long)record.packet.id, (unsigned long long)record.packet.hash,
+                status_name(status));
+  std::string text = head;
+  text += "\n    seen     " + line_text(seen);
+  for (const auto &choice : choices) {
+    text += "\n    allowed  " + line_text(choice.second) + " as " + status_name(choice.first);
+  }
+  return text;
+}
+
+std::string FsRef::dispatch(uint64_t id, unsigned status, const uint32_t words[16]) {
+  auto found = records_.find(id);
+  if (found == records_.end()) return "dispatch of a packet that never arrived";
+  FsRecord &record = found->second;
+  if (record.dispatched) return "second dispatch of one packet";
+  const FsPacket &packet = record.packet;
+  Line seen{};
+  for (unsigned i = 0; i < 16; i++) put32(seen.data() + 4 * i, words[i]);
+
+  // Gather every outcome the specification allows
+  std::vector<Choice> choices;
+  auto add = [&](unsigned choice_status, const Line &line, const char *why) {
+    Choice choice;
+    choice.status = choice_status;
+    choice.line = line;
+    choice.why = why;
+    choices.push_back(choice);
+    return &choices.back();
+  };
+  const uint32_t bucket_index = bucket_of(packet.hash);
+  Bucket &bucket = buckets_[bucket_index];
+  Flow *flow = nullptr;
+  if (!packet.flow_key) {
+    add(kNoFlow, own_key_line(packet.key), "no flow key");
+  } else {
+    flow = &flows_[packet.key];
+    flow->hash = packet.hash;
+    if (flow->exists) {
+      const bool poisoned = flow->line[kLineHw] & kHwPoison;
+      add(poisoned ? kPoisoned : kHit, flow->line, "found")->any_stamp = flow->stamp_open;
+    } else if (config_.auto_insert && packet.syn) {
+      unsigned others = 0;
+      for (uint64_t other_id : waiting_syn_) {
+        const FsPacket &other = records_.at(other_id).packet;
+        if (other.key == packet.key || bucket_of(other.hash) != bucket_index) continue;
+        if (!exists(other.key)) others++;
+      }
+      const unsigned count = unsigned(bucket.members.size());
+      const unsigned low = count > bucket.recent_inserts ? count - bucket.recent_inserts : 0;
+      const unsigned high = count + bucket.recent_deletes + others;
+      if (low < 8) {
+        Line line = own_key_line(packet.key);
+        line[kLineHw] = kHwValid;
+        put32(line.data() + kLineStamp, stamp_of(packet.timestamp));
+        add(kNew, line, "auto-insert")->zero_stamp_too = true;
+      }
+      if (high >= 8) add(kTableFull, own_key_line(packet.key), "bucket full");
+    } else {
+      add(kNotFound, own_key_line(packet.key), "not in the table");
+    }
+    if (may_error(packet)) add(kLookupError, own_key_line(packet.key), "read error");
+
+    // Another flow of the same lock identity may hold the cache line
+    for (auto &item : flows_) {
+      if (item.first == packet.key || !item.second.exists) continue;
+      if ((item.second.hash & kLockMask) != (packet.hash & kLockMask)) continue;
+      add(kAlias, item.second.line, "alias")->any_stamp = true;
+    }
+  }
+
+  const Choice *match = nullptr;
+  for (const Choice &choice : choices) {
+    if (choice.status == status && same_line(choice, seen)) {
+      match = &choice;
+      break;
+    }
+  }
+  // A choice that differs only in the stamp word is reported, and the run follows it
+  std::string stamp_error;
+  if (!match) {
+    for (const Choice &choice : choices) {
+      Choice loose = choice;
+      loose.any_stamp = true;
+      if (choice.status == status && same_line(loose, seen)) {
+        match = &choice;
+        char text[160];
+        std::snprintf(text, sizeof text,
+                      "packet %llu %s: bank word 27 (stamp before the lookup) expected %08x seen %08x",
+                      (unsigned long long)packet.id, status_name(status), get32(choice.line.data() + kLineStamp),
+                      get32(seen.data() + kLineStamp));
+        stamp_error = text;
+        break;
+      }
+    }
+  }
+  if (!match) {
+    std::vector<std::pair<unsigned, Line>> listed;
+    for (const Choice &choice : choices) listed.push_back({choice.status, choice.line});
+    return expect_text(record, listed, status, seen);
+  }
+
+  // Apply the lookup's own effects
+  record.dispatched = true;
+  waiting_syn_.erase(id);
+  record.status = status;
+  record.line = seen;
+  record.note = match->why;
+  switch (status) {
+    case kHit:
+    case kPoisoned:
+      put32(flow->line.data() + kLineStamp, stamp_of(packet.timestamp));
+      flow->stamp_open = false;
+      flow->history.push_back(flow->line);
+      break;
+    case kNew: {
+      const uint32_t zero[4] = {};
+      create(packet, zero, 0);
+      break;
+    }
+    case kAlias:
+      for (auto &item : flows_) {
+        if (item.first != packet.key && (item.second.hash & kLockMask) == (packet.hash & kLockMask)) {
+          item.second.stamp_open = true;
+        }
+      }
+      break;
+    default:
+      break;
+  }
+  return stamp_error;
+}
+
+void FsRef::retire(uint64_t id, unsigned disposition, unsigned age_class, const uint32_t state[4],
+                   bool fault) {
+  FsRecord &record = records_.at(id);
+  record.retired = true;
+  const FsPacket &packet = record.packet;
+  if (fault || !packet.flow_key) return;
+  if (disposition > kRelearn) disposition = kDiscard;
+
+  switch (record.status) {
+    case kHit:
+    case kNew:
+    case kPoisoned: {
+      Flow &flow = flows_[packet.key];
+      if (disposition == kDelete) {
+        erase(packet.key);
+        return;
+      }
+      if (disposition != kDiscard) {
+        for (unsigned i = 0; i < 4; i++) put32(flow.line.data() + kLineState + 4 * i, state[i]);
+      }
+      if (disposition == kRelearn) flow.line[kLineHw] &= uint8_t(~kHwPoison);
+      flow.line[kLineHw] = uint8_t((flow.line[kLineHw] & ~0x1c) | (age_class & 7) << 2);
+      put32(flow.line.data() + kLineStamp, stamp_of(packet.timestamp));
+      flow.stamp_open = false;
+      flow.history.push_back(flow.line);
+      return;
+    }
+    case kNotFound:
+    case kTableFull: {
+      if (disposition != kInsert || exists(packet.key)) return;
+      if (buckets_[bucket_of(packet.hash)].members.size() >= 8) return;
+      create(packet, state, age_class);
+      return;
+    }
+    default:
+      return;
+  }
+}
+
+std::vector<std::string> FsRef::check_dram(const std::function<Line(uint64_t)> &read_line) const {
+  std::vector<std::string> errors;
+  char text[200];
+  for (const auto &item : buckets_) {
+    const uint32_t bucket_index = item.first;
+    const Line bucket_line = read_line(bucket_address(bucket_index));
+    std::set<unsigned> valid;
+    for (unsigned way = 0; way < 8; way++) {
+      const uint64_t slot = get64(bucket_line.data() + 8 * way);
+      if (slot & ~(kSlotValid | kSlotPoison | 0xFFFFFFFFull)) {
+        std::snprintf(text, sizeof text, "bucket %u slot %u has reserved bits set (%016llx)",
+                      bucket_index, way, (unsigned long long)slot);
+        errors.push_back(text);
+      }
+      if (slot & kSlotValid) valid.insert(way);
+    }
+
+    // Every live flow owns exactly one valid slot whose entry holds its key
+    for (const Key &member : item.second.members) {
+      const Flow &flow = flows_.at(member);
+      std::vector<unsigned> owners;
+      for (unsigned way : valid) {
+        const uint64_t slot = get64(bucket_line.data() + 8 * way);
+        if (uint32_t(slot) != uint32_t(flow.hash >> 32)) continue;
+        const Line entry = read_line(entry_address(bucket_index * 8 + way));
+        if (std::memcmp(entry.data(), member.data(), 40) == 0) owners.push_back(way);
+      }
+      if (owners.size() != 1) {
+        std::snprintf(text, sizeof text, "bucket %u: flow with hash %016llx has %zu slots", bucket_index,
+                      (unsigned long long)flow.hash, owners.size());
+        errors.push_back(text);
+        continue;
+      }
+      valid.erase(owners[0]);
+      const Line entry = read_line(entry_address(bucket_index * 8 + owners[0]));
+      bool known = false;
+      for (const Line &version : flow.history) {
+        Line masked = entry;
+        Line expected = version;
+        if (flow.stamp_open) {
+          put32(masked.data() + kLineStamp, 0);
+          put32(expected.data() + kLineStamp, 0);
+        }
+        if (masked == expected) known = true;
+      }
+      if (!known) {
+        std::snprintf(text, sizeof text, "entry %u holds a line the flow never had",
+                      bucket_index * 8 + owners[0]);
+        errors.push_back(std::string(text) + "\n    seen    " + line_text(entry) +
+                         "\n    newest  " + line_text(flow.line));
+      }
+    }
+    for (unsigned way : valid) {
+      std::snprintf(text, sizeof text, "bucket %u slot %u is valid but no live flow owns it",
+                    bucket_index, way);
+      errors.push_back(text);
+    }
+  }
+  return errors;
+}
+
+}  // namespace fs
+}  // namespace kn

@@ -1,0 +1,161 @@
+// Flow-state reference
+#ifndef KN_FS_REF_H
+#define KN_FS_REF_H
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+namespace kn {
+namespace fs {
+
+using Line = std::array<uint8_t, 64>;
+using Key = std::array<uint8_t, 40>;
+
+enum Status : unsigned {
+  kHit = 0,
+  kNew = 1,
+  kNotFound = 2,
+  kTableFull = 3,
+  kLookupError = 4,
+  kPoisoned = 5,
+  kAlias = 6,
+  kNoFlow = 7,
+};
+
+enum Disposition : unsigned {
+  kWrite = 0,
+  kDiscard = 1,
+  kInsert = 2,
+  kDelete = 3,
+  kRelearn = 4,
+};
+
+constexpr uint64_t kLockMask = (1ull << 41) - 1;
+constexpr unsigned kLineHw = 40;
+constexpr unsigned kLineStamp = 44;
+constexpr unsigned kLineState = 48;
+constexpr uint8_t kHwValid = 1;
+constexpr uint8_t kHwPoison = 2;
+constexpr uint64_t kSlotValid = 1ull << 32;
+constexpr uint64_t kSlotPoison = 1ull << 33;
+
+const char *status_name(unsigned status);
+uint32_t stamp_of(uint64_t timestamp);
+uint32_t get32(const uint8_t *bytes);
+void put32(uint8_t *bytes, uint32_t value);
+uint64_t get64(const uint8_t *bytes);
+void put64(uint8_t *bytes, uint64_t value);
+std::string line_text(const Line &line);
+
+struct FsConfig {
+  uint64_t seed = 0;
+  unsigned bucket_log2 = 12;
+  uint64_t bucket_base = 0x0000100000ull;
+  uint64_t entry_base = 0x0001000000ull;
+  bool auto_insert = true;
+};
+
+// One packet as the parser hands it to the dispatcher
+struct FsPacket {
+  uint64_t id = 0;
+  Key key{};
+  uint64_t hash = 0;
+  bool flow_key = false;
+  bool syn = false;
+  uint64_t timestamp = 0;
+};
+
+// What a packet was dispatched with, and what its retire did
+struct FsRecord {
+  FsPacket packet;
+  bool dispatched = false;
+  bool retired = false;
+  unsigned status = 0;
+  Line line{};
+  std::string note;
+};
+
+class FsRef {
+ public:
+  explicit FsRef(const FsConfig &config);
+
+  const FsConfig &config() const { return config_; }
+  uint32_t bucket_of(uint64_t hash) const { return uint32_t(hash) & ((1u << config_.bucket_log2) - 1); }
+  uint64_t bucket_address(uint32_t bucket) const { return config_.bucket_base + 64ull * bucket; }
+  uint64_t entry_address(uint32_t entry) const { return config_.entry_base + 64ull * entry; }
+
+  // Put a flow into DRAM before traffic; returns the entry index, or -1 when its bucket is full
+  int preload(const Key &key, uint64_t hash, const uint32_t state[4], unsigned age_class,
+              uint32_t stamp, bool poison, Line *line);
+
+  // Take a flow found in DRAM as it is, for a restart after reset
+  void adopt(const Key &key, uint64_t hash, uint32_t entry, const Line &line);
+
+  // 64-byte lines whose reads the DRAM answers with an error
+  void set_read_error(uint64_t address, bool on);
+
+  // A packet has been handed to the dispatcher
+  void arrive(const FsPacket &packet);
+
+  // Check a dispatch against the flow's newest state. Returns an empty string when the status
+  // and bank words 16 to 31 are allowed, and otherwise the expected and seen values.
+  std::string dispatch(uint64_t id, unsigned status, const uint32_t words[16]);
+
+  // A retire of a dispatched packet; fault set means killed (state left as it was)
+  void retire(uint64_t id, unsigned disposition, unsigned age_class, const uint32_t state[4],
+              bool fault);
+
+  // The design has drained, so no insert or delete of the past is still in flight
+  void settle();
+
+  // Compare a drained DRAM image with the table; each mismatch is one line of text
+  std::vector<std::string> check_dram(const std::function<Line(uint64_t)> &read_line) const;
+
+  const FsRecord &record(uint64_t id) const { return records_.at(id); }
+  bool exists(const Key &key) const;
+  Line newest(const Key &key) const;
+  unsigned flows() const { return unsigned(flows_.size()); }
+  unsigned inserts() const { return inserts_; }
+  unsigned deletes() const { return deletes_; }
+  unsigned pending() const;
+
+ private:
+  struct Flow {
+    bool exists = false;
+    Line line{};
+    uint64_t hash = 0;
+    std::vector<Line> history;
+    bool stamp_open = false;
+    int preload_entry = -1;
+  };
+  struct Bucket {
+    std::set<Key> members;
+    unsigned recent_deletes = 0;
+    unsigned recent_inserts = 0;
+  };
+
+  std::string expect_text(const FsRecord &record, const std::vector<std::pair<unsigned, Line>> &choices,
+                          unsigned status, const Line &seen) const;
+  bool may_error(const FsPacket &packet) const;
+  void create(const FsPacket &packet, const uint32_t state[4], unsigned age_class);
+  void erase(const Key &key);
+
+  FsConfig config_;
+  std::map<uint64_t, FsRecord> records_;
+  std::map<Key, Flow> flows_;
+  std::map<uint32_t, Bucket> buckets_;
+  std::set<uint64_t> read_errors_;
+  std::set<uint64_t> waiting_syn_;
+  unsigned inserts_ = 0;
+  unsigned deletes_ = 0;
+};
+
+}  // namespace fs
+}  // namespace kn
+
+#endif

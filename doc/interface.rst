@@ -121,7 +121,9 @@ found while the frame is already being sent.
 
 The receive stream is never backpressured except in reset and during initialization.
 The transmit and punt streams accept backpressure for any time. The inject stream is
-backpressured when the inject queue is full and while MAC frames are being received.
+backpressured when the inject queue is full, which happens when MAC beats arrive in
+consecutive cycles, because receive takes an injected beat only in a cycle without a MAC
+beat.
 
 AXI4 DRAM master
 ~~~~~~~~~~~~~~~~
@@ -1171,7 +1173,10 @@ Receive and drops
 A frame from the MAC is dropped at its last beat, counted by the first reason that applies
 in this order: receive disabled, MAC error, runt, oversize, no free cell. The check against
 ``RX_ENABLE`` uses the value when the frame's first beat arrives. A frame that would need
-a sequence number while 512 packets are in flight is dropped as ``NO_CELL``. Sequence
+a sequence number while 512 packets are in flight is dropped as ``NO_CELL``. Receive keeps
+the descriptors of up to 8 good frames that the parser has not taken yet, and a frame that
+ends while all 8 are held is dropped as ``NO_CELL`` too. This happens only when the parser is
+held back, for example while every context is in use. Sequence
 numbers are 9 bits and are given to good frames of both sources in the order of their last
 beat. Injected frames are checked in the same way but their drops are not counted separately
 from MAC drops.

@@ -203,12 +203,22 @@ comparison.
      - 0
      - Ready with the retired line, status ``POISONED`` when the line's poison bit stays set,
        otherwise ``HIT``
-   * - NOT_FOUND or TABLE_FULL, retired ``insert``
+   * - NOT_FOUND or TABLE_FULL, retired ``insert`` that succeeded
      - 0
-     - Waits for the retire outcome, then ready with the line on ``HIT``, or its own lookup
+     - Ready with the inserted line and its entry index, status ``HIT``
+   * - NOT_FOUND or TABLE_FULL, retired ``insert`` that failed
+     - 0
+     - Own lookup at once
    * - ``delete``, a fault, ``LOOKUP_ERROR``, ``ALIAS``, or no entry left
      - 0
      - Own lookup at once
+
+An insert of a flow that was dispatched without a line is decided before its lock is
+released. The retire queue holds such a retire at its head, sends the ``insert`` to the
+cache, and waits for the retire outcome. The lock is then released as a ``write`` of the
+inserted line when the outcome is ``HIT``, or as a ``discard`` when it is ``NOT_FOUND``.
+Other retires behind it wait in the queue, which is sized so that a retire never waits at
+the cluster.
 
 The disposition that reaches the cache in ``dsp_fsc_disp`` follows these rules:
 
@@ -223,7 +233,10 @@ The retire line carries the key from the context, the hardware byte (valid, pois
 by ``relearn``, the aging class from ``done``), the stamp (ingress timestamp bits 51:20) and
 the state words. The state words come from the retire bank for ``write``, ``insert`` and
 ``relearn``, and from the dispatched line for ``discard``. A retire command is sent for every
-packet that held a lock, so the cache always learns the new stamp and class.
+packet that held a lock, so the cache always learns the new stamp and class. A lookup does
+not stamp the line. The flow's entry index (``dsp_fsc_entry``) is the one that the lookup
+answer or the insert outcome returned, and the cache uses it to write an off-chip line
+through the write buffer.
 
 Dispatch
 --------
@@ -301,12 +314,17 @@ Verification
        abc bmc3). It is run by hand and is not part of CI.
 
 The sby file also has a ``prove`` task (abc pdr), which did not converge within
-ten minutes. The bounded proof and the checker ``kn_dsp_lock_chk`` (in ``dv/sva/kn_dsp_chk.sv``) hold the same
+ten minutes. The bounded proof and the checker ``kn_dsp_lock_chk`` hold the same
 properties. Arrivals come only from idle contexts and releases only from owners. An
 allocation happens only when no context holds or waits on the hash, a join only when one
 holds it, and a free only without waiters. A pass goes to the oldest waiter of the hash, and
 the count of valid entries always equals the count of holders, so no entry outlives its last
 packet.
+
+The bound checkers are ``kn_dsp_chk`` for the ports and queues and
+``kn_dsp_lock_chk`` for the lock table, both in ``dv/sva/kn_dsp_chk.sv``. The flow-state
+testbench (``make test-fs``) runs the dispatcher together with ``kn_fsc`` and ``kn_flk``
+against a reference of the flow table.
 
 Limitations
 -----------

@@ -51,8 +51,8 @@ with ``ALIAS``.
 
 The data array holds the line as the retire or fill wrote it. The hardware byte and the
 stamp that you see in an answer, and that is written to DRAM at eviction, are rebuilt from
-the poison flop, the class array and the stamp. A lookup answer carries the packet's own
-stamp, because the lookup sets it. An age-check answer carries the stored stamp.
+the poison flop, the class array and the stamp. The stamp and class are written only at
+retire, so every answer carries the stored stamp and class.
 
 Every stamp or class write sets the dirty bit. The stamp array is written without a read,
 so the old stamp is not known and the line is marked dirty even when the stamp is
@@ -99,7 +99,7 @@ bucket read points to, after both on-chip searches have missed.
      - On chip (fetch queue or cache)
      - Not on chip
    * - Lookup
-     - Pin the line, set its stamp, answer ``HIT``, ``ALIAS`` or ``POISONED``
+     - Pin the line, answer ``HIT``, ``ALIAS`` or ``POISONED``
      - Send a miss request
    * - Retire ``write``, ``relearn``, ``insert``
      - Write the whole line, stamp and class, mark it dirty. ``relearn`` clears the poison
@@ -119,7 +119,9 @@ bucket read points to, after both on-chip searches have missed.
 A retire with ``dsp_fsc_unlock`` high clears the line's pin. A retire with
 ``dsp_fsc_unlock`` low is answered with a retire outcome: ``HIT`` when the flow's entry
 exists afterwards and ``NOT_FOUND`` otherwise. The outcome of an ``insert`` that was not on
-chip is sent when the decision returns from ``kn_flk``. After a lookup answered with
+chip is sent when the decision returns from ``kn_flk``. The dispatcher sends such an insert
+while it still holds the lock and releases the lock only after the outcome, so no later
+packet of the flow can look up ahead of the new entry. After a lookup answered with
 ``LOOKUP_ERROR``, the cache treats every disposition of that context's retire as
 ``discard``.
 
@@ -133,7 +135,8 @@ Fetch queue
 
 The fetch queue has 8 entries. A fill from ``kn_flk`` with a line (``HIT``, ``NEW`` or
 ``POISONED``) is answered to the dispatcher in the cycle after it is taken and is pushed
-into the fetch queue, pinned (except for an age check) and dirty. The queue is searched by
+into the fetch queue, pinned (except for an age check) and clean, because DRAM holds the
+same line. The queue is searched by
 lock identity on every command and updated in place by retires. Its head is installed
 through the command pipeline, ahead of new commands when six or more entries are in use and
 otherwise only when no command is waiting.
@@ -141,7 +144,9 @@ otherwise only when no command is waiting.
 A fill that finds every way of its set pinned is not installed. Its line is written through
 the write buffer, and the packet runs from the answer. The flow's later retire then finds
 the line off chip and writes through the write buffer as well, so retire never waits for
-the fetch queue or a free way.
+the fetch queue or a free way. A fill that finds the fetch queue full is handled in the same
+way. Waiting for room would stall the read returns behind evictions that wait for those same
+reads.
 
 Channels between the cache and the lookup
 -----------------------------------------
@@ -337,8 +342,12 @@ Errors
 
    * - Event
      - Behavior
-   * - Correctable error in a tag, data, stamp or class row
-     - Corrected in the answer or eviction, counted in ``ECC_CORRECTED`` and logged
+   * - Correctable error in a tag or data row
+     - Corrected in the answer or eviction, counted in ``ECC_CORRECTED``, logged, and the
+       corrected row is queued for rewrite
+   * - Correctable error in a stamp or class row
+     - Corrected in the answer or eviction, counted in ``ECC_CORRECTED``. The row is not
+       rewritten, because the next retire of the line writes it.
    * - Uncorrectable error in a data row
      - The answer is ``POISONED`` and the line's poison bit is set. An evicted line is
        written with its poison bit set. The flow stays poisoned until a ``relearn`` retire.
@@ -350,6 +359,13 @@ Errors
    * - SLVERR or DECERR on a write
      - The entry stays in the write buffer as described above, counted in ``AXI_ERRORS`` and
        logged
+
+Each of the tag and data arrays has a rewrite queue of two rows. A queued row is written
+back only in a cycle in which the pipeline leaves that array's port idle. Every write to a
+queued row cancels its rewrite, and a row written in the cycle it would be queued is not
+queued, because the corrected copy would otherwise put the older value back. A tag row is
+not queued when any of its ways has an uncorrectable error. Table initialization empties
+both queues. A row that finds its queue full is corrected again by its next read.
 
 Both units raise bits of their own ``cnt_event`` vector (``CACHE_HITS``, ``CACHE_MISSES``,
 ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` from ``kn_fsc``, ``TABLE_FULL``, ``LOOKUP_ERROR``,
@@ -427,7 +443,8 @@ Other ports
 Tests
 -----
 
-``make test-fsc-smoke`` builds both units with their bound checkers and runs them against
+``make test-fsc-smoke`` builds both units with their bound checkers (``kn_fsc_chk`` and
+``kn_flk_chk``, in ``dv/sva``) and runs them against
 a DRAM model with random latency (20 to 100 cycles), out-of-order read returns and random
 backpressure. Each case below is checked against a reference map of the flows.
 
@@ -448,8 +465,9 @@ backpressure. Each case below is checked against a reference map of the flows.
    * - Bucket read error
      - SLVERR on a bucket read gives ``LOOKUP_ERROR``
    * - Data array errors
-     - A single-bit error in four cached lines is corrected and counted, a double-bit error
-       gives ``POISONED`` until a ``relearn``
+     - A single-bit error in four cached lines is corrected, counted and rewritten, a
+       single-bit tag error is corrected and rewritten, a line written after a corrected read
+       reads back clean, and a double-bit error gives ``POISONED`` until a ``relearn``
    * - All-miss rate
      - 2,000 lookups of flows that are only in DRAM, at 173 cycles of read latency, with up
        to 200 in flight

@@ -3,15 +3,28 @@ Flow-state test plan
 
 The flow-state testbench runs ``kn_dsp``, ``kn_fsc`` and ``kn_flk`` together on Verilator,
 connected by name over the flow-state path. The C++ bench plays every neighbour of the three
-units: the parser (it takes free contexts and presents parsed packets with their fields, key,
-hash and descriptor), the cluster of 64 threads (it checks each dispatch, holds the thread for a
-programmed delay and sends the two retire beats), the reorder buffer (it checks every record),
-``kn_csr`` (the ``cfg_*`` inputs) and the DRAM, through the AXI4 slave model of the system
-testbench with its latency, out-of-order returns, backpressure and error injection.
+units: the parser, the cluster of 64 threads, the reorder buffer, ``kn_csr`` (the ``cfg_*``
+inputs) and the DRAM, through the AXI4 slave model of the system testbench with its latency,
+out-of-order returns, backpressure and error injection.
+
+The parser stand-in takes a free context only when it has a packet queued, and never holds
+more contexts than queued packets, so a drained block has every context in its pool. It gives
+a sequence number only while fewer than 512 packets are in flight. A packet is in flight from
+its sequence number until the reorder-buffer stand-in releases it, and that stand-in releases
+sequence numbers in order, as receive and the reorder buffer do. A reissue offered on
+``dsp_fex_rei_*`` is presented again 20 cycles later with ``fex_dsp_reissue`` set, ahead of
+new packets, with its own context and the descriptor of its first run.
+
+The cluster stand-in checks each dispatch, holds the thread for a programmed delay and sends
+the two retire beats. An engine failure is played as the engine documentation describes it:
+the thread retires with fault code 8 and the engine's bit of ``cl_dsp_failed`` rises when the
+thread stops, and it stays set for the rest of the case.
 
 You run the reference self-test with ``make test-fs-model`` and the testbench with
-``make test-fs``. Both build under ``build/fs`` and accept ``RTL_DIR``. One case runs alone with
-``build/fs/obj/Vkn_fs_tb --case=NAME``.
+``make test-fs``. Both build under ``$(BUILD_DIR)/fs`` and accept ``RTL_DIR``. One case runs
+alone with ``build/fs/obj/Vkn_fs_tb --case=NAME``. The testbench reads the project's
+known-failure list with ``--known``, so a listed case that fails does not fail the target,
+and a listed case that passes does.
 
 Reference
 ---------
@@ -50,17 +63,29 @@ The bench also checks, for every packet:
 * exactly one reorder record, after the retire, with the descriptor, the header information, the
   result words, bank words 8 to 23 at retire as edits, and the punt reason (0x80 plus the fault
   code after a kill, 0xC0 plus the code for a malformed punt);
-* malformed packets with the drop or punt action get their record without a dispatch.
+* malformed packets with the drop or punt action get their record without a dispatch;
+* a reissue is offered once, only for a packet whose engine failed, with its context and
+  descriptor, and writes no record for the failed run;
+* a reissued packet is dispatched with the bank of its first run and bank word 0 bit 28 set,
+  and never to the failed engine;
+* no packet is dispatched to a failed engine from 8 cycles after its bit rose.
 
-At the end of every case all 256 contexts must be back in the pool, every thread free and no
-packet without its record. A case fails on any error, on a stall of 20,000 cycles without
+Each ``cnt_event`` bit is counted on the unit that raises it. ``kn_fsc`` may raise only
+``CACHE_HITS``, ``CACHE_MISSES``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``, and ``kn_flk`` only
+``TABLE_FULL``, ``LOOKUP_ERROR``, ``INSERTS``, ``DELETES`` and ``AXI_ERRORS``. Any other bit is an
+error in every case.
+
+At the end of every case no packet may be without its record, every thread must be free and
+``status_drained`` high. The bench then takes every context that the dispatcher offers, and
+all 256 must come back within 2,000 cycles. A case fails on any error, on a stall of 20,000 cycles without
 progress, or at its cycle limit.
 
 Cases
 -----
 
 Each protocol-model counterexample (the rumur models with one fix switched off) has a directed
-case, and so does each serious design review finding that these units own.
+case, and so does each serious design review finding that these units own. The results are
+from ``make test-fs`` on the design as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -68,58 +93,105 @@ case, and so does each serious design review finding that these units own.
    * - Case
      - What it checks
      - Covers
-     - Status
+     - Result
    * - ``smoke``
      - One flow: SYN inserted, then six packets that each see the previous write or discard
-     - Flow order
+     - Flow order, DR-1 back-to-back lookups
      - Pass
    * - ``dr1_adjacent_retire``
      - A new packet of a flow reaches the dispatcher from 6 cycles before to 6 cycles after the
        retire that frees the flow's lock, and it and the next packet see the retired line
      - DR-1, model fix DR1
-     - Fail: word 27
+     - Pass
    * - ``dr2_write_discard_read``
-     - Write, then a waiter that discards or is killed, then a read sees the write
-     - DR-2, model fix DR2
-     - Fail: aging class after a kill
+     - Write, then a waiter that discards scratch state words or is killed, then a read sees
+       the write
+     - DR-2 scratch discard, model fix DR2
+     - Pass
    * - ``dr3_delete_waiters``
      - Delete with a plain waiter (``NOT_FOUND``) and with a SYN waiter (``NEW``), then a hit
-     - DR-3, R-4, model fixes DR3 and RELOOKUP
-     - Fail: word 27
+     - DR-3, model fixes DR3 and RELOOKUP
+     - Pass
    * - ``dr4_evicted_reinstall``
      - A dirty line is evicted by twelve flows of its set while the DRAM write takes 3,000
        cycles, the flow comes back, is updated, and later packets see the update
-     - DR-4, eviction in flight, model fix DR4
-     - Fail: word 27
+     - DR-4, eviction in flight
+     - Pass
+   * - ``dr4_search_order``
+     - Delete with a waiter that is ``NOT_FOUND`` and inserts the flow again, then a lookup
+       while the delete's slot write (3,000 cycles) is still open must hit the new line
+     - Model fix DR4 (search order)
+     - Pass
+   * - ``dr4_buffer_by_key``
+     - A SYN is auto-inserted and deletes the flow at once with a waiter behind it, while the
+       entry write (1,500 cycles) is still open: the waiter is ``NOT_FOUND``, and a stored
+       flow of the same bucket still hits
+     - Model fix DR4 (write buffer by key), delete during an insert
+     - Pass
    * - ``dr7_bucket_inserts``
      - Nine SYNs into one bucket, four times, with 4-cycle writes and up to 473-cycle reads:
        exactly eight ``NEW`` and one ``TABLE_FULL``, distinct slots in DRAM
      - DR-7, model fixes DR7 and CLAIM_VISIBLE
      - Pass
+   * - ``dr7_delete_read``
+     - Delete with a waiter whose bucket read returns after the slot write completes (reads
+       400, writes 60 cycles) and before it (reads 100, writes 600): the waiter and a later
+       packet are ``NOT_FOUND``
+     - Model fix DR7 (unpatched bucket read)
+     - Pass
+   * - ``dr9_reissue``
+     - A lock owner with two waiters fails with its engine, a waiter that was handed a
+       written line fails with its engine, and a new flow's owner without waiters fails. Each
+       runs exactly twice, keeps its line and its lock, and the next packet of its flow is
+       dispatched only after the rerun retires and sees its result.
+     - DR-9, DR-2 lost write, model fix DR9
+     - Pass
    * - ``dr12_pinned_set``
      - Eight flows of one cache set hold their locks, a ninth misses and a tenth inserts, a
        waiter follows, then every flow is read again
      - DR-12, model fix DR12
-     - Fail: insert into a pinned set lost
+     - Pass
+   * - ``claimed_slot_visible``
+     - Eight held flows pin a set, a SYN of that set is auto-inserted and killed, and its
+       waiter looks up within 1,500 cycles while the entry write (2,000 cycles) is open: the
+       waiter hits the inserted line
+     - Model fix CLAIM_VISIBLE
+     - Pass
+   * - ``delete_full_bucket``
+     - A full bucket loses a flow to a delete, and a SYN of the bucket reads it while the slot
+       write is open (writes 800 cycles) and after it closed (writes 50, reads 400): ``NEW``
+       or ``TABLE_FULL``, and the next packet agrees with the DRAM table
+     - Model fix DELETE_HOLD, insert into a slot being deleted
+     - Pass
+   * - ``delete_races``
+     - A fresh insert deleted before its entry line lands, and a slot freed by a pending delete
+       claimed again, with 1,500-cycle writes
+     - Model fixes DELETE_CLAIM and DELETE_HOLD
+     - Pass
+   * - ``insert_retire_order``
+     - Two ``NOT_FOUND`` flows of one bucket with one free slot retire ``insert`` 3 cycles
+       apart with up to 400 cycles of read jitter, six times: the earlier retire gets the slot
+     - Inserts decided in retire order
+     - Pass
    * - ``r5_lock_twins``
      - Two flows with equal hash bits 40:0 (solved from the CRC): the twin waiter never gets
        ``HIT`` with the other flow's line, and the first flow's line is unchanged by it
      - R-5, model fix KEY_COMPARE
-     - Fail: alias retire changes class
+     - Pass
    * - ``table_full``
      - A SYN into a full bucket gets ``TABLE_FULL``, its insert retire leaves no entry, and after
        a delete the next SYN is inserted
      - Full bucket on insert
-     - Fail: word 27
+     - Pass
    * - ``fault_retire``
      - Two killed packets leave the state as it was and are punted with their fault codes
      - Thread kill
-     - Fail: aging class after a kill
+     - Pass
    * - ``lookup_error``
      - SLVERR on a bucket read and on an entry read gives ``LOOKUP_ERROR``, the retire acts as
        discard, and the next packet looks up again
      - DRAM read error
-     - Fail: word 27
+     - Pass
    * - ``malformed_no_flow``
      - Packets without a key, and the no-flow, drop and punt actions, in two configurations
      - Malformed actions, ``NO_FLOW``
@@ -127,35 +199,125 @@ case, and so does each serious design review finding that these units own.
    * - ``poison_relearn``
      - A poisoned entry gives ``POISONED``, a write keeps the poison, a relearn clears it
      - Poison
-     - Fail: word 27
-   * - ``delete_races``
-     - A fresh insert deleted before its entry line lands, and a slot freed by a pending delete
-       claimed again, with 1,500-cycle writes
-     - Model fixes DELETE_CLAIM and DELETE_HOLD
      - Pass
+   * - ``table_init``
+     - Flows are inserted, cached dirty and stored, the block drains, and
+       ``cfg_table_init_start`` is pulsed. ``flk_init_busy`` must rise and fall, every bucket
+       line must then read zero, the old flows are ``NOT_FOUND`` and a new SYN is inserted.
+     - Table initialization
+     - Pass
+   * - ``counters``
+     - Counter events step by step (see below)
+     - Counters
+     - Fail
    * - ``random_few_flows``
      - 1,500 packets over 8 flows, random dispositions, 3% kills, delays up to 300 cycles,
        DRAM jitter and stalls on every channel
      - Flow order under load
-     - Fail
+     - Pass
    * - ``random_many_flows``
      - 12,000 packets over 6,000 flows, more than the cache holds
-     - Cache pressure
-     - Fail: hang
+     - Cache pressure, 512 packets in flight
+     - Pass
    * - ``reset_mid_traffic``
      - 3,000 packets over 200 flows with a reset in the middle; the reference restarts from the
        DRAM table and traffic continues
      - Reset under traffic
-     - Fail
+     - Pass
    * - ``perf_all_miss``
      - 6,000 stored flows, one packet each, every lookup missing at 173 cycles; reports lookups
        per cycle, peak outstanding reads and peak open writes, and requires at least one lookup
        per 7.67 cycles (75 Mpps)
      - Target (b)
-     - Fail: hang
+     - Pass
 
-Model fix DR9 (a reissued packet keeps its lock) is not covered, because the bench does not yet
-play an engine failure.
+The protocol models also list a lock-hash alias in which flows A and B share a lock but not a
+cache tag. The lock identity is the set and the tag together, so in the design two flows that
+share a lock always meet as ``ALIAS``, which ``r5_lock_twins`` covers.
+
+Counters
+--------
+
+``counters`` runs one step at a time and drains after each, then compares the events of the
+step with the table. A dash means that the specification leaves the count open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Hits
+     - Misses
+     - Inserts
+     - Deletes
+     - Table full
+     - Lookup error
+     - AXI errors
+   * - First packet of a stored flow
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Second packet of that flow
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - SYN auto-inserted
+     - 0
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Its next packet retires ``delete``
+     - 1
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+   * - SYN into a full bucket
+     - 0
+     - 1
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+   * - Bucket read with SLVERR
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+     - 1
+     - 1
+   * - ``NOT_FOUND`` packet retires ``insert``
+     - 0
+     - \-
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Next packet of that flow
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+
+``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` must stay at zero in every step.
 
 Open failures
 -------------
@@ -163,17 +325,14 @@ Open failures
 .. list-table::
    :header-rows: 1
 
-   * - Failure
-     - Seen in
-   * - Bank word 27 holds the packet's own stamp instead of the stamp before its lookup
-     - Every case with a hit
-   * - A kill stores the aging class from the ``done`` operand (zero) instead of leaving the line
-       as it was
-     - ``fault_retire``, ``dr2_write_discard_read``
-   * - The retire of an ``ALIAS`` packet changes the other flow's aging class
-     - ``r5_lock_twins``
-   * - An ``insert`` retire of a flow inserted into a fully pinned set is lost, and the next packet
-       sees zero state
-     - ``dr12_pinned_set``
-   * - With 128 reads outstanding ``m_axi_rready`` stays low and every lookup stops
-     - ``random_many_flows``, ``perf_all_miss``
+   * - Case
+     - Input
+     - Expected
+     - Seen
+   * - ``counters``
+     - A flow that is not in the table, one packet retiring ``insert``, the block drained, then
+       one more packet of the flow
+     - The insert retire installs the line in the cache (protocol models, decision 10), so the
+       next lookup counts one ``CACHE_HITS``
+     - One ``CACHE_MISSES`` and no ``CACHE_HITS``. The line was written through and not
+       installed, which the cache documentation lists as a limitation.

@@ -22,6 +22,13 @@ constexpr unsigned kDescWords = 4;
 
 constexpr unsigned kDispatchEntryW = 13;
 
+constexpr unsigned kReissueDelay = 20;
+constexpr uint32_t kReissueBit = 1u << 28;
+
+// Counter bits that each unit may raise
+constexpr uint32_t kFscCounters = 1u << 12 | 1u << 13 | 1u << 20 | 1u << 21;
+constexpr uint32_t kFlkCounters = 1u << 8 | 1u << 9 | 1u << 10 | 1u << 11 | 1u << 23;
+
 template <typename Wide>
 void put_bits(Wide &wide, unsigned lsb, unsigned width, uint64_t value) {
   for (unsigned i = 0; i < width; i++) {
@@ -85,6 +92,8 @@ void FsBench::start(const BenchConfig &config) {
   random_.seed(config.seed);
   timestamp_ = 1ull << 24;
   next_seq_ = 0;
+  seq_recorded_ = {};
+  seq_issued_ = seq_released_ = peak_in_flight_ = 0;
   printed_ = 0;
   packets_.clear();
   by_timestamp_.clear();
@@ -94,6 +103,14 @@ void FsBench::start(const BenchConfig &config) {
   contexts_seen_.clear();
   contexts_out_.clear();
   presenting_ = false;
+  collect_contexts_ = false;
+  reissues_.clear();
+  presenting_reissue_ = false;
+  failed_engines_ = 0;
+  failed_since_ = {};
+  fsc_events_ = {};
+  flk_events_ = {};
+  stray_events_ = 0;
   threads_ = {};
   retire_queue_.clear();
   retiring_ = -1;
@@ -152,10 +169,15 @@ void FsBench::reset_in_traffic(unsigned cycles) {
   for (uint64_t id : queue_) requeue.push_back(id);
   queue_.clear();
   by_seq_.clear();
+  seq_recorded_ = {};
+  seq_released_ = seq_issued_;
   contexts_.clear();
   contexts_out_.clear();
   contexts_seen_.clear();
   presenting_ = false;
+  reissues_.clear();
+  presenting_reissue_ = false;
+  failed_engines_ = 0;
   threads_ = {};
   retire_queue_.clear();
   retiring_ = -1;
@@ -267,9 +289,28 @@ void FsBench::retire_now(uint64_t id) {
 }
 
 void FsBench::drive() {
-  // Parser side: take every free context, present the oldest queued packet
-  top_->dsp_fex_ctx_ready = 1;
-  if (!presenting_ && !queue_.empty() && !contexts_.empty()) {
+  // Parser side: take a free context only for a queued packet, present the oldest one
+  top_->dsp_fex_ctx_ready = collect_contexts_ || contexts_.size() < std::min<size_t>(2, queue_.size());
+  const bool seq_free = seq_issued_ - seq_released_ < 512;
+  top_->fex_dsp_reissue = 0;
+  if (!presenting_ && !reissues_.empty() && reissues_.front().second <= cycle_) {
+    const BenchPacket &packet = packets_[reissues_.front().first];
+    reissues_.pop_front();
+    presented_ = packet.id;
+    presenting_ = true;
+    presenting_reissue_ = true;
+    const auto &parse = packet.frame.parse;
+    for (unsigned i = 0; i < kDescWords; i++) top_->fex_dsp_desc[i] = 0;
+    put_bits(top_->fex_dsp_desc, kDescHead, 11, packet.id & 0x7ff);
+    put_bits(top_->fex_dsp_desc, kDescLen, 14, packet.frame.bytes.size());
+    put_bits(top_->fex_dsp_desc, kDescTs, 48, packet.frame.packet.timestamp);
+    put_bits(top_->fex_dsp_desc, kDescSeq, 9, packet.seq);
+    for (unsigned i = 0; i < 16; i++) top_->fex_dsp_fields[i] = parse.words[i];
+    for (unsigned i = 0; i < 10; i++) top_->fex_dsp_key[i] = get32(packet.frame.packet.key.data() + 4 * i);
+    top_->fex_dsp_hash = packet.frame.packet.hash;
+    top_->fex_dsp_ctx = packet.context;
+  }
+  if (!presenting_ && !queue_.empty() && !contexts_.empty() && seq_free) {
     BenchPacket &packet = packets_[queue_.front()];
     if (packet.sent_cycle <= cycle_) {
       packet.context = contexts_.front();
@@ -292,6 +333,7 @@ void FsBench::drive() {
     }
   }
   top_->fex_dsp_valid = presenting_;
+  top_->fex_dsp_reissue = presenting_ && presenting_reissue_;
 
   // Cluster: idle bits, then the retire bus
   uint64_t idle = 0;
@@ -301,9 +343,14 @@ void FsBench::drive() {
     if (thread.state == Thread::kRunning && !thread.held && thread.done_at <= cycle_) {
       thread.state = Thread::kDone;
       retire_queue_.push_back(t);
+      if (packets_[thread.id].plan.fault == kFaultParity && !(failed_engines_ >> (t / 4) & 1)) {
+        failed_engines_ |= uint16_t(1u << (t / 4));
+        failed_since_[t / 4] = cycle_;
+      }
     }
   }
   top_->cl_dsp_idle = idle;
+  top_->cl_dsp_failed = failed_engines_;
   top_->cl_dsp_valid = 0;
   if (retiring_ < 0 && !retire_queue_.empty()) {
     retiring_ = int(retire_queue_.front());
@@ -357,35 +404,57 @@ void FsBench::on_dispatch_beat() {
     return;
   }
   BenchPacket &packet = packets_[found->second];
+  const std::string name = "packet " + std::to_string(packet.id) + " ";
   last_progress_ = cycle_;
-  if (packet.dispatched) fail("packet " + std::to_string(packet.id) + " dispatched twice");
-  if (packet.malformed_action) fail("packet " + std::to_string(packet.id) + " with a drop or punt action was dispatched");
+
+  // Check that a failed engine gets no new packet once its bit has settled
+  const unsigned engine = t / 4;
+  if ((failed_engines_ >> engine & 1) && cycle_ > failed_since_[engine] + 8) {
+    fail(name + "dispatched to thread " + std::to_string(t) + " of failed engine " + std::to_string(engine));
+  }
+  const unsigned packet_class = (thread.bank[0] >> 4) & 0xF;
+  expect(top_->dsp_cl_entry == 0x100 + 4 * packet_class, name + "entry address from the wrong dispatch table row");
+
+  if (packet.awaiting_reissue) {
+    // Compare the rerun with the first run, which must differ only in the reissue bit
+    packet.awaiting_reissue = false;
+    expect(thread.bank[0] & kReissueBit, name + "reissue dispatched without bank word 0 bit 28");
+    unsigned differ = 32;
+    for (unsigned i = 0; i < 32 && differ == 32; i++) {
+      const uint32_t mask = i == 0 ? ~kReissueBit : ~0u;
+      if ((thread.bank[i] & mask) != (packet.bank[i] & mask)) differ = i;
+    }
+    expect(differ == 32, differ == 32 ? std::string()
+                                      : name + "reissue bank word " + std::to_string(differ) + " expected " +
+                                            hex32(packet.bank[differ]) + " seen " + hex32(thread.bank[differ]));
+    packet.plan.fault = 0;
+  } else {
+    if (packet.dispatched) fail(name + "dispatched twice");
+    if (packet.malformed_action) fail(name + "with a drop or punt action was dispatched");
+    dispatched_++;
+    dispatch_log_.push_back(cycle_);
+    std::memcpy(packet.bank, thread.bank, sizeof packet.bank);
+
+    // Words 0 to 15 as the parser gave them, with the status filled in
+    const unsigned status = thread.bank[0] & 0xF;
+    packet.status = status;
+    for (unsigned i = 0; i < 16; i++) {
+      const uint32_t want = packet.frame.parse.words[i];
+      const uint32_t seen = i == 0 ? thread.bank[0] & ~0xFu : thread.bank[i];
+      expect(seen == want, name + "bank word " + std::to_string(i) + " expected " + hex32(want) + " seen " + hex32(seen));
+    }
+
+    // Status and line against the reference
+    const std::string mismatch = ref_->dispatch(packet.id, status, thread.bank + 16);
+    expect(mismatch.empty(), mismatch);
+    packet.plan = policy_(packet, random_);
+  }
   packet.dispatched = true;
   packet.dispatch_cycle = cycle_;
   packet.thread = t;
-  std::memcpy(packet.bank, thread.bank, sizeof packet.bank);
-  dispatched_++;
-  dispatch_log_.push_back(cycle_);
+  packet.runs++;
 
-  // Words 0 to 15 as the parser gave them, with the status filled in
-  const unsigned status = thread.bank[0] & 0xF;
-  packet.status = status;
-  for (unsigned i = 0; i < 16; i++) {
-    const uint32_t want = packet.frame.parse.words[i];
-    const uint32_t seen = i == 0 ? thread.bank[0] & ~0xFu : thread.bank[i];
-    expect(seen == want, "packet " + std::to_string(packet.id) + " bank word " + std::to_string(i) +
-                             " expected " + hex32(want) + " seen " + hex32(seen));
-  }
-  const unsigned packet_class = (thread.bank[0] >> 4) & 0xF;
-  expect(top_->dsp_cl_entry == 0x100 + 4 * packet_class,
-         "packet " + std::to_string(packet.id) + " entry address from the wrong dispatch table row");
-
-  // Status and line against the reference
-  const std::string mismatch = ref_->dispatch(packet.id, status, thread.bank + 16);
-  expect(mismatch.empty(), mismatch);
-
-  // The cluster's plan for this packet
-  packet.plan = policy_(packet, random_);
+  // The cluster's plan for this run
   std::memcpy(packet.retire_bank, thread.bank, sizeof packet.retire_bank);
   for (unsigned i = 8; i < 28; i++) packet.retire_bank[i] = uint32_t(random_());
   for (unsigned i = 0; i < 4; i++) packet.retire_bank[28 + i] = packet.plan.state[i];
@@ -405,6 +474,13 @@ void FsBench::on_ord_record() {
   BenchPacket &packet = packets_[found->second];
   by_seq_.erase(found);
   last_progress_ = cycle_;
+
+  // Release sequence numbers in order, as the reorder buffer frees its slots
+  seq_recorded_[seq] = true;
+  while (seq_released_ < seq_issued_ && seq_recorded_[seq_released_ % 512]) {
+    seq_recorded_[seq_released_ % 512] = false;
+    seq_released_++;
+  }
   const std::string name = "packet " + std::to_string(packet.id) + " record: ";
   packet.recorded = true;
   contexts_out_.erase(packet.context);
@@ -448,12 +524,48 @@ void FsBench::on_ord_record() {
   expect(edits, name + "edit words differ from bank words 8 to 23 at retire");
 }
 
+void FsBench::on_reissue_offer() {
+  const unsigned context = top_->dsp_fex_rei_ctx;
+  uint32_t desc[kDescWords] = {};
+  for (unsigned i = 0; i < kDescWords; i++) desc[i] = top_->dsp_fex_rei_desc[i];
+  for (auto &item : packets_) {
+    BenchPacket &packet = item.second;
+    if (packet.recorded || !packet.dispatched || packet.context != context) continue;
+    if (!packet.awaiting_reissue) break;
+    expect(get_bits(desc, kDescSeq, 9) == packet.seq && get_bits(desc, kDescTs, 48) == packet.frame.packet.timestamp &&
+               get_bits(desc, kDescLen, 14) == packet.frame.bytes.size(),
+           "packet " + std::to_string(packet.id) + " reissue descriptor differs from the one sent");
+    for (const auto &queued : reissues_) {
+      if (queued.first == packet.id) fail("packet " + std::to_string(packet.id) + " offered for reissue twice");
+    }
+    reissues_.push_back({packet.id, cycle_ + kReissueDelay});
+    last_progress_ = cycle_;
+    return;
+  }
+  fail("reissue offered for context " + std::to_string(context) + " whose packet did not fail");
+}
+
 void FsBench::sample() {
   // Reorder buffer first, because a context may come back in the cycle of its record
   if (top_->dsp_ord_valid) on_ord_record();
 
+  // Count events, each on the unit that owns the counter
+  const uint32_t fsc = top_->cnt_fsc;
+  const uint32_t flk = top_->cnt_flk;
+  for (unsigned bit = 0; bit < 32; bit++) {
+    fsc_events_[bit] += fsc >> bit & 1;
+    flk_events_[bit] += flk >> bit & 1;
+  }
+  const uint32_t stray = (fsc & ~kFscCounters) | (flk & ~kFlkCounters);
+  if (stray & ~stray_events_) {
+    char text[96];
+    std::snprintf(text, sizeof text, "counter events %08x from a unit that does not own them", stray & ~stray_events_);
+    fail(text);
+    stray_events_ |= stray;
+  }
+
   // Parser side
-  if (top_->dsp_fex_ctx_valid) {
+  if (top_->dsp_fex_ctx_valid && top_->dsp_fex_ctx_ready) {
     const unsigned context = top_->dsp_fex_ctx;
     if (contexts_out_.count(context)) fail("context " + std::to_string(context) + " offered while its packet is in flight");
     for (unsigned held : contexts_) {
@@ -462,6 +574,11 @@ void FsBench::sample() {
     contexts_.push_back(context);
     contexts_seen_.insert(context);
   }
+  if (presenting_ && presenting_reissue_ && top_->fex_dsp_ready) {
+    presenting_ = false;
+    presenting_reissue_ = false;
+    last_progress_ = cycle_;
+  }
   if (presenting_ && top_->fex_dsp_ready) {
     BenchPacket &packet = packets_[presented_];
     presenting_ = false;
@@ -469,10 +586,12 @@ void FsBench::sample() {
     if (by_seq_.count(packet.seq)) fail("sequence number reused while in flight");
     by_seq_[packet.seq] = packet.id;
     next_seq_ = (next_seq_ + 1) % 512;
+    seq_issued_++;
+    peak_in_flight_ = std::max(peak_in_flight_, seq_issued_ - seq_released_);
     ref_->arrive(packet.frame.packet);
     last_progress_ = cycle_;
   }
-  if (top_->dsp_fex_rei_valid) fail("reissue offered although no engine failed");
+  if (top_->dsp_fex_rei_valid) on_reissue_offer();
 
   // Cluster
   if (top_->dsp_cl_valid) on_dispatch_beat();
@@ -481,8 +600,14 @@ void FsBench::sample() {
     BenchPacket &packet = packets_[thread.id];
     if (retire_beat_ == 0) {
       const Plan &plan = packet.plan;
-      ref_->retire(packet.id, plan.disposition, plan.age_class, plan.state, plan.fault != 0);
-      packet.retired = true;
+      if (plan.fault == kFaultParity) {
+        packet.awaiting_reissue = true;
+        packet.first_retire_cycle = cycle_;
+      } else {
+        ref_->retire(packet.id, plan.disposition, plan.age_class, plan.state, plan.fault != 0);
+        packet.retired = true;
+        packet.retire_cycle = cycle_;
+      }
       last_progress_ = cycle_;
       retire_beat_ = 1;
     } else {
@@ -599,14 +724,63 @@ void FsBench::finish_checks(bool check_table) {
     const BenchPacket &packet = item.second;
     expect(packet.recorded, "packet " + std::to_string(packet.id) + " never reached the reorder buffer");
   }
-  expect(contexts_.size() == 256 && contexts_out_.empty(),
-         "contexts back in the pool: " + std::to_string(contexts_.size()) + " of 256");
+  expect(contexts_out_.empty(), std::to_string(contexts_out_.size()) + " contexts of ended packets not offered again");
+  if (contexts_.empty()) expect(top_->status_drained, "status_drained low after the block drained");
+
+  // Take the whole pool to show that no context leaked
+  collect_contexts_ = true;
+  run_until([this] { return contexts_.size() >= 256; }, 2000);
+  collect_contexts_ = false;
+  expect(contexts_.size() == 256, "contexts back in the pool: " + std::to_string(contexts_.size()) + " of 256");
   for (unsigned t = 0; t < 64; t++) expect(threads_[t].state == Thread::kFree, "thread " + std::to_string(t) + " not free");
   if (check_table) {
     auto problems = ref_->check_dram([this](uint64_t address) { return dram_->read_line(address); });
     for (const auto &problem : problems) fail("DRAM: " + problem);
     expect(problems.empty(), "DRAM table matches the reference");
   }
+}
+
+bool FsBench::table_init(uint64_t limit) {
+  expect(top_->status_drained, "table initialization started before the block drained");
+  top_->cfg_table_init_start = 1;
+  step();
+  top_->cfg_table_init_start = 0;
+
+  // Wait for the walk to start and end
+  const uint64_t started = cycle_;
+  bool busy_seen = false;
+  const bool ended = run_until(
+      [&] {
+        last_progress_ = cycle_;
+        busy_seen = busy_seen || top_->flk_init_busy;
+        return busy_seen && !top_->flk_init_busy;
+      },
+      limit);
+  if (!busy_seen) fail("flk_init_busy never rose after cfg_table_init_start");
+  if (!ended) return false;
+  std::printf("    table initialization took %llu cycles\n", (unsigned long long)(cycle_ - started));
+  drain(limit);
+
+  // Every bucket line must read as zero, and the table restarts empty
+  unsigned dirty = 0;
+  for (uint32_t bucket = 0; bucket < (1u << config_.table.bucket_log2); bucket++) {
+    const Line row = dram_->read_line(ref_->bucket_address(bucket));
+    for (uint8_t byte : row) {
+      if (byte) {
+        if (++dirty <= 4) fail("bucket " + std::to_string(bucket) + " not zero after table initialization");
+        break;
+      }
+    }
+  }
+  expect(dirty == 0, std::to_string(dirty) + " bucket lines not zero after table initialization");
+  ref_.reset(new FsRef(config_.table));
+  return true;
+}
+
+std::array<unsigned, 32> FsBench::events() const {
+  std::array<unsigned, 32> total{};
+  for (unsigned bit = 0; bit < 32; bit++) total[bit] = fsc_events_[bit] + flk_events_[bit];
+  return total;
 }
 
 }  // namespace fs

@@ -23,6 +23,9 @@ class VerilatedContext;
 namespace kn {
 namespace fs {
 
+// A run that ends with this fault code fails its engine, and the packet runs again
+constexpr unsigned kFaultParity = 8;
+
 // What the cluster does with a dispatched packet
 struct Plan {
   unsigned delay = 40;
@@ -53,6 +56,13 @@ struct BenchPacket {
 
   // Outcome without dispatch: 2 drop, 3 punt
   unsigned malformed_action = 0;
+
+  // Engine failure and reissue
+  unsigned runs = 0;
+  bool awaiting_reissue = false;
+  uint64_t first_retire_cycle = 0;
+  uint64_t retire_cycle = 0;
+  uint32_t first_bank[32] = {};
 };
 
 struct BenchConfig {
@@ -99,6 +109,12 @@ class FsBench {
   // Check that every context came back and the DRAM table matches the reference
   void finish_checks(bool check_table);
 
+  // Pulse cfg_table_init_start on a drained block, wait for the walk and check the buckets
+  bool table_init(uint64_t limit);
+
+  // Counter events seen on cnt_event of both units since start
+  std::array<unsigned, 32> events() const;
+
   const BenchPacket &packet(uint64_t id) const { return packets_.at(id); }
   unsigned dispatched_count() const { return dispatched_; }
   bool dispatched(uint64_t id) const { return packets_.at(id).dispatched; }
@@ -108,6 +124,7 @@ class FsBench {
   // Performance figures seen on the ports
   uint64_t peak_reads() const { return peak_reads_; }
   uint64_t peak_writes() const { return peak_writes_; }
+  uint64_t peak_in_flight() const { return peak_in_flight_; }
   const std::vector<uint64_t> &dispatch_cycles() const { return dispatch_log_; }
 
   unsigned errors() const { return errors_; }
@@ -128,6 +145,7 @@ class FsBench {
   void sample();
   void on_dispatch_beat();
   void on_ord_record();
+  void on_reissue_offer();
   void start_retire();
   void clear_inputs();
   bool quiet() const;
@@ -145,15 +163,28 @@ class FsBench {
   std::map<uint64_t, BenchPacket> packets_;
   std::map<uint64_t, uint64_t> by_timestamp_;
   std::map<unsigned, uint64_t> by_seq_;
+  std::array<bool, 512> seq_recorded_{};
+  uint64_t seq_issued_ = 0;
+  uint64_t seq_released_ = 0;
+  uint64_t peak_in_flight_ = 0;
   std::deque<uint64_t> queue_;
   std::deque<unsigned> contexts_;
   std::set<unsigned> contexts_seen_;
   std::set<unsigned> contexts_out_;
   bool presenting_ = false;
+  bool collect_contexts_ = false;
   uint64_t presented_ = 0;
   uint64_t next_id_ = 1;
   unsigned next_seq_ = 0;
   uint64_t timestamp_ = 1ull << 24;
+
+  std::deque<std::pair<uint64_t, uint64_t>> reissues_;
+  bool presenting_reissue_ = false;
+  uint16_t failed_engines_ = 0;
+  std::array<uint64_t, 16> failed_since_{};
+  std::array<unsigned, 32> fsc_events_{};
+  std::array<unsigned, 32> flk_events_{};
+  uint32_t stray_events_ = 0;
 
   std::array<Thread, 64> threads_;
   std::deque<unsigned> retire_queue_;

@@ -1,6 +1,7 @@
 // Flow-state test cases
 #include <cstdio>
 #include <map>
+#include <set>
 
 #include "kn_fs_bench.h"
 
@@ -510,6 +511,8 @@ void random_traffic(FsBench &bench, unsigned flows, unsigned packets, unsigned m
                                       bench.dispatched_count(), (unsigned long long)bench.cycle());
   }
   finish(bench);
+  std::printf("    %u dispatched, at most %llu sequence numbers in flight\n", bench.dispatched_count(),
+              (unsigned long long)bench.peak_in_flight());
 }
 
 void case_random_few(FsBench &bench) { random_traffic(bench, 8, 1500, 300, false); }
@@ -541,6 +544,386 @@ void case_perf_miss(FsBench &bench) {
   bench.expect(per_packet <= 7.67, "all-miss rate below 75 Mpps");
 }
 
+// DR-9 and the lost write of DR-2: an engine fails under a lock owner or under a waiter
+void case_dr9(FsBench &bench) {
+  bench.start(base_config());
+  Plans plans;
+  plans.install(bench);
+  const uint32_t state[4] = {0x91, 0x92, 0x93, 0x94};
+
+  // Fail the owner while two waiters queue behind it
+  const FlowSpec owner_flow = numbered_flow(2000);
+  bench.preload(owner_flow, state, 1, false);
+  const uint64_t warm = bench.send(owner_flow, kTcpAck);
+  plans.by_id[warm] = write_plan(2001, 20);
+  bench.drain();
+  const uint64_t p0 = bench.send(owner_flow, kTcpAck);
+  const uint64_t p1 = bench.send(owner_flow, kTcpAck);
+  const uint64_t p2 = bench.send(owner_flow, kTcpAck);
+  Plan failing = write_plan(2010, 200);
+  failing.fault = kFaultParity;
+  plans.by_id[p0] = failing;
+  plans.by_id[p1] = write_plan(2011, 30);
+  plans.by_id[p2] = write_plan(2012, 30, kDiscard);
+  bench.drain();
+  std::printf("    owner reissued, waiters dispatched at cycles %llu and %llu\n",
+              (unsigned long long)bench.packet(p1).dispatch_cycle, (unsigned long long)bench.packet(p2).dispatch_cycle);
+  bench.expect(bench.packet(p0).runs == 2, "owner on the failed engine must run exactly twice, ran " +
+                                               std::to_string(bench.packet(p0).runs) + " times");
+  bench.expect(bench.packet(p1).dispatch_cycle > bench.packet(p0).retire_cycle,
+               "waiter dispatched before the reissued owner retired");
+  status_is(bench, p0, kHit, "failed owner");
+  status_is(bench, p1, kHit, "first waiter");
+  status_is(bench, p2, kHit, "second waiter");
+
+  // Fail the waiter that was handed a written line, so its rerun must see the same line
+  const FlowSpec waiter_flow = numbered_flow(2002);
+  bench.preload(waiter_flow, state, 2, false);
+  const uint64_t q0 = bench.send(waiter_flow, kTcpAck);
+  const uint64_t q1 = bench.send(waiter_flow, kTcpAck);
+  const uint64_t q2 = bench.send(waiter_flow, kTcpAck);
+  plans.by_id[q0] = write_plan(2020, 200);
+  Plan lost = write_plan(2021, 60);
+  lost.fault = kFaultParity;
+  plans.by_id[q1] = lost;
+  plans.by_id[q2] = write_plan(2022, 30, kDiscard);
+  bench.drain();
+  bench.expect(bench.packet(q1).runs == 2, "waiter on the failed engine must run exactly twice");
+  bench.expect(bench.packet(q2).dispatch_cycle > bench.packet(q1).retire_cycle,
+               "next packet dispatched before the reissued waiter retired");
+  status_is(bench, q1, kHit, "failed waiter");
+  status_is(bench, q2, kHit, "packet after the failed waiter");
+
+  // Fail a newly inserted owner with no waiters, then read the flow
+  const FlowSpec alone = numbered_flow(2003);
+  const uint64_t r0 = bench.send(alone, kTcpSyn);
+  Plan inserted = write_plan(2030, 80, kInsert);
+  inserted.fault = kFaultParity;
+  plans.by_id[r0] = inserted;
+  bench.drain();
+  const uint64_t r1 = bench.send(alone, kTcpAck);
+  plans.by_id[r1] = write_plan(2031, 20, kDiscard);
+  finish(bench);
+  bench.expect(bench.packet(r0).runs == 2, "lone owner on the failed engine must run exactly twice");
+  status_is(bench, r0, kNew, "failed new flow");
+  status_is(bench, r1, kHit, "flow after its reissued insert");
+}
+
+// Table initialization clears the buckets and the cache without write-back
+void case_table_init(FsBench &bench) {
+  BenchConfig config = base_config();
+  config.table.bucket_log2 = 10;
+  bench.start(config);
+  Plans plans;
+  plans.install(bench);
+  const uint32_t state[4] = {4, 4, 4, 4};
+  const FlowSpec inserted = numbered_flow(2100);
+  const FlowSpec cached = numbered_flow(2101);
+  const FlowSpec stored = numbered_flow(2102);
+  const FlowSpec fresh = numbered_flow(2103);
+  bench.preload(cached, state, 1, false);
+  bench.preload(stored, state, 1, false);
+  const uint64_t a = bench.send(inserted, kTcpSyn);
+  const uint64_t b = bench.send(cached, kTcpAck);
+  plans.by_id[a] = write_plan(2110, 30);
+  plans.by_id[b] = write_plan(2111, 30);
+  bench.drain();
+  status_is(bench, a, kNew, "SYN before initialization");
+  status_is(bench, b, kHit, "stored flow before initialization");
+  if (!bench.table_init(100000)) return;
+
+  // Nothing of the old table comes back, and a new flow is inserted as usual
+  std::vector<uint64_t> gone;
+  for (const FlowSpec &flow : {inserted, cached, stored}) {
+    gone.push_back(bench.send(flow, kTcpAck));
+    plans.by_id[gone.back()] = write_plan(2120, 20, kDiscard);
+  }
+  const uint64_t f1 = bench.send(fresh, kTcpSyn);
+  const uint64_t f2 = bench.send(fresh, kTcpAck);
+  plans.by_id[f1] = write_plan(2121, 40);
+  plans.by_id[f2] = write_plan(2122, 20, kDiscard);
+  finish(bench);
+  for (uint64_t id : gone) status_is(bench, id, kNotFound, "flow after table initialization");
+  status_is(bench, f1, kNew, "SYN after table initialization");
+  status_is(bench, f2, kHit, "packet after that SYN");
+}
+
+// Counter events of the cache and flow lookup, one step at a time
+void case_counters(FsBench &bench) {
+  BenchConfig config = base_config();
+  config.table.bucket_log2 = 8;
+  bench.start(config);
+  Plans plans;
+  plans.install(bench);
+  struct Counted {
+    unsigned bit;
+    const char *name;
+  };
+  const Counted counted[] = {{8, "TABLE_FULL"}, {9, "LOOKUP_ERROR"}, {10, "INSERTS"},   {11, "DELETES"},
+                             {12, "CACHE_HITS"}, {13, "CACHE_MISSES"}, {20, "ECC_CORRECTED"},
+                             {21, "ECC_UNCORRECTED"}, {23, "AXI_ERRORS"}};
+
+  // Expected increments in the order of counted[]; -1 where the specification leaves it open
+  auto step = [&](const char *what, std::vector<int> expected) {
+    const auto before = bench.events();
+    bench.drain();
+    const auto after = bench.events();
+    for (unsigned i = 0; i < expected.size(); i++) {
+      if (expected[i] < 0) continue;
+      const unsigned seen = after[counted[i].bit] - before[counted[i].bit];
+      bench.expect(seen == unsigned(expected[i]), std::string(what) + ": " + counted[i].name + " expected " +
+                                                      std::to_string(expected[i]) + " seen " + std::to_string(seen));
+    }
+    std::printf("    %s: counted\n", what);
+  };
+  const uint32_t state[4] = {6, 6, 6, 6};
+
+  // Miss, then hit on a stored flow
+  const FlowSpec stored = numbered_flow(2200);
+  bench.preload(stored, state, 0, false);
+  plans.by_id[bench.send(stored, kTcpAck)] = write_plan(2201, 20, kDiscard);
+  step("stored flow, first packet", {0, 0, 0, 0, 0, 1, 0, 0, 0});
+  plans.by_id[bench.send(stored, kTcpAck)] = write_plan(2202, 20, kDiscard);
+  step("stored flow, second packet", {0, 0, 0, 0, 1, 0, 0, 0, 0});
+
+  // Auto-insert, then a delete
+  const FlowSpec syn = numbered_flow(2203);
+  plans.by_id[bench.send(syn, kTcpSyn)] = write_plan(2204, 20);
+  step("auto-insert", {0, 0, 1, 0, 0, 1, 0, 0, 0});
+  plans.by_id[bench.send(syn, kTcpAck | kTcpFin)] = write_plan(2205, 20, kDelete);
+  step("delete", {0, 0, 0, 1, 1, 0, 0, 0, 0});
+
+  // A full bucket
+  const FlowSpec target = numbered_flow(2206);
+  for (const FlowSpec &flow : same_bits(target, config.table.seed, 0xff, 8, 50000)) bench.preload(flow, state, 0, false);
+  plans.by_id[bench.send(target, kTcpSyn)] = write_plan(2207, 20, kDiscard);
+  step("full bucket", {1, 0, 0, 0, 0, 1, 0, 0, 0});
+
+  // A bucket read with SLVERR
+  const FlowSpec failing = numbered_flow(2208);
+  bench.preload(failing, state, 0, false);
+  const uint64_t bucket_line = bench.ref().bucket_address(bench.ref().bucket_of(hash_of(failing, config.table.seed)));
+  bench.set_read_error(bucket_line, true);
+  const uint64_t errored = bench.send(failing, kTcpAck);
+  plans.by_id[errored] = write_plan(2209, 20, kDiscard);
+  step("bucket read error", {0, 1, 0, 0, 0, 1, 0, 0, 1});
+  bench.set_read_error(bucket_line, false);
+  status_is(bench, errored, kLookupError, "bucket read with SLVERR");
+
+  // An insert at retire, then a hit on the line it installed
+  const FlowSpec later = numbered_flow(2210);
+  plans.by_id[bench.send(later, kTcpAck)] = write_plan(2211, 20, kInsert);
+  step("insert at retire", {0, 0, 1, 0, 0, -1, 0, 0, 0});
+  plans.by_id[bench.send(later, kTcpAck)] = write_plan(2212, 20, kDiscard);
+  step("packet after the insert", {0, 0, 0, 0, 1, 0, 0, 0, 0});
+  finish(bench);
+}
+
+// DR-4 search order: a re-inserted line in the cache beats the delete still in the write buffer
+void case_dr4_search_order(FsBench &bench) {
+  BenchConfig config = base_config();
+  config.dram.write_latency = 3000;
+  bench.start(config);
+  Plans plans;
+  plans.install(bench);
+  const uint32_t state[4] = {0x41, 0x42, 0x43, 0x44};
+  const FlowSpec flow = numbered_flow(2400);
+  bench.preload(flow, state, 1, false);
+  const uint64_t warm = bench.send(flow, kTcpAck);
+  plans.by_id[warm] = write_plan(2401, 20);
+  if (!wait_dispatch(bench, warm)) return;
+  bench.run_until([&] { return bench.retired(warm); }, 20000);
+
+  // Delete with a waiter that inserts the flow again
+  const uint64_t p0 = bench.send(flow, kTcpAck | kTcpRst);
+  const uint64_t p1 = bench.send(flow, kTcpAck);
+  plans.by_id[p0] = write_plan(2402, 100, kDelete);
+  plans.by_id[p1] = write_plan(2403, 100, kInsert);
+  if (!bench.run_until([&] { return bench.retired(p1); }, 20000)) return;
+
+  // The delete's slot write takes 3,000 cycles, so this lookup meets it in the write buffer
+  const uint64_t p2 = bench.send(flow, kTcpAck, bench.cycle() + 50);
+  plans.by_id[p2] = write_plan(2404, 20, kDiscard);
+  if (!wait_dispatch(bench, p2)) return;
+  std::printf("    lookup at cycle %llu, %llu writes open\n", (unsigned long long)bench.packet(p2).dispatch_cycle,
+              (unsigned long long)bench.peak_writes());
+  finish(bench);
+  status_is(bench, p1, kNotFound, "waiter behind the delete");
+  status_is(bench, p2, kHit, "lookup after the re-insert");
+}
+
+// DR-4 by key and the delete during an insert: a fresh insert deleted before its entry lands
+void case_dr4_buffer_by_key(FsBench &bench) {
+  BenchConfig config = base_config();
+  config.table.bucket_log2 = 6;
+  config.dram.write_latency = 1500;
+  bench.start(config);
+  Plans plans;
+  plans.install(bench);
+  const uint32_t state[4] = {7, 7, 7, 7};
+  const FlowSpec flow = numbered_flow(2450);
+  const FlowSpec neighbour = same_bits(flow, config.table.seed, 0x3f, 1, 52000)[0];
+  bench.preload(neighbour, state, 0, false);
+  const uint64_t p0 = bench.send(flow, kTcpSyn);
+  const uint64_t p1 = bench.send(flow, kTcpAck);
+  plans.by_id[p0] = write_plan(2451, 5, kDelete);
+  plans.by_id[p1] = write_plan(2452, 20, kWrite);
+  const uint64_t q0 = bench.send(neighbour, kTcpAck, 200);
+  plans.by_id[q0] = write_plan(2453, 20, kDiscard);
+  finish(bench);
+  status_is(bench, p0, kNew, "SYN");
+  status_is(bench, p1, kNotFound, "waiter behind the delete of a fresh insert");
+  status_is(bench, q0, kHit, "other flow of the bucket");
+}
+
+// DR-7: the waiter's bucket read and the delete's slot write in both orders
+void case_dr7_delete_read(FsBench &bench) {
+  const unsigned read_latency[2] = {400, 100};
+  const unsigned write_latency[2] = {60, 600};
+  for (unsigned variant = 0; variant < 2; variant++) {
+    BenchConfig config = base_config();
+    config.dram.read_latency = read_latency[variant];
+    config.dram.write_latency = write_latency[variant];
+    bench.start(config);
+    Plans plans;
+    plans.install(bench);
+    std::printf("    reads %u cycles, writes %u cycles\n", read_latency[variant], write_latency[variant]);
+    const uint32_t state[4] = {0x71, 0x72, 0x73, 0x74};
+    const FlowSpec flow = numbered_flow(2470 + variant);
+    bench.preload(flow, state, 1, false);
+    const uint64_t warm = bench.send(flow, kTcpAck);
+    plans.by_id[warm] = write_plan(2472, 20);
+    bench.drain();
+    const uint64_t p0 = bench.send(flow, kTcpAck | kTcpRst);
+    const uint64_t p1 = bench.send(flow, kTcpAck);
+    plans.by_id[p0] = write_plan(2473, 50, kDelete);
+    plans.by_id[p1] = write_plan(2474, 20, kWrite);
+    const uint64_t p2 = bench.send(flow, kTcpAck, 3000);
+    plans.by_id[p2] = write_plan(2475, 20, kDiscard);
+    finish(bench);
+    status_is(bench, p1, kNotFound, "waiter behind the delete");
+    status_is(bench, p2, kNotFound, "later packet of the deleted flow");
+  }
+}
+
+// A claimed slot is visible to lookups while its fill could not be installed
+void case_claimed_slot(FsBench &bench) {
+  BenchConfig config = base_config();
+  config.dram.write_latency = 2000;
+  bench.start(config);
+  Plans plans;
+  plans.install(bench);
+  const FlowSpec flow = numbered_flow(2480);
+
+  // Pin every way of the flow's set
+  std::vector<uint64_t> holders;
+  for (const FlowSpec &other : set_family(config, flow, 8, 54000)) {
+    const uint64_t id = bench.send(other, kTcpSyn);
+    plans.by_id[id] = write_plan(2481, kForever);
+    holders.push_back(id);
+  }
+  bench.run_until([&] { return bench.dispatched_count() >= 8; }, 20000);
+
+  // Kill the inserting packet and let its waiter look up before the entry write lands
+  const uint64_t p0 = bench.send(flow, kTcpSyn);
+  const uint64_t p2 = bench.send(flow, kTcpAck);
+  Plan killed = write_plan(2482, 20);
+  killed.fault = 1;
+  plans.by_id[p0] = killed;
+  plans.by_id[p2] = write_plan(2483, 20, kDiscard);
+  bench.run_until([&] { return bench.retired(p2); }, 20000);
+  const bool early = bench.packet(p2).dispatch_cycle < bench.packet(p0).dispatch_cycle + 1500;
+  bench.expect(early, "waiter looked up after the entry write had landed, so the case proves nothing");
+  for (uint64_t id : holders) bench.retire_now(id);
+  finish(bench);
+  status_is(bench, p0, kNew, "SYN into a pinned set");
+  status_is(bench, p2, kHit, "waiter after the kill");
+}
+
+// An insert into a full bucket whose slot is being deleted
+void case_delete_full_bucket(FsBench &bench) {
+  const unsigned read_latency[2] = {173, 400};
+  const unsigned write_latency[2] = {800, 50};
+  for (unsigned variant = 0; variant < 2; variant++) {
+    BenchConfig config = base_config();
+    config.table.bucket_log2 = 6;
+    config.dram.read_latency = read_latency[variant];
+    config.dram.write_latency = write_latency[variant];
+    bench.start(config);
+    Plans plans;
+    plans.install(bench);
+    std::printf("    reads %u cycles, writes %u cycles\n", read_latency[variant], write_latency[variant]);
+    const uint32_t state[4] = {0x51, 0x52, 0x53, 0x54};
+    const FlowSpec flow = numbered_flow(2490 + variant);
+    auto family = same_bits(flow, config.table.seed, 0x3f, 8, 56000 + 1000 * variant);
+    bench.preload(flow, state, 1, false);
+    for (unsigned i = 0; i < 7; i++) bench.preload(family[i], state, 1, false);
+    const uint64_t warm = bench.send(flow, kTcpAck);
+    plans.by_id[warm] = write_plan(2492, 20);
+    bench.drain();
+
+    // The SYN reads the bucket while the delete's slot write is in flight
+    const uint64_t p0 = bench.send(flow, kTcpAck | kTcpRst);
+    plans.by_id[p0] = write_plan(2493, 20, kDelete);
+    if (!wait_dispatch(bench, p0)) return;
+    const uint64_t p1 = bench.send(family[7], kTcpSyn, bench.cycle() + 10);
+    plans.by_id[p1] = write_plan(2494, 20, kDiscard);
+    bench.drain();
+    const unsigned status = bench.packet(p1).status;
+    std::printf("    SYN got %s\n", status_name(status));
+    bench.expect(status == kNew || status == kTableFull, "SYN beside a pending delete got " + std::string(status_name(status)));
+    const uint64_t p2 = bench.send(family[7], kTcpAck);
+    plans.by_id[p2] = write_plan(2495, 20, kDiscard);
+    finish(bench);
+    status_is(bench, p2, status == kNew ? kHit : kNotFound, "packet after the SYN");
+  }
+}
+
+// Two insert retires race for the last slot of a bucket, and the earlier retire must win
+void case_insert_retire_order(FsBench &bench) {
+  BenchConfig config = base_config();
+  config.table.bucket_log2 = 6;
+  config.dram.jitter = 400;
+  bench.start(config);
+  Plans plans;
+  plans.install(bench);
+  const uint32_t state[4] = {0x31, 0x32, 0x33, 0x34};
+  std::set<uint32_t> buckets;
+  uint32_t number = 2600;
+  for (unsigned round = 0; round < 6; round++) {
+    // Take a bucket of its own for each round and leave one slot free
+    while (!buckets.insert(uint32_t(hash_of(numbered_flow(number), config.table.seed)) & 0x3f).second) number++;
+    const FlowSpec first = numbered_flow(number++);
+    auto family = same_bits(first, config.table.seed, 0x3f, 8, 58000 + 1000 * round);
+    for (unsigned i = 0; i < 7; i++) bench.preload(family[i], state, 0, false);
+    const FlowSpec &second = family[7];
+
+    // Hold both threads, then retire them three cycles apart
+    const uint64_t p1 = bench.send(first, kTcpAck);
+    const uint64_t p2 = bench.send(second, kTcpAck);
+    plans.by_id[p1] = write_plan(2610 + round, kForever, kInsert);
+    plans.by_id[p2] = write_plan(2620 + round, kForever, kInsert);
+    if (!bench.run_until([&] { return bench.dispatched(p1) && bench.dispatched(p2); }, 20000)) return;
+    bench.retire_now(p1);
+    const uint64_t at = bench.cycle() + 3;
+    bench.run_until([&] { return bench.cycle() >= at; }, 100);
+    bench.retire_now(p2);
+    bench.drain();
+
+    // Read both flows back
+    const uint64_t q1 = bench.send(first, kTcpAck);
+    const uint64_t q2 = bench.send(second, kTcpAck);
+    plans.by_id[q1] = write_plan(2630, 20, kDiscard);
+    plans.by_id[q2] = write_plan(2631, 20, kDiscard);
+    bench.drain();
+    std::printf("    round %u: first flow %s, second flow %s\n", round, status_name(bench.packet(q1).status),
+                status_name(bench.packet(q2).status));
+    status_is(bench, q1, kHit, "flow of the earlier insert retire");
+    status_is(bench, q2, kNotFound, "flow of the later insert retire");
+  }
+  finish(bench);
+}
+
 }  // namespace
 
 struct NamedCase {
@@ -564,6 +947,15 @@ const std::vector<NamedCase> &all_cases() {
       {"malformed_no_flow", case_malformed},
       {"poison_relearn", case_poison},
       {"delete_races", case_delete_races},
+      {"dr9_reissue", case_dr9},
+      {"table_init", case_table_init},
+      {"counters", case_counters},
+      {"dr4_search_order", case_dr4_search_order},
+      {"dr4_buffer_by_key", case_dr4_buffer_by_key},
+      {"dr7_delete_read", case_dr7_delete_read},
+      {"claimed_slot_visible", case_claimed_slot},
+      {"delete_full_bucket", case_delete_full_bucket},
+      {"insert_retire_order", case_insert_retire_order},
       {"random_few_flows", case_random_few},
       {"random_many_flows", case_random_many},
       {"reset_mid_traffic", case_reset},

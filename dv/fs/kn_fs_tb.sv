@@ -222,7 +222,6 @@ module kn_fs_tb (
       .status_drained(status_drained)
   );
 
-  // The dispatcher has no entry-index port yet, so the cache sees index zero
   kn_fsc u_fsc (
       .clk(clk),
       .rst_n(rst_n),

@@ -546,6 +546,8 @@ int main(int argc, char** argv) {
     }
     for (int i = 0; i < 100; i++) tick();
     int corrected_before = count_corrected;
+    bool clean_bit[8];
+    for (int way = 0; way < 8; way++) clean_bit[way] = data.get(9 * 8 + way, 3);
     for (int way = 0; way < 8; way++) data.flip(9 * 8 + way, 3);
     for (int i = 0; i < 4; i++) {
       Flow& flow = flows[first + i];
@@ -558,6 +560,60 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 20; i++) tick();
     check(count_corrected - corrected_before == 4, "single-bit data errors counted", -1,
           count_corrected - corrected_before, 4);
+
+    // Check that the four rows read were rewritten clean and the four unused ways were not touched
+    std::printf("ECC rewrite of corrected rows\n");
+    int restored = 0;
+    for (int way = 0; way < 8; way++) restored += data.get(9 * 8 + way, 3) == clean_bit[way];
+    check(restored == 4, "corrected data rows rewritten", -1, restored, 4);
+
+    // Correct a tag row and check that it is rewritten
+    KnRamBackdoor tags(top->contextp(), "TOP.kn_fsc_smoke_top.u_fsc.u_tags");
+    const bool clean_tag = tags.get(9, 0);
+    tags.flip(9, 0);
+    corrected_before = count_corrected;
+    {
+      Flow& flow = flows[first];
+      send_lookup(flow, false);
+      for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
+      send_retire(flow, DISCARD, flow.state, true);
+      flow.fsm = IDLE;
+      run_until(all_idle, 20000, "corrected tag retire taken");
+    }
+    for (int i = 0; i < 20; i++) tick();
+    check(count_corrected - corrected_before == 1, "single-bit tag error counted", -1,
+          count_corrected - corrected_before, 1);
+    check(tags.get(9, 0) == clean_tag, "corrected tag row rewritten", -1, tags.get(9, 0), clean_tag);
+
+    // Write a line whose corrected copy may still be queued, then read it back clean
+    std::printf("ECC rewrite cancelled by a retire write\n");
+    for (int way = 0; way < 8; way++) clean_bit[way] = data.get(9 * 8 + way, 5);
+    for (int way = 0; way < 8; way++) data.flip(9 * 8 + way, 5);
+    corrected_before = count_corrected;
+    {
+      Flow& flow = flows[first + 2];
+      send_lookup(flow, false);
+      for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
+      uint8_t state[16];
+      for (int b = 0; b < 16; b++) state[b] = (uint8_t)rng();
+      send_retire(flow, WRITE, state, true);
+      std::memcpy(flow.state, state, 16);
+      flow.fsm = IDLE;
+      run_until(all_idle, 20000, "write after corrected lookup taken");
+      send_lookup(flow, false);
+      for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
+      send_retire(flow, DISCARD, flow.state, true);
+      flow.fsm = IDLE;
+      run_until(all_idle, 20000, "lookup after write retired");
+    }
+    for (int i = 0; i < 20; i++) tick();
+    check(count_corrected - corrected_before == 1, "written line reads back without a correction", -1,
+          count_corrected - corrected_before, 1);
+
+    // Clear the planted errors that no lookup read
+    for (int way = 0; way < 8; way++) {
+      if (data.get(9 * 8 + way, 5) != clean_bit[way]) data.flip(9 * 8 + way, 5);
+    }
 
     // Two bits in the state words poison the flow until a relearn
     int uncorrected_before = count_uncorrected;

@@ -140,7 +140,7 @@ module kn_dsp (
 
   localparam integer REL_DEPTH = 64;
   localparam integer CMD_W = 2 + KN_CTX_W + 1 + KN_DSP_PAY_W;
-  localparam integer HAND_W = KN_DSP_D_W + 2 * KN_CTX_W + KN_DSP_PAY_W;
+  localparam integer HAND_W = KN_DSP_D_W + KN_CTX_W + KN_DSP_PAY_W;
   localparam integer REI_W = KN_CTX_W + KN_DESC_W;
 
   localparam [1:0] ACT_LOCK = 2'd0;
@@ -177,9 +177,6 @@ module kn_dsp (
   reg [KN_CTXS-1:0] no_lock;
   reg [KN_CTXS-1:0] reissued;
   reg [KN_CTXS-1:0] expect_outcome;
-  reg [KN_CTXS-1:0] wait_outcome;
-  reg [KN_CTXS-1:0] outcome_seen;
-  reg [KN_CTXS-1:0] outcome_hit;
 
   // ---------------------------------------------------------------------------
   // Context pool
@@ -526,7 +523,7 @@ module kn_dsp (
   wire insert_cmd;
 
   wire rel_insert = rel_valid && rel_kind == KN_DSP_REL_LOCK &&
-                    rel_payload[KN_DSP_PAY_MODE_LSB+:2] == KN_DSP_MODE_WAIT;
+                    rel_payload[KN_DSP_PAY_MODE_LSB+:2] == KN_DSP_MODE_INSERT;
   wire insert_outcome = insert_state == I_WAIT && fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_RETIRE &&
                         fsc_dsp_ctx == insert_ctx;
   wire rel_lock = rel_valid && rel_kind == KN_DSP_REL_LOCK &&
@@ -729,7 +726,7 @@ module kn_dsp (
       .rst_n    (rst_n),
       .in_valid (res_fire && res_needs_hand),
       .in_ready (hand_ready_space),
-      .in_data  ({res_view, res_waiter, res_ctx, res_hand_payload}),
+      .in_data  ({res_view, res_waiter, res_hand_payload}),
       .out_valid(hand_valid),
       .out_ready(hand_pop),
       .out_data (hand_head),
@@ -737,138 +734,64 @@ module kn_dsp (
   );
 
   reg hand_state;
-  reg [KN_CTX_W-1:0] hand_c;
   reg [KN_DSP_PAY_W-1:0] hand_payload;
   reg [KN_DSP_D_W-1:0] hand_view;
-
-  // Parked insert handoff, waiting for the insert outcome
-  reg park_valid;
-  reg [KN_CTX_W-1:0] park_w;
-  reg [KN_CTX_W-1:0] park_c;
-  reg [KN_LINE_W-1:0] park_line;
-  reg [KN_DSP_D_W-1:0] park_view;
 
   wire [KN_LINE_W-1:0] hand_line = hand_payload[KN_DSP_PAY_LINE_LSB+:KN_LINE_W];
   wire [1:0] hand_mode = hand_payload[KN_DSP_PAY_MODE_LSB+:2];
   wire [KN_STATUS_W-1:0] hand_status = hand_payload[KN_DSP_PAY_HSTATUS_LSB+:KN_STATUS_W];
   wire [KN_DSP_ENTRY_W-1:0] hand_entry = hand_payload[KN_DSP_PAY_ENTRY_LSB+:KN_DSP_ENTRY_W];
 
-  // Keep the entry of each insert outcome until its parked handoff is resolved. At most four
-  // contexts wait for an outcome: two in the handoff queue, one deciding and one parked.
-  localparam integer OUTCOMES = 4;
-
-  reg [OUTCOMES-1:0] outcome_used;
-  reg [KN_CTX_W-1:0] outcome_ctx[OUTCOMES];
-  reg [KN_DSP_ENTRY_W-1:0] outcome_entry[OUTCOMES];
-  reg [1:0] outcome_free_slot;
-  reg [KN_DSP_ENTRY_W-1:0] park_entry;
-  wire outcome_store;
-  integer slot;
-  integer clear_slot;
-
-  always @(*) begin
-    outcome_free_slot = 2'd0;
-    park_entry = {KN_DSP_ENTRY_W{1'b0}};
-    for (slot = OUTCOMES - 1; slot >= 0; slot = slot - 1) begin
-      if (!outcome_used[slot]) outcome_free_slot = slot[1:0];
-    end
-    for (slot = 0; slot < OUTCOMES; slot = slot + 1) begin
-      if (outcome_used[slot] && outcome_ctx[slot] == park_c) park_entry = outcome_entry[slot];
-    end
-  end
-
-  wire park_ready = park_valid && outcome_seen[park_c];
-  wire park_hit = park_ready && outcome_hit[park_c];
-  wire deciding = hand_state == H_DECIDE && !park_ready;
+  wire deciding = hand_state == H_DECIDE;
   wire hand_direct = deciding && hand_mode == KN_DSP_MODE_DIRECT;
-  wire hand_park = deciding && hand_mode == KN_DSP_MODE_WAIT && !park_valid;
-  wire hand_relookup = deciding && hand_mode != KN_DSP_MODE_WAIT && !hand_direct;
-  wire park_relookup = park_ready && !park_hit;
+  wire hand_relookup = deciding && !hand_direct;
 
   // Line writes and ready pushes wait for answers from the cache
   wire answer = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_LOOKUP;
-  wire hand_write_want = park_hit || hand_direct;
-  wire hand_write_ok = !answer;
   assign b_answer = answer;
-  assign b_hand = hand_write_want && hand_write_ok;
+  assign b_hand = hand_direct && !answer;
   assign b_rd_grant = b_rd_req && !answer && !b_hand;
-  assign hand_waiter = park_hit ? park_w : hand_w;
-  assign hand_b_data = park_hit ? {park_entry, KN_ST_HIT, park_line} :
-      {hand_entry, hand_status, hand_line};
+  assign hand_waiter = hand_w;
+  assign hand_b_data = {hand_entry, hand_status, hand_line};
 
-  assign hand_lookup = (park_relookup || hand_relookup) && cmd_ready;
-  wire [KN_DSP_D_W-1:0] lookup_view = park_relookup ? park_view : hand_view;
-  wire [  KN_CTX_W-1:0] lookup_ctx = park_relookup ? park_w : hand_w;
+  assign hand_lookup = hand_relookup && cmd_ready;
   assign hand_cmd = {
     KN_DSP_OP_LOOKUP,
-    lookup_ctx,
+    hand_w,
     1'b0,
     {KN_DSP_ENTRY_W{1'b0}},
     {KN_STATUS_W{1'b0}},
     2'd0,
-    lookup_view[KN_DSP_D_W-1],
+    hand_view[KN_DSP_D_W-1],
     3'd0,
     {KN_AGE_CLASS_W{1'b0}},
-    lookup_view[KN_KEY_W+KN_HASH_W+:KN_STAMP_W],
-    lookup_view[KN_KEY_W+:KN_HASH_W],
+    hand_view[KN_KEY_W+KN_HASH_W+:KN_STAMP_W],
+    hand_view[KN_KEY_W+:KN_HASH_W],
     {(KN_LINE_W - KN_KEY_W) {1'b0}},
-    lookup_view[KN_KEY_W-1:0]
+    hand_view[KN_KEY_W-1:0]
   };
 
   wire hand_ready_push = b_hand;
-  wire park_done = park_ready && (park_hit ? b_hand : hand_lookup);
-  wire decide_done = deciding && (hand_park || (hand_direct && b_hand) ||
-                                  (hand_relookup && hand_lookup && !park_relookup));
+  wire decide_done = (hand_direct && b_hand) || hand_lookup;
 
   assign hand_pop = hand_valid && (hand_state == H_EMPTY);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outcome_used <= {OUTCOMES{1'b0}};
-    end else begin
-      for (clear_slot = 0; clear_slot < OUTCOMES; clear_slot = clear_slot + 1) begin
-        if (park_done && outcome_ctx[clear_slot] == park_c) outcome_used[clear_slot] <= 1'b0;
-      end
-      if (outcome_store) outcome_used[outcome_free_slot] <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (outcome_store) begin
-      outcome_ctx[outcome_free_slot]   <= fsc_dsp_ctx;
-      outcome_entry[outcome_free_slot] <= fsc_dsp_entry;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       hand_state <= H_EMPTY;
-      park_valid <= 1'b0;
     end else begin
       case (hand_state)
         H_EMPTY: if (hand_pop) hand_state <= H_DECIDE;
         default: if (decide_done) hand_state <= H_EMPTY;
       endcase
-      if (hand_park) begin
-        park_valid <= 1'b1;
-      end else if (park_done) begin
-        park_valid <= 1'b0;
-      end
     end
   end
 
   always @(posedge clk) begin
     if (hand_pop) begin
       hand_view <= hand_head[HAND_W-1-:KN_DSP_D_W];
-      hand_w <= hand_head[2*KN_CTX_W+KN_DSP_PAY_W-1-:KN_CTX_W];
-      hand_c <= hand_head[KN_CTX_W+KN_DSP_PAY_W-1-:KN_CTX_W];
+      hand_w <= hand_head[KN_CTX_W+KN_DSP_PAY_W-1-:KN_CTX_W];
       hand_payload <= hand_head[KN_DSP_PAY_W-1:0];
-    end
-    if (hand_park) begin
-      park_w <= hand_w;
-      park_c <= hand_c;
-      park_line <= hand_line;
-      park_view <= hand_view;
     end
   end
 
@@ -966,7 +889,6 @@ module kn_dsp (
   // ---------------------------------------------------------------------------
 
   wire outcome = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_RETIRE && expect_outcome[fsc_dsp_ctx];
-  assign outcome_store = outcome && wait_outcome[fsc_dsp_ctx];
   wire entry_ended = entry_done && entry_action == ACT_RECORD;
 
   always @(posedge clk or negedge rst_n) begin
@@ -976,9 +898,6 @@ module kn_dsp (
       no_lock <= {KN_CTXS{1'b0}};
       reissued <= {KN_CTXS{1'b0}};
       expect_outcome <= {KN_CTXS{1'b0}};
-      wait_outcome <= {KN_CTXS{1'b0}};
-      outcome_seen <= {KN_CTXS{1'b0}};
-      outcome_hit <= {KN_CTXS{1'b0}};
     end else begin
       if (offer_load) begin
         ctx_free[lowest_free] <= 1'b0;
@@ -1015,28 +934,16 @@ module kn_dsp (
               ctx_free[res_ctx] <= 1'b1;
             end else begin
               expect_outcome[res_ctx] <= 1'b1;
-              wait_outcome[res_ctx]   <= res_mode == KN_DSP_MODE_WAIT;
             end
           end
           default: ;
         endcase
       end
 
-      // Retire outcomes free the context, except a parked insert, which frees it when resolved
+      // Retire outcomes of handed-on locks free the context
       if (outcome) begin
-        if (wait_outcome[fsc_dsp_ctx]) begin
-          outcome_seen[fsc_dsp_ctx] <= 1'b1;
-          outcome_hit[fsc_dsp_ctx]  <= fsc_dsp_status == KN_ST_HIT;
-        end else begin
-          expect_outcome[fsc_dsp_ctx] <= 1'b0;
-          ctx_free[fsc_dsp_ctx] <= 1'b1;
-        end
-      end
-      if (park_done) begin
-        outcome_seen[park_c] <= 1'b0;
-        wait_outcome[park_c] <= 1'b0;
-        expect_outcome[park_c] <= 1'b0;
-        ctx_free[park_c] <= 1'b1;
+        expect_outcome[fsc_dsp_ctx] <= 1'b0;
+        ctx_free[fsc_dsp_ctx] <= 1'b1;
       end
     end
   end

@@ -45,10 +45,11 @@ localparam [1:0] KN_DSP_REL_LOCK = 2'd0;
 localparam [1:0] KN_DSP_REL_FREE = 2'd1;
 localparam [1:0] KN_DSP_REL_REISSUE = 2'd2;
 
-// How the head waiter gets its state
+// How the head waiter gets its state. An insert is decided by the cache at the retire queue
+// head and leaves as DIRECT or RELOOKUP before it reaches the lock table.
 localparam [1:0] KN_DSP_MODE_DIRECT = 2'd0;
 localparam [1:0] KN_DSP_MODE_RELOOKUP = 2'd1;
-localparam [1:0] KN_DSP_MODE_WAIT = 2'd2;
+localparam [1:0] KN_DSP_MODE_INSERT = 2'd2;
 
 // Lock results
 localparam [1:0] KN_DSP_RES_ALLOC = 2'd0;

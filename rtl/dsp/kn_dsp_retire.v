@@ -200,7 +200,7 @@ module kn_dsp_retire (
     end else if (has_line) begin
       mode = KN_DSP_MODE_DIRECT;
     end else if (disp_effective == KN_DISP_INSERT) begin
-      mode = KN_DSP_MODE_WAIT;
+      mode = KN_DSP_MODE_INSERT;
     end else begin
       mode = KN_DSP_MODE_RELOOKUP;
     end

@@ -223,15 +223,21 @@ module kn_fsc (
   wire [           KN_FSC_SET_W-1:0] c_set = c_hash_q[KN_HASH_SET_LSB+:KN_FSC_SET_W];
   wire [           KN_FSC_TAG_W-1:0] c_tag = c_hash_q[KN_HASH_TAG_LSB+:KN_FSC_TAG_W];
 
+  // Rewrites of corrected rows take a port only in cycles the pipeline leaves it idle
+  wire                               tag_fix_valid;
+  wire [           KN_FSC_SET_W-1:0] tag_fix_set;
+  wire [                  ROW_W-1:0] tag_fix_row;
+  wire                               tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write;
+
   kn_ram_sp #(
       .WIDTH(ROW_W),
       .DEPTH(KN_FSC_SETS)
   ) u_tags (
       .clk    (clk),
       .rd_en  (a_issue),
-      .wr_en  (c_tag_write),
-      .addr   (c_tag_write ? c_set : a_set),
-      .wr_data(tag_wr_row),
+      .wr_en  (c_tag_write || tag_fix_go),
+      .addr   (c_tag_write ? c_set : (tag_fix_go ? tag_fix_set : a_set)),
+      .wr_data(c_tag_write ? tag_wr_row : tag_fix_row),
       .rd_data(tag_rd_row)
   );
 
@@ -806,15 +812,20 @@ module kn_fsc (
       .row (data_wr_row)
   );
 
+  wire data_fix_valid;
+  wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] data_fix_index;
+  wire [LINE_ROW_W-1:0] data_fix_row;
+  wire data_fix_go = data_fix_valid && !data_rd && !data_wr;
+
   kn_ram_sp #(
       .WIDTH(LINE_ROW_W),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_data (
       .clk    (clk),
       .rd_en  (data_rd),
-      .wr_en  (data_wr),
-      .addr   (line_index),
-      .wr_data(data_wr_row),
+      .wr_en  (data_wr || data_fix_go),
+      .addr   (data_fix_go ? data_fix_index : line_index),
+      .wr_data(data_fix_go ? data_fix_row : data_wr_row),
       .rd_data(data_rd_row)
   );
 
@@ -1142,6 +1153,72 @@ module kn_fsc (
       .corrected  ({tag_ce, data_ce, side_ce}),
       .uncorrected({tag_ue, data_ue, side_ue}),
       .cnt_event  (cnt_event)
+  );
+
+  // Queue corrected tag and data rows for rewrite. Every write to a queued row cancels its
+  // rewrite, because the queued copy would put the older value back.
+  wire [KN_FSC_WAYS*WAY_W-1:0] tag_fix_fields;
+  wire [KN_FSC_WAYS*64-1:0] tag_fix_words;
+  wire [KN_LINE_W-1:0] data_fix_line;
+
+  kn_fsc_rewrite #(
+      .INDEX_W(KN_FSC_SET_W),
+      .DATA_W (KN_FSC_WAYS * WAY_W),
+      .DEPTH  (2)
+  ) u_tag_fix (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (tag_ce && !(|c_ue_q)),
+      .push_index (c_set),
+      .push_data  (c_row_q),
+      .write      (c_tag_write),
+      .write_index(c_set),
+      .out_valid  (tag_fix_valid),
+      .out_take   (tag_fix_go),
+      .out_index  (tag_fix_set),
+      .out_data   (tag_fix_fields)
+  );
+
+  generate
+    for (way_index = 0; way_index < KN_FSC_WAYS; way_index = way_index + 1) begin : g_fix_pack
+      assign tag_fix_words[way_index*64+:64] = {
+        {(64 - WAY_W) {1'b0}}, tag_fix_fields[way_index*WAY_W+:WAY_W]
+      };
+    end
+  endgenerate
+
+  kn_fsc_line_enc #(
+      .WORDS(KN_FSC_WAYS)
+  ) u_tag_fix_enc (
+      .data(tag_fix_words),
+      .row (tag_fix_row)
+  );
+
+  kn_fsc_rewrite #(
+      .INDEX_W(KN_FSC_SET_W + KN_FSC_WAY_W),
+      .DATA_W (KN_LINE_W),
+      .DEPTH  (2)
+  ) u_data_fix (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (data_ce && !data_ue),
+      .push_index (ev1_valid_q ? ev1_index_q : {d_set_q, d_way_q}),
+      .push_data  (data_rd_line),
+      .write      (data_wr),
+      .write_index(line_index),
+      .out_valid  (data_fix_valid),
+      .out_take   (data_fix_go),
+      .out_index  (data_fix_index),
+      .out_data   (data_fix_line)
+  );
+
+  kn_fsc_line_enc #(
+      .WORDS(KN_LINE_W / 64)
+  ) u_data_fix_enc (
+      .data(data_fix_line),
+      .row (data_fix_row)
   );
 
   // Error log, one event a cycle with uncorrectable errors first

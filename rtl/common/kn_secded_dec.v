@@ -7,6 +7,7 @@ module kn_secded_dec (
     output wire        correctable,
     output wire        uncorrectable
 );
+  /* verilator no_inline_module */
 
   `include "kn_secded_code.vh"
 

@@ -3,6 +3,7 @@ module kn_secded_enc (
     input  wire [63:0] data,
     output wire [ 7:0] check
 );
+  /* verilator no_inline_module */
 
   `include "kn_secded_code.vh"
 

@@ -320,8 +320,8 @@ Pipeline and latency
        packet to the pipelines and install the next packet.
 
 When a packet ends, its header and parse results pass to an eight-stage pipeline. It
-selects the L3 header at offset 14, 18 or 22, sums the IPv4 header and the bytes outside
-the L4 segment in register-bounded adder trees, orders the key, computes the hash as a
+selects the L3 header at offset 14, 18 or 22, sums the IPv4 header and the bytes before
+the L4 header in register-bounded adder trees, orders the key, computes the hash as a
 two-stage XOR network and finally resolves the malformed code. Results are written into a
 16-entry output buffer. New packets are read out in the order they entered, and a
 finished reissue is read out ahead of them.
@@ -348,9 +348,9 @@ backpressured, and a five-instruction packet 8 cycles later.
 Checks
 ------
 
-A packet gets the first code that applies in parse order. Within one header the checks
-run in the order of their codes, and a header is checked for truncation before it is
-checked against the 128-byte window. The IPv4 header checksum ranks after ``IPV4_IHL``
+A packet gets the first code that applies in parse order. Each header is checked for
+truncation first, then against the 128-byte window, then for its own fields in the order
+of their codes. The IPv4 header checksum ranks after ``IPV4_IHL``
 and before ``IPV4_LEN_LONG``, and the L4 checksum after every check of the L4 header.
 ``BUFFER_ERROR`` ranks first, because the header itself cannot be trusted.
 
@@ -369,9 +369,9 @@ and before ``IPV4_LEN_LONG``, and the L4 checksum after every check of the L4 he
      - 12, 13 (fewer than 2 bytes left), 20 (the first 2 bytes are past the window), 13
        (the header is cut by the frame), 20 (the header ends past the window)
    * - TCP
-     - 14, 15, 20 (the 20-byte header ends past the window)
+     - 14, 20 (the 20-byte header ends past the window), 15
    * - UDP
-     - 16, 17, 20 (the 8-byte header ends past the window)
+     - 16, 20 (the 8-byte header ends past the window), 17
    * - ICMP, ICMPv6
      - 18, 20
    * - Any L4 with ``CSUM``
@@ -379,14 +379,15 @@ and before ``IPV4_LEN_LONG``, and the L4 checksum after every check of the L4 he
 
 An extension header is checked against the frame, and TCP, UDP and ICMP against the L3
 payload. TCP options are not read, so only the fixed 20 bytes must fit in the window.
+For example, a UDP header at byte 126 behind two VLAN tags, IPv6 and a 64-byte Hop-by-Hop
+header gets code 20 even when its length field is also wrong.
 
-The L4 checksum is the frame sum from the descriptor, less the bytes before the L4 header
-and the bytes from the L3 end to the frame end, plus the pseudo-header. The frame sum is
-taken to be the 16-bit one's complement sum of the frame read as big-endian words from
-byte 0, with an odd last byte padded with zero. Only bytes inside the window can be
-subtracted, so the check is skipped for a frame longer than 128 bytes whose L3 end is
-before the frame end. It is also skipped for fragments (IPv4 MF or offset, or an IPv6
-Fragment header with M or an offset), for a UDP checksum of zero, and for ICMP over IPv4.
+The L4 checksum is the frame sum from the descriptor, less the bytes before the L4 header,
+plus the pseudo-header. Receive ends the frame sum at the L3 end of an IP frame, so
+Ethernet padding and any other bytes after the L3 end never reach the check, and it
+applies to every unfragmented packet whatever its length. It is skipped for fragments
+(IPv4 MF or offset, or an IPv6 Fragment header with M or an offset), for a UDP checksum
+of zero, and for ICMP over IPv4.
 The IPv6 pseudo-header uses the destination address of the IPv6 header even when a
 Routing header is present.
 
@@ -399,11 +400,12 @@ whose Ethernet header passed, and the protocol and L4 offset for every packet wh
 header chain passed, including non-first fragments. Word 6 holds the TCP or UDP ports,
 or the echo identifier in bits 15:0 for an ICMP or ICMPv6 echo request or reply.
 
-A packet has a flow key when its IPv4 header or its IPv6 header and extension headers
-passed, it is not a non-first fragment, and its code is 0 or its code's action is 0. Its
-key type in word 0 is then 1 or 2 and ``fex_dsp_key`` and ``fex_dsp_hash`` hold the key
-and hash. Otherwise the key type, the direction bit, the key and the hash are all zero.
-The class is 9 for every packet with a malformed code other than 0.
+A packet has a flow key when its IPv4 header (including its checksum) or its IPv6 header
+and extension headers passed, it is not a non-first fragment, and its code is 0 or its
+code's action is 0. Its key type in word 0 is then 1 or 2 and ``fex_dsp_key`` and
+``fex_dsp_hash`` hold the key and hash. Otherwise the key type, the direction bit, the key
+and the hash are all zero. The class is 9 for every packet with a malformed code other
+than 0.
 
 Reissue
 -------

@@ -22,10 +22,21 @@ arrives. A frame takes its head cell at its first beat and the next cell when a 
 written and the frame goes on, so the link of every cell is written together with the
 cell.
 
-The frame sum covers every byte of the frame, taken as big-endian 16-bit words with an odd
-last byte padded with zero, added with end-around carry. An all-zero frame sums to 0x0000
-and a non-zero frame never does. The sum is built in a six-stage pipeline (four-word
-groups, half beats, beat, per-source accumulator, two carry folds) beside the cell path.
+The frame sum is the one's-complement sum of the frame's bytes, taken as big-endian 16-bit
+words from byte 0 with an odd last byte padded with zero, added with end-around carry and
+not inverted. For an IP frame it stops at the L3 end. ``kn_rx`` reads the EtherType after
+up to two VLAN tags (TPID 0x8100 or 0x88A8) in the first beat. For IPv4 the L3 end is the
+L3 offset plus the total length, and for IPv6 the L3 offset plus 40 plus the payload
+length. Bytes at and past the L3 end are masked to zero before they are added. Other
+frames, and frames whose L3 end lies past their last byte, are summed whole. An all-zero
+sum range gives 0x0000, and a range with any non-zero byte never does.
+
+The sum pipeline runs beside the cell path. The L3 end is registered one cycle after the
+first beat, each source keeps the bytes left to its L3 end, and the masked beat is
+registered before the adder tree (four-word groups, half beats, beat, per-source
+accumulator). The carry fold is added in both carry cases at once and written straight
+into the sum queue. A descriptor waits in its queue until its sum arrives, so every cycle
+added to this pipeline holds one more descriptor in the queue at line rate.
 
 At the last beat the frame is checked, and the first reason that applies in this table
 decides its outcome. Injected frames are checked in the same way and their drops go to
@@ -62,7 +73,8 @@ the same counters.
      - ``RX_DROP_NO_CELL``
 
 A good frame from the MAC raises ``RX_FRAMES`` and a good injected frame raises
-``INJECT_FRAMES``. ``cfg_min_frame`` is read when the frame ends and ``cfg_max_frame`` on
+``INJECT_FRAMES``. Both limits are registered inside ``kn_rx``, so a change takes effect
+one cycle later. ``cfg_min_frame`` is compared when the frame ends and ``cfg_max_frame`` on
 every beat. A frame that is disabled at its first beat stores no cell. A frame stops
 storing cells once its length has passed the maximum, and one that finds no free cell
 stores nothing more. The cells that a dropped frame did store are freed through the free
@@ -388,7 +400,7 @@ Latencies
    * - Reset end to ``rx_init_done`` and ``s_mac_tready``
      - 2,049
    * - Last beat accepted to ``rx_fex_valid``
-     - 7
+     - 8
    * - Last beat accepted to the frame's ``cnt_event`` pulse
      - 3
    * - Read request accepted to answer
@@ -425,3 +437,23 @@ initialization, spaced and back-to-back traffic on both sources, each drop reaso
 descriptor queue, the sequence number and cell limits, corrected and uncorrectable reads,
 a corrected walk link, the scrubber and a reset in mid-traffic, and it prints
 ``N passed, N failed``. The unit's full tests are written separately from this document.
+
+Synthesis
+---------
+
+``make synth-rx`` runs the reference flow's synthesis on ``kn_rx`` alone for ASAP7 and then
+reports the slow-corner flop-to-flop paths with OpenSTA. The descriptor queue maps to 25
+``fakeregfile_32x46`` macros. Clocks are ideal and the asynchronous reset is not timed
+before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - About 42,800
+   * - Cell area
+     - 8,374 µm²
+   * - Worst setup slack at 1,739 ps, ports included
+     - +15 ps (frame length through the drop decision into the drop queue)

@@ -24,3 +24,26 @@ test-rx-smoke.build: $(RX_BUILD)/smoke/Vkn_rx_smoke_top
 
 test-rx-smoke: test-rx-smoke.build
 	$(RX_BUILD)/smoke/Vkn_rx_smoke_top
+
+# Synthesis of kn_rx alone in the reference flow
+RX_SYN_DIR = syn/rx
+RX_SYN_BUILD = $(abspath $(BUILD_DIR))/syn_rx
+FLOW_HOME ?= /opt/orfs/flow
+RX_STA_LIBS = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz,\
+                $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group)) \
+              $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib
+
+.PHONY: synth-rx
+
+synth-rx:
+	@mkdir -p $(RX_SYN_BUILD)
+	@echo "synth-rx: synthesis of kn_rx into $(RX_SYN_BUILD)"
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(RX_SYN_DIR))/config.mk \
+	    KN_RTL_DIR=$(abspath $(RTL_DIR)) WORK_HOME=$(RX_SYN_BUILD) synth-report
+	@echo "synth-rx: slow-corner flop-to-flop timing of the netlist"
+	KN_STA_LIBS="$(RX_STA_LIBS)" KN_STA_NETLIST=$(RX_SYN_BUILD)/results/asap7/kn_rx/base/1_2_yosys.v \
+	    KN_STA_SDC=$(abspath $(RX_SYN_DIR))/constraint.sdc \
+	    KN_STA_REPORT=$(RX_SYN_BUILD)/reports/asap7/kn_rx/base/timing.rpt \
+	    sta -no_init -exit $(RX_SYN_DIR)/sta.tcl
+	@echo "synth-rx: reports in $(RX_SYN_BUILD)/reports"

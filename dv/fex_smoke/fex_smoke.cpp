@@ -94,6 +94,7 @@ struct Spec {
   int total_len_delta = 0;
   int ip_version = -1;
   int udp_len_delta = 0;
+  int trailer = 0;
   uint32_t src4 = 0x0A000001, dst4 = 0x0A000002;
   uint8_t src6[16], dst6[16];
   uint16_t sport = 1234, dport = 80;
@@ -218,8 +219,23 @@ static Bytes build(const Spec& s) {
   f.insert(f.end(), ip.begin(), ip.end());
   f.insert(f.end(), ext.begin(), ext.end());
   f.insert(f.end(), l4.begin(), l4.end());
+  for (int i = 0; i < s.trailer; i++) f.push_back(0x5A + i);
   while ((int)f.size() < s.pad_to) f.push_back(0);
   return f;
+}
+
+// Descriptor frame sum, which stops at the L3 end of an IP frame that holds it
+static uint16_t descriptor_sum(const Bytes& f) {
+  size_t end = f.size();
+  size_t l3 = 14;
+  auto type_at = [&](size_t at) { return at + 1 < f.size() ? (f[at] << 8) | f[at + 1] : 0; };
+  for (int tag = 0; tag < 2 && (type_at(l3 - 2) == 0x8100 || type_at(l3 - 2) == 0x88A8); tag++) l3 += 4;
+  int type = type_at(l3 - 2);
+  size_t l3_end = f.size();
+  if (type == 0x0800) l3_end = l3 + type_at(l3 + 2);
+  if (type == 0x86DD) l3_end = l3 + 40 + type_at(l3 + 4);
+  if (l3_end < end) end = l3_end;
+  return fold(sum16(f.data(), end));
 }
 
 // Reference parser written from the interface specification
@@ -366,8 +382,8 @@ static Expect model(const Bytes& f, uint64_t seed, uint64_t actions, uint8_t por
     if (l4kind == 6) {
       int doff = at(o + 12) >> 4;
       if (room < 20) code = 14;
-      else if (doff < 5 || room < doff * 4) code = 15;
       else if (o + 20 > 128) code = 20;
+      else if (doff < 5 || room < doff * 4) code = 15;
       else {
         sport = be(o), dport = be(o + 2);
         seq = ((uint32_t)be(o + 4) << 16) | be(o + 6);
@@ -378,8 +394,8 @@ static Expect model(const Bytes& f, uint64_t seed, uint64_t actions, uint8_t por
     } else if (l4kind == 17) {
       int ulen = be(o + 4);
       if (room < 8) code = 16;
-      else if (ulen < 8 || ulen > room) code = 17;
       else if (o + 8 > 128) code = 20;
+      else if (ulen < 8 || ulen > room) code = 17;
       else {
         sport = be(o), dport = be(o + 2);
         kport_a = sport, kport_b = dport;
@@ -398,7 +414,7 @@ static Expect model(const Bytes& f, uint64_t seed, uint64_t actions, uint8_t por
     if (code == 0) {
       l4ok = true;
       bool udp_zero = l4kind == 17 && f[o + 6] == 0 && f[o + 7] == 0;
-      csum_check = l4kind != 1 && !fragmented && !udp_zero && !(len > 128 && l3end < len);
+      csum_check = l4kind != 1 && !fragmented && !udp_zero;
     }
   }
 
@@ -420,9 +436,9 @@ static Expect model(const Bytes& f, uint64_t seed, uint64_t actions, uint8_t por
   else if (code) ;
   else if (l4_bad) code = 19;
 
-  // Key
+  // Key, never for a malformed IP header, which includes a bad IPv4 header checksum
   int action = (actions >> (2 * code)) & 3;
-  bool has_key = l3type && !nonfirst && (code == 0 || action == 0);
+  bool has_key = l3type && !nonfirst && code != 6 && (code == 0 || action == 0);
   bool swap = false;
   if (has_key) {
     uint8_t a[18], b[18];
@@ -575,7 +591,7 @@ struct Bench {
 
   void drive_desc(uint32_t* desc, const Packet& p) {
     memset(desc, 0, 16);
-    uint32_t sum = fold(sum16(p.frame.data(), p.frame.size()));
+    uint32_t sum = descriptor_sum(p.frame);
     set_bits(desc, DESC_HEAD, 11, p.cell);
     set_bits(desc, DESC_LEN, 14, p.frame.size());
     set_bits(desc, DESC_PORT, 4, p.port);
@@ -784,6 +800,12 @@ int main(int argc, char** argv) {
   s = base; s.ip = 6; s.payload = 500; s.vlans = 2; add("ipv6_tcp_long", s);
   s = base; s.ip = 6; s.total_len_delta = 100; add("ipv6_len_long", s);
   s = base; s.ihl = 15; s.bad_ip_csum = true; s.total_len_delta = 300; add("ipv4_csum_before_len", s);
+  s = base; s.payload = 200; s.trailer = 40; add("ipv4_tcp_trailer", s);
+  s = base; s.payload = 200; s.trailer = 40; s.bad_l4_csum = true; add("ipv4_tcp_trailer_bad_csum", s);
+  s = base; s.proto = 17; s.payload = 151; s.trailer = 7; s.bad_l4_csum = true; add("ipv4_udp_trailer_bad_csum", s);
+  s = base; s.ip = 6; s.vlans = 1; s.proto = 17; s.payload = 99; s.trailer = 33; add("ipv6_udp_trailer", s);
+  s = base; s.ip = 6; s.vlans = 2; s.proto = 17; s.ext_count = 1; s.ext_first = 0; s.ext_len_units = 7;
+  s.payload = 20; s.pad_to = 0; add("beyond_udp", s);
   tb.verbose = true;
   for (auto& c : cases) tb.queue(build(c.spec), c.name);
   {

@@ -43,6 +43,7 @@ module kn_rx_smoke_top #(
     input  logic [  10:0] tx_pbuf_free_head,
     input  logic [   7:0] tx_pbuf_free_cells,
     output logic          rx_init_done,
+    output logic          rx_idle,
     output logic [  11:0] pbuf_free_count,
     output logic          pbuf_err_valid,
     output logic [   4:0] pbuf_err_code,
@@ -104,7 +105,8 @@ module kn_rx_smoke_top #(
       .rx_pbuf_free_head  (rx_pbuf_free_head),
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
-      .cnt_event          (rx_cnt_event)
+      .cnt_event          (rx_cnt_event),
+      .rx_idle            (rx_idle)
   );
 
   kn_pbuf #(

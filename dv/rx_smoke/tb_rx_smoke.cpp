@@ -96,14 +96,39 @@ uint8_t byte_at(const VlWide<N>& wide, int index) {
   return static_cast<uint8_t>(wide[index / 4] >> ((index % 4) * 8));
 }
 
+// Frame sum of the descriptor. It stops at the L3 end of an IPv4 or IPv6 frame when that
+// end is inside the frame.
 uint16_t reference_sum(const std::vector<uint8_t>& bytes) {
+  auto word_at = [&](size_t at) -> uint32_t { return at + 1 < bytes.size() ? (bytes[at] << 8) | bytes[at + 1] : 0; };
+  size_t l3 = 14;
+  for (int tag = 0; tag < 2 && (word_at(l3 - 2) == 0x8100 || word_at(l3 - 2) == 0x88A8); ++tag) l3 += 4;
+  size_t end = bytes.size();
+  if (word_at(l3 - 2) == 0x0800) end = std::min(end, l3 + word_at(l3 + 2));
+  if (word_at(l3 - 2) == 0x86DD) end = std::min(end, l3 + 40 + word_at(l3 + 4));
   uint32_t sum = 0;
-  for (size_t index = 0; index < bytes.size(); index += 2) {
-    const uint32_t low = index + 1 < bytes.size() ? bytes[index + 1] : 0;
+  for (size_t index = 0; index < end; index += 2) {
+    const uint32_t low = index + 1 < end ? bytes[index + 1] : 0;
     sum += (static_cast<uint32_t>(bytes[index]) << 8) | low;
     sum = (sum & 0xFFFF) + (sum >> 16);
   }
   return static_cast<uint16_t>(sum);
+}
+
+// Write VLAN tags, an EtherType and an L3 length field into a frame so that its L3 ends at
+// l3_end, which may lie past the frame
+void shape_ip(std::vector<uint8_t>& bytes, int tags, bool ipv6, int l3_end) {
+  auto put = [&](size_t at, uint32_t value) {
+    bytes[at] = static_cast<uint8_t>(value >> 8);
+    bytes[at + 1] = static_cast<uint8_t>(value);
+  };
+  size_t l3 = 14;
+  for (int tag = 0; tag < tags; ++tag, l3 += 4) put(l3 - 2, tag == 0 && tags == 2 ? 0x88A8 : 0x8100);
+  put(l3 - 2, ipv6 ? 0x86DD : 0x0800);
+  if (ipv6) {
+    put(l3 + 4, static_cast<uint32_t>(std::max(0, l3_end - static_cast<int>(l3) - 40)));
+  } else {
+    put(l3 + 2, static_cast<uint32_t>(std::max(0, l3_end - static_cast<int>(l3))));
+  }
 }
 
 class Bench {
@@ -194,6 +219,13 @@ class Bench {
     frame.host = host;
     frame.bytes.resize(length);
     for (auto& byte : frame.bytes) byte = static_cast<uint8_t>(random_());
+    // Shape most frames as IP, with the L3 end anywhere up to a beat past the frame
+    if (length >= 64 && random_() % 4 != 0) {
+      const int tags = static_cast<int>(random_() % 3);
+      const bool ipv6 = random_() % 2 != 0;
+      const int start = 14 + 4 * tags + (ipv6 ? 40 : 0);
+      shape_ip(frame.bytes, tags, ipv6, start + static_cast<int>(random_() % (length - start + 64)));
+    }
     frame.port = host ? kPortHost : static_cast<int>(random_() % 15);
     frame.ts = (static_cast<uint64_t>(random_()) << 16) ^ random_();
     frame.ts &= (1ull << 48) - 1;
@@ -555,6 +587,17 @@ int main(int argc, char** argv) {
   }
   for (int length : {60, 63, 64, 65, 127, 128, 129, 191, 192, 255, 256, 257, 9216}) {
     bench.mac_.frames.push_back(bench.make_frame(false, length));
+  }
+  // L3 ends on and beside beat boundaries, with bytes after them
+  for (int l3_end : {62, 63, 64, 65, 127, 128, 129, 191, 192}) {
+    for (int tags = 0; tags < 3; ++tags) {
+      Frame frame = bench.make_frame(false, 260);
+      shape_ip(frame.bytes, tags, false, l3_end);
+      bench.mac_.frames.push_back(frame);
+      Frame host = bench.make_frame(true, 300);
+      shape_ip(host.bytes, tags, true, l3_end + 40);
+      bench.inj_.frames.push_back(host);
+    }
   }
   // Sums whose carries wrap more than once
   for (int length : {60, 61, 128, 1499, 9216}) {

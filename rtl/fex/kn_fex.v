@@ -36,7 +36,8 @@ module kn_fex (
     csr_ucode_wdata,
     fex_csr_rdata,
     fex_csr_rvalid,
-    cnt_event
+    cnt_event,
+    fex_idle
 );
 
   parameter integer PBUF_RD_LATENCY = 3;
@@ -87,6 +88,7 @@ module kn_fex (
   output wire [KN_UCODE_W-1:0] fex_csr_rdata;
   output reg fex_csr_rvalid;
   output wire [KN_CNT_NUM-1:0] cnt_event;
+  output reg fex_idle;
 
   localparam [1:0] REI_IDLE = 2'd0;
   localparam [1:0] REI_READ = 2'd1;
@@ -480,6 +482,15 @@ module kn_fex (
       fex_csr_rvalid <= 1'b0;
     end else begin
       fex_csr_rvalid <= csr_ucode_re;
+    end
+  end
+
+  // Idle with no packet in the entries, the output queue or a reissue read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fex_idle <= 1'b0;
+    end else begin
+      fex_idle <= ~(|entry_busy) & ~read_pending & (out_count == 2'd0) & (rei_state == REI_IDLE);
     end
   end
 

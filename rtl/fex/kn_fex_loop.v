@@ -345,20 +345,20 @@ module kn_fex_loop (
   always @* begin
     if (c_l3_room < 17'd20) begin
       tcp_code = KN_MAL_TCP_TRUNC;
-    end else if ((tcp_data_offset < 4'd5) || (c_l3_room < {11'd0, tcp_data_offset, 2'b00})) begin
-      tcp_code = KN_MAL_TCP_OFFSET;
     end else if (c_room < 9'd20) begin
       tcp_code = KN_MAL_BEYOND_WINDOW;
+    end else if ((tcp_data_offset < 4'd5) || (c_l3_room < {11'd0, tcp_data_offset, 2'b00})) begin
+      tcp_code = KN_MAL_TCP_OFFSET;
     end else begin
       tcp_code = KN_MAL_NONE;
     end
 
     if (c_l3_room < 17'd8) begin
       udp_code = KN_MAL_UDP_TRUNC;
-    end else if ((udp_len < 16'd8) || ({1'b0, udp_len} > c_l3_room)) begin
-      udp_code = KN_MAL_UDP_LEN;
     end else if (c_room < 9'd8) begin
       udp_code = KN_MAL_BEYOND_WINDOW;
+    end else if ((udp_len < 16'd8) || ({1'b0, udp_len} > c_l3_room)) begin
+      udp_code = KN_MAL_UDP_LEN;
     end else begin
       udp_code = KN_MAL_NONE;
     end

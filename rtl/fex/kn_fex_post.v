@@ -103,10 +103,9 @@ module kn_fex_post (
   integer half_index;
   genvar g;
 
-  // Stage 1: L3 header bytes, excluded bytes and word pairs
+  // Stage 1: L3 header bytes, bytes before L4 and word pairs
   wire [KN_LEN_W-1:0] e1_frame_len = done_meta[KN_FEX_META_DESC_LSB+KN_DESC_LEN_LSB+:KN_LEN_W];
   reg [479:0] e1_region;
-  wire [7:0] e1_l3_end_clip = (done_l3_end > 17'd128) ? 8'd128 : done_l3_end[7:0];
   wire [KN_HDR_W-1:0] e1_excluded;
   wire [16:0] e1_pair_sum[0:31];
 
@@ -120,7 +119,7 @@ module kn_fex_post (
 
   generate
     for (g = 0; g < KN_HDR_BYTES; g = g + 1) begin : g_excluded
-      wire skip = (g < done_l4_off) || (g >= e1_l3_end_clip);
+      wire skip = g < done_l4_off;
       assign e1_excluded[g*8+:8] = skip ? done_hdr[g*8+:8] : 8'd0;
     end
     for (g = 0; g < 32; g = g + 1) begin : g_pairs
@@ -153,8 +152,7 @@ module kn_fex_post (
   wire [15:0] e1_key_dst_port = e1_port_key ? done_dst_port : (e1_echo_key ? done_src_port : 16'd0);
   wire e1_ip = done_l3_type != KN_KEY_NONE;
   wire e1_l4_check = done_l4_ok && done_l4_csum && !done_v4_fragment && !done_v6_fragment &&
-      !(done_is_udp && done_udp_zero) &&
-      !((e1_frame_len > 14'd128) && (done_l3_end < {3'd0, e1_frame_len}));
+      !(done_is_udp && done_udp_zero);
 
   // Bank words 1 to 15
   wire [7:0] e1_l3_off = done_l2_ok ? 8'd14 + {4'd0, done_vlans, 2'b00} : 8'd0;
@@ -527,10 +525,10 @@ module kn_fex_post (
 
   wire [1:0] e8_action = cfg_mal_action[{e8_code, 1'b0}+:2];
   wire e8_has_key = (e8_l3_type != KN_KEY_NONE) && !e8_nonfirst &&
-      ((e8_code == KN_MAL_NONE) || (e8_action == KN_MACT_FLOW));
+      (e8_code != KN_MAL_IPV4_CSUM) && ((e8_code == KN_MAL_NONE) || (e8_action == KN_MACT_FLOW));
   wire [KN_DESC_W-1:0] e8_desc = e8_meta[KN_FEX_META_DESC_LSB+:KN_DESC_W];
   wire [31:0] e8_info;
-  wire unused_meta = ^{e1_desc, e6_meta, e8_desc, e3_equal[0]};
+  wire unused_meta = ^{e1_desc, e6_meta, e8_desc, e3_equal[0], done_l3_end[16]};
 
   assign e8_info[KN_INFO_STATUS_LSB+:4] = 4'd0;
   assign e8_info[KN_INFO_CLASS_LSB+:4] = (e8_code != KN_MAL_NONE) ? KN_CLASS_MALFORMED :

@@ -38,7 +38,8 @@ module kn_rx #(
     output wire [  10:0] rx_pbuf_free_head,
     output wire [   7:0] rx_pbuf_free_cells,
     output wire          rx_init_done,
-    output reg  [  31:0] cnt_event
+    output reg  [  31:0] cnt_event,
+    output reg           rx_idle
 );
 
   // The shared definitions serve every unit, so most of them are unused here
@@ -94,6 +95,7 @@ module kn_rx #(
   reg  [             6:0] beat_bytes;
   reg  [  KN_TUSER_W-1:0] beat_user;
   reg  [            15:0] max_frame;
+  reg  [            15:0] min_frame;
 
   reg  [             1:0] ctx_active;
   reg  [             1:0] ctx_odd;
@@ -158,6 +160,7 @@ module kn_rx #(
       beat_second <= 1'b0;
       beat_bytes <= 7'd0;
       max_frame <= 16'd0;
+      min_frame <= 16'd0;
     end else begin
       ready_q <= pbuf_init_done;
       beat_valid <= mac_take | inj_take;
@@ -171,6 +174,7 @@ module kn_rx #(
         beat_bytes <= mac_take ? mac_bytes : inj_bytes;
       end
       max_frame <= (cfg_max_frame > LEN_LIMIT[15:0]) ? LEN_LIMIT[15:0] : cfg_max_frame;
+      min_frame <= cfg_min_frame;
     end
   end
 
@@ -318,8 +322,8 @@ module kn_rx #(
   wire end_over = end_len > max_frame;
   wire drop_disabled = ~end_enable;
   wire drop_error = end_enable & end_error;
-  wire drop_runt = end_enable & ~end_error & (end_len < cfg_min_frame);
-  wire drop_over = end_enable & ~end_error & ~(end_len < cfg_min_frame) & end_over;
+  wire drop_runt = end_enable & ~end_error & (end_len < min_frame);
+  wire drop_over = end_enable & ~end_error & ~(end_len < min_frame) & end_over;
   wire drop_any_earlier = drop_disabled | drop_error | drop_runt | drop_over;
   wire drop_no_cell = ~drop_any_earlier & (end_no_cell | ~seq_ok | ~queue_ready);
   wire good = end_valid & ~drop_any_earlier & ~drop_no_cell;
@@ -465,6 +469,16 @@ module kn_rx #(
 
   assign rx_pbuf_free_head  = drop_out[0+:CELL_IDX_W];
   assign rx_pbuf_free_cells = drop_out[CELL_IDX_W+:CELLS_W];
+
+  // Idle with no frame in assembly, queued or waiting for its free
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_idle <= 1'b0;
+    end else begin
+      rx_idle <= ~beat_valid & ~(|ctx_active) & ~end_valid & (queue_count == 0) & (sum_count == 0) &
+          (drop_count == 0);
+    end
+  end
 
   wire unused_status = ^{queue_count, sum_count, sum_in_ready, drop_in_ready, drop_count, beat_user};
 

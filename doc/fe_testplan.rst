@@ -38,7 +38,8 @@ Test frames
 ``dv/tests/cases/fe/gen_fe_pcaps.py`` builds the frames with scapy at test time and writes
 one pcap with nanosecond stamps and one manifest per group into ``build/fe/cases``. The
 manifest gives the generator's own expectation for each frame (code, class, VLAN count,
-offsets, protocol and ports). The pcap stamps become the ingress timestamps, and MAC frames
+offsets, protocol, ports, the key type with action 0, and where the descriptor's frame sum
+ends). The pcap stamps become the ingress timestamps, and MAC frames
 take port ``i mod 15``. Frames shorter than 60 bytes are padded with 0xA5, so the padding
 is never zero.
 
@@ -71,6 +72,16 @@ is never zero.
    * - ``beyond``
      - Extension, TCP, UDP and ICMPv6 headers that cross byte 128, and a TCP header that
        ends at byte 126
+   * - ``trailer``
+     - Bytes after the L3 end in frames of 135 to 972 bytes, with good and bad TCP, UDP and
+       ICMPv6 checksums, an odd L3 end, and L3 ends at bytes 54, 128 and 130
+   * - ``window``
+     - TCP options that cross byte 128 behind IPv4 and IPv6, and pairs of faults that test
+       truncation before the window and the window before the header's own fields
+   * - ``v6frag``
+     - An atomic IPv6 fragment (checked), a first fragment with a bad checksum (not
+       checked), later fragments, and a Routing header whose pseudo-header must use the
+       destination of the IPv6 header
    * - ``order``
      - An IPv6 frame with two extension headers followed by a short frame of the same flow
    * - ``rate_tcp64``, ``rate_deep``
@@ -87,27 +98,41 @@ the timestamp and the configuration (hash seed and malformed actions) and return
 0 to 15, the malformed code, the class, the key with its direction bit and the CRC-64 flow
 hash. The hash is a bitwise CRC, and the model test compares it with a table CRC and with the
 CRC-64/ECMA-182 check value. The model reads the whole frame, so the L4 checksum covers every
-byte of the L3 payload, however long the frame is.
+byte of the L3 payload, however long the frame is, and never a byte after the L3 end.
+
+``frame_sum`` gives the descriptor's frame sum. It stops at the L3 end (the L3 offset plus
+the IPv4 total length, or plus 40 and the IPv6 payload length) when the EtherType after up
+to two tags is IPv4 or IPv6 and that end is inside the frame, and covers the whole frame
+otherwise. Bytes past the frame's end read as zero, as they do on the stream.
 
 The model returns a care mask with each word. Where the specification leaves a field open,
 the mask clears it and the field is not compared:
 
 * For a packet whose parse stopped at a malformed header, only the status, code, port,
-  reissue bit, length and timestamp are compared, and the class when the action dispatches
-  the packet. Every field and the key are compared for ``L4_CSUM``, because the whole header
-  chain was parsed.
-* The key, hash, key type and direction bit are not compared for non-first fragments, for
-  malformed packets whose action is not 0, or for frames without an IP header.
+  reissue bit, length, timestamp and key type are compared, and the class when the action
+  dispatches the packet. Every field and the key are compared for ``L4_CSUM``, because the
+  whole header chain was parsed.
+* A packet whose IPv4 header, IPv6 header or extension header is malformed has no key, so
+  its key type and direction bit must be zero when its action is 0 or 1.
+* A packet whose L4 header is malformed after the IP chain passed has a key when its
+  action is 0. Key type, addresses, protocol and the direction bit (when the addresses
+  differ) are compared, and the key ports and the hash are not, because the header that
+  holds the ports failed.
+* Non-first fragments and frames without an IP header must show key type 0.
+* The key, hash, key type and direction bit are not compared for malformed packets whose
+  L4 header failed and whose action is not 0.
 * The L3 offset is not compared for frames without an IP header, the L4 offset not for
   packets without TCP, UDP or ICMP, and the destination port of word 6 not for ICMP echo.
 
 The model follows these readings of the specification:
 
-* Checks within one header run in the order of their codes, truncation before the window
-  check, and a check whose bytes lie past byte 128 is never made. A UDP header that
-  crosses byte 128 is therefore ``BEYOND_WINDOW``, not ``UDP_LEN``.
+* Each header is checked for truncation, then against the window, then for its own fields.
+  A UDP header that crosses byte 128 is therefore ``BEYOND_WINDOW``, not ``UDP_LEN``, and a
+  TCP header cut by the L3 end is ``TCP_TRUNC`` even when it also crosses byte 128.
 * Only the fixed part of a header must fit in the window (TCP 20 bytes, UDP and ICMP 8
-  bytes, and the whole of each extension header).
+  bytes, and the whole of each extension header). TCP options past byte 127 are no error.
+  When the length byte of an extension header lies past byte 127, the header is
+  ``BEYOND_WINDOW`` unless the frame ends within its first 2 bytes.
 * A third VLAN TPID gives ``VLAN_DEPTH`` before the third tag is read.
 * An IPv6 packet is fragmented when it has a Fragment header with M set or a non-zero
   offset, and it is a non-first fragment when the offset is non-zero.
@@ -124,12 +149,13 @@ beats across both sources. The bench then checks the following for every packet:
 
 * New packets leave the parser in sequence order, with a context that the parser holds.
 * The descriptor carries the sequence number, length, port (15 for injected frames),
-  timestamp, host flag and the frame's one's-complement sum.
+  timestamp, host flag and the model's ``frame_sum``. Zero and 0xFFFF are taken as equal.
 * Words 0 to 15, the key and the hash equal the model's under its care mask.
 * Every cell read back through the transmit port equals the frame, and the uncorrectable
   flags are set only where the case planted a double-bit error.
 * The counter events of the three units equal the counts of the bench.
 * ``s_mac_tready`` is low in reset and initialization and high in every later cycle.
+* ``s_inj_tready`` is low in every cycle where ``s_mac_tvalid`` is high.
 * After a drained case, ``pbuf_free_count`` is 2,048.
 
 A cycle watchdog stops a case that runs past 2,000,000 cycles, and a drain that does not
@@ -151,16 +177,32 @@ Cases
      - Pass
    * - ``malformed_codes``
      - Malformed, checksum and beyond groups, default actions
-     - Fails, see below
+     - Pass
    * - ``malformed_actions``
      - The same with random actions and a non-zero seed
-     - Fails, see below
+     - Pass
+   * - ``l4_sum_after_l3_end``
+     - The ``trailer`` group: the descriptor sum stops at the L3 end and the L4 checksum
+       is checked whatever follows it
+     - Pass
+   * - ``window_and_check_order``
+     - The ``window`` group, default actions
+     - Pass
+   * - ``ipv6_fragment_routing``
+     - The ``v6frag`` group, default actions
+     - Pass
+   * - ``new_rules_actions``
+     - The three groups above with random actions
+     - Pass
+   * - ``no_flow_action``
+     - Malformed, window and beyond groups with every action 1, so no key type is shown
+     - Pass
    * - ``short_frames``
      - Codes 1, 3, 9, 13 and 18 with ``MIN_FRAME`` 1
      - Pass
    * - ``random_mix_with_inject``
      - 600 mixed frames, one in eight injected, random actions, 80% output ready
-     - Fails, see below
+     - Pass
    * - ``flow_order``
      - Deep and short frames of one flow back to back and at line rate
      - Pass
@@ -199,13 +241,23 @@ Cases
      - Reset while parsed packets wait at a 20% ready output and a 9,000-byte frame is
        arriving, then clean and malformed traffic
      - Pass
+   * - ``reset_mid_inject``
+     - Reset while a 4,000-byte injected frame is arriving, an injected frame taken in the
+       first cycle after initialization, then both sources together
+     - Fails, see below
+   * - ``ecc_rewrite_race``
+     - A one-bit error in a held frame's row is corrected on its transmit read, and a
+       burst of one-beat frames into a nearly full buffer writes the freed row before the
+       queued rewrite can land. The new frame's cell must read back intact. Repeated with
+       the burst started 0 to 6 cycles after the read.
+     - Fails, see below
    * - ``first_cycle_after_init``
      - The microcode is loaded during initialization and a frame is presented in the first
        cycle after ``rx_init_done``
      - Pass
    * - ``inject_source``
      - MAC and injected frames back to back at once
-     - Pass
+     - Fails, see below
    * - ``context_wait``
      - Contexts withheld for 18 cycles in every 78 at line rate, no drop
      - Pass
@@ -227,11 +279,17 @@ Known failures
    * - Input
      - Expected
      - Seen
-   * - ``beyond_udp``: two tags, IPv6, a 64-byte Hop-by-Hop header and UDP at byte 126,
-       so the UDP length field is past the window
-     - ``BEYOND_WINDOW`` (20)
-     - ``UDP_LEN`` (17), from a length read as zero
-   * - ``trailer_v4_tcp_bad_sum``, ``trailer_v6_udp_bad_sum``: frames of 220 and 200 bytes
-       with bytes after the IP end and a bad L4 checksum
-     - ``L4_CSUM`` (19) and class 9
-     - Code 0, because the parser skips the L4 checksum of such frames
+   * - ``inject_source`` and ``reset_mid_inject``: clean frames from the MAC at line rate
+       with the ``ipv4`` group injected back to back, 60% output ready
+     - Every frame delivered (the bench models no descriptor-queue drop)
+     - The injected ``v4_fragment_last`` is dropped as ``NO_CELL``, so the later sequence
+       numbers are one lower
+   * - ``ecc_rewrite_race``, burst started in the cycle after the read: 10 one-beat frames
+       into a buffer with 9 free cells
+     - Every burst frame delivered, the freed row taken by one of them
+     - ``dr8_0_new_8`` is dropped as ``NO_CELL`` and ``dr8_0_new_9`` takes the freed row.
+       Its cell reads back intact.
+
+The bench does not model the descriptor queue, so it cannot tell a drop that the
+specification allows (8 frames queued) from a fault. Both failures stay until the bench
+follows ``rx_fex_valid`` and ``rx_fex_ready``.

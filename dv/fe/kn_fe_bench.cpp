@@ -342,6 +342,12 @@ void Bench::sample() {
   }
   if (in_reset) return;
 
+  // A MAC beat always wins, so inject ready is low while MAC valid is high
+  if (top_->s_mac_tvalid && top_->s_inj_tready) {
+    inject_ready_violations_++;
+    if (inject_ready_violations_ <= 3) error("s_inj_tready high in a cycle with s_mac_tvalid high");
+  }
+
   sample_source(mac_);
   sample_source(host_);
 
@@ -538,13 +544,13 @@ void Bench::compare_output(const std::shared_ptr<Packet> &packet, bool reissued,
   const uint64_t sum = get_bits(desc, kDescSum, 16);
   const uint64_t host = get_bits(desc, kDescHost, 1);
   const uint64_t head = get_bits(desc, kDescHead, 11);
-  const uint16_t frame_sum = ones_sum(packet->frame.data.data(), packet->frame.data.size());
+  const uint16_t expected_sum = frame_sum(packet->frame.data.data(), packet->frame.data.size());
   const unsigned want_port = packet->host ? kHostPort : packet->frame.port;
   if (seq != packet->seq) error(name + ": descriptor seq " + std::to_string(seq));
   if (length != packet->frame.data.size()) error(name + ": descriptor length " + std::to_string(length) + " expected " + std::to_string(packet->frame.data.size()));
   if (port != want_port) error(name + ": descriptor port " + std::to_string(port) + " expected " + std::to_string(want_port));
   if (stamp != (packet->frame.timestamp & 0xFFFFFFFFFFFFull)) error(name + ": descriptor timestamp " + hex(stamp));
-  if (!ones_equal(uint16_t(sum), frame_sum)) error(name + ": descriptor frame sum " + hex(sum) + " expected " + hex(frame_sum));
+  if (!ones_equal(uint16_t(sum), expected_sum)) error(name + ": descriptor frame sum " + hex(sum) + " expected " + hex(expected_sum));
   if (host != packet->host) error(name + ": descriptor host flag " + std::to_string(host));
   if (head >= kCells) error(name + ": head cell " + std::to_string(head));
 

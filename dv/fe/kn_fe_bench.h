@@ -147,6 +147,9 @@ class Bench {
   bool init_done() const;
   unsigned free_count() const;
   uint64_t mac_beats() const { return mac_.beats_accepted; }
+  uint64_t host_beats() const { return host_.beats_accepted; }
+  uint64_t host_frames() const { return host_.frames_done; }
+  uint64_t inject_ready_violations() const { return inject_ready_violations_; }
   uint64_t mac_frames() const { return mac_.frames_done; }
   const std::vector<std::shared_ptr<Packet>> &delivered() const { return delivered_; }
   std::vector<std::shared_ptr<Packet>> held_packets() const;
@@ -225,6 +228,7 @@ class Bench {
   uint64_t read_stalls_ = 0;
   uint64_t reads_issued_ = 0;
   uint64_t ready_violations_ = 0;
+  uint64_t inject_ready_violations_ = 0;
   bool out_ready_ = true;
 
   std::array<uint64_t, kCounters> expected_counters_{};

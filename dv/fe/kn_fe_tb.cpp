@@ -97,6 +97,26 @@ void case_malformed_actions(Bench &bench) {
   for (const char *group : {"malformed", "checksum", "beyond"}) run_group(bench, group, 0.5);
 }
 
+// Bytes after the L3 end, check order, TCP options and IPv6 fragments
+void case_trailer(Bench &bench) { run_group(bench, "trailer", 0.7); }
+
+void case_window(Bench &bench) { run_group(bench, "window", 0.7); }
+
+void case_v6frag(Bench &bench) { run_group(bench, "v6frag", 0.7); }
+
+void case_new_rules_actions(Bench &bench) {
+  std::mt19937 random(19);
+  for (unsigned code = 1; code < 32; code++) bench.parse.set_action(code, random() & 3);
+  bench.parse.seed = 0x5A5A00FF12345678ull;
+  for (const char *group : {"trailer", "window", "v6frag"}) run_group(bench, group, 0.5);
+}
+
+// Every code dispatched without flow handling, so no malformed packet may show a key type
+void case_no_flow_action(Bench &bench) {
+  for (unsigned code = 1; code < 32; code++) bench.parse.set_action(code, kActionNoFlow);
+  for (const char *group : {"malformed", "window", "beyond"}) run_group(bench, group, 0.7);
+}
+
 void case_short(Bench &bench) {
   bench.min_frame = 1;
   run_group(bench, "short", 0.8);
@@ -416,6 +436,113 @@ void case_reset_mid_frame(Bench &bench) {
   run_group(bench, "malformed", 0.8);
 }
 
+void case_reset_mid_inject(Bench &bench) {
+  bench.out_ready_probability = 0.5;
+  auto frames = load_group(bench, "clean");
+  send_all(bench, frames, Pace::kLine);
+  FrameSpec cut = make_frame("inject_cut_by_reset", 4000, 11);
+  bench.send(cut, true);
+  bench.run_until([&] { return bench.host_beats() >= 12; }, 40000);
+  std::printf("  reset after %llu inject beats and %llu MAC beats with %zu packets delivered\n",
+              (unsigned long long)bench.host_beats(), (unsigned long long)bench.mac_beats(), bench.delivered().size());
+  if (bench.host_beats() < 12) bench.error("the injected frame did not get under way before the reset");
+
+  // Offer an injected frame from the first cycle after initialization
+  bench.reset(5);
+  bench.load_microcode();
+  bench.rx_enable = true;
+  bench.send(make_frame("inject_first_cycle", 200, 12), true);
+  uint64_t done_cycle = 0;
+  bench.run_until([&] {
+    if (bench.init_done() && !done_cycle) done_cycle = bench.cycle();
+    return bench.host_beats() > 0;
+  }, 20000);
+  std::printf("  initialization done at cycle %llu, injected beat taken at %llu\n", (unsigned long long)done_cycle,
+              (unsigned long long)bench.cycle());
+  if (bench.cycle() != done_cycle + 1) bench.error("injected frame was not taken in the first cycle after initialization");
+  bench.drain();
+
+  // Run both sources together after the reset
+  auto more = load_group(bench, "ipv4");
+  send_all(bench, frames, Pace::kLine);
+  send_all(bench, more, Pace::kBackToBack, true);
+  finish(bench);
+}
+
+// A row with a queued ECC rewrite is freed and written by a new frame before the rewrite
+// lands. One-beat frames back to back make receive write in every cycle, which holds the
+// rewrite off, and a nearly full buffer hands the freed row to one of them.
+void case_rewrite_race(Bench &bench) {
+  constexpr unsigned kSpare = 9;
+  constexpr unsigned kFillFrames = 28;
+  constexpr unsigned kFillBytes = 9216;
+  bench.out_ready_probability = 1.0;
+  for (unsigned delay = 0; delay < 7; delay++) {
+    const std::string tag = "dr8_" + std::to_string(delay) + "_";
+
+    // Hold a one-cell victim and fill the buffer up to the spare cells
+    bench.hold_tx = true;
+    FrameSpec victim = make_frame(tag + "victim", 100, 800 + delay);
+    victim.pace = Pace::kLine;
+    bench.send(victim);
+    for (unsigned i = 0; i < kFillFrames; i++) {
+      FrameSpec fill = make_frame(tag + "fill_" + std::to_string(i), kFillBytes, 810 + i);
+      fill.pace = Pace::kBackToBack;
+      bench.send(fill);
+    }
+    bench.drain();
+    const unsigned left = bench.free_count();
+    if (left > kSpare) {
+      FrameSpec last = make_frame(tag + "fill_last", size_t(left - kSpare) * kCellBytes, 850);
+      last.pace = Pace::kLine;
+      bench.send(last);
+      bench.drain();
+    }
+    if (bench.free_count() != kSpare) {
+      bench.error(tag + "setup left " + std::to_string(bench.free_count()) + " free cells, expected " + std::to_string(kSpare));
+      return;
+    }
+    const auto held = bench.held_packets();
+    const unsigned row = held.front()->head;
+
+    // Correct one bit on the victim's transmit read, then flood after the chosen delay
+    bench.corrupt_cell(row, 1, 0);
+    const uint64_t reads = bench.reads_issued();
+    const size_t events_before = bench.buffer_events().size();
+    bench.hold_tx = false;
+    bench.run_until([&] { return bench.reads_issued() > reads; }, 1000);
+    bench.run(delay);
+    for (unsigned i = 0; i <= kSpare; i++) {
+      FrameSpec fresh = make_frame(tag + "new_" + std::to_string(i), 60, 900 + 16 * delay + i);
+      fresh.pace = Pace::kBackToBack;
+      bench.send(fresh);
+    }
+    if (!bench.drain(40000)) return;
+
+    // The row must have gone to a new frame, whose read compared its bytes
+    std::string taker;
+    for (const auto &packet : bench.delivered()) {
+      if (packet->frame.name.rfind(tag + "new_", 0) == 0 && packet->head == row) taker = packet->frame.name;
+    }
+    std::printf("  delay %u: row %u corrected on read and taken by %s\n", delay, row, taker.empty() ? "no new frame" : taker.c_str());
+    if (taker.empty()) bench.error(tag + "no new frame took row " + std::to_string(row) + ", so the race was not set up");
+
+    // Count the correction of the victim's row and nothing else
+    unsigned corrected = 0;
+    for (size_t i = events_before; i < bench.buffer_events().size(); i++) {
+      const auto &event = bench.buffer_events()[i];
+      if (event.code == 0 && event.row == row) {
+        corrected++;
+        bench.expect_counter(kCntEccCorrected, 1);
+      } else {
+        bench.error(tag + "buffer event code " + std::to_string(event.code) + " for row " + std::to_string(event.row));
+      }
+    }
+    if (corrected == 0) bench.error(tag + "the victim's row was not logged as corrected");
+  }
+  finish(bench);
+}
+
 void case_first_cycle(Bench &bench) {
   bench.reset(4);
   bench.load_microcode();
@@ -524,6 +651,11 @@ int main(int argc, char **argv) {
       {"clean_traffic", case_clean},
       {"malformed_codes", case_malformed},
       {"malformed_actions", case_malformed_actions},
+      {"l4_sum_after_l3_end", case_trailer},
+      {"window_and_check_order", case_window},
+      {"ipv6_fragment_routing", case_v6frag},
+      {"new_rules_actions", case_new_rules_actions},
+      {"no_flow_action", case_no_flow_action},
       {"short_frames", case_short},
       {"random_mix_with_inject", case_mix},
       {"flow_order", case_flow_order},
@@ -536,6 +668,8 @@ int main(int argc, char **argv) {
       {"reissue", case_reissue},
       {"receive_disabled", case_rx_disabled},
       {"reset_mid_frame", case_reset_mid_frame},
+      {"reset_mid_inject", case_reset_mid_inject},
+      {"ecc_rewrite_race", case_rewrite_race},
       {"first_cycle_after_init", case_first_cycle},
       {"inject_source", case_inject},
       {"context_wait", case_context_wait},

@@ -60,7 +60,9 @@ module kn_fe_tb (
     output wire [  10:0] pbuf_err_row,
     output wire [  31:0] rx_cnt_event,
     output wire [  31:0] pbuf_cnt_event,
-    output wire [  31:0] fex_cnt_event
+    output wire [  31:0] fex_cnt_event,
+    output wire          rx_idle,
+    output wire          fex_idle
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -127,7 +129,8 @@ module kn_fe_tb (
       .rx_pbuf_free_head  (rx_pbuf_free_head),
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (init_done),
-      .cnt_event          (rx_cnt_event)
+      .cnt_event          (rx_cnt_event),
+      .rx_idle            (rx_idle)
   );
 
   kn_pbuf u_pbuf (
@@ -208,7 +211,8 @@ module kn_fe_tb (
       .csr_ucode_wdata   (csr_ucode_wdata),
       .fex_csr_rdata     (fex_csr_rdata),
       .fex_csr_rvalid    (fex_csr_rvalid),
-      .cnt_event         (fex_cnt_event)
+      .cnt_event         (fex_cnt_event),
+      .fex_idle          (fex_idle)
   );
 
   wire unused_pbuf_err = ^pbuf_err_syndrome;

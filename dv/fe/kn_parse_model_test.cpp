@@ -169,6 +169,71 @@ void test_actions() {
   check(config.action(kn::kMalL4Csum) == 2 && config.action(0) == 0, "action register decode");
 }
 
+void test_frame_sum() {
+  std::printf("frame sum: stops at the L3 end\n");
+  // IPv4 total length 22: the sum covers bytes 0 to 35 and leaves the two trailer bytes out
+  auto frame = from_hex(
+      "0102030405060a0b0c0d0e0f0800"
+      "450000160000000040fd0000c0000201c6336401"
+      "dead"
+      "beef");
+  check(kn::frame_sum_end(frame.data(), frame.size()) == 36, "IPv4 end at 14 plus total length");
+  check(kn::frame_sum(frame.data(), frame.size()) == 0x862b, "IPv4 frame sum " + hex(kn::frame_sum(frame.data(), frame.size())));
+
+  // A total length past the frame's end gives the whole frame
+  auto long_frame = frame;
+  long_frame[17] = 0x40;
+  check(kn::frame_sum_end(long_frame.data(), long_frame.size()) == long_frame.size(), "IPv4 length past the end");
+
+  // One VLAN tag and an IPv6 payload length of 3 end the sum at an odd byte
+  auto six = from_hex(
+      "0102030405060a0b0c0d0e0f8100000586dd"
+      "6000000000033b40"
+      "20010db8000000000000000000000001"
+      "20010db8000000000000000000000002"
+      "aabbccddee");
+  check(kn::frame_sum_end(six.data(), six.size()) == 18 + 40 + 3, "IPv6 end at 18 plus 40 plus payload length");
+  check(kn::frame_sum(six.data(), six.size()) == 0xa28b, "IPv6 frame sum " + hex(kn::frame_sum(six.data(), six.size())));
+
+  // Other EtherTypes sum the whole frame
+  auto other = frame;
+  other[12] = 0x88;
+  other[13] = 0xb5;
+  check(kn::frame_sum_end(other.data(), other.size()) == other.size(), "unknown EtherType sums everything");
+}
+
+void test_window_rules() {
+  std::printf("window: TCP options and check order\n");
+  kn::FrameInfo info;
+  kn::ParseConfig config;
+
+  // IPv6 with a 72-byte Hop-by-Hop header puts TCP at byte 126
+  std::vector<uint8_t> frame(126 + 40, 0);
+  const uint8_t head[] = {2, 0, 0, 0, 0, 2, 2, 0, 0, 0, 0, 1, 0x86, 0xdd, 0x60, 0, 0, 0, 0, 112, 0, 64};
+  std::memcpy(frame.data(), head, sizeof(head));
+  frame[22 + 15] = 1;
+  frame[38 + 15] = 2;
+  frame[54] = 6;
+  frame[55] = 8;
+  frame[126 + 12] = 0x40;
+  auto result = kn::parse_frame(frame, info, config);
+  check(result.code == kn::kMalBeyondWindow, "TCP fixed header past byte 127 " + std::to_string(result.code));
+  check(result.flow_key && result.key_type == kn::kKeyIpv6, "an L4 window error with action 0 keeps a key");
+  check(result.key_mask[32] == 0 && result.key_mask[36] == 0xFF, "the key ports are left open");
+
+  // Cut the IPv6 payload to 82 so that only 10 TCP bytes remain, and truncation ranks first
+  frame[19] = 82;
+  result = kn::parse_frame(frame, info, config);
+  check(result.code == kn::kMalTcpTrunc, "TCP truncation before the window " + std::to_string(result.code));
+
+  // A malformed IPv6 header has no key, whatever the action
+  frame[14] = 0x50;
+  result = kn::parse_frame(frame, info, config);
+  check(result.code == kn::kMalIpv6Version && !result.flow_key && (result.care[0] & (3u << 21)) &&
+            ((result.words[0] >> 21) & 3) == 0,
+        "IPV6_VERSION with action 0 has key type 0");
+}
+
 void test_cases(const std::string &directory, const std::string &group, const kn::ParseConfig &config) {
   std::vector<kn::PcapRecord> records;
   std::vector<kn::CaseExpectation> cases;
@@ -196,6 +261,9 @@ void test_cases(const std::string &directory, const std::string &group, const kn
     };
     compare("length", expect.length, long(records[i].data.size()));
     compare("code", expect.code, result.code);
+    compare("sum_end", expect.sum_end, long(kn::frame_sum_end(records[i].data.data(), records[i].data.size())));
+    if (config.malformed_actions == 0) compare("key", expect.key_type, result.key_type);
+    if (config.malformed_actions == 0) compare("flow_key", expect.key_type >= 0 ? expect.key_type != 0 : -1, result.flow_key);
     compare("class", expect.packet_class, result.packet_class);
     if (expect.code == 0) {
       compare("vlans", expect.vlans, result.vlan_tags);
@@ -218,11 +286,14 @@ int main(int argc, char **argv) {
   test_ones_sum();
   test_hand_frame();
   test_actions();
+  test_frame_sum();
+  test_window_rules();
 
   kn::ParseConfig config;
   config.seed = 0x5EED5EED12345678ull;
   for (const char *group : {"clean", "vlan", "ipv6ext", "ipv4", "malformed", "checksum", "padding",
-                            "short", "beyond", "order", "rate_tcp64", "rate_deep", "mix"}) {
+                            "short", "beyond", "order", "rate_tcp64", "rate_deep", "mix", "trailer",
+                            "window", "v6frag"}) {
     test_cases(directory, group, config);
   }
 

@@ -92,6 +92,13 @@ bool read_manifest(const std::string &path, std::vector<CaseExpectation> &cases,
     entry.protocol = field(protocol);
     entry.src_port = field(src_port);
     entry.dst_port = field(dst_port);
+
+    // Read the key type and frame sum end where the manifest has them
+    std::string key_type, sum_end;
+    if (fields >> key_type >> sum_end) {
+      entry.key_type = field(key_type);
+      entry.sum_end = field(sum_end);
+    }
     cases.push_back(entry);
   }
   return true;

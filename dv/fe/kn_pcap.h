@@ -28,6 +28,8 @@ struct CaseExpectation {
   int protocol = -1;
   int src_port = -1;
   int dst_port = -1;
+  int key_type = -1;
+  int sum_end = -1;
 };
 
 // Read the manifest written beside each generated pcap.

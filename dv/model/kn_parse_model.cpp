@@ -1,6 +1,7 @@
 // Parser reference model
 #include "kn_parse_model.h"
 
+#include <algorithm>
 #include <cstring>
 
 namespace kn {
@@ -166,10 +167,10 @@ bool Parser::parse_ipv4(size_t l3) {
   const unsigned version = byte(l3) >> 4;
   const unsigned ihl = byte(l3) & 0xF;
   if (available < 4 * ihl) return fail(kMalIpv4Trunc);
+  if (l3 + 4 * std::max(ihl, 5u) > kHeaderWindow) return fail(kMalBeyondWindow);
   if (version != 4) return fail(kMalIpv4Version);
   if (ihl < 5) return fail(kMalIpv4Ihl);
   const size_t header = 4 * ihl;
-  if (l3 + header > kHeaderWindow) return fail(kMalBeyondWindow);
   if (ones_sum(frame_ + l3, header) != 0xFFFF) return fail(kMalIpv4Csum);
   const size_t total = be16(l3 + 2);
   if (total > available) return fail(kMalIpv4LenLong);
@@ -189,6 +190,7 @@ bool Parser::parse_ipv4(size_t l3) {
   const unsigned fragment_offset = flags & 0x1FFF;
   if (ihl > 5) result_.words[0] |= 1u << kInfoOptions;
   if (more_fragments || fragment_offset) result_.words[0] |= 1u << kInfoFragment;
+  result_.header_chain_passed = true;
 
   if (fragment_offset) {
     non_first_fragment_ = true;
@@ -243,6 +245,7 @@ bool Parser::parse_ipv6(size_t l3) {
   }
 
   result_.protocol = next;
+  result_.header_chain_passed = true;
   if (non_first_fragment_) {
     result_.packet_class = kClassIpv6Other;
     return true;
@@ -362,6 +365,7 @@ void Parser::finish() {
   care.fill(0xFFFFFFFFu);
   const unsigned code = result_.code;
   const unsigned action = config_.action(code);
+  const bool keyed = is_ip_ && result_.header_chain_passed && !non_first_fragment_;
 
   // Fields of a well-formed packet
   if (is_ip_) {
@@ -373,13 +377,11 @@ void Parser::finish() {
       care[5] &= ~kCareL4Offset;
     }
     if (echo_) care[6] &= ~kCareDstPort;
-    if (!non_first_fragment_) {
+    if (keyed) {
       result_.key_type = ether_type_ == kEtherIpv6 ? kKeyIpv6 : kKeyIpv4;
       build_key();
       result_.key_care = true;
       result_.hash_care = true;
-    } else {
-      care[0] &= ~(kCareKeyType | kCareDirection);
     }
   } else {
     care[5] &= ~kCareL3Offset;
@@ -398,12 +400,9 @@ void Parser::finish() {
       result_.hash_care = false;
     }
   } else {
-    // A parse that stopped early pins only the descriptor fields and the code.
-    result_.flow_key = false;
+    // A parse that stopped early pins only the descriptor fields, the code and the key type.
+    const bool l4_failed = keyed && code != kMalBufferError;
     result_.packet_class = kClassMalformed;
-    result_.key_type = kKeyNone;
-    result_.direction = false;
-    result_.key_care = false;
     result_.hash_care = false;
     care.fill(0);
     care[0] = kCareStatus | kCareCode | kCarePort | kCareReissued;
@@ -411,6 +410,24 @@ void Parser::finish() {
     care[1] = kCareLength;
     care[2] = 0xFFFFFFFFu;
     care[3] = kCareTsHigh;
+
+    if (l4_failed && action == kActionFlow) {
+      // The L4 header failed after the IP chain passed, so the key keeps its addresses
+      // and protocol. Its ports are left open because the header that holds them failed.
+      result_.flow_key = true;
+      result_.key_care = true;
+      for (unsigned i = 32; i < 36; i++) result_.key_mask[i] = 0;
+      care[0] |= kCareKeyType;
+      if (std::memcmp(src_addr_, dst_addr_, 16) != 0) care[0] |= kCareDirection;
+    } else {
+      result_.flow_key = false;
+      result_.key_type = kKeyNone;
+      result_.direction = false;
+      result_.key_care = false;
+      if (!l4_failed && code != kMalBufferError && action < kActionDrop) {
+        care[0] |= kCareKeyType | kCareDirection;
+      }
+    }
   }
 
   words[0] |= (result_.packet_class & 0xF) << kInfoClassLsb | (code & 0xFF) << kInfoMalLsb;
@@ -455,8 +472,10 @@ std::vector<FieldMismatch> compare_parse(const ParseResult &expected,
   }
   if (expected.key_care) {
     for (unsigned i = 0; i < kKeyBytes; i++) {
-      if (key[i] != expected.key[i]) {
-        mismatches.push_back({"key byte " + std::to_string(i), expected.key[i], key[i]});
+      const uint8_t mask = expected.key_mask[i];
+      if ((key[i] & mask) != (expected.key[i] & mask)) {
+        mismatches.push_back({"key byte " + std::to_string(i), uint64_t(expected.key[i] & mask),
+                              uint64_t(key[i] & mask)});
       }
     }
   }
@@ -490,6 +509,28 @@ uint16_t ones_sum(const uint8_t *data, size_t length, uint32_t start) {
   if (length & 1) sum += uint32_t(data[length - 1]) << 8;
   while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
   return uint16_t(sum);
+}
+
+size_t frame_sum_end(const uint8_t *frame, size_t length) {
+  auto be16 = [&](size_t offset) -> unsigned {
+    const unsigned high = offset < length ? frame[offset] : 0;
+    const unsigned low = offset + 1 < length ? frame[offset + 1] : 0;
+    return high << 8 | low;
+  };
+  size_t l3 = 14;
+  unsigned type = be16(12);
+  for (unsigned tags = 0; tags < kMaxVlanTags && is_tpid(uint16_t(type)); tags++) {
+    type = be16(l3 + 2);
+    l3 += 4;
+  }
+  size_t end = length;
+  if (type == kEtherIpv4) end = l3 + be16(l3 + 2);
+  if (type == kEtherIpv6) end = l3 + 40 + be16(l3 + 4);
+  return end <= length ? end : length;
+}
+
+uint16_t frame_sum(const uint8_t *frame, size_t length) {
+  return ones_sum(frame, frame_sum_end(frame, length));
 }
 
 bool ones_equal(uint16_t a, uint16_t b) {

@@ -84,9 +84,16 @@ struct ParseResult {
   std::array<uint32_t, kFieldWords> words{};
   std::array<uint32_t, kFieldWords> care{};
   std::array<uint8_t, kKeyBytes> key{};
+  std::array<uint8_t, kKeyBytes> key_mask = full_key_mask();
   uint64_t hash = 0;
   bool key_care = false;
   bool hash_care = false;
+
+  static std::array<uint8_t, kKeyBytes> full_key_mask() {
+    std::array<uint8_t, kKeyBytes> mask{};
+    mask.fill(0xFF);
+    return mask;
+  }
 
   unsigned code = kMalNone;
   unsigned packet_class = kClassOther;
@@ -98,6 +105,7 @@ struct ParseResult {
   unsigned l4_offset = 0;
   unsigned protocol = 0;
   bool l4_checksum_checked = false;
+  bool header_chain_passed = false;
 };
 
 struct FieldMismatch {
@@ -123,6 +131,11 @@ uint64_t flow_hash(const uint8_t *key, size_t length, uint64_t seed);
 // in pairs starting at an even offset.
 uint16_t ones_sum(const uint8_t *data, size_t length, uint32_t start = 0);
 uint16_t ones_add(uint16_t a, uint16_t b);
+
+// Frame sum of the receive descriptor. It stops at the L3 end of an IPv4 or IPv6 frame
+// when that end lies inside the frame, and covers the whole frame otherwise.
+size_t frame_sum_end(const uint8_t *frame, size_t length);
+uint16_t frame_sum(const uint8_t *frame, size_t length);
 bool ones_equal(uint16_t a, uint16_t b);
 
 const char *malformed_name(unsigned code);

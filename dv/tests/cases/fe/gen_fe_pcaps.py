@@ -6,6 +6,7 @@ import os
 import random
 import struct
 import sys
+from socket import AF_INET6, inet_pton
 
 from scapy.layers.inet import ICMP, IP, TCP, UDP, IPOption_EOL, IPOption_NOP
 from scapy.layers.inet6 import (
@@ -32,6 +33,7 @@ V4_LOW = "10.0.0.1"
 V4_HIGH = "192.168.7.9"
 V6_LOW = "2001:db8::1"
 V6_HIGH = "2001:db8:ffff::9"
+V6_ROUTE = "2001:db8:eeee::5"
 
 CLASS = {
     "other": 0,
@@ -71,13 +73,53 @@ MALFORMED = {
 }
 
 
+L4_CODES = ("TCP_TRUNC", "TCP_OFFSET", "UDP_TRUNC", "UDP_LEN", "ICMP_TRUNC", "L4_CSUM")
+
+
+def ether_type(frame):
+    """EtherType after up to two VLAN tags, and the L3 offset."""
+    frame = frame + bytes(64)
+    offset = 12
+    for _ in range(2):
+        if struct.unpack(">H", frame[offset : offset + 2])[0] not in (0x8100, 0x88A8):
+            break
+        offset += 4
+    return struct.unpack(">H", frame[offset : offset + 2])[0], offset + 2
+
+
+def key_of_ether(frame):
+    return {0x0800: 1, 0x86DD: 2}.get(ether_type(frame)[0], 0)
+
+
+def sum_end(frame):
+    """Where the descriptor's frame sum stops: the L3 end if it is inside the frame."""
+    kind, l3 = ether_type(frame)
+    padded = frame + bytes(64)
+    end = len(frame)
+    if kind == 0x0800:
+        end = l3 + struct.unpack(">H", padded[l3 + 2 : l3 + 4])[0]
+    elif kind == 0x86DD:
+        end = l3 + 40 + struct.unpack(">H", padded[l3 + 4 : l3 + 6])[0]
+    return min(end, len(frame)) if end <= len(frame) else len(frame)
+
+
 class Case:
-    def __init__(self, name, frame, code=0, klass=None, expect=None):
+    def __init__(self, name, frame, code=0, klass=None, expect=None, key=None):
         self.name = name
         self.frame = frame
         self.code = code
         self.klass = CLASS["malformed"] if code else klass
         self.expect = expect or {}
+        self.key = key
+        if key is None:
+            # Key type with action 0: the IP chain passed and the packet is not a later fragment
+            if code == 0:
+                self.key = 1 if 1 <= klass <= 4 else 2 if 5 <= klass <= 8 else 0
+            elif code in [MALFORMED[name] for name in L4_CODES]:
+                self.key = key_of_ether(frame)
+            else:
+                self.key = 0
+        self.sum_end = sum_end(frame)
 
 
 def pad(data, size=MIN_FRAME):
@@ -133,12 +175,42 @@ def expect_fields(packet, vlans, klass):
     return expect
 
 
-def clean(name, packet, klass, vlans=0, size=MIN_FRAME):
-    return Case(name, frame_of(packet, size), 0, CLASS[klass], expect_fields(packet, vlans, CLASS[klass]))
+def clean(name, packet, klass, vlans=0, size=MIN_FRAME, key=None, trailer=0):
+    frame = frame_of(packet, size) + trailer_bytes(trailer)
+    return Case(name, frame, 0, CLASS[klass], expect_fields(packet, vlans, CLASS[klass]), key)
 
 
-def bad(name, frame, code):
-    return Case(name, frame, MALFORMED[code])
+def bad(name, frame, code, key=None):
+    if key is None and code == "BEYOND_WINDOW":
+        key = key_of_ether(frame)
+    return Case(name, frame, MALFORMED[code], key=key)
+
+
+def trailer_bytes(count):
+    """Bytes after the L3 end that no sum over the L3 packet may include."""
+    return bytes((37 * i + 11) & 0xFF for i in range(count))
+
+
+def ones_sum(data):
+    if len(data) % 2:
+        data += b"\0"
+    total = 0
+    for i in range(0, len(data), 2):
+        total += data[i] << 8 | data[i + 1]
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+def set_v6_l4_checksum(data, l4, nh, dst, offset):
+    """Write the L4 checksum over a pseudo-header with the given destination."""
+    data = bytearray(data)
+    src = data[22:38]
+    length = len(data) - l4
+    data[l4 + offset : l4 + offset + 2] = b"\0\0"
+    pseudo = bytes(src) + inet_pton(AF_INET6, dst) + struct.pack(">IxxxB", length, nh)
+    data[l4 + offset : l4 + offset + 2] = struct.pack(">H", ~ones_sum(pseudo + bytes(data[l4:])) & 0xFFFF)
+    return bytes(data)
 
 
 def with_ipv4_checksum(data, l3):
@@ -246,7 +318,7 @@ def ipv6_ext_cases():
     three = base() / IPv6ExtHdrRouting() / IPv6ExtHdrRouting() / IPv6ExtHdrFragment(m=1) / UDP()
     cases.append(bad("v6ext_three_frag", frame_of(three), "IPV6_EXT_DEPTH"))
     later = base() / IPv6ExtHdrFragment(offset=10, m=1, id=5, nh=6) / Raw(b"f" * 40)
-    cases.append(clean("v6_fragment_later", later, "v6other"))
+    cases.append(clean("v6_fragment_later", later, "v6other", key=0))
     return cases
 
 
@@ -265,9 +337,9 @@ def ipv4_cases():
     first_bad = l2() / IP(src=V4_LOW, dst=V4_HIGH, flags="MF", frag=0, id=9) / tcp(6000, 7000, chksum=0xBEEF)
     cases.append(clean("v4_fragment_first_bad_l4", first_bad, "v4tcp"))
     middle = l2() / IP(src=V4_LOW, dst=V4_HIGH, flags="MF", frag=5, id=9, proto=6) / Raw(b"m" * 24)
-    cases.append(clean("v4_fragment_middle", middle, "v4other"))
+    cases.append(clean("v4_fragment_middle", middle, "v4other", key=0))
     last = l2() / IP(src=V4_LOW, dst=V4_HIGH, frag=8, id=9, proto=17) / Raw(b"l" * 8)
-    cases.append(clean("v4_fragment_last", last, "v4other"))
+    cases.append(clean("v4_fragment_last", last, "v4other", key=0))
     return cases
 
 
@@ -382,7 +454,7 @@ def short_cases():
 def beyond_cases():
     v6 = lambda: l2() / IPv6(src=V6_LOW, dst=V6_HIGH)
     return [
-        bad("beyond_second_ext", frame_of(v6() / hop_by_hop(40) / dest_opts(40) / tcp(), 200), "BEYOND_WINDOW"),
+        bad("beyond_second_ext", frame_of(v6() / hop_by_hop(40) / dest_opts(40) / tcp(), 200), "BEYOND_WINDOW", key=0),
         bad("beyond_tcp_fixed", frame_of(v6() / hop_by_hop(56) / tcp() / Raw(b"w" * 40)), "BEYOND_WINDOW"),
         bad("beyond_udp", frame_of(l2(((0x8100, 1), (0x8100, 2))) / IPv6(src=V6_LOW, dst=V6_HIGH) / hop_by_hop(64) / UDP() / Raw(b"w" * 20)), "BEYOND_WINDOW"),
         bad("beyond_icmp6", frame_of(v6() / hop_by_hop(40) / dest_opts(32) / ICMPv6EchoRequest(id=2) / Raw(b"w" * 20)), "BEYOND_WINDOW"),
@@ -390,6 +462,68 @@ def beyond_cases():
         bad("beyond_tcp_ends_134", frame_of(l2(((0x8100, 3),)) / IPv6(src=V6_LOW, dst=V6_HIGH) / hop_by_hop(24) / dest_opts(32) / tcp() / Raw(b"w" * 50)), "BEYOND_WINDOW"),
         clean("inside_big_payload", v6() / hop_by_hop(8) / tcp() / Raw(b"w" * 1400), "v6tcp"),
     ]
+
+
+# Bytes after the L3 end, inside and past the first 128 bytes
+def trailer_cases():
+    v4 = IP(src=V4_LOW, dst=V4_HIGH)
+    v6 = IPv6(src=V6_LOW, dst=V6_HIGH)
+    udp7 = UDP(sport=3000, dport=53) / Raw(b"seven!!")
+    cases = [
+        clean("trailer_v4_tcp_l3_54", l2() / v4 / tcp(), "v4tcp", size=0, trailer=246),
+        bad("trailer_v4_tcp_l3_54_bad_sum", frame_of(l2() / v4 / tcp(chksum=0x0BAD), 0) + trailer_bytes(246), "L4_CSUM"),
+        clean("trailer_v4_udp_odd_l3_end", l2() / v4 / udp7, "v4udp", size=0, trailer=208),
+        bad("trailer_v4_udp_odd_bad_sum", frame_of(l2() / v4 / UDP(sport=3000, dport=53, chksum=0x0BAD) / Raw(b"seven!!"), 0) + trailer_bytes(208), "L4_CSUM"),
+        clean("trailer_v6_udp", l2() / v6 / UDP(sport=546, dport=547) / Raw(b"u" * 8), "v6udp", size=0, trailer=186),
+        bad("trailer_v6_udp_bad_sum", frame_of(l2() / v6 / UDP(sport=546, dport=547, chksum=0x0BAD) / Raw(b"u" * 8), 0) + trailer_bytes(186), "L4_CSUM"),
+        clean("trailer_v6_ext_tcp", l2() / v6 / hop_by_hop(8) / tcp(5555, 443, "PA") / Raw(b"p" * 33), "v6tcp", size=0, trailer=450),
+        clean("trailer_vlan2_v4_tcp", l2(((0x88A8, 7), (0x8100, 8))) / v4 / tcp() / Raw(b"v" * 10), "v4tcp", 2, size=0, trailer=900),
+        clean("trailer_v6_icmp_echo", l2() / v6 / ICMPv6EchoRequest(id=0x2222, seq=1), "v6icmp", size=0, trailer=130),
+        bad("trailer_v6_icmp_bad_sum", frame_of(l2() / v6 / ICMPv6EchoRequest(id=0x2222, seq=1, cksum=0x0BAD), 0) + trailer_bytes(130), "L4_CSUM"),
+        clean("trailer_v4_icmp", l2() / v4 / ICMP(type=8, id=9, seq=2), "v4icmp", size=0, trailer=150),
+        clean("trailer_l3_end_128", l2() / v4 / tcp() / Raw(b"e" * 74), "v4tcp", size=0, trailer=72),
+        clean("trailer_l3_end_130", l2() / v4 / tcp() / Raw(b"e" * 76), "v4tcp", size=0, trailer=70),
+        clean("trailer_one_byte", l2() / v4 / tcp() / Raw(b"e" * 80), "v4tcp", size=0, trailer=1),
+    ]
+    return cases
+
+
+# Check order within a header and the window rules
+def window_cases():
+    v6 = lambda **kw: IPv6(src=V6_LOW, dst=V6_HIGH, **kw)
+    options = [IPOption_NOP()] * 39 + [IPOption_EOL()]
+    tcp_options = [("NOP", None)] * 40
+    cases = [
+        clean("tcp_options_cross_128_v4", l2(((0x88A8, 1), (0x8100, 2))) / IP(src=V4_LOW, dst=V4_HIGH, options=options) / tcp(options=tcp_options) / Raw(b"o" * 20), "v4tcp", 2, size=0),
+        clean("tcp_options_cross_128_v6", l2(((0x8100, 3),)) / v6() / hop_by_hop(16) / dest_opts(32) / tcp(options=tcp_options) / Raw(b"o" * 9), "v6tcp", 1, size=0),
+        clean("tcp_options_start_126", l2(((0x8100, 3),)) / v6() / hop_by_hop(16) / dest_opts(32) / tcp(options=[("MSS", 1460)]) / Raw(b"o" * 30), "v6tcp", 1, size=0),
+        bad("tcp_trunc_before_window", frame_of(l2() / v6(nh=0) / hop_by_hop(64, nh=6) / Raw(b"t" * 12), 0) + trailer_bytes(30), "TCP_TRUNC"),
+        bad("tcp_window_before_offset", frame_of(l2() / v6() / hop_by_hop(64) / tcp(dataofs=4) / Raw(b"t" * 10), 0), "BEYOND_WINDOW"),
+        bad("udp_window_before_length", frame_of(l2(((0x8100, 1), (0x8100, 2))) / v6() / hop_by_hop(64) / UDP(len=3) / Raw(b"u" * 8), 0), "BEYOND_WINDOW"),
+        bad("udp_trunc_before_window", frame_of(l2(((0x8100, 1), (0x8100, 2))) / v6(nh=0) / hop_by_hop(64, nh=17) / Raw(b"u" * 6), 0) + trailer_bytes(20), "UDP_TRUNC"),
+        bad("icmp6_trunc_before_window", frame_of(l2(((0x8100, 1), (0x8100, 2))) / v6(nh=0) / hop_by_hop(64, nh=58) / Raw(b"\x80\0\0\0"), 0), "ICMP_TRUNC"),
+        bad("ext_trunc_before_window", bytes(l2() / v6(plen=76) / hop_by_hop(40) / dest_opts(48) / tcp())[:130], "IPV6_EXT_TRUNC"),
+    ]
+    return cases
+
+
+# IPv6 fragments and the Routing header pseudo-header
+def v6frag_cases():
+    v6 = lambda: l2() / IPv6(src=V6_LOW, dst=V6_HIGH)
+    route = IPv6ExtHdrRouting(addresses=[V6_ROUTE], segleft=1)
+    routed = bytes(v6() / route / tcp(7000, 8000, "S") / Raw(b"r" * 6))
+    routed_udp = bytes(v6() / route / UDP(sport=7001, dport=8001) / Raw(b"r" * 5))
+    cases = [
+        clean("v6_atomic_fragment_tcp", v6() / IPv6ExtHdrFragment(offset=0, m=0, id=1) / tcp(4000, 80), "v6tcp"),
+        bad("v6_atomic_fragment_bad_sum", frame_of(v6() / IPv6ExtHdrFragment(offset=0, m=0, id=1) / tcp(4000, 80, chksum=0x0BAD)), "L4_CSUM"),
+        clean("v6_first_fragment_bad_sum", v6() / IPv6ExtHdrFragment(offset=0, m=1, id=2) / tcp(4001, 80, chksum=0x0BAD) / Raw(b"f" * 16), "v6tcp"),
+        clean("v6_last_fragment", v6() / IPv6ExtHdrFragment(offset=20, m=0, id=2, nh=6) / Raw(b"f" * 24), "v6other", key=0),
+        clean("v6_hbh_middle_fragment", v6() / hop_by_hop(8) / IPv6ExtHdrFragment(offset=3, m=1, id=3, nh=17) / Raw(b"f" * 16), "v6other", key=0),
+        Case("v6_routing_header_dst_sum", pad(set_v6_l4_checksum(routed, 78, 6, V6_HIGH, 16)), 0, CLASS["v6tcp"], expect_fields(Ether(routed), 0, CLASS["v6tcp"])),
+        bad("v6_routing_final_dst_sum", pad(set_v6_l4_checksum(routed, 78, 6, V6_ROUTE, 16)), "L4_CSUM"),
+        Case("v6_routing_udp_dst_sum", pad(set_v6_l4_checksum(routed_udp, 78, 17, V6_HIGH, 6)), 0, CLASS["v6udp"], expect_fields(Ether(routed_udp), 0, CLASS["v6udp"])),
+    ]
+    return cases
 
 
 # Flow order pairs: a deep header then a short frame of one flow
@@ -440,10 +574,10 @@ def write_manifest(path, cases):
     keys = ("vlans", "l3", "l4", "proto", "sport", "dport")
     with open(path, "w") as handle:
         handle.write(f"# Generated by {GENERATOR}. Do not edit.\n")
-        handle.write("# name length code class " + " ".join(keys) + "\n")
+        handle.write("# name length code class " + " ".join(keys) + " key sum_end\n")
         for case in cases:
             values = [str(case.expect.get(key, "-")) for key in keys]
-            handle.write(f"{case.name} {len(case.frame)} {case.code} {case.klass} {' '.join(values)}\n")
+            handle.write(f"{case.name} {len(case.frame)} {case.code} {case.klass} {' '.join(values)} {case.key} {case.sum_end}\n")
 
 
 def main():
@@ -462,11 +596,15 @@ def main():
         "padding": padding_cases(),
         "short": short_cases(),
         "beyond": beyond_cases(),
+        "trailer": trailer_cases(),
+        "window": window_cases(),
+        "v6frag": v6frag_cases(),
         "order": order_cases(),
         "rate_tcp64": rate_cases(),
         "rate_deep": deep_rate_cases(),
     }
-    regular = [groups[name] for name in ("clean", "vlan", "ipv6ext", "ipv4", "malformed", "checksum", "padding", "beyond")]
+    regular = [groups[name] for name in ("clean", "vlan", "ipv6ext", "ipv4", "malformed", "checksum", "padding", "beyond",
+                                        "trailer", "window", "v6frag")]
     groups["mix"] = mixed_cases(regular, 600, 20261)
 
     # Write each group as a pcap and its manifest

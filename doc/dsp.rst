@@ -79,7 +79,9 @@ Ports
    * - ``status_drained``
      - out
      - 1
-     - High when no context is in use (``STATUS.DRAINED``)
+     - High when every context is free, offered to the parser, or the one that the parser
+       took last. The top level raises ``STATUS.DRAINED`` only while the parser and receive
+       are idle too.
 
 No channel has a field beyond those of the architecture. The unit raises no counter event,
 because every counter that its packets touch is counted by the parser, the cache, flow

@@ -278,7 +278,9 @@ When no slot matches and the lookup may auto-insert (``cfg_auto_insert`` and ``s
 lowest slot is claimed that is free in the patched bucket, not in the pending-insert table,
 and not waiting for the B response of a slot write. The lookup is answered ``NEW`` with a
 line that holds the key, the valid bit and the stamp, and ``TABLE_FULL`` when no slot
-qualifies. When slots matched but no key did, the bucket is read again and the decision is
+is free in the patched bucket. A slot that is free only because a delete's slot write is
+still waiting for its B response is not claimed, and it does not make the bucket full. The
+bucket is read again instead, until that write has completed. When slots matched but no key did, the bucket is read again and the decision is
 made on that read. An ``insert`` retire reads the bucket again in the same way and answers
 on the insert decision channel.
 

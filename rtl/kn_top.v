@@ -409,6 +409,7 @@ module kn_top (
   wire [7:0] rx_pbuf_free_cells;
   wire rx_init_done;
   wire [KN_CNT_NUM-1:0] rx_cnt_event;
+  wire rx_idle;
 
   kn_rx u_rx (
       .clk                (clk),
@@ -446,7 +447,8 @@ module kn_top (
       .rx_pbuf_free_head  (rx_pbuf_free_head),
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
-      .cnt_event          (rx_cnt_event)
+      .cnt_event          (rx_cnt_event),
+      .rx_idle            (rx_idle)
   );
 
   // Packet buffer
@@ -533,6 +535,7 @@ module kn_top (
   wire [KN_HASH_W-1:0] fex_dsp_hash;
   wire fex_dsp_reissue;
   wire [KN_CNT_NUM-1:0] fex_cnt_event;
+  wire fex_idle;
 
   kn_fex #(
       .PBUF_RD_LATENCY(PBUF_RD_LATENCY)
@@ -573,7 +576,8 @@ module kn_top (
       .csr_ucode_wdata   (csr_ucode_wdata),
       .fex_csr_rdata     (fex_csr_rdata),
       .fex_csr_rvalid    (fex_csr_rvalid),
-      .cnt_event         (fex_cnt_event)
+      .cnt_event         (fex_cnt_event),
+      .fex_idle          (fex_idle)
   );
 
   // Dispatcher
@@ -1302,7 +1306,7 @@ module kn_top (
 
   // Status
   assign status_init_done = rx_init_done;
-  assign status_drained = dsp_drained & ord_idle & tx_idle & flk_idle;
+  assign status_drained = rx_idle & fex_idle & dsp_drained & ord_idle & tx_idle & flk_idle;
   assign status_table_init_busy = mtr_init_busy | flk_init_busy;
 
   wire unused_ok = ^{

@@ -14,6 +14,7 @@ module kn_be_tb (
     output logic [ 102:0] rx_fex_desc,
     output logic [1023:0] rx_fex_hdr,
     output logic          rx_init_done,
+    output logic          rx_idle,
     input  logic          dsp_ord_valid,
     input  logic [   8:0] dsp_ord_seq,
     input  logic [ 102:0] dsp_ord_desc,
@@ -155,7 +156,8 @@ module kn_be_tb (
       .rx_pbuf_free_head  (rx_pbuf_free_head),
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
-      .cnt_event          (rx_cnt_event)
+      .cnt_event          (rx_cnt_event),
+      .rx_idle            (rx_idle)
   );
 
   // The scrubber is off so that a planted error is found by the transmit read only

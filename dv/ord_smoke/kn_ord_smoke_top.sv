@@ -36,6 +36,7 @@ module kn_ord_smoke_top (
     output logic         tx_hif_tlast,
     output logic [ 63:0] tx_hif_tuser,
     output logic         rx_init_done,
+    output logic          rx_idle,
     output logic [ 11:0] pbuf_free_count,
     output logic         ord_idle,
     output logic         tx_idle,
@@ -150,7 +151,8 @@ module kn_ord_smoke_top (
       .rx_pbuf_free_head  (rx_pbuf_free_head),
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
-      .cnt_event          (rx_cnt_event)
+      .cnt_event          (rx_cnt_event),
+      .rx_idle            (rx_idle)
   );
 
   kn_pbuf u_pbuf (

@@ -62,13 +62,11 @@ module kn_dsp_chk (
   a_ready_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ready_count <= 9'd256);
 
-  // Drained only with every context free
+  // Drained only with at most the offered and the parser's idle context out of the pool
   a_drained :
   assert property (@(posedge clk) disable iff (!rst_n) status_drained |-> $past(
-      ctx_free
-  ) == '1 || $past(
-      dsp_fex_ctx_valid
-  ));
+      $countones(~ctx_free)
+  ) <= 2);
 
   // Nothing is accepted in reset or in the first cycle after it
   a_reset_ready :

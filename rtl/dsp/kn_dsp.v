@@ -948,12 +948,33 @@ module kn_dsp (
     end
   end
 
-  // Drained when every context is free
+  // Track the context the parser took last
+  reg parser_valid;
+  reg [KN_CTX_W-1:0] parser_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parser_valid <= 1'b0;
+      parser_ctx   <= {KN_CTX_W{1'b0}};
+    end else if (dsp_fex_ctx_valid && dsp_fex_ctx_ready) begin
+      parser_valid <= 1'b1;
+      parser_ctx   <= offer_ctx;
+    end else if (entry_take && !fex_dsp_reissue && fex_dsp_ctx == parser_ctx) begin
+      parser_valid <= 1'b0;
+    end
+  end
+
+  // The offered context and the one the parser holds while idle are not in use. A context the
+  // parser has put into a packet is excused here too, so the top level must also see the parser
+  // idle before it reports the block drained.
+  wire [KN_CTXS-1:0] offer_mask = {{(KN_CTXS - 1) {1'b0}}, offer_valid} << offer_ctx;
+  wire [KN_CTXS-1:0] parser_mask = {{(KN_CTXS - 1) {1'b0}}, parser_valid} << parser_ctx;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_drained <= 1'b0;
     end else begin
-      status_drained <= (&ctx_free) || (offer_valid && ctx_free == ~({{(KN_CTXS - 1) {1'b0}}, 1'b1} << offer_ctx));
+      status_drained <= &(ctx_free | offer_mask | parser_mask);
     end
   end
 

@@ -766,10 +766,16 @@ module kn_flk (
   // A claim that finds no free write-buffer entry or claim reads the bucket again instead of
   // holding the return pipeline, because both free up only as reads return
   wire claim_room = wb_free != {(WB_INDEX_W + 1) {1'b0}} && claims_free != 5'd0;
-  wire r2_want_claim = (r2_decide || (r2_none && r2_bucket_q && r2_auto)) && |candidates;
+  wire r2_try_insert = r2_decide || (r2_none && r2_bucket_q && r2_auto);
+  wire r2_want_claim = r2_try_insert && |candidates;
   wire r2_claim = r2_want_claim && claim_room;
-  wire r2_retry = r2_valid_q && !r2_error_q && r2_want_claim && !claim_room;
-  wire r2_full = (r2_decide || (r2_none && r2_bucket_q && r2_auto)) && !(|candidates);
+
+  // A slot that a pending delete has freed is not claimed yet, but it is not full either. The
+  // insert reads the bucket again until the delete's write has completed.
+  wire [7:0] delete_wait = r2_free_q & ~claimed_mask & held_mask;
+  wire r2_delete_wait = r2_try_insert && !(|candidates) && |delete_wait;
+  wire r2_retry = r2_valid_q && !r2_error_q && ((r2_want_claim && !claim_room) || r2_delete_wait);
+  wire r2_full = r2_try_insert && !(|candidates) && !(|delete_wait);
   assign r2_reread = r2_none && !r2_bucket_q && r2_auto;
   wire [2:0] r2_read_slot = r2_next_slot_after;
 

@@ -145,7 +145,9 @@ word on ``csr_imem_we`` or ``csr_dmem_we`` with the engine and the word address.
 word address carries the thread in bits 10:9. A write to the imem broadcast window goes out
 once with ``csr_imem_all`` set. A write to the dmem broadcast window goes out four times in
 consecutive cycles, once for each thread, with ``csr_dmem_all`` set, so every thread of every
-engine receives the same word. Window writes are answered as soon as they are issued.
+engine receives the same word. Window writes are answered as soon as they are issued. Every
+window output (request, engine, broadcast flag, address and data) is zero in reset and keeps
+its value between requests.
 
 Note that a broadcast is refused as a whole while any engine is in service. To reload a
 single engine after a parity error, you use that engine's own windows.

@@ -329,6 +329,15 @@ void test_reset_access() {
     tick();
   }
   check(quiet, "ready and valid low in reset");
+
+  // Check that every load-window request is idle and cleared in reset
+  const bool windows_clear = !dut->csr_ucode_we && !dut->csr_ucode_re && !dut->csr_imem_we &&
+                             !dut->csr_imem_re && !dut->csr_imem_all && dut->csr_imem_engine == 0 &&
+                             dut->csr_imem_addr == 0 && dut->csr_imem_wdata == 0 &&
+                             !dut->csr_dmem_we && !dut->csr_dmem_re && !dut->csr_dmem_all &&
+                             dut->csr_dmem_engine == 0 && dut->csr_dmem_addr == 0 &&
+                             dut->csr_dmem_wdata == 0;
+  check(windows_clear, "load-window outputs zero in reset");
   dut->rst_n = 1;
   dut->eval();
   check(dut->s_axil_arready, "arready in the first cycle after reset");

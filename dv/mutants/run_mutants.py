@@ -13,14 +13,18 @@ Outcomes:
     TIMEOUT           the build or the test ran past the wall-clock limit
     LINE-GONE         the old text is no longer in the file
     BASELINE-FAIL     the target fails without any fault
+    EQUIVALENT        the test passed, but the row is listed in equivalent.tsv and its proof
+                      command passed again in this run
 
-Only KILLED, and SURVIVED for a row listed in waivers.tsv (at most two rows, each with a
-reason), count as passed. Anything else fails the run.
+A survivor listed in equivalent.tsv has its proof re-run here, and a proof that fails or is
+undecided leaves the row SURVIVED. KILLED, EQUIVALENT, and SURVIVED for a row listed in
+waivers.tsv (at most two rows, each with a reason) count as passed. Anything else fails the run.
 """
 
 import argparse
 import concurrent.futures
 import os
+import shlex
 import shutil
 import signal
 import subprocess
@@ -31,6 +35,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "target"]
 MAX_WAIVERS = 2
+PROOF_COLUMNS = ["id", "method", "command", "reason"]
 
 
 def read_rows(path, columns):
@@ -85,7 +90,27 @@ def apply_fault(row, rtl_copy):
     return "" if index == wanted else f" (line moved to {index + 1})"
 
 
-def run_row(row, build_dir, timeout):
+def run_proof(proof, build_dir, timeout):
+    """Run a recorded proof command into the row's build folder; return (passed, note)."""
+    work = os.path.join(build_dir, proof["id"], "equiv")
+    command = shlex.split(proof["command"]) + ["--build-dir", work]
+    log_path = os.path.join(build_dir, proof["id"], "proof.log")
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return False, " (proof timed out)"
+    if status == 0:
+        return True, f" (proved by {proof['method']})"
+    reason = "counterexample" if status == 1 else "undecided"
+    return False, f" (proof {reason}, see {os.path.relpath(log_path, ROOT)})"
+
+
+def run_row(row, build_dir, timeout, proof=None):
     started = time.time()
     work = os.path.join(build_dir, row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -104,7 +129,14 @@ def run_row(row, build_dir, timeout):
     status = make(row["target"], rtl_copy, build_output, os.path.join(work, "test.log"), timeout)
     if status is None:
         return "TIMEOUT", note, time.time() - started
-    return ("KILLED" if status != 0 else "SURVIVED"), note, time.time() - started
+    if status != 0:
+        return "KILLED", note, time.time() - started
+
+    # Re-run the equivalence proof of a listed survivor
+    if proof is not None:
+        proved, proof_note = run_proof(proof, build_dir, timeout)
+        return ("EQUIVALENT" if proved else "SURVIVED"), note + proof_note, time.time() - started
+    return "SURVIVED", note, time.time() - started
 
 
 def main():
@@ -113,6 +145,7 @@ def main():
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     parser.add_argument("--units", default=os.path.join(HERE, "enabled_units.txt"))
     parser.add_argument("--waivers", default=os.path.join(HERE, "waivers.tsv"))
+    parser.add_argument("--equivalent", default=os.path.join(HERE, "equivalent.tsv"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per build and per test")
     parser.add_argument("--only", nargs="*", help="run just these row ids")
@@ -137,6 +170,13 @@ def main():
     if len(waivers) > MAX_WAIVERS or len(waived) != len(waivers):
         print(f"mutants: FAIL, {args.waivers} must hold at most {MAX_WAIVERS} rows, each with a reason")
         return 1
+
+    proofs = {}
+    for proof in read_rows(args.equivalent, PROOF_COLUMNS) if os.path.exists(args.equivalent) else []:
+        if not all(proof.get(column, "").strip() for column in PROOF_COLUMNS) or proof["id"] not in proof["command"].split():
+            print(f"mutants: FAIL, {args.equivalent} row {proof['id']} needs a method, a command naming the row and a reason")
+            return 1
+        proofs[proof["id"]] = proof
 
     print(f"mutants: {len(rows)} rows for {' '.join(units)}, {args.jobs} at a time")
     os.makedirs(build_dir, exist_ok=True)
@@ -164,12 +204,12 @@ def main():
                 print(f"{row['id']} BASELINE-FAIL {row['file']}:{row['line']} {row['target']}")
                 failed += 1
             else:
-                futures[pool.submit(run_row, row, build_dir, args.timeout)] = row
+                futures[pool.submit(run_row, row, build_dir, args.timeout, proofs.get(row["id"]))] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, note, seconds = future.result()
             outcomes[row["id"]] = outcome
-            ok = outcome == "KILLED" or (outcome == "SURVIVED" and row["id"] in waived)
+            ok = outcome in ("KILLED", "EQUIVALENT") or (outcome == "SURVIVED" and row["id"] in waived)
             passed += ok
             failed += not ok
             waiver_note = " (waived)" if outcome == "SURVIVED" and row["id"] in waived else ""
@@ -180,6 +220,10 @@ def main():
     for outcome in outcomes.values():
         counts[outcome] = counts.get(outcome, 0) + 1
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    equivalent = counts.get("EQUIVALENT", 0)
+    waived_count = sum(1 for key, outcome in outcomes.items() if outcome == "SURVIVED" and key in waived)
+    print(f"mutants: {passed} passed as {counts.get('KILLED', 0)} killed, {equivalent} proved equivalent "
+          f"and {waived_count} waived")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -21,22 +21,22 @@ case is in its test plan.
      - P2 of flow F reads F's lock as held, P1 retires with no waiters and frees the lock, then P2 links onto the freed entry, which may belong to another flow by then. P2 is never dispatched and the reorder buffer stops.
      - Serious
      - Lookups, joins, handoffs and frees are read-modify-writes in one pipeline stage that owns the lock table, with a bypass from updates in flight.
-     - ``make model`` (variants ``kn_protocol_no_dr1``, ``kn_pipeline_no_dr1`` fail). RTL: ``make test-dsp-smoke`` and the lock-table checker.
+     - ``make model`` (variants ``kn_protocol_no_dr1``, ``kn_pipeline_no_dr1`` fail). ``make test-fs`` case ``dr1_adjacent_retire``, the lock-table checker in ``test-dsp-smoke``, and ``make formal-dsp`` (bounded, depth 13).
    * - DR-2
      - P1 retires ``write`` straight to waiter P2 and the cache keeps the old line. P2 retires ``discard`` or is killed, and P3 reads the old line.
      - Serious
      - Every write, insert or relearn retire writes the whole line to the cache or fetch queue and hands the waiter the same line. A discard hands the unchanged line.
-     - ``make model`` (variants ``kn_protocol_no_dr2``, ``kn_pipeline_no_dr2`` fail). RTL test: no passing test yet.
+     - ``make model`` (variants ``kn_protocol_no_dr2``, ``kn_pipeline_no_dr2`` fail). ``make test-fs`` cases ``dr2_write_discard_read`` and ``dr9_reissue``.
    * - DR-3
      - P1 retires ``delete`` while P2 waits. P2 is handed P1's state as if found, writes it back and reinstalls a dead entry whose eviction later overwrites another flow's entry.
      - Serious
      - After a delete, or any retire that leaves no entry, the head waiter performs its own lookup (see R-4).
-     - ``make model`` (variants ``kn_protocol_no_dr3``, ``kn_pipeline_no_dr3`` fail). RTL test: no passing test yet.
+     - ``make model`` (variants ``kn_protocol_no_dr3``, ``kn_pipeline_no_dr3`` fail). ``make test-fs`` case ``dr3_delete_waiters``.
    * - DR-4
      - A dirty line S0 is evicted, reinstalled from the write buffer, updated to S1 and freed. The next packet reads S0 from the write buffer because it was searched before the cache.
      - Serious
      - The search order is the retire bus, the fetch queue, the cache, the newest write-buffer entry, then DRAM.
-     - ``make model`` (variants ``kn_protocol_no_dr4``, ``kn_pipeline_no_dr4`` fail). RTL test: no passing test yet.
+     - ``make model`` (variants ``kn_protocol_no_dr4``, ``kn_pipeline_no_dr4`` fail). ``make test-fs`` cases ``dr4_evicted_reinstall``, ``dr4_search_order`` and ``dr4_buffer_by_key``.
    * - DR-5
      - A thread executes ``done`` while the retire bus is busy, and the dispatcher loads the next packet into its bank before the retire read.
      - Serious
@@ -46,47 +46,47 @@ case is in its test plan.
      - Meter refill was timed at the meter unit, so colors depended on processing delays and could not be checked exactly.
      - Serious
      - Every meter request carries the ingress timestamp. An older timestamp adds no tokens.
-     - No test yet (meter unit not built)
+     - ``make test-mtr`` (old and equal timestamps, exact token counts)
    * - DR-7
      - Flow A's insert writes a slot. Flow B's bucket read, issued before that write completed, returns the old bucket after the write left the pending table, and B claims the same slot.
      - Serious
      - A returning read is patched with every write to its line that had not completed when the read was issued. Writes to one line are issued in order with one AXI ID.
-     - ``make model`` (variant ``kn_protocol_no_dr7`` fails). RTL test: no passing test yet.
+     - ``make model`` (variant ``kn_protocol_no_dr7`` fails). ``make test-fs`` cases ``dr7_bucket_inserts`` and ``dr7_delete_read``.
    * - DR-8
      - A corrected row's queued rewrite of v0 lands after a newer write of v1.
      - Serious
      - Every write to a row cancels its queued rewrite. Meter rewrites go through the meter pipeline.
-     - ``make test-fe`` (packet buffer). Other memories: no test yet.
+     - Packet buffer: ``make test-fe`` case ``ecc_rewrite_race``. Cache: ``make test-fsc-smoke`` (rewrite of corrected rows, a write after a corrected read). Meter: every operation writes its row back through the pipeline, ``make test-mtr`` (ECC cases).
    * - DR-9
      - A lock owner is reissued after an engine failure, and its waiter runs first on the stale state.
      - Serious
      - A reissued packet keeps its lock and its waiters stay queued behind it.
-     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). RTL: ``make test-dsp-smoke`` (parity reissues).
+     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``.
    * - DR-10
      - One flow fills every context with waiters, the parser stalls holding new frames, and a reissue cannot re-enter the parser.
      - Serious
      - A packet takes its context when it enters the parser and keeps it until retire. Reissues bring their own context and enter ahead of new frames.
-     - No test yet (dispatcher not built)
+     - ``make test-fs`` case ``dr9_reissue`` (reissues with their own contexts) and ``make test-fe`` cases ``reissue`` and ``context_wait``. The full-pool case of one flow: no test yet.
    * - DR-11
      - A dirty line's write-back returns SLVERR and leaves the write buffer, and the next miss reads an older entry as valid.
      - Serious
      - A failed write stays in the write buffer marked poisoned until a write of the slot's poison bit completes.
-     - No test yet (flow lookup not built)
+     - Not built: a write error keeps the entry poisoned in the write buffer, but the slot's poison bit is not written. No test yet.
    * - DR-12
      - Eight locked flows pin a set, and a not-found flow's insert waits for a free way while the pin holders wait behind it.
      - Serious
      - A fill that finds its set fully pinned is not installed, and its retire writes through the write buffer. Retire never waits for a free way.
-     - ``make model`` (variants ``kn_protocol_no_dr12``, ``kn_pipeline_no_dr12`` fail). RTL test: no passing test yet.
+     - ``make model`` (variants ``kn_protocol_no_dr12``, ``kn_pipeline_no_dr12`` fail). ``make test-fs`` case ``dr12_pinned_set``.
    * - DR-13
      - Reset ends mid-traffic and frames run on default table bases and random imem. Table initialization under traffic let a lock holder reinstall a cleared line.
      - Serious
      - Receive is disabled and engines are quarantined when reset ends. Table initialization is refused unless receive is off and the block has drained. imem writes to an engine in service return SLVERR.
-     - ``make test-csr-smoke`` for the register side. System test: no test yet.
+     - ``make test-csr-smoke`` (reset values, refused table initialization, SLVERR on imem writes in service). System test: ``make test-sys`` case ``reset_mid_traffic``.
    * - DR-14
      - A flow whose packets retire ``discard`` never refreshed its last-seen time, and aging deleted it mid-connection.
      - Serious
      - A last-seen stamp and the aging class are kept beside each tag and updated at every lookup and retire.
-     - No test yet (cache not built)
+     - ``make test-fs`` (stamp and class checked on every dispatch, ``fault_retire``, ``r5_lock_twins``)
    * - DR-15
      - Recovery from an uncorrectable state error had no disposition to write fresh state.
      - Minor
@@ -96,37 +96,37 @@ case is in its test plan.
      - The lock table as a one-port RAM needs four accesses per packet and cannot be searched by hash.
      - Serious
      - The lock table is a 256-entry CAM in flops.
-     - No test yet (dispatcher not built)
+     - ``make test-dsp-smoke`` and ``make formal-dsp`` (bounded, depth 13, two entries)
    * - DR-17
      - The cluster's capacity was overstated, and a hung thread stopped all output with no set limit.
      - Serious
      - The rate table states the cluster's capacity. The watchdog limit resets to 256 instructions.
-     - ``make test-eng`` (watchdog). Target (d): no test yet.
+     - ``make test-eng`` (watchdog limits). Target (d): not measured.
    * - DR-18
      - Uniform traffic over 10,000 flows cannot reach 95% hits.
      - Serious
      - The target (a) traffic is shaped and the hit rate is measured.
-     - No test yet (system harness not built)
+     - Not measured yet: the target (a) traffic generator exists (``make sys-cases-large``) but the run has not passed.
    * - DR-19
      - Writing one beat per cycle into one-port 1,024-bit rows needs four accesses for a 65-byte frame.
      - Minor
      - Receive stages each cell and writes it in one access.
-     - ``make test-fe`` (65- and 129-byte frames at line rate)
+     - ``make test-fe`` case ``one_write_per_cell``
    * - DR-20
      - A 16-entry write buffer caps target (b) near 50 Mpps.
      - Minor
      - The write buffer has 64 entries.
-     - No test yet (flow lookup not built)
+     - ``make test-fs`` case ``perf_all_miss`` (one lookup per 4.91 cycles). Write-buffer occupancy is not reported yet.
    * - DR-21
      - Meter waits of up to 30 cycles when many engines call at once.
      - Minor
      - The budget states 4 slots as a mean.
-     - No test yet
+     - ``make test-mtr`` (mean latency 11 cycles under load)
    * - DR-22
      - A hit released behind a two-read miss comes close to the 700-cycle latency limit.
      - Minor
      - Target (c) is measured on all-hit traffic and on hits behind misses.
-     - No test yet
+     - Not met: ``make test-sys-targets`` measured a hit latency of 1,615 cycles behind misses against 700.
    * - R-1
      - A reply to a translated connection (source NAT) has a key that no canonical ordering maps to the original flow, so it finds no state and the firewall cannot pass it.
      - Serious
@@ -136,39 +136,39 @@ case is in its test plan.
      - A flow that only retires ``discard`` is installed clean, its new stamp is lost on a clean eviction, and aging deletes a live flow.
      - Serious
      - A change of the stamp or the aging class marks the line dirty. A fill that was not installed is written at retire when its stamp changed.
-     - No test yet (cache not built)
+     - Every stamp and class write marks the line dirty, which is stronger than the rule. No test yet.
    * - R-3
      - An IPv6 packet with two extension headers is overtaken in the parser by a short packet of the same flow, which takes the lock first.
      - Serious
      - New packets leave the parser in sequence order. Reissues are exempt.
-     - ``make test-fe`` (ordering case) and an assertion in the parser's checker
+     - ``make test-fe`` case ``flow_order`` and an assertion in the parser's checker
    * - R-4
      - A SYN waiting behind a delete was dispatched as NOT_FOUND and never auto-inserted.
      - Minor
      - After a retire that leaves no entry, the head waiter performs its own lookup, including auto-insert.
-     - ``make model`` (variant ``kn_protocol_no_relookup`` fails). RTL test: no passing test yet.
+     - ``make model`` (variant ``kn_protocol_no_relookup`` fails). ``make test-fs`` case ``dr3_delete_waiters``.
    * - R-5
      - A waiter whose flow has the same lock identity as the retiring flow is handed the other flow's state.
      - Serious
      - At handoff the waiter's key is compared with the retiring packet's key, and a mismatch makes the waiter look up on its own. An ALIAS packet cannot write the other flow's line.
-     - ``make model`` (variants ``kn_protocol_no_key_compare``, ``kn_pipeline_no_key_compare`` fail). RTL test: no passing test yet.
+     - ``make model`` (variants ``kn_protocol_no_key_compare``, ``kn_pipeline_no_key_compare`` fail). ``make test-fs`` case ``r5_lock_twins``.
    * - R-6
      - A double-bit error in a dirty line's tag hides the line, and the flow continues on stale DRAM state.
      - Serious
      - An uncorrectable tag of a dirty line poisons the flow named by the key in its data line, and lookups to the set wait until the poison is visible.
-     - No test yet (cache not built)
+     - Not built: a bad tag is detected, counted and logged, and the line is dropped. No test yet.
    * - M-1
      - An insert reuses a slot whose delete has not completed, and the new entry line reaches DRAM while the slot still names the deleted flow.
      - Serious
      - An insert skips a slot whose delete is still pending.
-     - ``make model`` (variant ``kn_protocol_no_delete_hold`` fails). RTL test: no passing test yet.
+     - ``make model`` (variant ``kn_protocol_no_delete_hold`` fails). ``make test-fs`` cases ``delete_full_bucket`` and ``delete_races``.
    * - M-2
      - A delete of a flow whose insert is still writing its entry line is overtaken by the insert's slot write, and the flow comes back.
      - Serious
      - The delete cancels the pending insert's slot write.
-     - ``make model`` (variant ``kn_protocol_no_delete_claim`` fails). RTL test: no passing test yet.
+     - ``make model`` (variant ``kn_protocol_no_delete_claim`` fails). ``make test-fs`` case ``delete_races``.
    * - M-3
      - An auto-inserted flow whose line leaves the cache before its entry write completes is looked up as NOT_FOUND.
      - Serious
      - A lookup treats a claimed slot as valid with its signature.
-     - ``make model`` (variant ``kn_protocol_no_claim_visible`` fails). RTL test: no passing test yet.
+     - ``make model`` (variant ``kn_protocol_no_claim_visible`` fails). ``make test-fs`` case ``claimed_slot_visible``.

@@ -913,7 +913,9 @@ in DRAM and in the lookup status when requests meet on one bucket or one entry.
   at any time while the read was outstanding, oldest first, and each such write stays pending
   until the read has returned.
 * An insert claims the lowest slot that the patched bucket shows free, that no pending insert
-  has claimed, and whose delete has completed.
+  has claimed, and whose delete has completed. Whether an auto-insert sees a delete of
+  another flow in its bucket that has retired but whose slot write is still pending is free,
+  so it may find the bucket full.
 * A lookup treats a claimed slot as valid with its signature until the claim's slot write is
   queued.
 * A delete of a flow whose insert is still pending cancels that insert's slot write.

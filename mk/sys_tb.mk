@@ -32,7 +32,7 @@ SYS_PYTHON = $(firstword $(foreach python,$(PYTHON) python3 /usr/bin/python3,\
                $(shell $(python) -c 'import scapy.all' > /dev/null 2>&1 && echo $(python))) \
                missing-python3-scapy)
 
-TEST_TARGETS += test-sysmodel
+TEST_TARGETS += test-sysmodel test-sys
 
 .PHONY: sys-cases sys-cases-large test-sysmodel test-sysmodel.build test-sys test-sys.build \
     test-sys-targets test-sys-targets.build
@@ -78,7 +78,7 @@ $(SYS_BUILD)/test_sysmodel: $(DV_DIR)/sys/test_sysmodel.cpp $(SYS_OBJECTS)
 	$(CXX) $(SYS_CXXFLAGS) $^ -o $@
 
 SYS_TB_FLAGS = -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -O1 \
-    $(foreach dir,sys model iss fe,-CFLAGS -I$(abspath $(DV_DIR)/$(dir))) -CFLAGS -I$(abspath sw/include) \
+    $(foreach dir,sys model iss fe common,-CFLAGS -I$(abspath $(DV_DIR)/$(dir))) -CFLAGS -I$(abspath sw/include) \
     -LDFLAGS "$(abspath $(SYS_OBJECTS))"
 
 $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/tb_sys.cpp $(DV_DIR)/sys/kn_top_shell.v $(SYS_OBJECTS)
@@ -97,27 +97,40 @@ SYS_TOP_LIST = $(RTL_DIR)/kn_top.f
 SYS_RTL = $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.f $(RTL_DIR)/*/*.v $(RTL_DIR)/*/*.vh $(RTL_DIR)/include/*.vh)
 SYS_SVA = $(wildcard $(DV_DIR)/sva/*.sv)
 
+# Unit checkers bind themselves by module name, so only those whose module is in the top list
+# are compiled. The common checkers come in through their own list.
+SYS_TOP_FILES = $(notdir $(shell cat $(SYS_TOP_LIST) 2>/dev/null))
+SYS_COMMON_CHECKERS = $(addprefix $(DV_DIR)/sva/,$(shell cat $(DV_DIR)/sva/common_sva.f 2>/dev/null))
+SYS_UNIT_CHECKERS = $(foreach checker,$(filter-out $(SYS_COMMON_CHECKERS),$(wildcard $(DV_DIR)/sva/kn_*_chk.sv)),\
+    $(if $(filter $(patsubst %_chk.sv,%.v,$(notdir $(checker))),$(SYS_TOP_FILES)),$(checker)))
+SYS_CHECKERS = $(KN_COMMON_SVA) $(SYS_UNIT_CHECKERS) $(DV_DIR)/sva/kn_top_bind.sv
+
 $(SYS_BUILD)/obj_top/Vkn_top: $(DV_DIR)/sys/tb_sys.cpp $(SYS_OBJECTS) $(SYS_RTL) $(SYS_SVA)
 	@if [ ! -f $(RTL_DIR)/kn_top.v ] || [ ! -f $(SYS_TOP_LIST) ]; then \
 	  echo "test-sys: $(RTL_DIR)/kn_top.v or $(SYS_TOP_LIST) does not exist, so the system test cannot run"; \
 	  echo "0 passed, 1 failed"; exit 1; fi
 	@mkdir -p $(@D)
 	$(VERILATOR) $(KN_VERILATOR_FLAGS) -Wno-UNUSEDPARAM --top-module kn_top -Mdir $(@D) -o $(@F) \
-	    -F $(SYS_TOP_LIST) $(KN_COMMON_SVA) $(KN_LINT_WAIVERS) $(SYS_TB_FLAGS) \
+	    -F $(SYS_TOP_LIST) $(SYS_CHECKERS) $(KN_LINT_WAIVERS) $(SYS_TB_FLAGS) \
 	    $(abspath $(DV_DIR)/sys/tb_sys.cpp)
 
 test-sys.build: $(SYS_BUILD)/obj_top/Vkn_top $(SYS_FW_IMAGES) $(SYS_CASES)/generated
 
 # Cases whose input checksums are all good, so tshark must find the transmitted ones good too
 SYS_CLEAN_CASES = fwd_clean fwd_backpressure srtcm_clean srtcm_aware fw_tcp fw_tcp_backpressure \
-    fw_lookup_error fw_inject table_full target_b target_c_hits target_c_mixed
+    fw_lookup_error fw_inject table_full
+SYS_CLEAN_TARGETS = target_b target_c_hits target_c_mixed
+SYS_KNOWN = --known=$(DV_DIR)/known_failures.txt
 
+# Every case without a target, each in its own process
 test-sys: test-sys.build
-	$(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run
+	$(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run $(SYS_KNOWN)
 	sh $(DV_DIR)/sys/check_checksums.sh $(foreach case,$(SYS_CLEAN_CASES),$(SYS_BUILD)/run/$(case).mac.pcap)
 
-# Targets (a), (b) and (c), outside the regular test list because (a) runs 210,000 frames
+# Targets (a), (b) and (c), outside the regular test list because (a) alone runs 210,000 frames
 test-sys-targets.build: $(SYS_BUILD)/obj_top/Vkn_top $(SYS_FW_IMAGES) $(SYS_CASES)/generated-large
 
 test-sys-targets: test-sys-targets.build
-	$(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run --targets
+	$(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run --targets \
+	    $(SYS_KNOWN)
+	sh $(DV_DIR)/sys/check_checksums.sh $(foreach case,$(SYS_CLEAN_TARGETS),$(SYS_BUILD)/run/$(case).mac.pcap)

@@ -33,8 +33,9 @@ struct SysCase {
   MeterConfig meter;
   Target target = Target::kNone;
 
-  // Packets before this index are warm-up and not measured
+  // Packets before this index are warm-up and not measured, offered at their own load if set
   unsigned warmup = 0;
+  double warmup_load = 0.0;
 
   // Flows of the pcap to write into the table before traffic
   bool preload = false;
@@ -47,6 +48,10 @@ struct SysCase {
 
   // Every n-th frame comes from the host instead of the MAC
   unsigned inject_every = 0;
+
+  // Frames from this index on start this many cycles later
+  unsigned pause_before = 0;
+  uint64_t pause_cycles = 0;
 };
 
 inline bool ipv4_source_is(const std::vector<uint8_t> &frame, const std::string &address) {
@@ -163,6 +168,11 @@ inline std::vector<SysCase> sys_cases() {
   item.app = App::kFirewall;
   item.bucket_log2 = 0;
   item.load = 0.2;
+
+  // Let the delete of the reset flow complete before the last SYN looks up, because an insert
+  // only reuses a slot whose delete has completed and the two frames are of different flows
+  item.pause_before = 21;
+  item.pause_cycles = 3000;
   cases.push_back(item);
 
   item = SysCase();
@@ -172,11 +182,16 @@ inline std::vector<SysCase> sys_cases() {
   item.load = 0.8;
   item.target = Target::kC;
   item.warmup = 512;
+
+  // The warm-up opens 256 flows back to back, all misses with inserts, and receive drops what
+  // the block cannot take at 80% load, so the warm-up is offered below the all-miss rate
+  item.warmup_load = 0.4;
   cases.push_back(item);
 
   item.name = "target_c_mixed";
   item.pcap = "target_c_mixed.pcap";
   item.warmup = 0;
+  item.warmup_load = 0.0;
   cases.push_back(item);
 
   item = SysCase();
@@ -184,7 +199,10 @@ inline std::vector<SysCase> sys_cases() {
   item.pcap = "target_b.pcap";
   item.app = App::kFirewall;
   item.bucket_log2 = 16;
-  item.load = 1.0;
+
+  // Offer 75.9 Mpps, just above the target rate. Receive never backpressures, so frames beyond
+  // what the block sustains would be dropped as NO_CELL and could not be told apart from a loss.
+  item.load = 0.51;
   item.preload = true;
   item.target = Target::kB;
   cases.push_back(item);

@@ -1,7 +1,11 @@
 // System testbench for kn_top
+#include <sys/wait.h>
+#include <unistd.h>
+
 #include <algorithm>
 #include <cstdio>
 #include <cstring>
+#include <functional>
 #include <memory>
 #include <set>
 #include <string>
@@ -10,6 +14,7 @@
 #include "Vkn_top.h"
 #include "kn_bringup.h"
 #include "kn_image.h"
+#include "kn_known.h"
 #include "kn_pcap.h"
 #include "kn_ref_model.h"
 #include "kn_regs.h"
@@ -32,12 +37,23 @@ constexpr uint64_t kStallLimit = 60000;
 constexpr unsigned kResetCycles = 16;
 constexpr uint64_t kHostPort = 15;
 
+// Cycle of the running case, reported when an assertion stops the simulation
+const uint64_t *running_cycle = nullptr;
+
+void report_stop() {
+  if (running_cycle) std::printf("  simulation stopped at cycle %llu\n", static_cast<unsigned long long>(*running_cycle));
+  std::fflush(stdout);
+}
+
 struct Options {
   std::string cases = "build/sys/cases";
   std::string fw = "build/fw";
   std::string out = "build/sys/run";
   std::string only;
+  std::string known;
   bool targets = false;
+  unsigned print_limit = 30;
+  double load = 0.0;
 };
 
 template <typename Wide>
@@ -60,9 +76,21 @@ kn::sys::LineBytes get_wide(const Wide &wide) {
 class Bench : public kn::sys::RegisterPort {
  public:
   explicit Bench(VerilatedContext *context)
-      : context_(context), top_(new Vkn_top(context)), dram_(kn::sys::DramConfig()) {}
+      : context_(context), top_(new Vkn_top(context)), dram_(kn::sys::DramConfig()) {
+    // Fall rst_n before the first clock edge, so that every asynchronous reset is applied at
+    // time zero and no flop is clocked with its random initial value
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+    running_cycle = &cycle_;
+  }
 
-  ~Bench() override { top_->final(); }
+  ~Bench() override {
+    running_cycle = nullptr;
+    top_->final();
+  }
 
   Vkn_top &top() { return *top_; }
   uint64_t cycle() const { return cycle_; }
@@ -78,8 +106,6 @@ class Bench : public kn::sys::RegisterPort {
 
   // Hold rst_n low, checking that every port is quiet
   void reset(unsigned cycles) {
-    top_->rst_n = 1;
-    tick();
     assert_reset();
     for (unsigned i = 0; i < cycles; i++) tick();
     release_reset();
@@ -291,12 +317,18 @@ std::vector<std::vector<uint8_t>> read_frames(const std::string &path, std::stri
   return frames;
 }
 
+// Offered load from the command line, to find where a target stops holding
+SysCase load_override(SysCase item, const Options &options) {
+  if (options.load > 0.0) item.load = options.load;
+  return item;
+}
+
 // One case: reset, bring-up, traffic, drain and the final checks
 class CaseRun {
  public:
   CaseRun(Bench &bench, const Options &options, const SysCase &item,
           const std::vector<std::vector<uint8_t>> &frames, bool reset_first)
-      : options_(options), item_(item), bench_(bench), model_(kn::sys::case_config(item, frames)),
+      : options_(options), item_(load_override(item, options)), bench_(bench), model_(kn::sys::case_config(item, frames)),
         frames_(frames), reset_first_(reset_first) {}
 
   bool run(std::string *summary);
@@ -304,7 +336,7 @@ class CaseRun {
  private:
   void fail(const std::string &text) {
     failures_++;
-    if (failures_ <= 30) std::printf("  FAIL %s\n", text.c_str());
+    if (failures_ <= options_.print_limit) std::printf("  FAIL %s\n", text.c_str());
   }
 
   bool bring_up(const std::vector<std::vector<uint8_t>> &frames);
@@ -395,7 +427,16 @@ void CaseRun::traffic(const std::vector<std::vector<uint8_t>> &frames) {
   };
 
   traffic_start_ = bench_.cycle() + 16;
-  const auto starts = kn::sys::pace(frames, item_.load, traffic_start_);
+  auto starts = kn::sys::pace(frames, item_.load, traffic_start_);
+  if (item_.warmup && item_.warmup_load > 0.0) {
+    const size_t split = std::min<size_t>(item_.warmup, frames.size());
+    const std::vector<std::vector<uint8_t>> warmup(frames.begin(), frames.begin() + split);
+    const std::vector<std::vector<uint8_t>> measured(frames.begin() + split, frames.end());
+    starts = kn::sys::pace(warmup, item_.warmup_load, traffic_start_);
+    const auto rest = kn::sys::pace(measured, item_.load, (starts.empty() ? traffic_start_ : starts.back()) + 16);
+    starts.insert(starts.end(), rest.begin(), rest.end());
+  }
+  for (size_t i = item_.pause_before; item_.pause_cycles && i < starts.size(); i++) starts[i] += item_.pause_cycles;
   if (!item_.inject_every) {
     for (size_t i = 0; i < frames.size(); i++) bench_.mac_source().push({frames[i], 0, false}, starts[i]);
   }
@@ -578,7 +619,7 @@ bool CaseRun::run(std::string *summary) {
 }
 
 // Reset in mid-traffic, an access in the first cycle after it, then clean traffic again
-bool reset_case(VerilatedContext *context, const Options &options) {
+bool reset_case(VerilatedContext *context, const Options &options, std::string *summary) {
   SysCase item = kn::sys::sys_cases()[0];
   item.name = "reset_mid_traffic";
   std::printf("case %s\n", item.name.c_str());
@@ -630,10 +671,62 @@ bool reset_case(VerilatedContext *context, const Options &options) {
 
   // A clean run on the same block must pass in full
   CaseRun run(bench, options, item, frames, false);
-  std::string summary;
-  if (!run.run(&summary)) failures++;
+  if (!run.run(summary)) failures++;
   std::printf("case %s: %s\n", item.name.c_str(), failures ? "FAIL" : "pass");
   return failures == 0;
+}
+
+std::unique_ptr<VerilatedContext> make_context(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->randReset(2);
+  context->randSeed(7);
+  return context;
+}
+
+// Run one case in a child process with its own context, so that every case starts at time
+// zero and an assertion that stops the simulation ends only its own case
+bool run_isolated(const std::function<bool(std::string *)> &body, std::string *summary) {
+  std::fflush(stdout);
+  int channel[2];
+  if (pipe(channel) != 0) {
+    *summary = "no pipe for the case process";
+    return false;
+  }
+  const pid_t child = fork();
+  if (child < 0) {
+    close(channel[0]);
+    close(channel[1]);
+    *summary = "no case process";
+    return false;
+  }
+  if (child == 0) {
+    close(channel[0]);
+    std::atexit(report_stop);
+    std::string text;
+    const bool ok = body(&text);
+    running_cycle = nullptr;
+    std::fflush(stdout);
+    if (write(channel[1], text.data(), text.size()) < 0) _exit(3);
+    close(channel[1]);
+    _exit(ok ? 0 : 1);
+  }
+
+  // Collect the summary, then the exit status
+  close(channel[1]);
+  char buffer[512];
+  ssize_t count;
+  while ((count = read(channel[0], buffer, sizeof buffer)) > 0) summary->append(buffer, size_t(count));
+  close(channel[0]);
+  int status = 0;
+  waitpid(child, &status, 0);
+  if (WIFEXITED(status) && WEXITSTATUS(status) <= 1) return WEXITSTATUS(status) == 0;
+  if (WIFEXITED(status)) {
+    *summary = "simulation stopped (an assertion or $stop), exit status " + std::to_string(WEXITSTATUS(status));
+    return false;
+  }
+  *summary = "stopped by signal " + std::to_string(WTERMSIG(status)) + " (an assertion or $stop)";
+  return false;
 }
 
 }  // namespace
@@ -646,37 +739,71 @@ int main(int argc, char **argv) {
     else if (arg == "--fw" && i + 1 < argc) options.fw = argv[++i];
     else if (arg == "--out" && i + 1 < argc) options.out = argv[++i];
     else if (arg == "--case" && i + 1 < argc) options.only = argv[++i];
+    else if (arg.rfind("--known=", 0) == 0) options.known = arg.substr(8);
     else if (arg == "--targets") options.targets = true;
+    else if (arg == "--print-limit" && i + 1 < argc) options.print_limit = unsigned(std::stoul(argv[++i]));
+    else if (arg == "--load" && i + 1 < argc) options.load = std::stod(argv[++i]);
   }
   std::string mkdir = "mkdir -p " + options.out;
   if (std::system(mkdir.c_str()) != 0) return 2;
+  const std::string target_name = options.targets ? "test-sys-targets" : "test-sys";
 
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  context->randReset(2);
-  context->randSeed(7);
-
-  Tally tally;
+  // The regular run takes every case without a target, the target run only the targets
+  std::vector<std::pair<std::string, std::function<bool(std::string *)>>> runs;
   for (const SysCase &item : kn::sys::sys_cases()) {
     if (!options.only.empty() && item.name != options.only) continue;
-    if (options.only.empty() && options.targets && item.target == Target::kNone) continue;
-    if (options.only.empty() && !options.targets && item.large) continue;
-    std::string error;
-    const auto frames = read_frames(options.cases + "/" + item.pcap, &error);
-    Bench bench(context.get());
-    CaseRun run(bench, options, item, frames, true);
-    std::string summary;
-    const bool ok = run.run(&summary);
-    ok ? tally.passed++ : tally.failed++;
-    tally.lines.push_back(item.name + ": " + (ok ? "pass" : "FAIL") + (summary.empty() ? "" : ", " + summary));
+    if (options.only.empty() && options.targets != (item.target != Target::kNone)) continue;
+    runs.push_back({item.name, [&, item](std::string *summary) {
+                      std::string error;
+                      const auto frames = read_frames(options.cases + "/" + item.pcap, &error);
+                      auto context = make_context(argc, argv);
+                      Bench bench(context.get());
+                      CaseRun run(bench, options, item, frames, true);
+                      return run.run(summary);
+                    }});
   }
-  if (options.only.empty() && !options.targets) {
-    reset_case(context.get(), options) ? tally.passed++ : tally.failed++;
-    tally.lines.push_back("reset_mid_traffic");
+  if (options.only == "reset_mid_traffic" || (options.only.empty() && !options.targets)) {
+    runs.push_back({"reset_mid_traffic", [&](std::string *summary) {
+                      auto context = make_context(argc, argv);
+                      return reset_case(context.get(), options, summary);
+                    }});
+  }
+
+  // Count a listed case that fails as known, and a listed case that passes as a failure
+  unsigned passed = 0;
+  unsigned failed = 0;
+  unsigned known = 0;
+  std::vector<std::string> lines;
+  for (const auto &[name, body] : runs) {
+    std::string summary;
+    const bool ok = run_isolated(body, &summary);
+    std::string reason;
+    const bool listed = kn_known_failure(options.known, target_name, name, &reason);
+    std::string verdict;
+    if (ok && listed) {
+      failed++;
+      verdict = "FAIL (passes but is listed as a known failure)";
+    } else if (listed) {
+      known++;
+      verdict = "known failure (" + reason.substr(std::min(reason.find_first_not_of(' '), reason.size())) + ")";
+    } else if (ok) {
+      passed++;
+      verdict = "pass";
+    } else {
+      failed++;
+      verdict = "FAIL";
+    }
+    std::printf("case %s result: %s\n", name.c_str(), verdict.c_str());
+    lines.push_back(name + ": " + verdict + (summary.empty() ? "" : ", " + summary));
+  }
+  if (runs.empty()) {
+    std::printf("no case named %s\n", options.only.c_str());
+    failed++;
   }
 
   std::printf("system test summary:\n");
-  for (const auto &line : tally.lines) std::printf("  %s\n", line.c_str());
-  std::printf("%u passed, %u failed\n", tally.passed, tally.failed);
-  return tally.failed ? 1 : 0;
+  for (const auto &line : lines) std::printf("  %s\n", line.c_str());
+  if (known) std::printf("%u known failures, listed in the known-failure list\n", known);
+  std::printf("%u passed, %u failed\n", passed, failed);
+  return failed ? 1 : 0;
 }

@@ -173,6 +173,13 @@ from ``make test-fs`` on the design as it stands.
        apart with up to 400 cycles of read jitter, six times: the earlier retire gets the slot
      - Inserts decided in retire order
      - Pass
+   * - ``full_set_install``
+     - Eight stored flows fill one cache set, retire and free their locks, and a second packet
+       of each hits. A ninth stored flow of the set misses and retires ``write``. Its next
+       packet must count one ``CACHE_HITS`` and no ``CACHE_MISSES`` and see the written state,
+       and the eight flows read again give seven hits and one miss.
+     - Victim choice among unpinned ways, install into a full set
+     - Pass
    * - ``r5_lock_twins``
      - Two flows with equal hash bits 40:0 (solved from the CRC): the twin waiter never gets
        ``HIT`` with the other flow's line, and the first flow's line is unchanged by it

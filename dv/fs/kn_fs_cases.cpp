@@ -924,6 +924,63 @@ void case_insert_retire_order(FsBench &bench) {
   finish(bench);
 }
 
+// A fill into a set of eight valid, unpinned lines evicts one and is installed
+void case_full_set_install(FsBench &bench) {
+  BenchConfig config = base_config();
+  bench.start(config);
+  Plans plans;
+  plans.install(bench);
+  const FlowSpec anchor = numbered_flow(2700);
+  auto family = set_family(config, anchor, 8, 64000);
+  family.insert(family.begin(), anchor);
+  const uint32_t state[4] = {0x61, 0x62, 0x63, 0x64};
+  for (const FlowSpec &flow : family) bench.preload(flow, state, 1, false);
+
+  // Count hits and misses over one drained step
+  auto step = [&](const char *what, unsigned hits, unsigned misses) {
+    const auto before = bench.events();
+    bench.drain();
+    const auto after = bench.events();
+    const unsigned seen_hits = after[12] - before[12];
+    const unsigned seen_misses = after[13] - before[13];
+    bench.expect(seen_hits == hits && seen_misses == misses,
+                 std::string(what) + ": CACHE_HITS expected " + std::to_string(hits) + " seen " +
+                     std::to_string(seen_hits) + ", CACHE_MISSES expected " + std::to_string(misses) + " seen " +
+                     std::to_string(seen_misses));
+    std::printf("    %s: %u hits, %u misses\n", what, seen_hits, seen_misses);
+  };
+
+  // Fill every way of the set and free every lock
+  for (unsigned i = 0; i < 8; i++) plans.by_id[bench.send(family[i], kTcpAck)] = write_plan(2710 + i, 20 + 10 * i);
+  step("eight flows fill the set", 0, 8);
+
+  // Confirm that all eight lines stayed on chip
+  for (unsigned i = 0; i < 8; i++) plans.by_id[bench.send(family[i], kTcpAck)] = write_plan(2720 + i, 20, kDiscard);
+  step("eight flows read again", 8, 0);
+
+  // Bring in the ninth flow, then read it with nothing in between
+  const uint64_t first = bench.send(family[8], kTcpAck);
+  plans.by_id[first] = write_plan(2730, 40);
+  step("ninth flow, first packet", 0, 1);
+  const uint64_t second = bench.send(family[8], kTcpAck);
+  plans.by_id[second] = write_plan(2731, 20, kDiscard);
+  step("ninth flow, second packet", 1, 0);
+
+  // Exactly one of the eight was evicted for it
+  for (unsigned i = 0; i < 8; i++) plans.by_id[bench.send(family[i], kTcpAck)] = write_plan(2740 + i, 20, kDiscard);
+  step("eight flows after the install", 7, 1);
+  finish(bench);
+
+  status_is(bench, first, kHit, "ninth flow from DRAM");
+  status_is(bench, second, kHit, "ninth flow after its write");
+  const BenchPacket &seen = bench.packet(second);
+  for (unsigned i = 0; i < 4; i++) {
+    bench.expect(seen.bank[28 + i] == plans.by_id[first].state[i],
+                 "ninth flow state word " + std::to_string(i) + " expected " + std::to_string(plans.by_id[first].state[i]) +
+                     " seen " + std::to_string(seen.bank[28 + i]));
+  }
+}
+
 }  // namespace
 
 struct NamedCase {
@@ -956,6 +1013,7 @@ const std::vector<NamedCase> &all_cases() {
       {"claimed_slot_visible", case_claimed_slot},
       {"delete_full_bucket", case_delete_full_bucket},
       {"insert_retire_order", case_insert_retire_order},
+      {"full_set_install", case_full_set_install},
       {"random_few_flows", case_random_few},
       {"random_many_flows", case_random_many},
       {"reset_mid_traffic", case_reset},

@@ -28,9 +28,10 @@ model-checked lock-and-bypass protocol. Software sees the block through
 
 ## Status
 
-Every unit of the architecture except aging and scrub (`kn_age`) is written and passes its
-own tests. The top level `kn_top` is not yet assembled in this release, so no frame has been
-run end to end and the system targets are not measured. See Known issues.
+Every unit of the architecture except aging and scrub (`kn_age`) is written, passes its own
+tests, and is connected in the top level `kn_top`. The system test runs frames end to end
+through `kn_top` with the three applications and compares every output with the reference
+model. The system targets are partly measured: see Measured results and Known issues.
 
 | Unit | Modules | Tests (make target) |
 |---|---|---|
@@ -42,7 +43,7 @@ run end to end and the system targets are not measured. See Known issues.
 | Editor, reorder buffer, transmit | `kn_fmo`, `kn_ord`, `kn_tx` | `test-be`, `test-ord-smoke`, `formal-ord` (by hand) |
 | Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header` |
 | Common modules | `kn_ram_sp`, `kn_ram_1r1w`, `kn_secded_*`, `kn_fifo`, `kn_arb_rr`, `kn_rst_sync` | `test-secded`, `test-ram-flop`, `test-ram-macro`, `test-fifo-arb` |
-| System harness and reference model | `dv/sys`, `dv/model` | `test-sysmodel` (model self-test only) |
+| Top level | `kn_top` | `test-sys`, `test-sys-targets` (outside `make test`), `test-sysmodel` |
 
 The firmware in `fw/` holds the three test applications (IPv4 forwarding, srTCM marking with
 DiffServ remarking, and a stateful TCP firewall with NAT) in one C source tree. It builds
@@ -50,7 +51,8 @@ with `gcc-riscv64-unknown-elf` for RV32IM and natively for the reference model.
 
 No Spike package is served by Debian or PyPI, so each thread's commit trace is checked
 against the project's own RV32IM instruction-set simulator (`dv/iss`), written from the
-RISC-V unprivileged ISA manual.
+RISC-V unprivileged ISA manual. The engine testbench (`test-eng`) compares every retired
+instruction with it. The system test does not compare commit traces yet.
 
 ## Building and testing
 
@@ -62,60 +64,86 @@ Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf`, `pyth
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every unit top, waivers in `rtl/lint_waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt` |
 | `make test` | Every self-checking test, with assertions on, on fixed seeds |
-| `make elab` | Yosys reads every unit top and fails on a latch, a loop, an undriven or a multiply driven net |
-| `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv` for the enabled units |
+| `make elab` | Yosys reads every unit top and `kn_top` and fails on a latch, a loop, an undriven or a multiply driven net |
+| `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv` (see `doc/mutants.rst`) |
+| `make test-sys-targets` | Targets (a), (b) and (c) on the top level (outside CI) |
 | `make model` | Both rumur models and every variant with one fix off (outside CI, about 5 minutes) |
 | `make formal-dsp`, `make formal-ord` | SymbiYosys proofs of the lock table and the reorder buffer (outside CI) |
-| `make synth-fex`, `synth-eng`, `synth-mtr` | Synthesis of one unit in the OpenROAD flow with the ASAP7 platform (outside CI) |
+| `make synth-rx`, `synth-fex`, `synth-eng`, `synth-mtr` | Synthesis of one unit in the OpenROAD flow with the ASAP7 platform (outside CI) |
+
+Test cases that fail on the design as it stands are listed in `dv/known_failures.txt`. The
+testbenches report a listed case that fails without failing the target, and fail the
+target when a listed case passes, so the list stays current.
 
 ## Measured results
 
 | Figure | Result | Requirement | Make target |
 |---|---|---|---|
+| Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps offered, nothing lost | at least 75 Mpps | `test-sys-targets` |
+| Target (b) at a higher offered load | 104.2 Mpps with nothing lost (`--load 0.7`), drops at 118.9 Mpps | | `test-sys-targets` |
+| Target (c), hits released behind misses, 80% load | 1,615 cycles maximum, 1,186 mean | at most 700 | `test-sys-targets` |
+| Target (c) on all-hit traffic, target (a), target (d) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
+| Flow lookup alone with every lookup missing | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles | one per 2 cycles, under 16 | `test-mtr` |
 | Back end at 64-byte frames | 1.50 cycles per frame | 3.86 (line rate) | `test-be` |
-| Flow lookup with every lookup missing, 300 ns DRAM | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
 | Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 41.7 | about 48 | `test-eng` |
+| `kn_rx` worst setup slack, slow corner, after synthesis | +14.8 ps | 0 or more at 1,739 ps | `synth-rx` |
 | `kn_eng` worst path, slow corner, after synthesis | 1,415 ps | 1,739 ps | `synth-eng` |
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
-| Protocol models | 21 passed, 0 failed | every fix holds, every variant fails | `make model` |
+| Protocol models | 21 passed, 0 failed | every fix holds, every variant fails | `model` |
 
-The synthesis figures are before placement, with ideal clocks and no wire load. Targets (a)
-to (d) of the requirements are system measurements and have not been taken.
+The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`
+figure was taken before the last changes to its checksum checks.
 
 ## Known issues
 
-Failing test cases are listed in `dv/known_failures.txt`, where each case's test target
-reports it without failing. Each is repeated here with its reason.
+Failing test cases (each is also a line of `dv/known_failures.txt`):
 
-- `test-fe malformed_codes`, `malformed_actions`, `random_mix_with_inject`: the parser reports
-  `UDP_LEN` instead of `BEYOND_WINDOW` when the UDP header crosses byte 128, and skips the L4
-  checksum of frames longer than 128 bytes that carry bytes after the L3 end.
-- `test-fs random_many_flows`, `reset_mid_traffic`: a sequence number is reused while in
-  flight and one packet never reaches the reorder buffer with 6,000 flows. The testbench
-  hands out sequence numbers without receive's 512-in-flight limit, and a leak in the
-  dispatcher's insert path is not ruled out.
+- `test-fs counters`: an `insert` retire of a flow that is not on chip is written through and
+  not installed, so the next lookup counts a miss instead of a hit.
+- `test-sys-targets target_c_mixed`: hit latency reaches 1,615 cycles at 80% load, above the
+  specification's 700.
+- `test-sys-targets target_c_hits`: with the warm-up offered at 40% load, outputs from packet
+  246 on differ in the IPv4 checksum and 248 are missing. It is not yet known whether receive
+  drops or an edit or state fault cause it.
+- `test-sys-targets target_a`: receive drops frames at full load, so 146,627 outputs are
+  missing and the rate cannot be measured. The traffic sends its SYNs throughout, and the
+  cache stalls on inserts (below).
 
-Features not built and targets not measured:
+Weaknesses and missed targets:
 
-- The top level `kn_top` is not assembled, so no system test runs and targets (a) to (d) are
-  not measured.
-- Aging and scrub (`kn_age`) are not built. Age checks are not issued and no memory is
-  scrubbed except the packet buffer.
-- Redirect entries for translated flows are not built. The firewall cannot match a reply to
-  a source-translated connection.
-- The meter journal is not built, so a packet reissued after an engine failure charges its
-  meters again.
-- An uncorrectable tag error of a dirty cache line drops the line instead of poisoning the
-  flow in DRAM, a DRAM write error does not write the slot's poison bit, and the cache has no
-  ECC rewrite queue.
-- `kn_rx` misses 575 MHz by 0.2 to 0.6 ns in a rough placement run, and `kn_pbuf`,
-  `kn_fsc`, `kn_flk`, `kn_dsp` and the top level have not been synthesized. `kn_mtr`'s
-  memory address nets fail by 1,351 ps before placement, because they are unbuffered.
-- `make pnr`, `make synth` of the whole design, coverage and the formal targets in CI are
-  not set up.
+- The cache accepts fewer than one packet per 3 cycles while many flows are inserted: a SYN
+  that misses takes four issue slots, and the one-port tag array blocks the issue stage for
+  the install's tag write. Receive then drops frames as `NO_CELL`.
+- Targets (a), (c) and (d) are not met or not measured. Target (d) needs error injection in
+  the system test, which is not written.
+- `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
+  fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
+  `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.
+- `make formal-dsp` is a bounded proof to depth 13 at two entries. The unbounded proof did
+  not finish in 10 minutes.
+- Every stamp or class write marks a cache line dirty, which writes back more than the rule
+  needs.
+- `kn_hif` is tested only by its own smoke test and the system test.
+- `kn_top` merges the ECC counter events of three units through a backlog of 15 per counter,
+  which no test exercises. `kn_tx` reports no error events to `kn_err`, and no unit gives
+  `kn_err` a sequence number.
 - `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
   600 lines of logic and are not split yet.
+- The message model of the protocol runs in about 2.5 minutes only with rumur's state packing
+  off, and a loaded machine may push it towards the 5-minute limit.
+
+Features not built:
+
+- Aging and scrub (`kn_age`): age checks are not issued, and only the packet buffer and the
+  cache are scrubbed or rewritten after a corrected error.
+- Redirect entries for translated flows: the firewall cannot match a reply to a
+  source-translated connection (see "Translated flows" in the interface specification).
+- The meter journal: a packet reissued after an engine failure charges its meters again.
+- An uncorrectable tag error of a dirty cache line drops the line instead of poisoning the
+  flow in DRAM, and a DRAM write error does not write the slot's poison bit.
+- `make pnr`, `make synth` of the whole design, coverage, the formal targets in CI, and the
+  commit-trace check in the system test.

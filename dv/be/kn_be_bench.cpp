@@ -197,7 +197,10 @@ class BackEndBench {
     top_->cfg_rx_enable = 1;
     top_->rx_fex_ready = 1;
     unsigned waited = 0;
-    while (!top_->rx_init_done && waited++ < 10000) step();
+    while (!top_->rx_init_done && waited++ < 10000) {
+      step();
+      check(top_->ord_idle, "reorder buffer idle before any retire record");
+    }
     check(top_->rx_init_done, "receive initialized");
   }
 

@@ -94,6 +94,7 @@ target when a listed case passes, so the list stays current.
 | `kn_eng` worst path, slow corner, after synthesis | 1,415 ps | 1,739 ps | `synth-eng` |
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
 | Protocol models | 21 passed, 0 failed | every fix holds, every variant fails | `model` |
+| Planted test bugs (30 rows, 16 in control logic) | 28 killed, 2 waived | at most two waived | `mutants` |
 
 The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`
 figure was taken before the last changes to its checksum checks.
@@ -123,6 +124,8 @@ Weaknesses and missed targets:
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
   fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
   `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.
+- Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
+  change reset values that are never observed, and their equivalence proofs did not finish.
 - `make formal-dsp` is a bounded proof to depth 13 at two entries. The unbounded proof did
   not finish in 10 minutes.
 - Every stamp or class write marks a cache line dirty, which writes back more than the rule

@@ -963,8 +963,8 @@ finds a redirect entry joins the original flow's lock, in order with the origina
 own packets, and is dispatched with the original flow's line, status ``HIT`` and bank word 0
 bit 29 set. A ``delete`` of the original flow also deletes its redirect entry.
 
-Redirect entries are not built yet. The firewall firmware in this release keeps the reply
-direction's state in a separate flow and documents the limitation.
+Redirect entries are not built yet. The firewall firmware in this release drops a reply to
+a translated connection, because it finds no flow, and documents the limitation.
 
 Meters
 ------

@@ -17,6 +17,7 @@ inline bool kn_known_failure(const std::string &list, const std::string &target,
     std::string listed_target, listed_name;
     fields >> listed_target >> listed_name;
     if (listed_target != target || listed_name != name) continue;
+    fields >> std::ws;
     std::getline(fields, *reason);
     return true;
   }

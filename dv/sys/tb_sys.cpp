@@ -785,7 +785,7 @@ int main(int argc, char **argv) {
       verdict = "FAIL (passes but is listed as a known failure)";
     } else if (listed) {
       known++;
-      verdict = "known failure (" + reason.substr(std::min(reason.find_first_not_of(' '), reason.size())) + ")";
+      verdict = "known failure (" + reason + ")";
     } else if (ok) {
       passed++;
       verdict = "pass";

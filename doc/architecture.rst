@@ -508,3 +508,137 @@ kind), and an insert decision answer (context, entry index or full). The write b
 read slots and pending-insert table sit in ``kn_flk``. The fetch queue, pin bits and
 stamps sit in ``kn_fsc``. The entry index of each cached line is kept beside its tag, so
 an eviction needs no lookup.
+
+Recovery, aging and scrub channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channels below join the units for the meter journal, the poison write of a line whose
+tag was lost, aging and scrub. Each is a valid/ready handshake unless it says otherwise.
+
+.. list-table:: Additions to the dispatch bus and the meter network
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dsp_cl_ctx``, ``dsp_cl_seq``
+     - 8, 9
+     - The packet's context and sequence number, valid with beat 0
+   * - ``cl_mtr_ctx``, ``cl_mtr_seq``
+     - 8, 9
+     - The requesting packet's context and sequence number
+   * - ``cl_mtr_call``
+     - 2
+     - The number of meter calls that the thread has made for this packet before this one
+   * - ``cl_mtr_reissue``
+     - 1
+     - The packet was reissued (bank word 0 bit 28)
+
+``kn_mtr`` keeps the meter journal. Each context has ``KN_METER_CALLS`` rows of a color,
+and the sequence number and call count of the packet that wrote them. A request whose
+context, sequence number and call are already in the journal is answered with the journaled
+color and changes no meter. Every other request is charged as usual and its color is
+journaled. A packet that makes more than ``KN_METER_CALLS`` calls is charged again for the
+calls past that number when it is reissued.
+
+.. list-table:: Poison write of a line whose tag was lost
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``fsc_flk_wr_kind``
+     - 2
+     - 3 (``FS_WR_POISON``): ``line`` is the dirty line with its poison bit set
+   * - ``flk_fsc_poison_done``
+     - 1
+     - Pulse without handshake: the poison write is decided and its writes are in the write
+       buffer, or the key was not found in DRAM
+
+``kn_flk`` computes the flow hash from the key in the line, looks the key up in DRAM as a
+miss does, and queues the line write and a slot word with the poison bit set. ``kn_fsc``
+holds every command of the line's set from the tag error until ``flk_fsc_poison_done``, and
+has one poison write in flight at a time.
+
+.. list-table:: Aging reads of the flow table (``age_flk_rd_*``, ``flk_age_rd_*``)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``age_flk_rd_valid``, ``age_flk_rd_ready``
+     - 1
+     - One read
+   * - ``age_flk_rd_kind``
+     - 1
+     - 0 bucket, 1 entry line
+   * - ``age_flk_rd_index``
+     - 22
+     - Bucket index or entry index
+   * - ``flk_age_rd_valid``, ``flk_age_rd_ready``
+     - 1
+     - The answer
+   * - ``flk_age_rd_line``
+     - 512
+     - The line, patched with the write buffer as a lookup's read is
+   * - ``flk_age_rd_error``
+     - 1
+     - The read returned SLVERR or DECERR
+
+.. list-table:: Age checks (``age_dsp_*``, ``dsp_age_*``)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``age_dsp_valid``, ``age_dsp_ready``
+     - 1
+     - One age check
+   * - ``age_dsp_hash``, ``age_dsp_key``
+     - 64, 320
+     - The flow's hash, computed by ``kn_age`` from the entry's key, and the key
+   * - ``age_dsp_entry``
+     - 22
+     - The entry index that the walk read
+   * - ``age_dsp_now``
+     - 32
+     - The current stamp (``rx_age_now``)
+   * - ``dsp_age_valid``
+     - 1
+     - The outcome, without backpressure
+   * - ``dsp_age_result``
+     - 2
+     - ``KN_AGE_KEPT``, ``KN_AGE_EXPIRED`` (deleted), ``KN_AGE_SKIPPED`` (the lock was held)
+       or ``KN_AGE_GONE`` (the key is no longer in the table, or the read failed)
+   * - ``rx_age_now``
+     - 32
+     - Plain wire from ``kn_rx``: bits 51:20 of the newest ingress timestamp
+
+``kn_dsp`` takes an age check into the lock stage only in a cycle in which no packet is
+offered, so age checks use spare capacity alone. A check whose lock is held is skipped.
+Otherwise it takes the lock, reads the stamp and class from the newest copy (an age-check
+command to ``kn_fsc``), deletes the flow when ``now`` less the stamp exceeds
+``AGE_TIMEOUT`` of the class, and frees the lock. A packet that meets the lock of an age
+check waits behind it as behind any packet.
+
+.. list-table:: Scrub requests (``age_pbuf_scrub_*``, ``age_fsc_scrub_*``, ``age_mtr_scrub_*``)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``valid``, ``ready``
+     - 1
+     - One scrub read. The unit raises ``ready`` only in a cycle in which the array's port
+       would otherwise be idle.
+   * - ``row``
+     - 12, 12, 14
+     - Packet buffer: cell rows 0 to 2,047, then link rows 2,048 to 4,095. Cache: line
+       index, which also names the tag row of set ``row[11:3]`` when ``row[2:0]`` is 0.
+       Meters: meter index.
+
+A unit that takes a scrub read corrects, counts and logs it as a demand read, and queues a
+corrected row for rewrite through its own rewrite path, which a newer write of the row
+cancels. An uncorrectable row is handled as the "Errors" section of the interface
+specification says for that memory. ``kn_age`` counts a pass in ``SCRUB_PASSES`` when every
+row of every array has been read.

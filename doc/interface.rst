@@ -180,7 +180,7 @@ Register map
      - ``STATUS``
      - RO
      - 0
-     - Bit 0 ``INIT_DONE``, bit 1 ``DRAINED``, bit 2 ``TABLE_INIT_BUSY``, bit 3 ``RX_ENABLE`` as seen by receive
+     - Bit 0 ``INIT_DONE``, bit 1 ``DRAINED``, bit 2 ``TABLE_INIT_BUSY``, bit 3 ``RX_ENABLE`` as seen by receive, bit 4 ``AGE_BUSY`` (an age check is in flight)
    * - 0x0000C
      - ``QUARANTINE``
      - RW
@@ -236,6 +236,11 @@ Register map
      - RW
      - 0
      - Idle timeout of aging class c (0 to 7) in stamp units (2^20 ns)
+   * - 0x00060
+     - ``SCRUB_CTRL``
+     - RW
+     - 0x80000100
+     - Bit 31 enables scrub. Bits 23:0 give the cycles between two scrub reads.
    * - 0x00080 + 4k
      - ``DISPATCH[k]``
      - RW
@@ -420,6 +425,18 @@ Each counter is 32 bits and wraps. Counter n is read at 0x01000 + 4n.
    * - 25
      - ``METER_OPS``
      - Meter operations
+   * - 26
+     - ``AGE_CHECKS``
+     - Age checks that reached the lock stage
+   * - 27
+     - ``AGE_SKIPPED``
+     - Age checks skipped because the flow's lock was held
+   * - 28
+     - ``SCRUB_PASSES``
+     - Completed scrub passes over every SECDED memory
+   * - 29
+     - ``PAIR_FAILED``
+     - Partner pair commands that failed
 
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~

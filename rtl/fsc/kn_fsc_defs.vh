@@ -7,6 +7,7 @@ localparam integer FS_ENTRY_W = KN_BUCKET_LOG2_MAX + 3;
 localparam [1:0] FS_WR_LINE = 2'd0;
 localparam [1:0] FS_WR_INSERT = 2'd1;
 localparam [1:0] FS_WR_DELETE = 2'd2;
+localparam [1:0] FS_WR_POISON = 2'd3;
 
 // Line byte positions as bit offsets
 localparam integer FS_HW_LSB = KN_LINE_HW * 8;

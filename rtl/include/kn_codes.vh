@@ -122,3 +122,12 @@ localparam [4:0] KN_EV_AXI_RD_ERR = 5'd4;
 localparam [4:0] KN_EV_AXI_WR_ERR = 5'd5;
 localparam [4:0] KN_EV_TABLE_FULL = 5'd6;
 localparam [4:0] KN_EV_PUNT_DROP = 5'd7;
+localparam [4:0] KN_EV_TX_ABORT = 5'd8;
+localparam [4:0] KN_EV_PAIR_FAILED = 5'd9;
+localparam [4:0] KN_EV_POISON_WRITE = 5'd10;
+
+// Age check outcomes
+localparam [1:0] KN_AGE_KEPT = 2'd0;
+localparam [1:0] KN_AGE_EXPIRED = 2'd1;
+localparam [1:0] KN_AGE_SKIPPED = 2'd2;
+localparam [1:0] KN_AGE_GONE = 2'd3;

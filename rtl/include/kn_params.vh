@@ -67,6 +67,7 @@ localparam integer KN_STAMP_W = 32;
 localparam integer KN_STAMP_SHIFT = 20;
 localparam integer KN_AGE_CLASSES = 8;
 localparam integer KN_AGE_CLASS_W = 3;
+localparam integer KN_ENTRY_W = KN_BUCKET_LOG2_MAX + 3;
 
 // Meters
 localparam integer KN_METERS = 16384;
@@ -77,6 +78,8 @@ localparam integer KN_BURST_W = 24;
 localparam integer KN_TOKEN_W = 40;
 localparam integer KN_TOKEN_FRAC = 16;
 localparam integer KN_METER_DT_W = 32;
+localparam integer KN_METER_CALLS = 4;
+localparam integer KN_METER_CALL_W = 2;
 
 // Field extraction engine
 localparam integer KN_FEX_SLOTS = 4;

@@ -45,6 +45,7 @@
 #define KN_REG_AGE_CTRL 0x00038u
 #define KN_REG_ENG_FAILED 0x0003Cu
 #define KN_REG_AGE_TIMEOUT 0x00040u
+#define KN_REG_SCRUB_CTRL 0x00060u
 #define KN_REG_DISPATCH 0x00080u
 #define KN_REG_MAL_ACTION_LO 0x000C0u
 #define KN_REG_MAL_ACTION_HI 0x000C4u
@@ -100,10 +101,13 @@
 #define KN_STATUS_DRAINED 1u
 #define KN_STATUS_TABLE_INIT_BUSY 2u
 #define KN_STATUS_RX_ENABLE 3u
+#define KN_STATUS_AGE_BUSY 4u
 #define KN_QUARANTINE_RESET 0xFFFFu
 #define KN_MIN_FRAME_RESET 60u
 #define KN_MAX_FRAME_RESET 9216u
 #define KN_AGE_CTRL_ENABLE 31u
+#define KN_SCRUB_CTRL_ENABLE 31u
+#define KN_SCRUB_CTRL_RESET 0x80000100u
 #define KN_MTR_CMD_WRITE 0u
 #define KN_MTR_CMD_READ 1u
 #define KN_MTR_CMD_AWARE 2u
@@ -136,6 +140,10 @@
 #define KN_CNT_AXI_ERRORS 23u
 #define KN_CNT_AGED 24u
 #define KN_CNT_METER_OPS 25u
+#define KN_CNT_AGE_CHECKS 26u
+#define KN_CNT_AGE_SKIPPED 27u
+#define KN_CNT_SCRUB_PASSES 28u
+#define KN_CNT_PAIR_FAILED 29u
 #define KN_CNT_NUM 32u
 
 /* Interrupt cause bits */
@@ -162,6 +170,9 @@
 #define KN_EV_AXI_WR_ERR 5u
 #define KN_EV_TABLE_FULL 6u
 #define KN_EV_PUNT_DROP 7u
+#define KN_EV_TX_ABORT 8u
+#define KN_EV_PAIR_FAILED 9u
+#define KN_EV_POISON_WRITE 10u
 
 /* Units in error log entries */
 #define KN_UNIT_RX 0u
@@ -187,6 +198,12 @@
 #define KN_ST_POISONED 5u
 #define KN_ST_ALIAS 6u
 #define KN_ST_NO_FLOW 7u
+
+/* Age check outcomes */
+#define KN_AGE_KEPT 0u
+#define KN_AGE_EXPIRED 1u
+#define KN_AGE_SKIPPED 2u
+#define KN_AGE_GONE 3u
 
 /* Key types */
 #define KN_KEY_NONE 0u

@@ -77,14 +77,20 @@ $(SYS_BUILD)/native/%.o: fw/apps/%.c $(wildcard fw/include/*.h)
 $(SYS_BUILD)/test_sysmodel: $(DV_DIR)/sys/test_sysmodel.cpp $(SYS_OBJECTS)
 	$(CXX) $(SYS_CXXFLAGS) $^ -o $@
 
+# Testbench sources. A case family kept in its own file adds a line here and registers its cases
+# with kn::systb::ExtraRunAdder.
+SYS_TB_SOURCES = $(DV_DIR)/sys/tb_sys.cpp
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_bench.cpp
+SYS_TB_HEADERS = $(DV_DIR)/sys/kn_sys_bench.h
+
 SYS_TB_FLAGS = -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -O1 \
     $(foreach dir,sys model iss fe common,-CFLAGS -I$(abspath $(DV_DIR)/$(dir))) -CFLAGS -I$(abspath sw/include) \
     -LDFLAGS "$(abspath $(SYS_OBJECTS))"
 
-$(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/tb_sys.cpp $(DV_DIR)/sys/kn_top_shell.v $(SYS_OBJECTS)
+$(SYS_BUILD)/shell/Vkn_top: $(SYS_TB_SOURCES) $(SYS_TB_HEADERS) $(DV_DIR)/sys/kn_top_shell.v $(SYS_OBJECTS)
 	@mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build -j $(KN_BUILD_JOBS) --prefix Vkn_top --top-module kn_top_shell \
-	    -Mdir $(@D) -o $(@F) $(SYS_TB_FLAGS) $(DV_DIR)/sys/kn_top_shell.v $(abspath $(DV_DIR)/sys/tb_sys.cpp)
+	    -Mdir $(@D) -o $(@F) $(SYS_TB_FLAGS) $(DV_DIR)/sys/kn_top_shell.v $(abspath $(SYS_TB_SOURCES))
 
 test-sysmodel.build: $(SYS_BUILD)/test_sysmodel $(SYS_BUILD)/shell/Vkn_top $(SYS_CASES)/generated
 
@@ -105,14 +111,14 @@ SYS_UNIT_CHECKERS = $(foreach checker,$(filter-out $(SYS_COMMON_CHECKERS),$(wild
     $(if $(filter $(patsubst %_chk.sv,%.v,$(notdir $(checker))),$(SYS_TOP_FILES)),$(checker)))
 SYS_CHECKERS = $(KN_COMMON_SVA) $(SYS_UNIT_CHECKERS) $(DV_DIR)/sva/kn_top_bind.sv
 
-$(SYS_BUILD)/obj_top/Vkn_top: $(DV_DIR)/sys/tb_sys.cpp $(SYS_OBJECTS) $(SYS_RTL) $(SYS_SVA)
+$(SYS_BUILD)/obj_top/Vkn_top: $(SYS_TB_SOURCES) $(SYS_TB_HEADERS) $(SYS_OBJECTS) $(SYS_RTL) $(SYS_SVA)
 	@if [ ! -f $(RTL_DIR)/kn_top.v ] || [ ! -f $(SYS_TOP_LIST) ]; then \
 	  echo "test-sys: $(RTL_DIR)/kn_top.v or $(SYS_TOP_LIST) does not exist, so the system test cannot run"; \
 	  echo "0 passed, 1 failed"; exit 1; fi
 	@mkdir -p $(@D)
 	$(VERILATOR) $(KN_VERILATOR_FLAGS) -Wno-UNUSEDPARAM --top-module kn_top -Mdir $(@D) -o $(@F) \
 	    -F $(SYS_TOP_LIST) $(SYS_CHECKERS) $(KN_LINT_WAIVERS) $(SYS_TB_FLAGS) \
-	    $(abspath $(DV_DIR)/sys/tb_sys.cpp)
+	    $(abspath $(SYS_TB_SOURCES))
 
 test-sys.build: $(SYS_BUILD)/obj_top/Vkn_top $(SYS_FW_IMAGES) $(SYS_CASES)/generated
 

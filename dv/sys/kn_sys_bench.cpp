@@ -1,0 +1,359 @@
+// System testbench: case run and case registry
+#include "kn_sys_bench.h"
+
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <algorithm>
+#include <cstring>
+#include <set>
+
+#include "kn_bringup.h"
+#include "kn_image.h"
+#include "kn_pcap.h"
+
+namespace kn {
+namespace systb {
+
+const uint64_t *running_cycle = nullptr;
+
+void report_stop() {
+  if (running_cycle) std::printf("  simulation stopped at cycle %llu\n", static_cast<unsigned long long>(*running_cycle));
+  std::fflush(stdout);
+}
+
+std::vector<ExtraRun> &extra_runs() {
+  static std::vector<ExtraRun> runs;
+  return runs;
+}
+
+std::vector<std::vector<uint8_t>> read_frames(const std::string &path, std::string *error) {
+  std::vector<kn::PcapRecord> records;
+  std::vector<std::vector<uint8_t>> frames;
+  if (!kn::read_pcap(path, records, *error)) return frames;
+  for (auto &record : records) frames.push_back(std::move(record.data));
+  return frames;
+}
+
+// Offered load from the command line, to find where a target stops holding
+SysCase load_override(SysCase item, const Options &options) {
+  if (options.load > 0.0) item.load = options.load;
+  return item;
+}
+
+bool CaseRun::bring_up(const std::vector<std::vector<uint8_t>> &frames) {
+  // Meters that the traffic will use, from a dry run of the model
+  if (item_.app == kn::App::kSrtcm) {
+    kn::RefModel dry(model_.config());
+    for (const auto &frame : frames) dry.receive(frame, 0, false);
+    for (unsigned index : dry.meters_used()) {
+      meters_.push_back({index, item_.meter});
+      model_.configure_meter(index, item_.meter);
+    }
+  }
+
+  // DRAM behaviour for the case
+  kn::sys::DramConfig &dram = bench_.dram().config();
+  dram.jitter = item_.dram_jitter;
+  dram.ar_stall = dram.aw_stall = dram.w_stall = item_.dram_stall;
+  dram.seed = kSeed ^ std::hash<std::string>()(item_.name);
+  dram.entry_base = model_.config().entry_base;
+  dram.entry_bytes = uint64_t(model_.buckets()) * 8 * 64;
+  dram.read_errors.clear();
+  for (uint64_t line : model_.config().read_error_lines) dram.read_errors[line] = kn::sys::kRespSlverr;
+  bench_.mac_sink().set_backpressure(item_.mac_stall, item_.mac_burst, 3);
+  bench_.host_sink().set_backpressure(item_.host_stall, 0, 4);
+  bench_.mac_sink().open_pcap(options_.out + "/" + item_.name + ".mac.pcap");
+  bench_.host_sink().open_pcap(options_.out + "/" + item_.name + ".host.pcap");
+
+  // Reset, then bring the block up as software would
+  if (reset_first_) bench_.reset(kResetCycles);
+  kn::sys::BringUpConfig config;
+  std::string error;
+  if (!kn::load_image(options_.fw + "/" + kn::app_name(item_.app), &config.image, &error)) {
+    fail(error);
+    return false;
+  }
+  config.table = model_.config();
+  config.meters = meters_;
+  config.table_init = model_.buckets() <= 4096;
+  config.watchdog = item_.watchdog;
+  auto progress = [&](const std::string &text) {
+    std::printf("  cycle %llu: %s\n", static_cast<unsigned long long>(bench_.cycle()), text.c_str());
+  };
+  if (!kn::sys::bring_up(bench_, config, progress, &error)) {
+    fail("bring-up: " + error);
+    return false;
+  }
+
+  // Flows written into DRAM by software before traffic
+  if (item_.preload) {
+    const uint32_t state[4] = {2, 0, 0, 0};
+    unsigned placed = 0;
+    for (const auto &frame : frames) placed += model_.preload(frame, state, 2);
+    for (const auto &[address, line] : model_.table()) {
+      kn::sys::LineBytes bytes;
+      std::copy(line.begin(), line.end(), bytes.begin());
+      bench_.dram().write_line(address, bytes);
+    }
+    progress("preloaded " + std::to_string(placed) + " flows into DRAM");
+  }
+  if (!kn::sys::read_counters(bench_, &start_counters_)) fail("counters not readable");
+  return true;
+}
+
+void CaseRun::traffic(const std::vector<std::vector<uint8_t>> &frames) {
+  // Feed the model in the order frames finish on the receive stream
+  bench_.on_sent = [&](const SentFrame &sent, bool injected) {
+    const kn::RefPacket &packet = model_.receive(sent.bytes, sent.tuser, injected);
+    board_.expect(packet, sent.first_cycle);
+  };
+
+  traffic_start_ = bench_.cycle() + 16;
+  auto starts = kn::sys::pace(frames, item_.load, traffic_start_);
+  if (item_.warmup && item_.warmup_load > 0.0) {
+    const size_t split = std::min<size_t>(item_.warmup, frames.size());
+    const std::vector<std::vector<uint8_t>> warmup(frames.begin(), frames.begin() + split);
+    const std::vector<std::vector<uint8_t>> measured(frames.begin() + split, frames.end());
+    starts = kn::sys::pace(warmup, item_.warmup_load, traffic_start_);
+    const auto rest = kn::sys::pace(measured, item_.load, (starts.empty() ? traffic_start_ : starts.back()) + 16);
+    starts.insert(starts.end(), rest.begin(), rest.end());
+  }
+  for (size_t i = item_.pause_before; item_.pause_cycles && i < starts.size(); i++) starts[i] += item_.pause_cycles;
+  if (!item_.inject_every) {
+    for (size_t i = 0; i < frames.size(); i++) bench_.mac_source().push({frames[i], 0, false}, starts[i]);
+  }
+
+  // With injected frames, one frame at a time and a guard after each injected one, because
+  // sequence order between the two sources depends on the inject queue
+  size_t next = 0;
+  uint64_t not_before = traffic_start_;
+  auto feed = [&]() {
+    if (!item_.inject_every || next >= frames.size()) return;
+    if (!bench_.mac_source().idle() || !bench_.host_source().idle() || bench_.cycle() < not_before) return;
+    const bool injected = next % item_.inject_every == item_.inject_every - 1;
+    (injected ? bench_.host_source() : bench_.mac_source()).push({frames[next], 0, false}, bench_.cycle());
+    not_before = std::max(starts[next], bench_.cycle()) + (injected ? kInjectGuard : 0);
+    next++;
+  };
+  auto sources_idle = [&]() {
+    return bench_.mac_source().idle() && bench_.host_source().idle() &&
+           (!item_.inject_every || next >= frames.size());
+  };
+
+  // Run until every frame is sent and every output is seen, with a watchdog on progress
+  uint64_t last_progress = bench_.cycle();
+  uint64_t seen = 0;
+  size_t report = std::max<size_t>(frames.size() / 10, 1);
+  size_t next_report = report;
+  const uint64_t limit = (starts.empty() ? bench_.cycle() : starts.back()) + 400000 +
+                         (item_.inject_every ? frames.size() * kInjectGuard : 0);
+  while (true) {
+    feed();
+    bench_.tick();
+    for (auto *sink : {&bench_.mac_sink(), &bench_.host_sink()}) {
+      while (!sink->frames().empty()) {
+        if (sink == &bench_.mac_sink()) board_.mac_frame(sink->frames().front());
+        else board_.host_frame(sink->frames().front());
+        sink->frames().pop_front();
+        seen++;
+        last_progress = bench_.cycle();
+      }
+    }
+    const uint64_t sent = bench_.mac_source().frames_sent() + bench_.host_source().frames_sent();
+    if (sent >= next_report) {
+      std::printf("  cycle %llu: %llu of %zu frames sent, %llu outputs seen\n",
+                  static_cast<unsigned long long>(bench_.cycle()),
+                  static_cast<unsigned long long>(sent), frames.size(),
+                  static_cast<unsigned long long>(seen));
+      next_report += report;
+    }
+    if (sources_idle() && board_.outstanding() == 0) break;
+    if (sources_idle() && bench_.cycle() - last_progress > kStallLimit) {
+      fail("no output for " + std::to_string(kStallLimit) + " cycles with " +
+           std::to_string(board_.outstanding()) + " outputs outstanding");
+      break;
+    }
+    if (bench_.cycle() > limit) {
+      fail("cycle watchdog at cycle " + std::to_string(bench_.cycle()));
+      break;
+    }
+  }
+}
+
+void CaseRun::final_checks() {
+  // Let the block drain, then read its state
+  bench_.wait(2000);
+  const bool drained = kn::sys::poll(bench_, KN_REG_STATUS, KN_BIT(KN_STATUS_DRAINED),
+                                     KN_BIT(KN_STATUS_DRAINED), 200, 50);
+  for (unsigned i = 0; i < 20000 && !bench_.dram().idle(); i++) bench_.tick();
+  kn::sys::FinalState state;
+  if (!kn::sys::read_counters(bench_, &end_counters_)) fail("counters not readable");
+  for (unsigned n = 0; n < kn::kCounters; n++) state.counters[n] = end_counters_[n] - start_counters_[n];
+  state.drained = drained;
+  bench_.read(KN_REG_LOG_COUNT, &state.log_count);
+  state.dram_error_responses = bench_.dram().error_responses();
+  board_.finish(model_, state);
+  for (const auto &message : board_.messages()) fail(message);
+
+  // Protocol of every port
+  for (const auto &error : bench_.mac_sink().errors()) fail(error);
+  for (const auto &error : bench_.host_sink().errors()) fail(error);
+  for (const auto &error : bench_.dram().errors()) fail(error);
+  for (const auto &error : bench_.reset_errors()) fail(error);
+  if (bench_.rx_stalls()) fail("receive stream backpressured for " + std::to_string(bench_.rx_stalls()) + " cycles");
+
+  // Model decisions and invariants
+  for (const auto &fault : model_.check_invariants()) fail("model: " + fault);
+  if (model_.uncertain_packets()) fail(std::to_string(model_.uncertain_packets()) + " packets the model cannot decide");
+
+  // Flow table in DRAM: the cache may still hold newer lines, never other ones
+  auto mismatches = model_.compare_table([&](uint64_t address) {
+    const kn::sys::LineBytes bytes = bench_.dram().read_line(address);
+    kn::Line line;
+    std::copy(bytes.begin(), bytes.end(), line.begin());
+    return line;
+  });
+  for (const auto &mismatch : mismatches) fail("flow table: " + mismatch);
+
+  // Exact token counts of meters that only one flow used
+  unsigned compared = 0;
+  for (unsigned index : model_.meters_used()) {
+    if (model_.meter_shared(index) || compared >= 256) continue;
+    kn::sys::MeterReadback seen;
+    const kn::MeterState &want = model_.meters().state(index);
+    if (!kn::sys::read_meter(bench_, index, &seen)) {
+      fail("meter " + std::to_string(index) + " not readable");
+      continue;
+    }
+    if (seen.tc != want.tc || seen.te != want.te || seen.last != want.last) {
+      char text[160];
+      std::snprintf(text, sizeof text, "meter %u: Tc %llu Te %llu last %llu, expected %llu %llu %llu", index,
+                    static_cast<unsigned long long>(seen.tc), static_cast<unsigned long long>(seen.te),
+                    static_cast<unsigned long long>(seen.last), static_cast<unsigned long long>(want.tc),
+                    static_cast<unsigned long long>(want.te), static_cast<unsigned long long>(want.last));
+      fail(text);
+    }
+    compared++;
+  }
+  if (compared) std::printf("  %u meters read back\n", compared);
+}
+
+void CaseRun::measure(std::string *summary) {
+  const auto &latency = board_.packet_latency();
+
+  // Output rate over the middle 90% of MAC frames, so that filling and draining do not count
+  double mpps = 0.0;
+  const auto &cycles = board_.mac_cycles();
+  if (cycles.size() > 20) {
+    const size_t first = cycles.size() / 20;
+    const size_t last = cycles.size() - 1 - cycles.size() / 20;
+    if (cycles[last] > cycles[first]) mpps = double(last - first) / double(cycles[last] - cycles[first]) * kClockMhz;
+  }
+
+  // Hit rate from the block's own counters
+  const double hits = end_counters_[kn::kCntCacheHits] - start_counters_[kn::kCntCacheHits];
+  const double misses = end_counters_[kn::kCntCacheMisses] - start_counters_[kn::kCntCacheMisses];
+  const double hit_rate = hits + misses > 0 ? hits / (hits + misses) : 0.0;
+
+  // Latency of packets whose lookup hit, after the warm-up
+  kn::sys::LatencyStats hit_latency;
+  for (const auto &[packet, cycles] : latency) {
+    const kn::RefPacket &record = model_.packets()[packet];
+    if (record.index >= item_.warmup && record.status == 0) hit_latency.add(cycles);
+  }
+
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "%.1f Mpps out, hit rate %.3f, hit latency mean %.0f p99 %llu max %llu cycles",
+                mpps, hit_rate, hit_latency.mean(),
+                static_cast<unsigned long long>(hit_latency.percentile(0.99)),
+                static_cast<unsigned long long>(hit_latency.maximum));
+  *summary = text;
+  std::printf("  %s\n", text);
+
+  // The stated targets
+  if (item_.target == Target::kA) {
+    if (mpps < 148.8) fail("target (a): " + std::to_string(mpps) + " Mpps, below 148.8");
+    if (hit_rate < 0.95) fail("target (a): hit rate " + std::to_string(hit_rate) + ", below 0.95");
+  }
+  if (item_.target == Target::kB && mpps < 75.0) fail("target (b): " + std::to_string(mpps) + " Mpps, below 75");
+  if (item_.target == Target::kC && hit_latency.maximum > 700) {
+    fail("target (c): hit latency " + std::to_string(hit_latency.maximum) + " cycles, above 700");
+  }
+}
+
+bool CaseRun::run(std::string *summary) {
+  const auto &frames = frames_;
+  if (frames.empty()) {
+    fail("no frames in " + item_.pcap);
+    return false;
+  }
+  std::printf("case %s: %zu frames, %s, load %.2f\n", item_.name.c_str(), frames.size(),
+              kn::app_name(item_.app), item_.load);
+  if (bring_up(frames)) {
+    traffic(frames);
+    if (after_traffic) after_traffic(*this);
+    final_checks();
+    measure(summary);
+  }
+  std::printf("case %s: %s (%u scoreboard checks, %u failures)\n", item_.name.c_str(),
+              failures_ ? "FAIL" : "pass", board_.checks(), failures_);
+  return failures_ == 0;
+}
+
+std::unique_ptr<VerilatedContext> make_context(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->randReset(2);
+  context->randSeed(7);
+  return context;
+}
+
+// Run one case in a child process with its own context, so that every case starts at time
+// zero and an assertion that stops the simulation ends only its own case
+bool run_isolated(const std::function<bool(std::string *)> &body, std::string *summary) {
+  std::fflush(stdout);
+  int channel[2];
+  if (pipe(channel) != 0) {
+    *summary = "no pipe for the case process";
+    return false;
+  }
+  const pid_t child = fork();
+  if (child < 0) {
+    close(channel[0]);
+    close(channel[1]);
+    *summary = "no case process";
+    return false;
+  }
+  if (child == 0) {
+    close(channel[0]);
+    std::atexit(report_stop);
+    std::string text;
+    const bool ok = body(&text);
+    running_cycle = nullptr;
+    std::fflush(stdout);
+    if (write(channel[1], text.data(), text.size()) < 0) _exit(3);
+    close(channel[1]);
+    _exit(ok ? 0 : 1);
+  }
+
+  // Collect the summary, then the exit status
+  close(channel[1]);
+  char buffer[512];
+  ssize_t count;
+  while ((count = read(channel[0], buffer, sizeof buffer)) > 0) summary->append(buffer, size_t(count));
+  close(channel[0]);
+  int status = 0;
+  waitpid(child, &status, 0);
+  if (WIFEXITED(status) && WEXITSTATUS(status) <= 1) return WEXITSTATUS(status) == 0;
+  if (WIFEXITED(status)) {
+    *summary = "simulation stopped (an assertion or $stop), exit status " + std::to_string(WEXITSTATUS(status));
+    return false;
+  }
+  *summary = "stopped by signal " + std::to_string(WTERMSIG(status)) + " (an assertion or $stop)";
+  return false;
+}
+
+}  // namespace systb
+}  // namespace kn

@@ -969,19 +969,65 @@ line with a bad tag is dropped, and the flow is read again from DRAM.
 Translated flows
 ~~~~~~~~~~~~~~~~
 
-A reply to a connection whose addresses or ports were rewritten (source NAT) has a key that
-no canonical ordering maps to the original flow. Firmware links the two with a redirect
-entry. When ``done`` has bit 8 (``REDIRECT``) set with the ``write`` or ``insert``
-disposition, the block also inserts, at retire and while the lock is held, an entry under
-the key of the first output as edited (its rewritten addresses and ports, ordered in the
-canonical way). That entry has bit 5 of its hardware byte set, and its bytes 48 to 55 hold
-the original flow's hash and bytes 56 to 59 the original entry index. A packet whose lookup
-finds a redirect entry joins the original flow's lock, in order with the original flow's
-own packets, and is dispatched with the original flow's line, status ``HIT`` and bank word 0
-bit 29 set. A ``delete`` of the original flow also deletes its redirect entry.
+A connection whose addresses or ports firmware rewrites (NAT) is kept as two flows. The
+original direction has its entry under its own canonical key, and the reply direction has
+a reply entry under the canonical key of the original packet's first output as edited.
+Each entry has its own lock, cache line, state and aging class, so a packet never needs two
+locks. Order is kept within each direction, and the order between the two directions is
+free, as it is on the wire. Every update of an entry is made under its own key's lock.
 
-Redirect entries are not built yet. The firewall firmware in this release drops a reply to
-a translated connection, because it finds no flow, and documents the limitation.
+Firmware creates and removes the reply entry with a partner command in ``done``. The
+partner key of a packet is the canonical key of its first output as edited: the packet's
+key with the addresses and ports that the first result word rewrites (bank words 8 to 16
+at retire), ordered in the canonical way. A packet that emits no result word has no partner
+key, and its partner command fails.
+
+.. list-table:: Partner command in the ``done`` operand
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 9:8
+     - 0 none, 1 ``pair``, 2 ``unpair``
+   * - 14:12
+     - Aging class of the partner entry (``pair``)
+
+A ``pair`` writes the partner entry under the partner key. Its line holds the partner key,
+the hardware byte with valid and the reply marker set and the aging class from bits 14:12,
+the packet's stamp, and bank words 22 to 25 at retire as its state words. A ``pair``
+inserts the entry when the key is not in the table, and replaces an existing reply entry of
+that key, poisoned or not. It fails and changes nothing when the bucket is full or when the
+key belongs to an entry without the reply marker (an original-direction flow). A failed
+``pair`` is counted in ``PAIR_FAILED`` and logged with ``KN_EV_PAIR_FAILED`` and the
+partner key's bucket index. An ``unpair`` deletes the partner entry when its reply marker
+differs from that of the retiring packet's flow, and otherwise changes nothing.
+
+The reply marker is bit 5 of the hardware byte (byte 40 of the entry line). It is stored
+in DRAM and kept through every path of the line (cache, fetch queue, retire line, eviction,
+write-through), so a reply entry stays a reply entry until it is deleted. At dispatch, bank
+word 26 bits 29:8 (bytes 41 to 43 of the line, which are zero in DRAM) hold the flow's entry
+index when the status is ``HIT``, ``NEW`` or ``POISONED``. The index is unique among live
+flows, so firmware can derive a translated address and port from it that no other live
+connection uses.
+
+A partner command is carried out after its packet's retire. The retiring packet's lock is
+released or handed to its waiter as usual, but its context is not freed. The context
+becomes the partner command's context, and the command enters the lock stage on the
+partner key's hash before the packet's reorder record is written. A packet of the partner
+key that arrives after the retiring packet has left the block therefore queues behind the
+command and sees its result. The command then runs as a lookup and an update under the
+partner key's lock, with every hazard rule of "Table update rules" unchanged, releases the
+lock and frees the context. The outcome for a packet of the partner key that arrives
+before the retiring packet has left the block is free.
+
+A killed or faulted packet makes no partner command. A reissued packet makes its command
+at its own retire. A ``relearn`` may carry a ``pair``, which replaces a poisoned reply
+entry, so recovering the original flow also recovers its reply entry. Each entry ages by
+its own aging class, and an age check of one direction does not touch the other.
+
+Partner commands are not built in this release. A ``done`` with bits 9:8 other than zero
+acts as if they were zero, and the firewall firmware drops a reply to a translated
+connection, because it finds no flow.
 
 Meters
 ------

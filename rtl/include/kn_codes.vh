@@ -65,6 +65,11 @@ localparam [2:0] KN_DISP_INSERT = 3'd2;
 localparam [2:0] KN_DISP_DELETE = 3'd3;
 localparam [2:0] KN_DISP_RELEARN = 3'd4;
 
+// Partner commands in done
+localparam [1:0] KN_PARTNER_NONE = 2'd0;
+localparam [1:0] KN_PARTNER_PAIR = 2'd1;
+localparam [1:0] KN_PARTNER_UNPAIR = 2'd2;
+
 // Output destinations in a result word
 localparam [1:0] KN_DEST_DROP = 2'd0;
 localparam [1:0] KN_DEST_MAC = 2'd1;

@@ -93,6 +93,7 @@ localparam integer KN_LINE_STATE = 48;
 localparam integer KN_HW_VALID = 0;
 localparam integer KN_HW_POISON = 1;
 localparam integer KN_HW_CLASS_LSB = 2;
+localparam integer KN_HW_REPLY = 5;
 
 // Bucket slot bits (8 bytes per slot)
 localparam integer KN_SLOT_SIG_LSB = 0;
@@ -124,6 +125,10 @@ localparam integer KN_RES_VLAN_POP = 23;
 // done operand
 localparam integer KN_DONE_DISP_LSB = 0;
 localparam integer KN_DONE_CLASS_LSB = 4;
+localparam integer KN_DONE_PARTNER_LSB = 8;
+localparam integer KN_DONE_PARTNER_CLASS_LSB = 12;
+localparam integer KN_BANK_ENTRY_WORD = 26;
+localparam integer KN_BANK_ENTRY_LSB = 8;
 
 // meter operand rs2
 localparam integer KN_MTRQ_BYTES_LSB = 0;

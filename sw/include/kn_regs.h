@@ -260,6 +260,11 @@
 #define KN_DISP_DELETE 3u
 #define KN_DISP_RELEARN 4u
 
+/* Partner commands in done */
+#define KN_PARTNER_NONE 0u
+#define KN_PARTNER_PAIR 1u
+#define KN_PARTNER_UNPAIR 2u
+
 /* Result word destinations */
 #define KN_DEST_DROP 0u
 #define KN_DEST_MAC 1u
@@ -376,6 +381,7 @@
 #define KN_HW_VALID 0u
 #define KN_HW_POISON 1u
 #define KN_HW_CLASS_LSB 2u
+#define KN_HW_REPLY 5u
 
 /* Bucket slot bits */
 #define KN_SLOT_SIG_LSB 0u
@@ -407,6 +413,10 @@
 /* done and meter operands */
 #define KN_DONE_DISP_LSB 0u
 #define KN_DONE_CLASS_LSB 4u
+#define KN_DONE_PARTNER_LSB 8u
+#define KN_DONE_PARTNER_CLASS_LSB 12u
+#define KN_BANK_ENTRY_WORD 26u
+#define KN_BANK_ENTRY_LSB 8u
 #define KN_MTRQ_BYTES_LSB 0u
 #define KN_MTRQ_COLOR_LSB 16u
 

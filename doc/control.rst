@@ -91,9 +91,9 @@ Bits outside the fields below are not stored and read as zero.
    * - ``MIN_FRAME``, ``MAX_FRAME``
      - 15:0
      -
-   * - ``AGE_CTRL``
+   * - ``AGE_CTRL``, ``SCRUB_CTRL``
      - 31, 23:0
-     -
+     - ``SCRUB_CTRL`` resets to 0x80000100, so scrub runs from reset
    * - ``AGE_TIMEOUT[c]``
      - 31:0
      -
@@ -131,7 +131,7 @@ Bits outside the fields below are not stored and read as zero.
 ``HOST_QUEUE`` (0x000C8) is read-only. Bits 7:0 give the beats held in the punt queue and
 bits 15:8 the beats held in the inject queue.
 
-Counters 26 to 31 exist in the counter window but no unit counts on them in this release.
+Counters 30 and 31 exist in the counter window and no unit counts on them.
 
 Load windows
 ------------
@@ -169,27 +169,36 @@ Table initialization
 
 A write of ``CTRL`` with ``TABLE_INIT`` set pulses ``cfg_table_init_start`` for one cycle
 only if all of these hold when the write is executed: ``CTRL.RX_ENABLE`` is clear and the
-same write leaves it clear, ``STATUS.RX_ENABLE`` is clear, ``STATUS.DRAINED`` is set and
-no initialization is running. Otherwise the bit is ignored and the write is still answered
-OKAY. ``STATUS.TABLE_INIT_BUSY`` is set from the pulse until every unit that takes part has
+same write leaves it clear, ``STATUS.RX_ENABLE`` is clear, ``STATUS.DRAINED`` is set,
+no age check is in flight (``STATUS.AGE_BUSY`` and the ``age_busy`` input both low) and no
+initialization is running. Otherwise the bit is ignored and the write is still answered
+OKAY. ``STATUS.DRAINED`` is the AND of the idle outputs of receive, the parser, the
+dispatcher, flow lookup, the reorder buffer and transmit, with ``age_busy`` low. ``STATUS.TABLE_INIT_BUSY`` is set from the pulse until every unit that takes part has
 dropped its busy signal. Interrupt cause 5 is set when it clears.
 
 Counters
 --------
 
-Each unit raises one bit of ``cnt_event`` for one cycle per event. ``kn_csr`` registers the
-vector and adds one to the counter of every raised bit. A count therefore shows in the
-register two cycles after its event. The counters are 32 bits, wrap, and are cleared only by
-reset.
+Each unit raises bits of its own ``cnt_event`` vector, one cycle per event, and each vector
+has a port of its own on ``kn_csr``. The meter unit has three single-bit ports instead
+(``METER_OPS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``). ``kn_csr`` registers every
+vector, adds the raised bits of each counter across all sources in the next stage, and adds
+that sum to the counter in the stage after, so every event is counted however many units
+raise one counter in the same cycle, and in every cycle. A count shows in the register
+three cycles after its event. The counters are 32 bits, wrap, and are cleared only by reset.
+
+Transmit raises ``PUNT_FRAMES`` when a punt leaves for the host queue, which can still drop
+it, so ``kn_csr`` ignores that bit of transmit's vector and takes ``PUNT_FRAMES`` from
+``kn_hif`` alone.
 
 Error log and interrupt
 -----------------------
 
-``kn_err`` takes events on eight source ports. Each event carries a code (``KN_EV_*``), the
+``kn_err`` takes events on nine source ports. Each event carries a code (``KN_EV_*``), the
 reporting unit (``KN_UNIT_*``), an engine, a thread, a sequence number, an address or row,
 and a syndrome. Events are registered as they arrive and placed in a four-entry queue for
 each source. The queues are emptied into the log one entry per cycle in round-robin order,
-so eight events in one cycle are all logged. An event that finds its source queue full, or
+so nine events in one cycle are all logged. An event that finds its source queue full, or
 that leaves its queue while the log is full, is lost and sets cause bit 6.
 
 .. list-table:: Event sources
@@ -213,8 +222,13 @@ that leaves its queue while the log is full, is lost and sets cause bit 6.
      - Host path (``kn_hif``)
    * - 7
      - Aging and scrub (``kn_age``)
+   * - 8
+     - Dispatcher (``kn_dsp``)
 
-A unit that can raise two events in one cycle reports them in consecutive cycles.
+A unit that can raise two events in one cycle reports them in consecutive cycles. In the top
+level each field of each source is a wire named after its unit (``tx_ev_valid``,
+``dsp_ev_seq`` and so on). A field that a unit does not drive is tied there to zero, or to
+its unit code, and the unit's own output replaces the tie when it has one.
 
 .. list-table:: Error log entry
    :header-rows: 1
@@ -335,10 +349,10 @@ ready signals.
      - out
      - 5
      - Log2 of the bucket count
-   * - ``cfg_age_ctrl``
+   * - ``cfg_age_ctrl``, ``cfg_scrub_ctrl``
      - out
      - 32
-     - ``AGE_CTRL``
+     - ``AGE_CTRL`` and ``SCRUB_CTRL``
    * - ``cfg_age_timeout``
      - out
      - 256
@@ -351,14 +365,30 @@ ready signals.
      - out
      - 64
      - Action of code m in bits 2m+1:2m
-   * - ``status_init_done``, ``status_drained``, ``status_table_init_busy``, ``status_rx_enable``
+   * - ``status_init_done``, ``status_rx_enable``
      - in
      - 1
-     - ``STATUS`` bits. The busy input is the OR of every unit that takes part in table initialization.
-   * - ``cnt_event``
+     - ``STATUS.INIT_DONE`` and ``STATUS.RX_ENABLE``
+   * - ``rx_idle``, ``fex_idle``, ``dsp_drained``, ``flk_idle``, ``ord_idle``, ``tx_idle``
      - in
-     - 32
-     - Counter events
+     - 1
+     - Idle outputs of the units, for ``STATUS.DRAINED``
+   * - ``age_busy``
+     - in
+     - 1
+     - An age check is in flight (``STATUS.AGE_BUSY``)
+   * - ``flk_init_busy``, ``mtr_init_busy``
+     - in
+     - 1
+     - Units running table initialization (``STATUS.TABLE_INIT_BUSY``)
+   * - ``rx_cnt_event``, ``pbuf_cnt_event``, ``fex_cnt_event``, ``dsp_cnt_event``, ``fsc_cnt_event``, ``flk_cnt_event``, ``cl_cnt_event``, ``fmo_cnt_event``, ``tx_cnt_event``, ``hif_cnt_event``, ``age_cnt_event``
+     - in
+     - 32 each
+     - Counter events of each unit
+   * - ``mtr_cnt_ops``, ``mtr_cnt_corrected``, ``mtr_cnt_uncorrected``
+     - in
+     - 1
+     - Counter events of the meter unit
    * - ``err_quarantine_set``
      - in
      - 16
@@ -413,7 +443,7 @@ ready signals.
      - Meaning
    * - ``ev_valid``
      - in
-     - 8
+     - 9
      - One event per source and cycle
    * - ``ev_code``, ``ev_unit``, ``ev_engine``, ``ev_thread``, ``ev_seq``
      - in
@@ -483,9 +513,9 @@ ready signals.
      - out
      - 512 data
      - Inject stream to receive
-   * - ``cnt_punt_frames``, ``cnt_punt_drops``
+   * - ``cnt_event``
      - out
-     - 1
+     - 32
      - Counter events ``PUNT_FRAMES`` and ``PUNT_DROPS``
    * - ``hif_ev_valid``, ``hif_ev_code``, ``hif_ev_unit``, ``hif_ev_addr``, ``hif_ev_syndrome``
      - out
@@ -502,8 +532,13 @@ Verification
 ``make test-csr-smoke`` drives ``kn_csr`` and ``kn_err`` through the bus with the bound
 checkers enabled. It covers an access in the first cycle after reset, every reset value,
 the stored bits of every read-write register, every SLVERR case above, the write-first
-rule, the counters, table initialization, every window, the bus timeout, the meter
-commands, quarantine by parity, the cause bits, and the log with a burst and an overflow.
+rule, table initialization (refused while any unit is busy, while receive is enabled and
+during an age check), ``DRAINED`` and ``AGE_BUSY``, every window, the bus timeout, the meter
+commands, quarantine by parity, the cause bits, every field of every error source in the
+log, and the log with a burst and an overflow. The counters are checked against a count of
+the events driven: every source raising every counter in the same cycle for 200 cycles,
+random events on every source at three densities for 3,000 cycles each, and events held
+while the bus reads.
 ``make test-hif-smoke`` sends punted frames of 60 to 9,100 bytes against a host that is
 always ready, slow or mostly stalled, and injected frames under receive backpressure. A
 model of the admission rule decides which frames must arrive, and every arriving beat,

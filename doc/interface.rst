@@ -470,6 +470,38 @@ and sets cause bit 6. Word 0 holds the event code (bits 4:0), the unit (bits 11:
 engine (bits 19:16) and the thread (bits 21:20). Word 1 holds the sequence number (bits
 8:0) or zero. Word 2 holds the address or row and word 3 the syndrome or extra data.
 
+.. list-table:: Error log event codes
+   :header-rows: 1
+
+   * - Code
+     - Event
+   * - 0
+     - Corrected single-bit error in a SECDED memory
+   * - 1
+     - Uncorrectable error in a SECDED memory
+   * - 2
+     - imem parity error
+   * - 3
+     - Thread fault or watchdog kill
+   * - 4
+     - DRAM read error (SLVERR or DECERR)
+   * - 5
+     - DRAM write error
+   * - 6
+     - Insert into a full bucket
+   * - 7
+     - Punt dropped because the punt queue was full
+   * - 8
+     - Frame sent with ``tuser.error`` after an uncorrectable buffer read
+   * - 9
+     - Partner pair command failed
+   * - 10
+     - Poison write of a dirty line whose tag was lost
+
+The unit field holds 0 receive, 1 packet buffer, 2 parser, 3 dispatcher, 4 cache, 5 flow
+lookup, 6 engines, 7 meters, 8 editor, 9 reorder buffer, 10 transmit, 11 host path or 12
+aging and scrub. Only codes 1 to 5 set a cause bit of their own.
+
 Engines and threads
 -------------------
 

@@ -1,7 +1,7 @@
 # Control path: register file, error manager and host queues
 
 CTL_BUILD = $(BUILD_DIR)/ctl
-CTL_RTL = $(wildcard $(RTL_DIR)/ctl/*.v $(RTL_DIR)/ctl/*.f $(RTL_DIR)/include/*.vh \
+CTL_RTL = $(wildcard $(RTL_DIR)/ctl/*.v $(RTL_DIR)/ctl/*.vh $(RTL_DIR)/ctl/*.f $(RTL_DIR)/include/*.vh \
     $(RTL_DIR)/common/*.v $(RTL_DIR)/common/*.vh $(RTL_DIR)/common/*.f)
 CTL_SVA = $(DV_DIR)/sva/kn_csr_chk.sv $(DV_DIR)/sva/kn_err_chk.sv $(DV_DIR)/sva/kn_hif_chk.sv
 
@@ -16,6 +16,7 @@ ELAB_TOPS += kn_err:$(RTL_DIR)/ctl/ctl.f
 ELAB_TOPS += kn_hif:$(RTL_DIR)/ctl/ctl.f
 
 CTL_WAIVERS = $(KN_LINT_WAIVERS)
+CTL_TB_FLAGS = -CFLAGS -std=c++17 -CFLAGS -I$(abspath sw/include)
 
 # Register file and error manager through the bus, with their checkers bound
 test-csr-smoke.build: $(CTL_BUILD)/csr_smoke/Vkn_csr_smoke_top
@@ -24,9 +25,9 @@ test-csr-smoke: test-csr-smoke.build
 	$(CTL_BUILD)/csr_smoke/Vkn_csr_smoke_top
 
 $(CTL_BUILD)/csr_smoke/Vkn_csr_smoke_top: $(DV_DIR)/csr_smoke/kn_csr_smoke_top.v \
-    $(DV_DIR)/csr_smoke/tb_csr_smoke.cpp $(CTL_RTL) $(CTL_SVA)
+    $(DV_DIR)/csr_smoke/tb_csr_smoke.cpp $(CTL_RTL) $(CTL_SVA) sw/include/kn_regs.h
 	@mkdir -p $(@D)
-	$(VERILATOR) $(KN_VERILATOR_FLAGS) $(CTL_WAIVERS) --top-module kn_csr_smoke_top -Mdir $(@D) -o $(@F) \
+	$(VERILATOR) $(KN_VERILATOR_FLAGS) $(CTL_TB_FLAGS) $(CTL_WAIVERS) --top-module kn_csr_smoke_top -Mdir $(@D) -o $(@F) \
 	    -F $(RTL_DIR)/ctl/ctl.f $(KN_COMMON_SVA) $(CTL_SVA) \
 	    $(DV_DIR)/csr_smoke/kn_csr_smoke_top.v $(abspath $(DV_DIR)/csr_smoke/tb_csr_smoke.cpp)
 
@@ -36,9 +37,9 @@ test-hif-smoke.build: $(CTL_BUILD)/hif_smoke/Vkn_hif
 test-hif-smoke: test-hif-smoke.build
 	$(CTL_BUILD)/hif_smoke/Vkn_hif
 
-$(CTL_BUILD)/hif_smoke/Vkn_hif: $(DV_DIR)/csr_smoke/tb_hif_smoke.cpp $(CTL_RTL) $(CTL_SVA)
+$(CTL_BUILD)/hif_smoke/Vkn_hif: $(DV_DIR)/csr_smoke/tb_hif_smoke.cpp $(CTL_RTL) $(CTL_SVA) sw/include/kn_regs.h
 	@mkdir -p $(@D)
-	$(VERILATOR) $(KN_VERILATOR_FLAGS) $(CTL_WAIVERS) --top-module kn_hif -Mdir $(@D) -o $(@F) \
+	$(VERILATOR) $(KN_VERILATOR_FLAGS) $(CTL_TB_FLAGS) $(CTL_WAIVERS) --top-module kn_hif -Mdir $(@D) -o $(@F) \
 	    -F $(RTL_DIR)/ctl/ctl.f $(KN_COMMON_SVA) $(DV_DIR)/sva/kn_hif_chk.sv \
 	    $(abspath $(DV_DIR)/csr_smoke/tb_hif_smoke.cpp)
 

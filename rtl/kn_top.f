@@ -65,6 +65,8 @@ ord/kn_tx_stream.v
 ord/kn_tx.v
 ctl/kn_csr_axil.v
 ctl/kn_csr_mtr.v
+ctl/kn_csr_decode.v
+ctl/kn_csr_cnt.v
 ctl/kn_csr.v
 ctl/kn_err.v
 ctl/kn_hif.v

@@ -76,11 +76,13 @@ module kn_top (
 );
 
   `include "kn_defs.vh"
+  `include "kn_ctl_defs.vh"
 
   localparam integer PBUF_RD_LATENCY = 3;
   localparam integer ENTRY_W = KN_BUCKET_LOG2_MAX + 3;
-  localparam integer ERR_SOURCES = 8;
-  localparam integer AXIL_DATA_W = 32;
+  localparam integer ERR_SOURCES = KN_CTL_ERR_SOURCES;
+  localparam integer AXIL_DATA_W = KN_CTL_DATA_W;
+  localparam integer EV_WORD_W = KN_CTL_EV_WORD_W;
 
   input wire clk;
   input wire rst_n;
@@ -179,34 +181,32 @@ module kn_top (
   wire cfg_auto_insert;
   wire cfg_table_init_start;
   wire [KN_ENGINES-1:0] cfg_quarantine;
-  wire [15:0] cfg_watchdog;
+  wire [KN_CTL_WATCHDOG_W-1:0] cfg_watchdog;
   wire [KN_HASH_W-1:0] cfg_seed;
   wire [KN_DRAM_ADDR_W-1:0] cfg_bucket_base;
   wire [KN_DRAM_ADDR_W-1:0] cfg_entry_base;
-  wire [4:0] cfg_bucket_log2;
-  wire [15:0] cfg_min_frame;
-  wire [15:0] cfg_max_frame;
-  wire [31:0] cfg_age_ctrl;
-  wire [KN_AGE_CLASSES*32-1:0] cfg_age_timeout;
-  wire [KN_CLASSES*13-1:0] cfg_dispatch;
+  wire [KN_CTL_BUCKET_LOG2_W-1:0] cfg_bucket_log2;
+  wire [KN_CTL_FRAME_W-1:0] cfg_min_frame;
+  wire [KN_CTL_FRAME_W-1:0] cfg_max_frame;
+  wire [KN_CTL_AGE_CTRL_W-1:0] cfg_age_ctrl;
+  wire [KN_AGE_CLASSES*KN_CTL_AGE_TIMEOUT_W-1:0] cfg_age_timeout;
+  wire [KN_CTL_SCRUB_CTRL_W-1:0] cfg_scrub_ctrl;
+  wire [KN_CLASSES*KN_CTL_DISPATCH_W-1:0] cfg_dispatch;
   wire [2*KN_MAL_CODES-1:0] cfg_mal_action;
   wire status_init_done;
-  wire status_drained;
-  wire status_table_init_busy;
-  wire [KN_CNT_NUM-1:0] cnt_event;
   wire [KN_ENGINES-1:0] err_quarantine_set;
-  wire [31:0] hif_queue_status;
+  wire [KN_CTL_HOST_QUEUE_W-1:0] hif_queue_status;
 
   // Error manager registers
-  wire [6:0] csr_err_cause_clear;
+  wire [KN_CTL_IRQ_W-1:0] csr_err_cause_clear;
   wire csr_err_enable_we;
-  wire [6:0] csr_err_enable_wdata;
+  wire [KN_CTL_IRQ_W-1:0] csr_err_enable_wdata;
   wire csr_err_log_pop;
   wire csr_err_table_init_done;
-  wire [6:0] err_csr_cause;
-  wire [6:0] err_csr_enable;
-  wire [5:0] err_csr_log_count;
-  wire [127:0] err_csr_log_data;
+  wire [KN_CTL_IRQ_W-1:0] err_csr_cause;
+  wire [KN_CTL_IRQ_W-1:0] err_csr_enable;
+  wire [KN_CTL_LOG_COUNT_W-1:0] err_csr_log_count;
+  wire [KN_CTL_LOG_W-1:0] err_csr_log_data;
 
   // Load windows
   wire csr_ucode_we;
@@ -220,15 +220,15 @@ module kn_top (
   wire [KN_ENG_W-1:0] csr_imem_engine;
   wire csr_imem_all;
   wire [KN_IMEM_ADDR_W-1:0] csr_imem_addr;
-  wire [31:0] csr_imem_wdata;
+  wire [KN_CTL_DATA_W-1:0] csr_imem_wdata;
   wire csr_dmem_we;
   wire csr_dmem_re;
   wire [KN_ENG_W-1:0] csr_dmem_engine;
   wire csr_dmem_all;
   wire [KN_IMEM_ADDR_W-1:0] csr_dmem_addr;
-  wire [31:0] csr_dmem_wdata;
+  wire [KN_CTL_DATA_W-1:0] csr_dmem_wdata;
   wire cl_csr_rvalid;
-  wire [31:0] cl_csr_rdata;
+  wire [KN_CTL_DATA_W-1:0] cl_csr_rdata;
   wire csr_mtr_valid;
   wire csr_mtr_ready;
   wire csr_mtr_write;
@@ -241,92 +241,6 @@ module kn_top (
   wire [KN_TOKEN_W-1:0] mtr_csr_tc;
   wire [KN_TOKEN_W-1:0] mtr_csr_te;
   wire [KN_TS_W-1:0] mtr_csr_last;
-
-  // Register file
-  kn_csr u_csr (
-      .clk                    (clk),
-      .rst_n                  (rst_n_sync),
-      .s_axil_awaddr          (s_axil_awaddr),
-      .s_axil_awvalid         (s_axil_awvalid),
-      .s_axil_awready         (s_axil_awready),
-      .s_axil_wdata           (s_axil_wdata),
-      .s_axil_wstrb           (s_axil_wstrb),
-      .s_axil_wvalid          (s_axil_wvalid),
-      .s_axil_wready          (s_axil_wready),
-      .s_axil_bresp           (s_axil_bresp),
-      .s_axil_bvalid          (s_axil_bvalid),
-      .s_axil_bready          (s_axil_bready),
-      .s_axil_araddr          (s_axil_araddr),
-      .s_axil_arvalid         (s_axil_arvalid),
-      .s_axil_arready         (s_axil_arready),
-      .s_axil_rdata           (s_axil_rdata),
-      .s_axil_rresp           (s_axil_rresp),
-      .s_axil_rvalid          (s_axil_rvalid),
-      .s_axil_rready          (s_axil_rready),
-      .cfg_rx_enable          (cfg_rx_enable),
-      .cfg_auto_insert        (cfg_auto_insert),
-      .cfg_table_init_start   (cfg_table_init_start),
-      .cfg_quarantine         (cfg_quarantine),
-      .cfg_watchdog           (cfg_watchdog),
-      .cfg_seed               (cfg_seed),
-      .cfg_bucket_base        (cfg_bucket_base),
-      .cfg_entry_base         (cfg_entry_base),
-      .cfg_bucket_log2        (cfg_bucket_log2),
-      .cfg_min_frame          (cfg_min_frame),
-      .cfg_max_frame          (cfg_max_frame),
-      .cfg_age_ctrl           (cfg_age_ctrl),
-      .cfg_age_timeout        (cfg_age_timeout),
-      .cfg_dispatch           (cfg_dispatch),
-      .cfg_mal_action         (cfg_mal_action),
-      .status_init_done       (status_init_done),
-      .status_drained         (status_drained),
-      .status_table_init_busy (status_table_init_busy),
-      .status_rx_enable       (cfg_rx_enable),
-      .cnt_event              (cnt_event),
-      .err_quarantine_set     (err_quarantine_set),
-      .hif_queue_status       (hif_queue_status),
-      .csr_err_cause_clear    (csr_err_cause_clear),
-      .csr_err_enable_we      (csr_err_enable_we),
-      .csr_err_enable_wdata   (csr_err_enable_wdata),
-      .csr_err_log_pop        (csr_err_log_pop),
-      .csr_err_table_init_done(csr_err_table_init_done),
-      .err_csr_cause          (err_csr_cause),
-      .err_csr_enable         (err_csr_enable),
-      .err_csr_log_count      (err_csr_log_count),
-      .err_csr_log_data       (err_csr_log_data),
-      .csr_ucode_we           (csr_ucode_we),
-      .csr_ucode_re           (csr_ucode_re),
-      .csr_ucode_addr         (csr_ucode_addr),
-      .csr_ucode_wdata        (csr_ucode_wdata),
-      .fex_csr_rvalid         (fex_csr_rvalid),
-      .fex_csr_rdata          (fex_csr_rdata),
-      .csr_imem_we            (csr_imem_we),
-      .csr_imem_re            (csr_imem_re),
-      .csr_imem_engine        (csr_imem_engine),
-      .csr_imem_all           (csr_imem_all),
-      .csr_imem_addr          (csr_imem_addr),
-      .csr_imem_wdata         (csr_imem_wdata),
-      .csr_dmem_we            (csr_dmem_we),
-      .csr_dmem_re            (csr_dmem_re),
-      .csr_dmem_engine        (csr_dmem_engine),
-      .csr_dmem_all           (csr_dmem_all),
-      .csr_dmem_addr          (csr_dmem_addr),
-      .csr_dmem_wdata         (csr_dmem_wdata),
-      .cl_csr_rvalid          (cl_csr_rvalid),
-      .cl_csr_rdata           (cl_csr_rdata),
-      .csr_mtr_valid          (csr_mtr_valid),
-      .csr_mtr_ready          (csr_mtr_ready),
-      .csr_mtr_write          (csr_mtr_write),
-      .csr_mtr_aware          (csr_mtr_aware),
-      .csr_mtr_index          (csr_mtr_index),
-      .csr_mtr_cir            (csr_mtr_cir),
-      .csr_mtr_cbs            (csr_mtr_cbs),
-      .csr_mtr_ebs            (csr_mtr_ebs),
-      .mtr_csr_rvalid         (mtr_csr_rvalid),
-      .mtr_csr_tc             (mtr_csr_tc),
-      .mtr_csr_te             (mtr_csr_te),
-      .mtr_csr_last           (mtr_csr_last)
-  );
 
   // Host queues
   wire tx_hif_tvalid;
@@ -342,13 +256,12 @@ module kn_top (
   wire [KN_KEEP_W-1:0] s_inj_tkeep;
   wire s_inj_tlast;
   wire [KN_TUSER_W-1:0] s_inj_tuser;
-  wire hif_cnt_punt_frames;
-  wire hif_cnt_punt_drops;
+  wire [KN_CNT_NUM-1:0] hif_cnt_event;
   wire hif_ev_valid;
-  wire [4:0] hif_ev_code;
-  wire [3:0] hif_ev_unit;
-  wire [31:0] hif_ev_addr;
-  wire [31:0] hif_ev_syndrome;
+  wire [KN_CTL_EV_CODE_W-1:0] hif_ev_code;
+  wire [KN_CTL_UNIT_W-1:0] hif_ev_unit;
+  wire [EV_WORD_W-1:0] hif_ev_addr;
+  wire [EV_WORD_W-1:0] hif_ev_syndrome;
 
   kn_hif u_hif (
       .clk             (clk),
@@ -379,8 +292,7 @@ module kn_top (
       .s_inj_tkeep     (s_inj_tkeep),
       .s_inj_tlast     (s_inj_tlast),
       .s_inj_tuser     (s_inj_tuser),
-      .cnt_punt_frames (hif_cnt_punt_frames),
-      .cnt_punt_drops  (hif_cnt_punt_drops),
+      .cnt_event       (hif_cnt_event),
       .hif_ev_valid    (hif_ev_valid),
       .hif_ev_code     (hif_ev_code),
       .hif_ev_unit     (hif_ev_unit),
@@ -1161,84 +1073,274 @@ module kn_top (
       .cnt_event         (tx_cnt_event)
   );
 
-  // Idle error sources
+  assign status_init_done = rx_init_done;
+
+  // Units that do not drive these yet
+  wire age_busy = 1'b0;
+  wire [KN_CNT_NUM-1:0] dsp_cnt_event = {KN_CNT_NUM{1'b0}};
+  wire [KN_CNT_NUM-1:0] age_cnt_event = {KN_CNT_NUM{1'b0}};
+
+  // Register file
+  kn_csr u_csr (
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .s_axil_awaddr          (s_axil_awaddr),
+      .s_axil_awvalid         (s_axil_awvalid),
+      .s_axil_awready         (s_axil_awready),
+      .s_axil_wdata           (s_axil_wdata),
+      .s_axil_wstrb           (s_axil_wstrb),
+      .s_axil_wvalid          (s_axil_wvalid),
+      .s_axil_wready          (s_axil_wready),
+      .s_axil_bresp           (s_axil_bresp),
+      .s_axil_bvalid          (s_axil_bvalid),
+      .s_axil_bready          (s_axil_bready),
+      .s_axil_araddr          (s_axil_araddr),
+      .s_axil_arvalid         (s_axil_arvalid),
+      .s_axil_arready         (s_axil_arready),
+      .s_axil_rdata           (s_axil_rdata),
+      .s_axil_rresp           (s_axil_rresp),
+      .s_axil_rvalid          (s_axil_rvalid),
+      .s_axil_rready          (s_axil_rready),
+      .cfg_rx_enable          (cfg_rx_enable),
+      .cfg_auto_insert        (cfg_auto_insert),
+      .cfg_table_init_start   (cfg_table_init_start),
+      .cfg_quarantine         (cfg_quarantine),
+      .cfg_watchdog           (cfg_watchdog),
+      .cfg_seed               (cfg_seed),
+      .cfg_bucket_base        (cfg_bucket_base),
+      .cfg_entry_base         (cfg_entry_base),
+      .cfg_bucket_log2        (cfg_bucket_log2),
+      .cfg_min_frame          (cfg_min_frame),
+      .cfg_max_frame          (cfg_max_frame),
+      .cfg_age_ctrl           (cfg_age_ctrl),
+      .cfg_age_timeout        (cfg_age_timeout),
+      .cfg_scrub_ctrl         (cfg_scrub_ctrl),
+      .cfg_dispatch           (cfg_dispatch),
+      .cfg_mal_action         (cfg_mal_action),
+      .status_init_done       (status_init_done),
+      .status_rx_enable       (cfg_rx_enable),
+      .rx_idle                (rx_idle),
+      .fex_idle               (fex_idle),
+      .dsp_drained            (dsp_drained),
+      .flk_idle               (flk_idle),
+      .ord_idle               (ord_idle),
+      .tx_idle                (tx_idle),
+      .age_busy               (age_busy),
+      .flk_init_busy          (flk_init_busy),
+      .mtr_init_busy          (mtr_init_busy),
+      .rx_cnt_event           (rx_cnt_event),
+      .pbuf_cnt_event         (pbuf_cnt_event),
+      .fex_cnt_event          (fex_cnt_event),
+      .dsp_cnt_event          (dsp_cnt_event),
+      .fsc_cnt_event          (fsc_cnt_event),
+      .flk_cnt_event          (flk_cnt_event),
+      .cl_cnt_event           (cl_cnt_event),
+      .fmo_cnt_event          (fmo_cnt_event),
+      .tx_cnt_event           (tx_cnt_event),
+      .hif_cnt_event          (hif_cnt_event),
+      .age_cnt_event          (age_cnt_event),
+      .mtr_cnt_ops            (mtr_cnt_ops),
+      .mtr_cnt_corrected      (mtr_cnt_corrected),
+      .mtr_cnt_uncorrected    (mtr_cnt_uncorrected),
+      .err_quarantine_set     (err_quarantine_set),
+      .hif_queue_status       (hif_queue_status),
+      .csr_err_cause_clear    (csr_err_cause_clear),
+      .csr_err_enable_we      (csr_err_enable_we),
+      .csr_err_enable_wdata   (csr_err_enable_wdata),
+      .csr_err_log_pop        (csr_err_log_pop),
+      .csr_err_table_init_done(csr_err_table_init_done),
+      .err_csr_cause          (err_csr_cause),
+      .err_csr_enable         (err_csr_enable),
+      .err_csr_log_count      (err_csr_log_count),
+      .err_csr_log_data       (err_csr_log_data),
+      .csr_ucode_we           (csr_ucode_we),
+      .csr_ucode_re           (csr_ucode_re),
+      .csr_ucode_addr         (csr_ucode_addr),
+      .csr_ucode_wdata        (csr_ucode_wdata),
+      .fex_csr_rvalid         (fex_csr_rvalid),
+      .fex_csr_rdata          (fex_csr_rdata),
+      .csr_imem_we            (csr_imem_we),
+      .csr_imem_re            (csr_imem_re),
+      .csr_imem_engine        (csr_imem_engine),
+      .csr_imem_all           (csr_imem_all),
+      .csr_imem_addr          (csr_imem_addr),
+      .csr_imem_wdata         (csr_imem_wdata),
+      .csr_dmem_we            (csr_dmem_we),
+      .csr_dmem_re            (csr_dmem_re),
+      .csr_dmem_engine        (csr_dmem_engine),
+      .csr_dmem_all           (csr_dmem_all),
+      .csr_dmem_addr          (csr_dmem_addr),
+      .csr_dmem_wdata         (csr_dmem_wdata),
+      .cl_csr_rvalid          (cl_csr_rvalid),
+      .cl_csr_rdata           (cl_csr_rdata),
+      .csr_mtr_valid          (csr_mtr_valid),
+      .csr_mtr_ready          (csr_mtr_ready),
+      .csr_mtr_write          (csr_mtr_write),
+      .csr_mtr_aware          (csr_mtr_aware),
+      .csr_mtr_index          (csr_mtr_index),
+      .csr_mtr_cir            (csr_mtr_cir),
+      .csr_mtr_cbs            (csr_mtr_cbs),
+      .csr_mtr_ebs            (csr_mtr_ebs),
+      .mtr_csr_rvalid         (mtr_csr_rvalid),
+      .mtr_csr_tc             (mtr_csr_tc),
+      .mtr_csr_te             (mtr_csr_te),
+      .mtr_csr_last           (mtr_csr_last)
+  );
+
+  // Error source fields, one set of wires per unit
+  wire [KN_CTL_UNIT_W-1:0] pbuf_ev_unit = KN_UNIT_PBUF;
+  wire [KN_ENG_W-1:0] pbuf_ev_engine = {KN_ENG_W{1'b0}};
+  wire [KN_TID_W-1:0] pbuf_ev_thread = {KN_TID_W{1'b0}};
+  wire [KN_SEQ_W-1:0] pbuf_ev_seq = {KN_SEQ_W{1'b0}};
+  wire [EV_WORD_W-1:0] pbuf_ev_addr = {{(EV_WORD_W - KN_CELL_IDX_W) {1'b0}}, pbuf_err_row};
+
+  wire [KN_CTL_UNIT_W-1:0] fsc_ev_unit = KN_UNIT_FSC;
+  wire [KN_ENG_W-1:0] fsc_ev_engine = {KN_ENG_W{1'b0}};
+  wire [KN_TID_W-1:0] fsc_ev_thread = {KN_TID_W{1'b0}};
+  wire [KN_SEQ_W-1:0] fsc_ev_seq = {KN_SEQ_W{1'b0}};
+
+  wire [KN_CTL_UNIT_W-1:0] flk_ev_unit = KN_UNIT_FLK;
+  wire [KN_ENG_W-1:0] flk_ev_engine = {KN_ENG_W{1'b0}};
+  wire [KN_TID_W-1:0] flk_ev_thread = {KN_TID_W{1'b0}};
+  wire [KN_SEQ_W-1:0] flk_ev_seq = {KN_SEQ_W{1'b0}};
+
+  wire [KN_CTL_UNIT_W-1:0] cl_ev_unit = KN_UNIT_ENG;
+  wire [KN_SEQ_W-1:0] cl_ev_seq = {KN_SEQ_W{1'b0}};
+  wire [EV_WORD_W-1:0] cl_ev_addr = {EV_WORD_W{1'b0}};
+  wire [EV_WORD_W-1:0] cl_ev_syndrome = {{(EV_WORD_W - 4) {1'b0}}, cl_err_fault};
+
+  wire [KN_CTL_UNIT_W-1:0] mtr_ev_unit = KN_UNIT_MTR;
+  wire [KN_ENG_W-1:0] mtr_ev_engine = {KN_ENG_W{1'b0}};
+  wire [KN_TID_W-1:0] mtr_ev_thread = {KN_TID_W{1'b0}};
+  wire [KN_SEQ_W-1:0] mtr_ev_seq = {KN_SEQ_W{1'b0}};
+  wire [EV_WORD_W-1:0] mtr_ev_addr = {{(EV_WORD_W - KN_METER_W) {1'b0}}, mtr_err_row};
+  wire [EV_WORD_W-1:0] mtr_ev_syndrome = {{(EV_WORD_W - 8) {1'b0}}, mtr_err_syndrome};
+
   wire tx_ev_valid = 1'b0;
-  wire [4:0] tx_ev_code = 5'd0;
-  wire [31:0] tx_ev_addr = 32'd0;
-  wire [31:0] tx_ev_syndrome = 32'd0;
+  wire [KN_CTL_EV_CODE_W-1:0] tx_ev_code = KN_EV_TX_ABORT;
+  wire [KN_CTL_UNIT_W-1:0] tx_ev_unit = KN_UNIT_TX;
+  wire [KN_ENG_W-1:0] tx_ev_engine = {KN_ENG_W{1'b0}};
+  wire [KN_TID_W-1:0] tx_ev_thread = {KN_TID_W{1'b0}};
+  wire [KN_SEQ_W-1:0] tx_ev_seq = {KN_SEQ_W{1'b0}};
+  wire [EV_WORD_W-1:0] tx_ev_addr = {EV_WORD_W{1'b0}};
+  wire [EV_WORD_W-1:0] tx_ev_syndrome = {EV_WORD_W{1'b0}};
+
+  wire [KN_ENG_W-1:0] hif_ev_engine = {KN_ENG_W{1'b0}};
+  wire [KN_TID_W-1:0] hif_ev_thread = {KN_TID_W{1'b0}};
+  wire [KN_SEQ_W-1:0] hif_ev_seq = {KN_SEQ_W{1'b0}};
+
   wire age_ev_valid = 1'b0;
-  wire [4:0] age_ev_code = 5'd0;
-  wire [31:0] age_ev_addr = 32'd0;
-  wire [31:0] age_ev_syndrome = 32'd0;
+  wire [KN_CTL_EV_CODE_W-1:0] age_ev_code = KN_EV_ECC_CORR;
+  wire [KN_CTL_UNIT_W-1:0] age_ev_unit = KN_UNIT_AGE;
+  wire [KN_ENG_W-1:0] age_ev_engine = {KN_ENG_W{1'b0}};
+  wire [KN_TID_W-1:0] age_ev_thread = {KN_TID_W{1'b0}};
+  wire [KN_SEQ_W-1:0] age_ev_seq = {KN_SEQ_W{1'b0}};
+  wire [EV_WORD_W-1:0] age_ev_addr = {EV_WORD_W{1'b0}};
+  wire [EV_WORD_W-1:0] age_ev_syndrome = {EV_WORD_W{1'b0}};
+
+  wire dsp_ev_valid = 1'b0;
+  wire [KN_CTL_EV_CODE_W-1:0] dsp_ev_code = KN_EV_PAIR_FAILED;
+  wire [KN_CTL_UNIT_W-1:0] dsp_ev_unit = KN_UNIT_DSP;
+  wire [KN_ENG_W-1:0] dsp_ev_engine = {KN_ENG_W{1'b0}};
+  wire [KN_TID_W-1:0] dsp_ev_thread = {KN_TID_W{1'b0}};
+  wire [KN_SEQ_W-1:0] dsp_ev_seq = {KN_SEQ_W{1'b0}};
+  wire [EV_WORD_W-1:0] dsp_ev_addr = {EV_WORD_W{1'b0}};
+  wire [EV_WORD_W-1:0] dsp_ev_syndrome = {EV_WORD_W{1'b0}};
 
   // Error manager, sources in log port order
-  wire [ERR_SOURCES-1:0] ev_valid = {
-    age_ev_valid,
-    hif_ev_valid,
-    tx_ev_valid,
-    mtr_err_valid,
-    cl_err_valid,
-    flk_ev_valid,
-    fsc_ev_valid,
-    pbuf_err_valid
-  };
-  wire [ERR_SOURCES*5-1:0] ev_code = {
-    age_ev_code,
-    hif_ev_code,
-    tx_ev_code,
-    mtr_err_code,
-    cl_err_code,
-    flk_ev_code,
-    fsc_ev_code,
-    pbuf_err_code
-  };
-  wire [ERR_SOURCES*4-1:0] ev_unit = {
-    KN_UNIT_AGE,
-    hif_ev_unit,
-    KN_UNIT_TX,
-    KN_UNIT_MTR,
-    KN_UNIT_ENG,
-    KN_UNIT_FLK,
-    KN_UNIT_FSC,
-    KN_UNIT_PBUF
-  };
-  wire [ERR_SOURCES*KN_ENG_W-1:0] ev_engine = {{4{4'd0}}, cl_err_engine, {3{4'd0}}};
-  wire [ERR_SOURCES*KN_TID_W-1:0] ev_thread = {{4{2'd0}}, cl_err_thread, {3{2'd0}}};
-  wire [ERR_SOURCES*KN_SEQ_W-1:0] ev_seq = {(ERR_SOURCES * KN_SEQ_W) {1'b0}};
-  wire [ERR_SOURCES*32-1:0] ev_addr = {
-    age_ev_addr,
-    hif_ev_addr,
-    tx_ev_addr,
-    {{(32 - KN_METER_W) {1'b0}}, mtr_err_row},
-    32'd0,
-    flk_ev_addr,
-    fsc_ev_addr,
-    {{(32 - KN_CELL_IDX_W) {1'b0}}, pbuf_err_row}
-  };
-  wire [ERR_SOURCES*32-1:0] ev_syndrome = {
-    age_ev_syndrome,
-    hif_ev_syndrome,
-    tx_ev_syndrome,
-    {24'd0, mtr_err_syndrome},
-    {28'd0, cl_err_fault},
-    flk_ev_syndrome,
-    fsc_ev_syndrome,
-    pbuf_err_syndrome
-  };
-
   kn_err #(
       .SOURCES(ERR_SOURCES)
   ) u_err (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
-      .ev_valid            (ev_valid),
-      .ev_code             (ev_code),
-      .ev_unit             (ev_unit),
-      .ev_engine           (ev_engine),
-      .ev_thread           (ev_thread),
-      .ev_seq              (ev_seq),
-      .ev_addr             (ev_addr),
-      .ev_syndrome         (ev_syndrome),
+      .ev_valid            ({
+        dsp_ev_valid,
+        age_ev_valid,
+        hif_ev_valid,
+        tx_ev_valid,
+        mtr_err_valid,
+        cl_err_valid,
+        flk_ev_valid,
+        fsc_ev_valid,
+        pbuf_err_valid
+      }),
+      .ev_code             ({
+        dsp_ev_code,
+        age_ev_code,
+        hif_ev_code,
+        tx_ev_code,
+        mtr_err_code,
+        cl_err_code,
+        flk_ev_code,
+        fsc_ev_code,
+        pbuf_err_code
+      }),
+      .ev_unit             ({
+        dsp_ev_unit,
+        age_ev_unit,
+        hif_ev_unit,
+        tx_ev_unit,
+        mtr_ev_unit,
+        cl_ev_unit,
+        flk_ev_unit,
+        fsc_ev_unit,
+        pbuf_ev_unit
+      }),
+      .ev_engine           ({
+        dsp_ev_engine,
+        age_ev_engine,
+        hif_ev_engine,
+        tx_ev_engine,
+        mtr_ev_engine,
+        cl_err_engine,
+        flk_ev_engine,
+        fsc_ev_engine,
+        pbuf_ev_engine
+      }),
+      .ev_thread           ({
+        dsp_ev_thread,
+        age_ev_thread,
+        hif_ev_thread,
+        tx_ev_thread,
+        mtr_ev_thread,
+        cl_err_thread,
+        flk_ev_thread,
+        fsc_ev_thread,
+        pbuf_ev_thread
+      }),
+      .ev_seq              ({
+        dsp_ev_seq,
+        age_ev_seq,
+        hif_ev_seq,
+        tx_ev_seq,
+        mtr_ev_seq,
+        cl_ev_seq,
+        flk_ev_seq,
+        fsc_ev_seq,
+        pbuf_ev_seq
+      }),
+      .ev_addr             ({
+        dsp_ev_addr,
+        age_ev_addr,
+        hif_ev_addr,
+        tx_ev_addr,
+        mtr_ev_addr,
+        cl_ev_addr,
+        flk_ev_addr,
+        fsc_ev_addr,
+        pbuf_ev_addr
+      }),
+      .ev_syndrome         ({
+        dsp_ev_syndrome,
+        age_ev_syndrome,
+        hif_ev_syndrome,
+        tx_ev_syndrome,
+        mtr_ev_syndrome,
+        cl_ev_syndrome,
+        flk_ev_syndrome,
+        fsc_ev_syndrome,
+        pbuf_err_syndrome
+      }),
       .table_init_done     (csr_err_table_init_done),
       .csr_err_cause_clear (csr_err_cause_clear),
       .csr_err_enable_we   (csr_err_enable_we),
@@ -1252,67 +1354,11 @@ module kn_top (
       .irq                 (irq)
   );
 
-  // Counter events
-  // Transmit counts punt frames as they leave for the host queue, which also sees frames that
-  // it drops, so the count comes from the host queue instead.
-  wire [KN_CNT_NUM-1:0] hif_cnt_event = ({{(KN_CNT_NUM - 1) {1'b0}}, hif_cnt_punt_frames} <<
-      KN_CNT_PUNT_FRAMES) | ({{(KN_CNT_NUM - 1) {1'b0}}, hif_cnt_punt_drops} << KN_CNT_PUNT_DROPS);
-  wire [KN_CNT_NUM-1:0] mtr_cnt_event = {{(KN_CNT_NUM - 1) {1'b0}}, mtr_cnt_ops} << KN_CNT_METER_OPS;
-  wire [KN_CNT_NUM-1:0] tx_punt_mask = {{(KN_CNT_NUM - 1) {1'b0}}, 1'b1} << KN_CNT_PUNT_FRAMES;
-  wire [KN_CNT_NUM-1:0] ecc_mask = ({{(KN_CNT_NUM - 1) {1'b0}}, 1'b1} << KN_CNT_ECC_CORRECTED) |
-      ({{(KN_CNT_NUM - 1) {1'b0}}, 1'b1} << KN_CNT_ECC_UNCORRECTED);
-
-  // Merge ECC events of the buffer, the cache and the meters
-  // All three can raise one ECC bit in the same cycle, and the register file adds one per bit
-  // and cycle, so the extra events wait in a backlog that saturates at 15.
-  wire [2:0] corrected_raised = {
-    pbuf_cnt_event[KN_CNT_ECC_CORRECTED], fsc_cnt_event[KN_CNT_ECC_CORRECTED], mtr_cnt_corrected
-  };
-  wire [2:0] uncorrected_raised = {
-    pbuf_cnt_event[KN_CNT_ECC_UNCORRECTED],
-    fsc_cnt_event[KN_CNT_ECC_UNCORRECTED],
-    mtr_cnt_uncorrected
-  };
-  wire [1:0] corrected_sum = {1'b0, corrected_raised[0]} + {1'b0, corrected_raised[1]} +
-      {1'b0, corrected_raised[2]};
-  wire [1:0] uncorrected_sum = {1'b0, uncorrected_raised[0]} + {1'b0, uncorrected_raised[1]} +
-      {1'b0, uncorrected_raised[2]};
-  reg [3:0] corrected_backlog;
-  reg [3:0] uncorrected_backlog;
-  wire corrected_event = (corrected_sum != 2'd0) | (corrected_backlog != 4'd0);
-  wire uncorrected_event = (uncorrected_sum != 2'd0) | (uncorrected_backlog != 4'd0);
-  wire [4:0] corrected_next = {1'b0, corrected_backlog} + {3'd0, corrected_sum} -
-      {4'd0, corrected_event};
-  wire [4:0] uncorrected_next = {1'b0, uncorrected_backlog} + {3'd0, uncorrected_sum} -
-      {4'd0, uncorrected_event};
-
-  always @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
-      corrected_backlog   <= 4'd0;
-      uncorrected_backlog <= 4'd0;
-    end else begin
-      corrected_backlog   <= corrected_next[4] ? 4'd15 : corrected_next[3:0];
-      uncorrected_backlog <= uncorrected_next[4] ? 4'd15 : uncorrected_next[3:0];
-    end
-  end
-
-  wire [KN_CNT_NUM-1:0] ecc_cnt_event = ({{(KN_CNT_NUM - 1) {1'b0}}, corrected_event} <<
-      KN_CNT_ECC_CORRECTED) | ({{(KN_CNT_NUM - 1) {1'b0}}, uncorrected_event} <<
-      KN_CNT_ECC_UNCORRECTED);
-
-  assign cnt_event = rx_cnt_event | (pbuf_cnt_event & ~ecc_mask) | fex_cnt_event |
-      (fsc_cnt_event & ~ecc_mask) | flk_cnt_event | cl_cnt_event | mtr_cnt_event | fmo_cnt_event |
-      (tx_cnt_event & ~tx_punt_mask) | hif_cnt_event | ecc_cnt_event;
-
-  // Status
-  assign status_init_done = rx_init_done;
-  assign status_drained = rx_idle & fex_idle & dsp_drained & ord_idle & tx_idle & flk_idle;
-  assign status_table_init_busy = mtr_init_busy | flk_init_busy;
-
   wire unused_ok = ^{
     pbuf_free_count,
     cfg_age_ctrl,
     cfg_age_timeout,
+    cfg_scrub_ctrl,
     cl_trace_valid,
     cl_trace_tid,
     cl_trace_pc,

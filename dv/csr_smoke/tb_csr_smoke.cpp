@@ -2,11 +2,14 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <array>
 #include <map>
 #include <memory>
+#include <random>
 #include <vector>
 
 #include "Vkn_csr_smoke_top.h"
+#include "kn_regs.h"
 #include "verilated.h"
 
 namespace {
@@ -40,6 +43,7 @@ const Reg kRwRegs[] = {
     {"AGE_CTRL", 0x00038, 0, 0x80FFFFFF},
     {"AGE_TIMEOUT0", 0x00040, 0, 0xFFFFFFFF},
     {"AGE_TIMEOUT7", 0x0005C, 0, 0xFFFFFFFF},
+    {"SCRUB_CTRL", 0x00060, 0x80000100, 0x80FFFFFF},
     {"DISPATCH0", 0x00080, 0, 0x00001FFF},
     {"DISPATCH15", 0x000BC, 0, 0x00001FFF},
     {"MAL_ACTION_LO", 0x000C0, 0, 0xFFFFFFFC},
@@ -67,7 +71,7 @@ const Reg kOtherResets[] = {
     {"LOG_POP (write only)", 0x0201C, 0, 0},
 };
 
-const uint32_t kUnmapped[] = {0x00060, 0x0007C, 0x000CC, 0x000FC, 0x0012C, 0x00FFC,
+const uint32_t kUnmapped[] = {0x00064, 0x0007C, 0x000CC, 0x000FC, 0x0012C, 0x00FFC,
                               0x01080, 0x01FFC, 0x02020, 0x03FFC, 0x04100, 0x1FFFC,
                               0x42000, 0x7FFFC, 0xA0800, 0xFFFFC};
 
@@ -109,6 +113,37 @@ int meter_ready_countdown = -1;
 std::map<unsigned, uint64_t> meter_tc, meter_te, meter_last;
 unsigned meter_index_pending = 0;
 int table_init_pulses = 0;
+
+// Error sources and counter sources of the register file
+constexpr unsigned kErrSources = 9;
+constexpr unsigned kCounters = 32;
+constexpr unsigned kCounterVectors = 11;
+
+// Drive every idle input of the drained status at once
+void set_drained(bool drained) {
+  dut->rx_idle = drained;
+  dut->fex_idle = drained;
+  dut->dsp_drained = drained;
+  dut->flk_idle = drained;
+  dut->ord_idle = drained;
+  dut->tx_idle = drained;
+}
+
+// Counter event vectors in the order of the ports
+uint32_t *counter_vector(unsigned source) {
+  uint32_t *vectors[kCounterVectors] = {
+      &dut->rx_cnt_event,  &dut->pbuf_cnt_event, &dut->fex_cnt_event, &dut->dsp_cnt_event,
+      &dut->fsc_cnt_event, &dut->flk_cnt_event,  &dut->cl_cnt_event,  &dut->fmo_cnt_event,
+      &dut->tx_cnt_event,  &dut->hif_cnt_event,  &dut->age_cnt_event};
+  return vectors[source];
+}
+
+void clear_counter_events() {
+  for (unsigned source = 0; source < kCounterVectors; source++) *counter_vector(source) = 0;
+  dut->mtr_cnt_ops = 0;
+  dut->mtr_cnt_corrected = 0;
+  dut->mtr_cnt_uncorrected = 0;
+}
 
 void check(bool ok, const char *what, uint64_t seen = 0, uint64_t expected = 0) {
   if (ok) {
@@ -298,11 +333,11 @@ void pulse_event(unsigned source, unsigned code, unsigned unit, unsigned engine,
                  unsigned seq, uint32_t addr, uint32_t syndrome) {
   dut->ev_valid = 1u << source;
   dut->ev_code = static_cast<uint64_t>(code) << (5 * source);
-  dut->ev_unit = unit << (4 * source);
-  dut->ev_engine = engine << (4 * source);
+  dut->ev_unit = static_cast<uint64_t>(unit) << (4 * source);
+  dut->ev_engine = static_cast<uint64_t>(engine) << (4 * source);
   dut->ev_thread = thread << (2 * source);
   for (int word = 0; word < 3; word++) dut->ev_seq[word] = 0;
-  for (int word = 0; word < 8; word++) {
+  for (unsigned word = 0; word < kErrSources; word++) {
     dut->ev_addr[word] = 0;
     dut->ev_syndrome[word] = 0;
   }
@@ -362,7 +397,8 @@ void test_reset_values() {
   for (unsigned index = 0; index < 8; index++) expect_read(0x00040 + 4 * index, 0, "AGE_TIMEOUT");
   for (unsigned index = 0; index < 16; index++) expect_read(0x00080 + 4 * index, 0, "DISPATCH");
   check(!dut->cfg_rx_enable && dut->cfg_quarantine == 0xFFFF && dut->cfg_watchdog == 256 &&
-            dut->cfg_min_frame == 60 && dut->cfg_max_frame == 9216,
+            dut->cfg_min_frame == 60 && dut->cfg_max_frame == 9216 &&
+            dut->cfg_scrub_ctrl == 0x80000100 && dut->cfg_age_ctrl == 0,
         "configuration outputs at reset");
 }
 
@@ -407,6 +443,10 @@ void test_read_write() {
   check(dut->cfg_mal_action == 0x12345678FFFFFFFCull, "cfg_mal_action (code 0 stays 0)",
         dut->cfg_mal_action, 0x12345678FFFFFFFCull);
   check(dut->cfg_rx_enable && dut->cfg_auto_insert, "cfg_rx_enable and cfg_auto_insert");
+  expect_write(KN_REG_SCRUB_CTRL, 0x7F00ABCD, kOkay, "SCRUB_CTRL");
+  ticks(2);
+  check(dut->cfg_scrub_ctrl == 0x0000ABCD, "cfg_scrub_ctrl", dut->cfg_scrub_ctrl, 0x0000ABCD);
+  expect_write(KN_REG_SCRUB_CTRL, KN_SCRUB_CTRL_RESET, kOkay, "SCRUB_CTRL back to reset");
   expect_write(0x00004, 0x0, kOkay, "CTRL");
 
   // Writes to read-only registers are ignored
@@ -483,21 +523,105 @@ void test_write_first() {
   expect_write(0x00014, 0, kOkay, "SEED_LO");
 }
 
+// Count every raised bit of every source, as the counter list of the interface specification
+// defines them. PUNT_FRAMES counts frames that reach the host, so transmit's own punt bit is
+// not counted.
+std::array<uint64_t, kCounters> expected_counts{};
+
+void raise_counter_events(std::mt19937 &random, unsigned density) {
+  for (unsigned source = 0; source < kCounterVectors; source++) {
+    uint32_t vector = 0;
+    for (unsigned bit = 0; bit < kCounters; bit++) {
+      if (random() % 100 < density) vector |= 1u << bit;
+    }
+    *counter_vector(source) = vector;
+    for (unsigned bit = 0; bit < kCounters; bit++) {
+      bool punt_from_tx = source == 8 && bit == KN_CNT_PUNT_FRAMES;
+      if (((vector >> bit) & 1u) && !punt_from_tx) expected_counts[bit]++;
+    }
+  }
+  dut->mtr_cnt_ops = random() % 100 < density;
+  dut->mtr_cnt_corrected = random() % 100 < density;
+  dut->mtr_cnt_uncorrected = random() % 100 < density;
+  expected_counts[KN_CNT_METER_OPS] += dut->mtr_cnt_ops;
+  expected_counts[KN_CNT_ECC_CORRECTED] += dut->mtr_cnt_corrected;
+  expected_counts[KN_CNT_ECC_UNCORRECTED] += dut->mtr_cnt_uncorrected;
+}
+
+void expect_counters(const char *what) {
+  for (unsigned index = 0; index < kCounters; index++) {
+    expect_read(KN_REG_COUNTERS + 4 * index, static_cast<uint32_t>(expected_counts[index]), what);
+  }
+}
+
 void test_counters() {
-  section("counters");
-  for (unsigned index = 0; index < 32; index++) {
+  section("counters, one source at a time");
+  clear_counter_events();
+  for (unsigned index = 0; index < kCounters; index++) {
     for (unsigned repeat = 0; repeat <= index % 5; repeat++) {
-      dut->cnt_event = 1u << index;
+      dut->rx_cnt_event = 1u << index;
+      expected_counts[index]++;
       tick();
     }
   }
-  dut->cnt_event = 0xFFFFFFFF;
+  dut->rx_cnt_event = 0xFFFFFFFF;
   ticks(3);
-  dut->cnt_event = 0;
-  ticks(3);
-  for (unsigned index = 0; index < 32; index++) {
-    expect_read(0x01000 + 4 * index, index % 5 + 1 + 3, "COUNTER value");
+  for (unsigned index = 0; index < kCounters; index++) expected_counts[index] += 3;
+  dut->rx_cnt_event = 0;
+  ticks(4);
+  expect_counters("COUNTER value");
+
+  section("counters, every source raising every counter in one cycle");
+  for (unsigned source = 0; source < kCounterVectors; source++) *counter_vector(source) = 0xFFFFFFFF;
+  dut->mtr_cnt_ops = 1;
+  dut->mtr_cnt_corrected = 1;
+  dut->mtr_cnt_uncorrected = 1;
+  const unsigned burst = 200;
+  ticks(burst);
+  for (unsigned index = 0; index < kCounters; index++) {
+    unsigned sources = kCounterVectors;
+    if (index == KN_CNT_PUNT_FRAMES) sources--;
+    if (index == KN_CNT_METER_OPS || index == KN_CNT_ECC_CORRECTED ||
+        index == KN_CNT_ECC_UNCORRECTED) {
+      sources++;
+    }
+    expected_counts[index] += uint64_t(sources) * burst;
   }
+  clear_counter_events();
+  ticks(4);
+  expect_counters("COUNTER after a burst from every source");
+
+  section("counters, random events from every source");
+  std::mt19937 random(4242);
+  const unsigned densities[] = {5, 50, 95};
+  for (unsigned density : densities) {
+    for (unsigned cycle_index = 0; cycle_index < 3000; cycle_index++) {
+      raise_counter_events(random, density);
+      tick();
+    }
+    clear_counter_events();
+    ticks(4);
+    expect_counters("COUNTER after random events");
+  }
+
+  // Hold events on every source while the bus reads, so each cycle of the read counts
+  for (unsigned read_index = 0; read_index < 20; read_index++) {
+    std::array<uint64_t, kCounters> before = expected_counts;
+    raise_counter_events(random, 50);
+    std::array<uint64_t, kCounters> per_cycle{};
+    for (unsigned index = 0; index < kCounters; index++) {
+      per_cycle[index] = expected_counts[index] - before[index];
+    }
+    uint64_t start = cycle;
+    axi_read(KN_REG_COUNTERS + 4 * (read_index % kCounters));
+    uint64_t held = cycle - start;
+    for (unsigned index = 0; index < kCounters; index++) {
+      expected_counts[index] = before[index] + per_cycle[index] * held;
+    }
+  }
+  clear_counter_events();
+  ticks(4);
+  expect_counters("COUNTER after events under reads");
 }
 
 void test_status_and_table_init() {
@@ -510,11 +634,26 @@ void test_status_and_table_init() {
   // Refused while receive is enabled or the block is not drained
   table_init_pulses = 0;
   dut->status_rx_enable = 0;
-  dut->status_drained = 0;
+  set_drained(false);
   ticks(3);
   expect_write(0x00004, 0x4, kOkay, "TABLE_INIT while not drained");
-  dut->status_drained = 1;
+
+  // Each idle input alone holds DRAINED low
+  uint8_t *idles[] = {&dut->rx_idle,  &dut->fex_idle, &dut->dsp_drained,
+                      &dut->flk_idle, &dut->ord_idle, &dut->tx_idle};
+  for (uint8_t *idle : idles) {
+    set_drained(true);
+    *idle = 0;
+    ticks(3);
+    expect_read(0x00008, 0x1, "DRAINED low while one unit is busy");
+  }
+  set_drained(true);
+  dut->age_busy = 1;
   ticks(3);
+  expect_read(0x00008, 0x11, "AGE_BUSY set and DRAINED low during an age check");
+  dut->age_busy = 0;
+  ticks(3);
+  expect_read(0x00008, 0x3, "DRAINED once every unit is idle");
   expect_write(0x00004, 0x5, kOkay, "TABLE_INIT with RX_ENABLE");
   expect_write(0x00004, 0x1, kOkay, "RX_ENABLE");
   expect_write(0x00004, 0x4, kOkay, "TABLE_INIT while receive enabled");
@@ -529,17 +668,30 @@ void test_status_and_table_init() {
   dut->status_rx_enable = 0;
   ticks(3);
 
+  // Refused while an age check is in flight
+  dut->age_busy = 1;
+  ticks(3);
+  expect_write(0x00004, 0x4, kOkay, "TABLE_INIT during an age check");
+  ticks(4);
+  check(table_init_pulses == 0, "no start during an age check", table_init_pulses, 0);
+  dut->age_busy = 0;
+  ticks(3);
+
   // Accepted
   expect_write(0x00004, 0x4, kOkay, "TABLE_INIT accepted");
   ticks(2);
   check(table_init_pulses == 1, "one start pulse", table_init_pulses, 1);
   expect_read(0x00004, 0x0, "TABLE_INIT reads as 0");
   expect_read(0x00008, 0x7, "TABLE_INIT_BUSY before the unit reports");
-  dut->status_table_init_busy = 1;
-  ticks(20);
+  dut->flk_init_busy = 1;
+  ticks(10);
+  dut->mtr_init_busy = 1;
+  ticks(10);
+  dut->flk_init_busy = 0;
+  ticks(10);
   expect_read(0x00008, 0x7, "TABLE_INIT_BUSY while running");
   expect_read(0x02000, 0x0, "no cause while running");
-  dut->status_table_init_busy = 0;
+  dut->mtr_init_busy = 0;
   ticks(5);
   expect_read(0x00008, 0x3, "TABLE_INIT_BUSY clear");
   expect_read(0x02000, 0x20, "cause bit 5 when done");
@@ -713,7 +865,7 @@ void test_errors_and_interrupt() {
   // A clear that meets a new event leaves the bit set
   dut->ev_valid = 0;
   dut->ev_code = 0;
-  for (unsigned source = 0; source < 8; source++) dut->ev_code |= 3ull << (5 * source);
+  for (unsigned source = 0; source < kErrSources; source++) dut->ev_code |= 3ull << (5 * source);
   dut->ev_valid = 0x01;
   uint32_t response = axi_write(0x02000, 0x08);
   dut->ev_valid = 0;
@@ -727,18 +879,18 @@ void test_errors_and_interrupt() {
   expect_read(0x02000, 0x00, "no causes");
 
   // One event on every source in one cycle
-  dut->ev_valid = 0xFF;
+  dut->ev_valid = (1u << kErrSources) - 1;
   dut->ev_code = 0;
   tick();
   dut->ev_valid = 0;
   ticks(12);
-  expect_read(0x02008, 8, "burst of eight logged");
+  expect_read(0x02008, kErrSources, "burst of one event per source logged");
   expect_read(0x02000, 0x01, "burst lost nothing");
   while (axi_read(0x02008) != 0) axi_write(0x0201C, 0);
 
   // Overflow
   for (unsigned index = 0; index < 40; index++) {
-    pulse_event(index % 8, 0, 4, 0, 0, index, index, 0);
+    pulse_event(index % kErrSources, 0, 4, 0, 0, index, index, 0);
     ticks(1);
   }
   ticks(8);
@@ -753,6 +905,32 @@ void test_errors_and_interrupt() {
   }
   check(pops == 32, "32 entries popped", pops, 32);
   expect_write(0x0000C, 0xFFFF, kOkay, "quarantine every engine");
+}
+
+void test_log_every_source() {
+  section("every field of every source reaches the log");
+  expect_write(KN_REG_IRQ_CAUSE, 0x7F, kOkay, "clear all causes");
+  for (unsigned source = 0; source < kErrSources; source++) {
+    const unsigned code = KN_EV_TX_ABORT + source % 3;
+    const unsigned unit = (source * 5 + 1) & 0xF;
+    const unsigned engine = (source * 7 + 3) & 0xF;
+    const unsigned thread = (source + 1) & 0x3;
+    const unsigned seq = (0x155 + source * 37) & 0x1FF;
+    const uint32_t addr = 0xA5000000u | (source << 8) | source;
+    const uint32_t syndrome = 0x3C000000u | (source << 12);
+    pulse_event(source, code, unit, engine, thread, seq, addr, syndrome);
+    ticks(4);
+    expect_read(KN_REG_LOG_COUNT, 1, "one entry");
+    expect_read(KN_REG_LOG_DATA, code | (unit << 8) | (engine << 16) | (thread << 20),
+                "word 0 of the source");
+    expect_read(KN_REG_LOG_DATA + 4, seq, "sequence number of the source");
+    expect_read(KN_REG_LOG_DATA + 8, addr, "address of the source");
+    expect_read(KN_REG_LOG_DATA + 12, syndrome, "syndrome of the source");
+    expect_write(KN_REG_LOG_POP, 0, kOkay, "LOG_POP");
+  }
+  expect_read(KN_REG_LOG_COUNT, 0, "log empty");
+  expect_read(KN_REG_IRQ_CAUSE, 0x01, "only the log cause from codes 8 to 10");
+  expect_write(KN_REG_IRQ_CAUSE, 0x7F, kOkay, "clear all causes");
 }
 
 }  // namespace
@@ -771,10 +949,12 @@ int main(int argc, char **argv) {
   dut->s_axil_bready = 0;
   dut->s_axil_rready = 0;
   dut->status_init_done = 0;
-  dut->status_drained = 0;
-  dut->status_table_init_busy = 0;
+  set_drained(false);
+  dut->age_busy = 0;
+  dut->flk_init_busy = 0;
+  dut->mtr_init_busy = 0;
   dut->status_rx_enable = 0;
-  dut->cnt_event = 0;
+  clear_counter_events();
   dut->hif_queue_status = 0;
   dut->fex_csr_rvalid = 0;
   dut->cl_csr_rvalid = 0;
@@ -799,6 +979,7 @@ int main(int argc, char **argv) {
   test_timeout();
   test_meter_window();
   test_errors_and_interrupt();
+  test_log_every_source();
 
   dut->final();
   dut.reset();

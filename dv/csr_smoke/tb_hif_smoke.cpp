@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "Vkn_hif.h"
+#include "kn_regs.h"
 #include "verilated.h"
 
 namespace {
@@ -175,8 +176,8 @@ void test_punt(unsigned frame_count, unsigned jumbo_percent, unsigned host_ready
         }
       }
     }
-    if (dut->cnt_punt_drops) seen_drops++;
-    if (dut->cnt_punt_frames) seen_frames++;
+    if ((dut->cnt_event >> KN_CNT_PUNT_DROPS) & 1u) seen_drops++;
+    if ((dut->cnt_event >> KN_CNT_PUNT_FRAMES) & 1u) seen_frames++;
     if (punt_fire && current_admitted) occupancy++;
     if (host_fire) occupancy--;
     tick();
@@ -187,8 +188,8 @@ void test_punt(unsigned frame_count, unsigned jumbo_percent, unsigned host_ready
   }
   dut->tx_hif_tvalid = 0;
   for (int index = 0; index < 4; index++) {
-    if (dut->cnt_punt_drops) seen_drops++;
-    if (dut->cnt_punt_frames) seen_frames++;
+    if ((dut->cnt_event >> KN_CNT_PUNT_DROPS) & 1u) seen_drops++;
+    if ((dut->cnt_event >> KN_CNT_PUNT_FRAMES) & 1u) seen_frames++;
     tick();
   }
   std::printf("   %u frames, %u delivered, %u dropped\n", frame_count, received, model_drops);

@@ -1,33 +1,69 @@
 // AXI4-Lite slave front end
 module kn_csr_axil (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [19:0] s_axil_awaddr,
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [ 3:0] s_axil_wstrb,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    output reg  [ 1:0] s_axil_bresp,
-    output reg         s_axil_bvalid,
-    input  wire        s_axil_bready,
-    input  wire [19:0] s_axil_araddr,
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    output reg  [31:0] s_axil_rdata,
-    output reg  [ 1:0] s_axil_rresp,
-    output reg         s_axil_rvalid,
-    input  wire        s_axil_rready,
-    output reg         req_valid,
-    output reg         req_write,
-    output reg  [19:0] req_addr,
-    output reg  [31:0] req_wdata,
-    output reg  [ 3:0] req_wstrb,
-    input  wire        rsp_valid,
-    input  wire        rsp_slverr,
-    input  wire [31:0] rsp_rdata
+    clk,
+    rst_n,
+    s_axil_awaddr,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_bresp,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_araddr,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_rdata,
+    s_axil_rresp,
+    s_axil_rvalid,
+    s_axil_rready,
+    req_valid,
+    req_write,
+    req_addr,
+    req_wdata,
+    req_wstrb,
+    rsp_valid,
+    rsp_slverr,
+    rsp_rdata
 );
+
+  `include "kn_defs.vh"
+  `include "kn_ctl_defs.vh"
+
+  localparam integer ADDR_W = KN_CSR_ADDR_W;
+  localparam integer DATA_W = KN_CTL_DATA_W;
+  localparam integer STRB_W = KN_CTL_STRB_W;
+  localparam integer RESP_W = KN_CTL_RESP_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ADDR_W-1:0] s_axil_awaddr;
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [DATA_W-1:0] s_axil_wdata;
+  input wire [STRB_W-1:0] s_axil_wstrb;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  output reg [RESP_W-1:0] s_axil_bresp;
+  output reg s_axil_bvalid;
+  input wire s_axil_bready;
+  input wire [ADDR_W-1:0] s_axil_araddr;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  output reg [DATA_W-1:0] s_axil_rdata;
+  output reg [RESP_W-1:0] s_axil_rresp;
+  output reg s_axil_rvalid;
+  input wire s_axil_rready;
+  output reg req_valid;
+  output reg req_write;
+  output reg [ADDR_W-1:0] req_addr;
+  output reg [DATA_W-1:0] req_wdata;
+  output reg [STRB_W-1:0] req_wstrb;
+  input wire rsp_valid;
+  input wire rsp_slverr;
+  input wire [DATA_W-1:0] rsp_rdata;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_BUSY = 2'd1;
@@ -57,9 +93,9 @@ module kn_csr_axil (
   // Capture the channels
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_addr  <= 20'd0;
-      req_wdata <= 32'd0;
-      req_wstrb <= 4'd0;
+      req_addr  <= {ADDR_W{1'b0}};
+      req_wdata <= {DATA_W{1'b0}};
+      req_wstrb <= {STRB_W{1'b0}};
     end else begin
       if (aw_fire) begin
         req_addr <= s_axil_awaddr;
@@ -129,7 +165,7 @@ module kn_csr_axil (
       s_axil_bresp  <= RESP_OKAY;
       s_axil_rvalid <= 1'b0;
       s_axil_rresp  <= RESP_OKAY;
-      s_axil_rdata  <= 32'd0;
+      s_axil_rdata  <= {DATA_W{1'b0}};
     end else begin
       if (state == ST_BUSY && rsp_valid) begin
         if (req_write) begin
@@ -138,7 +174,7 @@ module kn_csr_axil (
         end else begin
           s_axil_rvalid <= 1'b1;
           s_axil_rresp  <= rsp_slverr ? RESP_SLVERR : RESP_OKAY;
-          s_axil_rdata  <= rsp_slverr ? 32'd0 : rsp_rdata;
+          s_axil_rdata  <= rsp_slverr ? {DATA_W{1'b0}} : rsp_rdata;
         end
       end
       if (s_axil_bvalid && s_axil_bready) begin

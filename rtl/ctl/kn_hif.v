@@ -3,51 +3,95 @@ module kn_hif #(
     parameter PUNT_BEATS   = 64,
     parameter INJECT_BEATS = 4
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         init_done,
-    input  wire         tx_hif_tvalid,
-    output wire         tx_hif_tready,
-    input  wire [511:0] tx_hif_tdata,
-    input  wire [ 63:0] tx_hif_tkeep,
-    input  wire         tx_hif_tlast,
-    input  wire [ 63:0] tx_hif_tuser,
-    input  wire [ 13:0] tx_hif_tlen,
-    output wire         m_host_tvalid,
-    input  wire         m_host_tready,
-    output wire [511:0] m_host_tdata,
-    output wire [ 63:0] m_host_tkeep,
-    output wire         m_host_tlast,
-    output wire [ 63:0] m_host_tuser,
-    input  wire         s_host_tvalid,
-    output wire         s_host_tready,
-    input  wire [511:0] s_host_tdata,
-    input  wire [ 63:0] s_host_tkeep,
-    input  wire         s_host_tlast,
-    input  wire [ 63:0] s_host_tuser,
-    output wire         s_inj_tvalid,
-    input  wire         s_inj_tready,
-    output wire [511:0] s_inj_tdata,
-    output wire [ 63:0] s_inj_tkeep,
-    output wire         s_inj_tlast,
-    output wire [ 63:0] s_inj_tuser,
-    output reg          cnt_punt_frames,
-    output reg          cnt_punt_drops,
-    output reg          hif_ev_valid,
-    output wire [  4:0] hif_ev_code,
-    output wire [  3:0] hif_ev_unit,
-    output reg  [ 31:0] hif_ev_addr,
-    output reg  [ 31:0] hif_ev_syndrome,
-    output wire [ 31:0] hif_queue_status
+    clk,
+    rst_n,
+    init_done,
+    tx_hif_tvalid,
+    tx_hif_tready,
+    tx_hif_tdata,
+    tx_hif_tkeep,
+    tx_hif_tlast,
+    tx_hif_tuser,
+    tx_hif_tlen,
+    m_host_tvalid,
+    m_host_tready,
+    m_host_tdata,
+    m_host_tkeep,
+    m_host_tlast,
+    m_host_tuser,
+    s_host_tvalid,
+    s_host_tready,
+    s_host_tdata,
+    s_host_tkeep,
+    s_host_tlast,
+    s_host_tuser,
+    s_inj_tvalid,
+    s_inj_tready,
+    s_inj_tdata,
+    s_inj_tkeep,
+    s_inj_tlast,
+    s_inj_tuser,
+    cnt_event,
+    hif_ev_valid,
+    hif_ev_code,
+    hif_ev_unit,
+    hif_ev_addr,
+    hif_ev_syndrome,
+    hif_queue_status
 );
 
   `include "kn_defs.vh"
+  `include "kn_ctl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_done;
+
+  // Punt stream from transmit and to the host
+  input wire tx_hif_tvalid;
+  output wire tx_hif_tready;
+  input wire [KN_DATA_W-1:0] tx_hif_tdata;
+  input wire [KN_KEEP_W-1:0] tx_hif_tkeep;
+  input wire tx_hif_tlast;
+  input wire [KN_TUSER_W-1:0] tx_hif_tuser;
+  input wire [KN_LEN_W-1:0] tx_hif_tlen;
+  output wire m_host_tvalid;
+  input wire m_host_tready;
+  output wire [KN_DATA_W-1:0] m_host_tdata;
+  output wire [KN_KEEP_W-1:0] m_host_tkeep;
+  output wire m_host_tlast;
+  output wire [KN_TUSER_W-1:0] m_host_tuser;
+
+  // Inject stream from the host and to receive
+  input wire s_host_tvalid;
+  output wire s_host_tready;
+  input wire [KN_DATA_W-1:0] s_host_tdata;
+  input wire [KN_KEEP_W-1:0] s_host_tkeep;
+  input wire s_host_tlast;
+  input wire [KN_TUSER_W-1:0] s_host_tuser;
+  output wire s_inj_tvalid;
+  input wire s_inj_tready;
+  output wire [KN_DATA_W-1:0] s_inj_tdata;
+  output wire [KN_KEEP_W-1:0] s_inj_tkeep;
+  output wire s_inj_tlast;
+  output wire [KN_TUSER_W-1:0] s_inj_tuser;
+
+  // Counters, drop events and queue levels
+  output reg [KN_CNT_NUM-1:0] cnt_event;
+  output reg hif_ev_valid;
+  output wire [KN_CTL_EV_CODE_W-1:0] hif_ev_code;
+  output wire [KN_CTL_UNIT_W-1:0] hif_ev_unit;
+  output reg [KN_CTL_EV_WORD_W-1:0] hif_ev_addr;
+  output reg [KN_CTL_EV_WORD_W-1:0] hif_ev_syndrome;
+  output wire [KN_CTL_HOST_QUEUE_W-1:0] hif_queue_status;
 
   localparam integer PUNT_COUNT_W = $clog2(PUNT_BEATS) + 1;
   localparam integer INJECT_COUNT_W = $clog2(INJECT_BEATS) + 1;
   localparam integer BYTE_W = $clog2(KN_KEEP_W);
   localparam integer PUNT_W = KN_DATA_W + KN_TUSER_W + 1 + BYTE_W;
   localparam integer INJECT_W = KN_DATA_W + KN_KEEP_W + KN_TUSER_W + 1;
+  localparam integer TUSER_KEPT_W = 16;
+  localparam integer LEVEL_W = 8;
 
   assign hif_ev_code = KN_EV_PUNT_DROP;
   assign hif_ev_unit = KN_UNIT_HIF;
@@ -128,17 +172,17 @@ module kn_hif #(
   // Punt counters and drop events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_punt_frames <= 1'b0;
-      cnt_punt_drops <= 1'b0;
+      cnt_event <= {KN_CNT_NUM{1'b0}};
       hif_ev_valid <= 1'b0;
-      hif_ev_addr <= 32'd0;
-      hif_ev_syndrome <= 32'd0;
+      hif_ev_addr <= {KN_CTL_EV_WORD_W{1'b0}};
+      hif_ev_syndrome <= {KN_CTL_EV_WORD_W{1'b0}};
     end else begin
-      cnt_punt_frames <= m_host_tvalid && m_host_tready && m_host_tlast;
-      cnt_punt_drops <= punt_fire && first_beat && drop;
+      cnt_event <= {KN_CNT_NUM{1'b0}};
+      cnt_event[KN_CNT_PUNT_FRAMES] <= m_host_tvalid && m_host_tready && m_host_tlast;
+      cnt_event[KN_CNT_PUNT_DROPS] <= punt_fire && first_beat && drop;
       hif_ev_valid <= punt_fire && first_beat && drop;
-      hif_ev_addr <= {{(32 - KN_LEN_W) {1'b0}}, tx_hif_tlen};
-      hif_ev_syndrome <= {16'd0, tx_hif_tuser[15:0]};
+      hif_ev_addr <= {{(KN_CTL_EV_WORD_W - KN_LEN_W) {1'b0}}, tx_hif_tlen};
+      hif_ev_syndrome <= {{(KN_CTL_EV_WORD_W - TUSER_KEPT_W) {1'b0}}, tx_hif_tuser[TUSER_KEPT_W-1:0]};
     end
   end
 
@@ -177,7 +221,11 @@ module kn_hif #(
 
   // Queue levels for HOST_QUEUE
   assign hif_queue_status = {
-    16'd0, {(8 - INJECT_COUNT_W) {1'b0}}, inject_count, {(8 - PUNT_COUNT_W) {1'b0}}, punt_count
+    {(KN_CTL_HOST_QUEUE_W - 2 * LEVEL_W) {1'b0}},
+    {(LEVEL_W - INJECT_COUNT_W) {1'b0}},
+    inject_count,
+    {(LEVEL_W - PUNT_COUNT_W) {1'b0}},
+    punt_count
   };
 
 endmodule

@@ -131,9 +131,9 @@ Weaknesses and missed targets:
 - Every stamp or class write marks a cache line dirty, which writes back more than the rule
   needs.
 - `kn_hif` is tested only by its own smoke test and the system test.
-- `kn_top` merges the ECC counter events of three units through a backlog of 15 per counter,
-  which no test exercises. `kn_tx` reports no error events to `kn_err`, and no unit gives
-  `kn_err` a sequence number.
+- `kn_tx` does not drive its error source yet (aborted frames are counted but not logged),
+  and no unit gives `kn_err` a sequence number, so log word 1 reads zero. The top level ties
+  these fields, and the dispatcher and aging sources, to zero until the units drive them.
 - `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
   600 lines of logic and are not split yet.
 - The message model of the protocol runs in about 2.5 minutes only with rumur's state packing

@@ -130,7 +130,9 @@ Beat 0 is accepted only by a free thread of an engine that is not quarantined, a
 is accepted only in the next cycle and for the same thread. Beat 1 writes words 16 to 31,
 starts the thread at ``disp_entry``, clears its registers, its instruction count and its
 result words, and keeps the ingress timestamp from words 2 and 3 of beat 0 for its meter
-requests. The cluster delays each engine's quarantine bit by the two dispatch slices, so an
+requests. Beat 0 also gives the packet's context and sequence number (``disp_ctx``,
+``disp_seq``) and the reissue flag (bank word 0 bit 28), which the thread keeps for its
+meter requests and its retire. The cluster delays each engine's quarantine bit by the two dispatch slices, so an
 engine judges beat 0 by the bit that the dispatcher saw when it sent the beat.
 
 Retire
@@ -142,6 +144,17 @@ is. The engine offers one waiting thread at a time, round-robin, with beat 0 and
 at a time round-robin (``kn_arb_rr``) and takes both beats of the granted thread in
 consecutive cycles, so the retire bus carries at most one thread every two cycles and
 never waits.
+
+Meter calls
+~~~~~~~~~~~
+
+Each meter request carries the journal fields that the meter unit needs to answer a
+reissued packet from its journal: the context, the sequence number, the reissue flag and
+the number of calls the thread has made for the packet before this one. The count starts
+at zero with each dispatch. The call field is ``KN_METER_CALL_W`` bits wide and the journal
+keeps ``KN_METER_CALLS`` calls per context, so the engine sends every later call as call
+``KN_METER_CALLS - 1`` with the reissue flag clear. Such a call is then charged on every
+run and never taken from the journal or written into it.
 
 Faults and the watchdog
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -217,6 +230,10 @@ engine multiplexer.
      - in
      - 1, 6, 1, 512, 13
      - Dispatch bus
+   * - ``dsp_cl_ctx``, ``dsp_cl_seq``
+     - in
+     - 8, 9
+     - The packet's context and sequence number, valid with beat 0
    * - ``cl_dsp_valid``, ``cl_dsp_thread``, ``cl_dsp_beat``, ``cl_dsp_data``
      - out
      - 1, 6, 1, 512
@@ -233,6 +250,10 @@ engine multiplexer.
      - out, in, out
      - 1, 1, 6, 14, 16, 2, 48
      - Meter requests, round-robin over the engines, thread = engine × 4 + tid
+   * - ``cl_mtr_ctx``, ``cl_mtr_seq``, ``cl_mtr_call``, ``cl_mtr_reissue``
+     - out
+     - 8, 9, 2, 1
+     - Journal fields of the request, as described under Meter calls
    * - ``mtr_cl_valid``, ``mtr_cl_thread``, ``mtr_cl_color``
      - in
      - 1, 6, 2
@@ -253,10 +274,11 @@ engine multiplexer.
      - out
      - 32
      - ``THREAD_FAULTS`` (codes 1 to 7) and ``PARITY`` (code 8), one pulse per retired thread
-   * - ``cl_err_valid``, ``cl_err_code``, ``cl_err_engine``, ``cl_err_thread``, ``cl_err_fault``
+   * - ``cl_err_valid``, ``cl_err_code``, ``cl_err_engine``, ``cl_err_thread``, ``cl_err_fault``, ``cl_err_seq``
      - out
-     - 1, 5, 4, 2, 4
-     - Error event for the error manager, with ``KN_EV_THREAD_FAULT`` or ``KN_EV_PARITY``
+     - 1, 5, 4, 2, 4, 9
+     - Error event for the error manager, with ``KN_EV_THREAD_FAULT`` or ``KN_EV_PARITY`` and
+       the packet's sequence number
    * - ``cl_trace_*``
      - out
      - 16 × engine width
@@ -270,8 +292,30 @@ request for each thread. The error event and the counter pulses are raised with 
 Engine ports
 ------------
 
-The engine ports are those of the architecture document (section "Engine ports"), with no
-additions. The trace ports report an instruction one cycle after its W stage, in program
+The engine ports are those of the architecture document (section "Engine ports"), with
+these additions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``disp_ctx``, ``disp_seq``
+     - in
+     - 8, 9
+     - Context and sequence number, valid with dispatch beat 0
+   * - ``ret_seq``
+     - out
+     - 9
+     - Sequence number of the thread on the retire port
+   * - ``mtr_req_ctx``, ``mtr_req_seq``, ``mtr_req_call``, ``mtr_req_reissue``
+     - out
+     - 8, 9, 2, 1
+     - Journal fields of the meter request
+
+The trace ports report an instruction one cycle after its W stage, in program
 order for each thread. ``csr_rvalid`` comes two cycles after the read, and
 ``parity_error`` one cycle after the faulting word leaves imem.
 
@@ -296,8 +340,9 @@ thread never has two instructions in the pipeline.
        fault code including a parity error planted through the RAM backdoor
    * - ``make test-cluster-smoke``
      - The cluster with 64 threads dispatched back to back, imem broadcast, meter network
-       with random backpressure, read answers, a thread fault and a parity error with their
-       events, and the clearing of a failed engine
+       with random backpressure and the journal fields of every request, six calls of one
+       reissued packet, read answers, a thread fault and a parity error with their events and
+       sequence numbers, and the clearing of a failed engine
    * - ``make synth-eng``
      - Synthesis of one engine in the reference flow with the ASAP7 fakeram macros
 

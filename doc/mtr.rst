@@ -40,6 +40,14 @@ Ports
      - in
      - 16, 2, 48
      - Byte count, pre-color (3 counts as red), ingress timestamp in ns
+   * - ``cl_mtr_ctx``, ``cl_mtr_seq``
+     - in
+     - 8, 9
+     - Context and sequence number of the requesting packet
+   * - ``cl_mtr_call``, ``cl_mtr_reissue``
+     - in
+     - 2, 1
+     - Calls the packet made before this one, and the reissue flag (see Journal)
    * - ``mtr_cl_valid``, ``mtr_cl_thread``, ``mtr_cl_color``
      - out
      - 1, 6, 2
@@ -164,6 +172,48 @@ is always that of the youngest older operation, which is what the row would hold
 operations run one at a time. When no older operation matches, the row read is used. Two
 operations on the same meter therefore behave exactly as if the second started after the
 first had written its row, at any spacing.
+
+Journal
+-------
+
+The journal keeps the colors that each context's packet got, so a packet that is reissued
+after an engine failure gets the colors of its first run and charges no meter twice. It is a
+one-port memory of one row per context (``u_journal``, 256 x 20 bits), read in the same
+cycle as the meter row and written in the same cycle as the meter row, so it needs no
+issue slot of its own.
+
+.. list-table:: Journal row
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - The color of call ``c`` in bits ``2c + 1`` to ``2c``, for ``KN_METER_CALLS`` calls
+   * - 10:8
+     - The number of calls journaled, 0 to ``KN_METER_CALLS``
+   * - 19:11
+     - The sequence number of the packet that made them
+
+A request is answered from the journal when ``cl_mtr_reissue`` is set, the row's sequence
+number equals ``cl_mtr_seq`` and ``cl_mtr_call`` is below the row's count. Such a request
+reads no meter, changes no meter and checks no codeword, and it is answered with the same
+latency as any other request. It is counted in ``METER_OPS`` like any answered request.
+
+Every other request is charged. Call 0 then starts the row again with its own sequence
+number, a count of 1 and its color. A later call is journaled only if it is the next call of
+the packet in the row (same sequence number, call equal to the count). A reissued packet
+whose first run was cut short therefore finds its first calls in the journal and has its
+remaining calls charged and journaled. The engine sends a call past ``KN_METER_CALLS`` as call
+``KN_METER_CALLS - 1`` with the reissue flag clear (Engine cluster guide, section "Meter
+calls"), so such a call is charged on every run and never journaled.
+
+A context has at most one meter request in the pipeline, because one thread holds a context
+and waits for each answer. The journal row therefore needs no bypass, and the bound checker
+asserts this rule. The journal is not cleared by reset, by table initialization or when a
+context is given to a new packet. A request with the reissue flag clear never takes an answer
+from it. If the first run of a reissued packet made no meter call, the row still holds an
+earlier packet of the same context, and the reissued call is wrongly answered from it when
+that packet had the same 9-bit sequence number.
 
 Row layout
 ----------

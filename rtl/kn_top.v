@@ -877,6 +877,10 @@ module kn_top (
   wire [15:0] cl_mtr_bytes;
   wire [1:0] cl_mtr_color;
   wire [KN_TS_W-1:0] cl_mtr_ts;
+  wire [KN_CTX_W-1:0] cl_mtr_ctx;
+  wire [KN_SEQ_W-1:0] cl_mtr_seq;
+  wire [KN_METER_CALL_W-1:0] cl_mtr_call;
+  wire cl_mtr_reissue;
   wire mtr_cl_valid;
   wire [KN_THREAD_W-1:0] mtr_cl_thread;
   wire [1:0] mtr_cl_color;
@@ -886,6 +890,13 @@ module kn_top (
   wire [KN_ENG_W-1:0] cl_err_engine;
   wire [KN_TID_W-1:0] cl_err_thread;
   wire [3:0] cl_err_fault;
+  wire [KN_SEQ_W-1:0] cl_err_seq;
+
+  // The dispatcher does not send contexts and sequence numbers yet, so the meter journal is
+  // not consulted
+  wire [KN_CTX_W-1:0] dsp_cl_ctx = {KN_CTX_W{1'b0}};
+  wire [KN_SEQ_W-1:0] dsp_cl_seq = {KN_SEQ_W{1'b0}};
+  wire dsp_cl_journal = 1'b0;
   wire [KN_ENGINES-1:0] cl_trace_valid;
   wire [KN_ENGINES*KN_TID_W-1:0] cl_trace_tid;
   wire [KN_ENGINES*32-1:0] cl_trace_pc;
@@ -907,6 +918,8 @@ module kn_top (
       .dsp_cl_beat      (dsp_cl_beat),
       .dsp_cl_data      (dsp_cl_data),
       .dsp_cl_entry     (dsp_cl_entry),
+      .dsp_cl_ctx       (dsp_cl_ctx),
+      .dsp_cl_seq       (dsp_cl_seq),
       .cl_dsp_valid     (cl_dsp_valid),
       .cl_dsp_thread    (cl_dsp_thread),
       .cl_dsp_beat      (cl_dsp_beat),
@@ -925,6 +938,10 @@ module kn_top (
       .cl_mtr_bytes     (cl_mtr_bytes),
       .cl_mtr_color     (cl_mtr_color),
       .cl_mtr_ts        (cl_mtr_ts),
+      .cl_mtr_ctx       (cl_mtr_ctx),
+      .cl_mtr_seq       (cl_mtr_seq),
+      .cl_mtr_call      (cl_mtr_call),
+      .cl_mtr_reissue   (cl_mtr_reissue),
       .mtr_cl_valid     (mtr_cl_valid),
       .mtr_cl_thread    (mtr_cl_thread),
       .mtr_cl_color     (mtr_cl_color),
@@ -948,6 +965,7 @@ module kn_top (
       .cl_err_engine    (cl_err_engine),
       .cl_err_thread    (cl_err_thread),
       .cl_err_fault     (cl_err_fault),
+      .cl_err_seq       (cl_err_seq),
       .cl_trace_valid   (cl_trace_valid),
       .cl_trace_tid     (cl_trace_tid),
       .cl_trace_pc      (cl_trace_pc),
@@ -980,6 +998,10 @@ module kn_top (
       .cl_mtr_bytes       (cl_mtr_bytes),
       .cl_mtr_color       (cl_mtr_color),
       .cl_mtr_ts          (cl_mtr_ts),
+      .cl_mtr_ctx         (cl_mtr_ctx),
+      .cl_mtr_seq         (cl_mtr_seq),
+      .cl_mtr_call        (cl_mtr_call),
+      .cl_mtr_reissue     (cl_mtr_reissue & dsp_cl_journal),
       .mtr_cl_valid       (mtr_cl_valid),
       .mtr_cl_thread      (mtr_cl_thread),
       .mtr_cl_color       (mtr_cl_color),
@@ -1204,7 +1226,7 @@ module kn_top (
   };
   wire [ERR_SOURCES*KN_ENG_W-1:0] ev_engine = {{4{4'd0}}, cl_err_engine, {3{4'd0}}};
   wire [ERR_SOURCES*KN_TID_W-1:0] ev_thread = {{4{2'd0}}, cl_err_thread, {3{2'd0}}};
-  wire [ERR_SOURCES*KN_SEQ_W-1:0] ev_seq = {(ERR_SOURCES * KN_SEQ_W) {1'b0}};
+  wire [ERR_SOURCES*KN_SEQ_W-1:0] ev_seq = {{(4 * KN_SEQ_W) {1'b0}}, cl_err_seq, {(3 * KN_SEQ_W) {1'b0}}};
   wire [ERR_SOURCES*32-1:0] ev_addr = {
     age_ev_addr,
     hif_ev_addr,

@@ -50,7 +50,20 @@ struct ErrorEvent {
   uint32_t engine;
   uint32_t thread;
   uint32_t fault;
+  uint32_t sequence;
 };
+
+// Journal fields of one meter request
+struct MeterCall {
+  uint32_t context;
+  uint32_t sequence;
+  uint32_t call;
+  uint32_t reissued;
+};
+
+constexpr uint32_t kReissuedBit = 1u << 28;
+uint32_t thread_context(uint32_t thread) { return (thread * 3 + 5) & 255; }
+uint32_t thread_sequence(uint32_t thread) { return (thread * 7 + 100) & 511; }
 
 class Bench {
  public:
@@ -129,6 +142,8 @@ class Bench {
       top_->dsp_cl_thread = thread;
       top_->dsp_cl_beat = beat;
       top_->dsp_cl_entry = entry;
+      top_->dsp_cl_ctx = beat == 0 ? thread_context(thread) : 0xAA;
+      top_->dsp_cl_seq = beat == 0 ? thread_sequence(thread) : 0x155;
       for (int word = 0; word < 16; ++word) top_->dsp_cl_data[word] = bank[beat * 16 + word];
       cycle();
     }
@@ -136,6 +151,7 @@ class Bench {
 
   Retired retired[64];
   std::vector<uint32_t> meter_threads;
+  std::vector<MeterCall> meter_calls[64];
   std::vector<ErrorEvent> errors;
   int fault_events = 0;
   int parity_events = 0;
@@ -168,6 +184,8 @@ class Bench {
     if (top_->cl_mtr_valid && top_->cl_mtr_ready) {
       if (top_->cl_mtr_thread == 0) meter_accept_cycle = cycles_;
       meter_threads.push_back(top_->cl_mtr_thread);
+      meter_calls[top_->cl_mtr_thread & 63].push_back(
+          MeterCall{top_->cl_mtr_ctx, top_->cl_mtr_seq, top_->cl_mtr_call, top_->cl_mtr_reissue});
       const uint64_t due = cycles_ + 3 + random_() % 8;
       const uint64_t at = meter_queue_.empty() ? due : std::max(due, meter_queue_.back().first + 1);
       meter_queue_.push_back({at, (top_->cl_mtr_thread << 2) | meter_colour(top_->cl_mtr_index, top_->cl_mtr_bytes)});
@@ -185,7 +203,8 @@ class Bench {
     if (top_->mtr_cl_valid && top_->mtr_cl_thread == 0) meter_answer_cycle = cycles_;
     if ((top_->cl_trace_valid & 1) && (top_->cl_trace_tid & 3) == 0) trace_cycles.push_back(cycles_);
     if (top_->cl_err_valid) {
-      errors.push_back(ErrorEvent{top_->cl_err_code, top_->cl_err_engine, top_->cl_err_thread, top_->cl_err_fault});
+      errors.push_back(ErrorEvent{top_->cl_err_code, top_->cl_err_engine, top_->cl_err_thread, top_->cl_err_fault,
+                                  top_->cl_err_seq});
     }
     if (top_->cl_csr_rvalid) {
       answer_valid_ = true;
@@ -231,6 +250,9 @@ int main(int argc, char** argv) {
   }
   const std::vector<uint32_t> ecall_program = {0x00000073};
   const std::vector<uint32_t> parity_program = {addi(5, 0, 1), custom(0, 0, 5, 0)};
+  std::vector<uint32_t> meter_program(6, custom(1, 9, 5, 7));
+  meter_program.push_back(custom(0, 0, 7, 0));
+  for (size_t i = 0; i < meter_program.size(); ++i) bench.write_imem(false, 12, 0x300 / 4 + i, meter_program[i]);
   bench.write_imem(false, 5, 0x100 / 4, ecall_program[0]);
   for (size_t i = 0; i < parity_program.size(); ++i) bench.write_imem(false, 9, 0x200 / 4 + i, parity_program[i]);
 
@@ -242,6 +264,7 @@ int main(int argc, char** argv) {
     for (int word = 0; word < 32; ++word) banks[thread][word] = thread * 0x10001u + word;
     banks[thread][8] = 0x1000 + thread * 37;
     banks[thread][9] = 0x30000 + thread * 11;
+    if (thread % 3 == 1) banks[thread][0] |= kReissuedBit;
     bench.dispatch(thread, banks[thread], 0);
     check_equal("idle low after dispatch", 0, (top->cl_dsp_idle >> thread) & 1);
   }
@@ -269,8 +292,45 @@ int main(int argc, char** argv) {
   uint64_t meter_mask = 0;
   for (uint32_t thread : bench.meter_threads) meter_mask |= 1ull << thread;
   check_equal("one meter request per thread", ~0ull, meter_mask);
+  for (uint32_t thread = 0; thread < 64; ++thread) {
+    const std::vector<MeterCall>& calls = bench.meter_calls[thread];
+    if (calls.size() != 1) continue;
+    check_equal("meter context", thread_context(thread), calls[0].context);
+    check_equal("meter sequence number", thread_sequence(thread), calls[0].sequence);
+    check_equal("meter call", 0, calls[0].call);
+    check_equal("meter reissue flag", thread % 3 == 1, calls[0].reissued);
+  }
   check_equal("no fault events", 0, bench.fault_events + bench.parity_events + bench.other_events);
   check_equal("idle after retire", ~0ull, top->cl_dsp_idle);
+
+  std::printf("six meter calls on engine 12\n");
+  uint32_t reissued_bank[32] = {};
+  reissued_bank[0] = kReissuedBit;
+  const uint32_t caller = 12 * 4 + 3;
+  bench.meter_calls[caller].clear();
+  bench.dispatch(caller, reissued_bank, 0x300);
+  bench.idle_cycles(400);
+  check_equal("six calls retired", 2, bench.retired[caller].count);
+  check_equal("six meter requests", 6, bench.meter_calls[caller].size());
+  for (size_t i = 0; i < bench.meter_calls[caller].size(); ++i) {
+    const MeterCall& call = bench.meter_calls[caller][i];
+    // Calls past the journal's four go out as call 3, not reissued, so they are charged again
+    check_equal("call number", i < 4 ? i : 3, call.call);
+    check_equal("reissue flag within the journal", i < 4 ? 1 : 0, call.reissued);
+    check_equal("call context", thread_context(caller), call.context);
+    check_equal("call sequence number", thread_sequence(caller), call.sequence);
+  }
+
+  std::printf("a first run counts its calls from zero\n");
+  uint32_t fresh_bank[32] = {};
+  bench.meter_calls[caller].clear();
+  bench.dispatch(caller, fresh_bank, 0);
+  bench.idle_cycles(200);
+  check_equal("one call", 1, bench.meter_calls[caller].size());
+  if (!bench.meter_calls[caller].empty()) {
+    check_equal("first call", 0, bench.meter_calls[caller][0].call);
+    check_equal("not reissued", 0, bench.meter_calls[caller][0].reissued);
+  }
 
   std::printf("thread fault on engine 5\n");
   uint32_t empty[32] = {};
@@ -284,6 +344,7 @@ int main(int argc, char** argv) {
     check_equal("error engine", 5, bench.errors[0].engine);
     check_equal("error thread", 2, bench.errors[0].thread);
     check_equal("error fault", 5, bench.errors[0].fault);
+    check_equal("error sequence number", thread_sequence(22), bench.errors[0].sequence);
   }
 
   std::printf("parity error on engine 9\n");
@@ -299,6 +360,7 @@ int main(int argc, char** argv) {
   if (bench.errors.size() > 1) {
     check_equal("parity error code", kEventParity, bench.errors[1].code);
     check_equal("parity error engine", 9, bench.errors[1].engine);
+    check_equal("parity error sequence number", thread_sequence(37), bench.errors[1].sequence);
   }
 
   std::printf("reload clears the failed engine\n");

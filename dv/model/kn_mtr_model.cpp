@@ -80,4 +80,35 @@ void MeterModel::lose_configuration(unsigned index) {
   meter.known = false;
 }
 
+MeterJournal::MeterJournal(unsigned contexts) : rows_(contexts) {}
+
+unsigned MeterJournal::request(MeterModel& meters, unsigned index, unsigned context, unsigned sequence,
+                               unsigned call, bool reissued, uint64_t timestamp, uint32_t bytes,
+                               unsigned precolor, bool* from_journal) {
+  Row& row = rows_.at(context);
+  sequence &= kSequenceMask;
+  call %= kJournalCalls;
+
+  // A reissued call that the first run already made
+  const bool same = row.known && row.sequence == sequence;
+  if (reissued && same && call < row.count) {
+    if (from_journal) *from_journal = true;
+    return row.colors[call];
+  }
+  if (from_journal) *from_journal = false;
+
+  // Charge, then journal the first call of a packet or the next call of the journaled one
+  const unsigned color = meters.apply(index, timestamp, bytes, precolor);
+  if (call == 0) {
+    row.known = true;
+    row.sequence = sequence;
+    row.count = 1;
+    row.colors[0] = color;
+  } else if (same && call == row.count) {
+    row.colors[call] = color;
+    row.count = call + 1;
+  }
+  return color;
+}
+
 }  // namespace kn

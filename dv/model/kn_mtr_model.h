@@ -54,6 +54,34 @@ class MeterModel {
   std::vector<MeterState> meters_;
 };
 
+constexpr unsigned kJournalContexts = 256;
+constexpr unsigned kJournalCalls = 4;
+constexpr unsigned kSequenceMask = 511;
+
+// Colors that each context's packet got, so that a reissued packet gets them again
+class MeterJournal {
+ public:
+  explicit MeterJournal(unsigned contexts = kJournalContexts);
+
+  // One packet's meter call. call is the call field as the cluster sends it. The answer comes
+  // from the journal, with no meter changed, when *from_journal is set on return.
+  unsigned request(MeterModel& meters, unsigned index, unsigned context, unsigned sequence, unsigned call,
+                   bool reissued, uint64_t timestamp, uint32_t bytes, unsigned precolor,
+                   bool* from_journal = nullptr);
+
+  // A row that was never written holds whatever the memory held
+  bool known(unsigned context) const { return rows_.at(context).known; }
+
+ private:
+  struct Row {
+    bool known = false;
+    unsigned sequence = 0;
+    unsigned count = 0;
+    unsigned colors[kJournalCalls] = {};
+  };
+  std::vector<Row> rows_;
+};
+
 // One operation on a bare state, for tests that do not need a meter table
 unsigned meter_step(MeterState& meter, uint64_t timestamp, uint32_t bytes, unsigned precolor);
 

@@ -28,6 +28,18 @@ struct Request {
   unsigned color = 0;
   uint64_t timestamp = 0;
   uint64_t presented = 0;
+  unsigned context = 0;
+  unsigned sequence = 0;
+  unsigned call = 0;
+  bool reissued = false;
+};
+
+// Journal fields of one request
+struct Packet {
+  unsigned context = 0;
+  unsigned sequence = 0;
+  unsigned call = 0;
+  bool reissued = false;
 };
 
 struct Pending {
@@ -35,6 +47,7 @@ struct Pending {
   unsigned index = 0;
   unsigned expected = 0;
   bool color_known = true;
+  bool from_journal = false;
   uint64_t accepted = 0;
   uint64_t presented = 0;
 };
@@ -146,7 +159,10 @@ class MeterBench {
       pending.accepted = cycle_;
       pending.presented = request_.presented;
       pending.color_known = model_.state(request_.index).known || model_.state(request_.index).lost;
-      pending.expected = model_.apply(request_.index, request_.timestamp, request_.bytes, request_.color);
+      pending.expected = journal_.request(model_, request_.index, request_.context, request_.sequence, request_.call,
+                                          request_.reissued, request_.timestamp, request_.bytes, request_.color,
+                                          &pending.from_journal);
+      journal_answers_ += pending.from_journal;
       accepted_ops_++;
       request_valid_ = false;
       request_taken_ = true;
@@ -185,6 +201,7 @@ class MeterBench {
                       top_->mtr_cl_color, pending.expected);
         if (pending.color_known) check(top_->mtr_cl_color == pending.expected, "color", text);
         colors_[std::min<unsigned>(top_->mtr_cl_color, 3)]++;
+        last_color_ = top_->mtr_cl_color;
         latency_accept_ += cycle_ - pending.accepted;
         latency_present_ += cycle_ - pending.presented;
         latency_count_++;
@@ -212,6 +229,9 @@ class MeterBench {
                     top_->mtr_csr_last == answer.last,
                 "read command", text);
         }
+        last_read_tc_ = top_->mtr_csr_tc;
+        last_read_te_ = top_->mtr_csr_te;
+        last_read_last_ = top_->mtr_csr_last;
       }
     }
 
@@ -234,12 +254,30 @@ class MeterBench {
     return -1;
   }
 
+  // Without journal fields, every request is a new packet on its thread's own context
   bool present(unsigned index, unsigned bytes, unsigned color, uint64_t timestamp) {
+    return present(index, bytes, color, timestamp, nullptr);
+  }
+
+  bool present(unsigned index, unsigned bytes, unsigned color, uint64_t timestamp, const Packet* packet) {
     if (request_valid_) return false;
     if (command_valid_ && command_.index == index) return false;
     const int thread = idle_thread();
     if (thread < 0) return false;
     request_ = Request{static_cast<unsigned>(thread), index, bytes & 0xffff, color & 3, timestamp & kn::kTimeMask, cycle_};
+    if (packet) {
+      request_.context = packet->context;
+      request_.sequence = packet->sequence & kn::kSequenceMask;
+      request_.call = packet->call & 3;
+      request_.reissued = packet->reissued;
+    } else {
+      request_.context = request_.thread;
+      request_.sequence = next_sequence_[request_.thread]++ & kn::kSequenceMask;
+    }
+    top_->cl_mtr_ctx = request_.context;
+    top_->cl_mtr_seq = request_.sequence;
+    top_->cl_mtr_call = request_.call;
+    top_->cl_mtr_reissue = request_.reissued;
     request_valid_ = true;
     top_->cl_mtr_valid = 1;
     top_->cl_mtr_thread = request_.thread;
@@ -297,9 +335,9 @@ class MeterBench {
   }
 
   // Holds an operation until it is accepted and answered
-  void operate(unsigned index, unsigned bytes, unsigned color, uint64_t timestamp) {
+  void operate(unsigned index, unsigned bytes, unsigned color, uint64_t timestamp, const Packet* packet = nullptr) {
     unsigned waited = 0;
-    while (!present(index, bytes, color, timestamp) && waited++ < kCommandTimeout) step();
+    while (!present(index, bytes, color, timestamp, packet) && waited++ < kCommandTimeout) step();
     while (request_valid_ && waited++ < kCommandTimeout) step();
     drain();
   }
@@ -702,6 +740,171 @@ class MeterBench {
     }
   }
 
+  // One meter call of a packet, returning the color it got
+  unsigned call(unsigned index, unsigned bytes, uint64_t timestamp, const Packet& packet) {
+    last_color_ = 99;
+    operate(index, bytes, 0, timestamp, &packet);
+    return last_color_;
+  }
+
+  // Tokens of a meter as a read command returns them
+  struct Tokens {
+    uint64_t tc;
+    uint64_t te;
+    uint64_t last;
+    bool operator==(const Tokens& other) const { return tc == other.tc && te == other.te && last == other.last; }
+  };
+
+  Tokens tokens(unsigned index) {
+    read(index);
+    return Tokens{last_read_tc_, last_read_te_, last_read_last_};
+  }
+
+  // The call field as the cluster sends it: calls past the journal's depth go out as its last
+  // call and not reissued
+  static Packet packet_call(unsigned context, unsigned sequence, unsigned call, bool reissued) {
+    const bool beyond = call >= kn::kJournalCalls;
+    return Packet{context, sequence, beyond ? kn::kJournalCalls - 1 : call, reissued && !beyond};
+  }
+
+  // A packet reissued after an engine failure gets its first run's colors without charging
+  void journal_directed() {
+    std::printf("case journal_directed\n");
+    const unsigned first = 6000;
+    const unsigned second = 6001;
+    const unsigned context = 200;
+    configure(first, 2000, 3000, 2000, false);
+    configure(second, 100, 1500, 1500, true);
+    const uint64_t t = now_ns();
+
+    // First run: three calls
+    const unsigned sizes[3] = {1400, 900, 1700};
+    const unsigned meters[3] = {first, second, first};
+    unsigned colors[3];
+    for (unsigned i = 0; i < 3; i++) colors[i] = call(meters[i], sizes[i], t + i, packet_call(context, 300, i, false));
+    std::printf("  first run colors %u %u %u\n", colors[0], colors[1], colors[2]);
+    const Tokens first_before = tokens(first);
+    const Tokens second_before = tokens(second);
+
+    // Reissue: the same colors, and the meters keep their tokens
+    const uint64_t journal_before = journal_answers_;
+    for (unsigned i = 0; i < 3; i++) {
+      const unsigned seen = call(meters[i], sizes[i], t + 500 + i, packet_call(context, 300, i, true));
+      check(seen == colors[i], "reissued call gets the journaled color",
+            std::to_string(seen) + " after " + std::to_string(colors[i]));
+    }
+    check(journal_answers_ - journal_before == 3, "three answers from the journal");
+    check(tokens(first) == first_before, "first meter unchanged by the reissue");
+    check(tokens(second) == second_before, "second meter unchanged by the reissue");
+
+    // A call the first run did not reach is charged
+    call(second, 100, t + 600, packet_call(context, 300, 3, true));
+    check(!(tokens(second) == second_before), "a call beyond the first run is charged");
+
+    // A new packet on the same context is charged, and so is a reissue of another sequence number
+    const Tokens before_new = tokens(first);
+    call(first, 64, t + 700, packet_call(context, 301, 0, false));
+    const Tokens after_new = tokens(first);
+    check(!(after_new == before_new), "a new packet on the same context is charged");
+    call(first, 64, t + 800, packet_call(context, 302, 0, true));
+    check(!(tokens(first) == after_new), "a reissue of another packet is charged");
+    call(first, 64, t + 900, packet_call(context, 302, 0, true));
+    check(journal_answers_ - journal_before == 4, "the journal then answers that packet");
+
+    // Six calls: the first four are journaled, the last two are charged again on reissue
+    const unsigned wide = 201;
+    configure(first, 0, 60000, 0, false);
+    for (unsigned i = 0; i < 6; i++) call(first, 1000, t + 1000, packet_call(wide, 40, i, false));
+    const Tokens after_six = tokens(first);
+    const uint64_t journal_six = journal_answers_;
+    for (unsigned i = 0; i < 4; i++) call(first, 1000, t + 1000, packet_call(wide, 40, i, true));
+    check(tokens(first) == after_six, "four journaled calls charge nothing");
+    check(journal_answers_ - journal_six == 4, "four answers from the journal");
+    for (unsigned i = 4; i < 6; i++) call(first, 1000, t + 1000, packet_call(wide, 40, i, true));
+    check(journal_answers_ - journal_six == 4, "calls past the journal's depth are not journaled");
+    const kn::MeterState& meter = model_.state(first);
+    check(tokens(first).tc == after_six.tc - (uint64_t{2000} << 16) && meter.tc == after_six.tc - (uint64_t{2000} << 16),
+          "calls past the journal's depth are charged again");
+  }
+
+  // Packets cut short by engine failures and reissued, on contexts that share meters
+  void journal_random() {
+    std::printf("case journal_random\n");
+    constexpr unsigned kContexts = 24;
+    constexpr unsigned kMeters = 6;
+    for (unsigned i = 0; i < kMeters; i++) configure(6100 + i, random_rate(), log_uniform(16), log_uniform(16), random_() & 1);
+
+    struct Flow {
+      unsigned sequence = 0;
+      unsigned calls = 0;
+      unsigned done = 0;
+      unsigned limit = 0;
+      bool reissued = false;
+      unsigned meters[8] = {};
+      unsigned bytes[8] = {};
+    };
+    Flow flows[kContexts];
+    auto start = [&](Flow& flow, unsigned context) {
+      flow.sequence = (flow.sequence + 1 + random_() % 40) & kn::kSequenceMask;
+      flow.calls = 1 + random_() % 7;
+      flow.done = 0;
+      flow.reissued = false;
+      flow.limit = random_() % 3 == 0 ? random_() % flow.calls : flow.calls;
+      for (unsigned i = 0; i < flow.calls; i++) {
+        flow.meters[i] = 6100 + random_() % kMeters;
+        flow.bytes[i] = random_bytes() % 1600;
+      }
+      (void)context;
+    };
+    for (unsigned context = 0; context < kContexts; context++) start(flows[context], context);
+
+    // Each context has one call in flight at most, as a thread does
+    const uint64_t journal_before = journal_answers_;
+    unsigned packets = 0;
+    unsigned reissues = 0;
+    std::vector<bool> busy(kContexts, false);
+    std::vector<int> thread_context(kThreads, -1);
+    while (packets < 3000) {
+      for (unsigned thread = 0; thread < kThreads; thread++) {
+        if (thread_context[thread] >= 0 && !threads_[thread].busy && !(request_valid_ && request_.thread == thread)) {
+          busy[thread_context[thread]] = false;
+          thread_context[thread] = -1;
+        }
+      }
+      if (!request_valid_) {
+        const unsigned context = random_() % kContexts;
+        Flow& flow = flows[context];
+        if (!busy[context]) {
+          if (flow.done == flow.limit) {
+            // Cut short: run the packet again from its first call, else start the next one
+            if (flow.limit < flow.calls) {
+              flow.limit = random_() % 4 == 0 ? flow.done + random_() % (flow.calls - flow.done + 1) : flow.calls;
+              flow.done = 0;
+              flow.reissued = true;
+              reissues++;
+            } else {
+              start(flow, context);
+              packets++;
+            }
+          } else {
+            const Packet packet = packet_call(40 + context, flow.sequence, flow.done, flow.reissued);
+            if (present(flow.meters[flow.done], flow.bytes[flow.done], random_() & 3, now_ns(), &packet)) {
+              busy[context] = true;
+              thread_context[request_.thread] = static_cast<int>(context);
+              flow.done++;
+            }
+          }
+        }
+      }
+      step();
+    }
+    drain();
+    for (unsigned i = 0; i < kMeters; i++) read(6100 + i);
+    std::printf("  %u packets, %u reissues, %" PRIu64 " answers from the journal\n", packets, reissues,
+                journal_answers_ - journal_before);
+    check(journal_answers_ > journal_before, "the journal answered reissued calls");
+  }
+
   uint64_t cycle() const { return cycle_; }
 
  private:
@@ -709,6 +912,13 @@ class MeterBench {
   std::unique_ptr<Vkn_mtr_tb> top_;
   std::mt19937_64 random_;
   kn::MeterModel model_;
+  kn::MeterJournal journal_;
+  unsigned next_sequence_[kThreads] = {};
+  uint64_t journal_answers_ = 0;
+  unsigned last_color_ = 0;
+  uint64_t last_read_tc_ = 0;
+  uint64_t last_read_te_ = 0;
+  uint64_t last_read_last_ = 0;
   Pending threads_[kThreads];
   Request request_;
   bool request_valid_ = false;
@@ -750,6 +960,8 @@ int main(int argc, char** argv) {
   bench.same_meter_bursts();
   bench.commands_in_flight();
   bench.random_traffic("random_traffic", 200000, 8, 120, 70, 20);
+  bench.journal_directed();
+  bench.journal_random();
   bench.issue_rate("issue_rate_many_meters", false);
   bench.issue_rate("issue_rate_one_meter", true);
   bench.latency_at_load();

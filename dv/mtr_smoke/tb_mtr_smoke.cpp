@@ -162,6 +162,10 @@ class Bench {
   void offer_request(unsigned thread, unsigned index, unsigned bytes, int pre, uint64_t ts) {
     top_->cl_mtr_valid = 1;
     top_->cl_mtr_thread = thread;
+    top_->cl_mtr_ctx = sequence_ & 255;
+    top_->cl_mtr_seq = sequence_++ & 511;
+    top_->cl_mtr_call = 0;
+    top_->cl_mtr_reissue = 0;
     top_->cl_mtr_index = index;
     top_->cl_mtr_bytes = bytes;
     top_->cl_mtr_color = pre;
@@ -310,6 +314,7 @@ class Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vkn_mtr> top_;
   std::unique_ptr<KnRamBackdoor> rows_;
+  unsigned sequence_ = 0;
   std::mt19937_64 random_;
   std::map<unsigned, Meter> model_;
   std::deque<Expect> expected_;

@@ -12,6 +12,7 @@ module kn_mtr_chk #(
     input logic [15:0] cl_mtr_bytes,
     input logic [ 1:0] cl_mtr_color,
     input logic [47:0] cl_mtr_ts,
+    input logic [ 7:0] cl_mtr_ctx,
     input logic        mtr_cl_valid,
     input logic [ 5:0] mtr_cl_thread,
     input logic        csr_mtr_valid,
@@ -151,6 +152,31 @@ module kn_mtr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       csr_take |-> ##RESULT_LATENCY mtr_csr_rvalid);
 
+  // A context has one meter call in flight at most, so journal rows need no bypass
+  logic [RESULT_LATENCY:1] flight_valid;
+  logic [7:0] flight_ctx[RESULT_LATENCY+1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_valid <= '0;
+    end else begin
+      flight_valid <= {flight_valid[RESULT_LATENCY-1:1], cl_take};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flight_ctx[1] <= cl_mtr_ctx;
+    for (int stage = 2; stage <= RESULT_LATENCY; stage++) flight_ctx[stage] <= flight_ctx[stage-1];
+  end
+
+  generate
+    for (genvar stage = 1; stage <= RESULT_LATENCY; stage++) begin : g_flight
+      a_one_call_per_context :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cl_take && flight_valid[stage] |-> flight_ctx[stage] != cl_mtr_ctx);
+    end
+  endgenerate
+
   a_cl_latency :
   assert property (@(posedge clk) disable iff (!rst_n) cl_take |-> ##RESULT_LATENCY mtr_cl_valid);
 
@@ -168,6 +194,7 @@ bind kn_mtr kn_mtr_chk #(
     .cl_mtr_bytes       (cl_mtr_bytes),
     .cl_mtr_color       (cl_mtr_color),
     .cl_mtr_ts          (cl_mtr_ts),
+    .cl_mtr_ctx         (cl_mtr_ctx),
     .mtr_cl_valid       (mtr_cl_valid),
     .mtr_cl_thread      (mtr_cl_thread),
     .csr_mtr_valid      (csr_mtr_valid),

@@ -9,6 +9,8 @@ module kn_cluster (
     input  wire         dsp_cl_beat,
     input  wire [511:0] dsp_cl_data,
     input  wire [ 12:0] dsp_cl_entry,
+    input  wire [  7:0] dsp_cl_ctx,
+    input  wire [  8:0] dsp_cl_seq,
     output wire         cl_dsp_valid,
     output wire [  5:0] cl_dsp_thread,
     output wire         cl_dsp_beat,
@@ -27,6 +29,10 @@ module kn_cluster (
     output wire [ 15:0] cl_mtr_bytes,
     output wire [  1:0] cl_mtr_color,
     output wire [ 47:0] cl_mtr_ts,
+    output wire [  7:0] cl_mtr_ctx,
+    output wire [  8:0] cl_mtr_seq,
+    output wire [  1:0] cl_mtr_call,
+    output wire         cl_mtr_reissue,
     input  wire         mtr_cl_valid,
     input  wire [  5:0] mtr_cl_thread,
     input  wire [  1:0] mtr_cl_color,
@@ -50,6 +56,7 @@ module kn_cluster (
     output wire [  3:0] cl_err_engine,
     output wire [  1:0] cl_err_thread,
     output wire [  3:0] cl_err_fault,
+    output wire [  8:0] cl_err_seq,
     output wire [ 15:0] cl_trace_valid,
     output wire [ 31:0] cl_trace_tid,
     output wire [511:0] cl_trace_pc,
@@ -81,6 +88,7 @@ module kn_cluster (
   wire    [ ENGINES*32-1:0] ret_result1;
   wire    [  ENGINES*2-1:0] ret_results;
   wire    [  ENGINES*4-1:0] ret_fault;
+  wire    [ENGINES*KN_SEQ_W-1:0] ret_seq;
   wire    [ENGINES*TPE-1:0] engine_idle;
   wire    [    ENGINES-1:0] mtr_req_valid;
   wire    [    ENGINES-1:0] mtr_req_ready;
@@ -89,6 +97,10 @@ module kn_cluster (
   wire    [ ENGINES*16-1:0] mtr_req_bytes;
   wire    [  ENGINES*2-1:0] mtr_req_color;
   wire    [ ENGINES*48-1:0] mtr_req_ts;
+  wire    [ENGINES*KN_CTX_W-1:0] mtr_req_ctx;
+  wire    [ENGINES*KN_SEQ_W-1:0] mtr_req_seq;
+  wire    [ENGINES*KN_METER_CALL_W-1:0] mtr_req_call;
+  wire    [    ENGINES-1:0] mtr_req_reissue;
   wire    [ ENGINES*32-1:0] csr_rdata;
   wire    [    ENGINES-1:0] csr_rvalid;
   wire    [    ENGINES-1:0] parity_error;
@@ -100,6 +112,8 @@ module kn_cluster (
   reg                       dispatch_beat;
   reg     [          511:0] dispatch_data;
   reg     [           12:0] dispatch_entry;
+  reg     [   KN_CTX_W-1:0] dispatch_ctx;
+  reg     [   KN_SEQ_W-1:0] dispatch_seq;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,6 +129,8 @@ module kn_cluster (
       dispatch_beat   <= dsp_cl_beat;
       dispatch_data   <= dsp_cl_data;
       dispatch_entry  <= dsp_cl_entry;
+      dispatch_ctx    <= dsp_cl_ctx;
+      dispatch_seq    <= dsp_cl_seq;
     end
   end
 
@@ -212,6 +228,8 @@ module kn_cluster (
       reg          disp_beat;
       reg  [511:0] disp_data;
       reg  [ 12:0] disp_entry;
+      reg  [KN_CTX_W-1:0] disp_ctx;
+      reg  [KN_SEQ_W-1:0] disp_seq;
       wire         addressed = dispatch_valid & (dispatch_thread[KN_THREAD_W-1:KN_TID_W] == engine);
 
       always @(posedge clk or negedge rst_n) begin
@@ -228,6 +246,8 @@ module kn_cluster (
           disp_beat  <= dispatch_beat;
           disp_data  <= dispatch_data;
           disp_entry <= dispatch_entry;
+          disp_ctx   <= dispatch_ctx;
+          disp_seq   <= dispatch_seq;
         end
       end
 
@@ -243,6 +263,8 @@ module kn_cluster (
           .disp_beat     (disp_beat),
           .disp_data     (disp_data),
           .disp_entry    (disp_entry),
+          .disp_ctx      (disp_ctx),
+          .disp_seq      (disp_seq),
           .ret_valid     (ret_valid[engine]),
           .ret_ready     (ret_ready[engine]),
           .ret_tid       (ret_tid[engine*2+:2]),
@@ -253,6 +275,7 @@ module kn_cluster (
           .ret_result1   (ret_result1[engine*32+:32]),
           .ret_results   (ret_results[engine*2+:2]),
           .ret_fault     (ret_fault[engine*4+:4]),
+          .ret_seq       (ret_seq[engine*KN_SEQ_W+:KN_SEQ_W]),
           .idle          (engine_idle[engine*TPE+:TPE]),
           .mtr_req_valid (mtr_req_valid[engine]),
           .mtr_req_ready (mtr_req_ready[engine]),
@@ -261,6 +284,10 @@ module kn_cluster (
           .mtr_req_bytes (mtr_req_bytes[engine*16+:16]),
           .mtr_req_color (mtr_req_color[engine*2+:2]),
           .mtr_req_ts    (mtr_req_ts[engine*48+:48]),
+          .mtr_req_ctx   (mtr_req_ctx[engine*KN_CTX_W+:KN_CTX_W]),
+          .mtr_req_seq   (mtr_req_seq[engine*KN_SEQ_W+:KN_SEQ_W]),
+          .mtr_req_call  (mtr_req_call[engine*KN_METER_CALL_W+:KN_METER_CALL_W]),
+          .mtr_req_reissue(mtr_req_reissue[engine]),
           .mtr_rsp_valid (response_valid & (response_thread[KN_THREAD_W-1:KN_TID_W] == engine)),
           .mtr_rsp_tid   (response_thread[KN_TID_W-1:0]),
           .mtr_rsp_color (response_color),
@@ -358,6 +385,7 @@ module kn_cluster (
   reg  [           31:0] stage_result1;
   reg  [            1:0] stage_results;
   reg  [            3:0] stage_fault;
+  reg  [   KN_SEQ_W-1:0] stage_seq;
   reg                    out_valid;
   reg  [KN_THREAD_W-1:0] out_thread;
   reg                    out_beat;
@@ -367,6 +395,7 @@ module kn_cluster (
   reg  [           31:0] out_result1;
   reg  [            1:0] out_results;
   reg  [            3:0] out_fault;
+  reg  [   KN_SEQ_W-1:0] out_seq;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,6 +417,7 @@ module kn_cluster (
       stage_result1 <= ret_result1[retire_engine*32+:32];
       stage_results <= ret_results[retire_engine*2+:2];
       stage_fault   <= ret_fault[retire_engine*4+:4];
+      stage_seq     <= ret_seq[retire_engine*KN_SEQ_W+:KN_SEQ_W];
     end
     if (stage_valid) begin
       out_thread  <= stage_thread;
@@ -398,6 +428,7 @@ module kn_cluster (
       out_result1 <= stage_result1;
       out_results <= stage_results;
       out_fault   <= stage_fault;
+      out_seq     <= stage_seq;
     end
   end
 
@@ -420,6 +451,7 @@ module kn_cluster (
   assign cl_err_engine = out_thread[KN_THREAD_W-1:KN_TID_W];
   assign cl_err_thread = out_thread[KN_TID_W-1:0];
   assign cl_err_fault  = out_fault;
+  assign cl_err_seq    = out_seq;
 
   generate
     for (engine = 0; engine < KN_CNT_NUM; engine = engine + 1) begin : g_count
@@ -440,6 +472,10 @@ module kn_cluster (
   reg  [           15:0] request_bytes;
   reg  [            1:0] request_color;
   reg  [    KN_TS_W-1:0] request_ts;
+  reg  [   KN_CTX_W-1:0] request_ctx;
+  reg  [   KN_SEQ_W-1:0] request_seq;
+  reg  [KN_METER_CALL_W-1:0] request_call;
+  reg                    request_reissue;
   wire [    ENGINES-1:0] meter_grant;
   wire [   KN_ENG_W-1:0] meter_grant_index;
   wire                   meter_take = (~request_valid | cl_mtr_ready) & (|mtr_req_valid);
@@ -474,6 +510,10 @@ module kn_cluster (
       request_bytes  <= mtr_req_bytes[meter_grant_index*16+:16];
       request_color  <= mtr_req_color[meter_grant_index*2+:2];
       request_ts     <= mtr_req_ts[meter_grant_index*48+:48];
+      request_ctx    <= mtr_req_ctx[meter_grant_index*KN_CTX_W+:KN_CTX_W];
+      request_seq    <= mtr_req_seq[meter_grant_index*KN_SEQ_W+:KN_SEQ_W];
+      request_call   <= mtr_req_call[meter_grant_index*KN_METER_CALL_W+:KN_METER_CALL_W];
+      request_reissue <= mtr_req_reissue[meter_grant_index];
     end
   end
 
@@ -483,6 +523,10 @@ module kn_cluster (
   assign cl_mtr_bytes  = request_bytes;
   assign cl_mtr_color  = request_color;
   assign cl_mtr_ts     = request_ts;
+  assign cl_mtr_ctx    = request_ctx;
+  assign cl_mtr_seq    = request_seq;
+  assign cl_mtr_call   = request_call;
+  assign cl_mtr_reissue = request_reissue;
 
   // Load window answer, only the addressed engine answers
   reg        answer_valid;

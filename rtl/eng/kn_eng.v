@@ -9,6 +9,8 @@ module kn_eng (
     input  wire         disp_beat,
     input  wire [511:0] disp_data,
     input  wire [ 12:0] disp_entry,
+    input  wire [  7:0] disp_ctx,
+    input  wire [  8:0] disp_seq,
     output wire         ret_valid,
     input  wire         ret_ready,
     output wire [  1:0] ret_tid,
@@ -19,6 +21,7 @@ module kn_eng (
     output wire [ 31:0] ret_result1,
     output wire [  1:0] ret_results,
     output wire [  3:0] ret_fault,
+    output wire [  8:0] ret_seq,
     output wire [  3:0] idle,
     output wire         mtr_req_valid,
     input  wire         mtr_req_ready,
@@ -27,6 +30,10 @@ module kn_eng (
     output wire [ 15:0] mtr_req_bytes,
     output wire [  1:0] mtr_req_color,
     output wire [ 47:0] mtr_req_ts,
+    output wire [  7:0] mtr_req_ctx,
+    output wire [  8:0] mtr_req_seq,
+    output wire [  1:0] mtr_req_call,
+    output wire         mtr_req_reissue,
     input  wire         mtr_rsp_valid,
     input  wire [  1:0] mtr_rsp_tid,
     input  wire [  1:0] mtr_rsp_color,
@@ -79,6 +86,10 @@ module kn_eng (
   reg [1:0] meter_color[0:THREADS-1];
   reg merge_ready[0:THREADS-1];
   reg [31:0] merge_word[0:THREADS-1];
+  reg [KN_CTX_W-1:0] packet_ctx[0:THREADS-1];
+  reg [KN_SEQ_W-1:0] packet_seq[0:THREADS-1];
+  reg reissued[0:THREADS-1];
+  reg [KN_METER_CALL_W:0] meter_calls[0:THREADS-1];
 
   // Dispatch
 
@@ -474,6 +485,10 @@ module kn_eng (
   reg [15:0] meter_request_bytes;
   reg [1:0] meter_request_color;
   reg [47:0] meter_request_ts;
+  reg [KN_CTX_W-1:0] meter_request_ctx;
+  reg [KN_SEQ_W-1:0] meter_request_seq;
+  reg [KN_METER_CALL_W-1:0] meter_request_call;
+  reg meter_request_reissue;
 
   wire meter_issue = memory_good & memory_is_meter & ~meter_ready[memory_tid] & ~meter_request;
   wire meter_retry = memory_good & memory_is_meter & ~meter_ready[memory_tid] & meter_request;
@@ -566,6 +581,13 @@ module kn_eng (
       .result        (div_result)
   );
 
+  // Calls past the journal's depth go out as the last journaled call, marked as not reissued,
+  // because the call field cannot count further and such a call must be charged again
+  localparam [KN_METER_CALL_W:0] JOURNAL_CALLS = KN_METER_CALLS[KN_METER_CALL_W:0];
+  wire meter_call_beyond = meter_calls[memory_tid] >= JOURNAL_CALLS;
+  wire [KN_METER_CALL_W-1:0] meter_call_number = meter_call_beyond ?
+      JOURNAL_CALLS[KN_METER_CALL_W-1:0] - 1'b1 : meter_calls[memory_tid][KN_METER_CALL_W-1:0];
+
   // Meter request, one per engine in flight to the network
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -584,6 +606,10 @@ module kn_eng (
       meter_request_bytes <= memory_rs2[KN_MTRQ_BYTES_LSB+:16];
       meter_request_color <= memory_rs2[KN_MTRQ_COLOR_LSB+:2];
       meter_request_ts    <= timestamp[memory_tid];
+      meter_request_ctx   <= packet_ctx[memory_tid];
+      meter_request_seq   <= packet_seq[memory_tid];
+      meter_request_call  <= meter_call_number;
+      meter_request_reissue <= reissued[memory_tid] & ~meter_call_beyond;
     end
   end
 
@@ -593,6 +619,10 @@ module kn_eng (
   assign mtr_req_bytes = meter_request_bytes;
   assign mtr_req_color = meter_request_color;
   assign mtr_req_ts    = meter_request_ts;
+  assign mtr_req_ctx   = meter_request_ctx;
+  assign mtr_req_seq   = meter_request_seq;
+  assign mtr_req_call  = meter_request_call;
+  assign mtr_req_reissue = meter_request_reissue;
 
   // Writeback stage registers
   reg        writeback_valid;
@@ -765,6 +795,7 @@ module kn_eng (
   assign ret_result1 = result1[retire_tid_q];
   assign ret_results = result_count[retire_tid_q];
   assign ret_fault   = fault_code[retire_tid_q];
+  assign ret_seq     = packet_seq[retire_tid_q];
 
   // Thread control
 
@@ -785,6 +816,7 @@ module kn_eng (
           meter_ready[thread]  <= 1'b0;
           merge_ready[thread]  <= 1'b0;
           fault_code[thread]   <= KN_FAULT_NONE;
+          meter_calls[thread]  <= {(KN_METER_CALL_W + 1) {1'b0}};
         end else begin
           // Start on dispatch beat 1
           if (start) begin
@@ -796,6 +828,7 @@ module kn_eng (
             meter_ready[thread]  <= 1'b0;
             merge_ready[thread]  <= 1'b0;
             fault_code[thread]   <= KN_FAULT_NONE;
+            meter_calls[thread]  <= {(KN_METER_CALL_W + 1) {1'b0}};
           end
 
           // Commit or kill in the memory stage
@@ -826,6 +859,9 @@ module kn_eng (
           end
           if (own & meter_issue) begin
             state[thread] <= TS_METER_WAIT;
+            if (!meter_call_beyond) begin
+              meter_calls[thread] <= meter_calls[thread] + 1'b1;
+            end
           end
 
           // Wake from the divider and the meter
@@ -860,6 +896,9 @@ module kn_eng (
       always @(posedge clk) begin
         if (dispatch_first & (disp_tid == thread)) begin
           timestamp[thread] <= {disp_data[KN_BW_TS_HI*32+:16], disp_data[KN_BW_TS_LO*32+:32]};
+          packet_ctx[thread]   <= disp_ctx;
+          packet_seq[thread]  <= disp_seq;
+          reissued[thread]  <= disp_data[KN_BW_INFO*32+KN_INFO_REISSUED];
         end
         if (start) begin
           done_word[thread] <= 32'd0;

@@ -9,6 +9,10 @@ module kn_mtr (
     cl_mtr_bytes,
     cl_mtr_color,
     cl_mtr_ts,
+    cl_mtr_ctx,
+    cl_mtr_seq,
+    cl_mtr_call,
+    cl_mtr_reissue,
     mtr_cl_valid,
     mtr_cl_thread,
     mtr_cl_color,
@@ -53,6 +57,10 @@ module kn_mtr (
   input wire [MTR_BYTES_W-1:0] cl_mtr_bytes;
   input wire [1:0] cl_mtr_color;
   input wire [KN_TS_W-1:0] cl_mtr_ts;
+  input wire [KN_CTX_W-1:0] cl_mtr_ctx;
+  input wire [KN_SEQ_W-1:0] cl_mtr_seq;
+  input wire [KN_METER_CALL_W-1:0] cl_mtr_call;
+  input wire cl_mtr_reissue;
   output reg mtr_cl_valid;
   output reg [KN_THREAD_W-1:0] mtr_cl_thread;
   output wire [1:0] mtr_cl_color;
@@ -87,6 +95,17 @@ module kn_mtr (
   reg [MTR_BYTES_W-1:0] bytes_q[1:MTR_BUCKET_STAGE];
   reg [KN_TS_W-1:0] ts_q[1:MTR_FRONT_STAGE];
   reg [MTR_CFG_W-1:0] request_cfg_q[1:MTR_FRONT_STAGE];
+  reg [KN_CTX_W-1:0] ctx_q[1:MTR_RESULT_STAGE];
+  reg [KN_SEQ_W-1:0] seq_q[1:2];
+  reg [KN_METER_CALL_W-1:0] call_q[1:MTR_RESULT_STAGE];
+  reg reissue_q[1:2];
+
+  // Journal decision, from stage 3 on
+  reg [MTR_WRITE_STAGE:3] journal_hit_q;
+  reg [MTR_WRITE_STAGE:3] journal_record_q;
+  reg [MTR_JNL_W-1:0] journal_row_q[3:MTR_RESULT_STAGE];
+  reg [1:0] journal_color_q[3:MTR_RESULT_STAGE];
+  reg [MTR_JNL_W-1:0] journal_write_q;
 
   // Front results after the front stages
   reg [MTR_CFG_W-1:0] cfg_q[6:MTR_RESULT_STAGE];
@@ -213,6 +232,12 @@ module kn_mtr (
       request_cfg_q[1] <= {MTR_CFG_W{1'b0}};
     end
     thread_q[1] <= cl_mtr_thread;
+    ctx_q[1] <= cl_mtr_ctx;
+    seq_q[1] <= cl_mtr_seq;
+    call_q[1] <= cl_mtr_call;
+    reissue_q[1] <= cl_mtr_reissue;
+    seq_q[2] <= seq_q[1];
+    reissue_q[2] <= reissue_q[1];
     color_q[1] <= cl_mtr_color;
     bytes_q[1] <= cl_mtr_bytes;
     ts_q[1] <= cl_mtr_ts;
@@ -223,6 +248,10 @@ module kn_mtr (
     for (stage = 2; stage < MTR_RESULT_STAGE; stage = stage + 1) begin
       thread_q[stage] <= thread_q[stage-1];
     end
+    for (stage = 2; stage <= MTR_RESULT_STAGE; stage = stage + 1) begin
+      ctx_q[stage]  <= ctx_q[stage-1];
+      call_q[stage] <= call_q[stage-1];
+    end
     for (stage = 2; stage <= MTR_BUCKET_STAGE; stage = stage + 1) begin
       color_q[stage] <= color_q[stage-1];
       bytes_q[stage] <= bytes_q[stage-1];
@@ -232,6 +261,9 @@ module kn_mtr (
       request_cfg_q[stage] <= request_cfg_q[stage-1];
     end
   end
+
+  // Stages whose operation changes its meter, the only ones older operations bypass from
+  wire [MTR_WRITE_STAGE:1] stage_live = stage_valid & ~{journal_hit_q, 2'b00};
 
   // Register the RAM address, which fans out to every macro of the row array
   reg [KN_METER_W-1:0] ram_addr_q;
@@ -247,11 +279,78 @@ module kn_mtr (
   ) u_rows (
       .clk    (clk),
       .rd_en  (stage_valid[MTR_READ_STAGE]),
-      .wr_en  (stage_valid[MTR_WRITE_STAGE]),
+      .wr_en  (stage_live[MTR_WRITE_STAGE]),
       .addr   (ram_addr_q),
       .wr_data(write_row_q),
       .rd_data(read_row)
   );
+
+  // Journal of the meter colors of every context, read and written in the row's slots
+  reg [KN_CTX_W-1:0] journal_addr_q;
+  wire [MTR_JNL_W-1:0] journal_read;
+
+  always @(posedge clk) begin
+    journal_addr_q <= stage_valid[MTR_WRITE_STAGE-1] ? ctx_q[MTR_WRITE_STAGE-1] : cl_mtr_ctx;
+  end
+
+  kn_ram_sp #(
+      .WIDTH(MTR_JNL_W),
+      .DEPTH(KN_CTXS)
+  ) u_journal (
+      .clk    (clk),
+      .rd_en  (stage_valid[MTR_READ_STAGE] && kind_q[MTR_READ_STAGE] == MTR_OP_METER),
+      .wr_en  (stage_valid[MTR_WRITE_STAGE] && journal_record_q[MTR_WRITE_STAGE]),
+      .addr   (journal_addr_q),
+      .wr_data(journal_write_q),
+      .rd_data(journal_read)
+  );
+
+  // Answer a reissued call from the journal, else record the call if it extends the row
+  wire [KN_SEQ_W-1:0] journal_seq = journal_read[MTR_JNL_SEQ_LSB+:KN_SEQ_W];
+  wire [MTR_JNL_COUNT_W-1:0] journal_count = journal_read[MTR_JNL_COUNT_LSB+:MTR_JNL_COUNT_W];
+  wire [MTR_JNL_COUNT_W-1:0] journal_call = {1'b0, call_q[2]};
+  wire journal_meter = stage_valid[2] && kind_q[2] == MTR_OP_METER;
+  wire journal_same = journal_seq == seq_q[2];
+  wire journal_hit = journal_meter && reissue_q[2] && journal_same && journal_count > journal_call;
+  wire journal_first = call_q[2] == {KN_METER_CALL_W{1'b0}};
+  wire journal_next = journal_same && journal_count == journal_call;
+  wire journal_record = journal_meter && !journal_hit && (journal_first || journal_next);
+  wire [1:0] journal_color = journal_read[MTR_JNL_COLORS_LSB+2*call_q[2]+:2];
+  wire [MTR_JNL_W-1:0] journal_base = {
+    seq_q[2], journal_call + 1'b1, journal_read[MTR_JNL_COUNT_LSB-1:MTR_JNL_COLORS_LSB]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      journal_hit_q <= {(MTR_WRITE_STAGE - 2) {1'b0}};
+      journal_record_q <= {(MTR_WRITE_STAGE - 2) {1'b0}};
+    end else begin
+      journal_hit_q <= {journal_hit_q[MTR_WRITE_STAGE-1:3], journal_hit};
+      journal_record_q <= {journal_record_q[MTR_WRITE_STAGE-1:3], journal_record};
+    end
+  end
+
+  always @(posedge clk) begin : b_journal
+    integer stage;
+    journal_row_q[3] <= journal_base;
+    journal_color_q[3] <= journal_color;
+    for (stage = 4; stage <= MTR_RESULT_STAGE; stage = stage + 1) begin
+      journal_row_q[stage]   <= journal_row_q[stage-1];
+      journal_color_q[stage] <= journal_color_q[stage-1];
+    end
+  end
+
+  // Put the new color into its call's place
+  reg [MTR_JNL_W-1:0] journal_new;
+
+  always @(*) begin
+    journal_new = journal_row_q[MTR_RESULT_STAGE];
+    journal_new[MTR_JNL_COLORS_LSB+2*call_q[MTR_RESULT_STAGE]+:2] = result_color;
+  end
+
+  always @(posedge clk) begin
+    journal_write_q <= journal_new;
+  end
 
   // Check the four codewords of the row read
   wire [64*MTR_WORDS-1:0] word_data;
@@ -304,7 +403,7 @@ module kn_mtr (
     front_hit_read = 1'b0;
     front_read = front_at[MTR_RESULT_STAGE];
     for (stage = MTR_RESULT_STAGE; stage >= 5; stage = stage - 1) begin
-      if (stage_valid[stage] && row_q[stage] == row_q[MTR_READ_STAGE]) begin
+      if (stage_live[stage] && row_q[stage] == row_q[MTR_READ_STAGE]) begin
         front_hit_read = 1'b1;
         front_read = front_at[stage];
       end
@@ -315,14 +414,14 @@ module kn_mtr (
   function automatic front_match;
     input integer from;
     begin
-      front_match = stage_valid[5] && row_q[5] == row_q[from];
+      front_match = stage_live[5] && row_q[5] == row_q[from];
     end
   endfunction
 
   function automatic token_match;
     input integer from;
     begin
-      token_match = stage_valid[MTR_RESULT_STAGE] && row_q[MTR_RESULT_STAGE] == row_q[from];
+      token_match = stage_live[MTR_RESULT_STAGE] && row_q[MTR_RESULT_STAGE] == row_q[from];
     end
   endfunction
 
@@ -338,10 +437,10 @@ module kn_mtr (
     end else begin
       front_hit_q[2] <= front_hit_read;
       front_hit_q[3] <= front_hit_q[2] || front_match(2);
-      front_direct_q <= stage_valid[4] && row_q[4] == row_q[2];
+      front_direct_q <= stage_live[4] && row_q[4] == row_q[2];
       token_hit_q[2] <= token_match(1);
       token_hit_q[3] <= token_hit_q[2] || token_match(2);
-      token_direct_q <= stage_valid[MTR_RESULT_STAGE-1] && row_q[MTR_RESULT_STAGE-1] ==
+      token_direct_q <= stage_live[MTR_RESULT_STAGE-1] && row_q[MTR_RESULT_STAGE-1] ==
           row_q[MTR_BUCKET_STAGE-1];
     end
   end
@@ -367,7 +466,7 @@ module kn_mtr (
 
   // Pick the source of the configuration and last update
   wire front_from_ram = !front_direct_q && !front_hit_q[3];
-  wire checks_row = kind_q[3] == MTR_OP_METER || kind_q[3] == MTR_OP_READ;
+  wire checks_row = (kind_q[3] == MTR_OP_METER && !journal_hit_q[3]) || kind_q[3] == MTR_OP_READ;
   wire uses_ram = stage_valid[3] && checks_row && front_from_ram;
   wire [FRONT_W-1:0] front_source = front_direct_q ? front_at[5] :
       front_hit_q[3] ? front_q[3] : {ram_cfg, ram_last};
@@ -498,7 +597,8 @@ module kn_mtr (
     end
   end
 
-  assign mtr_cl_color = result_color;
+  assign mtr_cl_color = journal_hit_q[MTR_RESULT_STAGE] ? journal_color_q[MTR_RESULT_STAGE] :
+      result_color;
   assign mtr_csr_tc   = result_tc;
   assign mtr_csr_te   = result_te;
   assign mtr_csr_last = last_q[MTR_RESULT_STAGE];

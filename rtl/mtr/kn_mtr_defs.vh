@@ -20,6 +20,14 @@ localparam integer MTR_CFG_W = 74;
 localparam integer MTR_LAST_SPLIT = 24;
 localparam integer MTR_TOKENS_W = 2 * KN_TOKEN_W;
 
+// Journal row of one context: a color per call, the number of calls journaled and the
+// sequence number of the packet that made them
+localparam integer MTR_JNL_COUNT_W = KN_METER_CALL_W + 1;
+localparam integer MTR_JNL_COLORS_LSB = 0;
+localparam integer MTR_JNL_COUNT_LSB = MTR_JNL_COLORS_LSB + 2 * KN_METER_CALLS;
+localparam integer MTR_JNL_SEQ_LSB = MTR_JNL_COUNT_LSB + MTR_JNL_COUNT_W;
+localparam integer MTR_JNL_W = MTR_JNL_SEQ_LSB + KN_SEQ_W;
+
 // Operation kinds in the pipeline
 localparam [1:0] MTR_OP_METER = 2'd0;
 localparam [1:0] MTR_OP_READ = 2'd1;

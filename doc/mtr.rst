@@ -80,6 +80,14 @@ Ports
      - out
      - 1
      - High from the cycle after the pulse until the last row is written
+   * - ``age_mtr_scrub_valid``, ``age_mtr_scrub_ready``
+     - in, out
+     - 1
+     - Scrub read from ``kn_age``
+   * - ``age_mtr_scrub_row``
+     - in
+     - 14
+     - Meter index of the scrub read
    * - ``mtr_err_valid``, ``mtr_err_code``
      - out
      - 1, 5
@@ -93,10 +101,11 @@ Ports
      - 1 each
      - One-cycle pulses for ``METER_OPS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``
 
-``csr_mtr_ready`` and ``cl_mtr_ready`` are low while ``rst_n`` is low and in the first cycle
-after it rises. Every output is a register except the two ready signals and
-``mtr_init_busy``, which are decoded from registers and, for ``cl_mtr_ready``, from
-``csr_mtr_valid``.
+``csr_mtr_ready``, ``cl_mtr_ready`` and ``age_mtr_scrub_ready`` are low while ``rst_n`` is low and in the first cycle
+after it rises. Every output is a register except the three ready signals, which are
+decoded from registers and from the valid signals of the ports ahead of them,
+``mtr_init_busy``, which is decoded from registers, and ``mtr_cl_color``, which selects
+between two registers.
 
 Accepting operations
 --------------------
@@ -106,9 +115,14 @@ and no write is due in the next cycle. In a stream without idle cycles the reads
 writes fall on alternating cycles, so the unit then accepts exactly every second cycle.
 After an idle gap of odd length, one acceptance can be pushed back by a cycle.
 
-Table initialization has priority, then a configuration command, then a cluster request.
-``cl_mtr_ready`` is therefore low while ``csr_mtr_valid`` is high. Both readies stay low while
-``mtr_init_busy`` is high.
+Table initialization has priority, then a configuration command, then a cluster request,
+then a scrub read. ``cl_mtr_ready`` is therefore low while ``csr_mtr_valid`` is high, and
+``age_mtr_scrub_ready`` is high only in a slot that neither port wants, so scrub reads never
+delay a request or a command. Every ready stays low while ``mtr_init_busy`` is high.
+
+A ready also stays low while either ECC counter backlog (see Memory errors) holds 8 or more
+pulses. This happens only when rows with errors in several codewords are read back to back,
+and it keeps the backlog within its 4 bits, so that no count is lost.
 
 A meter request is counted on ``mtr_cnt_ops`` when its result is sent. Commands and
 initialization are not counted.
@@ -242,9 +256,12 @@ touch the other.
      - 39:0, 63:40
      - Te, ``last`` bits 47:24
 
-The RAM instance is ``u_rows`` (a ``kn_ram_sp`` of 16,384 x 288 bits). Synthesis maps it to
-an 8 x 8 grid of fakeram7_2048x39 macros. A testbench can reach the rows through
-``KnRamBackdoor`` with the scope ``<top>.u_rows``.
+The rows sit in eight banks of 2,048 meters (``g_bank[b].u_rows``, each a ``kn_ram_sp`` of
+2,048 x 288 bits), and meter ``m`` is row ``m mod 2048`` of bank ``m / 2048``. Each bank
+has its own registered address, read enable and write enable, so the registers that drive
+the macro pins each drive only the eight macros of one bank. Synthesis maps each bank to a
+row of eight fakeram7_2048x39 macros. A testbench reaches the rows through
+``KnMeterRows`` (``dv/mtr/kn_mtr_rows.h``) with the scope of the ``kn_mtr`` instance.
 
 Configuration and reads
 -----------------------
@@ -282,9 +299,9 @@ you meter with it.
 Memory errors
 -------------
 
-Only meter requests and read commands check the row they read, and only when the row read
-is used, that is when no older operation on the same row is still in flight. Configure
-commands and initialization overwrite the whole row and ignore what they read.
+Meter requests, read commands and scrub reads check the row they read, but only when the
+row read is used, that is when no older operation on the same row is still in flight.
+Configure commands, initialization and requests answered from the journal ignore the row.
 
 .. list-table::
    :header-rows: 1
@@ -297,15 +314,30 @@ commands and initialization overwrite the whole row and ignore what they read.
    * - Uncorrectable, in word 2 or 3
      - The meter restarts with full buckets (``Tc = CBS × 2^16``, ``Te = EBS × 2^16``) and
        ``last`` set to the request's timestamp, then the request is applied. A read command
-       restarts the meter with ``last = 0``.
+       or a scrub read restarts the meter with ``last = 0``.
    * - Uncorrectable, in word 0 or 1
      - The configuration is replaced by zeros with the lost flag set, and the state restarts
        as above. The meter returns red, without charging, until it is configured again.
 
 An operation that sees errors logs one event on ``mtr_err_*`` four cycles after acceptance
 (``KN_EV_ECC_UNCORR`` when any word is uncorrectable, else ``KN_EV_ECC_CORR``), with the
-syndrome of the lowest word of that kind. ``mtr_cnt_corrected`` and ``mtr_cnt_uncorrected``
-pulse in the same cycle, both of them when the row has both kinds of error.
+syndrome of the lowest word of that kind.
+
+``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` count codewords, so a row read with three
+corrected words adds three. Each kind has a backlog of pulses to send. A row's errors are
+added to it four cycles after acceptance, and ``mtr_cnt_corrected`` or
+``mtr_cnt_uncorrected`` pulses in every cycle from then on until the backlog is empty. A
+single error therefore pulses in the same cycle as its event.
+
+Scrub reads
+-----------
+
+A scrub read is a read command without an answer. It checks the meter's row like a demand
+read, counts and logs what it finds, and writes the row back through the pipeline, so a
+corrected row is rewritten clean and an uncorrectable one restarts the meter as the table
+above says. Because the rewrite is the scrub's own write in the read-modify-write
+pipeline, it carries the newest tokens of the meter, taken through the bypass from any
+older operation still in flight, and never puts back an older row.
 
 Reset
 -----

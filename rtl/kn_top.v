@@ -980,6 +980,13 @@ module kn_top (
 
   // Meter unit
   wire mtr_init_busy;
+
+  // Scrub reads of the meters wait for the aging unit
+  wire age_mtr_scrub_valid = 1'b0;
+  wire [KN_METER_W-1:0] age_mtr_scrub_row = {KN_METER_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire age_mtr_scrub_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire mtr_err_valid;
   wire [4:0] mtr_err_code;
   wire [KN_METER_W-1:0] mtr_err_row;
@@ -1019,6 +1026,9 @@ module kn_top (
       .mtr_csr_last       (mtr_csr_last),
       .mtr_init_start     (cfg_table_init_start),
       .mtr_init_busy      (mtr_init_busy),
+      .age_mtr_scrub_valid(age_mtr_scrub_valid),
+      .age_mtr_scrub_ready(age_mtr_scrub_ready),
+      .age_mtr_scrub_row  (age_mtr_scrub_row),
       .mtr_err_valid      (mtr_err_valid),
       .mtr_err_code       (mtr_err_code),
       .mtr_err_row        (mtr_err_row),

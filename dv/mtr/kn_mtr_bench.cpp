@@ -11,7 +11,7 @@
 
 #include "Vkn_mtr_tb.h"
 #include "kn_mtr_model.h"
-#include "kn_ram_backdoor.h"
+#include "kn_mtr_rows.h"
 #include "verilated.h"
 
 namespace {
@@ -122,6 +122,8 @@ class MeterBench {
     top_->cl_mtr_valid = 0;
     top_->csr_mtr_valid = 0;
     top_->mtr_init_start = 0;
+    top_->age_mtr_scrub_valid = 0;
+    scrub_valid_ = false;
   }
 
   // One clock. Handshakes and answers are sampled just before the rising edge.
@@ -138,8 +140,14 @@ class MeterBench {
     // Drop a valid only after the edge that took it
     if (request_taken_) top_->cl_mtr_valid = 0;
     if (command_taken_) top_->csr_mtr_valid = 0;
+    if (scrub_taken_) {
+      scrub_valid_ = false;
+      top_->age_mtr_scrub_valid = 0;
+      if (scrub_walk_) scrub(scrub_walk_rows_[scrub_walk_next_++ % scrub_walk_rows_.size()]);
+    }
     request_taken_ = false;
     command_taken_ = false;
+    scrub_taken_ = false;
     if (cycle_ > kWatchdogCycles) {
       std::printf("FAIL watchdog: %" PRIu64 " cycles\n", cycle_);
       std::printf("%u passed, %u failed\n", passed_, failed_ + 1);
@@ -186,6 +194,12 @@ class MeterBench {
       answers_.push_back(answer);
       command_valid_ = false;
       command_taken_ = true;
+    }
+
+    // Scrub read accepted
+    if (top_->age_mtr_scrub_valid && top_->age_mtr_scrub_ready) {
+      scrubs_++;
+      scrub_taken_ = true;
     }
 
     // Result
@@ -332,6 +346,35 @@ class MeterBench {
       top_->csr_mtr_valid = 0;
       answers_.clear();
     }
+  }
+
+  // Offers one scrub read, held until taken
+  void scrub(unsigned index) {
+    scrub_valid_ = true;
+    top_->age_mtr_scrub_valid = 1;
+    top_->age_mtr_scrub_row = index;
+  }
+
+  void scrub_now(unsigned index) {
+    scrub(index);
+    unsigned waited = 0;
+    while (scrub_valid_ && waited++ < kCommandTimeout) step();
+    check(!scrub_valid_, "scrub read taken");
+    for (unsigned i = 0; i < 16; i++) step();
+  }
+
+  // Keeps a scrub read offered at every cycle, walking the given rows
+  void scrub_walk(const std::vector<unsigned>& rows) {
+    scrub_walk_rows_ = rows;
+    scrub_walk_next_ = 0;
+    scrub_walk_ = true;
+    scrub(scrub_walk_rows_[scrub_walk_next_++]);
+  }
+
+  void scrub_stop() {
+    scrub_walk_ = false;
+    while (scrub_valid_) step();
+    for (unsigned i = 0; i < 16; i++) step();
   }
 
   // Holds an operation until it is accepted and answered
@@ -553,13 +596,17 @@ class MeterBench {
     latency_accept_ = 0;
     latency_present_ = 0;
     latency_count_ = 0;
+    const uint64_t scrubs = scrubs_;
+    scrub_walk(meters);
     while (accepted_ops_ - start_ops < target) {
       if (!request_valid_) present(meters[random_() % 64], random_bytes() % 1600, 0, now_ns());
       step();
       if (first == 0 && accepted_ops_ > start_ops) first = last_accept_;
     }
     const uint64_t last = last_accept_;
+    scrub_stop();
     drain();
+    check(scrubs_ - scrubs <= 1, "no scrub read while requests are offered", std::to_string(scrubs_ - scrubs));
     const double cycles_per_op = static_cast<double>(last - first) / (target - 1);
     const double latency = static_cast<double>(latency_accept_) / std::max<uint64_t>(latency_count_, 1);
     std::printf("  %.3f cycles per operation, mean latency %.2f cycles from acceptance\n", cycles_per_op, latency);
@@ -627,7 +674,7 @@ class MeterBench {
   // Bit errors planted in the meter rows
   void memory_errors() {
     std::printf("case memory_errors\n");
-    if (!rows_) rows_.reset(new KnRamBackdoor(context_, "TOP.kn_mtr_tb.u_mtr.u_rows"));
+    if (!rows_) rows_.reset(new KnMeterRows(context_, "TOP.kn_mtr_tb.u_mtr"));
     const uint64_t corrected = corrected_counted_;
     const uint64_t uncorrected = uncorrected_counted_;
     events_.clear();
@@ -905,6 +952,135 @@ class MeterBench {
     check(journal_answers_ > journal_before, "the journal answered reissued calls");
   }
 
+  // Scrub reads correct and rewrite a single-bit error, and restart a meter after a double one
+  void scrub_errors() {
+    std::printf("case scrub_errors\n");
+    if (!rows_) rows_.reset(new KnMeterRows(context_, "TOP.kn_mtr_tb.u_mtr"));
+    for (unsigned trial = 0; trial < 24; trial++) {
+      const unsigned index = 7000 + trial * 613 % 9000;
+      const unsigned word = trial % 4;
+      const bool uncorrectable = (trial / 4) % 2 == 1;
+      configure(index, 30000 + trial, 2000 + trial, 3000, trial & 1);
+      operate(index, 500, 0, now_ns());
+      for (unsigned i = 0; i < 4; i++) step();
+
+      const unsigned bit = 72 * word + random_() % 72;
+      const bool original = rows_->get(index, bit);
+      rows_->flip(index, bit);
+      unsigned second = 72 * word + random_() % 72;
+      while (second == bit) second = 72 * word + random_() % 72;
+      if (uncorrectable) {
+        rows_->flip(index, second);
+        if (word >= 2) model_.restart(index);
+        else model_.lose_configuration(index);
+      }
+
+      const uint64_t corrected = corrected_counted_;
+      const uint64_t uncorrected = uncorrected_counted_;
+      events_.clear();
+      scrub_now(index);
+      const std::string where = "meter " + std::to_string(index) + " word " + std::to_string(word);
+      check(corrected_counted_ - corrected == (uncorrectable ? 0u : 1u), "scrub counts a corrected error once", where);
+      check(uncorrected_counted_ - uncorrected == (uncorrectable ? 1u : 0u), "scrub counts an uncorrectable error",
+            where);
+      check(events_.size() == 1 && events_[0].row == index && events_[0].code == (uncorrectable ? 1u : 0u),
+            "scrub logs one event", where);
+      if (!uncorrectable) check(rows_->get(index, bit) == original, "scrub rewrites the corrected row", where);
+
+      // The row is clean now, and the meter holds what the model holds
+      read(index);
+      operate(index, 300, 0, now_ns());
+      read(index);
+      check(corrected_counted_ - corrected == (uncorrectable ? 0u : 1u) &&
+                uncorrected_counted_ - uncorrected == (uncorrectable ? 1u : 0u),
+            "the rewritten row reads clean", where);
+      if (uncorrectable && word < 2) configure(index, 8192, 1000, 1000, false);
+    }
+  }
+
+  // Bursts of rows with several bad codewords each, read back to back, count every codeword
+  void ecc_burst() {
+    std::printf("case ecc_burst\n");
+    if (!rows_) rows_.reset(new KnMeterRows(context_, "TOP.kn_mtr_tb.u_mtr"));
+    std::vector<unsigned> rows;
+    for (unsigned i = 0; i < 48; i++) rows.push_back(10000 + i * 37);
+    for (unsigned index : rows) configure(index, random_rate(), 4000, 4000, false);
+    for (unsigned i = 0; i < 4; i++) step();
+
+    // Every word of the first rows has one bad bit, later rows mix in double errors
+    uint64_t expect_corrected = 0;
+    uint64_t expect_uncorrected = 0;
+    for (unsigned n = 0; n < rows.size(); n++) {
+      const unsigned index = rows[n];
+      for (unsigned word = 0; word < 4; word++) {
+        const unsigned kind = n < 16 ? 1 : random_() % 3;
+        if (kind == 0) continue;
+        const unsigned first = random_() % 72;
+        rows_->flip(index, 72 * word + first);
+        if (kind == 2) {
+          rows_->flip(index, 72 * word + (first + 1 + random_() % 71) % 72);
+          if (word >= 2) model_.restart(index);
+          else model_.lose_configuration(index);
+          expect_uncorrected++;
+        } else {
+          expect_corrected++;
+        }
+      }
+    }
+
+    // Requests on even rows and scrub reads of odd rows, offered together
+    const uint64_t corrected = corrected_counted_;
+    const uint64_t uncorrected = uncorrected_counted_;
+    const uint64_t start = cycle_;
+    std::vector<unsigned> odd;
+    for (unsigned n = 1; n < rows.size(); n += 2) odd.push_back(rows[n]);
+    scrub_walk(odd);
+    for (unsigned n = 0; n < rows.size(); n += 2) {
+      while (!present(rows[n], 100, 0, now_ns())) step();
+      while (request_valid_) step();
+    }
+    while (scrubs_walked() < odd.size()) step();
+    scrub_stop();
+    drain();
+    const uint64_t cycles = cycle_ - start;
+    char text[160];
+    std::snprintf(text, sizeof text, "%" PRIu64 " corrected and %" PRIu64 " uncorrectable, expected %" PRIu64
+                  " and %" PRIu64 ", %" PRIu64 " cycles",
+                  corrected_counted_ - corrected, uncorrected_counted_ - uncorrected, expect_corrected,
+                  expect_uncorrected, cycles);
+    std::printf("  %s\n", text);
+    check(corrected_counted_ - corrected == expect_corrected && uncorrected_counted_ - uncorrected == expect_uncorrected,
+          "every codeword error counted once", text);
+    for (unsigned index : rows) {
+      read(index);
+      if (model_.state(index).lost) configure(index, 8192, 1000, 1000, false);
+    }
+    check(corrected_counted_ - corrected == expect_corrected, "rows rewritten clean");
+  }
+
+  // Scrub reads under traffic take only free slots and never put back an older row
+  void scrub_in_traffic() {
+    std::printf("case scrub_in_traffic\n");
+    std::vector<unsigned> meters;
+    for (unsigned i = 0; i < 6; i++) meters.push_back(11000 + i);
+    for (unsigned index : meters) configure(index, random_rate(), 30000, 30000, random_() & 1);
+    const uint64_t scrubs = scrubs_;
+    scrub_walk(meters);
+    for (unsigned i = 0; i < 20000; i++) {
+      if (!request_valid_ && random_() % 100 < 60) {
+        present(meters[random_() % meters.size()], random_bytes() % 1600, random_() & 3, now_ns());
+      }
+      step();
+    }
+    scrub_stop();
+    drain();
+    for (unsigned index : meters) read(index);
+    std::printf("  %" PRIu64 " scrub reads\n", scrubs_ - scrubs);
+    check(scrubs_ - scrubs > 1000, "scrub reads find free slots in traffic");
+  }
+
+  uint64_t scrubs_walked() const { return scrub_walk_next_ >= 1 ? scrub_walk_next_ - 1 : 0; }
+
   uint64_t cycle() const { return cycle_; }
 
  private:
@@ -935,7 +1111,13 @@ class MeterBench {
   uint64_t corrected_counted_ = 0;
   uint64_t uncorrected_counted_ = 0;
   std::vector<Event> events_;
-  std::unique_ptr<KnRamBackdoor> rows_;
+  std::unique_ptr<KnMeterRows> rows_;
+  bool scrub_valid_ = false;
+  bool scrub_taken_ = false;
+  bool scrub_walk_ = false;
+  std::vector<unsigned> scrub_walk_rows_;
+  uint64_t scrub_walk_next_ = 0;
+  uint64_t scrubs_ = 0;
   uint64_t last_accept_ = 0;
   uint64_t latency_accept_ = 0;
   uint64_t latency_present_ = 0;
@@ -966,6 +1148,9 @@ int main(int argc, char** argv) {
   bench.issue_rate("issue_rate_one_meter", true);
   bench.latency_at_load();
   bench.memory_errors();
+  bench.scrub_errors();
+  bench.ecc_burst();
+  bench.scrub_in_traffic();
   bench.counters();
   bench.table_init();
   bench.reset_in_traffic();

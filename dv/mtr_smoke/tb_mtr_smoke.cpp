@@ -11,7 +11,7 @@
 #include <vector>
 
 #include "Vkn_mtr.h"
-#include "kn_ram_backdoor.h"
+#include "kn_mtr_rows.h"
 #include "verilated.h"
 
 static const uint64_t WATCHDOG = 3000000;
@@ -93,7 +93,7 @@ class Bench {
     context_->randReset(2);
     context_->randSeed(2697);
     top_.reset(new Vkn_mtr(context_.get()));
-    rows_.reset(new KnRamBackdoor(context_.get(), "TOP.kn_mtr.u_rows"));
+    rows_.reset(new KnMeterRows(context_.get(), "TOP.kn_mtr"));
   }
 
   ~Bench() { top_->final(); }
@@ -224,7 +224,7 @@ class Bench {
   }
 
   Meter& meter(unsigned index) { return model_[index]; }
-  KnRamBackdoor& rows() { return *rows_; }
+  KnMeterRows& rows() { return *rows_; }
   Vkn_mtr& top() { return *top_; }
   std::mt19937_64& random() { return random_; }
   uint64_t cycle() const { return cycle_; }
@@ -313,7 +313,7 @@ class Bench {
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vkn_mtr> top_;
-  std::unique_ptr<KnRamBackdoor> rows_;
+  std::unique_ptr<KnMeterRows> rows_;
   unsigned sequence_ = 0;
   std::mt19937_64 random_;
   std::map<unsigned, Meter> model_;

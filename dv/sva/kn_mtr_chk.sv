@@ -22,6 +22,11 @@ module kn_mtr_chk #(
     input logic        mtr_csr_rvalid,
     input logic        mtr_init_busy,
     input logic        init_take,
+    input logic        age_mtr_scrub_valid,
+    input logic        age_mtr_scrub_ready,
+    input logic [13:0] age_mtr_scrub_row,
+    input logic [ 3:0] corrected_new,
+    input logic [ 3:0] uncorrected_new,
     input logic        mtr_err_valid,
     input logic [ 4:0] mtr_err_code,
     input logic        mtr_cnt_ops,
@@ -33,11 +38,13 @@ module kn_mtr_chk #(
 
   logic cl_take;
   logic csr_take;
+  logic scrub_take;
   logic any_take;
 
   assign cl_take  = cl_mtr_valid && cl_mtr_ready;
   assign csr_take = csr_mtr_valid && csr_mtr_ready;
-  assign any_take = cl_take || csr_take || init_take;
+  assign scrub_take = age_mtr_scrub_valid && age_mtr_scrub_ready;
+  assign any_take = cl_take || csr_take || init_take || scrub_take;
 
   // Requesters hold their transfers until taken
   a_cl_hold :
@@ -68,7 +75,18 @@ module kn_mtr_chk #(
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(cl_take && csr_take) && !(init_take && (cl_take || csr_take)));
+      $onehot0({cl_take, csr_take, init_take, scrub_take}));
+
+  // Scrub reads use only slots that no request or command wants
+  a_scrub_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_mtr_scrub_valid && !age_mtr_scrub_ready |=> age_mtr_scrub_valid && $stable(
+      age_mtr_scrub_row
+  ));
+
+  a_scrub_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_mtr_scrub_ready |-> !cl_mtr_valid && !csr_mtr_valid && !mtr_init_busy);
 
   // Nothing is taken from the ports during table initialization
   a_init_blocks :
@@ -83,9 +101,35 @@ module kn_mtr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       mtr_err_valid |-> mtr_err_code == 5'd0 || mtr_err_code == 5'd1);
 
-  a_err_counted :
+  a_err_event :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mtr_err_valid == (mtr_cnt_corrected || mtr_cnt_uncorrected));
+      mtr_err_valid == $past(corrected_new != 0 || uncorrected_new != 0));
+
+  // Every codeword error gives one counter pulse, none is lost and none is made up
+  logic [5:0] corrected_owed;
+  logic [5:0] uncorrected_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_owed <= '0;
+      uncorrected_owed <= '0;
+    end else begin
+      corrected_owed <= corrected_owed + 6'(corrected_new) - 6'(mtr_cnt_corrected);
+      uncorrected_owed <= uncorrected_owed + 6'(uncorrected_new) - 6'(mtr_cnt_uncorrected);
+    end
+  end
+
+  a_corrected_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) mtr_cnt_corrected |-> corrected_owed != 0);
+
+  a_corrected_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) corrected_owed <= 6'd16);
+
+  a_uncorrected_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) mtr_cnt_uncorrected |-> uncorrected_owed != 0);
+
+  a_uncorrected_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) uncorrected_owed <= 6'd16);
 
   a_ops_counted :
   assert property (@(posedge clk) disable iff (!rst_n) mtr_cnt_ops == mtr_cl_valid);
@@ -204,6 +248,11 @@ bind kn_mtr kn_mtr_chk #(
     .mtr_csr_rvalid     (mtr_csr_rvalid),
     .mtr_init_busy      (mtr_init_busy),
     .init_take          (take_init),
+    .age_mtr_scrub_valid(age_mtr_scrub_valid),
+    .age_mtr_scrub_ready(age_mtr_scrub_ready),
+    .age_mtr_scrub_row  (age_mtr_scrub_row),
+    .corrected_new      (corrected_new),
+    .uncorrected_new    (uncorrected_new),
     .mtr_err_valid      (mtr_err_valid),
     .mtr_err_code       (mtr_err_code),
     .mtr_cnt_ops        (mtr_cnt_ops),

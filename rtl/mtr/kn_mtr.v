@@ -30,6 +30,9 @@ module kn_mtr (
     mtr_csr_last,
     mtr_init_start,
     mtr_init_busy,
+    age_mtr_scrub_valid,
+    age_mtr_scrub_ready,
+    age_mtr_scrub_row,
     mtr_err_valid,
     mtr_err_code,
     mtr_err_row,
@@ -78,6 +81,9 @@ module kn_mtr (
   output wire [KN_TS_W-1:0] mtr_csr_last;
   input wire mtr_init_start;
   output wire mtr_init_busy;
+  input wire age_mtr_scrub_valid;
+  output wire age_mtr_scrub_ready;
+  input wire [KN_METER_W-1:0] age_mtr_scrub_row;
   output reg mtr_err_valid;
   output reg [4:0] mtr_err_code;
   output reg [KN_METER_W-1:0] mtr_err_row;
@@ -88,6 +94,7 @@ module kn_mtr (
 
   // Pipeline control, indexed by stage
   reg [MTR_WRITE_STAGE:1] stage_valid;
+  reg [MTR_RESULT_STAGE-1:1] scrub_q;
   reg [1:0] kind_q[1:MTR_RESULT_STAGE-1];
   reg [KN_METER_W-1:0] row_q[1:MTR_RESULT_STAGE];
   reg [KN_THREAD_W-1:0] thread_q[1:MTR_RESULT_STAGE-1];
@@ -153,14 +160,22 @@ module kn_mtr (
   wire [MTR_TOKENS_W-1:0] result_tokens = {result_te, result_tc};
 
   // Accept one operation every second cycle, never into a read slot taken by a write
+  reg [MTR_ECC_BACKLOG_W-1:0] corrected_backlog;
+  reg [MTR_ECC_BACKLOG_W-1:0] uncorrected_backlog;
+  localparam [MTR_ECC_BACKLOG_W-1:0] ECC_ROOM = MTR_ECC_ROOM[MTR_ECC_BACKLOG_W-1:0];
+  wire count_room = corrected_backlog < ECC_ROOM && uncorrected_backlog < ECC_ROOM;
   wire slot_free = running && !stage_valid[MTR_READ_STAGE] && !stage_valid[MTR_WRITE_STAGE-1];
+  wire port_free = slot_free && !mtr_init_busy && count_room;
   wire take_init = slot_free && init_active;
-  wire take_csr = slot_free && !mtr_init_busy && csr_mtr_valid;
-  wire take_cluster = slot_free && !mtr_init_busy && !csr_mtr_valid && cl_mtr_valid;
+  wire take_csr = port_free && csr_mtr_valid;
+  wire take_cluster = port_free && !csr_mtr_valid && cl_mtr_valid;
+  wire take_scrub = port_free && !csr_mtr_valid && !cl_mtr_valid && age_mtr_scrub_valid;
+  wire take_any = take_init || take_csr || take_cluster || take_scrub;
 
   assign mtr_init_busy = init_active || init_drain != {DRAIN_W{1'b0}};
-  assign csr_mtr_ready = slot_free && !mtr_init_busy;
-  assign cl_mtr_ready  = slot_free && !mtr_init_busy && !csr_mtr_valid;
+  assign csr_mtr_ready = port_free;
+  assign cl_mtr_ready = port_free && !csr_mtr_valid;
+  assign age_mtr_scrub_ready = port_free && !csr_mtr_valid && !cl_mtr_valid;
 
   // Walk the table for initialization
   always @(posedge clk or negedge rst_n) begin
@@ -192,15 +207,19 @@ module kn_mtr (
     integer stage;
     if (!rst_n) begin
       stage_valid <= {MTR_WRITE_STAGE{1'b0}};
+      scrub_q <= {(MTR_RESULT_STAGE - 1) {1'b0}};
       for (stage = 1; stage < MTR_RESULT_STAGE; stage = stage + 1) begin
         kind_q[stage] <= MTR_OP_METER;
       end
     end else begin
-      stage_valid <= {stage_valid[MTR_WRITE_STAGE-1:1], take_init || take_csr || take_cluster};
+      stage_valid <= {stage_valid[MTR_WRITE_STAGE-1:1], take_any};
+      scrub_q <= {scrub_q[MTR_RESULT_STAGE-2:1], take_scrub};
       if (take_init) begin
         kind_q[1] <= MTR_OP_INIT;
       end else if (take_csr) begin
         kind_q[1] <= csr_mtr_write ? MTR_OP_CONFIG : MTR_OP_READ;
+      end else if (take_scrub) begin
+        kind_q[1] <= MTR_OP_READ;
       end else begin
         kind_q[1] <= MTR_OP_METER;
       end
@@ -218,6 +237,8 @@ module kn_mtr (
       take_row = init_row;
     end else if (take_csr) begin
       take_row = csr_mtr_index;
+    end else if (take_scrub) begin
+      take_row = age_mtr_scrub_row;
     end else begin
       take_row = cl_mtr_index;
     end
@@ -265,25 +286,55 @@ module kn_mtr (
   // Stages whose operation changes its meter, the only ones older operations bypass from
   wire [MTR_WRITE_STAGE:1] stage_live = stage_valid & ~{journal_hit_q, 2'b00};
 
-  // Register the RAM address, which fans out to every macro of the row array
-  reg [KN_METER_W-1:0] ram_addr_q;
+  // Next row access: the write of the operation in stage 11, else the read of the one taken
+  wire write_next = stage_live[MTR_WRITE_STAGE-1];
+  wire [KN_METER_W-1:0] access_row = stage_valid[MTR_WRITE_STAGE-1] ? row_q[MTR_WRITE_STAGE-1] :
+      take_row;
+  wire [MTR_BANK_W-1:0] access_bank = access_row[KN_METER_W-1:MTR_BANK_ADDR_W];
 
-  always @(posedge clk) begin
-    ram_addr_q <= stage_valid[MTR_WRITE_STAGE-1] ? row_q[MTR_WRITE_STAGE-1] : take_row;
-  end
+  // Row memory in banks. Each bank registers its own address and enables, so no register
+  // drives more than one bank's macros, and holds its address while another bank is used.
+  wire [MTR_ROW_W*MTR_BANKS-1:0] bank_read;
+  genvar bank;
 
-  // Row memory
-  kn_ram_sp #(
-      .WIDTH(MTR_ROW_W),
-      .DEPTH(KN_METERS)
-  ) u_rows (
-      .clk    (clk),
-      .rd_en  (stage_valid[MTR_READ_STAGE]),
-      .wr_en  (stage_live[MTR_WRITE_STAGE]),
-      .addr   (ram_addr_q),
-      .wr_data(write_row_q),
-      .rd_data(read_row)
-  );
+  generate
+    for (bank = 0; bank < MTR_BANKS; bank = bank + 1) begin : g_bank
+      reg bank_rd_q;
+      reg bank_wr_q;
+      reg [MTR_BANK_ADDR_W-1:0] bank_addr_q;
+      wire selected = access_bank == bank;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_rd_q <= 1'b0;
+          bank_wr_q <= 1'b0;
+        end else begin
+          bank_rd_q <= take_any && selected;
+          bank_wr_q <= write_next && selected;
+        end
+      end
+
+      always @(posedge clk) begin
+        if ((take_any || write_next) && selected) begin
+          bank_addr_q <= access_row[MTR_BANK_ADDR_W-1:0];
+        end
+      end
+
+      kn_ram_sp #(
+          .WIDTH(MTR_ROW_W),
+          .DEPTH(MTR_BANK_ROWS)
+      ) u_rows (
+          .clk    (clk),
+          .rd_en  (bank_rd_q),
+          .wr_en  (bank_wr_q),
+          .addr   (bank_addr_q),
+          .wr_data(write_row_q),
+          .rd_data(bank_read[bank*MTR_ROW_W+:MTR_ROW_W])
+      );
+    end
+  endgenerate
+
+  assign read_row = bank_read[row_q[MTR_READ_STAGE+1][KN_METER_W-1:MTR_BANK_ADDR_W]*MTR_ROW_W+:MTR_ROW_W];
 
   // Journal of the meter colors of every context, read and written in the row's slots
   reg [KN_CTX_W-1:0] journal_addr_q;
@@ -490,6 +541,38 @@ module kn_mtr (
   // Report the worst error of a row that was used
   wire any_uncorrectable = uses_ram && |ram_uncorrectable;
   wire any_correctable = uses_ram && |ram_correctable;
+  reg [MTR_ECC_BACKLOG_W-1:0] corrected_new;
+  reg [MTR_ECC_BACKLOG_W-1:0] uncorrected_new;
+
+  // Count every codeword
+  always @(*) begin : b_count
+    integer index;
+    corrected_new = {MTR_ECC_BACKLOG_W{1'b0}};
+    uncorrected_new = {MTR_ECC_BACKLOG_W{1'b0}};
+    for (index = 0; index < MTR_WORDS; index = index + 1) begin
+      corrected_new = corrected_new + {{(MTR_ECC_BACKLOG_W - 1) {1'b0}}, uses_ram && ram_correctable[index]};
+      uncorrected_new = uncorrected_new +
+          {{(MTR_ECC_BACKLOG_W - 1) {1'b0}}, uses_ram && ram_uncorrectable[index]};
+    end
+  end
+
+  // Send one counter pulse of each kind per cycle and keep the rest
+  wire corrected_send = corrected_backlog != {MTR_ECC_BACKLOG_W{1'b0}} ||
+      corrected_new != {MTR_ECC_BACKLOG_W{1'b0}};
+  wire uncorrected_send = uncorrected_backlog != {MTR_ECC_BACKLOG_W{1'b0}} ||
+      uncorrected_new != {MTR_ECC_BACKLOG_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_backlog <= {MTR_ECC_BACKLOG_W{1'b0}};
+      uncorrected_backlog <= {MTR_ECC_BACKLOG_W{1'b0}};
+    end else begin
+      corrected_backlog <= corrected_backlog + corrected_new -
+          {{(MTR_ECC_BACKLOG_W - 1) {1'b0}}, corrected_send};
+      uncorrected_backlog <= uncorrected_backlog + uncorrected_new -
+          {{(MTR_ECC_BACKLOG_W - 1) {1'b0}}, uncorrected_send};
+    end
+  end
   reg [7:0] reported_syndrome;
 
   always @(*) begin : b_syndrome
@@ -515,8 +598,8 @@ module kn_mtr (
       mtr_err_code <= any_uncorrectable ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
       mtr_err_row <= row_q[3];
       mtr_err_syndrome <= reported_syndrome;
-      mtr_cnt_corrected <= any_correctable;
-      mtr_cnt_uncorrected <= any_uncorrectable;
+      mtr_cnt_corrected <= corrected_send;
+      mtr_cnt_uncorrected <= uncorrected_send;
     end
   end
 
@@ -591,7 +674,7 @@ module kn_mtr (
     end else begin
       mtr_cl_valid <= stage_valid[MTR_RESULT_STAGE-1] && kind_q[MTR_RESULT_STAGE-1] == MTR_OP_METER;
       mtr_cl_thread <= thread_q[MTR_RESULT_STAGE-1];
-      mtr_csr_rvalid <= stage_valid[MTR_RESULT_STAGE-1] &&
+      mtr_csr_rvalid <= stage_valid[MTR_RESULT_STAGE-1] && !scrub_q[MTR_RESULT_STAGE-1] &&
           (kind_q[MTR_RESULT_STAGE-1] == MTR_OP_READ || kind_q[MTR_RESULT_STAGE-1] == MTR_OP_CONFIG);
       mtr_cnt_ops <= stage_valid[MTR_RESULT_STAGE-1] && kind_q[MTR_RESULT_STAGE-1] == MTR_OP_METER;
     end

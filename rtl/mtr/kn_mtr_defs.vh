@@ -8,6 +8,17 @@ localparam integer MTR_WORD_W = 72;
 localparam integer MTR_WORDS = 4;
 localparam integer MTR_ROW_W = MTR_WORDS * MTR_WORD_W;
 
+// Row memory banks, one macro row each, with their own address and enable registers
+localparam integer MTR_BANKS = 8;
+localparam integer MTR_BANK_W = 3;
+localparam integer MTR_BANK_ROWS = KN_METERS / MTR_BANKS;
+localparam integer MTR_BANK_ADDR_W = KN_METER_W - MTR_BANK_W;
+
+// Pending ECC counter pulses. A row read adds up to MTR_WORDS of each kind, so requests wait
+// while a backlog is at MTR_ECC_ROOM or above, which leaves room for two rows in flight.
+localparam integer MTR_ECC_BACKLOG_W = 4;
+localparam integer MTR_ECC_ROOM = 8;
+
 // Configuration vector, stored as data bits 63:0 of word 0 and 9:0 of word 1
 localparam integer MTR_CFG_CIR_LSB = 0;
 localparam integer MTR_CFG_CBS_LSB = 24;

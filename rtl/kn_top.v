@@ -789,6 +789,10 @@ module kn_top (
   wire [15:0] cl_mtr_bytes;
   wire [1:0] cl_mtr_color;
   wire [KN_TS_W-1:0] cl_mtr_ts;
+  wire [KN_CTX_W-1:0] cl_mtr_ctx;
+  wire [KN_SEQ_W-1:0] cl_mtr_seq;
+  wire [KN_METER_CALL_W-1:0] cl_mtr_call;
+  wire cl_mtr_reissue;
   wire mtr_cl_valid;
   wire [KN_THREAD_W-1:0] mtr_cl_thread;
   wire [1:0] mtr_cl_color;
@@ -798,6 +802,13 @@ module kn_top (
   wire [KN_ENG_W-1:0] cl_err_engine;
   wire [KN_TID_W-1:0] cl_err_thread;
   wire [3:0] cl_err_fault;
+  wire [KN_SEQ_W-1:0] cl_err_seq;
+
+  // The dispatcher does not send contexts and sequence numbers yet, so the meter journal is
+  // not consulted
+  wire [KN_CTX_W-1:0] dsp_cl_ctx = {KN_CTX_W{1'b0}};
+  wire [KN_SEQ_W-1:0] dsp_cl_seq = {KN_SEQ_W{1'b0}};
+  wire dsp_cl_journal = 1'b0;
   wire [KN_ENGINES-1:0] cl_trace_valid;
   wire [KN_ENGINES*KN_TID_W-1:0] cl_trace_tid;
   wire [KN_ENGINES*32-1:0] cl_trace_pc;
@@ -819,6 +830,8 @@ module kn_top (
       .dsp_cl_beat      (dsp_cl_beat),
       .dsp_cl_data      (dsp_cl_data),
       .dsp_cl_entry     (dsp_cl_entry),
+      .dsp_cl_ctx       (dsp_cl_ctx),
+      .dsp_cl_seq       (dsp_cl_seq),
       .cl_dsp_valid     (cl_dsp_valid),
       .cl_dsp_thread    (cl_dsp_thread),
       .cl_dsp_beat      (cl_dsp_beat),
@@ -837,6 +850,10 @@ module kn_top (
       .cl_mtr_bytes     (cl_mtr_bytes),
       .cl_mtr_color     (cl_mtr_color),
       .cl_mtr_ts        (cl_mtr_ts),
+      .cl_mtr_ctx       (cl_mtr_ctx),
+      .cl_mtr_seq       (cl_mtr_seq),
+      .cl_mtr_call      (cl_mtr_call),
+      .cl_mtr_reissue   (cl_mtr_reissue),
       .mtr_cl_valid     (mtr_cl_valid),
       .mtr_cl_thread    (mtr_cl_thread),
       .mtr_cl_color     (mtr_cl_color),
@@ -860,6 +877,7 @@ module kn_top (
       .cl_err_engine    (cl_err_engine),
       .cl_err_thread    (cl_err_thread),
       .cl_err_fault     (cl_err_fault),
+      .cl_err_seq       (cl_err_seq),
       .cl_trace_valid   (cl_trace_valid),
       .cl_trace_tid     (cl_trace_tid),
       .cl_trace_pc      (cl_trace_pc),
@@ -874,6 +892,13 @@ module kn_top (
 
   // Meter unit
   wire mtr_init_busy;
+
+  // Scrub reads of the meters wait for the aging unit
+  wire age_mtr_scrub_valid = 1'b0;
+  wire [KN_METER_W-1:0] age_mtr_scrub_row = {KN_METER_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire age_mtr_scrub_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire mtr_err_valid;
   wire [4:0] mtr_err_code;
   wire [KN_METER_W-1:0] mtr_err_row;
@@ -892,6 +917,10 @@ module kn_top (
       .cl_mtr_bytes       (cl_mtr_bytes),
       .cl_mtr_color       (cl_mtr_color),
       .cl_mtr_ts          (cl_mtr_ts),
+      .cl_mtr_ctx         (cl_mtr_ctx),
+      .cl_mtr_seq         (cl_mtr_seq),
+      .cl_mtr_call        (cl_mtr_call),
+      .cl_mtr_reissue     (cl_mtr_reissue & dsp_cl_journal),
       .mtr_cl_valid       (mtr_cl_valid),
       .mtr_cl_thread      (mtr_cl_thread),
       .mtr_cl_color       (mtr_cl_color),
@@ -909,6 +938,9 @@ module kn_top (
       .mtr_csr_last       (mtr_csr_last),
       .mtr_init_start     (cfg_table_init_start),
       .mtr_init_busy      (mtr_init_busy),
+      .age_mtr_scrub_valid(age_mtr_scrub_valid),
+      .age_mtr_scrub_ready(age_mtr_scrub_ready),
+      .age_mtr_scrub_row  (age_mtr_scrub_row),
       .mtr_err_valid      (mtr_err_valid),
       .mtr_err_code       (mtr_err_code),
       .mtr_err_row        (mtr_err_row),
@@ -1205,7 +1237,7 @@ module kn_top (
   wire [KN_SEQ_W-1:0] flk_ev_seq = {KN_SEQ_W{1'b0}};
 
   wire [KN_CTL_UNIT_W-1:0] cl_ev_unit = KN_UNIT_ENG;
-  wire [KN_SEQ_W-1:0] cl_ev_seq = {KN_SEQ_W{1'b0}};
+  wire [KN_SEQ_W-1:0] cl_ev_seq = cl_err_seq;
   wire [EV_WORD_W-1:0] cl_ev_addr = {EV_WORD_W{1'b0}};
   wire [EV_WORD_W-1:0] cl_ev_syndrome = {{(EV_WORD_W - 4) {1'b0}}, cl_err_fault};
 

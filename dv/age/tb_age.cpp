@@ -671,15 +671,14 @@ static void case_period(Bench& bench, uint32_t density, uint64_t live) {
   bench.options.dsp_ready = 1.0;
   bench.reset(3);
   bench.age_ctrl = AGE_ENABLE | 1;
-  const uint64_t start = bench.cycle;
   const uint64_t checks = bench.checks_sent;
-  bench.run_until([&] { return bench.walks_done >= 1; }, 100000000ull);
+  const uint32_t walks = bench.walks_done;
+  bench.run_until([&] { return bench.walks_done > walks; }, 100000000ull);
   const uint64_t cycles = bench.last_walk_cycles;
   printf("  period: %u per million slots valid (about %llu flows): %llu cycles, %.2f ms at 575 MHz, %llu checks\n",
          density, (unsigned long long)live, (unsigned long long)cycles, cycles / 575000.0,
          (unsigned long long)(bench.checks_sent - checks));
-  check(bench.walks_done >= 1 && cycles > 0, "period: one whole walk of 524,288 buckets");
-  (void)start;
+  check(bench.walks_done > walks && cycles > 0, "period: one whole walk of 524,288 buckets");
   bench.age_ctrl = 1;
   check_drained(bench, "period", 20000);
   check_counters(bench, "period");

@@ -9,21 +9,22 @@ TEST_TARGETS += $(COMMON_TESTS)
 
 .PHONY: $(COMMON_TESTS) $(addsuffix .build,$(COMMON_TESTS))
 
-LINT_TOPS += kn_ram_sp:$(RTL_DIR)/common/common.f
-LINT_TOPS += kn_ram_1r1w:$(RTL_DIR)/common/common.f
-LINT_TOPS += kn_secded_enc:$(RTL_DIR)/common/common.f
-LINT_TOPS += kn_secded_dec:$(RTL_DIR)/common/common.f
-LINT_TOPS += kn_fifo:$(RTL_DIR)/common/common.f
-LINT_TOPS += kn_arb_rr:$(RTL_DIR)/common/common.f
-LINT_TOPS += kn_rst_sync:$(RTL_DIR)/common/common.f
-LINT_TOPS += kn_ram_sp:$(RTL_DIR)/common/lint/kn_ram_sp_macros.f
-LINT_TOPS += kn_ram_sp:$(RTL_DIR)/common/lint/kn_ram_sp_macro_row.f
-LINT_TOPS += kn_ram_1r1w:$(RTL_DIR)/common/lint/kn_ram_1r1w_macros.f
-LINT_TOPS += kn_fifo:$(RTL_DIR)/common/lint/kn_fifo_ram.f
-LINT_TOPS += kn_arb_rr:$(RTL_DIR)/common/lint/kn_arb_rr_64.f
-LINT_TOPS += kn_rst_sync:$(RTL_DIR)/common/lint/kn_rst_sync_3.f
+COMMON_TOPS += kn_ram_sp:$(RTL_DIR)/common/common.f
+COMMON_TOPS += kn_ram_1r1w:$(RTL_DIR)/common/common.f
+COMMON_TOPS += kn_secded_enc:$(RTL_DIR)/common/common.f
+COMMON_TOPS += kn_secded_dec:$(RTL_DIR)/common/common.f
+COMMON_TOPS += kn_fifo:$(RTL_DIR)/common/common.f
+COMMON_TOPS += kn_arb_rr:$(RTL_DIR)/common/common.f
+COMMON_TOPS += kn_rst_sync:$(RTL_DIR)/common/common.f
+COMMON_TOPS += kn_ram_sp:$(RTL_DIR)/common/lint/kn_ram_sp_macros.f
+COMMON_TOPS += kn_ram_sp:$(RTL_DIR)/common/lint/kn_ram_sp_macro_row.f
+COMMON_TOPS += kn_ram_1r1w:$(RTL_DIR)/common/lint/kn_ram_1r1w_macros.f
+COMMON_TOPS += kn_fifo:$(RTL_DIR)/common/lint/kn_fifo_ram.f
+COMMON_TOPS += kn_arb_rr:$(RTL_DIR)/common/lint/kn_arb_rr_64.f
+COMMON_TOPS += kn_rst_sync:$(RTL_DIR)/common/lint/kn_rst_sync_3.f
 
-ELAB_TOPS += $(LINT_TOPS)
+LINT_TOPS += $(COMMON_TOPS)
+ELAB_TOPS += $(COMMON_TOPS)
 
 # SECDED encoder and decoder against a reference code
 test-secded.build: $(COMMON_BUILD)/secded/Vtb_secded

@@ -66,8 +66,9 @@ Ports
      - Lookup answers and retire outcomes, without backpressure
    * - ``dsp_cl_*``
      - out
-     - 1, 6, 1, 512, 13
-     - Dispatch bus
+     - 1, 6, 1, 512, 13, 8, 9
+     - Dispatch bus, with the context (``dsp_cl_ctx``) and sequence number (``dsp_cl_seq``)
+       of the packet valid with beat 0
    * - ``cl_dsp_*``
      - in
      - as in the architecture
@@ -103,7 +104,7 @@ accesses per pass of a packet.
      - Written
      - Read
    * - Fields
-     - Bank words 0 to 15 and the packet's key
+     - Bank words 0 to 15, the packet's key and its sequence number
      - Entry
      - Dispatch
    * - Line
@@ -246,7 +247,8 @@ Dispatch
 The ready list is served in order. Free threads are taken round-robin in engine-interleaved
 order (thread t of engine e is slot t × 16 + e), skipping engines that are quarantined or
 failed and threads that are not idle. Beat 0 carries bank words 0 to 15 with the status in
-word 0 bits 3:0 and bit 28 set for a reissue. Beat 1 carries the line for ``HIT``, ``NEW``,
+word 0 bits 3:0 and bit 28 set for a reissue, and ``dsp_cl_ctx`` and ``dsp_cl_seq`` give the
+packet's context and sequence number for the meter journal. Beat 1 carries the line for ``HIT``, ``NEW``,
 ``POISONED`` and ``ALIAS``, and otherwise the packet's own key with words 26 to 31 zero. The
 entry address is ``DISPATCH`` of the packet's class. If the engine is quarantined in the
 cycle that beat 0 is on the bus, the beat is withdrawn and sent again to another thread.
@@ -331,7 +333,6 @@ against a reference of the flow table.
 Limitations
 -----------
 
-* The meter journal is not built. A reissued packet charges its meters again.
 * Age checks (``dsp_fsc_op`` 2) are not issued, because no port from ``kn_age`` exists yet.
 * A reissued packet's new parse replaces its fields and key in the fields array. When the
   reissue read has an uncorrectable error, a packet that was dispatched without a line shows

@@ -191,7 +191,7 @@ so a miss can never overtake the eviction of its own line.
      - Handshake
    * - ``kind``
      - 2
-     - 0 line write (eviction or write-through), 1 insert, 2 delete
+     - 0 line write (eviction or write-through), 1 insert, 2 delete, 3 poison write (see "Flow lookup")
    * - ``ctx``
      - 8
      - Insert: the retiring context
@@ -306,6 +306,16 @@ A read beat is taken only when every queue behind the pipeline has room for the 
 stages, so the pipeline never stalls once a beat is in. Reads use ``arid`` equal to the read
 slot, and the lowest free slot is taken.
 
+A poison write (``FS_WR_POISON`` on the write channel) carries a dirty line whose cache tag
+was lost. ``kn_flk`` takes one at a time, hashes the key in the line with ``cfg_seed`` in
+two cycles, and looks the key up like a miss under a lookup identity of its own. When the
+key matches an entry, the line is queued as a whole-line write of that entry with its poison
+bit set, and then the slot's flag byte with the valid and poison bits. ``flk_fsc_poison_done``
+pulses for one cycle when the flag byte is queued, or when the lookup ends without a match
+or with a read error, in which case nothing is written. A matched poison write that finds
+fewer than four free write-buffer entries reads the bucket again rather than stalling the
+return pipeline.
+
 At most 116 lookups and inserts are in flight in ``kn_flk``, 12 fewer than the read slots.
 Each one holds at most one slot, so an entry read always finds a free slot. Without the
 limit, 128 bucket reads can hold every slot while their returns wait for room in the entry
@@ -315,9 +325,10 @@ Write buffer
 ------------
 
 The write buffer has 64 entries. An entry is a whole-line write (eviction, write-through,
-insert entry line, or zero line during table initialization) or a slot word written with
-byte strobes. Writes are issued in the order they were queued, all with ``awid`` 0, so
-writes to one line complete in issue order.
+insert entry line, or zero line during table initialization), a slot word written with
+byte strobes, or a slot flag byte (byte 4 of the slot, which holds the valid and poison
+bits) written with a single byte strobe. Writes are issued in the order they were queued,
+all with ``awid`` 0, so writes to one line complete in issue order.
 
 These rules hold for every entry:
 
@@ -325,9 +336,32 @@ These rules hold for every entry:
   outstanding at any time while it was in the buffer has returned.
 * A returning bucket read is patched with the newest slot word of each slot in the buffer.
 * No read is issued to an entry line with a whole-line write in the buffer.
+* A returning bucket read takes the newest flag byte of each slot in the buffer over the
+  slot word.
 * An entry whose write returned an error stays, and lines served from it are marked
-  poisoned, until a later write of the same line replaces it.
+  poisoned, until a later write of the same line replaces it or the poison flag of its slot
+  has been written.
 
+A whole-line write of an entry that returns SLVERR or DECERR, and that no later write of the
+line has replaced, queues the flag byte of its slot with the valid and poison bits set. The
+failed entry leaves the buffer when that flag write completes without error. From then on a
+lookup that finds the flag set in the matched slot answers ``POISONED`` when the key of the
+entry line matches, because the line in DRAM is older than the write that failed. A delete
+of the flow before the flag is queued cancels the flag, and a flag write that fails itself
+leaves the failed line in the buffer. An insert's entry line that fails keeps its claim and
+stays in the buffer as before, because its slot points at a line that holds no key of the
+flow.
+
+A lookup answer of ``POISONED`` always has the poison bit set in the hardware byte of its
+line, so the cache and the dispatcher keep the flow poisoned until a ``relearn`` retire.
+
+``kn_flk`` remembers the entry index of the last 16 lookups that answered ``POISONED``
+because of a slot flag or a failed line in the buffer. When a whole-line write of one of
+these entries arrives with its poison bit clear (a relearned line that is evicted or
+written through), the flag byte is written again with only the valid bit set, right after
+the line, and the entry is forgotten. A later line write with the poison bit set, or a
+delete, also forgets it. If that line write fails in turn, its own poison flag is queued
+after the clear, so DRAM ends flagged.
 Table initialization
 --------------------
 
@@ -359,8 +393,9 @@ Errors
      - That lookup ends with ``LOOKUP_ERROR`` (an insert decision with ``ok`` low), counted in
        ``LOOKUP_ERROR`` and ``AXI_ERRORS``, and logged
    * - SLVERR or DECERR on a write
-     - The entry stays in the write buffer as described above, counted in ``AXI_ERRORS`` and
-       logged
+     - The entry stays in the write buffer, and the slot's poison flag is written, as
+       described in "Write buffer". Counted in ``AXI_ERRORS`` and logged with the line
+       address
 
 Each of the tag and data arrays has a rewrite queue of two rows. A queued row is written
 back only in a cycle in which the pipeline leaves that array's port idle. Every write to a
@@ -383,7 +418,13 @@ The following parts of the specification are not built yet:
   back poisoned, so the flow reads its older DRAM state.
 * Corrected rows are not queued for rewrite, so the cancellation of hazard rule 7 has
   nothing to cancel yet.
-* A write error does not write the slot's poison bit.
+* Only the last 16 entries that were answered ``POISONED`` because of a slot flag are
+  remembered. When more poisoned flows are relearned while on chip, the flag of an older one
+  is not cleared by its write, and its next lookup from DRAM answers ``POISONED`` again, so
+  it must be relearned once more.
+* An insert's entry line that fails stays in the write buffer until a later write of the
+  line, and a flag write that fails leaves its failed line there too, so each such failure
+  holds one of the 64 entries.
 * A retire write of a line that is not on chip is written through and not installed.
 * An ``insert`` retire of a flow that exists in DRAM but is not on chip inserts a second
   entry.
@@ -421,6 +462,16 @@ Other ports
      - in
      - 5, 1
      - Bucket count and auto-insert enable
+   * - ``cfg_seed``
+     - ``kn_flk``
+     - in
+     - 64
+     - Flow hash seed, for the key of a poison write
+   * - ``flk_fsc_poison_done``
+     - ``kn_flk``
+     - out
+     - 1
+     - Pulse: the poison write is decided and its writes are in the write buffer
    * - ``flk_init_busy``
      - ``kn_flk``
      - out

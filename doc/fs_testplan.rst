@@ -237,6 +237,22 @@ from ``make test-fs`` on the design as it stands.
        per 7.67 cycles (75 Mpps)
      - Target (b)
      - Pass
+   * - ``write_error_poison``
+     - A dirty line's eviction gets SLVERR. The slot's poison flag is written, the flow then
+       reads ``POISONED`` (also after a ``write``), a flow of the same bucket reads ``HIT`` and
+       keeps a clean slot, a ``relearn`` and a clean eviction clear the flag, and the flow is
+       then found in DRAM. A second run also fails the flag write, so the failed line stays in
+       the write buffer and is served poisoned.
+     - DR-11, DRAM write error
+     - Pass
+   * - ``poison_write_lost_tag``
+     - A poison write offered on the write channel for a flow stored only in DRAM writes the
+       line with its poison bit and the slot's flag, and a flow of the same bucket keeps a
+       clean slot. A poison write of a key that is not in DRAM pulses
+       ``flk_fsc_poison_done`` and writes nothing. The flow then reads ``POISONED`` until a
+       ``relearn``.
+     - Uncorrectable tag error of a dirty line
+     - Pass
 
 The protocol models also list a lock-hash alias in which flows A and B share a lock but not a
 cache tag. The lock identity is the set and the tag together, so in the design two flows that

@@ -605,6 +605,8 @@ module kn_top (
   wire dsp_cl_beat;
   wire [KN_DATA_W-1:0] dsp_cl_data;
   wire [12:0] dsp_cl_entry;
+  wire [KN_CTX_W-1:0] dsp_cl_ctx;
+  wire [KN_SEQ_W-1:0] dsp_cl_seq;
   wire cl_dsp_valid;
   wire [KN_THREAD_W-1:0] cl_dsp_thread;
   wire cl_dsp_beat;
@@ -673,6 +675,8 @@ module kn_top (
       .dsp_cl_beat        (dsp_cl_beat),
       .dsp_cl_data        (dsp_cl_data),
       .dsp_cl_entry       (dsp_cl_entry),
+      .dsp_cl_ctx         (dsp_cl_ctx),
+      .dsp_cl_seq         (dsp_cl_seq),
       .cl_dsp_valid       (cl_dsp_valid),
       .cl_dsp_thread      (cl_dsp_thread),
       .cl_dsp_beat        (cl_dsp_beat),
@@ -795,10 +799,13 @@ module kn_top (
   wire [4:0] flk_ev_code;
   wire [31:0] flk_ev_addr;
   wire [31:0] flk_ev_syndrome;
+  wire flk_fsc_poison_done;
 
   kn_flk u_flk (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
+      .cfg_seed            (cfg_seed),
+      .flk_fsc_poison_done (flk_fsc_poison_done),
       .cfg_bucket_base     (cfg_bucket_base),
       .cfg_entry_base      (cfg_entry_base),
       .cfg_bucket_log2     (cfg_bucket_log2),
@@ -1311,6 +1318,9 @@ module kn_top (
 
   wire unused_ok = ^{
     pbuf_free_count,
+    dsp_cl_ctx,
+    dsp_cl_seq,
+    flk_fsc_poison_done,
     cfg_age_ctrl,
     cfg_age_timeout,
     cl_trace_valid,

@@ -81,6 +81,7 @@ void FsBench::clear_inputs() {
   top_->cl_dsp_idle = 0;
   top_->cl_dsp_failed = 0;
   top_->cfg_table_init_start = 0;
+  top_->tb_poison_valid = 0;
 }
 
 void FsBench::start(const BenchConfig &config) {
@@ -125,6 +126,7 @@ void FsBench::start(const BenchConfig &config) {
   top_->cfg_entry_base = config.table.entry_base;
   top_->cfg_bucket_log2 = config.table.bucket_log2;
   top_->cfg_auto_insert = config.table.auto_insert;
+  top_->cfg_seed = config.table.seed;
   top_->cfg_mal_action = config.malformed_actions;
   top_->cfg_quarantine = 0;
   for (unsigned k = 0; k < 16; k++) put_bits(top_->cfg_dispatch, k * kDispatchEntryW, kDispatchEntryW, 0x100 + 4 * k);
@@ -384,6 +386,8 @@ void FsBench::on_dispatch_beat() {
       fail("dispatch to thread " + std::to_string(t) + " that is not free");
     }
     for (unsigned i = 0; i < 16; i++) thread.bank[i] = top_->dsp_cl_data[i];
+    thread.beat0_context = top_->dsp_cl_ctx;
+    thread.beat0_seq = top_->dsp_cl_seq;
     thread.state = Thread::kLoading;
     loading_ = int(t);
     return;
@@ -414,6 +418,10 @@ void FsBench::on_dispatch_beat() {
   }
   const unsigned packet_class = (thread.bank[0] >> 4) & 0xF;
   expect(top_->dsp_cl_entry == 0x100 + 4 * packet_class, name + "entry address from the wrong dispatch table row");
+  expect(thread.beat0_context == packet.context && thread.beat0_seq == packet.seq,
+         name + "context " + std::to_string(thread.beat0_context) + " and sequence number " +
+             std::to_string(thread.beat0_seq) + " on beat 0, expected " + std::to_string(packet.context) +
+             " and " + std::to_string(packet.seq));
 
   if (packet.awaiting_reissue) {
     // Compare the rerun with the first run, which must differ only in the reissue bit
@@ -546,6 +554,9 @@ void FsBench::on_reissue_offer() {
 }
 
 void FsBench::sample() {
+  poison_taken_ = top_->tb_poison_valid && top_->tb_poison_ready;
+  poison_done_ += top_->flk_fsc_poison_done;
+
   // Reorder buffer first, because a context may come back in the cycle of its record
   if (top_->dsp_ord_valid) on_ord_record();
 
@@ -704,6 +715,16 @@ bool FsBench::run_until(const std::function<bool()> &done, uint64_t limit) {
     step();
   }
   return true;
+}
+
+bool FsBench::poison_write(const Line &line, uint64_t limit) {
+  const unsigned done_before = poison_done_;
+  for (unsigned i = 0; i < 16; i++) top_->tb_poison_line[i] = get32(line.data() + 4 * i);
+  top_->tb_poison_valid = 1;
+  const bool taken = run_until([this] { return poison_taken_; }, limit);
+  top_->tb_poison_valid = 0;
+  if (!taken) return false;
+  return run_until([&] { return poison_done_ > done_before; }, limit);
 }
 
 bool FsBench::drain(uint64_t limit) {

@@ -97,6 +97,9 @@ class FsBench {
   void preload(const FlowSpec &flow, const uint32_t state[4], unsigned age_class, bool poison);
   void set_read_error(uint64_t address, bool on);
 
+  // Offer a poison write of a line on the write channel and wait for flk_fsc_poison_done
+  bool poison_write(const Line &line, uint64_t limit);
+
   // Queue a packet for the parser side; not_before holds it back until that cycle
   uint64_t send(const FlowSpec &flow, unsigned tcp_flags, uint64_t not_before = 0);
   uint64_t send_frame(const std::vector<uint8_t> &bytes, bool syn, uint64_t not_before = 0);
@@ -138,6 +141,8 @@ class FsBench {
     uint64_t id = 0;
     uint64_t done_at = 0;
     bool held = false;
+    unsigned beat0_context = 0;
+    unsigned beat0_seq = 0;
     uint32_t bank[32] = {};
   };
 
@@ -185,6 +190,8 @@ class FsBench {
   std::array<unsigned, 32> fsc_events_{};
   std::array<unsigned, 32> flk_events_{};
   uint32_t stray_events_ = 0;
+  bool poison_taken_ = false;
+  unsigned poison_done_ = 0;
 
   std::array<Thread, 64> threads_;
   std::deque<unsigned> retire_queue_;

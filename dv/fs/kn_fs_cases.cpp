@@ -988,8 +988,10 @@ struct NamedCase {
   void (*run)(FsBench &bench);
 };
 
+std::vector<NamedCase> with_lookup_cases(std::vector<NamedCase> cases);
+
 const std::vector<NamedCase> &all_cases() {
-  static const std::vector<NamedCase> cases = {
+  static const std::vector<NamedCase> cases = with_lookup_cases({
       {"smoke", case_smoke},
       {"dr1_adjacent_retire", case_dr1},
       {"dr2_write_discard_read", case_dr2},
@@ -1018,7 +1020,7 @@ const std::vector<NamedCase> &all_cases() {
       {"random_many_flows", case_random_many},
       {"reset_mid_traffic", case_reset},
       {"perf_all_miss", case_perf_miss},
-  };
+  });
   return cases;
 }
 

@@ -17,12 +17,15 @@ struct Choice {
   Line line{};
   bool any_stamp = false;
   bool zero_stamp_too = false;
+  bool any_state = false;
   const char *why = "";
 };
 
 bool same_line(const Choice &choice, const Line &seen) {
   for (unsigned i = 0; i < 64; i++) {
     const bool stamp = i >= kLineStamp && i < kLineStamp + 4;
+    if (choice.any_state && i == kLineHw && (choice.line[i] & 3) == (seen[i] & 3)) continue;
+    if (choice.any_state && i > kLineHw) continue;
     if (stamp && choice.any_stamp) continue;
     if (choice.line[i] == seen[i]) continue;
     if (stamp && choice.zero_stamp_too && get32(seen.data() + kLineStamp) == 0) continue;
@@ -132,6 +135,18 @@ void FsRef::set_read_error(uint64_t address, bool on) {
   }
 }
 
+void FsRef::lose_write(const Key &key) {
+  Flow &flow = flows_[key];
+  flow.line[kLineHw] |= kHwPoison;
+  flow.state_open = true;
+}
+
+void FsRef::replace_line(const Key &key, const Line &line) {
+  Flow &flow = flows_[key];
+  flow.line = line;
+  flow.history.push_back(line);
+}
+
 void FsRef::arrive(const FsPacket &packet) {
   FsRecord &record = records_[packet.id];
   record = FsRecord();
@@ -226,7 +241,9 @@ std::string FsRef::dispatch(uint64_t id, unsigned status, const uint32_t words[1
     flow->hash = packet.hash;
     if (flow->exists) {
       const bool poisoned = flow->line[kLineHw] & kHwPoison;
-      add(poisoned ? kPoisoned : kHit, flow->line, "found")->any_stamp = flow->stamp_open;
+      Choice *found_choice = add(poisoned ? kPoisoned : kHit, flow->line, "found");
+      found_choice->any_stamp = flow->stamp_open;
+      found_choice->any_state = flow->state_open;
     } else if (config_.auto_insert && packet.syn) {
       unsigned others = 0;
       for (uint64_t other_id : waiting_syn_) {
@@ -297,6 +314,8 @@ std::string FsRef::dispatch(uint64_t id, unsigned status, const uint32_t words[1
   switch (status) {
     case kHit:
     case kPoisoned:
+      if (flow->state_open) flow->line = seen;
+      flow->state_open = false;
       put32(flow->line.data() + kLineStamp, stamp_of(packet.timestamp));
       flow->stamp_open = false;
       flow->history.push_back(flow->line);

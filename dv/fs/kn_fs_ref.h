@@ -99,6 +99,12 @@ class FsRef {
   // 64-byte lines whose reads the DRAM answers with an error
   void set_read_error(uint64_t address, bool on);
 
+  // A write of the flow's entry will fail: it reads as poisoned with any state until relearned
+  void lose_write(const Key &key);
+
+  // The flow's entry was rewritten outside a packet, as a poison write does
+  void replace_line(const Key &key, const Line &line);
+
   // A packet has been handed to the dispatcher
   void arrive(const FsPacket &packet);
 
@@ -131,6 +137,7 @@ class FsRef {
     uint64_t hash = 0;
     std::vector<Line> history;
     bool stamp_open = false;
+    bool state_open = false;
     int preload_entry = -1;
   };
   struct Bucket {

@@ -11,6 +11,11 @@ module kn_fs_tb (
     input wire [39:0] cfg_entry_base,
     input wire [4:0] cfg_bucket_log2,
     input wire cfg_table_init_start,
+    input wire [63:0] cfg_seed,
+    input wire tb_poison_valid,
+    output wire tb_poison_ready,
+    input wire [511:0] tb_poison_line,
+    output wire flk_fsc_poison_done,
 
     output wire dsp_fex_ctx_valid,
     input wire dsp_fex_ctx_ready,
@@ -33,6 +38,8 @@ module kn_fs_tb (
     output wire dsp_cl_beat,
     output wire [511:0] dsp_cl_data,
     output wire [12:0] dsp_cl_entry,
+    output wire [7:0] dsp_cl_ctx,
+    output wire [8:0] dsp_cl_seq,
     input wire cl_dsp_valid,
     input wire [5:0] cl_dsp_thread,
     input wire cl_dsp_beat,
@@ -199,6 +206,8 @@ module kn_fs_tb (
       .dsp_cl_beat(dsp_cl_beat),
       .dsp_cl_data(dsp_cl_data),
       .dsp_cl_entry(dsp_cl_entry),
+      .dsp_cl_ctx(dsp_cl_ctx),
+      .dsp_cl_seq(dsp_cl_seq),
       .cl_dsp_valid(cl_dsp_valid),
       .cl_dsp_thread(cl_dsp_thread),
       .cl_dsp_beat(cl_dsp_beat),
@@ -279,9 +288,17 @@ module kn_fs_tb (
       .ev_syndrome(ev_fsc_syndrome)
   );
 
+  // Poison writes from the bench take the write channel while the cache offers nothing
+  wire tb_poison_sel = tb_poison_valid && !fsc_flk_wr_valid;
+  wire flk_wr_ready;
+  assign fsc_flk_wr_ready = flk_wr_ready && !tb_poison_sel;
+  assign tb_poison_ready = flk_wr_ready && tb_poison_sel;
+
   kn_flk u_flk (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_seed(cfg_seed),
+      .flk_fsc_poison_done(flk_fsc_poison_done),
       .cfg_bucket_base(cfg_bucket_base),
       .cfg_entry_base(cfg_entry_base),
       .cfg_bucket_log2(cfg_bucket_log2),
@@ -297,13 +314,13 @@ module kn_fs_tb (
       .fsc_flk_miss_syn(fsc_flk_miss_syn),
       .fsc_flk_miss_age(fsc_flk_miss_age),
       .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
-      .fsc_flk_wr_valid(fsc_flk_wr_valid),
-      .fsc_flk_wr_ready(fsc_flk_wr_ready),
-      .fsc_flk_wr_kind(fsc_flk_wr_kind),
+      .fsc_flk_wr_valid(fsc_flk_wr_valid || tb_poison_sel),
+      .fsc_flk_wr_ready(flk_wr_ready),
+      .fsc_flk_wr_kind(tb_poison_sel ? 2'd3 : fsc_flk_wr_kind),
       .fsc_flk_wr_ctx(fsc_flk_wr_ctx),
       .fsc_flk_wr_entry(fsc_flk_wr_entry),
       .fsc_flk_wr_hash(fsc_flk_wr_hash),
-      .fsc_flk_wr_line(fsc_flk_wr_line),
+      .fsc_flk_wr_line(tb_poison_sel ? tb_poison_line : fsc_flk_wr_line),
       .flk_fsc_fill_valid(flk_fsc_fill_valid),
       .flk_fsc_fill_ready(flk_fsc_fill_ready),
       .flk_fsc_fill_ctx(flk_fsc_fill_ctx),

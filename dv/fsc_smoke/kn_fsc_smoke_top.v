@@ -218,9 +218,13 @@ module kn_fsc_smoke_top (
       .ev_syndrome(fsc_ev_syndrome)
   );
 
+  wire flk_fsc_poison_done;
+
   kn_flk u_flk (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_seed(64'd0),
+      .flk_fsc_poison_done(flk_fsc_poison_done),
       .cfg_bucket_base(cfg_bucket_base),
       .cfg_entry_base(cfg_entry_base),
       .cfg_bucket_log2(cfg_bucket_log2),
@@ -291,5 +295,6 @@ module kn_fsc_smoke_top (
       .ev_syndrome(flk_ev_syndrome)
   );
 
-  wire unused = |{fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome};
+  wire unused = |{fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome,
+      flk_fsc_poison_done};
 endmodule

@@ -27,7 +27,11 @@ module kn_flk_chk (
     input logic         ins_push,
     input logic         ins_in_ready,
     input logic         wb_push,
-    input logic [  6:0] wb_free
+    input logic [  6:0] wb_free,
+    input logic         wr_take,
+    input logic         fix_pending_q,
+    input logic         fix_push,
+    input logic         flag_push
 );
 
   // AXI4 masters hold their requests until accepted
@@ -82,6 +86,19 @@ module kn_flk_chk (
   a_write_buffer_room :
   assert property (@(posedge clk) disable iff (!rst_n) wb_push |-> wb_free != 7'd0);
 
+  // Writes cover a whole line, one slot word, or the flag byte of one slot
+  a_wstrb_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid |-> m_axi_wstrb == {64{1'b1}} || $onehot(m_axi_wstrb) ||
+          $countones(m_axi_wstrb) == 8);
+
+  // A flag clear follows its line write before the next write is taken
+  a_clear_before_intake :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_pending_q |-> !wr_take);
+
+  a_one_flag_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fix_push && flag_push));
+
 endmodule
 
 bind kn_flk kn_flk_chk u_kn_flk_chk (
@@ -112,5 +129,9 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .ins_push      (ins_push),
     .ins_in_ready  (ins_in_ready),
     .wb_push       (wb_push),
-    .wb_free       (wb_free)
+    .wb_free       (wb_free),
+    .wr_take       (wr_take),
+    .fix_pending_q(fix_pending_q),
+    .fix_push    (fix_push),
+    .flag_push     (flag_push)
 );

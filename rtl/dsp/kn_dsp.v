@@ -45,6 +45,8 @@ module kn_dsp (
     dsp_cl_beat,
     dsp_cl_data,
     dsp_cl_entry,
+    dsp_cl_ctx,
+    dsp_cl_seq,
     cl_dsp_valid,
     cl_dsp_thread,
     cl_dsp_beat,
@@ -116,6 +118,8 @@ module kn_dsp (
   output wire dsp_cl_beat;
   output wire [KN_DATA_W-1:0] dsp_cl_data;
   output wire [12:0] dsp_cl_entry;
+  output wire [KN_CTX_W-1:0] dsp_cl_ctx;
+  output wire [KN_SEQ_W-1:0] dsp_cl_seq;
   input wire cl_dsp_valid;
   input wire [KN_THREAD_W-1:0] cl_dsp_thread;
   input wire cl_dsp_beat;
@@ -386,7 +390,7 @@ module kn_dsp (
         {(KN_LINE_W - KN_KEY_W) {1'b0}},
         fex_dsp_key
       };
-      a_wr_data <= {fex_dsp_key, fex_dsp_fields};
+      a_wr_data <= {fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W], fex_dsp_key, fex_dsp_fields};
       c_wr_data <= {fex_dsp_desc, fex_dsp_hash, fex_dsp_key};
       d_wr_data <= {in_syn, in_stamp, fex_dsp_hash, fex_dsp_key};
     end
@@ -878,6 +882,8 @@ module kn_dsp (
       .dsp_cl_beat   (dsp_cl_beat),
       .dsp_cl_data   (dsp_cl_data),
       .dsp_cl_entry  (dsp_cl_entry),
+      .dsp_cl_ctx    (dsp_cl_ctx),
+      .dsp_cl_seq    (dsp_cl_seq),
       .retired       (retired),
       .retired_thread(retired_thread),
       .running_count (running_count),

@@ -3,8 +3,10 @@
 // Flow entry index with its valid bit on top
 localparam integer KN_DSP_ENTRY_W = KN_BUCKET_LOG2_MAX + 4;
 
-// Context arrays: fields and key, line, retire view, waiter view
-localparam integer KN_DSP_A_W = KN_KEY_W + 512;
+// Context arrays: fields, key and sequence number, line, retire view, waiter view
+localparam integer KN_DSP_A_KEY_LSB = 512;
+localparam integer KN_DSP_A_SEQ_LSB = KN_DSP_A_KEY_LSB + KN_KEY_W;
+localparam integer KN_DSP_A_W = KN_DSP_A_SEQ_LSB + KN_SEQ_W;
 localparam integer KN_DSP_B_W = KN_DSP_ENTRY_W + KN_STATUS_W + KN_LINE_W;
 localparam integer KN_DSP_C_KEY_LSB = 0;
 localparam integer KN_DSP_C_HASH_LSB = KN_KEY_W;

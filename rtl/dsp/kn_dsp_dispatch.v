@@ -27,6 +27,8 @@ module kn_dsp_dispatch (
     dsp_cl_beat,
     dsp_cl_data,
     dsp_cl_entry,
+    dsp_cl_ctx,
+    dsp_cl_seq,
     retired,
     retired_thread,
     running_count,
@@ -63,6 +65,8 @@ module kn_dsp_dispatch (
   output reg dsp_cl_beat;
   output reg [KN_DATA_W-1:0] dsp_cl_data;
   output reg [12:0] dsp_cl_entry;
+  output reg [KN_CTX_W-1:0] dsp_cl_ctx;
+  output reg [KN_SEQ_W-1:0] dsp_cl_seq;
   input wire retired;
   input wire [KN_THREAD_W-1:0] retired_thread;
   output reg [KN_THREAD_W:0] running_count;
@@ -85,6 +89,7 @@ module kn_dsp_dispatch (
   reg [KN_THREAD_W-1:0] thread;
   reg [511:0] fields;
   reg [KN_KEY_W-1:0] key;
+  reg [KN_SEQ_W-1:0] seq;
   reg [KN_LINE_W-1:0] line;
   reg [KN_STATUS_W-1:0] status;
   reg [KN_DSP_ENTRY_W-1:0] entry;
@@ -204,7 +209,8 @@ module kn_dsp_dispatch (
     end
     if (fields_due) begin
       fields <= a_rd_data[511:0];
-      key <= a_rd_data[512+:KN_KEY_W];
+      key <= a_rd_data[KN_DSP_A_KEY_LSB+:KN_KEY_W];
+      seq <= a_rd_data[KN_DSP_A_SEQ_LSB+:KN_SEQ_W];
     end
     if (state == D_BEAT0) begin
       status <= send_status;
@@ -221,6 +227,8 @@ module kn_dsp_dispatch (
       dsp_cl_thread <= state == D_BEAT0 ? thread : grant_thread;
       dsp_cl_beat   <= 1'b0;
       dsp_cl_data   <= beat0;
+      dsp_cl_ctx    <= ctx;
+      dsp_cl_seq    <= seq;
     end else if (state == D_BEAT1 && !refused) begin
       dsp_cl_beat  <= 1'b1;
       dsp_cl_data  <= beat1;

@@ -10,5 +10,6 @@ kn_fsc_fq.v
 kn_fsc_events.v
 kn_fsc_rewrite.v
 kn_fsc.v
+../fex/kn_fex_hash.v
 kn_flk_wbuf.v
 kn_flk.v

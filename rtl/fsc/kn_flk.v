@@ -7,6 +7,7 @@ module kn_flk (
     cfg_bucket_log2,
     cfg_auto_insert,
     cfg_table_init_start,
+    cfg_seed,
     flk_init_busy,
     flk_idle,
     fsc_flk_miss_valid,
@@ -36,6 +37,7 @@ module kn_flk (
     flk_fsc_ins_ctx,
     flk_fsc_ins_ok,
     flk_fsc_ins_entry,
+    flk_fsc_poison_done,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -81,6 +83,7 @@ module kn_flk (
   input wire [4:0] cfg_bucket_log2;
   input wire cfg_auto_insert;
   input wire cfg_table_init_start;
+  input wire [KN_HASH_W-1:0] cfg_seed;
   output wire flk_init_busy;
   output wire flk_idle;
   input wire fsc_flk_miss_valid;
@@ -110,6 +113,7 @@ module kn_flk (
   output wire [KN_CTX_W-1:0] flk_fsc_ins_ctx;
   output wire flk_fsc_ins_ok;
   output wire [FS_ENTRY_W-1:0] flk_fsc_ins_entry;
+  output reg flk_fsc_poison_done;
   output wire [KN_AXI_ID_W-1:0] m_axi_awid;
   output wire [KN_DRAM_ADDR_W-1:0] m_axi_awaddr;
   output wire [7:0] m_axi_awlen;
@@ -150,19 +154,27 @@ module kn_flk (
   integer index_4;
   integer index_5;
   integer claim_1;
+  integer index_6;
 
   localparam ADDR_W = KN_DRAM_ADDR_W - 6;
   localparam SLOT_W = KN_AXI_ID_W;
   localparam WB_INDEX_W = 6;
   localparam CLAIMS = 16;
+  localparam MARKS = 16;
+  localparam MARK_W = 4;
+  localparam [7:0] FLAG_POISON = 8'h03;
+  localparam [7:0] FLAG_CLEAR = 8'h01;
   localparam LOOKUP_LIMIT = KN_READ_SLOTS - 12;
   localparam CLAIM_W = 4;
   localparam BUCKET_W = KN_BUCKET_LOG2_MAX;
   localparam ROW_W = KN_HASH_W + KN_LINE_W;
   localparam FILL_W = KN_CTX_W + KN_STATUS_W + FS_ENTRY_W + KN_HASH_W + KN_LINE_W;
   localparam INS_W = KN_CTX_W + 1 + FS_ENTRY_W;
-  localparam ENTRY_REQ_W = KN_CTX_W + FS_ENTRY_W;
-  localparam BUCKET_REQ_W = KN_CTX_W + BUCKET_W;
+  localparam ID_W = KN_CTX_W + 1;
+  localparam IDS = KN_CTXS + 1;
+  localparam [ID_W-1:0] POISON_ID = KN_CTXS[ID_W-1:0];
+  localparam ENTRY_REQ_W = ID_W + FS_ENTRY_W;
+  localparam BUCKET_REQ_W = ID_W + BUCKET_W;
   localparam [1:0] KIND_LINE = 2'd0;
   localparam [1:0] KIND_SLOT = 2'd1;
   localparam [1:0] KIND_ZERO = 2'd2;
@@ -194,12 +206,13 @@ module kn_flk (
   // Per-context lookup state
   reg [7:0] lookups_q;
   wire lookup_end;
-  reg [KN_CTXS-1:0] ctx_syn_q;
-  reg [KN_CTXS-1:0] ctx_age_q;
-  reg [KN_CTXS-1:0] ctx_insert_q;
-  reg [KN_CTXS-1:0] ctx_auto_q;
-  reg [7:0] ctx_match_q[0:KN_CTXS-1];
-  reg [2:0] ctx_slot_q[0:KN_CTXS-1];
+  reg [IDS-1:0] ctx_syn_q;
+  reg [IDS-1:0] ctx_age_q;
+  reg [IDS-1:0] ctx_insert_q;
+  reg [IDS-1:0] ctx_auto_q;
+  reg [7:0] ctx_match_q[0:IDS-1];
+  reg [2:0] ctx_slot_q[0:IDS-1];
+  reg [7:0] ctx_flagged_q[0:IDS-1];
 
   // Claims of the pending-insert table
   reg [CLAIMS-1:0] claim_valid_q;
@@ -213,13 +226,15 @@ module kn_flk (
 
   // Final return stage
   reg r2_valid_q;
-  reg [KN_CTX_W-1:0] r2_ctx_q;
+  reg [ID_W-1:0] r2_ctx_q;
   reg r2_bucket_q;
   reg r2_error_q;
   reg [7:0] r2_match_q;
   reg [7:0] r2_free_q;
   reg r2_key_match_q;
   reg r2_poison_q;
+  reg r2_flagged_q;
+  reg [7:0] r2_slot_flagged_q;
   reg [KN_LINE_W-1:0] r2_data_q;
   reg [KN_LINE_W-1:0] r2_line_q;
   reg [KN_HASH_W-1:0] r2_hash_q;
@@ -236,6 +251,24 @@ module kn_flk (
   reg [KN_LINE_W-1:0] wb_push_data;
   reg wb_push_claim;
   reg [CLAIM_W-1:0] wb_push_claim_index;
+  reg wb_push_flags;
+  reg wb_push_cover;
+  wire wb_kill;
+  wire [ADDR_W-1:0] wb_kill_addr;
+  wire wb_flag_valid;
+  wire [WB_INDEX_W-1:0] wb_flag_index;
+  wire [ADDR_W-1:0] wb_flag_addr;
+  wire wb_flag_drop;
+  wire [KN_WBUF_ENTRIES-1:0] wb_superseded;
+  wire [7:0] patch_flags;
+  wire [8*8-1:0] patch_flag_byte;
+  reg flag_valid_q;
+  reg fix_pending_q;
+  reg fix_poison_q;
+  reg [FS_ENTRY_W-1:0] fix_entry_q;
+  reg [7:0] fix_byte_q;
+  reg [WB_INDEX_W-1:0] flag_index_q;
+  reg [FS_ENTRY_W-1:0] flag_entry_q;
   wire [WB_INDEX_W:0] wb_free;
   wire wb_empty;
   wire [ADDR_W-1:0] patch_addr;
@@ -280,11 +313,24 @@ module kn_flk (
       .push_data       (wb_push_data),
       .push_claim      (wb_push_claim),
       .push_claim_index(wb_push_claim_index),
+      .push_flags      (wb_push_flags),
+      .push_cover      (wb_push_cover),
+      .push_cover_index(flag_index_q),
+      .kill            (wb_kill),
+      .kill_addr       (wb_kill_addr),
+      .flag_valid      (wb_flag_valid),
+      .flag_index      (wb_flag_index),
+      .flag_addr       (wb_flag_addr),
+      .flag_drop       (wb_flag_drop),
+      .flag_drop_index (flag_index_q),
+      .superseded      (wb_superseded),
       .free_count      (wb_free),
       .empty           (wb_empty),
       .patch_addr      (patch_addr),
       .patch_valid     (patch_valid),
       .patch_word      (patch_word),
+      .patch_flags     (patch_flags),
+      .patch_flag_byte (patch_flag_byte),
       .held_addr       (held_addr),
       .held_mask       (held_mask),
       .serve_addr      (serve_addr),
@@ -448,15 +494,68 @@ module kn_flk (
   wire r2_wb_push;
   wire claim_push;
   wire r0_take;
+  reg poison_busy_q;
+  reg poison_start_q;
+  reg [ROW_W-1:0] poison_row_q;
   wire wr_is_insert = fsc_flk_wr_kind == FS_WR_INSERT;
   wire wr_is_delete = fsc_flk_wr_kind == FS_WR_DELETE;
+  wire wr_is_poison = fsc_flk_wr_kind == FS_WR_POISON;
   wire lookup_room = lookups_q < LOOKUP_LIMIT[7:0];
-  wire intake_open = active_q && !init_busy_q && !r0_take && !r2_bucket_push;
-  wire wb_open = !r2_wb_push && !claim_push && wb_free > 7'd8;
-  assign fsc_flk_wr_ready = intake_open && (wr_is_insert ? bucket_in_ready && lookup_room : wb_open);
+  wire r2_poison_id = r2_ctx_q == POISON_ID;
+  wire intake_open = active_q && !init_busy_q && !r0_take && !r2_bucket_push && !poison_start_q &&
+      !(r2_valid_q && r2_poison_id);
+  wire flag_push;
+  wire wb_open = !r2_wb_push && !claim_push && !fix_pending_q && !flag_push && wb_free > 7'd8;
+  reg wr_room;
+
+  always @(*) begin
+    case (fsc_flk_wr_kind)
+      FS_WR_INSERT: wr_room = bucket_in_ready && lookup_room;
+      FS_WR_POISON: wr_room = !poison_busy_q && lookup_room;
+      default: wr_room = wb_open;
+    endcase
+  end
+
+  assign fsc_flk_wr_ready = intake_open && wr_room;
   wire wr_take = fsc_flk_wr_valid && fsc_flk_wr_ready;
   assign fsc_flk_miss_ready = intake_open && !fsc_flk_wr_valid && bucket_in_ready && lookup_room;
   wire miss_take = fsc_flk_miss_valid && fsc_flk_miss_ready;
+
+  // Hash the key of a poison write, then look it up like a miss under its own lookup slot
+  wire poison_take = wr_take && wr_is_poison;
+  wire [KN_HASH_W-1:0] poison_hash;
+  reg [1:0] poison_hashing_q;
+  wire poison_push;
+
+  kn_fex_hash u_poison_hash (
+      .clk (clk),
+      .key (fsc_flk_wr_line[KN_KEY_W-1:0]),
+      .seed(cfg_seed),
+      .hash(poison_hash)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_hashing_q <= 2'd0;
+      poison_start_q   <= 1'b0;
+    end else begin
+      poison_hashing_q <= {poison_hashing_q[0], poison_take};
+      if (poison_hashing_q[1]) begin
+        poison_start_q <= 1'b1;
+      end else if (poison_push) begin
+        poison_start_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (poison_take) begin
+      poison_row_q[KN_LINE_W-1:0] <= fsc_flk_wr_line;
+    end
+    if (poison_hashing_q[1]) begin
+      poison_row_q[KN_LINE_W+:KN_HASH_W] <= poison_hash;
+    end
+  end
   wire [KN_LINE_W-1:0] miss_line;
 
   assign miss_line[KN_KEY_W-1:0] = fsc_flk_miss_key;
@@ -469,19 +568,20 @@ module kn_flk (
   assign ctx_write_row = miss_take ? {fsc_flk_miss_hash, miss_line} : {fsc_flk_wr_hash, fsc_flk_wr_line};
   wire [KN_HASH_W-1:0] intake_hash = miss_take ? fsc_flk_miss_hash : fsc_flk_wr_hash;
   wire intake_bucket_push = ctx_write;
+  wire [ID_W-1:0] ctx_write_id = {1'b0, ctx_write_index};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_syn_q    <= {KN_CTXS{1'b0}};
-      ctx_age_q    <= {KN_CTXS{1'b0}};
-      ctx_insert_q <= {KN_CTXS{1'b0}};
-      ctx_auto_q   <= {KN_CTXS{1'b0}};
+      ctx_syn_q    <= {IDS{1'b0}};
+      ctx_age_q    <= {IDS{1'b0}};
+      ctx_insert_q <= {IDS{1'b0}};
+      ctx_auto_q   <= {IDS{1'b0}};
     end else begin
       if (ctx_write) begin
-        ctx_syn_q[ctx_write_index]    <= miss_take && fsc_flk_miss_syn;
-        ctx_age_q[ctx_write_index]    <= miss_take && fsc_flk_miss_age;
-        ctx_insert_q[ctx_write_index] <= !miss_take;
-        ctx_auto_q[ctx_write_index]   <= 1'b0;
+        ctx_syn_q[ctx_write_id]    <= miss_take && fsc_flk_miss_syn;
+        ctx_age_q[ctx_write_id]    <= miss_take && fsc_flk_miss_age;
+        ctx_insert_q[ctx_write_id] <= !miss_take;
+        ctx_auto_q[ctx_write_id]   <= 1'b0;
       end
       if (r2_reread) begin
         ctx_insert_q[r2_ctx_q] <= 1'b1;
@@ -495,16 +595,16 @@ module kn_flk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookups_q <= 8'd0;
-    end else if (ctx_write && !lookup_end) begin
+    end else if ((ctx_write || poison_push) && !lookup_end) begin
       lookups_q <= lookups_q + 8'd1;
-    end else if (lookup_end && !ctx_write) begin
+    end else if (lookup_end && !ctx_write && !poison_push) begin
       lookups_q <= lookups_q - 8'd1;
     end
   end
 
   // Read requests, entry reads first
   reg p_valid_q;
-  reg [KN_CTX_W-1:0] p_ctx_q;
+  reg [ID_W-1:0] p_ctx_q;
   reg p_bucket_q;
   reg [ADDR_W-1:0] p_addr_q;
   wire p_leave;
@@ -522,12 +622,12 @@ module kn_flk (
 
   always @(posedge clk) begin
     if (entry_pop) begin
-      p_ctx_q <= entry_out_data[FS_ENTRY_W+:KN_CTX_W];
+      p_ctx_q <= entry_out_data[FS_ENTRY_W+:ID_W];
       p_bucket_q <= 1'b0;
       p_addr_q   <= cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
           {{(ADDR_W - FS_ENTRY_W) {1'b0}}, entry_out_data[FS_ENTRY_W-1:0]};
     end else if (bucket_pop) begin
-      p_ctx_q <= bucket_out_data[BUCKET_W+:KN_CTX_W];
+      p_ctx_q <= bucket_out_data[BUCKET_W+:ID_W];
       p_bucket_q <= 1'b1;
       p_addr_q   <= cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
           {{(ADDR_W - BUCKET_W) {1'b0}}, bucket_out_data[BUCKET_W-1:0]};
@@ -536,7 +636,7 @@ module kn_flk (
 
   // Read slots
   reg [KN_READ_SLOTS-1:0] slot_busy_q;
-  reg [KN_CTX_W-1:0] slot_ctx_q[0:KN_READ_SLOTS-1];
+  reg [ID_W-1:0] slot_ctx_q[0:KN_READ_SLOTS-1];
   reg [KN_READ_SLOTS-1:0] slot_bucket_q;
   reg [SLOT_W-1:0] free_slot;
   reg slot_found;
@@ -554,7 +654,7 @@ module kn_flk (
 
   // Entry lines with a pending whole-line write are read from the write buffer
   reg serve_q;
-  reg [KN_CTX_W-1:0] serve_ctx_q;
+  reg [ID_W-1:0] serve_ctx_q;
   reg serve_error_q;
   wire ar_free = !m_axi_arvalid || m_axi_arready;
   wire p_serve = p_valid_q && !p_bucket_q && serve_hit;
@@ -623,15 +723,17 @@ module kn_flk (
 
   // Return stage 1: context row read
   reg r1_valid_q;
-  reg [KN_CTX_W-1:0] r1_ctx_q;
+  reg [ID_W-1:0] r1_ctx_q;
+  reg r1_poison_id_q;
   reg r1_bucket_q;
   reg [KN_LINE_W-1:0] r1_data_q;
   reg r1_error_q;
   reg r1_poison_q;
   reg [ADDR_W-1:0] r1_addr_q;
-  wire [KN_CTX_W-1:0] r0_ctx = serve_q ? serve_ctx_q : slot_ctx_q[m_axi_rid];
-  assign ctx_read = r0_take;
-  assign ctx_read_index = r0_ctx;
+  wire [ID_W-1:0] r0_ctx = serve_q ? serve_ctx_q : slot_ctx_q[m_axi_rid];
+  wire r0_poison_id = r0_ctx == POISON_ID;
+  assign ctx_read = r0_take && !r0_poison_id;
+  assign ctx_read_index = r0_ctx[KN_CTX_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -644,6 +746,7 @@ module kn_flk (
   always @(posedge clk) begin
     if (r0_take) begin
       r1_ctx_q    <= r0_ctx;
+      r1_poison_id_q <= r0_poison_id;
       r1_bucket_q <= !serve_q && slot_bucket_q[m_axi_rid];
       r1_data_q   <= serve_q ? serve_data : m_axi_rdata;
       r1_error_q  <= !serve_q && m_axi_rresp[1];
@@ -653,12 +756,14 @@ module kn_flk (
   end
 
   // Return stage 2: patch the bucket, compare signatures or the key
-  wire [KN_HASH_W-1:0] row_hash = ctx_row[KN_LINE_W+:KN_HASH_W];
-  wire [KN_LINE_W-1:0] row_line = ctx_row[KN_LINE_W-1:0];
+  wire [ROW_W-1:0] row_data = r1_poison_id_q ? poison_row_q : ctx_row;
+  wire [KN_HASH_W-1:0] row_hash = row_data[KN_LINE_W+:KN_HASH_W];
+  wire [KN_LINE_W-1:0] row_line = row_data[KN_LINE_W-1:0];
   wire [BUCKET_W-1:0] row_bucket = row_hash[BUCKET_W-1:0] & bucket_mask;
   wire [KN_SIG_W-1:0] row_sig = row_hash[KN_HASH_SIG_LSB+:KN_SIG_W];
   reg [8*64-1:0] bucket_words;
   reg [7:0] slot_valid;
+  reg [7:0] slot_flagged;
   reg [7:0] sig_match;
   assign patch_addr = r1_addr_q;
 
@@ -666,6 +771,9 @@ module kn_flk (
     for (index_2 = 0; index_2 < 8; index_2 = index_2 + 1) begin
       bucket_words[index_2*64+:64] = patch_valid[index_2] ? patch_word[index_2*64+:64] :
           r1_data_q[index_2*64+:64];
+      if (patch_flags[index_2]) begin
+        bucket_words[index_2*64+KN_SLOT_VALID+:8] = patch_flag_byte[index_2*8+:8];
+      end
     end
 
     // A claimed slot counts as valid until its own slot write is queued
@@ -679,6 +787,7 @@ module kn_flk (
     end
     for (index_2 = 0; index_2 < 8; index_2 = index_2 + 1) begin
       slot_valid[index_2] = bucket_words[index_2*64+KN_SLOT_VALID];
+      slot_flagged[index_2] = bucket_words[index_2*64+KN_SLOT_POISON];
       sig_match[index_2] = slot_valid[index_2] &&
           bucket_words[index_2*64+KN_SLOT_SIG_LSB+:KN_SIG_W] == row_sig;
     end
@@ -686,7 +795,11 @@ module kn_flk (
 
   wire key_match = r1_data_q[KN_KEY_W-1:0] == row_line[KN_KEY_W-1:0] &&
       r1_data_q[FS_HW_LSB+KN_HW_VALID];
-  wire entry_poison = r1_poison_q || r1_data_q[FS_HW_LSB+KN_HW_POISON];
+  // A poison flag in the slot means the entry line in DRAM is older than a failed write
+  wire [7:0] r1_ctx_flagged = ctx_flagged_q[r1_ctx_q];
+  wire slot_poison = !r1_bucket_q && r1_ctx_flagged[ctx_slot_q[r1_ctx_q]];
+  wire entry_flagged = r1_poison_q || slot_poison;
+  wire entry_poison = entry_flagged || r1_data_q[FS_HW_LSB+KN_HW_POISON];
 
 
   always @(posedge clk or negedge rst_n) begin
@@ -706,6 +819,8 @@ module kn_flk (
       r2_free_q         <= ~slot_valid;
       r2_key_match_q    <= key_match;
       r2_poison_q       <= entry_poison;
+      r2_flagged_q      <= entry_flagged;
+      r2_slot_flagged_q <= slot_flagged;
       r2_data_q         <= r1_data_q;
       r2_line_q         <= row_line;
       r2_hash_q         <= row_hash;
@@ -774,7 +889,11 @@ module kn_flk (
   // insert reads the bucket again until the delete's write has completed.
   wire [7:0] delete_wait = r2_free_q & ~claimed_mask & held_mask;
   wire r2_delete_wait = r2_try_insert && !(|candidates) && |delete_wait;
-  wire r2_retry = r2_valid_q && !r2_error_q && ((r2_want_claim && !claim_room) || r2_delete_wait);
+  // A found poison write waits for room for its two writes by reading the bucket again
+  wire poison_room = wb_free > 7'd3 && !fix_pending_q;
+  wire poison_hold = r2_valid_q && r2_poison_id && r2_found && !poison_room;
+  wire r2_retry = r2_valid_q && !r2_error_q && ((r2_want_claim && !claim_room) || r2_delete_wait ||
+      poison_hold);
   wire r2_full = r2_try_insert && !(|candidates) && !(|delete_wait);
   assign r2_reread = r2_none && !r2_bucket_q && r2_auto;
   wire [2:0] r2_read_slot = r2_next_slot_after;
@@ -792,23 +911,45 @@ module kn_flk (
   assign entry_push = r2_entry_read;
   assign entry_push_data = {r2_ctx_q, r2_entry_base | {{(FS_ENTRY_W - 3) {1'b0}}, r2_read_slot}};
   assign r2_bucket_push = r2_reread || r2_retry;
-  assign bucket_push = r2_bucket_push || (intake_bucket_push && !r2_bucket_push);
-  assign bucket_push_data = r2_bucket_push ? {r2_ctx_q, r2_bucket_index_q} :
-      {ctx_write_index, intake_hash[BUCKET_W-1:0] & bucket_mask};
+  assign poison_push = poison_start_q && !r2_bucket_push && bucket_in_ready;
+  assign bucket_push = r2_bucket_push || poison_push || intake_bucket_push;
+  reg [BUCKET_REQ_W-1:0] bucket_push_data_mux;
+
+  always @(*) begin
+    if (r2_bucket_push) begin
+      bucket_push_data_mux = {r2_ctx_q, r2_bucket_index_q};
+    end else if (poison_start_q) begin
+      bucket_push_data_mux = {POISON_ID, poison_row_q[KN_LINE_W+:BUCKET_W] & bucket_mask};
+    end else begin
+      bucket_push_data_mux = {ctx_write_id, intake_hash[BUCKET_W-1:0] & bucket_mask};
+    end
+  end
+
+  assign bucket_push_data = bucket_push_data_mux;
 
   always @(posedge clk) begin
     if (r2_entry_read) begin
       ctx_match_q[r2_ctx_q] <= r2_remaining & ~(8'd1 << r2_read_slot);
       ctx_slot_q[r2_ctx_q]  <= r2_read_slot;
     end
+    if (r2_entry_read && r2_bucket_q) begin
+      ctx_flagged_q[r2_ctx_q] <= r2_slot_flagged_q;
+    end
   end
 
   // Answers
   wire [KN_LINE_W-1:0] new_line = r2_line_q;
-  wire [KN_LINE_W-1:0] found_line = r2_data_q;
+  wire [KN_LINE_W-1:0] poison_line = r2_line_q | ({{(KN_LINE_W - 1) {1'b0}}, 1'b1} << (FS_HW_LSB + KN_HW_POISON));
+  wire [KN_LINE_W-1:0] found_line;
+  assign found_line[FS_HW_LSB-1:0] = r2_data_q[FS_HW_LSB-1:0];
+  assign found_line[FS_HW_LSB+7:FS_HW_LSB] = r2_data_q[FS_HW_LSB+7:FS_HW_LSB] |
+      ({7'd0, r2_poison_q} << KN_HW_POISON);
+  assign found_line[KN_LINE_W-1:FS_HW_LSB+8] = r2_data_q[KN_LINE_W-1:FS_HW_LSB+8];
 
-  wire r2_lookup_end = r2_valid_q && !r2_insert &&
+  wire r2_lookup_end = r2_valid_q && !r2_insert && !poison_hold &&
       (r2_error_q || r2_found || (r2_none && !r2_reread && !r2_retry));
+  wire poison_end = r2_lookup_end && r2_poison_id;
+  wire poison_line_push = poison_end && r2_found;
   reg [KN_STATUS_W-1:0] fill_status;
   always @(*) begin
     if (r2_error_q) begin
@@ -825,17 +966,17 @@ module kn_flk (
   end
 
   wire r2_auto_insert = r2_insert && ctx_auto_q[r2_ctx_q];
-  assign fill_push = r2_lookup_end || (r2_valid_q && r2_auto_insert && (r2_claim || r2_full || r2_error_q));
+  assign fill_push = (r2_lookup_end && !r2_poison_id) || (r2_valid_q && r2_auto_insert && (r2_claim || r2_full || r2_error_q));
   assign fill_push_data = {
-    r2_ctx_q,
+    r2_ctx_q[KN_CTX_W-1:0],
     r2_auto_insert && r2_error_q ? KN_ST_LOOKUP_ERROR : fill_status,
     r2_found ? r2_current_entry : r2_claim_entry,
     r2_hash_q,
     r2_found ? found_line : new_line
   };
   assign ins_push = r2_valid_q && r2_insert && !r2_auto_insert && (r2_claim || r2_full || r2_error_q);
-  assign ins_push_data = {r2_ctx_q, r2_claim, r2_claim_entry};
-  assign lookup_end = fill_push || ins_push;
+  assign ins_push_data = {r2_ctx_q[KN_CTX_W-1:0], r2_claim, r2_claim_entry};
+  assign lookup_end = fill_push || ins_push || poison_end;
 
   // Write buffer pushes: claims, then claim slot writes, then intake and initialization
   reg [CLAIM_W-1:0] ready_claim;
@@ -851,28 +992,42 @@ module kn_flk (
     end
   end
 
-  assign r2_wb_push = r2_claim;
+  assign r2_wb_push = r2_claim || poison_line_push;
   assign claim_push = !r2_wb_push && ready_found && wb_free > 7'd3;
+  wire flag_stale = flag_valid_q && wb_superseded[flag_index_q];
+  wire fix_push = fix_pending_q && !r2_wb_push && !claim_push && wb_free > 7'd3;
+  assign flag_push = flag_valid_q && !flag_stale && !fix_pending_q && !r2_wb_push && !claim_push &&
+      wb_free > 7'd3;
   wire intake_wb_push = wr_take && (fsc_flk_wr_kind == FS_WR_LINE || wr_is_delete);
-  assign init_push = init_walk_q && !r2_wb_push && !claim_push && wb_free > 7'd8;
+  assign init_push = init_walk_q && !r2_wb_push && !claim_push && !fix_push && !flag_push &&
+      wb_free > 7'd8;
   wire [KN_LINE_W-1:0] claim_line = {
     r2_line_q[KN_LINE_W-1:FS_HW_LSB+8],
     r2_line_q[FS_HW_LSB+:8] | (8'd1 << KN_HW_VALID),
     r2_line_q[FS_HW_LSB-1:0]
   };
   wire [BUCKET_W-1:0] wr_bucket = fsc_flk_wr_entry[FS_ENTRY_W-1:3];
+  wire [ADDR_W-1:0] wr_entry_addr = cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
+      {{(ADDR_W - FS_ENTRY_W) {1'b0}}, fsc_flk_wr_entry};
+  wire [FS_ENTRY_W-1:0] flag_entry = fix_push ? fix_entry_q : flag_entry_q;
 
   always @(*) begin
     wb_push = 1'b0;
     wb_push_kind = KIND_LINE;
-    wb_push_addr = cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
-        {{(ADDR_W - FS_ENTRY_W) {1'b0}}, fsc_flk_wr_entry};
+    wb_push_addr = wr_entry_addr;
     wb_push_slot = fsc_flk_wr_entry[2:0];
     wb_push_word = 64'd0;
     wb_push_data = fsc_flk_wr_line;
     wb_push_claim = 1'b0;
     wb_push_claim_index = claim_free_index;
-    if (r2_wb_push) begin
+    wb_push_flags = 1'b0;
+    wb_push_cover = 1'b0;
+    if (poison_line_push) begin
+      wb_push = 1'b1;
+      wb_push_addr = cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
+          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, r2_current_entry};
+      wb_push_data = poison_line;
+    end else if (r2_wb_push) begin
       wb_push = 1'b1;
       wb_push_addr = cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
           {{(ADDR_W - FS_ENTRY_W) {1'b0}}, r2_claim_entry};
@@ -887,6 +1042,15 @@ module kn_flk (
       wb_push_word = {30'd0, 1'b0, 1'b1, claim_sig_q[ready_claim]};
       wb_push_claim = 1'b1;
       wb_push_claim_index = ready_claim;
+    end else if (fix_push || flag_push) begin
+      wb_push = 1'b1;
+      wb_push_kind = KIND_SLOT;
+      wb_push_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+          {{(ADDR_W - BUCKET_W) {1'b0}}, flag_entry[FS_ENTRY_W-1:3]};
+      wb_push_slot = flag_entry[2:0];
+      wb_push_word = {24'd0, fix_push ? fix_byte_q : FLAG_POISON, 32'd0};
+      wb_push_flags = 1'b1;
+      wb_push_cover = !fix_push;
     end else if (intake_wb_push) begin
       wb_push = 1'b1;
       if (wr_is_delete) begin
@@ -901,6 +1065,107 @@ module kn_flk (
           {{(ADDR_W - BUCKET_W - 1) {1'b0}}, init_index_q};
     end
   end
+
+  // Stage the poison flag of a failed line write, or drop it when a later write replaced the line
+  wire flag_load = !flag_valid_q && wb_flag_valid;
+  wire [ADDR_W-1:0] flag_offset = wb_flag_addr - cfg_entry_base[KN_DRAM_ADDR_W-1:6];
+  assign wb_flag_drop = flag_stale;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_valid_q <= 1'b0;
+    end else if (flag_load) begin
+      flag_valid_q <= 1'b1;
+    end else if (flag_push || flag_stale) begin
+      flag_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flag_load) begin
+      flag_index_q <= wb_flag_index;
+      flag_entry_q <= flag_offset[FS_ENTRY_W-1:0];
+    end
+  end
+
+  // Entries whose slot may carry a poison flag, so a clean write of the line clears the flag
+  reg [MARKS-1:0] mark_valid_q;
+  reg [FS_ENTRY_W-1:0] mark_entry_q[0:MARKS-1];
+  reg [MARK_W-1:0] mark_next_q;
+  reg [MARKS-1:0] mark_intake_hit;
+  reg [MARKS-1:0] mark_found_hit;
+  wire intake_line = wr_take && fsc_flk_wr_kind == FS_WR_LINE;
+  wire intake_marked = |mark_intake_hit;
+  wire mark_add = r2_found && !r2_poison_id && r2_flagged_q && !(|mark_found_hit);
+
+  always @(*) begin
+    for (index_6 = 0; index_6 < MARKS; index_6 = index_6 + 1) begin
+      mark_intake_hit[index_6] = mark_valid_q[index_6] && mark_entry_q[index_6] == fsc_flk_wr_entry;
+      mark_found_hit[index_6] = mark_valid_q[index_6] && mark_entry_q[index_6] == r2_current_entry;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid_q    <= {MARKS{1'b0}};
+      mark_next_q     <= {MARK_W{1'b0}};
+      fix_pending_q   <= 1'b0;
+      fix_poison_q    <= 1'b0;
+    end else if (cfg_table_init_start) begin
+      mark_valid_q    <= {MARKS{1'b0}};
+      fix_pending_q   <= 1'b0;
+      fix_poison_q    <= 1'b0;
+    end else begin
+      if (mark_add) begin
+        mark_valid_q[mark_next_q] <= 1'b1;
+        mark_next_q <= mark_next_q + 1'b1;
+      end
+      if (intake_wb_push && intake_marked) begin
+        mark_valid_q <= mark_valid_q & ~mark_intake_hit;
+      end
+      if (poison_line_push) begin
+        fix_pending_q <= 1'b1;
+        fix_poison_q  <= 1'b1;
+      end else if (intake_line && intake_marked && !fsc_flk_wr_line[FS_HW_LSB+KN_HW_POISON]) begin
+        fix_pending_q <= 1'b1;
+        fix_poison_q  <= 1'b0;
+      end else if (fix_push) begin
+        fix_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mark_add) begin
+      mark_entry_q[mark_next_q] <= r2_current_entry;
+    end
+    if (poison_line_push) begin
+      fix_entry_q <= r2_current_entry;
+      fix_byte_q  <= FLAG_POISON;
+    end else if (intake_line) begin
+      fix_entry_q <= fsc_flk_wr_entry;
+      fix_byte_q  <= FLAG_CLEAR;
+    end
+  end
+
+  // Answer a poison write once both writes are queued, or at once when its key is not found
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_busy_q       <= 1'b0;
+      flk_fsc_poison_done <= 1'b0;
+    end else begin
+      flk_fsc_poison_done <= (fix_push && fix_poison_q) || (poison_end && !r2_found);
+      if (poison_take) begin
+        poison_busy_q <= 1'b1;
+      end else if (flk_fsc_poison_done) begin
+        poison_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // A delete retires the flow's pending line writes, so a failure of one flags no slot
+  assign wb_kill = intake_wb_push && wr_is_delete;
+  assign wb_kill_addr = wr_entry_addr;
 
   // Pending-insert table
   always @(*) begin
@@ -973,7 +1238,7 @@ module kn_flk (
     end
   end
 
-  assign flk_idle = wb_empty && ~|slot_busy_q && !p_valid_q && !r1_valid_q && !r2_valid_q &&
+  assign flk_idle = wb_empty && !flag_valid_q && !fix_pending_q && !poison_busy_q && ~|slot_busy_q && !p_valid_q && !r1_valid_q && !r2_valid_q &&
       ~|claim_valid_q;
 
   // Events
@@ -1002,7 +1267,7 @@ module kn_flk (
   always @(posedge clk) begin
     if (read_error) begin
       ev_code <= KN_EV_AXI_RD_ERR;
-      ev_addr <= {r2_ctx_q, 24'd0};
+      ev_addr <= {r2_ctx_q[KN_CTX_W-1:0], 24'd0};
       ev_syndrome <= 32'd0;
     end else begin
       ev_code <= KN_EV_AXI_WR_ERR;
@@ -1015,5 +1280,5 @@ module kn_flk (
 
   wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_age, intake_hash[KN_HASH_W-1:BUCKET_W],
       cfg_bucket_base[5:0], cfg_entry_base[5:0], m_axi_rlast, fill_in_ready, ins_in_ready, entry_in_ready,
-      r2_rest, r2_next_entry, done_addr[ADDR_W-1:32], bucket_count_cfg};
+      r2_rest, r2_next_entry, done_addr[ADDR_W-1:32], bucket_count_cfg, flag_offset[ADDR_W-1:FS_ENTRY_W]};
 endmodule

@@ -17,11 +17,24 @@ module kn_flk_wbuf #(
     input  wire [      511:0] push_data,
     input  wire               push_claim,
     input  wire [CLAIM_W-1:0] push_claim_index,
+    input  wire               push_flags,
+    input  wire               push_cover,
+    input  wire [INDEX_W-1:0] push_cover_index,
+    input  wire               kill,
+    input  wire [ ADDR_W-1:0] kill_addr,
+    output reg                flag_valid,
+    output reg  [INDEX_W-1:0] flag_index,
+    output wire [ ADDR_W-1:0] flag_addr,
+    input  wire               flag_drop,
+    input  wire [INDEX_W-1:0] flag_drop_index,
+    output wire [ENTRIES-1:0] superseded,
     output wire [  INDEX_W:0] free_count,
     output wire               empty,
     input  wire [ ADDR_W-1:0] patch_addr,
     output reg  [        7:0] patch_valid,
     output reg  [   8*64-1:0] patch_word,
+    output reg  [        7:0] patch_flags,
+    output reg  [      8*8-1:0] patch_flag_byte,
     input  wire [ ADDR_W-1:0] held_addr,
     output reg  [        7:0] held_mask,
     input  wire [ ADDR_W-1:0] serve_addr,
@@ -56,11 +69,13 @@ module kn_flk_wbuf #(
   localparam [1:0] KIND_LINE = 2'd0;
   localparam [1:0] KIND_SLOT = 2'd1;
   localparam [1:0] KIND_ZERO = 2'd2;
+  localparam integer FLAG_LSB = 32;
   integer                     index_1;
   integer                     slot_1;
   integer                     index_2;
   integer                     index_3;
   integer                     index_4;
+  integer                     index_5;
   integer                     entry_1;
 
   reg     [      ENTRIES-1:0] valid_q;
@@ -68,6 +83,13 @@ module kn_flk_wbuf #(
   reg     [      ENTRIES-1:0] error_q;
   reg     [      ENTRIES-1:0] newer_q;
   reg     [      ENTRIES-1:0] claim_q;
+  reg     [      ENTRIES-1:0] flags_q;
+  reg     [      ENTRIES-1:0] cover_q;
+  reg     [      ENTRIES-1:0] covered_q;
+  reg     [      ENTRIES-1:0] cover_wait_q;
+  reg     [      ENTRIES-1:0] flag_pending_q;
+  reg     [      ENTRIES-1:0] kill_mask;
+  reg     [      INDEX_W-1:0] cover_index_q[0:ENTRIES-1];
   reg     [              1:0] kind_q       [0:ENTRIES-1];
   reg     [       ADDR_W-1:0] addr_q       [0:ENTRIES-1];
   reg     [              2:0] slot_q       [0:ENTRIES-1];
@@ -116,11 +138,22 @@ module kn_flk_wbuf #(
   always @(*) begin
     patch_valid = 8'd0;
     patch_word  = {8 * 64{1'b0}};
+    patch_flags = 8'd0;
+    patch_flag_byte = {8 * 8{1'b0}};
     for (index_2 = 0; index_2 < ENTRIES; index_2 = index_2 + 1) begin
       if (valid_q[index_2] && !newer_q[index_2] && kind_q[index_2] == KIND_SLOT &&
-          addr_q[index_2] == patch_addr) begin
+          !flags_q[index_2] && addr_q[index_2] == patch_addr) begin
         patch_valid[slot_q[index_2]] = 1'b1;
         patch_word[slot_q[index_2]*64+:64] = word_q[index_2];
+      end
+    end
+
+    // A flag write is newer than every full slot word of its slot that is still current
+    for (index_2 = 0; index_2 < ENTRIES; index_2 = index_2 + 1) begin
+      if (valid_q[index_2] && !newer_q[index_2] && kind_q[index_2] == KIND_SLOT &&
+          flags_q[index_2] && addr_q[index_2] == patch_addr) begin
+        patch_flags[slot_q[index_2]] = 1'b1;
+        patch_flag_byte[slot_q[index_2]*8+:8] = word_q[index_2][FLAG_LSB+:8];
       end
     end
   end
@@ -150,6 +183,21 @@ module kn_flk_wbuf #(
       end
     end
   end
+
+  // Failed line writes whose slot still needs its poison flag
+  always @(*) begin
+    flag_valid = 1'b0;
+    flag_index = {INDEX_W{1'b0}};
+    for (index_5 = ENTRIES - 1; index_5 >= 0; index_5 = index_5 - 1) begin
+      if (flag_pending_q[index_5]) begin
+        flag_valid = 1'b1;
+        flag_index = index_5[INDEX_W-1:0];
+      end
+    end
+  end
+
+  assign flag_addr  = addr_q[flag_index];
+  assign superseded = newer_q;
 
   // Issue and response queues in push order
   wire               push_take = push && free_found;
@@ -243,7 +291,7 @@ module kn_flk_wbuf #(
       case (kind_q[stage_index_q])
         KIND_SLOT: begin
           m_axi_wdata <= {448'd0, word_q[stage_index_q]} << (slot_q[stage_index_q] * 64);
-          m_axi_wstrb <= 64'hff << (slot_q[stage_index_q] * 8);
+          m_axi_wstrb <= (flags_q[stage_index_q] ? 64'h10 : 64'hff) << (slot_q[stage_index_q] * 8);
         end
         KIND_ZERO: begin
           m_axi_wdata <= 512'd0;
@@ -302,9 +350,12 @@ module kn_flk_wbuf #(
   always @(*) begin
     for (entry_1 = 0; entry_1 < ENTRIES; entry_1 = entry_1 + 1) begin
       release_mask[entry_1] = valid_q[entry_1] && done_q[entry_1] && !retained[entry_1] &&
-          (!error_q[entry_1] || newer_q[entry_1]);
+          !cover_wait_q[entry_1] && (!error_q[entry_1] || newer_q[entry_1] || covered_q[entry_1]);
       newer_mask[entry_1] = push_take && valid_q[entry_1] && addr_q[entry_1] == push_addr &&
-          (push_kind != KIND_SLOT || kind_q[entry_1] != KIND_SLOT || slot_q[entry_1] == push_slot);
+          (push_kind != KIND_SLOT || kind_q[entry_1] != KIND_SLOT ||
+           (slot_q[entry_1] == push_slot && (!push_flags || flags_q[entry_1])));
+      kill_mask[entry_1] = kill && valid_q[entry_1] && kind_q[entry_1] == KIND_LINE &&
+          addr_q[entry_1] == kill_addr;
       issue_match[entry_1] = (valid_q[entry_1] && !done_q[entry_1] && addr_q[entry_1] == read_issue_addr) ||
           (push_take && free_index == entry_1[INDEX_W-1:0] && push_addr == read_issue_addr);
     end
@@ -318,12 +369,37 @@ module kn_flk_wbuf #(
       error_q <= {ENTRIES{1'b0}};
       newer_q <= {ENTRIES{1'b0}};
       claim_q <= {ENTRIES{1'b0}};
+      flags_q <= {ENTRIES{1'b0}};
+      cover_q <= {ENTRIES{1'b0}};
+      covered_q <= {ENTRIES{1'b0}};
+      cover_wait_q <= {ENTRIES{1'b0}};
+      flag_pending_q <= {ENTRIES{1'b0}};
     end else begin
       valid_q <= valid_q & ~release_mask;
-      newer_q <= newer_q | newer_mask;
+      newer_q <= newer_q | newer_mask | kill_mask;
       if (b_take) begin
         done_q[bq_index]  <= 1'b1;
         error_q[bq_index] <= m_axi_bresp[1];
+      end
+
+      // A failed line write that no later write replaces waits for its slot's poison flag
+      if (b_take && m_axi_bresp[1] && kind_q[bq_index] == KIND_LINE && !claim_q[bq_index] &&
+          !newer_q[bq_index]) begin
+        flag_pending_q[bq_index] <= 1'b1;
+        cover_wait_q[bq_index]   <= 1'b1;
+      end
+      if (flag_drop) begin
+        flag_pending_q[flag_drop_index] <= 1'b0;
+        cover_wait_q[flag_drop_index]   <= 1'b0;
+      end
+
+      // Release a failed line once the poison flag of its slot is in DRAM
+      if (b_take && cover_q[bq_index]) begin
+        cover_wait_q[cover_index_q[bq_index]] <= 1'b0;
+        covered_q[cover_index_q[bq_index]] <= !m_axi_bresp[1];
+      end
+      if (push_take && push_cover) begin
+        flag_pending_q[push_cover_index] <= 1'b0;
       end
       if (push_take) begin
         valid_q[free_index] <= 1'b1;
@@ -331,6 +407,11 @@ module kn_flk_wbuf #(
         error_q[free_index] <= 1'b0;
         newer_q[free_index] <= 1'b0;
         claim_q[free_index] <= push_claim;
+        flags_q[free_index] <= push_flags;
+        cover_q[free_index] <= push_cover;
+        covered_q[free_index] <= 1'b0;
+        cover_wait_q[free_index] <= 1'b0;
+        flag_pending_q[free_index] <= 1'b0;
       end
     end
   end
@@ -342,6 +423,7 @@ module kn_flk_wbuf #(
       slot_q[free_index]        <= push_slot;
       word_q[free_index]        <= push_word;
       claim_index_q[free_index] <= push_claim_index;
+      cover_index_q[free_index] <= push_cover_index;
     end
   end
 

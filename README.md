@@ -130,6 +130,10 @@ Weaknesses and missed targets:
   not finish in 10 minutes.
 - Every stamp or class write marks a cache line dirty, which writes back more than the rule
   needs.
+- `kn_flk` remembers only the last 16 flows answered `POISONED` because of a slot's poison
+  flag. A relearned flow beyond those keeps the flag in DRAM and needs a second `relearn`
+  after its next lookup from DRAM. A failed insert entry line, or a failed poison flag write,
+  holds its write-buffer entry until the line is written again.
 - `kn_hif` is tested only by its own smoke test and the system test.
 - `kn_top` merges the ECC counter events of three units through a backlog of 15 per counter,
   which no test exercises. `kn_tx` reports no error events to `kn_err`, and no unit gives
@@ -147,6 +151,6 @@ Features not built:
   source-translated connection (see "Translated flows" in the interface specification).
 - The meter journal: a packet reissued after an engine failure charges its meters again.
 - An uncorrectable tag error of a dirty cache line drops the line instead of poisoning the
-  flow in DRAM, and a DRAM write error does not write the slot's poison bit.
+  flow in DRAM: `kn_flk` takes the poison write, but `kn_fsc` does not send it yet.
 - `make pnr`, `make synth` of the whole design, coverage, the formal targets in CI, and the
   commit-trace check in the system test.

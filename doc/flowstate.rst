@@ -316,6 +316,15 @@ or with a read error, in which case nothing is written. A matched poison write t
 fewer than four free write-buffer entries reads the bucket again rather than stalling the
 return pipeline.
 
+An aging read (``age_flk_rd_*``) reads one bucket or entry line for ``kn_age``. ``kn_flk``
+takes one at a time and gives it the request stage only in a cycle in which no lookup read
+waits there, so it uses one of the read slots that the lookup limit below leaves free. The
+read passes the return pipeline like a lookup's read. A bucket is answered patched with the
+newest slot words and flag bytes in the write buffer and with the pending claims, and an
+entry line with a whole-line write in the write buffer is served from there, with its poison
+bit set when that write failed. ``flk_age_rd_error`` is set when DRAM answered SLVERR or
+DECERR. The answer waits in a two-entry queue for ``flk_age_rd_ready``.
+
 At most 116 lookups and inserts are in flight in ``kn_flk``, 12 fewer than the read slots.
 Each one holds at most one slot, so an entry read always finds a free slot. Without the
 limit, 128 bucket reads can hold every slot while their returns wait for room in the entry
@@ -472,6 +481,11 @@ Other ports
      - out
      - 1
      - Pulse: the poison write is decided and its writes are in the write buffer
+   * - ``age_flk_rd_*``, ``flk_age_rd_*``
+     - ``kn_flk``
+     - in, out
+     - as in the architecture
+     - Aging reads of buckets and entry lines
    * - ``flk_init_busy``
      - ``kn_flk``
      - out

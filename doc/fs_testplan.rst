@@ -44,7 +44,12 @@ each of them:
 * ``LOOKUP_ERROR`` when a read of the flow's bucket or of any entry of that bucket is set to
   return an error;
 * ``NEW`` or ``TABLE_FULL`` when inserts or deletes in the same bucket are still in flight;
-* a stamp of zero or of the packet itself in bank word 27 for ``NEW``.
+* a stamp of zero or of the packet itself in bank word 27 for ``NEW``;
+* any state, stamp and aging class with ``POISONED`` for a flow whose entry write a case has
+  made fail, after which the reference takes the dispatched line as the flow's line.
+
+The bench can also offer a poison write on ``kn_flk``'s write channel in a cycle in which the
+cache offers nothing, and can drive the aging read port of ``kn_flk``.
 
 Every other field is exact, so word 27 must hold the stamp as it was before the packet's lookup.
 A dispatch that differs from an allowed line only in word 27 is reported as an error, and the
@@ -59,6 +64,7 @@ The bench also checks, for every packet:
 
 * bank words 0 to 15 equal the parser's fields, with the status filled in;
 * the entry address is the ``DISPATCH`` row of the packet's class;
+* ``dsp_cl_ctx`` and ``dsp_cl_seq`` on beat 0 are the packet's context and sequence number;
 * the dispatch goes to a free thread, with beat 1 in the cycle after beat 0;
 * exactly one reorder record, after the retire, with the descriptor, the header information, the
   result words, bank words 8 to 23 at retire as edits, and the punt reason (0x80 plus the fault
@@ -252,6 +258,13 @@ from ``make test-fs`` on the design as it stands.
        ``flk_fsc_poison_done`` and writes nothing. The flow then reads ``POISONED`` until a
        ``relearn``.
      - Uncorrectable tag error of a dirty line
+     - Pass
+   * - ``age_reads``
+     - Aging reads of a bucket and an entry line equal DRAM, an entry read with SLVERR is
+       flagged, and, with the write address channel stalled, a bucket read shows a delete
+       still in the write buffer and an entry read is served from an insert's line still in
+       the write buffer
+     - Aging read port
      - Pass
 
 The protocol models also list a lock-hash alias in which flows A and B share a lock but not a

@@ -800,12 +800,28 @@ module kn_top (
   wire [31:0] flk_ev_addr;
   wire [31:0] flk_ev_syndrome;
   wire flk_fsc_poison_done;
+  wire age_flk_rd_valid = 1'b0;
+  wire age_flk_rd_kind = 1'b0;
+  wire [ENTRY_W-1:0] age_flk_rd_index = {ENTRY_W{1'b0}};
+  wire flk_age_rd_ready = 1'b1;
+  wire age_flk_rd_ready;
+  wire flk_age_rd_valid;
+  wire [KN_LINE_W-1:0] flk_age_rd_line;
+  wire flk_age_rd_error;
 
   kn_flk u_flk (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
       .cfg_seed            (cfg_seed),
       .flk_fsc_poison_done (flk_fsc_poison_done),
+      .age_flk_rd_valid    (age_flk_rd_valid),
+      .age_flk_rd_ready    (age_flk_rd_ready),
+      .age_flk_rd_kind     (age_flk_rd_kind),
+      .age_flk_rd_index    (age_flk_rd_index),
+      .flk_age_rd_valid    (flk_age_rd_valid),
+      .flk_age_rd_ready    (flk_age_rd_ready),
+      .flk_age_rd_line     (flk_age_rd_line),
+      .flk_age_rd_error    (flk_age_rd_error),
       .cfg_bucket_base     (cfg_bucket_base),
       .cfg_entry_base      (cfg_entry_base),
       .cfg_bucket_log2     (cfg_bucket_log2),
@@ -1321,6 +1337,10 @@ module kn_top (
     dsp_cl_ctx,
     dsp_cl_seq,
     flk_fsc_poison_done,
+    age_flk_rd_ready,
+    flk_age_rd_valid,
+    flk_age_rd_line,
+    flk_age_rd_error,
     cfg_age_ctrl,
     cfg_age_timeout,
     cl_trace_valid,

@@ -82,6 +82,8 @@ void FsBench::clear_inputs() {
   top_->cl_dsp_failed = 0;
   top_->cfg_table_init_start = 0;
   top_->tb_poison_valid = 0;
+  top_->age_flk_rd_valid = 0;
+  top_->flk_age_rd_ready = 1;
 }
 
 void FsBench::start(const BenchConfig &config) {
@@ -556,6 +558,12 @@ void FsBench::on_reissue_offer() {
 void FsBench::sample() {
   poison_taken_ = top_->tb_poison_valid && top_->tb_poison_ready;
   poison_done_ += top_->flk_fsc_poison_done;
+  age_taken_ = top_->age_flk_rd_valid && top_->age_flk_rd_ready;
+  age_answered_ = top_->flk_age_rd_valid && top_->flk_age_rd_ready;
+  if (age_answered_) {
+    for (unsigned i = 0; i < 16; i++) put32(age_line_.data() + 4 * i, top_->flk_age_rd_line[i]);
+    age_error_ = top_->flk_age_rd_error;
+  }
 
   // Reorder buffer first, because a context may come back in the cycle of its record
   if (top_->dsp_ord_valid) on_ord_record();
@@ -725,6 +733,18 @@ bool FsBench::poison_write(const Line &line, uint64_t limit) {
   top_->tb_poison_valid = 0;
   if (!taken) return false;
   return run_until([&] { return poison_done_ > done_before; }, limit);
+}
+
+bool FsBench::age_read(unsigned kind, uint32_t index, Line *line, bool *error, uint64_t limit) {
+  top_->age_flk_rd_kind = kind;
+  top_->age_flk_rd_index = index;
+  top_->age_flk_rd_valid = 1;
+  const bool taken = run_until([this] { return age_taken_; }, limit);
+  top_->age_flk_rd_valid = 0;
+  if (!taken || !run_until([this] { return age_answered_; }, limit)) return false;
+  *line = age_line_;
+  *error = age_error_;
+  return true;
 }
 
 bool FsBench::drain(uint64_t limit) {

@@ -100,6 +100,9 @@ class FsBench {
   // Offer a poison write of a line on the write channel and wait for flk_fsc_poison_done
   bool poison_write(const Line &line, uint64_t limit);
 
+  // Read a bucket (kind 0) or an entry line (kind 1) through the aging read port
+  bool age_read(unsigned kind, uint32_t index, Line *line, bool *error, uint64_t limit);
+
   // Queue a packet for the parser side; not_before holds it back until that cycle
   uint64_t send(const FlowSpec &flow, unsigned tcp_flags, uint64_t not_before = 0);
   uint64_t send_frame(const std::vector<uint8_t> &bytes, bool syn, uint64_t not_before = 0);
@@ -192,6 +195,10 @@ class FsBench {
   uint32_t stray_events_ = 0;
   bool poison_taken_ = false;
   unsigned poison_done_ = 0;
+  bool age_taken_ = false;
+  bool age_answered_ = false;
+  Line age_line_{};
+  bool age_error_ = false;
 
   std::array<Thread, 64> threads_;
   std::deque<unsigned> retire_queue_;

@@ -218,11 +218,84 @@ void case_poison_write(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+bool same_bytes(const Line &a, const Line &b) { return a == b; }
+
+// Aging reads of buckets and entry lines: DRAM contents, read errors, and pending writes that
+// the answer must already show
+void case_age_reads(FsBench &bench) {
+  bench.start(lookup_config());
+  PlanTable plans;
+  plans.install(bench);
+  const uint64_t seed = bench.ref().config().seed;
+  const FlowSpec first = numbered_flow(3200);
+  const FlowSpec second = same_bits(first, seed, 0xfff, 1, 33000)[0];
+  const FlowSpec fresh = numbered_flow(3201);
+  const uint32_t state[4] = {5, 6, 7, 8};
+  bench.preload(first, state, 1, false);
+  bench.preload(second, state, 1, false);
+  const int first_entry = entry_in_dram(bench, first);
+  const int second_entry = entry_in_dram(bench, second);
+  bench.expect(first_entry >= 0 && second_entry >= 0, "both flows stored in DRAM");
+  if (first_entry < 0 || second_entry < 0) return;
+  const uint32_t bucket = unsigned(first_entry) / 8;
+  Line line{};
+  bool error = false;
+
+  // Stored lines as DRAM holds them
+  if (!bench.age_read(0, bucket, &line, &error, 2000)) return;
+  bench.expect(!error && same_bytes(line, bench.dram().read_line(bench.ref().bucket_address(bucket))),
+               "bucket read\n    seen " + line_text(line));
+  if (!bench.age_read(1, unsigned(first_entry), &line, &error, 2000)) return;
+  bench.expect(!error && same_bytes(line, bench.dram().read_line(bench.ref().entry_address(unsigned(first_entry)))),
+               "entry read\n    seen " + line_text(line));
+
+  // A read error is flagged
+  const uint64_t second_line = bench.ref().entry_address(unsigned(second_entry));
+  bench.set_read_error(second_line, true);
+  if (!bench.age_read(1, unsigned(second_entry), &line, &error, 2000)) return;
+  bench.expect(error, "entry read with SLVERR flagged");
+  bench.set_read_error(second_line, false);
+
+  // A delete whose slot write is held in the write buffer shows in the bucket
+  bench.dram().config().aw_stall = 1.0;
+  const uint64_t p1 = bench.send(first, kTcpAck);
+  plans.by_id[p1] = state_plan(60, 20, kDelete);
+  if (!bench.run_until([&] { return bench.retired(p1); }, 5000)) return;
+  const uint64_t settle = bench.cycle() + 200;
+  bench.run_until([&] { return bench.cycle() >= settle; }, 400);
+  const Line before = bench.dram().read_line(bench.ref().bucket_address(bucket));
+  if (!bench.age_read(0, bucket, &line, &error, 2000)) return;
+  Line expected = before;
+  for (unsigned i = 0; i < 8; i++) expected[8 * (unsigned(first_entry) % 8) + i] = 0;
+  bench.expect(get64(before.data() + 8 * (unsigned(first_entry) % 8)) & kSlotValid,
+               "delete still open in DRAM during the read");
+  bench.expect(!error && same_bytes(line, expected), "bucket read shows the open delete\n    seen     " +
+                                                          line_text(line) + "\n    expected " + line_text(expected));
+
+  // An inserted entry line whose write is held in the write buffer is served from there
+  const uint32_t fresh_bucket = bench.ref().bucket_of(hash_of(fresh, seed));
+  const uint32_t fresh_entry = fresh_bucket * 8;
+  const uint64_t f1 = bench.send(fresh, kTcpSyn);
+  plans.by_id[f1] = state_plan(61, 20, kWrite);
+  if (!bench.run_until([&] { return bench.retired(f1); }, 5000)) return;
+  const Line open_line = bench.dram().read_line(bench.ref().entry_address(fresh_entry));
+  if (!bench.age_read(1, fresh_entry, &line, &error, 2000)) return;
+  bench.expect(!(open_line[kLineHw] & kHwValid), "insert's entry write still open in DRAM during the read");
+  bench.dram().config().aw_stall = 0.0;
+  if (!bench.drain()) return;
+  const Line landed = bench.dram().read_line(bench.ref().entry_address(fresh_entry));
+  bench.expect(!error && same_bytes(line, landed) && (landed[kLineHw] & kHwValid),
+               "entry read served from the write buffer\n    seen     " + line_text(line) + "\n    landed   " +
+                   line_text(landed));
+  bench.finish_checks(true);
+}
+
 }  // namespace
 
 std::vector<NamedCase> with_lookup_cases(std::vector<NamedCase> cases) {
   cases.push_back({"write_error_poison", case_write_error});
   cases.push_back({"poison_write_lost_tag", case_poison_write});
+  cases.push_back({"age_reads", case_age_reads});
   return cases;
 }
 

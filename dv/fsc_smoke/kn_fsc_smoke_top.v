@@ -219,12 +219,24 @@ module kn_fsc_smoke_top (
   );
 
   wire flk_fsc_poison_done;
+  wire age_flk_rd_ready;
+  wire flk_age_rd_valid;
+  wire [511:0] flk_age_rd_line;
+  wire flk_age_rd_error;
 
   kn_flk u_flk (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_seed(64'd0),
       .flk_fsc_poison_done(flk_fsc_poison_done),
+      .age_flk_rd_valid(1'b0),
+      .age_flk_rd_ready(age_flk_rd_ready),
+      .age_flk_rd_kind(1'b0),
+      .age_flk_rd_index(22'd0),
+      .flk_age_rd_valid(flk_age_rd_valid),
+      .flk_age_rd_ready(1'b1),
+      .flk_age_rd_line(flk_age_rd_line),
+      .flk_age_rd_error(flk_age_rd_error),
       .cfg_bucket_base(cfg_bucket_base),
       .cfg_entry_base(cfg_entry_base),
       .cfg_bucket_log2(cfg_bucket_log2),
@@ -296,5 +308,5 @@ module kn_fsc_smoke_top (
   );
 
   wire unused = |{fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome,
-      flk_fsc_poison_done};
+      flk_fsc_poison_done, age_flk_rd_ready, flk_age_rd_valid, flk_age_rd_line, flk_age_rd_error};
 endmodule

@@ -31,7 +31,14 @@ module kn_flk_chk (
     input logic         wr_take,
     input logic         fix_pending_q,
     input logic         fix_push,
-    input logic         flag_push
+    input logic         flag_push,
+    input logic         age_answer_push,
+    input logic         age_answer_in_ready,
+    input logic         age_flk_rd_valid,
+    input logic         age_flk_rd_ready,
+    input logic         flk_age_rd_valid,
+    input logic         flk_age_rd_ready,
+    input logic [511:0] flk_age_rd_line
 );
 
   // AXI4 masters hold their requests until accepted
@@ -96,6 +103,18 @@ module kn_flk_chk (
   a_clear_before_intake :
   assert property (@(posedge clk) disable iff (!rst_n) fix_pending_q |-> !wr_take);
 
+  // Aging reads: one in flight, so its answer always finds room, and the answer is held
+  a_age_answer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) age_answer_push |-> age_answer_in_ready);
+
+  a_age_answer_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flk_age_rd_valid && !flk_age_rd_ready |=> flk_age_rd_valid && $stable(flk_age_rd_line));
+
+  a_age_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flk_age_rd_valid |-> !(age_flk_rd_valid && age_flk_rd_ready));
+
   a_one_flag_push :
   assert property (@(posedge clk) disable iff (!rst_n) !(fix_push && flag_push));
 
@@ -133,5 +152,12 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .wr_take       (wr_take),
     .fix_pending_q(fix_pending_q),
     .fix_push    (fix_push),
-    .flag_push     (flag_push)
+    .flag_push     (flag_push),
+    .age_answer_push(age_answer_push),
+    .age_answer_in_ready(age_answer_in_ready),
+    .age_flk_rd_valid(age_flk_rd_valid),
+    .age_flk_rd_ready(age_flk_rd_ready),
+    .flk_age_rd_valid(flk_age_rd_valid),
+    .flk_age_rd_ready(flk_age_rd_ready),
+    .flk_age_rd_line(flk_age_rd_line)
 );

@@ -38,6 +38,14 @@ module kn_flk (
     flk_fsc_ins_ok,
     flk_fsc_ins_entry,
     flk_fsc_poison_done,
+    age_flk_rd_valid,
+    age_flk_rd_ready,
+    age_flk_rd_kind,
+    age_flk_rd_index,
+    flk_age_rd_valid,
+    flk_age_rd_ready,
+    flk_age_rd_line,
+    flk_age_rd_error,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -114,6 +122,14 @@ module kn_flk (
   output wire flk_fsc_ins_ok;
   output wire [FS_ENTRY_W-1:0] flk_fsc_ins_entry;
   output reg flk_fsc_poison_done;
+  input wire age_flk_rd_valid;
+  output wire age_flk_rd_ready;
+  input wire age_flk_rd_kind;
+  input wire [FS_ENTRY_W-1:0] age_flk_rd_index;
+  output wire flk_age_rd_valid;
+  input wire flk_age_rd_ready;
+  output wire [KN_LINE_W-1:0] flk_age_rd_line;
+  output wire flk_age_rd_error;
   output wire [KN_AXI_ID_W-1:0] m_axi_awid;
   output wire [KN_DRAM_ADDR_W-1:0] m_axi_awaddr;
   output wire [7:0] m_axi_awlen;
@@ -171,8 +187,10 @@ module kn_flk (
   localparam FILL_W = KN_CTX_W + KN_STATUS_W + FS_ENTRY_W + KN_HASH_W + KN_LINE_W;
   localparam INS_W = KN_CTX_W + 1 + FS_ENTRY_W;
   localparam ID_W = KN_CTX_W + 1;
-  localparam IDS = KN_CTXS + 1;
+  localparam IDS = KN_CTXS + 2;
   localparam [ID_W-1:0] POISON_ID = KN_CTXS[ID_W-1:0];
+  localparam [ID_W-1:0] AGE_ID = POISON_ID + 1'b1;
+  localparam AGE_ANSWER_W = KN_LINE_W + 1;
   localparam ENTRY_REQ_W = ID_W + FS_ENTRY_W;
   localparam BUCKET_REQ_W = ID_W + BUCKET_W;
   localparam [1:0] KIND_LINE = 2'd0;
@@ -612,11 +630,46 @@ module kn_flk (
   assign entry_pop  = p_load && entry_out_valid;
   assign bucket_pop = p_load && !entry_out_valid && bucket_out_valid;
 
+  // Aging reads take the request stage only when no lookup read waits, one at a time, so they
+  // use a slot of the twelve that the lookup limit leaves free
+  reg age_request_q;
+  reg age_busy_q;
+  reg age_kind_q;
+  reg [FS_ENTRY_W-1:0] age_index_q;
+  wire age_answer_pop;
+  wire age_pop = p_load && !entry_out_valid && !bucket_out_valid && age_request_q;
+  assign age_flk_rd_ready = active_q && !init_busy_q && !age_busy_q;
+  wire age_take = age_flk_rd_valid && age_flk_rd_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_request_q <= 1'b0;
+      age_busy_q    <= 1'b0;
+    end else begin
+      if (age_take) begin
+        age_request_q <= 1'b1;
+        age_busy_q    <= 1'b1;
+      end else if (age_pop) begin
+        age_request_q <= 1'b0;
+      end
+      if (age_answer_pop) begin
+        age_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (age_take) begin
+      age_kind_q  <= age_flk_rd_kind;
+      age_index_q <= age_flk_rd_index;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p_valid_q <= 1'b0;
     end else if (p_load) begin
-      p_valid_q <= entry_out_valid || bucket_out_valid;
+      p_valid_q <= entry_out_valid || bucket_out_valid || age_request_q;
     end
   end
 
@@ -631,6 +684,12 @@ module kn_flk (
       p_bucket_q <= 1'b1;
       p_addr_q   <= cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
           {{(ADDR_W - BUCKET_W) {1'b0}}, bucket_out_data[BUCKET_W-1:0]};
+    end else if (age_pop) begin
+      p_ctx_q <= AGE_ID;
+      p_bucket_q <= !age_kind_q;
+      p_addr_q <= age_kind_q ? cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
+          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, age_index_q} : cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+          {{(ADDR_W - BUCKET_W) {1'b0}}, age_index_q[BUCKET_W-1:0] & bucket_mask};
     end
   end
 
@@ -725,6 +784,7 @@ module kn_flk (
   reg r1_valid_q;
   reg [ID_W-1:0] r1_ctx_q;
   reg r1_poison_id_q;
+  reg r1_age_q;
   reg r1_bucket_q;
   reg [KN_LINE_W-1:0] r1_data_q;
   reg r1_error_q;
@@ -732,7 +792,7 @@ module kn_flk (
   reg [ADDR_W-1:0] r1_addr_q;
   wire [ID_W-1:0] r0_ctx = serve_q ? serve_ctx_q : slot_ctx_q[m_axi_rid];
   wire r0_poison_id = r0_ctx == POISON_ID;
-  assign ctx_read = r0_take && !r0_poison_id;
+  assign ctx_read = r0_take && !r0_ctx[KN_CTX_W];
   assign ctx_read_index = r0_ctx[KN_CTX_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
@@ -747,6 +807,7 @@ module kn_flk (
     if (r0_take) begin
       r1_ctx_q    <= r0_ctx;
       r1_poison_id_q <= r0_poison_id;
+      r1_age_q       <= r0_ctx == AGE_ID;
       r1_bucket_q <= !serve_q && slot_bucket_q[m_axi_rid];
       r1_data_q   <= serve_q ? serve_data : m_axi_rdata;
       r1_error_q  <= !serve_q && m_axi_rresp[1];
@@ -756,7 +817,9 @@ module kn_flk (
   end
 
   // Return stage 2: patch the bucket, compare signatures or the key
-  wire [ROW_W-1:0] row_data = r1_poison_id_q ? poison_row_q : ctx_row;
+  wire [KN_HASH_W-1:0] age_row_hash = {{(KN_HASH_W - BUCKET_W) {1'b0}}, age_index_q[BUCKET_W-1:0]};
+  wire [ROW_W-1:0] row_data = r1_poison_id_q ? poison_row_q :
+      (r1_age_q ? {age_row_hash, {KN_LINE_W{1'b0}}} : ctx_row);
   wire [KN_HASH_W-1:0] row_hash = row_data[KN_LINE_W+:KN_HASH_W];
   wire [KN_LINE_W-1:0] row_line = row_data[KN_LINE_W-1:0];
   wire [BUCKET_W-1:0] row_bucket = row_hash[BUCKET_W-1:0] & bucket_mask;
@@ -801,12 +864,41 @@ module kn_flk (
   wire entry_flagged = r1_poison_q || slot_poison;
   wire entry_poison = entry_flagged || r1_data_q[FS_HW_LSB+KN_HW_POISON];
 
+  // Answer an aging read with the patched bucket, or the entry line marked poisoned when it
+  // was served from a failed write
+  wire age_answer_push = r1_valid_q && r1_age_q;
+  wire [KN_LINE_W-1:0] age_entry_line = r1_data_q |
+      ({{(KN_LINE_W - 1) {1'b0}}, r1_poison_q} << (FS_HW_LSB + KN_HW_POISON));
+  wire [AGE_ANSWER_W-1:0] age_answer_data = {r1_error_q, r1_bucket_q ? bucket_words : age_entry_line};
+  wire [AGE_ANSWER_W-1:0] age_answer_out;
+  wire age_answer_in_ready;
+  wire [1:0] age_answer_count;
+
+  kn_fifo #(
+      .WIDTH  (AGE_ANSWER_W),
+      .DEPTH  (2),
+      .USE_RAM(0)
+  ) u_age_answer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (age_answer_push),
+      .in_ready (age_answer_in_ready),
+      .in_data  (age_answer_data),
+      .out_valid(flk_age_rd_valid),
+      .out_ready(flk_age_rd_ready),
+      .out_data (age_answer_out),
+      .count    (age_answer_count)
+  );
+
+  assign {flk_age_rd_error, flk_age_rd_line} = age_answer_out;
+  assign age_answer_pop = flk_age_rd_valid && flk_age_rd_ready;
+
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r2_valid_q <= 1'b0;
     end else begin
-      r2_valid_q <= r1_valid_q;
+      r2_valid_q <= r1_valid_q && !r1_age_q;
     end
   end
 
@@ -1238,7 +1330,7 @@ module kn_flk (
     end
   end
 
-  assign flk_idle = wb_empty && !flag_valid_q && !fix_pending_q && !poison_busy_q && ~|slot_busy_q && !p_valid_q && !r1_valid_q && !r2_valid_q &&
+  assign flk_idle = wb_empty && !flag_valid_q && !fix_pending_q && !poison_busy_q && !age_busy_q && ~|slot_busy_q && !p_valid_q && !r1_valid_q && !r2_valid_q &&
       ~|claim_valid_q;
 
   // Events
@@ -1278,7 +1370,7 @@ module kn_flk (
 
   assign cnt_event = cnt_q;
 
-  wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_age, intake_hash[KN_HASH_W-1:BUCKET_W],
+  wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_age, age_answer_in_ready, age_answer_count, intake_hash[KN_HASH_W-1:BUCKET_W],
       cfg_bucket_base[5:0], cfg_entry_base[5:0], m_axi_rlast, fill_in_ready, ins_in_ready, entry_in_ready,
       r2_rest, r2_next_entry, done_addr[ADDR_W-1:32], bucket_count_cfg, flag_offset[ADDR_W-1:FS_ENTRY_W]};
 endmodule

@@ -827,11 +827,6 @@ module kn_top (
   wire [3:0] cl_err_fault;
   wire [KN_SEQ_W-1:0] cl_err_seq;
 
-  // The dispatcher does not send contexts and sequence numbers yet, so the meter journal is
-  // not consulted
-  wire [KN_CTX_W-1:0] dsp_cl_ctx = {KN_CTX_W{1'b0}};
-  wire [KN_SEQ_W-1:0] dsp_cl_seq = {KN_SEQ_W{1'b0}};
-  wire dsp_cl_journal = 1'b0;
   wire [KN_ENGINES-1:0] cl_trace_valid;
   wire [KN_ENGINES*KN_TID_W-1:0] cl_trace_tid;
   wire [KN_ENGINES*32-1:0] cl_trace_pc;
@@ -1411,8 +1406,6 @@ module kn_top (
 
   wire unused_ok = ^{
     pbuf_free_count,
-    dsp_cl_ctx,
-    dsp_cl_seq,
     flk_fsc_poison_done,
     age_flk_rd_ready,
     flk_age_rd_valid,

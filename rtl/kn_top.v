@@ -938,7 +938,7 @@ module kn_top (
       .cl_mtr_ctx         (cl_mtr_ctx),
       .cl_mtr_seq         (cl_mtr_seq),
       .cl_mtr_call        (cl_mtr_call),
-      .cl_mtr_reissue     (cl_mtr_reissue & dsp_cl_journal),
+      .cl_mtr_reissue     (cl_mtr_reissue),
       .mtr_cl_valid       (mtr_cl_valid),
       .mtr_cl_thread      (mtr_cl_thread),
       .mtr_cl_color       (mtr_cl_color),

@@ -27,6 +27,13 @@ Pipeline
        custom-0 actions, divider start, meter request
     W  load alignment, high-word carry of MULH*, register write
 
+``kn_eng`` holds F, D, E and W and the register files. The memory stage is
+``kn_eng_memory`` (address checks, commit decision, dmem, the I/O bank ``kn_eng_bank``, the
+divider ``kn_eng_div`` and the meter request register), and the per-thread state, dispatch
+acceptance and retire selection are ``kn_eng_threads``. Decode, ALU and multiplier are
+``kn_eng_decode``, ``kn_eng_alu`` and ``kn_eng_mul``. Widths and instruction fields come from
+``kn_eng_defs.vh``.
+
 Every architectural effect takes place in the memory stage (M), which decides for each
 instruction whether it commits, is killed, or is replayed. A replayed instruction leaves no
 effect and its thread fetches the same pc again in its next slot. The program counter of a

@@ -351,8 +351,10 @@ Verification
 
 ``dv/sva/kn_mtr_chk.sv`` is bound to every instance and checks that requesters hold their
 transfers, that no two operations are accepted in consecutive cycles, that nothing is taken
-during initialization, that every request and command is answered once, in order and after
-exactly 11 cycles, and that events and counters agree.
+during initialization, that a scrub read is taken only in a slot no port wants, that every
+request and command is answered once, in order and after exactly 11 cycles, that a context
+never has two requests in flight, that every codeword error gives exactly one counter
+pulse, and that the error event comes with the errors of its row.
 
 ``make test-mtr-smoke`` runs a short self-checking test against a reference srTCM model
 written from the specification. It covers reset and a command in the first cycle after it,
@@ -361,17 +363,33 @@ random traffic on 51 meters, the same meter at every spacing from 2 to 16 cycles
 timestamps that go back, long idle times, commands mixed into traffic, correctable and
 uncorrectable errors in every word through the RAM backdoor, and a reset under traffic.
 
+``make test-mtr`` runs the meter testbench against the shared reference model
+(``dv/model/kn_mtr_model``), which also models the journal. Besides the cases of the smoke
+test it covers 200,000 random operations, a reissued packet that gets its first run's colors
+while the meters keep their tokens, a new packet and a reissue of another packet on the same
+context, which are charged, a packet of six calls whose last two are charged again on
+reissue, 3,000 random packets cut short and reissued on 24 contexts, scrub reads that correct,
+count once and rewrite a single-bit error and restart a meter after a double-bit error,
+a burst of 48 rows with up to four bad codewords each read back to back, and scrub reads
+under traffic.
+
 .. list-table::
    :header-rows: 1
 
-   * - Measurement
+   * - Measurement (``make test-mtr``)
      - Result
-   * - Issue rate with a request offered every cycle
-     - 0.500 operations per cycle
-   * - Result latency
-     - 11 cycles for every operation, so 11.0 on average
+   * - Issue rate with a request offered every cycle, scrub reads offered too
+     - 2.000 cycles per operation, scrub reads wait (at most one taken before the first request)
+   * - Result latency from acceptance
+     - 11 cycles for every operation, so 11.00 on average
+   * - Mean latency from issue at about a packet's rate
+     - 11.45 cycles
+   * - ECC burst of 48 rows
+     - 113 corrected and 37 uncorrectable codewords counted, as expected, in 137 cycles
+   * - Scrub reads taken in 20,000 cycles of traffic at 60% offered load
+     - 1,587
    * - Table initialization
-     - 32,780 cycles from the pulse to ``mtr_init_busy`` low
+     - 32,779 cycles from the pulse to ``mtr_init_busy`` low
 
 Synthesis
 ---------
@@ -383,20 +401,20 @@ to ``build/mtr/syn``. Placement has not been run.
 .. list-table::
    :header-rows: 1
 
-   * - Result
+   * - Result (``make synth-mtr``)
      - Value
    * - Standard cells and macros
-     - 23,079 instances, 64 of them fakeram7_2048x39
+     - 24,325 instances, 64 of them fakeram7_2048x39 and 4 fakeram_64x20
    * - Worst path into a flop
-     - +370 ps slack (stage 5 partial product, then the stage 9 refill sum)
+     - +332.8 ps slack (stage 5 partial product)
    * - Worst path from a row read
-     - +543 ps slack (macro output through the SECDED check)
-   * - Worst path to an output port
-     - +608 ps slack (``cl_mtr_ready``)
+     - +520.9 ps slack (macro output through the SECDED check)
    * - Worst path into a macro pin
-     - -1,351 ps slack
+     - +1,321.7 ps slack (``ce_in`` of a row macro, from the bank's enable registers)
+   * - Setup slack over all paths
+     - none negative
+   * - Hold at the input ports
+     - -17.4 ps, because the ports have no minimum input delay before placement
 
-The macro input pins fail only because the netlist drives the shared address, enable and
-write-enable nets of the 64 macros from single gates, which placement buffers. Every such
-net starts at a flop (``ram_addr_q``, ``stage_valid``, ``write_row_q``) with at most two gates
-after it, so you should rerun the numbers after placement before you rely on them.
+Each bank has its own address and enable registers, so no net drives more than the eight
+macros of a bank. The figures are before placement, with ideal clocks and no wire load.

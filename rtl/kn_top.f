@@ -50,6 +50,8 @@ eng/kn_eng_alu.v
 eng/kn_eng_mul.v
 eng/kn_eng_div.v
 eng/kn_eng_bank.v
+eng/kn_eng_threads.v
+eng/kn_eng_memory.v
 eng/kn_eng.v
 eng/kn_cluster.v
 mtr/kn_mtr_front.v

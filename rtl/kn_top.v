@@ -893,8 +893,9 @@ module kn_top (
   wire [KN_SEQ_W-1:0] cl_err_seq;
 
   // The dispatcher does not send contexts and sequence numbers yet, so the meter journal is
-  // not consulted
-  wire [KN_CTX_W-1:0] dsp_cl_ctx = {KN_CTX_W{1'b0}};
+  // not consulted. The thread number stands in for the context, which keeps the contexts of
+  // the meter calls in flight distinct, as the meter unit requires.
+  wire [KN_CTX_W-1:0] dsp_cl_ctx = {{(KN_CTX_W - KN_THREAD_W) {1'b0}}, dsp_cl_thread};
   wire [KN_SEQ_W-1:0] dsp_cl_seq = {KN_SEQ_W{1'b0}};
   wire dsp_cl_journal = 1'b0;
   wire [KN_ENGINES-1:0] cl_trace_valid;

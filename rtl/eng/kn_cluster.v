@@ -1,78 +1,148 @@
 // Engine cluster
 module kn_cluster (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [ 15:0] cfg_watchdog,
-    input  wire [ 15:0] cfg_quarantine,
-    input  wire         dsp_cl_valid,
-    input  wire [  5:0] dsp_cl_thread,
-    input  wire         dsp_cl_beat,
-    input  wire [511:0] dsp_cl_data,
-    input  wire [ 12:0] dsp_cl_entry,
-    input  wire [  7:0] dsp_cl_ctx,
-    input  wire [  8:0] dsp_cl_seq,
-    output wire         cl_dsp_valid,
-    output wire [  5:0] cl_dsp_thread,
-    output wire         cl_dsp_beat,
-    output wire [511:0] cl_dsp_data,
-    output wire [ 31:0] cl_dsp_done,
-    output wire [ 31:0] cl_dsp_result0,
-    output wire [ 31:0] cl_dsp_result1,
-    output wire [  1:0] cl_dsp_results,
-    output wire [  3:0] cl_dsp_fault,
-    output wire [ 63:0] cl_dsp_idle,
-    output wire [ 15:0] cl_dsp_failed,
-    output wire         cl_mtr_valid,
-    input  wire         cl_mtr_ready,
-    output wire [  5:0] cl_mtr_thread,
-    output wire [ 13:0] cl_mtr_index,
-    output wire [ 15:0] cl_mtr_bytes,
-    output wire [  1:0] cl_mtr_color,
-    output wire [ 47:0] cl_mtr_ts,
-    output wire [  7:0] cl_mtr_ctx,
-    output wire [  8:0] cl_mtr_seq,
-    output wire [  1:0] cl_mtr_call,
-    output wire         cl_mtr_reissue,
-    input  wire         mtr_cl_valid,
-    input  wire [  5:0] mtr_cl_thread,
-    input  wire [  1:0] mtr_cl_color,
-    input  wire         csr_imem_we,
-    input  wire         csr_imem_re,
-    input  wire [  3:0] csr_imem_engine,
-    input  wire         csr_imem_all,
-    input  wire [ 10:0] csr_imem_addr,
-    input  wire [ 31:0] csr_imem_wdata,
-    input  wire         csr_dmem_we,
-    input  wire         csr_dmem_re,
-    input  wire [  3:0] csr_dmem_engine,
-    input  wire         csr_dmem_all,
-    input  wire [ 10:0] csr_dmem_addr,
-    input  wire [ 31:0] csr_dmem_wdata,
-    output wire         cl_csr_rvalid,
-    output wire [ 31:0] cl_csr_rdata,
-    output wire [ 31:0] cnt_event,
-    output wire         cl_err_valid,
-    output wire [  4:0] cl_err_code,
-    output wire [  3:0] cl_err_engine,
-    output wire [  1:0] cl_err_thread,
-    output wire [  3:0] cl_err_fault,
-    output wire [  8:0] cl_err_seq,
-    output wire [ 15:0] cl_trace_valid,
-    output wire [ 31:0] cl_trace_tid,
-    output wire [511:0] cl_trace_pc,
-    output wire [511:0] cl_trace_insn,
-    output wire [ 79:0] cl_trace_rd,
-    output wire [511:0] cl_trace_rd_data,
-    output wire [ 15:0] cl_trace_mem_we,
-    output wire [511:0] cl_trace_mem_addr,
-    output wire [511:0] cl_trace_mem_data,
-    output wire [ 31:0] cl_trace_mem_size
+    clk,
+    rst_n,
+    cfg_watchdog,
+    cfg_quarantine,
+    dsp_cl_valid,
+    dsp_cl_thread,
+    dsp_cl_beat,
+    dsp_cl_data,
+    dsp_cl_entry,
+    dsp_cl_ctx,
+    dsp_cl_seq,
+    cl_dsp_valid,
+    cl_dsp_thread,
+    cl_dsp_beat,
+    cl_dsp_data,
+    cl_dsp_done,
+    cl_dsp_result0,
+    cl_dsp_result1,
+    cl_dsp_results,
+    cl_dsp_fault,
+    cl_dsp_idle,
+    cl_dsp_failed,
+    cl_mtr_valid,
+    cl_mtr_ready,
+    cl_mtr_thread,
+    cl_mtr_index,
+    cl_mtr_bytes,
+    cl_mtr_color,
+    cl_mtr_ts,
+    cl_mtr_ctx,
+    cl_mtr_seq,
+    cl_mtr_call,
+    cl_mtr_reissue,
+    mtr_cl_valid,
+    mtr_cl_thread,
+    mtr_cl_color,
+    csr_imem_we,
+    csr_imem_re,
+    csr_imem_engine,
+    csr_imem_all,
+    csr_imem_addr,
+    csr_imem_wdata,
+    csr_dmem_we,
+    csr_dmem_re,
+    csr_dmem_engine,
+    csr_dmem_all,
+    csr_dmem_addr,
+    csr_dmem_wdata,
+    cl_csr_rvalid,
+    cl_csr_rdata,
+    cnt_event,
+    cl_err_valid,
+    cl_err_code,
+    cl_err_engine,
+    cl_err_thread,
+    cl_err_fault,
+    cl_err_seq,
+    cl_trace_valid,
+    cl_trace_tid,
+    cl_trace_pc,
+    cl_trace_insn,
+    cl_trace_rd,
+    cl_trace_rd_data,
+    cl_trace_mem_we,
+    cl_trace_mem_addr,
+    cl_trace_mem_data,
+    cl_trace_mem_size
 );
 
   `include "kn_defs.vh"
+  `include "kn_eng_defs.vh"
 
   localparam integer ENGINES = KN_ENGINES;
   localparam integer TPE = KN_THREADS_PER_ENG;
+  localparam integer DMEM_WIDE_ADDR_W = KN_TID_W + KN_DMEM_ADDR_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ENG_WATCHDOG_W-1:0] cfg_watchdog;
+  input wire [KN_ENGINES-1:0] cfg_quarantine;
+  input wire dsp_cl_valid;
+  input wire [KN_THREAD_W-1:0] dsp_cl_thread;
+  input wire dsp_cl_beat;
+  input wire [ENG_BEAT_W-1:0] dsp_cl_data;
+  input wire [ENG_ENTRY_W-1:0] dsp_cl_entry;
+  input wire [KN_CTX_W-1:0] dsp_cl_ctx;
+  input wire [KN_SEQ_W-1:0] dsp_cl_seq;
+  output wire cl_dsp_valid;
+  output wire [KN_THREAD_W-1:0] cl_dsp_thread;
+  output wire cl_dsp_beat;
+  output wire [ENG_BEAT_W-1:0] cl_dsp_data;
+  output wire [ENG_WORD_W-1:0] cl_dsp_done;
+  output wire [ENG_WORD_W-1:0] cl_dsp_result0;
+  output wire [ENG_WORD_W-1:0] cl_dsp_result1;
+  output wire [ENG_RESULTS_W-1:0] cl_dsp_results;
+  output wire [ENG_FAULT_W-1:0] cl_dsp_fault;
+  output wire [KN_THREADS-1:0] cl_dsp_idle;
+  output wire [KN_ENGINES-1:0] cl_dsp_failed;
+  output wire cl_mtr_valid;
+  input wire cl_mtr_ready;
+  output wire [KN_THREAD_W-1:0] cl_mtr_thread;
+  output wire [KN_METER_W-1:0] cl_mtr_index;
+  output wire [ENG_BYTES_W-1:0] cl_mtr_bytes;
+  output wire [ENG_COLOR_W-1:0] cl_mtr_color;
+  output wire [KN_TS_W-1:0] cl_mtr_ts;
+  output wire [KN_CTX_W-1:0] cl_mtr_ctx;
+  output wire [KN_SEQ_W-1:0] cl_mtr_seq;
+  output wire [KN_METER_CALL_W-1:0] cl_mtr_call;
+  output wire cl_mtr_reissue;
+  input wire mtr_cl_valid;
+  input wire [KN_THREAD_W-1:0] mtr_cl_thread;
+  input wire [ENG_COLOR_W-1:0] mtr_cl_color;
+  input wire csr_imem_we;
+  input wire csr_imem_re;
+  input wire [KN_ENG_W-1:0] csr_imem_engine;
+  input wire csr_imem_all;
+  input wire [KN_IMEM_ADDR_W-1:0] csr_imem_addr;
+  input wire [ENG_WORD_W-1:0] csr_imem_wdata;
+  input wire csr_dmem_we;
+  input wire csr_dmem_re;
+  input wire [KN_ENG_W-1:0] csr_dmem_engine;
+  input wire csr_dmem_all;
+  input wire [DMEM_WIDE_ADDR_W-1:0] csr_dmem_addr;
+  input wire [ENG_WORD_W-1:0] csr_dmem_wdata;
+  output wire cl_csr_rvalid;
+  output wire [ENG_WORD_W-1:0] cl_csr_rdata;
+  output wire [KN_CNT_NUM-1:0] cnt_event;
+  output wire cl_err_valid;
+  output wire [ENG_EVENT_W-1:0] cl_err_code;
+  output wire [KN_ENG_W-1:0] cl_err_engine;
+  output wire [KN_TID_W-1:0] cl_err_thread;
+  output wire [ENG_FAULT_W-1:0] cl_err_fault;
+  output wire [KN_SEQ_W-1:0] cl_err_seq;
+  output wire [KN_ENGINES-1:0] cl_trace_valid;
+  output wire [KN_ENGINES*KN_TID_W-1:0] cl_trace_tid;
+  output wire [KN_ENGINES*ENG_WORD_W-1:0] cl_trace_pc;
+  output wire [KN_ENGINES*ENG_WORD_W-1:0] cl_trace_insn;
+  output wire [KN_ENGINES*ENG_REG_W-1:0] cl_trace_rd;
+  output wire [KN_ENGINES*ENG_WORD_W-1:0] cl_trace_rd_data;
+  output wire [KN_ENGINES-1:0] cl_trace_mem_we;
+  output wire [KN_ENGINES*ENG_WORD_W-1:0] cl_trace_mem_addr;
+  output wire [KN_ENGINES*ENG_WORD_W-1:0] cl_trace_mem_data;
+  output wire [KN_ENGINES*ENG_SIZE_W-1:0] cl_trace_mem_size;
 
   genvar engine;
   integer                   position;
@@ -80,28 +150,28 @@ module kn_cluster (
   // Per-engine wires
   wire    [    ENGINES-1:0] ret_valid;
   wire    [    ENGINES-1:0] ret_ready;
-  wire    [  ENGINES*2-1:0] ret_tid;
+  wire    [ENGINES*KN_TID_W-1:0] ret_tid;
   wire    [    ENGINES-1:0] ret_beat;
-  wire    [ENGINES*512-1:0] ret_data;
-  wire    [ ENGINES*32-1:0] ret_done;
-  wire    [ ENGINES*32-1:0] ret_result0;
-  wire    [ ENGINES*32-1:0] ret_result1;
-  wire    [  ENGINES*2-1:0] ret_results;
-  wire    [  ENGINES*4-1:0] ret_fault;
+  wire    [ENGINES*ENG_BEAT_W-1:0] ret_data;
+  wire    [ENGINES*ENG_WORD_W-1:0] ret_done;
+  wire    [ENGINES*ENG_WORD_W-1:0] ret_result0;
+  wire    [ENGINES*ENG_WORD_W-1:0] ret_result1;
+  wire    [ENGINES*ENG_RESULTS_W-1:0] ret_results;
+  wire    [ENGINES*ENG_FAULT_W-1:0] ret_fault;
   wire    [ENGINES*KN_SEQ_W-1:0] ret_seq;
   wire    [ENGINES*TPE-1:0] engine_idle;
   wire    [    ENGINES-1:0] mtr_req_valid;
   wire    [    ENGINES-1:0] mtr_req_ready;
-  wire    [  ENGINES*2-1:0] mtr_req_tid;
-  wire    [ ENGINES*14-1:0] mtr_req_index;
-  wire    [ ENGINES*16-1:0] mtr_req_bytes;
-  wire    [  ENGINES*2-1:0] mtr_req_color;
-  wire    [ ENGINES*48-1:0] mtr_req_ts;
+  wire    [ENGINES*KN_TID_W-1:0] mtr_req_tid;
+  wire    [ENGINES*KN_METER_W-1:0] mtr_req_index;
+  wire    [ENGINES*ENG_BYTES_W-1:0] mtr_req_bytes;
+  wire    [ENGINES*ENG_COLOR_W-1:0] mtr_req_color;
+  wire    [ENGINES*KN_TS_W-1:0] mtr_req_ts;
   wire    [ENGINES*KN_CTX_W-1:0] mtr_req_ctx;
   wire    [ENGINES*KN_SEQ_W-1:0] mtr_req_seq;
   wire    [ENGINES*KN_METER_CALL_W-1:0] mtr_req_call;
   wire    [    ENGINES-1:0] mtr_req_reissue;
-  wire    [ ENGINES*32-1:0] csr_rdata;
+  wire    [ENGINES*ENG_WORD_W-1:0] csr_rdata;
   wire    [    ENGINES-1:0] csr_rvalid;
   wire    [    ENGINES-1:0] parity_error;
   wire    [ENGINES*TPE-1:0] engine_pending;
@@ -110,8 +180,8 @@ module kn_cluster (
   reg                       dispatch_valid;
   reg     [KN_THREAD_W-1:0] dispatch_thread;
   reg                       dispatch_beat;
-  reg     [          511:0] dispatch_data;
-  reg     [           12:0] dispatch_entry;
+  reg     [ENG_BEAT_W-1:0] dispatch_data;
+  reg     [ENG_ENTRY_W-1:0] dispatch_entry;
   reg     [   KN_CTX_W-1:0] dispatch_ctx;
   reg     [   KN_SEQ_W-1:0] dispatch_seq;
 
@@ -154,12 +224,12 @@ module kn_cluster (
   reg imem_re;
   reg [ENGINES-1:0] imem_select;
   reg [KN_IMEM_ADDR_W-1:0] imem_addr;
-  reg [31:0] imem_wdata;
+  reg [ENG_WORD_W-1:0] imem_wdata;
   reg dmem_we;
   reg dmem_re;
   reg [ENGINES-1:0] dmem_select;
-  reg [KN_IMEM_ADDR_W-1:0] dmem_addr;
-  reg [31:0] dmem_wdata;
+  reg [DMEM_WIDE_ADDR_W-1:0] dmem_addr;
+  reg [ENG_WORD_W-1:0] dmem_wdata;
 
   // Broadcasts reach only the quarantined engines
   wire [ENGINES-1:0] imem_target = csr_imem_all ? cfg_quarantine : ({{(ENGINES - 1) {1'b0}}, 1'b1} << csr_imem_engine);
@@ -191,7 +261,7 @@ module kn_cluster (
   // Meter responses
   reg                   response_valid;
   reg [KN_THREAD_W-1:0] response_thread;
-  reg [            1:0] response_color;
+  reg [ENG_COLOR_W-1:0] response_color;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,10 +294,10 @@ module kn_cluster (
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
       // Dispatch slice, engine stage
       reg          disp_valid;
-      reg  [  1:0] disp_tid;
+      reg  [KN_TID_W-1:0] disp_tid;
       reg          disp_beat;
-      reg  [511:0] disp_data;
-      reg  [ 12:0] disp_entry;
+      reg  [ENG_BEAT_W-1:0] disp_data;
+      reg  [ENG_ENTRY_W-1:0] disp_entry;
       reg  [KN_CTX_W-1:0] disp_ctx;
       reg  [KN_SEQ_W-1:0] disp_seq;
       wire         addressed = dispatch_valid & (dispatch_thread[KN_THREAD_W-1:KN_TID_W] == engine);
@@ -267,23 +337,23 @@ module kn_cluster (
           .disp_seq      (disp_seq),
           .ret_valid     (ret_valid[engine]),
           .ret_ready     (ret_ready[engine]),
-          .ret_tid       (ret_tid[engine*2+:2]),
+          .ret_tid       (ret_tid[engine*KN_TID_W+:KN_TID_W]),
           .ret_beat      (ret_beat[engine]),
-          .ret_data      (ret_data[engine*512+:512]),
-          .ret_done      (ret_done[engine*32+:32]),
-          .ret_result0   (ret_result0[engine*32+:32]),
-          .ret_result1   (ret_result1[engine*32+:32]),
-          .ret_results   (ret_results[engine*2+:2]),
-          .ret_fault     (ret_fault[engine*4+:4]),
+          .ret_data      (ret_data[engine*ENG_BEAT_W+:ENG_BEAT_W]),
+          .ret_done      (ret_done[engine*ENG_WORD_W+:ENG_WORD_W]),
+          .ret_result0   (ret_result0[engine*ENG_WORD_W+:ENG_WORD_W]),
+          .ret_result1   (ret_result1[engine*ENG_WORD_W+:ENG_WORD_W]),
+          .ret_results   (ret_results[engine*ENG_RESULTS_W+:ENG_RESULTS_W]),
+          .ret_fault     (ret_fault[engine*ENG_FAULT_W+:ENG_FAULT_W]),
           .ret_seq       (ret_seq[engine*KN_SEQ_W+:KN_SEQ_W]),
           .idle          (engine_idle[engine*TPE+:TPE]),
           .mtr_req_valid (mtr_req_valid[engine]),
           .mtr_req_ready (mtr_req_ready[engine]),
-          .mtr_req_tid   (mtr_req_tid[engine*2+:2]),
-          .mtr_req_index (mtr_req_index[engine*14+:14]),
-          .mtr_req_bytes (mtr_req_bytes[engine*16+:16]),
-          .mtr_req_color (mtr_req_color[engine*2+:2]),
-          .mtr_req_ts    (mtr_req_ts[engine*48+:48]),
+          .mtr_req_tid   (mtr_req_tid[engine*KN_TID_W+:KN_TID_W]),
+          .mtr_req_index (mtr_req_index[engine*KN_METER_W+:KN_METER_W]),
+          .mtr_req_bytes (mtr_req_bytes[engine*ENG_BYTES_W+:ENG_BYTES_W]),
+          .mtr_req_color (mtr_req_color[engine*ENG_COLOR_W+:ENG_COLOR_W]),
+          .mtr_req_ts    (mtr_req_ts[engine*KN_TS_W+:KN_TS_W]),
           .mtr_req_ctx   (mtr_req_ctx[engine*KN_CTX_W+:KN_CTX_W]),
           .mtr_req_seq   (mtr_req_seq[engine*KN_SEQ_W+:KN_SEQ_W]),
           .mtr_req_call  (mtr_req_call[engine*KN_METER_CALL_W+:KN_METER_CALL_W]),
@@ -299,19 +369,19 @@ module kn_cluster (
           .csr_dmem_re   (dmem_re & dmem_select[engine]),
           .csr_dmem_addr (dmem_addr),
           .csr_dmem_wdata(dmem_wdata),
-          .csr_rdata     (csr_rdata[engine*32+:32]),
+          .csr_rdata     (csr_rdata[engine*ENG_WORD_W+:ENG_WORD_W]),
           .csr_rvalid    (csr_rvalid[engine]),
           .parity_error  (parity_error[engine]),
           .trace_valid   (cl_trace_valid[engine]),
-          .trace_tid     (cl_trace_tid[engine*2+:2]),
-          .trace_pc      (cl_trace_pc[engine*32+:32]),
-          .trace_insn    (cl_trace_insn[engine*32+:32]),
-          .trace_rd      (cl_trace_rd[engine*5+:5]),
-          .trace_rd_data (cl_trace_rd_data[engine*32+:32]),
+          .trace_tid     (cl_trace_tid[engine*KN_TID_W+:KN_TID_W]),
+          .trace_pc      (cl_trace_pc[engine*ENG_WORD_W+:ENG_WORD_W]),
+          .trace_insn    (cl_trace_insn[engine*ENG_WORD_W+:ENG_WORD_W]),
+          .trace_rd      (cl_trace_rd[engine*ENG_REG_W+:ENG_REG_W]),
+          .trace_rd_data (cl_trace_rd_data[engine*ENG_WORD_W+:ENG_WORD_W]),
           .trace_mem_we  (cl_trace_mem_we[engine]),
-          .trace_mem_addr(cl_trace_mem_addr[engine*32+:32]),
-          .trace_mem_data(cl_trace_mem_data[engine*32+:32]),
-          .trace_mem_size(cl_trace_mem_size[engine*2+:2])
+          .trace_mem_addr(cl_trace_mem_addr[engine*ENG_WORD_W+:ENG_WORD_W]),
+          .trace_mem_data(cl_trace_mem_data[engine*ENG_WORD_W+:ENG_WORD_W]),
+          .trace_mem_size(cl_trace_mem_size[engine*ENG_SIZE_W+:ENG_SIZE_W])
       );
     end
   endgenerate
@@ -379,22 +449,22 @@ module kn_cluster (
   reg                    stage_valid;
   reg  [KN_THREAD_W-1:0] stage_thread;
   reg                    stage_beat;
-  reg  [          511:0] stage_data;
-  reg  [           31:0] stage_done;
-  reg  [           31:0] stage_result0;
-  reg  [           31:0] stage_result1;
-  reg  [            1:0] stage_results;
-  reg  [            3:0] stage_fault;
+  reg  [ENG_BEAT_W-1:0] stage_data;
+  reg  [ENG_WORD_W-1:0] stage_done;
+  reg  [ENG_WORD_W-1:0] stage_result0;
+  reg  [ENG_WORD_W-1:0] stage_result1;
+  reg  [ENG_RESULTS_W-1:0] stage_results;
+  reg  [ENG_FAULT_W-1:0] stage_fault;
   reg  [   KN_SEQ_W-1:0] stage_seq;
   reg                    out_valid;
   reg  [KN_THREAD_W-1:0] out_thread;
   reg                    out_beat;
-  reg  [          511:0] out_data;
-  reg  [           31:0] out_done;
-  reg  [           31:0] out_result0;
-  reg  [           31:0] out_result1;
-  reg  [            1:0] out_results;
-  reg  [            3:0] out_fault;
+  reg  [ENG_BEAT_W-1:0] out_data;
+  reg  [ENG_WORD_W-1:0] out_done;
+  reg  [ENG_WORD_W-1:0] out_result0;
+  reg  [ENG_WORD_W-1:0] out_result1;
+  reg  [ENG_RESULTS_W-1:0] out_results;
+  reg  [ENG_FAULT_W-1:0] out_fault;
   reg  [   KN_SEQ_W-1:0] out_seq;
 
   always @(posedge clk or negedge rst_n) begin
@@ -409,14 +479,14 @@ module kn_cluster (
 
   always @(posedge clk) begin
     if (retire_beat_valid) begin
-      stage_thread  <= {retire_engine, ret_tid[retire_engine*2+:2]};
+      stage_thread  <= {retire_engine, ret_tid[retire_engine*KN_TID_W+:KN_TID_W]};
       stage_beat    <= ret_beat[retire_engine];
-      stage_data    <= ret_data[retire_engine*512+:512];
-      stage_done    <= ret_done[retire_engine*32+:32];
-      stage_result0 <= ret_result0[retire_engine*32+:32];
-      stage_result1 <= ret_result1[retire_engine*32+:32];
-      stage_results <= ret_results[retire_engine*2+:2];
-      stage_fault   <= ret_fault[retire_engine*4+:4];
+      stage_data    <= ret_data[retire_engine*ENG_BEAT_W+:ENG_BEAT_W];
+      stage_done    <= ret_done[retire_engine*ENG_WORD_W+:ENG_WORD_W];
+      stage_result0 <= ret_result0[retire_engine*ENG_WORD_W+:ENG_WORD_W];
+      stage_result1 <= ret_result1[retire_engine*ENG_WORD_W+:ENG_WORD_W];
+      stage_results <= ret_results[retire_engine*ENG_RESULTS_W+:ENG_RESULTS_W];
+      stage_fault   <= ret_fault[retire_engine*ENG_FAULT_W+:ENG_FAULT_W];
       stage_seq     <= ret_seq[retire_engine*KN_SEQ_W+:KN_SEQ_W];
     end
     if (stage_valid) begin
@@ -469,8 +539,8 @@ module kn_cluster (
   reg                    request_valid;
   reg  [KN_THREAD_W-1:0] request_thread;
   reg  [ KN_METER_W-1:0] request_index;
-  reg  [           15:0] request_bytes;
-  reg  [            1:0] request_color;
+  reg  [ENG_BYTES_W-1:0] request_bytes;
+  reg  [ENG_COLOR_W-1:0] request_color;
   reg  [    KN_TS_W-1:0] request_ts;
   reg  [   KN_CTX_W-1:0] request_ctx;
   reg  [   KN_SEQ_W-1:0] request_seq;
@@ -505,11 +575,11 @@ module kn_cluster (
 
   always @(posedge clk) begin
     if (meter_take) begin
-      request_thread <= {meter_grant_index, mtr_req_tid[meter_grant_index*2+:2]};
-      request_index  <= mtr_req_index[meter_grant_index*14+:14];
-      request_bytes  <= mtr_req_bytes[meter_grant_index*16+:16];
-      request_color  <= mtr_req_color[meter_grant_index*2+:2];
-      request_ts     <= mtr_req_ts[meter_grant_index*48+:48];
+      request_thread <= {meter_grant_index, mtr_req_tid[meter_grant_index*KN_TID_W+:KN_TID_W]};
+      request_index  <= mtr_req_index[meter_grant_index*KN_METER_W+:KN_METER_W];
+      request_bytes  <= mtr_req_bytes[meter_grant_index*ENG_BYTES_W+:ENG_BYTES_W];
+      request_color  <= mtr_req_color[meter_grant_index*ENG_COLOR_W+:ENG_COLOR_W];
+      request_ts     <= mtr_req_ts[meter_grant_index*KN_TS_W+:KN_TS_W];
       request_ctx    <= mtr_req_ctx[meter_grant_index*KN_CTX_W+:KN_CTX_W];
       request_seq    <= mtr_req_seq[meter_grant_index*KN_SEQ_W+:KN_SEQ_W];
       request_call   <= mtr_req_call[meter_grant_index*KN_METER_CALL_W+:KN_METER_CALL_W];
@@ -530,13 +600,13 @@ module kn_cluster (
 
   // Load window answer, only the addressed engine answers
   reg        answer_valid;
-  reg [31:0] answer_data;
-  reg [31:0] answer_mux;
+  reg [ENG_WORD_W-1:0] answer_data;
+  reg [ENG_WORD_W-1:0] answer_mux;
 
   always @(*) begin
-    answer_mux = 32'd0;
+    answer_mux = {ENG_WORD_W{1'b0}};
     for (position = 0; position < ENGINES; position = position + 1) begin
-      answer_mux = answer_mux | (csr_rdata[position*32+:32] & {32{csr_rvalid[position]}});
+      answer_mux = answer_mux | (csr_rdata[position*ENG_WORD_W+:ENG_WORD_W] & {ENG_WORD_W{csr_rvalid[position]}});
     end
   end
 

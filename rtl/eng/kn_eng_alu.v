@@ -1,22 +1,38 @@
 // Engine ALU and branch unit
 module kn_eng_alu (
-    input  wire [ 3:0] alu_op,
-    input  wire        use_imm,
-    input  wire [ 1:0] result_sel,
-    input  wire [31:0] operand_a,
-    input  wire [31:0] operand_b,
-    input  wire [31:0] imm,
-    input  wire [31:0] pc,
-    input  wire        is_branch,
-    input  wire        is_jal,
-    input  wire        is_jalr,
-    input  wire [ 2:0] funct3,
-    output reg  [31:0] result,
-    output wire [31:0] next_pc,
-    output wire        jump
+    alu_op,
+    use_imm,
+    result_sel,
+    operand_a,
+    operand_b,
+    imm,
+    pc,
+    is_branch,
+    is_jal,
+    is_jalr,
+    funct3,
+    result,
+    next_pc,
+    jump
 );
 
+  `include "kn_defs.vh"
   `include "kn_eng_defs.vh"
+
+  input wire [ENG_ALU_OP_W-1:0] alu_op;
+  input wire use_imm;
+  input wire [ENG_SEL_W-1:0] result_sel;
+  input wire [ENG_WORD_W-1:0] operand_a;
+  input wire [ENG_WORD_W-1:0] operand_b;
+  input wire [ENG_WORD_W-1:0] imm;
+  input wire [ENG_WORD_W-1:0] pc;
+  input wire is_branch;
+  input wire is_jal;
+  input wire is_jalr;
+  input wire [ENG_F3_W-1:0] funct3;
+  output reg [ENG_WORD_W-1:0] result;
+  output wire [ENG_WORD_W-1:0] next_pc;
+  output wire jump;
 
   wire [31:0] b = use_imm ? imm : operand_b;
 

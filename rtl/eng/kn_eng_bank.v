@@ -1,24 +1,42 @@
 // Engine I/O register banks
 module kn_eng_bank (
-    input  wire         clk,
-    input  wire         dispatch_write,
-    input  wire [  1:0] dispatch_tid,
-    input  wire         dispatch_beat,
-    input  wire [511:0] dispatch_data,
-    input  wire         store_write,
-    input  wire [  1:0] store_tid,
-    input  wire [  4:0] store_word,
-    input  wire [  3:0] store_strobe,
-    input  wire [ 31:0] store_data,
-    input  wire [  1:0] load_tid,
-    input  wire [  4:0] load_word,
-    output wire [ 31:0] load_data,
-    input  wire [  1:0] retire_tid,
-    input  wire         retire_beat,
-    output wire [511:0] retire_data
+    clk,
+    dispatch_write,
+    dispatch_tid,
+    dispatch_beat,
+    dispatch_data,
+    store_write,
+    store_tid,
+    store_word,
+    store_strobe,
+    store_data,
+    load_tid,
+    load_word,
+    load_data,
+    retire_tid,
+    retire_beat,
+    retire_data
 );
 
   `include "kn_defs.vh"
+  `include "kn_eng_defs.vh"
+
+  input wire clk;
+  input wire dispatch_write;
+  input wire [KN_TID_W-1:0] dispatch_tid;
+  input wire dispatch_beat;
+  input wire [ENG_BEAT_W-1:0] dispatch_data;
+  input wire store_write;
+  input wire [KN_TID_W-1:0] store_tid;
+  input wire [ENG_BANK_WORD_W-1:0] store_word;
+  input wire [ENG_LANES-1:0] store_strobe;
+  input wire [ENG_WORD_W-1:0] store_data;
+  input wire [KN_TID_W-1:0] load_tid;
+  input wire [ENG_BANK_WORD_W-1:0] load_word;
+  output wire [ENG_WORD_W-1:0] load_data;
+  input wire [KN_TID_W-1:0] retire_tid;
+  input wire retire_beat;
+  output wire [ENG_BEAT_W-1:0] retire_data;
 
   localparam integer WORDS = KN_THREADS_PER_ENG * KN_BANK_WORDS;
 

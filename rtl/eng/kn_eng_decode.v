@@ -1,28 +1,48 @@
 // Engine instruction decode
 module kn_eng_decode (
-    input  wire [31:0] insn,
-    output reg  [ 3:0] alu_op,
-    output reg         use_imm,
-    output reg  [ 1:0] result_sel,
-    output reg  [31:0] imm,
-    output reg         rd_write,
-    output reg         is_branch,
-    output reg         is_jal,
-    output reg         is_jalr,
-    output reg         is_load,
-    output reg         is_store,
-    output reg  [ 1:0] mem_size,
-    output reg         load_unsigned,
-    output reg         is_mul,
-    output reg         is_div,
-    output reg         is_done,
-    output reg         is_meter,
-    output reg         is_emit,
-    output reg  [ 3:0] fault
+    insn,
+    alu_op,
+    use_imm,
+    result_sel,
+    imm,
+    rd_write,
+    is_branch,
+    is_jal,
+    is_jalr,
+    is_load,
+    is_store,
+    mem_size,
+    load_unsigned,
+    is_mul,
+    is_div,
+    is_done,
+    is_meter,
+    is_emit,
+    fault
 );
 
   `include "kn_defs.vh"
   `include "kn_eng_defs.vh"
+
+  input wire [ENG_WORD_W-1:0] insn;
+  output reg [ENG_ALU_OP_W-1:0] alu_op;
+  output reg use_imm;
+  output reg [ENG_SEL_W-1:0] result_sel;
+  output reg [ENG_WORD_W-1:0] imm;
+  output reg rd_write;
+  output reg is_branch;
+  output reg is_jal;
+  output reg is_jalr;
+  output reg is_load;
+  output reg is_store;
+  output reg [ENG_SIZE_W-1:0] mem_size;
+  output reg load_unsigned;
+  output reg is_mul;
+  output reg is_div;
+  output reg is_done;
+  output reg is_meter;
+  output reg is_emit;
+  output reg [ENG_FAULT_W-1:0] fault;
 
   // Standard opcodes
   localparam [6:0] OP_LUI = 7'b0110111;

@@ -1,19 +1,36 @@
 // Engine iterative divider
 module kn_eng_div (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        start,
-    input  wire [ 1:0] start_tid,
-    input  wire [ 1:0] op,
-    input  wire [31:0] dividend,
-    input  wire [31:0] divisor,
-    input  wire        release_result,
-    output wire        busy,
-    output wire        done,
-    output wire        wake,
-    output reg  [ 1:0] owner,
-    output reg  [31:0] result
+    clk,
+    rst_n,
+    start,
+    start_tid,
+    op,
+    dividend,
+    divisor,
+    release_result,
+    busy,
+    done,
+    wake,
+    owner,
+    result
 );
+
+  `include "kn_defs.vh"
+  `include "kn_eng_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire start;
+  input wire [KN_TID_W-1:0] start_tid;
+  input wire [ENG_OP_W-1:0] op;
+  input wire [ENG_WORD_W-1:0] dividend;
+  input wire [ENG_WORD_W-1:0] divisor;
+  input wire release_result;
+  output wire busy;
+  output wire done;
+  output wire wake;
+  output reg [KN_TID_W-1:0] owner;
+  output reg [ENG_WORD_W-1:0] result;
 
   localparam [2:0] DIV_IDLE = 3'd0;
   localparam [2:0] DIV_PREPARE = 3'd1;

@@ -1,13 +1,24 @@
 // Engine two-stage multiplier
 module kn_eng_mul (
-    input  wire        clk,
-    input  wire        execute_enable,
-    input  wire [ 1:0] op,
-    input  wire [31:0] operand_a,
-    input  wire [31:0] operand_b,
-    input  wire        memory_enable,
-    output wire [31:0] product
+    clk,
+    execute_enable,
+    op,
+    operand_a,
+    operand_b,
+    memory_enable,
+    product
 );
+
+  `include "kn_defs.vh"
+  `include "kn_eng_defs.vh"
+
+  input wire clk;
+  input wire execute_enable;
+  input wire [ENG_OP_W-1:0] op;
+  input wire [ENG_WORD_W-1:0] operand_a;
+  input wire [ENG_WORD_W-1:0] operand_b;
+  input wire memory_enable;
+  output wire [ENG_WORD_W-1:0] product;
 
   // Operand signs per funct3
   wire        a_signed = (op == 2'b01) | (op == 2'b10);

@@ -9,7 +9,7 @@ export DESIGN_NICKNAME = kn_eng
 export VERILOG_FILES = $(addprefix $(KN_RTL_DIR)/common/,kn_ram_sp.v kn_ram_sp_macro.v kn_ram_1r1w.v \
                          kn_ram_1r1w_macro.v) \
                        $(addprefix $(KN_RTL_DIR)/eng/,kn_eng_decode.v kn_eng_alu.v kn_eng_mul.v \
-                         kn_eng_div.v kn_eng_bank.v kn_eng.v)
+                         kn_eng_div.v kn_eng_bank.v kn_eng_threads.v kn_eng_memory.v kn_eng.v)
 export VERILOG_INCLUDE_DIRS = $(KN_RTL_DIR)/include $(KN_RTL_DIR)/common $(KN_RTL_DIR)/eng
 export VERILOG_DEFINES = -D KN_SYNTH_MACROS
 export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG)))/constraint.sdc

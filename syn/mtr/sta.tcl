@@ -20,7 +20,7 @@ set macros [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
 set flop_inputs [get_pins -of_objects $flops -filter "direction == input && name == D"]
 set macro_outputs [get_pins -of_objects $macros -filter "direction == output"]
 
-# The macro input pins are driven without buffers until placement, so they are reported apart
+# Flop inputs, macro outputs and macro inputs are reported apart
 puts "flop inputs"
 report_checks -path_delay max -to $flop_inputs -group_path_count 5 -fields {slew cap fanout} \
   -digits 1 > $report
@@ -28,6 +28,11 @@ report_checks -path_delay max -to $flop_inputs -format end -group_path_count 1
 puts "row reads"
 report_checks -path_delay max -from $macro_outputs -group_path_count 2 -digits 1 >> $report
 report_checks -path_delay max -from $macro_outputs -format end -group_path_count 1
+puts "macro inputs"
+set macro_inputs [get_pins -of_objects $macros -filter "direction == input && name != clk"]
+report_checks -path_delay max -to $macro_inputs -group_path_count 2 -fields {slew cap fanout} \
+  -digits 1 >> $report
+report_checks -path_delay max -to $macro_inputs -format end -group_path_count 1
 puts "all paths, macro inputs included"
 report_checks -path_delay max -group_path_count 5 -fields {slew cap fanout} -digits 1 >> $report
 report_checks -path_delay min -group_path_count 3 -digits 1 >> $report

@@ -87,12 +87,13 @@ target when a listed case passes, so the list stays current.
 | Target (c) on all-hit traffic, target (a), target (d) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
-| Meter rate and latency | one operation per 2.000 cycles, 11 cycles | one per 2 cycles, under 16 | `test-mtr` |
+| Meter rate and latency | one operation per 2.000 cycles, 11 cycles (11.45 from issue) | one per 2 cycles, under 16 | `test-mtr` |
 | Back end at 64-byte frames | 1.50 cycles per frame | 3.86 (line rate) | `test-be` |
 | Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 41.7 | about 48 | `test-eng` |
 | `kn_rx` worst setup slack, slow corner, after synthesis | +14.8 ps | 0 or more at 1,739 ps | `synth-rx` |
 | `kn_eng` worst path, slow corner, after synthesis | 1,415 ps | 1,739 ps | `synth-eng` |
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
+| `kn_mtr` worst setup slack, slow corner, after synthesis | +332.8 ps (macro pins +1,321.7 ps) | 0 or more at 1,739 ps | `synth-mtr` |
 | Protocol models | 21 passed, 0 failed | every fix holds, every variant fails | `model` |
 | Planted test bugs (30 rows, 16 in control logic) | 28 killed, 2 waived | at most two waived | `mutants` |
 
@@ -121,8 +122,7 @@ Weaknesses and missed targets:
   the install's tag write. Receive then drops frames as `NO_CELL`.
 - Targets (a), (c) and (d) are not met or not measured. Target (d) needs error injection in
   the system test, which is not written.
-- `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
-  fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
+- `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_pbuf`, `kn_fsc`,
   `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.
 - Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
   change reset values that are never observed, and their equivalence proofs did not finish.
@@ -132,20 +132,31 @@ Weaknesses and missed targets:
   needs.
 - `kn_hif` is tested only by its own smoke test and the system test.
 - `kn_top` merges the ECC counter events of three units through a backlog of 15 per counter,
-  which no test exercises. `kn_tx` reports no error events to `kn_err`, and no unit gives
-  `kn_err` a sequence number.
-- `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
+  which no test exercises. `kn_tx` reports no error events to `kn_err`, and only the engine
+  cluster (thread faults and parity errors) gives `kn_err` a sequence number.
+- `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
   600 lines of logic and are not split yet.
+- The meter journal is not cleared when a context is given to a new packet. If the first run
+  of a reissued packet made no meter call, its reissued calls are answered from the journal of
+  an earlier packet of the same context when that packet had the same 9-bit sequence number.
+- The meter call field is 2 bits wide, so the engines send every call past the journal's four
+  as call 3 with the reissue flag clear, which keeps such calls charged on every run. The
+  reissue flag on the meter network therefore differs from bank word 0 bit 28 for those
+  calls.
 - The message model of the protocol runs in about 2.5 minutes only with rumur's state packing
   off, and a loaded machine may push it towards the 5-minute limit.
 
 Features not built:
 
 - Aging and scrub (`kn_age`): age checks are not issued, and only the packet buffer and the
-  cache are scrubbed or rewritten after a corrected error.
+  cache are scrubbed or rewritten after a corrected error. `kn_mtr` takes scrub reads, but
+  nothing drives its scrub port yet.
 - Redirect entries for translated flows: the firewall cannot match a reply to a
   source-translated connection (see "Translated flows" in the interface specification).
-- The meter journal: a packet reissued after an engine failure charges its meters again.
+- The meter journal is built in the engines and `kn_mtr` and tested in `test-mtr` and
+  `test-cluster-smoke`, but `kn_top` does not consult it yet, because the dispatcher does not
+  send a packet's context and sequence number. Until then a reissued packet charges its meters
+  again.
 - An uncorrectable tag error of a dirty cache line drops the line instead of poisoning the
   flow in DRAM, and a DRAM write error does not write the slot's poison bit.
 - `make pnr`, `make synth` of the whole design, coverage, the formal targets in CI, and the

@@ -21,6 +21,10 @@ module kn_cluster_chk #(
     input logic        cl_mtr_valid,
     input logic        cl_mtr_ready,
     input logic [ 5:0] cl_mtr_thread,
+    input logic [ 7:0] cl_mtr_ctx,
+    input logic [ 8:0] cl_mtr_seq,
+    input logic [ 1:0] cl_mtr_call,
+    input logic        cl_mtr_reissue,
     input logic        csr_imem_we,
     input logic        csr_imem_all,
     input logic [ 3:0] csr_imem_engine,
@@ -69,6 +73,14 @@ module kn_cluster_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cl_mtr_valid && !cl_mtr_ready |=> cl_mtr_valid && $stable(
       cl_mtr_thread
+  ) && $stable(
+      cl_mtr_ctx
+  ) && $stable(
+      cl_mtr_seq
+  ) && $stable(
+      cl_mtr_call
+  ) && $stable(
+      cl_mtr_reissue
   ));
 
   // Idle only where the engine was idle
@@ -115,6 +127,10 @@ bind kn_cluster kn_cluster_chk #(
     .cl_mtr_valid   (cl_mtr_valid),
     .cl_mtr_ready   (cl_mtr_ready),
     .cl_mtr_thread  (cl_mtr_thread),
+    .cl_mtr_ctx     (cl_mtr_ctx),
+    .cl_mtr_seq     (cl_mtr_seq),
+    .cl_mtr_call    (cl_mtr_call),
+    .cl_mtr_reissue (cl_mtr_reissue),
     .csr_imem_we    (csr_imem_we),
     .csr_imem_all   (csr_imem_all),
     .csr_imem_engine(csr_imem_engine),

@@ -366,12 +366,12 @@ itself has not been synthesized.
 .. list-table::
    :header-rows: 1
 
-   * - Figure
+   * - Figure (``make synth-eng``)
      - Value
    * - Cells
-     - 86,466, of which 10,616 are flip-flops and 2 are fakeram7_2048x39 macros
+     - 86,220, of which 10,720 are flip-flops and 2 are fakeram7_2048x39 macros
    * - Area
-     - 17,466 µm², of which the two macros take 6,710 µm²
+     - 17,499 µm², of which the two macros take 6,710 µm²
    * - Worst path
-     - 1,415 ps against 1,739 ps (315 ps slack), from the register file read data through a
-       16 × 16 partial product in E
+     - 1,431 ps against 1,739 ps (289 ps slack), from the source register's valid bit in E
+       through a 16 × 16 partial product

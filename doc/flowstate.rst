@@ -27,7 +27,7 @@ with ``ALIAS``.
      - 512 sets
      - For each way, the 32-bit tag and the 22-bit entry index
      - SECDED for each way (zero-padded to 64 bits)
-     - Read once per command, written whole at install
+     - Read once per command on the read port, written whole at install on the write port
    * - Data
      - 4,096 lines
      - The 64-byte line
@@ -73,8 +73,8 @@ stalls.
    * - Issue
      - Accepts a command, or the head of the fetch queue for install, and reads the tag row
    * - Tag
-     - Checks the eight ways of the tag row. It forwards a tag row written by the execute
-       stage behind the read.
+     - Checks the eight ways of the tag row. It forwards a tag row that the execute stage
+       wrote in the cycle of the read or writes behind it.
    * - Execute
      - Searches the fetch queue and the tag row, takes the action of the command, writes the
        line state, and reads or writes the data, stamp and class arrays
@@ -83,9 +83,12 @@ stalls.
 
 A lookup that hits is answered four cycles after the cycle in which ``dsp_fsc_valid`` and
 ``dsp_fsc_ready`` are both high. A command that misses leaves the execute stage as a miss
-request, and its answer comes from the fill. The issue stage is held for one cycle when an
-install writes the tag row, because the tag array has one port. The execute stage is held
-while the miss channel or the write queue has no room.
+request, and its answer comes from the fill. The execute stage is held while the miss channel
+or the write queue has no room, and never for an install.
+
+The tag array is a ``kn_ram_1r1w`` with one read and one write port, so the tag write of an
+install never holds the issue stage. A read in the cycle of a write to the same set returns
+the old row, and the tag stage uses the row that was written instead.
 
 The search order of a lookup is the fetch queue, then the cache. A retire reaches the
 cache in the same command stream ahead of any later lookup, so the retire bus needs no
@@ -105,7 +108,8 @@ bucket read points to, after both on-chip searches have missed.
      - Write the whole line, stamp and class, mark it dirty. ``relearn`` clears the poison
        bit.
      - Write the line through the write buffer to the entry that ``dsp_fsc_entry`` names.
-       An ``insert`` goes to ``kn_flk`` for a decision instead.
+       An ``insert`` goes to ``kn_flk`` for a decision instead, and its line is installed
+       when the decision claims an entry.
    * - Retire ``discard``
      - Write the stamp and class
      - Nothing
@@ -126,9 +130,16 @@ packet of the flow can look up ahead of the new entry. After a lookup answered w
 ``discard``.
 
 Victims are chosen among empty ways first, then from the pseudo-LRU way onwards among the
-unpinned ways. A dirty victim is read out (data, stamp and class) in one cycle, and the
-new line is written in the next. The victim's line, with its stamp, class and poison
-merged into the hardware byte, goes to the write queue two cycles later.
+unpinned ways. An install over an empty way or a clean victim writes the tag row, the data,
+the stamp and the class in its execute cycle and leaves the fetch queue. An install over a
+dirty victim writes the tag row, invalidates the victim and reads its data, stamp and class in
+its execute cycle. The new line's data, stamp, class and line state are written later, in the
+first cycle in which the execute stage uses none of the three arrays and updates no queue head,
+and the line leaves the fetch queue then. Until that write, the queue keeps answering and
+updating the line, and the way looks empty to every command. The victim's line, with its
+stamp, class and poison merged into the hardware byte, goes to the write queue two cycles
+after its read. An install that needs the write queue and finds it without room changes
+nothing and is issued again later.
 
 Fetch queue
 -----------
@@ -138,8 +149,20 @@ The fetch queue has 8 entries. A fill from ``kn_flk`` with a line (``HIT``, ``NE
 into the fetch queue, pinned (except for an age check) and clean, because DRAM holds the
 same line. The queue is searched by
 lock identity on every command and updated in place by retires. Its head is installed
-through the command pipeline, ahead of new commands when six or more entries are in use and
-otherwise only when no command is waiting.
+through the command pipeline, one install at a time. An install is issued only in a cycle in
+which no command is offered, except when six or more entries are in use. That happens when
+misses hold the pipeline on the miss channel, and the install then takes the issue cycle ahead
+of the waiting command. A SYN that misses therefore costs three issue slots (its lookup, its
+install and its retire), and at line rate with 5% new flows the install always finds an idle
+slot.
+
+An ``insert`` retire of a flow that is not on chip keeps its line, stamp, class and context
+in one of four insert slots until the decision returns. When the decision claims an entry, the
+line is pushed into the fetch queue with that entry index, clean because ``kn_flk`` writes the
+same line to DRAM, and pinned when the retire kept the lock for a waiter. A decision with
+``ok`` low frees the slot. An insert that finds every slot in use, or whose decision finds the
+fetch queue full, is not installed, and the flow's next lookup reads the line from the write
+buffer or DRAM.
 
 A fill that finds every way of its set pinned is not installed. Its line is written through
 the write buffer, and the packet runs from the answer. The flow's later retire then finds
@@ -384,7 +407,8 @@ The following parts of the specification are not built yet:
 * Corrected rows are not queued for rewrite, so the cancellation of hazard rule 7 has
   nothing to cancel yet.
 * A write error does not write the slot's poison bit.
-* A retire write of a line that is not on chip is written through and not installed.
+* A retire write of a line that is not on chip is written through and not installed. An
+  ``insert`` retire is the exception, as described under "Fetch queue".
 * An ``insert`` retire of a flow that exists in DRAM but is not on chip inserts a second
   entry.
 * Inserts into one bucket are decided in the order their bucket reads return, which can
@@ -479,7 +503,14 @@ backpressure. Each case below is checked against a reference map of the flows.
 
    * - Figure
      - Value
-   * - Checks
-     - 32,403 passed, 0 failed
-   * - All-miss lookup rate
-     - 2,000 lookups in 12,085 cycles, 95.2 Mpps at 575 MHz (target 75)
+   * - Checks (``test-fsc-smoke``)
+     - 32,564 passed, 0 failed
+   * - All-miss lookup rate (``test-fsc-smoke``)
+     - 2,000 lookups in 9,019 cycles, 127.5 Mpps at 575 MHz (target 75)
+   * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)
+     - 0.9512 over 189,216 packets with 8,976 SYNs (target 0.95)
+   * - Commands at line rate, 5% new flows (``test-fs``, ``cache_rate_new_5``)
+     - 0.473 accepted per cycle, no offered command refused, 3.00 issue slots for each SYN
+       that misses
+   * - Commands at line rate, every packet a new flow (``test-fs``, ``cache_rate_new_100``)
+     - 0.336 accepted per cycle, 4,931 cycles refused for installs (a known failure)

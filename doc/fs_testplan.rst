@@ -216,7 +216,7 @@ from ``make test-fs`` on the design as it stands.
    * - ``counters``
      - Counter events step by step (see below)
      - Counters
-     - Fail
+     - Pass
    * - ``random_few_flows``
      - 1,500 packets over 8 flows, random dispositions, 3% kills, delays up to 300 cycles,
        DRAM jitter and stalls on every channel
@@ -237,6 +237,23 @@ from ``make test-fs`` on the design as it stands.
        per 7.67 cycles (75 Mpps)
      - Target (b)
      - Pass
+   * - ``cache_hit_rate_working_set``
+     - Target (a) traffic shape: 10,000 flows of 20 packets (the first 1,024 with 1 to 20), 1,024
+       live at a time, each opening with a SYN, one packet every 3.86 cycles in shuffled rounds
+       over the live flows. The 1,024 opening SYNs are a warm-up, paced one per 16 cycles, and
+       the hit rate from ``CACHE_HITS`` and ``CACHE_MISSES`` after it must be at least 0.95.
+     - Target (a) hit rate, lines stay in the cache
+     - Pass
+   * - ``cache_rate_new_5``
+     - 12,000 packets at line rate over 256 live flows, 5% of them SYNs of new flows, 40 cycles
+       of DRAM latency. Reports commands accepted per cycle and the issue slots that a SYN miss
+       costs, and requires that no offered command is refused because of an install.
+     - Install rate
+     - Pass
+   * - ``cache_rate_new_100``
+     - As ``cache_rate_new_5`` with every packet a SYN of a new flow
+     - Install rate under misses
+     - Fail
 
 The protocol models also list a lock-hash alias in which flows A and B share a lock but not a
 cache tag. The lock identity is the set and the tag together, so in the design two flows that
@@ -336,10 +353,8 @@ Open failures
      - Input
      - Expected
      - Seen
-   * - ``counters``
-     - A flow that is not in the table, one packet retiring ``insert``, the block drained, then
-       one more packet of the flow
-     - The insert retire installs the line in the cache (protocol models, decision 10), so the
-       next lookup counts one ``CACHE_HITS``
-     - One ``CACHE_MISSES`` and no ``CACHE_HITS``. The line was written through and not
-       installed, which the cache documentation lists as a limitation.
+   * - ``cache_rate_new_100``
+     - 12,000 SYNs of new flows at line rate
+     - Every offered command is accepted while the fills are installed
+     - The miss path holds the pipeline, the fetch queue reaches six entries, and its installs
+       take 4,931 issue cycles from offered commands

@@ -111,6 +111,7 @@ void FsBench::start(const BenchConfig &config) {
   fsc_events_ = {};
   flk_events_ = {};
   stray_events_ = 0;
+  issue_ = Issue();
   threads_ = {};
   retire_queue_.clear();
   retiring_ = -1;
@@ -563,6 +564,14 @@ void FsBench::sample() {
     fail(text);
     stray_events_ |= stray;
   }
+
+  // Cache issue stage
+  issue_.offered_cycles += top_->fsc_cmd_valid;
+  issue_.taken += top_->fsc_cmd_valid && top_->fsc_cmd_ready;
+  issue_.refused += top_->fsc_cmd_valid && !top_->fsc_cmd_ready;
+  issue_.refused_install += top_->fsc_cmd_valid && !top_->fsc_cmd_ready && (top_->fsc_issue_install || top_->fsc_issue_held);
+  issue_.install += top_->fsc_issue_install;
+  issue_.held += top_->fsc_issue_held;
 
   // Parser side
   if (top_->dsp_fex_ctx_valid && top_->dsp_fex_ctx_ready) {

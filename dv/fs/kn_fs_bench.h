@@ -127,6 +127,21 @@ class FsBench {
   uint64_t peak_in_flight() const { return peak_in_flight_; }
   const std::vector<uint64_t> &dispatch_cycles() const { return dispatch_log_; }
 
+  // Cache command handshake and issue stage, counted in cycles
+  struct Issue {
+    uint64_t offered_cycles = 0;
+    uint64_t taken = 0;
+    uint64_t refused = 0;
+    uint64_t refused_install = 0;
+    uint64_t install = 0;
+    uint64_t held = 0;
+    Issue operator-(const Issue &other) const {
+      return {offered_cycles - other.offered_cycles, taken - other.taken, refused - other.refused,
+              refused_install - other.refused_install, install - other.install, held - other.held};
+    }
+  };
+  Issue issue() const { return issue_; }
+
   unsigned errors() const { return errors_; }
   unsigned checks() const { return checks_; }
   void expect(bool condition, const std::string &what);
@@ -185,6 +200,7 @@ class FsBench {
   std::array<unsigned, 32> fsc_events_{};
   std::array<unsigned, 32> flk_events_{};
   uint32_t stray_events_ = 0;
+  Issue issue_;
 
   std::array<Thread, 64> threads_;
   std::deque<unsigned> retire_queue_;

@@ -988,8 +988,10 @@ struct NamedCase {
   void (*run)(FsBench &bench);
 };
 
+const std::vector<NamedCase> &cache_cases();
+
 const std::vector<NamedCase> &all_cases() {
-  static const std::vector<NamedCase> cases = {
+  static std::vector<NamedCase> cases = {
       {"smoke", case_smoke},
       {"dr1_adjacent_retire", case_dr1},
       {"dr2_write_discard_read", case_dr2},
@@ -1019,6 +1021,11 @@ const std::vector<NamedCase> &all_cases() {
       {"reset_mid_traffic", case_reset},
       {"perf_all_miss", case_perf_miss},
   };
+  static const bool joined = [] {
+    for (const NamedCase &item : cache_cases()) cases.push_back(item);
+    return true;
+  }();
+  (void)joined;
   return cases;
 }
 

@@ -93,7 +93,11 @@ module kn_fs_tb (
     output wire ev_flk_valid,
     output wire [4:0] ev_flk_code,
     output wire flk_init_busy,
-    output wire flk_idle
+    output wire flk_idle,
+    output wire fsc_cmd_valid,
+    output wire fsc_cmd_ready,
+    output wire fsc_issue_install,
+    output wire fsc_issue_held
 );
   `include "kn_defs.vh"
 
@@ -351,5 +355,11 @@ module kn_fs_tb (
       .ev_addr(ev_flk_addr),
       .ev_syndrome(ev_flk_syndrome)
   );
+
+  // Cache issue stage as the rate cases count it
+  assign fsc_cmd_valid = dsp_fsc_valid;
+  assign fsc_cmd_ready = dsp_fsc_ready;
+  assign fsc_issue_install = u_fsc.a_issue && u_fsc.a_install;
+  assign fsc_issue_held = u_fsc.c_valid_q && u_fsc.is_install && !u_fsc.c_done;
 
 endmodule

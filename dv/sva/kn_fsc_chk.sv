@@ -12,8 +12,12 @@ module kn_fsc_chk (
     input logic [7:0] set_valid,
     input logic [7:0] set_pin,
     input logic [2:0] install_way,
-    input logic       c_tag_write,
+    input logic       dsp_fsc_valid,
     input logic       a_issue,
+    input logic       a_install,
+    input logic       pend_go,
+    input logic       pend_q,
+    input logic       evict_start,
     input logic       data_rd,
     input logic       data_wr,
     input logic       c_valid_q,
@@ -40,9 +44,17 @@ module kn_fsc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       install_write |-> !(set_valid[install_way] && set_pin[install_way]));
 
-  // The tag array is read or written, never both
-  a_tag_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(c_tag_write && a_issue));
+  // Installs take a command's issue cycle only when the fetch queue is nearly full
+  a_install_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_issue && a_install && dsp_fsc_valid |-> fq_count >= 4'd6);
+
+  // The deferred install write uses an idle data port, and one is pending at a time
+  a_pend_port :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_go |-> !data_rd && !data_wr);
+
+  a_pend_single :
+  assert property (@(posedge clk) disable iff (!rst_n) evict_start |-> !pend_q);
 
   a_data_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(data_rd && data_wr));
@@ -70,8 +82,12 @@ bind kn_fsc kn_fsc_chk u_kn_fsc_chk (
     .set_valid         (set_valid),
     .set_pin           (set_pin),
     .install_way       (install_way),
-    .c_tag_write       (c_tag_write),
+    .dsp_fsc_valid     (dsp_fsc_valid),
     .a_issue           (a_issue),
+    .a_install         (a_install),
+    .pend_go           (pend_go),
+    .pend_q            (pend_q),
+    .evict_start       (evict_start),
     .data_rd           (data_rd),
     .data_wr           (data_wr),
     .c_valid_q         (c_valid_q),

@@ -9,6 +9,7 @@ kn_fsc_victim.v
 kn_fsc_fq.v
 kn_fsc_events.v
 kn_fsc_rewrite.v
+kn_fsc_insbuf.v
 kn_fsc.v
 kn_flk_wbuf.v
 kn_flk.v

@@ -118,6 +118,7 @@ module kn_fsc (
   localparam FQ_DEPTH = 8;
   localparam FQ_INDEX_W = 3;
   localparam FQ_URGENT = 6;
+  localparam INS_DEPTH = 4;
   localparam WR_DEPTH = 4;
   localparam WR_COUNT_W = 3;
   localparam ROW_W = KN_FSC_WAYS * 72;
@@ -173,8 +174,6 @@ module kn_fsc (
   reg  [      KN_FSC_WAYS*WAY_W-1:0] c_row_q;
   reg  [            KN_FSC_WAYS-1:0] c_ce_q;
   reg  [            KN_FSC_WAYS-1:0] c_ue_q;
-  reg                                c_phase_q;
-  reg  [           KN_FSC_WAY_W-1:0] c_victim_q;
 
   // Line state flops
   reg  [KN_FSC_SETS*KN_FSC_WAYS-1:0] valid_q;
@@ -229,17 +228,39 @@ module kn_fsc (
   wire [                  ROW_W-1:0] tag_fix_row;
   wire                               tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write;
 
-  kn_ram_sp #(
+  // Install writes use their own port, so the issue stage never waits for them
+  kn_ram_1r1w #(
       .WIDTH(ROW_W),
       .DEPTH(KN_FSC_SETS)
   ) u_tags (
       .clk    (clk),
-      .rd_en  (a_issue),
       .wr_en  (c_tag_write || tag_fix_go),
-      .addr   (c_tag_write ? c_set : (tag_fix_go ? tag_fix_set : a_set)),
+      .wr_addr(c_tag_write ? c_set : tag_fix_set),
       .wr_data(c_tag_write ? tag_wr_row : tag_fix_row),
+      .rd_en  (a_issue),
+      .rd_addr(a_set),
       .rd_data(tag_rd_row)
   );
+
+  // Remember the install write of the issue cycle, which the read does not see
+  reg                                tag_last_write_q;
+  reg  [           KN_FSC_SET_W-1:0] tag_last_set_q;
+  reg  [      KN_FSC_WAYS*WAY_W-1:0] tag_last_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_last_write_q <= 1'b0;
+    end else begin
+      tag_last_write_q <= c_tag_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c_tag_write) begin
+      tag_last_set_q <= c_set;
+      tag_last_row_q <= tag_new_row;
+    end
+  end
 
   kn_fsc_line_dec #(
       .WORDS(KN_FSC_WAYS)
@@ -285,6 +306,22 @@ module kn_fsc (
   wire [     KN_LINE_W-1:0] fq_line;
   wire [    KN_STAMP_W-1:0] fq_stamp;
   wire [KN_AGE_CLASS_W-1:0] fq_class;
+  wire                      fq_head_live;
+  wire                      fq_head_pin;
+  wire                      fq_head_dirty;
+  wire                      fq_head_poison;
+  wire [     KN_LINE_W-1:0] fq_head_line;
+  wire [    KN_STAMP_W-1:0] fq_head_stamp;
+  wire [KN_AGE_CLASS_W-1:0] fq_head_class;
+  wire                      pend_go;
+  wire                      fq_push;
+  wire [KN_LOCK_HASH_W-1:0] fq_push_hash;
+  wire [    FS_ENTRY_W-1:0] fq_push_entry;
+  wire [     KN_LINE_W-1:0] fq_push_line;
+  wire [    KN_STAMP_W-1:0] fq_push_stamp;
+  wire [KN_AGE_CLASS_W-1:0] fq_push_class;
+  wire                      fq_push_poison;
+  wire                      fq_push_pin;
   reg                       fq_update;
   reg                       fq_update_line;
   reg                       fq_update_stamp;
@@ -309,14 +346,14 @@ module kn_fsc (
       .clk               (clk),
       .rst_n             (rst_n),
       .clear             (clear),
-      .push              (fill_take && fill_has_line && !fq_full),
-      .push_hash         (flk_fsc_fill_hash[KN_LOCK_HASH_W-1:0]),
-      .push_entry        (flk_fsc_fill_entry),
-      .push_line         (flk_fsc_fill_line),
-      .push_stamp        (flk_fsc_fill_line[FS_STAMP_LSB+:KN_STAMP_W]),
-      .push_class        (flk_fsc_fill_line[FS_HW_LSB+KN_HW_CLASS_LSB+:KN_AGE_CLASS_W]),
-      .push_poison       (flk_fsc_fill_status == KN_ST_POISONED),
-      .push_pin          (!age_ctx_q[flk_fsc_fill_ctx]),
+      .push              (fq_push),
+      .push_hash         (fq_push_hash),
+      .push_entry        (fq_push_entry),
+      .push_line         (fq_push_line),
+      .push_stamp        (fq_push_stamp),
+      .push_class        (fq_push_class),
+      .push_poison       (fq_push_poison),
+      .push_pin          (fq_push_pin),
       .search_hash       (c_hash_q[KN_LOCK_HASH_W-1:0]),
       .hit               (fq_hit),
       .hit_index         (fq_hit_index),
@@ -333,11 +370,18 @@ module kn_fsc (
       .update_poison     (fq_update_poison),
       .update_poison_data(1'b0),
       .update_kill       (fq_update_kill),
-      .pop               (fq_pop),
+      .pop               (fq_pop || pend_go),
       .head_valid        (fq_head_valid),
       .head_index        (fq_head_index),
       .tail_index        (fq_tail_index),
       .head_hash         (head_hash),
+      .head_live         (fq_head_live),
+      .head_pin          (fq_head_pin),
+      .head_dirty        (fq_head_dirty),
+      .head_poison       (fq_head_poison),
+      .head_line         (fq_head_line),
+      .head_stamp        (fq_head_stamp),
+      .head_class        (fq_head_class),
       .full              (fq_full),
       .count             (fq_count),
       .entry_live        (fq_live),
@@ -356,8 +400,10 @@ module kn_fsc (
   wire b_advance;
   wire a_free = !b_valid_q || b_advance;
   wire install_pending = fq_head_valid && !install_busy_q;
+  // Install in cycles without a command. Only a nearly full queue takes a command's slot,
+  // which happens when the miss channel holds the pipeline and the dispatcher waits anyway.
   assign a_install = install_pending && (fq_count >= FQ_URGENT[FQ_INDEX_W:0] || !dsp_fsc_valid);
-  wire a_open = active_q && a_free && !c_tag_write && !clear;
+  wire a_open = active_q && a_free && !clear;
   assign a_issue = a_open && (a_install || dsp_fsc_valid);
   assign dsp_fsc_ready = a_open && !a_install;
   assign a_set = a_install ? head_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W] :
@@ -393,7 +439,12 @@ module kn_fsc (
       b_ue  = tag_rd_ue;
     end
 
-    // Forward a tag row written behind this read
+    // Forward tag rows written in the read cycle and behind the read
+    if (!b_held_q && tag_last_write_q && tag_last_set_q == b_set) begin
+      b_row = tag_last_row_q;
+      b_ce  = {KN_FSC_WAYS{1'b0}};
+      b_ue  = {KN_FSC_WAYS{1'b0}};
+    end
     if (c_tag_write && c_set == b_set) begin
       b_row = tag_new_row;
       b_ce  = {KN_FSC_WAYS{1'b0}};
@@ -449,7 +500,7 @@ module kn_fsc (
       install_busy_q <= 1'b0;
     end else if (a_issue && a_install) begin
       install_busy_q <= 1'b1;
-    end else if (fq_pop) begin
+    end else if (fq_pop || pend_go || (c_done && is_install && install_skip)) begin
       install_busy_q <= 1'b0;
     end
   end
@@ -522,18 +573,19 @@ module kn_fsc (
       (!on_chip && (((disp_write || disp_keep) && entry_known) || disp_insert ||
       (disp_delete && entry_known))));
   wire install_drop = is_install && fq_live && !victim_found;
-  wire install_evict = is_install && fq_live && victim_found && victim_dirty && !c_phase_q;
+  wire install_evict = is_install && fq_live && victim_found && victim_dirty;
+  // An install without room for its write-back leaves the queue head for a later retry, so
+  // the execute stage never stalls on an install
+  wire install_skip = ((install_drop && fq_dirty) || install_evict) && !wr_space;
   wire c_stall = c_valid_q && (
       (lookup_miss && !(fsc_flk_miss_ready && miss_clear)) ||
-      (retire_wr && !wr_space) ||
-      (install_drop && fq_dirty && !wr_space) ||
-      (install_evict && !wr_space));
-  wire install_write = c_valid_q && !c_stall && is_install && fq_live && victim_found &&
-      (c_phase_q || !victim_dirty);
-  wire c_done = c_valid_q && !c_stall && !install_evict;
+      (retire_wr && !wr_space));
+  wire install_write = c_valid_q && is_install && fq_live && victim_found && !install_skip;
+  wire c_done = c_valid_q && !c_stall;
+  wire evict_start = c_done && install_evict && !install_skip;
   assign c_accept = !c_valid_q || c_done;
   assign c_tag_write = install_write;
-  wire [KN_FSC_WAY_W-1:0] install_way = c_phase_q ? c_victim_q : victim;
+  wire [KN_FSC_WAY_W-1:0] install_way = victim;
   assign touch_way = is_install ? install_way : hit_way;
 
   // New tag row for an install
@@ -547,18 +599,13 @@ module kn_fsc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_valid_q <= 1'b0;
-      c_phase_q <= 1'b0;
       c_first_q <= 1'b0;
     end else begin
       c_first_q <= b_advance;
       if (b_advance) begin
         c_valid_q <= 1'b1;
-        c_phase_q <= 1'b0;
       end else if (c_done) begin
         c_valid_q <= 1'b0;
-        c_phase_q <= 1'b0;
-      end else if (c_valid_q && !c_stall && install_evict) begin
-        c_phase_q <= 1'b1;
       end
     end
   end
@@ -581,9 +628,6 @@ module kn_fsc (
       c_ce_q       <= b_ce;
       c_ue_q       <= b_ue;
     end
-    if (install_evict && !c_stall) begin
-      c_victim_q <= victim;
-    end
   end
 
   // Actions of the execute stage
@@ -605,6 +649,7 @@ module kn_fsc (
   reg set_dirty_bit;
   reg clear_poison_bit;
   reg invalidate_bit;
+  reg evict_bit;
   reg install_bit;
   reg touch_bit;
   reg miss_send;
@@ -659,6 +704,7 @@ module kn_fsc (
     set_dirty_bit = 1'b0;
     clear_poison_bit = 1'b0;
     invalidate_bit = 1'b0;
+    evict_bit = 1'b0;
     install_bit = 1'b0;
     touch_bit = 1'b0;
     miss_send = 1'b0;
@@ -769,15 +815,20 @@ module kn_fsc (
         default: begin
           if (!fq_live) begin
             fq_pop = 1'b1;
+          end else if (install_skip) begin
+            fq_pop = 1'b0;
           end else if (!victim_found) begin
             fq_pop   = 1'b1;
             wr_send  = fq_dirty;
             wr_entry = fq_entry;
             wr_line  = merge_line(fq_line, fq_poison, fq_class, fq_stamp);
           end else if (install_evict) begin
-            data_rd  = 1'b1;
+            // Read the dirty victim now and write the new line in a later idle cycle
+            data_rd = 1'b1;
             stamp_rd = 1'b1;
             class_rd = 1'b1;
+            evict_bit = 1'b1;
+            touch_bit = 1'b1;
           end else begin
             fq_pop = 1'b1;
             install_bit = 1'b1;
@@ -794,8 +845,36 @@ module kn_fsc (
     end
   end
 
+  // Deferred write of a line installed over a dirty victim. It waits for a cycle in which the
+  // execute stage leaves the arrays and the queue head alone, and the queue keeps serving the
+  // line until then.
+  reg pend_q;
+  reg [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] pend_index_q;
+  wire c_array_busy = data_rd || data_wr || stamp_rd || stamp_wr || class_rd || class_wr;
+  wire c_head_update = fq_update && fq_read_index == fq_head_index;
+  assign pend_go = pend_q && !c_array_busy && !c_head_update && !ev1_valid_q && !clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= 1'b0;
+    end else if (clear) begin
+      pend_q <= 1'b0;
+    end else if (evict_start) begin
+      pend_q <= 1'b1;
+    end else if (pend_go) begin
+      pend_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (evict_start) begin
+      pend_index_q <= {c_set, victim};
+    end
+  end
+
   // Data, stamp and class arrays
   wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] line_index = {c_set, act_way};
+  wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] array_index = pend_go ? pend_index_q : line_index;
   wire [LINE_ROW_W-1:0] data_wr_row;
   wire [LINE_ROW_W-1:0] data_rd_row;
   wire [KN_STAMP_W+7:0] stamp_rd_row;
@@ -808,14 +887,14 @@ module kn_fsc (
   kn_fsc_line_enc #(
       .WORDS(KN_LINE_W / 64)
   ) u_data_enc (
-      .data(data_wr_line),
+      .data(pend_go ? fq_head_line : data_wr_line),
       .row (data_wr_row)
   );
 
   wire data_fix_valid;
   wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] data_fix_index;
   wire [LINE_ROW_W-1:0] data_fix_row;
-  wire data_fix_go = data_fix_valid && !data_rd && !data_wr;
+  wire data_fix_go = data_fix_valid && !data_rd && !data_wr && !pend_go;
 
   kn_ram_sp #(
       .WIDTH(LINE_ROW_W),
@@ -823,24 +902,24 @@ module kn_fsc (
   ) u_data (
       .clk    (clk),
       .rd_en  (data_rd),
-      .wr_en  (data_wr || data_fix_go),
-      .addr   (data_fix_go ? data_fix_index : line_index),
+      .wr_en  (data_wr || data_fix_go || pend_go),
+      .addr   (data_fix_go ? data_fix_index : array_index),
       .wr_data(data_fix_go ? data_fix_row : data_wr_row),
       .rd_data(data_rd_row)
   );
 
   kn_fsc_word_enc u_stamp_enc (
-      .data ({{(64 - KN_STAMP_W) {1'b0}}, stamp_wr_data}),
+      .data ({{(64 - KN_STAMP_W) {1'b0}}, pend_go ? fq_head_stamp : stamp_wr_data}),
       .check(stamp_check)
   );
 
   kn_fsc_word_enc u_class_enc (
-      .data ({{(64 - KN_AGE_CLASS_W) {1'b0}}, class_wr_data}),
+      .data ({{(64 - KN_AGE_CLASS_W) {1'b0}}, pend_go ? fq_head_class : class_wr_data}),
       .check(class_check)
   );
 
-  assign stamp_wr_row = {stamp_check, stamp_wr_data};
-  assign class_wr_row = {class_check, class_wr_data};
+  assign stamp_wr_row = {stamp_check, pend_go ? fq_head_stamp : stamp_wr_data};
+  assign class_wr_row = {class_check, pend_go ? fq_head_class : class_wr_data};
 
   kn_ram_sp #(
       .WIDTH(KN_STAMP_W + 8),
@@ -848,8 +927,8 @@ module kn_fsc (
   ) u_stamps (
       .clk    (clk),
       .rd_en  (stamp_rd),
-      .wr_en  (stamp_wr),
-      .addr   (line_index),
+      .wr_en  (stamp_wr || pend_go),
+      .addr   (array_index),
       .wr_data(stamp_wr_row),
       .rd_data(stamp_rd_row)
   );
@@ -860,8 +939,8 @@ module kn_fsc (
   ) u_classes (
       .clk    (clk),
       .rd_en  (class_rd),
-      .wr_en  (class_wr),
-      .addr   (line_index),
+      .wr_en  (class_wr || pend_go),
+      .addr   (array_index),
       .wr_data(class_wr_row),
       .rd_data(class_rd_row)
   );
@@ -903,6 +982,18 @@ module kn_fsc (
         valid_q[{c_set, act_way}] <= 1'b0;
         pin_q[{c_set, act_way}]   <= 1'b0;
         dirty_q[{c_set, act_way}] <= 1'b0;
+      end
+      if (evict_bit) begin
+        valid_q[{c_set, act_way}]  <= 1'b0;
+        pin_q[{c_set, act_way}]    <= 1'b0;
+        dirty_q[{c_set, act_way}]  <= 1'b0;
+        poison_q[{c_set, act_way}] <= 1'b0;
+      end
+      if (pend_go) begin
+        valid_q[pend_index_q]  <= fq_head_live;
+        dirty_q[pend_index_q]  <= fq_head_dirty;
+        pin_q[pend_index_q]    <= fq_head_pin;
+        poison_q[pend_index_q] <= fq_head_poison;
       end
       if (install_bit) begin
         valid_q[{c_set, act_way}]  <= 1'b1;
@@ -997,13 +1088,13 @@ module kn_fsc (
       ev1_valid_q <= 1'b0;
       ev2_valid_q <= 1'b0;
     end else begin
-      ev1_valid_q <= c_go && install_evict;
+      ev1_valid_q <= evict_start;
       ev2_valid_q <= ev1_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    if (c_go && install_evict) begin
+    if (evict_start) begin
       ev1_entry_q  <= c_row_q[victim*WAY_W+KN_FSC_TAG_W+:FS_ENTRY_W];
       ev1_poison_q <= set_poison[victim];
       ev1_index_q  <= {c_set, victim};
@@ -1103,6 +1194,60 @@ module kn_fsc (
   assign fill_take = flk_fsc_fill_valid && flk_fsc_fill_ready;
   assign flk_fsc_ins_ready = active_q && !d_valid_q && !flk_fsc_fill_valid;
   wire ins_take = flk_fsc_ins_valid && flk_fsc_ins_ready;
+
+  // Keep the line of an insert retire until its decision, then install it clean like a fill,
+  // because the insert writes the same line to DRAM
+  wire ins_capture = c_go && wr_send && wr_kind == FS_WR_INSERT;
+  wire ins_found;
+  wire [KN_LOCK_HASH_W-1:0] ins_hash;
+  wire [KN_LINE_W-1:0] ins_line;
+  wire [KN_STAMP_W-1:0] ins_stamp;
+  wire [KN_AGE_CLASS_W-1:0] ins_class;
+  wire ins_poison;
+  wire ins_pin;
+
+  kn_fsc_insbuf #(
+      .DEPTH  (INS_DEPTH),
+      .CTX_W  (KN_CTX_W),
+      .HASH_W (KN_LOCK_HASH_W),
+      .LINE_W (KN_LINE_W),
+      .STAMP_W(KN_STAMP_W),
+      .CLASS_W(KN_AGE_CLASS_W)
+  ) u_insbuf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .capture       (ins_capture),
+      .capture_ctx   (c_ctx_q),
+      .capture_hash  (c_hash_q[KN_LOCK_HASH_W-1:0]),
+      .capture_line  (wr_line),
+      .capture_stamp (c_stamp_q),
+      .capture_class (c_class_q),
+      .capture_poison(c_line_q[FS_HW_LSB+KN_HW_POISON]),
+      .capture_pin   (!c_unlock_q),
+      .release_valid (ins_take),
+      .release_ctx   (flk_fsc_ins_ctx),
+      .found         (ins_found),
+      .found_hash    (ins_hash),
+      .found_line    (ins_line),
+      .found_stamp   (ins_stamp),
+      .found_class   (ins_class),
+      .found_poison  (ins_poison),
+      .found_pin     (ins_pin)
+  );
+
+  // Fills and insert decisions never meet, so they share the queue's push
+  wire ins_install = ins_take && flk_fsc_ins_ok && ins_found && !fq_full;
+  assign fq_push = (fill_take && fill_has_line && !fq_full) || ins_install;
+  assign fq_push_hash = ins_install ? ins_hash : flk_fsc_fill_hash[KN_LOCK_HASH_W-1:0];
+  assign fq_push_entry = ins_install ? flk_fsc_ins_entry : flk_fsc_fill_entry;
+  assign fq_push_line = ins_install ? ins_line : flk_fsc_fill_line;
+  assign fq_push_stamp = ins_install ? ins_stamp :
+      flk_fsc_fill_line[FS_STAMP_LSB+:KN_STAMP_W];
+  assign fq_push_class = ins_install ? ins_class :
+      flk_fsc_fill_line[FS_HW_LSB+KN_HW_CLASS_LSB+:KN_AGE_CLASS_W];
+  assign fq_push_poison = ins_install ? ins_poison : flk_fsc_fill_status == KN_ST_POISONED;
+  assign fq_push_pin = ins_install ? ins_pin : !age_ctx_q[flk_fsc_fill_ctx];
   wire ins_answer = ins_take;
 
   always @(posedge clk or negedge rst_n) begin
@@ -1206,8 +1351,8 @@ module kn_fsc (
       .push       (data_ce && !data_ue),
       .push_index (ev1_valid_q ? ev1_index_q : {d_set_q, d_way_q}),
       .push_data  (data_rd_line),
-      .write      (data_wr),
-      .write_index(line_index),
+      .write      (data_wr || pend_go),
+      .write_index(array_index),
       .out_valid  (data_fix_valid),
       .out_take   (data_fix_go),
       .out_index  (data_fix_index),

@@ -38,6 +38,13 @@ module kn_fsc_fq #(
     output wire [INDEX_W-1:0] head_index,
     output wire [INDEX_W-1:0] tail_index,
     output wire [ HASH_W-1:0] head_hash,
+    output wire               head_live,
+    output wire               head_pin,
+    output wire               head_dirty,
+    output wire               head_poison,
+    output wire [ LINE_W-1:0] head_line,
+    output wire [       31:0] head_stamp,
+    output wire [        2:0] head_class,
     output wire               full,
     output wire [  INDEX_W:0] count,
     output wire               entry_live,
@@ -69,6 +76,13 @@ module kn_fsc_fq #(
   assign head_index = head_q;
   assign tail_index = tail_q;
   assign head_hash = hash_q[head_q];
+  assign head_live = live_q[head_q];
+  assign head_pin = pin_q[head_q];
+  assign head_dirty = dirty_q[head_q];
+  assign head_poison = poison_q[head_q];
+  assign head_line = line_q[head_q];
+  assign head_stamp = stamp_q[head_q];
+  assign head_class = class_q[head_q];
   assign full = count_q == DEPTH[INDEX_W:0];
   assign count = count_q;
 

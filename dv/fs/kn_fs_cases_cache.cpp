@@ -1,0 +1,237 @@
+// Flow-state cache test cases
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <map>
+#include <numeric>
+#include <vector>
+
+#include "kn_fs_bench.h"
+
+namespace kn {
+namespace fs {
+
+struct NamedCase {
+  const char *name;
+  void (*run)(FsBench &bench);
+};
+
+namespace {
+
+constexpr unsigned kHitsBit = 12;
+constexpr unsigned kMissesBit = 13;
+
+// Cycles between 64-byte frames at 100 Gb/s and 575 MHz
+constexpr double kLineRateCycles = 3.86;
+
+BenchConfig cache_config() {
+  BenchConfig config;
+  config.table.seed = 0x0123456789abcdefull;
+  config.table.bucket_log2 = 14;
+  config.table.auto_insert = true;
+  config.dram.read_latency = 173;
+  config.dram.write_latency = 173;
+  config.dram.seed = 23;
+  config.cycle_limit = 4000000;
+  return config;
+}
+
+// Firmware that writes most packets and discards the rest, with a run time that lets 64
+// threads keep up with line rate
+Plan firmware_plan(const BenchPacket &packet, std::mt19937_64 &random) {
+  Plan plan;
+  plan.delay = 120 + unsigned(random() % 60);
+  plan.disposition = random() % 10 < 7 ? kWrite : kDiscard;
+  plan.age_class = unsigned(random() % 8);
+  for (unsigned i = 0; i < 4; i++) plan.state[i] = uint32_t(random());
+  plan.results = 1;
+  plan.result[0] = 0x100 | (uint32_t(packet.id) & 0xff) << 16 | 1;
+  return plan;
+}
+
+struct HitRate {
+  unsigned hits = 0;
+  unsigned misses = 0;
+  double rate() const { return hits + misses ? double(hits) / double(hits + misses) : 0.0; }
+};
+
+HitRate hit_rate_since(FsBench &bench, const std::array<unsigned, 32> &before) {
+  const auto after = bench.events();
+  HitRate rate;
+  rate.hits = after[kHitsBit] - before[kHitsBit];
+  rate.misses = after[kMissesBit] - before[kMissesBit];
+  return rate;
+}
+
+// Working set of live flows: every flow opens with a SYN and sends a fixed number of packets,
+// and a finished flow is replaced by a new one at once
+struct LiveFlows {
+  struct Slot {
+    uint32_t flow = 0;
+    unsigned sent = 0;
+    unsigned length = 0;
+  };
+  std::vector<Slot> slots;
+  uint32_t next_flow;
+  unsigned packets_per_flow;
+  unsigned started = 0;
+  unsigned limit = ~0u;
+
+  LiveFlows(unsigned live, unsigned per_flow, uint32_t first) : next_flow(first), packets_per_flow(per_flow) {
+    slots.resize(live);
+    for (unsigned i = 0; i < live; i++) {
+      slots[i].flow = next_flow++;
+      slots[i].length = 1 + i % per_flow;
+      started++;
+    }
+  }
+
+  // The next packet of a slot's flow, replacing the flow first when it has finished; zero when
+  // the slot's flow has finished and no new flow may start
+  unsigned next(unsigned slot, FlowSpec *flow) {
+    Slot &entry = slots[slot];
+    if (entry.sent == entry.length) {
+      if (started == limit) return 0;
+      entry.flow = next_flow++;
+      entry.sent = 0;
+      entry.length = packets_per_flow;
+      started++;
+    }
+    *flow = numbered_flow(entry.flow);
+    return entry.sent++ == 0 ? kTcpSyn : kTcpAck;
+  }
+};
+
+// Target (a) traffic: 10,000 flows of 20 packets, 1,024 of them live at a time, one packet
+// every 3.86 cycles, each flow's packets about 1,024 packets apart. The first 1,024 flows start
+// with 1 to 20 packets so that new flows open evenly through the run, and their opening SYNs
+// are sent as a warm-up before the hit rate is counted.
+void case_hit_rate_working_set(FsBench &bench) {
+  bench.start(cache_config());
+  bench.set_policy(firmware_plan);
+  std::mt19937_64 &random = bench.random();
+  const unsigned live = 1024;
+  LiveFlows flows(live, 20, 300000);
+  flows.limit = 10000;
+
+  // Warm up with the opening SYN of every live flow, paced so that every fill is installed
+  FlowSpec flow;
+  for (unsigned slot = 0; slot < live; slot++) {
+    const unsigned flags = flows.next(slot, &flow);
+    bench.send(flow, flags, uint64_t(slot * 16));
+  }
+  bench.drain();
+  std::printf("    warm-up: %u flows opened by cycle %llu\n", live, (unsigned long long)bench.cycle());
+
+  // Measured packets in rounds over the live set, shuffled in every round
+  const auto before = bench.events();
+  const uint64_t start = bench.cycle();
+  std::vector<unsigned> order(live);
+  std::iota(order.begin(), order.end(), 0u);
+  unsigned sent = 0;
+  unsigned rounds = 0;
+  unsigned syns = 0;
+  for (bool any = true; any;) {
+    any = false;
+    std::shuffle(order.begin(), order.end(), random);
+    for (unsigned i = 0; i < live; i++) {
+      const unsigned flags = flows.next(order[i], &flow);
+      if (!flags) continue;
+      any = true;
+      syns += flags == kTcpSyn;
+      bench.send(flow, flags, start + uint64_t(sent * kLineRateCycles));
+      sent++;
+    }
+    if (++rounds % 20 == 0) {
+      bench.run_until([&] { return bench.cycle() + 2000 >= start + uint64_t(sent * kLineRateCycles); }, 4000000);
+      const HitRate so_far = hit_rate_since(bench, before);
+      std::printf("    %u packets queued, %u hits, %u misses, cycle %llu\n", sent, so_far.hits, so_far.misses,
+                  (unsigned long long)bench.cycle());
+    }
+  }
+  bench.drain(2000000);
+  bench.finish_checks(true);
+
+  // Packets that queued behind their flow's lock take the line at handoff and make no lookup
+  const HitRate rate = hit_rate_since(bench, before);
+  std::printf("    %u flows, %u measured packets with %u SYNs: %u hits, %u misses, %u handed over, hit rate %.4f\n",
+              flows.started, sent, syns, rate.hits, rate.misses, sent - rate.hits - rate.misses, rate.rate());
+  bench.expect(rate.hits + rate.misses <= sent, "no more lookups counted than packets sent");
+  bench.expect(rate.misses >= syns, "every SYN of a new flow counted as a miss");
+  bench.expect(rate.rate() >= 0.95, "hit rate " + std::to_string(rate.rate()) + " below 0.95");
+}
+
+// Line-rate command acceptance with a share of new flows, each opening with a SYN
+void rate_case(FsBench &bench, unsigned new_percent) {
+  BenchConfig config = cache_config();
+  config.dram.read_latency = 40;
+  config.dram.write_latency = 40;
+  bench.start(config);
+  bench.set_policy(firmware_plan);
+  std::mt19937_64 &random = bench.random();
+  const unsigned packets = 12000;
+  const unsigned live = 256;
+  LiveFlows flows(live, new_percent ? 100 / new_percent : 1, 500000 + new_percent * 20000);
+  FlowSpec flow;
+
+  // Open the live flows first, outside the measurement
+  if (new_percent < 100) {
+    for (unsigned slot = 0; slot < live; slot++) {
+      flows.slots[slot].length = 100 / new_percent;
+      flows.slots[slot].sent = unsigned(random() % flows.slots[slot].length);
+      bench.preload(numbered_flow(flows.slots[slot].flow), std::array<uint32_t, 4>{1, 2, 3, 4}.data(), 0, false);
+      if (flows.slots[slot].sent == 0) flows.slots[slot].sent = 1;
+    }
+    // Pace the warm-up so that every fill is installed
+    for (unsigned slot = 0; slot < live; slot++) {
+      bench.send(numbered_flow(flows.slots[slot].flow), kTcpAck, uint64_t(slot * 16));
+    }
+    bench.drain();
+  }
+  const auto before = bench.events();
+  const FsBench::Issue issue_before = bench.issue();
+  const uint64_t start = bench.cycle();
+  unsigned syns = 0;
+  for (unsigned sent = 0; sent < packets; sent++) {
+    const unsigned flags = flows.next(unsigned(random() % live), &flow);
+    syns += flags == kTcpSyn;
+    bench.send(flow, flags, start + uint64_t(sent * kLineRateCycles));
+  }
+  bench.run_until([&] { return bench.cycle() >= start + uint64_t(packets * kLineRateCycles); }, 4000000);
+  const FsBench::Issue issue = bench.issue() - issue_before;
+  const uint64_t cycles = bench.cycle() - start;
+  bench.drain(2000000);
+  bench.finish_checks(true);
+  const HitRate rate = hit_rate_since(bench, before);
+
+  // Issue slots that a SYN's install takes from the dispatcher, beyond its two commands
+  const double per_cycle = double(issue.taken) / double(cycles);
+  const double syn_slots = syns ? 2.0 + double(issue.install + issue.held) / double(syns) : 0.0;
+  std::printf("    %u%% new flows: %u packets, %u SYNs in %llu cycles, %llu commands offered, %llu taken "
+              "(%.3f per cycle), %llu refused, %llu refused for installs\n",
+              new_percent, packets, syns, (unsigned long long)cycles, (unsigned long long)issue.offered_cycles,
+              (unsigned long long)issue.taken, per_cycle, (unsigned long long)issue.refused,
+              (unsigned long long)issue.refused_install);
+  std::printf("    installs issued %llu, issue held %llu cycles: a SYN miss costs %.2f issue slots, hit rate %.4f\n",
+              (unsigned long long)issue.install, (unsigned long long)issue.held, syn_slots, rate.rate());
+  bench.expect(issue.taken > 0, "commands taken during the measurement");
+  bench.expect(issue.refused_install == 0,
+               std::to_string(issue.refused_install) + " offered commands refused because of installs");
+}
+
+void case_rate_new_5(FsBench &bench) { rate_case(bench, 5); }
+void case_rate_new_100(FsBench &bench) { rate_case(bench, 100); }
+
+}  // namespace
+
+const std::vector<NamedCase> &cache_cases() {
+  static const std::vector<NamedCase> cases = {
+      {"cache_hit_rate_working_set", case_hit_rate_working_set},
+      {"cache_rate_new_5", case_rate_new_5},
+      {"cache_rate_new_100", case_rate_new_100},
+  };
+  return cases;
+}
+
+}  // namespace fs
+}  // namespace kn

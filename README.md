@@ -86,7 +86,10 @@ target when a listed case passes, so the list stays current.
 | Target (c), hits released behind misses, 80% load | 1,615 cycles maximum, 1,186 mean | at most 700 | `test-sys-targets` |
 | Target (c) on all-hit traffic, target (a), target (d) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
-| Flow lookup alone with every lookup missing | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
+| Flow lookup alone with every lookup missing | one lookup per 4.30 cycles (133.7 Mpps) | 75 Mpps | `test-fs` |
+| Cache hit rate on target (a) traffic shape (1,024 live flows of 10,000, after a warm-up) | 0.9512 | at least 0.95 | `test-fs` |
+| Cache commands at line rate, 5% new flows | 0.473 accepted per cycle, none refused, a SYN miss costs 3.00 issue slots | every offered command accepted | `test-fs` |
+| Cache commands at line rate, every packet a new flow | 0.336 accepted per cycle, 4,931 cycles refused for installs | every offered command accepted | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles | one per 2 cycles, under 16 | `test-mtr` |
 | Back end at 64-byte frames | 1.50 cycles per frame | 3.86 (line rate) | `test-be` |
 | Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 41.7 | about 48 | `test-eng` |
@@ -103,8 +106,9 @@ figure was taken before the last changes to its checksum checks.
 
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
-- `test-fs counters`: an `insert` retire of a flow that is not on chip is written through and
-  not installed, so the next lookup counts a miss instead of a hit.
+- `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses hold
+  the cache pipeline on the miss channel, the fetch queue reaches six entries, and its installs
+  then take issue cycles from offered commands.
 - `test-sys-targets target_c_mixed`: hit latency reaches 1,615 cycles at 80% load, above the
   specification's 700.
 - `test-sys-targets target_c_hits`: with the warm-up offered at 40% load, outputs from packet
@@ -116,9 +120,9 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 Weaknesses and missed targets:
 
-- The cache accepts fewer than one packet per 3 cycles while many flows are inserted: a SYN
-  that misses takes four issue slots, and the one-port tag array blocks the issue stage for
-  the install's tag write. Receive then drops frames as `NO_CELL`.
+- A burst of fills faster than the cache installs them (one install at a time, in idle issue
+  cycles) fills the fetch queue, and later fills are answered without being installed. The
+  target (a) hit-rate case therefore paces its warm-up.
 - Targets (a), (c) and (d) are not met or not measured. Target (d) needs error injection in
   the system test, which is not written.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets

@@ -377,13 +377,35 @@ Errors
      - The answer is ``POISONED`` and the line's poison bit is set. An evicted line is
        written with its poison bit set. The flow stays poisoned until a ``relearn`` retire.
    * - Uncorrectable error in a tag row
-     - The way is invalidated without write-back, counted in ``ECC_UNCORRECTED`` and logged
+     - The way is invalidated, counted in ``ECC_UNCORRECTED`` and logged. A clean line is
+       dropped. A dirty line is written to DRAM poisoned, as described below.
    * - SLVERR or DECERR on a read
      - That lookup ends with ``LOOKUP_ERROR`` (an insert decision with ``ok`` low), counted in
        ``LOOKUP_ERROR`` and ``AXI_ERRORS``, and logged
    * - SLVERR or DECERR on a write
      - The entry stays in the write buffer as described above, counted in ``AXI_ERRORS`` and
        logged
+
+The tag word of a way holds its entry index, so a dirty line whose tag word is uncorrectable
+cannot be written back by index. The cache holds the command that found the error in the
+execute stage, and every command of that set behind it, from the tag error until
+``flk_fsc_poison_done``. In the first cycle in which the three arrays are idle and the write
+queue has room, it reads the line's data, stamp and class and sends the line, with its poison
+bit set, on the write channel as ``FS_WR_POISON``. ``kn_flk`` takes the key from the line,
+finds the entry and writes it poisoned (see "Recovery, aging and scrub channels" in the
+architecture specification). One poison write is in flight at a time. A second dirty line
+with an uncorrectable tag word in the same row, or one found while a poison write is in
+flight, is dropped.
+
+Each array reports at most one row per cycle to the ``ECC_CORRECTED`` and
+``ECC_UNCORRECTED`` backlogs, one count for each row read with at least one corrected or
+uncorrectable word. Each backlog raises its event once per cycle until it is empty, so every
+report is counted. When a backlog holds 32 or more reports, the issue stage takes no command
+or install. A backlog passes 31 by at most 3 (four reports in one cycle less the one raised),
+and the commands and reads already in flight then add at most 13 (four for the command in the
+tag stage, three for each of the execute stage, the answer or eviction read, and the poison
+read), so a backlog stays below 48 and its 6-bit counter never overflows, which
+``kn_fsc_chk`` asserts.
 
 Each of the tag and data arrays has a rewrite queue of two rows. A queued row is written
 back only in a cycle in which the pipeline leaves that array's port idle. Every write to a
@@ -402,8 +424,9 @@ Limitations
 
 The following parts of the specification are not built yet:
 
-* A dirty line with an uncorrectable tag error is dropped. The flow's entry is not written
-  back poisoned, so the flow reads its older DRAM state.
+* ``kn_flk`` does not act on ``FS_WR_POISON`` yet. ``kn_top`` and the testbenches treat a
+  poison write as decided when ``kn_flk`` takes it, so a dirty line with an uncorrectable tag
+  error still leaves the flow on its older DRAM state.
 * Corrected rows are not queued for rewrite, so the cancellation of hazard rule 7 has
   nothing to cancel yet.
 * A write error does not write the slot's poison bit.

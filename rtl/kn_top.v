@@ -708,6 +708,8 @@ module kn_top (
   wire fsc_flk_wr_valid;
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
+  // kn_flk does not act on poison writes (FS_WR_POISON, kind 3) yet, so a taken one counts as decided
+  wire flk_fsc_poison_done = fsc_flk_wr_valid && fsc_flk_wr_ready && fsc_flk_wr_kind == 2'd3;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [ENTRY_W-1:0] fsc_flk_wr_entry;
   wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -780,6 +782,7 @@ module kn_top (
       .flk_fsc_ins_ctx     (flk_fsc_ins_ctx),
       .flk_fsc_ins_ok      (flk_fsc_ins_ok),
       .flk_fsc_ins_entry   (flk_fsc_ins_entry),
+      .flk_fsc_poison_done (flk_fsc_poison_done),
       .cnt_event           (fsc_cnt_event),
       .ev_valid            (fsc_ev_valid),
       .ev_code             (fsc_ev_code),

@@ -89,6 +89,7 @@ class FsBench {
 
   void set_policy(const Policy &policy) { policy_ = policy; }
   FsRef &ref() { return *ref_; }
+  VerilatedContext *context() { return context_; }
   sys::DramModel &dram() { return *dram_; }
   std::mt19937_64 &random() { return random_; }
   uint64_t cycle() const { return cycle_; }

@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "kn_fs_bench.h"
+#include "kn_ram_backdoor.h"
 
 namespace kn {
 namespace fs {
@@ -219,6 +220,87 @@ void rate_case(FsBench &bench, unsigned new_percent) {
                std::to_string(issue.refused_install) + " offered commands refused because of installs");
 }
 
+// Plans by packet, with a discard for the rest
+struct PlanTable {
+  std::map<uint64_t, Plan> by_id;
+
+  void install(FsBench &bench) {
+    bench.set_policy([this](const BenchPacket &packet, std::mt19937_64 &) {
+      auto found = by_id.find(packet.id);
+      if (found != by_id.end()) return found->second;
+      Plan plan;
+      plan.delay = 30;
+      plan.disposition = kDiscard;
+      return plan;
+    });
+  }
+};
+
+Plan state_plan(unsigned disposition, uint32_t tag) {
+  Plan plan;
+  plan.delay = 30;
+  plan.disposition = disposition;
+  plan.age_class = tag % 8;
+  for (unsigned i = 0; i < 4; i++) plan.state[i] = tag * 16 + i;
+  return plan;
+}
+
+void status_is(FsBench &bench, uint64_t id, unsigned status, const char *what) {
+  const BenchPacket &packet = bench.packet(id);
+  bench.expect(packet.dispatched && packet.status == status,
+               std::string(what) + ": packet " + std::to_string(id) + " expected " + status_name(status) +
+                   " seen " + (packet.dispatched ? status_name(packet.status) : "no dispatch"));
+}
+
+// Way of the cache's tag row that holds the flow, or -1
+int cached_way(KnRamBackdoor &tags, uint64_t hash) {
+  const uint32_t set = uint32_t(hash) & 511;
+  const uint32_t tag = uint32_t(hash >> 9);
+  for (unsigned way = 0; way < 8; way++) {
+    uint32_t seen = 0;
+    for (unsigned bit = 0; bit < 32; bit++) seen |= uint32_t(tags.get(set, way * 72 + bit)) << bit;
+    if (seen == tag) return int(way);
+  }
+  return -1;
+}
+
+// A double-bit error in the tag word of a dirty line: the line goes to DRAM poisoned, and the
+// flow's next packet sees POISONED with the state that the line held, until a relearn
+void case_tag_error_dirty(FsBench &bench) {
+  bench.start(cache_config());
+  PlanTable plans;
+  plans.install(bench);
+  const FlowSpec flow = numbered_flow(700000);
+  const uint32_t state[4] = {7, 7, 7, 7};
+  bench.preload(flow, state, 1, false);
+  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kWrite, 7001);
+  bench.drain();
+
+  // Flip two bits of the flow's tag word
+  KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
+  const uint64_t hash = hash_of(flow, cache_config().table.seed);
+  const int way = cached_way(tags, hash);
+  bench.expect(way >= 0, "flow's line found in its tag row");
+  if (way < 0) return;
+  tags.flip(uint32_t(hash) & 511, unsigned(way) * 72 + 3);
+  tags.flip(uint32_t(hash) & 511, unsigned(way) * 72 + 17);
+  std::printf("    tag word of set %u way %d has two flipped bits\n", unsigned(hash & 511), way);
+  bench.ref().poison(key_of(flow));
+
+  const auto before = bench.events();
+  const uint64_t p2 = bench.send(flow, kTcpAck);
+  const uint64_t p3 = bench.send(flow, kTcpAck);
+  plans.by_id[p2] = state_plan(kRelearn, 7002);
+  plans.by_id[p3] = state_plan(kDiscard, 7003);
+  bench.drain();
+  bench.finish_checks(true);
+  const auto after = bench.events();
+  status_is(bench, p2, kPoisoned, "packet after the tag error");
+  status_is(bench, p3, kHit, "packet after the relearn");
+  bench.expect(after[21] - before[21] == 1, "one ECC_UNCORRECTED for the tag word, seen " +
+                                                std::to_string(after[21] - before[21]));
+}
+
 void case_rate_new_5(FsBench &bench) { rate_case(bench, 5); }
 void case_rate_new_100(FsBench &bench) { rate_case(bench, 100); }
 
@@ -229,6 +311,7 @@ const std::vector<NamedCase> &cache_cases() {
       {"cache_hit_rate_working_set", case_hit_rate_working_set},
       {"cache_rate_new_5", case_rate_new_5},
       {"cache_rate_new_100", case_rate_new_100},
+      {"cache_tag_error_dirty", case_tag_error_dirty},
   };
   return cases;
 }

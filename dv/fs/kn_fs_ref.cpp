@@ -113,6 +113,13 @@ int FsRef::preload(const Key &key, uint64_t hash, const uint32_t state[4], unsig
   return flow.preload_entry;
 }
 
+void FsRef::poison(const Key &key) {
+  auto found = flows_.find(key);
+  if (found == flows_.end() || !found->second.exists) return;
+  found->second.line[kLineHw] |= kHwPoison;
+  found->second.history.push_back(found->second.line);
+}
+
 void FsRef::adopt(const Key &key, uint64_t hash, uint32_t entry, const Line &line) {
   Flow &flow = flows_[key];
   flow = Flow();

@@ -96,6 +96,9 @@ class FsRef {
   // Take a flow found in DRAM as it is, for a restart after reset
   void adopt(const Key &key, uint64_t hash, uint32_t entry, const Line &line);
 
+  // A dirty line lost on chip with its tag is written back poisoned
+  void poison(const Key &key);
+
   // 64-byte lines whose reads the DRAM answers with an error
   void set_read_error(uint64_t address, bool on);
 

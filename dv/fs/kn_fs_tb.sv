@@ -136,6 +136,8 @@ module kn_fs_tb (
   wire fsc_flk_wr_valid;
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
+  // The lookup unit does not act on poison writes yet, so a taken poison write counts as decided
+  wire flk_fsc_poison_done = fsc_flk_wr_valid && fsc_flk_wr_ready && fsc_flk_wr_kind == 2'd3;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [ENTRY_W-1:0] fsc_flk_wr_entry;
   wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -276,6 +278,7 @@ module kn_fs_tb (
       .flk_fsc_ins_ctx(flk_fsc_ins_ctx),
       .flk_fsc_ins_ok(flk_fsc_ins_ok),
       .flk_fsc_ins_entry(flk_fsc_ins_entry),
+      .flk_fsc_poison_done(flk_fsc_poison_done),
       .cnt_event(cnt_fsc),
       .ev_valid(ev_fsc_valid),
       .ev_code(ev_fsc_code),

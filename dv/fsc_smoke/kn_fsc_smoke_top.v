@@ -138,6 +138,8 @@ module kn_fsc_smoke_top (
   wire fsc_flk_wr_valid;
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
+  // The lookup unit does not act on poison writes yet, so a taken poison write counts as decided
+  wire flk_fsc_poison_done = fsc_flk_wr_valid && fsc_flk_wr_ready && fsc_flk_wr_kind == FS_WR_POISON;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [FS_ENTRY_W-1:0] fsc_flk_wr_entry;
   wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -211,6 +213,7 @@ module kn_fsc_smoke_top (
       .flk_fsc_ins_ctx(flk_fsc_ins_ctx),
       .flk_fsc_ins_ok(flk_fsc_ins_ok),
       .flk_fsc_ins_entry(flk_fsc_ins_entry),
+      .flk_fsc_poison_done(flk_fsc_poison_done),
       .cnt_event(fsc_cnt_event),
       .ev_valid(fsc_ev_valid),
       .ev_code(fsc_ev_code),

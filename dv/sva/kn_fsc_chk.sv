@@ -18,6 +18,7 @@ module kn_fsc_chk (
     input logic       pend_go,
     input logic       pend_q,
     input logic       evict_start,
+    input logic       ecc_overflow,
     input logic       data_rd,
     input logic       data_wr,
     input logic       c_valid_q,
@@ -64,6 +65,10 @@ module kn_fsc_chk (
   a_fq_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fq_count <= 4'd8 && (fq_full == (fq_count == 4'd8)));
 
+  // The ECC report backlogs never overflow, so the counts stay exact
+  a_ecc_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) !ecc_overflow);
+
   a_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) c_first_q |-> c_valid_q);
 
@@ -88,6 +93,7 @@ bind kn_fsc kn_fsc_chk u_kn_fsc_chk (
     .pend_go           (pend_go),
     .pend_q            (pend_q),
     .evict_start       (evict_start),
+    .ecc_overflow      (ecc_overflow),
     .data_rd           (data_rd),
     .data_wr           (data_wr),
     .c_valid_q         (c_valid_q),

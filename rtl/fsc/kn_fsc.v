@@ -49,6 +49,7 @@ module kn_fsc (
     flk_fsc_ins_ctx,
     flk_fsc_ins_ok,
     flk_fsc_ins_entry,
+    flk_fsc_poison_done,
     cnt_event,
     ev_valid,
     ev_code,
@@ -107,6 +108,7 @@ module kn_fsc (
   input wire [KN_CTX_W-1:0] flk_fsc_ins_ctx;
   input wire flk_fsc_ins_ok;
   input wire [FS_ENTRY_W-1:0] flk_fsc_ins_entry;
+  input wire flk_fsc_poison_done;
   output wire [KN_CNT_NUM-1:0] cnt_event;
   output reg ev_valid;
   output reg [4:0] ev_code;
@@ -114,11 +116,15 @@ module kn_fsc (
   output reg [31:0] ev_syndrome;
   integer index_1;
   integer index_2;
+  integer index_3;
 
   localparam FQ_DEPTH = 8;
   localparam FQ_INDEX_W = 3;
   localparam FQ_URGENT = 6;
   localparam INS_DEPTH = 4;
+  localparam ECC_SOURCES = 4;
+  localparam ECC_BACKLOG_W = 6;
+  localparam ECC_THROTTLE = 32;
   localparam WR_DEPTH = 4;
   localparam WR_COUNT_W = 3;
   localparam ROW_W = KN_FSC_WAYS * 72;
@@ -203,6 +209,7 @@ module kn_fsc (
   wire                               d_from_ram = d_src_q != 2'd0;
   wire                               d_data_ue = d_valid_q && d_from_ram && |data_rd_ue;
   reg                                install_busy_q;
+  wire                               install_retry;
   reg  [                KN_CTXS-1:0] age_ctx_q;
   reg  [                KN_CTXS-1:0] error_ctx_q;
 
@@ -403,7 +410,9 @@ module kn_fsc (
   // Install in cycles without a command. Only a nearly full queue takes a command's slot,
   // which happens when the miss channel holds the pipeline and the dispatcher waits anyway.
   assign a_install = install_pending && (fq_count >= FQ_URGENT[FQ_INDEX_W:0] || !dsp_fsc_valid);
-  wire a_open = active_q && a_free && !clear;
+  wire ecc_throttle;
+  wire ecc_overflow;
+  wire a_open = active_q && a_free && !ecc_throttle && !clear;
   assign a_issue = a_open && (a_install || dsp_fsc_valid);
   assign dsp_fsc_ready = a_open && !a_install;
   assign a_set = a_install ? head_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W] :
@@ -500,7 +509,7 @@ module kn_fsc (
       install_busy_q <= 1'b0;
     end else if (a_issue && a_install) begin
       install_busy_q <= 1'b1;
-    end else if (fq_pop || pend_go || (c_done && is_install && install_skip)) begin
+    end else if (fq_pop || pend_go || install_retry) begin
       install_busy_q <= 1'b0;
     end
   end
@@ -577,12 +586,63 @@ module kn_fsc (
   // An install without room for its write-back leaves the queue head for a later retry, so
   // the execute stage never stalls on an install
   wire install_skip = ((install_drop && fq_dirty) || install_evict) && !wr_space;
+  // Poison write of a dirty line whose tag word is uncorrectable. The set's commands wait from
+  // the tag error until the lookup unit reports the write decided, so no command of the set
+  // can reach the flow's older DRAM state first.
+  reg poison_busy_q;
+  reg poison_read_q;
+  reg [KN_FSC_SET_W-1:0] poison_set_q;
+  reg [KN_FSC_WAY_W-1:0] poison_way_q;
+  reg [KN_FSC_WAY_W-1:0] poison_way;
+  wire [KN_FSC_WAYS-1:0] poison_ways = bad_ways & set_dirty;
+  wire poison_start = c_first_q && |poison_ways && !poison_busy_q;
+  wire poison_hold = poison_start || (poison_busy_q && c_set == poison_set_q);
+  wire poison_go;
+
+  always @(*) begin
+    poison_way = {KN_FSC_WAY_W{1'b0}};
+    for (index_3 = KN_FSC_WAYS - 1; index_3 >= 0; index_3 = index_3 - 1) begin
+      if (poison_ways[index_3]) begin
+        poison_way = index_3[KN_FSC_WAY_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_busy_q <= 1'b0;
+      poison_read_q <= 1'b0;
+    end else if (clear) begin
+      poison_busy_q <= 1'b0;
+      poison_read_q <= 1'b0;
+    end else if (poison_start) begin
+      poison_busy_q <= 1'b1;
+      poison_read_q <= 1'b1;
+    end else begin
+      if (poison_go) begin
+        poison_read_q <= 1'b0;
+      end
+      if (flk_fsc_poison_done && !poison_read_q) begin
+        poison_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (poison_start) begin
+      poison_set_q <= c_set;
+      poison_way_q <= poison_way;
+    end
+  end
+
   wire c_stall = c_valid_q && (
+      poison_hold ||
       (lookup_miss && !(fsc_flk_miss_ready && miss_clear)) ||
       (retire_wr && !wr_space));
   wire install_write = c_valid_q && is_install && fq_live && victim_found && !install_skip;
   wire c_done = c_valid_q && !c_stall;
   wire evict_start = c_done && install_evict && !install_skip;
+  assign install_retry = c_done && is_install && install_skip;
   assign c_accept = !c_valid_q || c_done;
   assign c_tag_write = install_write;
   wire [KN_FSC_WAY_W-1:0] install_way = victim;
@@ -853,6 +913,7 @@ module kn_fsc (
   wire c_array_busy = data_rd || data_wr || stamp_rd || stamp_wr || class_rd || class_wr;
   wire c_head_update = fq_update && fq_read_index == fq_head_index;
   assign pend_go = pend_q && !c_array_busy && !c_head_update && !ev1_valid_q && !clear;
+  assign poison_go = poison_read_q && !c_array_busy && !pend_go && wr_space && !clear;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -874,7 +935,8 @@ module kn_fsc (
 
   // Data, stamp and class arrays
   wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] line_index = {c_set, act_way};
-  wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] array_index = pend_go ? pend_index_q : line_index;
+  wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] array_index = pend_go ? pend_index_q :
+      (poison_go ? {poison_set_q, poison_way_q} : line_index);
   wire [LINE_ROW_W-1:0] data_wr_row;
   wire [LINE_ROW_W-1:0] data_rd_row;
   wire [KN_STAMP_W+7:0] stamp_rd_row;
@@ -894,14 +956,14 @@ module kn_fsc (
   wire data_fix_valid;
   wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] data_fix_index;
   wire [LINE_ROW_W-1:0] data_fix_row;
-  wire data_fix_go = data_fix_valid && !data_rd && !data_wr && !pend_go;
+  wire data_fix_go = data_fix_valid && !data_rd && !data_wr && !pend_go && !poison_go;
 
   kn_ram_sp #(
       .WIDTH(LINE_ROW_W),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_data (
       .clk    (clk),
-      .rd_en  (data_rd),
+      .rd_en  (data_rd || poison_go),
       .wr_en  (data_wr || data_fix_go || pend_go),
       .addr   (data_fix_go ? data_fix_index : array_index),
       .wr_data(data_fix_go ? data_fix_row : data_wr_row),
@@ -926,7 +988,7 @@ module kn_fsc (
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_stamps (
       .clk    (clk),
-      .rd_en  (stamp_rd),
+      .rd_en  (stamp_rd || poison_go),
       .wr_en  (stamp_wr || pend_go),
       .addr   (array_index),
       .wr_data(stamp_wr_row),
@@ -938,7 +1000,7 @@ module kn_fsc (
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_classes (
       .clk    (clk),
-      .rd_en  (class_rd),
+      .rd_en  (class_rd || poison_go),
       .wr_en  (class_wr || pend_go),
       .addr   (array_index),
       .wr_data(class_wr_row),
@@ -1026,7 +1088,7 @@ module kn_fsc (
   end
 
   // Miss channel
-  assign fsc_flk_miss_valid = c_valid_q && lookup_miss && miss_clear;
+  assign fsc_flk_miss_valid = c_valid_q && lookup_miss && miss_clear && !poison_hold;
   assign fsc_flk_miss_ctx   = c_ctx_q;
   assign fsc_flk_miss_hash  = c_hash_q;
   assign fsc_flk_miss_key   = c_key_q;
@@ -1037,6 +1099,8 @@ module kn_fsc (
   // Eviction pipe
   reg [FS_ENTRY_W-1:0] ev1_entry_q;
   reg ev1_poison_q;
+  reg [1:0] ev1_kind_q;
+  reg [1:0] ev2_kind_q;
   reg [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] ev1_index_q;
   reg [FS_ENTRY_W-1:0] ev2_entry_q;
   reg [KN_LINE_W-1:0] ev2_line_q;
@@ -1088,7 +1152,7 @@ module kn_fsc (
       ev1_valid_q <= 1'b0;
       ev2_valid_q <= 1'b0;
     end else begin
-      ev1_valid_q <= evict_start;
+      ev1_valid_q <= evict_start || poison_go;
       ev2_valid_q <= ev1_valid_q;
     end
   end
@@ -1098,9 +1162,18 @@ module kn_fsc (
       ev1_entry_q  <= c_row_q[victim*WAY_W+KN_FSC_TAG_W+:FS_ENTRY_W];
       ev1_poison_q <= set_poison[victim];
       ev1_index_q  <= {c_set, victim};
+      ev1_kind_q   <= FS_WR_LINE;
+    end
+    // The entry index was in the lost tag word, so the lookup unit finds it by the key
+    if (poison_go) begin
+      ev1_entry_q  <= {FS_ENTRY_W{1'b0}};
+      ev1_poison_q <= 1'b1;
+      ev1_index_q  <= {poison_set_q, poison_way_q};
+      ev1_kind_q   <= FS_WR_POISON;
     end
     if (ev1_valid_q) begin
       ev2_entry_q <= ev1_entry_q;
+      ev2_kind_q  <= ev1_kind_q;
       ev2_line_q <= merge_line(
           data_rd_line,
           ev1_poison_q | (|data_rd_ue) | stamp_rd_ue | class_rd_ue,
@@ -1113,7 +1186,7 @@ module kn_fsc (
   // Write channel queue
   wire wr_push = ev2_valid_q || (wr_send && c_go);
   wire [WR_W-1:0] wr_push_data = ev2_valid_q ?
-      {FS_WR_LINE, c_ctx_q, ev2_entry_q, c_hash_q, ev2_line_q} :
+      {ev2_kind_q, c_ctx_q, ev2_entry_q, c_hash_q, ev2_line_q} :
       {wr_kind, c_ctx_q, wr_entry, c_hash_q, wr_line};
   wire [WR_W-1:0] wr_out_data;
 
@@ -1287,17 +1360,26 @@ module kn_fsc (
   wire data_ue = side_read && |data_rd_ue;
   wire class_read = d_valid_q && d_class_ram_q || ev1_valid_q;
   wire stamp_read = d_valid_q && d_from_ram || ev1_valid_q;
-  wire side_ce = (class_read && class_rd_ce) || (stamp_read && stamp_rd_ce);
-  wire side_ue = (class_read && class_rd_ue) || (stamp_read && stamp_rd_ue);
+  wire stamp_ce = stamp_read && stamp_rd_ce;
+  wire stamp_ue = stamp_read && stamp_rd_ue;
+  wire class_ce = class_read && class_rd_ce;
+  wire class_ue = class_read && class_rd_ue;
 
-  kn_fsc_events u_events (
+  // Each array reports at most one row a cycle, and every report is counted
+  kn_fsc_events #(
+      .SOURCES  (ECC_SOURCES),
+      .BACKLOG_W(ECC_BACKLOG_W),
+      .THROTTLE (ECC_THROTTLE)
+  ) u_events (
       .clk        (clk),
       .rst_n      (rst_n),
       .hit        (count_hit),
       .miss       (count_miss),
-      .corrected  ({tag_ce, data_ce, side_ce}),
-      .uncorrected({tag_ue, data_ue, side_ue}),
-      .cnt_event  (cnt_event)
+      .corrected  ({tag_ce, data_ce, stamp_ce, class_ce}),
+      .uncorrected({tag_ue, data_ue, stamp_ue, class_ue}),
+      .cnt_event  (cnt_event),
+      .throttle   (ecc_throttle),
+      .overflow   (ecc_overflow)
   );
 
   // Queue corrected tag and data rows for rewrite. Every write to a queued row cancels its
@@ -1388,5 +1470,5 @@ module kn_fsc (
   end
 
   wire unused_inputs = |{flk_fsc_fill_hash[KN_HASH_W-1:KN_LOCK_HASH_W], c_hash_q[KN_HASH_W-1:KN_LOCK_HASH_W], fq_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W],
-      tag_rd_syndrome, fq_tail_index, fsc_flk_wr_valid};
+      tag_rd_syndrome, fq_tail_index, fsc_flk_wr_valid, ecc_overflow};
 endmodule

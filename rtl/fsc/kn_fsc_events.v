@@ -1,12 +1,18 @@
 // Cache event counters
-module kn_fsc_events (
+module kn_fsc_events #(
+    parameter SOURCES   = 4,
+    parameter BACKLOG_W = 6,
+    parameter THROTTLE  = 32
+) (
     clk,
     rst_n,
     hit,
     miss,
     corrected,
     uncorrected,
-    cnt_event
+    cnt_event,
+    throttle,
+    overflow
 );
   `include "kn_defs.vh"
 
@@ -14,30 +20,46 @@ module kn_fsc_events (
   input wire rst_n;
   input wire hit;
   input wire miss;
-  input wire [2:0] corrected;
-  input wire [2:0] uncorrected;
+  input wire [SOURCES-1:0] corrected;
+  input wire [SOURCES-1:0] uncorrected;
   output reg [KN_CNT_NUM-1:0] cnt_event;
+  output wire throttle;
+  output wire overflow;
 
-  reg [3:0] corrected_q;
-  reg [3:0] uncorrected_q;
-  wire [1:0] corrected_now = {1'b0, corrected[0]} + {1'b0, corrected[1]} + {1'b0, corrected[2]};
-  wire [1:0] uncorrected_now = {1'b0, uncorrected[0]} + {1'b0, uncorrected[1]} +
-      {1'b0, uncorrected[2]};
+  reg [BACKLOG_W-1:0] corrected_q;
+  reg [BACKLOG_W-1:0] uncorrected_q;
+  reg [BACKLOG_W:0] corrected_next;
+  reg [BACKLOG_W:0] uncorrected_next;
+  integer source;
 
-  // Spread events that meet in one cycle over the following cycles
+  // Add this cycle's reports and take one out
+  always @(*) begin
+    corrected_next   = {1'b0, corrected_q} - {{BACKLOG_W{1'b0}}, corrected_q != {BACKLOG_W{1'b0}}};
+    uncorrected_next = {1'b0, uncorrected_q} -
+        {{BACKLOG_W{1'b0}}, uncorrected_q != {BACKLOG_W{1'b0}}};
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      corrected_next   = corrected_next + {{BACKLOG_W{1'b0}}, corrected[source]};
+      uncorrected_next = uncorrected_next + {{BACKLOG_W{1'b0}}, uncorrected[source]};
+    end
+  end
+
+  // Stop new reads while a backlog is deep, so that the reads in flight always fit
+  assign throttle = corrected_q >= THROTTLE[BACKLOG_W-1:0] || uncorrected_q >= THROTTLE[BACKLOG_W-1:0];
+  assign overflow = corrected_next[BACKLOG_W] || uncorrected_next[BACKLOG_W];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corrected_q   <= 4'd0;
-      uncorrected_q <= 4'd0;
+      corrected_q   <= {BACKLOG_W{1'b0}};
+      uncorrected_q <= {BACKLOG_W{1'b0}};
       cnt_event     <= {KN_CNT_NUM{1'b0}};
     end else begin
-      corrected_q <= corrected_q + {2'b00, corrected_now} - {3'd0, corrected_q != 4'd0};
-      uncorrected_q <= uncorrected_q + {2'b00, uncorrected_now} - {3'd0, uncorrected_q != 4'd0};
+      corrected_q <= corrected_next[BACKLOG_W-1:0];
+      uncorrected_q <= uncorrected_next[BACKLOG_W-1:0];
       cnt_event <= {KN_CNT_NUM{1'b0}};
       cnt_event[KN_CNT_CACHE_HITS] <= hit;
       cnt_event[KN_CNT_CACHE_MISSES] <= miss;
-      cnt_event[KN_CNT_ECC_CORRECTED] <= corrected_q != 4'd0;
-      cnt_event[KN_CNT_ECC_UNCORRECTED] <= uncorrected_q != 4'd0;
+      cnt_event[KN_CNT_ECC_CORRECTED] <= corrected_q != {BACKLOG_W{1'b0}};
+      cnt_event[KN_CNT_ECC_UNCORRECTED] <= uncorrected_q != {BACKLOG_W{1'b0}};
     end
   end
 endmodule

@@ -397,15 +397,27 @@ architecture specification). One poison write is in flight at a time. A second d
 with an uncorrectable tag word in the same row, or one found while a poison write is in
 flight, is dropped.
 
-Each array reports at most one row per cycle to the ``ECC_CORRECTED`` and
-``ECC_UNCORRECTED`` backlogs, one count for each row read with at least one corrected or
-uncorrectable word. Each backlog raises its event once per cycle until it is empty, so every
-report is counted. When a backlog holds 32 or more reports, the issue stage takes no command
-or install. A backlog passes 31 by at most 3 (four reports in one cycle less the one raised),
-and the commands and reads already in flight then add at most 13 (four for the command in the
-tag stage, three for each of the execute stage, the answer or eviction read, and the poison
-read), so a backlog stays below 48 and its 6-bit counter never overflows, which
-``kn_fsc_chk`` asserts.
+Five sources report to the ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` backlogs, at most one
+row each per cycle: the tag row of a command, the tag row of a scrub read, and the data, stamp
+and class rows. Each row read with at least one corrected or uncorrectable word counts once.
+Each backlog raises its event once per cycle until it is empty, so every report is counted.
+When a backlog holds 32 or more reports, the issue stage takes no command or install and no
+scrub read is taken. A backlog passes 31 by at most 4 (five reports in one cycle less the one
+raised), and the reads already in flight then add at most 17 (four for the command in the tag
+stage, three each for the execute stage, the answer or eviction read and the poison read, and
+four for a scrub read), so a backlog stays below 53 and its 6-bit counter never overflows,
+which ``kn_fsc_chk`` asserts.
+
+Scrub reads arrive on ``age_fsc_scrub_*``. The cache raises ``age_fsc_scrub_ready`` only in a
+cycle in which the execute stage, the deferred install write and the poison read leave the
+data, stamp and class arrays idle, and, for a row whose low three bits are zero, no command,
+install or tag write uses the tag array either. A scrub read then reads the line's data, stamp
+and class rows, and the set's tag row when the low three bits are zero. The rows of a valid
+line, and the tag words of valid ways, are corrected, counted and logged as a demand read
+would be, and a corrected data or tag row is queued for rewrite. The rows of an empty way hold
+no line and are not checked. An uncorrectable data row poisons the line unless the line is
+written in the same cycle, and an uncorrectable tag word is handled as for a command's read,
+including the poison write of a dirty line.
 
 Each of the tag and data arrays has a rewrite queue of two rows. A queued row is written
 back only in a cycle in which the pipeline leaves that array's port idle. Every write to a
@@ -427,8 +439,6 @@ The following parts of the specification are not built yet:
 * ``kn_flk`` does not act on ``FS_WR_POISON`` yet. ``kn_top`` and the testbenches treat a
   poison write as decided when ``kn_flk`` takes it, so a dirty line with an uncorrectable tag
   error still leaves the flow on its older DRAM state.
-* Corrected rows are not queued for rewrite, so the cancellation of hazard rule 7 has
-  nothing to cancel yet.
 * A write error does not write the slot's poison bit.
 * A retire write of a line that is not on chip is written through and not installed. An
   ``insert`` retire is the exception, as described under "Fetch queue".
@@ -478,6 +488,18 @@ Other ports
      - out
      - 1
      - No read, write, claim or return is in flight
+   * - ``flk_fsc_poison_done``
+     - ``kn_fsc``
+     - in
+     - 1
+     - The poison write is decided (see "Recovery, aging and scrub channels" in the
+       architecture specification)
+   * - ``age_fsc_scrub_valid``, ``age_fsc_scrub_ready``, ``age_fsc_scrub_row``
+     - ``kn_fsc``
+     - in, out, in
+     - 1, 1, 12
+     - Scrub read of line ``row``, and of the tag row of set ``row[11:3]`` when ``row[2:0]`` is 0.
+       ``kn_top`` holds ``age_fsc_scrub_valid`` low until ``kn_age`` is built.
    * - ``cnt_event``
      - both
      - out

@@ -254,6 +254,25 @@ from ``make test-fs`` on the design as it stands.
      - As ``cache_rate_new_5`` with every packet a SYN of a new flow
      - Install rate under misses
      - Fail
+   * - ``cache_tag_error_dirty``
+     - A flow's line is written dirty, two bits of its tag word are flipped through the RAM
+       backdoor, and the next packet must see ``POISONED`` with the written state, a
+       ``relearn`` clears it, and one ``ECC_UNCORRECTED`` is counted
+     - Double-bit error on a dirty line
+     - Fail
+   * - ``cache_scrub_corrects``
+     - One flipped bit in each of the data, stamp, class and tag rows of a cached line, then
+       scrub reads of its set while other flows run. Four corrected rows must be counted, none
+       uncorrectable, and a second pass must find only the stamp and class rows, because the
+       data and tag rows were rewritten.
+     - Scrub, rewrite of corrected rows
+     - Pass
+   * - ``cache_scrub_poisons``
+     - Two flipped check bits in a data word of a cached line, found by a scrub read. One
+       uncorrectable row is counted, the next packet sees ``POISONED`` and a ``relearn``
+       clears it.
+     - Scrub of an uncorrectable row
+     - Pass
 
 The protocol models also list a lock-hash alias in which flows A and B share a lock but not a
 cache tag. The lock identity is the set and the tag together, so in the design two flows that
@@ -358,3 +377,7 @@ Open failures
      - Every offered command is accepted while the fills are installed
      - The miss path holds the pipeline, the fetch queue reaches six entries, and its installs
        take 4,931 issue cycles from offered commands
+   * - ``cache_tag_error_dirty``
+     - Two flipped bits in the tag word of a dirty line, then a packet of the flow
+     - ``POISONED`` with the state of the dirty line
+     - ``HIT`` with the older DRAM state, because ``kn_flk`` does not act on the poison write

@@ -710,6 +710,8 @@ module kn_top (
   wire [1:0] fsc_flk_wr_kind;
   // kn_flk does not act on poison writes (FS_WR_POISON, kind 3) yet, so a taken one counts as decided
   wire flk_fsc_poison_done = fsc_flk_wr_valid && fsc_flk_wr_ready && fsc_flk_wr_kind == 2'd3;
+  // Scrub requests come from kn_age, which is not built yet
+  wire fsc_scrub_ready;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [ENTRY_W-1:0] fsc_flk_wr_entry;
   wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -783,6 +785,9 @@ module kn_top (
       .flk_fsc_ins_ok      (flk_fsc_ins_ok),
       .flk_fsc_ins_entry   (flk_fsc_ins_entry),
       .flk_fsc_poison_done (flk_fsc_poison_done),
+      .age_fsc_scrub_valid (1'b0),
+      .age_fsc_scrub_ready (fsc_scrub_ready),
+      .age_fsc_scrub_row   ({(KN_FSC_SET_W + KN_FSC_WAY_W) {1'b0}}),
       .cnt_event           (fsc_cnt_event),
       .ev_valid            (fsc_ev_valid),
       .ev_code             (fsc_ev_code),
@@ -1314,6 +1319,7 @@ module kn_top (
 
   wire unused_ok = ^{
     pbuf_free_count,
+    fsc_scrub_ready,
     cfg_age_ctrl,
     cfg_age_timeout,
     cl_trace_valid,

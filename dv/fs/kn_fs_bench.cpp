@@ -81,6 +81,7 @@ void FsBench::clear_inputs() {
   top_->cl_dsp_idle = 0;
   top_->cl_dsp_failed = 0;
   top_->cfg_table_init_start = 0;
+  top_->fsc_scrub_valid = 0;
 }
 
 void FsBench::start(const BenchConfig &config) {
@@ -112,6 +113,7 @@ void FsBench::start(const BenchConfig &config) {
   flk_events_ = {};
   stray_events_ = 0;
   issue_ = Issue();
+  scrub_rows_.clear();
   threads_ = {};
   retire_queue_.clear();
   retiring_ = -1;
@@ -334,6 +336,8 @@ void FsBench::drive() {
     }
   }
   top_->fex_dsp_valid = presenting_;
+  top_->fsc_scrub_valid = !scrub_rows_.empty();
+  top_->fsc_scrub_row = scrub_rows_.empty() ? 0 : scrub_rows_.front();
   top_->fex_dsp_reissue = presenting_ && presenting_reissue_;
 
   // Cluster: idle bits, then the retire bus
@@ -572,6 +576,7 @@ void FsBench::sample() {
   issue_.refused_install += top_->fsc_cmd_valid && !top_->fsc_cmd_ready && (top_->fsc_issue_install || top_->fsc_issue_held);
   issue_.install += top_->fsc_issue_install;
   issue_.held += top_->fsc_issue_held;
+  if (top_->fsc_scrub_valid && top_->fsc_scrub_ready && !scrub_rows_.empty()) scrub_rows_.pop_front();
 
   // Parser side
   if (top_->dsp_fex_ctx_valid && top_->dsp_fex_ctx_ready) {

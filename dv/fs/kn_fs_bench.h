@@ -143,6 +143,10 @@ class FsBench {
   };
   Issue issue() const { return issue_; }
 
+  // Scrub reads of cache lines, offered in order on age_fsc_scrub_*
+  void scrub(unsigned row) { scrub_rows_.push_back(row); }
+  bool scrubs_pending() const { return !scrub_rows_.empty(); }
+
   unsigned errors() const { return errors_; }
   unsigned checks() const { return checks_; }
   void expect(bool condition, const std::string &what);
@@ -202,6 +206,7 @@ class FsBench {
   std::array<unsigned, 32> flk_events_{};
   uint32_t stray_events_ = 0;
   Issue issue_;
+  std::deque<unsigned> scrub_rows_;
 
   std::array<Thread, 64> threads_;
   std::deque<unsigned> retire_queue_;

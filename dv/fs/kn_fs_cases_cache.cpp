@@ -301,6 +301,109 @@ void case_tag_error_dirty(FsBench &bench) {
                                                 std::to_string(after[21] - before[21]));
 }
 
+// Offer scrub reads of every line of a set and wait until they are taken
+void scrub_set(FsBench &bench, uint32_t set) {
+  for (unsigned way = 0; way < 8; way++) bench.scrub(set * 8 + way);
+  bench.run_until([&] { return !bench.scrubs_pending(); }, 2000);
+  bench.expect(!bench.scrubs_pending(), "scrub reads of set " + std::to_string(set) + " taken");
+  for (unsigned i = 0; i < 20; i++) bench.step();
+}
+
+// Scrub reads correct, count and rewrite single-bit errors in the data, stamp, class and tag
+// rows of a cached line, under traffic on other flows
+void case_scrub_corrects(FsBench &bench) {
+  bench.start(cache_config());
+  PlanTable plans;
+  plans.install(bench);
+  const FlowSpec flow = numbered_flow(710000);
+  const uint32_t state[4] = {5, 5, 5, 5};
+  bench.preload(flow, state, 2, false);
+  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kWrite, 7101);
+  bench.drain();
+
+  KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
+  KnRamBackdoor data(bench.context(), "TOP.kn_fs_tb.u_fsc.u_data");
+  KnRamBackdoor stamps(bench.context(), "TOP.kn_fs_tb.u_fsc.u_stamps");
+  KnRamBackdoor classes(bench.context(), "TOP.kn_fs_tb.u_fsc.u_classes");
+  const uint64_t hash = hash_of(flow, cache_config().table.seed);
+  const uint32_t set = uint32_t(hash) & 511;
+  const int way = cached_way(tags, hash);
+  bench.expect(way >= 0, "flow's line found in its tag row");
+  if (way < 0) return;
+  const uint32_t line = set * 8 + unsigned(way);
+
+  // One flipped bit in each of the four rows
+  data.flip(line, 2 * 72 + 9);
+  stamps.flip(line, 4);
+  classes.flip(line, 1);
+  tags.flip(set, unsigned(way) * 72 + 40);
+
+  // Keep other flows busy while the set is scrubbed
+  for (unsigned i = 0; i < 40; i++) {
+    const FlowSpec other = numbered_flow(720000 + i % 8);
+    if (i < 8) bench.preload(other, state, 0, false);
+    bench.send(other, kTcpAck, bench.cycle() + 3 * i);
+  }
+  const auto before = bench.events();
+  scrub_set(bench, set);
+  bench.drain();
+  const auto after = bench.events();
+  std::printf("    set %u scrubbed: %u corrected, %u uncorrectable\n", set, after[20] - before[20],
+              after[21] - before[21]);
+  bench.expect(after[20] - before[20] == 4, "four corrected rows counted, seen " + std::to_string(after[20] - before[20]));
+  bench.expect(after[21] == before[21], "no uncorrectable row counted");
+
+  // The data and tag rows are rewritten, so a second pass finds nothing
+  const auto again = bench.events();
+  scrub_set(bench, set);
+  bench.drain();
+  const auto last = bench.events();
+  bench.expect(last[20] - again[20] == 2, "second pass finds only the stamp and class rows, seen " +
+                                              std::to_string(last[20] - again[20]));
+  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kDiscard, 7102);
+  bench.drain();
+  bench.finish_checks(true);
+}
+
+// An uncorrectable data row found by scrub poisons the line as a demand read would
+void case_scrub_poisons(FsBench &bench) {
+  bench.start(cache_config());
+  PlanTable plans;
+  plans.install(bench);
+  const FlowSpec flow = numbered_flow(730000);
+  const uint32_t state[4] = {6, 6, 6, 6};
+  bench.preload(flow, state, 3, false);
+  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kWrite, 7301);
+  bench.drain();
+
+  KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
+  KnRamBackdoor data(bench.context(), "TOP.kn_fs_tb.u_fsc.u_data");
+  const uint64_t hash = hash_of(flow, cache_config().table.seed);
+  const uint32_t set = uint32_t(hash) & 511;
+  const int way = cached_way(tags, hash);
+  bench.expect(way >= 0, "flow's line found in its tag row");
+  if (way < 0) return;
+
+  // Two flipped check bits leave the data intact but the word uncorrectable
+  const uint32_t line = set * 8 + unsigned(way);
+  data.flip(line, 5 * 72 + 64);
+  data.flip(line, 5 * 72 + 66);
+  const auto before = bench.events();
+  scrub_set(bench, set);
+  const auto after = bench.events();
+  bench.expect(after[21] - before[21] == 1, "one uncorrectable row counted, seen " + std::to_string(after[21] - before[21]));
+  bench.ref().poison(key_of(flow));
+
+  const uint64_t p2 = bench.send(flow, kTcpAck);
+  const uint64_t p3 = bench.send(flow, kTcpAck);
+  plans.by_id[p2] = state_plan(kRelearn, 7302);
+  plans.by_id[p3] = state_plan(kDiscard, 7303);
+  bench.drain();
+  bench.finish_checks(true);
+  status_is(bench, p2, kPoisoned, "packet after the scrub found the error");
+  status_is(bench, p3, kHit, "packet after the relearn");
+}
+
 void case_rate_new_5(FsBench &bench) { rate_case(bench, 5); }
 void case_rate_new_100(FsBench &bench) { rate_case(bench, 100); }
 
@@ -312,6 +415,8 @@ const std::vector<NamedCase> &cache_cases() {
       {"cache_rate_new_5", case_rate_new_5},
       {"cache_rate_new_100", case_rate_new_100},
       {"cache_tag_error_dirty", case_tag_error_dirty},
+      {"cache_scrub_corrects", case_scrub_corrects},
+      {"cache_scrub_poisons", case_scrub_poisons},
   };
   return cases;
 }

@@ -97,7 +97,10 @@ module kn_fs_tb (
     output wire fsc_cmd_valid,
     output wire fsc_cmd_ready,
     output wire fsc_issue_install,
-    output wire fsc_issue_held
+    output wire fsc_issue_held,
+    input wire fsc_scrub_valid,
+    output wire fsc_scrub_ready,
+    input wire [11:0] fsc_scrub_row
 );
   `include "kn_defs.vh"
 
@@ -279,6 +282,9 @@ module kn_fs_tb (
       .flk_fsc_ins_ok(flk_fsc_ins_ok),
       .flk_fsc_ins_entry(flk_fsc_ins_entry),
       .flk_fsc_poison_done(flk_fsc_poison_done),
+      .age_fsc_scrub_valid(fsc_scrub_valid),
+      .age_fsc_scrub_ready(fsc_scrub_ready),
+      .age_fsc_scrub_row(fsc_scrub_row),
       .cnt_event(cnt_fsc),
       .ev_valid(ev_fsc_valid),
       .ev_code(ev_fsc_code),

@@ -139,6 +139,7 @@ module kn_fsc_smoke_top (
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
   // The lookup unit does not act on poison writes yet, so a taken poison write counts as decided
+  wire fsc_scrub_ready;
   wire flk_fsc_poison_done = fsc_flk_wr_valid && fsc_flk_wr_ready && fsc_flk_wr_kind == FS_WR_POISON;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [FS_ENTRY_W-1:0] fsc_flk_wr_entry;
@@ -214,6 +215,9 @@ module kn_fsc_smoke_top (
       .flk_fsc_ins_ok(flk_fsc_ins_ok),
       .flk_fsc_ins_entry(flk_fsc_ins_entry),
       .flk_fsc_poison_done(flk_fsc_poison_done),
+      .age_fsc_scrub_valid(1'b0),
+      .age_fsc_scrub_ready(fsc_scrub_ready),
+      .age_fsc_scrub_row({(KN_FSC_SET_W + KN_FSC_WAY_W) {1'b0}}),
       .cnt_event(fsc_cnt_event),
       .ev_valid(fsc_ev_valid),
       .ev_code(fsc_ev_code),
@@ -294,5 +298,5 @@ module kn_fsc_smoke_top (
       .ev_syndrome(flk_ev_syndrome)
   );
 
-  wire unused = |{fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome};
+  wire unused = |{fsc_scrub_ready, fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome};
 endmodule

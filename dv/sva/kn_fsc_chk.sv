@@ -19,6 +19,8 @@ module kn_fsc_chk (
     input logic       pend_q,
     input logic       evict_start,
     input logic       ecc_overflow,
+    input logic       scrub_go,
+    input logic       scrub_tag_go,
     input logic       data_rd,
     input logic       data_wr,
     input logic       c_valid_q,
@@ -69,6 +71,13 @@ module kn_fsc_chk (
   a_ecc_backlog :
   assert property (@(posedge clk) disable iff (!rst_n) !ecc_overflow);
 
+  // Scrub reads use idle ports only
+  a_scrub_data_port :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_go |-> !data_rd && !data_wr && !pend_go);
+
+  a_scrub_tag_port :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_tag_go |-> !a_issue);
+
   a_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) c_first_q |-> c_valid_q);
 
@@ -94,6 +103,8 @@ bind kn_fsc kn_fsc_chk u_kn_fsc_chk (
     .pend_q            (pend_q),
     .evict_start       (evict_start),
     .ecc_overflow      (ecc_overflow),
+    .scrub_go          (scrub_go),
+    .scrub_tag_go      (scrub_tag_go),
     .data_rd           (data_rd),
     .data_wr           (data_wr),
     .c_valid_q         (c_valid_q),

@@ -50,6 +50,9 @@ module kn_fsc (
     flk_fsc_ins_ok,
     flk_fsc_ins_entry,
     flk_fsc_poison_done,
+    age_fsc_scrub_valid,
+    age_fsc_scrub_ready,
+    age_fsc_scrub_row,
     cnt_event,
     ev_valid,
     ev_code,
@@ -109,6 +112,11 @@ module kn_fsc (
   input wire flk_fsc_ins_ok;
   input wire [FS_ENTRY_W-1:0] flk_fsc_ins_entry;
   input wire flk_fsc_poison_done;
+  // Line index (set and way) width, kept here because the lookup unit shares the defs file
+  localparam integer FS_LINE_INDEX_W = KN_FSC_SET_W + KN_FSC_WAY_W;
+  input wire age_fsc_scrub_valid;
+  output wire age_fsc_scrub_ready;
+  input wire [FS_LINE_INDEX_W-1:0] age_fsc_scrub_row;
   output wire [KN_CNT_NUM-1:0] cnt_event;
   output reg ev_valid;
   output reg [4:0] ev_code;
@@ -122,7 +130,7 @@ module kn_fsc (
   localparam FQ_INDEX_W = 3;
   localparam FQ_URGENT = 6;
   localparam INS_DEPTH = 4;
-  localparam ECC_SOURCES = 4;
+  localparam ECC_SOURCES = 5;
   localparam ECC_BACKLOG_W = 6;
   localparam ECC_THROTTLE = 32;
   localparam WR_DEPTH = 4;
@@ -233,7 +241,9 @@ module kn_fsc (
   wire                               tag_fix_valid;
   wire [           KN_FSC_SET_W-1:0] tag_fix_set;
   wire [                  ROW_W-1:0] tag_fix_row;
-  wire                               tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write;
+  wire                               tag_fix_go;
+  wire                               scrub_tag_go;
+  wire [           KN_FSC_SET_W-1:0] scrub_tag_set = age_fsc_scrub_row[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
 
   // Install writes use their own port, so the issue stage never waits for them
   kn_ram_1r1w #(
@@ -244,8 +254,8 @@ module kn_fsc (
       .wr_en  (c_tag_write || tag_fix_go),
       .wr_addr(c_tag_write ? c_set : tag_fix_set),
       .wr_data(c_tag_write ? tag_wr_row : tag_fix_row),
-      .rd_en  (a_issue),
-      .rd_addr(a_set),
+      .rd_en  (a_issue || scrub_tag_go),
+      .rd_addr(a_issue ? a_set : scrub_tag_set),
       .rd_data(tag_rd_row)
   );
 
@@ -595,14 +605,19 @@ module kn_fsc (
   reg [KN_FSC_WAY_W-1:0] poison_way_q;
   reg [KN_FSC_WAY_W-1:0] poison_way;
   wire [KN_FSC_WAYS-1:0] poison_ways = bad_ways & set_dirty;
-  wire poison_start = c_first_q && |poison_ways && !poison_busy_q;
-  wire poison_hold = poison_start || (poison_busy_q && c_set == poison_set_q);
+  wire [KN_FSC_WAYS-1:0] scrub_poison_ways;
+  wire [KN_FSC_SET_W-1:0] scrub_set;
+  wire demand_poison = c_first_q && |poison_ways;
+  wire poison_start = (demand_poison || |scrub_poison_ways) && !poison_busy_q;
+  wire [KN_FSC_SET_W-1:0] poison_new_set = demand_poison ? c_set : scrub_set;
+  wire poison_hold = (poison_start && c_set == poison_new_set) ||
+      (poison_busy_q && c_set == poison_set_q);
   wire poison_go;
 
   always @(*) begin
     poison_way = {KN_FSC_WAY_W{1'b0}};
     for (index_3 = KN_FSC_WAYS - 1; index_3 >= 0; index_3 = index_3 - 1) begin
-      if (poison_ways[index_3]) begin
+      if (demand_poison ? poison_ways[index_3] : scrub_poison_ways[index_3]) begin
         poison_way = index_3[KN_FSC_WAY_W-1:0];
       end
     end
@@ -630,7 +645,7 @@ module kn_fsc (
 
   always @(posedge clk) begin
     if (poison_start) begin
-      poison_set_q <= c_set;
+      poison_set_q <= poison_new_set;
       poison_way_q <= poison_way;
     end
   end
@@ -915,6 +930,35 @@ module kn_fsc (
   assign pend_go = pend_q && !c_array_busy && !c_head_update && !ev1_valid_q && !clear;
   assign poison_go = poison_read_q && !c_array_busy && !pend_go && wr_space && !clear;
 
+  // Scrub reads take the arrays only in cycles that nothing else uses them, and the tag row
+  // only when no command, install or tag write uses the tag ports
+  wire scrub_wants_tag = age_fsc_scrub_row[KN_FSC_WAY_W-1:0] == {KN_FSC_WAY_W{1'b0}};
+  assign age_fsc_scrub_ready = active_q && !clear && !ecc_throttle && !c_array_busy && !pend_go &&
+      !poison_go && (!scrub_wants_tag || (!a_issue && !c_tag_write));
+  wire scrub_go = age_fsc_scrub_valid && age_fsc_scrub_ready;
+  assign scrub_tag_go = scrub_go && scrub_wants_tag;
+  assign tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write && !scrub_tag_go;
+  reg scrub1_live_q;
+  reg scrub1_tag_q;
+  reg [FS_LINE_INDEX_W-1:0] scrub1_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub1_live_q <= 1'b0;
+      scrub1_tag_q  <= 1'b0;
+    end else begin
+      // Rows of empty ways hold no line, so only a valid line's rows are checked
+      scrub1_live_q <= scrub_go && valid_q[age_fsc_scrub_row];
+      scrub1_tag_q  <= scrub_tag_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scrub_go) begin
+      scrub1_index_q <= age_fsc_scrub_row;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q <= 1'b0;
@@ -936,7 +980,7 @@ module kn_fsc (
   // Data, stamp and class arrays
   wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] line_index = {c_set, act_way};
   wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] array_index = pend_go ? pend_index_q :
-      (poison_go ? {poison_set_q, poison_way_q} : line_index);
+      (poison_go ? {poison_set_q, poison_way_q} : (scrub_go ? age_fsc_scrub_row : line_index));
   wire [LINE_ROW_W-1:0] data_wr_row;
   wire [LINE_ROW_W-1:0] data_rd_row;
   wire [KN_STAMP_W+7:0] stamp_rd_row;
@@ -956,14 +1000,14 @@ module kn_fsc (
   wire data_fix_valid;
   wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] data_fix_index;
   wire [LINE_ROW_W-1:0] data_fix_row;
-  wire data_fix_go = data_fix_valid && !data_rd && !data_wr && !pend_go && !poison_go;
+  wire data_fix_go = data_fix_valid && !data_rd && !data_wr && !pend_go && !poison_go && !scrub_go;
 
   kn_ram_sp #(
       .WIDTH(LINE_ROW_W),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_data (
       .clk    (clk),
-      .rd_en  (data_rd || poison_go),
+      .rd_en  (data_rd || poison_go || scrub_go),
       .wr_en  (data_wr || data_fix_go || pend_go),
       .addr   (data_fix_go ? data_fix_index : array_index),
       .wr_data(data_fix_go ? data_fix_row : data_wr_row),
@@ -988,7 +1032,7 @@ module kn_fsc (
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_stamps (
       .clk    (clk),
-      .rd_en  (stamp_rd || poison_go),
+      .rd_en  (stamp_rd || poison_go || scrub_go),
       .wr_en  (stamp_wr || pend_go),
       .addr   (array_index),
       .wr_data(stamp_wr_row),
@@ -1000,12 +1044,31 @@ module kn_fsc (
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_classes (
       .clk    (clk),
-      .rd_en  (class_rd || poison_go),
+      .rd_en  (class_rd || poison_go || scrub_go),
       .wr_en  (class_wr || pend_go),
       .addr   (array_index),
       .wr_data(class_wr_row),
       .rd_data(class_rd_row)
   );
+
+  // Scrubbed tag row, checked as a command's read would be
+  assign scrub_set = scrub1_index_q[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
+  wire [KN_FSC_WAYS-1:0] scrub_valid = valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS];
+  wire [KN_FSC_WAYS-1:0] scrub_dirty = dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS];
+  wire [KN_FSC_WAYS-1:0] scrub_bad_ways = scrub1_tag_q ? scrub_valid & tag_rd_ue : {KN_FSC_WAYS{1'b0}};
+  assign scrub_poison_ways = scrub_bad_ways & scrub_dirty;
+  // Both tag checks can clear ways of one set in the same cycle
+  wire [KN_FSC_WAYS-1:0] scrub_clear = scrub_bad_ways |
+      ((c_first_q && c_set == scrub_set) ? bad_ways : {KN_FSC_WAYS{1'b0}});
+  wire scrub_tag_ce = scrub1_tag_q && |(scrub_valid & tag_rd_ce);
+  wire scrub_tag_ue = |scrub_bad_ways;
+  wire [KN_FSC_WAYS*WAY_W-1:0] scrub_tag_fields = b_row_raw;
+
+  // A scrubbed data row that is uncorrectable poisons its line unless the line is written now
+  wire scrub_line_written = (data_wr && line_index == scrub1_index_q) ||
+      (pend_go && pend_index_q == scrub1_index_q);
+  wire scrub_poison_line = scrub1_live_q && |data_rd_ue && valid_q[scrub1_index_q] &&
+      !scrub_line_written;
 
   // Line state updates
   always @(posedge clk or negedge rst_n) begin
@@ -1024,6 +1087,11 @@ module kn_fsc (
         valid_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= valid_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~bad_ways;
         pin_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= pin_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~bad_ways;
         dirty_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= dirty_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~bad_ways;
+      end
+      if (|scrub_bad_ways) begin
+        valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
+        pin_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= pin_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
+        dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
       end
       if (touch_bit) begin
         plru_q[c_set*7+:7] <= plru_next;
@@ -1065,6 +1133,9 @@ module kn_fsc (
       end
       if (d_data_ue) begin
         poison_q[{d_set_q, d_way_q}] <= 1'b1;
+      end
+      if (scrub_poison_line) begin
+        poison_q[scrub1_index_q] <= 1'b1;
       end
     end
   end
@@ -1355,11 +1426,12 @@ module kn_fsc (
   // ECC events
   wire tag_ce = c_first_q && |(set_valid & c_ce_q);
   wire tag_ue = c_first_q && |bad_ways;
-  wire side_read = d_valid_q && d_from_ram || ev1_valid_q;
+  wire side_read = d_valid_q && d_from_ram || ev1_valid_q || scrub1_live_q;
   wire data_ce = side_read && |data_rd_ce;
   wire data_ue = side_read && |data_rd_ue;
-  wire class_read = d_valid_q && d_class_ram_q || ev1_valid_q;
-  wire stamp_read = d_valid_q && d_from_ram || ev1_valid_q;
+  wire class_read = d_valid_q && d_class_ram_q || ev1_valid_q || scrub1_live_q;
+  wire stamp_read = d_valid_q && d_from_ram || ev1_valid_q || scrub1_live_q;
+
   wire stamp_ce = stamp_read && stamp_rd_ce;
   wire stamp_ue = stamp_read && stamp_rd_ue;
   wire class_ce = class_read && class_rd_ce;
@@ -1375,8 +1447,8 @@ module kn_fsc (
       .rst_n      (rst_n),
       .hit        (count_hit),
       .miss       (count_miss),
-      .corrected  ({tag_ce, data_ce, stamp_ce, class_ce}),
-      .uncorrected({tag_ue, data_ue, stamp_ue, class_ue}),
+      .corrected  ({tag_ce, scrub_tag_ce, data_ce, stamp_ce, class_ce}),
+      .uncorrected({tag_ue, scrub_tag_ue, data_ue, stamp_ue, class_ue}),
       .cnt_event  (cnt_event),
       .throttle   (ecc_throttle),
       .overflow   (ecc_overflow)
@@ -1396,9 +1468,9 @@ module kn_fsc (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (clear),
-      .push       (tag_ce && !(|c_ue_q)),
-      .push_index (c_set),
-      .push_data  (c_row_q),
+      .push       ((tag_ce && !(|c_ue_q)) || (scrub_tag_ce && !(|tag_rd_ue))),
+      .push_index (tag_ce ? c_set : scrub_set),
+      .push_data  (tag_ce ? c_row_q : scrub_tag_fields),
       .write      (c_tag_write),
       .write_index(c_set),
       .out_valid  (tag_fix_valid),
@@ -1431,7 +1503,7 @@ module kn_fsc (
       .rst_n      (rst_n),
       .flush      (clear),
       .push       (data_ce && !data_ue),
-      .push_index (ev1_valid_q ? ev1_index_q : {d_set_q, d_way_q}),
+      .push_index (ev1_valid_q ? ev1_index_q : (scrub1_live_q ? scrub1_index_q : {d_set_q, d_way_q})),
       .push_data  (data_rd_line),
       .write      (data_wr || pend_go),
       .write_index(array_index),
@@ -1453,18 +1525,18 @@ module kn_fsc (
     if (!rst_n) begin
       ev_valid <= 1'b0;
     end else begin
-      ev_valid <= tag_ue || data_ue || tag_ce || data_ce;
+      ev_valid <= tag_ue || data_ue || tag_ce || data_ce || scrub_tag_ce || scrub_tag_ue;
     end
   end
 
   always @(posedge clk) begin
     if (data_ue || data_ce) begin
       ev_code     <= data_ue ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
-      ev_addr     <= {20'd0, ev1_valid_q ? ev1_index_q : {d_set_q, d_way_q}};
+      ev_addr     <= {20'd0, ev1_valid_q ? ev1_index_q : (scrub1_live_q ? scrub1_index_q : {d_set_q, d_way_q})};
       ev_syndrome <= {24'd0, data_rd_syndrome};
     end else begin
-      ev_code     <= tag_ue ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
-      ev_addr     <= {1'b1, 22'd0, c_set};
+      ev_code     <= (tag_ue || (!tag_ce && scrub_tag_ue)) ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
+      ev_addr     <= {1'b1, 22'd0, (tag_ue || tag_ce) ? c_set : scrub_set};
       ev_syndrome <= 32'd0;
     end
   end

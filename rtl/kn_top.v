@@ -621,9 +621,12 @@ module kn_top (
   wire fsc_flk_miss_syn;
   wire fsc_flk_miss_age;
   wire [KN_STAMP_W-1:0] fsc_flk_miss_stamp;
+  wire flk_fsc_poison_done;
   wire fsc_flk_wr_valid;
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
+  // Scrub requests come from kn_age, which is not built yet
+  wire fsc_scrub_ready;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [ENTRY_W-1:0] fsc_flk_wr_entry;
   wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -696,6 +699,10 @@ module kn_top (
       .flk_fsc_ins_ctx     (flk_fsc_ins_ctx),
       .flk_fsc_ins_ok      (flk_fsc_ins_ok),
       .flk_fsc_ins_entry   (flk_fsc_ins_entry),
+      .flk_fsc_poison_done (flk_fsc_poison_done),
+      .age_fsc_scrub_valid (1'b0),
+      .age_fsc_scrub_ready (fsc_scrub_ready),
+      .age_fsc_scrub_row   ({(KN_FSC_SET_W + KN_FSC_WAY_W) {1'b0}}),
       .cnt_event           (fsc_cnt_event),
       .ev_valid            (fsc_ev_valid),
       .ev_code             (fsc_ev_code),
@@ -711,7 +718,6 @@ module kn_top (
   wire [4:0] flk_ev_code;
   wire [31:0] flk_ev_addr;
   wire [31:0] flk_ev_syndrome;
-  wire flk_fsc_poison_done;
   wire age_flk_rd_valid = 1'b0;
   wire age_flk_rd_kind = 1'b0;
   wire [ENTRY_W-1:0] age_flk_rd_index = {ENTRY_W{1'b0}};
@@ -1406,11 +1412,11 @@ module kn_top (
 
   wire unused_ok = ^{
     pbuf_free_count,
-    flk_fsc_poison_done,
     age_flk_rd_ready,
     flk_age_rd_valid,
     flk_age_rd_line,
     flk_age_rd_error,
+    fsc_scrub_ready,
     cfg_age_ctrl,
     cfg_age_timeout,
     cfg_scrub_ctrl,

@@ -333,7 +333,9 @@ against a reference of the flow table.
 Limitations
 -----------
 
-* Age checks (``dsp_fsc_op`` 2) are not issued, because no port from ``kn_age`` exists yet.
+* Age checks (``dsp_fsc_op`` 2) are not issued, because the age-check port of the
+  architecture (``age_dsp_*``, ``dsp_age_*``) is not built yet. The message model of the
+  protocol checks the rules that the port must follow (see "Lock-and-bypass protocol models").
 * A reissued packet's new parse replaces its fields and key in the fields array. When the
   reissue read has an uncorrectable error, a packet that was dispatched without a line shows
   the new (zero) key in words 16 to 25.

@@ -7,6 +7,10 @@ buckets and entries through 128 read slots, decides every insert, and writes lin
 bucket slots through a 64-entry write buffer. The two units talk over four channels that
 are described below, and ``kn_flk`` is the only master on the AXI4 DRAM port.
 
+``kn_flk`` instantiates ``kn_flk_wbuf`` (the write buffer), ``kn_flk_flags`` (slot poison
+flags and the answer of a poison write) and the parser's ``kn_fex_hash``, which hashes the key
+of a poison write.
+
 Cache organization
 ------------------
 

@@ -44,6 +44,7 @@ fsc/kn_fsc_events.v
 fsc/kn_fsc_rewrite.v
 fsc/kn_fsc.v
 fsc/kn_flk_wbuf.v
+fsc/kn_flk_flags.v
 fsc/kn_flk.v
 eng/kn_eng_decode.v
 eng/kn_eng_alu.v

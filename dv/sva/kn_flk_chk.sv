@@ -29,9 +29,7 @@ module kn_flk_chk (
     input logic         wb_push,
     input logic [  6:0] wb_free,
     input logic         wr_take,
-    input logic         fix_pending_q,
-    input logic         fix_push,
-    input logic         flag_push,
+    input logic         fix_pending,
     input logic         age_answer_push,
     input logic         age_answer_in_ready,
     input logic         age_flk_rd_valid,
@@ -101,7 +99,7 @@ module kn_flk_chk (
 
   // A flag clear follows its line write before the next write is taken
   a_clear_before_intake :
-  assert property (@(posedge clk) disable iff (!rst_n) fix_pending_q |-> !wr_take);
+  assert property (@(posedge clk) disable iff (!rst_n) fix_pending |-> !wr_take);
 
   // Aging reads: one in flight, so its answer always finds room, and the answer is held
   a_age_answer_room :
@@ -115,8 +113,6 @@ module kn_flk_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       flk_age_rd_valid |-> !(age_flk_rd_valid && age_flk_rd_ready));
 
-  a_one_flag_push :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fix_push && flag_push));
 
 endmodule
 
@@ -150,9 +146,7 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .wb_push       (wb_push),
     .wb_free       (wb_free),
     .wr_take       (wr_take),
-    .fix_pending_q(fix_pending_q),
-    .fix_push    (fix_push),
-    .flag_push     (flag_push),
+    .fix_pending   (fix_pending),
     .age_answer_push(age_answer_push),
     .age_answer_in_ready(age_answer_in_ready),
     .age_flk_rd_valid(age_flk_rd_valid),

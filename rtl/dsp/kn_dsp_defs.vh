@@ -1,5 +1,14 @@
 // Dispatcher layouts
 
+// Port field widths
+localparam integer KN_DSP_ENTRY_ADDR_W = 13;
+localparam integer KN_DSP_OP_W = 2;
+localparam integer KN_DSP_DISP_W = 3;
+localparam integer KN_DSP_WORD_W = 32;
+localparam integer KN_DSP_RESULTS_W = 2;
+localparam integer KN_DSP_FAULT_W = 4;
+localparam integer KN_DSP_PUNT_W = 8;
+
 // Flow entry index with its valid bit on top
 localparam integer KN_DSP_ENTRY_W = KN_BUCKET_LOG2_MAX + 4;
 

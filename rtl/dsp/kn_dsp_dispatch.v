@@ -40,7 +40,7 @@ module kn_dsp_dispatch (
 
   input wire clk;
   input wire rst_n;
-  input wire [KN_CLASSES*13-1:0] cfg_dispatch;
+  input wire [KN_CLASSES*KN_DSP_ENTRY_ADDR_W-1:0] cfg_dispatch;
   input wire [KN_ENGINES-1:0] cfg_quarantine;
   input wire [KN_THREADS-1:0] cl_dsp_idle;
   input wire [KN_ENGINES-1:0] cl_dsp_failed;
@@ -64,7 +64,7 @@ module kn_dsp_dispatch (
   output reg [KN_THREAD_W-1:0] dsp_cl_thread;
   output reg dsp_cl_beat;
   output reg [KN_DATA_W-1:0] dsp_cl_data;
-  output reg [12:0] dsp_cl_entry;
+  output reg [KN_DSP_ENTRY_ADDR_W-1:0] dsp_cl_entry;
   output reg [KN_CTX_W-1:0] dsp_cl_ctx;
   output reg [KN_SEQ_W-1:0] dsp_cl_seq;
   input wire retired;
@@ -232,7 +232,7 @@ module kn_dsp_dispatch (
     end else if (state == D_BEAT1 && !refused) begin
       dsp_cl_beat  <= 1'b1;
       dsp_cl_data  <= beat1;
-      dsp_cl_entry <= cfg_dispatch[packet_class*13+:13];
+      dsp_cl_entry <= cfg_dispatch[packet_class*KN_DSP_ENTRY_ADDR_W+:KN_DSP_ENTRY_ADDR_W];
     end
   end
 

@@ -12,4 +12,5 @@ kn_fsc_rewrite.v
 kn_fsc.v
 ../fex/kn_fex_hash.v
 kn_flk_wbuf.v
+kn_flk_flags.v
 kn_flk.v

@@ -121,7 +121,7 @@ module kn_flk (
   output wire [KN_CTX_W-1:0] flk_fsc_ins_ctx;
   output wire flk_fsc_ins_ok;
   output wire [FS_ENTRY_W-1:0] flk_fsc_ins_entry;
-  output reg flk_fsc_poison_done;
+  output wire flk_fsc_poison_done;
   input wire age_flk_rd_valid;
   output wire age_flk_rd_ready;
   input wire age_flk_rd_kind;
@@ -170,7 +170,6 @@ module kn_flk (
   integer index_4;
   integer index_5;
   integer claim_1;
-  integer index_6;
 
   localparam ADDR_W = KN_DRAM_ADDR_W - 6;
   localparam SLOT_W = KN_AXI_ID_W;
@@ -178,8 +177,6 @@ module kn_flk (
   localparam CLAIMS = 16;
   localparam MARKS = 16;
   localparam MARK_W = 4;
-  localparam [7:0] FLAG_POISON = 8'h03;
-  localparam [7:0] FLAG_CLEAR = 8'h01;
   localparam LOOKUP_LIMIT = KN_READ_SLOTS - 12;
   localparam CLAIM_W = 4;
   localparam BUCKET_W = KN_BUCKET_LOG2_MAX;
@@ -277,16 +274,14 @@ module kn_flk (
   wire [WB_INDEX_W-1:0] wb_flag_index;
   wire [ADDR_W-1:0] wb_flag_addr;
   wire wb_flag_drop;
+  wire [WB_INDEX_W-1:0] flags_cover_index;
+  wire flags_busy;
+  wire [FS_ENTRY_W-1:0] flags_entry;
+  wire [7:0] flags_byte;
+  wire flags_cover;
   wire [KN_WBUF_ENTRIES-1:0] wb_superseded;
   wire [7:0] patch_flags;
   wire [8*8-1:0] patch_flag_byte;
-  reg flag_valid_q;
-  reg fix_pending_q;
-  reg fix_poison_q;
-  reg [FS_ENTRY_W-1:0] fix_entry_q;
-  reg [7:0] fix_byte_q;
-  reg [WB_INDEX_W-1:0] flag_index_q;
-  reg [FS_ENTRY_W-1:0] flag_entry_q;
   wire [WB_INDEX_W:0] wb_free;
   wire wb_empty;
   wire [ADDR_W-1:0] patch_addr;
@@ -333,14 +328,14 @@ module kn_flk (
       .push_claim_index(wb_push_claim_index),
       .push_flags      (wb_push_flags),
       .push_cover      (wb_push_cover),
-      .push_cover_index(flag_index_q),
+      .push_cover_index(flags_cover_index),
       .kill            (wb_kill),
       .kill_addr       (wb_kill_addr),
       .flag_valid      (wb_flag_valid),
       .flag_index      (wb_flag_index),
       .flag_addr       (wb_flag_addr),
       .flag_drop       (wb_flag_drop),
-      .flag_drop_index (flag_index_q),
+      .flag_drop_index (flags_cover_index),
       .superseded      (wb_superseded),
       .free_count      (wb_free),
       .empty           (wb_empty),
@@ -512,8 +507,8 @@ module kn_flk (
   wire r2_wb_push;
   wire claim_push;
   wire r0_take;
-  reg poison_busy_q;
   reg poison_start_q;
+  wire poison_busy;
   reg [ROW_W-1:0] poison_row_q;
   wire wr_is_insert = fsc_flk_wr_kind == FS_WR_INSERT;
   wire wr_is_delete = fsc_flk_wr_kind == FS_WR_DELETE;
@@ -522,14 +517,15 @@ module kn_flk (
   wire r2_poison_id = r2_ctx_q == POISON_ID;
   wire intake_open = active_q && !init_busy_q && !r0_take && !r2_bucket_push && !poison_start_q &&
       !(r2_valid_q && r2_poison_id);
-  wire flag_push;
-  wire wb_open = !r2_wb_push && !claim_push && !fix_pending_q && !flag_push && wb_free > 7'd8;
+  wire fix_pending;
+  wire flags_push;
+  wire wb_open = !r2_wb_push && !claim_push && !fix_pending && !flags_push && wb_free > 7'd8;
   reg wr_room;
 
   always @(*) begin
     case (fsc_flk_wr_kind)
       FS_WR_INSERT: wr_room = bucket_in_ready && lookup_room;
-      FS_WR_POISON: wr_room = !poison_busy_q && lookup_room;
+      FS_WR_POISON: wr_room = !poison_busy && lookup_room;
       default: wr_room = wb_open;
     endcase
   end
@@ -982,7 +978,7 @@ module kn_flk (
   wire [7:0] delete_wait = r2_free_q & ~claimed_mask & held_mask;
   wire r2_delete_wait = r2_try_insert && !(|candidates) && |delete_wait;
   // A found poison write waits for room for its two writes by reading the bucket again
-  wire poison_room = wb_free > 7'd3 && !fix_pending_q;
+  wire poison_room = wb_free > 7'd3 && !fix_pending;
   wire poison_hold = r2_valid_q && r2_poison_id && r2_found && !poison_room;
   wire r2_retry = r2_valid_q && !r2_error_q && ((r2_want_claim && !claim_room) || r2_delete_wait ||
       poison_hold);
@@ -1086,12 +1082,8 @@ module kn_flk (
 
   assign r2_wb_push = r2_claim || poison_line_push;
   assign claim_push = !r2_wb_push && ready_found && wb_free > 7'd3;
-  wire flag_stale = flag_valid_q && wb_superseded[flag_index_q];
-  wire fix_push = fix_pending_q && !r2_wb_push && !claim_push && wb_free > 7'd3;
-  assign flag_push = flag_valid_q && !flag_stale && !fix_pending_q && !r2_wb_push && !claim_push &&
-      wb_free > 7'd3;
   wire intake_wb_push = wr_take && (fsc_flk_wr_kind == FS_WR_LINE || wr_is_delete);
-  assign init_push = init_walk_q && !r2_wb_push && !claim_push && !fix_push && !flag_push &&
+  assign init_push = init_walk_q && !r2_wb_push && !claim_push && !flags_push &&
       wb_free > 7'd8;
   wire [KN_LINE_W-1:0] claim_line = {
     r2_line_q[KN_LINE_W-1:FS_HW_LSB+8],
@@ -1101,7 +1093,6 @@ module kn_flk (
   wire [BUCKET_W-1:0] wr_bucket = fsc_flk_wr_entry[FS_ENTRY_W-1:3];
   wire [ADDR_W-1:0] wr_entry_addr = cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
       {{(ADDR_W - FS_ENTRY_W) {1'b0}}, fsc_flk_wr_entry};
-  wire [FS_ENTRY_W-1:0] flag_entry = fix_push ? fix_entry_q : flag_entry_q;
 
   always @(*) begin
     wb_push = 1'b0;
@@ -1134,15 +1125,15 @@ module kn_flk (
       wb_push_word = {30'd0, 1'b0, 1'b1, claim_sig_q[ready_claim]};
       wb_push_claim = 1'b1;
       wb_push_claim_index = ready_claim;
-    end else if (fix_push || flag_push) begin
+    end else if (flags_push) begin
       wb_push = 1'b1;
       wb_push_kind = KIND_SLOT;
       wb_push_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
-          {{(ADDR_W - BUCKET_W) {1'b0}}, flag_entry[FS_ENTRY_W-1:3]};
-      wb_push_slot = flag_entry[2:0];
-      wb_push_word = {24'd0, fix_push ? fix_byte_q : FLAG_POISON, 32'd0};
+          {{(ADDR_W - BUCKET_W) {1'b0}}, flags_entry[FS_ENTRY_W-1:3]};
+      wb_push_slot = flags_entry[2:0];
+      wb_push_word = {24'd0, flags_byte, 32'd0};
       wb_push_flags = 1'b1;
-      wb_push_cover = !fix_push;
+      wb_push_cover = flags_cover;
     end else if (intake_wb_push) begin
       wb_push = 1'b1;
       if (wr_is_delete) begin
@@ -1158,102 +1149,45 @@ module kn_flk (
     end
   end
 
-  // Stage the poison flag of a failed line write, or drop it when a later write replaced the line
-  wire flag_load = !flag_valid_q && wb_flag_valid;
-  wire [ADDR_W-1:0] flag_offset = wb_flag_addr - cfg_entry_base[KN_DRAM_ADDR_W-1:6];
-  assign wb_flag_drop = flag_stale;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flag_valid_q <= 1'b0;
-    end else if (flag_load) begin
-      flag_valid_q <= 1'b1;
-    end else if (flag_push || flag_stale) begin
-      flag_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (flag_load) begin
-      flag_index_q <= wb_flag_index;
-      flag_entry_q <= flag_offset[FS_ENTRY_W-1:0];
-    end
-  end
-
-  // Entries whose slot may carry a poison flag, so a clean write of the line clears the flag
-  reg [MARKS-1:0] mark_valid_q;
-  reg [FS_ENTRY_W-1:0] mark_entry_q[0:MARKS-1];
-  reg [MARK_W-1:0] mark_next_q;
-  reg [MARKS-1:0] mark_intake_hit;
-  reg [MARKS-1:0] mark_found_hit;
-  wire intake_line = wr_take && fsc_flk_wr_kind == FS_WR_LINE;
-  wire intake_marked = |mark_intake_hit;
-  wire mark_add = r2_found && !r2_poison_id && r2_flagged_q && !(|mark_found_hit);
-
-  always @(*) begin
-    for (index_6 = 0; index_6 < MARKS; index_6 = index_6 + 1) begin
-      mark_intake_hit[index_6] = mark_valid_q[index_6] && mark_entry_q[index_6] == fsc_flk_wr_entry;
-      mark_found_hit[index_6] = mark_valid_q[index_6] && mark_entry_q[index_6] == r2_current_entry;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_valid_q    <= {MARKS{1'b0}};
-      mark_next_q     <= {MARK_W{1'b0}};
-      fix_pending_q   <= 1'b0;
-      fix_poison_q    <= 1'b0;
-    end else if (cfg_table_init_start) begin
-      mark_valid_q    <= {MARKS{1'b0}};
-      fix_pending_q   <= 1'b0;
-      fix_poison_q    <= 1'b0;
-    end else begin
-      if (mark_add) begin
-        mark_valid_q[mark_next_q] <= 1'b1;
-        mark_next_q <= mark_next_q + 1'b1;
-      end
-      if (intake_wb_push && intake_marked) begin
-        mark_valid_q <= mark_valid_q & ~mark_intake_hit;
-      end
-      if (poison_line_push) begin
-        fix_pending_q <= 1'b1;
-        fix_poison_q  <= 1'b1;
-      end else if (intake_line && intake_marked && !fsc_flk_wr_line[FS_HW_LSB+KN_HW_POISON]) begin
-        fix_pending_q <= 1'b1;
-        fix_poison_q  <= 1'b0;
-      end else if (fix_push) begin
-        fix_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (mark_add) begin
-      mark_entry_q[mark_next_q] <= r2_current_entry;
-    end
-    if (poison_line_push) begin
-      fix_entry_q <= r2_current_entry;
-      fix_byte_q  <= FLAG_POISON;
-    end else if (intake_line) begin
-      fix_entry_q <= fsc_flk_wr_entry;
-      fix_byte_q  <= FLAG_CLEAR;
-    end
-  end
-
-  // Answer a poison write once both writes are queued, or at once when its key is not found
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      poison_busy_q       <= 1'b0;
-      flk_fsc_poison_done <= 1'b0;
-    end else begin
-      flk_fsc_poison_done <= (fix_push && fix_poison_q) || (poison_end && !r2_found);
-      if (poison_take) begin
-        poison_busy_q <= 1'b1;
-      end else if (flk_fsc_poison_done) begin
-        poison_busy_q <= 1'b0;
-      end
-    end
-  end
+  // Slot poison flags, flag clears and the answer of a poison write
+  kn_flk_flags #(
+      .ADDR_W (ADDR_W),
+      .INDEX_W(WB_INDEX_W),
+      .ENTRIES(KN_WBUF_ENTRIES),
+      .ENTRY_W(FS_ENTRY_W),
+      .MARKS  (MARKS),
+      .MARK_W (MARK_W)
+  ) u_flags (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_table_init_start(cfg_table_init_start),
+      .entry_base          (cfg_entry_base[KN_DRAM_ADDR_W-1:6]),
+      .wb_flag_valid       (wb_flag_valid),
+      .wb_flag_index       (wb_flag_index),
+      .wb_flag_addr        (wb_flag_addr),
+      .wb_superseded       (wb_superseded),
+      .wb_flag_drop        (wb_flag_drop),
+      .push_blocked        (r2_wb_push || claim_push),
+      .wb_free             (wb_free),
+      .intake_push         (intake_wb_push),
+      .intake_line         (wr_take && fsc_flk_wr_kind == FS_WR_LINE),
+      .intake_line_poison  (fsc_flk_wr_line[FS_HW_LSB+KN_HW_POISON]),
+      .intake_entry        (fsc_flk_wr_entry),
+      .found_flagged       (r2_found && !r2_poison_id && r2_flagged_q),
+      .found_entry         (r2_current_entry),
+      .poison_take         (poison_take),
+      .poison_line_push    (poison_line_push),
+      .poison_missed       (poison_end && !r2_found),
+      .poison_busy         (poison_busy),
+      .poison_done         (flk_fsc_poison_done),
+      .busy                (flags_busy),
+      .fix_pending         (fix_pending),
+      .flags_push          (flags_push),
+      .flags_entry         (flags_entry),
+      .flags_byte          (flags_byte),
+      .flags_cover         (flags_cover),
+      .flags_cover_index   (flags_cover_index)
+  );
 
   // A delete retires the flow's pending line writes, so a failure of one flags no slot
   assign wb_kill = intake_wb_push && wr_is_delete;
@@ -1330,7 +1264,7 @@ module kn_flk (
     end
   end
 
-  assign flk_idle = wb_empty && !flag_valid_q && !fix_pending_q && !poison_busy_q && !age_busy_q && ~|slot_busy_q && !p_valid_q && !r1_valid_q && !r2_valid_q &&
+  assign flk_idle = wb_empty && !flags_busy && !poison_busy && !age_busy_q && ~|slot_busy_q && !p_valid_q && !r1_valid_q && !r2_valid_q &&
       ~|claim_valid_q;
 
   // Events
@@ -1372,5 +1306,5 @@ module kn_flk (
 
   wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_age, age_answer_in_ready, age_answer_count, intake_hash[KN_HASH_W-1:BUCKET_W],
       cfg_bucket_base[5:0], cfg_entry_base[5:0], m_axi_rlast, fill_in_ready, ins_in_ready, entry_in_ready,
-      r2_rest, r2_next_entry, done_addr[ADDR_W-1:32], bucket_count_cfg, flag_offset[ADDR_W-1:FS_ENTRY_W]};
+      r2_rest, r2_next_entry, done_addr[ADDR_W-1:32], bucket_count_cfg};
 endmodule

@@ -1,0 +1,159 @@
+// Flow lookup slot poison flags
+module kn_flk_flags #(
+    parameter ADDR_W  = 34,
+    parameter INDEX_W = 6,
+    parameter ENTRIES = 64,
+    parameter ENTRY_W = 22,
+    parameter MARKS   = 16,
+    parameter MARK_W  = 4
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               cfg_table_init_start,
+    input  wire [ ADDR_W-1:0] entry_base,
+    input  wire               wb_flag_valid,
+    input  wire [INDEX_W-1:0] wb_flag_index,
+    input  wire [ ADDR_W-1:0] wb_flag_addr,
+    input  wire [ENTRIES-1:0] wb_superseded,
+    output wire               wb_flag_drop,
+    input  wire               push_blocked,
+    input  wire [    INDEX_W:0] wb_free,
+    input  wire               intake_push,
+    input  wire               intake_line,
+    input  wire               intake_line_poison,
+    input  wire [ ENTRY_W-1:0] intake_entry,
+    input  wire               found_flagged,
+    input  wire [ ENTRY_W-1:0] found_entry,
+    input  wire               poison_take,
+    input  wire               poison_line_push,
+    input  wire               poison_missed,
+    output reg                poison_busy,
+    output reg                poison_done,
+    output wire               busy,
+    output wire               fix_pending,
+    output wire               flags_push,
+    output wire [ ENTRY_W-1:0] flags_entry,
+    output wire [        7:0] flags_byte,
+    output wire               flags_cover,
+    output reg  [INDEX_W-1:0] flags_cover_index
+);
+  localparam [7:0] FLAG_POISON = 8'h03;
+  localparam [7:0] FLAG_CLEAR = 8'h01;
+  integer index;
+
+  // Stage the poison flag of a failed line write, or drop it when a later write replaced the line
+  reg flag_valid_q;
+  reg [ENTRY_W-1:0] flag_entry_q;
+  reg fix_pending_q;
+  reg fix_poison_q;
+  reg [ENTRY_W-1:0] fix_entry_q;
+  reg [7:0] fix_byte_q;
+  wire flag_load = !flag_valid_q && wb_flag_valid;
+  wire [ADDR_W-1:0] flag_offset = wb_flag_addr - entry_base;
+  wire flag_stale = flag_valid_q && wb_superseded[flags_cover_index];
+  wire push_room = !push_blocked && wb_free > 3;
+  wire fix_push = fix_pending_q && push_room;
+  wire flag_push = flag_valid_q && !flag_stale && !fix_pending_q && push_room;
+  assign wb_flag_drop = flag_stale;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_valid_q <= 1'b0;
+    end else if (flag_load) begin
+      flag_valid_q <= 1'b1;
+    end else if (flag_push || flag_stale) begin
+      flag_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flag_load) begin
+      flags_cover_index <= wb_flag_index;
+      flag_entry_q <= flag_offset[ENTRY_W-1:0];
+    end
+  end
+
+  // Entries whose slot may carry a poison flag, so a clean write of the line clears the flag
+  reg [MARKS-1:0] mark_valid_q;
+  reg [ENTRY_W-1:0] mark_entry_q[0:MARKS-1];
+  reg [MARK_W-1:0] mark_next_q;
+  reg [MARKS-1:0] mark_intake_hit;
+  reg [MARKS-1:0] mark_found_hit;
+  wire intake_marked = |mark_intake_hit;
+  wire mark_add = found_flagged && !(|mark_found_hit);
+
+  always @(*) begin
+    for (index = 0; index < MARKS; index = index + 1) begin
+      mark_intake_hit[index] = mark_valid_q[index] && mark_entry_q[index] == intake_entry;
+      mark_found_hit[index] = mark_valid_q[index] && mark_entry_q[index] == found_entry;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid_q  <= {MARKS{1'b0}};
+      mark_next_q   <= {MARK_W{1'b0}};
+      fix_pending_q <= 1'b0;
+      fix_poison_q  <= 1'b0;
+    end else if (cfg_table_init_start) begin
+      mark_valid_q  <= {MARKS{1'b0}};
+      fix_pending_q <= 1'b0;
+      fix_poison_q  <= 1'b0;
+    end else begin
+      if (mark_add) begin
+        mark_valid_q[mark_next_q] <= 1'b1;
+        mark_next_q <= mark_next_q + 1'b1;
+      end
+      if (intake_push && intake_marked) begin
+        mark_valid_q <= mark_valid_q & ~mark_intake_hit;
+      end
+      if (poison_line_push) begin
+        fix_pending_q <= 1'b1;
+        fix_poison_q  <= 1'b1;
+      end else if (intake_line && intake_marked && !intake_line_poison) begin
+        fix_pending_q <= 1'b1;
+        fix_poison_q  <= 1'b0;
+      end else if (fix_push) begin
+        fix_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mark_add) begin
+      mark_entry_q[mark_next_q] <= found_entry;
+    end
+    if (poison_line_push) begin
+      fix_entry_q <= found_entry;
+      fix_byte_q  <= FLAG_POISON;
+    end else if (intake_line) begin
+      fix_entry_q <= intake_entry;
+      fix_byte_q  <= FLAG_CLEAR;
+    end
+  end
+
+  // Answer a poison write once both writes are queued, or at once when its key is not found
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_busy <= 1'b0;
+      poison_done <= 1'b0;
+    end else begin
+      poison_done <= (fix_push && fix_poison_q) || poison_missed;
+      if (poison_take) begin
+        poison_busy <= 1'b1;
+      end else if (poison_done) begin
+        poison_busy <= 1'b0;
+      end
+    end
+  end
+
+  // A fix pushes before a staged flag, and only a staged flag releases a failed line
+  assign flags_push = fix_push || flag_push;
+  assign flags_entry = fix_push ? fix_entry_q : flag_entry_q;
+  assign flags_byte = fix_push ? fix_byte_q : FLAG_POISON;
+  assign flags_cover = !fix_push;
+  assign fix_pending = fix_pending_q;
+  assign busy = flag_valid_q || fix_pending_q;
+
+  wire unused = |flag_offset[ADDR_W-1:ENTRY_W];
+endmodule

@@ -146,7 +146,8 @@ Weaknesses and missed targets:
 Features not built:
 
 - Aging and scrub (`kn_age`): age checks are not issued, and only the packet buffer and the
-  cache are scrubbed or rewritten after a corrected error.
+  cache are scrubbed or rewritten after a corrected error. `kn_flk` serves the aging reads,
+  but `kn_dsp` has no age-check port (`age_dsp_*`, `dsp_age_*`) yet.
 - Redirect entries for translated flows: the firewall cannot match a reply to a
   source-translated connection (see "Translated flows" in the interface specification).
 - The meter journal: a packet reissued after an engine failure charges its meters again.

@@ -164,6 +164,8 @@ Features not built:
 - Aging and scrub (`kn_age`): age checks are not issued, and only the packet buffer and the
   cache are scrubbed or rewritten after a corrected error. `kn_mtr` takes scrub reads, but
   nothing drives its scrub port yet.
+  cache are scrubbed or rewritten after a corrected error. `kn_flk` serves the aging reads,
+  but `kn_dsp` has no age-check port (`age_dsp_*`, `dsp_age_*`) yet.
 - Redirect entries for translated flows: the firewall cannot match a reply to a
   source-translated connection (see "Translated flows" in the interface specification).
 - An uncorrectable tag error of a dirty cache line drops the line instead of poisoning the

@@ -33,7 +33,14 @@ module kn_csr_chk (
     input logic        csr_mtr_ready,
     input logic        csr_mtr_write,
     input logic        csr_mtr_aware,
-    input logic [13:0] csr_mtr_index
+    input logic [13:0] csr_mtr_index,
+    input logic        age_busy,
+    input logic        rx_idle,
+    input logic        fex_idle,
+    input logic        dsp_drained,
+    input logic        flk_idle,
+    input logic        ord_idle,
+    input logic        tx_idle
 );
 
   logic aw_fire;
@@ -157,6 +164,16 @@ module kn_csr_chk (
 
   a_table_init_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_table_init_start |-> !cfg_rx_enable);
+
+  // Table initialization starts only on a drained block with no age check in flight
+  a_table_init_no_age :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_table_init_start |-> !$past(age_busy));
+
+  a_table_init_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_table_init_start |-> $past(
+      rx_idle && fex_idle && dsp_drained && flk_idle && ord_idle && tx_idle, 2
+  ));
 
   // Meter requests stay put until taken
   a_mtr_held :

@@ -545,3 +545,40 @@ model of the admission rule decides which frames must arrive, and every arriving
 the drop and frame counts, and the inject port are checked. ``make test-regs-header``
 checks every value of the C register header against the RTL, and it fails on any name
 that is missing on one side.
+
+``make test-sys`` also runs the host path and control cases on the whole block, each
+compared with the reference model frame by frame, with the counters, the flow table and
+the port protocols checked at the end.
+
+.. list-table:: Host path and control cases of the system test
+   :header-rows: 1
+
+   * - Case
+     - What it does
+   * - ``host_punt_full``
+     - Long punted frames behind a host that is ready in 3% of cycles. Punts are dropped,
+       ``PUNT_DROPS`` equals the punts that never arrive, and each drop is logged while the
+       log has room.
+   * - ``host_backpressure_full_rate``
+     - 256-byte frames at line rate from the MAC, one in eight punted, while the host holds
+       the punt stream in long bursts. Receive is never held off.
+   * - ``host_inject_interleaved``
+     - MAC frames that are forwarded and injected frames that are punted back, offered on
+       both streams at once. ``INJECT_FRAMES`` counts every injected frame.
+   * - ``host_inject_malformed``
+     - The malformed, truncated, runt and oversize frames of the parser cases, from the host
+       alone, with the malformed actions of the ``malformed`` case.
+   * - ``host_engine_reload``
+     - Writes to the imem and dmem of an engine in service, the broadcast windows and the
+       microcode while receive is enabled are refused with SLVERR and change nothing. One
+       engine is quarantined, reloaded and read back, the microcode is reloaded with
+       receive disabled, and the traffic is then run again on that engine alone.
+   * - ``host_table_init``
+     - ``TABLE_INIT`` is ignored while receive is enabled and while packets are in flight,
+       then runs. Every bucket and the sampled meters are cleared, and the same traffic
+       behaves as on a fresh table.
+   * - ``host_reset_ports``
+     - A reset while both input streams carry traffic. A frame on each input stream and a
+       read on the slave are offered in the first cycle after ``rst_n`` rises. No port is
+       ready before the logic leaves reset, the read is answered, both frames are dropped
+       as ``RX_DROP_DISABLED``, and traffic on both streams passes after a new bring-up.

@@ -81,6 +81,7 @@ $(SYS_BUILD)/test_sysmodel: $(DV_DIR)/sys/test_sysmodel.cpp $(SYS_OBJECTS)
 # with kn::systb::ExtraRunAdder.
 SYS_TB_SOURCES = $(DV_DIR)/sys/tb_sys.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_bench.cpp
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_host.cpp
 SYS_TB_HEADERS = $(DV_DIR)/sys/kn_sys_bench.h
 
 SYS_TB_FLAGS = -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -O1 \

@@ -39,14 +39,17 @@ SHARED_PARAMS = (
     "KN_CNT_NUM",
 )
 
+# Header names that the control path's own definitions give under another name
+CTL_NAMES = {
+    "KN_LOG_UNIT_LSB": "KN_CTL_LOG_UNIT_LSB",
+    "KN_LOG_ENGINE_LSB": "KN_CTL_LOG_ENGINE_LSB",
+    "KN_LOG_THREAD_LSB": "KN_CTL_LOG_THREAD_LSB",
+}
+
 # Header names with no localparam, with the value the specification gives them
 HEADER_ONLY = {
     "KN_QUARANTINE_RESET": 0xFFFF,
-    "KN_AGE_CTRL_ENABLE": 31,
     "KN_LOG_CODE_LSB": 0,
-    "KN_LOG_UNIT_LSB": 8,
-    "KN_LOG_ENGINE_LSB": 16,
-    "KN_LOG_THREAD_LSB": 20,
     "KN_WIN_ENGINE_STRIDE": 0x2000,
     "KN_WIN_THREAD_STRIDE": 0x800,
 }
@@ -73,14 +76,15 @@ def parse_values(text):
     return values
 
 
-def rtl_values(include_dir, build_dir):
+def rtl_values(include_dir, ctl_defs, build_dir):
     names_by_file = {}
-    for path in sorted(include_dir.glob("kn_*.vh")):
+    for path in sorted(include_dir.glob("kn_*.vh")) + [ctl_defs]:
         names_by_file[path.name] = LOCALPARAM.findall(path.read_text())
     names = [name for file_names in names_by_file.values() for name in file_names]
 
     # Print every localparam from a module that includes the definitions
-    lines = ["module kn_regs_dump;", '  `include "kn_defs.vh"', "  initial begin"]
+    lines = ["module kn_regs_dump;", '  `include "kn_defs.vh"', f'  `include "{ctl_defs.name}"',
+             "  initial begin"]
     lines += [f'    $display("{name} %0d", {name});' for name in names]
     lines += ["    $finish;", "  end", "endmodule", ""]
     source = build_dir / "kn_regs_dump.sv"
@@ -89,6 +93,7 @@ def rtl_values(include_dir, build_dir):
     print(f"building the localparam dump ({len(names)} names)", flush=True)
     run([
         "verilator", "--binary", "-Wno-fatal", "-Wno-UNUSEDPARAM", f"+incdir+{include_dir}",
+        f"+incdir+{ctl_defs.parent}",
         "--Mdir", str(build_dir / "dump_obj"), "-o", "kn_regs_dump", "--top-module",
         "kn_regs_dump", str(source)
     ])
@@ -129,8 +134,9 @@ def main():
     build_dir = pathlib.Path(args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
     include_dir = pathlib.Path(args.rtl_dir).resolve() / "include"
+    ctl_defs = pathlib.Path(args.rtl_dir).resolve() / "ctl" / "kn_ctl_defs.vh"
 
-    rtl, shared = rtl_values(include_dir, build_dir)
+    rtl, shared = rtl_values(include_dir, ctl_defs, build_dir)
     header = header_values(pathlib.Path(args.header).resolve(), build_dir)
     if args.build_only:
         return 0
@@ -161,7 +167,11 @@ def main():
     extra = sorted(name for name in header if name not in shared)
     print(f"checking {len(extra)} header names outside the shared set", flush=True)
     for name in extra:
-        if name in HEADER_ONLY:
+        if name in CTL_NAMES:
+            rtl_name = CTL_NAMES[name]
+            check(rtl_name in rtl and header[name] == rtl[rtl_name],
+                  f"{name}: header {header[name]:#x}, RTL {rtl_name} {rtl.get(rtl_name, -1):#x}")
+        elif name in HEADER_ONLY:
             check(header[name] == HEADER_ONLY[name],
                   f"{name}: header {header[name]:#x}, expected {HEADER_ONLY[name]:#x}")
         elif name in rtl:

@@ -41,7 +41,7 @@ model. The system targets are partly measured: see Measured results and Known is
 | Engine cluster | `kn_eng`, `kn_cluster` | `test-eng`, `test-iss`, `test-eng-smoke`, `test-cluster-smoke` |
 | Meter unit | `kn_mtr` | `test-mtr`, `test-mtr-smoke` |
 | Editor, reorder buffer, transmit | `kn_fmo`, `kn_ord`, `kn_tx` | `test-be`, `test-ord-smoke`, `formal-ord` (by hand) |
-| Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header` |
+| Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header`, `test-sys` (`host_*` cases) |
 | Common modules | `kn_ram_sp`, `kn_ram_1r1w`, `kn_secded_*`, `kn_fifo`, `kn_arb_rr`, `kn_rst_sync` | `test-secded`, `test-ram-flop`, `test-ram-macro`, `test-fifo-arb` |
 | Top level | `kn_top` | `test-sys`, `test-sys-targets` (outside `make test`), `test-sysmodel` |
 
@@ -130,7 +130,12 @@ Weaknesses and missed targets:
   not finish in 10 minutes.
 - Every stamp or class write marks a cache line dirty, which writes back more than the rule
   needs.
-- `kn_hif` is tested only by its own smoke test and the system test.
+- `kn_hif` has no testbench of its own beyond its smoke test. The system test covers it in
+  the `host_*` cases (punt queue full, host backpressure at line rate, interleaved and
+  malformed injection, reset with a transfer offered on every port).
+- In `host_inject_interleaved` the injected frames are all punted back to the host, because
+  the order in which the MAC and inject streams receive sequence numbers is not visible at
+  the ports, so injected frames never share an output stream with MAC frames.
 - `kn_tx` does not drive its error source yet (aborted frames are counted but not logged),
   and no unit gives `kn_err` a sequence number, so log word 1 reads zero. The top level ties
   these fields, and the dispatcher and aging sources, to zero until the units drive them.

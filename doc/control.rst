@@ -172,9 +172,13 @@ only if all of these hold when the write is executed: ``CTRL.RX_ENABLE`` is clea
 same write leaves it clear, ``STATUS.RX_ENABLE`` is clear, ``STATUS.DRAINED`` is set,
 no age check is in flight (``STATUS.AGE_BUSY`` and the ``age_busy`` input both low) and no
 initialization is running. Otherwise the bit is ignored and the write is still answered
-OKAY. ``STATUS.DRAINED`` is the AND of the idle outputs of receive, the parser, the
-dispatcher, flow lookup, the reorder buffer and transmit, with ``age_busy`` low. ``STATUS.TABLE_INIT_BUSY`` is set from the pulse until every unit that takes part has
+OKAY. ``STATUS.DRAINED`` is set when receive, the parser, the dispatcher, flow lookup, the
+reorder buffer and transmit all report idle and ``age_busy`` is low.
+``STATUS.TABLE_INIT_BUSY`` is set from the pulse until every unit that takes part has
 dropped its busy signal. Interrupt cause 5 is set when it clears.
+
+Note that the age-busy check covers only checks already in flight. ``kn_age`` must not start
+a new age check while ``csr_table_init_busy`` (``STATUS.TABLE_INIT_BUSY``) is high.
 
 Counters
 --------
@@ -380,7 +384,11 @@ ready signals.
    * - ``flk_init_busy``, ``mtr_init_busy``
      - in
      - 1
-     - Units running table initialization (``STATUS.TABLE_INIT_BUSY``)
+     - Units running table initialization
+   * - ``csr_table_init_busy``
+     - out
+     - 1
+     - ``STATUS.TABLE_INIT_BUSY``, for ``kn_age``
    * - ``rx_cnt_event``, ``pbuf_cnt_event``, ``fex_cnt_event``, ``dsp_cnt_event``, ``fsc_cnt_event``, ``flk_cnt_event``, ``cl_cnt_event``, ``fmo_cnt_event``, ``tx_cnt_event``, ``hif_cnt_event``, ``age_cnt_event``
      - in
      - 32 each
@@ -561,7 +569,8 @@ the port protocols checked at the end.
        log has room.
    * - ``host_backpressure_full_rate``
      - 256-byte frames at line rate from the MAC, one in eight punted, while the host holds
-       the punt stream in long bursts. Receive is never held off.
+       the punt stream low for 300 cycles at a time, on average once every 100 ready cycles.
+       Receive is never held off, and every forwarded frame arrives.
    * - ``host_inject_interleaved``
      - MAC frames that are forwarded and injected frames that are punted back, offered on
        both streams at once. ``INJECT_FRAMES`` counts every injected frame.

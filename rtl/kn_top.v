@@ -83,6 +83,10 @@ module kn_top (
   localparam integer ERR_SOURCES = KN_CTL_ERR_SOURCES;
   localparam integer AXIL_DATA_W = KN_CTL_DATA_W;
   localparam integer EV_WORD_W = KN_CTL_EV_WORD_W;
+  localparam integer AXI_LEN_W = 8;
+  localparam integer AXI_SIZE_W = 3;
+  localparam integer AXI_BURST_W = 2;
+  localparam integer AXI_RESP_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -117,9 +121,9 @@ module kn_top (
 
   output wire [KN_AXI_ID_W-1:0] m_axi_awid;
   output wire [KN_DRAM_ADDR_W-1:0] m_axi_awaddr;
-  output wire [7:0] m_axi_awlen;
-  output wire [2:0] m_axi_awsize;
-  output wire [1:0] m_axi_awburst;
+  output wire [AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [AXI_BURST_W-1:0] m_axi_awburst;
   output wire m_axi_awvalid;
   input wire m_axi_awready;
   output wire [KN_LINE_W-1:0] m_axi_wdata;
@@ -128,19 +132,19 @@ module kn_top (
   output wire m_axi_wvalid;
   input wire m_axi_wready;
   input wire [KN_AXI_ID_W-1:0] m_axi_bid;
-  input wire [1:0] m_axi_bresp;
+  input wire [AXI_RESP_W-1:0] m_axi_bresp;
   input wire m_axi_bvalid;
   output wire m_axi_bready;
   output wire [KN_AXI_ID_W-1:0] m_axi_arid;
   output wire [KN_DRAM_ADDR_W-1:0] m_axi_araddr;
-  output wire [7:0] m_axi_arlen;
-  output wire [2:0] m_axi_arsize;
-  output wire [1:0] m_axi_arburst;
+  output wire [AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [AXI_BURST_W-1:0] m_axi_arburst;
   output wire m_axi_arvalid;
   input wire m_axi_arready;
   input wire [KN_AXI_ID_W-1:0] m_axi_rid;
   input wire [KN_LINE_W-1:0] m_axi_rdata;
-  input wire [1:0] m_axi_rresp;
+  input wire [AXI_RESP_W-1:0] m_axi_rresp;
   input wire m_axi_rlast;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
@@ -149,17 +153,17 @@ module kn_top (
   input wire s_axil_awvalid;
   output wire s_axil_awready;
   input wire [AXIL_DATA_W-1:0] s_axil_wdata;
-  input wire [AXIL_DATA_W/8-1:0] s_axil_wstrb;
+  input wire [KN_CTL_STRB_W-1:0] s_axil_wstrb;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
-  output wire [1:0] s_axil_bresp;
+  output wire [KN_CTL_RESP_W-1:0] s_axil_bresp;
   output wire s_axil_bvalid;
   input wire s_axil_bready;
   input wire [KN_CSR_ADDR_W-1:0] s_axil_araddr;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   output wire [AXIL_DATA_W-1:0] s_axil_rdata;
-  output wire [1:0] s_axil_rresp;
+  output wire [KN_CTL_RESP_W-1:0] s_axil_rresp;
   output wire s_axil_rvalid;
   input wire s_axil_rready;
 
@@ -1077,6 +1081,7 @@ module kn_top (
 
   // Units that do not drive these yet
   wire age_busy = 1'b0;
+  wire csr_table_init_busy;
   wire [KN_CNT_NUM-1:0] dsp_cnt_event = {KN_CNT_NUM{1'b0}};
   wire [KN_CNT_NUM-1:0] age_cnt_event = {KN_CNT_NUM{1'b0}};
 
@@ -1128,6 +1133,7 @@ module kn_top (
       .age_busy               (age_busy),
       .flk_init_busy          (flk_init_busy),
       .mtr_init_busy          (mtr_init_busy),
+      .csr_table_init_busy    (csr_table_init_busy),
       .rx_cnt_event           (rx_cnt_event),
       .pbuf_cnt_event         (pbuf_cnt_event),
       .fex_cnt_event          (fex_cnt_event),
@@ -1359,6 +1365,7 @@ module kn_top (
     cfg_age_ctrl,
     cfg_age_timeout,
     cfg_scrub_ctrl,
+    csr_table_init_busy,
     cl_trace_valid,
     cl_trace_tid,
     cl_trace_pc,

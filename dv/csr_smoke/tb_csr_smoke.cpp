@@ -683,6 +683,7 @@ void test_status_and_table_init() {
   check(table_init_pulses == 1, "one start pulse", table_init_pulses, 1);
   expect_read(0x00004, 0x0, "TABLE_INIT reads as 0");
   expect_read(0x00008, 0x7, "TABLE_INIT_BUSY before the unit reports");
+  check(dut->csr_table_init_busy, "csr_table_init_busy with the start");
   dut->flk_init_busy = 1;
   ticks(10);
   dut->mtr_init_busy = 1;
@@ -690,10 +691,12 @@ void test_status_and_table_init() {
   dut->flk_init_busy = 0;
   ticks(10);
   expect_read(0x00008, 0x7, "TABLE_INIT_BUSY while running");
+  check(dut->csr_table_init_busy, "csr_table_init_busy while running");
   expect_read(0x02000, 0x0, "no cause while running");
   dut->mtr_init_busy = 0;
   ticks(5);
   expect_read(0x00008, 0x3, "TABLE_INIT_BUSY clear");
+  check(!dut->csr_table_init_busy, "csr_table_init_busy clear");
   expect_read(0x02000, 0x20, "cause bit 5 when done");
   expect_write(0x02000, 0x20, kOkay, "clear cause bit 5");
   expect_read(0x02000, 0x0, "cause bit 5 cleared");

@@ -293,7 +293,7 @@ bool host_backpressure(const Options &options, int argc, char **argv, std::strin
   const kn::RefConfig config = HostCase::table(kn::App::kIpv4Forward);
   const auto frames = run.frames("host_full_rate.pcap");
   if (!frames.empty() && run.bring_up(config, 0)) {
-    run.bench().host_sink().set_backpressure(0.6, 300, 43);
+    run.bench().host_sink().set_backpressure(0.01, 300, 43);
     Phase phase(config);
     run.begin(phase);
     const uint64_t first = run.bench().cycle() + 16;

@@ -46,6 +46,7 @@ module kn_csr (
     age_busy,
     flk_init_busy,
     mtr_init_busy,
+    csr_table_init_busy,
     rx_cnt_event,
     pbuf_cnt_event,
     fex_cnt_event,
@@ -159,6 +160,7 @@ module kn_csr (
   input wire age_busy;
   input wire flk_init_busy;
   input wire mtr_init_busy;
+  output wire csr_table_init_busy;
 
   // Counter events of every unit
   input wire [KN_CNT_NUM-1:0] rx_cnt_event;
@@ -548,6 +550,8 @@ module kn_csr (
   wire drained = rx_idle && fex_idle && dsp_drained && flk_idle && ord_idle && tx_idle && !age_busy;
   wire init_busy = flk_init_busy || mtr_init_busy;
   wire table_busy = table_init_pending || status_q[KN_STATUS_TABLE_INIT_BUSY];
+
+  assign csr_table_init_busy = table_busy_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

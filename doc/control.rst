@@ -574,6 +574,11 @@ the port protocols checked at the end.
    * - ``host_inject_interleaved``
      - MAC frames that are forwarded and injected frames that are punted back, offered on
        both streams at once. ``INJECT_FRAMES`` counts every injected frame.
+   * - ``host_inject_to_mac``
+     - MAC and injected frames on both streams at once, all forwarded to the MAC. Each
+       output is matched by its ``tuser`` and bytes, because which of two frames that end
+       close together on the two streams is numbered first is not visible at the ports, and
+       order is checked within each stream.
    * - ``host_inject_malformed``
      - The malformed, truncated, runt and oversize frames of the parser cases, from the host
        alone, with the malformed actions of the ``malformed`` case.

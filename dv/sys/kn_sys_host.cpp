@@ -335,6 +335,114 @@ bool inject_interleaved(const Options &options, int argc, char **argv, std::stri
   return run.done(summary);
 }
 
+// MAC and injected frames that are both forwarded to the MAC. Which of two frames that end
+// close together on the two streams gets the lower sequence number is not visible at the
+// ports, so each output is matched by its tuser and bytes, and order is checked within each
+// input stream. The forwarding application keeps no flow state, so the model's outputs do
+// not depend on the order between the streams.
+bool inject_to_mac(const Options &options, int argc, char **argv, std::string *summary) {
+  auto context = make_context(argc, argv);
+  HostCase run(context.get(), options, "host_inject_to_mac");
+  const kn::RefConfig config = HostCase::table(kn::App::kIpv4Forward);
+  const auto mac = run.frames("host_mac_routed.pcap");
+  const auto injected = run.frames("host_inject_routed.pcap");
+  if (mac.empty() || injected.empty() || !run.bring_up(config, 0)) return run.done(summary);
+  Bench &bench = run.bench();
+
+  // Outputs the model predicts, in the order of each input stream
+  struct Pending {
+    kn::RefOutput output;
+    bool injected = false;
+    uint64_t order = 0;
+    bool matched = false;
+  };
+  std::vector<Pending> pending;
+  uint64_t sent_order[2] = {0, 0};
+  uint64_t seen_order[2] = {0, 0};
+  kn::RefModel model(config);
+  std::array<uint32_t, kn::kCounters> start{};
+  if (!kn::sys::read_counters(bench, &start)) run.fail("counters not readable");
+  bench.on_sent = [&](const SentFrame &sent, bool from_host) {
+    const kn::RefPacket &packet = model.receive(sent.bytes, sent.tuser, from_host);
+    for (const kn::RefOutput &output : packet.outputs) {
+      if (output.dest == 1) pending.push_back({output, from_host, ++sent_order[from_host], false});
+      else run.fail("model sends packet " + std::to_string(packet.index) + " elsewhere than the MAC");
+    }
+  };
+
+  // Match each MAC output against the unmatched predictions
+  uint64_t matched = 0;
+  auto match = [&](const SentFrame &frame) {
+    for (Pending &candidate : pending) {
+      std::string why;
+      if (candidate.matched || frame.tuser != candidate.output.tuser) continue;
+      if (!kn::output_matches(candidate.output, frame.bytes, &why)) continue;
+      candidate.matched = true;
+      matched++;
+      if (candidate.order <= seen_order[candidate.injected]) {
+        run.fail(std::string(candidate.injected ? "injected" : "MAC") + " frame " +
+                 std::to_string(candidate.order) + " left after a later frame of its stream");
+      }
+      seen_order[candidate.injected] = candidate.order;
+      return;
+    }
+    run.fail("MAC output of " + std::to_string(frame.bytes.size()) + " bytes at cycle " +
+             std::to_string(frame.first_cycle) + " matches no predicted output");
+  };
+
+  run.offer(mac, 0.5, false);
+  run.offer(injected, 0.3, true);
+  uint64_t last_output = bench.cycle();
+  const uint64_t limit = bench.cycle() + kDrainLimit;
+  while (bench.cycle() < limit) {
+    bench.tick();
+    while (!bench.mac_sink().frames().empty()) {
+      match(bench.mac_sink().frames().front());
+      bench.mac_sink().frames().pop_front();
+      last_output = bench.cycle();
+    }
+    while (!bench.host_sink().frames().empty()) {
+      run.fail("unexpected host output at cycle " + std::to_string(bench.cycle()));
+      bench.host_sink().frames().pop_front();
+    }
+    const bool idle = bench.mac_source().idle() && bench.host_source().idle();
+    if (idle && matched == pending.size()) break;
+    if (idle && bench.cycle() - last_output > kStallLimit) break;
+  }
+  if (matched != pending.size()) {
+    run.fail(std::to_string(pending.size() - matched) + " of " + std::to_string(pending.size()) +
+             " predicted outputs missing");
+  }
+  run.note(std::to_string(matched) + " outputs matched, " + std::to_string(seen_order[0]) + " from the MAC and " +
+           std::to_string(seen_order[1]) + " injected in order");
+
+  // Counters that follow from the traffic, and the end state
+  bench.wait(2000);
+  if (!kn::sys::poll(bench, KN_REG_STATUS, KN_BIT(KN_STATUS_DRAINED), KN_BIT(KN_STATUS_DRAINED), 200, 50)) {
+    run.fail("STATUS.DRAINED is clear at the end");
+  }
+  std::array<uint32_t, kn::kCounters> end{};
+  if (!kn::sys::read_counters(bench, &end)) run.fail("counters not readable");
+  for (unsigned n = 0; n < kn::kCounters; n++) {
+    if (!kn::counter_exact(n)) continue;
+    const uint32_t seen = end[n] - start[n];
+    const uint32_t want = uint32_t(model.counters()[n]);
+    if (seen != want) {
+      run.fail(std::string("counter ") + kn::counter_name(n) + " is " + std::to_string(seen) + ", expected " +
+               std::to_string(want));
+    }
+  }
+  if (end[KN_CNT_TX_FRAMES] - start[KN_CNT_TX_FRAMES] != matched) run.fail("TX_FRAMES differs from the outputs");
+  if (end[KN_CNT_RX_DROP_NO_CELL] != start[KN_CNT_RX_DROP_NO_CELL]) run.fail("frames dropped as NO_CELL");
+  run.expect_read(KN_REG_LOG_COUNT, 0, "error log empty");
+  for (const auto &error : bench.mac_sink().errors()) run.fail(error);
+  for (const auto &error : bench.dram().errors()) run.fail(error);
+  if (bench.rx_stalls()) run.fail("receive stream backpressured");
+  for (const auto &fault : model.check_invariants()) run.fail("model: " + fault);
+  if (model.uncertain_packets()) run.fail(std::to_string(model.uncertain_packets()) + " packets undecided");
+  return run.done(summary);
+}
+
 // Malformed, truncated, runt and oversize frames from the host alone
 bool inject_malformed(const Options &options, int argc, char **argv, std::string *summary) {
   auto context = make_context(argc, argv);
@@ -628,6 +736,7 @@ const ExtraRunAdder host_runs({
     {"host_punt_full", false, punt_queue_full},
     {"host_backpressure_full_rate", false, host_backpressure},
     {"host_inject_interleaved", false, inject_interleaved},
+    {"host_inject_to_mac", false, inject_to_mac},
     {"host_inject_malformed", false, inject_malformed},
     {"host_engine_reload", false, engine_reload},
     {"host_table_init", false, table_init},

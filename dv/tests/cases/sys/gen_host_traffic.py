@@ -51,6 +51,15 @@ def mac_routed(rng):
     return frames
 
 
+def inject_routed(rng):
+    """Routed frames for the inject stream, from a source address of their own."""
+    frames = []
+    for index in range(120):
+        size = rng.choice([18, 100, 300, 700, 1400])
+        frames.append(udp_frame("10.7.7.7", rng.choice(ROUTED), 6000 + index, 53, payload=size))
+    return frames
+
+
 def inject(rng):
     """Frames for the inject stream, every one of them punted back to the host."""
     return [host_bound_frame(rng, index, rng.choice([18, 60, 200, 600, 1200])) for index in range(120)]
@@ -85,7 +94,8 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     print(f"writing host path traffic to {args.out}")
     for name, builder, seed in [("host_mac_routed", mac_routed, 31), ("host_inject", inject, 32),
-                                ("host_punts", punts, 33), ("host_full_rate", full_rate, 34)]:
+                                ("host_punts", punts, 33), ("host_full_rate", full_rate, 34),
+                                ("host_inject_routed", inject_routed, 35)]:
         write_pcap(os.path.join(args.out, name + ".pcap"), builder(random.Random(seed)))
     return 0
 

@@ -131,11 +131,14 @@ Weaknesses and missed targets:
 - Every stamp or class write marks a cache line dirty, which writes back more than the rule
   needs.
 - `kn_hif` has no testbench of its own beyond its smoke test. The system test covers it in
-  the `host_*` cases (punt queue full, host backpressure at line rate, interleaved and
-  malformed injection, reset with a transfer offered on every port).
-- In `host_inject_interleaved` the injected frames are all punted back to the host, because
-  the order in which the MAC and inject streams receive sequence numbers is not visible at
-  the ports, so injected frames never share an output stream with MAC frames.
+  the `host_*` cases (punt queue full, host backpressure at line rate, interleaved, forwarded
+  and malformed injection, reset with a transfer offered on every port).
+- Which of two frames that end close together on the MAC and inject streams gets the lower
+  sequence number is not visible at the ports. `host_inject_interleaved` therefore punts
+  every injected frame back to the host, and `host_inject_to_mac` matches each MAC output by
+  its `tuser` and bytes and checks order only within each input stream, with forwarding
+  traffic that keeps no flow state. Order across the two streams within one flow is not
+  checked.
 - `kn_tx` does not drive its error source yet (aborted frames are counted but not logged),
   and no unit gives `kn_err` a sequence number, so log word 1 reads zero. The top level ties
   these fields, and the dispatcher and aging sources, to zero until the units drive them.

@@ -521,6 +521,8 @@ module kn_top (
   wire dsp_cl_beat;
   wire [KN_DATA_W-1:0] dsp_cl_data;
   wire [12:0] dsp_cl_entry;
+  wire [KN_CTX_W-1:0] dsp_cl_ctx;
+  wire [KN_SEQ_W-1:0] dsp_cl_seq;
   wire cl_dsp_valid;
   wire [KN_THREAD_W-1:0] cl_dsp_thread;
   wire cl_dsp_beat;
@@ -589,6 +591,8 @@ module kn_top (
       .dsp_cl_beat        (dsp_cl_beat),
       .dsp_cl_data        (dsp_cl_data),
       .dsp_cl_entry       (dsp_cl_entry),
+      .dsp_cl_ctx         (dsp_cl_ctx),
+      .dsp_cl_seq         (dsp_cl_seq),
       .cl_dsp_valid       (cl_dsp_valid),
       .cl_dsp_thread      (cl_dsp_thread),
       .cl_dsp_beat        (cl_dsp_beat),
@@ -711,10 +715,29 @@ module kn_top (
   wire [4:0] flk_ev_code;
   wire [31:0] flk_ev_addr;
   wire [31:0] flk_ev_syndrome;
+  wire flk_fsc_poison_done;
+  wire age_flk_rd_valid = 1'b0;
+  wire age_flk_rd_kind = 1'b0;
+  wire [ENTRY_W-1:0] age_flk_rd_index = {ENTRY_W{1'b0}};
+  wire flk_age_rd_ready = 1'b1;
+  wire age_flk_rd_ready;
+  wire flk_age_rd_valid;
+  wire [KN_LINE_W-1:0] flk_age_rd_line;
+  wire flk_age_rd_error;
 
   kn_flk u_flk (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
+      .cfg_seed            (cfg_seed),
+      .flk_fsc_poison_done (flk_fsc_poison_done),
+      .age_flk_rd_valid    (age_flk_rd_valid),
+      .age_flk_rd_ready    (age_flk_rd_ready),
+      .age_flk_rd_kind     (age_flk_rd_kind),
+      .age_flk_rd_index    (age_flk_rd_index),
+      .flk_age_rd_valid    (flk_age_rd_valid),
+      .flk_age_rd_ready    (flk_age_rd_ready),
+      .flk_age_rd_line     (flk_age_rd_line),
+      .flk_age_rd_error    (flk_age_rd_error),
       .cfg_bucket_base     (cfg_bucket_base),
       .cfg_entry_base      (cfg_entry_base),
       .cfg_bucket_log2     (cfg_bucket_log2),
@@ -793,6 +816,10 @@ module kn_top (
   wire [15:0] cl_mtr_bytes;
   wire [1:0] cl_mtr_color;
   wire [KN_TS_W-1:0] cl_mtr_ts;
+  wire [KN_CTX_W-1:0] cl_mtr_ctx;
+  wire [KN_SEQ_W-1:0] cl_mtr_seq;
+  wire [KN_METER_CALL_W-1:0] cl_mtr_call;
+  wire cl_mtr_reissue;
   wire mtr_cl_valid;
   wire [KN_THREAD_W-1:0] mtr_cl_thread;
   wire [1:0] mtr_cl_color;
@@ -802,6 +829,8 @@ module kn_top (
   wire [KN_ENG_W-1:0] cl_err_engine;
   wire [KN_TID_W-1:0] cl_err_thread;
   wire [3:0] cl_err_fault;
+  wire [KN_SEQ_W-1:0] cl_err_seq;
+
   wire [KN_ENGINES-1:0] cl_trace_valid;
   wire [KN_ENGINES*KN_TID_W-1:0] cl_trace_tid;
   wire [KN_ENGINES*32-1:0] cl_trace_pc;
@@ -823,6 +852,8 @@ module kn_top (
       .dsp_cl_beat      (dsp_cl_beat),
       .dsp_cl_data      (dsp_cl_data),
       .dsp_cl_entry     (dsp_cl_entry),
+      .dsp_cl_ctx       (dsp_cl_ctx),
+      .dsp_cl_seq       (dsp_cl_seq),
       .cl_dsp_valid     (cl_dsp_valid),
       .cl_dsp_thread    (cl_dsp_thread),
       .cl_dsp_beat      (cl_dsp_beat),
@@ -841,6 +872,10 @@ module kn_top (
       .cl_mtr_bytes     (cl_mtr_bytes),
       .cl_mtr_color     (cl_mtr_color),
       .cl_mtr_ts        (cl_mtr_ts),
+      .cl_mtr_ctx       (cl_mtr_ctx),
+      .cl_mtr_seq       (cl_mtr_seq),
+      .cl_mtr_call      (cl_mtr_call),
+      .cl_mtr_reissue   (cl_mtr_reissue),
       .mtr_cl_valid     (mtr_cl_valid),
       .mtr_cl_thread    (mtr_cl_thread),
       .mtr_cl_color     (mtr_cl_color),
@@ -864,6 +899,7 @@ module kn_top (
       .cl_err_engine    (cl_err_engine),
       .cl_err_thread    (cl_err_thread),
       .cl_err_fault     (cl_err_fault),
+      .cl_err_seq       (cl_err_seq),
       .cl_trace_valid   (cl_trace_valid),
       .cl_trace_tid     (cl_trace_tid),
       .cl_trace_pc      (cl_trace_pc),
@@ -878,6 +914,13 @@ module kn_top (
 
   // Meter unit
   wire mtr_init_busy;
+
+  // Scrub reads of the meters wait for the aging unit
+  wire age_mtr_scrub_valid = 1'b0;
+  wire [KN_METER_W-1:0] age_mtr_scrub_row = {KN_METER_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire age_mtr_scrub_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire mtr_err_valid;
   wire [4:0] mtr_err_code;
   wire [KN_METER_W-1:0] mtr_err_row;
@@ -896,6 +939,10 @@ module kn_top (
       .cl_mtr_bytes       (cl_mtr_bytes),
       .cl_mtr_color       (cl_mtr_color),
       .cl_mtr_ts          (cl_mtr_ts),
+      .cl_mtr_ctx         (cl_mtr_ctx),
+      .cl_mtr_seq         (cl_mtr_seq),
+      .cl_mtr_call        (cl_mtr_call),
+      .cl_mtr_reissue     (cl_mtr_reissue),
       .mtr_cl_valid       (mtr_cl_valid),
       .mtr_cl_thread      (mtr_cl_thread),
       .mtr_cl_color       (mtr_cl_color),
@@ -913,6 +960,9 @@ module kn_top (
       .mtr_csr_last       (mtr_csr_last),
       .mtr_init_start     (cfg_table_init_start),
       .mtr_init_busy      (mtr_init_busy),
+      .age_mtr_scrub_valid(age_mtr_scrub_valid),
+      .age_mtr_scrub_ready(age_mtr_scrub_ready),
+      .age_mtr_scrub_row  (age_mtr_scrub_row),
       .mtr_err_valid      (mtr_err_valid),
       .mtr_err_code       (mtr_err_code),
       .mtr_err_row        (mtr_err_row),
@@ -1211,7 +1261,7 @@ module kn_top (
   wire [KN_SEQ_W-1:0] flk_ev_seq = {KN_SEQ_W{1'b0}};
 
   wire [KN_CTL_UNIT_W-1:0] cl_ev_unit = KN_UNIT_ENG;
-  wire [KN_SEQ_W-1:0] cl_ev_seq = {KN_SEQ_W{1'b0}};
+  wire [KN_SEQ_W-1:0] cl_ev_seq = cl_err_seq;
   wire [EV_WORD_W-1:0] cl_ev_addr = {EV_WORD_W{1'b0}};
   wire [EV_WORD_W-1:0] cl_ev_syndrome = {{(EV_WORD_W - 4) {1'b0}}, cl_err_fault};
 
@@ -1362,6 +1412,11 @@ module kn_top (
 
   wire unused_ok = ^{
     pbuf_free_count,
+    flk_fsc_poison_done,
+    age_flk_rd_ready,
+    flk_age_rd_valid,
+    flk_age_rd_line,
+    flk_age_rd_error,
     cfg_age_ctrl,
     cfg_age_timeout,
     cfg_scrub_ctrl,

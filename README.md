@@ -130,6 +130,10 @@ Weaknesses and missed targets:
   not finish in 10 minutes.
 - Every stamp or class write marks a cache line dirty, which writes back more than the rule
   needs.
+- `kn_flk` remembers only the last 16 flows answered `POISONED` because of a slot's poison
+  flag. A relearned flow beyond those keeps the flag in DRAM and needs a second `relearn`
+  after its next lookup from DRAM. A failed insert entry line, or a failed poison flag write,
+  holds its write-buffer entry until the line is written again.
 - `kn_hif` has no testbench of its own beyond its smoke test. The system test covers it in
   the `host_*` cases (punt queue full, host backpressure at line rate, interleaved, forwarded
   and malformed injection, reset with a transfer offered on every port).
@@ -155,6 +159,6 @@ Features not built:
   source-translated connection (see "Translated flows" in the interface specification).
 - The meter journal: a packet reissued after an engine failure charges its meters again.
 - An uncorrectable tag error of a dirty cache line drops the line instead of poisoning the
-  flow in DRAM, and a DRAM write error does not write the slot's poison bit.
+  flow in DRAM: `kn_flk` takes the poison write, but `kn_fsc` does not send it yet.
 - `make pnr`, `make synth` of the whole design, coverage, the formal targets in CI, and the
   commit-trace check in the system test.

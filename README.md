@@ -41,7 +41,7 @@ model. The system targets are partly measured: see Measured results and Known is
 | Engine cluster | `kn_eng`, `kn_cluster` | `test-eng`, `test-iss`, `test-eng-smoke`, `test-cluster-smoke` |
 | Meter unit | `kn_mtr` | `test-mtr`, `test-mtr-smoke` |
 | Editor, reorder buffer, transmit | `kn_fmo`, `kn_ord`, `kn_tx` | `test-be`, `test-ord-smoke`, `formal-ord` (by hand) |
-| Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header` |
+| Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header`, `test-sys` (`host_*` cases) |
 | Common modules | `kn_ram_sp`, `kn_ram_1r1w`, `kn_secded_*`, `kn_fifo`, `kn_arb_rr`, `kn_rst_sync` | `test-secded`, `test-ram-flop`, `test-ram-macro`, `test-fifo-arb` |
 | Top level | `kn_top` | `test-sys`, `test-sys-targets` (outside `make test`), `test-sysmodel` |
 
@@ -148,6 +148,19 @@ Weaknesses and missed targets:
   The top level ties that field, and the dispatcher and aging sources, to zero until the units
   drive them.
 - `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
+- `kn_hif` has no testbench of its own beyond its smoke test. The system test covers it in
+  the `host_*` cases (punt queue full, host backpressure at line rate, interleaved, forwarded
+  and malformed injection, reset with a transfer offered on every port).
+- Which of two frames that end close together on the MAC and inject streams gets the lower
+  sequence number is not visible at the ports. `host_inject_interleaved` therefore punts
+  every injected frame back to the host, and `host_inject_to_mac` matches each MAC output by
+  its `tuser` and bytes and checks order only within each input stream, with forwarding
+  traffic that keeps no flow state. Order across the two streams within one flow is not
+  checked.
+- `kn_tx` does not drive its error source yet (aborted frames are counted but not logged),
+  and no unit gives `kn_err` a sequence number, so log word 1 reads zero. The top level ties
+  these fields, and the dispatcher and aging sources, to zero until the units drive them.
+- `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
   600 lines of logic and are not split yet.
 - The meter journal is not cleared when a context is given to a new packet. If the first run
   of a reissued packet made no meter call, its reissued calls are answered from the journal of

@@ -13,7 +13,8 @@ Flow table walk
 ---------------
 
 The walk visits buckets 0 to 2^``BUCKET_LOG2`` - 1 in order and then starts again at
-bucket 0. A visit is one bucket read on the aging read channel of ``kn_flk`` (kind 0). For
+bucket 0. If ``BUCKET_LOG2`` is lowered in mid-walk, the walk goes on at its bucket index
+taken modulo the new bucket count. A visit is one bucket read on the aging read channel of ``kn_flk`` (kind 0). For
 every slot of the answer with its valid bit set, the walk reads the entry line (kind 1),
 in slot order. The poison bit and the signature of a slot are not looked at, so a poisoned
 flow is checked like any other. The flow hash is computed from bytes 0 to 39 of the entry
@@ -281,6 +282,8 @@ the hash from its own bit-serial CRC-64.
    * - ``walk``
      - Three whole walks of 64 buckets with backpressure and read errors: order, keys,
        hashes, stamps, counter events
+   * - ``sizes``
+     - Tables of one and eight buckets, and a table cut from 64 to 8 buckets in mid-walk
    * - ``enable``
      - Twelve stops by ``AGE_CTRL[31]`` or table initialization: no new bucket read,
        ``age_busy`` low within the bound with nothing in flight, quiet while off, the walk

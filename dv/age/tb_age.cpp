@@ -219,6 +219,10 @@ class Bench {
 
   uint64_t bucket_reads() const { return buckets_read; }
 
+  void run_until_idle_walks(uint32_t walks, uint64_t limit) {
+    run_until([&] { return walks_done >= walks; }, limit);
+  }
+
  private:
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vkn_age> top_;
@@ -293,9 +297,11 @@ class Bench {
   void take_read(bool entry, uint32_t index) {
     char text[160];
     if (!entry) {
+      // A table that shrank continues at the same bucket of the smaller table
+      const uint32_t expected = next_bucket % table.buckets();
       snprintf(text, sizeof text, "bucket read %u at cycle %llu, expected bucket %u", index,
-               (unsigned long long)cycle, next_bucket);
-      check(index == next_bucket, text);
+               (unsigned long long)cycle, expected);
+      check(index == expected, text);
       if (any_bucket) min_bucket_gap = std::min(min_bucket_gap, cycle - last_bucket_cycle);
       any_bucket = true;
       last_bucket_cycle = cycle;
@@ -519,6 +525,33 @@ static void case_walk(Bench& bench) {
   check(bench.checks_sent > checks_before, "walk: checks were sent");
 }
 
+// Tables of one and eight buckets, and a table that shrinks in mid-walk
+static void case_sizes(Bench& bench) {
+  printf("case sizes: 1 and 8 buckets, then 64 buckets cut to 8 in mid-walk\n");
+  for (int log2 : {0, 3}) {
+    bench.table.log2 = log2;
+    bench.reset(3);
+    bench.age_ctrl = AGE_ENABLE | 2;
+    const uint32_t walks = bench.walks_done;
+    bench.run_until_idle_walks(walks + 5, 100000);
+    check(bench.walks_done >= walks + 5, "sizes: five whole walks");
+    bench.age_ctrl = 2;
+    check_drained(bench, "sizes", 20000);
+  }
+  bench.table.log2 = 6;
+  bench.reset(3);
+  bench.age_ctrl = AGE_ENABLE | 2;
+  bench.run_until([&] { return bench.next_bucket >= 37; }, 100000);
+  bench.table.log2 = 3;
+  const uint32_t walks = bench.walks_done;
+  bench.run_until_idle_walks(walks + 3, 100000);
+  check(bench.walks_done >= walks + 3, "sizes: walks of the smaller table");
+  bench.age_ctrl = 2;
+  check_drained(bench, "sizes", 20000);
+  bench.table.log2 = 6;
+  check_counters(bench, "sizes");
+}
+
 // Disable in mid-walk, then table initialization, then enable again
 static void case_enable(Bench& bench) {
   printf("case enable: stop at a clean point, stay quiet, resume at the next bucket\n");
@@ -697,6 +730,7 @@ int main(int argc, char** argv) {
     case_period(bench, 1000000, 4194304);
   } else {
     case_walk(bench);
+    case_sizes(bench);
     case_enable(bench);
     case_rate(bench);
     case_scrub(bench, 256, 1.0, 1);

@@ -174,6 +174,12 @@ class Bench {
     top_->clk = 0;
     top_->eval();
     top_->rst_n = 1;
+    top_->eval();
+    // Nothing is offered or taken in the first cycle after reset
+    if (top_->age_flk_rd_valid || top_->flk_age_rd_ready || top_->age_dsp_valid || top_->age_pbuf_scrub_valid ||
+        top_->age_fsc_scrub_valid || top_->age_mtr_scrub_valid || top_->age_busy || top_->cnt_event) {
+      check(false, "quiet in the first cycle after reset");
+    }
     answer_taken_ = false;
     reads_.clear();
     outcomes_.clear();

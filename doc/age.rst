@@ -33,7 +33,8 @@ Pacing
 
 A new bucket read may start ``AGE_CTRL[23:0]`` cycles after the previous one (a value of 0
 acts as 1). The interval is counted from the start of one bucket read to the start of the
-next, and entry reads in between do not delay it as long as they fit into the interval.
+next, and entry reads in between do not delay it as long as they fit into the interval. A
+new value applies at once, because the walk counts the cycles since the last bucket read.
 Entry reads take the read channel ahead of bucket reads, so a full table is walked more
 slowly than the interval alone gives.
 
@@ -289,8 +290,8 @@ the hash from its own bit-serial CRC-64.
        ``age_busy`` low within the bound with nothing in flight, quiet while off, the walk
        resumes at the next bucket
    * - ``rate``
-     - Visits per cycle at intervals 8, 25 and 100, and no two bucket reads closer than the
-       interval
+     - Visits per cycle at intervals 8, 25 and 100, no two bucket reads closer than the
+       interval, and a shorter walk or scrub interval taking effect at once
    * - ``scrub``
      - Every row of every array once per pass and in order, the pass count, the spacing of
        requests, the pass length, and the stop when disabled

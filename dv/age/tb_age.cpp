@@ -621,6 +621,22 @@ static void case_rate(Bench& bench) {
     bench.age_ctrl = interval;
     check_drained(bench, "rate", 20000);
   }
+  // A shorter interval applies at once, for the walk and for scrub
+  bench.reset(3);
+  bench.options.scrub_ready = 1.0;
+  bench.age_ctrl = AGE_ENABLE | 100000;
+  bench.scrub_ctrl = SCRUB_ENABLE | 100000;
+  bench.run(3000);
+  const uint64_t buckets = bench.bucket_reads();
+  const uint64_t rows = bench.scrub_rows[0];
+  bench.age_ctrl = AGE_ENABLE | 8;
+  bench.scrub_ctrl = SCRUB_ENABLE | 4;
+  bench.run(20);
+  check(bench.bucket_reads() > buckets, "rate: a shorter walk interval applies at once");
+  check(bench.scrub_rows[0] > rows, "rate: a shorter scrub interval applies at once");
+  bench.age_ctrl = 8;
+  bench.scrub_ctrl = 4;
+  check_drained(bench, "rate", 20000);
   bench.options = saved;
   bench.table.density = 500000;
   check_counters(bench, "rate");

@@ -27,9 +27,9 @@ module kn_age_scrub_port #(
   output reg [ROW_W-1:0] scrub_row;
   output reg pass_done;
 
-  // Space the requests by the interval, counted from each raise
-  reg  [AGE_INTERVAL_W-1:0] wait_left;
-  wire                      wait_over = wait_left == {AGE_INTERVAL_W{1'b0}};
+  // Space the requests by the interval, counted up from each raise so a new interval applies at once
+  reg  [AGE_INTERVAL_W-1:0] elapsed;
+  wire                      wait_over = elapsed >= scrub_interval;
   wire                      taken = scrub_valid & scrub_ready;
   wire                      last_row = scrub_row == ROWS[ROW_W-1:0] - 1'b1;
   wire                      raise = scrub_enable & ~pass_done & wait_over & (~scrub_valid | taken)
@@ -40,7 +40,7 @@ module kn_age_scrub_port #(
       scrub_valid <= 1'b0;
       scrub_row   <= {ROW_W{1'b0}};
       pass_done   <= 1'b0;
-      wait_left   <= {AGE_INTERVAL_W{1'b0}};
+      elapsed     <= {AGE_INTERVAL_W{1'b1}};
     end else begin
       if (raise) begin
         scrub_valid <= 1'b1;
@@ -59,10 +59,9 @@ module kn_age_scrub_port #(
       end
 
       if (raise) begin
-        wait_left <= (scrub_interval == {AGE_INTERVAL_W{1'b0}}) ? {AGE_INTERVAL_W{1'b0}}
-            : scrub_interval - 1'b1;
-      end else if (!wait_over) begin
-        wait_left <= wait_left - 1'b1;
+        elapsed <= {{(AGE_INTERVAL_W - 1) {1'b0}}, 1'b1};
+      end else if (elapsed != {AGE_INTERVAL_W{1'b1}}) begin
+        elapsed <= elapsed + 1'b1;
       end
     end
   end

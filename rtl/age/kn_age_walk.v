@@ -59,9 +59,10 @@ module kn_age_walk (
   output reg [KN_STAMP_W-1:0] age_dsp_now;
   output wire walk_busy;
 
-  // Bucket pacing
-  reg  [  AGE_INTERVAL_W-1:0] pace_wait;
-  wire                        pace_due = pace_wait == {AGE_INTERVAL_W{1'b0}};
+  // Bucket pacing. Count the cycles since the last bucket read rather than down from the
+  // interval, so a new interval applies at once.
+  reg  [  AGE_INTERVAL_W-1:0] pace_elapsed;
+  wire                        pace_due = pace_elapsed >= walk_interval;
 
   // Buckets with valid slots still to read
   wire                        pend_valid;
@@ -121,17 +122,16 @@ module kn_age_walk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_bucket <= {AGE_BUCKET_W{1'b0}};
-      pace_wait   <= {AGE_INTERVAL_W{1'b0}};
+      pace_elapsed <= {AGE_INTERVAL_W{1'b1}};
       pend_done   <= {KN_BUCKET_SLOTS{1'b0}};
     end else begin
       if (load_bucket) begin
         walk_bucket <= (bucket_now + 1'b1) & bucket_mask;
       end
       if (load_bucket) begin
-        pace_wait <= (walk_interval == {AGE_INTERVAL_W{1'b0}}) ? {AGE_INTERVAL_W{1'b0}}
-            : walk_interval - 1'b1;
-      end else if (!pace_due) begin
-        pace_wait <= pace_wait - 1'b1;
+        pace_elapsed <= {{(AGE_INTERVAL_W - 1) {1'b0}}, 1'b1};
+      end else if (pace_elapsed != {AGE_INTERVAL_W{1'b1}}) begin
+        pace_elapsed <= pace_elapsed + 1'b1;
       end
       if (pend_pop) begin
         pend_done <= {KN_BUCKET_SLOTS{1'b0}};

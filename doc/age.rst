@@ -300,10 +300,32 @@ the hash from its own bit-serial CRC-64.
    * - ``period`` (``make test-age-period`` only)
      - The two walk periods in the table above
 
-``make test-rx-smoke`` drives the packet buffer's scrub port in row order and checks, with
-errors planted through the RAM backdoor, that a flipped bit in a cell row, in the walk link
-copy and in the free list is corrected, rewritten and counted exactly once, that a double-bit
-error in a cell row and in the free list is counted and logged once per pass and left alone,
-and that scrub at full rate under traffic, with a single-bit error planted every 40 cycles, leaves every
-frame intact and no error behind. The checker ``kn_pbuf_chk`` asserts that a scrub request is
-taken only while the port is idle and that every write of a row cancels its queued rewrite.
+``make test-rx-smoke`` drives the packet buffer's scrub port in row order, as ``kn_age``
+does, and plants errors through the RAM backdoor. The directed phases check the ECC counters
+exactly against their own count of the errors that a read can find. Under traffic a planted
+error may be overwritten before any read finds it, so there the count is only bounded (at
+least one, at most four per planted error) and the last pass must find nothing. The checker
+``kn_pbuf_chk`` asserts that a scrub request is taken only while the port is idle and that
+every write of a row cancels its queued rewrite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - What it checks
+   * - ``scrub``
+     - A flipped bit in a free cell row is corrected, rewritten, logged and counted once in
+       two passes
+   * - ``scrub links``
+     - The same for the walk link copy and the free list, and for a cell row and its link
+       copy scrubbed back to back, where the cell's rewrite cancels the link's
+   * - ``scrub uncorrectable``
+     - A double-bit error in a cell row and in the free list is logged and counted once per
+       pass and not rewritten
+   * - ``scrub race``
+     - A receive write or a free-list push meets a scrub read of its row at each of 32 offsets
+       around it. The write cancels the rewrite, the error is counted exactly when the read
+       came first, and the frames and links read afterwards are intact.
+   * - ``scrub under traffic``
+     - Scrub at full rate while frames flow, with a single-bit error planted every 40 cycles.
+       Every frame is read back intact, and a final pass finds no error left.

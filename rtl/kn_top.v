@@ -477,6 +477,13 @@ module kn_top (
   wire [31:0] pbuf_err_syndrome;
   wire [KN_CNT_NUM-1:0] pbuf_cnt_event;
 
+  // Scrub requests come from kn_age, which is not connected yet, so the buffer is not scrubbed
+  wire age_pbuf_scrub_valid = 1'b0;
+  wire [KN_CELL_IDX_W:0] age_pbuf_scrub_row = {(KN_CELL_IDX_W + 1) {1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire age_pbuf_scrub_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   kn_pbuf u_pbuf (
       .clk                (clk),
       .rst_n              (rst_n_sync),
@@ -509,6 +516,9 @@ module kn_top (
       .tx_pbuf_free_ready (tx_pbuf_free_ready),
       .tx_pbuf_free_head  (tx_pbuf_free_head),
       .tx_pbuf_free_cells (tx_pbuf_free_cells),
+      .age_pbuf_scrub_valid(age_pbuf_scrub_valid),
+      .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
+      .age_pbuf_scrub_row (age_pbuf_scrub_row),
       .pbuf_init_done     (pbuf_init_done),
       .pbuf_free_count    (pbuf_free_count),
       .pbuf_err_valid     (pbuf_err_valid),

@@ -1,7 +1,5 @@
 // Receive and packet buffer smoke harness
-module kn_rx_smoke_top #(
-    parameter SCRUB_PERIOD = 16
-) (
+module kn_rx_smoke_top (
     input  logic          clk,
     input  logic          rst_n,
     input  logic          cfg_rx_enable,
@@ -42,6 +40,12 @@ module kn_rx_smoke_top #(
     output logic          tx_pbuf_free_ready,
     input  logic [  10:0] tx_pbuf_free_head,
     input  logic [   7:0] tx_pbuf_free_cells,
+    input  logic          age_pbuf_scrub_valid,
+    output logic          age_pbuf_scrub_ready,
+    input  logic [  11:0] age_pbuf_scrub_row,
+    output logic          alloc_taken,
+    output logic [  10:0] alloc_cell,
+    output logic [  10:0] list_tail,
     output logic          rx_init_done,
     output logic          rx_idle,
     output logic [  11:0] pbuf_free_count,
@@ -68,6 +72,11 @@ module kn_rx_smoke_top #(
   logic [  31:0] pbuf_cnt_event;
 
   assign cnt_event = rx_cnt_event | pbuf_cnt_event;
+
+  // Cells as receive takes them, so the test can time a write
+  assign alloc_taken = pbuf_rx_alloc_valid & rx_pbuf_alloc_ready;
+  assign alloc_cell  = pbuf_rx_alloc_cell;
+  assign list_tail   = u_pbuf.u_free.list_tail;
 
   kn_rx u_rx (
       .clk                (clk),
@@ -109,9 +118,7 @@ module kn_rx_smoke_top #(
       .rx_idle            (rx_idle)
   );
 
-  kn_pbuf #(
-      .SCRUB_PERIOD(SCRUB_PERIOD)
-  ) u_pbuf (
+  kn_pbuf u_pbuf (
       .clk                (clk),
       .rst_n              (rst_n),
       .rx_pbuf_wr_valid   (rx_pbuf_wr_valid),
@@ -143,6 +150,9 @@ module kn_rx_smoke_top #(
       .tx_pbuf_free_ready (tx_pbuf_free_ready),
       .tx_pbuf_free_head  (tx_pbuf_free_head),
       .tx_pbuf_free_cells (tx_pbuf_free_cells),
+      .age_pbuf_scrub_valid(age_pbuf_scrub_valid),
+      .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
+      .age_pbuf_scrub_row (age_pbuf_scrub_row),
       .pbuf_init_done     (pbuf_init_done),
       .pbuf_free_count    (pbuf_free_count),
       .pbuf_err_valid     (pbuf_err_valid),

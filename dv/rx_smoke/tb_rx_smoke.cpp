@@ -160,6 +160,15 @@ class Bench {
   }
   int read_job_ = -1;
 
+  // Scrub requester, rows 0 to 4,095 in order as the aging unit sends them
+  bool scrub_on_ = false;
+  bool scrub_valid_ = false;
+  int scrub_row_ = 0;
+  uint64_t scrub_passes_ = 0;
+  uint64_t scrub_reads_ = 0;
+  int last_alloc_cell_ = -1;
+  uint64_t alloc_count_ = 0;
+
   int fex_ready_percent_ = 100;
   bool reader_on_ = true;
   bool frees_on_ = true;
@@ -351,9 +360,27 @@ class Bench {
     top->tx_pbuf_free_head = frees_.empty() ? 0 : frees_.front().first;
     top->tx_pbuf_free_cells = frees_.empty() ? 0 : frees_.front().second;
     top->ord_rx_release = releases_on_ && release_pending_ > 0;
+    if (!scrub_valid_ && scrub_on_) scrub_valid_ = true;
+    top->age_pbuf_scrub_valid = scrub_valid_;
+    top->age_pbuf_scrub_row = scrub_row_;
 
     top->clk = 0;
     top->eval();
+
+    // Scrub reads only in cycles that the port would leave idle
+    const bool scrub_fire = top->age_pbuf_scrub_valid && top->age_pbuf_scrub_ready;
+    if (top->age_pbuf_scrub_ready && scrub_row_ < kCells && (top->tx_pbuf_rd_valid || top->fex_pbuf_rd_valid))
+      fail("cell scrub ready beside a demand read");
+    if (top->alloc_taken) {
+      last_alloc_cell_ = top->alloc_cell;
+      ++alloc_count_;
+    }
+    if (scrub_fire) {
+      ++scrub_reads_;
+      scrub_row_ = (scrub_row_ + 1) % (2 * kCells);
+      if (scrub_row_ == 0) ++scrub_passes_;
+      scrub_valid_ = scrub_on_;
+    }
 
     // Sample handshakes before the edge
     const bool mac_fire = top->s_mac_tvalid && top->s_mac_tready;
@@ -508,6 +535,8 @@ class Bench {
     fex_outstanding_.clear();
     release_pending_ = 0;
     read_job_ = -1;
+    scrub_valid_ = false;
+    scrub_row_ = 0;
     model_in_flight_ = model_queue_ = model_cells_ = model_seq_ = 0;
   }
 
@@ -535,6 +564,19 @@ class Bench {
       }
     }
     return match;
+  }
+
+  // Scrub whole passes from row 0, then stop
+  void scrub_passes(int passes, uint64_t limit) {
+    scrub_on_ = true;
+    const uint64_t target = scrub_passes_ + passes;
+    const uint64_t stop = cycle_ + limit;
+    while (scrub_passes_ < target && cycle_ < stop) step();
+    // The next request has not been offered yet, so it can be withdrawn
+    scrub_on_ = false;
+    scrub_valid_ = false;
+    for (int index = 0; index < 30; ++index) step();
+    if (scrub_passes_ < target) fail("%d scrub passes not done within %llu cycles", passes, (unsigned long long)limit);
   }
 
   void check_free_count(int expected) {
@@ -782,7 +824,7 @@ int main(int argc, char** argv) {
   }
   finish("ecc demand", before);
 
-  // Idle scrub finds and repairs a flipped bit in an unused row
+  // Scrub finds and repairs a flipped bit in an unused row, once
   before = bench.failures_;
   {
     KnRamBackdoor rows(bench.context_.get(), "TOP.kn_rx_smoke_top.u_pbuf.u_cells.u_row_ram");
@@ -790,15 +832,200 @@ int main(int argc, char** argv) {
     const bool original = rows.get(row, 7 * 72 + 60);
     rows.flip(row, 7 * 72 + 60);
     ++bench.expected_counts_[kCntEccCorrected];
-    uint64_t start = bench.cycle_;
-    while (bench.counts_[kCntEccCorrected] < bench.expected_counts_[kCntEccCorrected] && bench.cycle_ - start < 40000)
-      bench.step();
-    for (int index = 0; index < 20; ++index) bench.step();
+    bench.scrub_passes(2, 100000);
     if (rows.get(row, 7 * 72 + 60) != original) bench.fail("scrub did not repair row %d", row);
-    if (static_cast<int>(bench.last_err_row_) != row) bench.fail("scrub event row %u", bench.last_err_row_);
+    if (!bench.logged(0, row, 0)) bench.fail("no corrected event for scrubbed row %d", row);
     bench.counts_match("scrub");
+    std::printf("  two passes: %llu scrub reads\n", static_cast<unsigned long long>(bench.scrub_reads_));
   }
   finish("scrub", before);
+
+  // Scrub of the link rows: the walk copy and the free list
+  before = bench.failures_;
+  {
+    KnRamBackdoor walk_links(bench.context_.get(), "TOP.kn_rx_smoke_top.u_pbuf.u_free.u_link_ram");
+    KnRamBackdoor list(bench.context_.get(), "TOP.kn_rx_smoke_top.u_pbuf.u_free.u_list_ram");
+    const int walk_row = 1600;
+    const int list_row = 1700;
+    const bool walk_original = walk_links.get(walk_row, 4);
+    const bool list_original = list.get(list_row, 7);
+    walk_links.flip(walk_row, 4);
+    list.flip(list_row, 7);
+    bench.expected_counts_[kCntEccCorrected] += 2;
+    bench.scrub_passes(2, 100000);
+    if (walk_links.get(walk_row, 4) != walk_original) bench.fail("scrub did not repair walk link %d", walk_row);
+    if (list.get(list_row, 7) != list_original) bench.fail("scrub did not repair free list row %d", list_row);
+    if (!bench.logged(0, walk_row, 1)) bench.fail("no corrected walk link event for row %d", walk_row);
+    if (!bench.logged(0, list_row, 2)) bench.fail("no corrected free list event for row %d", list_row);
+    bench.counts_match("scrub links");
+
+    // A cell row and its link copy scrubbed back to back: the cell's rewrite, which writes the
+    // link too, lands while the link's own rewrite waits and must cancel it
+    KnRamBackdoor rows(bench.context_.get(), "TOP.kn_rx_smoke_top.u_pbuf.u_cells.u_row_ram");
+    const int row = 1234;
+    const bool row_original = rows.get(row, 5 * 72 + 33);
+    const bool link_original = walk_links.get(row, 9);
+    rows.flip(row, 5 * 72 + 33);
+    walk_links.flip(row, 9);
+    bench.expected_counts_[kCntEccCorrected] += 2;
+    bench.scrub_row_ = row;
+    bench.scrub_valid_ = true;
+    while (bench.scrub_valid_) bench.step();
+    bench.scrub_row_ = kCells + row;
+    bench.scrub_valid_ = true;
+    while (bench.scrub_valid_) bench.step();
+    for (int index = 0; index < 30; ++index) bench.step();
+    bench.scrub_row_ = 0;
+    if (rows.get(row, 5 * 72 + 33) != row_original) bench.fail("cell row %d not repaired", row);
+    if (walk_links.get(row, 9) != link_original) bench.fail("walk link %d not repaired", row);
+    bench.counts_match("scrub cell and link");
+  }
+  finish("scrub links", before);
+
+  // Scrub reports a double-bit error in each array and leaves the row alone
+  before = bench.failures_;
+  {
+    KnRamBackdoor rows(bench.context_.get(), "TOP.kn_rx_smoke_top.u_pbuf.u_cells.u_row_ram");
+    KnRamBackdoor list(bench.context_.get(), "TOP.kn_rx_smoke_top.u_pbuf.u_free.u_list_ram");
+    const int row = 1800;
+    const int list_row = 900;
+    const bool first_bit = rows.get(row, 2 * 72 + 10);
+    const bool second_bit = rows.get(row, 2 * 72 + 11);
+    rows.flip(row, 2 * 72 + 10);
+    rows.flip(row, 2 * 72 + 11);
+    list.flip(list_row, 1);
+    list.flip(list_row, 3);
+    bench.expected_counts_[kCntEccUncorrected] += 2;
+    bench.scrub_passes(1, 100000);
+    if (!bench.logged(1, row, 0)) bench.fail("no uncorrectable event for scrubbed row %d", row);
+    if (!bench.logged(1, list_row, 2)) bench.fail("no uncorrectable event for free list row %d", list_row);
+    if (rows.get(row, 2 * 72 + 10) == first_bit || rows.get(row, 2 * 72 + 11) == second_bit)
+      bench.fail("uncorrectable row %d was rewritten", row);
+    rows.flip(row, 2 * 72 + 10);
+    rows.flip(row, 2 * 72 + 11);
+    list.flip(list_row, 1);
+    list.flip(list_row, 3);
+    bench.scrub_passes(1, 100000);
+    bench.counts_match("scrub uncorrectable");
+  }
+  finish("scrub uncorrectable", before);
+
+  // A write meets a scrubbed row with a corrected error at every offset from the scrub read,
+  // from 8 cycles before the write starts to 23 after. The write must cancel the rewrite, or
+  // a later read sees the old data or link.
+  before = bench.failures_;
+  {
+    KnRamBackdoor rows(bench.context_.get(), "TOP.kn_rx_smoke_top.u_pbuf.u_cells.u_row_ram");
+    KnRamBackdoor walk_links(bench.context_.get(), "TOP.kn_rx_smoke_top.u_pbuf.u_free.u_link_ram");
+    KnRamBackdoor list(bench.context_.get(), "TOP.kn_rx_smoke_top.u_pbuf.u_free.u_list_ram");
+    bench.mac_.gap_min = 0;
+    bench.mac_.gap_max = 0;
+    const char* names[] = {"cell rows", "walk links", "free list"};
+    for (int memory = 0; memory < 3; ++memory) {
+      int found = 0;
+      for (int offset = 0; offset < 32; ++offset) {
+        const size_t logged_before = bench.err_log_.size();
+        int row = 0;
+        if (memory == 2) {
+          // The next freed cell is pushed at the list tail
+          bench.frees_on_ = false;
+          bench.mac_.frames.push_back(bench.make_frame(false, 100));
+          while (bench.frees_.empty()) bench.step();
+          row = bench.top_->list_tail;
+          list.flip(row, static_cast<int>(bench.random_() % 19));
+        } else {
+          // The next frame takes the cell at the head of the allocation buffer
+          row = bench.top_->alloc_cell;
+          if (memory == 0) {
+            rows.flip(row, static_cast<int>(bench.random_() % (16 * 72)));
+          } else {
+            walk_links.flip(row, static_cast<int>(bench.random_() % 19));
+          }
+        }
+        const uint64_t allocs = bench.alloc_count_;
+        for (int step = 0; step < 40; ++step) {
+          if (step == offset) {
+            bench.scrub_row_ = memory == 0 ? row : kCells + row;
+            bench.scrub_valid_ = true;
+          }
+          if (step == 8) {
+            if (memory == 2) {
+              bench.frees_on_ = true;
+            } else {
+              // A one-cell frame, so that no refill of the allocation buffer blocks the link
+              // scrub just before the write
+              bench.mac_.frames.push_back(bench.make_frame(false, memory == 0 ? 200 : 100));
+            }
+          }
+          bench.step();
+        }
+        if (memory != 2 && (bench.alloc_count_ == allocs || bench.last_alloc_cell_ < 0))
+          bench.fail("%s: no cell taken", names[memory]);
+        while (bench.scrub_valid_) bench.step();
+        bench.run_until_idle(20000);
+        // The scrub read counts the error only when it came before the write
+        for (size_t index = logged_before; index < bench.err_log_.size(); ++index) {
+          const auto& event = bench.err_log_[index];
+          if (event.code == 0 && static_cast<int>(event.row) == row &&
+              static_cast<int>((event.syndrome >> 13) & 3) == memory) {
+            ++bench.expected_counts_[kCntEccCorrected];
+            ++found;
+          }
+        }
+      }
+      bench.scrub_row_ = 0;
+      std::printf("  %s: the scrub read came before the write at %d of 32 offsets\n", names[memory], found);
+      if (found == 0 || found == 32) bench.fail("%s: the write never met the scrub read", names[memory]);
+    }
+    bench.counts_match("scrub race");
+    bench.check_free_count(2048);
+  }
+  finish("scrub race", before);
+
+  // Scrub at full rate under traffic, with single-bit errors in rows being written and read.
+  // A stale rewrite would bring back old data, which the transmit compare catches.
+  before = bench.failures_;
+  {
+    KnRamBackdoor rows(bench.context_.get(), "TOP.kn_rx_smoke_top.u_pbuf.u_cells.u_row_ram");
+    KnRamBackdoor walk_links(bench.context_.get(), "TOP.kn_rx_smoke_top.u_pbuf.u_free.u_link_ram");
+    bench.mac_.gap_min = 0;
+    bench.mac_.gap_max = 6;
+    bench.inj_.gap_min = 2;
+    bench.inj_.gap_max = 10;
+    bench.fex_ready_percent_ = 90;
+    bench.scrub_on_ = true;
+    for (int index = 0; index < 150; ++index) {
+      bench.mac_.frames.push_back(bench.make_frame(false, 60 + static_cast<int>(bench.random_() % 700)));
+      if (index % 4 == 0) bench.inj_.frames.push_back(bench.make_frame(true, 60 + static_cast<int>(bench.random_() % 300)));
+    }
+    const uint64_t corrected_before = bench.counts_[kCntEccCorrected];
+    std::vector<int> flipped_rows;
+    int flips = 0;
+    while (!bench.idle() && flips < 200) {
+      for (int index = 0; index < 40; ++index) bench.step();
+      int row = static_cast<int>(bench.random_() % kCells);
+      if (std::find(flipped_rows.begin(), flipped_rows.end(), row) != flipped_rows.end()) continue;
+      flipped_rows.push_back(row);
+      if (flips % 4 == 3) {
+        walk_links.flip(row, static_cast<int>(bench.random_() % 19));
+      } else {
+        rows.flip(row, static_cast<int>(bench.random_() % (16 * 72)));
+      }
+      ++flips;
+    }
+    bench.run_until_idle(200000);
+    // Finish the pass in progress, then one whole pass
+    bench.scrub_passes(2, 100000);
+    const uint64_t found = bench.counts_[kCntEccCorrected] - corrected_before;
+    std::printf("  %d single-bit errors injected, %llu corrected reads\n", flips, static_cast<unsigned long long>(found));
+    if (found == 0 || found > 4ull * flips) bench.fail("%llu corrected reads for %d errors", (unsigned long long)found, flips);
+    bench.expected_counts_[kCntEccCorrected] = bench.counts_[kCntEccCorrected];
+    // Every error was rewritten or overwritten, so a further pass finds nothing
+    bench.scrub_passes(1, 100000);
+    bench.counts_match("scrub under traffic");
+    bench.check_free_count(2048);
+  }
+  finish("scrub under traffic", before);
 
   // Reset in mid-traffic, then traffic again
   before = bench.failures_;

@@ -38,7 +38,20 @@ module kn_pbuf_chk (
     input logic [43:0] queue_row,
     input logic [11:0] list_count,
     input logic [ 7:0] corrected_pending,
-    input logic [ 7:0] uncorrected_pending
+    input logic [ 7:0] uncorrected_pending,
+    input logic        age_pbuf_scrub_valid,
+    input logic        age_pbuf_scrub_ready,
+    input logic [11:0] age_pbuf_scrub_row,
+    input logic        walk_read,
+    input logic        list_read,
+    input logic        link_wr_valid,
+    input logic [10:0] link_wr_cell,
+    input logic        push_valid,
+    input logic [10:0] list_tail,
+    input logic        walk_fix_valid,
+    input logic [10:0] walk_fix_row,
+    input logic        list_fix_valid,
+    input logic [10:0] list_fix_row
 );
 
   localparam int CELLS = 2048;
@@ -177,6 +190,40 @@ module kn_pbuf_chk (
   c_fix_write :
   cover property (@(posedge clk) disable iff (!rst_n) fix_valid && !rx_write);
 
+  c_fix_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_write && fix_valid && rx_write_cell == fix_row);
+
+  // Scrub requests hold, and are taken only when the port is idle
+  a_scrub_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_pbuf_scrub_valid && !age_pbuf_scrub_ready |=> age_pbuf_scrub_valid && $stable(
+      age_pbuf_scrub_row
+  ));
+
+  a_scrub_cells_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_pbuf_scrub_ready && !age_pbuf_scrub_row[11] |-> !tx_pbuf_rd_valid && !fex_pbuf_rd_valid && !rx_write
+      && !ram_write && pbuf_init_done);
+
+  a_scrub_links_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_pbuf_scrub_ready && age_pbuf_scrub_row[11] |-> !walk_read && !list_read && pbuf_init_done);
+
+  // Every write of a link row cancels its queued rewrite
+  a_link_write_cancels_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_wr_valid && walk_fix_valid && link_wr_cell == walk_fix_row |=> !walk_fix_valid);
+
+  a_list_write_cancels_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid && list_fix_valid && list_tail == list_fix_row |=> !list_fix_valid);
+
+  c_walk_fix_write :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_fix_valid && !link_wr_valid);
+
+  c_list_fix_write :
+  cover property (@(posedge clk) disable iff (!rst_n) list_fix_valid && !push_valid);
+
 endmodule
 
 bind kn_pbuf kn_pbuf_chk u_kn_pbuf_chk (
@@ -218,5 +265,18 @@ bind kn_pbuf kn_pbuf_chk u_kn_pbuf_chk (
     .queue_row          (u_cells.queue_row),
     .list_count         (u_free.list_count),
     .corrected_pending  (u_err.corrected_pending),
-    .uncorrected_pending(u_err.uncorrected_pending)
+    .uncorrected_pending(u_err.uncorrected_pending),
+    .age_pbuf_scrub_valid(age_pbuf_scrub_valid),
+    .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
+    .age_pbuf_scrub_row (age_pbuf_scrub_row),
+    .walk_read          (u_free.walk_read),
+    .list_read          (u_free.list_read),
+    .link_wr_valid      (u_free.link_wr_valid),
+    .link_wr_cell       (u_free.link_wr_cell),
+    .push_valid         (u_free.push_valid),
+    .list_tail          (u_free.list_tail),
+    .walk_fix_valid     (u_free.walk_fix_valid),
+    .walk_fix_row       (u_free.walk_fix_row),
+    .list_fix_valid     (u_free.list_fix_valid),
+    .list_fix_row       (u_free.list_fix_row)
 );

@@ -1,51 +1,99 @@
 // Packet buffer
-module kn_pbuf #(
-    parameter SCRUB_PERIOD = 256
-) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          rx_pbuf_wr_valid,
-    input  wire [  10:0] rx_pbuf_wr_cell,
-    input  wire [1023:0] rx_pbuf_wr_data,
-    input  wire [  10:0] rx_pbuf_wr_next,
-    output wire          pbuf_rx_alloc_valid,
-    output wire [  10:0] pbuf_rx_alloc_cell,
-    input  wire          rx_pbuf_alloc_ready,
-    input  wire          rx_pbuf_free_valid,
-    output wire          rx_pbuf_free_ready,
-    input  wire [  10:0] rx_pbuf_free_head,
-    input  wire [   7:0] rx_pbuf_free_cells,
-    input  wire          tx_pbuf_rd_valid,
-    output wire          tx_pbuf_rd_ready,
-    input  wire [  10:0] tx_pbuf_rd_cell,
-    output wire          pbuf_tx_rd_valid,
-    output wire [1023:0] pbuf_tx_rd_data,
-    output wire [  10:0] pbuf_tx_rd_next,
-    output wire [   1:0] pbuf_tx_rd_uncorr,
-    input  wire          fex_pbuf_rd_valid,
-    output wire          fex_pbuf_rd_ready,
-    input  wire [  10:0] fex_pbuf_rd_cell,
-    output wire          pbuf_fex_rd_valid,
-    output wire [1023:0] pbuf_fex_rd_data,
-    output wire [  10:0] pbuf_fex_rd_next,
-    output wire [   1:0] pbuf_fex_rd_uncorr,
-    input  wire          tx_pbuf_free_valid,
-    output wire          tx_pbuf_free_ready,
-    input  wire [  10:0] tx_pbuf_free_head,
-    input  wire [   7:0] tx_pbuf_free_cells,
-    output wire          pbuf_init_done,
-    output wire [  11:0] pbuf_free_count,
-    output wire          pbuf_err_valid,
-    output wire [   4:0] pbuf_err_code,
-    output wire [  10:0] pbuf_err_row,
-    output wire [  31:0] pbuf_err_syndrome,
-    output reg  [  31:0] cnt_event
+module kn_pbuf (
+    clk,
+    rst_n,
+    rx_pbuf_wr_valid,
+    rx_pbuf_wr_cell,
+    rx_pbuf_wr_data,
+    rx_pbuf_wr_next,
+    pbuf_rx_alloc_valid,
+    pbuf_rx_alloc_cell,
+    rx_pbuf_alloc_ready,
+    rx_pbuf_free_valid,
+    rx_pbuf_free_ready,
+    rx_pbuf_free_head,
+    rx_pbuf_free_cells,
+    tx_pbuf_rd_valid,
+    tx_pbuf_rd_ready,
+    tx_pbuf_rd_cell,
+    pbuf_tx_rd_valid,
+    pbuf_tx_rd_data,
+    pbuf_tx_rd_next,
+    pbuf_tx_rd_uncorr,
+    fex_pbuf_rd_valid,
+    fex_pbuf_rd_ready,
+    fex_pbuf_rd_cell,
+    pbuf_fex_rd_valid,
+    pbuf_fex_rd_data,
+    pbuf_fex_rd_next,
+    pbuf_fex_rd_uncorr,
+    tx_pbuf_free_valid,
+    tx_pbuf_free_ready,
+    tx_pbuf_free_head,
+    tx_pbuf_free_cells,
+    age_pbuf_scrub_valid,
+    age_pbuf_scrub_ready,
+    age_pbuf_scrub_row,
+    pbuf_init_done,
+    pbuf_free_count,
+    pbuf_err_valid,
+    pbuf_err_code,
+    pbuf_err_row,
+    pbuf_err_syndrome,
+    cnt_event
 );
 
   // The shared definitions serve every unit, so most of them are unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "kn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer FREE_CELLS_W = 8;
+  localparam integer HALVES = 2;
+  localparam integer EV_CODE_W = 5;
+  localparam integer SYNDROME_W = 32;
+
+  input wire clk;
+  input wire rst_n;
+  input wire rx_pbuf_wr_valid;
+  input wire [KN_CELL_IDX_W-1:0] rx_pbuf_wr_cell;
+  input wire [KN_CELL_W-1:0] rx_pbuf_wr_data;
+  input wire [KN_CELL_IDX_W-1:0] rx_pbuf_wr_next;
+  output wire pbuf_rx_alloc_valid;
+  output wire [KN_CELL_IDX_W-1:0] pbuf_rx_alloc_cell;
+  input wire rx_pbuf_alloc_ready;
+  input wire rx_pbuf_free_valid;
+  output wire rx_pbuf_free_ready;
+  input wire [KN_CELL_IDX_W-1:0] rx_pbuf_free_head;
+  input wire [FREE_CELLS_W-1:0] rx_pbuf_free_cells;
+  input wire tx_pbuf_rd_valid;
+  output wire tx_pbuf_rd_ready;
+  input wire [KN_CELL_IDX_W-1:0] tx_pbuf_rd_cell;
+  output wire pbuf_tx_rd_valid;
+  output wire [KN_CELL_W-1:0] pbuf_tx_rd_data;
+  output wire [KN_CELL_IDX_W-1:0] pbuf_tx_rd_next;
+  output wire [HALVES-1:0] pbuf_tx_rd_uncorr;
+  input wire fex_pbuf_rd_valid;
+  output wire fex_pbuf_rd_ready;
+  input wire [KN_CELL_IDX_W-1:0] fex_pbuf_rd_cell;
+  output wire pbuf_fex_rd_valid;
+  output wire [KN_CELL_W-1:0] pbuf_fex_rd_data;
+  output wire [KN_CELL_IDX_W-1:0] pbuf_fex_rd_next;
+  output wire [HALVES-1:0] pbuf_fex_rd_uncorr;
+  input wire tx_pbuf_free_valid;
+  output wire tx_pbuf_free_ready;
+  input wire [KN_CELL_IDX_W-1:0] tx_pbuf_free_head;
+  input wire [FREE_CELLS_W-1:0] tx_pbuf_free_cells;
+  input wire age_pbuf_scrub_valid;
+  output wire age_pbuf_scrub_ready;
+  input wire [KN_CELL_IDX_W:0] age_pbuf_scrub_row;
+  output wire pbuf_init_done;
+  output wire [KN_CELL_IDX_W:0] pbuf_free_count;
+  output wire pbuf_err_valid;
+  output wire [EV_CODE_W-1:0] pbuf_err_code;
+  output wire [KN_CELL_IDX_W-1:0] pbuf_err_row;
+  output wire [SYNDROME_W-1:0] pbuf_err_syndrome;
+  output reg [KN_CNT_NUM-1:0] cnt_event;
 
   localparam integer IDX_W = KN_CELL_IDX_W;
 
@@ -70,6 +118,13 @@ module kn_pbuf #(
 
   assign pbuf_init_done = init_done;
 
+  // Scrub rows, cells first and then links
+  wire scrub_link = age_pbuf_scrub_row[IDX_W];
+  wire cells_scrub_ready;
+  wire links_scrub_ready;
+
+  assign age_pbuf_scrub_ready = scrub_link ? links_scrub_ready : cells_scrub_ready;
+
   // Cell array and read ports
   wire          tx_answer_valid;
   wire          fex_answer_valid;
@@ -84,9 +139,7 @@ module kn_pbuf #(
   wire [  10:0] row_event_row;
   wire [  31:0] row_event_syndrome;
 
-  kn_pbuf_cells #(
-      .SCRUB_PERIOD(SCRUB_PERIOD)
-  ) u_cells (
+  kn_pbuf_cells u_cells (
       .clk             (clk),
       .rst_n           (rst_n),
       .init_valid      (init_valid),
@@ -102,6 +155,9 @@ module kn_pbuf #(
       .fex_rd_valid    (fex_pbuf_rd_valid),
       .fex_rd_ready    (fex_pbuf_rd_ready),
       .fex_rd_cell     (fex_pbuf_rd_cell),
+      .scrub_valid     (age_pbuf_scrub_valid & ~scrub_link),
+      .scrub_ready     (cells_scrub_ready),
+      .scrub_cell      (age_pbuf_scrub_row[IDX_W-1:0]),
       .tx_answer_valid (tx_answer_valid),
       .fex_answer_valid(fex_answer_valid),
       .answer_data     (answer_data),
@@ -158,6 +214,9 @@ module kn_pbuf #(
       .tx_free_ready      (tx_pbuf_free_ready),
       .tx_free_head       (tx_pbuf_free_head),
       .tx_free_cells      (tx_pbuf_free_cells),
+      .scrub_valid        (age_pbuf_scrub_valid & scrub_link),
+      .scrub_ready        (links_scrub_ready),
+      .scrub_cell         (age_pbuf_scrub_row[IDX_W-1:0]),
       .free_count         (pbuf_free_count),
       .lost_count         (lost_count),
       .release_valid      (release_valid),

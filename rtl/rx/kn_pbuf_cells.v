@@ -1,35 +1,37 @@
 // Packet buffer cell array
 module kn_pbuf_cells #(
-    parameter SCRUB_PERIOD = 256,
-    parameter FIX_DEPTH    = 4
+    parameter FIX_DEPTH = 4
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          init_valid,
-    input  wire [  10:0] init_row,
-    input  wire          init_done,
-    input  wire          wr_valid,
-    input  wire [  10:0] wr_cell,
-    input  wire [1023:0] wr_data,
-    input  wire [  10:0] wr_next,
-    input  wire          tx_rd_valid,
-    output wire          tx_rd_ready,
-    input  wire [  10:0] tx_rd_cell,
-    input  wire          fex_rd_valid,
-    output wire          fex_rd_ready,
-    input  wire [  10:0] fex_rd_cell,
-    output reg           tx_answer_valid,
-    output reg           fex_answer_valid,
-    output reg  [1023:0] answer_data,
-    output reg  [  10:0] answer_next,
-    output reg  [   1:0] answer_uncorr,
-    output wire          link_wr_valid,
-    output wire [  10:0] link_wr_cell,
-    output wire [  18:0] link_wr_code,
-    output reg           event_valid,
-    output reg           event_uncorr,
-    output reg  [  10:0] event_row,
-    output reg  [  31:0] event_syndrome
+    clk,
+    rst_n,
+    init_valid,
+    init_row,
+    init_done,
+    wr_valid,
+    wr_cell,
+    wr_data,
+    wr_next,
+    tx_rd_valid,
+    tx_rd_ready,
+    tx_rd_cell,
+    fex_rd_valid,
+    fex_rd_ready,
+    fex_rd_cell,
+    scrub_valid,
+    scrub_ready,
+    scrub_cell,
+    tx_answer_valid,
+    fex_answer_valid,
+    answer_data,
+    answer_next,
+    answer_uncorr,
+    link_wr_valid,
+    link_wr_cell,
+    link_wr_code,
+    event_valid,
+    event_uncorr,
+    event_row,
+    event_syndrome
 );
 
   // The shared definitions serve every unit, so most of them are unused here
@@ -45,7 +47,39 @@ module kn_pbuf_cells #(
   localparam [1:0] KIND_REWRITE = 2'd2;
   localparam [1:0] KIND_SCRUB = 2'd3;
   localparam [1:0] MEM_ROW = 2'd0;
-  localparam integer SCRUB_W = 16;
+  localparam integer HALVES = 2;
+  localparam integer SYNDROME_W = 32;
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_valid;
+  input wire [IDX_W-1:0] init_row;
+  input wire init_done;
+  input wire wr_valid;
+  input wire [IDX_W-1:0] wr_cell;
+  input wire [KN_CELL_W-1:0] wr_data;
+  input wire [IDX_W-1:0] wr_next;
+  input wire tx_rd_valid;
+  output wire tx_rd_ready;
+  input wire [IDX_W-1:0] tx_rd_cell;
+  input wire fex_rd_valid;
+  output wire fex_rd_ready;
+  input wire [IDX_W-1:0] fex_rd_cell;
+  input wire scrub_valid;
+  output wire scrub_ready;
+  input wire [IDX_W-1:0] scrub_cell;
+  output reg tx_answer_valid;
+  output reg fex_answer_valid;
+  output reg [KN_CELL_W-1:0] answer_data;
+  output reg [IDX_W-1:0] answer_next;
+  output reg [HALVES-1:0] answer_uncorr;
+  output wire link_wr_valid;
+  output wire [IDX_W-1:0] link_wr_cell;
+  output wire [LINK_W-1:0] link_wr_code;
+  output reg event_valid;
+  output reg event_uncorr;
+  output reg [IDX_W-1:0] event_row;
+  output reg [SYNDROME_W-1:0] event_syndrome;
 
   // Register the write request
   reg             write_in_valid;
@@ -121,8 +155,6 @@ module kn_pbuf_cells #(
   reg     [          IDX_W-1:0] maint_row;
   reg     [      FIX_DEPTH-1:0] queue_valid;
   reg     [FIX_DEPTH*IDX_W-1:0] queue_row;
-  reg     [          IDX_W-1:0] scrub_row;
-  reg     [        SCRUB_W-1:0] scrub_timer;
 
   wire                          queue_any = |queue_valid;
   wire    [      FIX_DEPTH-1:0] queue_head = queue_valid & ~(queue_valid - 1'b1);
@@ -136,9 +168,9 @@ module kn_pbuf_cells #(
     end
   end
 
-  wire scrub_due = (SCRUB_PERIOD != 0) && (scrub_timer == {SCRUB_W{1'b0}});
-  wire maint_want = ~maint_busy & ~fix_valid & (queue_any | scrub_due);
-  wire [IDX_W-1:0] maint_pick = queue_any ? queue_head_row : scrub_row;
+  // Queued rewrites go ahead of scrub reads
+  wire maint_want = ~maint_busy & ~fix_valid & (queue_any | scrub_valid);
+  wire [IDX_W-1:0] maint_pick = queue_any ? queue_head_row : scrub_cell;
 
   // Arbitrate the array: writes, then transmit, reissue and maintenance reads
   wire fix_write = fix_valid & ~write_valid;
@@ -157,6 +189,7 @@ module kn_pbuf_cells #(
 
   assign tx_rd_ready   = read_open;
   assign fex_rd_ready  = read_open & ~tx_rd_valid;
+  assign scrub_ready   = ~maint_busy & ~fix_valid & ~queue_any & read_open & ~tx_rd_valid & ~fex_rd_valid;
   assign link_wr_valid = ram_write;
   assign link_wr_cell  = ram_write_row;
   assign link_wr_code  = ram_write_link;
@@ -394,8 +427,6 @@ module kn_pbuf_cells #(
       maint_busy <= 1'b0;
       maint_cancel <= 1'b0;
       maint_row <= {IDX_W{1'b0}};
-      scrub_row <= {IDX_W{1'b0}};
-      scrub_timer <= {SCRUB_W{1'b0}};
     end else begin
       if (maint_grant) begin
         maint_busy <= 1'b1;
@@ -405,12 +436,6 @@ module kn_pbuf_cells #(
         maint_busy <= 1'b0;
       end else if (maint_busy & write_valid & (write_cell == maint_row)) begin
         maint_cancel <= 1'b1;
-      end
-      if (maint_grant & ~queue_any) begin
-        scrub_row   <= scrub_row + 1'b1;
-        scrub_timer <= SCRUB_PERIOD[SCRUB_W-1:0] - 1'b1;
-      end else if (init_done & ~scrub_due) begin
-        scrub_timer <= scrub_timer - 1'b1;
       end
     end
   end

@@ -2,37 +2,40 @@
 module kn_pbuf_free #(
     parameter PREFETCH = 4
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        init_valid,
-    input  wire [10:0] init_row,
-    input  wire        init_done,
-    input  wire        link_wr_valid,
-    input  wire [10:0] link_wr_cell,
-    input  wire [18:0] link_wr_code,
-    output wire        alloc_valid,
-    output wire [10:0] alloc_cell,
-    input  wire        alloc_ready,
-    input  wire        rx_free_valid,
-    output wire        rx_free_ready,
-    input  wire [10:0] rx_free_head,
-    input  wire [ 7:0] rx_free_cells,
-    input  wire        tx_free_valid,
-    output wire        tx_free_ready,
-    input  wire [10:0] tx_free_head,
-    input  wire [ 7:0] tx_free_cells,
-    output reg  [11:0] free_count,
-    output reg  [11:0] lost_count,
-    output wire        release_valid,
-    output wire [10:0] release_cell,
-    output reg         walk_event_valid,
-    output reg         walk_event_uncorr,
-    output reg  [10:0] walk_event_row,
-    output reg  [31:0] walk_event_syndrome,
-    output reg         list_event_valid,
-    output reg         list_event_uncorr,
-    output reg  [10:0] list_event_row,
-    output reg  [31:0] list_event_syndrome
+    clk,
+    rst_n,
+    init_valid,
+    init_row,
+    init_done,
+    link_wr_valid,
+    link_wr_cell,
+    link_wr_code,
+    alloc_valid,
+    alloc_cell,
+    alloc_ready,
+    rx_free_valid,
+    rx_free_ready,
+    rx_free_head,
+    rx_free_cells,
+    tx_free_valid,
+    tx_free_ready,
+    tx_free_head,
+    tx_free_cells,
+    scrub_valid,
+    scrub_ready,
+    scrub_cell,
+    free_count,
+    lost_count,
+    release_valid,
+    release_cell,
+    walk_event_valid,
+    walk_event_uncorr,
+    walk_event_row,
+    walk_event_syndrome,
+    list_event_valid,
+    list_event_uncorr,
+    list_event_row,
+    list_event_syndrome
 );
 
   // The shared definitions serve every unit, so most of them are unused here
@@ -46,6 +49,43 @@ module kn_pbuf_free #(
   localparam integer PF_W = $clog2(PREFETCH);
   localparam [1:0] MEM_WALK = 2'd1;
   localparam [1:0] MEM_LIST = 2'd2;
+  localparam integer FREE_CELLS_W = 8;
+  localparam integer SYNDROME_W = 32;
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_valid;
+  input wire [IDX_W-1:0] init_row;
+  input wire init_done;
+  input wire link_wr_valid;
+  input wire [IDX_W-1:0] link_wr_cell;
+  input wire [LINK_W-1:0] link_wr_code;
+  output wire alloc_valid;
+  output wire [IDX_W-1:0] alloc_cell;
+  input wire alloc_ready;
+  input wire rx_free_valid;
+  output wire rx_free_ready;
+  input wire [IDX_W-1:0] rx_free_head;
+  input wire [FREE_CELLS_W-1:0] rx_free_cells;
+  input wire tx_free_valid;
+  output wire tx_free_ready;
+  input wire [IDX_W-1:0] tx_free_head;
+  input wire [FREE_CELLS_W-1:0] tx_free_cells;
+  input wire scrub_valid;
+  output wire scrub_ready;
+  input wire [IDX_W-1:0] scrub_cell;
+  output reg [COUNT_W-1:0] free_count;
+  output reg [COUNT_W-1:0] lost_count;
+  output wire release_valid;
+  output wire [IDX_W-1:0] release_cell;
+  output reg walk_event_valid;
+  output reg walk_event_uncorr;
+  output reg [IDX_W-1:0] walk_event_row;
+  output reg [SYNDROME_W-1:0] walk_event_syndrome;
+  output reg list_event_valid;
+  output reg list_event_uncorr;
+  output reg [IDX_W-1:0] list_event_row;
+  output reg [SYNDROME_W-1:0] list_event_syndrome;
 
   // Walker state
   reg               walk_active;
@@ -79,16 +119,35 @@ module kn_pbuf_free #(
   wire [       7:0] accept_cells = rx_accept ? rx_free_cells : tx_free_cells;
   wire [ IDX_W-1:0] accept_head = rx_accept ? rx_free_head : tx_free_head;
 
+  // Scrub reads take both link arrays in a cycle that neither read port uses
+  reg               scrub_busy;
+  reg  [ IDX_W-1:0] scrub_row;
+  reg               walk_fix_valid;
+  reg  [ IDX_W-1:0] walk_fix_row;
+  reg  [LINK_W-1:0] walk_fix_code;
+  reg               list_fix_valid;
+  reg  [ IDX_W-1:0] list_fix_row;
+  reg  [LINK_W-1:0] list_fix_code;
+  wire              list_read;
+  wire              scrub_take = scrub_valid & scrub_ready;
+  wire              walk_fix_write = walk_fix_valid & ~link_wr_valid;
+  wire              walk_ram_write = link_wr_valid | walk_fix_write;
+  wire [ IDX_W-1:0] walk_ram_row = link_wr_valid ? link_wr_cell : walk_fix_row;
+  wire [LINK_W-1:0] walk_ram_code = link_wr_valid ? link_wr_code : walk_fix_code;
+  wire [ IDX_W-1:0] walk_rd_addr = walk_read ? walk_cell : scrub_cell;
+
+  assign scrub_ready = init_done & ~walk_read & ~list_read & ~scrub_busy & ~walk_fix_valid & ~list_fix_valid;
+
   kn_ram_1r1w #(
       .WIDTH(LINK_W),
       .DEPTH(KN_CELLS)
   ) u_link_ram (
       .clk    (clk),
-      .wr_en  (link_wr_valid),
-      .wr_addr(link_wr_cell),
-      .wr_data(link_wr_code),
-      .rd_en  (walk_read),
-      .rd_addr(walk_cell),
+      .wr_en  (walk_ram_write),
+      .wr_addr(walk_ram_row),
+      .wr_data(walk_ram_code),
+      .rd_en  (walk_read | scrub_take),
+      .rd_addr(walk_rd_addr),
       .rd_data(walk_code)
   );
 
@@ -140,10 +199,10 @@ module kn_pbuf_free #(
       walk_event_row <= {IDX_W{1'b0}};
       walk_event_syndrome <= 32'd0;
     end else begin
-      walk_event_valid <= walk_checked & (walk_correctable | walk_uncorrectable);
-      if (walk_checked) begin
+      walk_event_valid <= (walk_checked | scrub_busy) & (walk_correctable | walk_uncorrectable);
+      if (walk_checked | scrub_busy) begin
         walk_event_uncorr <= walk_uncorrectable;
-        walk_event_row <= walk_prev;
+        walk_event_row <= scrub_busy ? scrub_row : walk_prev;
         walk_event_syndrome <= {16'd0, 1'b0, MEM_WALK, 5'd16, walk_syndrome};
       end
     end
@@ -187,9 +246,14 @@ module kn_pbuf_free #(
   wire [7:0] list_syndrome;
   wire list_correctable;
   wire list_uncorrectable;
-  wire                list_read = init_done & (list_count != {COUNT_W{1'b0}})
+  assign              list_read = init_done & (list_count != {COUNT_W{1'b0}})
       & (({1'b0, pf_count} + {{PF_W{1'b0}}, list_pending}) < PREFETCH[PF_W+1:0]);
   wire pf_push = list_pending & ~list_uncorrectable;
+  wire list_fix_write = list_fix_valid & ~push_valid;
+  wire list_ram_write = push_valid | list_fix_write;
+  wire [IDX_W-1:0] list_ram_row = push_valid ? list_tail : list_fix_row;
+  wire [LINK_W-1:0] list_ram_code = push_valid ? push_code : list_fix_code;
+  wire [IDX_W-1:0] list_rd_addr = list_read ? list_head : scrub_cell;
   wire pf_pop = alloc_valid & alloc_ready;
   wire list_lost = list_pending & list_uncorrectable;
 
@@ -198,11 +262,11 @@ module kn_pbuf_free #(
       .DEPTH(KN_CELLS)
   ) u_list_ram (
       .clk    (clk),
-      .wr_en  (push_valid),
-      .wr_addr(list_tail),
-      .wr_data(push_code),
-      .rd_en  (list_read),
-      .rd_addr(list_head),
+      .wr_en  (list_ram_write),
+      .wr_addr(list_ram_row),
+      .wr_data(list_ram_code),
+      .rd_en  (list_read | scrub_take),
+      .rd_addr(list_rd_addr),
       .rd_data(list_code)
   );
 
@@ -267,10 +331,10 @@ module kn_pbuf_free #(
       list_event_row <= {IDX_W{1'b0}};
       list_event_syndrome <= 32'd0;
     end else begin
-      list_event_valid <= list_pending & (list_correctable | list_uncorrectable);
-      if (list_pending) begin
+      list_event_valid <= (list_pending | scrub_busy) & (list_correctable | list_uncorrectable);
+      if (list_pending | scrub_busy) begin
         list_event_uncorr <= list_uncorrectable;
-        list_event_row <= list_entry;
+        list_event_row <= scrub_busy ? scrub_row : list_entry;
         list_event_syndrome <= {16'd0, 1'b0, MEM_LIST, 5'd16, list_syndrome};
       end
     end
@@ -290,6 +354,72 @@ module kn_pbuf_free #(
     end
   end
 
-  wire unused_fixed = ^{walk_fixed, list_fixed};
+  // Read of each link array in flight, then a rewrite of a corrected copy. A write of the row
+  // between the read and the rewrite makes the corrected copy stale, so it drops the rewrite.
+  reg              walk_rd_valid;
+  reg  [IDX_W-1:0] walk_rd_row;
+  reg              walk_rd_stale;
+  reg              list_rd_valid;
+  reg  [IDX_W-1:0] list_rd_row;
+  reg              list_rd_stale;
+  wire             walk_hit = link_wr_valid & (link_wr_cell == walk_rd_row);
+  wire             list_hit = push_valid & (list_tail == list_rd_row);
+  wire walk_fix_load = walk_rd_valid & walk_correctable & ~walk_uncorrectable & ~walk_rd_stale & ~walk_hit
+      & ~walk_fix_valid;
+  wire list_fix_load = list_rd_valid & list_correctable & ~list_uncorrectable & ~list_rd_stale & ~list_hit
+      & ~list_fix_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_busy <= 1'b0;
+      scrub_row <= {IDX_W{1'b0}};
+      walk_rd_valid <= 1'b0;
+      walk_rd_row <= {IDX_W{1'b0}};
+      walk_rd_stale <= 1'b0;
+      list_rd_valid <= 1'b0;
+      list_rd_row <= {IDX_W{1'b0}};
+      list_rd_stale <= 1'b0;
+      walk_fix_valid <= 1'b0;
+      walk_fix_row <= {IDX_W{1'b0}};
+      list_fix_valid <= 1'b0;
+      list_fix_row <= {IDX_W{1'b0}};
+    end else begin
+      scrub_busy <= scrub_take;
+      if (scrub_take) begin
+        scrub_row <= scrub_cell;
+      end
+      walk_rd_valid <= walk_read | scrub_take;
+      if (walk_read | scrub_take) begin
+        walk_rd_row <= walk_rd_addr;
+        walk_rd_stale <= link_wr_valid & (link_wr_cell == walk_rd_addr);
+      end
+      list_rd_valid <= list_read | scrub_take;
+      if (list_read | scrub_take) begin
+        list_rd_row <= list_rd_addr;
+        list_rd_stale <= push_valid & (list_tail == list_rd_addr);
+      end
+      if (walk_fix_load) begin
+        walk_fix_valid <= 1'b1;
+        walk_fix_row <= walk_rd_row;
+      end else if (walk_fix_valid & (~link_wr_valid | (link_wr_cell == walk_fix_row))) begin
+        walk_fix_valid <= 1'b0;
+      end
+      if (list_fix_load) begin
+        list_fix_valid <= 1'b1;
+        list_fix_row <= list_rd_row;
+      end else if (list_fix_valid & (~push_valid | (list_tail == list_fix_row))) begin
+        list_fix_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_fix_load) begin
+      walk_fix_code <= walk_fixed;
+    end
+    if (list_fix_load) begin
+      list_fix_code <= list_fixed;
+    end
+  end
 
 endmodule

@@ -195,27 +195,39 @@ link read with them.
    * - Cell row, read by a port
      - Data corrected, row queued for rewrite
      - Flagged in ``*_rd_uncorr``, row left as it is
-   * - Cell row, read by the scrubber
+   * - Cell row, read for scrub
      - Row rewritten at once
      - Counted and reported only
-   * - Walk link
-     - Corrected and followed
+   * - Walk link, read by the free walk
+     - Corrected and followed, link rewritten
      - The walk stops and the rest of the frame's cells are lost
-   * - Free list entry
-     - Corrected and allocated
+   * - Free list entry, read by the allocator
+     - Corrected and allocated, entry rewritten
      - The entry is discarded and its cell is lost
+   * - Walk link or free list entry, read for scrub
+     - Rewritten
+     - Counted and reported only
 
 A rewrite reads the row again, corrects it and writes the corrected codewords and link back
 to the row and to both link copies. The rewrite queue holds 4 row indices without
-duplicates, and a request that finds it full is dropped for the scrubber to find later.
+duplicates, and a request that finds it full is dropped for the scrub to find later.
 Every write of a row removes that row from the queue, and a write that reaches the row
 between the rewrite's read and its write-back cancels the write-back. The rewrite's own
 read is not counted again.
 
-In any cycle that has no write and no port read, and at most once every ``SCRUB_PERIOD``
-cycles (256 by default), the scrubber reads the next row. A full pass takes
-2,048 × ``SCRUB_PERIOD`` cycles. A row with an uncorrectable error is counted each time it
-is read, by a port or by the scrubber, until it is written again.
+A corrected walk link or free list entry is rewritten into the array it came from as soon
+as that array's write port is free. Each link array has one such rewrite pending at a time,
+and a second corrected read while it waits is not queued. A write of the row in the cycle
+of the read, in the cycle after, or while the rewrite waits cancels it.
+
+Scrub reads come from ``kn_age`` on ``age_pbuf_scrub_*``, one row per request: cell rows 0
+to 2,047, then link rows 2,048 to 4,095. ``age_pbuf_scrub_ready`` depends on the row of the
+request. For a cell row it is high only in a cycle with no write, no pending or queued
+rewrite, no maintenance read in flight and no transmit or reissue read request. For a link
+row it reads the walk copy and the free list at that index together, and it is high only
+in a cycle in which neither the free walk nor the allocator reads them, no link rewrite is
+pending and no other link scrub is in flight. A row with an uncorrectable error is counted
+each time it is read, by a port or for scrub, until it is written again.
 
 Error events
 ~~~~~~~~~~~~
@@ -352,6 +364,10 @@ keeps valid and its data until then. ``cnt_event`` bits are one-cycle pulses ind
      - in, out, in, in
      - 1, 1, 11, 8
      - Free a transmitted or dropped packet
+   * - ``age_pbuf_scrub_valid``, ``age_pbuf_scrub_ready``, ``age_pbuf_scrub_row``
+     - in, out, in
+     - 1, 1, 12
+     - Scrub read of a cell row (0 to 2,047) or a link row (2,048 to 4,095)
    * - ``pbuf_init_done``
      - out
      - 1
@@ -384,10 +400,6 @@ keeps valid and its data until then. ``cnt_event`` bits are one-cycle pulses ind
      - ``DROP_DEPTH``
      - 8
      - Frames that may hold cells for a later free, counting those being received
-   * - ``kn_pbuf``
-     - ``SCRUB_PERIOD``
-     - 256
-     - Cycles between two scrub reads, 0 to turn the scrubber off
 
 Latencies
 ---------
@@ -435,7 +447,8 @@ and lost cells add up to 2,048 in every cycle.
 ``make test-rx-smoke`` runs a short self-checking test of both blocks together. It covers
 initialization, spaced and back-to-back traffic on both sources, each drop reason, a full
 descriptor queue, the sequence number and cell limits, corrected and uncorrectable reads,
-a corrected walk link, the scrubber and a reset in mid-traffic, and it prints
+a corrected walk link, the scrub port (see the aging and scrub guide) and a reset in
+mid-traffic, and it prints
 ``N passed, N failed``. The unit's full tests are written separately from this document.
 
 Synthesis

@@ -81,7 +81,8 @@ $(SYS_BUILD)/test_sysmodel: $(DV_DIR)/sys/test_sysmodel.cpp $(SYS_OBJECTS)
 # with kn::systb::ExtraRunAdder.
 SYS_TB_SOURCES = $(DV_DIR)/sys/tb_sys.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_bench.cpp
-SYS_TB_HEADERS = $(DV_DIR)/sys/kn_sys_bench.h
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_perf.cpp
+SYS_TB_HEADERS = $(DV_DIR)/sys/kn_sys_bench.h $(DV_DIR)/sys/kn_sys_perf.h
 
 SYS_TB_FLAGS = -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -O1 \
     $(foreach dir,sys model iss fe common,-CFLAGS -I$(abspath $(DV_DIR)/$(dir))) -CFLAGS -I$(abspath sw/include) \
@@ -110,6 +111,9 @@ SYS_COMMON_CHECKERS = $(addprefix $(DV_DIR)/sva/,$(shell cat $(DV_DIR)/sva/commo
 SYS_UNIT_CHECKERS = $(foreach checker,$(filter-out $(SYS_COMMON_CHECKERS),$(wildcard $(DV_DIR)/sva/kn_*_chk.sv)),\
     $(if $(filter $(patsubst %_chk.sv,%.v,$(notdir $(checker))),$(SYS_TOP_FILES)),$(checker)))
 SYS_CHECKERS = $(KN_COMMON_SVA) $(SYS_UNIT_CHECKERS) $(DV_DIR)/sva/kn_top_bind.sv
+
+# Occupancy and stage probe, read by the target reports
+SYS_CHECKERS += $(DV_DIR)/sva/kn_sys_perf_probe.sv
 
 $(SYS_BUILD)/obj_top/Vkn_top: $(SYS_TB_SOURCES) $(SYS_TB_HEADERS) $(SYS_OBJECTS) $(SYS_RTL) $(SYS_SVA)
 	@if [ ! -f $(RTL_DIR)/kn_top.v ] || [ ! -f $(SYS_TOP_LIST) ]; then \

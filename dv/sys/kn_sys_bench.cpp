@@ -11,6 +11,7 @@
 #include "kn_bringup.h"
 #include "kn_image.h"
 #include "kn_pcap.h"
+#include "kn_sys_perf.h"
 
 namespace kn {
 namespace systb {
@@ -241,6 +242,7 @@ void CaseRun::final_checks() {
 
 void CaseRun::measure(std::string *summary) {
   const auto &latency = board_.packet_latency();
+  const PerfProbe &probe = PerfProbe::get();
 
   // Output rate over the middle 90% of MAC frames, so that filling and draining do not count
   double mpps = 0.0;
@@ -252,15 +254,31 @@ void CaseRun::measure(std::string *summary) {
   }
 
   // Hit rate from the block's own counters
-  const double hits = end_counters_[kn::kCntCacheHits] - start_counters_[kn::kCntCacheHits];
-  const double misses = end_counters_[kn::kCntCacheMisses] - start_counters_[kn::kCntCacheMisses];
+  auto delta = [&](unsigned counter) { return double(end_counters_[counter] - start_counters_[counter]); };
+  const double hits = delta(kn::kCntCacheHits);
+  const double misses = delta(kn::kCntCacheMisses);
   const double hit_rate = hits + misses > 0 ? hits / (hits + misses) : 0.0;
+  const double rx_drops = delta(kn::kCntRxDropNoCell);
 
-  // Latency of packets whose lookup hit, after the warm-up
+  // Latency of packets whose lookup hit, after the warm-up, with the stages of each
   kn::sys::LatencyStats hit_latency;
+  std::array<double, kPerfStages> stage_total{};
+  std::array<uint64_t, kPerfStages> slowest{};
+  uint64_t slowest_packet = 0;
+  uint64_t staged = 0;
   for (const auto &[packet, cycles] : latency) {
     const kn::RefPacket &record = model_.packets()[packet];
-    if (record.index >= item_.warmup && record.status == 0) hit_latency.add(cycles);
+    if (record.index < item_.warmup || record.status != 0) continue;
+    hit_latency.add(cycles);
+    const PacketStages *stages = probe.stages(packet);
+    if (!stages || !stages->in) continue;
+    const auto parts = stage_cycles(*stages, stages->in + cycles);
+    for (unsigned i = 0; i < kPerfStages; i++) stage_total[i] += double(parts[i]);
+    staged++;
+    if (cycles == hit_latency.maximum) {
+      slowest = parts;
+      slowest_packet = packet;
+    }
   }
 
   char text[256];
@@ -272,7 +290,23 @@ void CaseRun::measure(std::string *summary) {
   *summary = text;
   std::printf("  %s\n", text);
 
-  // The stated targets
+  // Units and stages, for the target cases
+  if (item_.target != Target::kNone) {
+    probe.report_units();
+    if (staged) {
+      std::printf("  hit stages over %llu packets: mean, and the slowest (packet %llu)\n",
+                  static_cast<unsigned long long>(staged), static_cast<unsigned long long>(slowest_packet));
+      for (unsigned i = 0; i < kPerfStages; i++) {
+        std::printf("    %-18s %8.1f %6llu\n", kPerfStageNames[i], stage_total[i] / double(staged),
+                    static_cast<unsigned long long>(slowest[i]));
+      }
+    }
+  }
+
+  // The stated targets, each of which also needs every frame accepted
+  if (item_.target != Target::kNone && rx_drops > 0) {
+    fail("receive dropped " + std::to_string(uint64_t(rx_drops)) + " frames for lack of a cell, sequence number or queue entry");
+  }
   if (item_.target == Target::kA) {
     if (mpps < 148.8) fail("target (a): " + std::to_string(mpps) + " Mpps, below 148.8");
     if (hit_rate < 0.95) fail("target (a): hit rate " + std::to_string(hit_rate) + ", below 0.95");

@@ -183,9 +183,11 @@ inline std::vector<SysCase> sys_cases() {
   item.target = Target::kC;
   item.warmup = 512;
 
-  // The warm-up opens 256 flows back to back, all misses with inserts, and receive drops what
-  // the block cannot take at 80% load, so the warm-up is offered below the all-miss rate
-  item.warmup_load = 0.4;
+  // The warm-up opens 256 flows back to back, each an insert. Inserts are limited to 16 claims
+  // pending in kn_flk, each held for about two DRAM write latencies, so the block inserts about
+  // 25 Mpps. A faster warm-up fills the reorder buffer behind waiting claims and receive drops
+  // frames once 512 sequence numbers are in flight, so the warm-up is offered at 10%.
+  item.warmup_load = 0.1;
   cases.push_back(item);
 
   item.name = "target_c_mixed";

@@ -84,7 +84,8 @@ target when a listed case passes, so the list stays current.
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps offered, nothing lost | at least 75 Mpps | `test-sys-targets` |
 | Target (b) at a higher offered load | 104.2 Mpps with nothing lost (`--load 0.7`), drops at 118.9 Mpps | | `test-sys-targets` |
 | Target (c), hits released behind misses, 80% load | 1,615 cycles maximum, 1,186 mean | at most 700 | `test-sys-targets` |
-| Target (c) on all-hit traffic, target (a), target (d) | not measured | see Known issues | |
+| Target (c), all hits after a warm-up, 80% load | 462 cycles maximum, 275 mean | at most 700 | `test-sys-targets` |
+| Target (a), target (d) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles | one per 2 cycles, under 16 | `test-mtr` |
@@ -107,9 +108,6 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   not installed, so the next lookup counts a miss instead of a hit.
 - `test-sys-targets target_c_mixed`: hit latency reaches 1,615 cycles at 80% load, above the
   specification's 700.
-- `test-sys-targets target_c_hits`: with the warm-up offered at 40% load, outputs from packet
-  246 on differ in the IPv4 checksum and 248 are missing. It is not yet known whether receive
-  drops or an edit or state fault cause it.
 - `test-sys-targets target_a`: receive drops frames at full load, so 146,627 outputs are
   missing and the rate cannot be measured. The traffic sends its SYNs throughout, and the
   cache stalls on inserts (below).
@@ -119,6 +117,11 @@ Weaknesses and missed targets:
 - The cache accepts fewer than one packet per 3 cycles while many flows are inserted: a SYN
   that misses takes four issue slots, and the one-port tag array blocks the issue stage for
   the install's tag write. Receive then drops frames as `NO_CELL`.
+- The block inserts new flows at about 25 Mpps, because `kn_flk` holds at most 16 claimed
+  slots, each until its entry and slot writes complete (about two DRAM write latencies). A
+  burst of SYNs faster than that fills the reorder buffer behind the waiting claims, and
+  receive drops frames as `NO_CELL` once 512 sequence numbers are in flight. The all-hit
+  target (c) case therefore offers its 256 warm-up SYNs at 10% load.
 - Targets (a), (c) and (d) are not met or not measured. Target (d) needs error injection in
   the system test, which is not written.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets

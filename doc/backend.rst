@@ -221,6 +221,13 @@ still read and then discarded, and the frame is counted in ``TX_ABORTED`` beside
 ``TX_FRAMES`` or ``PUNT_FRAMES``. The second output of the packet is read again and can abort
 in the same way.
 
+Each aborted frame is also reported to ``kn_err`` as a ``KN_EV_TX_ABORT`` event, one cycle
+after its last beat leaves. The event carries the packet's sequence number, the head cell of
+the frame as its address, and a syndrome that gives the 64-byte half of the stored frame at
+which the output was cut (bits 8:0, counted from 0 at the first half of the header cell) and
+the stream (bit 16 set for the punt stream). There is at most one event per cycle, so
+``tx_ev_valid`` has no ready.
+
 Cell freeing
 ~~~~~~~~~~~~
 
@@ -272,6 +279,10 @@ any read.
      - out
      - 2
      - Uncorrectable flags of the header cell halves
+   * - ``fmo_tx_seq``
+     - out
+     - 9
+     - Sequence number of the packet
    * - ``fmo_tx_shift``
      - out
      - 2
@@ -336,6 +347,10 @@ any read.
      - out
      - ``KN_CNT_NUM``
      - ``TX_FRAMES``, ``PUNT_FRAMES``, ``TX_ABORTED``
+   * - ``tx_ev_valid``, ``tx_ev_code``, ``tx_ev_seq``, ``tx_ev_addr``, ``tx_ev_syndrome``
+     - out
+     - 1, 5, 9, 32, 32
+     - Aborted-frame event for ``kn_err`` (source port 5)
 
 Rates
 -----

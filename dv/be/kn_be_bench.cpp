@@ -39,6 +39,9 @@ constexpr unsigned kCntOutDrops = 18;
 constexpr unsigned kCntEccCorrected = 20;
 constexpr unsigned kCntEccUncorrected = 21;
 
+// Error event code of an aborted frame
+constexpr unsigned kEvTxAbort = 8;
+
 enum Stream : unsigned { kMac = 0, kHost = 1 };
 
 struct Output {
@@ -60,6 +63,7 @@ struct Packet {
   kn::EditWords edit{};
   unsigned punt_reason = 0;
   unsigned uncorrectable_cell = ~0u;
+  unsigned uncorrectable_half = 0;
   bool single_error = false;
   bool received = false;
   bool written = false;
@@ -173,6 +177,9 @@ class BackEndBench {
       step();
       check(!top_->m_mac_tvalid && !top_->tx_hif_tvalid && !top_->s_mac_tready, "stream handshakes low in reset");
     }
+    events_lost_to_reset_ += expected_events_.size();
+    expected_events_.clear();
+    event_stream_.clear();
     packets_.clear();
     outputs_.clear();
     pool_.clear();
@@ -225,6 +232,7 @@ class BackEndBench {
   void sample() {
     if (!top_->rst_n) return;
     for (unsigned bit = 0; bit < 32; bit++) counts_[bit] += (top_->cnt_event >> bit) & 1;
+    if (top_->tx_ev_valid) check_abort_event();
 
     // Cell writes give each frame's chain
     if (top_->rx_pbuf_wr_valid) link_[top_->rx_pbuf_wr_cell] = top_->rx_pbuf_wr_next;
@@ -426,6 +434,7 @@ class BackEndBench {
       const unsigned row = packet.cells[index];
       const unsigned bytes_in_cell = std::min<unsigned>(128, static_cast<unsigned>(packet.frame.size()) - index * 128);
       const unsigned word = random_() % ((bytes_in_cell + 7) / 8);
+      packet.uncorrectable_half = 2 * index + (word >= 8 ? 1 : 0);
       row_ram_->flip(row, 72 * word);
       row_ram_->flip(row, 72 * word + 1);
     }
@@ -538,6 +547,30 @@ class BackEndBench {
     check(complete_prefix_ == index, "outputs in sequence order", text);
   }
 
+  // Each aborted frame is reported to the error manager in the cycle after its last beat
+  void check_abort_event() {
+    char text[200];
+    if (expected_events_.empty()) {
+      std::snprintf(text, sizeof text, "seq %u cell %u", unsigned(top_->tx_ev_seq), unsigned(top_->tx_ev_addr));
+      check(false, "abort event without an aborted frame", text);
+      return;
+    }
+    const Packet& packet = packets_[expected_events_.front()];
+    const unsigned stream = event_stream_.front();
+    expected_events_.pop_front();
+    event_stream_.pop_front();
+    const uint32_t syndrome = top_->tx_ev_syndrome;
+    std::snprintf(text, sizeof text,
+                  "code %u seq %u cell %u syndrome 0x%08x, expected seq %u cell %u half %u stream %u",
+                  unsigned(top_->tx_ev_code), unsigned(top_->tx_ev_seq), unsigned(top_->tx_ev_addr), syndrome,
+                  packet.seq, packet.cells.empty() ? 0u : packet.cells[0], packet.uncorrectable_half, stream);
+    check(top_->tx_ev_code == kEvTxAbort && top_->tx_ev_seq == packet.seq && !packet.cells.empty() &&
+              top_->tx_ev_addr == packet.cells[0] && (syndrome & 0x1ff) == packet.uncorrectable_half &&
+              ((syndrome >> 16) & 1) == stream && (syndrome & ~0x101ffu) == 0,
+          "abort event", text);
+    abort_events_++;
+  }
+
   void finish_output(unsigned stream) {
     StreamMonitor& monitor = monitors_[stream];
     monitor.in_frame = false;
@@ -562,6 +595,8 @@ class BackEndBench {
       std::snprintf(text, sizeof text, "packet %u seq %u on %s", output.packet, packet.seq, name);
       check(error, "aborted frame ends with tuser.error", text);
       aborted_seen_++;
+      expected_events_.push_back(output.packet);
+      event_stream_.push_back(stream);
       return;
     }
 
@@ -861,6 +896,11 @@ class BackEndBench {
                 " packets with two outputs, %" PRIu64 " hardware punts\n",
                 expected_mac_, expected_host_, aborted_seen_, expected_drops_, two_outputs_, hardware_punts_);
     check(aborted_seen_ > 0 && aborted_seen_ == expected_aborted_, "aborted outputs seen");
+    std::snprintf(text, sizeof text, "%" PRIu64 " abort events and %" PRIu64 " cut off by reset for %" PRIu64
+                  " aborted outputs", abort_events_, events_lost_to_reset_, aborted_seen_);
+    std::printf("  %s\n", text);
+    check(abort_events_ + events_lost_to_reset_ == aborted_seen_ && expected_events_.empty(),
+          "one abort event per aborted output", text);
     check(two_outputs_ > 0 && hardware_punts_ > 0 && expected_drops_ > 0 && expected_host_ > 0, "every outcome reached");
   }
 
@@ -983,6 +1023,10 @@ class BackEndBench {
   uint64_t expected_aborted_ = 0;
   uint64_t expected_drops_ = 0;
   uint64_t aborted_seen_ = 0;
+  uint64_t abort_events_ = 0;
+  uint64_t events_lost_to_reset_ = 0;
+  std::deque<unsigned> expected_events_;
+  std::deque<unsigned> event_stream_;
   uint64_t two_outputs_ = 0;
   uint64_t hardware_punts_ = 0;
   unsigned dumps_ = 0;

@@ -42,10 +42,16 @@ module kn_be_tb (
     output logic [  10:0] rx_pbuf_wr_next,
     output logic          ord_idle,
     output logic          tx_idle,
-    output logic [  31:0] cnt_event
+    output logic [  31:0] cnt_event,
+    output logic          tx_ev_valid,
+    output logic [   4:0] tx_ev_code,
+    output logic [   8:0] tx_ev_seq,
+    output logic [  31:0] tx_ev_addr,
+    output logic [  31:0] tx_ev_syndrome
 );
 
   // Receive and buffer
+  logic [  31:0] rx_age_now;
   logic          pbuf_init_done;
   logic          pbuf_rx_alloc_valid;
   logic [  10:0] pbuf_rx_alloc_cell;
@@ -109,6 +115,7 @@ module kn_be_tb (
   logic [  10:0] fmo_tx_next;
   logic [   7:0] fmo_tx_cells;
   logic [   1:0] fmo_tx_uncorr;
+  logic [   8:0] fmo_tx_seq;
   logic [   1:0] fmo_tx_shift;
   logic [1023:0] fmo_tx_data;
   logic [  31:0] fmo_tx_residue;
@@ -157,7 +164,8 @@ module kn_be_tb (
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
       .cnt_event          (rx_cnt_event),
-      .rx_idle            (rx_idle)
+      .rx_idle            (rx_idle),
+      .rx_age_now         (rx_age_now)
   );
 
   // The scrubber is off so that a planted error is found by the transmit read only
@@ -259,6 +267,7 @@ module kn_be_tb (
       .fmo_tx_next        (fmo_tx_next),
       .fmo_tx_cells       (fmo_tx_cells),
       .fmo_tx_uncorr      (fmo_tx_uncorr),
+      .fmo_tx_seq         (fmo_tx_seq),
       .fmo_tx_shift       (fmo_tx_shift),
       .fmo_tx_data        (fmo_tx_data),
       .fmo_tx_residue     (fmo_tx_residue),
@@ -279,6 +288,7 @@ module kn_be_tb (
       .fmo_tx_next       (fmo_tx_next),
       .fmo_tx_cells      (fmo_tx_cells),
       .fmo_tx_uncorr     (fmo_tx_uncorr),
+      .fmo_tx_seq        (fmo_tx_seq),
       .fmo_tx_shift      (fmo_tx_shift),
       .fmo_tx_data       (fmo_tx_data),
       .fmo_tx_residue    (fmo_tx_residue),
@@ -313,7 +323,12 @@ module kn_be_tb (
       .tx_hif_tlast      (tx_hif_tlast),
       .tx_hif_tuser      (tx_hif_tuser),
       .tx_idle           (tx_idle),
-      .cnt_event         (tx_cnt_event)
+      .cnt_event         (tx_cnt_event),
+      .tx_ev_valid       (tx_ev_valid),
+      .tx_ev_code        (tx_ev_code),
+      .tx_ev_seq         (tx_ev_seq),
+      .tx_ev_addr        (tx_ev_addr),
+      .tx_ev_syndrome    (tx_ev_syndrome)
   );
 
 endmodule

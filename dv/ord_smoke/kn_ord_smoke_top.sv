@@ -105,6 +105,13 @@ module kn_ord_smoke_top (
   logic [  10:0] fmo_tx_next;
   logic [   7:0] fmo_tx_cells;
   logic [   1:0] fmo_tx_uncorr;
+  logic [   8:0] fmo_tx_seq;
+  logic [  31:0] rx_age_now;
+  logic          tx_ev_valid;
+  logic [   4:0] tx_ev_code;
+  logic [   8:0] tx_ev_seq;
+  logic [  31:0] tx_ev_addr;
+  logic [  31:0] tx_ev_syndrome;
   logic [   1:0] fmo_tx_shift;
   logic [1023:0] fmo_tx_data;
   logic [  31:0] fmo_tx_residue;
@@ -152,7 +159,8 @@ module kn_ord_smoke_top (
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
       .cnt_event          (rx_cnt_event),
-      .rx_idle            (rx_idle)
+      .rx_idle            (rx_idle),
+      .rx_age_now         (rx_age_now)
   );
 
   kn_pbuf u_pbuf (
@@ -251,6 +259,7 @@ module kn_ord_smoke_top (
       .fmo_tx_next        (fmo_tx_next),
       .fmo_tx_cells       (fmo_tx_cells),
       .fmo_tx_uncorr      (fmo_tx_uncorr),
+      .fmo_tx_seq         (fmo_tx_seq),
       .fmo_tx_shift       (fmo_tx_shift),
       .fmo_tx_data        (fmo_tx_data),
       .fmo_tx_residue     (fmo_tx_residue),
@@ -276,6 +285,7 @@ module kn_ord_smoke_top (
       .fmo_tx_next       (fmo_tx_next),
       .fmo_tx_cells      (fmo_tx_cells),
       .fmo_tx_uncorr     (fmo_tx_uncorr),
+      .fmo_tx_seq        (fmo_tx_seq),
       .fmo_tx_shift      (fmo_tx_shift),
       .fmo_tx_data       (fmo_tx_data),
       .fmo_tx_residue    (fmo_tx_residue),
@@ -311,10 +321,21 @@ module kn_ord_smoke_top (
       .tx_hif_tuser      (tx_hif_tuser),
       .tx_hif_tlen       (tx_hif_tlen),
       .tx_idle           (tx_idle),
-      .cnt_event         (tx_cnt_event)
+      .cnt_event         (tx_cnt_event),
+      .tx_ev_valid       (tx_ev_valid),
+      .tx_ev_code        (tx_ev_code),
+      .tx_ev_seq         (tx_ev_seq),
+      .tx_ev_addr        (tx_ev_addr),
+      .tx_ev_syndrome    (tx_ev_syndrome)
   );
 
   wire unused_ok = ^{
+    rx_age_now,
+    tx_ev_valid,
+    tx_ev_code,
+    tx_ev_seq,
+    tx_ev_addr,
+    tx_ev_syndrome,
     s_inj_tready,
     rx_fex_hdr,
     fex_pbuf_rd_ready,

@@ -29,6 +29,7 @@ module kn_fmo (
     fmo_tx_next,
     fmo_tx_cells,
     fmo_tx_uncorr,
+    fmo_tx_seq,
     fmo_tx_shift,
     fmo_tx_data,
     fmo_tx_residue,
@@ -77,6 +78,7 @@ module kn_fmo (
   output wire [KN_CELL_IDX_W-1:0] fmo_tx_next;
   output wire [7:0] fmo_tx_cells;
   output wire [1:0] fmo_tx_uncorr;
+  output wire [KN_SEQ_W-1:0] fmo_tx_seq;
   output wire [1:0] fmo_tx_shift;
   output wire [KN_CELL_W-1:0] fmo_tx_data;
   output wire [31:0] fmo_tx_residue;
@@ -249,6 +251,7 @@ module kn_fmo (
   assign job_side[KN_JOB_CELLS_LSB+:8] = frame_cells;
   assign job_side[KN_JOB_UNCORR_LSB+:2] = record_needs_cell ? {high_half[HALF_W], low_half[HALF_W]} :
       2'b00;
+  assign job_side[KN_JOB_SEQ_LSB+:KN_SEQ_W] = desc[KN_DESC_SEQ_LSB+:KN_SEQ_W];
 
   // Edit the header
   wire [KN_JOB_SIDE_W-1:0] out_side;
@@ -284,6 +287,7 @@ module kn_fmo (
   assign fmo_tx_next = out_side[KN_JOB_NEXT_LSB+:KN_CELL_IDX_W];
   assign fmo_tx_cells = out_side[KN_JOB_CELLS_LSB+:8];
   assign fmo_tx_uncorr = out_side[KN_JOB_UNCORR_LSB+:2];
+  assign fmo_tx_seq = out_side[KN_JOB_SEQ_LSB+:KN_SEQ_W];
 
   // Count packets that leave no output
   always @(posedge clk or negedge rst_n) begin
@@ -300,7 +304,7 @@ module kn_fmo (
     high_count,
     low_in_ready,
     high_in_ready,
-    desc[KN_DESC_W-1:KN_DESC_SEQ_LSB],
+    desc[KN_DESC_W-1:KN_DESC_SEQ_LSB+KN_SEQ_W],
     len_rounded[6:0]
   };
 

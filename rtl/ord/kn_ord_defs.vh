@@ -24,4 +24,5 @@ localparam integer KN_JOB_HEAD_LSB = KN_JOB_LEN_LSB + 14;
 localparam integer KN_JOB_NEXT_LSB = KN_JOB_HEAD_LSB + 11;
 localparam integer KN_JOB_CELLS_LSB = KN_JOB_NEXT_LSB + 11;
 localparam integer KN_JOB_UNCORR_LSB = KN_JOB_CELLS_LSB + 8;
-localparam integer KN_JOB_SIDE_W = KN_JOB_UNCORR_LSB + 2;
+localparam integer KN_JOB_SEQ_LSB = KN_JOB_UNCORR_LSB + 2;
+localparam integer KN_JOB_SIDE_W = KN_JOB_SEQ_LSB + KN_SEQ_W;

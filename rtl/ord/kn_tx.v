@@ -13,6 +13,7 @@ module kn_tx (
     fmo_tx_next,
     fmo_tx_cells,
     fmo_tx_uncorr,
+    fmo_tx_seq,
     fmo_tx_shift,
     fmo_tx_data,
     fmo_tx_residue,
@@ -48,7 +49,12 @@ module kn_tx (
     tx_hif_tuser,
     tx_hif_tlen,
     tx_idle,
-    cnt_event
+    cnt_event,
+    tx_ev_valid,
+    tx_ev_code,
+    tx_ev_seq,
+    tx_ev_addr,
+    tx_ev_syndrome
 );
 
   parameter integer PBUF_RD_LATENCY = 3;
@@ -62,7 +68,7 @@ module kn_tx (
   localparam integer HALF_W = KN_CELL_W / 2;
   localparam integer BODY_DEPTH = 4;
   localparam integer BODY_COUNT_W = 3;
-  localparam integer JOB_W = 1 + 1 + 1 + KN_TUSER_W + KN_LEN_W + KN_CELL_IDX_W + 8 + 2 + 2 +
+  localparam integer JOB_W = 1 + 1 + 1 + KN_TUSER_W + KN_LEN_W + KN_CELL_IDX_W + 8 + 2 + KN_SEQ_W + 2 +
       KN_CELL_W + 32;
   localparam integer FREE_W = KN_CELL_IDX_W + 8;
 
@@ -79,6 +85,7 @@ module kn_tx (
   input wire [KN_CELL_IDX_W-1:0] fmo_tx_next;
   input wire [7:0] fmo_tx_cells;
   input wire [1:0] fmo_tx_uncorr;
+  input wire [KN_SEQ_W-1:0] fmo_tx_seq;
   input wire [1:0] fmo_tx_shift;
   input wire [KN_CELL_W-1:0] fmo_tx_data;
   input wire [31:0] fmo_tx_residue;
@@ -115,6 +122,11 @@ module kn_tx (
   output wire [KN_LEN_W-1:0] tx_hif_tlen;
   output reg tx_idle;
   output wire [KN_CNT_NUM-1:0] cnt_event;
+  output wire tx_ev_valid;
+  output wire [4:0] tx_ev_code;
+  output wire [KN_SEQ_W-1:0] tx_ev_seq;
+  output wire [31:0] tx_ev_addr;
+  output wire [31:0] tx_ev_syndrome;
 
   // Body walk state
   reg walk_active;
@@ -223,6 +235,7 @@ module kn_tx (
         fmo_tx_head,
         fmo_tx_cells,
         fmo_tx_uncorr,
+        fmo_tx_seq,
         fmo_tx_shift,
         fmo_tx_data,
         fmo_tx_residue
@@ -241,6 +254,7 @@ module kn_tx (
   wire [KN_CELL_IDX_W-1:0] job_head;
   wire [7:0] job_cells;
   wire [1:0] job_uncorr;
+  wire [KN_SEQ_W-1:0] job_seq;
   wire [1:0] job_shift;
   wire [KN_CELL_W-1:0] job_data;
   wire [31:0] job_residue;
@@ -254,6 +268,7 @@ module kn_tx (
     job_head,
     job_cells,
     job_uncorr,
+    job_seq,
     job_shift,
     job_data,
     job_residue
@@ -321,6 +336,7 @@ module kn_tx (
       .job_head     (job_head),
       .job_cells    (job_cells),
       .job_uncorr   (job_uncorr),
+      .job_seq      (job_seq),
       .job_shift    (job_shift),
       .job_data     (job_data),
       .job_residue  (job_residue),
@@ -345,8 +361,14 @@ module kn_tx (
       .tx_hif_tlast (tx_hif_tlast),
       .tx_hif_tuser (tx_hif_tuser),
       .stream_idle  (stream_idle),
-      .cnt_event    (cnt_event)
+      .cnt_event    (cnt_event),
+      .ev_valid     (tx_ev_valid),
+      .ev_seq       (tx_ev_seq),
+      .ev_addr      (tx_ev_addr),
+      .ev_syndrome  (tx_ev_syndrome)
   );
+
+  assign tx_ev_code = KN_EV_TX_ABORT;
 
   // Free frames through a small queue
   // The streamer offers a free only when it can finish the job, so the queue keeps the

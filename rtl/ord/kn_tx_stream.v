@@ -12,6 +12,7 @@ module kn_tx_stream (
     job_head,
     job_cells,
     job_uncorr,
+    job_seq,
     job_shift,
     job_data,
     job_residue,
@@ -36,7 +37,11 @@ module kn_tx_stream (
     tx_hif_tlast,
     tx_hif_tuser,
     stream_idle,
-    cnt_event
+    cnt_event,
+    ev_valid,
+    ev_seq,
+    ev_addr,
+    ev_syndrome
 );
 
   // The shared definitions serve every unit, so most of them are unused here
@@ -59,6 +64,7 @@ module kn_tx_stream (
   input wire [KN_CELL_IDX_W-1:0] job_head;
   input wire [7:0] job_cells;
   input wire [1:0] job_uncorr;
+  input wire [KN_SEQ_W-1:0] job_seq;
   input wire [1:0] job_shift;
   input wire [KN_CELL_W-1:0] job_data;
   input wire [31:0] job_residue;
@@ -84,6 +90,10 @@ module kn_tx_stream (
   output wire [KN_TUSER_W-1:0] tx_hif_tuser;
   output wire stream_idle;
   output reg [KN_CNT_NUM-1:0] cnt_event;
+  output reg ev_valid;
+  output reg [KN_SEQ_W-1:0] ev_seq;
+  output reg [31:0] ev_addr;
+  output reg [31:0] ev_syndrome;
 
   // Current job
   reg cur_valid;
@@ -95,6 +105,7 @@ module kn_tx_stream (
   reg [KN_CELL_IDX_W-1:0] cur_head;
   reg [7:0] cur_cells;
   reg [1:0] cur_uncorr;
+  reg [KN_SEQ_W-1:0] cur_seq;
   reg [1:0] cur_shift;
   reg [KN_CELL_W-1:0] cur_data;
   reg [8:0] step;
@@ -111,6 +122,9 @@ module kn_tx_stream (
   reg [KN_KEEP_W-1:0] out_keep;
   reg out_last;
   reg [KN_TUSER_W-1:0] out_user;
+  reg [KN_SEQ_W-1:0] out_seq;
+  reg [KN_CELL_IDX_W-1:0] out_head;
+  reg [8:0] out_step;
   wire out_fire = out_valid & (out_host ? tx_hif_tready : m_mac_tready);
   wire out_open = ~out_valid | out_fire;
 
@@ -216,6 +230,7 @@ module kn_tx_stream (
       cur_head <= job_head;
       cur_cells <= job_cells;
       cur_uncorr <= job_uncorr;
+      cur_seq <= job_seq;
       cur_shift <= job_shift;
       cur_data <= job_data;
       previous <= {job_residue, {(HALF_W - 32) {1'b0}}};
@@ -240,6 +255,9 @@ module kn_tx_stream (
       out_keep <= beat_keep;
       out_last <= beat_last;
       out_user <= cur_tuser | ({{(KN_TUSER_W - 1) {1'b0}}, in_bad} << KN_TU_ERROR);
+      out_seq <= cur_seq;
+      out_head <= cur_head;
+      out_step <= step;
     end
   end
 
@@ -264,6 +282,23 @@ module kn_tx_stream (
       cnt_event[KN_CNT_TX_FRAMES] <= out_fire & out_last & ~out_host;
       cnt_event[KN_CNT_PUNT_FRAMES] <= out_fire & out_last & out_host;
       cnt_event[KN_CNT_TX_ABORTED] <= out_fire & out_last & out_user[KN_TU_ERROR];
+    end
+  end
+
+  // Report an aborted frame as its last beat leaves, with the half at which it was cut
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_valid <= 1'b0;
+      ev_seq <= {KN_SEQ_W{1'b0}};
+      ev_addr <= 32'd0;
+      ev_syndrome <= 32'd0;
+    end else begin
+      ev_valid <= out_fire & out_last & out_user[KN_TU_ERROR];
+      if (out_fire & out_last & out_user[KN_TU_ERROR]) begin
+        ev_seq <= out_seq;
+        ev_addr <= {{(32 - KN_CELL_IDX_W) {1'b0}}, out_head};
+        ev_syndrome <= {15'd0, out_host, 7'd0, out_step};
+      end
     end
   end
 

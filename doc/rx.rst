@@ -85,6 +85,16 @@ their last beats. A frame that ends while 512 are in flight is dropped, so you m
 ``ord_rx_release`` once for every sequence number that the reorder buffer retires. A
 release while none is in flight is an error that the checker reports.
 
+Aging time
+~~~~~~~~~~
+
+``rx_age_now`` is the time base of aging. It holds bits 51:20 of the newest ingress
+timestamp, taken from ``tuser[63:16]`` of the last beat of every frame of either source,
+whatever the frame's outcome. The timestamp has 48 bits, so bits 31:28 of ``rx_age_now``
+are zero. It is zero after reset until the first frame ends, and it follows the newest
+frame even when that frame's timestamp is older than the one before. The ``age_now`` case of
+``test-fe`` checks it.
+
 Descriptor queue
 ~~~~~~~~~~~~~~~~
 

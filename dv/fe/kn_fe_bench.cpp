@@ -196,6 +196,8 @@ void Bench::step() {
   if (cycle_ == cycle_limit_) error("cycle watchdog expired");
 }
 
+uint32_t Bench::age_now() const { return top_->rx_age_now; }
+
 void Bench::run(uint64_t cycles) {
   for (uint64_t i = 0; i < cycles; i++) step();
 }

@@ -144,6 +144,7 @@ class Bench {
   void expect_counter(unsigned index, uint64_t count) { expected_counters_[index] += count; }
   uint64_t counter(unsigned index) const { return seen_counters_[index]; }
   uint64_t cycle() const { return cycle_; }
+  uint32_t age_now() const;
   bool init_done() const;
   unsigned free_count() const;
   uint64_t mac_beats() const { return mac_.beats_accepted; }

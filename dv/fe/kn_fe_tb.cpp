@@ -420,6 +420,50 @@ void case_rx_disabled(Bench &bench) {
 
 void bring_up(Bench &bench);
 
+// Aging time: bits 51:20 of the newest frame's ingress timestamp, dropped frames included
+void case_age_now(Bench &bench) {
+  auto expect_now = [&](uint64_t timestamp, const std::string &after) {
+    const uint32_t want = uint32_t((timestamp & 0xFFFFFFFFFFFFull) >> 20);
+    if (bench.age_now() != want) {
+      char text[128];
+      std::snprintf(text, sizeof text, "rx_age_now 0x%08x after %s, expected 0x%08x", bench.age_now(),
+                    after.c_str(), want);
+      bench.error(text);
+    }
+  };
+  expect_now(0, "reset");
+
+  struct Step {
+    const char *name;
+    uint64_t timestamp;
+    bool host;
+    bool mac_error;
+  };
+  const Step steps[] = {
+      {"first_mac", 0x123456789ABCull, false, false},  {"below_window", 0xFFFFFull, false, false},
+      {"window_lsb", 0x100000ull, false, false},       {"injected", 0x0000ABCDE12345ull, true, false},
+      {"mac_error_drop", 0xFEDCBA987654ull, false, true}, {"older_than_last", 0x000000300000ull, false, false},
+      {"all_ones", 0xFFFFFFFFFFFFull, false, false},
+  };
+  unsigned index = 0;
+  for (const Step &step : steps) {
+    FrameSpec frame = make_frame(std::string("age_") + step.name, 60 + 40 * index, 8100 + index);
+    frame.timestamp = step.timestamp;
+    frame.mac_error = step.mac_error;
+    bench.send(frame, step.host);
+    bench.drain();
+    expect_now(step.timestamp, step.name);
+    index++;
+  }
+
+  // Held through idle cycles and back to zero in reset
+  bench.run(200);
+  expect_now(0xFFFFFFFFFFFFull, "idle cycles");
+  bench.reset();
+  expect_now(0, "a second reset");
+  bring_up(bench);
+}
+
 void case_reset_mid_frame(Bench &bench) {
   bench.out_ready_probability = 0.2;
   auto frames = load_group(bench, "ipv6ext");
@@ -667,6 +711,7 @@ int main(int argc, char **argv) {
       {"ecc_correct_detect", case_ecc},
       {"reissue", case_reissue},
       {"receive_disabled", case_rx_disabled},
+      {"age_now", case_age_now},
       {"reset_mid_frame", case_reset_mid_frame},
       {"reset_mid_inject", case_reset_mid_inject},
       {"ecc_rewrite_race", case_rewrite_race},

@@ -62,6 +62,7 @@ module kn_fe_tb (
     output wire [  31:0] pbuf_cnt_event,
     output wire [  31:0] fex_cnt_event,
     output wire          rx_idle,
+    output wire [  31:0] rx_age_now,
     output wire          fex_idle
 );
 
@@ -130,7 +131,8 @@ module kn_fe_tb (
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (init_done),
       .cnt_event          (rx_cnt_event),
-      .rx_idle            (rx_idle)
+      .rx_idle            (rx_idle),
+      .rx_age_now         (rx_age_now)
   );
 
   kn_pbuf u_pbuf (

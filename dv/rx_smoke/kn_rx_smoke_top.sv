@@ -44,6 +44,7 @@ module kn_rx_smoke_top #(
     input  logic [   7:0] tx_pbuf_free_cells,
     output logic          rx_init_done,
     output logic          rx_idle,
+    output logic [  31:0] rx_age_now,
     output logic [  11:0] pbuf_free_count,
     output logic          pbuf_err_valid,
     output logic [   4:0] pbuf_err_code,
@@ -106,7 +107,8 @@ module kn_rx_smoke_top #(
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
       .cnt_event          (rx_cnt_event),
-      .rx_idle            (rx_idle)
+      .rx_idle            (rx_idle),
+      .rx_age_now         (rx_age_now)
   );
 
   kn_pbuf #(

@@ -39,7 +39,8 @@ module kn_rx #(
     output wire [   7:0] rx_pbuf_free_cells,
     output wire          rx_init_done,
     output reg  [  31:0] cnt_event,
-    output reg           rx_idle
+    output reg           rx_idle,
+    output reg  [  31:0] rx_age_now
 );
 
   // The shared definitions serve every unit, so most of them are unused here
@@ -55,6 +56,8 @@ module kn_rx #(
   localparam integer QUEUE_W = STORED_DESC_W + KN_HDR_W;
   localparam integer DROP_W = CELL_IDX_W + CELLS_W;
   localparam integer RESERVE_W = $clog2(DROP_DEPTH + 1);
+  localparam integer AGE_NOW_W = 32;
+  localparam integer AGE_NOW_LSB = 20;
 
   // Count the bytes of a contiguous tkeep by binary search on its last set bit
   function [6:0] keep_count;
@@ -381,6 +384,18 @@ module kn_rx #(
     end
   end
 
+  // Aging time from the newest frame's ingress timestamp
+  // The timestamp has 48 bits, so the top bits of the 32-bit window read as zero.
+  wire [AGE_NOW_LSB+AGE_NOW_W-1:0] end_ts_wide = {{(AGE_NOW_LSB + AGE_NOW_W - KN_TS_W) {1'b0}}, end_ts};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_age_now <= {AGE_NOW_W{1'b0}};
+    end else if (end_valid) begin
+      rx_age_now <= end_ts_wide[AGE_NOW_LSB+:AGE_NOW_W];
+    end
+  end
+
   // Frame sum
   wire        sum_valid;
   wire [15:0] sum_value;
@@ -480,6 +495,7 @@ module kn_rx #(
     end
   end
 
-  wire unused_status = ^{queue_count, sum_count, sum_in_ready, drop_in_ready, drop_count, beat_user};
+  wire unused_status = ^{queue_count, sum_count, sum_in_ready, drop_in_ready, drop_count, beat_user,
+      end_ts_wide[AGE_NOW_LSB-1:0]};
 
 endmodule

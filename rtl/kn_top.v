@@ -410,6 +410,7 @@ module kn_top (
   wire rx_init_done;
   wire [KN_CNT_NUM-1:0] rx_cnt_event;
   wire rx_idle;
+  wire [KN_STAMP_W-1:0] rx_age_now;
 
   kn_rx u_rx (
       .clk                (clk),
@@ -448,7 +449,8 @@ module kn_top (
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
       .cnt_event          (rx_cnt_event),
-      .rx_idle            (rx_idle)
+      .rx_idle            (rx_idle),
+      .rx_age_now         (rx_age_now)
   );
 
   // Packet buffer
@@ -1062,6 +1064,7 @@ module kn_top (
   wire [KN_CELL_IDX_W-1:0] fmo_tx_next;
   wire [7:0] fmo_tx_cells;
   wire [1:0] fmo_tx_uncorr;
+  wire [KN_SEQ_W-1:0] fmo_tx_seq;
   wire [1:0] fmo_tx_shift;
   wire [KN_CELL_W-1:0] fmo_tx_data;
   wire [31:0] fmo_tx_residue;
@@ -1097,6 +1100,7 @@ module kn_top (
       .fmo_tx_next        (fmo_tx_next),
       .fmo_tx_cells       (fmo_tx_cells),
       .fmo_tx_uncorr      (fmo_tx_uncorr),
+      .fmo_tx_seq         (fmo_tx_seq),
       .fmo_tx_shift       (fmo_tx_shift),
       .fmo_tx_data        (fmo_tx_data),
       .fmo_tx_residue     (fmo_tx_residue),
@@ -1106,6 +1110,11 @@ module kn_top (
   // Transmit
   wire tx_idle;
   wire [KN_CNT_NUM-1:0] tx_cnt_event;
+  wire tx_ev_valid;
+  wire [4:0] tx_ev_code;
+  wire [KN_SEQ_W-1:0] tx_ev_seq;
+  wire [31:0] tx_ev_addr;
+  wire [31:0] tx_ev_syndrome;
 
   kn_tx #(
       .PBUF_RD_LATENCY(PBUF_RD_LATENCY)
@@ -1123,6 +1132,7 @@ module kn_top (
       .fmo_tx_next       (fmo_tx_next),
       .fmo_tx_cells      (fmo_tx_cells),
       .fmo_tx_uncorr     (fmo_tx_uncorr),
+      .fmo_tx_seq        (fmo_tx_seq),
       .fmo_tx_shift      (fmo_tx_shift),
       .fmo_tx_data       (fmo_tx_data),
       .fmo_tx_residue    (fmo_tx_residue),
@@ -1158,14 +1168,15 @@ module kn_top (
       .tx_hif_tuser      (tx_hif_tuser),
       .tx_hif_tlen       (tx_hif_tlen),
       .tx_idle           (tx_idle),
-      .cnt_event         (tx_cnt_event)
+      .cnt_event         (tx_cnt_event),
+      .tx_ev_valid       (tx_ev_valid),
+      .tx_ev_code        (tx_ev_code),
+      .tx_ev_seq         (tx_ev_seq),
+      .tx_ev_addr        (tx_ev_addr),
+      .tx_ev_syndrome    (tx_ev_syndrome)
   );
 
   // Idle error sources
-  wire tx_ev_valid = 1'b0;
-  wire [4:0] tx_ev_code = 5'd0;
-  wire [31:0] tx_ev_addr = 32'd0;
-  wire [31:0] tx_ev_syndrome = 32'd0;
   wire age_ev_valid = 1'b0;
   wire [4:0] age_ev_code = 5'd0;
   wire [31:0] age_ev_addr = 32'd0;
@@ -1204,7 +1215,7 @@ module kn_top (
   };
   wire [ERR_SOURCES*KN_ENG_W-1:0] ev_engine = {{4{4'd0}}, cl_err_engine, {3{4'd0}}};
   wire [ERR_SOURCES*KN_TID_W-1:0] ev_thread = {{4{2'd0}}, cl_err_thread, {3{2'd0}}};
-  wire [ERR_SOURCES*KN_SEQ_W-1:0] ev_seq = {(ERR_SOURCES * KN_SEQ_W) {1'b0}};
+  wire [ERR_SOURCES*KN_SEQ_W-1:0] ev_seq = {{(2 * KN_SEQ_W) {1'b0}}, tx_ev_seq, {(5 * KN_SEQ_W) {1'b0}}};
   wire [ERR_SOURCES*32-1:0] ev_addr = {
     age_ev_addr,
     hif_ev_addr,
@@ -1311,6 +1322,7 @@ module kn_top (
 
   wire unused_ok = ^{
     pbuf_free_count,
+    rx_age_now,
     cfg_age_ctrl,
     cfg_age_timeout,
     cl_trace_valid,

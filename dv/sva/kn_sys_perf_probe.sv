@@ -57,6 +57,9 @@ module kn_sys_perf_probe #(
     input logic              dsp_ord_valid,
     input logic [ SEQ_W-1:0] dsp_ord_seq,
     input logic [(1<<SEQ_W)-1:0] ord_slot_valid,
+    input logic [      15:0] retired,
+    input logic              cache_hit,
+    input logic              cache_miss,
     input logic              ord_fmo_valid,
     input logic              ord_fmo_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -85,6 +88,9 @@ module kn_sys_perf_probe #(
   localparam int EV_RELEASE = 6;
   localparam int EV_OUT = 7;
   localparam int EV_DROP = 8;
+  localparam int EV_HIT = 9;
+  localparam int EV_MISS = 10;
+  localparam int EV_RETIRED = 11;
 
   logic in_first;
   logic out_first;
@@ -131,6 +137,9 @@ module kn_sys_perf_probe #(
       if (dsp_ord_valid) kn_perf_event(EV_RETIRE, int'(dsp_ord_seq), 0);
       if (ord_fmo_valid && ord_fmo_ready) kn_perf_event(EV_RELEASE, int'(ord_fmo_desc[SEQ_LSB+:SEQ_W]), 0);
       if (m_mac_tvalid && m_mac_tready && out_first) kn_perf_event(EV_OUT, 0, 0);
+      if (cache_hit) kn_perf_event(EV_HIT, 0, 0);
+      if (cache_miss) kn_perf_event(EV_MISS, 0, 0);
+      if (retired != '0) kn_perf_event(EV_RETIRED, $countones(retired), 0);
     end
   end
 
@@ -190,6 +199,9 @@ bind kn_top kn_sys_perf_probe #(
     .dsp_ord_valid     (dsp_ord_valid),
     .dsp_ord_seq       (dsp_ord_seq),
     .ord_slot_valid    (u_ord.slot_valid),
+    .retired           (cl_trace_valid),
+    .cache_hit         (cnt_event[KN_CNT_CACHE_HITS]),
+    .cache_miss        (cnt_event[KN_CNT_CACHE_MISSES]),
     .ord_fmo_valid     (ord_fmo_valid),
     .ord_fmo_ready     (ord_fmo_ready),
     .ord_fmo_desc      (ord_fmo_desc)

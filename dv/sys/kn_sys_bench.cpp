@@ -43,8 +43,9 @@ SysCase load_override(SysCase item, const Options &options) {
 }
 
 bool CaseRun::bring_up(const std::vector<std::vector<uint8_t>> &frames) {
-  // Meters that the traffic will use, from a dry run of the model
-  if (item_.app == kn::App::kSrtcm) {
+  // Meters that the traffic will use, from a dry run of the model (the firewall meters every
+  // packet it forwards, for its DiffServ marking)
+  if (item_.app == kn::App::kSrtcm || item_.app == kn::App::kFirewall) {
     kn::RefModel dry(model_.config());
     for (const auto &frame : frames) dry.receive(frame, 0, false);
     for (unsigned index : dry.meters_used()) {
@@ -260,6 +261,18 @@ void CaseRun::measure(std::string *summary) {
   const double hit_rate = hits + misses > 0 ? hits / (hits + misses) : 0.0;
   const double rx_drops = delta(kn::kCntRxDropNoCell);
 
+  // Instructions the engines retired per packet after the warm-up
+  const double measured_instructions =
+      probe.received() > item_.warmup
+          ? double(probe.retired_from(item_.warmup)) / double(probe.received() - item_.warmup)
+          : 0.0;
+
+  // The same after the warm-up, from the counter events
+  uint64_t window_hits = 0;
+  uint64_t window_misses = 0;
+  probe.lookups_from(item_.warmup, &window_hits, &window_misses);
+  const double window_rate = window_hits + window_misses ? double(window_hits) / double(window_hits + window_misses) : 0.0;
+
   // Latency of packets whose lookup hit, after the warm-up, with the stages of each
   kn::sys::LatencyStats hit_latency;
   std::array<double, kPerfStages> stage_total{};
@@ -292,6 +305,12 @@ void CaseRun::measure(std::string *summary) {
 
   // Units and stages, for the target cases
   if (item_.target != Target::kNone) {
+    std::printf("  after the warm-up of %u frames: %llu hits, %llu misses, hit rate %.3f\n", item_.warmup,
+                static_cast<unsigned long long>(window_hits), static_cast<unsigned long long>(window_misses),
+                window_rate);
+    std::printf("  instructions per packet: %.1f over the whole run, %.1f after the warm-up\n",
+                probe.received() ? double(probe.retired_from(0)) / double(probe.received()) : 0.0,
+                measured_instructions);
     probe.report_units();
     if (staged) {
       std::printf("  hit stages over %llu packets: mean, and the slowest (packet %llu)\n",
@@ -310,6 +329,10 @@ void CaseRun::measure(std::string *summary) {
   if (item_.target == Target::kA) {
     if (mpps < 148.8) fail("target (a): " + std::to_string(mpps) + " Mpps, below 148.8");
     if (hit_rate < 0.95) fail("target (a): hit rate " + std::to_string(hit_rate) + ", below 0.95");
+    if (measured_instructions < 48.0) {
+      fail("target (a): firmware averages " + std::to_string(measured_instructions) +
+           " instructions per packet, below 48");
+    }
   }
   if (item_.target == Target::kB && mpps < 75.0) fail("target (b): " + std::to_string(mpps) + " Mpps, below 75");
   if (item_.target == Target::kC && hit_latency.maximum > 700) {

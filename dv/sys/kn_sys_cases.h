@@ -217,6 +217,30 @@ inline std::vector<SysCase> sys_cases() {
   item.load = 1.0;
   item.target = Target::kA;
   item.large = true;
+
+  // The first round of the traffic opens all 1,024 slots with back-to-back SYNs, faster than
+  // the block inserts, so it is offered at 10%
+  item.warmup = 1024;
+  item.warmup_load = 0.1;
+  cases.push_back(item);
+
+  // The same flows opened 1,024 at a time, every 20 rounds, at full load throughout
+  item.name = "target_a_bursts";
+  item.pcap = "target_a_bursts.pcap";
+  item.warmup = 0;
+  item.warmup_load = 0.0;
+  cases.push_back(item);
+
+  // Target (c) on the target (a) shape at 80% load
+  item = SysCase();
+  item.name = "target_c_spread";
+  item.pcap = "target_c_spread.pcap";
+  item.app = App::kFirewall;
+  item.bucket_log2 = 14;
+  item.load = 0.8;
+  item.target = Target::kC;
+  item.warmup = 1024;
+  item.warmup_load = 0.1;
   cases.push_back(item);
 
   return cases;

@@ -21,6 +21,9 @@ enum EventKind : unsigned {
   kEvRelease = 6,
   kEvOut = 7,
   kEvDrop = 8,
+  kEvHit = 9,
+  kEvMiss = 10,
+  kEvRetired = 11,
 };
 
 uint64_t now() { return running_cycle ? *running_cycle : 0; }
@@ -53,7 +56,7 @@ void PerfProbe::sample(unsigned unit, uint64_t occupancy, bool held) {
 
 void PerfProbe::event(unsigned kind, unsigned seq, unsigned ctx) {
   const uint64_t cycle = now();
-  seq &= 511;
+  if (kind != kEvRetired) seq &= 511;
   ctx &= 255;
   switch (kind) {
     case kEvIn:
@@ -70,6 +73,8 @@ void PerfProbe::event(unsigned kind, unsigned seq, unsigned ctx) {
       packets_[packet].in = packet < in_cycles_.size() ? in_cycles_[packet] : 0;
       packets_[packet].rx = cycle;
       seq_packet_[seq] = packet;
+      if (at_rx_.size() <= packet) at_rx_.resize(packet + 1);
+      at_rx_[packet] = {hits_, misses_, retired_};
       break;
     }
     case kEvDrop:
@@ -94,6 +99,15 @@ void PerfProbe::event(unsigned kind, unsigned seq, unsigned ctx) {
     case kEvRelease:
       packets_[seq_packet_[seq]].release = cycle;
       break;
+    case kEvHit:
+      hits_++;
+      break;
+    case kEvMiss:
+      misses_++;
+      break;
+    case kEvRetired:
+      retired_ += seq;
+      break;
     case kEvOut:
       at_last_out_ = units_;
       window_ = cycle - first_in_;
@@ -101,6 +115,16 @@ void PerfProbe::event(unsigned kind, unsigned seq, unsigned ctx) {
     default:
       break;
   }
+}
+
+void PerfProbe::lookups_from(uint64_t packet, uint64_t *hits, uint64_t *misses) const {
+  const Snapshot start = packet < at_rx_.size() ? at_rx_[packet] : Snapshot{hits_, misses_, retired_};
+  *hits = hits_ - start.hits;
+  *misses = misses_ - start.misses;
+}
+
+uint64_t PerfProbe::retired_from(uint64_t packet) const {
+  return retired_ - (packet < at_rx_.size() ? at_rx_[packet].retired : retired_);
 }
 
 const PacketStages *PerfProbe::stages(uint64_t packet) const {

@@ -43,6 +43,14 @@ class PerfProbe {
   uint64_t window() const { return window_; }
   uint64_t rx_drops() const { return rx_drops_; }
 
+  // Lookups that hit and missed from the receive of this packet on, counted from the block's
+  // own counter events
+  void lookups_from(uint64_t packet, uint64_t *hits, uint64_t *misses) const;
+
+  // Instructions the engines retired from the receive of this packet on, and packets received
+  uint64_t retired_from(uint64_t packet) const;
+  uint64_t received() const { return ended_; }
+
   // Stages of the packet with this ingress index, or null
   const PacketStages *stages(uint64_t packet) const;
 
@@ -61,6 +69,15 @@ class PerfProbe {
   std::array<uint64_t, 512> seq_packet_{};
   std::array<unsigned, 256> ctx_seq_{};
   std::vector<PacketStages> packets_;
+  uint64_t hits_ = 0;
+  uint64_t misses_ = 0;
+  uint64_t retired_ = 0;
+  struct Snapshot {
+    uint64_t hits = 0;
+    uint64_t misses = 0;
+    uint64_t retired = 0;
+  };
+  std::vector<Snapshot> at_rx_;
 };
 
 extern const char *const kPerfUnitNames[kPerfUnits];

@@ -268,6 +268,48 @@ def shaped(flows, packets_per_flow, live, seed):
     return frames, warmups
 
 
+def staggered(flows, packets_per_flow, live, seed):
+    """Firewall TCP flows of 64-byte frames with new flows spread through the run. live slots
+    are visited in one fixed random order, one frame per slot in each round, so every flow's
+    frames are live frames apart. A slot sends its flow's SYN in one round and an ACK in each
+    later round, and opens the next flow in the round after its flow's last ACK. The first
+    flows get between half and one and a half times packets_per_flow ACKs, so flows end and
+    open in every round instead of all at once. Once every flow is open, a slot whose flow
+    has sent its ACKs goes on sending ACKs of that flow, and the run ends after the round in
+    which flows times packets_per_flow ACKs have been sent. The first round opens every slot
+    and is the warm-up."""
+    rng = random.Random(seed)
+    slots = []
+    next_flow = 0
+    for index in range(min(live, flows)):
+        budget = packets_per_flow // 2 + 1 + (index * packets_per_flow) // live
+        slots.append([next_flow, budget, True])
+        next_flow += 1
+    rng.shuffle(slots)
+
+    # Build each flow's ACK once, because scapy is slow
+    acks_of = {}
+    frames = []
+    acks = 0
+    while acks < flows * packets_per_flow:
+        for slot in slots:
+            flow, budget, opening = slot
+            if opening:
+                src, dst = flow_addresses(flow)
+                frames.append(tcp_frame(src, dst, 1024 + flow % 50000, 80, "S"))
+                acks_of[flow] = tcp_frame(src, dst, 1024 + flow % 50000, 80, "A")
+                slot[2] = False
+                continue
+            frames.append(acks_of[flow])
+            acks += 1
+            slot[1] = budget - 1
+            if slot[1] <= 0 and next_flow < flows:
+                del acks_of[flow]
+                slot[:] = [next_flow, packets_per_flow, True]
+                next_flow += 1
+    return frames, len(slots)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out", help="output folder")
@@ -287,6 +329,11 @@ def main():
     frames, _ = shaped(512, 8, 64, 22)
     write_pcap(os.path.join(args.out, "target_c_mixed.pcap"), frames)
 
+    # Target (c) on the shape of the target (a) traffic, with fewer flows
+    frames, warmups = staggered(3000, 20, 1024, 25)
+    write_pcap(os.path.join(args.out, "target_c_spread.pcap"), frames)
+    print(f"  target_c_spread: {warmups} SYN warm-up frames, {len(frames) - warmups} measured")
+
     # Target (b): one data packet for each of many flows that the testbench preloads into DRAM
     rng = random.Random(23)
     frames = []
@@ -296,10 +343,15 @@ def main():
     write_pcap(os.path.join(args.out, "target_b.pcap"), frames)
 
     # Target (a): 200,000 measured packets over 10,000 flows
+    # and the same flows opened in bursts of 1,024 SYNs, one burst every 20 rounds
     if args.large:
-        frames, warmups = shaped(10000, 20, 1024, 24)
+        frames, warmups = staggered(10000, 20, 1024, 24)
         write_pcap(os.path.join(args.out, "target_a.pcap"), frames)
-        print(f"  target_a: {warmups} SYN warm-up frames, {len(frames) - warmups} measured")
+        syns = sum(1 for frame in frames if frame[47] == 0x02)
+        print(f"  target_a: {warmups} SYN warm-up frames, {len(frames) - warmups} measured, {syns} SYNs")
+        frames, warmups = shaped(10000, 20, 1024, 24)
+        write_pcap(os.path.join(args.out, "target_a_bursts.pcap"), frames)
+        print(f"  target_a_bursts: {warmups} SYN frames, {len(frames) - warmups} ACKs")
     return 0
 
 

@@ -180,11 +180,12 @@ the flow table in DRAM agrees, and the meters read back exactly.
        lets the delete complete, because an insert only reuses a slot whose delete has
        completed and the two frames belong to different flows.
      - ``TABLE_FULL`` twice, the freed slot reused
-   * - ``target_c_hits``, ``target_c_mixed``
+   * - ``target_c_hits``, ``target_c_mixed``, ``target_c_spread``
      - firewall
-     - 64-byte frames at 80% load, all hits after a warm-up, or hits behind new flows. The
-       warm-up of ``target_c_hits`` (its first 512 frames, 256 of them SYNs) is offered at 40%
-       load, below the all-miss rate.
+     - 64-byte frames at 80% load: all hits after a warm-up, hits behind bursts of 64 new
+       flows, or the shape of the target (a) traffic. The warm-ups (the first 512 frames of
+       ``target_c_hits``, 256 of them SYNs, and the 1,024 SYNs that open ``target_c_spread``)
+       are offered at 10% load, below the rate at which the block inserts new flows.
      - Target (c)
    * - ``target_b``
      - firewall
@@ -217,21 +218,37 @@ target stops holding, run one case at another load, for example
      - Traffic
      - Measurement and pass rule
    * - (a) 148.8 Mpps, 95% hits
-     - 10,000 firewall TCP flows between inside hosts, each a SYN and then 20 ACKs of 64 bytes.
-       At most 1,024 flows are open at once and are visited in a shuffled round, so a flow's
-       packets are about 1,024 frames apart. The 10,000 SYNs are the warm-up, and the 200,000
-       ACKs are measured.
-     - Output rate over the middle 90% of MAC frames at least 148.8 Mpps, and
-       ``CACHE_HITS / (CACHE_HITS + CACHE_MISSES)`` over the run at least 0.95
+     - 10,000 firewall TCP flows between inside hosts, each a SYN and then ACKs of 64 bytes, in
+       1,024 slots visited in one fixed random order, so a flow's frames are exactly 1,024
+       frames apart. A slot opens its next flow with a SYN in the round after its flow's last
+       ACK. The first flows get 11 to 30 ACKs, so flows end and SYNs arrive in every round
+       (one frame in 21), and once all 10,000 flows are open a slot goes on with its flow
+       until 200,944 ACKs have been sent. The first round (1,024 SYNs) is the warm-up at 10%
+       load, and the other 209,920 frames are offered at full load. ``target_a_bursts`` sends
+       the same flows with every slot opened in the same round, so 1,024 SYNs arrive back to
+       back every 21 rounds.
+     - No receive drop, every output as the model says, output rate over the middle 90% of
+       MAC frames at least 148.8 Mpps, and ``CACHE_HITS / (CACHE_HITS + CACHE_MISSES)`` over
+       the run at least 0.95. The report also gives the hit rate after the warm-up from the
+       counter events and the engines' retired instructions per packet.
    * - (b) 75 Mpps, all misses
      - 4,000 ACKs of 64 bytes, each of its own established flow written into DRAM before
        traffic, at 51% load
      - Output rate at least 75 Mpps with no frame lost
    * - (c) 700 cycles
-     - 256 flows of 16 ACKs after their SYNs, or 512 flows of 8 ACKs with new flows opening
-       throughout, at 80% load
+     - 256 flows of 16 ACKs after their SYNs (``target_c_hits``), 512 flows of 8 ACKs opened
+       64 at a time (``target_c_mixed``), or 3,000 flows in the shape of the target (a)
+       traffic (``target_c_spread``), at 80% load
      - Largest first-beat to first-beat latency of a packet whose lookup hit, at most 700
-       cycles
+       cycles, with no receive drop. The report splits each hit's cycles into stages
+       (receive, parse, lock and lookup, ready list, thread, reorder, edit and transmit).
+
+Every target case also prints the mean and peak occupancy of the receive cells, parser,
+contexts, lock table, fetch queue, read slots, write buffer, ready list, threads, reorder
+buffer, sequence numbers in flight and editor input, and the cycles in which each held up
+the unit before it. A bound probe (``dv/sva/kn_sys_perf_probe.sv``) reads them from inside
+the block, so the block has no ports for them. Set ``KN_PERF_TRACE=first:last`` to list the
+stage cycles of those packets.
 
 Self-test
 ---------
@@ -295,12 +312,15 @@ Results
    * - ``test-sys``
      - Every case passes (12 cases). ``STATUS.DRAINED`` is set at the end of every case.
    * - ``test-sys-targets``
-     - Target (b) passes at 75.9 Mpps offered, and the block also keeps up with 104.2 Mpps
-       (load 0.7) with nothing lost. It drops frames at 118.9 Mpps (load 0.8). Target (c)
-       fails in ``target_c_mixed`` with a largest hit latency of 1,615 cycles (mean 1,186,
-       p99 1,564). ``target_c_hits`` fails before any hit is measured: with the warm-up at
-       40% load, 248 outputs are still missing from packet 246 on (hit rate 0.901). Target (a) cannot be measured yet, because receive drops frames in the
-       run at full load and the scoreboard loses step (44.6 Mpps out, hit rate 0.301).
+     - Target (a) passes: 148.8 Mpps out over the middle 90% of frames, no receive drop, every
+       output as the model says, hit rate 0.953 over the run (0.957 after the warm-up) and 49.1
+       firmware instructions per packet. ``target_a_bursts`` fails because receive drops frames
+       behind each burst of 1,024 SYNs. Target (b) passes at 75.9 Mpps offered, and the block
+       also keeps up with 104.2 Mpps (load 0.7) with nothing lost. It drops frames at 118.9 Mpps
+       (load 0.8). Target (c) passes in ``target_c_hits`` (517 cycles at most, mean 308) and in
+       ``target_c_spread`` (477 cycles at most, mean 368), and fails in ``target_c_mixed`` with a
+       largest hit latency of 1,665 cycles (mean 1,330), where hits wait behind bursts of 64
+       SYNs.
 
 Not covered yet: injected ECC, parity and DRAM write errors with target (d), aging, the
 redirect entries (not built), reset of the block during table initialization, and

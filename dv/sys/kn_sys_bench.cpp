@@ -47,6 +47,10 @@ bool CaseRun::bring_up(const std::vector<std::vector<uint8_t>> &frames) {
   // packet it forwards, for its DiffServ marking)
   if (item_.app == kn::App::kSrtcm || item_.app == kn::App::kFirewall) {
     kn::RefModel dry(model_.config());
+    const uint32_t preload_state[4] = {2, 0, 0, 0};
+    for (const auto &frame : frames) {
+      if (item_.preload) dry.preload(frame, preload_state, 2);
+    }
     for (const auto &frame : frames) dry.receive(frame, 0, false);
     for (unsigned index : dry.meters_used()) {
       meters_.push_back({index, item_.meter});

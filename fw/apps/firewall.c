@@ -19,6 +19,10 @@
 #define RULE_PASS 1u
 #define RULE_PUNT 2u
 
+/* AF classes AF11 to AF43, as DSCP / 2 of the even DSCPs */
+#define AF_HALVES 0x000eeee0u
+#define AF_CLASS_MASK 0x38u
+
 /* Inside network 10.0.0.0/8 and its public address 198.51.100.1 */
 static const uint32_t inside_prefix = KN_IPV4(10, 0, 0, 0);
 static const uint32_t inside_mask = KN_IPV4(255, 0, 0, 0);
@@ -37,14 +41,35 @@ static inline uint32_t is_inside(uint32_t address) {
   return (address & inside_mask) == inside_prefix;
 }
 
+/* Load the frame length as the low half of bank word 1, whose bits 15:14 are zero */
+static inline uint32_t frame_length(void) {
+  return ((const volatile uint16_t *)kn_bank)[2 * KN_BW_LEN];
+}
+
+/* Meter the connection and mark the drop precedence of AF traffic by its color. Other
+   traffic keeps its DSCP. Each direction has its own meter, chosen by its source port. */
+static inline __attribute__((always_inline)) uint32_t diffserv(uint32_t result) {
+  uint32_t dscp = kn_bank[KN_BW_L3] >> 26;
+
+  /* The meter takes bank words 6 and 1 as they are: it reads the index from bits 13:0 (the
+     source port) and the bytes from bits 15:0, and bits 17:16 of word 1 are EtherType bits
+     1:0, which are zero for IPv4, so the meters are color-blind. */
+  uint32_t color = kn_meter(kn_bank[KN_BW_PORTS], kn_bank[KN_BW_LEN]);
+
+  if (dscp != 0 && !(dscp & 1u) && ((AF_HALVES >> (dscp >> 1)) & 1u))
+    result |= KN_RES_DSCP((dscp & AF_CLASS_MASK) | ((color + 1u) << 1));
+  return result;
+}
+
 /* Send the packet, translating the source when the connection is translated */
-static uint32_t send(uint32_t state, uint32_t translate, uint32_t done) {
+static inline __attribute__((always_inline)) uint32_t send(uint32_t state, uint32_t translate,
+                                                           uint32_t done) {
   if (translate && (state & CONN_NAT)) {
     kn_bank[KN_BW_NEW_SRC_ADDR] = kn_bank[KN_BW_STATE + 1];
     kn_bank[KN_BW_NEW_PORTS] = state >> CONN_PORT_SHIFT;
-    kn_emit(KN_DEST_MAC | KN_RES_SRC_ADDR | KN_RES_SRC_PORT);
+    kn_emit(diffserv(KN_DEST_MAC | KN_RES_SRC_ADDR | KN_RES_SRC_PORT));
   } else {
-    kn_emit(KN_DEST_MAC);
+    kn_emit(diffserv(KN_DEST_MAC));
   }
   return done;
 }
@@ -100,7 +125,7 @@ static uint32_t track(void) {
     kn_bank[KN_BW_STATE] = state;
   }
   kn_bank[KN_BW_STATE + 2] += 1;
-  kn_bank[KN_BW_STATE + 3] += kn_bank[KN_BW_LEN] & 0x3fffu;
+  kn_bank[KN_BW_STATE + 3] += frame_length();
   age = (state & CONN_MASK) == CONN_ESTABLISHED ? AGE_ESTABLISHED : AGE_SYN;
   return send(state, from_initiator, KN_DONE(KN_DISP_WRITE, age));
 }

@@ -83,14 +83,17 @@ target when a listed case passes, so the list stays current.
 |---|---|---|---|
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps offered, nothing lost | at least 75 Mpps | `test-sys-targets` |
 | Target (b) at a higher offered load | 104.2 Mpps with nothing lost (`--load 0.7`), drops at 118.9 Mpps | | `test-sys-targets` |
-| Target (c), hits released behind misses, 80% load | 1,615 cycles maximum, 1,186 mean | at most 700 | `test-sys-targets` |
-| Target (c), all hits after a warm-up, 80% load | 462 cycles maximum, 275 mean | at most 700 | `test-sys-targets` |
-| Target (a), target (d) | not measured | see Known issues | |
+| Target (a), 210,944 frames over 10,000 flows, SYNs spread through the run | 148.8 Mpps out with no receive drop and every output as the model says, hit rate 0.953 (0.957 after the warm-up), 49.1 firmware instructions per packet | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` |
+| Target (a) traffic with 1,024 SYNs back to back every 21 rounds | receive drops 13,146 frames | | `test-sys-targets` |
+| Target (c), all hits after a warm-up, 80% load | 517 cycles maximum, 308 mean | at most 700 | `test-sys-targets` |
+| Target (c), target (a) traffic shape, 80% load | 477 cycles maximum, 368 mean | at most 700 | `test-sys-targets` |
+| Target (c), hits behind bursts of 64 SYNs, 80% load | 1,665 cycles maximum, 1,330 mean | at most 700 | `test-sys-targets` |
+| Target (d) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles | one per 2 cycles, under 16 | `test-mtr` |
 | Back end at 64-byte frames | 1.50 cycles per frame | 3.86 (line rate) | `test-be` |
-| Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 41.7 | about 48 | `test-eng` |
+| Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 42.6 | about 48 | `test-eng` |
 | `kn_rx` worst setup slack, slow corner, after synthesis | +14.8 ps | 0 or more at 1,739 ps | `synth-rx` |
 | `kn_eng` worst path, slow corner, after synthesis | 1,415 ps | 1,739 ps | `synth-eng` |
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
@@ -106,11 +109,13 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 - `test-fs counters`: an `insert` retire of a flow that is not on chip is written through and
   not installed, so the next lookup counts a miss instead of a hit.
-- `test-sys-targets target_c_mixed`: hit latency reaches 1,615 cycles at 80% load, above the
-  specification's 700.
-- `test-sys-targets target_a`: receive drops frames at full load, so 146,627 outputs are
-  missing and the rate cannot be measured. The traffic sends its SYNs throughout, and the
-  cache stalls on inserts (below).
+- `test-sys-targets target_c_mixed`: hit latency reaches 1,665 cycles at 80% load, above the
+  specification's 700. Its traffic opens 64 flows back to back, and the SYNs past the 16
+  insert claims of `kn_flk` wait for claim rounds of about 356 cycles, with the hits behind
+  them held in the reorder buffer.
+- `test-sys-targets target_a_bursts`: the target (a) flows opened 1,024 at a time at line
+  rate. The SYNs come faster than the block inserts flows, 512 sequence numbers fill and
+  receive drops 13,146 frames as `NO_CELL`.
 
 Weaknesses and missed targets:
 
@@ -122,8 +127,14 @@ Weaknesses and missed targets:
   burst of SYNs faster than that fills the reorder buffer behind the waiting claims, and
   receive drops frames as `NO_CELL` once 512 sequence numbers are in flight. The all-hit
   target (c) case therefore offers its 256 warm-up SYNs at 10% load.
-- Targets (a), (c) and (d) are not met or not measured. Target (d) needs error injection in
-  the system test, which is not written.
+- Target (c) is met on all-hit traffic and on the target (a) shape but not behind bursts of
+  SYNs. Target (d) is not measured, because it needs error injection in the system test,
+  which is not written.
+- The firewall meters every packet it forwards and marks AF traffic by color, which brings it
+  to 49.1 instructions per packet on the target (a) traffic. At line rate that keeps 56 of the
+  64 threads busy on average (63 at the peak), so the cluster has little room left. The
+  meter index is the packet's source port, so connections whose ports agree in their low 14
+  bits share a meter and their colors are order-free.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
   fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
   `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.
@@ -135,8 +146,7 @@ Weaknesses and missed targets:
   needs.
 - `kn_hif` is tested only by its own smoke test and the system test.
 - `kn_top` merges the ECC counter events of three units through a backlog of 15 per counter,
-  which no test exercises. `kn_tx` reports no error events to `kn_err`, and no unit gives
-  `kn_err` a sequence number.
+  which no test exercises. Only `kn_tx` gives `kn_err` a sequence number.
 - `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
   600 lines of logic and are not split yet.
 - The message model of the protocol runs in about 2.5 minutes only with rumur's state packing

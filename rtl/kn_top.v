@@ -326,6 +326,7 @@ module kn_top (
   wire rx_init_done;
   wire [KN_CNT_NUM-1:0] rx_cnt_event;
   wire rx_idle;
+  wire [KN_STAMP_W-1:0] rx_age_now;
 
   kn_rx u_rx (
       .clk                (clk),
@@ -364,7 +365,8 @@ module kn_top (
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
       .cnt_event          (rx_cnt_event),
-      .rx_idle            (rx_idle)
+      .rx_idle            (rx_idle),
+      .rx_age_now         (rx_age_now)
   );
 
   // Packet buffer
@@ -1044,6 +1046,7 @@ module kn_top (
   wire [KN_CELL_IDX_W-1:0] fmo_tx_next;
   wire [7:0] fmo_tx_cells;
   wire [1:0] fmo_tx_uncorr;
+  wire [KN_SEQ_W-1:0] fmo_tx_seq;
   wire [1:0] fmo_tx_shift;
   wire [KN_CELL_W-1:0] fmo_tx_data;
   wire [31:0] fmo_tx_residue;
@@ -1079,6 +1082,7 @@ module kn_top (
       .fmo_tx_next        (fmo_tx_next),
       .fmo_tx_cells       (fmo_tx_cells),
       .fmo_tx_uncorr      (fmo_tx_uncorr),
+      .fmo_tx_seq         (fmo_tx_seq),
       .fmo_tx_shift       (fmo_tx_shift),
       .fmo_tx_data        (fmo_tx_data),
       .fmo_tx_residue     (fmo_tx_residue),
@@ -1088,6 +1092,11 @@ module kn_top (
   // Transmit
   wire tx_idle;
   wire [KN_CNT_NUM-1:0] tx_cnt_event;
+  wire tx_ev_valid;
+  wire [KN_CTL_EV_CODE_W-1:0] tx_ev_code;
+  wire [KN_SEQ_W-1:0] tx_ev_seq;
+  wire [EV_WORD_W-1:0] tx_ev_addr;
+  wire [EV_WORD_W-1:0] tx_ev_syndrome;
 
   kn_tx #(
       .PBUF_RD_LATENCY(PBUF_RD_LATENCY)
@@ -1105,6 +1114,7 @@ module kn_top (
       .fmo_tx_next       (fmo_tx_next),
       .fmo_tx_cells      (fmo_tx_cells),
       .fmo_tx_uncorr     (fmo_tx_uncorr),
+      .fmo_tx_seq        (fmo_tx_seq),
       .fmo_tx_shift      (fmo_tx_shift),
       .fmo_tx_data       (fmo_tx_data),
       .fmo_tx_residue    (fmo_tx_residue),
@@ -1140,7 +1150,12 @@ module kn_top (
       .tx_hif_tuser      (tx_hif_tuser),
       .tx_hif_tlen       (tx_hif_tlen),
       .tx_idle           (tx_idle),
-      .cnt_event         (tx_cnt_event)
+      .cnt_event         (tx_cnt_event),
+      .tx_ev_valid       (tx_ev_valid),
+      .tx_ev_code        (tx_ev_code),
+      .tx_ev_seq         (tx_ev_seq),
+      .tx_ev_addr        (tx_ev_addr),
+      .tx_ev_syndrome    (tx_ev_syndrome)
   );
 
   assign status_init_done = rx_init_done;
@@ -1288,14 +1303,9 @@ module kn_top (
   wire [EV_WORD_W-1:0] mtr_ev_addr = {{(EV_WORD_W - KN_METER_W) {1'b0}}, mtr_err_row};
   wire [EV_WORD_W-1:0] mtr_ev_syndrome = {{(EV_WORD_W - 8) {1'b0}}, mtr_err_syndrome};
 
-  wire tx_ev_valid = 1'b0;
-  wire [KN_CTL_EV_CODE_W-1:0] tx_ev_code = KN_EV_TX_ABORT;
   wire [KN_CTL_UNIT_W-1:0] tx_ev_unit = KN_UNIT_TX;
   wire [KN_ENG_W-1:0] tx_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] tx_ev_thread = {KN_TID_W{1'b0}};
-  wire [KN_SEQ_W-1:0] tx_ev_seq = {KN_SEQ_W{1'b0}};
-  wire [EV_WORD_W-1:0] tx_ev_addr = {EV_WORD_W{1'b0}};
-  wire [EV_WORD_W-1:0] tx_ev_syndrome = {EV_WORD_W{1'b0}};
 
   wire [KN_ENG_W-1:0] hif_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] hif_ev_thread = {KN_TID_W{1'b0}};
@@ -1433,6 +1443,7 @@ module kn_top (
     flk_age_rd_line,
     flk_age_rd_error,
     fsc_scrub_ready,
+    rx_age_now,
     cfg_age_ctrl,
     cfg_age_timeout,
     cfg_scrub_ctrl,

@@ -48,6 +48,7 @@ module kn_rx_smoke_top (
     output logic [  10:0] list_tail,
     output logic          rx_init_done,
     output logic          rx_idle,
+    output logic [  31:0] rx_age_now,
     output logic [  11:0] pbuf_free_count,
     output logic          pbuf_err_valid,
     output logic [   4:0] pbuf_err_code,
@@ -115,7 +116,8 @@ module kn_rx_smoke_top (
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
       .cnt_event          (rx_cnt_event),
-      .rx_idle            (rx_idle)
+      .rx_idle            (rx_idle),
+      .rx_age_now         (rx_age_now)
   );
 
   kn_pbuf u_pbuf (

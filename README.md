@@ -83,8 +83,12 @@ target when a listed case passes, so the list stays current.
 |---|---|---|---|
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps offered, nothing lost | at least 75 Mpps | `test-sys-targets` |
 | Target (b) at a higher offered load | 104.2 Mpps with nothing lost (`--load 0.7`), drops at 118.9 Mpps | | `test-sys-targets` |
-| Target (c), hits released behind misses, 80% load | 1,615 cycles maximum, 1,186 mean | at most 700 | `test-sys-targets` |
-| Target (c) on all-hit traffic, target (a), target (d) | not measured | see Known issues | |
+| Target (a), 210,944 frames over 10,000 flows, SYNs spread through the run | 148.8 Mpps out with no receive drop and every output as the model says, hit rate 0.953 (0.957 after the warm-up), 49.1 firmware instructions per packet | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` |
+| Target (a) traffic with 1,024 SYNs back to back every 21 rounds | receive drops 13,146 frames | | `test-sys-targets` |
+| Target (c), all hits after a warm-up, 80% load | 517 cycles maximum, 308 mean | at most 700 | `test-sys-targets` |
+| Target (c), target (a) traffic shape, 80% load | 477 cycles maximum, 368 mean | at most 700 | `test-sys-targets` |
+| Target (c), hits behind bursts of 64 SYNs, 80% load | 1,665 cycles maximum, 1,330 mean | at most 700 | `test-sys-targets` |
+| Target (d) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles (11.45 from issue) | one per 2 cycles, under 16 | `test-mtr` |
@@ -94,7 +98,7 @@ target when a listed case passes, so the list stays current.
 | Cache commands at line rate, every packet a new flow | 0.336 accepted per cycle, 4,931 cycles refused for installs | every offered command accepted | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles | one per 2 cycles, under 16 | `test-mtr` |
 | Back end at 64-byte frames | 1.50 cycles per frame | 3.86 (line rate) | `test-be` |
-| Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 41.7 | about 48 | `test-eng` |
+| Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 42.6 | about 48 | `test-eng` |
 | `kn_rx` worst setup slack, slow corner, after synthesis | +14.8 ps | 0 or more at 1,739 ps | `synth-rx` |
 | `kn_eng` worst path, slow corner, after synthesis | 1,431 ps | 1,739 ps | `synth-eng` |
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
@@ -132,6 +136,36 @@ Weaknesses and missed targets:
 - Targets (a), (c) and (d) are not met or not measured. Target (d) needs error injection in
   the system test, which is not written.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_pbuf`, `kn_fsc`,
+- `test-fs counters`: an `insert` retire of a flow that is not on chip is written through and
+  not installed, so the next lookup counts a miss instead of a hit.
+- `test-sys-targets target_c_mixed`: hit latency reaches 1,665 cycles at 80% load, above the
+  specification's 700. Its traffic opens 64 flows back to back, and the SYNs past the 16
+  insert claims of `kn_flk` wait for claim rounds of about 356 cycles, with the hits behind
+  them held in the reorder buffer.
+- `test-sys-targets target_a_bursts`: the target (a) flows opened 1,024 at a time at line
+  rate. The SYNs come faster than the block inserts flows, 512 sequence numbers fill and
+  receive drops 13,146 frames as `NO_CELL`.
+
+Weaknesses and missed targets:
+
+- The cache accepts fewer than one packet per 3 cycles while many flows are inserted: a SYN
+  that misses takes four issue slots, and the one-port tag array blocks the issue stage for
+  the install's tag write. Receive then drops frames as `NO_CELL`.
+- The block inserts new flows at about 25 Mpps, because `kn_flk` holds at most 16 claimed
+  slots, each until its entry and slot writes complete (about two DRAM write latencies). A
+  burst of SYNs faster than that fills the reorder buffer behind the waiting claims, and
+  receive drops frames as `NO_CELL` once 512 sequence numbers are in flight. The all-hit
+  target (c) case therefore offers its 256 warm-up SYNs at 10% load.
+- Target (c) is met on all-hit traffic and on the target (a) shape but not behind bursts of
+  SYNs. Target (d) is not measured, because it needs error injection in the system test,
+  which is not written.
+- The firewall meters every packet it forwards and marks AF traffic by color, which brings it
+  to 49.1 instructions per packet on the target (a) traffic. At line rate that keeps 56 of the
+  64 threads busy on average (63 at the peak), so the cluster has little room left. The
+  meter index is the packet's source port, so connections whose ports agree in their low 14
+  bits share a meter and their colors are order-free.
+- `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
+  fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
   `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.
 - Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
   change reset values that are never observed, and their equivalence proofs did not finish.
@@ -160,6 +194,8 @@ Weaknesses and missed targets:
 - `kn_tx` does not drive its error source yet (aborted frames are counted but not logged),
   and no unit gives `kn_err` a sequence number, so log word 1 reads zero. The top level ties
   these fields, and the dispatcher and aging sources, to zero until the units drive them.
+- `kn_top` merges the ECC counter events of three units through a backlog of 15 per counter,
+  which no test exercises. Only `kn_tx` gives `kn_err` a sequence number.
 - `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
   600 lines of logic and are not split yet.
 - The meter journal is not cleared when a context is given to a new packet. If the first run

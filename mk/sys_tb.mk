@@ -140,3 +140,45 @@ test-sys-targets: test-sys-targets.build
 	$(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run --targets \
 	    $(SYS_KNOWN)
 	sh $(DV_DIR)/sys/check_checksums.sh $(foreach case,$(SYS_CLEAN_TARGETS),$(SYS_BUILD)/run/$(case).mac.pcap)
+
+# Recovery cases: their frame pools, their firmware and the target (d) runs
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_recovery.cpp
+SYS_TB_HEADERS += $(DV_DIR)/sys/kn_sys_recovery.h $(DV_DIR)/common/kn_ram_backdoor.h
+SYS_OBJECTS += $(SYS_BUILD)/native/recovery_fw.o
+SYS_RECOVERY_GENERATOR = $(DV_DIR)/tests/cases/sys/gen_recovery_traffic.py
+SYS_RECOVERY_FW = $(DV_DIR)/tests/cases/sys/recovery_fw.c
+SYS_RECOVERY_FW_DIR = $(BUILD_DIR)/fw/recovery
+SYS_RECOVERY_IMAGES = $(addprefix $(SYS_RECOVERY_FW_DIR)/srtcm,.imem.bin .dmem.bin .dispatch.bin)
+SYS_RECOVERY_TARGETS = target_d_watchdog target_d_ecc_corrected target_d_ecc_uncorrected target_d_parity \
+    target_d_dram_read target_d_dram_write
+
+.PHONY: test-sys-recovery-targets
+
+$(SYS_CASES)/generated-recovery: $(SYS_RECOVERY_GENERATOR)
+	@mkdir -p $(@D)
+	$(SYS_PYTHON) $(SYS_RECOVERY_GENERATOR) $(SYS_CASES)
+	@touch $@
+
+$(SYS_BUILD)/native/recovery_fw.o: $(SYS_RECOVERY_FW) $(wildcard fw/include/*.h)
+	@mkdir -p $(@D)
+	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Ifw/include -Dkn_dispatch_table=kn_dispatch_recovery -c $< -o $@
+
+# Bring-up loads the image named after the case's application and configures the meters of
+# srtcm cases, so the recovery firmware is built under that name in its own folder. The
+# memory images come from the pattern rules of the firmware build.
+$(SYS_RECOVERY_FW_DIR)/srtcm.elf: $(SYS_RECOVERY_FW) fw/crt0.S fw/kn_fw.ld $(wildcard fw/include/*.h)
+	@mkdir -p $(@D)
+	$(FW_CC) $(FW_CFLAGS) $(FW_LDFLAGS) fw/crt0.S $< -o $@.$$$$ && mv -f $@.$$$$ $@
+
+test-sys.build test-sys-targets.build: $(SYS_CASES)/generated-recovery $(SYS_RECOVERY_IMAGES)
+
+# The lists above were expanded into the testbench rules before these lines, so the new
+# sources and the native firmware are named again here
+$(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_recovery.cpp \
+    $(DV_DIR)/sys/kn_sys_recovery.h $(DV_DIR)/common/kn_ram_backdoor.h $(SYS_BUILD)/native/recovery_fw.o
+
+# Target (d), one process per error kind, outside the regular test list
+test-sys-recovery-targets: test-sys.build
+	@status=0; for case in $(SYS_RECOVERY_TARGETS); do \
+	  $(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run --targets \
+	    --case $$case $(SYS_KNOWN) || status=1; done; exit $$status

@@ -53,6 +53,26 @@ class KnRamBackdoor {
 
   void flip(uint32_t row, uint32_t bit) { set(row, bit, !get(row, bit)); }
 
+  // Whole rows, for saving a row before an injection and checking its rewrite
+  std::vector<bool> row(uint32_t row_index, uint32_t width) const {
+    std::vector<bool> bits(width);
+    for (uint32_t bit = 0; bit < width; bit++) bits[bit] = get(row_index, bit);
+    return bits;
+  }
+
+  // Instance whose scope name ends with the given path, for example "u_fsc.u_data"
+  static std::string find(VerilatedContext* context, const std::string& path) {
+    const std::string flop = path + ".g_flop";
+    for (const auto& entry : *context->scopeNameMap()) {
+      const std::string name = entry.first;
+      if (name.size() >= flop.size() && name.compare(name.size() - flop.size(), flop.size(), flop) == 0 &&
+          (name.size() == flop.size() || name[name.size() - flop.size() - 1] == '.')) {
+        return name.substr(0, name.size() - 7);
+      }
+    }
+    return std::string();
+  }
+
   uint32_t tile_width() const { return tile_width_; }
   uint32_t tile_depth() const { return tile_depth_; }
   size_t tile_count() const { return tiles_.size(); }

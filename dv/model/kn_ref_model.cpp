@@ -282,6 +282,13 @@ bool RefModel::preload(const std::vector<uint8_t> &frame, const uint32_t state[4
 
 RefModel::Lookup RefModel::lookup(const RefPacket &packet, bool syn) {
   Lookup result;
+
+  // An injected read error ends this lookup alone
+  if (failing_lookups_.erase(packet.key)) {
+    result.status = kStatusLookupError;
+    counters_[kCntLookupError]++;
+    return result;
+  }
   const uint32_t bucket = uint32_t(packet.hash) & (buckets() - 1);
   const uint32_t signature = uint32_t(packet.hash >> 32);
   const auto &errors = config_.read_error_lines;
@@ -365,7 +372,7 @@ bool RefModel::insert(const RefPacket &packet, const uint32_t state[4], unsigned
 }
 
 void RefModel::run_firmware(RefPacket &packet) {
-  const kn_entry_fn *table = dispatch_table(config_.app);
+  const kn_entry_fn *table = config_.entries ? config_.entries : dispatch_table(config_.app);
   std::string identity = packet.flow_key ? "flow " + hex(packet.hash & kLockMask)
                                          : "packet " + std::to_string(packet.index);
 
@@ -379,8 +386,11 @@ void RefModel::run_firmware(RefPacket &packet) {
     packet.colors.push_back(color);
     return color;
   };
+  const unsigned forced = config_.fault_rule ? config_.fault_rule(packet) : kFaultNone;
   if (config_.watchdog_kills_all) {
     packet.retire.fault = kFaultWatchdog;
+  } else if (forced != kFaultNone) {
+    packet.retire.fault = forced;
   } else {
     packet.retire = run_native(table, packet.bank, meter, &packet.meter_requests);
   }
@@ -462,7 +472,10 @@ void RefModel::retire(RefPacket &packet) {
   if (disposition == kDispWrite || disposition == kDispInsert || disposition == kDispRelearn) {
     for (unsigned i = 0; i < 4; i++) put32(line.data() + kLineState + 4 * i, packet.retire.bank[28 + i]);
   }
-  if (disposition == kDispRelearn) line[kLineHw] &= uint8_t(~kHwPoison);
+  if (disposition == kDispRelearn) {
+    line[kLineHw] &= uint8_t(~kHwPoison);
+    set_slot(entry / 8, entry % 8, slot(entry / 8, entry % 8) & ~kSlotPoison);
+  }
   line[kLineHw] = uint8_t((line[kLineHw] & ~kHwClassMask) | age_class << 2);
   put32(line.data() + kLineStamp, stamp_of(packet.timestamp));
   if (packet.meter_order_free) entries_[entry].inexact = true;
@@ -482,8 +495,9 @@ std::vector<std::string> RefModel::compare_table(
     for (unsigned way = 0; way < 8; way++) {
       const uint64_t want = get64(expected.data() + 8 * way);
       const uint64_t have = get64(seen.data() + 8 * way);
-      const uint64_t mask = (want & kSlotValid) ? (kSlotValid | kSlotPoison | 0xffffffffull)
-                                                : (kSlotValid | kSlotPoison);
+      uint64_t mask = (want & kSlotValid) ? (kSlotValid | kSlotPoison | 0xffffffffull)
+                                          : (kSlotValid | kSlotPoison);
+      if (loose_slot_poison_.count(bucket * 8 + way)) mask &= ~kSlotPoison;
       if ((want & mask) != (have & mask)) {
         mismatches.push_back("bucket " + std::to_string(bucket) + " slot " + std::to_string(way) +
                              " is " + hex(have) + ", expected " + hex(want));
@@ -568,6 +582,37 @@ std::vector<std::string> RefModel::check_invariants() const {
     }
   }
   return faults;
+}
+
+// Recovery cases
+
+bool RefModel::key_of(const std::vector<uint8_t> &frame, Key *key, uint64_t *hash) const {
+  ParseConfig parse_config;
+  parse_config.seed = config_.seed;
+  parse_config.malformed_actions = config_.malformed_actions;
+  const ParseResult parsed = parse_frame(frame, FrameInfo(), parse_config);
+  if (!parsed.flow_key) return false;
+  *key = parsed.key;
+  *hash = parsed.hash;
+  return true;
+}
+
+int RefModel::find_entry(const Key &key) const {
+  for (const auto &[entry, record] : entries_) {
+    if (record.valid && record.key == key) return int(entry);
+  }
+  return -1;
+}
+
+bool RefModel::poison(const Key &key, bool slot_too) {
+  const int entry = find_entry(key);
+  if (entry < 0) return false;
+  line_at(entry_address(entry))[kLineHw] |= kHwPoison;
+  if (slot_too) {
+    set_slot(entry / 8, entry % 8, slot(entry / 8, entry % 8) | kSlotPoison);
+    loose_slot_poison_.insert(uint32_t(entry));
+  }
+  return true;
 }
 
 }  // namespace kn

@@ -14,7 +14,13 @@
 #include "kn_mtr_model.h"
 #include "kn_traffic.h"
 
+extern "C" {
+typedef void (*kn_entry_fn)(void);
+}
+
 namespace kn {
+
+struct RefPacket;
 
 using Line = std::array<uint8_t, 64>;
 
@@ -71,6 +77,11 @@ struct RefConfig {
 
   // 64-byte lines whose DRAM reads return an error
   std::set<uint64_t> read_error_lines;
+
+  // Firmware entries to run instead of the application's, and packets whose thread the
+  // hardware kills (the fault code, or 0 to run the firmware)
+  const kn_entry_fn *entries = nullptr;
+  std::function<unsigned(const RefPacket &)> fault_rule;
 };
 
 struct MeterConfig {
@@ -182,6 +193,30 @@ class RefModel {
 
   unsigned uncertain_packets() const;
 
+  // Recovery cases: firmware, faults and injected errors
+  using Key = std::array<uint8_t, 40>;
+  void set_firmware(const kn_entry_fn *entries) { config_.entries = entries; }
+  void set_fault_rule(const std::function<unsigned(const RefPacket &)> &rule) { config_.fault_rule = rule; }
+  bool key_of(const std::vector<uint8_t> &frame, Key *key, uint64_t *hash) const;
+  int find_entry(const Key &key) const;
+
+  // The flow's state is lost: its line, and with slot set its bucket slot, carry the poison
+  // bit until a relearn. Whether a relearn writes the slot's poison bit back clean is not
+  // specified, so that bit is not compared for the entry afterwards.
+  bool poison(const Key &key, bool slot);
+
+  // The next lookup of the flow that reads DRAM fails
+  void fail_next_lookup(const Key &key) { failing_lookups_.insert(key); }
+
+  // A counter event that follows from an injection, such as an aborted transmit
+  void count_event(unsigned counter) { counters_[counter]++; }
+
+  // The flow's bucket slot may carry the poison bit in DRAM at the end
+  void loosen_slot_poison(const Key &key) {
+    const int entry = find_entry(key);
+    if (entry >= 0) loose_slot_poison_.insert(uint32_t(entry));
+  }
+
  private:
   struct Lookup {
     unsigned status = 0;
@@ -212,6 +247,8 @@ class RefModel {
   std::set<unsigned> meters_used_;
   std::map<unsigned, std::set<std::string>> meter_users_;
   unsigned next_seq_ = 0;
+  std::set<Key> failing_lookups_;
+  std::set<uint32_t> loose_slot_poison_;
 };
 
 // Stamp kept in an entry line: ingress timestamp bits 51:20

@@ -97,7 +97,10 @@ void Scoreboard::match(std::deque<Expected> &queue, const SentFrame &frame, unsi
       const RefOutput &candidate = queue[i].candidates[j];
       std::string why;
       bool same = output_matches(candidate, frame.bytes, &why);
-      if (same && (frame.tuser & mask) != (candidate.tuser & mask)) {
+      if (queue[i].aborted) {
+        same = tuser_error(frame.tuser) && ((frame.tuser ^ candidate.tuser) & mask & ~kUserError) == 0;
+        if (!same) why = "aborted frame without the error bit or with another tuser";
+      } else if (same && (frame.tuser & mask) != (candidate.tuser & mask)) {
         char text[96];
         std::snprintf(text, sizeof text, "tuser 0x%016llx, expected 0x%016llx",
                       static_cast<unsigned long long>(frame.tuser),
@@ -193,7 +196,9 @@ void Scoreboard::finish(const RefModel &model, const FinalState &state) {
       {kCntEccUncorrected, 0},
       {kCntParity, 0},
   };
-  for (const auto &item : seen) {
+  for (auto item : seen) {
+    auto override = counter_overrides_.find(item.index);
+    if (override != counter_overrides_.end()) item.want = override->second;
     char text[96];
     std::snprintf(text, sizeof text, "counter %s is %u, expected %llu", counter_name(item.index),
                   state.counters[item.index], static_cast<unsigned long long>(item.want));
@@ -202,9 +207,21 @@ void Scoreboard::finish(const RefModel &model, const FinalState &state) {
 
   // Nothing left in flight, and no error logged by a clean run
   check(state.drained, "STATUS.DRAINED is clear at the end");
-  if (state.dram_error_responses == 0 && expected[kCntThreadFaults] == 0) {
+  if (state.dram_error_responses == 0 && expected[kCntThreadFaults] == 0 && counter_overrides_.empty()) {
     check(state.log_count == 0, "error log holds " + std::to_string(state.log_count) + " entries");
   }
+}
+
+// Recovery cases
+
+bool Scoreboard::expect_aborted(uint64_t packet) {
+  bool found = false;
+  for (Expected &expected : mac_) {
+    if (expected.packet != packet) continue;
+    expected.aborted = true;
+    found = true;
+  }
+  return found;
 }
 
 }  // namespace sys

@@ -5,6 +5,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -59,6 +60,14 @@ class Scoreboard {
   uint64_t punts_skipped() const { return punts_skipped_; }
   uint64_t order_free_resolved() const { return order_free_resolved_; }
 
+  // Recovery cases: counters whose value the case works out from its injections, in place
+  // of the value seen at the ports or zero
+  void expect_counter(unsigned index, uint64_t value) { counter_overrides_[index] = value; }
+
+  // The packet's MAC outputs leave aborted: error bit set, data not compared. False when
+  // none of them is still expected.
+  bool expect_aborted(uint64_t packet);
+
  private:
   struct Expected {
     uint64_t packet = 0;
@@ -67,6 +76,7 @@ class Scoreboard {
     std::vector<RefOutput> candidates;
     bool optional = false;  // an order-free meter color can leave this output out
     bool model_sends = true;
+    bool aborted = false;
   };
 
   void check(bool ok, const std::string &text);
@@ -88,6 +98,7 @@ class Scoreboard {
   uint64_t order_free_resolved_ = 0;
   int64_t drop_adjust_ = 0;
   int64_t tx_adjust_ = 0;
+  std::map<unsigned, uint64_t> counter_overrides_;
 };
 
 }  // namespace sys

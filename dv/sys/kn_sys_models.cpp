@@ -166,9 +166,12 @@ void StreamSink::clock(const Beat &beat, uint64_t cycle) {
   if (bytes_.empty()) {
     first_cycle_ = cycle;
     user_ = beat.user;
-  } else if (beat.user != user_) {
+  } else if ((beat.user ^ user_) & ~(beat.last ? kUserError : uint64_t{0})) {
     error(cycle, "tuser changed within a frame");
   }
+
+  // An aborted frame sets the error bit on its last beat only
+  if (beat.last) user_ |= beat.user & kUserError;
 
   // tkeep: full on every beat but the last, a contiguous run from byte 0 on the last
   unsigned count = kBeatBytes;
@@ -227,6 +230,15 @@ unsigned DramModel::pick_response(const std::map<uint64_t, unsigned> &table, dou
     if (uniform(random_) < rate) return (random_() & 1) ? kRespSlverr : kRespDecerr;
   }
   return kRespOkay;
+}
+
+unsigned DramModel::pick_next(std::map<uint64_t, std::deque<unsigned>> &table, uint64_t address) {
+  auto found = table.find(address & kLineMask);
+  if (found == table.end() || found->second.empty()) return kRespOkay;
+  const unsigned resp = found->second.front();
+  found->second.pop_front();
+  if (found->second.empty()) table.erase(found);
+  return resp;
 }
 
 LineBytes DramModel::read_line(uint64_t address) const {
@@ -326,6 +338,7 @@ void DramModel::clock(const AxiRequest &request, uint64_t cycle) {
     read.due = cycle + config_.read_latency + delay();
     read.order = ++order_;
     read.resp = pick_response(config_.read_errors, config_.read_error_rate, read.address);
+    if (read.resp == kRespOkay) read.resp = pick_next(config_.read_errors_next, read.address);
     read.data = read.resp == kRespOkay ? read_line(read.address) : LineBytes{};
     reads_.push_back(read);
     read_count_++;
@@ -361,6 +374,7 @@ void DramModel::clock(const AxiRequest &request, uint64_t cycle) {
     write.due = cycle + config_.write_latency + delay();
     write.order = ++order_;
     write.resp = pick_response(config_.write_errors, config_.write_error_rate, write.address);
+    if (write.resp == kRespOkay) write.resp = pick_next(config_.write_errors_next, write.address);
     if (write.resp == kRespOkay) write_line(write.address, data.data, data.strobe);
     writes_.push_back(write);
     write_count_++;
@@ -371,7 +385,10 @@ void DramModel::clock(const AxiRequest &request, uint64_t cycle) {
     const Read read = reads_[r_index_];
     if (read.order < last_read_order_) reordered_++;
     last_read_order_ = std::max(last_read_order_, read.order);
-    if (read.resp != kRespOkay) error_responses_++;
+    if (read.resp != kRespOkay) {
+      error_responses_++;
+      error_events_.push_back({cycle, read.address, false, read.resp});
+    }
     reads_.erase(reads_.begin() + r_index_);
     r_index_ = -1;
   }
@@ -385,7 +402,10 @@ void DramModel::clock(const AxiRequest &request, uint64_t cycle) {
         break;
       }
     }
-    if (write.resp != kRespOkay) error_responses_++;
+    if (write.resp != kRespOkay) {
+      error_responses_++;
+      error_events_.push_back({cycle, write.address, true, write.resp});
+    }
     writes_.erase(writes_.begin() + b_index_);
     b_index_ = -1;
   }

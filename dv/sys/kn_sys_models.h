@@ -16,6 +16,7 @@ namespace kn {
 namespace sys {
 
 constexpr double kCycleNs = 1000.0 / 575.0;
+constexpr uint64_t kUserError = 0x10;
 constexpr unsigned kBeatBytes = 64;
 
 using LineBytes = std::array<uint8_t, 64>;
@@ -188,6 +189,10 @@ struct DramConfig {
   double read_error_rate = 0.0;
   double write_error_rate = 0.0;
 
+  // One-shot errors: the next reads or writes of a line take these responses in turn
+  std::map<uint64_t, std::deque<unsigned>> read_errors_next;
+  std::map<uint64_t, std::deque<unsigned>> write_errors_next;
+
   // Table regions, for the strobe rule of entry lines
   uint64_t entry_base = 0;
   uint64_t entry_bytes = 0;
@@ -218,6 +223,15 @@ class DramModel {
   uint64_t reordered_reads() const { return reordered_; }
   uint64_t reads_after_writes() const { return reads_after_writes_; }
   const std::vector<std::string> &errors() const { return errors_; }
+
+  // Error responses as the block took them, in order
+  struct ErrorEvent {
+    uint64_t cycle = 0;
+    uint64_t address = 0;
+    bool write = false;
+    unsigned resp = 0;
+  };
+  const std::vector<ErrorEvent> &error_events() const { return error_events_; }
 
  private:
   struct Read {
@@ -276,6 +290,8 @@ class DramModel {
   uint64_t reads_after_writes_ = 0;
   uint64_t last_read_order_ = 0;
   std::vector<std::string> errors_;
+  std::vector<ErrorEvent> error_events_;
+  unsigned pick_next(std::map<uint64_t, std::deque<unsigned>> &table, uint64_t address);
 };
 
 // AXI4-Lite master that runs one transaction at a time

@@ -26,7 +26,7 @@ case is in its test plan.
      - P1 retires ``write`` straight to waiter P2 and the cache keeps the old line. P2 retires ``discard`` or is killed, and P3 reads the old line.
      - Serious
      - Every write, insert or relearn retire writes the whole line to the cache or fetch queue and hands the waiter the same line. A discard hands the unchanged line.
-     - ``make model`` (variants ``kn_protocol_no_dr2``, ``kn_pipeline_no_dr2`` fail). ``make test-fs`` cases ``dr2_write_discard_read`` and ``dr9_reissue``.
+     - ``make model`` (variants ``kn_protocol_no_dr2``, ``kn_pipeline_no_dr2`` fail). ``make test-fs`` cases ``dr2_write_discard_read`` and ``dr9_reissue``. ``make test-sys`` case ``rec_watchdog_dirty`` (the waiter of a killed packet sees the count from before it).
    * - DR-3
      - P1 retires ``delete`` while P2 waits. P2 is handed P1's state as if found, writes it back and reinstalls a dead entry whose eviction later overwrites another flow's entry.
      - Serious
@@ -61,27 +61,27 @@ case is in its test plan.
      - A lock owner is reissued after an engine failure, and its waiter runs first on the stale state.
      - Serious
      - A reissued packet keeps its lock and its waiters stay queued behind it.
-     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``.
+     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``. ``make test-sys`` cases ``rec_parity_reissue`` (a known failure, because the meter journal is not built) and ``rec_full_pool_reissue``.
    * - DR-10
      - One flow fills every context with waiters, the parser stalls holding new frames, and a reissue cannot re-enter the parser.
      - Serious
      - A packet takes its context when it enters the parser and keeps it until retire. Reissues bring their own context and enter ahead of new frames.
-     - ``make test-fs`` case ``dr9_reissue`` (reissues with their own contexts) and ``make test-fe`` cases ``reissue`` and ``context_wait``. The full-pool case of one flow: no test yet.
+     - ``make test-fs`` case ``dr9_reissue`` (reissues with their own contexts) and ``make test-fe`` cases ``reissue`` and ``context_wait``. The full-pool case of one flow: ``make test-sys`` case ``rec_full_pool_reissue``.
    * - DR-11
      - A dirty line's write-back returns SLVERR and leaves the write buffer, and the next miss reads an older entry as valid.
      - Serious
      - A failed write stays in the write buffer marked poisoned until a write of the slot's poison bit completes.
-     - Not built: a write error keeps the entry poisoned in the write buffer, but the slot's poison bit is not written. No test yet.
+     - ``make test-sys`` case ``rec_dram_write_error``, a known failure: the slot's poison bit is not written, the second lookup after the failed write-back reads the lost state as ``HIT``, and the failed write never leaves the write buffer.
    * - DR-12
      - Eight locked flows pin a set, and a not-found flow's insert waits for a free way while the pin holders wait behind it.
      - Serious
      - A fill that finds its set fully pinned is not installed, and its retire writes through the write buffer. Retire never waits for a free way.
-     - ``make model`` (variants ``kn_protocol_no_dr12``, ``kn_pipeline_no_dr12`` fail). ``make test-fs`` case ``dr12_pinned_set``.
+     - ``make model`` (variants ``kn_protocol_no_dr12``, ``kn_pipeline_no_dr12`` fail). ``make test-fs`` case ``dr12_pinned_set``. ``make test-sys`` case ``rec_pinned_set`` (eight lock holders of a set hung until the watchdog while a new flow of the set is inserted).
    * - DR-13
      - Reset ends mid-traffic and frames run on default table bases and random imem. Table initialization under traffic let a lock holder reinstall a cleared line.
      - Serious
      - Receive is disabled and engines are quarantined when reset ends. Table initialization is refused unless receive is off and the block has drained. imem writes to an engine in service return SLVERR.
-     - ``make test-csr-smoke`` (reset values, refused table initialization, SLVERR on imem writes in service). System test: ``make test-sys`` case ``reset_mid_traffic``.
+     - ``make test-csr-smoke`` (reset values, refused table initialization, SLVERR on imem writes in service). System test: ``make test-sys`` case ``reset_mid_traffic``, and ``rec_parity_reissue`` for the imem reload of a failed engine through its own window.
    * - DR-14
      - A flow whose packets retire ``discard`` never refreshed its last-seen time, and aging deleted it mid-connection.
      - Serious
@@ -91,7 +91,7 @@ case is in its test plan.
      - Recovery from an uncorrectable state error had no disposition to write fresh state.
      - Minor
      - ``relearn`` is a disposition.
-     - No test yet
+     - ``make test-sys`` cases ``rec_data_uncorrectable`` and ``rec_dram_write_error`` (a SYN relearns a poisoned flow, and its later packets count on from the relearned state)
    * - DR-16
      - The lock table as a one-port RAM needs four accesses per packet and cannot be searched by hash.
      - Serious
@@ -101,7 +101,7 @@ case is in its test plan.
      - The cluster's capacity was overstated, and a hung thread stopped all output with no set limit.
      - Serious
      - The rate table states the cluster's capacity. The watchdog limit resets to 256 instructions.
-     - ``make test-eng`` (watchdog limits). Target (d): not measured.
+     - ``make test-eng`` (watchdog limits). Target (d): ``make test-sys-recovery-targets``, one case for each kind of error. All six are known failures, because the block falls below full line rate on the all-hit traffic before any error. At 60% load every kind recovers within 1,103 cycles.
    * - DR-18
      - Uniform traffic over 10,000 flows cannot reach 95% hits.
      - Serious
@@ -156,7 +156,7 @@ case is in its test plan.
      - A double-bit error in a dirty line's tag hides the line, and the flow continues on stale DRAM state.
      - Serious
      - An uncorrectable tag of a dirty line poisons the flow named by the key in its data line, and lookups to the set wait until the poison is visible.
-     - Not built: a bad tag is detected, counted and logged, and the line is dropped. No test yet.
+     - ``make test-sys`` case ``rec_tag_uncorrectable``, a known failure: the line is dropped and the flow reads its older DRAM state as ``HIT``.
    * - M-1
      - An insert reuses a slot whose delete has not completed, and the new entry line reaches DRAM while the slot still names the deleted flow.
      - Serious

@@ -42,9 +42,9 @@ flow table in DRAM and its meters are read back and compared with the model.
        accepted and return after 173 cycles plus an optional random jitter, in any order across
        IDs. Write responses are independent of reads, so a read can return after later writes.
        Every channel can stall at random. SLVERR and DECERR are returned by 64-byte line or
-       at a rate. It checks single 64-byte INCR beats, aligned addresses, at most 128 reads
-       outstanding, no ARID reused while outstanding, one AWID per line in flight and full
-       strobes on entry lines.
+       at a rate, or once on the next read or write of a chosen line. It checks single 64-byte
+       INCR beats, aligned addresses, at most 128 reads outstanding, no ARID reused while
+       outstanding, one AWID per line in flight and full strobes on entry lines.
    * - AXI4-Lite driver and bring-up
      - ``dv/sys/kn_bringup.cpp``
      - Reads ``ID``, waits for ``STATUS.INIT_DONE``, loads the microcode of ``kn_ucode.h``,
@@ -57,7 +57,8 @@ flow table in DRAM and its meters are read back and compared with the model.
    * - Scoreboard
      - ``dv/sys/kn_scoreboard.cpp``
      - Compares the two output streams with the model, frame by frame and in order, and checks
-       the counters and ``STATUS.DRAINED`` at the end.
+       the counters and ``STATUS.DRAINED`` at the end. An output that a case has aborted is
+       checked for the ``tuser`` error bit only.
    * - Traffic
      - ``dv/tests/cases/sys/gen_sys_traffic.py``
      - Builds the pcaps with scapy into ``build/sys/cases``.
@@ -197,6 +198,124 @@ the flow table in DRAM agrees, and the meters read back exactly.
        ends, then ``fwd_clean`` in full on the same block
      - Ports quiet in reset, ``RX_ENABLE`` clear and ``QUARANTINE`` all ones after it
 
+Recovery cases
+--------------
+
+The recovery cases inject one kind of error each and compare every output with the model, as
+the cases above do. They run in ``make test-sys`` from ``dv/sys/kn_sys_recovery.cpp``. Errors
+are injected from the testbench only: bits of a stored row are flipped in the RAM models
+through the simulation's scope table, the DRAM model answers SLVERR or DECERR on the next read
+or write of a chosen line, and the firmware hangs on a marked packet. Nothing in the RTL
+serves the injection.
+
+The cases run the recovery firmware (``dv/tests/cases/sys/recovery_fw.c``), so that the state
+each packet saw is visible at the port. For every TCP or UDP packet with a flow, it counts the
+flow's packets in state word 0, meters the packet on a meter chosen from the key, counts the
+color, and sends the packet to the MAC with the new count, the lookup status and the color
+written into the destination MAC. It inserts a flow that is not found, relearns a
+``POISONED`` flow on a SYN and punts its other packets with reason 5, and punts
+``LOOKUP_ERROR`` with reason 3. The IPv4 TTL marks special packets, because the TTL is not
+part of the flow key: TTL 13 scribbles over the state words and spins until the watchdog
+kills the thread, TTL 9 retires ``discard``, and TTL 7 emits a second output. The model runs
+the same C natively and predicts the watchdog kill of a TTL 13 packet itself.
+
+The flows come from two pools that ``gen_recovery_traffic.py`` builds with scapy: 4,096 flows
+with six frames each (SYN, ACK, the three marked ACKs and a 354-byte ACK), and 8,192 more
+flows with a SYN and an ACK. The flow hash is linear in the key, so the first pool puts
+exactly eight flows in every cache set, and the second adds sixteen. A case picks its flows by
+cache set or bucket from the hashes that the model computes.
+
+Each case writes ``SCRUB_CTRL`` to 0 after reset, so that every ECC event comes from a read
+that the case caused, and enables the interrupt causes of errors. It injects between phases of
+traffic, after every output of the phase has been seen, and tells the model what the
+injection changed (a flow poisoned, one lookup failing, an output aborted). After the last
+phase it reads the error log and the interrupt causes, and the common checks follow:
+counters, ``STATUS.DRAINED``, the flow table in DRAM and the meter token counts. Counters
+that depend on the injection (``ECC_CORRECTED``, ``ECC_UNCORRECTED``, ``PARITY``) are
+compared with the growth that each case works out.
+
+.. list-table:: Recovery cases
+   :header-rows: 1
+
+   * - Case
+     - Injection
+     - Checks in particular
+   * - ``rec_watchdog_dirty``
+     - Four flows each send a TTL 13 packet between ACKs, with the next ACK right behind it
+       on the lock. Each flow's line is dirty.
+     - Punt with reason 0x81 and the frame unmodified, the next packet sees the count from
+       before the killed packet, ``THREAD_FAULTS``, one log entry per kill with the killed
+       packet's sequence number, cause bit 3
+   * - ``rec_data_uncorrectable``, ``rec_data_uncorrectable_key``
+     - Two bits of one codeword of a dirty line, in the state words or in the key, while two
+       other flows of the set hold lines
+     - The flow's packets punted with reason 5 (``POISONED``) until a SYN relearns it, then
+       counted from 1,000; the other flows unaffected; ``ECC_UNCORRECTED`` logged by the cache,
+       cause bit 1
+   * - ``rec_tag_uncorrectable``
+     - Two bits of the tag codeword of a dirty line's way
+     - As above, and the flow's slot in DRAM may carry the poison bit
+   * - ``rec_parity_reissue``
+     - One bit of the imem word after the ``meter`` instruction in engine 5, while 96 flows
+       run at 50% load. The meters have a 300-byte burst and almost no refill, so a second
+       charge changes later colors.
+     - Outputs and colors as without the error, exact tokens, ``ENG_FAILED`` and
+       ``QUARANTINE`` name engine 5 alone, one ``PARITY`` count and log entry for each
+       thread that fetched the word, cause bit 2. The engine's imem is then reloaded through
+       its own window, ``ENG_FAILED`` cleared, and traffic runs with every other engine
+       quarantined.
+   * - ``rec_dram_read_error``
+     - The first bucket read of two flows (SLVERR, DECERR) and the first entry read of two
+       more, each flow in a bucket of its own and preloaded
+     - ``LOOKUP_ERROR`` punts for the first packet only, the next packet found; four read
+       errors logged, cause bit 4
+   * - ``rec_dram_write_error``
+     - SLVERR on the write-back of a dirty line, evicted by sixteen set-mates
+     - The flow punted as ``POISONED`` until a SYN relearns it, one write error logged, the
+       block drained at the end
+   * - ``rec_ecc_pbuf``
+     - One bit of a cell row, of the link read with it, of the walk link and of a free-list
+       entry just ahead of allocation
+     - Outputs unchanged, ``ECC_CORRECTED`` grows by exactly one and one event is logged by
+       the packet buffer for each, the cell row and its link rewritten
+   * - ``rec_ecc_cache``
+     - One bit of a line's tag codeword, data row, class row and stamp row. The stamp is read
+       only at eviction, so set-mates evict the line.
+     - As above for the cache, the tag and data rows rewritten
+   * - ``rec_ecc_meter``
+     - One bit of a meter row
+     - As above for the meter unit, exact tokens
+   * - ``rec_pbuf_uncorrectable``
+     - Two bits of the header cell of a 60-byte frame and of the second cell of a 354-byte
+       frame
+     - Each frame leaves with the ``tuser`` error bit and counts in ``TX_ABORTED`` and
+       ``ECC_UNCORRECTED``, then 800 frames of three cells run over the whole buffer without
+       a receive drop
+   * - ``rec_evict_in_flight``
+     - A flow's ACKs interleaved with the misses of its set-mates, with DRAM jitter and stalls
+     - Every count in order while the flow's line is being evicted and fetched again
+   * - ``rec_bucket_full``
+     - Ten SYNs and an ACK of eleven flows of one bucket
+     - ``TABLE_FULL`` for auto-insert and for the ``insert`` retire of a flow not found
+   * - ``rec_two_outputs_backpressure``
+     - TTL 7 packets with two outputs each, under 50% MAC and 30% host backpressure
+     - Both outputs in order
+
+Where the specification leaves a detail open, the cases take this reading:
+
+* A double-bit data error is counted once for each read that finds it, and the case accepts
+  any count of at least one.
+* Every corrected error is logged, in the stamp and class rows too, because the interface
+  specification logs each event.
+* After a relearn the slot's poison bit in DRAM is not compared, because the specification
+  does not say when a poisoned slot is written back clean.
+* An imem parity error may be reported by every thread of the engine that fetched the word
+  before the quarantine took effect.
+
+The packet buffer exposes no free count at the ports. The cases check ``STATUS.DRAINED`` and,
+after aborted frames, that more than a whole buffer of cells is allocated again without a
+drop.
+
 Targets
 -------
 
@@ -232,6 +351,47 @@ target stops holding, run one case at another load, for example
        throughout, at 80% load
      - Largest first-beat to first-beat latency of a packet whose lookup hit, at most 700
        cycles
+   * - (d) 2,000 cycles
+     - 256 preloaded flows of the recovery firmware, one ACK each at 30% load to bring them on
+       chip, then 4,000 ACKs of 64 bytes in rounds over the flows at full line rate. One error
+       is injected 1,500 frames into the measured traffic (see below).
+     - Recovery time as defined below, at most 2,000 cycles, and the output at full rate
+       before the injection
+
+Target (d) is measured for each kind of error by its own case, ``target_d_<kind>``, which
+``make test-sys-recovery-targets`` runs and ``make test-sys-targets`` runs with the others.
+
+.. list-table:: Target (d) injections
+   :header-rows: 1
+
+   * - Case
+     - Injection, and the cycle taken as the injection
+   * - ``target_d_watchdog``
+     - The frame is the TTL 13 packet of its flow, and the cycle is when its last beat is sent
+   * - ``target_d_ecc_corrected``
+     - One bit of the tag row of the set of a flow about to be looked up
+   * - ``target_d_ecc_uncorrected``
+     - Two bits of the state codeword in every way of the set of a flow that is alone in its
+       set, once its last packet has left. Its later packets are punted as ``POISONED``.
+   * - ``target_d_parity``
+     - One bit of the imem word after ``meter`` in engine 3
+   * - ``target_d_dram_read``
+     - The frame is the first packet of a flow that is only in DRAM, and its bucket read
+       answers SLVERR. The cycle is when the error response is taken.
+   * - ``target_d_dram_write``
+     - Ten frames, eight apart, are the first packets of ten flows of one cache set that is
+       only in DRAM, so their fills evict each other, and the first write-back of each of
+       their lines answers SLVERR. The cycle is when the first error response is taken.
+
+The output of the block is every frame on the MAC and punt streams, in the order of the
+cycles in which their last beats are taken. A window is 64 consecutive outputs, and it is at
+full rate when it spans at most 63 offered frame intervals divided by 0.95, that is, at least
+95% of the offered rate (3.864 cycles per frame at full line rate). The recovery time is the
+time from the injection to the first output after it from which every later window is at full
+rate, up to the last window of the run. The rate is at full rate again as soon as every window
+from there on is. Windows that end before the injected frame or error arrives must all be at
+full rate, counted from the 128th output after the warm-up, or the case fails because there is
+nothing to recover to.
 
 Self-test
 ---------
@@ -302,6 +462,44 @@ Results
        40% load, 248 outputs are still missing from packet 246 on (hit rate 0.901). Target (a) cannot be measured yet, because receive drops frames in the
        run at full load and the scoreboard loses step (44.6 Mpps out, hit rate 0.301).
 
-Not covered yet: injected ECC, parity and DRAM write errors with target (d), aging, the
-redirect entries (not built), reset of the block during table initialization, and
-commit-trace comparison against the instruction-set simulator at the top level.
+The recovery cases, run on their own with ``--case``, give the results below. A case listed
+in the known-failure list fails for the reason given there.
+
+.. list-table:: Recovery results
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - ``rec_data_uncorrectable``, ``rec_dram_read_error``, ``rec_ecc_pbuf``, ``rec_ecc_meter``,
+       ``rec_pbuf_uncorrectable``, ``rec_evict_in_flight``, ``rec_bucket_full``,
+       ``rec_two_outputs_backpressure``
+     - Pass
+   * - ``rec_watchdog_dirty``
+     - Fails: the kills, punts, state and lock handoff are right, but the log entries carry
+       sequence number 0
+   * - ``rec_data_uncorrectable_key``
+     - Fails: the packet after the error is dispatched ``ALIAS`` and passed unmodified
+   * - ``rec_tag_uncorrectable``
+     - Fails: the flow reads its older DRAM state as ``HIT``
+   * - ``rec_parity_reissue``
+     - Fails: two meters are charged twice (``METER_OPS`` 514 for 512 calls), which turns
+       two later packets yellow
+   * - ``rec_dram_write_error``
+     - Fails: the second lookup after the failed write-back reads ``HIT`` with the lost
+       state, and ``STATUS.DRAINED`` stays clear
+   * - ``rec_ecc_cache``
+     - Fails: the stamp and class corrections are counted but not logged
+   * - ``target_d_*`` at full line rate
+     - Fails in every case before any error: the output runs at 0.75 of the offered rate and
+       447 outputs are missing
+
+At 60% load (``--load 0.6``), where the block keeps up with this traffic, the recovery times
+are: watchdog 1,103 cycles, corrected ECC 7, uncorrected ECC 7, parity 169, DRAM read error 7
+and DRAM write error 20 cycles. That is not the target's condition, and the parity and write
+error cases still fail there for the reasons of ``rec_parity_reissue`` and
+``rec_dram_write_error``.
+
+Not covered yet: aging, the redirect entries (not built), reset of the block during table
+initialization, commit-trace comparison against the instruction-set simulator at the top
+level, and free counts of cells, contexts, locks and read slots, which the block does not
+expose.

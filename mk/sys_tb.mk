@@ -172,6 +172,9 @@ $(SYS_RECOVERY_FW_DIR)/srtcm.elf: $(SYS_RECOVERY_FW) fw/crt0.S fw/kn_fw.ld $(wil
 
 test-sys.build test-sys-targets.build: $(SYS_CASES)/generated-recovery $(SYS_RECOVERY_IMAGES)
 
+# Recovery cases whose outputs all carry good checksums (the TTL 7 outputs are edited)
+SYS_CLEAN_CASES += rec_dram_read_error rec_evict_in_flight rec_bucket_full rec_two_outputs_backpressure
+
 # The lists above were expanded into the testbench rules before these lines, so the new
 # sources and the native firmware are named again here
 $(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_recovery.cpp \

@@ -952,6 +952,82 @@ bool pbuf_uncorrectable(Harness &h, std::string *summary) {
   return h.finish(summary);
 }
 
+// Eight flows of one set hold their locks in hung threads while a new flow of the set is
+// inserted: its fill is not installed, and its retire writes through
+bool pinned_set(Harness &h, std::string *summary) {
+  const Pool &pool = h.pool();
+  const auto flows = set_flows(pool, 9, 3);
+  if (flows.empty()) {
+    *summary = "no set with 9 flows in the pool";
+    return false;
+  }
+  const unsigned fresh = flows[8];
+  std::vector<std::pair<unsigned, Kind>> list;
+  for (unsigned i = 0; i < 8; i++) list.push_back({flows[i], kSyn});
+  for (unsigned i = 0; i < 8; i++) list.push_back({flows[i], kAck});
+  SysCase item = h.base("rec_pinned_set");
+  CaseRun &run = h.begin(item, frames_of(pool, list));
+  run.after_traffic = [&](CaseRun &) {
+    std::vector<std::pair<unsigned, Kind>> phase;
+    for (unsigned i = 0; i < 8; i++) phase.push_back({flows[i], kHang});
+    phase.push_back({fresh, kSyn});
+    phase.push_back({fresh, kAck});
+    phase.push_back({fresh, kAck});
+    for (unsigned i = 0; i < 8; i++) phase.push_back({flows[i], kAck});
+    phase.push_back({fresh, kAck});
+    h.send(frames_of(pool, phase), 0.3);
+    h.pop_log();
+  };
+  return h.finish(summary);
+}
+
+// One flow fills the context pool with waiters, and then the engines that run its lock owner
+// fail one after another, so every reissue must enter the parser with the pool full
+bool full_pool_reissue(Harness &h, std::string *summary) {
+  const Pool &pool = h.pool();
+  constexpr unsigned kFrames = 260;
+  constexpr unsigned kSpare = 15;
+  const unsigned flow = 700;
+  Frames frames = {pool.frame(flow, kSyn)};
+  for (unsigned i = 1; i < kFrames; i++) frames.push_back(pool.frame(flow, kAck));
+  SysCase item = h.base("rec_full_pool_reissue");
+  item.load = 1.0;
+  CaseRun &run = h.begin(item, frames);
+
+  // The first instruction of the TCP entry, before the meter call, so the failed runs charge
+  // no meter
+  const uint32_t entry = h.image().dispatch.size() > 1 ? h.image().dispatch[1] / 4 : 0;
+  std::vector<std::unique_ptr<KnRamBackdoor>> imems;
+  for (unsigned engine = 0; engine < kSpare; engine++) {
+    imems.push_back(h.ram("g_engine[" + std::to_string(engine) + "].u_eng.u_imem"));
+  }
+  bool injected = false;
+  h.on_tick = [&]() {
+    if (injected || h.bench().mac_source().frames_sent() < kFrames) return;
+    for (auto &imem : imems) {
+      if (imem) imem->flip(entry, 0);
+    }
+    injected = true;
+    h.note("TCP entry word flipped in engines 0 to 14 with the context pool full");
+  };
+  run.after_traffic = [&](CaseRun &) {
+    h.on_tick = nullptr;
+    const uint32_t failed = h.read(KN_REG_ENG_FAILED);
+    const auto log = h.pop_log();
+    const auto events = entries_of(h, log, KN_EV_PARITY, {});
+    const uint32_t parity = h.read(KN_COUNTER_REG(kn::kCntParity));
+    char text[96];
+    std::snprintf(text, sizeof text, "ENG_FAILED 0x%04x, %u parity events, PARITY %u", failed,
+                  unsigned(events.size()), parity);
+    h.note(text);
+    if (failed & KN_BIT(kSpare)) h.fail("engine 15, which has no error, was quarantined");
+    if (events.empty() || parity != events.size()) h.fail("PARITY does not count the logged parity events");
+    run.board().expect_counter(kn::kCntParity, parity);
+    for (uint32_t i = 0; i < parity; i++) h.model().count_event(kn::kCntParity);
+  };
+  return h.finish(summary);
+}
+
 // Corner case: packets of a flow arrive while its dirty line is being evicted
 bool evict_in_flight(Harness &h, std::string *summary) {
   const Pool &pool = h.pool();
@@ -1265,6 +1341,8 @@ const ExtraRunAdder adder({
     recovery_case("rec_ecc_cache", ecc_cache),
     recovery_case("rec_ecc_meter", ecc_meter),
     recovery_case("rec_pbuf_uncorrectable", pbuf_uncorrectable),
+    recovery_case("rec_pinned_set", pinned_set),
+    recovery_case("rec_full_pool_reissue", full_pool_reissue),
     recovery_case("rec_evict_in_flight", evict_in_flight),
     recovery_case("rec_bucket_full", bucket_full),
     recovery_case("rec_two_outputs_backpressure", two_outputs_backpressure),

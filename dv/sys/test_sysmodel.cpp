@@ -576,6 +576,80 @@ void test_streams() {
 
 }  // namespace
 
+// Recovery hooks: model injections, one-shot DRAM errors, aborted outputs
+void test_recovery_hooks(const std::string &directory) {
+  std::printf("recovery hooks\n");
+
+  // Poison, a failing lookup and a kill on one srTCM flow
+  const auto frames = load_frames(directory + "/srtcm_clean.pcap");
+  if (frames.empty()) return;
+  RefConfig config;
+  config.app = kn::App::kSrtcm;
+  config.seed = 0x5eed0000c0ffee11ull;
+  RefModel model(config);
+  RefModel dry(config);
+  dry.receive(frames[0], 0, false);
+  for (unsigned index : dry.meters_used()) model.configure_meter(index, {8192, 3000, 6000, false});
+  RefModel::Key key{};
+  uint64_t hash = 0;
+  check(model.key_of(frames[0], &key, &hash), "the first frame has a flow key");
+  const RefPacket first = model.receive(frames[0], 0, false);
+  const RefPacket second = model.receive(frames[0], 1000ull << 16, false);
+  check(first.status == 2 && second.status == 0, "a flow is inserted and then found");
+  check(model.poison(key, true), "the flow is poisoned");
+  const RefPacket poisoned = model.receive(frames[0], 2000ull << 16, false);
+  check(poisoned.status == 5, "the next packet is dispatched POISONED");
+  const RefPacket relearned = model.receive(frames[0], 3000ull << 16, false);
+  check(relearned.status == 0, "srTCM relearns the flow, and the packet after it is found");
+  model.fail_next_lookup(key);
+  const uint64_t errors = model.counters()[kn::kCntLookupError];
+  const RefPacket failing = model.receive(frames[0], 4000ull << 16, false);
+  const RefPacket after = model.receive(frames[0], 5000ull << 16, false);
+  check(failing.status == 4 && after.status == 0 && model.counters()[kn::kCntLookupError] == errors + 1,
+        "one lookup fails and the next is found");
+  model.set_fault_rule([](const RefPacket &packet) { return packet.timestamp == 6000 ? 1u : 0u; });
+  const RefPacket killed = model.receive(frames[0], 6000ull << 16, false);
+  const RefPacket next = model.receive(frames[0], 7000ull << 16, false);
+  check(killed.outcome == kn::Outcome::kHardwarePunt && killed.outputs.size() == 1 &&
+            killed.outputs[0].reason == 0x81 && next.version == after.version + 1,
+        "a killed packet is punted with 0x81 and leaves the state as it was");
+  check(model.check_invariants().empty(), "invariants hold across the injections");
+
+  // One-shot DRAM errors
+  DramConfig dram;
+  dram.read_latency = 10;
+  dram.write_latency = 10;
+  dram.read_errors_next[0x2000].push_back(kn::sys::kRespDecerr);
+  dram.write_errors_next[0x3000].push_back(kn::sys::kRespSlverr);
+  Master master(dram);
+  master.read(1, 0x2000);
+  master.drain();
+  master.read(2, 0x2000);
+  master.write(0, 0x3000, 0x5a, ~0ull);
+  master.drain();
+  master.write(0, 0x3000, 0x6b, ~0ull);
+  master.drain();
+  check(master.resp[1] == kn::sys::kRespDecerr && master.resp[2] == kn::sys::kRespOkay,
+        "the first read of a line fails and the second does not");
+  const auto &events = master.dram.error_events();
+  check(events.size() == 2 && !events[0].write && events[1].write && events[1].address == 0x3000,
+        "both error responses are recorded");
+  check(master.dram.read_line(0x3000)[0] == 0x6b, "a failed write leaves the line, the next write lands");
+
+  // An aborted output is matched on the error bit alone
+  for (bool flagged : {true, false}) {
+    kn::sys::Scoreboard board;
+    board.expect(second, 100);
+    board.expect_aborted(second.index);
+    kn::sys::SentFrame frame;
+    frame.bytes = std::vector<uint8_t>(60, 0xee);
+    frame.tuser = second.outputs.empty() ? 0 : second.outputs[0].tuser | (flagged ? kn::sys::kUserError : 0);
+    board.mac_frame(frame);
+    check(second.outputs.size() == 1 && (board.failures() == 0) == flagged,
+          flagged ? "an aborted output with the error bit passes" : "an aborted output without it fails");
+  }
+}
+
 int main(int argc, char **argv) {
   std::string directory = argc > 1 ? argv[1] : "build/sys/cases";
   std::printf("system harness self-test, cases in %s\n", directory.c_str());
@@ -589,6 +663,7 @@ int main(int argc, char **argv) {
   test_scoreboard(directory);
   test_flow_table(directory);
   test_invariants(directory);
+  test_recovery_hooks(directory);
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -264,6 +264,16 @@ compared with the growth that each case works out.
        thread that fetched the word, cause bit 2. The engine's imem is then reloaded through
        its own window, ``ENG_FAILED`` cleared, and traffic runs with every other engine
        quarantined.
+   * - ``rec_full_pool_reissue``
+     - One flow sends 260 ACKs at full line rate, so its waiters hold every context, and the
+       first word of the TCP entry is then flipped in engines 0 to 14
+     - Every packet leaves in order with its count, each failing engine is quarantined and
+       logged, engine 15 stays in service
+   * - ``rec_pinned_set``
+     - The eight lock holders of one set hang until the watchdog kills them while a ninth flow
+       of the set is auto-inserted and sends more packets
+     - The new flow counts on from its first packet, and each killed flow's next packet sees
+       the count from before its kill
    * - ``rec_dram_read_error``
      - The first bucket read of two flows (SLVERR, DECERR) and the first entry read of two
        more, each flow in a bucket of its own and preloaded
@@ -470,9 +480,9 @@ in the known-failure list fails for the reason given there.
 
    * - Case
      - Result
-   * - ``rec_data_uncorrectable``, ``rec_dram_read_error``, ``rec_ecc_pbuf``, ``rec_ecc_meter``,
-       ``rec_pbuf_uncorrectable``, ``rec_evict_in_flight``, ``rec_bucket_full``,
-       ``rec_two_outputs_backpressure``
+   * - ``rec_data_uncorrectable``, ``rec_full_pool_reissue``, ``rec_pinned_set``,
+       ``rec_dram_read_error``, ``rec_ecc_pbuf``, ``rec_ecc_meter``, ``rec_pbuf_uncorrectable``,
+       ``rec_evict_in_flight``, ``rec_bucket_full``, ``rec_two_outputs_backpressure``
      - Pass
    * - ``rec_watchdog_dirty``
      - Fails: the kills, punts, state and lock handoff are right, but the log entries carry

@@ -43,7 +43,7 @@ model. The system targets are partly measured: see Measured results and Known is
 | Editor, reorder buffer, transmit | `kn_fmo`, `kn_ord`, `kn_tx` | `test-be`, `test-ord-smoke`, `formal-ord` (by hand) |
 | Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header` |
 | Common modules | `kn_ram_sp`, `kn_ram_1r1w`, `kn_secded_*`, `kn_fifo`, `kn_arb_rr`, `kn_rst_sync` | `test-secded`, `test-ram-flop`, `test-ram-macro`, `test-fifo-arb` |
-| Top level | `kn_top` | `test-sys`, `test-sys-targets` (outside `make test`), `test-sysmodel` |
+| Top level | `kn_top` | `test-sys`, `test-sys-targets` and `test-sys-recovery-targets` (outside `make test`), `test-sysmodel` |
 
 The firmware in `fw/` holds the three test applications (IPv4 forwarding, srTCM marking with
 DiffServ remarking, and a stateful TCP firewall with NAT) in one C source tree. It builds
@@ -68,7 +68,8 @@ Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf`, `pyth
 | `make test` | Every self-checking test, with assertions on, on fixed seeds |
 | `make elab` | Yosys reads every unit top and `kn_top` and fails on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv` (see `doc/mutants.rst`) |
-| `make test-sys-targets` | Targets (a), (b) and (c) on the top level (outside CI) |
+| `make test-sys-targets` | Targets (a), (b), (c) and (d) on the top level (outside CI) |
+| `make test-sys-recovery-targets` | Target (d) alone, one case for each kind of injected error (outside CI, about 7 minutes) |
 | `make model` | Both rumur models and every variant with one fix off (outside CI, about 5 minutes) |
 | `make formal-dsp`, `make formal-ord` | SymbiYosys proofs of the lock table and the reorder buffer (outside CI) |
 | `make synth-rx`, `synth-fex`, `synth-eng`, `synth-mtr` | Synthesis of one unit in the OpenROAD flow with the ASAP7 platform (outside CI) |
@@ -84,7 +85,9 @@ target when a listed case passes, so the list stays current.
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps offered, nothing lost | at least 75 Mpps | `test-sys-targets` |
 | Target (b) at a higher offered load | 104.2 Mpps with nothing lost (`--load 0.7`), drops at 118.9 Mpps | | `test-sys-targets` |
 | Target (c), hits released behind misses, 80% load | 1,615 cycles maximum, 1,186 mean | at most 700 | `test-sys-targets` |
-| Target (c) on all-hit traffic, target (a), target (d) | not measured | see Known issues | |
+| Target (d), recovery after each kind of injected error at full line rate | not measured: the output is below full rate before any error | within 2,000 cycles | `test-sys-recovery-targets` |
+| Target (d) at 60% load (`--load 0.6`) | watchdog 1,103, corrected ECC 7, uncorrected ECC 7, parity 169, DRAM read 7, DRAM write 20 cycles | | `test-sys-recovery-targets` |
+| Target (c) on all-hit traffic, target (a) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles | one per 2 cycles, under 16 | `test-mtr` |
@@ -113,14 +116,37 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 - `test-sys-targets target_a`: receive drops frames at full load, so 146,627 outputs are
   missing and the rate cannot be measured. The traffic sends its SYNs throughout, and the
   cache stalls on inserts (below).
+- `test-sys rec_watchdog_dirty`: thread faults are logged with sequence number 0 instead of
+  the killed packet's. The kill, the punt, the state and the lock handoff are right.
+- `test-sys rec_data_uncorrectable_key`: a double-bit error in the key bytes of a dirty line
+  gives `ALIAS`, so the packet is passed unmodified instead of being dispatched `POISONED`.
+- `test-sys rec_tag_uncorrectable`: a dirty line whose tag has a double-bit error is dropped,
+  so the flow reads its older DRAM state as `HIT` instead of `POISONED`.
+- `test-sys rec_parity_reissue`: the meter journal is not built, so reissued packets are
+  charged again, and later colors and token counts differ.
+- `test-sys rec_dram_write_error`: after a failed write-back only the first lookup reads
+  `POISONED`, the next one reads the lost state as `HIT`, and the failed write never leaves
+  the write buffer, so `STATUS.DRAINED` stays clear.
+- `test-sys rec_ecc_cache`: corrected errors in the stamp and class rows are counted but not
+  logged.
+- `test-sys-targets target_d_watchdog`, `target_d_ecc_corrected`, `target_d_ecc_uncorrected`,
+  `target_d_parity`, `target_d_dram_read`, `target_d_dram_write`: all-hit traffic at full line
+  rate runs at 0.75 of the offered rate and 447 outputs are missing before any error, so
+  recovery cannot be measured.
 
 Weaknesses and missed targets:
 
 - The cache accepts fewer than one packet per 3 cycles while many flows are inserted: a SYN
   that misses takes four issue slots, and the one-port tag array blocks the issue stage for
   the install's tag write. Receive then drops frames as `NO_CELL`.
-- Targets (a), (c) and (d) are not met or not measured. Target (d) needs error injection in
-  the system test, which is not written.
+- Targets (a), (c) and (d) are not met or not measured. Target (d) is measured only below
+  full line rate, at 60% load.
+- `SCRUB_CTRL` answers SLVERR, so the recovery cases cannot turn scrub off. Their exact ECC
+  counts hold because the packet buffer's scrubber passes an injected row only rarely at its
+  reset period.
+- The block exposes no free count of cells, contexts, locks or read slots. The recovery cases
+  check `STATUS.DRAINED` and run more than a whole buffer of cells after aborted frames, which
+  does not show a small leak.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
   fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
   `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.

@@ -36,6 +36,7 @@ constexpr uint8_t kHwValid = 0x01;
 constexpr uint8_t kHwPoison = 0x02;
 constexpr uint8_t kHwClassMask = 0x1c;
 
+constexpr uint32_t kEntryIndexMask = (1u << 22) - 1;
 constexpr uint64_t kSlotValid = 1ull << 32;
 constexpr uint64_t kSlotPoison = 1ull << 33;
 constexpr uint64_t kLockMask = (1ull << 41) - 1;
@@ -244,6 +245,9 @@ const RefPacket &RefModel::receive(const std::vector<uint8_t> &frame, uint64_t t
                         found.status == kStatusPoisoned;
   if (has_line) {
     for (unsigned i = 0; i < 16; i++) packet.bank[16 + i] = get32(found.line.data() + 4 * i);
+
+    // Entry index in bytes 41 to 43 of the hardware word, which are zero in DRAM
+    packet.bank[26] = (packet.bank[26] & ~(kEntryIndexMask << 8)) | (uint32_t(found.entry) & kEntryIndexMask) << 8;
   } else {
     for (unsigned i = 0; i < 10; i++) packet.bank[16 + i] = get32(packet.key.data() + 4 * i);
   }

@@ -226,7 +226,8 @@ exactly eight flows in every cache set, and the second adds sixteen. A case pick
 cache set or bucket from the hashes that the model computes.
 
 Each case writes ``SCRUB_CTRL`` to 0 after reset, so that every ECC event comes from a read
-that the case caused, and enables the interrupt causes of errors. It injects between phases of
+that the case caused, and enables the interrupt causes of errors. The block answers that
+write with SLVERR for now, and the case then goes on with scrub at its reset setting. It injects between phases of
 traffic, after every output of the phase has been seen, and tells the model what the
 injection changed (a flow poisoned, one lookup failing, an output aborted). After the last
 phase it reads the error log and the interrupt causes, and the common checks follow:
@@ -249,9 +250,9 @@ compared with the growth that each case works out.
    * - ``rec_data_uncorrectable``, ``rec_data_uncorrectable_key``
      - Two bits of one codeword of a dirty line, in the state words or in the key, while two
        other flows of the set hold lines
-     - The flow's packets punted with reason 5 (``POISONED``) until a SYN relearns it, then
-       counted from 1,000; the other flows unaffected; ``ECC_UNCORRECTED`` logged by the cache,
-       cause bit 1
+     - The flow's packets punted with reason 5 (``POISONED``) until a SYN relearns it, and
+       then counted from 1,000. The other flows unaffected. ``ECC_UNCORRECTED`` logged by the
+       cache, cause bit 1
    * - ``rec_tag_uncorrectable``
      - Two bits of the tag codeword of a dirty line's way
      - As above, and the flow's slot in DRAM may carry the poison bit

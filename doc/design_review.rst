@@ -101,7 +101,7 @@ case is in its test plan.
      - The cluster's capacity was overstated, and a hung thread stopped all output with no set limit.
      - Serious
      - The rate table states the cluster's capacity. The watchdog limit resets to 256 instructions.
-     - ``make test-eng`` (watchdog limits). Target (d): ``make test-sys-recovery-targets``, one case for each kind of error. All six are known failures, because the block falls below full line rate on the all-hit traffic before any error. At 60% load every kind recovers within 1,103 cycles.
+     - ``make test-eng`` (watchdog limits). Target (d): ``make test-sys-recovery-targets``, one case for each kind of error. All six are known failures, because the block falls below full line rate on the all-hit traffic before any error. At 80% load every kind recovers within 1,105 cycles.
    * - DR-18
      - Uniform traffic over 10,000 flows cannot reach 95% hits.
      - Serious

@@ -504,11 +504,11 @@ in the known-failure list fails for the reason given there.
      - Fails in every case before any error: the output runs at 0.75 of the offered rate and
        447 outputs are missing
 
-At 60% load (``--load 0.6``), where the block keeps up with this traffic, the recovery times
-are: watchdog 1,103 cycles, corrected ECC 7, uncorrected ECC 7, parity 169, DRAM read error 7
-and DRAM write error 20 cycles. That is not the target's condition, and the parity and write
-error cases still fail there for the reasons of ``rec_parity_reissue`` and
-``rec_dram_write_error``.
+At 80% load (``--load 0.8``), where the block still keeps up with this traffic, the recovery
+times are: watchdog 1,105 cycles, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read
+error 5 and DRAM write error 6 cycles. That is not the target's condition, and the parity and
+write error cases still fail there for the reasons of ``rec_parity_reissue`` and
+``rec_dram_write_error``. At 90% load frames are lost before any error, as at full rate.
 
 Not covered yet: aging, the redirect entries (not built), reset of the block during table
 initialization, commit-trace comparison against the instruction-set simulator at the top

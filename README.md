@@ -86,7 +86,7 @@ target when a listed case passes, so the list stays current.
 | Target (b) at a higher offered load | 104.2 Mpps with nothing lost (`--load 0.7`), drops at 118.9 Mpps | | `test-sys-targets` |
 | Target (c), hits released behind misses, 80% load | 1,615 cycles maximum, 1,186 mean | at most 700 | `test-sys-targets` |
 | Target (d), recovery after each kind of injected error at full line rate | not measured: the output is below full rate before any error | within 2,000 cycles | `test-sys-recovery-targets` |
-| Target (d) at 60% load (`--load 0.6`) | watchdog 1,103, corrected ECC 7, uncorrected ECC 7, parity 169, DRAM read 7, DRAM write 20 cycles | | `test-sys-recovery-targets` |
+| Target (d) at 80% load (`--load 0.8`), below the target's condition | watchdog 1,105, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read 5, DRAM write 6 cycles | | `test-sys-recovery-targets` |
 | Target (c) on all-hit traffic, target (a) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
@@ -140,7 +140,8 @@ Weaknesses and missed targets:
   that misses takes four issue slots, and the one-port tag array blocks the issue stage for
   the install's tag write. Receive then drops frames as `NO_CELL`.
 - Targets (a), (c) and (d) are not met or not measured. Target (d) is measured only below
-  full line rate, at 60% load.
+  full line rate. The all-hit traffic of target (d) keeps its rate at 80% load and loses
+  frames at 90% (72 outputs missing) and at full rate (446 missing).
 - `SCRUB_CTRL` answers SLVERR, so the recovery cases cannot turn scrub off. Their exact ECC
   counts hold because the packet buffer's scrubber passes an injected row only rarely at its
   reset period.

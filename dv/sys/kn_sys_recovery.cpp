@@ -20,15 +20,15 @@ namespace {
 
 constexpr unsigned kOkay = 0;
 constexpr unsigned kFaultWatchdog = 1;
-constexpr unsigned kStatusTtlOffset = 22;
+constexpr unsigned kTtlOffset = 22;
 constexpr uint32_t kIrqErrors = KN_BIT(KN_IRQ_ECC_UNCORR) | KN_BIT(KN_IRQ_PARITY) |
                                 KN_BIT(KN_IRQ_THREAD_FAULT) | KN_BIT(KN_IRQ_AXI_ERROR);
 
 bool is_ipv4(const std::vector<uint8_t> &frame) {
-  return frame.size() > kStatusTtlOffset && frame[12] == 0x08 && frame[13] == 0x00;
+  return frame.size() > kTtlOffset && frame[12] == 0x08 && frame[13] == 0x00;
 }
 
-unsigned ttl_of(const std::vector<uint8_t> &frame) { return is_ipv4(frame) ? frame[kStatusTtlOffset] : 0; }
+unsigned ttl_of(const std::vector<uint8_t> &frame) { return is_ipv4(frame) ? frame[kTtlOffset] : 0; }
 
 }  // namespace
 
@@ -301,7 +301,6 @@ namespace {
 
 constexpr unsigned kRespSlverr = kn::sys::kRespSlverr;
 constexpr unsigned kRespDecerr = kn::sys::kRespDecerr;
-constexpr unsigned kReasonPoisoned = 5;
 
 // Flows of the fullest cache sets, at least count in one set
 std::vector<unsigned> set_flows(const Pool &pool, unsigned count, unsigned rank = 0) {
@@ -893,18 +892,14 @@ bool ecc_meter(Harness &h, std::string *summary) {
     }
     const uint32_t meter = *used.begin();
     CounterWatch corrected(h, kn::kCntEccCorrected);
-    auto show = [&](const char *when) {
-      std::string bits;
-      for (uint32_t bit = 0; bit < 80; bit++) bits += rows->get(meter, bit) ? '1' : '0';
-      h.note(std::string(when) + " width " + std::to_string(rows->tile_width()) + " " + bits);
-    };
-    show("before");
+    // Word 0 holds the configuration, which the operations write back unchanged
+    std::vector<bool> saved = rows->row(meter, rows->tile_width());
+    saved.resize(72);
     rows->flip(meter, codeword_bit(0, 5));
-    show("after flip");
     h.note("flipped a bit of meter " + std::to_string(meter));
     h.send({pool.frame(f, kAck), pool.frame(f, kAck)}, 0.3);
-    show("after traffic");
     corrected.expect(1, "meter");
+    expect_row(h, *rows, meter, saved, "meter configuration word");
     expect_ecc_log(h, KN_EV_ECC_CORR, KN_UNIT_MTR, "meter");
     run.board().expect_counter(kn::kCntEccCorrected, corrected.value());
   };

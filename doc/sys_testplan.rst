@@ -323,9 +323,14 @@ Where the specification leaves a detail open, the cases take this reading:
 * An imem parity error may be reported by every thread of the engine that fetched the word
   before the quarantine took effect.
 
-The packet buffer exposes no free count at the ports. The cases check ``STATUS.DRAINED`` and,
-after aborted frames, that more than a whole buffer of cells is allocated again without a
-drop.
+The block exposes no free count of cells, contexts, locks or read slots at the ports. The
+cases check ``STATUS.DRAINED``, which covers contexts, threads, reorder slots, fetches, writes
+and reads. For cells, every recovery case reads the free-list ring of the packet buffer
+through the RAM model at the end: with every cell free, the ring rows hold each cell index
+once (the free entries, and the cells of the allocation buffer in the rows they were read
+from). The case first checks that the ring reads as cells 0 to 2,047 when traffic starts,
+which confirms that the index sits in the low 11 bits of a row. Locks and read slots are not
+checked beyond ``STATUS.DRAINED``.
 
 Targets
 -------

@@ -139,7 +139,60 @@ CaseRun &Harness::begin(const SysCase &item, const Frames &frames) {
   return *run_;
 }
 
-bool Harness::finish(std::string *summary) { return run_->run(summary); }
+bool Harness::finish(std::string *summary) {
+  // Every cell is free again once the traffic has drained
+  auto body = run_->after_traffic;
+  run_->after_traffic = [this, body](CaseRun &run) {
+    if (body) body(run);
+    if (check_cells) check_free_list();
+  };
+  auto case_tick = on_tick;
+  bool looked = false;
+  on_tick = [this, case_tick, looked]() mutable {
+    if (case_tick) case_tick();
+    if (!looked && bench_->mac_source().frames_sent() > 0) {
+      looked = true;
+      initial_list_ok_ = free_list_in_order();
+    }
+  };
+  return run_->run(summary);
+}
+
+// The free list ring holds cell indices, each in the low bits of its row. After
+// initialization row i holds cell i.
+bool Harness::free_list_in_order() {
+  auto ring = ram("u_pbuf.u_free.u_list_ram");
+  if (!ring) return false;
+  for (uint32_t row = 0; row < ring->tile_depth(); row++) {
+    if (cell_at(*ring, row) != row) return false;
+  }
+  return true;
+}
+
+uint32_t Harness::cell_at(KnRamBackdoor &ring, uint32_t row) {
+  uint32_t value = 0;
+  for (uint32_t bit = 0; bit < kCellBits; bit++) value |= uint32_t(ring.get(row, bit)) << bit;
+  return value;
+}
+
+// With every cell free, the ring rows hold each cell exactly once: the free entries, and the
+// cells of the allocation buffer in the rows they were last read from
+void Harness::check_free_list() {
+  if (!initial_list_ok_) {
+    fail("the free list did not read as cells 0 to 2,047 after initialization, so cell leaks cannot be checked");
+    return;
+  }
+  auto ring = ram("u_pbuf.u_free.u_list_ram");
+  if (!ring) return;
+  std::vector<unsigned> seen(ring->tile_depth(), 0);
+  for (uint32_t row = 0; row < ring->tile_depth(); row++) {
+    const uint32_t cell = cell_at(*ring, row);
+    if (cell < seen.size()) seen[cell]++;
+  }
+  const auto missing = std::count(seen.begin(), seen.end(), 0u);
+  if (missing) fail(std::to_string(missing) + " cells are missing from the free list after the traffic drained");
+  else note("every cell is on the free list");
+}
 
 void Harness::note(const std::string &text) {
   std::printf("  cycle %llu: %s\n", static_cast<unsigned long long>(bench_->cycle()), text.c_str());
@@ -808,8 +861,11 @@ bool ecc_pbuf(Harness &h, std::string *summary) {
     const uint32_t entry = uint32_t((cells + 4 + 6) % list_ram->tile_depth());
     list_ram->flip(entry, 2);
     h.note("flipped a bit of free list entry " + std::to_string(entry));
+    // Enough cells that the frees pass the flipped row again before the end
     Frames more;
-    for (unsigned flow = 300; flow < 310; flow++) more.push_back(pool.frame(flow, kAck));
+    for (unsigned round = 0; round < 3; round++) {
+      for (unsigned flow = 300; flow < 310; flow++) more.push_back(pool.frame(flow, kAck));
+    }
     h.send(more, 0.3);
     corrected.expect(1, "free list");
     expect_ecc_log(h, KN_EV_ECC_CORR, KN_UNIT_PBUF, "free list");

@@ -28,6 +28,7 @@ constexpr unsigned kTtlHang = 13;
 constexpr unsigned kSets = 512;
 constexpr unsigned kWays = 8;
 constexpr unsigned kTagCodeword = 72;
+constexpr unsigned kCellBits = 11;
 
 struct Flow {
   unsigned index = 0;
@@ -121,6 +122,9 @@ class Harness {
   void fail(const std::string &text) { run_->fail(text); }
   void note(const std::string &text);
 
+  // Check at the end that every cell is back on the free list
+  bool check_cells = true;
+
  private:
   Options options_;
   int argc_;
@@ -133,6 +137,11 @@ class Harness {
   uint64_t last_progress_ = 0;
   bool irq_seen_ = false;
   std::set<unsigned> configured_;
+  bool initial_list_ok_ = false;
+
+  bool free_list_in_order();
+  uint32_t cell_at(KnRamBackdoor &ring, uint32_t row);
+  void check_free_list();
 };
 
 // Bit layout of a SECDED row of 72-bit codewords, data first in each

@@ -146,8 +146,8 @@ Weaknesses and missed targets:
   counts hold because the packet buffer's scrubber passes an injected row only rarely at its
   reset period.
 - The block exposes no free count of cells, contexts, locks or read slots. The recovery cases
-  check `STATUS.DRAINED` and run more than a whole buffer of cells after aborted frames, which
-  does not show a small leak.
+  check `STATUS.DRAINED` and read the packet buffer's free list through its RAM model, so a
+  leaked lock or read slot would show only as a hang.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
   fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
   `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.

@@ -91,7 +91,7 @@ case is in its test plan.
      - Recovery from an uncorrectable state error had no disposition to write fresh state.
      - Minor
      - ``relearn`` is a disposition.
-     - ``make test-sys`` cases ``rec_data_uncorrectable`` and ``rec_dram_write_error`` (a SYN relearns a poisoned flow, and its later packets count on from the relearned state)
+     - ``make test-sys`` case ``rec_data_uncorrectable`` (a SYN relearns a poisoned flow, and its later packets count on from the relearned state). ``rec_tag_uncorrectable`` and ``rec_dram_write_error`` relearn too and are known failures.
    * - DR-16
      - The lock table as a one-port RAM needs four accesses per packet and cannot be searched by hash.
      - Serious

@@ -302,6 +302,11 @@ compared with the growth that each case works out.
      - Each frame leaves with the ``tuser`` error bit and counts in ``TX_ABORTED`` and
        ``ECC_UNCORRECTED``, then 800 frames of three cells run over the whole buffer without
        a receive drop
+   * - ``rec_random_mix``
+     - 1,200 packets of 48 preloaded flows at 50% load with DRAM jitter, on a fixed seed: one
+       packet in 100 hangs, and the first lookups of ten flows fail on a bucket or entry read
+       with SLVERR or DECERR
+     - Every output, one log entry for each kill and each read error, no lost log entry
    * - ``rec_evict_in_flight``
      - A flow's ACKs interleaved with the misses of its set-mates, with DRAM jitter and stalls
      - Every count in order while the flow's line is being evicted and fetched again
@@ -487,7 +492,7 @@ in the known-failure list fails for the reason given there.
    * - Case
      - Result
    * - ``rec_data_uncorrectable``, ``rec_full_pool_reissue``, ``rec_pinned_set``,
-       ``rec_dram_read_error``, ``rec_ecc_pbuf``, ``rec_ecc_meter``, ``rec_pbuf_uncorrectable``,
+       ``rec_random_mix``, ``rec_dram_read_error``, ``rec_ecc_pbuf``, ``rec_ecc_meter``, ``rec_pbuf_uncorrectable``,
        ``rec_evict_in_flight``, ``rec_bucket_full``, ``rec_two_outputs_backpressure``
      - Pass
    * - ``rec_watchdog_dirty``

@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <random>
 
 #include "kn_image.h"
 #include "kn_native.h"
@@ -1079,6 +1080,63 @@ bool full_pool_reissue(Harness &h, std::string *summary) {
   return h.finish(summary);
 }
 
+// Random mix on a fixed seed: hung packets and failing first lookups (bucket or entry read,
+// SLVERR or DECERR) among the packets of 48 flows, each in a bucket of its own. The events
+// stay below the 32 entries of the error log, which is read only at the end.
+bool random_mix(Harness &h, std::string *summary) {
+  const Pool &pool = h.pool();
+  constexpr unsigned kLog2 = 12;
+  constexpr unsigned kFlows = 48;
+  constexpr unsigned kFailing = 10;
+  const auto flows = lone_bucket_flows(pool, kLog2, kFlows, 1500);
+  if (flows.size() < kFlows) {
+    *summary = "not enough flows with buckets of their own";
+    return false;
+  }
+  std::mt19937_64 random(0x7265636f76657279ull);
+  std::vector<std::pair<unsigned, Kind>> list;
+  for (unsigned i = 0; i < 1200; i++) {
+    const unsigned flow = flows[random() % kFlows];
+    list.push_back({flow, random() % 100 == 0 ? kHang : kAck});
+  }
+  SysCase item = h.base("rec_random_mix");
+  item.bucket_log2 = kLog2;
+  item.preload = true;
+  item.load = 0.5;
+  item.dram_jitter = 60;
+  const Frames frames = frames_of(pool, list);
+  CaseRun &run = h.begin(item, frames);
+
+  // Failing first lookups, placed where the preload puts the entries
+  kn::RefModel scratch(kn::sys::case_config(item, frames));
+  const uint32_t state[4] = {2, 0, 0, 0};
+  for (const auto &frame : frames) scratch.preload(frame, state, 2);
+  auto &errors = h.bench().dram().config();
+  for (unsigned i = 0; i < kFailing; i++) {
+    const Flow &flow = pool.flow(flows[i]);
+    const bool bucket = random() & 1;
+    const unsigned resp = (random() & 1) ? kRespSlverr : kRespDecerr;
+    const uint64_t line = bucket ? scratch.bucket_address(flow.bucket(kLog2))
+                                 : scratch.entry_address(uint32_t(scratch.find_entry(flow.key)));
+    errors.read_errors_next[line].push_back(resp);
+    h.model().fail_next_lookup(flow.key);
+  }
+  run.after_traffic = [&](CaseRun &) {
+    const auto log = h.pop_log();
+    unsigned kills = 0;
+    for (const auto &packet : h.model().packets()) kills += packet.retire.fault == kFaultWatchdog;
+    const auto faults = entries_of(h, log, KN_EV_THREAD_FAULT, {KN_EV_AXI_RD_ERR});
+    const auto reads = entries_of(h, log, KN_EV_AXI_RD_ERR, {KN_EV_THREAD_FAULT});
+    h.note(std::to_string(kills) + " packets killed, " + std::to_string(kFailing) + " lookups failed");
+    if (faults.size() != kills) h.fail(std::to_string(faults.size()) + " thread faults logged for " + std::to_string(kills) + " kills");
+    if (reads.size() != kFailing) h.fail(std::to_string(reads.size()) + " read errors logged, expected 10");
+
+    // The log holds 32 entries, and the case keeps its events below that
+    if (h.read(KN_REG_IRQ_CAUSE) & KN_BIT(KN_IRQ_LOG_OVERFLOW)) h.fail("an error log entry was lost");
+  };
+  return h.finish(summary);
+}
+
 // Corner case: packets of a flow arrive while its dirty line is being evicted
 bool evict_in_flight(Harness &h, std::string *summary) {
   const Pool &pool = h.pool();
@@ -1394,6 +1452,7 @@ const ExtraRunAdder adder({
     recovery_case("rec_pbuf_uncorrectable", pbuf_uncorrectable),
     recovery_case("rec_pinned_set", pinned_set),
     recovery_case("rec_full_pool_reissue", full_pool_reissue),
+    recovery_case("rec_random_mix", random_mix),
     recovery_case("rec_evict_in_flight", evict_in_flight),
     recovery_case("rec_bucket_full", bucket_full),
     recovery_case("rec_two_outputs_backpressure", two_outputs_backpressure),

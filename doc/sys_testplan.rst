@@ -308,8 +308,10 @@ compared with the growth that each case works out.
        with SLVERR or DECERR
      - Every output, one log entry for each kill and each read error, no lost log entry
    * - ``rec_evict_in_flight``
-     - A flow's ACKs interleaved with the misses of its set-mates, with DRAM jitter and stalls
-     - Every count in order while the flow's line is being evicted and fetched again
+     - Three rounds of eight misses of a flow's set-mates while the flow is idle, each followed
+       by one packet of the flow after 60, 75 or 90 hits of other flows, about when the
+       eviction's write is in flight, with DRAM jitter and stalls
+     - Every count in order, and the flow's line written back at least once
    * - ``rec_bucket_full``
      - Ten SYNs and an ACK of eleven flows of one bucket
      - ``TABLE_FULL`` for auto-insert and for the ``insert`` retire of a flow not found

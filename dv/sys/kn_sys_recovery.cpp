@@ -1140,18 +1140,29 @@ bool random_mix(Harness &h, std::string *summary) {
 // Corner case: packets of a flow arrive while its dirty line is being evicted
 bool evict_in_flight(Harness &h, std::string *summary) {
   const Pool &pool = h.pool();
-  const auto flows = set_flows(pool, 10, 2);
+  const auto flows = set_flows(pool, 24, 2);
   if (flows.empty()) {
-    *summary = "no set with 10 flows in the pool";
+    *summary = "no set with 24 flows in the pool";
     return false;
   }
   const unsigned f = flows[0];
+  std::vector<unsigned> fillers;
+  for (unsigned flow = 2000; fillers.size() < 40; flow++) {
+    if (pool.flow(flow).set() != pool.flow(f).set()) fillers.push_back(flow);
+  }
+
+  // Each round fills the set with eight misses while F is idle, so that F's line is the
+  // oldest and is evicted by the last fill. F's next packet follows after 60, 75 or 90 hits
+  // of flows of other sets, about when the eviction's write is in flight.
   std::vector<std::pair<unsigned, Kind>> list = {{f, kAck}, {f, kAck}};
-  for (unsigned round = 0; round < 2; round++) {
-    for (size_t i = 1; i < flows.size(); i++) {
-      list.push_back({flows[i], kAck});
-      list.push_back({f, kAck});
-    }
+  for (unsigned flow : fillers) list.push_back({flow, kAck});
+  const unsigned delays[] = {60, 75, 90};
+  size_t next = 0;
+  for (unsigned round = 0; round < 3; round++) {
+    for (unsigned i = 0; i < 8; i++) list.push_back({flows[1 + (8 * round + i) % (flows.size() - 1)], kAck});
+    for (unsigned k = 0; k < delays[round]; k++) list.push_back({fillers[next++ % fillers.size()], kAck});
+    list.push_back({f, kAck});
+    for (unsigned k = 0; k < 40; k++) list.push_back({fillers[next++ % fillers.size()], kAck});
   }
   SysCase item = h.base("rec_evict_in_flight");
   item.bucket_log2 = 12;
@@ -1159,7 +1170,21 @@ bool evict_in_flight(Harness &h, std::string *summary) {
   item.load = 0.6;
   item.dram_jitter = 80;
   item.dram_stall = 0.3;
-  h.begin(item, frames_of(pool, list));
+  const Frames frames = frames_of(pool, list);
+  CaseRun &run = h.begin(item, frames);
+  kn::sys::LineBytes preloaded{};
+  run.after_traffic = [&](CaseRun &) {
+    // The case only means something if F's line was written back at least once
+    const int entry = h.model().find_entry(pool.flow(f).key);
+    kn::RefModel scratch(kn::sys::case_config(item, frames));
+    const uint32_t state[4] = {2, 0, 0, 0};
+    for (const auto &frame : frames) scratch.preload(frame, state, 2);
+    const auto &line = scratch.table().at(scratch.entry_address(uint32_t(entry)));
+    std::copy(line.begin(), line.end(), preloaded.begin());
+    if (h.bench().dram().read_line(h.model().entry_address(uint32_t(entry))) == preloaded) {
+      h.fail("F's line was never written back, so no packet met its eviction");
+    }
+  };
   return h.finish(summary);
 }
 

@@ -344,7 +344,7 @@ Targets
 
 The targets are measured by the cases below. They are run by ``make test-sys-targets``, which is
 not in the test list because (a) alone sends 210,000 frames. ``make test-sys`` runs every other
-case in about two minutes.
+case in about five minutes.
 
 Receive is never backpressured, so frames beyond what the block sustains are dropped as
 ``NO_CELL``. The model cannot predict which frames those are, so every target run offers its
@@ -476,7 +476,9 @@ Results
    * - ``test-sysmodel``
      - Passes.
    * - ``test-sys``
-     - Every case passes (12 cases). ``STATUS.DRAINED`` is set at the end of every case.
+     - 23 cases pass and the 6 recovery cases listed as known failures fail for their listed
+       reasons (29 cases, about five minutes). ``STATUS.DRAINED`` is set at the end of every
+       case but ``rec_dram_write_error``.
    * - ``test-sys-targets``
      - Target (b) passes at 75.9 Mpps offered, and the block also keeps up with 104.2 Mpps
        (load 0.7) with nothing lost. It drops frames at 118.9 Mpps (load 0.8). Target (c)

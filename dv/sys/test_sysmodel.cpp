@@ -636,6 +636,25 @@ void test_recovery_hooks(const std::string &directory) {
         "both error responses are recorded");
   check(master.dram.read_line(0x3000)[0] == 0x6b, "a failed write leaves the line, the next write lands");
 
+  // The error bit of an aborted frame may rise on its last beat, and nothing else may change
+  for (uint64_t change : {kn::sys::kUserError, uint64_t{0x100}}) {
+    kn::sys::StreamSink sink("abort");
+    kn::sys::Beat beat;
+    beat.valid = true;
+    beat.keep = ~uint64_t{0};
+    beat.user = 0x30000;
+    sink.prepare(0);
+    sink.clock(beat, 0);
+    beat.last = true;
+    beat.keep = 0xff;
+    beat.user |= change;
+    sink.prepare(1);
+    sink.clock(beat, 1);
+    const bool flagged = !sink.frames().empty() && kn::tuser_error(sink.frames()[0].tuser);
+    if (change == kn::sys::kUserError) check(sink.errors().empty() && flagged, "an error bit on the last beat is kept");
+    else check(!sink.errors().empty(), "another tuser change on the last beat is flagged");
+  }
+
   // An aborted output is matched on the error bit alone
   for (bool flagged : {true, false}) {
     kn::sys::Scoreboard board;

@@ -43,7 +43,7 @@ model. The system targets are partly measured: see Measured results and Known is
 | Editor, reorder buffer, transmit | `kn_fmo`, `kn_ord`, `kn_tx` | `test-be`, `test-ord-smoke`, `formal-ord` (by hand) |
 | Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header`, `test-sys` (`host_*` cases) |
 | Common modules | `kn_ram_sp`, `kn_ram_1r1w`, `kn_secded_*`, `kn_fifo`, `kn_arb_rr`, `kn_rst_sync` | `test-secded`, `test-ram-flop`, `test-ram-macro`, `test-fifo-arb` |
-| Top level | `kn_top` | `test-sys`, `test-sys-targets` (outside `make test`), `test-sysmodel` |
+| Top level | `kn_top` | `test-sys`, `test-sys-targets` and `test-sys-recovery-targets` (outside `make test`), `test-sysmodel` |
 
 The firmware in `fw/` holds the three test applications (IPv4 forwarding, srTCM marking with
 DiffServ remarking, and a stateful TCP firewall with NAT) in one C source tree. It builds
@@ -68,7 +68,8 @@ Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf`, `pyth
 | `make test` | Every self-checking test, with assertions on, on fixed seeds |
 | `make elab` | Yosys reads every unit top and `kn_top` and fails on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv` (see `doc/mutants.rst`) |
-| `make test-sys-targets` | Targets (a), (b) and (c) on the top level (outside CI) |
+| `make test-sys-targets` | Targets (a), (b), (c) and (d) on the top level (outside CI) |
+| `make test-sys-recovery-targets` | Target (d) alone, one case for each kind of injected error (outside CI, about 7 minutes) |
 | `make model` | Both rumur models and every variant with one fix off (outside CI, about 5 minutes) |
 | `make formal-dsp`, `make formal-ord` | SymbiYosys proofs of the lock table and the reorder buffer (outside CI) |
 | `make synth-rx`, `synth-fex`, `synth-eng`, `synth-mtr` | Synthesis of one unit in the OpenROAD flow with the ASAP7 platform (outside CI) |
@@ -89,6 +90,10 @@ target when a listed case passes, so the list stays current.
 | Target (c), target (a) traffic shape, 80% load | 477 cycles maximum, 368 mean | at most 700 | `test-sys-targets` |
 | Target (c), hits behind bursts of 64 SYNs, 80% load | 1,665 cycles maximum, 1,330 mean | at most 700 | `test-sys-targets` |
 | Target (d) | not measured | see Known issues | |
+| Target (c), hits released behind misses, 80% load | 1,615 cycles maximum, 1,186 mean | at most 700 | `test-sys-targets` |
+| Target (d), recovery after each kind of injected error at full line rate | not measured: the output is below full rate before any error | within 2,000 cycles | `test-sys-recovery-targets` |
+| Target (d) at 80% load (`--load 0.8`), below the target's condition | watchdog 1,105, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read 5, DRAM write 6 cycles | | `test-sys-recovery-targets` |
+| Target (c) on all-hit traffic, target (a) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles (11.45 from issue) | one per 2 cycles, under 16 | `test-mtr` |
@@ -127,6 +132,23 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 - `test-sys-targets target_a`: receive drops frames at full load, so 146,627 outputs are
   missing and the rate cannot be measured. The traffic sends its SYNs throughout, and the
   cache stalls on inserts (below).
+- `test-sys rec_watchdog_dirty`: thread faults are logged with sequence number 0 instead of
+  the killed packet's. The kill, the punt, the state and the lock handoff are right.
+- `test-sys rec_data_uncorrectable_key`: a double-bit error in the key bytes of a dirty line
+  gives `ALIAS`, so the packet is passed unmodified instead of being dispatched `POISONED`.
+- `test-sys rec_tag_uncorrectable`: a dirty line whose tag has a double-bit error is dropped,
+  so the flow reads its older DRAM state as `HIT` instead of `POISONED`.
+- `test-sys rec_parity_reissue`: the meter journal is not built, so reissued packets are
+  charged again, and later colors and token counts differ.
+- `test-sys rec_dram_write_error`: after a failed write-back only the first lookup reads
+  `POISONED`, the next one reads the lost state as `HIT`, and the failed write never leaves
+  the write buffer, so `STATUS.DRAINED` stays clear.
+- `test-sys rec_ecc_cache`: corrected errors in the stamp and class rows are counted but not
+  logged.
+- `test-sys-targets target_d_watchdog`, `target_d_ecc_corrected`, `target_d_ecc_uncorrected`,
+  `target_d_parity`, `target_d_dram_read`, `target_d_dram_write`: all-hit traffic at full line
+  rate runs at 0.75 of the offered rate and 447 outputs are missing before any error, so
+  recovery cannot be measured.
 
 Weaknesses and missed targets:
 
@@ -164,6 +186,15 @@ Weaknesses and missed targets:
   64 threads busy on average (63 at the peak), so the cluster has little room left. The
   meter index is the packet's source port, so connections whose ports agree in their low 14
   bits share a meter and their colors are order-free.
+- Targets (a), (c) and (d) are not met or not measured. Target (d) is measured only below
+  full line rate. The all-hit traffic of target (d) keeps its rate at 80% load and loses
+  frames at 90% (72 outputs missing) and at full rate (446 missing).
+- `SCRUB_CTRL` answers SLVERR, so the recovery cases cannot turn scrub off. Their exact ECC
+  counts hold because the packet buffer's scrubber passes an injected row only rarely at its
+  reset period.
+- The block exposes no free count of cells, contexts, locks or read slots. The recovery cases
+  check `STATUS.DRAINED` and read the packet buffer's free list through its RAM model, so a
+  leaked lock or read slot would show only as a hang.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
   fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
   `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.

@@ -17,6 +17,7 @@
 
 VERILATOR ?= verilator
 SLANG ?= slang
+IVERILOG ?= iverilog
 YOSYS ?= yosys
 PYTHON ?= python3
 KN_BUILD_JOBS ?= 2
@@ -58,17 +59,38 @@ kn_top = $(word 1,$(subst @, ,$(1)))
 kn_list = $(word 2,$(subst @, ,$(1)))
 kn_key = $(subst /,_,$(subst @,-,$(1)))
 
-# Lint
+# Lint. Every top is read by Verilator as Verilog-2005 and by slang, and every shipped .v file
+# is parsed once more by Icarus Verilog as Verilog-2005.
 lint:
 	@rm -rf $(BUILD_DIR)/lint && mkdir -p $(BUILD_DIR)/lint
-	@echo "lint: $(words $(LINT_TOPS)) tops"
-	@$(if $(LINT_TOPS),$(MAKE) --no-print-directory $(foreach top,$(LINT_TOPS),lint-one/$(subst :,@,$(top))),true)
+	@echo "lint: $(words $(LINT_TOPS)) tops and the Verilog-2005 check"
+	@$(if $(LINT_TOPS),$(MAKE) --no-print-directory lint-v2005 $(foreach top,$(LINT_TOPS),lint-one/$(subst :,@,$(top))),true)
 	@echo "lint summary:"
-	$(call kn_summary,$(BUILD_DIR)/lint,$(words $(LINT_TOPS)))
+	$(call kn_summary,$(BUILD_DIR)/lint,$(words $(LINT_TOPS) v2005))
+
+# Parse every .v file under $(RTL_DIR) with Icarus Verilog in its 2005 mode and fail on any
+# message, because Icarus only warns about some SystemVerilog forms (a [size] dimension). Only
+# the small kn_rst_sync is elaborated, so the parse is what is checked.
+KN_RTL_V_FILES = $(sort $(shell find $(RTL_DIR) -name '*.v'))
+KN_RTL_INCDIRS = $(addprefix -I,$(sort $(dir $(shell find $(RTL_DIR) -name '*.vh'))))
+
+.PHONY: lint-v2005
+lint-v2005:
+	@mkdir -p $(BUILD_DIR)/lint
+	@log=$(BUILD_DIR)/lint/v2005.log; \
+	$(IVERILOG) -g2005 $(KN_RTL_INCDIRS) -t null -s kn_rst_sync $(KN_RTL_V_FILES) > $$log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ] && [ ! -s $$log ]; then \
+	  echo pass > $(BUILD_DIR)/lint/v2005.status; \
+	  echo "lint Verilog-2005 parse of $(words $(KN_RTL_V_FILES)) files: pass"; \
+	else \
+	  echo fail > $(BUILD_DIR)/lint/v2005.status; \
+	  echo "lint Verilog-2005 parse of $(words $(KN_RTL_V_FILES)) files: FAIL"; sort -u $$log; \
+	fi
 
 lint-one/%:
 	@log=$(BUILD_DIR)/lint/$(call kn_key,$*).log; \
-	if $(VERILATOR) --lint-only -Wall --quiet --top-module $(call kn_top,$*) \
+	if $(VERILATOR) --lint-only -Wall --quiet --default-language 1364-2005 --top-module $(call kn_top,$*) \
 	      -F $(call kn_list,$*) $(KN_LINT_WAIVERS) > $$log 2>&1 && \
 	   $(SLANG) -q -Wextra -Werror --top $(call kn_top,$*) -F $(call kn_list,$*) >> $$log 2>&1; then \
 	  echo pass > $(BUILD_DIR)/lint/$(call kn_key,$*).status; \

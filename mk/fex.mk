@@ -9,15 +9,10 @@ FEX_LIST = $(RTL_DIR)/fex/fex.f
 FEX_RTL = $(wildcard $(RTL_DIR)/fex/*.v $(RTL_DIR)/fex/*.vh $(RTL_DIR)/fex/*.f \
             $(RTL_DIR)/common/*.v $(RTL_DIR)/include/*.vh)
 FEX_SMOKE_SOURCES = $(DV_DIR)/fex_smoke/fex_smoke.cpp
-FEX_SYN_DIR = syn/fex
-FEX_SYN_BUILD = $(abspath $(BUILD_DIR))/syn_fex
-FLOW_HOME ?= /opt/orfs/flow
 
 LINT_TOPS += kn_fex:$(FEX_LIST)
 ELAB_TOPS += kn_fex:$(FEX_LIST)
 TEST_TARGETS += test-fex-smoke
-
-.PHONY: synth-fex
 
 # Smoke test with the bound checker
 $(FEX_BUILD)/smoke/Vkn_fex: $(FEX_SMOKE_SOURCES) $(FEX_RTL) $(DV_DIR)/sva/kn_fex_chk.sv sw/include/kn_ucode.h
@@ -30,11 +25,3 @@ test-fex-smoke.build: $(FEX_BUILD)/smoke/Vkn_fex
 
 test-fex-smoke: test-fex-smoke.build
 	$(FEX_BUILD)/smoke/Vkn_fex
-
-# Synthesis of kn_fex alone in the reference flow
-synth-fex:
-	@mkdir -p $(FEX_SYN_BUILD)
-	@echo "synth-fex: synthesis of kn_fex into $(FEX_SYN_BUILD)"
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(FEX_SYN_DIR))/config.mk \
-	    KN_RTL_DIR=$(abspath $(RTL_DIR)) WORK_HOME=$(FEX_SYN_BUILD) synth-report
-	@echo "synth-fex: reports in $(FEX_SYN_BUILD)/reports"

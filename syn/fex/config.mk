@@ -1,30 +1,3 @@
-# kn_fex alone on ASAP7
-export PLATFORM = asap7
+# kn_fex alone in the ASAP7 reference flow
 export DESIGN_NAME = kn_fex
-export DESIGN_NICKNAME = kn_fex
-
-KN_RTL_DIR ?= $(abspath $(dir $(DESIGN_CONFIG))/../../rtl)
-KN_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
-
-export VERILOG_FILES = $(KN_RTL_DIR)/common/kn_ram_1r1w.v \
-                       $(KN_RTL_DIR)/common/kn_fifo.v \
-                       $(KN_RTL_DIR)/fex/kn_fex_loop.v \
-                       $(KN_RTL_DIR)/fex/kn_fex_hash.v \
-                       $(KN_RTL_DIR)/fex/kn_fex_post.v \
-                       $(KN_RTL_DIR)/fex/kn_fex.v
-export VERILOG_INCLUDE_DIRS = $(KN_RTL_DIR)/include $(KN_RTL_DIR)/common $(KN_RTL_DIR)/fex
-export SDC_FILE = $(KN_SYN_DIR)/constraint.sdc
-
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
-export ADDER_MAP_FILE :=
-
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
-
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
+include $(dir $(DESIGN_CONFIG))../flow.mk

@@ -1,0 +1,3 @@
+# kn_csr alone in the ASAP7 reference flow
+export DESIGN_NAME = kn_csr
+include $(dir $(DESIGN_CONFIG))../flow.mk

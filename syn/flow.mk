@@ -1,0 +1,45 @@
+# Kalocsa-NPU designs in the ASAP7 reference flow
+#
+# A design config sets DESIGN_NAME and includes this file. It reads the whole kn_top file list,
+# and slang elaborates only the modules below DESIGN_NAME.
+
+KN_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
+KN_RTL_DIR ?= $(abspath $(KN_SYN_DIR)/../../rtl)
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# Read the same file list as simulation, with the macro wrappers
+KN_TOP_SOURCES := $(shell sed -n 's/^\([a-z].*\.v\)$$/\1/p' $(KN_RTL_DIR)/kn_top.f)
+export VERILOG_FILES = $(addprefix $(KN_RTL_DIR)/,$(KN_TOP_SOURCES)) \
+                       $(KN_RTL_DIR)/common/kn_ram_sp_macro.v $(KN_RTL_DIR)/common/kn_ram_1r1w_macro.v
+export VERILOG_INCLUDE_DIRS = $(addprefix $(KN_RTL_DIR)/,include common rx fex dsp fsc eng mtr ord ctl)
+export VERILOG_DEFINES = -D KN_SYNTH_MACROS
+export SDC_FILE = $(KN_SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Raise the flow's flop-array limit from 4,096 bits to the size of the lock table's hash column
+# (256 x 41 bits), which the architecture keeps in flops so that it can be searched every cycle.
+# Two arrays in kn_flk also pass only because of this: the fill queue (8 x 610 bits) and the read
+# slots' line addresses (128 x 34 bits).
+export SYNTH_MEMORY_MAX_BITS = 10496
+
+# Every macro that a RAM wrapper can select
+KN_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+            fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeram_256x128 fakeram_256x64 \
+            fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22 fakeregfile_128x64 fakeregfile_32x46 \
+            fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(KN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(KN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.5

@@ -1,0 +1,3 @@
+# kn_fsc alone in the ASAP7 reference flow
+export DESIGN_NAME = kn_fsc
+include $(dir $(DESIGN_CONFIG))../flow.mk

@@ -1,0 +1,3 @@
+# kn_pbuf alone in the ASAP7 reference flow
+export DESIGN_NAME = kn_pbuf
+include $(dir $(DESIGN_CONFIG))../flow.mk

@@ -1,0 +1,86 @@
+# Slow-corner timing of a synthesized netlist
+
+set top $::env(KN_STA_TOP)
+set netlist $::env(KN_STA_NETLIST)
+set report $::env(KN_STA_REPORT)
+set units $::env(KN_STA_UNITS)
+
+# Read the slow-corner libraries and the macros
+puts "reading libraries"
+foreach lib $::env(KN_STA_LIBS) {
+  read_liberty $lib
+}
+puts "reading $netlist"
+read_verilog $netlist
+link_design $top
+read_sdc $::env(KN_STA_SDC)
+
+# Count cells, flops and macros
+set cells [get_cells *]
+set flops [get_cells -filter "ref_name =~ DFF*" *]
+set macros [get_cells -filter "ref_name =~ fake*" *]
+puts [format "cells: %d (%d flops, %d macros)" [llength $cells] [llength $flops] [llength $macros]]
+
+# List the macros by type
+set macro_count [dict create]
+foreach macro $macros {
+  dict incr macro_count [get_property $macro ref_name]
+}
+foreach type [lsort [dict keys $macro_count]] {
+  puts [format "macro: %-22s %4d" $type [dict get $macro_count $type]]
+}
+set macro_lines {}
+foreach macro $macros {
+  lappend macro_lines [format "macro instance: %s %s" [get_full_name $macro] [get_property $macro ref_name]]
+}
+puts [join [lsort $macro_lines] "\n"]
+
+# Print the worst path into a set of data pins as one line
+proc worst_path {label pins} {
+  if {[llength $pins] == 0} {
+    puts [format "worst %-28s no endpoints" $label]
+    return
+  }
+  set path [find_timing_paths -path_delay max -to $pins -group_path_count 1]
+  if {[llength $path] == 0} {
+    puts [format "worst %-28s unconstrained" $label]
+    return
+  }
+  set path [lindex $path 0]
+  puts [format "worst %-28s slack %8.1f ps  from %s  to %s" $label \
+    [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+
+# Time data pins only, because resets are not buffered before placement
+set flop_inputs [get_pins -of_objects $flops -filter "direction == input && name == D"]
+set macro_inputs [get_pins -of_objects $macros -filter "direction == input && name != clk"]
+worst_path "flop inputs" $flop_inputs
+worst_path "macro inputs" $macro_inputs
+worst_path "output ports" [all_outputs]
+
+# Report each unit's flops and macro inputs apart
+foreach unit $units {
+  set unit_flops [get_cells -filter "ref_name =~ DFF*" $unit.*]
+  set unit_macros [get_cells -filter "ref_name =~ fake*" $unit.*]
+  worst_path "$unit flop inputs" \
+    [get_pins -of_objects $unit_flops -filter "direction == input && name == D"]
+  worst_path "$unit macro inputs" \
+    [get_pins -of_objects $unit_macros -filter "direction == input && name != clk"]
+}
+
+# Write the full worst paths to the report
+report_checks -path_delay max -to $flop_inputs -group_path_count 10 -digits 1 > $report
+report_checks -path_delay max -to $macro_inputs -group_path_count 5 -digits 1 >> $report
+report_checks -path_delay max -to [all_outputs] -group_path_count 5 -digits 1 >> $report
+foreach unit $units {
+  set unit_pins [get_pins -of_objects [get_cells -filter "ref_name =~ DFF*" $unit.*] \
+    -filter "direction == input && name == D"]
+  if {[llength $unit_pins] > 0} {
+    report_checks -path_delay max -to $unit_pins -group_path_count 1 -digits 1 >> $report
+  }
+}
+report_tns -digits 1
+puts "worst paths in $report"
+exit

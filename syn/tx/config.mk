@@ -1,0 +1,3 @@
+# kn_tx alone in the ASAP7 reference flow
+export DESIGN_NAME = kn_tx
+include $(dir $(DESIGN_CONFIG))../flow.mk

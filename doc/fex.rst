@@ -319,6 +319,10 @@ Pipeline and latency
      - Merge the results into the slot, write the next instruction and offset, or hand the
        packet to the pipelines and install the next packet.
 
+The loop is ``kn_fex_loop``. Stage C's header decode and checks are ``kn_fex_decode``, and
+stage D's merge of an instruction's results into the slot's is ``kn_fex_merge``. Both are
+combinational and are instantiated once inside the loop.
+
 When a packet ends, its header and parse results pass to an eight-stage pipeline. It
 selects the L3 header at offset 14, 18 or 22, sums the IPv4 header and the bytes before
 the L4 header in register-bounded adder trees, orders the key, computes the hash as a

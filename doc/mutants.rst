@@ -40,6 +40,11 @@ control state.
 The table is committed before any run, and later draws only append rows. A row is removed by
 hand, and only when its line is gone or the fault no longer builds.
 
+When a module is split and a drawn line moves to another file or position, the row stays as
+drawn and ``dv/mutants/moved.tsv`` gives its new file and line, with the reason. The runner
+plants a listed row there. It otherwise finds the old text at the drawn line, or at the nearest
+line holding the same text.
+
 Running
 -------
 

@@ -26,6 +26,8 @@ rx/kn_pbuf_cells.v
 rx/kn_pbuf_free.v
 rx/kn_pbuf_err.v
 rx/kn_pbuf.v
+fex/kn_fex_decode.v
+fex/kn_fex_merge.v
 fex/kn_fex_loop.v
 fex/kn_fex_hash.v
 fex/kn_fex_post.v

@@ -36,6 +36,7 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "target"]
 MAX_WAIVERS = 2
 PROOF_COLUMNS = ["id", "method", "command", "reason"]
+MOVED_COLUMNS = ["id", "file", "line", "reason"]
 
 
 def read_rows(path, columns):
@@ -110,8 +111,10 @@ def run_proof(proof, build_dir, timeout):
     return False, f" (proof {reason}, see {os.path.relpath(log_path, ROOT)})"
 
 
-def run_row(row, build_dir, timeout, proof=None):
+def run_row(row, build_dir, timeout, proof=None, moved=None):
     started = time.time()
+    if moved is not None:
+        row = dict(row, file=moved["file"], line=moved["line"])
     work = os.path.join(build_dir, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -146,6 +149,7 @@ def main():
     parser.add_argument("--units", default=os.path.join(HERE, "enabled_units.txt"))
     parser.add_argument("--waivers", default=os.path.join(HERE, "waivers.tsv"))
     parser.add_argument("--equivalent", default=os.path.join(HERE, "equivalent.tsv"))
+    parser.add_argument("--moved", default=os.path.join(HERE, "moved.tsv"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per build and per test")
     parser.add_argument("--only", nargs="*", help="run just these row ids")
@@ -178,6 +182,14 @@ def main():
             return 1
         proofs[proof["id"]] = proof
 
+    # Follow lines that moved when a module was split
+    moved = {}
+    for entry in read_rows(args.moved, MOVED_COLUMNS) if os.path.exists(args.moved) else []:
+        if not all(entry.get(column, "").strip() for column in MOVED_COLUMNS):
+            print(f"mutants: FAIL, {args.moved} row {entry['id']} needs a file, a line and a reason")
+            return 1
+        moved[entry["id"]] = entry
+
     print(f"mutants: {len(rows)} rows for {' '.join(units)}, {args.jobs} at a time")
     os.makedirs(build_dir, exist_ok=True)
 
@@ -204,7 +216,8 @@ def main():
                 print(f"{row['id']} BASELINE-FAIL {row['file']}:{row['line']} {row['target']}")
                 failed += 1
             else:
-                futures[pool.submit(run_row, row, build_dir, args.timeout, proofs.get(row["id"]))] = row
+                futures[pool.submit(run_row, row, build_dir, args.timeout, proofs.get(row["id"]),
+                                    moved.get(row["id"]))] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, note, seconds = future.result()
@@ -213,7 +226,8 @@ def main():
             passed += ok
             failed += not ok
             waiver_note = " (waived)" if outcome == "SURVIVED" and row["id"] in waived else ""
-            print(f"{row['id']} {outcome}{waiver_note} {row['file']}:{row['line']}{note} "
+            place = moved[row["id"]] if row["id"] in moved else row
+            print(f"{row['id']} {outcome}{waiver_note} {place['file']}:{place['line']}{note} "
                   f"{row['class']} {row['target']} ({seconds:.0f} s)")
 
     counts = {}

@@ -47,9 +47,9 @@ module kn_fex_loop (
   `include "kn_fex_ucode.vh"
 
   localparam integer META_W = KN_FEX_META_W;
-  localparam integer WIN_BYTES = 24;
-  localparam integer CHUNK_BYTES = 32;
-  localparam [2:0] LAST_STEP = 3'd7;
+  localparam integer WIN_BYTES = KN_FEX_WIN_BYTES;
+  localparam integer CHUNK_BYTES = KN_FEX_CHUNK_BYTES;
+  localparam [KN_FEX_STEP_W-1:0] LAST_STEP = {KN_FEX_STEP_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -66,21 +66,21 @@ module kn_fex_loop (
   output reg [KN_MAL_W-1:0] done_code;
   output reg [KN_CLASS_W-1:0] done_class;
   output reg done_l2_ok;
-  output reg [1:0] done_vlans;
-  output reg [15:0] done_outer_tci;
-  output reg [15:0] done_inner_tci;
-  output reg [15:0] done_ethertype;
-  output reg [1:0] done_l3_type;
+  output reg [KN_FEX_VLANS_W-1:0] done_vlans;
+  output reg [KN_FEX_TCI_W-1:0] done_outer_tci;
+  output reg [KN_FEX_TCI_W-1:0] done_inner_tci;
+  output reg [KN_FEX_ETYPE_W-1:0] done_ethertype;
+  output reg [KN_FEX_L3_TYPE_W-1:0] done_l3_type;
   output reg done_v4_header;
-  output reg [3:0] done_ihl;
-  output reg [7:0] done_tos;
-  output reg [7:0] done_ttl;
-  output reg [7:0] done_proto;
+  output reg [KN_FEX_IHL_W-1:0] done_ihl;
+  output reg [KN_FEX_BYTE_W-1:0] done_tos;
+  output reg [KN_FEX_BYTE_W-1:0] done_ttl;
+  output reg [KN_FEX_BYTE_W-1:0] done_proto;
   output reg done_v4_fragment;
   output reg done_v6_fragment;
   output reg done_nonfirst;
-  output reg [16:0] done_l3_end;
-  output reg [7:0] done_l4_off;
+  output reg [KN_FEX_END_W-1:0] done_l3_end;
+  output reg [KN_FEX_OFFSET_W-1:0] done_l4_off;
   output reg done_l4_ok;
   output reg done_l4_csum;
   output reg done_key_ports;
@@ -88,46 +88,46 @@ module kn_fex_loop (
   output reg done_is_echo;
   output reg done_is_udp;
   output reg done_udp_zero;
-  output reg [15:0] done_src_port;
-  output reg [15:0] done_dst_port;
-  output reg [31:0] done_tcp_seq;
-  output reg [7:0] done_l4_info;
+  output reg [KN_FEX_PORT_W-1:0] done_src_port;
+  output reg [KN_FEX_PORT_W-1:0] done_dst_port;
+  output reg [KN_FEX_SEQ_W-1:0] done_tcp_seq;
+  output reg [KN_FEX_BYTE_W-1:0] done_l4_info;
 
   integer slot_index;
 
   // Slot state
   reg [KN_FEX_SLOTS-1:0] slot_busy;
   reg [KN_UCODE_ADDR_W-1:0] slot_pc[0:KN_FEX_SLOTS-1];
-  reg [7:0] slot_offset[0:KN_FEX_SLOTS-1];
-  reg [2:0] slot_steps[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_OFFSET_W-1:0] slot_offset[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_STEP_W-1:0] slot_steps[0:KN_FEX_SLOTS-1];
   reg [KN_HDR_W-1:0] slot_hdr[0:KN_FEX_SLOTS-1];
   reg [META_W-1:0] slot_meta[0:KN_FEX_SLOTS-1];
 
   // Parse results per slot
   reg [KN_CLASS_W-1:0] slot_class[0:KN_FEX_SLOTS-1];
   reg slot_l2_ok[0:KN_FEX_SLOTS-1];
-  reg [1:0] slot_vlans[0:KN_FEX_SLOTS-1];
-  reg [15:0] slot_outer_tci[0:KN_FEX_SLOTS-1];
-  reg [15:0] slot_inner_tci[0:KN_FEX_SLOTS-1];
-  reg [15:0] slot_ethertype[0:KN_FEX_SLOTS-1];
-  reg [1:0] slot_l3_type[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_VLANS_W-1:0] slot_vlans[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_TCI_W-1:0] slot_outer_tci[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_TCI_W-1:0] slot_inner_tci[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_ETYPE_W-1:0] slot_ethertype[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_L3_TYPE_W-1:0] slot_l3_type[0:KN_FEX_SLOTS-1];
   reg slot_v4_header[0:KN_FEX_SLOTS-1];
-  reg [3:0] slot_ihl[0:KN_FEX_SLOTS-1];
-  reg [7:0] slot_tos[0:KN_FEX_SLOTS-1];
-  reg [7:0] slot_ttl[0:KN_FEX_SLOTS-1];
-  reg [7:0] slot_proto[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_IHL_W-1:0] slot_ihl[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_BYTE_W-1:0] slot_tos[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_BYTE_W-1:0] slot_ttl[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_BYTE_W-1:0] slot_proto[0:KN_FEX_SLOTS-1];
   reg slot_v4_fragment[0:KN_FEX_SLOTS-1];
   reg slot_v6_fragment[0:KN_FEX_SLOTS-1];
   reg slot_nonfirst[0:KN_FEX_SLOTS-1];
-  reg [16:0] slot_l3_end[0:KN_FEX_SLOTS-1];
-  reg [1:0] slot_ext_count[0:KN_FEX_SLOTS-1];
-  reg [7:0] slot_l4_off[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_END_W-1:0] slot_l3_end[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_EXT_COUNT_W-1:0] slot_ext_count[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_OFFSET_W-1:0] slot_l4_off[0:KN_FEX_SLOTS-1];
 
   // Stage A: coarse byte selection
-  reg [1:0] phase;
-  wire [1:0] a_slot = phase;
+  reg [KN_FEX_SLOT_W-1:0] phase;
+  wire [KN_FEX_SLOT_W-1:0] a_slot = phase;
   wire [KN_HDR_W-1:0] a_hdr = slot_hdr[a_slot];
-  wire [7:0] a_offset = slot_offset[a_slot];
+  wire [KN_FEX_OFFSET_W-1:0] a_offset = slot_offset[a_slot];
   wire [KN_HDR_W+CHUNK_BYTES*8-1:0] a_hdr_padded = {{(CHUNK_BYTES * 8) {1'b0}}, a_hdr};
   wire [CHUNK_BYTES*8-1:0] a_chunk = a_hdr_padded[a_offset[7:3]*64+:CHUNK_BYTES*8];
 
@@ -157,8 +157,8 @@ module kn_fex_loop (
   );
 
   reg b_valid;
-  reg [1:0] b_slot;
-  reg [7:0] b_offset;
+  reg [KN_FEX_SLOT_W-1:0] b_slot;
+  reg [KN_FEX_OFFSET_W-1:0] b_offset;
   reg [CHUNK_BYTES*8-1:0] b_chunk;
 
   always @(posedge clk or negedge rst_n) begin
@@ -179,16 +179,16 @@ module kn_fex_loop (
   wire [CHUNK_BYTES*8-1:0] b_window_full = b_chunk >> {b_offset[2:0], 3'b000};
   wire unused_window_tail = ^b_window_full[CHUNK_BYTES*8-1:WIN_BYTES*8];
   wire [KN_LEN_W-1:0] b_frame_len = slot_meta[b_slot][KN_DESC_LEN_LSB+:KN_LEN_W];
-  wire [16:0] b_l3_end = slot_l3_end[b_slot];
+  wire [KN_FEX_END_W-1:0] b_l3_end = slot_l3_end[b_slot];
 
   reg c_valid;
-  reg [1:0] c_slot;
-  reg [7:0] c_offset;
+  reg [KN_FEX_SLOT_W-1:0] c_slot;
+  reg [KN_FEX_OFFSET_W-1:0] c_offset;
   reg [WIN_BYTES*8-1:0] c_window;
   reg [KN_UCODE_W-1:0] c_instr;
   reg [KN_LEN_W-1:0] c_avail;
-  reg [16:0] c_l3_room;
-  reg [8:0] c_room;
+  reg [KN_FEX_END_W-1:0] c_l3_room;
+  reg [KN_FEX_ROOM_W-1:0] c_room;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,222 +209,57 @@ module kn_fex_loop (
   end
 
   // Stage C: header decode and checks
-  wire [7:0] w[0:WIN_BYTES-1];
-  genvar g;
-  generate
-    for (g = 0; g < WIN_BYTES; g = g + 1) begin : g_window_byte
-      assign w[g] = c_window[g*8+:8];
-    end
-  endgenerate
+  wire [KN_FEX_OP_W-1:0] c_op = c_instr[KN_FEX_UC_OP_LSB+:KN_FEX_OP_W];
+  wire [KN_MAL_W-1:0] c_code;
+  wire [KN_FEX_SEL_W-1:0] c_sel;
+  wire [KN_FEX_OFFSET_W-1:0] c_next_offset;
+  wire [KN_FEX_VLANS_W-1:0] c_vlans;
+  wire [KN_FEX_ETYPE_W-1:0] c_ethertype;
+  wire c_v4_header_ok;
+  wire c_v4_fragment;
+  wire c_v4_nonfirst;
+  wire c_ext_fragmented;
+  wire c_ext_nonfirst;
+  wire [KN_FEX_END_W-1:0] c_l3_end;
 
-  wire [3:0] c_op = c_instr[KN_FEX_UC_OP_LSB+:4];
-  wire [7:0] c_prev_proto = slot_proto[c_slot];
-  wire [1:0] c_ext_count = slot_ext_count[c_slot];
-  wire [16:0] c_avail_wide = {3'd0, c_avail};
-
-  // Ethernet and VLAN tags
-  wire [15:0] eth_type0 = {w[12], w[13]};
-  wire [15:0] eth_type1 = {w[16], w[17]};
-  wire [15:0] eth_type2 = {w[20], w[21]};
-  wire eth_tag0 = (eth_type0 == KN_FEX_TPID_CTAG) || (eth_type0 == KN_FEX_TPID_STAG);
-  wire eth_tag1 = eth_tag0 && ((eth_type1 == KN_FEX_TPID_CTAG) || (eth_type1 == KN_FEX_TPID_STAG));
-  wire eth_tag2 = eth_tag1 && ((eth_type2 == KN_FEX_TPID_CTAG) || (eth_type2 == KN_FEX_TPID_STAG));
-  wire [1:0] eth_vlans = eth_tag1 ? 2'd2 : (eth_tag0 ? 2'd1 : 2'd0);
-  wire [5:0] eth_need = eth_tag2 ? 6'd26 : (eth_tag1 ? 6'd22 : (eth_tag0 ? 6'd18 : 6'd14));
-  wire [15:0] eth_type = eth_tag1 ? eth_type2 : (eth_tag0 ? eth_type1 : eth_type0);
-  wire [7:0] eth_l3_off = 8'd14 + {4'd0, eth_vlans, 2'b00};
-  reg [KN_MAL_W-1:0] eth_code;
-  reg [2:0] eth_sel;
-
-  always @* begin
-    if (c_avail < {8'd0, eth_need}) begin
-      eth_code = KN_MAL_L2_TRUNC;
-    end else if (eth_tag2) begin
-      eth_code = KN_MAL_VLAN_DEPTH;
-    end else begin
-      eth_code = KN_MAL_NONE;
-    end
-
-    case (eth_type)
-      KN_FEX_ETYPE_IPV4: eth_sel = KN_FEX_SEL_ETH_IPV4;
-      KN_FEX_ETYPE_IPV6: eth_sel = KN_FEX_SEL_ETH_IPV6;
-      KN_FEX_ETYPE_ARP: eth_sel = KN_FEX_SEL_ETH_ARP;
-      default: eth_sel = KN_FEX_SEL_ETH_OTHER;
-    endcase
-  end
-
-  // IPv4
-  wire [3:0] v4_version = w[0][7:4];
-  wire [3:0] v4_ihl = w[0][3:0];
-  wire [5:0] v4_header_len = {v4_ihl, 2'b00};
-  wire [15:0] v4_total = {w[2], w[3]};
-  wire v4_more = w[6][5];
-  wire [12:0] v4_frag_offset = {w[6][4:0], w[7]};
-  wire v4_trunc = (c_avail < 14'd20) || (c_avail < {8'd0, v4_header_len});
-  wire v4_header_ok = !v4_trunc && (v4_version == 4'd4) && (v4_ihl >= 4'd5);
-  reg [KN_MAL_W-1:0] v4_code;
-  reg [2:0] v4_sel;
-
-  always @* begin
-    if (v4_trunc) begin
-      v4_code = KN_MAL_IPV4_TRUNC;
-    end else if (v4_version != 4'd4) begin
-      v4_code = KN_MAL_IPV4_VERSION;
-    end else if (v4_ihl < 4'd5) begin
-      v4_code = KN_MAL_IPV4_IHL;
-    end else if ({1'b0, v4_total} > c_avail_wide) begin
-      v4_code = KN_MAL_IPV4_LEN_LONG;
-    end else if (v4_total < {10'd0, v4_header_len}) begin
-      v4_code = KN_MAL_IPV4_LEN_SHORT;
-    end else begin
-      v4_code = KN_MAL_NONE;
-    end
-
-    if (v4_frag_offset != 13'd0) begin
-      v4_sel = KN_FEX_SEL_L3_OTHER;
-    end else begin
-      case (w[9])
-        KN_FEX_PROTO_TCP: v4_sel = KN_FEX_SEL_L3_TCP;
-        KN_FEX_PROTO_UDP: v4_sel = KN_FEX_SEL_L3_UDP;
-        KN_FEX_PROTO_ICMP: v4_sel = KN_FEX_SEL_L3_ICMP;
-        default: v4_sel = KN_FEX_SEL_L3_OTHER;
-      endcase
-    end
-  end
-
-  // IPv6 and its extension headers
-  wire [3:0] v6_version = w[0][7:4];
-  wire [15:0] v6_payload = {w[4], w[5]};
-  reg [KN_MAL_W-1:0] v6_code;
-  wire [2:0] v6_sel = next_header_sel(w[6]);
-
-  always @* begin
-    if (c_avail < 14'd40) begin
-      v6_code = KN_MAL_IPV6_TRUNC;
-    end else if (v6_version != 4'd6) begin
-      v6_code = KN_MAL_IPV6_VERSION;
-    end else if ({1'b0, v6_payload} + 17'd40 > c_avail_wide) begin
-      v6_code = KN_MAL_IPV6_LEN_LONG;
-    end else begin
-      v6_code = KN_MAL_NONE;
-    end
-  end
-
-  wire ext_is_fragment = c_prev_proto == KN_FEX_PROTO_FRAGMENT;
-  wire [8:0] ext_units = {1'b0, w[1]} + 9'd1;
-  wire [11:0] ext_len = ext_is_fragment ? 12'd8 : {ext_units, 3'b000};
-  wire [12:0] ext_frag_offset = {w[2], w[3][7:3]};
-  wire ext_nonfirst = ext_is_fragment && (ext_frag_offset != 13'd0);
-  wire ext_fragmented = ext_is_fragment && (w[3][0] || (ext_frag_offset != 13'd0));
-  wire [2:0] ext_sel = ext_nonfirst ? KN_FEX_SEL_L3_OTHER : next_header_sel(w[0]);
-  reg [KN_MAL_W-1:0] ext_code;
-
-  always @* begin
-    if (c_ext_count == 2'd2) begin
-      ext_code = KN_MAL_IPV6_EXT_DEPTH;
-    end else if (c_avail < 14'd2) begin
-      ext_code = KN_MAL_IPV6_EXT_TRUNC;
-    end else if (c_room < 9'd2) begin
-      ext_code = KN_MAL_BEYOND_WINDOW;
-    end else if ({2'd0, c_avail} < {4'd0, ext_len}) begin
-      ext_code = KN_MAL_IPV6_EXT_TRUNC;
-    end else if ({3'd0, c_room} < ext_len) begin
-      ext_code = KN_MAL_BEYOND_WINDOW;
-    end else begin
-      ext_code = KN_MAL_NONE;
-    end
-  end
-
-  // TCP, UDP and ICMP
-  wire [3:0] tcp_data_offset = w[12][7:4];
-  wire [15:0] udp_len = {w[4], w[5]};
-  reg [KN_MAL_W-1:0] tcp_code;
-  reg [KN_MAL_W-1:0] udp_code;
-  reg [KN_MAL_W-1:0] icmp_code;
-
-  always @* begin
-    if (c_l3_room < 17'd20) begin
-      tcp_code = KN_MAL_TCP_TRUNC;
-    end else if (c_room < 9'd20) begin
-      tcp_code = KN_MAL_BEYOND_WINDOW;
-    end else if ((tcp_data_offset < 4'd5) || (c_l3_room < {11'd0, tcp_data_offset, 2'b00})) begin
-      tcp_code = KN_MAL_TCP_OFFSET;
-    end else begin
-      tcp_code = KN_MAL_NONE;
-    end
-
-    if (c_l3_room < 17'd8) begin
-      udp_code = KN_MAL_UDP_TRUNC;
-    end else if (c_room < 9'd8) begin
-      udp_code = KN_MAL_BEYOND_WINDOW;
-    end else if ((udp_len < 16'd8) || ({1'b0, udp_len} > c_l3_room)) begin
-      udp_code = KN_MAL_UDP_LEN;
-    end else begin
-      udp_code = KN_MAL_NONE;
-    end
-
-    if (c_l3_room < 17'd8) begin
-      icmp_code = KN_MAL_ICMP_TRUNC;
-    end else if (c_room < 9'd8) begin
-      icmp_code = KN_MAL_BEYOND_WINDOW;
-    end else begin
-      icmp_code = KN_MAL_NONE;
-    end
-  end
-
-  // Select the result of the instruction's header type
-  reg [KN_MAL_W-1:0] c_code;
-  reg [2:0] c_sel;
-  reg [7:0] c_next_offset;
-
-  always @* begin
-    c_code = KN_MAL_NONE;
-    c_sel = 3'd0;
-    c_next_offset = c_offset;
-    case (c_op)
-      KN_FEX_OP_ETH: begin
-        c_code = eth_code;
-        c_sel = eth_sel;
-        c_next_offset = eth_l3_off;
-      end
-      KN_FEX_OP_IPV4: begin
-        c_code = v4_code;
-        c_sel = v4_sel;
-        c_next_offset = c_offset + {2'd0, v4_header_len};
-      end
-      KN_FEX_OP_IPV6: begin
-        c_code = v6_code;
-        c_sel = v6_sel;
-        c_next_offset = c_offset + 8'd40;
-      end
-      KN_FEX_OP_EXT: begin
-        c_code = ext_code;
-        c_sel = ext_sel;
-        c_next_offset = c_offset + ext_len[7:0];
-      end
-      KN_FEX_OP_TCP: c_code = tcp_code;
-      KN_FEX_OP_UDP: c_code = udp_code;
-      KN_FEX_OP_ICMP, KN_FEX_OP_ICMP6: c_code = icmp_code;
-      default: c_code = KN_MAL_NONE;
-    endcase
-  end
+  kn_fex_decode u_decode (
+      .window        (c_window),
+      .op            (c_op),
+      .offset        (c_offset),
+      .avail         (c_avail),
+      .l3_room       (c_l3_room),
+      .room          (c_room),
+      .prev_proto    (slot_proto[c_slot]),
+      .ext_count     (slot_ext_count[c_slot]),
+      .code          (c_code),
+      .sel           (c_sel),
+      .next_offset   (c_next_offset),
+      .vlans         (c_vlans),
+      .ethertype     (c_ethertype),
+      .v4_header_ok  (c_v4_header_ok),
+      .v4_fragment   (c_v4_fragment),
+      .v4_nonfirst   (c_v4_nonfirst),
+      .ext_fragmented(c_ext_fragmented),
+      .ext_nonfirst  (c_ext_nonfirst),
+      .l3_end        (c_l3_end)
+  );
 
   reg d_valid;
-  reg [1:0] d_slot;
-  reg [3:0] d_op;
+  reg [KN_FEX_SLOT_W-1:0] d_slot;
+  reg [KN_FEX_OP_W-1:0] d_op;
   reg [KN_UCODE_W-1:0] d_instr;
   reg [KN_MAL_W-1:0] d_code;
-  reg [2:0] d_sel;
-  reg [7:0] d_next_offset;
+  reg [KN_FEX_SEL_W-1:0] d_sel;
+  reg [KN_FEX_OFFSET_W-1:0] d_next_offset;
   reg [WIN_BYTES*8-1:0] d_window;
-  reg [1:0] d_vlans;
-  reg [15:0] d_ethertype;
+  reg [KN_FEX_VLANS_W-1:0] d_vlans;
+  reg [KN_FEX_ETYPE_W-1:0] d_ethertype;
   reg d_v4_header_ok;
   reg d_v4_fragment;
   reg d_v4_nonfirst;
   reg d_ext_fragmented;
   reg d_ext_nonfirst;
-  reg [16:0] d_l3_end;
+  reg [KN_FEX_END_W-1:0] d_l3_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -442,167 +277,120 @@ module kn_fex_loop (
     d_sel <= c_sel;
     d_next_offset <= c_next_offset;
     d_window <= c_window;
-    d_vlans <= eth_vlans;
-    d_ethertype <= eth_type;
-    d_v4_header_ok <= v4_header_ok;
-    d_v4_fragment <= v4_more || (v4_frag_offset != 13'd0);
-    d_v4_nonfirst <= v4_frag_offset != 13'd0;
-    d_ext_fragmented <= ext_fragmented;
-    d_ext_nonfirst <= ext_nonfirst;
-    d_l3_end <= (c_op == KN_FEX_OP_IPV6) ? {9'd0, c_offset} + {1'b0, v6_payload} + 17'd40 :
-        {9'd0, c_offset} + {1'b0, v4_total};
+    d_vlans <= c_vlans;
+    d_ethertype <= c_ethertype;
+    d_v4_header_ok <= c_v4_header_ok;
+    d_v4_fragment <= c_v4_fragment;
+    d_v4_nonfirst <= c_v4_nonfirst;
+    d_ext_fragmented <= c_ext_fragmented;
+    d_ext_nonfirst <= c_ext_nonfirst;
+    d_l3_end <= c_l3_end;
   end
 
   // Stage D: next instruction, slot update and hand-off
-  wire [7:0] x[0:WIN_BYTES-1];
-  generate
-    for (g = 0; g < WIN_BYTES; g = g + 1) begin : g_d_window_byte
-      assign x[g] = d_window[g*8+:8];
-    end
-  endgenerate
-
   wire [KN_UCODE_ADDR_W-1:0] d_base = d_instr[KN_FEX_UC_BASE_LSB+:KN_UCODE_ADDR_W];
-  wire [7:0] d_stop_mask = d_instr[KN_FEX_UC_STOP_LSB+:8];
+  wire [KN_FEX_STOP_W-1:0] d_stop_mask = d_instr[KN_FEX_UC_STOP_LSB+:KN_FEX_STOP_W];
   wire d_pass = d_code == KN_MAL_NONE;
   wire d_known_op = (d_op >= KN_FEX_OP_ETH) && (d_op <= KN_FEX_OP_ARP);
   wire d_stop = !d_pass || !d_known_op || d_stop_mask[d_sel] || (slot_steps[d_slot] == LAST_STEP);
   wire d_finish = d_valid && d_stop;
-  wire [1:0] w_slot = phase + 2'd1;
-  wire d_is_l4 = (d_op == KN_FEX_OP_TCP) || (d_op == KN_FEX_OP_UDP) || (d_op == KN_FEX_OP_ICMP) ||
-      (d_op == KN_FEX_OP_ICMP6);
+  wire [KN_FEX_SLOT_W-1:0] w_slot = phase + 2'd1;
 
   assign install_ready = !slot_busy[w_slot] || d_finish;
 
   // Merge this instruction's results into the slot's
-  reg [KN_CLASS_W-1:0] n_class;
-  reg n_l2_ok;
-  reg [1:0] n_vlans;
-  reg [15:0] n_outer_tci;
-  reg [15:0] n_inner_tci;
-  reg [15:0] n_ethertype;
-  reg [1:0] n_l3_type;
-  reg n_v4_header;
-  reg [3:0] n_ihl;
-  reg [7:0] n_tos;
-  reg [7:0] n_ttl;
-  reg [7:0] n_proto;
-  reg n_v4_fragment;
-  reg n_v6_fragment;
-  reg n_nonfirst;
-  reg [16:0] n_l3_end;
-  reg [1:0] n_ext_count;
-  reg [7:0] n_l4_off;
-  reg n_l4_ok;
-  reg n_l4_csum;
-  reg n_key_ports;
-  reg n_echo_rule;
-  reg n_is_echo;
-  reg n_is_udp;
-  reg n_udp_zero;
-  reg [15:0] n_src_port;
-  reg [15:0] n_dst_port;
-  reg [31:0] n_tcp_seq;
-  reg [7:0] n_l4_info;
+  wire [KN_CLASS_W-1:0] n_class;
+  wire n_l2_ok;
+  wire [KN_FEX_VLANS_W-1:0] n_vlans;
+  wire [KN_FEX_TCI_W-1:0] n_outer_tci;
+  wire [KN_FEX_TCI_W-1:0] n_inner_tci;
+  wire [KN_FEX_ETYPE_W-1:0] n_ethertype;
+  wire [KN_FEX_L3_TYPE_W-1:0] n_l3_type;
+  wire n_v4_header;
+  wire [KN_FEX_IHL_W-1:0] n_ihl;
+  wire [KN_FEX_BYTE_W-1:0] n_tos;
+  wire [KN_FEX_BYTE_W-1:0] n_ttl;
+  wire [KN_FEX_BYTE_W-1:0] n_proto;
+  wire n_v4_fragment;
+  wire n_v6_fragment;
+  wire n_nonfirst;
+  wire [KN_FEX_END_W-1:0] n_l3_end;
+  wire [KN_FEX_EXT_COUNT_W-1:0] n_ext_count;
+  wire [KN_FEX_OFFSET_W-1:0] n_l4_off;
+  wire n_l4_ok;
+  wire n_l4_csum;
+  wire n_key_ports;
+  wire n_echo_rule;
+  wire n_is_echo;
+  wire n_is_udp;
+  wire n_udp_zero;
+  wire [KN_FEX_PORT_W-1:0] n_src_port;
+  wire [KN_FEX_PORT_W-1:0] n_dst_port;
+  wire [KN_FEX_SEQ_W-1:0] n_tcp_seq;
+  wire [KN_FEX_BYTE_W-1:0] n_l4_info;
 
-  always @* begin
-    n_class = slot_class[d_slot];
-    n_l2_ok = slot_l2_ok[d_slot];
-    n_vlans = slot_vlans[d_slot];
-    n_outer_tci = slot_outer_tci[d_slot];
-    n_inner_tci = slot_inner_tci[d_slot];
-    n_ethertype = slot_ethertype[d_slot];
-    n_l3_type = slot_l3_type[d_slot];
-    n_v4_header = slot_v4_header[d_slot];
-    n_ihl = slot_ihl[d_slot];
-    n_tos = slot_tos[d_slot];
-    n_ttl = slot_ttl[d_slot];
-    n_proto = slot_proto[d_slot];
-    n_v4_fragment = slot_v4_fragment[d_slot];
-    n_v6_fragment = slot_v6_fragment[d_slot];
-    n_nonfirst = slot_nonfirst[d_slot];
-    n_l3_end = slot_l3_end[d_slot];
-    n_ext_count = slot_ext_count[d_slot];
-    n_l4_off = slot_l4_off[d_slot];
-    n_l4_ok = 1'b0;
-    n_l4_csum = d_instr[KN_FEX_UC_CSUM];
-    n_key_ports = d_instr[KN_FEX_UC_PORTS];
-    n_echo_rule = d_instr[KN_FEX_UC_ECHO];
-    n_is_echo = 1'b0;
-    n_is_udp = d_op == KN_FEX_OP_UDP;
-    n_udp_zero = {x[6], x[7]} == 16'd0;
-    n_src_port = {x[0], x[1]};
-    n_dst_port = {x[2], x[3]};
-    n_tcp_seq = {x[4], x[5], x[6], x[7]};
-    n_l4_info = 8'd0;
-
-    if (d_pass) begin
-      n_class = d_instr[KN_FEX_UC_CLASS_LSB+:KN_CLASS_W];
-    end
-
-    case (d_op)
-      KN_FEX_OP_ETH: begin
-        if (d_pass) begin
-          n_l2_ok = 1'b1;
-          n_vlans = d_vlans;
-          n_outer_tci = (d_vlans != 2'd0) ? {x[14], x[15]} : 16'd0;
-          n_inner_tci = (d_vlans == 2'd2) ? {x[18], x[19]} : 16'd0;
-          n_ethertype = d_ethertype;
-        end
-      end
-      KN_FEX_OP_IPV4: begin
-        n_v4_header = d_v4_header_ok;
-        n_ihl = x[0][3:0];
-        if (d_pass) begin
-          n_l3_type = KN_KEY_IPV4;
-          n_tos = x[1];
-          n_ttl = x[8];
-          n_proto = x[9];
-          n_v4_fragment = d_v4_fragment;
-          n_nonfirst = d_v4_nonfirst;
-          n_l3_end = d_l3_end;
-          n_l4_off = d_next_offset;
-        end
-      end
-      KN_FEX_OP_IPV6: begin
-        if (d_pass) begin
-          n_l3_type = KN_KEY_IPV6;
-          n_tos = {x[0][3:0], x[1][7:4]};
-          n_ttl = x[7];
-          n_proto = x[6];
-          n_l3_end = d_l3_end;
-          n_l4_off = d_next_offset;
-        end
-      end
-      KN_FEX_OP_EXT: begin
-        if (d_pass) begin
-          n_proto = x[0];
-          n_ext_count = slot_ext_count[d_slot] + 2'd1;
-          n_v6_fragment = slot_v6_fragment[d_slot] || d_ext_fragmented;
-          n_nonfirst = slot_nonfirst[d_slot] || d_ext_nonfirst;
-          n_l4_off = d_next_offset;
-        end else begin
-          n_l3_type = KN_KEY_NONE;
-          n_l4_off  = 8'd0;
-        end
-      end
-      default: ;
-    endcase
-
-    if (d_is_l4 && d_pass) begin
-      n_l4_ok = 1'b1;
-      n_is_echo = (d_op == KN_FEX_OP_ICMP) ? (x[0] == KN_FEX_ICMP_ECHO_REQUEST) ||
-          (x[0] == KN_FEX_ICMP_ECHO_REPLY) : (x[0] == KN_FEX_ICMP6_ECHO_REQUEST) ||
-          (x[0] == KN_FEX_ICMP6_ECHO_REPLY);
-      if (d_op == KN_FEX_OP_TCP) begin
-        n_l4_info = x[13];
-      end
-      if ((d_op == KN_FEX_OP_ICMP) || (d_op == KN_FEX_OP_ICMP6)) begin
-        n_l4_info  = x[0];
-        n_src_port = n_is_echo ? {x[4], x[5]} : 16'd0;
-        n_dst_port = 16'd0;
-      end
-    end
-  end
+  kn_fex_merge u_merge (
+      .d_op            (d_op),
+      .d_instr         (d_instr),
+      .d_pass          (d_pass),
+      .d_window        (d_window),
+      .d_vlans         (d_vlans),
+      .d_ethertype     (d_ethertype),
+      .d_v4_header_ok  (d_v4_header_ok),
+      .d_v4_fragment   (d_v4_fragment),
+      .d_v4_nonfirst   (d_v4_nonfirst),
+      .d_ext_fragmented(d_ext_fragmented),
+      .d_ext_nonfirst  (d_ext_nonfirst),
+      .d_l3_end        (d_l3_end),
+      .d_next_offset   (d_next_offset),
+      .slot_class      (slot_class[d_slot]),
+      .slot_l2_ok      (slot_l2_ok[d_slot]),
+      .slot_vlans      (slot_vlans[d_slot]),
+      .slot_outer_tci  (slot_outer_tci[d_slot]),
+      .slot_inner_tci  (slot_inner_tci[d_slot]),
+      .slot_ethertype  (slot_ethertype[d_slot]),
+      .slot_l3_type    (slot_l3_type[d_slot]),
+      .slot_v4_header  (slot_v4_header[d_slot]),
+      .slot_ihl        (slot_ihl[d_slot]),
+      .slot_tos        (slot_tos[d_slot]),
+      .slot_ttl        (slot_ttl[d_slot]),
+      .slot_proto      (slot_proto[d_slot]),
+      .slot_v4_fragment(slot_v4_fragment[d_slot]),
+      .slot_v6_fragment(slot_v6_fragment[d_slot]),
+      .slot_nonfirst   (slot_nonfirst[d_slot]),
+      .slot_l3_end     (slot_l3_end[d_slot]),
+      .slot_ext_count  (slot_ext_count[d_slot]),
+      .slot_l4_off     (slot_l4_off[d_slot]),
+      .new_class       (n_class),
+      .new_l2_ok       (n_l2_ok),
+      .new_vlans       (n_vlans),
+      .new_outer_tci   (n_outer_tci),
+      .new_inner_tci   (n_inner_tci),
+      .new_ethertype   (n_ethertype),
+      .new_l3_type     (n_l3_type),
+      .new_v4_header   (n_v4_header),
+      .new_ihl         (n_ihl),
+      .new_tos         (n_tos),
+      .new_ttl         (n_ttl),
+      .new_proto       (n_proto),
+      .new_v4_fragment (n_v4_fragment),
+      .new_v6_fragment (n_v6_fragment),
+      .new_nonfirst    (n_nonfirst),
+      .new_l3_end      (n_l3_end),
+      .new_ext_count   (n_ext_count),
+      .new_l4_off      (n_l4_off),
+      .new_l4_ok       (n_l4_ok),
+      .new_l4_csum     (n_l4_csum),
+      .new_key_ports   (n_key_ports),
+      .new_echo_rule   (n_echo_rule),
+      .new_is_echo     (n_is_echo),
+      .new_is_udp      (n_is_udp),
+      .new_udp_zero    (n_udp_zero),
+      .new_src_port    (n_src_port),
+      .new_dst_port    (n_dst_port),
+      .new_tcp_seq     (n_tcp_seq),
+      .new_l4_info     (n_l4_info)
+  );
 
   // Slot registers
   always @(posedge clk or negedge rst_n) begin
@@ -721,20 +509,5 @@ module kn_fex_loop (
       done_l4_info <= n_l4_info;
     end
   end
-
-  // Map a next header to a jump-table selector
-  function automatic [2:0] next_header_sel;
-    input [7:0] next_header;
-    begin
-      case (next_header)
-        KN_FEX_PROTO_TCP: next_header_sel = KN_FEX_SEL_L3_TCP;
-        KN_FEX_PROTO_UDP: next_header_sel = KN_FEX_SEL_L3_UDP;
-        KN_FEX_PROTO_ICMP6: next_header_sel = KN_FEX_SEL_L3_ICMP;
-        KN_FEX_PROTO_HOP, KN_FEX_PROTO_ROUTING, KN_FEX_PROTO_FRAGMENT, KN_FEX_PROTO_DEST_OPTS:
-        next_header_sel = KN_FEX_SEL_L3_EXT;
-        default: next_header_sel = KN_FEX_SEL_L3_OTHER;
-      endcase
-    end
-  endfunction
 
 endmodule

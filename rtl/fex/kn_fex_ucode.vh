@@ -54,6 +54,29 @@ localparam [7:0] KN_FEX_ICMP_ECHO_REQUEST = 8'd8;
 localparam [7:0] KN_FEX_ICMP6_ECHO_REQUEST = 8'd128;
 localparam [7:0] KN_FEX_ICMP6_ECHO_REPLY = 8'd129;
 
+// Parse state widths
+localparam integer KN_FEX_SLOT_W = 2;
+localparam integer KN_FEX_OP_W = 4;
+localparam integer KN_FEX_SEL_W = 3;
+localparam integer KN_FEX_STOP_W = 8;
+localparam integer KN_FEX_STEP_W = 3;
+localparam integer KN_FEX_OFFSET_W = 8;
+localparam integer KN_FEX_END_W = 17;
+localparam integer KN_FEX_ROOM_W = 9;
+localparam integer KN_FEX_EXT_COUNT_W = 2;
+localparam integer KN_FEX_WIN_BYTES = 24;
+localparam integer KN_FEX_CHUNK_BYTES = 32;
+
+// Header field widths
+localparam integer KN_FEX_VLANS_W = 2;
+localparam integer KN_FEX_TCI_W = 16;
+localparam integer KN_FEX_ETYPE_W = 16;
+localparam integer KN_FEX_L3_TYPE_W = 2;
+localparam integer KN_FEX_IHL_W = 4;
+localparam integer KN_FEX_BYTE_W = 8;
+localparam integer KN_FEX_PORT_W = 16;
+localparam integer KN_FEX_SEQ_W = 32;
+
 // Output buffer entries
 localparam integer KN_FEX_ENTRIES = 16;
 localparam integer KN_FEX_ENTRY_W = 4;

@@ -31,6 +31,34 @@ module kn_fmo_edit (
   localparam integer W4_BYTES = 28;
   localparam integer W3_W = W3_BYTES * 8;
   localparam integer W4_W = W4_BYTES * 8;
+  localparam integer RESULT_W = 32;
+  localparam integer HDR_INFO_W = 32;
+  localparam integer SHIFT_W = 2;
+  localparam integer RESIDUE_W = 32;
+  localparam integer MAC_W = 48;
+  localparam integer TCI_W = 16;
+
+  // Flags carried from stage 3 to stage 6
+  localparam integer FLAG_POP = 0;
+  localparam integer FLAG_PUSH = 1;
+  localparam integer FLAG_TCP = 2;
+  localparam integer FLAG_UDP = 3;
+  localparam integer FLAG_L4_UPDATE = 4;
+  localparam integer FLAG_IP_UPDATE = 5;
+  localparam integer FLAG_L4 = 6;
+  localparam integer FLAG_IP = 7;
+  localparam integer FLAGS_W = 8;
+
+  // MAC rewrites carried beside the sums
+  localparam integer MAC_SRC = 0;
+  localparam integer MAC_DST = 1;
+  localparam integer MACS_W = 2;
+
+  // Late fields: both new MAC addresses and the pushed tag
+  localparam integer LATE_DST_MAC_LSB = 0;
+  localparam integer LATE_SRC_MAC_LSB = LATE_DST_MAC_LSB + MAC_W;
+  localparam integer LATE_TCI_LSB = LATE_SRC_MAC_LSB + MAC_W;
+  localparam integer LATE_W = LATE_TCI_LSB + TCI_W;
 
   input wire clk;
   input wire rst_n;
@@ -39,15 +67,15 @@ module kn_fmo_edit (
   input wire [SIDE_W-1:0] in_side;
   input wire [KN_LEN_W-1:0] in_len;
   input wire in_punt;
-  input wire [31:0] in_result;
+  input wire [RESULT_W-1:0] in_result;
   input wire [EDIT_W-1:0] in_edit;
-  input wire [31:0] in_hdr_info;
+  input wire [HDR_INFO_W-1:0] in_hdr_info;
   input wire [KN_CELL_W-1:0] in_cell;
   output reg out_valid;
   output reg [SIDE_W-1:0] out_side;
-  output reg [1:0] out_shift;
+  output reg [SHIFT_W-1:0] out_shift;
   output reg [KN_CELL_W-1:0] out_data;
-  output reg [31:0] out_residue;
+  output reg [RESIDUE_W-1:0] out_residue;
 
   // Add ~old + new for a field that an applied edit changes
   function [16:0] delta;
@@ -64,9 +92,9 @@ module kn_fmo_edit (
   reg [SIDE_W-1:0] s1_side;
   reg [KN_LEN_W-1:0] s1_len;
   reg s1_punt;
-  reg [31:0] s1_result;
+  reg [RESULT_W-1:0] s1_result;
   reg [EDIT_W-1:0] s1_edit;
-  reg [31:0] s1_hdr_info;
+  reg [HDR_INFO_W-1:0] s1_hdr_info;
   reg [KN_CELL_W-1:0] s1_cell;
 
   always @(posedge clk or negedge rst_n) begin
@@ -325,12 +353,12 @@ module kn_fmo_edit (
   reg s3_valid;
   reg [SIDE_W-1:0] s3_side;
   reg [KN_CELL_W-1:0] s3_cell;
-  reg [111:0] s3_late;
+  reg [LATE_W-1:0] s3_late;
   reg [W3_W-1:0] s3_w3;
   reg [W4_W-1:0] s3_w4;
   reg [7:0] s3_l3_offset;
   reg [7:0] s3_l4_offset;
-  reg [7:0] s3_flags;
+  reg [FLAGS_W-1:0] s3_flags;
   reg [15:0] s3_old_ip_sum;
   reg [15:0] s3_old_l4_sum;
   reg [4*18-1:0] s3_src_pairs;
@@ -351,18 +379,21 @@ module kn_fmo_edit (
     if (advance) begin
       s3_side <= s2_side;
       s3_cell <= s2_cell;
-      s3_late <= {
-        s2_edit[(KN_BW_VLAN_PUSH-8)*32+:16],
-        s2_edit[(KN_BW_NEW_SRC_MAC-8)*32+:48],
-        s2_edit[(KN_BW_NEW_DST_MAC-8)*32+:48]
-      };
+      s3_late[LATE_TCI_LSB+:TCI_W] <= s2_edit[(KN_BW_VLAN_PUSH-8)*32+:TCI_W];
+      s3_late[LATE_SRC_MAC_LSB+:MAC_W] <= s2_edit[(KN_BW_NEW_SRC_MAC-8)*32+:MAC_W];
+      s3_late[LATE_DST_MAC_LSB+:MAC_W] <= s2_edit[(KN_BW_NEW_DST_MAC-8)*32+:MAC_W];
       s3_w3 <= new_w3;
       s3_w4 <= new_w4;
       s3_l3_offset <= s2_l3_offset;
       s3_l4_offset <= s2_l4_offset;
-      s3_flags <= {
-        s2_ipv4 | s2_ipv6, l4_sum_on, ip_update, l4_update, s2_udp, s2_tcp, s2_push, s2_pop
-      };
+      s3_flags[FLAG_IP] <= s2_ipv4 | s2_ipv6;
+      s3_flags[FLAG_L4] <= l4_sum_on;
+      s3_flags[FLAG_IP_UPDATE] <= ip_update;
+      s3_flags[FLAG_L4_UPDATE] <= l4_update;
+      s3_flags[FLAG_UDP] <= s2_udp;
+      s3_flags[FLAG_TCP] <= s2_tcp;
+      s3_flags[FLAG_PUSH] <= s2_push;
+      s3_flags[FLAG_POP] <= s2_pop;
       s3_old_ip_sum <= old_ip_sum;
       s3_old_l4_sum <= old_l4_sum;
       for (k = 0; k < 4; k = k + 1) begin
@@ -375,11 +406,12 @@ module kn_fmo_edit (
   end
 
   // Carry the MAC edits beside the sums
-  reg [1:0] s3_mac;
+  reg [MACS_W-1:0] s3_mac;
 
   always @(posedge clk) begin
     if (advance) begin
-      s3_mac <= {s2_dst_mac, s2_src_mac};
+      s3_mac[MAC_DST] <= s2_dst_mac;
+      s3_mac[MAC_SRC] <= s2_src_mac;
     end
   end
 
@@ -387,13 +419,13 @@ module kn_fmo_edit (
   reg s4_valid;
   reg [SIDE_W-1:0] s4_side;
   reg [KN_CELL_W-1:0] s4_cell;
-  reg [111:0] s4_late;
+  reg [LATE_W-1:0] s4_late;
   reg [W3_W-1:0] s4_w3;
   reg [W4_W-1:0] s4_w4;
   reg [7:0] s4_l3_offset;
   reg [7:0] s4_l4_offset;
-  reg [7:0] s4_flags;
-  reg [1:0] s4_mac;
+  reg [FLAGS_W-1:0] s4_flags;
+  reg [MACS_W-1:0] s4_mac;
   reg [19:0] s4_src_sum;
   reg [19:0] s4_dst_sum;
   reg [18:0] s4_port_sum;
@@ -432,13 +464,13 @@ module kn_fmo_edit (
   reg s5_valid;
   reg [SIDE_W-1:0] s5_side;
   reg [KN_CELL_W-1:0] s5_cell;
-  reg [111:0] s5_late;
+  reg [LATE_W-1:0] s5_late;
   reg [W3_W-1:0] s5_w3;
   reg [W4_W-1:0] s5_w4;
   reg [7:0] s5_l3_offset;
   reg [7:0] s5_l4_offset;
-  reg [7:0] s5_flags;
-  reg [1:0] s5_mac;
+  reg [FLAGS_W-1:0] s5_flags;
+  reg [MACS_W-1:0] s5_mac;
   reg [21:0] s5_l4_total;
   reg [16:0] s5_ip_fold;
 
@@ -472,10 +504,10 @@ module kn_fmo_edit (
   wire [15:0] ip_fold2 = s5_ip_fold[15:0] + {15'd0, s5_ip_fold[16]};
   wire [15:0] new_ip_sum = ~ip_fold2;
   wire [15:0] l4_sum_raw = ~l4_fold2;
-  wire s5_ip_update = s5_flags[5];
-  wire s5_l4_update = s5_flags[4];
-  wire s5_udp = s5_flags[3];
-  wire s5_tcp = s5_flags[2];
+  wire s5_ip_update = s5_flags[FLAG_IP_UPDATE];
+  wire s5_l4_update = s5_flags[FLAG_L4_UPDATE];
+  wire s5_udp = s5_flags[FLAG_UDP];
+  wire s5_tcp = s5_flags[FLAG_TCP];
 
   // A computed UDP checksum of zero is sent as all ones
   wire [15:0] new_l4_sum = (s5_udp && l4_sum_raw == 16'd0) ? 16'hFFFF : l4_sum_raw;
@@ -508,8 +540,8 @@ module kn_fmo_edit (
   reg s6_valid;
   reg [SIDE_W-1:0] s6_side;
   reg [KN_CELL_W-1:0] s6_cell;
-  reg [12*8-1:0] s6_macs;
-  reg [15:0] s6_tci;
+  reg [2*MAC_W-1:0] s6_macs;
+  reg [TCI_W-1:0] s6_tci;
   reg [40*8-1:0] s6_w3;
   reg [20*8-1:0] s6_l4_header;
   reg [7:0] s6_l3_offset;
@@ -518,7 +550,7 @@ module kn_fmo_edit (
   reg s6_l4;
   reg s6_push;
   reg s6_pop;
-  reg [1:0] s6_mac;
+  reg [MACS_W-1:0] s6_mac;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -532,16 +564,16 @@ module kn_fmo_edit (
     if (advance) begin
       s6_side <= s5_side;
       s6_cell <= s5_cell;
-      s6_macs <= s5_late[0+:96];
-      s6_tci <= s5_late[96+:16];
+      s6_macs <= s5_late[LATE_DST_MAC_LSB+:2*MAC_W];
+      s6_tci <= s5_late[LATE_TCI_LSB+:TCI_W];
       s6_w3 <= final_w3[0+:40*8];
       s6_l4_header <= final_w4[8*8+:20*8];
       s6_l3_offset <= s5_l3_offset;
       s6_l4_offset <= s5_l4_offset;
-      s6_ip <= s5_flags[7];
-      s6_l4 <= s5_flags[6];
-      s6_push <= s5_flags[1];
-      s6_pop <= s5_flags[0];
+      s6_ip <= s5_flags[FLAG_IP];
+      s6_l4 <= s5_flags[FLAG_L4];
+      s6_push <= s5_flags[FLAG_PUSH];
+      s6_pop <= s5_flags[FLAG_POP];
       s6_mac <= s5_mac;
     end
   end
@@ -570,8 +602,8 @@ module kn_fmo_edit (
 
   always @(*) begin
     edited = l4_merged;
-    if (s6_mac[1]) edited[0+:48] = s6_macs[0+:48];
-    if (s6_mac[0]) edited[48+:48] = s6_macs[48+:48];
+    if (s6_mac[MAC_DST]) edited[0+:MAC_W] = s6_macs[LATE_DST_MAC_LSB+:MAC_W];
+    if (s6_mac[MAC_SRC]) edited[MAC_W+:MAC_W] = s6_macs[LATE_SRC_MAC_LSB+:MAC_W];
   end
 
   // Place the VLAN change for the realigner
@@ -579,8 +611,8 @@ module kn_fmo_edit (
   // bytes 0 to 11 up over the tag, so dropping the first 4 bytes restores the frame.
   wire [31:0] tag = {s6_tci[7:0], s6_tci[15:8], 8'h00, 8'h81};
   reg [KN_CELL_W-1:0] placed;
-  reg [1:0] shift;
-  reg [31:0] residue;
+  reg [SHIFT_W-1:0] shift;
+  reg [RESIDUE_W-1:0] residue;
 
   always @(*) begin
     placed  = edited;

@@ -64,14 +64,15 @@ Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf`, `pyth
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt` |
+| `make lint` | Verilator `-Wall` in Verilog-2005 mode and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt`, and Icarus Verilog's Verilog-2005 parser on every `.v` file under `rtl/` |
 | `make test` | Every self-checking test, with assertions on, on fixed seeds |
 | `make elab` | Yosys reads every unit top and `kn_top` and fails on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv` (see `doc/mutants.rst`) |
 | `make test-sys-targets` | Targets (a), (b) and (c) on the top level (outside CI) |
 | `make model` | Both rumur models and every variant with one fix off (outside CI, about 5 minutes) |
 | `make formal-dsp`, `make formal-ord` | SymbiYosys proofs of the lock table and the reorder buffer (outside CI) |
-| `make synth-rx`, `synth-fex`, `synth-eng`, `synth-mtr` | Synthesis of one unit in the OpenROAD flow with the ASAP7 platform (outside CI) |
+| `make synth` | Synthesis of the full-size `kn_top` in the OpenROAD flow with the ASAP7 platform, then slow-corner timing of the netlist with the cell count, the macros and each unit's worst path (outside CI) |
+| `make synth-<unit>` | The same for one unit: `fex`, `dsp`, `fsc`, `flk`, `cluster`, `pbuf`, `ord`, `fmo`, `tx`, `csr`, `err`, `hif`, and `rx`, `eng`, `mtr` from their own configs (outside CI) |
 
 Test cases that fail on the design as it stands are listed in `dv/known_failures.txt`. The
 testbenches report a listed case that fails without failing the target, and fail the
@@ -134,8 +135,8 @@ Weaknesses and missed targets:
 - `kn_top` merges the ECC counter events of three units through a backlog of 15 per counter,
   which no test exercises. `kn_tx` reports no error events to `kn_err`, and no unit gives
   `kn_err` a sequence number.
-- `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
-  600 lines of logic and are not split yet.
+- `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v` and `kn_flk.v` are longer than about 600 lines of logic
+  and are not split yet.
 - The message model of the protocol runs in about 2.5 minutes only with rumur's state packing
   off, and a loaded machine may push it towards the 5-minute limit.
 

@@ -81,6 +81,7 @@ $(SYS_BUILD)/test_sysmodel: $(DV_DIR)/sys/test_sysmodel.cpp $(SYS_OBJECTS)
 # with kn::systb::ExtraRunAdder.
 SYS_TB_SOURCES = $(DV_DIR)/sys/tb_sys.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_bench.cpp
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_trace.cpp
 SYS_TB_HEADERS = $(DV_DIR)/sys/kn_sys_bench.h
 
 SYS_TB_FLAGS = -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -O1 \
@@ -140,3 +141,6 @@ test-sys-targets: test-sys-targets.build
 	$(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run --targets \
 	    $(SYS_KNOWN)
 	sh $(DV_DIR)/sys/check_checksums.sh $(foreach case,$(SYS_CLEAN_TARGETS),$(SYS_BUILD)/run/$(case).mac.pcap)
+
+# Commit-trace probe, bound into kn_cluster for the ISS check of every case
+SYS_CHECKERS += $(DV_DIR)/sva/kn_trace_bind.sv

@@ -291,9 +291,15 @@ bool CaseRun::run(std::string *summary) {
   }
   std::printf("case %s: %zu frames, %s, load %.2f\n", item_.name.c_str(), frames.size(),
               kn::app_name(item_.app), item_.load);
+  for (const CaseHook &hook : case_hooks()) {
+    if (hook.start) hook.start(*this);
+  }
   if (bring_up(frames)) {
     traffic(frames);
     if (after_traffic) after_traffic(*this);
+    for (const CaseHook &hook : case_hooks()) {
+      if (hook.finish) hook.finish(*this);
+    }
     final_checks();
     measure(summary);
   }
@@ -353,6 +359,12 @@ bool run_isolated(const std::function<bool(std::string *)> &body, std::string *s
   }
   *summary = "stopped by signal " + std::to_string(WTERMSIG(status)) + " (an assertion or $stop)";
   return false;
+}
+
+// Case hooks
+std::vector<CaseHook> &case_hooks() {
+  static std::vector<CaseHook> hooks;
+  return hooks;
 }
 
 }  // namespace systb

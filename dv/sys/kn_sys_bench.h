@@ -371,6 +371,19 @@ struct ExtraRunAdder {
   }
 };
 
+// Case hooks: checks that every case run carries, started before bring-up and finished after
+// the drain, before the final checks
+struct CaseHook {
+  std::function<void(CaseRun &)> start;
+  std::function<void(CaseRun &)> finish;
+};
+
+std::vector<CaseHook> &case_hooks();
+
+struct CaseHookAdder {
+  explicit CaseHookAdder(const CaseHook &hook) { case_hooks().push_back(hook); }
+};
+
 }  // namespace systb
 }  // namespace kn
 

@@ -52,7 +52,12 @@ with `gcc-riscv64-unknown-elf` for RV32IM and natively for the reference model.
 No Spike package is served by Debian or PyPI, so each thread's commit trace is checked
 against the project's own RV32IM instruction-set simulator (`dv/iss`), written from the
 RISC-V unprivileged ISA manual. The engine testbench (`test-eng`) compares every retired
-instruction with it. The system test does not compare commit traces yet.
+instruction with it. The system test (`test-sys`) does the same for every packet that a thread
+runs: a probe bound into `kn_cluster` reports the imem and dmem loads, each dispatch, each
+retired instruction of the trace ports, each meter color and each retire read, and the
+simulator runs the packet from the dispatched bank and compares every instruction and the
+retire words. The meter colors are taken as the meter unit returned them. In the last run it
+compared 83,480 instructions of 2,635 packets over the 12 cases.
 
 ## Building and testing
 

@@ -83,6 +83,7 @@ SYS_TB_SOURCES = $(DV_DIR)/sys/tb_sys.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_bench.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_host.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_perf.cpp
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_trace.cpp
 SYS_TB_HEADERS = $(DV_DIR)/sys/kn_sys_bench.h $(DV_DIR)/sys/kn_sys_perf.h
 
 SYS_TB_FLAGS = -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -O1 \
@@ -190,3 +191,6 @@ test-sys-recovery-targets: test-sys.build
 	@status=0; for case in $(SYS_RECOVERY_TARGETS); do \
 	  $(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run --targets \
 	    --case $$case $(SYS_KNOWN) || status=1; done; exit $$status
+
+# Commit-trace probe, bound into kn_cluster for the ISS check of every case
+SYS_CHECKERS += $(DV_DIR)/sva/kn_trace_bind.sv

@@ -166,6 +166,9 @@ module kn_ord_smoke_top (
   kn_pbuf u_pbuf (
       .clk                (clk),
       .rst_n              (rst_n),
+      .age_pbuf_scrub_valid(1'b0),
+      .age_pbuf_scrub_ready(),
+      .age_pbuf_scrub_row (12'd0),
       .rx_pbuf_wr_valid   (rx_pbuf_wr_valid),
       .rx_pbuf_wr_cell    (rx_pbuf_wr_cell),
       .rx_pbuf_wr_data    (rx_pbuf_wr_data),

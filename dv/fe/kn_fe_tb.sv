@@ -135,11 +135,13 @@ module kn_fe_tb (
       .rx_age_now         (rx_age_now)
   );
 
+  wire age_pbuf_scrub_ready;
+
   kn_pbuf u_pbuf (
       .clk                (clk),
       .rst_n              (rst_n),
       .age_pbuf_scrub_valid(1'b0),
-      .age_pbuf_scrub_ready(),
+      .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
       .age_pbuf_scrub_row (12'd0),
       .rx_pbuf_wr_valid   (rx_pbuf_wr_valid),
       .rx_pbuf_wr_cell    (rx_pbuf_wr_cell),

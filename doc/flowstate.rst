@@ -83,8 +83,10 @@ stalls.
 
 A lookup that hits is answered four cycles after the cycle in which ``dsp_fsc_valid`` and
 ``dsp_fsc_ready`` are both high. A command that misses leaves the execute stage as a miss
-request, and its answer comes from the fill. The execute stage is held while the miss channel
-or the write queue has no room, and never for an install.
+request, and its answer comes from the fill. Miss requests wait in a four-entry miss queue for
+the miss channel, so the commands and installs behind them go on. The execute stage is held
+when a miss finds the miss queue full or a write finds the write queue without room, and never
+for an install.
 
 The tag array is a ``kn_ram_1r1w`` with one read and one write port, so the tag write of an
 install never holds the issue stage. A read in the cycle of a write to the same set returns
@@ -174,9 +176,12 @@ reads.
 Channels between the cache and the lookup
 -----------------------------------------
 
-Every channel is a valid/ready handshake. The cache sends a miss only when its write queue
-and its eviction path are empty, and ``kn_flk`` takes a miss only while no write is waiting,
-so a miss can never overtake the eviction of its own line.
+Every channel is a valid/ready handshake. The cache first offers the miss at the head of its
+miss queue only when its write queue and its eviction path are empty, and keeps offering it
+from then on, and ``kn_flk`` takes
+a miss only while no write is waiting, so a miss can never overtake the eviction of its own
+line. Writes queued after the miss belong to other lines, because the missing flow is locked
+and not on chip.
 
 .. list-table:: Miss request (``fsc_flk_miss_*``)
    :header-rows: 1
@@ -549,13 +554,15 @@ backpressure. Each case below is checked against a reference map of the flows.
    * - Figure
      - Value
    * - Checks (``test-fsc-smoke``)
-     - 32,564 passed, 0 failed
+     - 32,483 passed, 0 failed
    * - All-miss lookup rate (``test-fsc-smoke``)
-     - 2,000 lookups in 9,019 cycles, 127.5 Mpps at 575 MHz (target 75)
+     - 2,000 lookups in 9,099 cycles, 126.4 Mpps at 575 MHz (target 75)
+   * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
+     - One lookup per 3.69 cycles, 155.8 Mpps (target 75)
    * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)
-     - 0.9512 over 189,216 packets with 8,976 SYNs (target 0.95)
+     - 0.9511 over 189,216 packets with 8,976 SYNs (target 0.95)
    * - Commands at line rate, 5% new flows (``test-fs``, ``cache_rate_new_5``)
      - 0.473 accepted per cycle, no offered command refused, 3.00 issue slots for each SYN
        that misses
    * - Commands at line rate, every packet a new flow (``test-fs``, ``cache_rate_new_100``)
-     - 0.336 accepted per cycle, 4,931 cycles refused for installs (a known failure)
+     - 0.337 accepted per cycle, 4,357 cycles refused for installs (a known failure)

@@ -376,7 +376,7 @@ Open failures
      - 12,000 SYNs of new flows at line rate
      - Every offered command is accepted while the fills are installed
      - The miss path holds the pipeline, the fetch queue reaches six entries, and its installs
-       take 4,931 issue cycles from offered commands
+       take 4,357 issue cycles from offered commands
    * - ``cache_tag_error_dirty``
      - Two flipped bits in the tag word of a dirty line, then a packet of the flow
      - ``POISONED`` with the state of the dirty line

@@ -130,6 +130,9 @@ module kn_fsc (
   localparam FQ_INDEX_W = 3;
   localparam FQ_URGENT = 6;
   localparam INS_DEPTH = 4;
+  localparam MISS_DEPTH = 4;
+  localparam MISS_COUNT_W = 3;
+  localparam MISS_W = KN_CTX_W + KN_HASH_W + KN_KEY_W + 2 + KN_STAMP_W;
   localparam ECC_SOURCES = 5;
   localparam ECC_BACKLOG_W = 6;
   localparam ECC_THROTTLE = 32;
@@ -568,6 +571,10 @@ module kn_fsc (
   wire                  wr_space = active_q && wr_push_ready &&
       wr_count < WR_DEPTH[WR_COUNT_W-1:0] - 1'b1 && !ev1_valid_q && !ev2_valid_q;
   wire miss_clear = wr_count == {WR_COUNT_W{1'b0}} && !ev1_valid_q && !ev2_valid_q;
+  wire miss_held;
+  wire miss_room;
+  wire [MISS_COUNT_W-1:0] miss_count;
+  wire miss_take = fsc_flk_miss_valid && fsc_flk_miss_ready;
 
   // Operation decode
   wire is_lookup = c_op_q == OP_LOOKUP;
@@ -652,7 +659,7 @@ module kn_fsc (
 
   wire c_stall = c_valid_q && (
       poison_hold ||
-      (lookup_miss && !(fsc_flk_miss_ready && miss_clear)) ||
+      (lookup_miss && !miss_room) ||
       (retire_wr && !wr_space));
   wire install_write = c_valid_q && is_install && fq_live && victim_found && !install_skip;
   wire c_done = c_valid_q && !c_stall;
@@ -1158,14 +1165,39 @@ module kn_fsc (
     end
   end
 
-  // Miss channel
-  assign fsc_flk_miss_valid = c_valid_q && lookup_miss && miss_clear && !poison_hold;
-  assign fsc_flk_miss_ctx   = c_ctx_q;
-  assign fsc_flk_miss_hash  = c_hash_q;
-  assign fsc_flk_miss_key   = c_key_q;
-  assign fsc_flk_miss_syn   = c_syn_q && is_lookup;
-  assign fsc_flk_miss_age   = is_age;
-  assign fsc_flk_miss_stamp = c_stamp_q;
+  // Miss queue. Misses wait here for the channel, so the commands, installs and deferred
+  // writes behind them go on. The head is offered only once the writes queued before it have
+  // left, and stays offered once it is, so a miss never overtakes an eviction of its own line.
+  reg miss_offered_q;
+  wire [MISS_W-1:0] miss_head;
+
+  kn_fifo #(
+      .WIDTH  (MISS_W),
+      .DEPTH  (MISS_DEPTH),
+      .USE_RAM(0)
+  ) u_miss_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (miss_send),
+      .in_ready (miss_room),
+      .in_data  ({c_ctx_q, c_hash_q, c_key_q, c_syn_q && is_lookup, is_age, c_stamp_q}),
+      .out_valid(miss_held),
+      .out_ready(fsc_flk_miss_ready && (miss_clear || miss_offered_q)),
+      .out_data (miss_head),
+      .count    (miss_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_offered_q <= 1'b0;
+    end else begin
+      miss_offered_q <= fsc_flk_miss_valid && !fsc_flk_miss_ready;
+    end
+  end
+
+  assign fsc_flk_miss_valid = miss_held && (miss_clear || miss_offered_q);
+  assign {fsc_flk_miss_ctx, fsc_flk_miss_hash, fsc_flk_miss_key, fsc_flk_miss_syn,
+      fsc_flk_miss_age, fsc_flk_miss_stamp} = miss_head;
 
   // Eviction pipe
   reg [FS_ENTRY_W-1:0] ev1_entry_q;
@@ -1542,5 +1574,5 @@ module kn_fsc (
   end
 
   wire unused_inputs = |{flk_fsc_fill_hash[KN_HASH_W-1:KN_LOCK_HASH_W], c_hash_q[KN_HASH_W-1:KN_LOCK_HASH_W], fq_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W],
-      tag_rd_syndrome, fq_tail_index, fsc_flk_wr_valid, ecc_overflow};
+      tag_rd_syndrome, fq_tail_index, fsc_flk_wr_valid, ecc_overflow, miss_count, miss_take};
 endmodule

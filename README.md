@@ -86,10 +86,10 @@ target when a listed case passes, so the list stays current.
 | Target (c), hits released behind misses, 80% load | 1,615 cycles maximum, 1,186 mean | at most 700 | `test-sys-targets` |
 | Target (c) on all-hit traffic, target (a), target (d) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
-| Flow lookup alone with every lookup missing | one lookup per 4.30 cycles (133.7 Mpps) | 75 Mpps | `test-fs` |
-| Cache hit rate on target (a) traffic shape (1,024 live flows of 10,000, after a warm-up) | 0.9512 | at least 0.95 | `test-fs` |
+| Flow lookup alone with every lookup missing | one lookup per 3.69 cycles (155.8 Mpps) | 75 Mpps | `test-fs` |
+| Cache hit rate on target (a) traffic shape (1,024 live flows of 10,000, after a warm-up) | 0.9511 | at least 0.95 | `test-fs` |
 | Cache commands at line rate, 5% new flows | 0.473 accepted per cycle, none refused, a SYN miss costs 3.00 issue slots | every offered command accepted | `test-fs` |
-| Cache commands at line rate, every packet a new flow | 0.336 accepted per cycle, 4,931 cycles refused for installs | every offered command accepted | `test-fs` |
+| Cache commands at line rate, every packet a new flow | 0.337 accepted per cycle, 4,357 cycles refused for installs | every offered command accepted | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles | one per 2 cycles, under 16 | `test-mtr` |
 | Back end at 64-byte frames | 1.50 cycles per frame | 3.86 (line rate) | `test-be` |
 | Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 41.7 | about 48 | `test-eng` |
@@ -123,9 +123,10 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 Weaknesses and missed targets:
 
-- A burst of fills faster than the cache installs them (one install at a time, in idle issue
-  cycles) fills the fetch queue, and later fills are answered without being installed. The
-  target (a) hit-rate case therefore paces its warm-up.
+- Fills that arrive while misses wait for the lookup unit can fill the fetch queue, because
+  installs then find few issue cycles, and later fills are answered without being installed.
+  In the warm-up of the target (a) hit-rate case (one SYN of a new flow every 16 cycles), 170
+  fills are dropped this way, and those flows miss once more later.
 - Targets (a), (c) and (d) are not met or not measured. Target (d) needs error injection in
   the system test, which is not written.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets

@@ -44,7 +44,12 @@ each of them:
 * ``LOOKUP_ERROR`` when a read of the flow's bucket or of any entry of that bucket is set to
   return an error;
 * ``NEW`` or ``TABLE_FULL`` when inserts or deletes in the same bucket are still in flight;
-* a stamp of zero or of the packet itself in bank word 27 for ``NEW``.
+* a stamp of zero or of the packet itself in bank word 27 for ``NEW``;
+* any state, stamp and aging class with ``POISONED`` for a flow whose entry write a case has
+  made fail, after which the reference takes the dispatched line as the flow's line.
+
+The bench can also offer a poison write on ``kn_flk``'s write channel in a cycle in which the
+cache offers nothing, and can drive the aging read port of ``kn_flk``.
 
 Every other field is exact, so word 27 must hold the stamp as it was before the packet's lookup.
 A dispatch that differs from an allowed line only in word 27 is reported as an error, and the
@@ -59,6 +64,7 @@ The bench also checks, for every packet:
 
 * bank words 0 to 15 equal the parser's fields, with the status filled in;
 * the entry address is the ``DISPATCH`` row of the packet's class;
+* ``dsp_cl_ctx`` and ``dsp_cl_seq`` on beat 0 are the packet's context and sequence number;
 * the dispatch goes to a free thread, with beat 1 in the cycle after beat 0;
 * exactly one reorder record, after the retire, with the descriptor, the header information, the
   result words, bank words 8 to 23 at retire as edits, and the punt reason (0x80 plus the fault
@@ -237,6 +243,28 @@ from ``make test-fs`` on the design as it stands.
        per 7.67 cycles (75 Mpps)
      - Target (b)
      - Pass
+   * - ``write_error_poison``
+     - A dirty line's eviction gets SLVERR. The slot's poison flag is written, the flow then
+       reads ``POISONED`` (also after a ``write``), a flow of the same bucket reads ``HIT`` and
+       keeps a clean slot, a ``relearn`` and a clean eviction clear the flag, and the flow is
+       then found in DRAM. A second run also fails the flag write, so the failed line stays in
+       the write buffer and is served poisoned.
+     - DR-11, DRAM write error
+     - Pass
+   * - ``poison_write_lost_tag``
+     - A poison write offered on the write channel for a flow stored only in DRAM writes the
+       line with its poison bit and the slot's flag, and a flow of the same bucket keeps a
+       clean slot. A poison write of a key that is not in DRAM pulses
+       ``flk_fsc_poison_done`` and writes nothing. The flow then reads ``POISONED`` until a
+       ``relearn``.
+     - Uncorrectable tag error of a dirty line
+     - Pass
+   * - ``age_reads``
+     - Aging reads of a bucket and an entry line equal DRAM, an entry read with SLVERR is
+       flagged, and, with the write address channel stalled, a bucket read shows a delete
+       still in the write buffer and an entry read is served from an insert's line still in
+       the write buffer
+     - Aging read port
    * - ``cache_hit_rate_working_set``
      - Target (a) traffic shape: 10,000 flows of 20 packets (the first 1,024 with 1 to 20), 1,024
        live at a time, each opening with a SYN, one packet every 3.86 cycles in shuffled rounds
@@ -259,7 +287,7 @@ from ``make test-fs`` on the design as it stands.
        backdoor, and the next packet must see ``POISONED`` with the written state, a
        ``relearn`` clears it, and one ``ECC_UNCORRECTED`` is counted
      - Double-bit error on a dirty line
-     - Fail
+     - Pass
    * - ``cache_scrub_corrects``
      - One flipped bit in each of the data, stamp, class and tag rows of a cached line, then
        scrub reads of its set while other flows run. Four corrected rows must be counted, none
@@ -377,7 +405,3 @@ Open failures
      - Every offered command is accepted while the fills are installed
      - The miss path holds the pipeline, the fetch queue reaches six entries, and its installs
        take 4,357 issue cycles from offered commands
-   * - ``cache_tag_error_dirty``
-     - Two flipped bits in the tag word of a dirty line, then a packet of the flow
-     - ``POISONED`` with the state of the dirty line
-     - ``HIT`` with the older DRAM state, because ``kn_flk`` does not act on the poison write

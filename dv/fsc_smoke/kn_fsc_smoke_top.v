@@ -135,12 +135,12 @@ module kn_fsc_smoke_top (
   wire fsc_flk_miss_syn;
   wire fsc_flk_miss_age;
   wire [KN_STAMP_W-1:0] fsc_flk_miss_stamp;
+  wire flk_fsc_poison_done;
   wire fsc_flk_wr_valid;
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
   // The lookup unit does not act on poison writes yet, so a taken poison write counts as decided
   wire fsc_scrub_ready;
-  wire flk_fsc_poison_done = fsc_flk_wr_valid && fsc_flk_wr_ready && fsc_flk_wr_kind == FS_WR_POISON;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [FS_ENTRY_W-1:0] fsc_flk_wr_entry;
   wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -225,9 +225,24 @@ module kn_fsc_smoke_top (
       .ev_syndrome(fsc_ev_syndrome)
   );
 
+  wire age_flk_rd_ready;
+  wire flk_age_rd_valid;
+  wire [511:0] flk_age_rd_line;
+  wire flk_age_rd_error;
+
   kn_flk u_flk (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_seed(64'd0),
+      .flk_fsc_poison_done(flk_fsc_poison_done),
+      .age_flk_rd_valid(1'b0),
+      .age_flk_rd_ready(age_flk_rd_ready),
+      .age_flk_rd_kind(1'b0),
+      .age_flk_rd_index(22'd0),
+      .flk_age_rd_valid(flk_age_rd_valid),
+      .flk_age_rd_ready(1'b1),
+      .flk_age_rd_line(flk_age_rd_line),
+      .flk_age_rd_error(flk_age_rd_error),
       .cfg_bucket_base(cfg_bucket_base),
       .cfg_entry_base(cfg_entry_base),
       .cfg_bucket_log2(cfg_bucket_log2),
@@ -298,5 +313,6 @@ module kn_fsc_smoke_top (
       .ev_syndrome(flk_ev_syndrome)
   );
 
-  wire unused = |{fsc_scrub_ready, fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome};
+  wire unused = |{fsc_scrub_ready, fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome,
+      age_flk_rd_ready, flk_age_rd_valid, flk_age_rd_line, flk_age_rd_error};
 endmodule

@@ -45,6 +45,8 @@ module kn_dsp (
     dsp_cl_beat,
     dsp_cl_data,
     dsp_cl_entry,
+    dsp_cl_ctx,
+    dsp_cl_seq,
     cl_dsp_valid,
     cl_dsp_thread,
     cl_dsp_beat,
@@ -73,7 +75,7 @@ module kn_dsp (
 
   input wire clk;
   input wire rst_n;
-  input wire [KN_CLASSES*13-1:0] cfg_dispatch;
+  input wire [KN_CLASSES*KN_DSP_ENTRY_ADDR_W-1:0] cfg_dispatch;
   input wire [2*KN_MAL_CODES-1:0] cfg_mal_action;
   input wire [KN_ENGINES-1:0] cfg_quarantine;
   input wire cfg_auto_insert;
@@ -88,25 +90,25 @@ module kn_dsp (
   output wire fex_dsp_ready;
   input wire [KN_CTX_W-1:0] fex_dsp_ctx;
   input wire [KN_DESC_W-1:0] fex_dsp_desc;
-  input wire [511:0] fex_dsp_fields;
+  input wire [KN_DATA_W-1:0] fex_dsp_fields;
   input wire [KN_KEY_W-1:0] fex_dsp_key;
   input wire [KN_HASH_W-1:0] fex_dsp_hash;
   input wire fex_dsp_reissue;
   output wire dsp_fsc_valid;
   input wire dsp_fsc_ready;
-  output wire [1:0] dsp_fsc_op;
+  output wire [KN_DSP_OP_W-1:0] dsp_fsc_op;
   output wire [KN_CTX_W-1:0] dsp_fsc_ctx;
   output wire [KN_HASH_W-1:0] dsp_fsc_hash;
   output wire [KN_KEY_W-1:0] dsp_fsc_key;
   output wire [KN_STAMP_W-1:0] dsp_fsc_stamp;
   output wire [KN_AGE_CLASS_W-1:0] dsp_fsc_class;
   output wire dsp_fsc_syn;
-  output wire [2:0] dsp_fsc_disp;
+  output wire [KN_DSP_DISP_W-1:0] dsp_fsc_disp;
   output wire [KN_LINE_W-1:0] dsp_fsc_line;
   output wire dsp_fsc_unlock;
   output wire [KN_DSP_ENTRY_W-1:0] dsp_fsc_entry;
   input wire fsc_dsp_valid;
-  input wire [1:0] fsc_dsp_op;
+  input wire [KN_DSP_OP_W-1:0] fsc_dsp_op;
   input wire [KN_CTX_W-1:0] fsc_dsp_ctx;
   input wire [KN_STATUS_W-1:0] fsc_dsp_status;
   input wire [KN_LINE_W-1:0] fsc_dsp_line;
@@ -115,27 +117,29 @@ module kn_dsp (
   output wire [KN_THREAD_W-1:0] dsp_cl_thread;
   output wire dsp_cl_beat;
   output wire [KN_DATA_W-1:0] dsp_cl_data;
-  output wire [12:0] dsp_cl_entry;
+  output wire [KN_DSP_ENTRY_ADDR_W-1:0] dsp_cl_entry;
+  output wire [KN_CTX_W-1:0] dsp_cl_ctx;
+  output wire [KN_SEQ_W-1:0] dsp_cl_seq;
   input wire cl_dsp_valid;
   input wire [KN_THREAD_W-1:0] cl_dsp_thread;
   input wire cl_dsp_beat;
   input wire [KN_DATA_W-1:0] cl_dsp_data;
-  input wire [31:0] cl_dsp_done;
-  input wire [31:0] cl_dsp_result0;
-  input wire [31:0] cl_dsp_result1;
-  input wire [1:0] cl_dsp_results;
-  input wire [3:0] cl_dsp_fault;
+  input wire [KN_DSP_WORD_W-1:0] cl_dsp_done;
+  input wire [KN_DSP_WORD_W-1:0] cl_dsp_result0;
+  input wire [KN_DSP_WORD_W-1:0] cl_dsp_result1;
+  input wire [KN_DSP_RESULTS_W-1:0] cl_dsp_results;
+  input wire [KN_DSP_FAULT_W-1:0] cl_dsp_fault;
   input wire [KN_THREADS-1:0] cl_dsp_idle;
   input wire [KN_ENGINES-1:0] cl_dsp_failed;
   output wire dsp_ord_valid;
   output wire [KN_SEQ_W-1:0] dsp_ord_seq;
   output wire [KN_DESC_W-1:0] dsp_ord_desc;
-  output wire [1:0] dsp_ord_results;
-  output wire [31:0] dsp_ord_result0;
-  output wire [31:0] dsp_ord_result1;
-  output wire [511:0] dsp_ord_edit;
-  output wire [31:0] dsp_ord_hdr_info;
-  output wire [7:0] dsp_ord_punt_reason;
+  output wire [KN_DSP_RESULTS_W-1:0] dsp_ord_results;
+  output wire [KN_DSP_WORD_W-1:0] dsp_ord_result0;
+  output wire [KN_DSP_WORD_W-1:0] dsp_ord_result1;
+  output wire [KN_DATA_W-1:0] dsp_ord_edit;
+  output wire [KN_DSP_WORD_W-1:0] dsp_ord_hdr_info;
+  output wire [KN_DSP_PUNT_W-1:0] dsp_ord_punt_reason;
   output reg status_drained;
 
   localparam integer REL_DEPTH = 64;
@@ -386,7 +390,7 @@ module kn_dsp (
         {(KN_LINE_W - KN_KEY_W) {1'b0}},
         fex_dsp_key
       };
-      a_wr_data <= {fex_dsp_key, fex_dsp_fields};
+      a_wr_data <= {fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W], fex_dsp_key, fex_dsp_fields};
       c_wr_data <= {fex_dsp_desc, fex_dsp_hash, fex_dsp_key};
       d_wr_data <= {in_syn, in_stamp, fex_dsp_hash, fex_dsp_key};
     end
@@ -878,6 +882,8 @@ module kn_dsp (
       .dsp_cl_beat   (dsp_cl_beat),
       .dsp_cl_data   (dsp_cl_data),
       .dsp_cl_entry  (dsp_cl_entry),
+      .dsp_cl_ctx    (dsp_cl_ctx),
+      .dsp_cl_seq    (dsp_cl_seq),
       .retired       (retired),
       .retired_thread(retired_thread),
       .running_count (running_count),

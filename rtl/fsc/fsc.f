@@ -11,5 +11,7 @@ kn_fsc_events.v
 kn_fsc_rewrite.v
 kn_fsc_insbuf.v
 kn_fsc.v
+../fex/kn_fex_hash.v
 kn_flk_wbuf.v
+kn_flk_flags.v
 kn_flk.v

@@ -41,9 +41,9 @@ model. The system targets are partly measured: see Measured results and Known is
 | Engine cluster | `kn_eng`, `kn_cluster` | `test-eng`, `test-iss`, `test-eng-smoke`, `test-cluster-smoke` |
 | Meter unit | `kn_mtr` | `test-mtr`, `test-mtr-smoke` |
 | Editor, reorder buffer, transmit | `kn_fmo`, `kn_ord`, `kn_tx` | `test-be`, `test-ord-smoke`, `formal-ord` (by hand) |
-| Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header` |
+| Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header`, `test-sys` (`host_*` cases) |
 | Common modules | `kn_ram_sp`, `kn_ram_1r1w`, `kn_secded_*`, `kn_fifo`, `kn_arb_rr`, `kn_rst_sync` | `test-secded`, `test-ram-flop`, `test-ram-macro`, `test-fifo-arb` |
-| Top level | `kn_top` | `test-sys`, `test-sys-targets` (outside `make test`), `test-sysmodel` |
+| Top level | `kn_top` | `test-sys`, `test-sys-targets` and `test-sys-recovery-targets` (outside `make test`), `test-sysmodel` |
 
 The firmware in `fw/` holds the three test applications (IPv4 forwarding, srTCM marking with
 DiffServ remarking, and a stateful TCP firewall with NAT) in one C source tree. It builds
@@ -52,7 +52,12 @@ with `gcc-riscv64-unknown-elf` for RV32IM and natively for the reference model.
 No Spike package is served by Debian or PyPI, so each thread's commit trace is checked
 against the project's own RV32IM instruction-set simulator (`dv/iss`), written from the
 RISC-V unprivileged ISA manual. The engine testbench (`test-eng`) compares every retired
-instruction with it. The system test does not compare commit traces yet.
+instruction with it. The system test (`test-sys`) does the same for every packet that a thread
+runs: a probe bound into `kn_cluster` reports the imem and dmem loads, each dispatch, each
+retired instruction of the trace ports, each meter color and each retire read, and the
+simulator runs the packet from the dispatched bank and compares every instruction and the
+retire words. The meter colors are taken as the meter unit returned them. In the last run it
+compared 83,480 instructions of 2,635 packets over the 12 cases.
 
 ## Building and testing
 
@@ -64,14 +69,16 @@ Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf`, `pyth
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt` |
+| `make lint` | Verilator `-Wall` in Verilog-2005 mode and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt`, and Icarus Verilog's Verilog-2005 parser on every `.v` file under `rtl/` |
 | `make test` | Every self-checking test, with assertions on, on fixed seeds |
 | `make elab` | Yosys reads every unit top and `kn_top` and fails on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv` (see `doc/mutants.rst`) |
-| `make test-sys-targets` | Targets (a), (b) and (c) on the top level (outside CI) |
+| `make test-sys-targets` | Targets (a), (b), (c) and (d) on the top level (outside CI) |
+| `make test-sys-recovery-targets` | Target (d) alone, one case for each kind of injected error (outside CI, about 7 minutes) |
 | `make model` | Both rumur models and every variant with one fix off (outside CI, about 5 minutes) |
 | `make formal-dsp`, `make formal-ord` | SymbiYosys proofs of the lock table and the reorder buffer (outside CI) |
-| `make synth-rx`, `synth-fex`, `synth-eng`, `synth-mtr` | Synthesis of one unit in the OpenROAD flow with the ASAP7 platform (outside CI) |
+| `make synth` | Synthesis of the full-size `kn_top` in the OpenROAD flow with the ASAP7 platform, then slow-corner timing of the netlist with the cell count, the macros and each unit's worst path (outside CI) |
+| `make synth-<unit>` | The same for one unit: `fex`, `dsp`, `fsc`, `flk`, `cluster`, `pbuf`, `ord`, `fmo`, `tx`, `csr`, `err`, `hif`, and `rx`, `eng`, `mtr` from their own configs (outside CI) |
 
 Test cases that fail on the design as it stands are listed in `dv/known_failures.txt`. The
 testbenches report a listed case that fails without failing the target, and fail the
@@ -83,19 +90,29 @@ target when a listed case passes, so the list stays current.
 |---|---|---|---|
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps offered, nothing lost | at least 75 Mpps | `test-sys-targets` |
 | Target (b) at a higher offered load | 104.2 Mpps with nothing lost (`--load 0.7`), drops at 118.9 Mpps | | `test-sys-targets` |
+| Target (a), 210,944 frames over 10,000 flows, SYNs spread through the run | 148.8 Mpps out with no receive drop and every output as the model says, hit rate 0.953 (0.957 after the warm-up), 49.1 firmware instructions per packet | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` |
+| Target (a) traffic with 1,024 SYNs back to back every 21 rounds | receive drops 13,146 frames | | `test-sys-targets` |
+| Target (c), all hits after a warm-up, 80% load | 517 cycles maximum, 308 mean | at most 700 | `test-sys-targets` |
+| Target (c), target (a) traffic shape, 80% load | 477 cycles maximum, 368 mean | at most 700 | `test-sys-targets` |
+| Target (c), hits behind bursts of 64 SYNs, 80% load | 1,665 cycles maximum, 1,330 mean | at most 700 | `test-sys-targets` |
+| Target (d) | not measured | see Known issues | |
 | Target (c), hits released behind misses, 80% load | 1,615 cycles maximum, 1,186 mean | at most 700 | `test-sys-targets` |
-| Target (c) on all-hit traffic, target (a), target (d) | not measured | see Known issues | |
+| Target (d), recovery after each kind of injected error at full line rate | not measured: the output is below full rate before any error | within 2,000 cycles | `test-sys-recovery-targets` |
+| Target (d) at 80% load (`--load 0.8`), below the target's condition | watchdog 1,105, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read 5, DRAM write 6 cycles | | `test-sys-recovery-targets` |
+| Target (c) on all-hit traffic, target (a) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
+| Meter rate and latency | one operation per 2.000 cycles, 11 cycles (11.45 from issue) | one per 2 cycles, under 16 | `test-mtr` |
 | Flow lookup alone with every lookup missing | one lookup per 3.69 cycles (155.8 Mpps) | 75 Mpps | `test-fs` |
 | Cache hit rate on target (a) traffic shape (1,024 live flows of 10,000, after a warm-up) | 0.9511 | at least 0.95 | `test-fs` |
 | Cache commands at line rate, 5% new flows | 0.473 accepted per cycle, none refused, a SYN miss costs 3.00 issue slots | every offered command accepted | `test-fs` |
 | Cache commands at line rate, every packet a new flow | 0.337 accepted per cycle, 4,357 cycles refused for installs | every offered command accepted | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles | one per 2 cycles, under 16 | `test-mtr` |
 | Back end at 64-byte frames | 1.50 cycles per frame | 3.86 (line rate) | `test-be` |
-| Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 41.7 | about 48 | `test-eng` |
+| Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 42.6 | about 48 | `test-eng` |
 | `kn_rx` worst setup slack, slow corner, after synthesis | +14.8 ps | 0 or more at 1,739 ps | `synth-rx` |
-| `kn_eng` worst path, slow corner, after synthesis | 1,415 ps | 1,739 ps | `synth-eng` |
+| `kn_eng` worst path, slow corner, after synthesis | 1,431 ps | 1,739 ps | `synth-eng` |
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
+| `kn_mtr` worst setup slack, slow corner, after synthesis | +332.8 ps (macro pins +1,321.7 ps) | 0 or more at 1,739 ps | `synth-mtr` |
 | Protocol models | 21 passed, 0 failed | every fix holds, every variant fails | `model` |
 | Planted test bugs (30 rows, 16 in control logic) | 28 killed, 2 waived | at most two waived | `mutants` |
 
@@ -106,12 +123,9 @@ figure was taken before the last changes to its checksum checks.
 
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
-- `test-fs cache_tag_error_dirty`: `kn_fsc` sends the poison write of a dirty line whose tag
-  word is uncorrectable, but `kn_flk` does not act on it yet, so the flow's next packet sees its
-  older DRAM state instead of `POISONED`.
-- `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses hold
-  the cache pipeline on the miss channel, the fetch queue reaches six entries, and its installs
-  then take issue cycles from offered commands.
+- `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses
+  fill the cache's miss queue and hold its pipeline, the fetch queue reaches six entries, and
+  its installs then take issue cycles from offered commands.
 - `test-sys-targets target_c_mixed`: hit latency reaches 1,615 cycles at 80% load, above the
   specification's 700.
 - `test-sys-targets target_c_hits`: with the warm-up offered at 40% load, outputs from packet
@@ -120,6 +134,23 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 - `test-sys-targets target_a`: receive drops frames at full load, so 146,627 outputs are
   missing and the rate cannot be measured. The traffic sends its SYNs throughout, and the
   cache stalls on inserts (below).
+- `test-sys rec_watchdog_dirty`: thread faults are logged with sequence number 0 instead of
+  the killed packet's. The kill, the punt, the state and the lock handoff are right.
+- `test-sys rec_data_uncorrectable_key`: a double-bit error in the key bytes of a dirty line
+  gives `ALIAS`, so the packet is passed unmodified instead of being dispatched `POISONED`.
+- `test-sys rec_tag_uncorrectable`: a dirty line whose tag has a double-bit error is dropped,
+  so the flow reads its older DRAM state as `HIT` instead of `POISONED`.
+- `test-sys rec_parity_reissue`: the meter journal is not built, so reissued packets are
+  charged again, and later colors and token counts differ.
+- `test-sys rec_dram_write_error`: after a failed write-back only the first lookup reads
+  `POISONED`, the next one reads the lost state as `HIT`, and the failed write never leaves
+  the write buffer, so `STATUS.DRAINED` stays clear.
+- `test-sys rec_ecc_cache`: corrected errors in the stamp and class rows are counted but not
+  logged.
+- `test-sys-targets target_d_watchdog`, `target_d_ecc_corrected`, `target_d_ecc_uncorrected`,
+  `target_d_parity`, `target_d_dram_read`, `target_d_dram_write`: all-hit traffic at full line
+  rate runs at 0.75 of the offered rate and 447 outputs are missing before any error, so
+  recovery cannot be measured.
 
 Weaknesses and missed targets:
 
@@ -129,6 +160,39 @@ Weaknesses and missed targets:
   fills are dropped this way, and those flows miss once more later.
 - Targets (a), (c) and (d) are not met or not measured. Target (d) needs error injection in
   the system test, which is not written.
+- `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_pbuf`, `kn_fsc`,
+- `test-sys-targets target_c_mixed`: hit latency reaches 1,665 cycles at 80% load, above the
+  specification's 700. Its traffic opens 64 flows back to back, and the SYNs past the 16
+  insert claims of `kn_flk` wait for claim rounds of about 356 cycles, with the hits behind
+  them held in the reorder buffer.
+- `test-sys-targets target_a_bursts`: the target (a) flows opened 1,024 at a time at line
+  rate. The SYNs come faster than the block inserts flows, 512 sequence numbers fill and
+  receive drops 13,146 frames as `NO_CELL`.
+
+Weaknesses and missed targets:
+
+- The block inserts new flows at about 25 Mpps, because `kn_flk` holds at most 16 claimed
+  slots, each until its entry and slot writes complete (about two DRAM write latencies). A
+  burst of SYNs faster than that fills the reorder buffer behind the waiting claims, and
+  receive drops frames as `NO_CELL` once 512 sequence numbers are in flight. The all-hit
+  target (c) case therefore offers its 256 warm-up SYNs at 10% load.
+- Target (c) is met on all-hit traffic and on the target (a) shape but not behind bursts of
+  SYNs. Target (d) is not measured, because it needs error injection in the system test,
+  which is not written.
+- The firewall meters every packet it forwards and marks AF traffic by color, which brings it
+  to 49.1 instructions per packet on the target (a) traffic. At line rate that keeps 56 of the
+  64 threads busy on average (63 at the peak), so the cluster has little room left. The
+  meter index is the packet's source port, so connections whose ports agree in their low 14
+  bits share a meter and their colors are order-free.
+- Targets (a), (c) and (d) are not met or not measured. Target (d) is measured only below
+  full line rate. The all-hit traffic of target (d) keeps its rate at 80% load and loses
+  frames at 90% (72 outputs missing) and at full rate (446 missing).
+- `SCRUB_CTRL` answers SLVERR, so the recovery cases cannot turn scrub off. Their exact ECC
+  counts hold because the packet buffer's scrubber passes an injected row only rarely at its
+  reset period.
+- The block exposes no free count of cells, contexts, locks or read slots. The recovery cases
+  check `STATUS.DRAINED` and read the packet buffer's free list through its RAM model, so a
+  leaked lock or read slot would show only as a hang.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
   fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
   `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.
@@ -138,25 +202,54 @@ Weaknesses and missed targets:
   not finish in 10 minutes.
 - Every stamp or class write marks a cache line dirty, which writes back more than the rule
   needs.
+- `kn_flk` remembers only the last 16 flows answered `POISONED` because of a slot's poison
+  flag. A relearned flow beyond those keeps the flag in DRAM and needs a second `relearn`
+  after its next lookup from DRAM. A failed insert entry line, or a failed poison flag write,
+  holds its write-buffer entry until the line is written again.
 - `kn_hif` is tested only by its own smoke test and the system test.
+- `kn_tx` does not drive its error source yet (aborted frames are counted but not logged).
+  The top level ties that field, and the dispatcher and aging sources, to zero until the units
+  drive them.
+- `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
+- `kn_hif` has no testbench of its own beyond its smoke test. The system test covers it in
+  the `host_*` cases (punt queue full, host backpressure at line rate, interleaved, forwarded
+  and malformed injection, reset with a transfer offered on every port).
+- Which of two frames that end close together on the MAC and inject streams gets the lower
+  sequence number is not visible at the ports. `host_inject_interleaved` therefore punts
+  every injected frame back to the host, and `host_inject_to_mac` matches each MAC output by
+  its `tuser` and bytes and checks order only within each input stream, with forwarding
+  traffic that keeps no flow state. Order across the two streams within one flow is not
+  checked.
+- `kn_tx` does not drive its error source yet (aborted frames are counted but not logged),
+  and no unit gives `kn_err` a sequence number, so log word 1 reads zero. The top level ties
+  these fields, and the dispatcher and aging sources, to zero until the units drive them.
 - `kn_top` merges the ECC counter events of three units through a backlog of 15 per counter,
-  which no test exercises. `kn_tx` reports no error events to `kn_err`, and no unit gives
-  `kn_err` a sequence number.
+  which no test exercises. Only `kn_tx` gives `kn_err` a sequence number.
 - `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
   600 lines of logic and are not split yet.
+- The meter journal is not cleared when a context is given to a new packet. If the first run
+  of a reissued packet made no meter call, its reissued calls are answered from the journal of
+  an earlier packet of the same context when that packet had the same 9-bit sequence number.
+- The meter call field is 2 bits wide, so the engines send every call past the journal's four
+  as call 3 with the reissue flag clear, which keeps such calls charged on every run. The
+  reissue flag on the meter network therefore differs from bank word 0 bit 28 for those
+  calls.
+  which no test exercises. `kn_tx` reports no error events to `kn_err`, and no unit gives
+  `kn_err` a sequence number.
+- `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v` and `kn_flk.v` are longer than about 600 lines of logic
+  and are not split yet.
 - The message model of the protocol runs in about 2.5 minutes only with rumur's state packing
   off, and a loaded machine may push it towards the 5-minute limit.
 
 Features not built:
 
 - Aging and scrub (`kn_age`): age checks are not issued, and only the packet buffer and the
-  cache are scrubbed or rewritten after a corrected error.
+  cache are scrubbed or rewritten after a corrected error. `kn_mtr` takes scrub reads, but
+  nothing drives its scrub port yet.
+  cache are scrubbed or rewritten after a corrected error. `kn_flk` serves the aging reads,
+  but `kn_dsp` has no age-check port (`age_dsp_*`, `dsp_age_*`) yet.
 - Redirect entries for translated flows: the firewall cannot match a reply to a
   source-translated connection (see "Translated flows" in the interface specification).
 - The meter journal: a packet reissued after an engine failure charges its meters again.
-- The poison write of a dirty cache line with an uncorrectable tag error is sent by `kn_fsc`,
-  but `kn_flk` does not act on it yet, so the flow continues on its older DRAM state
-  (`test-fs cache_tag_error_dirty`, listed). A DRAM write error does not write the slot's
-  poison bit.
 - `make pnr`, `make synth` of the whole design, coverage, the formal targets in CI, and the
   commit-trace check in the system test.

@@ -157,8 +157,8 @@ same line. The queue is searched by
 lock identity on every command and updated in place by retires. Its head is installed
 through the command pipeline, one install at a time. An install is issued only in a cycle in
 which no command is offered, except when six or more entries are in use. That happens when
-misses hold the pipeline on the miss channel, and the install then takes the issue cycle ahead
-of the waiting command. A SYN that misses therefore costs three issue slots (its lookup, its
+the miss queue is full and misses hold the pipeline, and the install then takes the issue cycle
+ahead of the waiting command. A SYN that misses therefore costs three issue slots (its lookup, its
 install and its retire), and at line rate with 5% new flows the install always finds an idle
 slot.
 
@@ -620,9 +620,9 @@ backpressure. Each case below is checked against a reference map of the flows.
    * - Figure
      - Value
    * - Checks (``test-fsc-smoke``)
-     - 32,483 passed, 0 failed
+     - 32,417 passed, 0 failed
    * - All-miss lookup rate (``test-fsc-smoke``)
-     - 2,000 lookups in 9,099 cycles, 126.4 Mpps at 575 MHz (target 75)
+     - 2,000 lookups in 8,945 cycles, 128.6 Mpps at 575 MHz (target 75)
    * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
      - One lookup per 3.69 cycles, 155.8 Mpps (target 75)
    * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)

@@ -138,8 +138,6 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   the killed packet's. The kill, the punt, the state and the lock handoff are right.
 - `test-sys rec_data_uncorrectable_key`: a double-bit error in the key bytes of a dirty line
   gives `ALIAS`, so the packet is passed unmodified instead of being dispatched `POISONED`.
-- `test-sys rec_tag_uncorrectable`: a dirty line whose tag has a double-bit error is dropped,
-  so the flow reads its older DRAM state as `HIT` instead of `POISONED`.
 - `test-sys rec_parity_reissue`: the meter journal is not built, so reissued packets are
   charged again, and later colors and token counts differ.
 - `test-sys rec_dram_write_error`: after a failed write-back only the first lookup reads

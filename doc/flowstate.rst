@@ -87,8 +87,10 @@ stalls.
 
 A lookup that hits is answered four cycles after the cycle in which ``dsp_fsc_valid`` and
 ``dsp_fsc_ready`` are both high. A command that misses leaves the execute stage as a miss
-request, and its answer comes from the fill. The execute stage is held while the miss channel
-or the write queue has no room, and never for an install.
+request, and its answer comes from the fill. Miss requests wait in a four-entry miss queue for
+the miss channel, so the commands and installs behind them go on. The execute stage is held
+when a miss finds the miss queue full or a write finds the write queue without room, and never
+for an install.
 
 The tag array is a ``kn_ram_1r1w`` with one read and one write port, so the tag write of an
 install never holds the issue stage. A read in the cycle of a write to the same set returns
@@ -155,8 +157,8 @@ same line. The queue is searched by
 lock identity on every command and updated in place by retires. Its head is installed
 through the command pipeline, one install at a time. An install is issued only in a cycle in
 which no command is offered, except when six or more entries are in use. That happens when
-misses hold the pipeline on the miss channel, and the install then takes the issue cycle ahead
-of the waiting command. A SYN that misses therefore costs three issue slots (its lookup, its
+the miss queue is full and misses hold the pipeline, and the install then takes the issue cycle
+ahead of the waiting command. A SYN that misses therefore costs three issue slots (its lookup, its
 install and its retire), and at line rate with 5% new flows the install always finds an idle
 slot.
 
@@ -178,9 +180,12 @@ reads.
 Channels between the cache and the lookup
 -----------------------------------------
 
-Every channel is a valid/ready handshake. The cache sends a miss only when its write queue
-and its eviction path are empty, and ``kn_flk`` takes a miss only while no write is waiting,
-so a miss can never overtake the eviction of its own line.
+Every channel is a valid/ready handshake. The cache first offers the miss at the head of its
+miss queue only when its write queue and its eviction path are empty, and keeps offering it
+from then on, and ``kn_flk`` takes
+a miss only while no write is waiting, so a miss can never overtake the eviction of its own
+line. Writes queued after the miss belong to other lines, because the missing flow is locked
+and not on chip.
 
 .. list-table:: Miss request (``fsc_flk_miss_*``)
    :header-rows: 1
@@ -615,13 +620,15 @@ backpressure. Each case below is checked against a reference map of the flows.
    * - Figure
      - Value
    * - Checks (``test-fsc-smoke``)
-     - 32,564 passed, 0 failed
+     - 32,417 passed, 0 failed
    * - All-miss lookup rate (``test-fsc-smoke``)
-     - 2,000 lookups in 9,019 cycles, 127.5 Mpps at 575 MHz (target 75)
+     - 2,000 lookups in 8,945 cycles, 128.6 Mpps at 575 MHz (target 75)
+   * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
+     - One lookup per 3.69 cycles, 155.8 Mpps (target 75)
    * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)
-     - 0.9512 over 189,216 packets with 8,976 SYNs (target 0.95)
+     - 0.9511 over 189,216 packets with 8,976 SYNs (target 0.95)
    * - Commands at line rate, 5% new flows (``test-fs``, ``cache_rate_new_5``)
      - 0.473 accepted per cycle, no offered command refused, 3.00 issue slots for each SYN
        that misses
    * - Commands at line rate, every packet a new flow (``test-fs``, ``cache_rate_new_100``)
-     - 0.336 accepted per cycle, 4,931 cycles refused for installs (a known failure)
+     - 0.337 accepted per cycle, 4,357 cycles refused for installs (a known failure)

@@ -101,12 +101,11 @@ target when a listed case passes, so the list stays current.
 | Target (d) at 80% load (`--load 0.8`), below the target's condition | watchdog 1,105, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read 5, DRAM write 6 cycles | | `test-sys-recovery-targets` |
 | Target (c) on all-hit traffic, target (a) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
-| Flow lookup alone with every lookup missing | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles (11.45 from issue) | one per 2 cycles, under 16 | `test-mtr` |
-| Flow lookup alone with every lookup missing | one lookup per 4.30 cycles (133.7 Mpps) | 75 Mpps | `test-fs` |
-| Cache hit rate on target (a) traffic shape (1,024 live flows of 10,000, after a warm-up) | 0.9512 | at least 0.95 | `test-fs` |
+| Flow lookup alone with every lookup missing | one lookup per 3.69 cycles (155.8 Mpps) | 75 Mpps | `test-fs` |
+| Cache hit rate on target (a) traffic shape (1,024 live flows of 10,000, after a warm-up) | 0.9511 | at least 0.95 | `test-fs` |
 | Cache commands at line rate, 5% new flows | 0.473 accepted per cycle, none refused, a SYN miss costs 3.00 issue slots | every offered command accepted | `test-fs` |
-| Cache commands at line rate, every packet a new flow | 0.336 accepted per cycle, 4,931 cycles refused for installs | every offered command accepted | `test-fs` |
+| Cache commands at line rate, every packet a new flow | 0.337 accepted per cycle, 4,357 cycles refused for installs | every offered command accepted | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles | one per 2 cycles, under 16 | `test-mtr` |
 | Back end at 64-byte frames | 1.50 cycles per frame | 3.86 (line rate) | `test-be` |
 | Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 42.6 | about 48 | `test-eng` |
@@ -124,12 +123,9 @@ figure was taken before the last changes to its checksum checks.
 
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
-- `test-fs cache_tag_error_dirty`: `kn_fsc` sends the poison write of a dirty line whose tag
-  word is uncorrectable, but `kn_flk` does not act on it yet, so the flow's next packet sees its
-  older DRAM state instead of `POISONED`.
-- `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses hold
-  the cache pipeline on the miss channel, the fetch queue reaches six entries, and its installs
-  then take issue cycles from offered commands.
+- `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses
+  fill the cache's miss queue and hold its pipeline, the fetch queue reaches six entries, and
+  its installs then take issue cycles from offered commands.
 - `test-sys-targets target_c_mixed`: hit latency reaches 1,615 cycles at 80% load, above the
   specification's 700.
 - `test-sys-targets target_c_hits`: with the warm-up offered at 40% load, outputs from packet
@@ -142,8 +138,6 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   the killed packet's. The kill, the punt, the state and the lock handoff are right.
 - `test-sys rec_data_uncorrectable_key`: a double-bit error in the key bytes of a dirty line
   gives `ALIAS`, so the packet is passed unmodified instead of being dispatched `POISONED`.
-- `test-sys rec_tag_uncorrectable`: a dirty line whose tag has a double-bit error is dropped,
-  so the flow reads its older DRAM state as `HIT` instead of `POISONED`.
 - `test-sys rec_parity_reissue`: the meter journal is not built, so reissued packets are
   charged again, and later colors and token counts differ.
 - `test-sys rec_dram_write_error`: after a failed write-back only the first lookup reads
@@ -158,14 +152,13 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 Weaknesses and missed targets:
 
-- A burst of fills faster than the cache installs them (one install at a time, in idle issue
-  cycles) fills the fetch queue, and later fills are answered without being installed. The
-  target (a) hit-rate case therefore paces its warm-up.
+- Fills that arrive while misses wait for the lookup unit can fill the fetch queue, because
+  installs then find few issue cycles, and later fills are answered without being installed.
+  In the warm-up of the target (a) hit-rate case (one SYN of a new flow every 16 cycles), 170
+  fills are dropped this way, and those flows miss once more later.
 - Targets (a), (c) and (d) are not met or not measured. Target (d) needs error injection in
   the system test, which is not written.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_pbuf`, `kn_fsc`,
-- `test-fs counters`: an `insert` retire of a flow that is not on chip is written through and
-  not installed, so the next lookup counts a miss instead of a hit.
 - `test-sys-targets target_c_mixed`: hit latency reaches 1,665 cycles at 80% load, above the
   specification's 700. Its traffic opens 64 flows back to back, and the SYNs past the 16
   insert claims of `kn_flk` wait for claim rounds of about 356 cycles, with the hits behind
@@ -176,9 +169,6 @@ Weaknesses and missed targets:
 
 Weaknesses and missed targets:
 
-- The cache accepts fewer than one packet per 3 cycles while many flows are inserted: a SYN
-  that misses takes four issue slots, and the one-port tag array blocks the issue stage for
-  the install's tag write. Receive then drops frames as `NO_CELL`.
 - The block inserts new flows at about 25 Mpps, because `kn_flk` holds at most 16 claimed
   slots, each until its entry and slot writes complete (about two DRAM write latencies). A
   burst of SYNs faster than that fills the reorder buffer behind the waiting claims, and
@@ -258,12 +248,6 @@ Features not built:
   but `kn_dsp` has no age-check port (`age_dsp_*`, `dsp_age_*`) yet.
 - Redirect entries for translated flows: the firewall cannot match a reply to a
   source-translated connection (see "Translated flows" in the interface specification).
-- An uncorrectable tag error of a dirty cache line drops the line instead of poisoning the
-  flow in DRAM: `kn_flk` takes the poison write, but `kn_fsc` does not send it yet.
 - The meter journal: a packet reissued after an engine failure charges its meters again.
-- The poison write of a dirty cache line with an uncorrectable tag error is sent by `kn_fsc`,
-  but `kn_flk` does not act on it yet, so the flow continues on its older DRAM state
-  (`test-fs cache_tag_error_dirty`, listed). A DRAM write error does not write the slot's
-  poison bit.
 - `make pnr`, `make synth` of the whole design, coverage, the formal targets in CI, and the
   commit-trace check in the system test.

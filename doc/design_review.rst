@@ -61,7 +61,7 @@ case is in its test plan.
      - A lock owner is reissued after an engine failure, and its waiter runs first on the stale state.
      - Serious
      - A reissued packet keeps its lock and its waiters stay queued behind it.
-     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``. ``make test-sys`` cases ``rec_parity_reissue`` (a known failure, because the meter journal is not built) and ``rec_full_pool_reissue``.
+     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``. ``make test-sys`` cases ``rec_parity_reissue`` (the reissued packets keep their order, state and first meter colors) and ``rec_full_pool_reissue``.
    * - DR-10
      - One flow fills every context with waiters, the parser stalls holding new frames, and a reissue cannot re-enter the parser.
      - Serious
@@ -71,7 +71,7 @@ case is in its test plan.
      - A dirty line's write-back returns SLVERR and leaves the write buffer, and the next miss reads an older entry as valid.
      - Serious
      - A failed write stays in the write buffer marked poisoned until a write of the slot's poison bit completes.
-     - ``make test-sys`` case ``rec_dram_write_error``, a known failure: the slot's poison bit is not written, the second lookup after the failed write-back reads the lost state as ``HIT``, and the failed write never leaves the write buffer.
+     - ``make test-sys`` case ``rec_dram_write_error`` (the flow reads ``POISONED`` after the failed write-back until a SYN relearns it, and the block drains).
    * - DR-12
      - Eight locked flows pin a set, and a not-found flow's insert waits for a free way while the pin holders wait behind it.
      - Serious
@@ -91,7 +91,7 @@ case is in its test plan.
      - Recovery from an uncorrectable state error had no disposition to write fresh state.
      - Minor
      - ``relearn`` is a disposition.
-     - ``make test-sys`` case ``rec_data_uncorrectable`` (a SYN relearns a poisoned flow, and its later packets count on from the relearned state). ``rec_tag_uncorrectable`` and ``rec_dram_write_error`` relearn too and are known failures.
+     - ``make test-sys`` case ``rec_data_uncorrectable`` (a SYN relearns a poisoned flow, and its later packets count on from the relearned state). ``rec_dram_write_error`` relearns after a write error, and ``rec_tag_uncorrectable``, a known failure, after a tag error.
    * - DR-16
      - The lock table as a one-port RAM needs four accesses per packet and cannot be searched by hash.
      - Serious

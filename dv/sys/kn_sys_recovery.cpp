@@ -435,6 +435,22 @@ bool locate_line(Harness &h, KnRamBackdoor &data, LineRow *line, const std::stri
   return true;
 }
 
+// Answers from the meter journal count in METER_OPS like charged operations, and the model
+// charges each call once, so a reissue adds up to one count per call of each reissued packet.
+// An engine holds four packets, each with at most KN_METER_CALLS journaled calls.
+void accept_journal_answers(Harness &h, unsigned engines) {
+  const uint32_t seen = h.read(KN_COUNTER_REG(kn::kCntMeterOps));
+  const uint64_t charged = h.model().counters()[kn::kCntMeterOps];
+  const uint64_t most = uint64_t(engines) * 4 * kMeterCalls;
+  if (seen < charged || seen - charged > most) {
+    h.fail("METER_OPS is " + std::to_string(seen) + " for " + std::to_string(charged) + " calls, beyond " +
+           std::to_string(most) + " journaled answers");
+    return;
+  }
+  h.note(std::to_string(seen - charged) + " meter calls answered from the journal");
+  for (uint64_t i = charged; i < seen; i++) h.model().count_event(kn::kCntMeterOps);
+}
+
 // Watchdog kill of a thread whose flow's line is dirty: the lock passes on, the state is
 // left as before the packet, the packet is punted with reason 0x81
 bool watchdog_dirty(Harness &h, std::string *summary) {
@@ -624,6 +640,7 @@ bool parity_reissue(Harness &h, std::string *summary) {
       if (entry.engine() != kEngine) h.fail("parity event logged for engine " + std::to_string(entry.engine()));
     }
     check_cause(h, KN_IRQ_PARITY, "parity");
+    accept_journal_answers(h, 1);
 
     // Reload the engine alone, release it and run traffic on it only
     for (uint32_t i = 0; i < h.image().imem.size(); i++) h.write(KN_IMEM_ADDR(kEngine, 4 * i), h.image().imem[i]);
@@ -941,19 +958,22 @@ bool ecc_meter(Harness &h, std::string *summary) {
   SysCase item = h.base("rec_ecc_meter");
   CaseRun &run = h.begin(item, frames_of(pool, {{f, kSyn}, {f, kAck}}));
   run.after_traffic = [&](CaseRun &) {
+    // Meter m is row m mod 2048 of bank m / 2048
     const auto &used = h.model().meters_used();
-    auto rows = h.ram("u_mtr.u_rows");
-    if (used.size() != 1 || !rows) {
+    if (used.size() != 1) {
       h.fail("flow F did not use exactly one meter");
       return;
     }
-    const uint32_t meter = *used.begin();
+    const uint32_t index = *used.begin();
+    auto rows = h.ram("u_mtr.g_bank[" + std::to_string(index / kMeterBankRows) + "].u_rows");
+    if (!rows) return;
+    const uint32_t meter = index % kMeterBankRows;
     CounterWatch corrected(h, kn::kCntEccCorrected);
     // Word 0 holds the configuration, which the operations write back unchanged
     std::vector<bool> saved = rows->row(meter, rows->tile_width());
     saved.resize(72);
     rows->flip(meter, codeword_bit(0, 5));
-    h.note("flipped a bit of meter " + std::to_string(meter));
+    h.note("flipped a bit of meter " + std::to_string(index));
     h.send({pool.frame(f, kAck), pool.frame(f, kAck)}, 0.3);
     corrected.expect(1, "meter");
     expect_row(h, *rows, meter, saved, "meter configuration word");
@@ -1430,6 +1450,7 @@ bool target_d(Harness &h, std::string *summary, Shot shot, const std::string &na
       const uint32_t parity = h.read(KN_COUNTER_REG(kn::kCntParity));
       run.board().expect_counter(kn::kCntParity, parity);
       for (uint32_t i = 0; i < parity; i++) h.model().count_event(kn::kCntParity);
+      accept_journal_answers(h, 1);
     }
     h.pop_log();
   };

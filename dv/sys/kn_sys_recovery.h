@@ -29,6 +29,8 @@ constexpr unsigned kSets = 512;
 constexpr unsigned kWays = 8;
 constexpr unsigned kTagCodeword = 72;
 constexpr unsigned kCellBits = 11;
+constexpr unsigned kMeterBankRows = 2048;
+constexpr unsigned kMeterCalls = 4;
 
 struct Flow {
   unsigned index = 0;

@@ -116,17 +116,10 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 - `test-sys-targets target_a`: receive drops frames at full load, so 146,627 outputs are
   missing and the rate cannot be measured. The traffic sends its SYNs throughout, and the
   cache stalls on inserts (below).
-- `test-sys rec_watchdog_dirty`: thread faults are logged with sequence number 0 instead of
-  the killed packet's. The kill, the punt, the state and the lock handoff are right.
 - `test-sys rec_data_uncorrectable_key`: a double-bit error in the key bytes of a dirty line
   gives `ALIAS`, so the packet is passed unmodified instead of being dispatched `POISONED`.
 - `test-sys rec_tag_uncorrectable`: a dirty line whose tag has a double-bit error is dropped,
   so the flow reads its older DRAM state as `HIT` instead of `POISONED`.
-- `test-sys rec_parity_reissue`: the meter journal is not built, so reissued packets are
-  charged again, and later colors and token counts differ.
-- `test-sys rec_dram_write_error`: after a failed write-back only the first lookup reads
-  `POISONED`, the next one reads the lost state as `HIT`, and the failed write never leaves
-  the write buffer, so `STATUS.DRAINED` stays clear.
 - `test-sys rec_ecc_cache`: corrected errors in the stamp and class rows are counted but not
   logged.
 - `test-sys-targets target_d_watchdog`, `target_d_ecc_corrected`, `target_d_ecc_uncorrected`,
@@ -142,9 +135,6 @@ Weaknesses and missed targets:
 - Targets (a), (c) and (d) are not met or not measured. Target (d) is measured only below
   full line rate. The all-hit traffic of target (d) keeps its rate at 80% load and loses
   frames at 90% (72 outputs missing) and at full rate (446 missing).
-- `SCRUB_CTRL` answers SLVERR, so the recovery cases cannot turn scrub off. Their exact ECC
-  counts hold because the packet buffer's scrubber passes an injected row only rarely at its
-  reset period.
 - The block exposes no free count of cells, contexts, locks or read slots. The recovery cases
   check `STATUS.DRAINED` and read the packet buffer's free list through its RAM model, so a
   leaked lock or read slot would show only as a hang.
@@ -176,7 +166,6 @@ Features not built:
   cache are scrubbed or rewritten after a corrected error.
 - Redirect entries for translated flows: the firewall cannot match a reply to a
   source-translated connection (see "Translated flows" in the interface specification).
-- The meter journal: a packet reissued after an engine failure charges its meters again.
 - An uncorrectable tag error of a dirty cache line drops the line instead of poisoning the
   flow in DRAM: `kn_flk` takes the poison write, but `kn_fsc` does not send it yet.
 - `make pnr`, `make synth` of the whole design, coverage, the formal targets in CI, and the

@@ -172,9 +172,13 @@ only if all of these hold when the write is executed: ``CTRL.RX_ENABLE`` is clea
 same write leaves it clear, ``STATUS.RX_ENABLE`` is clear, ``STATUS.DRAINED`` is set,
 no age check is in flight (``STATUS.AGE_BUSY`` and the ``age_busy`` input both low) and no
 initialization is running. Otherwise the bit is ignored and the write is still answered
-OKAY. ``STATUS.DRAINED`` is the AND of the idle outputs of receive, the parser, the
-dispatcher, flow lookup, the reorder buffer and transmit, with ``age_busy`` low. ``STATUS.TABLE_INIT_BUSY`` is set from the pulse until every unit that takes part has
+OKAY. ``STATUS.DRAINED`` is set when receive, the parser, the dispatcher, flow lookup, the
+reorder buffer and transmit all report idle and ``age_busy`` is low.
+``STATUS.TABLE_INIT_BUSY`` is set from the pulse until every unit that takes part has
 dropped its busy signal. Interrupt cause 5 is set when it clears.
+
+Note that the age-busy check covers only checks already in flight. ``kn_age`` must not start
+a new age check while ``csr_table_init_busy`` (``STATUS.TABLE_INIT_BUSY``) is high.
 
 Counters
 --------
@@ -380,7 +384,11 @@ ready signals.
    * - ``flk_init_busy``, ``mtr_init_busy``
      - in
      - 1
-     - Units running table initialization (``STATUS.TABLE_INIT_BUSY``)
+     - Units running table initialization
+   * - ``csr_table_init_busy``
+     - out
+     - 1
+     - ``STATUS.TABLE_INIT_BUSY``, for ``kn_age``
    * - ``rx_cnt_event``, ``pbuf_cnt_event``, ``fex_cnt_event``, ``dsp_cnt_event``, ``fsc_cnt_event``, ``flk_cnt_event``, ``cl_cnt_event``, ``fmo_cnt_event``, ``tx_cnt_event``, ``hif_cnt_event``, ``age_cnt_event``
      - in
      - 32 each
@@ -545,3 +553,46 @@ model of the admission rule decides which frames must arrive, and every arriving
 the drop and frame counts, and the inject port are checked. ``make test-regs-header``
 checks every value of the C register header against the RTL, and it fails on any name
 that is missing on one side.
+
+``make test-sys`` also runs the host path and control cases on the whole block, each
+compared with the reference model frame by frame, with the counters, the flow table and
+the port protocols checked at the end.
+
+.. list-table:: Host path and control cases of the system test
+   :header-rows: 1
+
+   * - Case
+     - What it does
+   * - ``host_punt_full``
+     - Long punted frames behind a host that is ready in 3% of cycles. Punts are dropped,
+       ``PUNT_DROPS`` equals the punts that never arrive, and each drop is logged while the
+       log has room.
+   * - ``host_backpressure_full_rate``
+     - 256-byte frames at line rate from the MAC, one in eight punted, while the host holds
+       the punt stream low for 300 cycles at a time, on average once every 100 ready cycles.
+       Receive is never held off, and every forwarded frame arrives.
+   * - ``host_inject_interleaved``
+     - MAC frames that are forwarded and injected frames that are punted back, offered on
+       both streams at once. ``INJECT_FRAMES`` counts every injected frame.
+   * - ``host_inject_to_mac``
+     - MAC and injected frames on both streams at once, all forwarded to the MAC. Each
+       output is matched by its ``tuser`` and bytes, because which of two frames that end
+       close together on the two streams is numbered first is not visible at the ports, and
+       order is checked within each stream.
+   * - ``host_inject_malformed``
+     - The malformed, truncated, runt and oversize frames of the parser cases, from the host
+       alone, with the malformed actions of the ``malformed`` case.
+   * - ``host_engine_reload``
+     - Writes to the imem and dmem of an engine in service, the broadcast windows and the
+       microcode while receive is enabled are refused with SLVERR and change nothing. One
+       engine is quarantined, reloaded and read back, the microcode is reloaded with
+       receive disabled, and the traffic is then run again on that engine alone.
+   * - ``host_table_init``
+     - ``TABLE_INIT`` is ignored while receive is enabled and while packets are in flight,
+       then runs. Every bucket and the sampled meters are cleared, and the same traffic
+       behaves as on a fresh table.
+   * - ``host_reset_ports``
+     - A reset while both input streams carry traffic. A frame on each input stream and a
+       read on the slave are offered in the first cycle after ``rst_n`` rises. No port is
+       ready before the logic leaves reset, the read is answered, both frames are dropped
+       as ``RX_DROP_DISABLED``, and traffic on both streams passes after a new bring-up.

@@ -222,7 +222,7 @@ from ``make test-fs`` on the design as it stands.
    * - ``counters``
      - Counter events step by step (see below)
      - Counters
-     - Fail
+     - Pass
    * - ``random_few_flows``
      - 1,500 packets over 8 flows, random dispositions, 3% kills, delays up to 300 cycles,
        DRAM jitter and stalls on every channel
@@ -265,6 +265,41 @@ from ``make test-fs`` on the design as it stands.
        still in the write buffer and an entry read is served from an insert's line still in
        the write buffer
      - Aging read port
+   * - ``cache_hit_rate_working_set``
+     - Target (a) traffic shape: 10,000 flows of 20 packets (the first 1,024 with 1 to 20), 1,024
+       live at a time, each opening with a SYN, one packet every 3.86 cycles in shuffled rounds
+       over the live flows. The 1,024 opening SYNs are a warm-up, paced one per 16 cycles, and
+       the hit rate from ``CACHE_HITS`` and ``CACHE_MISSES`` after it must be at least 0.95.
+     - Target (a) hit rate, lines stay in the cache
+     - Pass
+   * - ``cache_rate_new_5``
+     - 12,000 packets at line rate over 256 live flows, 5% of them SYNs of new flows, 40 cycles
+       of DRAM latency. Reports commands accepted per cycle and the issue slots that a SYN miss
+       costs, and requires that no offered command is refused because of an install.
+     - Install rate
+     - Pass
+   * - ``cache_rate_new_100``
+     - As ``cache_rate_new_5`` with every packet a SYN of a new flow
+     - Install rate under misses
+     - Fail
+   * - ``cache_tag_error_dirty``
+     - A flow's line is written dirty, two bits of its tag word are flipped through the RAM
+       backdoor, and the next packet must see ``POISONED`` with the written state, a
+       ``relearn`` clears it, and one ``ECC_UNCORRECTED`` is counted
+     - Double-bit error on a dirty line
+     - Fail
+   * - ``cache_scrub_corrects``
+     - One flipped bit in each of the data, stamp, class and tag rows of a cached line, then
+       scrub reads of its set while other flows run. Four corrected rows must be counted, none
+       uncorrectable, and a second pass must find only the stamp and class rows, because the
+       data and tag rows were rewritten.
+     - Scrub, rewrite of corrected rows
+     - Pass
+   * - ``cache_scrub_poisons``
+     - Two flipped check bits in a data word of a cached line, found by a scrub read. One
+       uncorrectable row is counted, the next packet sees ``POISONED`` and a ``relearn``
+       clears it.
+     - Scrub of an uncorrectable row
      - Pass
 
 The protocol models also list a lock-hash alias in which flows A and B share a lock but not a
@@ -365,10 +400,12 @@ Open failures
      - Input
      - Expected
      - Seen
-   * - ``counters``
-     - A flow that is not in the table, one packet retiring ``insert``, the block drained, then
-       one more packet of the flow
-     - The insert retire installs the line in the cache (protocol models, decision 10), so the
-       next lookup counts one ``CACHE_HITS``
-     - One ``CACHE_MISSES`` and no ``CACHE_HITS``. The line was written through and not
-       installed, which the cache documentation lists as a limitation.
+   * - ``cache_rate_new_100``
+     - 12,000 SYNs of new flows at line rate
+     - Every offered command is accepted while the fills are installed
+     - The miss path holds the pipeline, the fetch queue reaches six entries, and its installs
+       take 4,931 issue cycles from offered commands
+   * - ``cache_tag_error_dirty``
+     - Two flipped bits in the tag word of a dirty line, then a packet of the flow
+     - ``POISONED`` with the state of the dirty line
+     - ``HIT`` with the older DRAM state, because ``kn_flk`` does not act on the poison write

@@ -89,6 +89,7 @@ class FsBench {
 
   void set_policy(const Policy &policy) { policy_ = policy; }
   FsRef &ref() { return *ref_; }
+  VerilatedContext *context() { return context_; }
   sys::DramModel &dram() { return *dram_; }
   std::mt19937_64 &random() { return random_; }
   uint64_t cycle() const { return cycle_; }
@@ -132,6 +133,25 @@ class FsBench {
   uint64_t peak_writes() const { return peak_writes_; }
   uint64_t peak_in_flight() const { return peak_in_flight_; }
   const std::vector<uint64_t> &dispatch_cycles() const { return dispatch_log_; }
+
+  // Cache command handshake and issue stage, counted in cycles
+  struct Issue {
+    uint64_t offered_cycles = 0;
+    uint64_t taken = 0;
+    uint64_t refused = 0;
+    uint64_t refused_install = 0;
+    uint64_t install = 0;
+    uint64_t held = 0;
+    Issue operator-(const Issue &other) const {
+      return {offered_cycles - other.offered_cycles, taken - other.taken, refused - other.refused,
+              refused_install - other.refused_install, install - other.install, held - other.held};
+    }
+  };
+  Issue issue() const { return issue_; }
+
+  // Scrub reads of cache lines, offered in order on age_fsc_scrub_*
+  void scrub(unsigned row) { scrub_rows_.push_back(row); }
+  bool scrubs_pending() const { return !scrub_rows_.empty(); }
 
   unsigned errors() const { return errors_; }
   unsigned checks() const { return checks_; }
@@ -199,6 +219,8 @@ class FsBench {
   bool age_answered_ = false;
   Line age_line_{};
   bool age_error_ = false;
+  Issue issue_;
+  std::deque<unsigned> scrub_rows_;
 
   std::array<Thread, 64> threads_;
   std::deque<unsigned> retire_queue_;

@@ -49,6 +49,10 @@ module kn_fsc (
     flk_fsc_ins_ctx,
     flk_fsc_ins_ok,
     flk_fsc_ins_entry,
+    flk_fsc_poison_done,
+    age_fsc_scrub_valid,
+    age_fsc_scrub_ready,
+    age_fsc_scrub_row,
     cnt_event,
     ev_valid,
     ev_code,
@@ -107,6 +111,12 @@ module kn_fsc (
   input wire [KN_CTX_W-1:0] flk_fsc_ins_ctx;
   input wire flk_fsc_ins_ok;
   input wire [FS_ENTRY_W-1:0] flk_fsc_ins_entry;
+  input wire flk_fsc_poison_done;
+  // Line index (set and way) width, kept here because the lookup unit shares the defs file
+  localparam integer FS_LINE_INDEX_W = KN_FSC_SET_W + KN_FSC_WAY_W;
+  input wire age_fsc_scrub_valid;
+  output wire age_fsc_scrub_ready;
+  input wire [FS_LINE_INDEX_W-1:0] age_fsc_scrub_row;
   output wire [KN_CNT_NUM-1:0] cnt_event;
   output reg ev_valid;
   output reg [4:0] ev_code;
@@ -114,10 +124,15 @@ module kn_fsc (
   output reg [31:0] ev_syndrome;
   integer index_1;
   integer index_2;
+  integer index_3;
 
   localparam FQ_DEPTH = 8;
   localparam FQ_INDEX_W = 3;
   localparam FQ_URGENT = 6;
+  localparam INS_DEPTH = 4;
+  localparam ECC_SOURCES = 5;
+  localparam ECC_BACKLOG_W = 6;
+  localparam ECC_THROTTLE = 32;
   localparam WR_DEPTH = 4;
   localparam WR_COUNT_W = 3;
   localparam ROW_W = KN_FSC_WAYS * 72;
@@ -173,8 +188,6 @@ module kn_fsc (
   reg  [      KN_FSC_WAYS*WAY_W-1:0] c_row_q;
   reg  [            KN_FSC_WAYS-1:0] c_ce_q;
   reg  [            KN_FSC_WAYS-1:0] c_ue_q;
-  reg                                c_phase_q;
-  reg  [           KN_FSC_WAY_W-1:0] c_victim_q;
 
   // Line state flops
   reg  [KN_FSC_SETS*KN_FSC_WAYS-1:0] valid_q;
@@ -204,6 +217,7 @@ module kn_fsc (
   wire                               d_from_ram = d_src_q != 2'd0;
   wire                               d_data_ue = d_valid_q && d_from_ram && |data_rd_ue;
   reg                                install_busy_q;
+  wire                               install_retry;
   reg  [                KN_CTXS-1:0] age_ctx_q;
   reg  [                KN_CTXS-1:0] error_ctx_q;
 
@@ -227,19 +241,43 @@ module kn_fsc (
   wire                               tag_fix_valid;
   wire [           KN_FSC_SET_W-1:0] tag_fix_set;
   wire [                  ROW_W-1:0] tag_fix_row;
-  wire                               tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write;
+  wire                               tag_fix_go;
+  wire                               scrub_tag_go;
+  wire [           KN_FSC_SET_W-1:0] scrub_tag_set = age_fsc_scrub_row[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
 
-  kn_ram_sp #(
+  // Install writes use their own port, so the issue stage never waits for them
+  kn_ram_1r1w #(
       .WIDTH(ROW_W),
       .DEPTH(KN_FSC_SETS)
   ) u_tags (
       .clk    (clk),
-      .rd_en  (a_issue),
       .wr_en  (c_tag_write || tag_fix_go),
-      .addr   (c_tag_write ? c_set : (tag_fix_go ? tag_fix_set : a_set)),
+      .wr_addr(c_tag_write ? c_set : tag_fix_set),
       .wr_data(c_tag_write ? tag_wr_row : tag_fix_row),
+      .rd_en  (a_issue || scrub_tag_go),
+      .rd_addr(a_issue ? a_set : scrub_tag_set),
       .rd_data(tag_rd_row)
   );
+
+  // Remember the install write of the issue cycle, which the read does not see
+  reg                                tag_last_write_q;
+  reg  [           KN_FSC_SET_W-1:0] tag_last_set_q;
+  reg  [      KN_FSC_WAYS*WAY_W-1:0] tag_last_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_last_write_q <= 1'b0;
+    end else begin
+      tag_last_write_q <= c_tag_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c_tag_write) begin
+      tag_last_set_q <= c_set;
+      tag_last_row_q <= tag_new_row;
+    end
+  end
 
   kn_fsc_line_dec #(
       .WORDS(KN_FSC_WAYS)
@@ -285,6 +323,22 @@ module kn_fsc (
   wire [     KN_LINE_W-1:0] fq_line;
   wire [    KN_STAMP_W-1:0] fq_stamp;
   wire [KN_AGE_CLASS_W-1:0] fq_class;
+  wire                      fq_head_live;
+  wire                      fq_head_pin;
+  wire                      fq_head_dirty;
+  wire                      fq_head_poison;
+  wire [     KN_LINE_W-1:0] fq_head_line;
+  wire [    KN_STAMP_W-1:0] fq_head_stamp;
+  wire [KN_AGE_CLASS_W-1:0] fq_head_class;
+  wire                      pend_go;
+  wire                      fq_push;
+  wire [KN_LOCK_HASH_W-1:0] fq_push_hash;
+  wire [    FS_ENTRY_W-1:0] fq_push_entry;
+  wire [     KN_LINE_W-1:0] fq_push_line;
+  wire [    KN_STAMP_W-1:0] fq_push_stamp;
+  wire [KN_AGE_CLASS_W-1:0] fq_push_class;
+  wire                      fq_push_poison;
+  wire                      fq_push_pin;
   reg                       fq_update;
   reg                       fq_update_line;
   reg                       fq_update_stamp;
@@ -309,14 +363,14 @@ module kn_fsc (
       .clk               (clk),
       .rst_n             (rst_n),
       .clear             (clear),
-      .push              (fill_take && fill_has_line && !fq_full),
-      .push_hash         (flk_fsc_fill_hash[KN_LOCK_HASH_W-1:0]),
-      .push_entry        (flk_fsc_fill_entry),
-      .push_line         (flk_fsc_fill_line),
-      .push_stamp        (flk_fsc_fill_line[FS_STAMP_LSB+:KN_STAMP_W]),
-      .push_class        (flk_fsc_fill_line[FS_HW_LSB+KN_HW_CLASS_LSB+:KN_AGE_CLASS_W]),
-      .push_poison       (flk_fsc_fill_status == KN_ST_POISONED),
-      .push_pin          (!age_ctx_q[flk_fsc_fill_ctx]),
+      .push              (fq_push),
+      .push_hash         (fq_push_hash),
+      .push_entry        (fq_push_entry),
+      .push_line         (fq_push_line),
+      .push_stamp        (fq_push_stamp),
+      .push_class        (fq_push_class),
+      .push_poison       (fq_push_poison),
+      .push_pin          (fq_push_pin),
       .search_hash       (c_hash_q[KN_LOCK_HASH_W-1:0]),
       .hit               (fq_hit),
       .hit_index         (fq_hit_index),
@@ -333,11 +387,18 @@ module kn_fsc (
       .update_poison     (fq_update_poison),
       .update_poison_data(1'b0),
       .update_kill       (fq_update_kill),
-      .pop               (fq_pop),
+      .pop               (fq_pop || pend_go),
       .head_valid        (fq_head_valid),
       .head_index        (fq_head_index),
       .tail_index        (fq_tail_index),
       .head_hash         (head_hash),
+      .head_live         (fq_head_live),
+      .head_pin          (fq_head_pin),
+      .head_dirty        (fq_head_dirty),
+      .head_poison       (fq_head_poison),
+      .head_line         (fq_head_line),
+      .head_stamp        (fq_head_stamp),
+      .head_class        (fq_head_class),
       .full              (fq_full),
       .count             (fq_count),
       .entry_live        (fq_live),
@@ -356,8 +417,12 @@ module kn_fsc (
   wire b_advance;
   wire a_free = !b_valid_q || b_advance;
   wire install_pending = fq_head_valid && !install_busy_q;
+  // Install in cycles without a command. Only a nearly full queue takes a command's slot,
+  // which happens when the miss channel holds the pipeline and the dispatcher waits anyway.
   assign a_install = install_pending && (fq_count >= FQ_URGENT[FQ_INDEX_W:0] || !dsp_fsc_valid);
-  wire a_open = active_q && a_free && !c_tag_write && !clear;
+  wire ecc_throttle;
+  wire ecc_overflow;
+  wire a_open = active_q && a_free && !ecc_throttle && !clear;
   assign a_issue = a_open && (a_install || dsp_fsc_valid);
   assign dsp_fsc_ready = a_open && !a_install;
   assign a_set = a_install ? head_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W] :
@@ -393,7 +458,12 @@ module kn_fsc (
       b_ue  = tag_rd_ue;
     end
 
-    // Forward a tag row written behind this read
+    // Forward tag rows written in the read cycle and behind the read
+    if (!b_held_q && tag_last_write_q && tag_last_set_q == b_set) begin
+      b_row = tag_last_row_q;
+      b_ce  = {KN_FSC_WAYS{1'b0}};
+      b_ue  = {KN_FSC_WAYS{1'b0}};
+    end
     if (c_tag_write && c_set == b_set) begin
       b_row = tag_new_row;
       b_ce  = {KN_FSC_WAYS{1'b0}};
@@ -449,7 +519,7 @@ module kn_fsc (
       install_busy_q <= 1'b0;
     end else if (a_issue && a_install) begin
       install_busy_q <= 1'b1;
-    end else if (fq_pop) begin
+    end else if (fq_pop || pend_go || install_retry) begin
       install_busy_q <= 1'b0;
     end
   end
@@ -522,18 +592,75 @@ module kn_fsc (
       (!on_chip && (((disp_write || disp_keep) && entry_known) || disp_insert ||
       (disp_delete && entry_known))));
   wire install_drop = is_install && fq_live && !victim_found;
-  wire install_evict = is_install && fq_live && victim_found && victim_dirty && !c_phase_q;
+  wire install_evict = is_install && fq_live && victim_found && victim_dirty;
+  // An install without room for its write-back leaves the queue head for a later retry, so
+  // the execute stage never stalls on an install
+  wire install_skip = ((install_drop && fq_dirty) || install_evict) && !wr_space;
+  // Poison write of a dirty line whose tag word is uncorrectable. The set's commands wait from
+  // the tag error until the lookup unit reports the write decided, so no command of the set
+  // can reach the flow's older DRAM state first.
+  reg poison_busy_q;
+  reg poison_read_q;
+  reg [KN_FSC_SET_W-1:0] poison_set_q;
+  reg [KN_FSC_WAY_W-1:0] poison_way_q;
+  reg [KN_FSC_WAY_W-1:0] poison_way;
+  wire [KN_FSC_WAYS-1:0] poison_ways = bad_ways & set_dirty;
+  wire [KN_FSC_WAYS-1:0] scrub_poison_ways;
+  wire [KN_FSC_SET_W-1:0] scrub_set;
+  wire demand_poison = c_first_q && |poison_ways;
+  wire poison_start = (demand_poison || |scrub_poison_ways) && !poison_busy_q;
+  wire [KN_FSC_SET_W-1:0] poison_new_set = demand_poison ? c_set : scrub_set;
+  wire poison_hold = (poison_start && c_set == poison_new_set) ||
+      (poison_busy_q && c_set == poison_set_q);
+  wire poison_go;
+
+  always @(*) begin
+    poison_way = {KN_FSC_WAY_W{1'b0}};
+    for (index_3 = KN_FSC_WAYS - 1; index_3 >= 0; index_3 = index_3 - 1) begin
+      if (demand_poison ? poison_ways[index_3] : scrub_poison_ways[index_3]) begin
+        poison_way = index_3[KN_FSC_WAY_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_busy_q <= 1'b0;
+      poison_read_q <= 1'b0;
+    end else if (clear) begin
+      poison_busy_q <= 1'b0;
+      poison_read_q <= 1'b0;
+    end else if (poison_start) begin
+      poison_busy_q <= 1'b1;
+      poison_read_q <= 1'b1;
+    end else begin
+      if (poison_go) begin
+        poison_read_q <= 1'b0;
+      end
+      if (flk_fsc_poison_done && !poison_read_q) begin
+        poison_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (poison_start) begin
+      poison_set_q <= poison_new_set;
+      poison_way_q <= poison_way;
+    end
+  end
+
   wire c_stall = c_valid_q && (
+      poison_hold ||
       (lookup_miss && !(fsc_flk_miss_ready && miss_clear)) ||
-      (retire_wr && !wr_space) ||
-      (install_drop && fq_dirty && !wr_space) ||
-      (install_evict && !wr_space));
-  wire install_write = c_valid_q && !c_stall && is_install && fq_live && victim_found &&
-      (c_phase_q || !victim_dirty);
-  wire c_done = c_valid_q && !c_stall && !install_evict;
+      (retire_wr && !wr_space));
+  wire install_write = c_valid_q && is_install && fq_live && victim_found && !install_skip;
+  wire c_done = c_valid_q && !c_stall;
+  wire evict_start = c_done && install_evict && !install_skip;
+  assign install_retry = c_done && is_install && install_skip;
   assign c_accept = !c_valid_q || c_done;
   assign c_tag_write = install_write;
-  wire [KN_FSC_WAY_W-1:0] install_way = c_phase_q ? c_victim_q : victim;
+  wire [KN_FSC_WAY_W-1:0] install_way = victim;
   assign touch_way = is_install ? install_way : hit_way;
 
   // New tag row for an install
@@ -547,18 +674,13 @@ module kn_fsc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_valid_q <= 1'b0;
-      c_phase_q <= 1'b0;
       c_first_q <= 1'b0;
     end else begin
       c_first_q <= b_advance;
       if (b_advance) begin
         c_valid_q <= 1'b1;
-        c_phase_q <= 1'b0;
       end else if (c_done) begin
         c_valid_q <= 1'b0;
-        c_phase_q <= 1'b0;
-      end else if (c_valid_q && !c_stall && install_evict) begin
-        c_phase_q <= 1'b1;
       end
     end
   end
@@ -581,9 +703,6 @@ module kn_fsc (
       c_ce_q       <= b_ce;
       c_ue_q       <= b_ue;
     end
-    if (install_evict && !c_stall) begin
-      c_victim_q <= victim;
-    end
   end
 
   // Actions of the execute stage
@@ -605,6 +724,7 @@ module kn_fsc (
   reg set_dirty_bit;
   reg clear_poison_bit;
   reg invalidate_bit;
+  reg evict_bit;
   reg install_bit;
   reg touch_bit;
   reg miss_send;
@@ -659,6 +779,7 @@ module kn_fsc (
     set_dirty_bit = 1'b0;
     clear_poison_bit = 1'b0;
     invalidate_bit = 1'b0;
+    evict_bit = 1'b0;
     install_bit = 1'b0;
     touch_bit = 1'b0;
     miss_send = 1'b0;
@@ -769,15 +890,20 @@ module kn_fsc (
         default: begin
           if (!fq_live) begin
             fq_pop = 1'b1;
+          end else if (install_skip) begin
+            fq_pop = 1'b0;
           end else if (!victim_found) begin
             fq_pop   = 1'b1;
             wr_send  = fq_dirty;
             wr_entry = fq_entry;
             wr_line  = merge_line(fq_line, fq_poison, fq_class, fq_stamp);
           end else if (install_evict) begin
-            data_rd  = 1'b1;
+            // Read the dirty victim now and write the new line in a later idle cycle
+            data_rd = 1'b1;
             stamp_rd = 1'b1;
             class_rd = 1'b1;
+            evict_bit = 1'b1;
+            touch_bit = 1'b1;
           end else begin
             fq_pop = 1'b1;
             install_bit = 1'b1;
@@ -794,8 +920,67 @@ module kn_fsc (
     end
   end
 
+  // Deferred write of a line installed over a dirty victim. It waits for a cycle in which the
+  // execute stage leaves the arrays and the queue head alone, and the queue keeps serving the
+  // line until then.
+  reg pend_q;
+  reg [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] pend_index_q;
+  wire c_array_busy = data_rd || data_wr || stamp_rd || stamp_wr || class_rd || class_wr;
+  wire c_head_update = fq_update && fq_read_index == fq_head_index;
+  assign pend_go = pend_q && !c_array_busy && !c_head_update && !ev1_valid_q && !clear;
+  assign poison_go = poison_read_q && !c_array_busy && !pend_go && wr_space && !clear;
+
+  // Scrub reads take the arrays only in cycles that nothing else uses them, and the tag row
+  // only when no command, install or tag write uses the tag ports
+  wire scrub_wants_tag = age_fsc_scrub_row[KN_FSC_WAY_W-1:0] == {KN_FSC_WAY_W{1'b0}};
+  assign age_fsc_scrub_ready = active_q && !clear && !ecc_throttle && !c_array_busy && !pend_go &&
+      !poison_go && (!scrub_wants_tag || (!a_issue && !c_tag_write));
+  wire scrub_go = age_fsc_scrub_valid && age_fsc_scrub_ready;
+  assign scrub_tag_go = scrub_go && scrub_wants_tag;
+  assign tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write && !scrub_tag_go;
+  reg scrub1_live_q;
+  reg scrub1_tag_q;
+  reg [FS_LINE_INDEX_W-1:0] scrub1_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub1_live_q <= 1'b0;
+      scrub1_tag_q  <= 1'b0;
+    end else begin
+      // Rows of empty ways hold no line, so only a valid line's rows are checked
+      scrub1_live_q <= scrub_go && valid_q[age_fsc_scrub_row];
+      scrub1_tag_q  <= scrub_tag_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scrub_go) begin
+      scrub1_index_q <= age_fsc_scrub_row;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= 1'b0;
+    end else if (clear) begin
+      pend_q <= 1'b0;
+    end else if (evict_start) begin
+      pend_q <= 1'b1;
+    end else if (pend_go) begin
+      pend_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (evict_start) begin
+      pend_index_q <= {c_set, victim};
+    end
+  end
+
   // Data, stamp and class arrays
   wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] line_index = {c_set, act_way};
+  wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] array_index = pend_go ? pend_index_q :
+      (poison_go ? {poison_set_q, poison_way_q} : (scrub_go ? age_fsc_scrub_row : line_index));
   wire [LINE_ROW_W-1:0] data_wr_row;
   wire [LINE_ROW_W-1:0] data_rd_row;
   wire [KN_STAMP_W+7:0] stamp_rd_row;
@@ -808,48 +993,48 @@ module kn_fsc (
   kn_fsc_line_enc #(
       .WORDS(KN_LINE_W / 64)
   ) u_data_enc (
-      .data(data_wr_line),
+      .data(pend_go ? fq_head_line : data_wr_line),
       .row (data_wr_row)
   );
 
   wire data_fix_valid;
   wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] data_fix_index;
   wire [LINE_ROW_W-1:0] data_fix_row;
-  wire data_fix_go = data_fix_valid && !data_rd && !data_wr;
+  wire data_fix_go = data_fix_valid && !data_rd && !data_wr && !pend_go && !poison_go && !scrub_go;
 
   kn_ram_sp #(
       .WIDTH(LINE_ROW_W),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_data (
       .clk    (clk),
-      .rd_en  (data_rd),
-      .wr_en  (data_wr || data_fix_go),
-      .addr   (data_fix_go ? data_fix_index : line_index),
+      .rd_en  (data_rd || poison_go || scrub_go),
+      .wr_en  (data_wr || data_fix_go || pend_go),
+      .addr   (data_fix_go ? data_fix_index : array_index),
       .wr_data(data_fix_go ? data_fix_row : data_wr_row),
       .rd_data(data_rd_row)
   );
 
   kn_fsc_word_enc u_stamp_enc (
-      .data ({{(64 - KN_STAMP_W) {1'b0}}, stamp_wr_data}),
+      .data ({{(64 - KN_STAMP_W) {1'b0}}, pend_go ? fq_head_stamp : stamp_wr_data}),
       .check(stamp_check)
   );
 
   kn_fsc_word_enc u_class_enc (
-      .data ({{(64 - KN_AGE_CLASS_W) {1'b0}}, class_wr_data}),
+      .data ({{(64 - KN_AGE_CLASS_W) {1'b0}}, pend_go ? fq_head_class : class_wr_data}),
       .check(class_check)
   );
 
-  assign stamp_wr_row = {stamp_check, stamp_wr_data};
-  assign class_wr_row = {class_check, class_wr_data};
+  assign stamp_wr_row = {stamp_check, pend_go ? fq_head_stamp : stamp_wr_data};
+  assign class_wr_row = {class_check, pend_go ? fq_head_class : class_wr_data};
 
   kn_ram_sp #(
       .WIDTH(KN_STAMP_W + 8),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_stamps (
       .clk    (clk),
-      .rd_en  (stamp_rd),
-      .wr_en  (stamp_wr),
-      .addr   (line_index),
+      .rd_en  (stamp_rd || poison_go || scrub_go),
+      .wr_en  (stamp_wr || pend_go),
+      .addr   (array_index),
       .wr_data(stamp_wr_row),
       .rd_data(stamp_rd_row)
   );
@@ -859,12 +1044,31 @@ module kn_fsc (
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_classes (
       .clk    (clk),
-      .rd_en  (class_rd),
-      .wr_en  (class_wr),
-      .addr   (line_index),
+      .rd_en  (class_rd || poison_go || scrub_go),
+      .wr_en  (class_wr || pend_go),
+      .addr   (array_index),
       .wr_data(class_wr_row),
       .rd_data(class_rd_row)
   );
+
+  // Scrubbed tag row, checked as a command's read would be
+  assign scrub_set = scrub1_index_q[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
+  wire [KN_FSC_WAYS-1:0] scrub_valid = valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS];
+  wire [KN_FSC_WAYS-1:0] scrub_dirty = dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS];
+  wire [KN_FSC_WAYS-1:0] scrub_bad_ways = scrub1_tag_q ? scrub_valid & tag_rd_ue : {KN_FSC_WAYS{1'b0}};
+  assign scrub_poison_ways = scrub_bad_ways & scrub_dirty;
+  // Both tag checks can clear ways of one set in the same cycle
+  wire [KN_FSC_WAYS-1:0] scrub_clear = scrub_bad_ways |
+      ((c_first_q && c_set == scrub_set) ? bad_ways : {KN_FSC_WAYS{1'b0}});
+  wire scrub_tag_ce = scrub1_tag_q && |(scrub_valid & tag_rd_ce);
+  wire scrub_tag_ue = |scrub_bad_ways;
+  wire [KN_FSC_WAYS*WAY_W-1:0] scrub_tag_fields = b_row_raw;
+
+  // A scrubbed data row that is uncorrectable poisons its line unless the line is written now
+  wire scrub_line_written = (data_wr && line_index == scrub1_index_q) ||
+      (pend_go && pend_index_q == scrub1_index_q);
+  wire scrub_poison_line = scrub1_live_q && |data_rd_ue && valid_q[scrub1_index_q] &&
+      !scrub_line_written;
 
   // Line state updates
   always @(posedge clk or negedge rst_n) begin
@@ -883,6 +1087,11 @@ module kn_fsc (
         valid_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= valid_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~bad_ways;
         pin_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= pin_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~bad_ways;
         dirty_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= dirty_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~bad_ways;
+      end
+      if (|scrub_bad_ways) begin
+        valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
+        pin_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= pin_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
+        dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
       end
       if (touch_bit) begin
         plru_q[c_set*7+:7] <= plru_next;
@@ -904,6 +1113,18 @@ module kn_fsc (
         pin_q[{c_set, act_way}]   <= 1'b0;
         dirty_q[{c_set, act_way}] <= 1'b0;
       end
+      if (evict_bit) begin
+        valid_q[{c_set, act_way}]  <= 1'b0;
+        pin_q[{c_set, act_way}]    <= 1'b0;
+        dirty_q[{c_set, act_way}]  <= 1'b0;
+        poison_q[{c_set, act_way}] <= 1'b0;
+      end
+      if (pend_go) begin
+        valid_q[pend_index_q]  <= fq_head_live;
+        dirty_q[pend_index_q]  <= fq_head_dirty;
+        pin_q[pend_index_q]    <= fq_head_pin;
+        poison_q[pend_index_q] <= fq_head_poison;
+      end
       if (install_bit) begin
         valid_q[{c_set, act_way}]  <= 1'b1;
         dirty_q[{c_set, act_way}]  <= fq_dirty;
@@ -912,6 +1133,9 @@ module kn_fsc (
       end
       if (d_data_ue) begin
         poison_q[{d_set_q, d_way_q}] <= 1'b1;
+      end
+      if (scrub_poison_line) begin
+        poison_q[scrub1_index_q] <= 1'b1;
       end
     end
   end
@@ -935,7 +1159,7 @@ module kn_fsc (
   end
 
   // Miss channel
-  assign fsc_flk_miss_valid = c_valid_q && lookup_miss && miss_clear;
+  assign fsc_flk_miss_valid = c_valid_q && lookup_miss && miss_clear && !poison_hold;
   assign fsc_flk_miss_ctx   = c_ctx_q;
   assign fsc_flk_miss_hash  = c_hash_q;
   assign fsc_flk_miss_key   = c_key_q;
@@ -946,6 +1170,8 @@ module kn_fsc (
   // Eviction pipe
   reg [FS_ENTRY_W-1:0] ev1_entry_q;
   reg ev1_poison_q;
+  reg [1:0] ev1_kind_q;
+  reg [1:0] ev2_kind_q;
   reg [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] ev1_index_q;
   reg [FS_ENTRY_W-1:0] ev2_entry_q;
   reg [KN_LINE_W-1:0] ev2_line_q;
@@ -997,19 +1223,28 @@ module kn_fsc (
       ev1_valid_q <= 1'b0;
       ev2_valid_q <= 1'b0;
     end else begin
-      ev1_valid_q <= c_go && install_evict;
+      ev1_valid_q <= evict_start || poison_go;
       ev2_valid_q <= ev1_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    if (c_go && install_evict) begin
+    if (evict_start) begin
       ev1_entry_q  <= c_row_q[victim*WAY_W+KN_FSC_TAG_W+:FS_ENTRY_W];
       ev1_poison_q <= set_poison[victim];
       ev1_index_q  <= {c_set, victim};
+      ev1_kind_q   <= FS_WR_LINE;
+    end
+    // The entry index was in the lost tag word, so the lookup unit finds it by the key
+    if (poison_go) begin
+      ev1_entry_q  <= {FS_ENTRY_W{1'b0}};
+      ev1_poison_q <= 1'b1;
+      ev1_index_q  <= {poison_set_q, poison_way_q};
+      ev1_kind_q   <= FS_WR_POISON;
     end
     if (ev1_valid_q) begin
       ev2_entry_q <= ev1_entry_q;
+      ev2_kind_q  <= ev1_kind_q;
       ev2_line_q <= merge_line(
           data_rd_line,
           ev1_poison_q | (|data_rd_ue) | stamp_rd_ue | class_rd_ue,
@@ -1022,7 +1257,7 @@ module kn_fsc (
   // Write channel queue
   wire wr_push = ev2_valid_q || (wr_send && c_go);
   wire [WR_W-1:0] wr_push_data = ev2_valid_q ?
-      {FS_WR_LINE, c_ctx_q, ev2_entry_q, c_hash_q, ev2_line_q} :
+      {ev2_kind_q, c_ctx_q, ev2_entry_q, c_hash_q, ev2_line_q} :
       {wr_kind, c_ctx_q, wr_entry, c_hash_q, wr_line};
   wire [WR_W-1:0] wr_out_data;
 
@@ -1103,6 +1338,60 @@ module kn_fsc (
   assign fill_take = flk_fsc_fill_valid && flk_fsc_fill_ready;
   assign flk_fsc_ins_ready = active_q && !d_valid_q && !flk_fsc_fill_valid;
   wire ins_take = flk_fsc_ins_valid && flk_fsc_ins_ready;
+
+  // Keep the line of an insert retire until its decision, then install it clean like a fill,
+  // because the insert writes the same line to DRAM
+  wire ins_capture = c_go && wr_send && wr_kind == FS_WR_INSERT;
+  wire ins_found;
+  wire [KN_LOCK_HASH_W-1:0] ins_hash;
+  wire [KN_LINE_W-1:0] ins_line;
+  wire [KN_STAMP_W-1:0] ins_stamp;
+  wire [KN_AGE_CLASS_W-1:0] ins_class;
+  wire ins_poison;
+  wire ins_pin;
+
+  kn_fsc_insbuf #(
+      .DEPTH  (INS_DEPTH),
+      .CTX_W  (KN_CTX_W),
+      .HASH_W (KN_LOCK_HASH_W),
+      .LINE_W (KN_LINE_W),
+      .STAMP_W(KN_STAMP_W),
+      .CLASS_W(KN_AGE_CLASS_W)
+  ) u_insbuf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .capture       (ins_capture),
+      .capture_ctx   (c_ctx_q),
+      .capture_hash  (c_hash_q[KN_LOCK_HASH_W-1:0]),
+      .capture_line  (wr_line),
+      .capture_stamp (c_stamp_q),
+      .capture_class (c_class_q),
+      .capture_poison(c_line_q[FS_HW_LSB+KN_HW_POISON]),
+      .capture_pin   (!c_unlock_q),
+      .release_valid (ins_take),
+      .release_ctx   (flk_fsc_ins_ctx),
+      .found         (ins_found),
+      .found_hash    (ins_hash),
+      .found_line    (ins_line),
+      .found_stamp   (ins_stamp),
+      .found_class   (ins_class),
+      .found_poison  (ins_poison),
+      .found_pin     (ins_pin)
+  );
+
+  // Fills and insert decisions never meet, so they share the queue's push
+  wire ins_install = ins_take && flk_fsc_ins_ok && ins_found && !fq_full;
+  assign fq_push = (fill_take && fill_has_line && !fq_full) || ins_install;
+  assign fq_push_hash = ins_install ? ins_hash : flk_fsc_fill_hash[KN_LOCK_HASH_W-1:0];
+  assign fq_push_entry = ins_install ? flk_fsc_ins_entry : flk_fsc_fill_entry;
+  assign fq_push_line = ins_install ? ins_line : flk_fsc_fill_line;
+  assign fq_push_stamp = ins_install ? ins_stamp :
+      flk_fsc_fill_line[FS_STAMP_LSB+:KN_STAMP_W];
+  assign fq_push_class = ins_install ? ins_class :
+      flk_fsc_fill_line[FS_HW_LSB+KN_HW_CLASS_LSB+:KN_AGE_CLASS_W];
+  assign fq_push_poison = ins_install ? ins_poison : flk_fsc_fill_status == KN_ST_POISONED;
+  assign fq_push_pin = ins_install ? ins_pin : !age_ctx_q[flk_fsc_fill_ctx];
   wire ins_answer = ins_take;
 
   always @(posedge clk or negedge rst_n) begin
@@ -1137,22 +1426,32 @@ module kn_fsc (
   // ECC events
   wire tag_ce = c_first_q && |(set_valid & c_ce_q);
   wire tag_ue = c_first_q && |bad_ways;
-  wire side_read = d_valid_q && d_from_ram || ev1_valid_q;
+  wire side_read = d_valid_q && d_from_ram || ev1_valid_q || scrub1_live_q;
   wire data_ce = side_read && |data_rd_ce;
   wire data_ue = side_read && |data_rd_ue;
-  wire class_read = d_valid_q && d_class_ram_q || ev1_valid_q;
-  wire stamp_read = d_valid_q && d_from_ram || ev1_valid_q;
-  wire side_ce = (class_read && class_rd_ce) || (stamp_read && stamp_rd_ce);
-  wire side_ue = (class_read && class_rd_ue) || (stamp_read && stamp_rd_ue);
+  wire class_read = d_valid_q && d_class_ram_q || ev1_valid_q || scrub1_live_q;
+  wire stamp_read = d_valid_q && d_from_ram || ev1_valid_q || scrub1_live_q;
 
-  kn_fsc_events u_events (
+  wire stamp_ce = stamp_read && stamp_rd_ce;
+  wire stamp_ue = stamp_read && stamp_rd_ue;
+  wire class_ce = class_read && class_rd_ce;
+  wire class_ue = class_read && class_rd_ue;
+
+  // Each array reports at most one row a cycle, and every report is counted
+  kn_fsc_events #(
+      .SOURCES  (ECC_SOURCES),
+      .BACKLOG_W(ECC_BACKLOG_W),
+      .THROTTLE (ECC_THROTTLE)
+  ) u_events (
       .clk        (clk),
       .rst_n      (rst_n),
       .hit        (count_hit),
       .miss       (count_miss),
-      .corrected  ({tag_ce, data_ce, side_ce}),
-      .uncorrected({tag_ue, data_ue, side_ue}),
-      .cnt_event  (cnt_event)
+      .corrected  ({tag_ce, scrub_tag_ce, data_ce, stamp_ce, class_ce}),
+      .uncorrected({tag_ue, scrub_tag_ue, data_ue, stamp_ue, class_ue}),
+      .cnt_event  (cnt_event),
+      .throttle   (ecc_throttle),
+      .overflow   (ecc_overflow)
   );
 
   // Queue corrected tag and data rows for rewrite. Every write to a queued row cancels its
@@ -1169,9 +1468,9 @@ module kn_fsc (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (clear),
-      .push       (tag_ce && !(|c_ue_q)),
-      .push_index (c_set),
-      .push_data  (c_row_q),
+      .push       ((tag_ce && !(|c_ue_q)) || (scrub_tag_ce && !(|tag_rd_ue))),
+      .push_index (tag_ce ? c_set : scrub_set),
+      .push_data  (tag_ce ? c_row_q : scrub_tag_fields),
       .write      (c_tag_write),
       .write_index(c_set),
       .out_valid  (tag_fix_valid),
@@ -1204,10 +1503,10 @@ module kn_fsc (
       .rst_n      (rst_n),
       .flush      (clear),
       .push       (data_ce && !data_ue),
-      .push_index (ev1_valid_q ? ev1_index_q : {d_set_q, d_way_q}),
+      .push_index (ev1_valid_q ? ev1_index_q : (scrub1_live_q ? scrub1_index_q : {d_set_q, d_way_q})),
       .push_data  (data_rd_line),
-      .write      (data_wr),
-      .write_index(line_index),
+      .write      (data_wr || pend_go),
+      .write_index(array_index),
       .out_valid  (data_fix_valid),
       .out_take   (data_fix_go),
       .out_index  (data_fix_index),
@@ -1226,22 +1525,22 @@ module kn_fsc (
     if (!rst_n) begin
       ev_valid <= 1'b0;
     end else begin
-      ev_valid <= tag_ue || data_ue || tag_ce || data_ce;
+      ev_valid <= tag_ue || data_ue || tag_ce || data_ce || scrub_tag_ce || scrub_tag_ue;
     end
   end
 
   always @(posedge clk) begin
     if (data_ue || data_ce) begin
       ev_code     <= data_ue ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
-      ev_addr     <= {20'd0, ev1_valid_q ? ev1_index_q : {d_set_q, d_way_q}};
+      ev_addr     <= {20'd0, ev1_valid_q ? ev1_index_q : (scrub1_live_q ? scrub1_index_q : {d_set_q, d_way_q})};
       ev_syndrome <= {24'd0, data_rd_syndrome};
     end else begin
-      ev_code     <= tag_ue ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
-      ev_addr     <= {1'b1, 22'd0, c_set};
+      ev_code     <= (tag_ue || (!tag_ce && scrub_tag_ue)) ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
+      ev_addr     <= {1'b1, 22'd0, (tag_ue || tag_ce) ? c_set : scrub_set};
       ev_syndrome <= 32'd0;
     end
   end
 
   wire unused_inputs = |{flk_fsc_fill_hash[KN_HASH_W-1:KN_LOCK_HASH_W], c_hash_q[KN_HASH_W-1:KN_LOCK_HASH_W], fq_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W],
-      tag_rd_syndrome, fq_tail_index, fsc_flk_wr_valid};
+      tag_rd_syndrome, fq_tail_index, fsc_flk_wr_valid, ecc_overflow};
 endmodule

@@ -61,7 +61,7 @@ case is in its test plan.
      - A lock owner is reissued after an engine failure, and its waiter runs first on the stale state.
      - Serious
      - A reissued packet keeps its lock and its waiters stay queued behind it.
-     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``. ``make test-sys`` cases ``rec_parity_reissue`` (the reissued packets keep their order, state and first meter colors) and ``rec_full_pool_reissue``.
+     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``. ``make test-sys`` cases ``rec_parity_reissue`` (the reissued packets keep their order, state and first meter colors) and ``rec_full_pool_reissue``. Both are listed as known failures only because the commit-trace check does not expect a thread that a parity error stopped.
    * - DR-10
      - One flow fills every context with waiters, the parser stalls holding new frames, and a reissue cannot re-enter the parser.
      - Serious
@@ -91,7 +91,7 @@ case is in its test plan.
      - Recovery from an uncorrectable state error had no disposition to write fresh state.
      - Minor
      - ``relearn`` is a disposition.
-     - ``make test-sys`` case ``rec_data_uncorrectable`` (a SYN relearns a poisoned flow, and its later packets count on from the relearned state). ``rec_dram_write_error`` relearns after a write error, and ``rec_tag_uncorrectable``, a known failure, after a tag error.
+     - ``make test-sys`` case ``rec_data_uncorrectable`` (a SYN relearns a poisoned flow, and its later packets count on from the relearned state). ``rec_dram_write_error`` and ``rec_tag_uncorrectable`` relearn after a write error and after a tag error.
    * - DR-16
      - The lock table as a one-port RAM needs four accesses per packet and cannot be searched by hash.
      - Serious
@@ -156,7 +156,7 @@ case is in its test plan.
      - A double-bit error in a dirty line's tag hides the line, and the flow continues on stale DRAM state.
      - Serious
      - An uncorrectable tag of a dirty line poisons the flow named by the key in its data line, and lookups to the set wait until the poison is visible.
-     - ``make test-sys`` case ``rec_tag_uncorrectable``, a known failure: the line is dropped and the flow reads its older DRAM state as ``HIT``.
+     - ``make test-sys`` case ``rec_tag_uncorrectable`` (the flow reads ``POISONED`` until a SYN relearns it, and the other flow of the set is unaffected).
    * - M-1
      - An insert reuses a slot whose delete has not completed, and the new entry line reaches DRAM while the slot still names the deleted flow.
      - Serious

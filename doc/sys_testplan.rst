@@ -496,9 +496,9 @@ Results
    * - ``test-sysmodel``
      - Passes.
    * - ``test-sys``
-     - 26 cases pass and the 3 recovery cases listed as known failures fail for their listed
-       reasons (29 cases, five to seven minutes). ``STATUS.DRAINED`` is set at the end of every
-       case.
+     - The cases that are not listed as known failures pass, and the listed recovery cases
+       fail for their listed reasons (five to seven minutes). ``STATUS.DRAINED`` is set at the
+       end of every case.
    * - ``test-sys-targets``
      - Target (a) passes: 148.8 Mpps out over the middle 90% of frames, no receive drop, every
        output as the model says, hit rate 0.953 over the run (0.957 after the warm-up) and 49.1
@@ -518,20 +518,21 @@ in the known-failure list fails for the reason given there.
 
    * - Case
      - Result
-   * - ``rec_watchdog_dirty``, ``rec_data_uncorrectable``, ``rec_parity_reissue``,
-       ``rec_full_pool_reissue``, ``rec_pinned_set``, ``rec_random_mix``, ``rec_dram_read_error``,
-       ``rec_dram_write_error``, ``rec_ecc_pbuf``, ``rec_ecc_meter``, ``rec_pbuf_uncorrectable``,
-       ``rec_evict_in_flight``, ``rec_bucket_full``, ``rec_two_outputs_backpressure``
+   * - ``rec_watchdog_dirty``, ``rec_data_uncorrectable``, ``rec_tag_uncorrectable``,
+       ``rec_pinned_set``, ``rec_random_mix``, ``rec_dram_read_error``, ``rec_dram_write_error``,
+       ``rec_ecc_pbuf``, ``rec_ecc_meter``, ``rec_pbuf_uncorrectable``, ``rec_evict_in_flight``,
+       ``rec_bucket_full``, ``rec_two_outputs_backpressure``
      - Pass
+   * - ``rec_parity_reissue``, ``rec_full_pool_reissue``
+     - Fail only in the commit-trace check, which compares a thread that the parity error
+       stopped with the ISS. Outputs, state, meter colors and tokens, quarantine and log pass.
    * - ``rec_data_uncorrectable_key``
      - Fails: the packet after the error is dispatched ``ALIAS`` and passed unmodified
-   * - ``rec_tag_uncorrectable``
-     - Fails: the flow reads its older DRAM state as ``HIT``
    * - ``rec_ecc_cache``
      - Fails: the stamp and class corrections are counted but not logged
    * - ``target_d_*`` at full line rate
-     - Fails in every case before any error: the output runs at 0.75 of the offered rate and
-       447 outputs are missing
+     - Fails in every case before any error: the output runs at about 0.75 of the offered rate
+       and about 450 outputs are missing
 
 At 80% load (``--load 0.8``), where the block still keeps up with this traffic, the recovery
 times are: watchdog 1,105 cycles, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read

@@ -140,14 +140,15 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   cache stalls on inserts (below).
 - `test-sys rec_data_uncorrectable_key`: a double-bit error in the key bytes of a dirty line
   gives `ALIAS`, so the packet is passed unmodified instead of being dispatched `POISONED`.
-- `test-sys rec_tag_uncorrectable`: a dirty line whose tag has a double-bit error is dropped,
-  so the flow reads its older DRAM state as `HIT` instead of `POISONED`.
 - `test-sys rec_ecc_cache`: corrected errors in the stamp and class rows are counted but not
   logged.
+- `test-sys rec_parity_reissue`, `rec_full_pool_reissue`: the commit-trace check compares a
+  thread that an imem parity error stopped with the ISS, which runs on, and reports a
+  mismatch. The recovery itself passes (order, state, first meter colors, quarantine, log).
 - `test-sys-targets target_d_watchdog`, `target_d_ecc_corrected`, `target_d_ecc_uncorrected`,
   `target_d_parity`, `target_d_dram_read`, `target_d_dram_write`: all-hit traffic at full line
-  rate runs at 0.75 of the offered rate and 447 outputs are missing before any error, so
-  recovery cannot be measured.
+  rate runs at about 0.75 of the offered rate and about 450 outputs are missing before any
+  error, so recovery cannot be measured.
 
 Weaknesses and missed targets:
 

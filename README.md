@@ -134,8 +134,6 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 - `test-sys-targets target_a`: receive drops frames at full load, so 146,627 outputs are
   missing and the rate cannot be measured. The traffic sends its SYNs throughout, and the
   cache stalls on inserts (below).
-- `test-sys rec_watchdog_dirty`: thread faults are logged with sequence number 0 instead of
-  the killed packet's. The kill, the punt, the state and the lock handoff are right.
 - `test-sys rec_data_uncorrectable_key`: a double-bit error in the key bytes of a dirty line
   gives `ALIAS`, so the packet is passed unmodified instead of being dispatched `POISONED`.
 - `test-sys rec_parity_reissue`: the meter journal is not built, so reissued packets are
@@ -145,10 +143,13 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   the write buffer, so `STATUS.DRAINED` stays clear.
 - `test-sys rec_ecc_cache`: corrected errors in the stamp and class rows are counted but not
   logged.
+- `test-sys rec_parity_reissue`, `rec_full_pool_reissue`: the commit-trace check compares a
+  thread that an imem parity error stopped with the ISS, which runs on, and reports a
+  mismatch. The recovery itself passes (order, state, first meter colors, quarantine, log).
 - `test-sys-targets target_d_watchdog`, `target_d_ecc_corrected`, `target_d_ecc_uncorrected`,
   `target_d_parity`, `target_d_dram_read`, `target_d_dram_write`: all-hit traffic at full line
-  rate runs at 0.75 of the offered rate and 447 outputs are missing before any error, so
-  recovery cannot be measured.
+  rate runs at about 0.75 of the offered rate and about 450 outputs are missing before any
+  error, so recovery cannot be measured.
 
 Weaknesses and missed targets:
 
@@ -185,9 +186,6 @@ Weaknesses and missed targets:
 - Targets (a), (c) and (d) are not met or not measured. Target (d) is measured only below
   full line rate. The all-hit traffic of target (d) keeps its rate at 80% load and loses
   frames at 90% (72 outputs missing) and at full rate (446 missing).
-- `SCRUB_CTRL` answers SLVERR, so the recovery cases cannot turn scrub off. Their exact ECC
-  counts hold because the packet buffer's scrubber passes an injected row only rarely at its
-  reset period.
 - The block exposes no free count of cells, contexts, locks or read slots. The recovery cases
   check `STATUS.DRAINED` and read the packet buffer's free list through its RAM model, so a
   leaked lock or read slot would show only as a hang.

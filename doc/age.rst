@@ -260,8 +260,18 @@ Periods
 The walk figures use a lookup model that answers every read 190 cycles after taking it and a
 dispatcher model that takes every check at once. They measure the credit limits above, not
 the spare capacity of the lock stage under traffic. Whether target (a) traffic keeps line
-rate with aging at its highest rate has not been measured, because ``kn_age`` is not
-connected in ``kn_top`` yet.
+rate with aging at its highest rate has not been measured, because the walk is held off in
+``kn_top`` (see below).
+
+In the top level
+----------------
+
+``kn_top`` connects ``kn_age`` to ``kn_flk``, ``kn_pbuf``, ``kn_mtr`` and the register file.
+The dispatcher does not take age checks yet, the cache does not take scrub reads yet, and
+``kn_rx`` does not give ``rx_age_now`` yet. Until they do, ``kn_top`` clears the enable bits
+of ``AGE_CTRL`` and ``SCRUB_CTRL`` on their way to ``kn_age``, so neither the walk nor scrub
+runs, whatever the registers say. ``age_dsp_ready`` and ``dsp_age_valid`` are held low,
+``age_fsc_scrub_ready`` high and ``rx_age_now`` at zero.
 
 Verification
 ------------

@@ -8,6 +8,7 @@
 +incdir+mtr
 +incdir+ord
 +incdir+ctl
++incdir+age
 common/kn_ram_sp.v
 common/kn_ram_1r1w.v
 common/kn_secded_enc.v
@@ -70,4 +71,7 @@ ctl/kn_csr_cnt.v
 ctl/kn_csr.v
 ctl/kn_err.v
 ctl/kn_hif.v
+age/kn_age_walk.v
+age/kn_age_scrub_port.v
+age/kn_age.v
 kn_top.v

@@ -389,12 +389,9 @@ module kn_top (
   wire [31:0] pbuf_err_syndrome;
   wire [KN_CNT_NUM-1:0] pbuf_cnt_event;
 
-  // Scrub requests come from kn_age, which is not connected yet, so the buffer is not scrubbed
-  wire age_pbuf_scrub_valid = 1'b0;
-  wire [KN_CELL_IDX_W:0] age_pbuf_scrub_row = {(KN_CELL_IDX_W + 1) {1'b0}};
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire age_pbuf_scrub_valid;
+  wire [KN_CELL_IDX_W:0] age_pbuf_scrub_row;
   wire age_pbuf_scrub_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   kn_pbuf u_pbuf (
       .clk                (clk),
@@ -722,10 +719,10 @@ module kn_top (
   wire [31:0] flk_ev_addr;
   wire [31:0] flk_ev_syndrome;
   wire flk_fsc_poison_done;
-  wire age_flk_rd_valid = 1'b0;
-  wire age_flk_rd_kind = 1'b0;
-  wire [ENTRY_W-1:0] age_flk_rd_index = {ENTRY_W{1'b0}};
-  wire flk_age_rd_ready = 1'b1;
+  wire age_flk_rd_valid;
+  wire age_flk_rd_kind;
+  wire [ENTRY_W-1:0] age_flk_rd_index;
+  wire flk_age_rd_ready;
   wire age_flk_rd_ready;
   wire flk_age_rd_valid;
   wire [KN_LINE_W-1:0] flk_age_rd_line;
@@ -921,12 +918,9 @@ module kn_top (
   // Meter unit
   wire mtr_init_busy;
 
-  // Scrub reads of the meters wait for the aging unit
-  wire age_mtr_scrub_valid = 1'b0;
-  wire [KN_METER_W-1:0] age_mtr_scrub_row = {KN_METER_W{1'b0}};
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire age_mtr_scrub_valid;
+  wire [KN_METER_W-1:0] age_mtr_scrub_row;
   wire age_mtr_scrub_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire mtr_err_valid;
   wire [4:0] mtr_err_code;
   wire [KN_METER_W-1:0] mtr_err_row;
@@ -1135,10 +1129,66 @@ module kn_top (
 
   assign status_init_done = rx_init_done;
 
+  // Aging and scrub
+  // The dispatcher takes no age checks and the cache takes no scrub reads yet, so the walk and
+  // scrub stay off whatever AGE_CTRL and SCRUB_CTRL say.
+  wire age_busy;
+  wire [KN_CNT_NUM-1:0] age_cnt_event;
+  wire [KN_CTL_AGE_CTRL_W-1:0] age_ctrl_walk_off = cfg_age_ctrl &
+      ~({{(KN_CTL_AGE_CTRL_W - 1) {1'b0}}, 1'b1} << KN_AGE_CTRL_ENABLE);
+  wire [KN_CTL_SCRUB_CTRL_W-1:0] scrub_ctrl_off = cfg_scrub_ctrl &
+      ~({{(KN_CTL_SCRUB_CTRL_W - 1) {1'b0}}, 1'b1} << KN_SCRUB_CTRL_ENABLE);
+  wire [KN_STAMP_W-1:0] rx_age_now = {KN_STAMP_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire age_dsp_valid;
+  wire [KN_HASH_W-1:0] age_dsp_hash;
+  wire [KN_KEY_W-1:0] age_dsp_key;
+  wire [ENTRY_W-1:0] age_dsp_entry;
+  wire [KN_STAMP_W-1:0] age_dsp_now;
+  wire age_fsc_scrub_valid;
+  wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] age_fsc_scrub_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kn_age u_age (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .cfg_age_ctrl        (age_ctrl_walk_off),
+      .cfg_scrub_ctrl      (scrub_ctrl_off),
+      .cfg_bucket_log2     (cfg_bucket_log2),
+      .cfg_seed            (cfg_seed),
+      .table_init_busy     (flk_init_busy | mtr_init_busy),
+      .rx_age_now          (rx_age_now),
+      .age_flk_rd_valid    (age_flk_rd_valid),
+      .age_flk_rd_ready    (age_flk_rd_ready),
+      .age_flk_rd_kind     (age_flk_rd_kind),
+      .age_flk_rd_index    (age_flk_rd_index),
+      .flk_age_rd_valid    (flk_age_rd_valid),
+      .flk_age_rd_ready    (flk_age_rd_ready),
+      .flk_age_rd_line     (flk_age_rd_line),
+      .flk_age_rd_error    (flk_age_rd_error),
+      .age_dsp_valid       (age_dsp_valid),
+      .age_dsp_ready       (1'b0),
+      .age_dsp_hash        (age_dsp_hash),
+      .age_dsp_key         (age_dsp_key),
+      .age_dsp_entry       (age_dsp_entry),
+      .age_dsp_now         (age_dsp_now),
+      .dsp_age_valid       (1'b0),
+      .dsp_age_result      (KN_AGE_KEPT),
+      .age_pbuf_scrub_valid(age_pbuf_scrub_valid),
+      .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
+      .age_pbuf_scrub_row  (age_pbuf_scrub_row),
+      .age_fsc_scrub_valid (age_fsc_scrub_valid),
+      .age_fsc_scrub_ready (1'b1),
+      .age_fsc_scrub_row   (age_fsc_scrub_row),
+      .age_mtr_scrub_valid (age_mtr_scrub_valid),
+      .age_mtr_scrub_ready (age_mtr_scrub_ready),
+      .age_mtr_scrub_row   (age_mtr_scrub_row),
+      .age_busy            (age_busy),
+      .cnt_event           (age_cnt_event)
+  );
+
   // Units that do not drive these yet
-  wire age_busy = 1'b0;
   wire [KN_CNT_NUM-1:0] dsp_cnt_event = {KN_CNT_NUM{1'b0}};
-  wire [KN_CNT_NUM-1:0] age_cnt_event = {KN_CNT_NUM{1'b0}};
 
   // Register file
   kn_csr u_csr (
@@ -1417,13 +1467,7 @@ module kn_top (
   wire unused_ok = ^{
     pbuf_free_count,
     flk_fsc_poison_done,
-    age_flk_rd_ready,
-    flk_age_rd_valid,
-    flk_age_rd_line,
-    flk_age_rd_error,
-    cfg_age_ctrl,
     cfg_age_timeout,
-    cfg_scrub_ctrl,
     cl_trace_valid,
     cl_trace_tid,
     cl_trace_pc,

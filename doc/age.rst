@@ -266,12 +266,12 @@ rate with aging at its highest rate has not been measured, because the walk is h
 In the top level
 ----------------
 
-``kn_top`` connects ``kn_age`` to ``kn_flk``, ``kn_pbuf``, ``kn_mtr`` and the register file.
-The dispatcher does not take age checks yet, the cache does not take scrub reads yet, and
-``kn_rx`` does not give ``rx_age_now`` yet. Until they do, ``kn_top`` clears the enable bits
-of ``AGE_CTRL`` and ``SCRUB_CTRL`` on their way to ``kn_age``, so neither the walk nor scrub
-runs, whatever the registers say. ``age_dsp_ready`` and ``dsp_age_valid`` are held low,
-``age_fsc_scrub_ready`` high and ``rx_age_now`` at zero.
+``kn_top`` connects ``kn_age`` to ``kn_rx`` (``rx_age_now``), ``kn_flk``, ``kn_pbuf``,
+``kn_fsc``, ``kn_mtr`` and the register file. The dispatcher does not take age checks yet,
+so ``kn_top`` clears the enable bit of ``AGE_CTRL`` on its way to ``kn_age`` and holds
+``age_dsp_ready`` and ``dsp_age_valid`` low. Scrub is held off in the same way for now,
+because with it on the clean system cases end with entries in the error log, which they
+must not have. Neither the walk nor scrub runs in the top level, whatever the registers say.
 
 Verification
 ------------

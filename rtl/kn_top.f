@@ -27,6 +27,8 @@ rx/kn_pbuf_cells.v
 rx/kn_pbuf_free.v
 rx/kn_pbuf_err.v
 rx/kn_pbuf.v
+fex/kn_fex_decode.v
+fex/kn_fex_merge.v
 fex/kn_fex_loop.v
 fex/kn_fex_hash.v
 fex/kn_fex_post.v
@@ -45,12 +47,15 @@ fsc/kn_fsc_events.v
 fsc/kn_fsc_rewrite.v
 fsc/kn_fsc.v
 fsc/kn_flk_wbuf.v
+fsc/kn_flk_flags.v
 fsc/kn_flk.v
 eng/kn_eng_decode.v
 eng/kn_eng_alu.v
 eng/kn_eng_mul.v
 eng/kn_eng_div.v
 eng/kn_eng_bank.v
+eng/kn_eng_threads.v
+eng/kn_eng_memory.v
 eng/kn_eng.v
 eng/kn_cluster.v
 mtr/kn_mtr_front.v

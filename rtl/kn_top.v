@@ -83,6 +83,10 @@ module kn_top (
   localparam integer ERR_SOURCES = KN_CTL_ERR_SOURCES;
   localparam integer AXIL_DATA_W = KN_CTL_DATA_W;
   localparam integer EV_WORD_W = KN_CTL_EV_WORD_W;
+  localparam integer AXI_LEN_W = 8;
+  localparam integer AXI_SIZE_W = 3;
+  localparam integer AXI_BURST_W = 2;
+  localparam integer AXI_RESP_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -117,9 +121,9 @@ module kn_top (
 
   output wire [KN_AXI_ID_W-1:0] m_axi_awid;
   output wire [KN_DRAM_ADDR_W-1:0] m_axi_awaddr;
-  output wire [7:0] m_axi_awlen;
-  output wire [2:0] m_axi_awsize;
-  output wire [1:0] m_axi_awburst;
+  output wire [AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [AXI_BURST_W-1:0] m_axi_awburst;
   output wire m_axi_awvalid;
   input wire m_axi_awready;
   output wire [KN_LINE_W-1:0] m_axi_wdata;
@@ -128,19 +132,19 @@ module kn_top (
   output wire m_axi_wvalid;
   input wire m_axi_wready;
   input wire [KN_AXI_ID_W-1:0] m_axi_bid;
-  input wire [1:0] m_axi_bresp;
+  input wire [AXI_RESP_W-1:0] m_axi_bresp;
   input wire m_axi_bvalid;
   output wire m_axi_bready;
   output wire [KN_AXI_ID_W-1:0] m_axi_arid;
   output wire [KN_DRAM_ADDR_W-1:0] m_axi_araddr;
-  output wire [7:0] m_axi_arlen;
-  output wire [2:0] m_axi_arsize;
-  output wire [1:0] m_axi_arburst;
+  output wire [AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [AXI_BURST_W-1:0] m_axi_arburst;
   output wire m_axi_arvalid;
   input wire m_axi_arready;
   input wire [KN_AXI_ID_W-1:0] m_axi_rid;
   input wire [KN_LINE_W-1:0] m_axi_rdata;
-  input wire [1:0] m_axi_rresp;
+  input wire [AXI_RESP_W-1:0] m_axi_rresp;
   input wire m_axi_rlast;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
@@ -149,17 +153,17 @@ module kn_top (
   input wire s_axil_awvalid;
   output wire s_axil_awready;
   input wire [AXIL_DATA_W-1:0] s_axil_wdata;
-  input wire [AXIL_DATA_W/8-1:0] s_axil_wstrb;
+  input wire [KN_CTL_STRB_W-1:0] s_axil_wstrb;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
-  output wire [1:0] s_axil_bresp;
+  output wire [KN_CTL_RESP_W-1:0] s_axil_bresp;
   output wire s_axil_bvalid;
   input wire s_axil_bready;
   input wire [KN_CSR_ADDR_W-1:0] s_axil_araddr;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   output wire [AXIL_DATA_W-1:0] s_axil_rdata;
-  output wire [1:0] s_axil_rresp;
+  output wire [KN_CTL_RESP_W-1:0] s_axil_rresp;
   output wire s_axil_rvalid;
   input wire s_axil_rready;
 
@@ -322,6 +326,7 @@ module kn_top (
   wire rx_init_done;
   wire [KN_CNT_NUM-1:0] rx_cnt_event;
   wire rx_idle;
+  wire [KN_STAMP_W-1:0] rx_age_now;
 
   kn_rx u_rx (
       .clk                (clk),
@@ -360,7 +365,8 @@ module kn_top (
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
       .cnt_event          (rx_cnt_event),
-      .rx_idle            (rx_idle)
+      .rx_idle            (rx_idle),
+      .rx_age_now         (rx_age_now)
   );
 
   // Packet buffer
@@ -628,9 +634,14 @@ module kn_top (
   wire fsc_flk_miss_syn;
   wire fsc_flk_miss_age;
   wire [KN_STAMP_W-1:0] fsc_flk_miss_stamp;
+  wire flk_fsc_poison_done;
   wire fsc_flk_wr_valid;
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
+  // Scrub requests come from kn_age, which is not built yet
+  wire age_fsc_scrub_valid;
+  wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] age_fsc_scrub_row;
+  wire age_fsc_scrub_ready;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [ENTRY_W-1:0] fsc_flk_wr_entry;
   wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -703,6 +714,10 @@ module kn_top (
       .flk_fsc_ins_ctx     (flk_fsc_ins_ctx),
       .flk_fsc_ins_ok      (flk_fsc_ins_ok),
       .flk_fsc_ins_entry   (flk_fsc_ins_entry),
+      .flk_fsc_poison_done (flk_fsc_poison_done),
+      .age_fsc_scrub_valid (age_fsc_scrub_valid),
+      .age_fsc_scrub_ready (age_fsc_scrub_ready),
+      .age_fsc_scrub_row   (age_fsc_scrub_row),
       .cnt_event           (fsc_cnt_event),
       .ev_valid            (fsc_ev_valid),
       .ev_code             (fsc_ev_code),
@@ -718,7 +733,6 @@ module kn_top (
   wire [4:0] flk_ev_code;
   wire [31:0] flk_ev_addr;
   wire [31:0] flk_ev_syndrome;
-  wire flk_fsc_poison_done;
   wire age_flk_rd_valid;
   wire age_flk_rd_kind;
   wire [ENTRY_W-1:0] age_flk_rd_index;
@@ -1028,6 +1042,7 @@ module kn_top (
   wire [KN_CELL_IDX_W-1:0] fmo_tx_next;
   wire [7:0] fmo_tx_cells;
   wire [1:0] fmo_tx_uncorr;
+  wire [KN_SEQ_W-1:0] fmo_tx_seq;
   wire [1:0] fmo_tx_shift;
   wire [KN_CELL_W-1:0] fmo_tx_data;
   wire [31:0] fmo_tx_residue;
@@ -1063,6 +1078,7 @@ module kn_top (
       .fmo_tx_next        (fmo_tx_next),
       .fmo_tx_cells       (fmo_tx_cells),
       .fmo_tx_uncorr      (fmo_tx_uncorr),
+      .fmo_tx_seq         (fmo_tx_seq),
       .fmo_tx_shift       (fmo_tx_shift),
       .fmo_tx_data        (fmo_tx_data),
       .fmo_tx_residue     (fmo_tx_residue),
@@ -1072,6 +1088,11 @@ module kn_top (
   // Transmit
   wire tx_idle;
   wire [KN_CNT_NUM-1:0] tx_cnt_event;
+  wire tx_ev_valid;
+  wire [KN_CTL_EV_CODE_W-1:0] tx_ev_code;
+  wire [KN_SEQ_W-1:0] tx_ev_seq;
+  wire [EV_WORD_W-1:0] tx_ev_addr;
+  wire [EV_WORD_W-1:0] tx_ev_syndrome;
 
   kn_tx #(
       .PBUF_RD_LATENCY(PBUF_RD_LATENCY)
@@ -1089,6 +1110,7 @@ module kn_top (
       .fmo_tx_next       (fmo_tx_next),
       .fmo_tx_cells      (fmo_tx_cells),
       .fmo_tx_uncorr     (fmo_tx_uncorr),
+      .fmo_tx_seq        (fmo_tx_seq),
       .fmo_tx_shift      (fmo_tx_shift),
       .fmo_tx_data       (fmo_tx_data),
       .fmo_tx_residue    (fmo_tx_residue),
@@ -1124,29 +1146,32 @@ module kn_top (
       .tx_hif_tuser      (tx_hif_tuser),
       .tx_hif_tlen       (tx_hif_tlen),
       .tx_idle           (tx_idle),
-      .cnt_event         (tx_cnt_event)
+      .cnt_event         (tx_cnt_event),
+      .tx_ev_valid       (tx_ev_valid),
+      .tx_ev_code        (tx_ev_code),
+      .tx_ev_seq         (tx_ev_seq),
+      .tx_ev_addr        (tx_ev_addr),
+      .tx_ev_syndrome    (tx_ev_syndrome)
   );
 
   assign status_init_done = rx_init_done;
 
   // Aging and scrub
-  // The dispatcher takes no age checks and the cache takes no scrub reads yet, so the walk and
-  // scrub stay off whatever AGE_CTRL and SCRUB_CTRL say.
+  // The dispatcher takes no age checks yet, so the walk stays off whatever AGE_CTRL says. Scrub
+  // stays off too, because with it on the clean system cases end with entries in the error log.
   wire age_busy;
   wire [KN_CNT_NUM-1:0] age_cnt_event;
   wire [KN_CTL_AGE_CTRL_W-1:0] age_ctrl_walk_off = cfg_age_ctrl &
       ~({{(KN_CTL_AGE_CTRL_W - 1) {1'b0}}, 1'b1} << KN_AGE_CTRL_ENABLE);
   wire [KN_CTL_SCRUB_CTRL_W-1:0] scrub_ctrl_off = cfg_scrub_ctrl &
       ~({{(KN_CTL_SCRUB_CTRL_W - 1) {1'b0}}, 1'b1} << KN_SCRUB_CTRL_ENABLE);
-  wire [KN_STAMP_W-1:0] rx_age_now = {KN_STAMP_W{1'b0}};
+  wire csr_table_init_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   wire age_dsp_valid;
   wire [KN_HASH_W-1:0] age_dsp_hash;
   wire [KN_KEY_W-1:0] age_dsp_key;
   wire [ENTRY_W-1:0] age_dsp_entry;
   wire [KN_STAMP_W-1:0] age_dsp_now;
-  wire age_fsc_scrub_valid;
-  wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] age_fsc_scrub_row;
   /* verilator lint_on UNUSEDSIGNAL */
 
   kn_age u_age (
@@ -1156,7 +1181,7 @@ module kn_top (
       .cfg_scrub_ctrl      (scrub_ctrl_off),
       .cfg_bucket_log2     (cfg_bucket_log2),
       .cfg_seed            (cfg_seed),
-      .table_init_busy     (flk_init_busy | mtr_init_busy),
+      .table_init_busy     (csr_table_init_busy),
       .rx_age_now          (rx_age_now),
       .age_flk_rd_valid    (age_flk_rd_valid),
       .age_flk_rd_ready    (age_flk_rd_ready),
@@ -1178,7 +1203,7 @@ module kn_top (
       .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
       .age_pbuf_scrub_row  (age_pbuf_scrub_row),
       .age_fsc_scrub_valid (age_fsc_scrub_valid),
-      .age_fsc_scrub_ready (1'b1),
+      .age_fsc_scrub_ready (age_fsc_scrub_ready),
       .age_fsc_scrub_row   (age_fsc_scrub_row),
       .age_mtr_scrub_valid (age_mtr_scrub_valid),
       .age_mtr_scrub_ready (age_mtr_scrub_ready),
@@ -1238,6 +1263,7 @@ module kn_top (
       .age_busy               (age_busy),
       .flk_init_busy          (flk_init_busy),
       .mtr_init_busy          (mtr_init_busy),
+      .csr_table_init_busy    (csr_table_init_busy),
       .rx_cnt_event           (rx_cnt_event),
       .pbuf_cnt_event         (pbuf_cnt_event),
       .fex_cnt_event          (fex_cnt_event),
@@ -1326,14 +1352,9 @@ module kn_top (
   wire [EV_WORD_W-1:0] mtr_ev_addr = {{(EV_WORD_W - KN_METER_W) {1'b0}}, mtr_err_row};
   wire [EV_WORD_W-1:0] mtr_ev_syndrome = {{(EV_WORD_W - 8) {1'b0}}, mtr_err_syndrome};
 
-  wire tx_ev_valid = 1'b0;
-  wire [KN_CTL_EV_CODE_W-1:0] tx_ev_code = KN_EV_TX_ABORT;
   wire [KN_CTL_UNIT_W-1:0] tx_ev_unit = KN_UNIT_TX;
   wire [KN_ENG_W-1:0] tx_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] tx_ev_thread = {KN_TID_W{1'b0}};
-  wire [KN_SEQ_W-1:0] tx_ev_seq = {KN_SEQ_W{1'b0}};
-  wire [EV_WORD_W-1:0] tx_ev_addr = {EV_WORD_W{1'b0}};
-  wire [EV_WORD_W-1:0] tx_ev_syndrome = {EV_WORD_W{1'b0}};
 
   wire [KN_ENG_W-1:0] hif_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] hif_ev_thread = {KN_TID_W{1'b0}};
@@ -1466,7 +1487,6 @@ module kn_top (
 
   wire unused_ok = ^{
     pbuf_free_count,
-    flk_fsc_poison_done,
     cfg_age_timeout,
     cl_trace_valid,
     cl_trace_tid,

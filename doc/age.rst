@@ -260,8 +260,18 @@ Periods
 The walk figures use a lookup model that answers every read 190 cycles after taking it and a
 dispatcher model that takes every check at once. They measure the credit limits above, not
 the spare capacity of the lock stage under traffic. Whether target (a) traffic keeps line
-rate with aging at its highest rate has not been measured, because ``kn_age`` is not
-connected in ``kn_top`` yet.
+rate with aging at its highest rate has not been measured, because the walk is held off in
+``kn_top`` (see below).
+
+In the top level
+----------------
+
+``kn_top`` connects ``kn_age`` to ``kn_rx`` (``rx_age_now``), ``kn_flk``, ``kn_pbuf``,
+``kn_fsc``, ``kn_mtr`` and the register file. The dispatcher does not take age checks yet,
+so ``kn_top`` clears the enable bit of ``AGE_CTRL`` on its way to ``kn_age`` and holds
+``age_dsp_ready`` and ``dsp_age_valid`` low. Scrub is held off in the same way for now,
+because with it on the clean system cases end with entries in the error log, which they
+must not have. Neither the walk nor scrub runs in the top level, whatever the registers say.
 
 Verification
 ------------

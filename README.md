@@ -143,6 +143,9 @@ Weaknesses and missed targets:
   its `tuser` and bytes and checks order only within each input stream, with forwarding
   traffic that keeps no flow state. Order across the two streams within one flow is not
   checked.
+- The system test accepts any set of dropped punts as long as `PUNT_DROPS` and the log
+  agree with it. Which punts the admission rule drops is checked only by `test-hif-smoke`.
+  `host_table_init` reads back five sampled meters, not all 16,384.
 - `kn_tx` does not drive its error source yet (aborted frames are counted but not logged),
   and no unit gives `kn_err` a sequence number, so log word 1 reads zero. The top level ties
   these fields, and the dispatcher and aging sources, to zero until the units drive them.

@@ -146,9 +146,10 @@ Weaknesses and missed targets:
 - The system test accepts any set of dropped punts as long as `PUNT_DROPS` and the log
   agree with it. Which punts the admission rule drops is checked only by `test-hif-smoke`.
   `host_table_init` reads back five sampled meters, not all 16,384.
-- `kn_tx` does not drive its error source yet (aborted frames are counted but not logged),
-  and no unit gives `kn_err` a sequence number, so log word 1 reads zero. The top level ties
-  these fields, and the dispatcher and aging sources, to zero until the units drive them.
+- `kn_tx` does not drive its error source yet (aborted frames are counted but not logged).
+  Only the engine cluster gives `kn_err` a sequence number, so log word 1 reads zero for
+  events of every other unit. The top level ties these fields, and the dispatcher and aging
+  sources, to zero until the units drive them.
 - `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
   600 lines of logic and are not split yet.
 - The message model of the protocol runs in about 2.5 minutes only with rumur's state packing

@@ -27,6 +27,13 @@ Pipeline
        custom-0 actions, divider start, meter request
     W  load alignment, high-word carry of MULH*, register write
 
+``kn_eng`` holds F, D, E and W and the register files. The memory stage is
+``kn_eng_memory`` (address checks, commit decision, dmem, the I/O bank ``kn_eng_bank``, the
+divider ``kn_eng_div`` and the meter request register), and the per-thread state, dispatch
+acceptance and retire selection are ``kn_eng_threads``. Decode, ALU and multiplier are
+``kn_eng_decode``, ``kn_eng_alu`` and ``kn_eng_mul``. Widths and instruction fields come from
+``kn_eng_defs.vh``.
+
 Every architectural effect takes place in the memory stage (M), which decides for each
 instruction whether it commits, is killed, or is replayed. A replayed instruction leaves no
 effect and its thread fetches the same pc again in its next slot. The program counter of a
@@ -359,12 +366,12 @@ itself has not been synthesized.
 .. list-table::
    :header-rows: 1
 
-   * - Figure
+   * - Figure (``make synth-eng``)
      - Value
    * - Cells
-     - 86,466, of which 10,616 are flip-flops and 2 are fakeram7_2048x39 macros
+     - 86,220, of which 10,720 are flip-flops and 2 are fakeram7_2048x39 macros
    * - Area
-     - 17,466 µm², of which the two macros take 6,710 µm²
+     - 17,499 µm², of which the two macros take 6,710 µm²
    * - Worst path
-     - 1,415 ps against 1,739 ps (315 ps slack), from the register file read data through a
-       16 × 16 partial product in E
+     - 1,431 ps against 1,739 ps (289 ps slack), from the source register's valid bit in E
+       through a 16 × 16 partial product

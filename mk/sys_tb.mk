@@ -82,7 +82,9 @@ $(SYS_BUILD)/test_sysmodel: $(DV_DIR)/sys/test_sysmodel.cpp $(SYS_OBJECTS)
 SYS_TB_SOURCES = $(DV_DIR)/sys/tb_sys.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_bench.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_host.cpp
-SYS_TB_HEADERS = $(DV_DIR)/sys/kn_sys_bench.h
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_perf.cpp
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_trace.cpp
+SYS_TB_HEADERS = $(DV_DIR)/sys/kn_sys_bench.h $(DV_DIR)/sys/kn_sys_perf.h
 
 SYS_TB_FLAGS = -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -O1 \
     $(foreach dir,sys model iss fe common,-CFLAGS -I$(abspath $(DV_DIR)/$(dir))) -CFLAGS -I$(abspath sw/include) \
@@ -111,6 +113,9 @@ SYS_COMMON_CHECKERS = $(addprefix $(DV_DIR)/sva/,$(shell cat $(DV_DIR)/sva/commo
 SYS_UNIT_CHECKERS = $(foreach checker,$(filter-out $(SYS_COMMON_CHECKERS),$(wildcard $(DV_DIR)/sva/kn_*_chk.sv)),\
     $(if $(filter $(patsubst %_chk.sv,%.v,$(notdir $(checker))),$(SYS_TOP_FILES)),$(checker)))
 SYS_CHECKERS = $(KN_COMMON_SVA) $(SYS_UNIT_CHECKERS) $(DV_DIR)/sva/kn_top_bind.sv
+
+# Occupancy and stage probe, read by the target reports
+SYS_CHECKERS += $(DV_DIR)/sva/kn_sys_perf_probe.sv
 
 $(SYS_BUILD)/obj_top/Vkn_top: $(SYS_TB_SOURCES) $(SYS_TB_HEADERS) $(SYS_OBJECTS) $(SYS_RTL) $(SYS_SVA)
 	@if [ ! -f $(RTL_DIR)/kn_top.v ] || [ ! -f $(SYS_TOP_LIST) ]; then \
@@ -141,3 +146,51 @@ test-sys-targets: test-sys-targets.build
 	$(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run --targets \
 	    $(SYS_KNOWN)
 	sh $(DV_DIR)/sys/check_checksums.sh $(foreach case,$(SYS_CLEAN_TARGETS),$(SYS_BUILD)/run/$(case).mac.pcap)
+
+# Recovery cases: their frame pools, their firmware and the target (d) runs
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_recovery.cpp
+SYS_TB_HEADERS += $(DV_DIR)/sys/kn_sys_recovery.h $(DV_DIR)/common/kn_ram_backdoor.h
+SYS_OBJECTS += $(SYS_BUILD)/native/recovery_fw.o
+SYS_RECOVERY_GENERATOR = $(DV_DIR)/tests/cases/sys/gen_recovery_traffic.py
+SYS_RECOVERY_FW = $(DV_DIR)/tests/cases/sys/recovery_fw.c
+SYS_RECOVERY_FW_DIR = $(BUILD_DIR)/fw/recovery
+SYS_RECOVERY_IMAGES = $(addprefix $(SYS_RECOVERY_FW_DIR)/srtcm,.imem.bin .dmem.bin .dispatch.bin)
+SYS_RECOVERY_TARGETS = target_d_watchdog target_d_ecc_corrected target_d_ecc_uncorrected target_d_parity \
+    target_d_dram_read target_d_dram_write
+
+.PHONY: test-sys-recovery-targets
+
+$(SYS_CASES)/generated-recovery: $(SYS_RECOVERY_GENERATOR)
+	@mkdir -p $(@D)
+	$(SYS_PYTHON) $(SYS_RECOVERY_GENERATOR) $(SYS_CASES)
+	@touch $@
+
+$(SYS_BUILD)/native/recovery_fw.o: $(SYS_RECOVERY_FW) $(wildcard fw/include/*.h)
+	@mkdir -p $(@D)
+	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Ifw/include -Dkn_dispatch_table=kn_dispatch_recovery -c $< -o $@
+
+# Bring-up loads the image named after the case's application and configures the meters of
+# srtcm cases, so the recovery firmware is built under that name in its own folder. The
+# memory images come from the pattern rules of the firmware build.
+$(SYS_RECOVERY_FW_DIR)/srtcm.elf: $(SYS_RECOVERY_FW) fw/crt0.S fw/kn_fw.ld $(wildcard fw/include/*.h)
+	@mkdir -p $(@D)
+	$(FW_CC) $(FW_CFLAGS) $(FW_LDFLAGS) fw/crt0.S $< -o $@.$$$$ && mv -f $@.$$$$ $@
+
+test-sys.build test-sys-targets.build: $(SYS_CASES)/generated-recovery $(SYS_RECOVERY_IMAGES)
+
+# Recovery cases whose outputs all carry good checksums (the TTL 7 outputs are edited)
+SYS_CLEAN_CASES += rec_dram_read_error rec_evict_in_flight rec_bucket_full rec_two_outputs_backpressure
+
+# The lists above were expanded into the testbench rules before these lines, so the new
+# sources and the native firmware are named again here
+$(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_recovery.cpp \
+    $(DV_DIR)/sys/kn_sys_recovery.h $(DV_DIR)/common/kn_ram_backdoor.h $(SYS_BUILD)/native/recovery_fw.o
+
+# Target (d), one process per error kind, outside the regular test list
+test-sys-recovery-targets: test-sys.build
+	@status=0; for case in $(SYS_RECOVERY_TARGETS); do \
+	  $(SYS_BUILD)/obj_top/Vkn_top --cases $(SYS_CASES) --fw $(BUILD_DIR)/fw --out $(SYS_BUILD)/run --targets \
+	    --case $$case $(SYS_KNOWN) || status=1; done; exit $$status
+
+# Commit-trace probe, bound into kn_cluster for the ISS check of every case
+SYS_CHECKERS += $(DV_DIR)/sva/kn_trace_bind.sv

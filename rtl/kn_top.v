@@ -326,6 +326,7 @@ module kn_top (
   wire rx_init_done;
   wire [KN_CNT_NUM-1:0] rx_cnt_event;
   wire rx_idle;
+  wire [KN_STAMP_W-1:0] rx_age_now;
 
   kn_rx u_rx (
       .clk                (clk),
@@ -364,7 +365,8 @@ module kn_top (
       .rx_pbuf_free_cells (rx_pbuf_free_cells),
       .rx_init_done       (rx_init_done),
       .cnt_event          (rx_cnt_event),
-      .rx_idle            (rx_idle)
+      .rx_idle            (rx_idle),
+      .rx_age_now         (rx_age_now)
   );
 
   // Packet buffer
@@ -392,6 +394,13 @@ module kn_top (
   wire [KN_CELL_IDX_W-1:0] pbuf_err_row;
   wire [31:0] pbuf_err_syndrome;
   wire [KN_CNT_NUM-1:0] pbuf_cnt_event;
+
+  // Scrub requests come from kn_age, which is not connected yet, so the buffer is not scrubbed
+  wire age_pbuf_scrub_valid = 1'b0;
+  wire [KN_CELL_IDX_W:0] age_pbuf_scrub_row = {(KN_CELL_IDX_W + 1) {1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire age_pbuf_scrub_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kn_pbuf u_pbuf (
       .clk                (clk),
@@ -425,6 +434,9 @@ module kn_top (
       .tx_pbuf_free_ready (tx_pbuf_free_ready),
       .tx_pbuf_free_head  (tx_pbuf_free_head),
       .tx_pbuf_free_cells (tx_pbuf_free_cells),
+      .age_pbuf_scrub_valid(age_pbuf_scrub_valid),
+      .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
+      .age_pbuf_scrub_row (age_pbuf_scrub_row),
       .pbuf_init_done     (pbuf_init_done),
       .pbuf_free_count    (pbuf_free_count),
       .pbuf_err_valid     (pbuf_err_valid),
@@ -625,9 +637,12 @@ module kn_top (
   wire fsc_flk_miss_syn;
   wire fsc_flk_miss_age;
   wire [KN_STAMP_W-1:0] fsc_flk_miss_stamp;
+  wire flk_fsc_poison_done;
   wire fsc_flk_wr_valid;
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
+  // Scrub requests come from kn_age, which is not built yet
+  wire fsc_scrub_ready;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [ENTRY_W-1:0] fsc_flk_wr_entry;
   wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -700,6 +715,10 @@ module kn_top (
       .flk_fsc_ins_ctx     (flk_fsc_ins_ctx),
       .flk_fsc_ins_ok      (flk_fsc_ins_ok),
       .flk_fsc_ins_entry   (flk_fsc_ins_entry),
+      .flk_fsc_poison_done (flk_fsc_poison_done),
+      .age_fsc_scrub_valid (1'b0),
+      .age_fsc_scrub_ready (fsc_scrub_ready),
+      .age_fsc_scrub_row   ({(KN_FSC_SET_W + KN_FSC_WAY_W) {1'b0}}),
       .cnt_event           (fsc_cnt_event),
       .ev_valid            (fsc_ev_valid),
       .ev_code             (fsc_ev_code),
@@ -715,7 +734,6 @@ module kn_top (
   wire [4:0] flk_ev_code;
   wire [31:0] flk_ev_addr;
   wire [31:0] flk_ev_syndrome;
-  wire flk_fsc_poison_done;
   wire age_flk_rd_valid = 1'b0;
   wire age_flk_rd_kind = 1'b0;
   wire [ENTRY_W-1:0] age_flk_rd_index = {ENTRY_W{1'b0}};
@@ -1028,6 +1046,7 @@ module kn_top (
   wire [KN_CELL_IDX_W-1:0] fmo_tx_next;
   wire [7:0] fmo_tx_cells;
   wire [1:0] fmo_tx_uncorr;
+  wire [KN_SEQ_W-1:0] fmo_tx_seq;
   wire [1:0] fmo_tx_shift;
   wire [KN_CELL_W-1:0] fmo_tx_data;
   wire [31:0] fmo_tx_residue;
@@ -1063,6 +1082,7 @@ module kn_top (
       .fmo_tx_next        (fmo_tx_next),
       .fmo_tx_cells       (fmo_tx_cells),
       .fmo_tx_uncorr      (fmo_tx_uncorr),
+      .fmo_tx_seq         (fmo_tx_seq),
       .fmo_tx_shift       (fmo_tx_shift),
       .fmo_tx_data        (fmo_tx_data),
       .fmo_tx_residue     (fmo_tx_residue),
@@ -1072,6 +1092,11 @@ module kn_top (
   // Transmit
   wire tx_idle;
   wire [KN_CNT_NUM-1:0] tx_cnt_event;
+  wire tx_ev_valid;
+  wire [KN_CTL_EV_CODE_W-1:0] tx_ev_code;
+  wire [KN_SEQ_W-1:0] tx_ev_seq;
+  wire [EV_WORD_W-1:0] tx_ev_addr;
+  wire [EV_WORD_W-1:0] tx_ev_syndrome;
 
   kn_tx #(
       .PBUF_RD_LATENCY(PBUF_RD_LATENCY)
@@ -1089,6 +1114,7 @@ module kn_top (
       .fmo_tx_next       (fmo_tx_next),
       .fmo_tx_cells      (fmo_tx_cells),
       .fmo_tx_uncorr     (fmo_tx_uncorr),
+      .fmo_tx_seq        (fmo_tx_seq),
       .fmo_tx_shift      (fmo_tx_shift),
       .fmo_tx_data       (fmo_tx_data),
       .fmo_tx_residue    (fmo_tx_residue),
@@ -1124,7 +1150,12 @@ module kn_top (
       .tx_hif_tuser      (tx_hif_tuser),
       .tx_hif_tlen       (tx_hif_tlen),
       .tx_idle           (tx_idle),
-      .cnt_event         (tx_cnt_event)
+      .cnt_event         (tx_cnt_event),
+      .tx_ev_valid       (tx_ev_valid),
+      .tx_ev_code        (tx_ev_code),
+      .tx_ev_seq         (tx_ev_seq),
+      .tx_ev_addr        (tx_ev_addr),
+      .tx_ev_syndrome    (tx_ev_syndrome)
   );
 
   assign status_init_done = rx_init_done;
@@ -1272,14 +1303,9 @@ module kn_top (
   wire [EV_WORD_W-1:0] mtr_ev_addr = {{(EV_WORD_W - KN_METER_W) {1'b0}}, mtr_err_row};
   wire [EV_WORD_W-1:0] mtr_ev_syndrome = {{(EV_WORD_W - 8) {1'b0}}, mtr_err_syndrome};
 
-  wire tx_ev_valid = 1'b0;
-  wire [KN_CTL_EV_CODE_W-1:0] tx_ev_code = KN_EV_TX_ABORT;
   wire [KN_CTL_UNIT_W-1:0] tx_ev_unit = KN_UNIT_TX;
   wire [KN_ENG_W-1:0] tx_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] tx_ev_thread = {KN_TID_W{1'b0}};
-  wire [KN_SEQ_W-1:0] tx_ev_seq = {KN_SEQ_W{1'b0}};
-  wire [EV_WORD_W-1:0] tx_ev_addr = {EV_WORD_W{1'b0}};
-  wire [EV_WORD_W-1:0] tx_ev_syndrome = {EV_WORD_W{1'b0}};
 
   wire [KN_ENG_W-1:0] hif_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] hif_ev_thread = {KN_TID_W{1'b0}};
@@ -1412,11 +1438,12 @@ module kn_top (
 
   wire unused_ok = ^{
     pbuf_free_count,
-    flk_fsc_poison_done,
     age_flk_rd_ready,
     flk_age_rd_valid,
     flk_age_rd_line,
     flk_age_rd_error,
+    fsc_scrub_ready,
+    rx_age_now,
     cfg_age_ctrl,
     cfg_age_timeout,
     cfg_scrub_ctrl,

@@ -108,7 +108,14 @@ module kn_fs_tb (
     output wire ev_flk_valid,
     output wire [4:0] ev_flk_code,
     output wire flk_init_busy,
-    output wire flk_idle
+    output wire flk_idle,
+    output wire fsc_cmd_valid,
+    output wire fsc_cmd_ready,
+    output wire fsc_issue_install,
+    output wire fsc_issue_held,
+    input wire fsc_scrub_valid,
+    output wire fsc_scrub_ready,
+    input wire [11:0] fsc_scrub_row
 );
   `include "kn_defs.vh"
 
@@ -147,6 +154,7 @@ module kn_fs_tb (
   wire fsc_flk_wr_valid;
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
+  // The lookup unit does not act on poison writes yet, so a taken poison write counts as decided
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [ENTRY_W-1:0] fsc_flk_wr_entry;
   wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -289,6 +297,10 @@ module kn_fs_tb (
       .flk_fsc_ins_ctx(flk_fsc_ins_ctx),
       .flk_fsc_ins_ok(flk_fsc_ins_ok),
       .flk_fsc_ins_entry(flk_fsc_ins_entry),
+      .flk_fsc_poison_done(flk_fsc_poison_done),
+      .age_fsc_scrub_valid(fsc_scrub_valid),
+      .age_fsc_scrub_ready(fsc_scrub_ready),
+      .age_fsc_scrub_row(fsc_scrub_row),
       .cnt_event(cnt_fsc),
       .ev_valid(ev_fsc_valid),
       .ev_code(ev_fsc_code),
@@ -384,5 +396,11 @@ module kn_fs_tb (
       .ev_addr(ev_flk_addr),
       .ev_syndrome(ev_flk_syndrome)
   );
+
+  // Cache issue stage as the rate cases count it
+  assign fsc_cmd_valid = dsp_fsc_valid;
+  assign fsc_cmd_ready = dsp_fsc_ready;
+  assign fsc_issue_install = u_fsc.a_issue && u_fsc.a_install;
+  assign fsc_issue_held = u_fsc.c_valid_q && u_fsc.is_install && !u_fsc.c_done;
 
 endmodule

@@ -202,11 +202,6 @@ Weaknesses and missed targets:
   flag. A relearned flow beyond those keeps the flag in DRAM and needs a second `relearn`
   after its next lookup from DRAM. A failed insert entry line, or a failed poison flag write,
   holds its write-buffer entry until the line is written again.
-- `kn_hif` is tested only by its own smoke test and the system test.
-- `kn_tx` does not drive its error source yet (aborted frames are counted but not logged).
-  The top level ties that field, and the dispatcher and aging sources, to zero until the units
-  drive them.
-- `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
 - `kn_hif` has no testbench of its own beyond its smoke test. The system test covers it in
   the `host_*` cases (punt queue full, host backpressure at line rate, interleaved, forwarded
   and malformed injection, reset with a transfer offered on every port).
@@ -216,13 +211,12 @@ Weaknesses and missed targets:
   its `tuser` and bytes and checks order only within each input stream, with forwarding
   traffic that keeps no flow state. Order across the two streams within one flow is not
   checked.
-- `kn_tx` does not drive its error source yet (aborted frames are counted but not logged),
-  and no unit gives `kn_err` a sequence number, so log word 1 reads zero. The top level ties
-  these fields, and the dispatcher and aging sources, to zero until the units drive them.
-- `kn_top` merges the ECC counter events of three units through a backlog of 15 per counter,
-  which no test exercises. Only `kn_tx` gives `kn_err` a sequence number.
-- `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
-  600 lines of logic and are not split yet.
+- The system test accepts any set of dropped punts as long as `PUNT_DROPS` and the log
+  agree with it. Which punts the admission rule drops is checked only by `test-hif-smoke`.
+  `host_table_init` reads back five sampled meters, not all 16,384.
+- Only the engine cluster and transmit give `kn_err` a sequence number, so log word 1 reads
+  zero for events of every other unit. The top level ties these fields, and the dispatcher
+  and aging sources, to zero until the units drive them.
 - The meter journal is not cleared when a context is given to a new packet. If the first run
   of a reissued packet made no meter call, its reissued calls are answered from the journal of
   an earlier packet of the same context when that packet had the same 9-bit sequence number.
@@ -230,8 +224,6 @@ Weaknesses and missed targets:
   as call 3 with the reissue flag clear, which keeps such calls charged on every run. The
   reissue flag on the meter network therefore differs from bank word 0 bit 28 for those
   calls.
-  which no test exercises. `kn_tx` reports no error events to `kn_err`, and no unit gives
-  `kn_err` a sequence number.
 - `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v` and `kn_flk.v` are longer than about 600 lines of logic
   and are not split yet.
 - The message model of the protocol runs in about 2.5 minutes only with rumur's state packing

@@ -208,6 +208,12 @@ host stream.
        that holds frame bytes, each ending every output of its packet with
        ``tuser.error``
      - Pass (80 aborted outputs)
+   * - ``abort_events``
+     - Every aborted output gives one ``KN_EV_TX_ABORT`` event in the cycle after its last
+       beat, with the packet's sequence number, its head cell, the half at which the planted
+       double-bit error cut the frame and the stream. The bound checker also fails an event
+       without an aborted last beat.
+     - Pass (85 events for 85 aborted outputs)
    * - ``line_rate_64``
      - 450 frames of 60 bytes (64 with the FCS), records held back and then written at
        once, output at 3.86 cycles per frame or better

@@ -237,6 +237,11 @@ Cases
      - The enable seen at the first beat decides, in both directions, and a whole group
        is dropped while disabled
      - Pass
+   * - ``age_now``
+     - ``rx_age_now`` is zero after reset and follows bits 51:20 of the timestamp of every
+       frame that ends, MAC or injected, good or dropped, older or newer, through idle
+       cycles, and is zero again after a second reset
+     - Pass
    * - ``reset_mid_frame``
      - Reset while parsed packets wait at a 20% ready output and a 9,000-byte frame is
        arriving, then clean and malformed traffic

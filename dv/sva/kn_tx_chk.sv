@@ -26,7 +26,9 @@ module kn_tx_chk #(
     input logic [      511:0] tx_hif_tdata,
     input logic [       63:0] tx_hif_tkeep,
     input logic               tx_hif_tlast,
-    input logic [       63:0] tx_hif_tuser
+    input logic [       63:0] tx_hif_tuser,
+    input logic               tx_ev_valid,
+    input logic [        4:0] tx_ev_code
 );
 
   // Buffer requests hold until taken
@@ -123,6 +125,21 @@ module kn_tx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_hif_tvalid && hif_in_frame |-> (tx_hif_tuser | 64'h10) == (hif_user | 64'h10));
 
+  // One abort event in the cycle after each aborted last beat, and no other
+  logic aborted_last;
+
+  assign aborted_last = (m_mac_tvalid && m_mac_tready && m_mac_tlast && m_mac_tuser[4]) ||
+      (tx_hif_tvalid && tx_hif_tready && tx_hif_tlast && tx_hif_tuser[4]);
+
+  a_abort_event :
+  assert property (@(posedge clk) disable iff (!rst_n) aborted_last |=> tx_ev_valid);
+
+  a_abort_event_only :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_ev_valid |-> $past(aborted_last));
+
+  a_abort_event_code :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_ev_valid |-> tx_ev_code == 5'd8);
+
 endmodule
 
 bind kn_tx kn_tx_chk #(
@@ -152,5 +169,7 @@ bind kn_tx kn_tx_chk #(
     .tx_hif_tdata      (tx_hif_tdata),
     .tx_hif_tkeep      (tx_hif_tkeep),
     .tx_hif_tlast      (tx_hif_tlast),
-    .tx_hif_tuser      (tx_hif_tuser)
+    .tx_hif_tuser      (tx_hif_tuser),
+    .tx_ev_valid       (tx_ev_valid),
+    .tx_ev_code        (tx_ev_code)
 );

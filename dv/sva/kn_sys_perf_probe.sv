@@ -200,8 +200,8 @@ bind kn_top kn_sys_perf_probe #(
     .dsp_ord_seq       (dsp_ord_seq),
     .ord_slot_valid    (u_ord.slot_valid),
     .retired           (cl_trace_valid),
-    .cache_hit         (cnt_event[KN_CNT_CACHE_HITS]),
-    .cache_miss        (cnt_event[KN_CNT_CACHE_MISSES]),
+    .cache_hit         (fsc_cnt_event[KN_CNT_CACHE_HITS]),
+    .cache_miss        (fsc_cnt_event[KN_CNT_CACHE_MISSES]),
     .ord_fmo_valid     (ord_fmo_valid),
     .ord_fmo_ready     (ord_fmo_ready),
     .ord_fmo_desc      (ord_fmo_desc)

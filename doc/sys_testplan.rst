@@ -244,9 +244,10 @@ target stops holding, run one case at another load, for example
        (receive, parse, lock and lookup, ready list, thread, reorder, edit and transmit).
 
 Every target case also prints the mean and peak occupancy of the receive cells, parser,
-contexts, lock table, fetch queue, read slots, write buffer, ready list, threads, reorder
-buffer, sequence numbers in flight and editor input, and the cycles in which each held up
-the unit before it. A bound probe (``dv/sva/kn_sys_perf_probe.sv``) reads them from inside
+contexts, lock table, cache commands, fetch queue, read slots, write buffer, ready list,
+threads, reorder buffer, sequence numbers in flight and editor input, and the cycles in
+which each held up the unit before it (for the receive cells, the frames dropped, and for
+the reorder buffer, the cycles with 512 sequence numbers in flight). A bound probe (``dv/sva/kn_sys_perf_probe.sv``) reads them from inside
 the block, so the block has no ports for them. Set ``KN_PERF_TRACE=first:last`` to list the
 stage cycles of those packets.
 

@@ -42,6 +42,9 @@ module kn_sys_perf_probe #(
     input logic              dsp_fsc_valid,
     input logic              dsp_fsc_ready,
     input logic [    FQ_W:0] fq_count,
+    input logic [       2:0] cmd_count,
+    input logic              flk_fsc_fill_valid,
+    input logic              flk_fsc_fill_ready,
     input logic              fsc_flk_miss_valid,
     input logic              fsc_flk_miss_ready,
     input logic [ SLOTS-1:0] slot_busy,
@@ -117,14 +120,15 @@ module kn_sys_perf_probe #(
       kn_perf_sample(1, fex_held, int'(rx_fex_valid && !rx_fex_ready));
       kn_perf_sample(2, CTXS - $countones(ctx_free), int'(rx_fex_valid && !dsp_fex_ctx_valid && ctx_free == '0));
       kn_perf_sample(3, int'(locks_used), int'(fex_dsp_valid && !fex_dsp_ready));
-      kn_perf_sample(4, int'(fq_count), int'(dsp_fsc_valid && !dsp_fsc_ready));
+      kn_perf_sample(4, int'(fq_count), int'(flk_fsc_fill_valid && !flk_fsc_fill_ready));
       kn_perf_sample(5, $countones(slot_busy), int'(fsc_flk_miss_valid && !fsc_flk_miss_ready));
       kn_perf_sample(6, (1 << WB_W) - int'(wb_free), int'(fsc_flk_wr_valid && !fsc_flk_wr_ready));
-      kn_perf_sample(7, int'(ready_count), int'(ready_count != '0 && !ready_pop));
-      kn_perf_sample(8, int'(running_count), 0);
+      kn_perf_sample(7, int'(ready_count), 0);
+      kn_perf_sample(8, int'(running_count), int'(ready_count != '0 && !ready_pop));
       kn_perf_sample(9, $countones(ord_slot_valid), int'(rx_in_flight == (SEQ_W + 1)'(1 << SEQ_W)));
       kn_perf_sample(10, int'(rx_in_flight), 0);
       kn_perf_sample(11, int'(ord_fmo_valid), int'(ord_fmo_valid && !ord_fmo_ready));
+      kn_perf_sample(12, int'(cmd_count), int'(dsp_fsc_valid && !dsp_fsc_ready));
 
       if (s_mac_tvalid && s_mac_tready && in_first) kn_perf_event(EV_IN, 0, 0);
       if (rx_good) kn_perf_event(EV_RX, int'(rx_next_seq), 0);
@@ -184,6 +188,9 @@ bind kn_top kn_sys_perf_probe #(
     .dsp_fsc_valid     (dsp_fsc_valid),
     .dsp_fsc_ready     (dsp_fsc_ready),
     .fq_count          (u_fsc.fq_count),
+    .cmd_count         (u_dsp.cmd_count),
+    .flk_fsc_fill_valid(flk_fsc_fill_valid),
+    .flk_fsc_fill_ready(flk_fsc_fill_ready),
     .fsc_flk_miss_valid(fsc_flk_miss_valid),
     .fsc_flk_miss_ready(fsc_flk_miss_ready),
     .slot_busy         (u_flk.slot_busy_q),

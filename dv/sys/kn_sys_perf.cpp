@@ -31,9 +31,9 @@ uint64_t now() { return running_cycle ? *running_cycle : 0; }
 }  // namespace
 
 const char *const kPerfUnitNames[kPerfUnits] = {
-    "receive cells",   "parser",        "contexts",       "lock table",
-    "fetch queue",     "read slots",    "write buffer",   "ready list",
-    "threads",         "reorder buffer", "sequence numbers", "editor input",
+    "receive cells", "parser",         "contexts",         "lock table",   "fetch queue",
+    "read slots",    "write buffer",   "ready list",       "threads",      "reorder buffer",
+    "sequence numbers", "editor input", "cache commands",
 };
 
 const char *const kPerfStageNames[kPerfStages] = {

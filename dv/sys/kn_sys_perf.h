@@ -10,7 +10,7 @@
 namespace kn {
 namespace systb {
 
-constexpr unsigned kPerfUnits = 12;
+constexpr unsigned kPerfUnits = 13;
 constexpr unsigned kPerfStages = 7;
 
 struct PerfUnit {

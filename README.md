@@ -84,7 +84,7 @@ target when a listed case passes, so the list stays current.
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps offered, nothing lost | at least 75 Mpps | `test-sys-targets` |
 | Target (b) at a higher offered load | 104.2 Mpps with nothing lost (`--load 0.7`), drops at 118.9 Mpps | | `test-sys-targets` |
 | Target (a), 210,944 frames over 10,000 flows, SYNs spread through the run | 148.8 Mpps out with no receive drop and every output as the model says, hit rate 0.953 (0.957 after the warm-up), 49.1 firmware instructions per packet | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` |
-| Target (a) traffic with 1,024 SYNs back to back every 21 rounds | receive drops 13,146 frames | | `test-sys-targets` |
+| Target (a) traffic with 1,024 SYNs back to back every 21 rounds | receive drops 13,357 frames | | `test-sys-targets` |
 | Target (c), all hits after a warm-up, 80% load | 517 cycles maximum, 308 mean | at most 700 | `test-sys-targets` |
 | Target (c), target (a) traffic shape, 80% load | 477 cycles maximum, 368 mean | at most 700 | `test-sys-targets` |
 | Target (c), hits behind bursts of 64 SYNs, 80% load | 1,665 cycles maximum, 1,330 mean | at most 700 | `test-sys-targets` |
@@ -115,7 +115,7 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   them held in the reorder buffer.
 - `test-sys-targets target_a_bursts`: the target (a) flows opened 1,024 at a time at line
   rate. The SYNs come faster than the block inserts flows, 512 sequence numbers fill and
-  receive drops 13,146 frames as `NO_CELL`.
+  receive drops 13,357 frames as `NO_CELL`.
 
 Weaknesses and missed targets:
 

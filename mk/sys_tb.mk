@@ -129,7 +129,7 @@ test-sys.build: $(SYS_BUILD)/obj_top/Vkn_top $(SYS_FW_IMAGES) $(SYS_CASES)/gener
 # Cases whose input checksums are all good, so tshark must find the transmitted ones good too
 SYS_CLEAN_CASES = fwd_clean fwd_backpressure srtcm_clean srtcm_aware fw_tcp fw_tcp_backpressure \
     fw_lookup_error fw_inject table_full
-SYS_CLEAN_TARGETS = target_b target_c_hits target_c_mixed
+SYS_CLEAN_TARGETS = target_b target_c_hits target_c_mixed target_c_spread target_a
 SYS_KNOWN = --known=$(DV_DIR)/known_failures.txt
 
 # Every case without a target, each in its own process

@@ -7,6 +7,10 @@ buckets and entries through 128 read slots, decides every insert, and writes lin
 bucket slots through a 64-entry write buffer. The two units talk over four channels that
 are described below, and ``kn_flk`` is the only master on the AXI4 DRAM port.
 
+``kn_flk`` instantiates ``kn_flk_wbuf`` (the write buffer), ``kn_flk_flags`` (slot poison
+flags and the answer of a poison write) and the parser's ``kn_fex_hash``, which hashes the key
+of a poison write.
+
 Cache organization
 ------------------
 
@@ -27,7 +31,7 @@ with ``ALIAS``.
      - 512 sets
      - For each way, the 32-bit tag and the 22-bit entry index
      - SECDED for each way (zero-padded to 64 bits)
-     - Read once per command, written whole at install
+     - Read once per command on the read port, written whole at install on the write port
    * - Data
      - 4,096 lines
      - The 64-byte line
@@ -73,8 +77,8 @@ stalls.
    * - Issue
      - Accepts a command, or the head of the fetch queue for install, and reads the tag row
    * - Tag
-     - Checks the eight ways of the tag row. It forwards a tag row written by the execute
-       stage behind the read.
+     - Checks the eight ways of the tag row. It forwards a tag row that the execute stage
+       wrote in the cycle of the read or writes behind it.
    * - Execute
      - Searches the fetch queue and the tag row, takes the action of the command, writes the
        line state, and reads or writes the data, stamp and class arrays
@@ -83,9 +87,12 @@ stalls.
 
 A lookup that hits is answered four cycles after the cycle in which ``dsp_fsc_valid`` and
 ``dsp_fsc_ready`` are both high. A command that misses leaves the execute stage as a miss
-request, and its answer comes from the fill. The issue stage is held for one cycle when an
-install writes the tag row, because the tag array has one port. The execute stage is held
-while the miss channel or the write queue has no room.
+request, and its answer comes from the fill. The execute stage is held while the miss channel
+or the write queue has no room, and never for an install.
+
+The tag array is a ``kn_ram_1r1w`` with one read and one write port, so the tag write of an
+install never holds the issue stage. A read in the cycle of a write to the same set returns
+the old row, and the tag stage uses the row that was written instead.
 
 The search order of a lookup is the fetch queue, then the cache. A retire reaches the
 cache in the same command stream ahead of any later lookup, so the retire bus needs no
@@ -105,7 +112,8 @@ bucket read points to, after both on-chip searches have missed.
      - Write the whole line, stamp and class, mark it dirty. ``relearn`` clears the poison
        bit.
      - Write the line through the write buffer to the entry that ``dsp_fsc_entry`` names.
-       An ``insert`` goes to ``kn_flk`` for a decision instead.
+       An ``insert`` goes to ``kn_flk`` for a decision instead, and its line is installed
+       when the decision claims an entry.
    * - Retire ``discard``
      - Write the stamp and class
      - Nothing
@@ -126,9 +134,16 @@ packet of the flow can look up ahead of the new entry. After a lookup answered w
 ``discard``.
 
 Victims are chosen among empty ways first, then from the pseudo-LRU way onwards among the
-unpinned ways. A dirty victim is read out (data, stamp and class) in one cycle, and the
-new line is written in the next. The victim's line, with its stamp, class and poison
-merged into the hardware byte, goes to the write queue two cycles later.
+unpinned ways. An install over an empty way or a clean victim writes the tag row, the data,
+the stamp and the class in its execute cycle and leaves the fetch queue. An install over a
+dirty victim writes the tag row, invalidates the victim and reads its data, stamp and class in
+its execute cycle. The new line's data, stamp, class and line state are written later, in the
+first cycle in which the execute stage uses none of the three arrays and updates no queue head,
+and the line leaves the fetch queue then. Until that write, the queue keeps answering and
+updating the line, and the way looks empty to every command. The victim's line, with its
+stamp, class and poison merged into the hardware byte, goes to the write queue two cycles
+after its read. An install that needs the write queue and finds it without room changes
+nothing and is issued again later.
 
 Fetch queue
 -----------
@@ -138,8 +153,20 @@ The fetch queue has 8 entries. A fill from ``kn_flk`` with a line (``HIT``, ``NE
 into the fetch queue, pinned (except for an age check) and clean, because DRAM holds the
 same line. The queue is searched by
 lock identity on every command and updated in place by retires. Its head is installed
-through the command pipeline, ahead of new commands when six or more entries are in use and
-otherwise only when no command is waiting.
+through the command pipeline, one install at a time. An install is issued only in a cycle in
+which no command is offered, except when six or more entries are in use. That happens when
+misses hold the pipeline on the miss channel, and the install then takes the issue cycle ahead
+of the waiting command. A SYN that misses therefore costs three issue slots (its lookup, its
+install and its retire), and at line rate with 5% new flows the install always finds an idle
+slot.
+
+An ``insert`` retire of a flow that is not on chip keeps its line, stamp, class and context
+in one of four insert slots until the decision returns. When the decision claims an entry, the
+line is pushed into the fetch queue with that entry index, clean because ``kn_flk`` writes the
+same line to DRAM, and pinned when the retire kept the lock for a waiter. A decision with
+``ok`` low frees the slot. An insert that finds every slot in use, or whose decision finds the
+fetch queue full, is not installed, and the flow's next lookup reads the line from the write
+buffer or DRAM.
 
 A fill that finds every way of its set pinned is not installed. Its line is written through
 the write buffer, and the packet runs from the answer. The flow's later retire then finds
@@ -397,7 +424,8 @@ Errors
      - The answer is ``POISONED`` and the line's poison bit is set. An evicted line is
        written with its poison bit set. The flow stays poisoned until a ``relearn`` retire.
    * - Uncorrectable error in a tag row
-     - The way is invalidated without write-back, counted in ``ECC_UNCORRECTED`` and logged
+     - The way is invalidated, counted in ``ECC_UNCORRECTED`` and logged. A clean line is
+       dropped. A dirty line is written to DRAM poisoned, as described below.
    * - SLVERR or DECERR on a read
      - That lookup ends with ``LOOKUP_ERROR`` (an insert decision with ``ok`` low), counted in
        ``LOOKUP_ERROR`` and ``AXI_ERRORS``, and logged
@@ -405,6 +433,39 @@ Errors
      - The entry stays in the write buffer, and the slot's poison flag is written, as
        described in "Write buffer". Counted in ``AXI_ERRORS`` and logged with the line
        address
+
+The tag word of a way holds its entry index, so a dirty line whose tag word is uncorrectable
+cannot be written back by index. The cache holds the command that found the error in the
+execute stage, and every command of that set behind it, from the tag error until
+``flk_fsc_poison_done``. In the first cycle in which the three arrays are idle and the write
+queue has room, it reads the line's data, stamp and class and sends the line, with its poison
+bit set, on the write channel as ``FS_WR_POISON``. ``kn_flk`` takes the key from the line,
+finds the entry and writes it poisoned (see "Recovery, aging and scrub channels" in the
+architecture specification). One poison write is in flight at a time. A second dirty line
+with an uncorrectable tag word in the same row, or one found while a poison write is in
+flight, is dropped.
+
+Five sources report to the ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` backlogs, at most one
+row each per cycle: the tag row of a command, the tag row of a scrub read, and the data, stamp
+and class rows. Each row read with at least one corrected or uncorrectable word counts once.
+Each backlog raises its event once per cycle until it is empty, so every report is counted.
+When a backlog holds 32 or more reports, the issue stage takes no command or install and no
+scrub read is taken. A backlog passes 31 by at most 4 (five reports in one cycle less the one
+raised), and the reads already in flight then add at most 17 (four for the command in the tag
+stage, three each for the execute stage, the answer or eviction read and the poison read, and
+four for a scrub read), so a backlog stays below 53 and its 6-bit counter never overflows,
+which ``kn_fsc_chk`` asserts.
+
+Scrub reads arrive on ``age_fsc_scrub_*``. The cache raises ``age_fsc_scrub_ready`` only in a
+cycle in which the execute stage, the deferred install write and the poison read leave the
+data, stamp and class arrays idle, and, for a row whose low three bits are zero, no command,
+install or tag write uses the tag array either. A scrub read then reads the line's data, stamp
+and class rows, and the set's tag row when the low three bits are zero. The rows of a valid
+line, and the tag words of valid ways, are corrected, counted and logged as a demand read
+would be, and a corrected data or tag row is queued for rewrite. The rows of an empty way hold
+no line and are not checked. An uncorrectable data row poisons the line unless the line is
+written in the same cycle, and an uncorrectable tag word is handled as for a command's read,
+including the poison write of a dirty line.
 
 Each of the tag and data arrays has a rewrite queue of two rows. A queued row is written
 back only in a cycle in which the pipeline leaves that array's port idle. Every write to a
@@ -423,10 +484,6 @@ Limitations
 
 The following parts of the specification are not built yet:
 
-* A dirty line with an uncorrectable tag error is dropped. The flow's entry is not written
-  back poisoned, so the flow reads its older DRAM state.
-* Corrected rows are not queued for rewrite, so the cancellation of hazard rule 7 has
-  nothing to cancel yet.
 * Only the last 16 entries that were answered ``POISONED`` because of a slot flag are
   remembered. When more poisoned flows are relearned while on chip, the flag of an older one
   is not cleared by its write, and its next lookup from DRAM answers ``POISONED`` again, so
@@ -434,7 +491,8 @@ The following parts of the specification are not built yet:
 * An insert's entry line that fails stays in the write buffer until a later write of the
   line, and a flag write that fails leaves its failed line there too, so each such failure
   holds one of the 64 entries.
-* A retire write of a line that is not on chip is written through and not installed.
+* A retire write of a line that is not on chip is written through and not installed. An
+  ``insert`` retire is the exception, as described under "Fetch queue".
 * An ``insert`` retire of a flow that exists in DRAM but is not on chip inserts a second
   entry.
 * Inserts into one bucket are decided in the order their bucket reads return, which can
@@ -496,6 +554,18 @@ Other ports
      - out
      - 1
      - No read, write, claim or return is in flight
+   * - ``flk_fsc_poison_done``
+     - ``kn_fsc``
+     - in
+     - 1
+     - The poison write is decided (see "Recovery, aging and scrub channels" in the
+       architecture specification)
+   * - ``age_fsc_scrub_valid``, ``age_fsc_scrub_ready``, ``age_fsc_scrub_row``
+     - ``kn_fsc``
+     - in, out, in
+     - 1, 1, 12
+     - Scrub read of line ``row``, and of the tag row of set ``row[11:3]`` when ``row[2:0]`` is 0.
+       ``kn_top`` holds ``age_fsc_scrub_valid`` low until ``kn_age`` is built.
    * - ``cnt_event``
      - both
      - out
@@ -544,7 +614,14 @@ backpressure. Each case below is checked against a reference map of the flows.
 
    * - Figure
      - Value
-   * - Checks
-     - 32,403 passed, 0 failed
-   * - All-miss lookup rate
-     - 2,000 lookups in 12,085 cycles, 95.2 Mpps at 575 MHz (target 75)
+   * - Checks (``test-fsc-smoke``)
+     - 32,564 passed, 0 failed
+   * - All-miss lookup rate (``test-fsc-smoke``)
+     - 2,000 lookups in 9,019 cycles, 127.5 Mpps at 575 MHz (target 75)
+   * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)
+     - 0.9512 over 189,216 packets with 8,976 SYNs (target 0.95)
+   * - Commands at line rate, 5% new flows (``test-fs``, ``cache_rate_new_5``)
+     - 0.473 accepted per cycle, no offered command refused, 3.00 issue slots for each SYN
+       that misses
+   * - Commands at line rate, every packet a new flow (``test-fs``, ``cache_rate_new_100``)
+     - 0.336 accepted per cycle, 4,931 cycles refused for installs (a known failure)

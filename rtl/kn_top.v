@@ -83,6 +83,10 @@ module kn_top (
   localparam integer ERR_SOURCES = KN_CTL_ERR_SOURCES;
   localparam integer AXIL_DATA_W = KN_CTL_DATA_W;
   localparam integer EV_WORD_W = KN_CTL_EV_WORD_W;
+  localparam integer AXI_LEN_W = 8;
+  localparam integer AXI_SIZE_W = 3;
+  localparam integer AXI_BURST_W = 2;
+  localparam integer AXI_RESP_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -117,9 +121,9 @@ module kn_top (
 
   output wire [KN_AXI_ID_W-1:0] m_axi_awid;
   output wire [KN_DRAM_ADDR_W-1:0] m_axi_awaddr;
-  output wire [7:0] m_axi_awlen;
-  output wire [2:0] m_axi_awsize;
-  output wire [1:0] m_axi_awburst;
+  output wire [AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [AXI_BURST_W-1:0] m_axi_awburst;
   output wire m_axi_awvalid;
   input wire m_axi_awready;
   output wire [KN_LINE_W-1:0] m_axi_wdata;
@@ -128,19 +132,19 @@ module kn_top (
   output wire m_axi_wvalid;
   input wire m_axi_wready;
   input wire [KN_AXI_ID_W-1:0] m_axi_bid;
-  input wire [1:0] m_axi_bresp;
+  input wire [AXI_RESP_W-1:0] m_axi_bresp;
   input wire m_axi_bvalid;
   output wire m_axi_bready;
   output wire [KN_AXI_ID_W-1:0] m_axi_arid;
   output wire [KN_DRAM_ADDR_W-1:0] m_axi_araddr;
-  output wire [7:0] m_axi_arlen;
-  output wire [2:0] m_axi_arsize;
-  output wire [1:0] m_axi_arburst;
+  output wire [AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [AXI_BURST_W-1:0] m_axi_arburst;
   output wire m_axi_arvalid;
   input wire m_axi_arready;
   input wire [KN_AXI_ID_W-1:0] m_axi_rid;
   input wire [KN_LINE_W-1:0] m_axi_rdata;
-  input wire [1:0] m_axi_rresp;
+  input wire [AXI_RESP_W-1:0] m_axi_rresp;
   input wire m_axi_rlast;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
@@ -149,17 +153,17 @@ module kn_top (
   input wire s_axil_awvalid;
   output wire s_axil_awready;
   input wire [AXIL_DATA_W-1:0] s_axil_wdata;
-  input wire [AXIL_DATA_W/8-1:0] s_axil_wstrb;
+  input wire [KN_CTL_STRB_W-1:0] s_axil_wstrb;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
-  output wire [1:0] s_axil_bresp;
+  output wire [KN_CTL_RESP_W-1:0] s_axil_bresp;
   output wire s_axil_bvalid;
   input wire s_axil_bready;
   input wire [KN_CSR_ADDR_W-1:0] s_axil_araddr;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   output wire [AXIL_DATA_W-1:0] s_axil_rdata;
-  output wire [1:0] s_axil_rresp;
+  output wire [KN_CTL_RESP_W-1:0] s_axil_rresp;
   output wire s_axil_rvalid;
   input wire s_axil_rready;
 
@@ -391,6 +395,13 @@ module kn_top (
   wire [31:0] pbuf_err_syndrome;
   wire [KN_CNT_NUM-1:0] pbuf_cnt_event;
 
+  // Scrub requests come from kn_age, which is not connected yet, so the buffer is not scrubbed
+  wire age_pbuf_scrub_valid = 1'b0;
+  wire [KN_CELL_IDX_W:0] age_pbuf_scrub_row = {(KN_CELL_IDX_W + 1) {1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire age_pbuf_scrub_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   kn_pbuf u_pbuf (
       .clk                (clk),
       .rst_n              (rst_n_sync),
@@ -423,6 +434,9 @@ module kn_top (
       .tx_pbuf_free_ready (tx_pbuf_free_ready),
       .tx_pbuf_free_head  (tx_pbuf_free_head),
       .tx_pbuf_free_cells (tx_pbuf_free_cells),
+      .age_pbuf_scrub_valid(age_pbuf_scrub_valid),
+      .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
+      .age_pbuf_scrub_row (age_pbuf_scrub_row),
       .pbuf_init_done     (pbuf_init_done),
       .pbuf_free_count    (pbuf_free_count),
       .pbuf_err_valid     (pbuf_err_valid),
@@ -623,9 +637,12 @@ module kn_top (
   wire fsc_flk_miss_syn;
   wire fsc_flk_miss_age;
   wire [KN_STAMP_W-1:0] fsc_flk_miss_stamp;
+  wire flk_fsc_poison_done;
   wire fsc_flk_wr_valid;
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
+  // Scrub requests come from kn_age, which is not built yet
+  wire fsc_scrub_ready;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [ENTRY_W-1:0] fsc_flk_wr_entry;
   wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -698,6 +715,10 @@ module kn_top (
       .flk_fsc_ins_ctx     (flk_fsc_ins_ctx),
       .flk_fsc_ins_ok      (flk_fsc_ins_ok),
       .flk_fsc_ins_entry   (flk_fsc_ins_entry),
+      .flk_fsc_poison_done (flk_fsc_poison_done),
+      .age_fsc_scrub_valid (1'b0),
+      .age_fsc_scrub_ready (fsc_scrub_ready),
+      .age_fsc_scrub_row   ({(KN_FSC_SET_W + KN_FSC_WAY_W) {1'b0}}),
       .cnt_event           (fsc_cnt_event),
       .ev_valid            (fsc_ev_valid),
       .ev_code             (fsc_ev_code),
@@ -713,7 +734,6 @@ module kn_top (
   wire [4:0] flk_ev_code;
   wire [31:0] flk_ev_addr;
   wire [31:0] flk_ev_syndrome;
-  wire flk_fsc_poison_done;
   wire age_flk_rd_valid = 1'b0;
   wire age_flk_rd_kind = 1'b0;
   wire [ENTRY_W-1:0] age_flk_rd_index = {ENTRY_W{1'b0}};
@@ -1142,6 +1162,7 @@ module kn_top (
 
   // Units that do not drive these yet
   wire age_busy = 1'b0;
+  wire csr_table_init_busy;
   wire [KN_CNT_NUM-1:0] dsp_cnt_event = {KN_CNT_NUM{1'b0}};
   wire [KN_CNT_NUM-1:0] age_cnt_event = {KN_CNT_NUM{1'b0}};
 
@@ -1193,6 +1214,7 @@ module kn_top (
       .age_busy               (age_busy),
       .flk_init_busy          (flk_init_busy),
       .mtr_init_busy          (mtr_init_busy),
+      .csr_table_init_busy    (csr_table_init_busy),
       .rx_cnt_event           (rx_cnt_event),
       .pbuf_cnt_event         (pbuf_cnt_event),
       .fex_cnt_event          (fex_cnt_event),
@@ -1416,15 +1438,16 @@ module kn_top (
 
   wire unused_ok = ^{
     pbuf_free_count,
-    rx_age_now,
-    flk_fsc_poison_done,
     age_flk_rd_ready,
     flk_age_rd_valid,
     flk_age_rd_line,
     flk_age_rd_error,
+    fsc_scrub_ready,
+    rx_age_now,
     cfg_age_ctrl,
     cfg_age_timeout,
     cfg_scrub_ctrl,
+    csr_table_init_busy,
     cl_trace_valid,
     cl_trace_tid,
     cl_trace_pc,

@@ -84,6 +84,7 @@ void FsBench::clear_inputs() {
   top_->tb_poison_valid = 0;
   top_->age_flk_rd_valid = 0;
   top_->flk_age_rd_ready = 1;
+  top_->fsc_scrub_valid = 0;
 }
 
 void FsBench::start(const BenchConfig &config) {
@@ -114,6 +115,8 @@ void FsBench::start(const BenchConfig &config) {
   fsc_events_ = {};
   flk_events_ = {};
   stray_events_ = 0;
+  issue_ = Issue();
+  scrub_rows_.clear();
   threads_ = {};
   retire_queue_.clear();
   retiring_ = -1;
@@ -337,6 +340,8 @@ void FsBench::drive() {
     }
   }
   top_->fex_dsp_valid = presenting_;
+  top_->fsc_scrub_valid = !scrub_rows_.empty();
+  top_->fsc_scrub_row = scrub_rows_.empty() ? 0 : scrub_rows_.front();
   top_->fex_dsp_reissue = presenting_ && presenting_reissue_;
 
   // Cluster: idle bits, then the retire bus
@@ -582,6 +587,15 @@ void FsBench::sample() {
     fail(text);
     stray_events_ |= stray;
   }
+
+  // Cache issue stage
+  issue_.offered_cycles += top_->fsc_cmd_valid;
+  issue_.taken += top_->fsc_cmd_valid && top_->fsc_cmd_ready;
+  issue_.refused += top_->fsc_cmd_valid && !top_->fsc_cmd_ready;
+  issue_.refused_install += top_->fsc_cmd_valid && !top_->fsc_cmd_ready && (top_->fsc_issue_install || top_->fsc_issue_held);
+  issue_.install += top_->fsc_issue_install;
+  issue_.held += top_->fsc_issue_held;
+  if (top_->fsc_scrub_valid && top_->fsc_scrub_ready && !scrub_rows_.empty()) scrub_rows_.pop_front();
 
   // Parser side
   if (top_->dsp_fex_ctx_valid && top_->dsp_fex_ctx_ready) {

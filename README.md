@@ -41,9 +41,9 @@ model. The system targets are partly measured: see Measured results and Known is
 | Engine cluster | `kn_eng`, `kn_cluster` | `test-eng`, `test-iss`, `test-eng-smoke`, `test-cluster-smoke` |
 | Meter unit | `kn_mtr` | `test-mtr`, `test-mtr-smoke` |
 | Editor, reorder buffer, transmit | `kn_fmo`, `kn_ord`, `kn_tx` | `test-be`, `test-ord-smoke`, `formal-ord` (by hand) |
-| Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header` |
+| Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header`, `test-sys` (`host_*` cases) |
 | Common modules | `kn_ram_sp`, `kn_ram_1r1w`, `kn_secded_*`, `kn_fifo`, `kn_arb_rr`, `kn_rst_sync` | `test-secded`, `test-ram-flop`, `test-ram-macro`, `test-fifo-arb` |
-| Top level | `kn_top` | `test-sys`, `test-sys-targets` (outside `make test`), `test-sysmodel` |
+| Top level | `kn_top` | `test-sys`, `test-sys-targets` and `test-sys-recovery-targets` (outside `make test`), `test-sysmodel` |
 
 The firmware in `fw/` holds the three test applications (IPv4 forwarding, srTCM marking with
 DiffServ remarking, and a stateful TCP firewall with NAT) in one C source tree. It builds
@@ -52,7 +52,12 @@ with `gcc-riscv64-unknown-elf` for RV32IM and natively for the reference model.
 No Spike package is served by Debian or PyPI, so each thread's commit trace is checked
 against the project's own RV32IM instruction-set simulator (`dv/iss`), written from the
 RISC-V unprivileged ISA manual. The engine testbench (`test-eng`) compares every retired
-instruction with it. The system test does not compare commit traces yet.
+instruction with it. The system test (`test-sys`) does the same for every packet that a thread
+runs: a probe bound into `kn_cluster` reports the imem and dmem loads, each dispatch, each
+retired instruction of the trace ports, each meter color and each retire read, and the
+simulator runs the packet from the dispatched bank and compares every instruction and the
+retire words. The meter colors are taken as the meter unit returned them. In the last run it
+compared 83,480 instructions of 2,635 packets over the 12 cases.
 
 ## Building and testing
 
@@ -64,14 +69,16 @@ Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf`, `pyth
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt` |
+| `make lint` | Verilator `-Wall` in Verilog-2005 mode and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt`, and Icarus Verilog's Verilog-2005 parser on every `.v` file under `rtl/` |
 | `make test` | Every self-checking test, with assertions on, on fixed seeds |
 | `make elab` | Yosys reads every unit top and `kn_top` and fails on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv` (see `doc/mutants.rst`) |
-| `make test-sys-targets` | Targets (a), (b) and (c) on the top level (outside CI) |
+| `make test-sys-targets` | Targets (a), (b), (c) and (d) on the top level (outside CI) |
+| `make test-sys-recovery-targets` | Target (d) alone, one case for each kind of injected error (outside CI, about 7 minutes) |
 | `make model` | Both rumur models and every variant with one fix off (outside CI, about 5 minutes) |
 | `make formal-dsp`, `make formal-ord` | SymbiYosys proofs of the lock table and the reorder buffer (outside CI) |
-| `make synth-rx`, `synth-fex`, `synth-eng`, `synth-mtr` | Synthesis of one unit in the OpenROAD flow with the ASAP7 platform (outside CI) |
+| `make synth` | Synthesis of the full-size `kn_top` in the OpenROAD flow with the ASAP7 platform, then slow-corner timing of the netlist with the cell count, the macros and each unit's worst path (outside CI) |
+| `make synth-<unit>` | The same for one unit: `fex`, `dsp`, `fsc`, `flk`, `cluster`, `pbuf`, `ord`, `fmo`, `tx`, `csr`, `err`, `hif`, and `rx`, `eng`, `mtr` from their own configs (outside CI) |
 
 Test cases that fail on the design as it stands are listed in `dv/known_failures.txt`. The
 testbenches report a listed case that fails without failing the target, and fail the
@@ -88,15 +95,22 @@ target when a listed case passes, so the list stays current.
 | Target (c), all hits after a warm-up, 80% load | 517 cycles maximum, 308 mean | at most 700 | `test-sys-targets` |
 | Target (c), target (a) traffic shape, 80% load | 477 cycles maximum, 368 mean | at most 700 | `test-sys-targets` |
 | Target (c), hits behind bursts of 64 SYNs, 80% load | 1,665 cycles maximum, 1,330 mean | at most 700 | `test-sys-targets` |
-| Target (d) | not measured | see Known issues | |
+| Target (d), recovery after each kind of injected error at full line rate | not measured: the output is below full rate before any error | within 2,000 cycles | `test-sys-recovery-targets` |
+| Target (d) at 80% load (`--load 0.8`), below the target's condition | watchdog 1,105, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read 5, DRAM write 6 cycles | | `test-sys-recovery-targets` |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 4.91 cycles (117 Mpps) | 75 Mpps | `test-fs` |
+| Meter rate and latency | one operation per 2.000 cycles, 11 cycles (11.45 from issue) | one per 2 cycles, under 16 | `test-mtr` |
+| Flow lookup alone with every lookup missing | one lookup per 4.30 cycles (133.7 Mpps) | 75 Mpps | `test-fs` |
+| Cache hit rate on target (a) traffic shape (1,024 live flows of 10,000, after a warm-up) | 0.9512 | at least 0.95 | `test-fs` |
+| Cache commands at line rate, 5% new flows | 0.473 accepted per cycle, none refused, a SYN miss costs 3.00 issue slots | every offered command accepted | `test-fs` |
+| Cache commands at line rate, every packet a new flow | 0.336 accepted per cycle, 4,931 cycles refused for installs | every offered command accepted | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles | one per 2 cycles, under 16 | `test-mtr` |
 | Back end at 64-byte frames | 1.50 cycles per frame | 3.86 (line rate) | `test-be` |
 | Firmware instructions per packet (forwarding, srTCM, firewall) | 20.1, 42.1, 42.6 | about 48 | `test-eng` |
 | `kn_rx` worst setup slack, slow corner, after synthesis | +14.8 ps | 0 or more at 1,739 ps | `synth-rx` |
-| `kn_eng` worst path, slow corner, after synthesis | 1,415 ps | 1,739 ps | `synth-eng` |
+| `kn_eng` worst path, slow corner, after synthesis | 1,431 ps | 1,739 ps | `synth-eng` |
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
+| `kn_mtr` worst setup slack, slow corner, after synthesis | +332.8 ps (macro pins +1,321.7 ps) | 0 or more at 1,739 ps | `synth-mtr` |
 | Protocol models | 21 passed, 0 failed | every fix holds, every variant fails | `model` |
 | Planted test bugs (30 rows, 16 in control logic) | 28 killed, 2 waived | at most two waived | `mutants` |
 
@@ -107,8 +121,12 @@ figure was taken before the last changes to its checksum checks.
 
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
-- `test-fs counters`: an `insert` retire of a flow that is not on chip is written through and
-  not installed, so the next lookup counts a miss instead of a hit.
+- `test-fs cache_tag_error_dirty`: `kn_fsc` sends the poison write of a dirty line whose tag
+  word is uncorrectable, but `kn_flk` does not act on it yet, so the flow's next packet sees its
+  older DRAM state instead of `POISONED`.
+- `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses hold
+  the cache pipeline on the miss channel, the fetch queue reaches six entries, and its installs
+  then take issue cycles from offered commands.
 - `test-sys-targets target_c_mixed`: hit latency reaches 1,665 cycles at 80% load, above the
   specification's 700. Its traffic opens 64 flows back to back, and the SYNs past the 16
   insert claims of `kn_flk` wait for claim rounds of about 356 cycles, with the hits behind
@@ -116,9 +134,29 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 - `test-sys-targets target_a_bursts`: the target (a) flows opened 1,024 at a time at line
   rate. The SYNs come faster than the block inserts flows, 512 sequence numbers fill and
   receive drops 13,357 frames as `NO_CELL`.
+- `test-sys rec_watchdog_dirty`: thread faults are logged with sequence number 0 instead of
+  the killed packet's. The kill, the punt, the state and the lock handoff are right.
+- `test-sys rec_data_uncorrectable_key`: a double-bit error in the key bytes of a dirty line
+  gives `ALIAS`, so the packet is passed unmodified instead of being dispatched `POISONED`.
+- `test-sys rec_tag_uncorrectable`: a dirty line whose tag has a double-bit error is dropped,
+  so the flow reads its older DRAM state as `HIT` instead of `POISONED`.
+- `test-sys rec_parity_reissue`: the meter journal is not built, so reissued packets are
+  charged again, and later colors and token counts differ.
+- `test-sys rec_dram_write_error`: after a failed write-back only the first lookup reads
+  `POISONED`, the next one reads the lost state as `HIT`, and the failed write never leaves
+  the write buffer, so `STATUS.DRAINED` stays clear.
+- `test-sys rec_ecc_cache`: corrected errors in the stamp and class rows are counted but not
+  logged.
+- `test-sys-targets target_d_watchdog`, `target_d_ecc_corrected`, `target_d_ecc_uncorrected`,
+  `target_d_parity`, `target_d_dram_read`, `target_d_dram_write`: all-hit traffic at full line
+  rate runs at 0.75 of the offered rate and 447 outputs are missing before any error, so
+  recovery cannot be measured.
 
 Weaknesses and missed targets:
 
+- A burst of fills faster than the cache installs them (one install at a time, in idle issue
+  cycles) fills the fetch queue, and later fills are answered without being installed. The
+  target (a) hit-rate case therefore paces its warm-up.
 - The cache accepts fewer than one packet per 3 cycles while many flows are inserted: a SYN
   that misses takes four issue slots, and the one-port tag array blocks the issue stage for
   the install's tag write. Receive then drops frames as `NO_CELL`.
@@ -127,14 +165,20 @@ Weaknesses and missed targets:
   burst of SYNs faster than that fills the reorder buffer behind the waiting claims, and
   receive drops frames as `NO_CELL` once 512 sequence numbers are in flight. The all-hit
   target (c) case therefore offers its 256 warm-up SYNs at 10% load.
-- Target (c) is met on all-hit traffic and on the target (a) shape but not behind bursts of
-  SYNs. Target (d) is not measured, because it needs error injection in the system test,
-  which is not written.
 - The firewall meters every packet it forwards and marks AF traffic by color, which brings it
   to 49.1 instructions per packet on the target (a) traffic. At line rate that keeps 56 of the
   64 threads busy on average (63 at the peak), so the cluster has little room left. The
   meter index is the packet's source port, so connections whose ports agree in their low 14
   bits share a meter and their colors are order-free.
+- Target (a) is met. Target (c) is met on all-hit traffic and on the target (a) shape but
+  not behind bursts of SYNs. Target (d) is measured only below full line rate. The all-hit traffic of target (d) keeps its rate at 80% load and loses
+  frames at 90% (72 outputs missing) and at full rate (446 missing).
+- `SCRUB_CTRL` answers SLVERR, so the recovery cases cannot turn scrub off. Their exact ECC
+  counts hold because the packet buffer's scrubber passes an injected row only rarely at its
+  reset period.
+- The block exposes no free count of cells, contexts, locks or read slots. The recovery cases
+  check `STATUS.DRAINED` and read the packet buffer's free list through its RAM model, so a
+  leaked lock or read slot would show only as a hang.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
   fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
   `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.
@@ -152,19 +196,46 @@ Weaknesses and missed targets:
 - The dispatcher and aging error sources are tied to zero at the top level until the units
   drive them. The cluster and `kn_tx` give `kn_err` a sequence number, and the other sources
   leave log word 1 at zero.
+- `kn_hif` has no testbench of its own beyond its smoke test. The system test covers it in
+  the `host_*` cases (punt queue full, host backpressure at line rate, interleaved, forwarded
+  and malformed injection, reset with a transfer offered on every port).
+- Which of two frames that end close together on the MAC and inject streams gets the lower
+  sequence number is not visible at the ports. `host_inject_interleaved` therefore punts
+  every injected frame back to the host, and `host_inject_to_mac` matches each MAC output by
+  its `tuser` and bytes and checks order only within each input stream, with forwarding
+  traffic that keeps no flow state. Order across the two streams within one flow is not
+  checked.
+- `kn_top` merges the ECC counter events of three units through a backlog of 15 per counter,
+  which no test exercises.
 - `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
   600 lines of logic and are not split yet.
+- The meter journal is not cleared when a context is given to a new packet. If the first run
+  of a reissued packet made no meter call, its reissued calls are answered from the journal of
+  an earlier packet of the same context when that packet had the same 9-bit sequence number.
+- The meter call field is 2 bits wide, so the engines send every call past the journal's four
+  as call 3 with the reissue flag clear, which keeps such calls charged on every run. The
+  reissue flag on the meter network therefore differs from bank word 0 bit 28 for those
+  calls.
+- `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v` and `kn_flk.v` are longer than about 600 lines of logic
+  and are not split yet.
 - The message model of the protocol runs in about 2.5 minutes only with rumur's state packing
   off, and a loaded machine may push it towards the 5-minute limit.
 
 Features not built:
 
 - Aging and scrub (`kn_age`): age checks are not issued, and only the packet buffer and the
-  cache are scrubbed or rewritten after a corrected error.
+  cache are scrubbed or rewritten after a corrected error. `kn_mtr` takes scrub reads, but
+  nothing drives its scrub port yet.
+  cache are scrubbed or rewritten after a corrected error. `kn_flk` serves the aging reads,
+  but `kn_dsp` has no age-check port (`age_dsp_*`, `dsp_age_*`) yet.
 - Redirect entries for translated flows: the firewall cannot match a reply to a
   source-translated connection (see "Translated flows" in the interface specification).
-- The meter journal: a packet reissued after an engine failure charges its meters again.
 - An uncorrectable tag error of a dirty cache line drops the line instead of poisoning the
   flow in DRAM: `kn_flk` takes the poison write, but `kn_fsc` does not send it yet.
+- The meter journal: a packet reissued after an engine failure charges its meters again.
+- The poison write of a dirty cache line with an uncorrectable tag error is sent by `kn_fsc`,
+  but `kn_flk` does not act on it yet, so the flow continues on its older DRAM state
+  (`test-fs cache_tag_error_dirty`, listed). A DRAM write error does not write the slot's
+  poison bit.
 - `make pnr`, `make synth` of the whole design, coverage, the formal targets in CI, and the
   commit-trace check in the system test.

@@ -52,6 +52,7 @@ module kn_be_tb (
 
   // Receive and buffer
   logic [  31:0] rx_age_now;
+  logic          age_pbuf_scrub_ready;
   logic          pbuf_init_done;
   logic          pbuf_rx_alloc_valid;
   logic [  10:0] pbuf_rx_alloc_cell;
@@ -173,7 +174,7 @@ module kn_be_tb (
       .clk                (clk),
       .rst_n              (rst_n),
       .age_pbuf_scrub_valid(1'b0),
-      .age_pbuf_scrub_ready(),
+      .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
       .age_pbuf_scrub_row (12'd0),
       .rx_pbuf_wr_valid   (rx_pbuf_wr_valid),
       .rx_pbuf_wr_cell    (rx_pbuf_wr_cell),

@@ -93,6 +93,7 @@ module kn_fe_tb (
   wire [KN_CELL_IDX_W-1:0] pbuf_fex_rd_next;
   wire [              1:0] pbuf_fex_rd_uncorr;
   wire [             31:0] pbuf_err_syndrome;
+  wire                     age_pbuf_scrub_ready;
 
   kn_rx u_rx (
       .clk                (clk),
@@ -139,7 +140,7 @@ module kn_fe_tb (
       .clk                (clk),
       .rst_n              (rst_n),
       .age_pbuf_scrub_valid(1'b0),
-      .age_pbuf_scrub_ready(),
+      .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
       .age_pbuf_scrub_row (12'd0),
       .rx_pbuf_wr_valid   (rx_pbuf_wr_valid),
       .rx_pbuf_wr_cell    (rx_pbuf_wr_cell),

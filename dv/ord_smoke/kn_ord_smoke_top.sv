@@ -107,6 +107,7 @@ module kn_ord_smoke_top (
   logic [   1:0] fmo_tx_uncorr;
   logic [   8:0] fmo_tx_seq;
   logic [  31:0] rx_age_now;
+  logic          age_pbuf_scrub_ready;
   logic          tx_ev_valid;
   logic [   4:0] tx_ev_code;
   logic [   8:0] tx_ev_seq;
@@ -167,7 +168,7 @@ module kn_ord_smoke_top (
       .clk                (clk),
       .rst_n              (rst_n),
       .age_pbuf_scrub_valid(1'b0),
-      .age_pbuf_scrub_ready(),
+      .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
       .age_pbuf_scrub_row (12'd0),
       .rx_pbuf_wr_valid   (rx_pbuf_wr_valid),
       .rx_pbuf_wr_cell    (rx_pbuf_wr_cell),
@@ -334,6 +335,7 @@ module kn_ord_smoke_top (
 
   wire unused_ok = ^{
     rx_age_now,
+    age_pbuf_scrub_ready,
     tx_ev_valid,
     tx_ev_code,
     tx_ev_seq,

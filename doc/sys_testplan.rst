@@ -504,7 +504,7 @@ Results
        behind each burst of 1,024 SYNs. Target (b) passes at 75.9 Mpps offered, and the block
        also keeps up with 104.2 Mpps (load 0.7) with nothing lost. It drops frames at 118.9 Mpps
        (load 0.8). Target (c) passes in ``target_c_hits`` (517 cycles at most, mean 308) and in
-       ``target_c_spread`` (477 cycles at most, mean 368), and fails in ``target_c_mixed`` with a
+       ``target_c_spread`` (478 cycles at most, mean 368), and fails in ``target_c_mixed`` with a
        largest hit latency of 1,665 cycles (mean 1,330), where hits wait behind bursts of 64
        SYNs.
 

@@ -93,7 +93,7 @@ target when a listed case passes, so the list stays current.
 | Target (a), 210,944 frames over 10,000 flows, SYNs spread through the run | 148.8 Mpps out with no receive drop and every output as the model says, hit rate 0.953 (0.957 after the warm-up), 49.1 firmware instructions per packet | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` |
 | Target (a) traffic with 1,024 SYNs back to back every 21 rounds | receive drops 13,357 frames | | `test-sys-targets` |
 | Target (c), all hits after a warm-up, 80% load | 517 cycles maximum, 308 mean | at most 700 | `test-sys-targets` |
-| Target (c), target (a) traffic shape, 80% load | 477 cycles maximum, 368 mean | at most 700 | `test-sys-targets` |
+| Target (c), target (a) traffic shape, 80% load | 478 cycles maximum, 368 mean | at most 700 | `test-sys-targets` |
 | Target (c), hits behind bursts of 64 SYNs, 80% load | 1,665 cycles maximum, 1,330 mean | at most 700 | `test-sys-targets` |
 | Target (d), recovery after each kind of injected error at full line rate | not measured: the output is below full rate before any error | within 2,000 cycles | `test-sys-recovery-targets` |
 | Target (d) at 80% load (`--load 0.8`), below the target's condition | watchdog 1,105, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read 5, DRAM write 6 cycles | | `test-sys-recovery-targets` |

@@ -395,9 +395,10 @@ target stops holding, run one case at another load, for example
        before the injection
 
 Every target case also prints the mean and peak occupancy of the receive cells, parser,
-contexts, lock table, fetch queue, read slots, write buffer, ready list, threads, reorder
-buffer, sequence numbers in flight and editor input, and the cycles in which each held up
-the unit before it. A bound probe (``dv/sva/kn_sys_perf_probe.sv``) reads them from inside
+contexts, lock table, cache commands, fetch queue, read slots, write buffer, ready list,
+threads, reorder buffer, sequence numbers in flight and editor input, and the cycles in
+which each held up the unit before it (for the receive cells, the frames dropped, and for
+the reorder buffer, the cycles with 512 sequence numbers in flight). A bound probe (``dv/sva/kn_sys_perf_probe.sv``) reads them from inside
 the block, so the block has no ports for them. Set ``KN_PERF_TRACE=first:last`` to list the
 stage cycles of those packets.
 
@@ -506,7 +507,7 @@ Results
        behind each burst of 1,024 SYNs. Target (b) passes at 75.9 Mpps offered, and the block
        also keeps up with 104.2 Mpps (load 0.7) with nothing lost. It drops frames at 118.9 Mpps
        (load 0.8). Target (c) passes in ``target_c_hits`` (517 cycles at most, mean 308) and in
-       ``target_c_spread`` (477 cycles at most, mean 368), and fails in ``target_c_mixed`` with a
+       ``target_c_spread`` (478 cycles at most, mean 368), and fails in ``target_c_mixed`` with a
        largest hit latency of 1,665 cycles (mean 1,330), where hits wait behind bursts of 64
        SYNs.
 

@@ -52,6 +52,7 @@ module kn_be_tb (
 
   // Receive and buffer
   logic [  31:0] rx_age_now;
+  logic          age_pbuf_scrub_ready;
   logic          pbuf_init_done;
   logic          pbuf_rx_alloc_valid;
   logic [  10:0] pbuf_rx_alloc_cell;

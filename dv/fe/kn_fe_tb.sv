@@ -93,6 +93,7 @@ module kn_fe_tb (
   wire [KN_CELL_IDX_W-1:0] pbuf_fex_rd_next;
   wire [              1:0] pbuf_fex_rd_uncorr;
   wire [             31:0] pbuf_err_syndrome;
+  wire                     age_pbuf_scrub_ready;
 
   kn_rx u_rx (
       .clk                (clk),

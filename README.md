@@ -91,15 +91,12 @@ target when a listed case passes, so the list stays current.
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps offered, nothing lost | at least 75 Mpps | `test-sys-targets` |
 | Target (b) at a higher offered load | 104.2 Mpps with nothing lost (`--load 0.7`), drops at 118.9 Mpps | | `test-sys-targets` |
 | Target (a), 210,944 frames over 10,000 flows, SYNs spread through the run | 148.8 Mpps out with no receive drop and every output as the model says, hit rate 0.953 (0.957 after the warm-up), 49.1 firmware instructions per packet | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` |
-| Target (a) traffic with 1,024 SYNs back to back every 21 rounds | receive drops 13,146 frames | | `test-sys-targets` |
+| Target (a) traffic with 1,024 SYNs back to back every 21 rounds | receive drops 13,357 frames | | `test-sys-targets` |
 | Target (c), all hits after a warm-up, 80% load | 517 cycles maximum, 308 mean | at most 700 | `test-sys-targets` |
-| Target (c), target (a) traffic shape, 80% load | 477 cycles maximum, 368 mean | at most 700 | `test-sys-targets` |
+| Target (c), target (a) traffic shape, 80% load | 478 cycles maximum, 368 mean | at most 700 | `test-sys-targets` |
 | Target (c), hits behind bursts of 64 SYNs, 80% load | 1,665 cycles maximum, 1,330 mean | at most 700 | `test-sys-targets` |
-| Target (d) | not measured | see Known issues | |
-| Target (c), hits released behind misses, 80% load | 1,615 cycles maximum, 1,186 mean | at most 700 | `test-sys-targets` |
 | Target (d), recovery after each kind of injected error at full line rate | not measured: the output is below full rate before any error | within 2,000 cycles | `test-sys-recovery-targets` |
 | Target (d) at 80% load (`--load 0.8`), below the target's condition | watchdog 1,105, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read 5, DRAM write 6 cycles | | `test-sys-recovery-targets` |
-| Target (c) on all-hit traffic, target (a) | not measured | see Known issues | |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles (11.45 from issue) | one per 2 cycles, under 16 | `test-mtr` |
 | Flow lookup alone with every lookup missing | one lookup per 3.69 cycles (155.8 Mpps) | 75 Mpps | `test-fs` |
@@ -134,6 +131,21 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 - `test-sys-targets target_a`: receive drops frames at full load, so 146,627 outputs are
   missing and the rate cannot be measured. The traffic sends its SYNs throughout, and the
   cache stalls on inserts (below).
+- `test-fs cache_tag_error_dirty`: `kn_fsc` sends the poison write of a dirty line whose tag
+  word is uncorrectable, but `kn_flk` does not act on it yet, so the flow's next packet sees its
+  older DRAM state instead of `POISONED`.
+- `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses hold
+  the cache pipeline on the miss channel, the fetch queue reaches six entries, and its installs
+  then take issue cycles from offered commands.
+- `test-sys-targets target_c_mixed`: hit latency reaches 1,665 cycles at 80% load, above the
+  specification's 700. Its traffic opens 64 flows back to back, and the SYNs past the 16
+  insert claims of `kn_flk` wait for claim rounds of about 356 cycles, with the hits behind
+  them held in the reorder buffer.
+- `test-sys-targets target_a_bursts`: the target (a) flows opened 1,024 at a time at line
+  rate. The SYNs come faster than the block inserts flows, 512 sequence numbers fill and
+  receive drops 13,357 frames as `NO_CELL`.
+- `test-sys rec_watchdog_dirty`: thread faults are logged with sequence number 0 instead of
+  the killed packet's. The kill, the punt, the state and the lock handoff are right.
 - `test-sys rec_data_uncorrectable_key`: a double-bit error in the key bytes of a dirty line
   gives `ALIAS`, so the packet is passed unmodified instead of being dispatched `POISONED`.
 - `test-sys rec_parity_reissue`: the meter journal is not built, so reissued packets are
@@ -170,21 +182,24 @@ Weaknesses and missed targets:
 
 Weaknesses and missed targets:
 
+- A burst of fills faster than the cache installs them (one install at a time, in idle issue
+  cycles) fills the fetch queue, and later fills are answered without being installed. The
+  target (a) hit-rate case therefore paces its warm-up.
+- The cache accepts fewer than one packet per 3 cycles while many flows are inserted: a SYN
+  that misses takes four issue slots, and the one-port tag array blocks the issue stage for
+  the install's tag write. Receive then drops frames as `NO_CELL`.
 - The block inserts new flows at about 25 Mpps, because `kn_flk` holds at most 16 claimed
   slots, each until its entry and slot writes complete (about two DRAM write latencies). A
   burst of SYNs faster than that fills the reorder buffer behind the waiting claims, and
   receive drops frames as `NO_CELL` once 512 sequence numbers are in flight. The all-hit
   target (c) case therefore offers its 256 warm-up SYNs at 10% load.
-- Target (c) is met on all-hit traffic and on the target (a) shape but not behind bursts of
-  SYNs. Target (d) is not measured, because it needs error injection in the system test,
-  which is not written.
 - The firewall meters every packet it forwards and marks AF traffic by color, which brings it
   to 49.1 instructions per packet on the target (a) traffic. At line rate that keeps 56 of the
   64 threads busy on average (63 at the peak), so the cluster has little room left. The
   meter index is the packet's source port, so connections whose ports agree in their low 14
   bits share a meter and their colors are order-free.
-- Targets (a), (c) and (d) are not met or not measured. Target (d) is measured only below
-  full line rate. The all-hit traffic of target (d) keeps its rate at 80% load and loses
+- Target (a) is met. Target (c) is met on all-hit traffic and on the target (a) shape but
+  not behind bursts of SYNs. Target (d) is measured only below full line rate. The all-hit traffic of target (d) keeps its rate at 80% load and loses
   frames at 90% (72 outputs missing) and at full rate (446 missing).
 - The block exposes no free count of cells, contexts, locks or read slots. The recovery cases
   check `STATUS.DRAINED` and read the packet buffer's free list through its RAM model, so a
@@ -202,6 +217,10 @@ Weaknesses and missed targets:
   flag. A relearned flow beyond those keeps the flag in DRAM and needs a second `relearn`
   after its next lookup from DRAM. A failed insert entry line, or a failed poison flag write,
   holds its write-buffer entry until the line is written again.
+- `kn_hif` is tested only by its own smoke test and the system test.
+- The dispatcher and aging error sources are tied to zero at the top level until the units
+  drive them. The cluster and `kn_tx` give `kn_err` a sequence number, and the other sources
+  leave log word 1 at zero.
 - `kn_hif` has no testbench of its own beyond its smoke test. The system test covers it in
   the `host_*` cases (punt queue full, host backpressure at line rate, interleaved, forwarded
   and malformed injection, reset with a transfer offered on every port).
@@ -217,6 +236,10 @@ Weaknesses and missed targets:
 - Only the engine cluster and transmit give `kn_err` a sequence number, so log word 1 reads
   zero for events of every other unit. The top level ties these fields, and the dispatcher
   and aging sources, to zero until the units drive them.
+- `kn_top` merges the ECC counter events of three units through a backlog of 15 per counter,
+  which no test exercises.
+- `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
+  600 lines of logic and are not split yet.
 - The meter journal is not cleared when a context is given to a new packet. If the first run
   of a reissued packet made no meter call, its reissued calls are answered from the journal of
   an earlier packet of the same context when that packet had the same 9-bit sequence number.

@@ -267,6 +267,13 @@ from ``make test-fs`` on the design as it stands.
      - Aging read port
      - Pass
 
+The age-check counterexamples of the protocol model (``kn_protocol_age``) have no case yet,
+because ``kn_dsp`` has no age-check port. The cases they need are an age check that meets a
+packet of its flow in both orders, a SYN that waits behind an age-check delete and is then
+inserted, a flow whose packets only retire ``discard`` while its line is evicted between
+packets and that must never expire while it keeps sending, and an age check of a flow that is
+not on chip.
+
 The protocol models also list a lock-hash alias in which flows A and B share a lock but not a
 cache tag. The lock identity is the set and the tag together, so in the design two flows that
 share a lock always meet as ``ALIAS``, which ``r5_lock_twins`` covers.

@@ -6,7 +6,9 @@ The flow lock, the state handoff and the three-way bypass are shared by ``kn_dsp
 smallest sizes at which requests collide. The message model (``dv/murphi/kn_protocol.m``)
 treats the three units as processes that exchange messages. The pipeline model
 (``dv/murphi/kn_pipeline.m``) steps the dispatch, retire and fill path one clock cycle at a
-time, with every table that path reads and writes. Both follow the hazard rules of the
+time, with every table that path reads and writes. A third run, ``kn_protocol_age``, is the
+message model with age checks switched on and two packets instead of three, which
+``run_models.sh`` derives from ``kn_protocol.m`` with ``sed``. Both follow the hazard rules of the
 architecture specification (section "Flow state"), add no stall or bypass of their own, and
 settle each question that the rules leave open as listed under "Decisions the specification
 must record".
@@ -71,6 +73,18 @@ the receiving state does not expect stops the check with an ``error`` statement.
      - 6 messages each (never full, checked by an assertion)
    * - Errors
      - at most one per run: a watchdog kill, an engine parity error or a read SLVERR
+   * - Age checks
+     - only in ``kn_protocol_age``, which has 2 packets: at most one check per run, in place
+       of the error
+
+With ``AGE_CHECKS`` on, an age check of either flow may enter the lock stage whenever no
+packet is offered, in place of the run's one error. A check whose flow's lock is held is
+skipped. Otherwise it takes the lock, reads the flow's state with the lookup that a packet
+sends, and either keeps the flow or, when the flow was found, deletes it as a ``delete``
+retire would. The lock then passes on. After a delete the head waiter is given no entry (so
+rule 1 below makes it look up and a SYN is inserted), and after a kept check, or a check that
+found nothing, the head waiter does its own lookup. Whether a found flow has expired is a free
+choice, because stamps and time are not modelled.
 
 The initial state is chosen among 32 combinations: flows A and B can share the lock hash or
 not, the third flow can hold the last slot or not, and each of A and B is absent, in DRAM, or
@@ -182,6 +196,11 @@ other builds at the same time.
      - 46,856,267
      - 145 s
      - No error
+   * - ``kn_protocol_age``
+     - 2,516,659
+     - 8,421,568
+     - 81 s
+     - No error
    * - ``kn_pipeline``
      - 212,862
      - 1,023,322
@@ -189,7 +208,11 @@ other builds at the same time.
      - No error
 
 The whole target, with the 21 verifiers generated and compiled, took 5 minutes 15 seconds and
-reported 21 passed, 0 failed. Every variant stopped within 10 seconds. With state packing on
+reported 21 passed, 0 failed. After the age checks were added it reported 25 passed, 0 failed,
+but on a machine with a load average near 30 it took 33 minutes, of which ``kn_protocol``
+took 664 s for the same 12,843,807 states and ``kn_pipeline`` 10 s. The age-check run and
+its variants are the only new work, so the 145 s above is the figure to expect on an idle
+machine. Every variant stopped within 10 seconds. With state packing on
 (rumur's default) the message model took 230 to 340 seconds, depending on the load, so the
 script turns packing off. Its state vector is 774 bits.
 
@@ -255,6 +278,19 @@ counterexample is the shortest one and not always the case in the design review.
      - At handoff a waiter of another key does its own lookup
      - Another flow's state: a waiter of flow B receives flow A's line
      - Another flow's state, the same case
+   * - ``FIX_AGE_LOCK`` (``kn_protocol_age``)
+     - An age check takes its flow's lock, or is skipped when the lock is held
+     - State read without the lock: the check reads the flow's state with no lock held
+     - Not modelled
+   * - ``FIX_AGE_HANDOFF`` (``kn_protocol_age``)
+     - After an age-check delete the head waiter is given no entry
+     - State of a deleted flow: a packet that waited behind the check gets the deleted line as
+       found
+     - Not modelled
+   * - ``FIX_RELOOKUP`` (``kn_protocol_age``)
+     - As above
+     - A SYN behind an age-check delete is dispatched as NOT_FOUND and never inserted
+     - Not modelled
 
 With ``FIX_DR2`` off and the scratch case removed, the pipeline model also finds the lost
 write of the design review. P1 hands its written line only to the waiter P2, P2's engine
@@ -312,6 +348,10 @@ as stated here, and the specification must record them.
 14. A reissued packet keeps its lock, enters ahead of new packets and looks its state up
     again. A kill frees the thread at once and hands the lock on through the retire stage.
 15. Victims are chosen among invalid ways first, then unpinned ways.
+16. An age check takes its flow's lock only when the lock is free and is skipped otherwise,
+    so it never waits behind a packet and spends only spare lock-stage cycles. A packet that
+    meets the check's lock waits behind it. A check reads the newest copy as a lookup does,
+    and an expired flow is deleted through the delete retire path before the lock passes on.
 
 The pipeline model also found that, with the lock release passing through the lock pipeline
 before the next owner's state lookup, a state lookup never meets a retire of its own flow on
@@ -323,7 +363,12 @@ What the models leave out
 
 * Poison, ECC errors and scrub rewrites (hazard rule 7). Relearn takes the write path.
 * The ALIAS status. Flows have distinct cache tags and bucket signatures.
-* Age checks, meters, the reorder buffer and the retire read.
+* Meters, the reorder buffer and the retire read.
+* Age checks in the three-packet message model and in the pipeline model. Checking them with
+  three packets took longer than the five minutes allowed, so ``kn_protocol_age`` runs them
+  with two packets, one check per run and no other error. Its check's read pins the line as a
+  packet's lookup does, while the design's age-check command reads without a pin, and expiry
+  is chosen freely instead of from stamps.
 * DRAM write errors. Reads sample DRAM when they are issued, and the patch covers any write
   that lands later.
 * A full write buffer, a full lock table and full channels in the message model. Assertions

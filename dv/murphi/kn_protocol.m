@@ -13,6 +13,8 @@ const
   NCHAN : 6;
   MAXVER : 6;
   ERROR_BUDGET : 1;
+  -- Age checks run in a copy of this model with two packets (see run_models.sh)
+  AGE_CHECKS : false;
 
   FIX_DR1 : true;
   FIX_DR2 : true;
@@ -26,12 +28,15 @@ const
   FIX_DELETE_CLAIM : true;
   FIX_RELOOKUP : true;
   FIX_KEY_COMPARE : true;
+  FIX_AGE_LOCK : true;
+  FIX_AGE_HANDOFF : true;
 
 type
   Flow : 0..NFLOW-1;
   -- Key NFLOW is a third flow that owns a bucket slot but sends no packets
   Key : 0..NFLOW;
-  Pkt : 0..NPKT-1;
+  -- Context NPKT belongs to the age check
+  Pkt : 0..NPKT;
   Count : 0..NPKT;
   Thr : 0..NTHR-1;
   LockId : 0..NLOCK-1;
@@ -74,7 +79,7 @@ type
   Disp : enum { D_WRITE, D_DISCARD, D_INSERT, D_DELETE, D_RELEARN, D_KILL };
   Handoff : enum { H_LINE, H_NO_ENTRY, H_RELOOKUP };
   PktState : enum { P_IDLE, P_PARSE, P_LOCK_READ, P_WAIT, P_LOOKUP, P_READY,
-                    P_RUN, P_INSERT, P_DONE };
+                    P_RUN, P_INSERT, P_AGE, P_DONE };
   FlkState : enum { L_IDLE, L_BUCKET_WANT, L_BUCKET, L_ENTRY_WANT, L_ENTRY };
   ClaimState : enum { C_NONE, C_ENTRY, C_SLOT };
 
@@ -500,7 +505,13 @@ begin
     undefine ctx[p].line;
   end;
   check_state(p);
-  push(ready_q, p);
+
+  -- The age check decides on the state it read instead of running on a thread
+  if p = NPKT then
+    ctx[p].st := P_AGE;
+  else
+    push(ready_q, p);
+  end;
 end;
 
 procedure unpin(f : Flow);
@@ -630,6 +641,66 @@ begin
   p := parse_q.q[0];
   pop_pkt(parse_q);
   lock_stage(p);
+end;
+
+-- Age check, in a cycle in which no packet is offered. A check whose lock is held is skipped,
+-- so it never waits behind a packet. It uses the run's one error event.
+ruleset f : Flow do
+  rule "age check"
+    AGE_CHECKS & errors < ERROR_BUDGET & ctx[NPKT].st = P_IDLE & parse_q.n = 0 & lock_stage_free()
+  ==>
+  begin
+    errors := errors + 1;
+    ctx[NPKT].flow := f;
+    ctx[NPKT].syn := false;
+    if !FIX_AGE_LOCK then
+      start_lookup(NPKT);
+    elsif lock_find(lock_hash(f)) != NLOCK then
+      ctx[NPKT].st := P_DONE;
+      undefine ctx[NPKT].flow;
+      undefine ctx[NPKT].syn;
+    else
+      lock_take(NPKT);
+    end;
+  end;
+end;
+
+-- An expired flow is deleted as a delete retire would, and the lock passes on
+ruleset expire : boolean do
+  rule "age decide"
+    ctx[NPKT].st = P_AGE
+  ==>
+  var f : Flow;
+      s : Status;
+      l : Line;
+      m : Msg;
+  begin
+    f := ctx[NPKT].flow;
+    s := ctx[NPKT].status;
+    l := ctx[NPKT].line;
+    ctx[NPKT].st := P_DONE;
+    undefine ctx[NPKT].status;
+    undefine ctx[NPKT].line;
+    undefine ctx[NPKT].syn;
+    if expire & s = FOUND then
+      ref_exists[f] := false;
+      msg(m, M_DELETE, NPKT);
+      m.line := l;
+      send(dsp_fsc, m);
+      if !FIX_AGE_LOCK then
+        unpin(f);
+      elsif FIX_AGE_HANDOFF then
+        hand_off(NPKT, H_NO_ENTRY, l);
+      else
+        hand_off(NPKT, H_LINE, l);
+      end;
+    elsif !FIX_AGE_LOCK then
+      unpin(f);
+    else
+      hand_off(NPKT, H_RELOOKUP, l);
+    end;
+    undefine ctx[NPKT].flow;
+  end;
 end;
 
 -- Second half of the split lock stage
@@ -916,7 +987,8 @@ begin
   pop(dsp_fsc);
   switch m.kind
   case M_LOOKUP:
-    assert ctx[m.pkt].st = P_LOOKUP & ctx[m.pkt].owner "state read without the lock";
+    assert ctx[m.pkt].st = P_LOOKUP & (ctx[m.pkt].owner | (m.pkt = NPKT & !FIX_AGE_LOCK))
+      "state read without the lock";
     i := fq_of(m.flow);
     v := way_of(m.flow);
     w := wb_key(m.flow);
@@ -1337,7 +1409,7 @@ end;
 function quiescent() : boolean;
 begin
   return arrived = NPKT
-         & (forall p : Pkt do ctx[p].st = P_DONE end)
+         & (forall p : Pkt do ctx[p].st = P_DONE | (p = NPKT & ctx[p].st = P_IDLE) end)
          & dsp_fsc.n = 0 & fsc_flk.n = 0
          & wb_n = 0
          & (forall r : RdId do !rd[r].busy end)
@@ -1367,7 +1439,7 @@ invariant "owner matches its lock entry"
 invariant "state is read only under the lock"
   forall p : Pkt do
     (ctx[p].st = P_LOOKUP | ctx[p].st = P_READY | ctx[p].st = P_RUN
-     | ctx[p].st = P_INSERT)
+     | ctx[p].st = P_INSERT | ctx[p].st = P_AGE)
     -> ctx[p].owner
   end;
 
@@ -1402,6 +1474,7 @@ ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2 do
     lock_alias := aliased;
     arrived := 0;
     errors := 0;
+
     a := init_a;
     b := init_b;
     if third & a > 0 & b > 0 then

@@ -20,27 +20,49 @@ done
 # Deadlock mode of each model, and the fixes that its variants switch off
 declare -A deadlock=(
   [kn_protocol]=stuck
+  [kn_protocol_age]=stuck
   [kn_pipeline]=stuttering
 )
 declare -A fixes=(
   [kn_protocol]="FIX_DR1 FIX_DR2 FIX_DR3 FIX_DR4 FIX_DR7 FIX_DR9 FIX_DR12 FIX_CLAIM_VISIBLE FIX_DELETE_HOLD FIX_DELETE_CLAIM FIX_RELOOKUP FIX_KEY_COMPARE"
+  [kn_protocol_age]="FIX_AGE_LOCK FIX_AGE_HANDOFF FIX_RELOOKUP"
   [kn_pipeline]="FIX_DR1 FIX_DR2 FIX_DR3 FIX_DR4 FIX_DR9 FIX_DR12 FIX_KEY_COMPARE"
 )
 
+# The age-check model is the message model with age checks on and two packets
+source_of() {
+  case "$1" in
+    kn_protocol_age)
+      sed 's/^  AGE_CHECKS : false;/  AGE_CHECKS : true;/; s/^  NPKT : 3;/  NPKT : 2;/' \
+        "$model_dir/kn_protocol.m"
+      ;;
+    *)
+      cat "$model_dir/$1.m"
+      ;;
+  esac
+}
+
 # Write each model and each variant with one fix off into the build folder
 runs=()
-for model in kn_protocol kn_pipeline; do
-  cp "$model_dir/$model.m" "$build_dir/$model.m"
+for model in kn_protocol kn_protocol_age kn_pipeline; do
+  source_of "$model" > "$build_dir/$model.m"
   echo "${deadlock[$model]}" > "$build_dir/$model.mode"
   runs+=("$model")
   for fix in ${fixes[$model]}; do
     variant="${model}_no_${fix#FIX_}"
     variant="${variant,,}"
-    sed "s/^\(  $fix :\) true;/\1 false;/" "$model_dir/$model.m" > "$build_dir/$variant.m"
+    sed "s/^\(  $fix :\) true;/\1 false;/" "$build_dir/$model.m" > "$build_dir/$variant.m"
     echo "${deadlock[$model]}" > "$build_dir/$variant.mode"
     runs+=("$variant")
   done
 done
+
+# Every derived model must differ from its source
+if cmp -s "$build_dir/kn_protocol.m" "$build_dir/kn_protocol_age.m"; then
+  echo "model: kn_protocol_age was not derived"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # Generate and compile the verifiers in parallel
 echo "model: generating and compiling ${#runs[@]} verifiers"

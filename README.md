@@ -93,7 +93,7 @@ target when a listed case passes, so the list stays current.
 | `kn_rx` worst setup slack, slow corner, after synthesis | +14.8 ps | 0 or more at 1,739 ps | `synth-rx` |
 | `kn_eng` worst path, slow corner, after synthesis | 1,415 ps | 1,739 ps | `synth-eng` |
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
-| Protocol models | 21 passed, 0 failed | every fix holds, every variant fails | `model` |
+| Protocol models | 25 passed, 0 failed | every fix holds, every variant fails | `model` |
 | Planted test bugs (30 rows, 16 in control logic) | 28 killed, 2 waived | at most two waived | `mutants` |
 
 The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`
@@ -141,13 +141,15 @@ Weaknesses and missed targets:
 - `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v`, `kn_flk.v` and `kn_fex_loop.v` are longer than about
   600 lines of logic and are not split yet.
 - The message model of the protocol runs in about 2.5 minutes only with rumur's state packing
-  off, and a loaded machine may push it towards the 5-minute limit.
+  off, and a loaded machine pushes it past the 5-minute limit: with a load average near 30 it
+  took 664 s. Age checks are model-checked only in a two-packet copy of the message model.
 
 Features not built:
 
 - Aging and scrub (`kn_age`): age checks are not issued, and only the packet buffer and the
   cache are scrubbed or rewritten after a corrected error. `kn_flk` serves the aging reads,
-  but `kn_dsp` has no age-check port (`age_dsp_*`, `dsp_age_*`) yet.
+  but `kn_dsp` has no age-check port (`age_dsp_*`, `dsp_age_*`) yet, so the age-check
+  counterexamples of the protocol model have no `test-fs` case.
 - Redirect entries for translated flows: the firewall cannot match a reply to a
   source-translated connection (see "Translated flows" in the interface specification).
 - The meter journal: a packet reissued after an engine failure charges its meters again.

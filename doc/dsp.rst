@@ -307,8 +307,9 @@ Verification
    * - ``make test-dsp-smoke``
      - 3,000 packets over 12 flows that share 5 lock hashes, against models of the parser,
        the cache (random delays, answers out of order) and the cluster (random run times),
-       with the bound checkers. Every dispatched packet is checked for its status and for the
-       state that the previous packet of its flow left, the lock for one packet in service at
+       with the bound checkers. Every dispatched packet is checked for its status, for its
+       context and sequence number on beat 0, and for the state that the previous packet of
+       its flow left, the lock for one packet in service at
        a time and for sequence order, and every packet for exactly one correct record. Drops,
        punts, ``NO_FLOW`` packets, faults, deletes, inserts and parity-error reissues are
        mixed in, and the test ends drained with every flow unpinned.

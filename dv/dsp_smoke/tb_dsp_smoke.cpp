@@ -278,6 +278,8 @@ void drive_cache() {
 
 // Cluster model
 uint32_t beat0[16];
+int beat0_ctx = 0;
+int beat0_seq = 0;
 
 void sample_cluster() {
   if (!dut->dsp_cl_valid) return;
@@ -287,6 +289,8 @@ void sample_cluster() {
     threads[t].busy = true;
     threads[t].started = false;
     for (int w = 0; w < 16; w++) beat0[w] = dut->dsp_cl_data[w];
+    beat0_ctx = dut->dsp_cl_ctx;
+    beat0_seq = dut->dsp_cl_seq;
     return;
   }
   Thread& th = threads[t];
@@ -301,6 +305,8 @@ void sample_cluster() {
   th.state = state;
   th.finish = cycle + rand_range(4, 80);
   packets[index].dispatches++;
+  check(beat0_seq == index % 512 && ctx_packet.count(beat0_ctx) && ctx_packet[beat0_ctx] == index,
+        "context and sequence number of the packet on beat 0", index);
   check(reissued == (p.dispatches > 1), "reissue bit only on a second run", index);
   if (p.kind != 0) {
     check(status == kNoFlow, "packet without flow handling dispatched as NO_FLOW", index);

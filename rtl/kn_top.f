@@ -26,6 +26,8 @@ rx/kn_pbuf_cells.v
 rx/kn_pbuf_free.v
 rx/kn_pbuf_err.v
 rx/kn_pbuf.v
+fex/kn_fex_decode.v
+fex/kn_fex_merge.v
 fex/kn_fex_loop.v
 fex/kn_fex_hash.v
 fex/kn_fex_post.v
@@ -51,6 +53,8 @@ eng/kn_eng_alu.v
 eng/kn_eng_mul.v
 eng/kn_eng_div.v
 eng/kn_eng_bank.v
+eng/kn_eng_threads.v
+eng/kn_eng_memory.v
 eng/kn_eng.v
 eng/kn_cluster.v
 mtr/kn_mtr_front.v
@@ -66,6 +70,8 @@ ord/kn_tx_stream.v
 ord/kn_tx.v
 ctl/kn_csr_axil.v
 ctl/kn_csr_mtr.v
+ctl/kn_csr_decode.v
+ctl/kn_csr_cnt.v
 ctl/kn_csr.v
 ctl/kn_err.v
 ctl/kn_hif.v

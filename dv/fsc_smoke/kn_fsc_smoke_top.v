@@ -135,9 +135,12 @@ module kn_fsc_smoke_top (
   wire fsc_flk_miss_syn;
   wire fsc_flk_miss_age;
   wire [KN_STAMP_W-1:0] fsc_flk_miss_stamp;
+  wire flk_fsc_poison_done;
   wire fsc_flk_wr_valid;
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
+  // The lookup unit does not act on poison writes yet, so a taken poison write counts as decided
+  wire fsc_scrub_ready;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [FS_ENTRY_W-1:0] fsc_flk_wr_entry;
   wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -211,6 +214,10 @@ module kn_fsc_smoke_top (
       .flk_fsc_ins_ctx(flk_fsc_ins_ctx),
       .flk_fsc_ins_ok(flk_fsc_ins_ok),
       .flk_fsc_ins_entry(flk_fsc_ins_entry),
+      .flk_fsc_poison_done(flk_fsc_poison_done),
+      .age_fsc_scrub_valid(1'b0),
+      .age_fsc_scrub_ready(fsc_scrub_ready),
+      .age_fsc_scrub_row({(KN_FSC_SET_W + KN_FSC_WAY_W) {1'b0}}),
       .cnt_event(fsc_cnt_event),
       .ev_valid(fsc_ev_valid),
       .ev_code(fsc_ev_code),
@@ -218,7 +225,6 @@ module kn_fsc_smoke_top (
       .ev_syndrome(fsc_ev_syndrome)
   );
 
-  wire flk_fsc_poison_done;
   wire age_flk_rd_ready;
   wire flk_age_rd_valid;
   wire [511:0] flk_age_rd_line;
@@ -307,6 +313,6 @@ module kn_fsc_smoke_top (
       .ev_syndrome(flk_ev_syndrome)
   );
 
-  wire unused = |{fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome,
-      flk_fsc_poison_done, age_flk_rd_ready, flk_age_rd_valid, flk_age_rd_line, flk_age_rd_error};
+  wire unused = |{fsc_scrub_ready, fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome,
+      age_flk_rd_ready, flk_age_rd_valid, flk_age_rd_line, flk_age_rd_error};
 endmodule

@@ -11,6 +11,7 @@
 #include "kn_bringup.h"
 #include "kn_image.h"
 #include "kn_pcap.h"
+#include "kn_sys_perf.h"
 
 namespace kn {
 namespace systb {
@@ -42,9 +43,14 @@ SysCase load_override(SysCase item, const Options &options) {
 }
 
 bool CaseRun::bring_up(const std::vector<std::vector<uint8_t>> &frames) {
-  // Meters that the traffic will use, from a dry run of the model
-  if (item_.app == kn::App::kSrtcm) {
+  // Meters that the traffic will use, from a dry run of the model (the firewall meters every
+  // packet it forwards, for its DiffServ marking)
+  if (item_.app == kn::App::kSrtcm || item_.app == kn::App::kFirewall) {
     kn::RefModel dry(model_.config());
+    const uint32_t preload_state[4] = {2, 0, 0, 0};
+    for (const auto &frame : frames) {
+      if (item_.preload) dry.preload(frame, preload_state, 2);
+    }
     for (const auto &frame : frames) dry.receive(frame, 0, false);
     for (unsigned index : dry.meters_used()) {
       meters_.push_back({index, item_.meter});
@@ -241,6 +247,7 @@ void CaseRun::final_checks() {
 
 void CaseRun::measure(std::string *summary) {
   const auto &latency = board_.packet_latency();
+  const PerfProbe &probe = PerfProbe::get();
 
   // Output rate over the middle 90% of MAC frames, so that filling and draining do not count
   double mpps = 0.0;
@@ -252,15 +259,43 @@ void CaseRun::measure(std::string *summary) {
   }
 
   // Hit rate from the block's own counters
-  const double hits = end_counters_[kn::kCntCacheHits] - start_counters_[kn::kCntCacheHits];
-  const double misses = end_counters_[kn::kCntCacheMisses] - start_counters_[kn::kCntCacheMisses];
+  auto delta = [&](unsigned counter) { return double(end_counters_[counter] - start_counters_[counter]); };
+  const double hits = delta(kn::kCntCacheHits);
+  const double misses = delta(kn::kCntCacheMisses);
   const double hit_rate = hits + misses > 0 ? hits / (hits + misses) : 0.0;
+  const double rx_drops = delta(kn::kCntRxDropNoCell);
 
-  // Latency of packets whose lookup hit, after the warm-up
+  // Instructions the engines retired per packet after the warm-up
+  const double measured_instructions =
+      probe.received() > item_.warmup
+          ? double(probe.retired_from(item_.warmup)) / double(probe.received() - item_.warmup)
+          : 0.0;
+
+  // The same after the warm-up, from the counter events
+  uint64_t window_hits = 0;
+  uint64_t window_misses = 0;
+  probe.lookups_from(item_.warmup, &window_hits, &window_misses);
+  const double window_rate = window_hits + window_misses ? double(window_hits) / double(window_hits + window_misses) : 0.0;
+
+  // Latency of packets whose lookup hit, after the warm-up, with the stages of each
   kn::sys::LatencyStats hit_latency;
+  std::array<double, kPerfStages> stage_total{};
+  std::array<uint64_t, kPerfStages> slowest{};
+  uint64_t slowest_packet = 0;
+  uint64_t staged = 0;
   for (const auto &[packet, cycles] : latency) {
     const kn::RefPacket &record = model_.packets()[packet];
-    if (record.index >= item_.warmup && record.status == 0) hit_latency.add(cycles);
+    if (record.index < item_.warmup || record.status != 0) continue;
+    hit_latency.add(cycles);
+    const PacketStages *stages = probe.stages(packet);
+    if (!stages || !stages->in) continue;
+    const auto parts = stage_cycles(*stages, stages->in + cycles);
+    for (unsigned i = 0; i < kPerfStages; i++) stage_total[i] += double(parts[i]);
+    staged++;
+    if (cycles == hit_latency.maximum) {
+      slowest = parts;
+      slowest_packet = packet;
+    }
   }
 
   char text[256];
@@ -272,10 +307,36 @@ void CaseRun::measure(std::string *summary) {
   *summary = text;
   std::printf("  %s\n", text);
 
-  // The stated targets
+  // Units and stages, for the target cases
+  if (item_.target != Target::kNone) {
+    std::printf("  after the warm-up of %u frames: %llu hits, %llu misses, hit rate %.3f\n", item_.warmup,
+                static_cast<unsigned long long>(window_hits), static_cast<unsigned long long>(window_misses),
+                window_rate);
+    std::printf("  instructions per packet: %.1f over the whole run, %.1f after the warm-up\n",
+                probe.received() ? double(probe.retired_from(0)) / double(probe.received()) : 0.0,
+                measured_instructions);
+    probe.report_units();
+    if (staged) {
+      std::printf("  hit stages over %llu packets: mean, and the slowest (packet %llu)\n",
+                  static_cast<unsigned long long>(staged), static_cast<unsigned long long>(slowest_packet));
+      for (unsigned i = 0; i < kPerfStages; i++) {
+        std::printf("    %-18s %8.1f %6llu\n", kPerfStageNames[i], stage_total[i] / double(staged),
+                    static_cast<unsigned long long>(slowest[i]));
+      }
+    }
+  }
+
+  // The stated targets, each of which also needs every frame accepted
+  if (item_.target != Target::kNone && rx_drops > 0) {
+    fail("receive dropped " + std::to_string(uint64_t(rx_drops)) + " frames for lack of a cell, sequence number or queue entry");
+  }
   if (item_.target == Target::kA) {
     if (mpps < 148.8) fail("target (a): " + std::to_string(mpps) + " Mpps, below 148.8");
     if (hit_rate < 0.95) fail("target (a): hit rate " + std::to_string(hit_rate) + ", below 0.95");
+    if (measured_instructions < 48.0) {
+      fail("target (a): firmware averages " + std::to_string(measured_instructions) +
+           " instructions per packet, below 48");
+    }
   }
   if (item_.target == Target::kB && mpps < 75.0) fail("target (b): " + std::to_string(mpps) + " Mpps, below 75");
   if (item_.target == Target::kC && hit_latency.maximum > 700) {
@@ -291,9 +352,15 @@ bool CaseRun::run(std::string *summary) {
   }
   std::printf("case %s: %zu frames, %s, load %.2f\n", item_.name.c_str(), frames.size(),
               kn::app_name(item_.app), item_.load);
+  for (const CaseHook &hook : case_hooks()) {
+    if (hook.start) hook.start(*this);
+  }
   if (bring_up(frames)) {
     traffic(frames);
     if (after_traffic) after_traffic(*this);
+    for (const CaseHook &hook : case_hooks()) {
+      if (hook.finish) hook.finish(*this);
+    }
     final_checks();
     measure(summary);
   }
@@ -353,6 +420,12 @@ bool run_isolated(const std::function<bool(std::string *)> &body, std::string *s
   }
   *summary = "stopped by signal " + std::to_string(WTERMSIG(status)) + " (an assertion or $stop)";
   return false;
+}
+
+// Case hooks
+std::vector<CaseHook> &case_hooks() {
+  static std::vector<CaseHook> hooks;
+  return hooks;
 }
 
 }  // namespace systb

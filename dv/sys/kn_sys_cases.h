@@ -183,9 +183,11 @@ inline std::vector<SysCase> sys_cases() {
   item.target = Target::kC;
   item.warmup = 512;
 
-  // The warm-up opens 256 flows back to back, all misses with inserts, and receive drops what
-  // the block cannot take at 80% load, so the warm-up is offered below the all-miss rate
-  item.warmup_load = 0.4;
+  // The warm-up opens 256 flows back to back, each an insert. Inserts are limited to 16 claims
+  // pending in kn_flk, each held for about two DRAM write latencies, so the block inserts about
+  // 25 Mpps. A faster warm-up fills the reorder buffer behind waiting claims and receive drops
+  // frames once 512 sequence numbers are in flight, so the warm-up is offered at 10%.
+  item.warmup_load = 0.1;
   cases.push_back(item);
 
   item.name = "target_c_mixed";
@@ -215,6 +217,30 @@ inline std::vector<SysCase> sys_cases() {
   item.load = 1.0;
   item.target = Target::kA;
   item.large = true;
+
+  // The first round of the traffic opens all 1,024 slots with back-to-back SYNs, faster than
+  // the block inserts, so it is offered at 10%
+  item.warmup = 1024;
+  item.warmup_load = 0.1;
+  cases.push_back(item);
+
+  // The same flows opened 1,024 at a time, every 20 rounds, at full load throughout
+  item.name = "target_a_bursts";
+  item.pcap = "target_a_bursts.pcap";
+  item.warmup = 0;
+  item.warmup_load = 0.0;
+  cases.push_back(item);
+
+  // Target (c) on the target (a) shape at 80% load
+  item = SysCase();
+  item.name = "target_c_spread";
+  item.pcap = "target_c_spread.pcap";
+  item.app = App::kFirewall;
+  item.bucket_log2 = 14;
+  item.load = 0.8;
+  item.target = Target::kC;
+  item.warmup = 1024;
+  item.warmup_load = 0.1;
   cases.push_back(item);
 
   return cases;

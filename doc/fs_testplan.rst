@@ -287,7 +287,7 @@ from ``make test-fs`` on the design as it stands.
        backdoor, and the next packet must see ``POISONED`` with the written state, a
        ``relearn`` clears it, and one ``ECC_UNCORRECTED`` is counted
      - Double-bit error on a dirty line
-     - Fail
+     - Pass
    * - ``cache_scrub_corrects``
      - One flipped bit in each of the data, stamp, class and tag rows of a cached line, then
        scrub reads of its set while other flows run. Four corrected rows must be counted, none
@@ -412,7 +412,3 @@ Open failures
      - Every offered command is accepted while the fills are installed
      - The miss path holds the pipeline, the fetch queue reaches six entries, and its installs
        take 4,931 issue cycles from offered commands
-   * - ``cache_tag_error_dirty``
-     - Two flipped bits in the tag word of a dirty line, then a packet of the flow
-     - ``POISONED`` with the state of the dirty line
-     - ``HIT`` with the older DRAM state, because ``kn_flk`` does not act on the poison write

@@ -44,6 +44,7 @@ fsc/kn_fsc_victim.v
 fsc/kn_fsc_fq.v
 fsc/kn_fsc_events.v
 fsc/kn_fsc_rewrite.v
+fsc/kn_fsc_insbuf.v
 fsc/kn_fsc.v
 fsc/kn_flk_wbuf.v
 fsc/kn_flk_flags.v

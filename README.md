@@ -124,9 +124,6 @@ figure was taken before the last changes to its checksum checks.
 
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
-- `test-fs cache_tag_error_dirty`: `kn_fsc` sends the poison write of a dirty line whose tag
-  word is uncorrectable, but `kn_flk` does not act on it yet, so the flow's next packet sees its
-  older DRAM state instead of `POISONED`.
 - `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses hold
   the cache pipeline on the miss channel, the fetch queue reaches six entries, and its installs
   then take issue cycles from offered commands.
@@ -260,12 +257,6 @@ Features not built:
   counterexamples of the protocol model have no `test-fs` case.
 - Redirect entries for translated flows: the firewall cannot match a reply to a
   source-translated connection (see "Translated flows" in the interface specification).
-- An uncorrectable tag error of a dirty cache line drops the line instead of poisoning the
-  flow in DRAM: `kn_flk` takes the poison write, but `kn_fsc` does not send it yet.
 - The meter journal: a packet reissued after an engine failure charges its meters again.
-- The poison write of a dirty cache line with an uncorrectable tag error is sent by `kn_fsc`,
-  but `kn_flk` does not act on it yet, so the flow continues on its older DRAM state
-  (`test-fs cache_tag_error_dirty`, listed). A DRAM write error does not write the slot's
-  poison bit.
 - `make pnr`, `make synth` of the whole design, coverage, the formal targets in CI, and the
   commit-trace check in the system test.

@@ -110,7 +110,7 @@ target when a listed case passes, so the list stays current.
 | `kn_eng` worst path, slow corner, after synthesis | 1,431 ps | 1,739 ps | `synth-eng` |
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
 | `kn_mtr` worst setup slack, slow corner, after synthesis | +332.8 ps (macro pins +1,321.7 ps) | 0 or more at 1,739 ps | `synth-mtr` |
-| Protocol models | 21 passed, 0 failed | every fix holds, every variant fails | `model` |
+| Protocol models | 25 passed, 0 failed | every fix holds, every variant fails | `model` |
 | Planted test bugs (30 rows, 16 in control logic) | 28 killed, 2 waived | at most two waived | `mutants` |
 
 The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`
@@ -123,6 +123,9 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 - `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses
   fill the cache's miss queue and hold its pipeline, the fetch queue reaches six entries, and
   its installs then take issue cycles from offered commands.
+- `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses hold
+  the cache pipeline on the miss channel, the fetch queue reaches six entries, and its installs
+  then take issue cycles from offered commands.
 - `test-sys-targets target_c_mixed`: hit latency reaches 1,615 cycles at 80% load, above the
   specification's 700.
 - `test-sys-targets target_c_hits`: with the warm-up offered at 40% load, outputs from packet
@@ -250,7 +253,8 @@ Weaknesses and missed targets:
 - `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v` and `kn_flk.v` are longer than about 600 lines of logic
   and are not split yet.
 - The message model of the protocol runs in about 2.5 minutes only with rumur's state packing
-  off, and a loaded machine may push it towards the 5-minute limit.
+  off, and a loaded machine pushes it past the 5-minute limit: with a load average near 30 it
+  took 664 s. Age checks are model-checked only in a two-packet copy of the message model.
 
 Features not built:
 
@@ -258,7 +262,8 @@ Features not built:
   cache are scrubbed or rewritten after a corrected error. `kn_mtr` takes scrub reads, but
   nothing drives its scrub port yet.
   cache are scrubbed or rewritten after a corrected error. `kn_flk` serves the aging reads,
-  but `kn_dsp` has no age-check port (`age_dsp_*`, `dsp_age_*`) yet.
+  but `kn_dsp` has no age-check port (`age_dsp_*`, `dsp_age_*`) yet, so the age-check
+  counterexamples of the protocol model have no `test-fs` case.
 - Redirect entries for translated flows: the firewall cannot match a reply to a
   source-translated connection (see "Translated flows" in the interface specification).
 - The meter journal: a packet reissued after an engine failure charges its meters again.

@@ -216,7 +216,7 @@ Registers and counters
      - Bit 31 enables the walk. Bits 23:0 give the cycles between two bucket reads.
    * - ``SCRUB_CTRL``
      - Bit 31 enables scrub. Bits 23:0 give the cycles between two requests of one array.
-       The reset value is 0x80000100.
+       The reset value is 0x00000100 (off, 256 cycles).
    * - ``BUCKET_LOG2``, ``SEED_LO``, ``SEED_HI``
      - Size of the walk and the hash seed
    * - ``STATUS.AGE_BUSY``
@@ -269,9 +269,10 @@ In the top level
 ``kn_top`` connects ``kn_age`` to ``kn_rx`` (``rx_age_now``), ``kn_flk``, ``kn_pbuf``,
 ``kn_fsc``, ``kn_mtr`` and the register file. The dispatcher does not take age checks yet,
 so ``kn_top`` clears the enable bit of ``AGE_CTRL`` on its way to ``kn_age`` and holds
-``age_dsp_ready`` and ``dsp_age_valid`` low. Scrub is held off in the same way for now,
-because with it on the clean system cases end with entries in the error log, which they
-must not have. Neither the walk nor scrub runs in the top level, whatever the registers say.
+``age_dsp_ready`` and ``dsp_age_valid`` low. The walk does not run in the top level, whatever
+the register says. Scrub is off at reset, because a row that was never written since reset
+(a meter before table initialization, a packet buffer cell before its first frame) reads as
+uncorrectable. You enable it with ``SCRUB_CTRL`` after table initialization.
 
 Verification
 ------------

@@ -93,7 +93,7 @@ Bits outside the fields below are not stored and read as zero.
      -
    * - ``AGE_CTRL``, ``SCRUB_CTRL``
      - 31, 23:0
-     - ``SCRUB_CTRL`` resets to 0x80000100, so scrub runs from reset
+     - ``SCRUB_CTRL`` resets to 0x00000100, so scrub is off until software enables it
    * - ``AGE_TIMEOUT[c]``
      - 31:0
      -

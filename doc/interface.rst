@@ -239,8 +239,8 @@ Register map
    * - 0x00060
      - ``SCRUB_CTRL``
      - RW
-     - 0x80000100
-     - Bit 31 enables scrub. Bits 23:0 give the cycles between two scrub reads.
+     - 0x00000100
+     - Bit 31 enables scrub. Bits 23:0 give the cycles between two scrub reads. Scrub is off at reset, because rows that were never written since reset read as uncorrectable. You enable it after table initialization.
    * - 0x00080 + 4k
      - ``DISPATCH[k]``
      - RW

@@ -1157,14 +1157,11 @@ module kn_top (
   assign status_init_done = rx_init_done;
 
   // Aging and scrub
-  // The dispatcher takes no age checks yet, so the walk stays off whatever AGE_CTRL says. Scrub
-  // stays off too, because with it on the clean system cases end with entries in the error log.
+  // The dispatcher takes no age checks yet, so the walk stays off whatever AGE_CTRL says
   wire age_busy;
   wire [KN_CNT_NUM-1:0] age_cnt_event;
   wire [KN_CTL_AGE_CTRL_W-1:0] age_ctrl_walk_off = cfg_age_ctrl &
       ~({{(KN_CTL_AGE_CTRL_W - 1) {1'b0}}, 1'b1} << KN_AGE_CTRL_ENABLE);
-  wire [KN_CTL_SCRUB_CTRL_W-1:0] scrub_ctrl_off = cfg_scrub_ctrl &
-      ~({{(KN_CTL_SCRUB_CTRL_W - 1) {1'b0}}, 1'b1} << KN_SCRUB_CTRL_ENABLE);
   wire csr_table_init_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   wire age_dsp_valid;
@@ -1178,7 +1175,7 @@ module kn_top (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
       .cfg_age_ctrl        (age_ctrl_walk_off),
-      .cfg_scrub_ctrl      (scrub_ctrl_off),
+      .cfg_scrub_ctrl      (cfg_scrub_ctrl),
       .cfg_bucket_log2     (cfg_bucket_log2),
       .cfg_seed            (cfg_seed),
       .table_init_busy     (csr_table_init_busy),

@@ -43,7 +43,7 @@ const Reg kRwRegs[] = {
     {"AGE_CTRL", 0x00038, 0, 0x80FFFFFF},
     {"AGE_TIMEOUT0", 0x00040, 0, 0xFFFFFFFF},
     {"AGE_TIMEOUT7", 0x0005C, 0, 0xFFFFFFFF},
-    {"SCRUB_CTRL", 0x00060, 0x80000100, 0x80FFFFFF},
+    {"SCRUB_CTRL", 0x00060, 0x00000100, 0x80FFFFFF},
     {"DISPATCH0", 0x00080, 0, 0x00001FFF},
     {"DISPATCH15", 0x000BC, 0, 0x00001FFF},
     {"MAL_ACTION_LO", 0x000C0, 0, 0xFFFFFFFC},
@@ -398,7 +398,7 @@ void test_reset_values() {
   for (unsigned index = 0; index < 16; index++) expect_read(0x00080 + 4 * index, 0, "DISPATCH");
   check(!dut->cfg_rx_enable && dut->cfg_quarantine == 0xFFFF && dut->cfg_watchdog == 256 &&
             dut->cfg_min_frame == 60 && dut->cfg_max_frame == 9216 &&
-            dut->cfg_scrub_ctrl == 0x80000100 && dut->cfg_age_ctrl == 0,
+            dut->cfg_scrub_ctrl == 0x00000100 && dut->cfg_age_ctrl == 0,
         "configuration outputs at reset");
 }
 

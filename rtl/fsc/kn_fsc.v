@@ -1351,8 +1351,10 @@ module kn_fsc (
 
   always @(*) begin
     d_status = d_status_q;
+    // Answer an uncorrectable data row as poisoned before the key compare, because its key
+    // bytes cannot be trusted
     if (d_op_q == 2'd0) begin
-      if (d_compare_q && !d_key_match) begin
+      if (d_compare_q && !d_key_match && !d_data_ue) begin
         d_status = KN_ST_ALIAS;
       end else if (d_poisoned) begin
         d_status = KN_ST_POISONED;

@@ -21,8 +21,8 @@ module kn_fsc_rewrite #(
   integer slot;
 
   reg [DEPTH-1:0] used;
-  reg [INDEX_W-1:0] index[DEPTH];
-  reg [DATA_W-1:0] data[DEPTH];
+  reg [INDEX_W-1:0] index[0:DEPTH-1];
+  reg [DATA_W-1:0] data[0:DEPTH-1];
 
   // Pick the lowest used slot to issue and the lowest free slot to fill
   reg [$clog2(DEPTH)-1:0] head;

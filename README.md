@@ -114,7 +114,7 @@ target when a listed case passes, so the list stays current.
 | `kn_eng` worst path, slow corner, after synthesis | 1,431 ps | 1,739 ps | `synth-eng` |
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
 | `kn_mtr` worst setup slack, slow corner, after synthesis | +332.8 ps (macro pins +1,321.7 ps) | 0 or more at 1,739 ps | `synth-mtr` |
-| Protocol models | 21 passed, 0 failed | every fix holds, every variant fails | `model` |
+| Protocol models | 25 passed, 0 failed | every fix holds, every variant fails | `model` |
 | Planted test bugs (30 rows, 16 in control logic) | 28 killed, 2 waived | at most two waived | `mutants` |
 
 The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`
@@ -124,9 +124,6 @@ figure was taken before the last changes to its checksum checks.
 
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
-- `test-fs cache_tag_error_dirty`: `kn_fsc` sends the poison write of a dirty line whose tag
-  word is uncorrectable, but `kn_flk` does not act on it yet, so the flow's next packet sees its
-  older DRAM state instead of `POISONED`.
 - `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses hold
   the cache pipeline on the miss channel, the fetch queue reaches six entries, and its installs
   then take issue cycles from offered commands.
@@ -247,7 +244,8 @@ Weaknesses and missed targets:
 - `kn_eng.v`, `kn_dsp.v`, `kn_fsc.v` and `kn_flk.v` are longer than about 600 lines of logic
   and are not split yet.
 - The message model of the protocol runs in about 2.5 minutes only with rumur's state packing
-  off, and a loaded machine may push it towards the 5-minute limit.
+  off, and a loaded machine pushes it past the 5-minute limit: with a load average near 30 it
+  took 664 s. Age checks are model-checked only in a two-packet copy of the message model.
 
 Features not built:
 
@@ -255,15 +253,10 @@ Features not built:
   cache are scrubbed or rewritten after a corrected error. `kn_mtr` takes scrub reads, but
   nothing drives its scrub port yet.
   cache are scrubbed or rewritten after a corrected error. `kn_flk` serves the aging reads,
-  but `kn_dsp` has no age-check port (`age_dsp_*`, `dsp_age_*`) yet.
+  but `kn_dsp` has no age-check port (`age_dsp_*`, `dsp_age_*`) yet, so the age-check
+  counterexamples of the protocol model have no `test-fs` case.
 - Redirect entries for translated flows: the firewall cannot match a reply to a
   source-translated connection (see "Translated flows" in the interface specification).
-- An uncorrectable tag error of a dirty cache line drops the line instead of poisoning the
-  flow in DRAM: `kn_flk` takes the poison write, but `kn_fsc` does not send it yet.
 - The meter journal: a packet reissued after an engine failure charges its meters again.
-- The poison write of a dirty cache line with an uncorrectable tag error is sent by `kn_fsc`,
-  but `kn_flk` does not act on it yet, so the flow continues on its older DRAM state
-  (`test-fs cache_tag_error_dirty`, listed). A DRAM write error does not write the slot's
-  poison bit.
 - `make pnr`, `make synth` of the whole design, coverage, the formal targets in CI, and the
   commit-trace check in the system test.

@@ -44,6 +44,10 @@ Ports
      - in
      - 1
      - ``CTRL.AUTO_INSERT``, folded into ``dsp_fsc_syn``
+   * - ``cfg_age_timeout``
+     - in
+     - 256
+     - ``AGE_TIMEOUT`` of class k in bits 32k+31:32k
    * - ``dsp_fex_ctx_*``
      - out, in, out
      - 1, 1, 8
@@ -59,7 +63,7 @@ Ports
    * - ``dsp_fsc_*``
      - out, in
      - as in the architecture
-     - Ordered command stream to the cache (lookup and retire)
+     - Ordered command stream to the cache (lookup, retire and age check)
    * - ``fsc_dsp_*``
      - in
      - as in the architecture
@@ -77,6 +81,14 @@ Ports
      - out
      - as in the architecture
      - One record per packet into the reorder buffer
+   * - ``age_dsp_*``
+     - in, out, in
+     - 1, 1, 64, 320, 22, 32
+     - Age checks from ``kn_age``
+   * - ``dsp_age_*``
+     - out
+     - 1, 2
+     - Age check outcome, without backpressure
    * - ``status_drained``
      - out
      - 1
@@ -86,7 +98,7 @@ Ports
 
 No channel has a field beyond those of the architecture. The unit raises no counter event,
 because every counter that its packets touch is counted by the parser, the cache, flow
-lookup, the cluster or the back end.
+lookup, the cluster or the back end. ``kn_age`` counts the age checks from their outcomes.
 
 Context life
 ------------
@@ -256,6 +268,45 @@ cycle that beat 0 is on the bus, the beat is withdrawn and sent again to another
 A packet is dispatched only while the running threads plus the entries of the 64-deep retire
 queue are fewer than 64, so a retire never finds that queue full.
 
+Age checks
+----------
+
+An age check enters the lock stage only in a cycle in which no packet is offered by the
+parser or held in the entry, and no retire waits in the retire queue. It also needs a free
+context, which it takes from the top of the pool while the parser's offers come from the
+bottom. One check is handled at a time.
+
+The check goes through the lock table as a probe. A probe that finds the lock held changes
+nothing in the table and is answered ``KN_AGE_SKIPPED`` at once. Otherwise it takes the lock
+like a packet and sends an age-check command (``dsp_fsc_op`` 2) with the check's hash and
+key. The cache answers it on ``fsc_dsp_*`` as a lookup answer, which goes to the check and
+not to the ready list. The outcome follows from that answer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer
+     - Outcome
+     - Release
+   * - ``HIT`` or ``POISONED`` with the check's key, ``now`` less the stamp greater than
+       ``AGE_TIMEOUT`` of the line's class
+     - ``KN_AGE_EXPIRED``
+     - ``delete`` retire of the answered entry
+   * - ``HIT`` or ``POISONED`` with the check's key, otherwise
+     - ``KN_AGE_KEPT``
+     - No cache command
+   * - Any other status, or a line with another key
+     - ``KN_AGE_GONE``
+     - No cache command
+
+The difference is taken modulo 2^32. The release is pushed into the retire queue in a cycle
+in which no packet retires, and only while the queue has room beyond what dispatch reserves
+for running threads. It is then released as a packet's retire is, so a packet that arrived
+behind the check is handed the lock in relookup mode and looks its flow up again. A SYN
+behind an expired flow therefore inserts it anew. The outcome is sent when the release leaves
+the lock stage, and the context returns to the pool then, or at the retire outcome when an
+expiry passes the lock to a packet of the same flow.
+
 Retire and reissue
 ------------------
 
@@ -329,14 +380,13 @@ packet.
 The bound checkers are ``kn_dsp_chk`` for the ports and queues and
 ``kn_dsp_lock_chk`` for the lock table, both in ``dv/sva/kn_dsp_chk.sv``. The flow-state
 testbench (``make test-fs``) runs the dispatcher together with ``kn_fsc`` and ``kn_flk``
-against a reference of the flow table.
+against a reference of the flow table, including the age checks.
 
 Limitations
 -----------
 
-* Age checks (``dsp_fsc_op`` 2) are not issued, because the age-check port of the
-  architecture (``age_dsp_*``, ``dsp_age_*``) is not built yet. The message model of the
-  protocol checks the rules that the port must follow (see "Lock-and-bypass protocol models").
+* A packet behind a kept check looks its flow up again instead of taking the line from the
+  check, because an age-check answer does not pin the line.
 * A reissued packet's new parse replaces its fields and key in the fields array. When the
   reissue read has an uncorrectable error, a packet that was dispatched without a line shows
   the new (zero) key in words 16 to 25.

@@ -301,13 +301,47 @@ from ``make test-fs`` on the design as it stands.
        clears it.
      - Scrub of an uncorrectable row
      - Pass
+   * - ``age_expire``
+     - A flow on chip, last seen at stamp s with a timeout of 40 in its class, is checked at
+       s + 40 and must be kept, then at s + 41 and must expire. Its next packet must see
+       ``NOT_FOUND`` and a SYN after that ``NEW``, and DRAM must match the reference.
+     - Age check expiry and delete
+     - Pass
+   * - ``age_keep``
+     - A flow on chip is checked within its timeout and with a zero timeout at its own stamp.
+       Both must be kept, and the next packet must see ``HIT`` with the stamp, class and
+       state of its last retire.
+     - Kept check writes nothing
+     - Pass
+   * - ``age_skip_locked``
+     - A check of a flow whose packet runs with its lock must be ``SKIPPED`` and leave the
+       flow, and the packet retires as usual
+     - Lock held
+     - Pass
+   * - ``age_waiter``
+     - A check of a flow only in DRAM is taken, and a packet of the flow follows at once and
+       must be dispatched after the check's outcome. The variants are a kept check (the
+       packet sees ``HIT``), an expiry (``NOT_FOUND``) and an expiry with a SYN behind it,
+       which must be inserted as ``NEW`` (review case R-4).
+     - Packet behind an age check
+     - Pass
+   * - ``age_dram_only``
+     - A flow only in DRAM is checked within and then past its timeout and must be kept and
+       then expire, and its next packet sees ``NOT_FOUND``. A key that was never inserted
+       must give ``GONE``.
+     - Age check through the miss path, unknown key
+     - Pass
 
-The age-check counterexamples of the protocol model (``kn_protocol_age``) have no case yet,
-because ``kn_dsp`` has no age-check port. The cases they need are an age check that meets a
-packet of its flow in both orders, a SYN that waits behind an age-check delete and is then
-inserted, a flow whose packets only retire ``discard`` while its line is evicted between
-packets and that must never expire while it keeps sending, and an age check of a flow that is
-not on chip.
+Every age check is also compared with the reference when the dispatcher takes it. The
+reference skips a flow that has a packet between arrival and retire, gives ``GONE`` for a
+flow it does not hold, and otherwise compares the stamp and timeout of the flow's newest line.
+
+Of the age-check counterexamples of the protocol model (``kn_protocol_age``), a check that
+meets a packet of its flow in both orders is covered by ``age_skip_locked`` and
+``age_waiter``, a SYN behind an age-check delete by ``age_waiter``, and a check of a flow
+that is not on chip by ``age_waiter`` and ``age_dram_only``. A flow whose packets only
+retire ``discard`` while its line is evicted between packets, and which must never expire
+while it keeps sending, has no case yet.
 
 The protocol models also list a lock-hash alias in which flows A and B share a lock but not a
 cache tag. The lock identity is the set and the tag together, so in the design two flows that

@@ -556,6 +556,9 @@ module kn_top (
   wire [31:0] dsp_ord_hdr_info;
   wire [7:0] dsp_ord_punt_reason;
   wire dsp_drained;
+  wire age_dsp_ready;
+  wire dsp_age_valid;
+  wire [1:0] dsp_age_result;
 
   kn_dsp u_dsp (
       .clk                (clk),
@@ -625,6 +628,15 @@ module kn_top (
       .dsp_ord_edit       (dsp_ord_edit),
       .dsp_ord_hdr_info   (dsp_ord_hdr_info),
       .dsp_ord_punt_reason(dsp_ord_punt_reason),
+      .cfg_age_timeout    (cfg_age_timeout),
+      .age_dsp_valid      (1'b0),
+      .age_dsp_ready      (age_dsp_ready),
+      .age_dsp_hash       ({KN_HASH_W{1'b0}}),
+      .age_dsp_key        ({KN_KEY_W{1'b0}}),
+      .age_dsp_entry      ({KN_ENTRY_W{1'b0}}),
+      .age_dsp_now        (rx_age_now),
+      .dsp_age_valid      (dsp_age_valid),
+      .dsp_age_result     (dsp_age_result),
       .status_drained     (dsp_drained)
   );
 
@@ -1443,6 +1455,9 @@ module kn_top (
     flk_age_rd_line,
     flk_age_rd_error,
     fsc_scrub_ready,
+    age_dsp_ready,
+    dsp_age_valid,
+    dsp_age_result,
     rx_age_now,
     cfg_age_ctrl,
     cfg_age_timeout,

@@ -431,6 +431,7 @@ void tick() {
   sample_cache();
   sample_cluster();
   sample_records();
+  if (dut->dsp_age_valid) check(false, "age outcome with the age-check port tied off", -1);
   dut->clk = 1;
   dut->eval();
   step_parser();
@@ -461,6 +462,10 @@ int main(int argc, char** argv) {
   dut->cfg_mal_action = (2ull << 12) | (3ull << 14) | (1ull << 16);
   dut->cfg_quarantine = 0;
   dut->cfg_auto_insert = 0;
+
+  // Tie the age-check port off; the flow-state testbench covers it
+  dut->age_dsp_valid = 0;
+  for (int w = 0; w < 8; w++) dut->cfg_age_timeout[w] = 0;
   dut->cl_dsp_failed = 0;
 
   std::printf("dsp smoke: reset\n");

@@ -85,6 +85,7 @@ void FsBench::clear_inputs() {
   top_->age_flk_rd_valid = 0;
   top_->flk_age_rd_ready = 1;
   top_->fsc_scrub_valid = 0;
+  top_->age_dsp_valid = 0;
 }
 
 void FsBench::start(const BenchConfig &config) {
@@ -117,6 +118,10 @@ void FsBench::start(const BenchConfig &config) {
   stray_events_ = 0;
   issue_ = Issue();
   scrub_rows_.clear();
+  age_check_state_ = kAgeIdle;
+  age_result_ = -1;
+  age_timeout_.fill(0xffffffffu);
+  for (unsigned i = 0; i < 8; i++) top_->cfg_age_timeout[i] = age_timeout_[i];
   threads_ = {};
   retire_queue_.clear();
   retiring_ = -1;
@@ -341,6 +346,13 @@ void FsBench::drive() {
   }
   top_->fex_dsp_valid = presenting_;
   top_->fsc_scrub_valid = !scrub_rows_.empty();
+
+  // Age check
+  top_->age_dsp_valid = age_check_state_ == kAgeOffered;
+  for (unsigned i = 0; i < 10; i++) top_->age_dsp_key[i] = get32(age_key_.data() + 4 * i);
+  top_->age_dsp_hash = age_hash_;
+  top_->age_dsp_entry = 0;
+  top_->age_dsp_now = age_now_;
   top_->fsc_scrub_row = scrub_rows_.empty() ? 0 : scrub_rows_.front();
   top_->fex_dsp_reissue = presenting_ && presenting_reissue_;
 
@@ -570,6 +582,25 @@ void FsBench::sample() {
     age_error_ = top_->flk_age_rd_error;
   }
 
+  // Age check taken, then its outcome
+  if (top_->dsp_age_valid) {
+    if (age_check_state_ != kAgeTaken) {
+      fail("age outcome without a check");
+    } else {
+      age_result_ = int(top_->dsp_age_result);
+      age_result_cycle_ = cycle_;
+      age_check_state_ = kAgeIdle;
+      expect(unsigned(age_result_) == age_expected_,
+             std::string("age check outcome expected ") + age_name(age_expected_) + " seen " + age_name(unsigned(age_result_)));
+      last_progress_ = cycle_;
+    }
+  }
+  if (top_->age_dsp_valid && top_->age_dsp_ready) {
+    age_check_state_ = kAgeTaken;
+    age_taken_cycle_ = cycle_;
+    age_expected_ = ref_->age_check(age_key_, age_now_, age_timeout_);
+  }
+
   // Reorder buffer first, because a context may come back in the cycle of its record
   if (top_->dsp_ord_valid) on_ord_record();
 
@@ -706,6 +737,7 @@ void FsBench::step() {
 
 bool FsBench::quiet() const {
   if (!queue_.empty() || presenting_ || retiring_ >= 0 || !retire_queue_.empty()) return false;
+  if (age_check_state_ != kAgeIdle) return false;
   for (const Thread &thread : threads_) {
     if (thread.state != Thread::kFree) return false;
   }
@@ -747,6 +779,20 @@ bool FsBench::poison_write(const Line &line, uint64_t limit) {
   top_->tb_poison_valid = 0;
   if (!taken) return false;
   return run_until([&] { return poison_done_ > done_before; }, limit);
+}
+
+void FsBench::age_check(const FlowSpec &flow, uint32_t now) {
+  if (age_check_state_ != kAgeIdle) fail("age check offered while another is open");
+  age_key_ = key_of(flow);
+  age_hash_ = flow_hash(age_key_.data(), 40, config_.table.seed);
+  age_now_ = now;
+  age_result_ = -1;
+  age_check_state_ = kAgeOffered;
+}
+
+void FsBench::set_age_timeout(unsigned age_class, uint32_t cycles) {
+  age_timeout_[age_class & 7] = cycles;
+  top_->cfg_age_timeout[age_class & 7] = cycles;
 }
 
 bool FsBench::age_read(unsigned kind, uint32_t index, Line *line, bool *error, uint64_t limit) {

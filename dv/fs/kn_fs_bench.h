@@ -104,6 +104,17 @@ class FsBench {
   // Read a bucket (kind 0) or an entry line (kind 1) through the aging read port
   bool age_read(unsigned kind, uint32_t index, Line *line, bool *error, uint64_t limit);
 
+  // Offer an age check on age_dsp_*. The reference decides it when the dispatcher takes it,
+  // and the outcome on dsp_age_* is checked against that decision.
+  void age_check(const FlowSpec &flow, uint32_t now);
+  bool age_checked() const { return age_check_state_ == kAgeIdle && age_result_ >= 0; }
+  int age_result() const { return age_result_; }
+  bool age_offered() const { return age_check_state_ == kAgeOffered; }
+  uint64_t age_taken_cycle() const { return age_taken_cycle_; }
+  uint64_t age_result_cycle() const { return age_result_cycle_; }
+  void set_age_timeout(unsigned age_class, uint32_t cycles);
+  uint32_t stamp_now() const { return stamp_of(timestamp_); }
+
   // Queue a packet for the parser side; not_before holds it back until that cycle
   uint64_t send(const FlowSpec &flow, unsigned tcp_flags, uint64_t not_before = 0);
   uint64_t send_frame(const std::vector<uint8_t> &bytes, bool syn, uint64_t not_before = 0);
@@ -220,6 +231,15 @@ class FsBench {
   Line age_line_{};
   bool age_error_ = false;
   Issue issue_;
+  enum { kAgeIdle, kAgeOffered, kAgeTaken } age_check_state_ = kAgeIdle;
+  Key age_key_{};
+  uint64_t age_hash_ = 0;
+  uint32_t age_now_ = 0;
+  unsigned age_expected_ = 0;
+  int age_result_ = -1;
+  uint64_t age_taken_cycle_ = 0;
+  uint64_t age_result_cycle_ = 0;
+  std::array<uint32_t, 8> age_timeout_{};
   std::deque<unsigned> scrub_rows_;
 
   std::array<Thread, 64> threads_;

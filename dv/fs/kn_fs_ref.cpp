@@ -44,6 +44,11 @@ Line own_key_line(const Key &key) {
 
 const char *status_name(unsigned status) { return status < 8 ? kStatusNames[status] : "?"; }
 
+const char *age_name(unsigned result) {
+  static const char *const names[4] = {"KEPT", "EXPIRED", "SKIPPED", "GONE"};
+  return result < 4 ? names[result] : "?";
+}
+
 uint32_t stamp_of(uint64_t timestamp) { return uint32_t(timestamp >> 20); }
 
 uint32_t get32(const uint8_t *bytes) {
@@ -195,6 +200,21 @@ void FsRef::erase(const Key &key) {
   bucket.members.erase(key);
   bucket.recent_deletes++;
   deletes_++;
+}
+
+unsigned FsRef::age_check(const Key &key, uint32_t now, const std::array<uint32_t, 8> &timeout) {
+  for (const auto &item : records_) {
+    const FsPacket &packet = item.second.packet;
+    if (packet.flow_key && packet.key == key && !item.second.retired) return kAgeSkipped;
+  }
+  if (!exists(key)) return kAgeGone;
+
+  // Compare the idle time with the class timeout, modulo 2^32
+  const Line &line = flows_.at(key).line;
+  const uint32_t idle = now - get32(line.data() + kLineStamp);
+  if (idle <= timeout[line[kLineHw] >> 2 & 7]) return kAgeKept;
+  erase(key);
+  return kAgeExpired;
 }
 
 void FsRef::settle() {

@@ -35,6 +35,13 @@ enum Disposition : unsigned {
   kRelearn = 4,
 };
 
+enum AgeResult : unsigned {
+  kAgeKept = 0,
+  kAgeExpired = 1,
+  kAgeSkipped = 2,
+  kAgeGone = 3,
+};
+
 constexpr uint64_t kLockMask = (1ull << 41) - 1;
 constexpr unsigned kLineHw = 40;
 constexpr unsigned kLineStamp = 44;
@@ -45,6 +52,7 @@ constexpr uint64_t kSlotValid = 1ull << 32;
 constexpr uint64_t kSlotPoison = 1ull << 33;
 
 const char *status_name(unsigned status);
+const char *age_name(unsigned result);
 uint32_t stamp_of(uint64_t timestamp);
 uint32_t get32(const uint8_t *bytes);
 void put32(uint8_t *bytes, uint32_t value);
@@ -118,6 +126,10 @@ class FsRef {
   // A retire of a dispatched packet; fault set means killed (state left as it was)
   void retire(uint64_t id, unsigned disposition, unsigned age_class, const uint32_t state[4],
               bool fault);
+
+  // An age check taken by the dispatcher at stamp now. A flow with a packet between arrival
+  // and retire is skipped, and an expired flow is deleted.
+  unsigned age_check(const Key &key, uint32_t now, const std::array<uint32_t, 8> &timeout);
 
   // The design has drained, so no insert or delete of the past is still in flight
   void settle();

@@ -24,6 +24,15 @@ module kn_fs_tb (
     input wire flk_age_rd_ready,
     output wire [511:0] flk_age_rd_line,
     output wire flk_age_rd_error,
+    input wire [255:0] cfg_age_timeout,
+    input wire age_dsp_valid,
+    output wire age_dsp_ready,
+    input wire [63:0] age_dsp_hash,
+    input wire [319:0] age_dsp_key,
+    input wire [21:0] age_dsp_entry,
+    input wire [31:0] age_dsp_now,
+    output wire dsp_age_valid,
+    output wire [1:0] dsp_age_result,
 
     output wire dsp_fex_ctx_valid,
     input wire dsp_fex_ctx_ready,
@@ -244,6 +253,15 @@ module kn_fs_tb (
       .dsp_ord_edit(dsp_ord_edit),
       .dsp_ord_hdr_info(dsp_ord_hdr_info),
       .dsp_ord_punt_reason(dsp_ord_punt_reason),
+      .cfg_age_timeout(cfg_age_timeout),
+      .age_dsp_valid(age_dsp_valid),
+      .age_dsp_ready(age_dsp_ready),
+      .age_dsp_hash(age_dsp_hash),
+      .age_dsp_key(age_dsp_key),
+      .age_dsp_entry(age_dsp_entry),
+      .age_dsp_now(age_dsp_now),
+      .dsp_age_valid(dsp_age_valid),
+      .dsp_age_result(dsp_age_result),
       .status_drained(status_drained)
   );
 

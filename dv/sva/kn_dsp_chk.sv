@@ -23,6 +23,12 @@ module kn_dsp_chk (
     input logic         rel_push_ready,
     input logic [  8:0] ready_count,
     input logic [255:0] ctx_free,
+    input logic         age_dsp_valid,
+    input logic         age_dsp_ready,
+    input logic         fex_dsp_valid,
+    input logic         rel_valid,
+    input logic         dsp_age_valid,
+    input logic [  2:0] age_state,
     input logic         status_drained
 );
 
@@ -68,6 +74,16 @@ module kn_dsp_chk (
       $countones(~ctx_free)
   ) <= 2);
 
+  // Age checks take spare lock cycles only, one at a time, and each gets one outcome
+  a_age_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_dsp_valid && age_dsp_ready |-> !fex_dsp_valid && !rel_valid);
+  a_age_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_dsp_valid && age_dsp_ready |=> !age_dsp_ready);
+  a_age_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) dsp_age_valid |-> $past(age_state) != 3'd0);
+
   // Nothing is accepted in reset or in the first cycle after it
   a_reset_ready :
   assert property (@(posedge clk) $rose(rst_n) |-> !fex_dsp_ready);
@@ -86,6 +102,7 @@ module kn_dsp_lock_chk #(
     input logic              op_valid,
     input logic              op_ready,
     input logic              op_release,
+    input logic              op_probe,
     input logic [ CTX_W-1:0] op_ctx,
     input logic [HASH_W-1:0] op_hash,
     input logic              res_valid,
@@ -109,6 +126,7 @@ module kn_dsp_lock_chk #(
   logic            [HASH_W-1:0] flow                              [CTXS];
   longint unsigned              arrival                           [CTXS];
   longint unsigned              arrivals;
+  logic            [  CTXS-1:0] probing;
   logic                         holder;
   logic                         waiter;
   logic                         oldest;
@@ -144,11 +162,12 @@ module kn_dsp_lock_chk #(
         arrival[c] <= 0;
       end
       arrivals <= 0;
+      probing <= '0;
     end else begin
       if (res_fire) begin
         case (res_kind)
           2'd0: state[res_ctx] <= OWNER;
-          2'd1: state[res_ctx] <= WAITING;
+          2'd1: state[res_ctx] <= probing[res_ctx] ? IDLE : WAITING;
           2'd2: state[res_ctx] <= IDLE;
           default: begin
             state[res_ctx] <= IDLE;
@@ -159,6 +178,7 @@ module kn_dsp_lock_chk #(
       if (op_fire) begin
         state[op_ctx] <= op_release ? RELEASING : ARRIVING;
         if (!op_release) begin
+          probing[op_ctx] <= op_probe;
           flow[op_ctx] <= op_hash;
           arrival[op_ctx] <= arrivals;
           arrivals <= arrivals + 1;
@@ -208,6 +228,7 @@ bind kn_dsp_lock kn_dsp_lock_chk #(
     .op_valid  (op_valid),
     .op_ready  (op_ready),
     .op_release(op_release),
+    .op_probe  (op_probe),
     .op_ctx    (op_ctx),
     .op_hash   (op_hash),
     .res_valid (res_valid),
@@ -238,5 +259,11 @@ bind kn_dsp kn_dsp_chk u_kn_dsp_chk (
     .rel_push_ready   (rel_push_ready),
     .ready_count      (ready_count),
     .ctx_free         (ctx_free),
+    .age_dsp_valid    (age_dsp_valid),
+    .age_dsp_ready    (age_dsp_ready),
+    .fex_dsp_valid    (fex_dsp_valid),
+    .rel_valid        (rel_valid),
+    .dsp_age_valid    (dsp_age_valid),
+    .age_state        (age_state),
     .status_drained   (status_drained)
 );

@@ -6,6 +6,7 @@ module kn_dsp (
     cfg_mal_action,
     cfg_quarantine,
     cfg_auto_insert,
+    cfg_age_timeout,
     dsp_fex_ctx_valid,
     dsp_fex_ctx_ready,
     dsp_fex_ctx,
@@ -67,6 +68,14 @@ module kn_dsp (
     dsp_ord_edit,
     dsp_ord_hdr_info,
     dsp_ord_punt_reason,
+    age_dsp_valid,
+    age_dsp_ready,
+    age_dsp_hash,
+    age_dsp_key,
+    age_dsp_entry,
+    age_dsp_now,
+    dsp_age_valid,
+    dsp_age_result,
     status_drained
 );
 
@@ -79,6 +88,7 @@ module kn_dsp (
   input wire [2*KN_MAL_CODES-1:0] cfg_mal_action;
   input wire [KN_ENGINES-1:0] cfg_quarantine;
   input wire cfg_auto_insert;
+  input wire [KN_AGE_CLASSES*KN_STAMP_W-1:0] cfg_age_timeout;
   output wire dsp_fex_ctx_valid;
   input wire dsp_fex_ctx_ready;
   output wire [KN_CTX_W-1:0] dsp_fex_ctx;
@@ -140,6 +150,14 @@ module kn_dsp (
   output wire [KN_DATA_W-1:0] dsp_ord_edit;
   output wire [KN_DSP_WORD_W-1:0] dsp_ord_hdr_info;
   output wire [KN_DSP_PUNT_W-1:0] dsp_ord_punt_reason;
+  input wire age_dsp_valid;
+  output wire age_dsp_ready;
+  input wire [KN_HASH_W-1:0] age_dsp_hash;
+  input wire [KN_KEY_W-1:0] age_dsp_key;
+  input wire [KN_ENTRY_W-1:0] age_dsp_entry;
+  input wire [KN_STAMP_W-1:0] age_dsp_now;
+  output reg dsp_age_valid;
+  output reg [1:0] dsp_age_result;
   output reg status_drained;
 
   localparam integer REL_DEPTH = 64;
@@ -174,6 +192,17 @@ module kn_dsp (
   wire drop_taken;
 
   reg [KN_CTX_W-1:0] hand_w;
+
+  // Age check handshakes
+  wire age_take;
+  wire age_answer;
+  wire age_probe_result;
+  wire age_skip;
+  wire res_quiet;
+  wire age_rel_push;
+  wire [KN_DSP_REL_W-1:0] age_rel_data;
+  wire [KN_DSP_PAY_W-1:0] age_payload;
+  reg [KN_CTX_W-1:0] age_free_ctx;
 
   // Per-context flags
   reg [KN_CTXS-1:0] ctx_free;
@@ -473,9 +502,9 @@ module kn_dsp (
   ) u_retire_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rel_push),
+      .in_valid (rel_push || age_rel_push),
       .in_ready (rel_push_ready),
-      .in_data  (rel_push_data),
+      .in_data  (rel_push ? rel_push_data : age_rel_data),
       .out_valid(rel_valid),
       .out_ready(rel_ready),
       .out_data (rel_data),
@@ -568,7 +597,8 @@ module kn_dsp (
     insert_payload[KN_DSP_PAY_LINE_LSB+KN_LINE_HW*8+KN_HW_VALID] = insert_ok;
   end
 
-  wire lock_op_valid = rel_lock || (entry_valid && entry_action == ACT_LOCK && entry_written);
+  wire lock_op_valid = rel_lock || (entry_valid && entry_action == ACT_LOCK && entry_written) ||
+                       age_take;
   wire res_valid;
   wire res_ready;
   wire [1:0] res_kind;
@@ -583,7 +613,7 @@ module kn_dsp (
   wire peek_move;
 
   wire [KN_DSP_PAY_W-1:0] lock_op_payload = rel_lock ? (rel_insert ? insert_payload : rel_payload) :
-      entry_payload;
+      (age_take ? age_payload : entry_payload);
   wire [KN_LOCK_HASH_W-1:0] lock_op_hash = lock_op_payload[KN_DSP_PAY_HASH_LSB+:KN_LOCK_HASH_W];
 
   kn_dsp_lock #(
@@ -599,7 +629,8 @@ module kn_dsp (
       .op_valid   (lock_op_valid),
       .op_ready   (lock_op_ready),
       .op_release (rel_lock),
-      .op_ctx     (rel_lock ? rel_ctx : entry_ctx),
+      .op_probe   (age_take),
+      .op_ctx     (rel_lock ? rel_ctx : (age_take ? age_free_ctx : entry_ctx)),
       .op_hash    (lock_op_hash),
       .op_payload (lock_op_payload),
       .res_valid  (res_valid),
@@ -659,14 +690,15 @@ module kn_dsp (
   wire hand_lookup;
   wire [CMD_W-1:0] hand_cmd;
   wire hand_ready_space;
-  wire res_needs_cmd = res_kind != KN_DSP_RES_JOIN;
+  wire res_needs_cmd = res_kind != KN_DSP_RES_JOIN && !res_quiet;
   wire res_needs_hand = res_kind == KN_DSP_RES_PASS;
   assign res_ready = (!res_needs_cmd || (cmd_ready && !hand_lookup)) &&
                      (!res_needs_hand || hand_ready_space);
   wire res_fire = res_valid && res_ready;
   wire res_cmd = res_fire && res_needs_cmd;
 
-  wire [1:0] res_op = res_kind == KN_DSP_RES_ALLOC ? KN_DSP_OP_LOOKUP : KN_DSP_OP_RETIRE;
+  wire [1:0] res_op = res_kind != KN_DSP_RES_ALLOC ? KN_DSP_OP_RETIRE :
+      (age_probe_result ? KN_DSP_OP_AGE : KN_DSP_OP_LOOKUP);
   wire res_unlock = res_kind == KN_DSP_RES_FREE || pass_other;
 
   wire [CMD_W-1:0] res_cmd_data = {res_op, res_ctx, res_unlock, res_payload};
@@ -751,7 +783,7 @@ module kn_dsp (
   wire hand_relookup = deciding && !hand_direct;
 
   // Line writes and ready pushes wait for answers from the cache
-  wire answer = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_LOOKUP;
+  wire answer = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_LOOKUP && !age_answer;
   assign b_answer = answer;
   assign b_hand = hand_direct && !answer;
   assign b_rd_grant = b_rd_req && !answer && !b_hand;
@@ -803,7 +835,7 @@ module kn_dsp (
   // Ready list, linked through the contexts
   // ---------------------------------------------------------------------------
 
-  reg [KN_CTX_W-1:0] ready_next[KN_CTXS];
+  reg [KN_CTX_W-1:0] ready_next[0:KN_CTXS-1];
   reg [KN_CTX_W-1:0] ready_head;
   reg [KN_CTX_W-1:0] ready_tail;
   reg [KN_CTX_W:0] ready_count;
@@ -908,6 +940,9 @@ module kn_dsp (
       if (offer_load) begin
         ctx_free[lowest_free] <= 1'b0;
       end
+      if (age_take) begin
+        ctx_free[age_free_ctx] <= 1'b0;
+      end
 
       // Entry
       if (entry_take) begin
@@ -929,6 +964,7 @@ module kn_dsp (
       if (res_fire) begin
         case (res_kind)
           KN_DSP_RES_ALLOC: owner[res_ctx] <= 1'b1;
+          KN_DSP_RES_JOIN: if (age_skip) ctx_free[res_ctx] <= 1'b1;
           KN_DSP_RES_FREE: begin
             owner[res_ctx] <= 1'b0;
             ctx_free[res_ctx] <= 1'b1;
@@ -936,7 +972,7 @@ module kn_dsp (
           KN_DSP_RES_PASS: begin
             owner[res_ctx] <= 1'b0;
             owner[res_waiter] <= 1'b1;
-            if (pass_other) begin
+            if (pass_other || res_quiet) begin
               ctx_free[res_ctx] <= 1'b1;
             end else begin
               expect_outcome[res_ctx] <= 1'b1;
@@ -984,7 +1020,143 @@ module kn_dsp (
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Age checks
+  // ---------------------------------------------------------------------------
+
+  localparam [2:0] AGE_IDLE = 3'd0;
+  localparam [2:0] AGE_LOCK = 3'd1;
+  localparam [2:0] AGE_WAIT = 3'd2;
+  localparam [2:0] AGE_JUDGE = 3'd3;
+  localparam [2:0] AGE_RELEASE = 3'd4;
+  localparam [2:0] AGE_FREE = 3'd5;
+
+  reg [2:0] age_state;
+  reg [KN_CTX_W-1:0] age_ctx;
+  reg [KN_HASH_W-1:0] age_hash;
+  reg [KN_KEY_W-1:0] age_key;
+  reg [KN_STAMP_W-1:0] age_now;
+  reg age_present;
+  reg age_expired;
+  reg [KN_STAMP_W-1:0] age_stamp;
+  reg [KN_AGE_CLASS_W-1:0] age_class;
+  reg [KN_DSP_ENTRY_W-1:0] age_entry;
+
+  // Pick the highest free context, away from the parser's offer
+  always @(*) begin
+    age_free_ctx = {KN_CTX_W{1'b0}};
+    for (i = 0; i < KN_CTXS; i = i + 1) begin
+      if (ctx_free[i]) age_free_ctx = i[KN_CTX_W-1:0];
+    end
+  end
+
+  // Take a check only when no packet and no release wants the lock stage, one at a time
+  assign age_dsp_ready = active && age_state == AGE_IDLE && !offer_load && (|ctx_free) &&
+                         !fex_dsp_valid && !entry_valid && !rel_valid && lock_op_ready;
+  assign age_take = age_dsp_valid && age_dsp_ready;
+
+  assign age_payload = {
+    {KN_DSP_ENTRY_W{1'b0}},
+    {KN_STATUS_W{1'b0}},
+    2'd0,
+    1'b0,
+    3'd0,
+    {KN_AGE_CLASS_W{1'b0}},
+    {KN_STAMP_W{1'b0}},
+    age_dsp_hash,
+    {(KN_LINE_W - KN_KEY_W) {1'b0}},
+    age_dsp_key
+  };
+
+  // Lock stage results of the check
+  wire age_result_ctx = res_fire && res_ctx == age_ctx;
+  assign age_probe_result = age_state == AGE_LOCK && res_ctx == age_ctx;
+  assign age_skip = age_probe_result && res_kind == KN_DSP_RES_JOIN;
+  assign res_quiet = age_state == AGE_FREE && res_ctx == age_ctx && !age_expired;
+
+  // Answer from the cache
+  assign age_answer = age_state == AGE_WAIT && fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_LOOKUP &&
+                      fsc_dsp_ctx == age_ctx;
+  wire answer_found = fsc_dsp_status == KN_ST_HIT || fsc_dsp_status == KN_ST_POISONED;
+  wire answer_same = fsc_dsp_line[KN_KEY_W-1:0] == age_key;
+
+  // Compare the idle time with the class timeout
+  wire [KN_STAMP_W-1:0] age_timeout = cfg_age_timeout[age_class*KN_STAMP_W+:KN_STAMP_W];
+  wire [KN_STAMP_W-1:0] age_idle = age_now - age_stamp;
+
+  // Release the lock through the retire queue. An expired flow is deleted as a delete
+  // retire does, and every other check releases without a cache command.
+  wire [KN_DSP_PAY_W-1:0] age_rel_payload = {
+    age_expired ? age_entry : {KN_DSP_ENTRY_W{1'b0}},
+    KN_ST_HIT,
+    KN_DSP_MODE_RELOOKUP,
+    1'b0,
+    age_expired ? KN_DISP_DELETE : KN_DISP_DISCARD,
+    age_class,
+    age_stamp,
+    age_hash,
+    {(KN_LINE_W - KN_KEY_W) {1'b0}},
+    age_key
+  };
+
+  assign age_rel_push = age_state == AGE_RELEASE && !rel_push &&
+                        reserved < REL_ROOM[KN_THREAD_W+1:0] - 1'b1;
+  assign age_rel_data = {KN_DSP_REL_LOCK, age_ctx, {KN_DESC_W{1'b0}}, age_rel_payload};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_state <= AGE_IDLE;
+      dsp_age_valid <= 1'b0;
+      dsp_age_result <= KN_AGE_KEPT;
+    end else begin
+      dsp_age_valid <= 1'b0;
+      case (age_state)
+        AGE_IDLE: if (age_take) age_state <= AGE_LOCK;
+        AGE_LOCK: begin
+          if (age_result_ctx) begin
+            if (res_kind == KN_DSP_RES_JOIN) begin
+              age_state <= AGE_IDLE;
+              dsp_age_valid <= 1'b1;
+              dsp_age_result <= KN_AGE_SKIPPED;
+            end else begin
+              age_state <= AGE_WAIT;
+            end
+          end
+        end
+        AGE_WAIT: if (age_answer) age_state <= AGE_JUDGE;
+        AGE_JUDGE: age_state <= AGE_RELEASE;
+        AGE_RELEASE: if (age_rel_push) age_state <= AGE_FREE;
+        default: begin
+          if (age_result_ctx) begin
+            age_state <= AGE_IDLE;
+            dsp_age_valid <= 1'b1;
+            dsp_age_result <= !age_present ? KN_AGE_GONE :
+                (age_expired ? KN_AGE_EXPIRED : KN_AGE_KEPT);
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (age_take) begin
+      age_ctx <= age_free_ctx;
+      age_hash <= age_dsp_hash;
+      age_key <= age_dsp_key;
+      age_now <= age_dsp_now;
+    end
+    if (age_answer) begin
+      age_present <= answer_found && answer_same;
+      age_stamp <= fsc_dsp_line[KN_LINE_STAMP*8+:KN_STAMP_W];
+      age_class <= fsc_dsp_line[KN_LINE_HW*8+KN_HW_CLASS_LSB+:KN_AGE_CLASS_W];
+      age_entry <= fsc_dsp_entry;
+    end
+    if (age_state == AGE_JUDGE) begin
+      age_expired <= age_present && age_idle > age_timeout;
+    end
+  end
+
   wire unused = ^{res_hash, res_lock, locks_used, rel_push_ready, rei_count, cmd_count, hand_count,
-                 in_word0, in_flags, hand_payload};
+                 in_word0, in_flags, hand_payload, age_dsp_entry};
 
 endmodule

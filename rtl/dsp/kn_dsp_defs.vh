@@ -71,6 +71,7 @@ localparam [1:0] KN_DSP_RES_PASS = 2'd3;
 // Cache commands
 localparam [1:0] KN_DSP_OP_LOOKUP = 2'd0;
 localparam [1:0] KN_DSP_OP_RETIRE = 2'd1;
+localparam [1:0] KN_DSP_OP_AGE = 2'd2;
 
 // Last-seen stamp bits taken from an ingress timestamp (bits 51:20, of which 47:20 exist)
 localparam integer KN_DSP_STAMP_BITS = KN_TS_W - KN_STAMP_SHIFT;

@@ -12,6 +12,7 @@ module kn_dsp_lock #(
     input  wire                 op_valid,
     output wire                 op_ready,
     input  wire                 op_release,
+    input  wire                 op_probe,
     input  wire [    CTX_W-1:0] op_ctx,
     input  wire [   HASH_W-1:0] op_hash,
     input  wire [PAYLOAD_W-1:0] op_payload,
@@ -40,14 +41,15 @@ module kn_dsp_lock #(
 
   // Table and waiter links
   reg [LOCKS-1:0] entry_valid;
-  reg [HASH_W-1:0] entry_hash[LOCKS];
-  reg [CTX_W-1:0] entry_head[LOCKS];
-  reg [CTX_W-1:0] entry_tail[LOCKS];
-  reg [CTX_W-1:0] next_waiter[CTXS];
+  reg [HASH_W-1:0] entry_hash[0:LOCKS-1];
+  reg [CTX_W-1:0] entry_head[0:LOCKS-1];
+  reg [CTX_W-1:0] entry_tail[0:LOCKS-1];
+  reg [CTX_W-1:0] next_waiter[0:CTXS-1];
 
   // Search stage
   reg s1_valid;
   reg s1_release;
+  reg s1_probe;
   reg [CTX_W-1:0] s1_ctx;
   reg [HASH_W-1:0] s1_hash;
   reg [PAYLOAD_W-1:0] s1_payload;
@@ -55,6 +57,7 @@ module kn_dsp_lock #(
   // Update stage
   reg s2_valid;
   reg s2_release;
+  reg s2_probe;
   reg [CTX_W-1:0] s2_ctx;
   reg [HASH_W-1:0] s2_hash;
   reg [PAYLOAD_W-1:0] s2_payload;
@@ -146,7 +149,8 @@ module kn_dsp_lock #(
   assign res_payload = s2_payload;
 
   wire do_alloc = s2_done && kind == RES_ALLOC;
-  wire do_join = s2_done && kind == RES_JOIN;
+  // A probe that meets a held lock is answered JOIN but never queued
+  wire do_join = s2_done && kind == RES_JOIN && !s2_probe;
   wire do_free = s2_done && kind == RES_FREE;
   wire do_pass = s2_done && kind == RES_PASS;
 
@@ -196,12 +200,14 @@ module kn_dsp_lock #(
   always @(posedge clk) begin
     if (op_fire) begin
       s1_release <= op_release;
+      s1_probe <= op_probe && !op_release;
       s1_ctx <= op_ctx;
       s1_hash <= op_hash;
       s1_payload <= op_payload;
     end
     if (s1_move) begin
       s2_release <= s1_release;
+      s2_probe <= s1_probe;
       s2_ctx <= s1_ctx;
       s2_hash <= s1_hash;
       s2_payload <= s1_payload;

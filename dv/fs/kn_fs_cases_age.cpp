@@ -1,0 +1,242 @@
+// Age check test cases
+#include <cstdio>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "kn_fs_bench.h"
+
+namespace kn {
+namespace fs {
+
+struct NamedCase {
+  const char *name;
+  void (*run)(FsBench &bench);
+};
+
+namespace {
+
+constexpr unsigned kAgeClass = 5;
+constexpr uint32_t kTimeout = 40;
+
+BenchConfig age_config() {
+  BenchConfig config;
+  config.table.seed = 0x0123456789abcdefull;
+  config.table.bucket_log2 = 12;
+  config.table.auto_insert = true;
+  config.dram.read_latency = 173;
+  config.dram.write_latency = 173;
+  config.dram.seed = 31;
+  return config;
+}
+
+Plan age_plan(uint32_t tag, unsigned delay, unsigned disposition) {
+  Plan plan;
+  plan.delay = delay;
+  plan.disposition = disposition;
+  plan.age_class = kAgeClass;
+  for (unsigned i = 0; i < 4; i++) plan.state[i] = tag * 16 + i;
+  return plan;
+}
+
+struct AgePlans {
+  std::map<uint64_t, Plan> by_id;
+  Plan fallback = age_plan(3, 30, kDiscard);
+
+  void install(FsBench &bench) {
+    bench.set_policy([this](const BenchPacket &packet, std::mt19937_64 &) {
+      auto found = by_id.find(packet.id);
+      return found == by_id.end() ? fallback : found->second;
+    });
+  }
+};
+
+void status_is(FsBench &bench, uint64_t id, unsigned status, const char *what) {
+  const BenchPacket &packet = bench.packet(id);
+  bench.expect(packet.dispatched && packet.status == status,
+               std::string(what) + ": packet " + std::to_string(id) + " expected " + status_name(status) +
+                   " seen " + (packet.dispatched ? status_name(packet.status) : "no dispatch"));
+}
+
+// Run one check to its outcome and compare it with the rule's answer
+bool run_check(FsBench &bench, const FlowSpec &flow, uint32_t now, unsigned expected, const char *what) {
+  bench.age_check(flow, now);
+  if (!bench.run_until([&] { return bench.age_checked(); }, 20000)) return false;
+  bench.expect(bench.age_result() == int(expected), std::string(what) + ": expected " + age_name(expected) +
+                                                         " seen " + age_name(unsigned(bench.age_result())));
+  std::printf("    %s: %s at cycle %llu\n", what, age_name(unsigned(bench.age_result())),
+              (unsigned long long)bench.age_result_cycle());
+  return true;
+}
+
+// Bring a flow on chip with one written packet, then let the block drain
+uint64_t warm(FsBench &bench, AgePlans &plans, const FlowSpec &flow, uint32_t tag) {
+  const uint64_t id = bench.send(flow, kTcpAck);
+  plans.by_id[id] = age_plan(tag, 20, kWrite);
+  bench.drain();
+  return id;
+}
+
+// An idle flow on chip expires and is deleted; the next packet misses and a SYN inserts it
+void case_age_expire(FsBench &bench) {
+  bench.start(age_config());
+  AgePlans plans;
+  plans.install(bench);
+  bench.set_age_timeout(kAgeClass, kTimeout);
+  const uint32_t state[4] = {1, 2, 3, 4};
+  const FlowSpec flow = numbered_flow(2100);
+  bench.preload(flow, state, kAgeClass, false);
+  const uint64_t p1 = warm(bench, plans, flow, 2101);
+  status_is(bench, p1, kHit, "warm-up packet");
+
+  // Check at the edge of the timeout first, then past it
+  if (!run_check(bench, flow, bench.stamp_now() + kTimeout, kAgeKept, "idle for exactly the timeout")) return;
+  if (!run_check(bench, flow, bench.stamp_now() + kTimeout + 1, kAgeExpired, "idle past the timeout")) return;
+  if (!bench.drain()) return;
+  bench.expect(!bench.ref().exists(key_of(flow)), "expired flow deleted in the reference");
+
+  const uint64_t p2 = bench.send(flow, kTcpAck);
+  plans.by_id[p2] = age_plan(2102, 20, kDiscard);
+  if (!bench.drain()) return;
+  status_is(bench, p2, kNotFound, "packet after the expiry");
+  const uint64_t p3 = bench.send(flow, kTcpSyn);
+  plans.by_id[p3] = age_plan(2103, 20, kWrite);
+  if (!bench.drain()) return;
+  status_is(bench, p3, kNew, "SYN after the expiry");
+  bench.finish_checks(true);
+}
+
+// A flow within its timeout is kept with its stamp and class as they were
+void case_age_keep(FsBench &bench) {
+  bench.start(age_config());
+  AgePlans plans;
+  plans.install(bench);
+  bench.set_age_timeout(kAgeClass, kTimeout);
+  const uint32_t state[4] = {5, 6, 7, 8};
+  const FlowSpec flow = numbered_flow(2200);
+  bench.preload(flow, state, 2, false);
+  warm(bench, plans, flow, 2201);
+  const Line before = bench.ref().newest(key_of(flow));
+  if (!run_check(bench, flow, bench.stamp_now() + 3, kAgeKept, "recently seen flow")) return;
+
+  // Check a class with a zero timeout too, whose flow expires one stamp after its last packet
+  bench.set_age_timeout(kAgeClass, 0);
+  if (!run_check(bench, flow, bench.stamp_now(), kAgeKept, "zero timeout, same stamp")) return;
+  if (!bench.drain()) return;
+  const Line after = bench.ref().newest(key_of(flow));
+  bench.expect(before == after, "reference line unchanged by kept checks");
+
+  // The next packet sees the line as it was; the reference compares the stamp, class and state
+  bench.set_age_timeout(kAgeClass, kTimeout);
+  const uint64_t p2 = bench.send(flow, kTcpAck);
+  plans.by_id[p2] = age_plan(2202, 20, kDiscard);
+  if (!bench.drain()) return;
+  status_is(bench, p2, kHit, "packet after the kept checks");
+  bench.finish_checks(true);
+}
+
+// A check of a flow whose packet holds the lock is skipped, and the packet goes on as usual
+void case_age_skip(FsBench &bench) {
+  bench.start(age_config());
+  AgePlans plans;
+  plans.install(bench);
+  bench.set_age_timeout(kAgeClass, 0);
+  const uint32_t state[4] = {9, 10, 11, 12};
+  const FlowSpec flow = numbered_flow(2300);
+  bench.preload(flow, state, kAgeClass, false);
+  const uint64_t p1 = bench.send(flow, kTcpAck);
+  plans.by_id[p1] = age_plan(2301, 3000, kWrite);
+  if (!bench.run_until([&] { return bench.dispatched(p1); }, 20000)) return;
+  if (!run_check(bench, flow, bench.stamp_now() + 1000, kAgeSkipped, "flow whose packet runs")) return;
+  bench.expect(!bench.retired(p1), "packet still running when the check was skipped");
+  if (!bench.drain()) return;
+  status_is(bench, p1, kHit, "packet holding the lock");
+  bench.expect(bench.ref().exists(key_of(flow)), "skipped flow still in the table");
+  bench.finish_checks(true);
+}
+
+// A packet that arrives while the check holds the lock waits and sees the check's outcome
+void case_age_waiter(FsBench &bench) {
+  bench.start(age_config());
+  AgePlans plans;
+  plans.install(bench);
+  bench.set_age_timeout(kAgeClass, kTimeout);
+  const uint32_t state[4] = {13, 14, 15, 16};
+
+  // Variants: kept then HIT, expired then NOT_FOUND, expired then SYN inserted
+  struct Variant {
+    uint32_t flow;
+    uint32_t idle;
+    unsigned flags;
+    unsigned outcome;
+    unsigned status;
+    const char *what;
+  };
+  const Variant variants[] = {
+      {2400, 2, kTcpAck, kAgeKept, kHit, "packet behind a kept check"},
+      {2401, kTimeout + 5, kTcpAck, kAgeExpired, kNotFound, "packet behind an expiry"},
+      {2402, kTimeout + 5, kTcpSyn, kAgeExpired, kNew, "SYN behind an expiry"},
+  };
+  for (const Variant &variant : variants) {
+    const FlowSpec flow = numbered_flow(variant.flow);
+
+    // The flow is only in DRAM, so the check holds the lock for a DRAM read
+    bench.preload(flow, state, kAgeClass, false);
+    bench.age_check(flow, bench.stamp_now() + variant.idle);
+    if (!bench.run_until([&] { return !bench.age_offered(); }, 20000)) return;
+    const uint64_t taken = bench.age_taken_cycle();
+    const uint64_t id = bench.send(flow, variant.flags);
+    plans.by_id[id] = age_plan(variant.flow, 20, kWrite);
+    if (!bench.run_until([&] { return bench.age_checked(); }, 20000)) return;
+    if (!bench.drain()) return;
+    bench.expect(bench.age_result() == int(variant.outcome),
+                 std::string(variant.what) + ": check expected " + age_name(variant.outcome) + " seen " +
+                     age_name(unsigned(bench.age_result())));
+    const BenchPacket &packet = bench.packet(id);
+    std::printf("    %s: check taken at %llu, answered at %llu, packet dispatched at %llu\n", variant.what,
+                (unsigned long long)taken, (unsigned long long)bench.age_result_cycle(),
+                (unsigned long long)packet.dispatch_cycle);
+    bench.expect(packet.dispatch_cycle > bench.age_result_cycle(),
+                 std::string(variant.what) + ": packet dispatched before the check released the lock");
+    status_is(bench, id, variant.status, variant.what);
+  }
+  bench.finish_checks(true);
+}
+
+// A check of a flow only in DRAM, kept and then expired, and a check of an unknown key
+void case_age_dram(FsBench &bench) {
+  bench.start(age_config());
+  AgePlans plans;
+  plans.install(bench);
+  bench.set_age_timeout(kAgeClass, kTimeout);
+  const uint32_t state[4] = {17, 18, 19, 20};
+  const FlowSpec flow = numbered_flow(2500);
+  bench.preload(flow, state, kAgeClass, false);
+  const uint32_t stamp = bench.stamp_now();
+  if (!run_check(bench, flow, stamp + kTimeout, kAgeKept, "DRAM flow within the timeout")) return;
+  if (!run_check(bench, flow, stamp + kTimeout + 1, kAgeExpired, "DRAM flow past the timeout")) return;
+  if (!bench.drain()) return;
+  const uint64_t p1 = bench.send(flow, kTcpAck);
+  plans.by_id[p1] = age_plan(2501, 20, kDiscard);
+  if (!bench.drain()) return;
+  status_is(bench, p1, kNotFound, "packet after the DRAM expiry");
+
+  // A key that was never in the table
+  if (!run_check(bench, numbered_flow(2510), stamp + 1000, kAgeGone, "unknown key")) return;
+  if (!bench.drain()) return;
+  bench.finish_checks(true);
+}
+
+}  // namespace
+
+std::vector<NamedCase> with_age_cases(std::vector<NamedCase> cases) {
+  cases.push_back({"age_expire", case_age_expire});
+  cases.push_back({"age_keep", case_age_keep});
+  cases.push_back({"age_skip_locked", case_age_skip});
+  cases.push_back({"age_waiter", case_age_waiter});
+  cases.push_back({"age_dram_only", case_age_dram});
+  return cases;
+}
+
+}  // namespace fs
+}  // namespace kn

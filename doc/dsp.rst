@@ -266,7 +266,8 @@ entry address is ``DISPATCH`` of the packet's class. If the engine is quarantine
 cycle that beat 0 is on the bus, the beat is withdrawn and sent again to another thread.
 
 A packet is dispatched only while the running threads plus the entries of the 64-deep retire
-queue are fewer than 64, so a retire never finds that queue full.
+queue (and an age check that has yet to push its release) are fewer than 62, so a retire never
+finds that queue full.
 
 Age checks
 ----------
@@ -299,9 +300,9 @@ not to the ready list. The outcome follows from that answer:
      - ``KN_AGE_GONE``
      - No cache command
 
-The difference is taken modulo 2^32. The release is pushed into the retire queue in a cycle
-in which no packet retires, and only while the queue has room beyond what dispatch reserves
-for running threads. It is then released as a packet's retire is, so a packet that arrived
+The difference is taken modulo 2^32. From its entry until its release is pushed, a check
+counts as one more entry of the retire queue in the dispatch limit below, so its release
+finds room in the queue and is pushed in the first cycle in which no packet retires. It is then released as a packet's retire is, so a packet that arrived
 behind the check is handed the lock in relookup mode and looks its flow up again. A SYN
 behind an expired flow therefore inserts it anew. The outcome is sent when the release leaves
 the lock stage, and the context returns to the pool then, or at the retire outcome when an

@@ -331,6 +331,13 @@ from ``make test-fs`` on the design as it stands.
        must give ``GONE``.
      - Age check through the miss path, unknown key
      - Pass
+   * - ``age_in_traffic``
+     - Sixteen checks of flows only in DRAM, half of them in a class with a timeout of 40,
+       are offered one after another while 600 packets of 20 other flows run. Each check must
+       be kept or expire by its class, every packet must see ``HIT``, and some checks must be
+       answered while packets are still being dispatched.
+     - Age checks in the gaps of traffic
+     - Pass
 
 Every age check is also compared with the reference when the dispatcher takes it. The
 reference skips a flow that has a packet between arrival and retire, gives ``GONE`` for a

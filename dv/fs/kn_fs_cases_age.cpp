@@ -227,6 +227,44 @@ void case_age_dram(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// Checks of flows only in DRAM taken in the gaps of traffic on other flows
+void case_age_traffic(FsBench &bench) {
+  bench.start(age_config());
+  AgePlans plans;
+  plans.fallback = age_plan(4, 60, kWrite);
+  plans.install(bench);
+  bench.set_age_timeout(kAgeClass, kTimeout);
+  const uint32_t state[4] = {21, 22, 23, 24};
+  std::vector<FlowSpec> traffic;
+  for (uint32_t n = 0; n < 20; n++) {
+    traffic.push_back(numbered_flow(2700 + n));
+    bench.preload(traffic.back(), state, 1, false);
+  }
+  std::vector<FlowSpec> aged;
+  for (uint32_t n = 0; n < 16; n++) {
+    aged.push_back(numbered_flow(2600 + n));
+    bench.preload(aged.back(), state, n % 2 ? kAgeClass : 6, false);
+  }
+  const uint32_t now = bench.stamp_now() + 100000;
+  std::vector<uint64_t> ids;
+  for (unsigned i = 0; i < 600; i++) ids.push_back(bench.send(traffic[i % 20], kTcpAck, 3 * i));
+
+  // Odd flows are in the class with the short timeout
+  unsigned taken_in_traffic = 0;
+  for (uint32_t n = 0; n < 16; n++) {
+    bench.age_check(aged[n], now);
+    if (!bench.run_until([&] { return bench.age_checked(); }, 20000)) return;
+    bench.expect(bench.age_result() == int(n % 2 ? kAgeExpired : kAgeKept),
+                 "check " + std::to_string(n) + " in traffic: " + age_name(unsigned(bench.age_result())));
+    if (bench.dispatched_count() < ids.size()) taken_in_traffic++;
+  }
+  std::printf("    %u of 16 checks answered while traffic was dispatched\n", taken_in_traffic);
+  bench.expect(taken_in_traffic > 0, "some checks answered during traffic");
+  if (!bench.drain()) return;
+  for (uint64_t id : ids) status_is(bench, id, kHit, "traffic packet");
+  bench.finish_checks(true);
+}
+
 }  // namespace
 
 std::vector<NamedCase> with_age_cases(std::vector<NamedCase> cases) {
@@ -235,6 +273,7 @@ std::vector<NamedCase> with_age_cases(std::vector<NamedCase> cases) {
   cases.push_back({"age_skip_locked", case_age_skip});
   cases.push_back({"age_waiter", case_age_waiter});
   cases.push_back({"age_dram_only", case_age_dram});
+  cases.push_back({"age_in_traffic", case_age_traffic});
   return cases;
 }
 

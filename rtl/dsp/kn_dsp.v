@@ -195,6 +195,7 @@ module kn_dsp (
 
   // Age check handshakes
   wire age_take;
+  wire age_room;
   wire age_answer;
   wire age_probe_result;
   wire age_skip;
@@ -884,7 +885,9 @@ module kn_dsp (
   // between the bus and the queue, which neither count covers
   localparam integer REL_ROOM = REL_DEPTH - 2;
 
-  wire [KN_THREAD_W+1:0] reserved = {1'b0, running_count} + {{(KN_THREAD_W - 5) {1'b0}}, rel_count};
+  // An age check keeps a place in the retire queue for its release from its entry on
+  wire [KN_THREAD_W+1:0] reserved = {1'b0, running_count} + {{(KN_THREAD_W - 5) {1'b0}}, rel_count} +
+      {{(KN_THREAD_W + 1) {1'b0}}, age_room};
 
   kn_dsp_dispatch u_dispatch (
       .clk           (clk),
@@ -1052,7 +1055,9 @@ module kn_dsp (
 
   // Take a check only when no packet and no release wants the lock stage, one at a time
   assign age_dsp_ready = active && age_state == AGE_IDLE && !offer_load && (|ctx_free) &&
-                         !fex_dsp_valid && !entry_valid && !rel_valid && lock_op_ready;
+                         !fex_dsp_valid && !entry_valid && !rel_valid && lock_op_ready &&
+                         reserved < REL_ROOM[KN_THREAD_W+1:0];
+  assign age_room = age_state != AGE_IDLE && age_state != AGE_FREE;
   assign age_take = age_dsp_valid && age_dsp_ready;
 
   assign age_payload = {
@@ -1099,8 +1104,7 @@ module kn_dsp (
     age_key
   };
 
-  assign age_rel_push = age_state == AGE_RELEASE && !rel_push &&
-                        reserved < REL_ROOM[KN_THREAD_W+1:0] - 1'b1;
+  assign age_rel_push = age_state == AGE_RELEASE && !rel_push;
   assign age_rel_data = {KN_DSP_REL_LOCK, age_ctx, {KN_DESC_W{1'b0}}, age_rel_payload};
 
   always @(posedge clk or negedge rst_n) begin

@@ -300,11 +300,13 @@ not to the ready list. The outcome follows from that answer:
      - ``KN_AGE_GONE``
      - No cache command
 
-The difference is taken modulo 2^32. From its entry until its release is pushed, a check
+The difference is taken modulo 2^32. A kept check writes nothing, so the flow's stamp and
+class stay as its last packet left them. From its entry until its release is pushed, a check
 counts as one more entry of the retire queue in the dispatch limit below, so its release
-finds room in the queue and is pushed in the first cycle in which no packet retires. It is then released as a packet's retire is, so a packet that arrived
-behind the check is handed the lock in relookup mode and looks its flow up again. A SYN
-behind an expired flow therefore inserts it anew. The outcome is sent when the release leaves
+finds room in the queue and is pushed in the first cycle in which no packet retires. It is
+then released as a packet's retire is, and a packet that arrived behind the check is handed
+the lock in relookup mode and looks its flow up again. A SYN behind an expired flow
+therefore inserts it anew. The outcome is sent when the release leaves
 the lock stage, and the context returns to the pool then, or at the retire outcome when an
 expiry passes the lock to a packet of the same flow.
 

@@ -331,6 +331,12 @@ from ``make test-fs`` on the design as it stands.
        must give ``GONE``.
      - Age check through the miss path, unknown key
      - Pass
+   * - ``age_lock_twin``
+     - A check of a key that shares the lock hash of a stored flow, once with that flow on
+       chip and once with it only in DRAM, must give ``GONE``, and the stored flow's next
+       packet must still see ``HIT``
+     - ``ALIAS`` answer, no delete
+     - Pass
    * - ``age_in_traffic``
      - Sixteen checks of flows only in DRAM, half of them in a class with a timeout of 40,
        are offered one after another while 600 packets of 20 other flows run. Each check must

@@ -227,6 +227,32 @@ void case_age_dram(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// A check of a key that shares its lock with a cached flow sees ALIAS and deletes nothing
+void case_age_twin(FsBench &bench) {
+  const BenchConfig config = age_config();
+  bench.start(config);
+  AgePlans plans;
+  plans.install(bench);
+  bench.set_age_timeout(kAgeClass, kTimeout);
+  const uint32_t state[4] = {25, 26, 27, 28};
+  for (unsigned variant = 0; variant < 2; variant++) {
+    const FlowSpec first = numbered_flow(2800 + variant);
+    const FlowSpec twin = lock_twin(first, config.table.seed, variant);
+    bench.preload(first, state, kAgeClass, false);
+
+    // Variant 0 has the first flow on chip, variant 1 only in DRAM
+    if (variant == 0) warm(bench, plans, first, 2810);
+    const std::string what = variant ? "lock twin of a DRAM flow" : "lock twin of a cached flow";
+    if (!run_check(bench, twin, bench.stamp_now() + 1000, kAgeGone, what.c_str())) return;
+    if (!bench.drain()) return;
+    const uint64_t id = bench.send(first, kTcpAck);
+    plans.by_id[id] = age_plan(2820 + variant, 20, kDiscard);
+    if (!bench.drain()) return;
+    status_is(bench, id, kHit, "first flow after its twin's check");
+  }
+  bench.finish_checks(true);
+}
+
 // Checks of flows only in DRAM taken in the gaps of traffic on other flows
 void case_age_traffic(FsBench &bench) {
   bench.start(age_config());
@@ -273,6 +299,7 @@ std::vector<NamedCase> with_age_cases(std::vector<NamedCase> cases) {
   cases.push_back({"age_skip_locked", case_age_skip});
   cases.push_back({"age_waiter", case_age_waiter});
   cases.push_back({"age_dram_only", case_age_dram});
+  cases.push_back({"age_lock_twin", case_age_twin});
   cases.push_back({"age_in_traffic", case_age_traffic});
   return cases;
 }

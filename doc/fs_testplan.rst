@@ -337,6 +337,13 @@ from ``make test-fs`` on the design as it stands.
        packet must still see ``HIT``
      - ``ALIAS`` answer, no delete
      - Pass
+   * - ``age_discard_evicted``
+     - A flow in a class with a timeout of 40 gets four packets that retire ``discard``, each
+       followed by packets of twelve flows of its cache set so that its line is evicted. A
+       check at its last stamp plus 40 must keep it and a check one stamp later must expire
+       it, although its first stamp is 40 older.
+     - Stamp of a discard-only flow survives eviction
+     - Pass
    * - ``age_in_traffic``
      - Sixteen checks of flows only in DRAM, half of them in a class with a timeout of 40,
        are offered one after another while 600 packets of 20 other flows run. Each check must
@@ -351,10 +358,9 @@ flow it does not hold, and otherwise compares the stamp and timeout of the flow'
 
 Of the age-check counterexamples of the protocol model (``kn_protocol_age``), a check that
 meets a packet of its flow in both orders is covered by ``age_skip_locked`` and
-``age_waiter``, a SYN behind an age-check delete by ``age_waiter``, and a check of a flow
-that is not on chip by ``age_waiter`` and ``age_dram_only``. A flow whose packets only
-retire ``discard`` while its line is evicted between packets, and which must never expire
-while it keeps sending, has no case yet.
+``age_waiter``, a SYN behind an age-check delete by ``age_waiter``, a check of a flow that is
+not on chip by ``age_waiter`` and ``age_dram_only``, and a discard-only flow whose line is
+evicted between packets by ``age_discard_evicted``.
 
 The protocol models also list a lock-hash alias in which flows A and B share a lock but not a
 cache tag. The lock identity is the set and the tag together, so in the design two flows that

@@ -253,6 +253,39 @@ void case_age_twin(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// A flow whose packets only retire discard keeps its newest stamp through evictions
+void case_age_discard_evicted(FsBench &bench) {
+  const BenchConfig config = age_config();
+  bench.start(config);
+  AgePlans plans;
+  plans.install(bench);
+  bench.set_age_timeout(kAgeClass, kTimeout);
+  const uint32_t state[4] = {29, 30, 31, 32};
+  const FlowSpec flow = numbered_flow(2900);
+  bench.preload(flow, state, kAgeClass, false);
+  const std::vector<FlowSpec> mates = same_bits(flow, config.table.seed, 0x1ff, 12, 7000);
+
+  // Each round sends one discard packet of the flow, then twelve packets of flows of its set
+  uint32_t last_stamp = 0;
+  for (unsigned round = 0; round < 4; round++) {
+    const uint64_t id = bench.send(flow, kTcpAck);
+    plans.by_id[id] = age_plan(2901, 20, kDiscard);
+    last_stamp = bench.stamp_now();
+    if (!bench.drain()) return;
+    status_is(bench, id, kHit, "discard packet");
+    for (const FlowSpec &mate : mates) {
+      const uint64_t other = bench.send(mate, round == 0 ? kTcpSyn : kTcpAck);
+      plans.by_id[other] = age_plan(2902, 10, round == 0 ? kInsert : kWrite);
+    }
+    if (!bench.drain()) return;
+  }
+  std::printf("    flow last seen at stamp %u, now %u\n", last_stamp, bench.stamp_now());
+  if (!run_check(bench, flow, last_stamp + kTimeout, kAgeKept, "discard-only flow at its timeout")) return;
+  if (!run_check(bench, flow, last_stamp + kTimeout + 1, kAgeExpired, "discard-only flow past it")) return;
+  if (!bench.drain()) return;
+  bench.finish_checks(true);
+}
+
 // Checks of flows only in DRAM taken in the gaps of traffic on other flows
 void case_age_traffic(FsBench &bench) {
   bench.start(age_config());
@@ -300,6 +333,7 @@ std::vector<NamedCase> with_age_cases(std::vector<NamedCase> cases) {
   cases.push_back({"age_waiter", case_age_waiter});
   cases.push_back({"age_dram_only", case_age_dram});
   cases.push_back({"age_lock_twin", case_age_twin});
+  cases.push_back({"age_discard_evicted", case_age_discard_evicted});
   cases.push_back({"age_in_traffic", case_age_traffic});
   return cases;
 }

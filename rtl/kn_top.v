@@ -553,6 +553,14 @@ module kn_top (
   wire [31:0] dsp_ord_hdr_info;
   wire [7:0] dsp_ord_punt_reason;
   wire dsp_drained;
+  wire age_dsp_valid;
+  wire age_dsp_ready;
+  wire [KN_HASH_W-1:0] age_dsp_hash;
+  wire [KN_KEY_W-1:0] age_dsp_key;
+  wire [ENTRY_W-1:0] age_dsp_entry;
+  wire [KN_STAMP_W-1:0] age_dsp_now;
+  wire dsp_age_valid;
+  wire [1:0] dsp_age_result;
 
   kn_dsp u_dsp (
       .clk                (clk),
@@ -622,6 +630,15 @@ module kn_top (
       .dsp_ord_edit       (dsp_ord_edit),
       .dsp_ord_hdr_info   (dsp_ord_hdr_info),
       .dsp_ord_punt_reason(dsp_ord_punt_reason),
+      .cfg_age_timeout    (cfg_age_timeout),
+      .age_dsp_valid      (age_dsp_valid),
+      .age_dsp_ready      (age_dsp_ready),
+      .age_dsp_hash       (age_dsp_hash),
+      .age_dsp_key        (age_dsp_key),
+      .age_dsp_entry      (age_dsp_entry),
+      .age_dsp_now        (age_dsp_now),
+      .dsp_age_valid      (dsp_age_valid),
+      .dsp_age_result     (dsp_age_result),
       .status_drained     (dsp_drained)
   );
 
@@ -1157,24 +1174,14 @@ module kn_top (
   assign status_init_done = rx_init_done;
 
   // Aging and scrub
-  // The dispatcher takes no age checks yet, so the walk stays off whatever AGE_CTRL says
   wire age_busy;
   wire [KN_CNT_NUM-1:0] age_cnt_event;
-  wire [KN_CTL_AGE_CTRL_W-1:0] age_ctrl_walk_off = cfg_age_ctrl &
-      ~({{(KN_CTL_AGE_CTRL_W - 1) {1'b0}}, 1'b1} << KN_AGE_CTRL_ENABLE);
   wire csr_table_init_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire age_dsp_valid;
-  wire [KN_HASH_W-1:0] age_dsp_hash;
-  wire [KN_KEY_W-1:0] age_dsp_key;
-  wire [ENTRY_W-1:0] age_dsp_entry;
-  wire [KN_STAMP_W-1:0] age_dsp_now;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   kn_age u_age (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
-      .cfg_age_ctrl        (age_ctrl_walk_off),
+      .cfg_age_ctrl        (cfg_age_ctrl),
       .cfg_scrub_ctrl      (cfg_scrub_ctrl),
       .cfg_bucket_log2     (cfg_bucket_log2),
       .cfg_seed            (cfg_seed),
@@ -1189,13 +1196,13 @@ module kn_top (
       .flk_age_rd_line     (flk_age_rd_line),
       .flk_age_rd_error    (flk_age_rd_error),
       .age_dsp_valid       (age_dsp_valid),
-      .age_dsp_ready       (1'b0),
+      .age_dsp_ready       (age_dsp_ready),
       .age_dsp_hash        (age_dsp_hash),
       .age_dsp_key         (age_dsp_key),
       .age_dsp_entry       (age_dsp_entry),
       .age_dsp_now         (age_dsp_now),
-      .dsp_age_valid       (1'b0),
-      .dsp_age_result      (KN_AGE_KEPT),
+      .dsp_age_valid       (dsp_age_valid),
+      .dsp_age_result      (dsp_age_result),
       .age_pbuf_scrub_valid(age_pbuf_scrub_valid),
       .age_pbuf_scrub_ready(age_pbuf_scrub_ready),
       .age_pbuf_scrub_row  (age_pbuf_scrub_row),
@@ -1484,7 +1491,6 @@ module kn_top (
 
   wire unused_ok = ^{
     pbuf_free_count,
-    cfg_age_timeout,
     cl_trace_valid,
     cl_trace_tid,
     cl_trace_pc,

@@ -57,6 +57,7 @@ module kn_dsp_lock_formal (
       .op_valid   (op_valid),
       .op_ready   (op_ready),
       .op_release (op_release),
+      .op_probe   (1'b0),
       .op_ctx     (op_ctx),
       .op_hash    (op_hash),
       .op_payload (1'b0),

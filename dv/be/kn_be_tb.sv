@@ -169,8 +169,6 @@ module kn_be_tb (
       .rx_age_now         (rx_age_now)
   );
 
-  wire age_pbuf_scrub_ready;
-
   // Keep scrub reads off so that a planted error is found by the transmit read only
   kn_pbuf u_pbuf (
       .clk                (clk),

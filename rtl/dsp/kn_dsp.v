@@ -173,6 +173,7 @@ module kn_dsp (
   localparam H_DECIDE = 1'b1;
 
   integer i;
+  integer age_index;
 
   // Ports accept nothing in reset and in the first cycle after it
   reg active;
@@ -1048,8 +1049,8 @@ module kn_dsp (
   // Pick the highest free context, away from the parser's offer
   always @(*) begin
     age_free_ctx = {KN_CTX_W{1'b0}};
-    for (i = 0; i < KN_CTXS; i = i + 1) begin
-      if (ctx_free[i]) age_free_ctx = i[KN_CTX_W-1:0];
+    for (age_index = 0; age_index < KN_CTXS; age_index = age_index + 1) begin
+      if (ctx_free[age_index]) age_free_ctx = age_index[KN_CTX_W-1:0];
     end
   end
 

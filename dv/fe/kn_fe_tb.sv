@@ -136,8 +136,6 @@ module kn_fe_tb (
       .rx_age_now         (rx_age_now)
   );
 
-  wire age_pbuf_scrub_ready;
-
   kn_pbuf u_pbuf (
       .clk                (clk),
       .rst_n              (rst_n),

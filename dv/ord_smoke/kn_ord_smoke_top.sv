@@ -164,8 +164,6 @@ module kn_ord_smoke_top (
       .rx_age_now         (rx_age_now)
   );
 
-  wire age_pbuf_scrub_ready;
-
   kn_pbuf u_pbuf (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -338,7 +336,6 @@ module kn_ord_smoke_top (
   wire unused_ok = ^{
     age_pbuf_scrub_ready,
     rx_age_now,
-    age_pbuf_scrub_ready,
     tx_ev_valid,
     tx_ev_code,
     tx_ev_seq,

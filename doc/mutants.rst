@@ -49,10 +49,12 @@ Running
 -------
 
 ``make mutants`` runs every row whose unit is listed in ``enabled_units.txt``. Each test target
-is first run once on the unmodified RTL, because a target that already fails would appear to
-catch every fault. Each row is then applied to its own copy of the tree under
-``build/mutants/<id>/``, and its target is built and run with ``RTL_DIR`` and ``BUILD_DIR``
-pointed at that copy. You can run single rows with ``--only M005 M007``.
+is also run once on the unmodified RTL, because a target that already fails would appear to
+catch every fault, and every row of a target that fails there is reported ``BASELINE-FAIL``.
+Each row is applied to its own copy of the tree under ``build/mutants/<id>/``, and its target
+is built and run with ``RTL_DIR`` and ``BUILD_DIR`` pointed at that copy. The unmodified runs
+and the rows share one pool of jobs, and the targets with the most rows start first, except
+smoke tests, which go last. You can run single rows with ``--only M005 M007``.
 
 .. list-table::
    :header-rows: 1

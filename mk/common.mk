@@ -33,6 +33,10 @@ KN_VERILATOR_FLAGS = --cc --exe --build -Wall -Wno-SYNCASYNCNET --assert \
     --x-assign unique --x-initial unique -j $(KN_BUILD_JOBS) -MAKEFLAGS OPT_FAST=-O1 \
     -CFLAGS -I$(abspath $(DV_DIR)/common)
 
+# The system model is the longest build of a test run, so it may take more jobs than the others
+KN_SYS_BUILD_JOBS ?= $(KN_BUILD_JOBS)
+$(BUILD_DIR)/sys/obj_top/Vkn_top: KN_BUILD_JOBS = $(KN_SYS_BUILD_JOBS)
+
 # Checkers and binds for the common modules
 KN_COMMON_SVA = -F $(DV_DIR)/sva/common_sva.f
 
@@ -124,11 +128,16 @@ elab-one/%:
 	  grep -iE "warning|error|latch" $$log | head -40; \
 	fi
 
-# Tests, run in parallel, each into its own log
+# Tests, run in parallel, each into its own log. The longest ones start first, so that the run
+# does not end waiting on one of them.
+KN_SLOW_TESTS = test-sys test-be test-fe test-fs test-eng test-mtr test-fex-smoke
+KN_TEST_ORDER = $(foreach target,$(KN_SLOW_TESTS),$(filter $(target),$(TEST_TARGETS))) \
+                $(filter-out $(KN_SLOW_TESTS),$(TEST_TARGETS))
+
 test:
 	@rm -rf $(BUILD_DIR)/tests && mkdir -p $(BUILD_DIR)/tests
 	@echo "test: $(words $(TEST_TARGETS)) targets"
-	@$(if $(TEST_TARGETS),$(MAKE) --no-print-directory $(addprefix run-test/,$(TEST_TARGETS)),true)
+	@$(if $(TEST_TARGETS),$(MAKE) --no-print-directory $(addprefix run-test/,$(KN_TEST_ORDER)),true)
 	@echo "test summary:"
 	$(call kn_summary,$(BUILD_DIR)/tests,$(words $(TEST_TARGETS)))
 

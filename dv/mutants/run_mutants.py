@@ -193,34 +193,41 @@ def main():
     print(f"mutants: {len(rows)} rows for {' '.join(units)}, {args.jobs} at a time")
     os.makedirs(build_dir, exist_ok=True)
 
-    # Run every target once without a fault
-    targets = sorted({row["target"] for row in rows})
-    broken = set()
-    for target in targets:
-        work = os.path.join(build_dir, "baseline")
+    # Start the slow targets first, because the run ends with its longest row
+    per_target = {}
+    for row in rows:
+        per_target[row["target"]] = per_target.get(row["target"], 0) + 1
+    rows.sort(key=lambda row: (row["target"].endswith("-smoke"), -per_target[row["target"]], row["target"], row["id"]))
+    targets = sorted(per_target, key=lambda target: (target.endswith("-smoke"), -per_target[target], target))
+
+    # Run every target once without a fault, beside the rows. Each baseline has its own build
+    # folder, because targets of one unit can share outputs.
+    def baseline(target):
+        work = os.path.join(build_dir, "baseline", target)
         os.makedirs(work, exist_ok=True)
-        log = os.path.join(work, f"{target}.log")
+        log = os.path.join(work, "test.log")
+        started = time.time()
         status = make(target, os.path.join(ROOT, "rtl"), work, log, args.timeout)
-        print(f"mutants: baseline {target}: {'pass' if status == 0 else 'FAIL, see ' + log}")
-        if status != 0:
-            broken.add(target)
+        print(f"mutants: baseline {target}: {'pass' if status == 0 else 'FAIL, see ' + log} "
+              f"({time.time() - started:.0f} s)", flush=True)
+        return status == 0
 
     passed = 0
     failed = 0
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = {target: pool.submit(baseline, target) for target in targets}
         futures = {}
         for row in rows:
-            if row["target"] in broken:
-                outcomes[row["id"]] = "BASELINE-FAIL"
-                print(f"{row['id']} BASELINE-FAIL {row['file']}:{row['line']} {row['target']}")
-                failed += 1
-            else:
-                futures[pool.submit(run_row, row, build_dir, args.timeout, proofs.get(row["id"]),
-                                    moved.get(row["id"]))] = row
+            futures[pool.submit(run_row, row, build_dir, args.timeout, proofs.get(row["id"]),
+                                moved.get(row["id"]))] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, note, seconds = future.result()
+
+            # A row of a target that fails without a fault proves nothing
+            if not baselines[row["target"]].result():
+                outcome, note = "BASELINE-FAIL", ""
             outcomes[row["id"]] = outcome
             ok = outcome in ("KILLED", "EQUIVALENT") or (outcome == "SURVIVED" and row["id"] in waived)
             passed += ok
@@ -228,7 +235,7 @@ def main():
             waiver_note = " (waived)" if outcome == "SURVIVED" and row["id"] in waived else ""
             place = moved[row["id"]] if row["id"] in moved else row
             print(f"{row['id']} {outcome}{waiver_note} {place['file']}:{place['line']}{note} "
-                  f"{row['class']} {row['target']} ({seconds:.0f} s)")
+                  f"{row['class']} {row['target']} ({seconds:.0f} s)", flush=True)
 
     counts = {}
     for outcome in outcomes.values():

@@ -367,5 +367,91 @@ std::vector<CaseHook> &case_hooks() {
   return hooks;
 }
 
+// Parallel case runs
+std::vector<bool> run_isolated_all(const std::vector<std::function<bool(std::string *)>> &bodies,
+                                   std::vector<std::string> *summaries) {
+  const char *setting = std::getenv("KN_SYS_JOBS");
+  const size_t jobs = setting ? size_t(std::max(1, std::atoi(setting))) : 1;
+  std::vector<bool> results(bodies.size(), false);
+  summaries->assign(bodies.size(), "");
+  if (jobs == 1) {
+    for (size_t i = 0; i < bodies.size(); i++) results[i] = run_isolated(bodies[i], &(*summaries)[i]);
+    return results;
+  }
+
+  // Each case runs in a helper process that writes its output to a file of its own
+  struct Running {
+    pid_t helper;
+    size_t index;
+    std::FILE *output;
+    int channel;
+  };
+  std::vector<Running> running;
+  size_t next = 0;
+  std::printf("running %zu cases, %zu at a time\n", bodies.size(), jobs);
+  while (next < bodies.size() || !running.empty()) {
+    while (next < bodies.size() && running.size() < jobs) {
+      const size_t index = next++;
+      std::FILE *output = std::tmpfile();
+      int channel[2];
+      if (!output || pipe(channel) != 0) {
+        (*summaries)[index] = "no output file or pipe for the case process";
+        if (output) std::fclose(output);
+        continue;
+      }
+      std::fflush(stdout);
+      const pid_t helper = fork();
+      if (helper == 0) {
+        close(channel[0]);
+        dup2(fileno(output), 1);
+        std::string summary;
+        const bool ok = run_isolated(bodies[index], &summary);
+        std::fflush(stdout);
+        const std::string reply = (ok ? "1" : "0") + summary;
+        if (write(channel[1], reply.data(), reply.size()) < 0) _exit(3);
+        close(channel[1]);
+        _exit(0);
+      }
+      close(channel[1]);
+      if (helper < 0) {
+        close(channel[0]);
+        std::fclose(output);
+        (*summaries)[index] = "no case process";
+        continue;
+      }
+
+      // The summary is short, so the pipe holds it until the helper is reaped
+      running.push_back({helper, index, output, channel[0]});
+    }
+    if (running.empty()) break;
+
+    int status = 0;
+    const pid_t finished = wait(&status);
+    if (finished < 0) break;
+    auto item = std::find_if(running.begin(), running.end(),
+                             [finished](const Running &entry) { return entry.helper == finished; });
+    if (item == running.end()) continue;
+
+    // Collect the verdict and summary, then print the case's output whole
+    std::string reply;
+    char buffer[512];
+    ssize_t count;
+    while ((count = read(item->channel, buffer, sizeof buffer)) > 0) reply.append(buffer, size_t(count));
+    close(item->channel);
+    if (!reply.empty()) {
+      results[item->index] = reply[0] == '1';
+      (*summaries)[item->index] = reply.substr(1);
+    } else {
+      (*summaries)[item->index] = "case process ended without a verdict";
+    }
+    std::rewind(item->output);
+    while (std::fgets(buffer, sizeof buffer, item->output)) std::fputs(buffer, stdout);
+    std::fclose(item->output);
+    std::fflush(stdout);
+    running.erase(item);
+  }
+  return results;
+}
+
 }  // namespace systb
 }  // namespace kn

@@ -384,6 +384,11 @@ struct CaseHookAdder {
   explicit CaseHookAdder(const CaseHook &hook) { case_hooks().push_back(hook); }
 };
 
+// Parallel case runs: run every body with run_isolated, KN_SYS_JOBS at a time (1 when unset).
+// With more than one job, each case's output is held and printed whole when the case ends.
+std::vector<bool> run_isolated_all(const std::vector<std::function<bool(std::string *)>> &bodies,
+                                   std::vector<std::string> *summaries);
+
 }  // namespace systb
 }  // namespace kn
 

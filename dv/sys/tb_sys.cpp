@@ -127,9 +127,14 @@ int main(int argc, char **argv) {
   unsigned failed = 0;
   unsigned known = 0;
   std::vector<std::string> lines;
-  for (const auto &[name, body] : runs) {
-    std::string summary;
-    const bool ok = run_isolated(body, &summary);
+  std::vector<std::function<bool(std::string *)>> bodies;
+  for (const auto &run : runs) bodies.push_back(run.second);
+  std::vector<std::string> summaries;
+  const std::vector<bool> results = run_isolated_all(bodies, &summaries);
+  for (size_t index = 0; index < runs.size(); index++) {
+    const std::string &name = runs[index].first;
+    const std::string &summary = summaries[index];
+    const bool ok = results[index];
     std::string reason;
     const bool listed = kn_known_failure(options.known, target_name, name, &reason);
     std::string verdict;

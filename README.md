@@ -67,6 +67,9 @@ Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf`, `pyth
 
     make -j$(nproc) lint test elab mutants
 
+It sets `KN_SYS_BUILD_JOBS=6`, the build jobs of the system model (otherwise `KN_BUILD_JOBS`,
+2), and `KN_SYS_JOBS=4`, the number of system test cases run at once (otherwise one at a time).
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` in Verilog-2005 mode and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt`, and Icarus Verilog's Verilog-2005 parser on every `.v` file under `rtl/` |

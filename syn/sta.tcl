@@ -4,6 +4,7 @@ set top $::env(KN_STA_TOP)
 set netlist $::env(KN_STA_NETLIST)
 set report $::env(KN_STA_REPORT)
 set units $::env(KN_STA_UNITS)
+set unit_flop_pins [dict create]
 
 # Read the slow-corner libraries and the macros
 puts "reading libraries"
@@ -16,9 +17,12 @@ link_design $top
 read_sdc $::env(KN_STA_SDC)
 
 # Count cells, flops and macros
-set cells [get_cells *]
-set flops [get_cells -filter "ref_name =~ DFF*" *]
-set macros [get_cells -filter "ref_name =~ fake*" *]
+proc leaf_cells {filter} {
+  return [get_cells -hierarchical -filter "is_hierarchical == 0 && $filter" *]
+}
+set cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
+set flops [leaf_cells "ref_name =~ DFF*"]
+set macros [leaf_cells "ref_name =~ fake*"]
 puts [format "cells: %d (%d flops, %d macros)" [llength $cells] [llength $flops] [llength $macros]]
 
 # List the macros by type
@@ -60,14 +64,20 @@ worst_path "flop inputs" $flop_inputs
 worst_path "macro inputs" $macro_inputs
 worst_path "output ports" [all_outputs]
 
-# Report each unit's flops and macro inputs apart
+# Report each unit's cells, flops and macro inputs apart
 foreach unit $units {
-  set unit_flops [get_cells -filter "ref_name =~ DFF*" $unit.*]
-  set unit_macros [get_cells -filter "ref_name =~ fake*" $unit.*]
+  current_instance $unit
+  set unit_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
+  set unit_flops [leaf_cells "ref_name =~ DFF*"]
+  set unit_macros [leaf_cells "ref_name =~ fake*"]
+  current_instance
+  puts [format "unit %-10s cells %8d  flops %7d  macros %3d" $unit [llength $unit_cells] \
+    [llength $unit_flops] [llength $unit_macros]]
   worst_path "$unit flop inputs" \
     [get_pins -of_objects $unit_flops -filter "direction == input && name == D"]
   worst_path "$unit macro inputs" \
     [get_pins -of_objects $unit_macros -filter "direction == input && name != clk"]
+  dict set unit_flop_pins $unit [get_pins -of_objects $unit_flops -filter "direction == input && name == D"]
 }
 
 # Write the full worst paths to the report
@@ -75,8 +85,7 @@ report_checks -path_delay max -to $flop_inputs -group_path_count 10 -digits 1 > 
 report_checks -path_delay max -to $macro_inputs -group_path_count 5 -digits 1 >> $report
 report_checks -path_delay max -to [all_outputs] -group_path_count 5 -digits 1 >> $report
 foreach unit $units {
-  set unit_pins [get_pins -of_objects [get_cells -filter "ref_name =~ DFF*" $unit.*] \
-    -filter "direction == input && name == D"]
+  set unit_pins [dict get $unit_flop_pins $unit]
   if {[llength $unit_pins] > 0} {
     report_checks -path_delay max -to $unit_pins -group_path_count 1 -digits 1 >> $report
   }

@@ -72,7 +72,7 @@ module kn_fex (
   input wire pbuf_fex_rd_valid;
   input wire [KN_CELL_W-1:0] pbuf_fex_rd_data;
   input wire [KN_CELL_IDX_W-1:0] pbuf_fex_rd_next;
-  input wire [1:0] pbuf_fex_rd_uncorr;
+  input wire [KN_FEX_HALVES-1:0] pbuf_fex_rd_uncorr;
   output wire fex_dsp_valid;
   input wire fex_dsp_ready;
   output wire [KN_CTX_W-1:0] fex_dsp_ctx;
@@ -215,21 +215,21 @@ module kn_fex (
   wire [KN_MAL_W-1:0] done_code;
   wire [KN_CLASS_W-1:0] done_class;
   wire done_l2_ok;
-  wire [1:0] done_vlans;
-  wire [15:0] done_outer_tci;
-  wire [15:0] done_inner_tci;
-  wire [15:0] done_ethertype;
-  wire [1:0] done_l3_type;
+  wire [KN_FEX_VLANS_W-1:0] done_vlans;
+  wire [KN_FEX_TCI_W-1:0] done_outer_tci;
+  wire [KN_FEX_TCI_W-1:0] done_inner_tci;
+  wire [KN_FEX_ETYPE_W-1:0] done_ethertype;
+  wire [KN_FEX_L3_TYPE_W-1:0] done_l3_type;
   wire done_v4_header;
-  wire [3:0] done_ihl;
-  wire [7:0] done_tos;
-  wire [7:0] done_ttl;
-  wire [7:0] done_proto;
+  wire [KN_FEX_IHL_W-1:0] done_ihl;
+  wire [KN_FEX_BYTE_W-1:0] done_tos;
+  wire [KN_FEX_BYTE_W-1:0] done_ttl;
+  wire [KN_FEX_BYTE_W-1:0] done_proto;
   wire done_v4_fragment;
   wire done_v6_fragment;
   wire done_nonfirst;
-  wire [16:0] done_l3_end;
-  wire [7:0] done_l4_off;
+  wire [KN_FEX_END_W-1:0] done_l3_end;
+  wire [KN_FEX_OFFSET_W-1:0] done_l4_off;
   wire done_l4_ok;
   wire done_l4_csum;
   wire done_key_ports;
@@ -237,10 +237,10 @@ module kn_fex (
   wire done_is_echo;
   wire done_is_udp;
   wire done_udp_zero;
-  wire [15:0] done_src_port;
-  wire [15:0] done_dst_port;
-  wire [31:0] done_tcp_seq;
-  wire [7:0] done_l4_info;
+  wire [KN_FEX_PORT_W-1:0] done_src_port;
+  wire [KN_FEX_PORT_W-1:0] done_dst_port;
+  wire [KN_FEX_SEQ_W-1:0] done_tcp_seq;
+  wire [KN_FEX_BYTE_W-1:0] done_l4_info;
 
   kn_fex_loop u_loop (
       .clk             (clk),

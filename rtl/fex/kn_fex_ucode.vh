@@ -67,6 +67,9 @@ localparam integer KN_FEX_EXT_COUNT_W = 2;
 localparam integer KN_FEX_WIN_BYTES = 24;
 localparam integer KN_FEX_CHUNK_BYTES = 32;
 
+// Uncorrectable flags of a head-cell read, one per half of the cell
+localparam integer KN_FEX_HALVES = 2;
+
 // Header field widths
 localparam integer KN_FEX_VLANS_W = 2;
 localparam integer KN_FEX_TCI_W = 16;

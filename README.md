@@ -125,6 +125,13 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 Weaknesses and missed targets:
 
+- `make lint` fails. Icarus Verilog in its Verilog-2005 mode finds SystemVerilog `[size]`
+  array dimensions in `kn_dsp.v` (line 802), `kn_dsp_lock.v` (lines 43 to 46) and
+  `kn_fsc_rewrite.v` (lines 24 and 25), and Verilator reports the unused parameter
+  `FS_WR_POISON` of `kn_fsc_defs.vh` for `kn_flk`, `kn_fsc` and `kn_top`.
+- Two arrays of `kn_flk` are over 4,096 bits but are not behind a RAM wrapper: the fill queue
+  (8 x 610 bits) and the read slots' line addresses (128 x 34 bits). Synthesis admits them only
+  because its flop-array limit is raised to the lock table's 10,496 bits.
 - The cache accepts fewer than one packet per 3 cycles while many flows are inserted: a SYN
   that misses takes four issue slots, and the one-port tag array blocks the issue stage for
   the install's tag write. Receive then drops frames as `NO_CELL`.

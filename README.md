@@ -102,6 +102,8 @@ target when a listed case passes, so the list stays current.
 | `kn_rx` worst setup slack, slow corner, after synthesis | +14.8 ps | 0 or more at 1,739 ps | `synth-rx` |
 | `kn_eng` worst path, slow corner, after synthesis | 1,415 ps | 1,739 ps | `synth-eng` |
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
+| `kn_ord` after synthesis: cells, worst setup slack into flops | 11,060 cells (1,971 flops, 6 fakeram7_256x256), +859.8 ps | 0 or more at 1,739 ps | `synth-ord` |
+| `kn_fmo` after synthesis: cells, worst setup slack into flops | 91,571 cells (18,553 flops, no macro), +662.4 ps | 0 or more at 1,739 ps | `synth-fmo` |
 | Protocol models | 21 passed, 0 failed | every fix holds, every variant fails | `model` |
 | Planted test bugs (30 rows, 16 in control logic) | 28 killed, 2 waived | at most two waived | `mutants` |
 

@@ -140,8 +140,11 @@ Weaknesses and missed targets:
 - Targets (a), (c) and (d) are not met or not measured. Target (d) needs error injection in
   the system test, which is not written.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
-  fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
-  `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.
+  fail by 1,351 ps before placement because they are unbuffered. No synthesis of
+  `kn_pbuf`, `kn_fsc`, `kn_flk`, `kn_dsp`, `kn_cluster` or the full-size `kn_top` has finished
+  yet. On the shared machine, `synth-fsc` and `synth-dsp` were still in technology mapping after
+  half an hour, and `make synth` was still in coarse synthesis after an hour, so no worst path
+  of these units is known.
 - Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
   change reset values that are never observed, and their equivalence proofs did not finish.
 - `make formal-dsp` is a bounded proof to depth 13 at two entries. The unbounded proof did

@@ -56,6 +56,11 @@ is built and run with ``RTL_DIR`` and ``BUILD_DIR`` pointed at that copy. The un
 and the rows share one pool of jobs, and the targets with the most rows start first, except
 smoke tests, which go last. You can run single rows with ``--only M005 M007``.
 
+When one make runs ``test`` and ``mutants`` together, as CI does, the runner builds no
+unmodified model of its own. It takes each target's result from the ``<target>.status`` file
+that the test run writes into ``build/tests``, and a target whose result does not arrive within
+twice the time limit counts as failing there.
+
 .. list-table::
    :header-rows: 1
 

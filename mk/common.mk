@@ -152,9 +152,12 @@ run-test/%:
 	  echo "test $*: FAIL, last lines of $$log:"; tail -n 25 $$log; \
 	fi
 
-# Planted test bugs for the units listed in $(DV_DIR)/mutants/enabled_units.txt
+# Planted test bugs for the units listed in $(DV_DIR)/mutants/enabled_units.txt. When the same
+# make also runs the tests, each target's unmodified result is taken from that run instead of a
+# second build of the same model.
 mutants:
-	@$(PYTHON) $(DV_DIR)/mutants/run_mutants.py --build-dir $(BUILD_DIR)/mutants
+	@$(PYTHON) $(DV_DIR)/mutants/run_mutants.py --build-dir $(BUILD_DIR)/mutants \
+	    $(if $(filter test,$(MAKECMDGOALS)),--baseline-from $(BUILD_DIR)/tests)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -150,6 +150,8 @@ def main():
     parser.add_argument("--waivers", default=os.path.join(HERE, "waivers.tsv"))
     parser.add_argument("--equivalent", default=os.path.join(HERE, "equivalent.tsv"))
     parser.add_argument("--moved", default=os.path.join(HERE, "moved.tsv"))
+    parser.add_argument("--baseline-from", help="take each target's unmodified result from the "
+                        "<target>.status files that a test run beside this one writes into this folder")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per build and per test")
     parser.add_argument("--only", nargs="*", help="run just these row ids")
@@ -202,7 +204,11 @@ def main():
 
     # Run every target once without a fault, beside the rows. Each baseline has its own build
     # folder, because targets of one unit can share outputs.
+    started_at = time.time()
+
     def baseline(target):
+        if args.baseline_from:
+            return baseline_from_tests(target)
         work = os.path.join(build_dir, "baseline", target)
         os.makedirs(work, exist_ok=True)
         log = os.path.join(work, "test.log")
@@ -211,6 +217,21 @@ def main():
         print(f"mutants: baseline {target}: {'pass' if status == 0 else 'FAIL, see ' + log} "
               f"({time.time() - started:.0f} s)", flush=True)
         return status == 0
+
+    # Wait for the test run's verdict, written after this run started
+    def baseline_from_tests(target):
+        status_path = os.path.join(args.baseline_from, f"{target}.status")
+        deadline = started_at + 2 * args.timeout
+        while time.time() < deadline:
+            if os.path.exists(status_path) and os.path.getmtime(status_path) >= started_at:
+                with open(status_path) as status_file:
+                    verdict = status_file.read().strip()
+                print(f"mutants: baseline {target}: {'pass' if verdict == 'pass' else 'FAIL'} "
+                      f"(from the test run, {status_path})", flush=True)
+                return verdict == "pass"
+            time.sleep(5)
+        print(f"mutants: baseline {target}: FAIL, no result in {status_path}", flush=True)
+        return False
 
     passed = 0
     failed = 0

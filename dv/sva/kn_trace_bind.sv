@@ -81,7 +81,8 @@ module kn_trace_bind (
     input int results,
     input int result0,
     input int result1,
-    input int fault
+    input int fault,
+    input int failed
   );
 
   // Report each cycle's events in the order they can depend on each other
@@ -115,7 +116,8 @@ module kn_trace_bind (
       end
       if (cl_dsp_valid) begin
         kn_trace_retire(int'(cl_dsp_thread), int'(cl_dsp_beat), int'(cl_dsp_done), int'(cl_dsp_results),
-                        int'(cl_dsp_result0), int'(cl_dsp_result1), int'(cl_dsp_fault));
+                        int'(cl_dsp_result0), int'(cl_dsp_result1), int'(cl_dsp_fault),
+                        int'(cl_dsp_failed));
       end
     end
   end

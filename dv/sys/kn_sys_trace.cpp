@@ -126,7 +126,7 @@ void TraceChecker::commit(unsigned index, const Commit &seen) {
   }
 }
 
-void TraceChecker::retire(unsigned index, unsigned beat, const Retire &seen) {
+void TraceChecker::retire(unsigned index, unsigned beat, const Retire &seen, uint32_t failed) {
   probe_seen_ = true;
   index %= kTraceThreads;
   Slot &slot = slots_[index];
@@ -138,6 +138,13 @@ void TraceChecker::retire(unsigned index, unsigned beat, const Retire &seen) {
   if (beat == 1) {
     iss.release();
     slot.active = false;
+    return;
+  }
+
+  // Stop comparing a thread that an imem parity error stopped, because its packet is reissued
+  // and compared again on the thread that runs it next
+  if (seen.fault == kFaultParity || (failed >> (index / kThreadsPerEngine) & 1)) {
+    stopped_++;
     return;
   }
 
@@ -208,9 +215,10 @@ void trace_finish(CaseRun &run) {
   const uint64_t instructions = checker.instructions() - trace_baseline.instructions;
   const uint64_t packets = checker.packets() - trace_baseline.packets;
   const uint64_t retired = checker.retired() - trace_baseline.retired;
-  std::printf("  commit trace: %llu instructions of %llu packets compared with the ISS, %llu retire reads\n",
+  std::printf("  commit trace: %llu instructions of %llu packets compared with the ISS, %llu retire reads, "
+              "%llu threads stopped by an imem parity error\n",
               static_cast<unsigned long long>(instructions), static_cast<unsigned long long>(packets),
-              static_cast<unsigned long long>(retired));
+              static_cast<unsigned long long>(retired), static_cast<unsigned long long>(checker.stopped()));
   if (!checker.probe_seen()) {
     run.fail("commit trace: the probe in kn_cluster never reported, so the trace was not checked");
     return;
@@ -261,12 +269,13 @@ extern "C" void kn_trace_commit(int engine, int tid, int pc, int insn, int rd, i
   kn::systb::trace_checker().commit(unsigned(engine) * kn::kThreadsPerEngine + unsigned(tid), seen);
 }
 
-extern "C" void kn_trace_retire(int thread, int beat, int done, int results, int result0, int result1, int fault) {
+extern "C" void kn_trace_retire(int thread, int beat, int done, int results, int result0, int result1, int fault,
+                                int failed) {
   kn::Retire seen;
   seen.done = uint32_t(done);
   seen.results = uint32_t(results);
   seen.result[0] = uint32_t(result0);
   seen.result[1] = uint32_t(result1);
   seen.fault = uint32_t(fault);
-  kn::systb::trace_checker().retire(unsigned(thread), unsigned(beat), seen);
+  kn::systb::trace_checker().retire(unsigned(thread), unsigned(beat), seen, uint32_t(failed));
 }

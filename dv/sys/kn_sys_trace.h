@@ -29,12 +29,13 @@ class TraceChecker {
   void dispatch(unsigned thread, unsigned beat, const uint32_t *words, uint32_t entry, uint32_t watchdog,
                 uint32_t failed);
   void commit(unsigned thread, const Commit &seen);
-  void retire(unsigned thread, unsigned beat, const Retire &seen);
+  void retire(unsigned thread, unsigned beat, const Retire &seen, uint32_t failed);
 
   bool probe_seen() const { return probe_seen_; }
   uint64_t instructions() const { return instructions_; }
   uint64_t packets() const { return packets_; }
   uint64_t retired() const { return retired_; }
+  uint64_t stopped() const { return stopped_; }
   const std::vector<std::string> &mismatches() const { return mismatches_; }
   unsigned running() const;
 
@@ -58,6 +59,7 @@ class TraceChecker {
   uint64_t instructions_ = 0;
   uint64_t packets_ = 0;
   uint64_t retired_ = 0;
+  uint64_t stopped_ = 0;
   std::vector<std::string> mismatches_;
 };
 

@@ -67,6 +67,9 @@ Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf`, `pyth
 
     make -j$(nproc) lint test elab mutants
 
+It sets `KN_SYS_BUILD_JOBS=6`, the build jobs of the system model (otherwise `KN_BUILD_JOBS`,
+2), and `KN_SYS_JOBS=4`, the number of system test cases run at once (otherwise one at a time).
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` in Verilog-2005 mode and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt`, and Icarus Verilog's Verilog-2005 parser on every `.v` file under `rtl/` |
@@ -111,6 +114,9 @@ target when a listed case passes, so the list stays current.
 | `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
 | `kn_mtr` worst setup slack, slow corner, after synthesis | +332.8 ps (macro pins +1,321.7 ps) | 0 or more at 1,739 ps | `synth-mtr` |
 | Protocol models | 25 passed, 0 failed | every fix holds, every variant fails | `model` |
+| `kn_ord` after synthesis: cells, worst setup slack into flops | 11,060 cells (1,971 flops, 6 fakeram7_256x256), +859.8 ps | 0 or more at 1,739 ps | `synth-ord` |
+| `kn_fmo` after synthesis: cells, worst setup slack into flops | 91,571 cells (18,553 flops, no macro), +662.4 ps | 0 or more at 1,739 ps | `synth-fmo` |
+| Protocol models | 21 passed, 0 failed | every fix holds, every variant fails | `model` |
 | Planted test bugs (30 rows, 16 in control logic) | 28 killed, 2 waived | at most two waived | `mutants` |
 
 The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`
@@ -188,6 +194,13 @@ Weaknesses and missed targets:
 - A burst of fills faster than the cache installs them (one install at a time, in idle issue
   cycles) fills the fetch queue, and later fills are answered without being installed. The
   target (a) hit-rate case therefore paces its warm-up.
+- `make lint` fails. Icarus Verilog in its Verilog-2005 mode finds SystemVerilog `[size]`
+  array dimensions in `kn_dsp.v` (line 802), `kn_dsp_lock.v` (lines 43 to 46) and
+  `kn_fsc_rewrite.v` (lines 24 and 25), and Verilator reports the unused parameter
+  `FS_WR_POISON` of `kn_fsc_defs.vh` for `kn_flk`, `kn_fsc` and `kn_top`.
+- Two arrays of `kn_flk` are over 4,096 bits but are not behind a RAM wrapper: the fill queue
+  (8 x 610 bits) and the read slots' line addresses (128 x 34 bits). Synthesis admits them only
+  because its flop-array limit is raised to the lock table's 10,496 bits.
 - The cache accepts fewer than one packet per 3 cycles while many flows are inserted: a SYN
   that misses takes four issue slots, and the one-port tag array blocks the issue stage for
   the install's tag write. Receive then drops frames as `NO_CELL`.
@@ -208,8 +221,11 @@ Weaknesses and missed targets:
   check `STATUS.DRAINED` and read the packet buffer's free list through its RAM model, so a
   leaked lock or read slot would show only as a hang.
 - `kn_rx` closes 575 MHz by only 14.8 ps before placement. `kn_mtr`'s memory address nets
-  fail by 1,351 ps before placement because they are unbuffered. `kn_pbuf`, `kn_fsc`,
-  `kn_flk`, `kn_dsp`, `kn_cluster` and `kn_top` have not been synthesized.
+  fail by 1,351 ps before placement because they are unbuffered. No synthesis of
+  `kn_pbuf`, `kn_fsc`, `kn_flk`, `kn_dsp`, `kn_cluster` or the full-size `kn_top` has finished
+  yet. On the shared machine, `synth-fsc` and `synth-dsp` were still in technology mapping after
+  half an hour, and `make synth` was still in coarse synthesis after an hour, so no worst path
+  of these units is known.
 - Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
   change reset values that are never observed, and their equivalence proofs did not finish.
 - `make formal-dsp` is a bounded proof to depth 13 at two entries. The unbounded proof did

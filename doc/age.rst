@@ -260,19 +260,18 @@ Periods
 The walk figures use a lookup model that answers every read 190 cycles after taking it and a
 dispatcher model that takes every check at once. They measure the credit limits above, not
 the spare capacity of the lock stage under traffic. Whether target (a) traffic keeps line
-rate with aging at its highest rate has not been measured, because the walk is held off in
-``kn_top`` (see below).
+rate with aging at its highest rate has not been measured.
 
 In the top level
 ----------------
 
-``kn_top`` connects ``kn_age`` to ``kn_rx`` (``rx_age_now``), ``kn_flk``, ``kn_pbuf``,
-``kn_fsc``, ``kn_mtr`` and the register file. The dispatcher does not take age checks yet,
-so ``kn_top`` clears the enable bit of ``AGE_CTRL`` on its way to ``kn_age`` and holds
-``age_dsp_ready`` and ``dsp_age_valid`` low. The walk does not run in the top level, whatever
-the register says. Scrub is off at reset, because a row that was never written since reset
-(a meter before table initialization, a packet buffer cell before its first frame) reads as
-uncorrectable. You enable it with ``SCRUB_CTRL`` after table initialization.
+``kn_top`` connects ``kn_age`` to ``kn_rx`` (``rx_age_now``), ``kn_flk``, ``kn_dsp``,
+``kn_pbuf``, ``kn_fsc``, ``kn_mtr`` and the register file. In the top level the walk is
+slower than its pacing allows, because ``kn_flk`` serves one aging read at a time and
+``kn_dsp`` handles one age check at a time. Scrub is off at reset, because a row that was
+never written since reset (a meter before table initialization, a packet buffer cell before
+its first frame) reads as uncorrectable. You enable it with ``SCRUB_CTRL`` after table
+initialization.
 
 Verification
 ------------

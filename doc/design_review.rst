@@ -136,7 +136,7 @@ case is in its test plan.
      - A flow that only retires ``discard`` is installed clean, its new stamp is lost on a clean eviction, and aging deletes a live flow.
      - Serious
      - A change of the stamp or the aging class marks the line dirty. A fill that was not installed is written at retire when its stamp changed.
-     - Every stamp and class write marks the line dirty, which is stronger than the rule. No test yet.
+     - Every stamp and class write marks the line dirty, which is stronger than the rule. ``make test-fs`` case ``age_discard_evicted`` (a discard-only flow keeps its newest stamp through evictions and is not aged out).
    * - R-3
      - An IPv6 packet with two extension headers is overtaken in the parser by a short packet of the same flow, which takes the lock first.
      - Serious
@@ -146,7 +146,7 @@ case is in its test plan.
      - A SYN waiting behind a delete was dispatched as NOT_FOUND and never auto-inserted.
      - Minor
      - After a retire that leaves no entry, the head waiter performs its own lookup, including auto-insert.
-     - ``make model`` (variant ``kn_protocol_no_relookup`` fails). ``make test-fs`` case ``dr3_delete_waiters``.
+     - ``make model`` (variant ``kn_protocol_no_relookup`` fails). ``make test-fs`` cases ``dr3_delete_waiters`` and ``age_waiter`` (a SYN behind an age delete is inserted).
    * - R-5
      - A waiter whose flow has the same lock identity as the retiring flow is handed the other flow's state.
      - Serious

@@ -540,7 +540,6 @@ times are: watchdog 1,105 cycles, corrected ECC 8, uncorrected ECC 8, parity 390
 error 5 and DRAM write error 6 cycles, and every case passes its other checks. That is not
 the target's condition. At 90% load frames are lost before any error, as at full rate.
 
-Not covered yet: aging, the redirect entries (not built), reset of the block during table
-initialization, commit-trace comparison against the instruction-set simulator at the top
-level, and free counts of cells, contexts, locks and read slots, which the block does not
-expose.
+Not covered yet: aging and scrub at the top level, partner commands for translated flows
+(not built), reset of the block during table initialization, and free counts of cells,
+contexts, locks and read slots, which the block does not expose.

@@ -168,6 +168,9 @@ Missed targets and weaknesses:
   flag. A relearned flow beyond those keeps the flag in DRAM and needs a second `relearn`. A
   failed insert entry line, or a failed poison flag write, holds its write-buffer entry until
   the line is written again.
+- An `insert` retire of a flow that exists in DRAM but is not on chip inserts a second
+  entry, and inserts into one bucket are decided in the order their bucket reads return,
+  which can differ from retire order (see "Limitations" in the flow-state guide).
 - `kn_fsc` drops a second dirty line with a bad tag word in one row, or one found while a
   poison write is in flight. It remembers 4 insert retires awaiting their decision, and a
   fifth is written through without being installed.

@@ -131,7 +131,22 @@ the cache.
 
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
-@KNOWN@
+- `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses
+  hold the cache pipeline on the miss channel, the fetch queue reaches six entries, and its
+  installs then take issue cycles from offered commands (4,357 cycles refused).
+- `test-sys rec_ecc_cache`: corrected errors in the cache's stamp and class rows are counted
+  and corrected but not logged. The specification does not yet say whether they must be.
+- `test-sys-targets target_c_mixed`: hit latency reaches 1,685 cycles at 80% load, above the
+  specification's 700. The traffic opens 64 flows back to back, the SYNs past the 16 insert
+  claims of `kn_flk` wait for claim rounds of about 356 cycles, and the hits behind them wait
+  in the reorder buffer.
+- `test-sys-targets target_a_bursts`: the target (a) flows opened 1,024 at a time at line
+  rate. The SYNs come faster than the block inserts flows, 512 sequence numbers fill and
+  receive drops frames as `NO_CELL`. The target (a) case itself spreads its SYNs and passes.
+- `test-sys-targets target_d_watchdog`, `target_d_ecc_corrected`, `target_d_ecc_uncorrected`,
+  `target_d_parity`, `target_d_dram_read`, `target_d_dram_write`: the all-hit traffic at full
+  line rate runs at 0.74 to 0.80 of the offered rate before any error, so recovery to full
+  rate cannot be measured.
 
 Missed targets and weaknesses:
 

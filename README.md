@@ -120,7 +120,7 @@ target when a listed case passes, so the list stays current.
 | `kn_ord` after synthesis | 11,060 cells (1,971 flops, 6 fakeram7_256x256), +859.8 ps | 0 or more at 1,739 ps | `synth-ord` |
 | `kn_fmo` after synthesis | 91,571 cells (18,553 flops), +662.4 ps | 0 or more at 1,739 ps | `synth-fmo` |
 | Protocol models | 25 passed, 0 failed | every fix holds, every variant fails | `model` |
-| Planted test bugs (34 rows) | @MUTANTS@ | at most two waived | `mutants` |
+| Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived | at most two waived | `mutants` |
 
 The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`
 figure was taken before the last changes to its checksum checks and the split of its loop.
@@ -216,8 +216,7 @@ Missed targets and weaknesses:
   change reset values that are never observed, and their equivalence proofs did not finish.
 - The performance probe of the system test reads internal signal names of `kn_dsp`, `kn_fsc`
   and `kn_flk`, so a rename there breaks the system-test build.
-- `.ci/run` has not been timed on an idle machine. On this machine, loaded by other builds,
-  it took longer than the ten-minute aim.
+- `.ci/run` took 16 minutes on 8 cores on a fresh clone, above the ten-minute aim.
 
 Features not built:
 

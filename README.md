@@ -124,8 +124,9 @@ target when a listed case passes, so the list stays current.
 
 The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`
 figure was taken before the last changes to its checksum checks and the split of its loop.
-The target (d) figures at 80% load were taken before the last changes to the dispatcher and
-the cache.
+The target (a), (b) and (c) figures come from a run of `make test-sys-targets` made before
+the dispatcher's age-check port was added, and the target (d) figures at 80% load from a run
+made before the last changes to the dispatcher and the cache.
 
 ## Known issues
 

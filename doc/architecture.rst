@@ -642,3 +642,51 @@ corrected row for rewrite through its own rewrite path, which a newer write of t
 cancels. An uncorrectable row is handled as the "Errors" section of the interface
 specification says for that memory. ``kn_age`` counts a pass in ``SCRUB_PASSES`` when every
 row of every array has been read.
+
+Partner command and sequence-number channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The signals below carry the partner commands of "Translated flows" in the interface
+specification, the entry index that firmware reads in bank word 26, and the packet's
+sequence number to the units that log errors.
+
+.. list-table:: Additions to the flow-state path and the error sources
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``dsp_fsc_partner``
+     - 1
+     - With a lookup or a retire: the command is a partner command's, not a packet's. A
+       partner lookup is never auto-inserted. The cache sends a retire outcome for every
+       partner retire, whatever ``dsp_fsc_unlock`` says.
+   * - ``dsp_fsc_seq``
+     - 9
+     - With a lookup or a retire: the packet's sequence number (for a partner command, that
+       of the retiring packet that made it), for the cache's log entries
+   * - ``fsc_dsp_index``
+     - 22
+     - With a lookup answer of ``HIT``, ``NEW`` or ``POISONED``, and with a retire outcome of
+       ``HIT``: the flow's entry index. Zero otherwise. ``kn_dsp`` writes it into bank word
+       26 bits 29:8 at dispatch, so lines in the cache and in DRAM keep bytes 41 to 43 zero.
+   * - ``fsc_flk_miss_seq``
+     - 9
+     - With a miss request: the sequence number of the command that missed, which ``kn_flk``
+       keeps in the read slot and writes into the log entry of a DRAM read error
+   * - ``dsp cnt_event``, ``dsp ev_*``
+     - 32, as the other sources
+     - ``kn_dsp`` counts ``PAIR_FAILED`` and logs ``KN_EV_PAIR_FAILED`` with the partner key's
+       bucket index in log word 2 and the retiring packet's sequence number
+
+``kn_dsp`` builds the partner key from the retiring packet's key and bank words 8 to 16,
+computes its hash with the parser's hash function and seed, and turns the retiring packet's
+context into the command's context. The command is a lookup under the partner key's lock,
+then a retire built by ``kn_dsp`` itself: an ``insert`` of the partner line when the key was
+``NOT_FOUND``, a ``write`` of it when the key was ``HIT`` with the reply marker set, a
+``relearn`` of it when the key was ``POISONED``, a ``delete`` for an ``unpair`` whose entry's
+reply marker differs from the retiring flow's, and a ``discard`` otherwise. A ``pair`` that
+met an entry without the reply marker, a ``pair`` whose ``insert`` outcome is ``NOT_FOUND``
+(bucket full), and a partner command of a packet that emitted no result word fail and are
+counted. ``kn_fsc`` keeps bit 5 of the hardware byte (the reply marker) of every line
+through every path, and ``kn_dsp`` keeps it from the dispatched line in the retire line.

@@ -1137,7 +1137,7 @@ Errors
    * - imem parity error
      - The engine is quarantined and its ``ENG_FAILED`` bit set. Its packets are run again on other engines with bank word 0 bit 28 set, in order and with the meter colors of their first run.
    * - Correctable ECC error
-     - Corrected, counted and rewritten. Not seen in the data.
+     - Corrected, counted, logged and rewritten, in every SECDED array (the cache's stamp and class rows included). Not seen in the data.
    * - Uncorrectable error in a cache line
      - The flow is dispatched with ``POISONED`` until a ``relearn`` retire.
    * - Uncorrectable error in the packet buffer

@@ -690,3 +690,28 @@ met an entry without the reply marker, a ``pair`` whose ``insert`` outcome is ``
 (bucket full), and a partner command of a packet that emitted no result word fail and are
 counted. ``kn_fsc`` keeps bit 5 of the hardware byte (the reply marker) of every line
 through every path, and ``kn_dsp`` keeps it from the dispatched line in the retire line.
+
+.. list-table:: Free counts for the ``FREE_*`` registers (plain wires into ``kn_csr``, no handshake)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``pbuf_free_count``
+     - 12
+     - Free cells
+   * - ``dsp_free_contexts``, ``dsp_free_locks``
+     - 9, 9
+     - Free contexts and free lock-table entries
+   * - ``flk_free_slots``
+     - 8
+     - Free read slots
+   * - ``cl_dsp_idle``
+     - 64
+     - Idle threads, counted by ``kn_csr``
+   * - ``ord_free_slots``
+     - 10
+     - Sequence numbers not in flight
+
+Each count may lag its unit by a few cycles. Software reads them after ``STATUS.DRAINED``
+to check that nothing has leaked.

@@ -241,6 +241,36 @@ Register map
      - RW
      - 0x00000100
      - Bit 31 enables scrub. Bits 23:0 give the cycles between two scrub reads. Scrub is off at reset, because rows that were never written since reset read as uncorrectable. You enable it after table initialization.
+   * - 0x00064
+     - ``FREE_CELLS``
+     - RO
+     - 2048
+     - Free cells of the packet buffer
+   * - 0x00068
+     - ``FREE_CONTEXTS``
+     - RO
+     - 256
+     - Free packet contexts of the dispatcher, those offered to the parser included
+   * - 0x0006C
+     - ``FREE_LOCKS``
+     - RO
+     - 256
+     - Free entries of the lock table
+   * - 0x00070
+     - ``FREE_READ_SLOTS``
+     - RO
+     - 128
+     - Free DRAM read slots of flow lookup
+   * - 0x00074
+     - ``FREE_THREADS``
+     - RO
+     - 64
+     - Idle engine threads, those of quarantined engines included
+   * - 0x00078
+     - ``FREE_ORDER_SLOTS``
+     - RO
+     - 512
+     - Free slots of the reorder buffer (sequence numbers not in flight)
    * - 0x00080 + 4k
      - ``DISPATCH[k]``
      - RW

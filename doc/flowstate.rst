@@ -55,8 +55,13 @@ with ``ALIAS``.
 
 The data array holds the line as the retire or fill wrote it. The hardware byte and the
 stamp that you see in an answer, and that is written to DRAM at eviction, are rebuilt from
-the poison flop, the class array and the stamp. The stamp and class are written only at
-retire, so every answer carries the stored stamp and class.
+the poison flop, the class array and the stamp, and keep the reply marker (bit 5) of the
+stored line. The stamp and class are written only at retire, so every answer carries the
+stored stamp and class.
+
+The dispatcher places the entry index in bytes 41 to 43 of the bank for firmware, so a retire
+line can hold it there. The cache clears bytes 41 to 43 of every retire line and fill before
+it stores them, and every line that it answers or writes to DRAM has them zero.
 
 Every stamp or class write sets the dirty bit. The stamp array is written without a read,
 so the old stamp is not known and the line is marked dirty even when the stamp is
@@ -127,8 +132,10 @@ bucket read points to, after both on-chip searches have missed.
      - Send a miss request that keeps the DRAM stamp
 
 A retire with ``dsp_fsc_unlock`` high clears the line's pin. A retire with
-``dsp_fsc_unlock`` low is answered with a retire outcome: ``HIT`` when the flow's entry
-exists afterwards and ``NOT_FOUND`` otherwise. The outcome of an ``insert`` that was not on
+``dsp_fsc_unlock`` low, and every retire with ``dsp_fsc_partner`` set, is answered with a
+retire outcome: ``HIT`` when the flow's entry exists afterwards and ``NOT_FOUND`` otherwise.
+A lookup with ``dsp_fsc_partner`` set is never auto-inserted, because the cache clears
+``syn`` in its miss request. The outcome of an ``insert`` that was not on
 chip is sent when the decision returns from ``kn_flk``. The dispatcher sends such an insert
 while it still holds the lock and releases the lock only after the outcome, so no later
 packet of the flow can look up ahead of the new entry. After a lookup answered with
@@ -211,6 +218,9 @@ and not on chip.
    * - ``stamp``
      - 32
      - The packet's stamp, placed in the answered line
+   * - ``seq``
+     - 9
+     - The command's sequence number (``dsp_fsc_seq``), for the log entry of a read error
 
 .. list-table:: Write channel (``fsc_flk_wr_*``)
    :header-rows: 1
@@ -277,8 +287,8 @@ and not on chip.
 Dispatcher fields added at the end
 ----------------------------------
 
-Two fields are added at the end of the dispatcher channels. The dispatcher keeps the entry
-index of each context and returns it on retire, so that a retire of a line that is no
+The fields below are added at the end of the dispatcher channels. The dispatcher keeps the
+entry index of each context and returns it on retire, so that a retire of a line that is no
 longer on chip can still be written through.
 
 .. list-table::
@@ -294,6 +304,16 @@ longer on chip can still be written through.
      - 23
      - The same value on retire, as last answered for the context or handed over with the
        line
+   * - ``dsp_fsc_partner``
+     - 1
+     - The lookup or retire is a partner command's
+   * - ``dsp_fsc_seq``
+     - 9
+     - The packet's sequence number, with lookups and retires
+   * - ``fsc_dsp_index``
+     - 22
+     - The flow's entry index with lookup answers ``HIT``, ``NEW`` and ``POISONED`` and with
+       retire outcomes ``HIT``, and zero with every other answer
 
 Flow lookup
 -----------
@@ -423,8 +443,8 @@ Errors
      - Corrected in the answer or eviction, counted in ``ECC_CORRECTED``, logged, and the
        corrected row is queued for rewrite
    * - Correctable error in a stamp or class row
-     - Corrected in the answer or eviction, counted in ``ECC_CORRECTED``. The row is not
-       rewritten, because the next retire of the line writes it.
+     - Corrected in the answer or eviction, counted in ``ECC_CORRECTED``, logged, and the
+       corrected row is queued for rewrite
    * - Uncorrectable error in a data row
      - The answer is ``POISONED`` and the line's poison bit is set. An evicted line is
        written with its poison bit set. The flow stays poisoned until a ``relearn`` retire.
@@ -472,7 +492,7 @@ no line and are not checked. An uncorrectable data row poisons the line unless t
 written in the same cycle, and an uncorrectable tag word is handled as for a command's read,
 including the poison write of a dirty line.
 
-Each of the tag and data arrays has a rewrite queue of two rows. A queued row is written
+Each of the tag, data, stamp and class arrays has a rewrite queue of two rows. A queued row is written
 back only in a cycle in which the pipeline leaves that array's port idle. Every write to a
 queued row cancels its rewrite, and a row written in the cycle it would be queued is not
 queued, because the corrected copy would otherwise put the older value back. A tag row is
@@ -483,6 +503,14 @@ Both units raise bits of their own ``cnt_event`` vector (``CACHE_HITS``, ``CACHE
 ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` from ``kn_fsc``, ``TABLE_FULL``, ``LOOKUP_ERROR``,
 ``INSERTS``, ``DELETES`` and ``AXI_ERRORS`` from ``kn_flk``) and drive one error-log event
 per cycle on ``ev_valid``, ``ev_code``, ``ev_addr`` and ``ev_syndrome``.
+
+The cache logs the data, stamp and class rows of one line read as one event, with the
+uncorrectable code if any of them is uncorrectable, the line index in ``ev_addr`` and the
+syndrome of the first row in error. A tag row is logged with bit 31 and the set in
+``ev_addr``. ``ev_seq`` carries ``dsp_fsc_seq`` of the lookup or retire whose read found the
+error, and zero for a scrub, eviction or poison read, an install and an age check. When a
+line read and a tag row report in the same cycle, only the line's event is logged, and both
+are counted.
 
 Limitations
 -----------
@@ -581,6 +609,11 @@ Other ports
      - out
      - 1, 5, 32, 32
      - Error-log event
+   * - ``ev_seq``
+     - ``kn_fsc``
+     - out
+     - 9
+     - Sequence number of the error-log event
 
 Tests
 -----
@@ -588,7 +621,12 @@ Tests
 ``make test-fsc-smoke`` builds both units with their bound checkers (``kn_fsc_chk`` and
 ``kn_flk_chk``, in ``dv/sva``) and runs them against
 a DRAM model with random latency (20 to 100 cycles), out-of-order read returns and random
-backpressure. Each case below is checked against a reference map of the flows.
+backpressure. Each case below is checked against a reference map of the flows. In every case,
+each answer's ``fsc_dsp_index`` must equal the entry bits of ``fsc_dsp_entry`` for a lookup
+answer ``HIT``, ``NEW`` or ``POISONED`` or a retire outcome ``HIT``, and zero otherwise, and
+each miss request must carry the sequence number of the command that missed. Every third flow
+retires lines with the reply marker set and with the entry index in bytes 41 to 43, and every
+answer must show the marker that the flow's stored line holds, with bytes 41 to 43 zero.
 
 .. list-table::
    :header-rows: 1
@@ -607,12 +645,19 @@ backpressure. Each case below is checked against a reference map of the flows.
    * - Bucket read error
      - SLVERR on a bucket read gives ``LOOKUP_ERROR``
    * - Data array errors
-     - A single-bit error in four cached lines is corrected, counted and rewritten, a
-       single-bit tag error is corrected and rewritten, a line written after a corrected read
-       reads back clean, and a double-bit error gives ``POISONED`` until a ``relearn``
+     - A single-bit error in four cached lines is corrected, counted, logged with the line and
+       the lookup's sequence number, and rewritten, a single-bit tag error is corrected and
+       rewritten, a line written after a corrected read reads back clean, and a double-bit
+       error gives ``POISONED`` until a ``relearn``
+   * - Partner commands
+     - A partner lookup with ``syn`` set is answered ``NOT_FOUND``, not ``NEW``, and every
+       partner retire (``insert``, ``write``, ``discard``, ``delete``) with
+       ``dsp_fsc_unlock`` high is answered with its retire outcome, while a packet's retire
+       with ``dsp_fsc_unlock`` high is not
    * - All-miss rate
      - 2,000 lookups of flows that are only in DRAM, at 173 cycles of read latency, with up
-       to 200 in flight
+       to 200 in flight. Each answer must carry the entry index where the flow was placed and
+       the reply marker of its line, which half of the flows have set.
 
 .. list-table:: Results
    :header-rows: 1
@@ -620,7 +665,7 @@ backpressure. Each case below is checked against a reference map of the flows.
    * - Figure
      - Value
    * - Checks (``test-fsc-smoke``)
-     - 32,417 passed, 0 failed
+     - 61,793 passed, 0 failed
    * - All-miss lookup rate (``test-fsc-smoke``)
      - 2,000 lookups in 8,945 cycles, 128.6 Mpps at 575 MHz (target 75)
    * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)

@@ -291,8 +291,8 @@ from ``make test-fs`` on the design as it stands.
    * - ``cache_scrub_corrects``
      - One flipped bit in each of the data, stamp, class and tag rows of a cached line, then
        scrub reads of its set while other flows run. Four corrected rows must be counted, none
-       uncorrectable, and a second pass must find only the stamp and class rows, because the
-       data and tag rows were rewritten.
+       uncorrectable, and a second pass must find none, because every corrected row was
+       rewritten.
      - Scrub, rewrite of corrected rows
      - Pass
    * - ``cache_scrub_poisons``
@@ -300,6 +300,32 @@ from ``make test-fs`` on the design as it stands.
        uncorrectable row is counted, the next packet sees ``POISONED`` and a ``relearn``
        clears it.
      - Scrub of an uncorrectable row
+     - Pass
+   * - ``cache_entry_index_seq``
+     - 16 flows in DRAM and 8 new ones (6 opened by a SYN, 2 by an ``insert`` retire), three
+       packets each back to back, so that the later packets are handed the line by retire
+       outcomes. Every cache answer is watched on ``fsc_dsp_*``. The entry index of each
+       lookup answer ``HIT``, ``NEW`` or ``POISONED`` and each retire outcome ``HIT`` must be
+       the entry that holds the flow's key in the drained DRAM table, and every other answer
+       must carry zero. The first packet of each flow must send a miss request with its own
+       sequence number and context.
+     - Entry index with answers, sequence number with misses
+     - Pass
+   * - ``cache_log_seq``
+     - Single-bit errors in the data, class and tag rows of a cached line, each read by a
+       packet's lookup, must be logged with that packet's sequence number and the line index
+       (or bit 31 and the set for the tag row). A stamp row error found by a scrub read and one
+       found by an eviction must be logged with zero, and a second scrub must find the stamp
+       row rewritten.
+     - Log entries of every cache array, rewrite of stamp rows
+     - Pass
+   * - ``cache_reply_marker``
+     - A flow whose DRAM line has the reply marker set is run with ``discard`` packets. Bank
+       word 26 must show the marker for an answer from the fill, from the cache array, after
+       the line was evicted by set-mates and read again, and after a lost tag word sent the
+       dirty line to DRAM by a poison write. DRAM must hold the marker after the eviction and
+       the poison write, with bytes 41 to 43 zero.
+     - Reply marker through fill, install, hit, eviction and poison write
      - Pass
    * - ``age_expire``
      - A flow on chip, last seen at stamp s with a timeout of 40 in its class, is checked at

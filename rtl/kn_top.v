@@ -525,6 +525,11 @@ module kn_top (
   wire [KN_STATUS_W-1:0] fsc_dsp_status;
   wire [KN_LINE_W-1:0] fsc_dsp_line;
   wire [ENTRY_W:0] fsc_dsp_entry;
+
+  // Partner commands and sequence numbers, held low until the dispatcher drives them
+  wire dsp_fsc_partner = 1'b0;
+  wire [KN_SEQ_W-1:0] dsp_fsc_seq = {KN_SEQ_W{1'b0}};
+  wire [ENTRY_W-1:0] fsc_dsp_index;
   wire dsp_cl_valid;
   wire [KN_THREAD_W-1:0] dsp_cl_thread;
   wire dsp_cl_beat;
@@ -680,6 +685,8 @@ module kn_top (
   wire [4:0] fsc_ev_code;
   wire [31:0] fsc_ev_addr;
   wire [31:0] fsc_ev_syndrome;
+  wire [KN_SEQ_W-1:0] fsc_ev_seq;
+  wire [KN_SEQ_W-1:0] fsc_flk_miss_seq;
 
   kn_fsc u_fsc (
       .clk                 (clk),
@@ -698,12 +705,15 @@ module kn_top (
       .dsp_fsc_line        (dsp_fsc_line),
       .dsp_fsc_unlock      (dsp_fsc_unlock),
       .dsp_fsc_entry       (dsp_fsc_entry),
+      .dsp_fsc_partner     (dsp_fsc_partner),
+      .dsp_fsc_seq         (dsp_fsc_seq),
       .fsc_dsp_valid       (fsc_dsp_valid),
       .fsc_dsp_op          (fsc_dsp_op),
       .fsc_dsp_ctx         (fsc_dsp_ctx),
       .fsc_dsp_status      (fsc_dsp_status),
       .fsc_dsp_line        (fsc_dsp_line),
       .fsc_dsp_entry       (fsc_dsp_entry),
+      .fsc_dsp_index       (fsc_dsp_index),
       .fsc_flk_miss_valid  (fsc_flk_miss_valid),
       .fsc_flk_miss_ready  (fsc_flk_miss_ready),
       .fsc_flk_miss_ctx    (fsc_flk_miss_ctx),
@@ -712,6 +722,7 @@ module kn_top (
       .fsc_flk_miss_syn    (fsc_flk_miss_syn),
       .fsc_flk_miss_age    (fsc_flk_miss_age),
       .fsc_flk_miss_stamp  (fsc_flk_miss_stamp),
+      .fsc_flk_miss_seq    (fsc_flk_miss_seq),
       .fsc_flk_wr_valid    (fsc_flk_wr_valid),
       .fsc_flk_wr_ready    (fsc_flk_wr_ready),
       .fsc_flk_wr_kind     (fsc_flk_wr_kind),
@@ -739,8 +750,12 @@ module kn_top (
       .ev_valid            (fsc_ev_valid),
       .ev_code             (fsc_ev_code),
       .ev_addr             (fsc_ev_addr),
-      .ev_syndrome         (fsc_ev_syndrome)
+      .ev_syndrome         (fsc_ev_syndrome),
+      .ev_seq              (fsc_ev_seq)
   );
+
+  // Left open until kn_dsp and kn_flk take them
+  wire unused_fsc_ports = ^{fsc_dsp_index, fsc_flk_miss_seq};
 
   // Flow lookup and DRAM master
   wire flk_init_busy;
@@ -1337,7 +1352,6 @@ module kn_top (
   wire [KN_CTL_UNIT_W-1:0] fsc_ev_unit = KN_UNIT_FSC;
   wire [KN_ENG_W-1:0] fsc_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] fsc_ev_thread = {KN_TID_W{1'b0}};
-  wire [KN_SEQ_W-1:0] fsc_ev_seq = {KN_SEQ_W{1'b0}};
 
   wire [KN_CTL_UNIT_W-1:0] flk_ev_unit = KN_UNIT_FLK;
   wire [KN_ENG_W-1:0] flk_ev_engine = {KN_ENG_W{1'b0}};

@@ -130,6 +130,7 @@ void FsBench::start(const BenchConfig &config) {
   dispatch_log_.clear();
   writes_open_ = peak_reads_ = peak_writes_ = 0;
   policy_ = [](const BenchPacket &, std::mt19937_64 &) { return Plan(); };
+  monitor_ = nullptr;
 
   // Configuration as kn_csr drives it
   top_->cfg_bucket_base = config.table.bucket_base;
@@ -573,6 +574,7 @@ void FsBench::on_reissue_offer() {
 }
 
 void FsBench::sample() {
+  if (monitor_) monitor_();
   poison_taken_ = top_->tb_poison_valid && top_->tb_poison_ready;
   poison_done_ += top_->flk_fsc_poison_done;
   age_taken_ = top_->age_flk_rd_valid && top_->age_flk_rd_ready;

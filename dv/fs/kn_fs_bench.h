@@ -88,6 +88,10 @@ class FsBench {
   void reset_in_traffic(unsigned cycles);
 
   void set_policy(const Policy &policy) { policy_ = policy; }
+
+  // A port watcher that runs in every sampled cycle until the next start
+  void set_monitor(const std::function<void()> &monitor) { monitor_ = monitor; }
+  Vkn_fs_tb *top() { return top_; }
   FsRef &ref() { return *ref_; }
   VerilatedContext *context() { return context_; }
   sys::DramModel &dram() { return *dram_; }
@@ -196,6 +200,7 @@ class FsBench {
   std::unique_ptr<sys::DramModel> dram_;
   std::mt19937_64 random_{1};
   Policy policy_;
+  std::function<void()> monitor_;
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
 

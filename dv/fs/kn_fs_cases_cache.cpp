@@ -6,6 +6,7 @@
 #include <numeric>
 #include <vector>
 
+#include "Vkn_fs_tb.h"
 #include "kn_fs_bench.h"
 #include "kn_ram_backdoor.h"
 
@@ -353,13 +354,13 @@ void case_scrub_corrects(FsBench &bench) {
   bench.expect(after[20] - before[20] == 4, "four corrected rows counted, seen " + std::to_string(after[20] - before[20]));
   bench.expect(after[21] == before[21], "no uncorrectable row counted");
 
-  // The data and tag rows are rewritten, so a second pass finds nothing
+  // Every corrected row is rewritten, so a second pass finds nothing
   const auto again = bench.events();
   scrub_set(bench, set);
   bench.drain();
   const auto last = bench.events();
-  bench.expect(last[20] - again[20] == 2, "second pass finds only the stamp and class rows, seen " +
-                                              std::to_string(last[20] - again[20]));
+  bench.expect(last[20] == again[20], "second pass finds every row rewritten, seen " +
+                                          std::to_string(last[20] - again[20]) + " corrections");
   plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kDiscard, 7102);
   bench.drain();
   bench.finish_checks(true);
@@ -404,6 +405,321 @@ void case_scrub_poisons(FsBench &bench) {
   status_is(bench, p3, kHit, "packet after the relearn");
 }
 
+
+// Ports of the cache seen by the cases below: commands with their key and sequence number,
+// answers with their entry index, miss requests and log entries
+struct CachePorts {
+  struct Answer {
+    unsigned op = 0;
+    unsigned ctx = 0;
+    unsigned status = 0;
+    uint32_t index = 0;
+    Key key{};
+  };
+  struct Miss {
+    unsigned ctx = 0;
+    unsigned seq = 0;
+  };
+  struct LogEntry {
+    unsigned code = 0;
+    uint32_t row = 0;
+    unsigned seq = 0;
+  };
+  std::array<Key, 256> ctx_key{};
+  std::vector<Answer> answers;
+  std::vector<Miss> misses;
+  std::vector<LogEntry> log;
+  FsBench *watched = nullptr;
+
+  ~CachePorts() {
+    if (watched) watched->set_monitor(nullptr);
+  }
+
+  void watch(FsBench &bench) {
+    watched = &bench;
+    bench.set_monitor([this, &bench] {
+      Vkn_fs_tb *top = bench.top();
+      // A retire's line starts with the key, so every command names its flow
+      if (top->fsc_cmd_valid && top->fsc_cmd_ready) {
+        Key key{};
+        for (unsigned i = 0; i < 40; i++) key[i] = uint8_t(top->fsc_cmd_key[i / 4] >> (8 * (i % 4)));
+        ctx_key[top->fsc_cmd_ctx] = key;
+      }
+      if (top->fsc_ans_valid) {
+        Answer answer;
+        answer.op = top->fsc_ans_op;
+        answer.ctx = top->fsc_ans_ctx;
+        answer.status = top->fsc_ans_status;
+        answer.index = top->fsc_ans_index;
+        answer.key = ctx_key[answer.ctx];
+        answers.push_back(answer);
+      }
+      if (top->fsc_miss_taken) misses.push_back({unsigned(top->fsc_miss_ctx), unsigned(top->fsc_miss_seq)});
+      if (top->ev_fsc_valid) log.push_back({unsigned(top->ev_fsc_code), top->ev_fsc_row, unsigned(top->ev_fsc_seq)});
+    });
+  }
+};
+
+// Entry index of a key in the drained DRAM table, or -1
+int entry_of_key(FsBench &bench, const Key &key, uint64_t hash) {
+  const uint32_t bucket = bench.ref().bucket_of(hash);
+  const Line bucket_line = bench.dram().read_line(bench.ref().bucket_address(bucket));
+  for (unsigned way = 0; way < 8; way++) {
+    const uint64_t slot = get64(bucket_line.data() + 8 * way);
+    if (!(slot & kSlotValid) || uint32_t(slot) != uint32_t(hash >> 32)) continue;
+    const Line entry = bench.dram().read_line(bench.ref().entry_address(bucket * 8 + way));
+    if (std::equal(key.begin(), key.end(), entry.begin())) return int(bucket * 8 + way);
+  }
+  return -1;
+}
+
+// Entry index with every lookup answer of a line and every retire outcome of an existing
+// entry, zero with every other answer, and each miss request with its packet's sequence number
+void case_entry_index_seq(FsBench &bench) {
+  bench.start(cache_config());
+  CachePorts ports;
+  ports.watch(bench);
+  PlanTable plans;
+  plans.install(bench);
+  std::map<Key, uint64_t> hashes;
+  const uint32_t state[4] = {3, 1, 4, 1};
+  std::vector<FlowSpec> flows;
+  for (unsigned i = 0; i < 24; i++) {
+    const FlowSpec flow = numbered_flow(740000 + i);
+    flows.push_back(flow);
+    hashes[key_of(flow)] = hash_of(flow, cache_config().table.seed);
+    if (i < 16) bench.preload(flow, state, 1, false);
+  }
+
+  // Three packets of each flow back to back, so later ones wait for the lock and are handed
+  // the line by a retire outcome; the new flows open with a SYN and the last two are inserts
+  std::vector<uint64_t> first_packets;
+  for (unsigned i = 0; i < flows.size(); i++) {
+    for (unsigned n = 0; n < 3; n++) {
+      const bool opens = i >= 16 && n == 0;
+      const bool inserted = i >= 22 && n == 0;
+      const uint64_t id = bench.send(flows[i], opens && !inserted ? kTcpSyn : kTcpAck, bench.cycle() + 4 * n);
+      if (n == 0) first_packets.push_back(id);
+      plans.by_id[id] = state_plan(inserted ? kInsert : (n == 1 ? kWrite : kDiscard), 7400 + i * 4 + n);
+    }
+  }
+  bench.drain();
+  bench.finish_checks(true);
+
+  unsigned indexed = 0;
+  unsigned outcomes = 0;
+  for (const auto &answer : ports.answers) {
+    const bool carries = (answer.op == 0 && (answer.status == kHit || answer.status == kNew || answer.status == kPoisoned)) ||
+                         (answer.op == 1 && answer.status == kHit);
+    auto hash = hashes.find(answer.key);
+    if (!carries || hash == hashes.end()) {
+      bench.expect(answer.index == 0, "answer " + std::string(status_name(answer.status)) + " to context " +
+                                          std::to_string(answer.ctx) + " carries index " +
+                                          std::to_string(answer.index) + ", expected zero");
+      continue;
+    }
+    const int entry = entry_of_key(bench, answer.key, hash->second);
+    bench.expect(entry >= 0 && answer.index == uint32_t(entry),
+                 "answer to context " + std::to_string(answer.ctx) + " carries index " + std::to_string(answer.index) +
+                     ", the flow's entry is " + std::to_string(entry));
+    indexed++;
+    outcomes += answer.op == 1;
+  }
+  std::printf("    %zu answers, %u with an entry index (%u retire outcomes), %zu miss requests\n",
+              ports.answers.size(), indexed, outcomes, ports.misses.size());
+  bench.expect(indexed >= 24 && outcomes >= 2, "indexed lookup answers and retire outcomes seen");
+
+  // Every flow's first packet misses, with its own sequence number and context
+  for (uint64_t id : first_packets) {
+    const BenchPacket &packet = bench.packet(id);
+    unsigned found = 0;
+    for (const auto &miss : ports.misses) {
+      if (miss.seq != packet.seq) continue;
+      found++;
+      bench.expect(miss.ctx == packet.context, "miss with sequence number " + std::to_string(packet.seq) +
+                                                   " from context " + std::to_string(miss.ctx) + ", expected " +
+                                                   std::to_string(packet.context));
+    }
+    bench.expect(found >= 1, "miss request of packet " + std::to_string(id) + " with sequence number " +
+                                 std::to_string(packet.seq));
+  }
+}
+
+// Flows of the cache set of a hash, other than the given one
+std::vector<FlowSpec> set_mates(uint64_t hash, unsigned count, uint32_t first) {
+  std::vector<FlowSpec> mates;
+  for (uint32_t n = first; mates.size() < count; n++) {
+    const FlowSpec flow = numbered_flow(n);
+    const uint64_t other = hash_of(flow, cache_config().table.seed);
+    if ((other & 511) == (hash & 511) && other != hash) mates.push_back(flow);
+  }
+  return mates;
+}
+
+// Log entries of corrected rows: a demand read carries the packet's sequence number, a scrub
+// or eviction read carries zero, and the stamp and class rows are logged and rewritten
+void case_log_seq(FsBench &bench) {
+  bench.start(cache_config());
+  CachePorts ports;
+  ports.watch(bench);
+  PlanTable plans;
+  plans.install(bench);
+  const FlowSpec flow = numbered_flow(750000);
+  const uint32_t state[4] = {8, 8, 8, 8};
+  bench.preload(flow, state, 2, false);
+  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kWrite, 7501);
+  bench.drain();
+
+  KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
+  KnRamBackdoor data(bench.context(), "TOP.kn_fs_tb.u_fsc.u_data");
+  KnRamBackdoor stamps(bench.context(), "TOP.kn_fs_tb.u_fsc.u_stamps");
+  KnRamBackdoor classes(bench.context(), "TOP.kn_fs_tb.u_fsc.u_classes");
+  const uint64_t hash = hash_of(flow, cache_config().table.seed);
+  const uint32_t set = uint32_t(hash) & 511;
+  const int way = cached_way(tags, hash);
+  bench.expect(way >= 0, "flow's line found in its tag row");
+  if (way < 0) return;
+  const uint32_t line = set * 8 + unsigned(way);
+
+  // Check the log entries since a mark: their count, code, row and sequence number
+  auto expect_log = [&](size_t mark, uint32_t row, unsigned seq, const char *what) {
+    const size_t count = ports.log.size() - mark;
+    bench.expect(count >= 1, std::string(what) + ": a log entry");
+    if (count == 0) return;
+    const CachePorts::LogEntry &entry = ports.log[mark];
+    std::printf("    %s: code %u row %08x sequence number %u\n", what, entry.code, entry.row, entry.seq);
+    bench.expect(entry.code == 0 && entry.row == row && entry.seq == seq,
+                 std::string(what) + ": logged code " + std::to_string(entry.code) + " row " + std::to_string(entry.row) +
+                     " sequence number " + std::to_string(entry.seq) + ", expected code 0 row " + std::to_string(row) +
+                     " sequence number " + std::to_string(seq));
+  };
+
+  // Data row, corrected in a lookup's answer
+  data.flip(line, 3 * 72 + 11);
+  size_t mark = ports.log.size();
+  uint64_t id = bench.send(flow, kTcpAck);
+  plans.by_id[id] = state_plan(kDiscard, 7502);
+  bench.drain();
+  expect_log(mark, line, bench.packet(id).seq, "data row read by a lookup");
+
+  // Class row, read with the hit
+  classes.flip(line, 2);
+  mark = ports.log.size();
+  id = bench.send(flow, kTcpAck);
+  plans.by_id[id] = state_plan(kDiscard, 7503);
+  bench.drain();
+  expect_log(mark, line, bench.packet(id).seq, "class row read by a lookup");
+
+  // Tag row, read by the lookup's command
+  tags.flip(set, unsigned(way) * 72 + 5);
+  mark = ports.log.size();
+  id = bench.send(flow, kTcpAck);
+  plans.by_id[id] = state_plan(kDiscard, 7504);
+  bench.drain();
+  expect_log(mark, 0x80000000u | set, bench.packet(id).seq, "tag row read by a lookup");
+
+  // Stamp row, found by scrub, then rewritten so that a second pass finds nothing
+  stamps.flip(line, 6);
+  mark = ports.log.size();
+  const auto before = bench.events();
+  bench.scrub(line);
+  bench.run_until([&] { return !bench.scrubs_pending(); }, 2000);
+  for (unsigned i = 0; i < 20; i++) bench.step();
+  expect_log(mark, line, 0, "stamp row read by scrub");
+  bench.scrub(line);
+  bench.run_until([&] { return !bench.scrubs_pending(); }, 2000);
+  for (unsigned i = 0; i < 20; i++) bench.step();
+  const auto after = bench.events();
+  bench.expect(after[20] - before[20] == 1, "stamp row corrected once and rewritten, seen " +
+                                                std::to_string(after[20] - before[20]) + " corrections");
+
+  // Stamp row, read when set-mates evict the line
+  stamps.flip(line, 9);
+  mark = ports.log.size();
+  for (const FlowSpec &mate : set_mates(hash, 12, 760000)) {
+    plans.by_id[bench.send(mate, kTcpSyn)] = state_plan(kDiscard, 7505);
+  }
+  bench.drain();
+  bench.expect(cached_way(tags, hash) < 0, "flow's line evicted by its set-mates");
+  expect_log(mark, line, 0, "stamp row read by an eviction");
+  bench.finish_checks(true);
+}
+
+// The reply marker (bit 5 of the hardware byte) of a reply entry survives the fill, the
+// install, the rebuilt hardware byte of a hit, the eviction and the poison write of a line
+// whose tag was lost
+void case_reply_marker(FsBench &bench) {
+  bench.start(cache_config());
+  PlanTable plans;
+  plans.install(bench);
+  const FlowSpec flow = numbered_flow(770000);
+  const uint32_t state[4] = {9, 9, 9, 9};
+  bench.preload(flow, state, 3, false);
+  const Key key = key_of(flow);
+  const uint64_t hash = hash_of(flow, cache_config().table.seed);
+  const int entry = entry_of_key(bench, key, hash);
+  bench.expect(entry >= 0, "reply entry preloaded");
+  if (entry < 0) return;
+  Line stored = bench.dram().read_line(bench.ref().entry_address(unsigned(entry)));
+  stored[kLineHw] |= 0x20;
+  bench.dram().write_line(bench.ref().entry_address(unsigned(entry)), stored);
+  bench.ref().replace_line(key, stored);
+
+  auto marker_in_dram = [&](const char *what) {
+    const Line line = bench.dram().read_line(bench.ref().entry_address(unsigned(entry)));
+    bench.expect(line[kLineHw] & 0x20, std::string(what) + ": reply marker in the DRAM line, hardware byte " +
+                                           std::to_string(line[kLineHw]));
+    bench.expect(line[41] == 0 && line[42] == 0 && line[43] == 0, std::string(what) + ": bytes 41 to 43 zero in DRAM");
+  };
+  auto marker_at_dispatch = [&](uint64_t id, const char *what) {
+    const BenchPacket &packet = bench.packet(id);
+    bench.expect(packet.dispatched && (packet.bank[26] & 0x20),
+                 std::string(what) + ": reply marker in bank word 26 at dispatch");
+  };
+
+  // Fill, then a hit on the installed line
+  uint64_t first = bench.send(flow, kTcpAck);
+  plans.by_id[first] = state_plan(kDiscard, 7701);
+  bench.drain();
+  uint64_t second = bench.send(flow, kTcpAck);
+  plans.by_id[second] = state_plan(kDiscard, 7702);
+  bench.drain();
+  marker_at_dispatch(first, "answer from the fill");
+  marker_at_dispatch(second, "answer from the cache");
+
+  // Eviction by set-mates, then a fill from DRAM
+  for (const FlowSpec &mate : set_mates(hash, 12, 780000)) {
+    plans.by_id[bench.send(mate, kTcpSyn)] = state_plan(kDiscard, 7703);
+  }
+  bench.drain();
+  {
+    KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
+    bench.expect(cached_way(tags, hash) < 0, "reply entry's line evicted by its set-mates");
+  }
+  marker_in_dram("eviction");
+  uint64_t third = bench.send(flow, kTcpAck);
+  plans.by_id[third] = state_plan(kDiscard, 7704);
+  bench.drain();
+  marker_at_dispatch(third, "answer after the eviction");
+
+  // A lost tag word of the dirty line sends it to DRAM by the poison write
+  KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
+  const int way = cached_way(tags, hash);
+  bench.expect(way >= 0, "flow's line cached again");
+  if (way >= 0) {
+    tags.flip(uint32_t(hash) & 511, unsigned(way) * 72 + 2);
+    tags.flip(uint32_t(hash) & 511, unsigned(way) * 72 + 20);
+    bench.ref().poison(key);
+    const uint64_t fourth = bench.send(flow, kTcpAck);
+    plans.by_id[fourth] = state_plan(kDiscard, 7705);
+    bench.drain();
+    status_is(bench, fourth, kPoisoned, "packet after the tag error");
+    marker_in_dram("poison write");
+    marker_at_dispatch(fourth, "poisoned answer");
+  }
+  bench.finish_checks(true);
+}
+
 void case_rate_new_5(FsBench &bench) { rate_case(bench, 5); }
 void case_rate_new_100(FsBench &bench) { rate_case(bench, 100); }
 
@@ -417,6 +733,9 @@ const std::vector<NamedCase> &cache_cases() {
       {"cache_tag_error_dirty", case_tag_error_dirty},
       {"cache_scrub_corrects", case_scrub_corrects},
       {"cache_scrub_poisons", case_scrub_poisons},
+      {"cache_entry_index_seq", case_entry_index_seq},
+      {"cache_log_seq", case_log_seq},
+      {"cache_reply_marker", case_reply_marker},
   };
   return cases;
 }

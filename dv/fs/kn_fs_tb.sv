@@ -124,7 +124,23 @@ module kn_fs_tb (
     output wire fsc_issue_held,
     input wire fsc_scrub_valid,
     output wire fsc_scrub_ready,
-    input wire [11:0] fsc_scrub_row
+    input wire [11:0] fsc_scrub_row,
+
+    // Cache commands, answers, misses and log entries as the cache cases check them
+    output wire [1:0] fsc_cmd_op,
+    output wire [7:0] fsc_cmd_ctx,
+    output wire [319:0] fsc_cmd_key,
+    output wire [8:0] fsc_cmd_seq,
+    output wire fsc_ans_valid,
+    output wire [1:0] fsc_ans_op,
+    output wire [7:0] fsc_ans_ctx,
+    output wire [3:0] fsc_ans_status,
+    output wire [21:0] fsc_ans_index,
+    output wire fsc_miss_taken,
+    output wire [7:0] fsc_miss_ctx,
+    output wire [8:0] fsc_miss_seq,
+    output wire [31:0] ev_fsc_row,
+    output wire [8:0] ev_fsc_seq
 );
   `include "kn_defs.vh"
 
@@ -265,6 +281,32 @@ module kn_fs_tb (
       .status_drained(status_drained)
   );
 
+  // Sequence number of each context's packet, standing in for the dispatcher's dsp_fsc_seq
+  reg [KN_SEQ_W-1:0] tb_ctx_seq[0:KN_CTXS-1];
+  wire [KN_SEQ_W-1:0] tb_fsc_seq = tb_ctx_seq[dsp_fsc_ctx];
+  wire [ENTRY_W-1:0] fsc_dsp_index;
+  wire [KN_SEQ_W-1:0] fsc_flk_miss_seq;
+
+  always @(posedge clk) begin
+    if (fex_dsp_valid && fex_dsp_ready) begin
+      tb_ctx_seq[fex_dsp_ctx] <= fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W];
+    end
+  end
+
+  assign fsc_cmd_op = dsp_fsc_op;
+  assign fsc_cmd_ctx = dsp_fsc_ctx;
+  assign fsc_cmd_key = dsp_fsc_key;
+  assign fsc_cmd_seq = tb_fsc_seq;
+  assign fsc_ans_valid = fsc_dsp_valid;
+  assign fsc_ans_op = fsc_dsp_op;
+  assign fsc_ans_ctx = fsc_dsp_ctx;
+  assign fsc_ans_status = fsc_dsp_status;
+  assign fsc_ans_index = fsc_dsp_index;
+  assign fsc_miss_taken = fsc_flk_miss_valid && fsc_flk_miss_ready;
+  assign fsc_miss_ctx = fsc_flk_miss_ctx;
+  assign fsc_miss_seq = fsc_flk_miss_seq;
+  assign ev_fsc_row = ev_fsc_addr;
+
   kn_fsc u_fsc (
       .clk(clk),
       .rst_n(rst_n),
@@ -282,12 +324,15 @@ module kn_fs_tb (
       .dsp_fsc_line(dsp_fsc_line),
       .dsp_fsc_unlock(dsp_fsc_unlock),
       .dsp_fsc_entry(dsp_fsc_entry),
+      .dsp_fsc_partner(1'b0),
+      .dsp_fsc_seq(tb_fsc_seq),
       .fsc_dsp_valid(fsc_dsp_valid),
       .fsc_dsp_op(fsc_dsp_op),
       .fsc_dsp_ctx(fsc_dsp_ctx),
       .fsc_dsp_status(fsc_dsp_status),
       .fsc_dsp_line(fsc_dsp_line),
       .fsc_dsp_entry(fsc_dsp_entry),
+      .fsc_dsp_index(fsc_dsp_index),
       .fsc_flk_miss_valid(fsc_flk_miss_valid),
       .fsc_flk_miss_ready(fsc_flk_miss_ready),
       .fsc_flk_miss_ctx(fsc_flk_miss_ctx),
@@ -296,6 +341,7 @@ module kn_fs_tb (
       .fsc_flk_miss_syn(fsc_flk_miss_syn),
       .fsc_flk_miss_age(fsc_flk_miss_age),
       .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
+      .fsc_flk_miss_seq(fsc_flk_miss_seq),
       .fsc_flk_wr_valid(fsc_flk_wr_valid),
       .fsc_flk_wr_ready(fsc_flk_wr_ready),
       .fsc_flk_wr_kind(fsc_flk_wr_kind),
@@ -323,7 +369,8 @@ module kn_fs_tb (
       .ev_valid(ev_fsc_valid),
       .ev_code(ev_fsc_code),
       .ev_addr(ev_fsc_addr),
-      .ev_syndrome(ev_fsc_syndrome)
+      .ev_syndrome(ev_fsc_syndrome),
+      .ev_seq(ev_fsc_seq)
   );
 
   // Poison writes from the bench take the write channel while the cache offers nothing

@@ -16,12 +16,18 @@ module kn_fsc_smoke_top (
     dsp_fsc_line,
     dsp_fsc_unlock,
     dsp_fsc_entry,
+    dsp_fsc_partner,
+    dsp_fsc_seq,
     fsc_dsp_valid,
     fsc_dsp_op,
     fsc_dsp_ctx,
     fsc_dsp_status,
     fsc_dsp_line,
     fsc_dsp_entry,
+    fsc_dsp_index,
+    fsc_miss_taken,
+    fsc_miss_ctx,
+    fsc_miss_seq,
     cfg_bucket_base,
     cfg_entry_base,
     cfg_bucket_log2,
@@ -60,6 +66,9 @@ module kn_fsc_smoke_top (
     fsc_cnt_event,
     flk_cnt_event,
     fsc_ev_valid,
+    fsc_ev_code,
+    fsc_ev_addr,
+    fsc_ev_seq,
     flk_ev_valid
 );
   `include "kn_defs.vh"
@@ -81,12 +90,18 @@ module kn_fsc_smoke_top (
   input wire [KN_LINE_W-1:0] dsp_fsc_line;
   input wire dsp_fsc_unlock;
   input wire [FS_ENTRY_W:0] dsp_fsc_entry;
+  input wire dsp_fsc_partner;
+  input wire [KN_SEQ_W-1:0] dsp_fsc_seq;
   output wire fsc_dsp_valid;
   output wire [1:0] fsc_dsp_op;
   output wire [KN_CTX_W-1:0] fsc_dsp_ctx;
   output wire [KN_STATUS_W-1:0] fsc_dsp_status;
   output wire [KN_LINE_W-1:0] fsc_dsp_line;
   output wire [FS_ENTRY_W:0] fsc_dsp_entry;
+  output wire [FS_ENTRY_W-1:0] fsc_dsp_index;
+  output wire fsc_miss_taken;
+  output wire [KN_CTX_W-1:0] fsc_miss_ctx;
+  output wire [KN_SEQ_W-1:0] fsc_miss_seq;
   input wire [KN_DRAM_ADDR_W-1:0] cfg_bucket_base;
   input wire [KN_DRAM_ADDR_W-1:0] cfg_entry_base;
   input wire [4:0] cfg_bucket_log2;
@@ -125,6 +140,9 @@ module kn_fsc_smoke_top (
   output wire [KN_CNT_NUM-1:0] fsc_cnt_event;
   output wire [KN_CNT_NUM-1:0] flk_cnt_event;
   output wire fsc_ev_valid;
+  output wire [4:0] fsc_ev_code;
+  output wire [31:0] fsc_ev_addr;
+  output wire [KN_SEQ_W-1:0] fsc_ev_seq;
   output wire flk_ev_valid;
 
   wire fsc_flk_miss_valid;
@@ -157,9 +175,8 @@ module kn_fsc_smoke_top (
   wire [KN_CTX_W-1:0] flk_fsc_ins_ctx;
   wire flk_fsc_ins_ok;
   wire [FS_ENTRY_W-1:0] flk_fsc_ins_entry;
-  wire [4:0] fsc_ev_code;
-  wire [31:0] fsc_ev_addr;
   wire [31:0] fsc_ev_syndrome;
+  wire [KN_SEQ_W-1:0] fsc_flk_miss_seq;
   wire [4:0] flk_ev_code;
   wire [31:0] flk_ev_addr;
   wire [31:0] flk_ev_syndrome;
@@ -181,12 +198,15 @@ module kn_fsc_smoke_top (
       .dsp_fsc_line(dsp_fsc_line),
       .dsp_fsc_unlock(dsp_fsc_unlock),
       .dsp_fsc_entry(dsp_fsc_entry),
+      .dsp_fsc_partner(dsp_fsc_partner),
+      .dsp_fsc_seq(dsp_fsc_seq),
       .fsc_dsp_valid(fsc_dsp_valid),
       .fsc_dsp_op(fsc_dsp_op),
       .fsc_dsp_ctx(fsc_dsp_ctx),
       .fsc_dsp_status(fsc_dsp_status),
       .fsc_dsp_line(fsc_dsp_line),
       .fsc_dsp_entry(fsc_dsp_entry),
+      .fsc_dsp_index(fsc_dsp_index),
       .fsc_flk_miss_valid(fsc_flk_miss_valid),
       .fsc_flk_miss_ready(fsc_flk_miss_ready),
       .fsc_flk_miss_ctx(fsc_flk_miss_ctx),
@@ -195,6 +215,7 @@ module kn_fsc_smoke_top (
       .fsc_flk_miss_syn(fsc_flk_miss_syn),
       .fsc_flk_miss_age(fsc_flk_miss_age),
       .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
+      .fsc_flk_miss_seq(fsc_flk_miss_seq),
       .fsc_flk_wr_valid(fsc_flk_wr_valid),
       .fsc_flk_wr_ready(fsc_flk_wr_ready),
       .fsc_flk_wr_kind(fsc_flk_wr_kind),
@@ -222,8 +243,14 @@ module kn_fsc_smoke_top (
       .ev_valid(fsc_ev_valid),
       .ev_code(fsc_ev_code),
       .ev_addr(fsc_ev_addr),
-      .ev_syndrome(fsc_ev_syndrome)
+      .ev_syndrome(fsc_ev_syndrome),
+      .ev_seq(fsc_ev_seq)
   );
+
+  // Miss requests as the lookup unit takes them
+  assign fsc_miss_taken = fsc_flk_miss_valid && fsc_flk_miss_ready;
+  assign fsc_miss_ctx = fsc_flk_miss_ctx;
+  assign fsc_miss_seq = fsc_flk_miss_seq;
 
   wire age_flk_rd_ready;
   wire flk_age_rd_valid;
@@ -313,6 +340,6 @@ module kn_fsc_smoke_top (
       .ev_syndrome(flk_ev_syndrome)
   );
 
-  wire unused = |{fsc_scrub_ready, fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome,
+  wire unused = |{fsc_scrub_ready, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome,
       age_flk_rd_ready, flk_age_rd_valid, flk_age_rd_line, flk_age_rd_error};
 endmodule

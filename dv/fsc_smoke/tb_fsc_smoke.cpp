@@ -50,6 +50,8 @@ struct Command {
   Line line;
   bool unlock;
   uint32_t entry;
+  bool partner;
+  uint32_t seq;
 };
 
 enum FlowState { IDLE, WAIT_LOOKUP, HOLD, WAIT_OUTCOME, DONE };
@@ -71,6 +73,10 @@ struct Flow {
   bool pending_exists = false;
   uint8_t pending_state[16] = {};
   bool then_unlock = false;
+  bool reply = false;
+  bool stored_reply = false;
+  bool pending_reply = false;
+  bool partner = false;
 };
 
 std::mt19937_64 rng(20261220);
@@ -94,6 +100,19 @@ int count_hits = 0;
 int count_misses = 0;
 int count_corrected = 0;
 int count_uncorrected = 0;
+
+// Sequence numbers of the commands in flight by context, misses and log entries seen
+const uint32_t kEntryMask = (1u << 22) - 1;
+uint32_t next_seq = 0;
+std::map<int, uint32_t> seq_of_ctx;
+int misses_seen = 0;
+int log_entries = 0;
+struct LogEntry {
+  int code;
+  uint32_t addr;
+  uint32_t seq;
+};
+std::vector<LogEntry> log_seen;
 
 void check(bool ok, const char* what, int flow, int seen, int expected) {
   if (ok) {
@@ -143,8 +162,10 @@ void send_lookup(Flow& flow, bool syn) {
   std::memcpy(command.key, flow.key, 40);
   command.stamp = (uint32_t)(cycle / 64);
   command.syn = syn;
+  command.partner = flow.partner;
+  command.seq = next_seq++ % 512;
   commands.push_back(command);
-  flow.syn = syn;
+  flow.syn = syn && !flow.partner;
   flow.fsm = WAIT_LOOKUP;
   flow.since = cycle;
 }
@@ -159,10 +180,16 @@ void send_retire(Flow& flow, int disp, const uint8_t* state, bool unlock) {
   command.klass = (int)(rng() % 8);
   command.disp = disp;
   std::memcpy(command.line.b, flow.key, 40);
-  command.line.b[40] = 1;
+  command.line.b[40] = flow.reply ? 0x21 : 0x01;
+  // The dispatcher leaves the entry index in bytes 41 to 43, which the cache must clear
+  command.line.b[41] = (uint8_t)flow.entry;
+  command.line.b[42] = (uint8_t)(flow.entry >> 8);
+  command.line.b[43] = (uint8_t)(flow.entry >> 16);
   std::memcpy(command.line.b + 48, state, 16);
   command.unlock = unlock;
   command.entry = flow.entry;
+  command.partner = flow.partner;
+  command.seq = next_seq++ % 512;
   commands.push_back(command);
 }
 
@@ -184,6 +211,8 @@ void drive_command() {
   put_bytes(top->dsp_fsc_line, command.line.b, 64);
   top->dsp_fsc_unlock = command.unlock;
   top->dsp_fsc_entry = command.entry;
+  top->dsp_fsc_partner = command.partner;
+  top->dsp_fsc_seq = command.seq;
 }
 
 // DRAM model with random latency, out-of-order read returns and in-order writes
@@ -258,7 +287,7 @@ std::vector<StormContext> storm_pool;
 std::vector<Flow> storm_flows;
 int storm_answers = 0;
 
-void storm_answer(int op, int ctx, int status, const Line& line) {
+void storm_answer(int op, int ctx, int status, const Line& line, uint32_t index) {
   if (op != 0 || ctx >= (int)storm_pool.size() || !storm_pool[ctx].busy) {
     check(false, "storm answer for a busy context", ctx, op, 0);
     return;
@@ -267,6 +296,9 @@ void storm_answer(int op, int ctx, int status, const Line& line) {
   check(status == HIT, "storm lookup found in DRAM", flow.id, status, HIT);
   check(std::memcmp(line.b, flow.key, 40) == 0 && std::memcmp(line.b + 48, flow.state, 16) == 0,
         "storm line matches DRAM", flow.id, line.b[48], flow.state[0]);
+  check(index == flow.entry, "storm answer carries the entry index where the flow was placed", flow.id, (int)index,
+        (int)flow.entry);
+  check(((line.b[40] >> 5) & 1) == flow.reply, "storm line keeps the reply marker", flow.id, line.b[40], flow.reply);
   Command command = {};
   command.op = 1;
   command.ctx = ctx;
@@ -282,7 +314,7 @@ void storm_answer(int op, int ctx, int status, const Line& line) {
 
 void answer(int op, int ctx, int status, const Line& line, uint32_t entry) {
   if (storm) {
-    storm_answer(op, ctx, status, line);
+    storm_answer(op, ctx, status, line, top->fsc_dsp_index);
     return;
   }
   if (ctx >= (int)flows.size()) {
@@ -303,9 +335,14 @@ void answer(int op, int ctx, int status, const Line& line, uint32_t entry) {
       check(std::memcmp(line.b + 48, state, 16) == 0, "line holds the newest state", flow.id, line.b[48],
             state[0]);
       check((entry >> 22) & 1, "answer carries the entry index", flow.id, entry, 1 << 22);
+      check(((line.b[40] >> 5) & 1) == (flow.stored_reply && status == HIT), "reply marker of the answered line",
+            flow.id, line.b[40], flow.stored_reply && status == HIT);
+      check(line.b[41] == 0 && line.b[42] == 0 && line.b[43] == 0, "bytes 41 to 43 of the answered line are zero",
+            flow.id, line.b[41] | line.b[42] << 8 | line.b[43] << 16, 0);
     }
     if (status == NEW) {
       flow.exists = true;
+      flow.stored_reply = false;
       std::memset(flow.state, 0, 16);
     }
     flow.status = status;
@@ -317,6 +354,7 @@ void answer(int op, int ctx, int status, const Line& line, uint32_t entry) {
     if (flow.fsm != WAIT_OUTCOME) return;
     check(status == flow.expect_outcome, "retire outcome status", flow.id, status, flow.expect_outcome);
     flow.exists = flow.pending_exists;
+    flow.stored_reply = flow.pending_reply;
     std::memcpy(flow.state, flow.pending_state, 16);
     if (status == HIT) flow.entry = entry;
     if (flow.then_unlock) {
@@ -327,10 +365,26 @@ void answer(int op, int ctx, int status, const Line& line, uint32_t entry) {
 }
 
 void sample_answer() {
+  if (top->fsc_miss_taken) {
+    auto found = seq_of_ctx.find(top->fsc_miss_ctx);
+    check(found != seq_of_ctx.end() && found->second == top->fsc_miss_seq, "miss request carries the command's sequence number",
+          top->fsc_miss_ctx, top->fsc_miss_seq, found == seq_of_ctx.end() ? -1 : (int)found->second);
+    misses_seen++;
+  }
+  if (top->fsc_ev_valid) log_seen.push_back({(int)top->fsc_ev_code, top->fsc_ev_addr, top->fsc_ev_seq});
   if (!top->fsc_dsp_valid) return;
   Line line;
   get_bytes(top->fsc_dsp_line, line.b, 64);
-  answer(top->fsc_dsp_op, top->fsc_dsp_ctx, top->fsc_dsp_status, line, top->fsc_dsp_entry);
+
+  // The index goes with line answers and with retire outcomes of an existing entry, and is zero otherwise
+  const int op = top->fsc_dsp_op;
+  const int status = top->fsc_dsp_status;
+  const uint32_t entry = top->fsc_dsp_entry;
+  const bool indexed = (op == 0 && (status == HIT || status == NEW || status == POISONED)) || (op == 1 && status == HIT);
+  const uint32_t want = indexed && (entry >> 22 & 1) ? (entry & kEntryMask) : 0;
+  check(top->fsc_dsp_index == want, "entry index with the answer", top->fsc_dsp_ctx, top->fsc_dsp_index, want);
+  check(!indexed || (entry >> 22 & 1), "an indexed answer has a valid entry", top->fsc_dsp_ctx, entry, 1 << 22);
+  answer(op, top->fsc_dsp_ctx, status, line, entry);
 }
 
 // Retire a flow that holds its lock with a random disposition
@@ -344,10 +398,12 @@ void retire_flow(Flow& flow) {
     if (choice < 45) {
       send_retire(flow, WRITE, state, true);
       std::memcpy(flow.state, state, 16);
+      flow.stored_reply = flow.reply;
       flow.fsm = IDLE;
     } else if (choice < 60) {
       send_retire(flow, WRITE, state, false);
       flow.pending_exists = true;
+      flow.pending_reply = flow.reply;
       std::memcpy(flow.pending_state, state, 16);
       flow.expect_outcome = HIT;
       flow.then_unlock = true;
@@ -363,6 +419,7 @@ void retire_flow(Flow& flow) {
   } else if (flow.status == NOT_FOUND && choice < 60) {
     send_retire(flow, INSERT, state, false);
     flow.pending_exists = true;
+    flow.pending_reply = flow.reply;
     std::memcpy(flow.pending_state, state, 16);
     flow.expect_outcome = HIT;
     flow.fsm = WAIT_OUTCOME;
@@ -379,6 +436,7 @@ void tick() {
   top->clk = 0;
   top->eval();
   bool command_taken = top->dsp_fsc_valid && top->dsp_fsc_ready;
+  if (command_taken) seq_of_ctx[top->dsp_fsc_ctx] = top->dsp_fsc_seq;
   count_hits += (top->fsc_cnt_event >> 12) & 1;
   count_misses += (top->fsc_cnt_event >> 13) & 1;
   count_corrected += (top->fsc_cnt_event >> 20) & 1;
@@ -475,6 +533,7 @@ int main(int argc, char** argv) {
   for (int i = 0; i < kFlows; i++) {
     Flow flow;
     make_flow(flow, i, spread_hash(i));
+    flow.reply = i % 3 == 0;
     flows.push_back(flow);
   }
 
@@ -549,9 +608,12 @@ int main(int argc, char** argv) {
     bool clean_bit[8];
     for (int way = 0; way < 8; way++) clean_bit[way] = data.get(9 * 8 + way, 3);
     for (int way = 0; way < 8; way++) data.flip(9 * 8 + way, 3);
+    log_seen.clear();
+    std::vector<uint32_t> lookup_seqs;
     for (int i = 0; i < 4; i++) {
       Flow& flow = flows[first + i];
       send_lookup(flow, false);
+      lookup_seqs.push_back(commands.back().seq);
       for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
       send_retire(flow, DISCARD, flow.state, true);
       flow.fsm = IDLE;
@@ -560,6 +622,16 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 20; i++) tick();
     check(count_corrected - corrected_before == 4, "single-bit data errors counted", -1,
           count_corrected - corrected_before, 4);
+
+    // Each corrected answer is logged with its line and the sequence number of its lookup
+    std::printf("log entries of corrected answers\n");
+    check(log_seen.size() == 4, "one log entry for each corrected answer", -1, (int)log_seen.size(), 4);
+    for (size_t i = 0; i < log_seen.size() && i < lookup_seqs.size(); i++) {
+      check(log_seen[i].code == 0 && log_seen[i].addr / 8 == 9, "corrected data row logged with its line", -1,
+            (int)log_seen[i].addr, 9 * 8);
+      check(log_seen[i].seq == lookup_seqs[i], "log entry carries the lookup's sequence number", -1,
+            (int)log_seen[i].seq, (int)lookup_seqs[i]);
+    }
 
     // Check that the four rows read were rewritten clean and the four unused ways were not touched
     std::printf("ECC rewrite of corrected rows\n");
@@ -642,6 +714,59 @@ int main(int argc, char** argv) {
           count_uncorrected - uncorrected_before, 1);
   }
 
+  // Partner commands: never auto-inserted, and every retire is answered with an outcome
+  std::printf("partner commands\n");
+  {
+    flows.resize(128);
+    for (int id = 125; id < 128; id++) make_flow(flows[id], id, spread_hash(id) | (5ull << 2));
+    Flow& partner = flows[125];
+    partner.partner = true;
+    partner.reply = true;
+    const int outcomes_before = passed;
+    auto lookup = [](Flow& flow, bool syn, int expected) {
+      flow.expect_lookup = expected;
+      send_lookup(flow, syn);
+      for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
+      check(flow.fsm == HOLD, "partner lookup answered", flow.id, flow.fsm, HOLD);
+      flow.expect_lookup = -1;
+    };
+    auto retire = [](Flow& flow, int disp, int expected, bool exists_after) {
+      uint8_t state[16];
+      for (int b = 0; b < 16; b++) state[b] = (uint8_t)rng();
+      send_retire(flow, disp, state, true);
+      const bool writes = disp == WRITE || disp == INSERT;
+      flow.pending_exists = exists_after;
+      flow.pending_reply = writes ? flow.reply : flow.stored_reply;
+      std::memcpy(flow.pending_state, writes ? state : flow.state, 16);
+      flow.expect_outcome = expected;
+      flow.then_unlock = false;
+      flow.fsm = WAIT_OUTCOME;
+      flow.since = cycle;
+      run_until(all_idle, kWaitLimit, "partner retire outcome");
+    };
+    lookup(partner, true, NOT_FOUND);
+    retire(partner, INSERT, HIT, true);
+    lookup(partner, true, HIT);
+    retire(partner, WRITE, HIT, true);
+    lookup(partner, false, HIT);
+    retire(partner, DISCARD, HIT, true);
+    lookup(partner, false, HIT);
+    retire(partner, DELETE, NOT_FOUND, false);
+    lookup(partner, true, NOT_FOUND);
+    retire(partner, DISCARD, NOT_FOUND, false);
+
+    // A packet's retire that frees the lock still has no outcome
+    Flow& packet = flows[126];
+    lookup(packet, true, NEW);
+    uint8_t state[16] = {1, 2, 3};
+    send_retire(packet, WRITE, state, true);
+    std::memcpy(packet.state, state, 16);
+    packet.fsm = IDLE;
+    run_until(all_idle, kWaitLimit, "packet retire taken");
+    for (int i = 0; i < 200; i++) tick();
+    std::printf("  %d checks passed in the partner commands\n", passed - outcomes_before);
+  }
+
   // Every lookup misses and reads a bucket and an entry at 300 ns
   std::printf("all-miss rate at %llu cycles of DRAM latency\n", (unsigned long long)kFixedLatency);
   {
@@ -666,7 +791,9 @@ int main(int argc, char** argv) {
       bucket_line.b[slot * 8 + 4] = 1;
       Line entry_line = {};
       std::memcpy(entry_line.b, flow.key, 40);
-      entry_line.b[40] = 1;
+      flow.reply = i % 2 == 1;
+      flow.entry = (uint32_t)(bucket * 8 + slot);
+      entry_line.b[40] = flow.reply ? 0x21 : 0x01;
       std::memcpy(entry_line.b + 48, flow.state, 16);
       dram[kEntryBase + 64 * (bucket * 8 + slot)] = entry_line;
       storm_flows.push_back(flow);
@@ -711,8 +838,9 @@ int main(int argc, char** argv) {
   }
 
   for (int i = 0; i < 2000; i++) tick();
-  std::printf("counters: %d hits, %d misses, %d corrected, %d uncorrected\n", count_hits, count_misses,
-              count_corrected, count_uncorrected);
+  std::printf("counters: %d hits, %d misses, %d corrected, %d uncorrected, %d miss requests checked\n", count_hits,
+              count_misses, count_corrected, count_uncorrected, misses_seen);
+  check(misses_seen > 2000, "miss requests checked for their sequence numbers", -1, misses_seen, 2000);
   check(count_hits > 0 && count_misses > 0, "hits and misses counted", -1, count_hits, count_misses);
   delete top;
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -16,12 +16,15 @@ module kn_fsc (
     dsp_fsc_line,
     dsp_fsc_unlock,
     dsp_fsc_entry,
+    dsp_fsc_partner,
+    dsp_fsc_seq,
     fsc_dsp_valid,
     fsc_dsp_op,
     fsc_dsp_ctx,
     fsc_dsp_status,
     fsc_dsp_line,
     fsc_dsp_entry,
+    fsc_dsp_index,
     fsc_flk_miss_valid,
     fsc_flk_miss_ready,
     fsc_flk_miss_ctx,
@@ -30,6 +33,7 @@ module kn_fsc (
     fsc_flk_miss_syn,
     fsc_flk_miss_age,
     fsc_flk_miss_stamp,
+    fsc_flk_miss_seq,
     fsc_flk_wr_valid,
     fsc_flk_wr_ready,
     fsc_flk_wr_kind,
@@ -57,7 +61,8 @@ module kn_fsc (
     ev_valid,
     ev_code,
     ev_addr,
-    ev_syndrome
+    ev_syndrome,
+    ev_seq
 );
   `include "kn_defs.vh"
   `include "kn_fsc_defs.vh"
@@ -78,12 +83,15 @@ module kn_fsc (
   input wire [KN_LINE_W-1:0] dsp_fsc_line;
   input wire dsp_fsc_unlock;
   input wire [FS_ENTRY_W:0] dsp_fsc_entry;
+  input wire dsp_fsc_partner;
+  input wire [KN_SEQ_W-1:0] dsp_fsc_seq;
   output reg fsc_dsp_valid;
   output reg [1:0] fsc_dsp_op;
   output reg [KN_CTX_W-1:0] fsc_dsp_ctx;
   output reg [KN_STATUS_W-1:0] fsc_dsp_status;
   output reg [KN_LINE_W-1:0] fsc_dsp_line;
   output reg [FS_ENTRY_W:0] fsc_dsp_entry;
+  output reg [FS_ENTRY_W-1:0] fsc_dsp_index;
   output wire fsc_flk_miss_valid;
   input wire fsc_flk_miss_ready;
   output wire [KN_CTX_W-1:0] fsc_flk_miss_ctx;
@@ -92,6 +100,7 @@ module kn_fsc (
   output wire fsc_flk_miss_syn;
   output wire fsc_flk_miss_age;
   output wire [KN_STAMP_W-1:0] fsc_flk_miss_stamp;
+  output wire [KN_SEQ_W-1:0] fsc_flk_miss_seq;
   output wire fsc_flk_wr_valid;
   input wire fsc_flk_wr_ready;
   output wire [1:0] fsc_flk_wr_kind;
@@ -122,6 +131,7 @@ module kn_fsc (
   output reg [4:0] ev_code;
   output reg [31:0] ev_addr;
   output reg [31:0] ev_syndrome;
+  output reg [KN_SEQ_W-1:0] ev_seq;
   integer index_1;
   integer index_2;
   integer index_3;
@@ -132,7 +142,7 @@ module kn_fsc (
   localparam INS_DEPTH = 4;
   localparam MISS_DEPTH = 4;
   localparam MISS_COUNT_W = 3;
-  localparam MISS_W = KN_CTX_W + KN_HASH_W + KN_KEY_W + 2 + KN_STAMP_W;
+  localparam MISS_W = KN_CTX_W + KN_HASH_W + KN_KEY_W + 2 + KN_STAMP_W + KN_SEQ_W;
   localparam ECC_SOURCES = 5;
   localparam ECC_BACKLOG_W = 6;
   localparam ECC_THROTTLE = 32;
@@ -169,6 +179,8 @@ module kn_fsc (
   reg  [              KN_LINE_W-1:0] b_line_q;
   reg                                b_unlock_q;
   reg  [               FS_ENTRY_W:0] b_entry_q;
+  reg                                b_partner_q;
+  reg  [               KN_SEQ_W-1:0] b_seq_q;
   reg  [             FQ_INDEX_W-1:0] b_fq_index_q;
   reg                                b_held_q;
   reg  [      KN_FSC_WAYS*WAY_W-1:0] b_row_held_q;
@@ -187,6 +199,8 @@ module kn_fsc (
   reg  [              KN_LINE_W-1:0] c_line_q;
   reg                                c_unlock_q;
   reg  [               FS_ENTRY_W:0] c_entry_q;
+  reg                                c_partner_q;
+  reg  [               KN_SEQ_W-1:0] c_seq_q;
   reg  [             FQ_INDEX_W-1:0] c_fq_index_q;
   reg  [      KN_FSC_WAYS*WAY_W-1:0] c_row_q;
   reg  [            KN_FSC_WAYS-1:0] c_ce_q;
@@ -211,6 +225,7 @@ module kn_fsc (
   reg  [              KN_LINE_W-1:0] d_line_q;
   reg                                d_poison_q;
   reg  [               FS_ENTRY_W:0] d_entry_q;
+  reg  [               KN_SEQ_W-1:0] d_seq_q;
   reg  [             KN_STAMP_W-1:0] d_stamp_q;
   reg  [         KN_AGE_CLASS_W-1:0] d_class_q;
   reg                                d_class_ram_q;
@@ -416,6 +431,17 @@ module kn_fsc (
       .read_index        (fq_read_index)
   );
 
+  // Clear bytes 41 to 43, where the dispatcher places the entry index for firmware
+  function automatic [KN_LINE_W-1:0] clear_index_bytes;
+    input [KN_LINE_W-1:0] line;
+    reg [KN_LINE_W-1:0] cleared;
+    begin
+      cleared = line;
+      cleared[FS_HW_SPARE_LSB+:FS_HW_SPARE_W] = {FS_HW_SPARE_W{1'b0}};
+      clear_index_bytes = cleared;
+    end
+  endfunction
+
   // Issue stage
   wire b_advance;
   wire a_free = !b_valid_q || b_advance;
@@ -503,9 +529,11 @@ module kn_fsc (
       b_class_q    <= dsp_fsc_class;
       b_syn_q      <= dsp_fsc_syn;
       b_disp_q     <= dsp_fsc_disp;
-      b_line_q     <= dsp_fsc_line;
+      b_line_q     <= clear_index_bytes(dsp_fsc_line);
       b_unlock_q   <= dsp_fsc_unlock;
       b_entry_q    <= dsp_fsc_entry;
+      b_partner_q  <= dsp_fsc_partner && !a_install;
+      b_seq_q      <= a_install ? {KN_SEQ_W{1'b0}} : dsp_fsc_seq;
       b_fq_index_q <= fq_head_index;
     end
     if (b_valid_q && !b_advance) begin
@@ -705,6 +733,8 @@ module kn_fsc (
       c_line_q     <= b_line_q;
       c_unlock_q   <= b_unlock_q;
       c_entry_q    <= b_entry_q;
+      c_partner_q  <= b_partner_q;
+      c_seq_q      <= b_seq_q;
       c_fq_index_q <= b_fq_index_q;
       c_row_q      <= b_row;
       c_ce_q       <= b_ce;
@@ -762,8 +792,9 @@ module kn_fsc (
     reg [KN_LINE_W-1:0] merged;
     begin
       merged = line;
-      merged[FS_HW_LSB+:32] = 32'd0;
+      merged[FS_HW_LSB+:FS_HW_WORD_W] = {FS_HW_WORD_W{1'b0}};
       merged[FS_HW_LSB+KN_HW_VALID] = 1'b1;
+      merged[FS_HW_LSB+KN_HW_REPLY] = line[FS_HW_LSB+KN_HW_REPLY];
       merged[FS_HW_LSB+KN_HW_POISON] = poison;
       merged[FS_HW_LSB+KN_HW_CLASS_LSB+:KN_AGE_CLASS_W] = class_value;
       merged[FS_STAMP_LSB+:KN_STAMP_W] = stamp;
@@ -847,7 +878,7 @@ module kn_fsc (
           end
         end
         OP_RETIRE: begin
-          answer = !c_unlock_q || disp_insert;
+          answer = !c_unlock_q || c_partner_q || disp_insert;
           answer_op = 2'd1;
           answer_line = c_line_q;
           answer_status = (on_chip && !disp_delete) ? KN_ST_HIT : KN_ST_NOT_FOUND;
@@ -1034,15 +1065,38 @@ module kn_fsc (
   assign stamp_wr_row = {stamp_check, pend_go ? fq_head_stamp : stamp_wr_data};
   assign class_wr_row = {class_check, pend_go ? fq_head_class : class_wr_data};
 
+  // Rewrites of corrected stamp and class rows
+  wire stamp_fix_valid;
+  wire [FS_LINE_INDEX_W-1:0] stamp_fix_index;
+  wire [KN_STAMP_W-1:0] stamp_fix_data;
+  wire [7:0] stamp_fix_check;
+  wire class_fix_valid;
+  wire [FS_LINE_INDEX_W-1:0] class_fix_index;
+  wire [KN_AGE_CLASS_W-1:0] class_fix_data;
+  wire [7:0] class_fix_check;
+  wire side_port_idle = !pend_go && !poison_go && !scrub_go;
+  wire stamp_fix_go = stamp_fix_valid && !stamp_rd && !stamp_wr && side_port_idle;
+  wire class_fix_go = class_fix_valid && !class_rd && !class_wr && side_port_idle;
+
+  kn_fsc_word_enc u_stamp_fix_enc (
+      .data ({{(64 - KN_STAMP_W) {1'b0}}, stamp_fix_data}),
+      .check(stamp_fix_check)
+  );
+
+  kn_fsc_word_enc u_class_fix_enc (
+      .data ({{(64 - KN_AGE_CLASS_W) {1'b0}}, class_fix_data}),
+      .check(class_fix_check)
+  );
+
   kn_ram_sp #(
       .WIDTH(KN_STAMP_W + 8),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_stamps (
       .clk    (clk),
       .rd_en  (stamp_rd || poison_go || scrub_go),
-      .wr_en  (stamp_wr || pend_go),
-      .addr   (array_index),
-      .wr_data(stamp_wr_row),
+      .wr_en  (stamp_wr || pend_go || stamp_fix_go),
+      .addr   (stamp_fix_go ? stamp_fix_index : array_index),
+      .wr_data(stamp_fix_go ? {stamp_fix_check, stamp_fix_data} : stamp_wr_row),
       .rd_data(stamp_rd_row)
   );
 
@@ -1052,9 +1106,9 @@ module kn_fsc (
   ) u_classes (
       .clk    (clk),
       .rd_en  (class_rd || poison_go || scrub_go),
-      .wr_en  (class_wr || pend_go),
-      .addr   (array_index),
-      .wr_data(class_wr_row),
+      .wr_en  (class_wr || pend_go || class_fix_go),
+      .addr   (class_fix_go ? class_fix_index : array_index),
+      .wr_data(class_fix_go ? {class_fix_check, class_fix_data} : class_wr_row),
       .rd_data(class_rd_row)
   );
 
@@ -1180,7 +1234,7 @@ module kn_fsc (
       .rst_n    (rst_n),
       .in_valid (miss_send),
       .in_ready (miss_room),
-      .in_data  ({c_ctx_q, c_hash_q, c_key_q, c_syn_q && is_lookup, is_age, c_stamp_q}),
+      .in_data  ({c_ctx_q, c_hash_q, c_key_q, c_syn_q && is_lookup && !c_partner_q, is_age, c_stamp_q, c_seq_q}),
       .out_valid(miss_held),
       .out_ready(fsc_flk_miss_ready && (miss_clear || miss_offered_q)),
       .out_data (miss_head),
@@ -1197,7 +1251,7 @@ module kn_fsc (
 
   assign fsc_flk_miss_valid = miss_held && (miss_clear || miss_offered_q);
   assign {fsc_flk_miss_ctx, fsc_flk_miss_hash, fsc_flk_miss_key, fsc_flk_miss_syn,
-      fsc_flk_miss_age, fsc_flk_miss_stamp} = miss_head;
+      fsc_flk_miss_age, fsc_flk_miss_stamp, fsc_flk_miss_seq} = miss_head;
 
   // Eviction pipe
   reg [FS_ENTRY_W-1:0] ev1_entry_q;
@@ -1247,8 +1301,7 @@ module kn_fsc (
       .uncorrectable(class_rd_ue)
   );
 
-  wire unused_side = |{stamp_rd_word[63:KN_STAMP_W], class_rd_word[63:KN_AGE_CLASS_W],
-      stamp_rd_syndrome, class_rd_syndrome};
+  wire unused_side = |{stamp_rd_word[63:KN_STAMP_W], class_rd_word[63:KN_AGE_CLASS_W]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1334,6 +1387,7 @@ module kn_fsc (
       d_line_q      <= answer_line;
       d_poison_q    <= answer_poison;
       d_entry_q     <= answer_entry;
+      d_seq_q       <= (is_lookup || is_retire) ? c_seq_q : {KN_SEQ_W{1'b0}};
       d_stamp_q     <= answer_stamp;
       d_class_q     <= answer_class;
       d_class_ram_q <= answer_class_ram;
@@ -1361,6 +1415,11 @@ module kn_fsc (
       end
     end
   end
+
+  // Lookup answers of a line and retire outcomes of an existing entry carry its index
+  wire d_index_valid = d_entry_q[FS_ENTRY_W] && ((d_op_q == 2'd0 && (d_status == KN_ST_HIT ||
+      d_status == KN_ST_NEW || d_status == KN_ST_POISONED)) ||
+      (d_op_q == 2'd1 && d_status == KN_ST_HIT));
 
   // Answers, fills and insert decisions share the output
   assign fill_has_line = flk_fsc_fill_status == KN_ST_HIT || flk_fsc_fill_status == KN_ST_NEW ||
@@ -1419,7 +1478,7 @@ module kn_fsc (
   assign fq_push = (fill_take && fill_has_line && !fq_full) || ins_install;
   assign fq_push_hash = ins_install ? ins_hash : flk_fsc_fill_hash[KN_LOCK_HASH_W-1:0];
   assign fq_push_entry = ins_install ? flk_fsc_ins_entry : flk_fsc_fill_entry;
-  assign fq_push_line = ins_install ? ins_line : flk_fsc_fill_line;
+  assign fq_push_line = ins_install ? ins_line : clear_index_bytes(flk_fsc_fill_line);
   assign fq_push_stamp = ins_install ? ins_stamp :
       flk_fsc_fill_line[FS_STAMP_LSB+:KN_STAMP_W];
   assign fq_push_class = ins_install ? ins_class :
@@ -1443,17 +1502,20 @@ module kn_fsc (
       fsc_dsp_status <= d_status;
       fsc_dsp_line <= (d_op_q == 2'd0) ? merge_line(d_line, d_poisoned, d_class, d_stamp) : d_line;
       fsc_dsp_entry <= d_entry_q;
+      fsc_dsp_index <= d_index_valid ? d_entry_q[FS_ENTRY_W-1:0] : {FS_ENTRY_W{1'b0}};
     end else if (fill_take) begin
       fsc_dsp_op     <= 2'd0;
       fsc_dsp_ctx    <= flk_fsc_fill_ctx;
       fsc_dsp_status <= flk_fsc_fill_status;
       fsc_dsp_line   <= flk_fsc_fill_line;
       fsc_dsp_entry  <= {fill_has_line, flk_fsc_fill_entry};
+      fsc_dsp_index  <= fill_has_line ? flk_fsc_fill_entry : {FS_ENTRY_W{1'b0}};
     end else if (ins_take) begin
       fsc_dsp_op     <= 2'd1;
       fsc_dsp_ctx    <= flk_fsc_ins_ctx;
       fsc_dsp_status <= flk_fsc_ins_ok ? KN_ST_HIT : KN_ST_NOT_FOUND;
       fsc_dsp_entry  <= {flk_fsc_ins_ok, flk_fsc_ins_entry};
+      fsc_dsp_index  <= flk_fsc_ins_ok ? flk_fsc_ins_entry : {FS_ENTRY_W{1'b0}};
     end
   end
 
@@ -1470,6 +1532,13 @@ module kn_fsc (
   wire stamp_ue = stamp_read && stamp_rd_ue;
   wire class_ce = class_read && class_rd_ce;
   wire class_ue = class_read && class_rd_ue;
+
+  // Line rows read together, and the line they belong to
+  wire line_ce = data_ce || stamp_ce || class_ce;
+  wire line_ue = data_ue || stamp_ue || class_ue;
+  wire [FS_LINE_INDEX_W-1:0] line_event_index = ev1_valid_q ? ev1_index_q :
+      (scrub1_live_q ? scrub1_index_q : {d_set_q, d_way_q});
+  wire line_event_demand = !ev1_valid_q && !scrub1_live_q;
 
   // Each array reports at most one row a cycle, and every report is counted
   kn_fsc_events #(
@@ -1537,7 +1606,7 @@ module kn_fsc (
       .rst_n      (rst_n),
       .flush      (clear),
       .push       (data_ce && !data_ue),
-      .push_index (ev1_valid_q ? ev1_index_q : (scrub1_live_q ? scrub1_index_q : {d_set_q, d_way_q})),
+      .push_index (line_event_index),
       .push_data  (data_rd_line),
       .write      (data_wr || pend_go),
       .write_index(array_index),
@@ -1554,24 +1623,77 @@ module kn_fsc (
       .row (data_fix_row)
   );
 
-  // Error log, one event a cycle with uncorrectable errors first
+  kn_fsc_rewrite #(
+      .INDEX_W(FS_LINE_INDEX_W),
+      .DATA_W (KN_STAMP_W),
+      .DEPTH  (2)
+  ) u_stamp_fix (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (stamp_ce),
+      .push_index (line_event_index),
+      .push_data  (stamp_rd_word[KN_STAMP_W-1:0]),
+      .write      (stamp_wr || pend_go),
+      .write_index(array_index),
+      .out_valid  (stamp_fix_valid),
+      .out_take   (stamp_fix_go),
+      .out_index  (stamp_fix_index),
+      .out_data   (stamp_fix_data)
+  );
+
+  kn_fsc_rewrite #(
+      .INDEX_W(FS_LINE_INDEX_W),
+      .DATA_W (KN_AGE_CLASS_W),
+      .DEPTH  (2)
+  ) u_class_fix (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .push       (class_ce),
+      .push_index (line_event_index),
+      .push_data  (class_rd_word[KN_AGE_CLASS_W-1:0]),
+      .write      (class_wr || pend_go),
+      .write_index(array_index),
+      .out_valid  (class_fix_valid),
+      .out_take   (class_fix_go),
+      .out_index  (class_fix_index),
+      .out_data   (class_fix_data)
+  );
+
+  // Error log, one event a cycle. The data, stamp and class rows of one line read make one
+  // event, uncorrectable first, and take the cycle ahead of a tag row's event.
+  reg [7:0] line_syndrome;
+
+  always @(*) begin
+    if (line_ue) begin
+      line_syndrome = data_ue ? data_rd_syndrome : (stamp_ue ? stamp_rd_syndrome : class_rd_syndrome);
+    end else begin
+      line_syndrome = data_ce ? data_rd_syndrome : (stamp_ce ? stamp_rd_syndrome : class_rd_syndrome);
+    end
+  end
+
+  wire tag_event_demand = is_lookup || is_retire;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_valid <= 1'b0;
     end else begin
-      ev_valid <= tag_ue || data_ue || tag_ce || data_ce || scrub_tag_ce || scrub_tag_ue;
+      ev_valid <= tag_ue || line_ue || tag_ce || line_ce || scrub_tag_ce || scrub_tag_ue;
     end
   end
 
   always @(posedge clk) begin
-    if (data_ue || data_ce) begin
-      ev_code     <= data_ue ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
-      ev_addr     <= {20'd0, ev1_valid_q ? ev1_index_q : (scrub1_live_q ? scrub1_index_q : {d_set_q, d_way_q})};
-      ev_syndrome <= {24'd0, data_rd_syndrome};
+    if (line_ue || line_ce) begin
+      ev_code     <= line_ue ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
+      ev_addr     <= {20'd0, line_event_index};
+      ev_syndrome <= {24'd0, line_syndrome};
+      ev_seq      <= line_event_demand ? d_seq_q : {KN_SEQ_W{1'b0}};
     end else begin
       ev_code     <= (tag_ue || (!tag_ce && scrub_tag_ue)) ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
       ev_addr     <= {1'b1, 22'd0, (tag_ue || tag_ce) ? c_set : scrub_set};
       ev_syndrome <= 32'd0;
+      ev_seq      <= ((tag_ue || tag_ce) && tag_event_demand) ? c_seq_q : {KN_SEQ_W{1'b0}};
     end
   end
 

@@ -11,6 +11,13 @@ are described below, and ``kn_flk`` is the only master on the AXI4 DRAM port.
 flags and the answer of a poison write) and the parser's ``kn_fex_hash``, which hashes the key
 of a poison write.
 
+``kn_fsc`` holds the tag, data, stamp and class arrays, the fetch queue and the execute stage.
+It instantiates ``kn_fsc_tag`` (the issue and tag stages and the execute stage's command
+registers), ``kn_fsc_state`` (the line state flops), ``kn_fsc_wr`` (the miss queue, the
+eviction pipe and the write queue), ``kn_fsc_answer`` (the answer stage, fills and insert
+decisions, with ``kn_fsc_insbuf``), ``kn_fsc_ecc`` (ECC counts, rewrite queues and the error
+log), ``kn_fsc_fq`` (the fetch queue) and ``kn_fsc_victim`` (the victim choice).
+
 Cache organization
 ------------------
 
@@ -517,6 +524,13 @@ Limitations
 
 The following parts of the specification are not built yet:
 
+* A stamp or class write marks the line dirty even when it leaves both values unchanged,
+  because the stamp and class arrays are written without a read. "Stamps and aging" in the
+  interface specification asks for the dirty bit only on a change, so a line that has only
+  been looked up and retired ``discard`` at the same stamp and class is written back
+  needlessly when it is evicted.
+* The error log takes one cache event per cycle. When a line read and a tag row both report
+  in one cycle, only the line's event is logged, although both are counted.
 * Only the last 16 entries that were answered ``POISONED`` because of a slot flag are
   remembered. When more poisoned flows are relearned while on chip, the flag of an older one
   is not cleared by its write, and its next lookup from DRAM answers ``POISONED`` again, so

@@ -46,6 +46,12 @@ fsc/kn_fsc_fq.v
 fsc/kn_fsc_events.v
 fsc/kn_fsc_rewrite.v
 fsc/kn_fsc_insbuf.v
+fsc/kn_fsc_merge.v
+fsc/kn_fsc_tag.v
+fsc/kn_fsc_state.v
+fsc/kn_fsc_wr.v
+fsc/kn_fsc_answer.v
+fsc/kn_fsc_ecc.v
 fsc/kn_fsc.v
 fsc/kn_flk_wbuf.v
 fsc/kn_flk_flags.v

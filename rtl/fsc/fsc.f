@@ -10,6 +10,12 @@ kn_fsc_fq.v
 kn_fsc_events.v
 kn_fsc_rewrite.v
 kn_fsc_insbuf.v
+kn_fsc_merge.v
+kn_fsc_tag.v
+kn_fsc_state.v
+kn_fsc_wr.v
+kn_fsc_answer.v
+kn_fsc_ecc.v
 kn_fsc.v
 ../fex/kn_fex_hash.v
 kn_flk_wbuf.v

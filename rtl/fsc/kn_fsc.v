@@ -72,26 +72,26 @@ module kn_fsc (
   input wire cfg_table_init_start;
   input wire dsp_fsc_valid;
   output wire dsp_fsc_ready;
-  input wire [1:0] dsp_fsc_op;
+  input wire [FS_OP_W-1:0] dsp_fsc_op;
   input wire [KN_CTX_W-1:0] dsp_fsc_ctx;
   input wire [KN_HASH_W-1:0] dsp_fsc_hash;
   input wire [KN_KEY_W-1:0] dsp_fsc_key;
   input wire [KN_STAMP_W-1:0] dsp_fsc_stamp;
   input wire [KN_AGE_CLASS_W-1:0] dsp_fsc_class;
   input wire dsp_fsc_syn;
-  input wire [2:0] dsp_fsc_disp;
+  input wire [FS_DISP_W-1:0] dsp_fsc_disp;
   input wire [KN_LINE_W-1:0] dsp_fsc_line;
   input wire dsp_fsc_unlock;
   input wire [FS_ENTRY_W:0] dsp_fsc_entry;
   input wire dsp_fsc_partner;
   input wire [KN_SEQ_W-1:0] dsp_fsc_seq;
-  output reg fsc_dsp_valid;
-  output reg [1:0] fsc_dsp_op;
-  output reg [KN_CTX_W-1:0] fsc_dsp_ctx;
-  output reg [KN_STATUS_W-1:0] fsc_dsp_status;
-  output reg [KN_LINE_W-1:0] fsc_dsp_line;
-  output reg [FS_ENTRY_W:0] fsc_dsp_entry;
-  output reg [FS_ENTRY_W-1:0] fsc_dsp_index;
+  output wire fsc_dsp_valid;
+  output wire [FS_OP_W-1:0] fsc_dsp_op;
+  output wire [KN_CTX_W-1:0] fsc_dsp_ctx;
+  output wire [KN_STATUS_W-1:0] fsc_dsp_status;
+  output wire [KN_LINE_W-1:0] fsc_dsp_line;
+  output wire [FS_ENTRY_W:0] fsc_dsp_entry;
+  output wire [FS_ENTRY_W-1:0] fsc_dsp_index;
   output wire fsc_flk_miss_valid;
   input wire fsc_flk_miss_ready;
   output wire [KN_CTX_W-1:0] fsc_flk_miss_ctx;
@@ -103,7 +103,7 @@ module kn_fsc (
   output wire [KN_SEQ_W-1:0] fsc_flk_miss_seq;
   output wire fsc_flk_wr_valid;
   input wire fsc_flk_wr_ready;
-  output wire [1:0] fsc_flk_wr_kind;
+  output wire [FS_WR_KIND_W-1:0] fsc_flk_wr_kind;
   output wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   output wire [FS_ENTRY_W-1:0] fsc_flk_wr_entry;
   output wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -121,151 +121,82 @@ module kn_fsc (
   input wire flk_fsc_ins_ok;
   input wire [FS_ENTRY_W-1:0] flk_fsc_ins_entry;
   input wire flk_fsc_poison_done;
-  // Line index (set and way) width, kept here because the lookup unit shares the defs file
-  localparam integer FS_LINE_INDEX_W = KN_FSC_SET_W + KN_FSC_WAY_W;
   input wire age_fsc_scrub_valid;
   output wire age_fsc_scrub_ready;
   input wire [FS_LINE_INDEX_W-1:0] age_fsc_scrub_row;
   output wire [KN_CNT_NUM-1:0] cnt_event;
-  output reg ev_valid;
-  output reg [4:0] ev_code;
-  output reg [31:0] ev_addr;
-  output reg [31:0] ev_syndrome;
-  output reg [KN_SEQ_W-1:0] ev_seq;
-  integer index_1;
-  integer index_2;
-  integer index_3;
+  output wire ev_valid;
+  output wire [FS_EV_CODE_W-1:0] ev_code;
+  output wire [FS_EV_WORD_W-1:0] ev_addr;
+  output wire [FS_EV_WORD_W-1:0] ev_syndrome;
+  output wire [KN_SEQ_W-1:0] ev_seq;
 
-  localparam FQ_DEPTH = 8;
-  localparam FQ_INDEX_W = 3;
-  localparam FQ_URGENT = 6;
-  localparam INS_DEPTH = 4;
-  localparam MISS_DEPTH = 4;
-  localparam MISS_COUNT_W = 3;
-  localparam MISS_W = KN_CTX_W + KN_HASH_W + KN_KEY_W + 2 + KN_STAMP_W + KN_SEQ_W;
-  localparam ECC_SOURCES = 5;
-  localparam ECC_BACKLOG_W = 6;
-  localparam ECC_THROTTLE = 32;
-  localparam WR_DEPTH = 4;
-  localparam WR_COUNT_W = 3;
-  localparam ROW_W = KN_FSC_WAYS * 72;
-  localparam WAY_W = KN_FSC_TAG_W + FS_ENTRY_W;
-  localparam LINE_ROW_W = KN_LINE_W / 64 * 72;
-  localparam WR_W = 2 + KN_CTX_W + FS_ENTRY_W + KN_HASH_W + KN_LINE_W;
+  localparam integer SRC_W = 2;
+  localparam [SRC_W-1:0] SRC_REG = 2'd0;
+  localparam [SRC_W-1:0] SRC_RAM = 2'd1;
+  localparam [SRC_W-1:0] SRC_AGE = 2'd2;
+  localparam [FS_OP_W-1:0] ANSWER_LOOKUP = 2'd0;
+  localparam [FS_OP_W-1:0] ANSWER_RETIRE = 2'd1;
+  localparam integer STAMP_ROW_W = KN_STAMP_W + FS_CHECK_W;
+  localparam integer CLASS_ROW_W = KN_AGE_CLASS_W + FS_CHECK_W;
+  localparam integer TAG_FIELDS_W = KN_FSC_WAYS * FS_TAG_FIELD_W;
 
-  // Internal operations
-  localparam [1:0] OP_LOOKUP = 2'd0;
-  localparam [1:0] OP_RETIRE = 2'd1;
-  localparam [1:0] OP_AGE = 2'd2;
-  localparam [1:0] OP_INSTALL = 2'd3;
-
-  // Answer sources
-  localparam [1:0] SRC_REG = 2'd0;
-  localparam [1:0] SRC_RAM = 2'd1;
-  localparam [1:0] SRC_AGE = 2'd2;
-
+  integer way_1;
+  integer way_2;
   genvar way_index;
+  wire clear = cfg_table_init_start;
 
-  // Command payload carried down the pipe
-  reg                                b_valid_q;
-  reg  [                        1:0] b_op_q;
-  reg  [               KN_CTX_W-1:0] b_ctx_q;
-  reg  [              KN_HASH_W-1:0] b_hash_q;
-  reg  [               KN_KEY_W-1:0] b_key_q;
-  reg  [             KN_STAMP_W-1:0] b_stamp_q;
-  reg  [         KN_AGE_CLASS_W-1:0] b_class_q;
-  reg                                b_syn_q;
-  reg  [                        2:0] b_disp_q;
-  reg  [              KN_LINE_W-1:0] b_line_q;
-  reg                                b_unlock_q;
-  reg  [               FS_ENTRY_W:0] b_entry_q;
-  reg                                b_partner_q;
-  reg  [               KN_SEQ_W-1:0] b_seq_q;
-  reg  [             FQ_INDEX_W-1:0] b_fq_index_q;
-  reg                                b_held_q;
-  reg  [      KN_FSC_WAYS*WAY_W-1:0] b_row_held_q;
-  reg  [            KN_FSC_WAYS-1:0] b_ce_held_q;
-  reg  [            KN_FSC_WAYS-1:0] b_ue_held_q;
-
-  reg                                c_valid_q;
-  reg  [                        1:0] c_op_q;
-  reg  [               KN_CTX_W-1:0] c_ctx_q;
-  reg  [              KN_HASH_W-1:0] c_hash_q;
-  reg  [               KN_KEY_W-1:0] c_key_q;
-  reg  [             KN_STAMP_W-1:0] c_stamp_q;
-  reg  [         KN_AGE_CLASS_W-1:0] c_class_q;
-  reg                                c_syn_q;
-  reg  [                        2:0] c_disp_q;
-  reg  [              KN_LINE_W-1:0] c_line_q;
-  reg                                c_unlock_q;
-  reg  [               FS_ENTRY_W:0] c_entry_q;
-  reg                                c_partner_q;
-  reg  [               KN_SEQ_W-1:0] c_seq_q;
-  reg  [             FQ_INDEX_W-1:0] c_fq_index_q;
-  reg  [      KN_FSC_WAYS*WAY_W-1:0] c_row_q;
-  reg  [            KN_FSC_WAYS-1:0] c_ce_q;
-  reg  [            KN_FSC_WAYS-1:0] c_ue_q;
-
-  // Line state flops
-  reg  [KN_FSC_SETS*KN_FSC_WAYS-1:0] valid_q;
-  reg  [KN_FSC_SETS*KN_FSC_WAYS-1:0] dirty_q;
-  reg  [KN_FSC_SETS*KN_FSC_WAYS-1:0] pin_q;
-  reg  [KN_FSC_SETS*KN_FSC_WAYS-1:0] poison_q;
-  reg  [          KN_FSC_SETS*7-1:0] plru_q;
-
-  reg                                active_q;
-  reg                                c_first_q;
-  reg                                d_valid_q;
-  reg  [                        1:0] d_op_q;
-  reg  [                        1:0] d_src_q;
-  reg  [               KN_CTX_W-1:0] d_ctx_q;
-  reg  [            KN_STATUS_W-1:0] d_status_q;
-  reg                                d_compare_q;
-  reg  [               KN_KEY_W-1:0] d_key_q;
-  reg  [              KN_LINE_W-1:0] d_line_q;
-  reg                                d_poison_q;
-  reg  [               FS_ENTRY_W:0] d_entry_q;
-  reg  [               KN_SEQ_W-1:0] d_seq_q;
-  reg  [             KN_STAMP_W-1:0] d_stamp_q;
-  reg  [         KN_AGE_CLASS_W-1:0] d_class_q;
-  reg                                d_class_ram_q;
-  reg  [           KN_FSC_SET_W-1:0] d_set_q;
-  reg  [           KN_FSC_WAY_W-1:0] d_way_q;
-  wire [           KN_LINE_W/64-1:0] data_rd_ue;
-  wire                               d_from_ram = d_src_q != 2'd0;
-  wire                               d_data_ue = d_valid_q && d_from_ram && |data_rd_ue;
-  reg                                install_busy_q;
-  wire                               install_retry;
-  reg  [                KN_CTXS-1:0] age_ctx_q;
-  reg  [                KN_CTXS-1:0] error_ctx_q;
+  // Issue and tag stages
+  wire active;
+  wire a_issue;
+  wire a_install;
+  wire [KN_FSC_SET_W-1:0] a_set;
+  wire [TAG_FIELDS_W-1:0] b_row_raw;
+  wire c_done;
+  wire c_valid_q;
+  wire c_first_q;
+  wire [FS_OP_W-1:0] c_op_q;
+  wire [KN_CTX_W-1:0] c_ctx_q;
+  wire [KN_HASH_W-1:0] c_hash_q;
+  wire [KN_KEY_W-1:0] c_key_q;
+  wire [KN_STAMP_W-1:0] c_stamp_q;
+  wire [KN_AGE_CLASS_W-1:0] c_class_q;
+  wire c_syn_q;
+  wire [FS_DISP_W-1:0] c_disp_q;
+  wire [KN_LINE_W-1:0] c_line_q;
+  wire c_unlock_q;
+  wire [FS_ENTRY_W:0] c_entry_q;
+  wire c_partner_q;
+  wire [KN_SEQ_W-1:0] c_seq_q;
+  wire [FS_FQ_INDEX_W-1:0] c_fq_index_q;
+  wire [TAG_FIELDS_W-1:0] c_row_q;
+  wire [KN_FSC_WAYS-1:0] c_ce_q;
+  wire [KN_FSC_WAYS-1:0] c_ue_q;
+  wire [KN_FSC_SET_W-1:0] c_set = c_hash_q[KN_HASH_SET_LSB+:KN_FSC_SET_W];
+  wire [KN_FSC_TAG_W-1:0] c_tag = c_hash_q[KN_HASH_TAG_LSB+:KN_FSC_TAG_W];
 
   // Tag array
-  wire                               a_issue;
-  wire                               a_install;
-  wire [           KN_FSC_SET_W-1:0] a_set;
-  wire                               c_tag_write;
-  wire [                  ROW_W-1:0] tag_rd_row;
-  wire [                  ROW_W-1:0] tag_wr_row;
-  wire [         KN_FSC_WAYS*64-1:0] tag_rd_data;
-  wire [            KN_FSC_WAYS-1:0] tag_rd_ce;
-  wire [            KN_FSC_WAYS-1:0] tag_rd_ue;
-  wire [                        7:0] tag_rd_syndrome;
-  wire [      KN_FSC_WAYS*WAY_W-1:0] tag_new_row;
-  wire [         KN_FSC_WAYS*64-1:0] tag_new_data;
-  wire [           KN_FSC_SET_W-1:0] c_set = c_hash_q[KN_HASH_SET_LSB+:KN_FSC_SET_W];
-  wire [           KN_FSC_TAG_W-1:0] c_tag = c_hash_q[KN_HASH_TAG_LSB+:KN_FSC_TAG_W];
+  wire c_tag_write;
+  wire [FS_TAG_ROW_W-1:0] tag_rd_row;
+  wire [FS_TAG_ROW_W-1:0] tag_wr_row;
+  wire [KN_FSC_WAYS*FS_WORD_W-1:0] tag_rd_data;
+  wire [KN_FSC_WAYS-1:0] tag_rd_ce;
+  wire [KN_FSC_WAYS-1:0] tag_rd_ue;
+  wire [FS_CHECK_W-1:0] tag_rd_syndrome;
+  wire [TAG_FIELDS_W-1:0] tag_new_row;
+  wire [KN_FSC_WAYS*FS_WORD_W-1:0] tag_new_data;
 
   // Rewrites of corrected rows take a port only in cycles the pipeline leaves it idle
-  wire                               tag_fix_valid;
-  wire [           KN_FSC_SET_W-1:0] tag_fix_set;
-  wire [                  ROW_W-1:0] tag_fix_row;
-  wire                               tag_fix_go;
-  wire                               scrub_tag_go;
-  wire [           KN_FSC_SET_W-1:0] scrub_tag_set = age_fsc_scrub_row[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
+  wire tag_fix_valid;
+  wire [KN_FSC_SET_W-1:0] tag_fix_set;
+  wire [FS_TAG_ROW_W-1:0] tag_fix_row;
+  wire tag_fix_go;
+  wire scrub_tag_go;
+  wire [KN_FSC_SET_W-1:0] scrub_tag_set = age_fsc_scrub_row[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
 
   // Install writes use their own port, so the issue stage never waits for them
   kn_ram_1r1w #(
-      .WIDTH(ROW_W),
+      .WIDTH(FS_TAG_ROW_W),
       .DEPTH(KN_FSC_SETS)
   ) u_tags (
       .clk    (clk),
@@ -276,26 +207,6 @@ module kn_fsc (
       .rd_addr(a_issue ? a_set : scrub_tag_set),
       .rd_data(tag_rd_row)
   );
-
-  // Remember the install write of the issue cycle, which the read does not see
-  reg                                tag_last_write_q;
-  reg  [           KN_FSC_SET_W-1:0] tag_last_set_q;
-  reg  [      KN_FSC_WAYS*WAY_W-1:0] tag_last_row_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_last_write_q <= 1'b0;
-    end else begin
-      tag_last_write_q <= c_tag_write;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (c_tag_write) begin
-      tag_last_set_q <= c_set;
-      tag_last_row_q <= tag_new_row;
-    end
-  end
 
   kn_fsc_line_dec #(
       .WORDS(KN_FSC_WAYS)
@@ -309,10 +220,10 @@ module kn_fsc (
 
   generate
     for (way_index = 0; way_index < KN_FSC_WAYS; way_index = way_index + 1) begin : g_tag_pack
-      assign tag_new_data[way_index*64+:64] = {
-        {(64 - WAY_W) {1'b0}}, tag_new_row[way_index*WAY_W+:WAY_W]
+      assign tag_new_data[way_index*FS_WORD_W+:FS_WORD_W] = {
+        {(FS_WORD_W - FS_TAG_FIELD_W) {1'b0}}, tag_new_row[way_index*FS_TAG_FIELD_W+:FS_TAG_FIELD_W]
       };
-      wire unused_pad = |tag_rd_data[way_index*64+WAY_W+:64-WAY_W];
+      wire unused_pad = |tag_rd_data[way_index*FS_WORD_W+FS_TAG_FIELD_W+:FS_WORD_W-FS_TAG_FIELD_W];
     end
   endgenerate
 
@@ -324,59 +235,58 @@ module kn_fsc (
   );
 
   // Fetch queue
-  wire                      fq_hit;
-  wire [    FQ_INDEX_W-1:0] fq_hit_index;
-  wire                      fq_head_valid;
-  wire [    FQ_INDEX_W-1:0] fq_head_index;
-  wire [    FQ_INDEX_W-1:0] fq_tail_index;
-  wire                      fq_full;
+  wire fq_hit;
+  wire [FS_FQ_INDEX_W-1:0] fq_hit_index;
+  wire fq_head_valid;
+  wire [FS_FQ_INDEX_W-1:0] fq_head_index;
+  wire [FS_FQ_INDEX_W-1:0] fq_tail_index;
+  wire fq_full;
   wire [KN_LOCK_HASH_W-1:0] head_hash;
-  wire [      FQ_INDEX_W:0] fq_count;
-  wire                      fq_live;
-  wire                      fq_pin;
-  wire                      fq_dirty;
-  wire                      fq_poison;
+  wire [FS_FQ_INDEX_W:0] fq_count;
+  wire fq_live;
+  wire fq_pin;
+  wire fq_dirty;
+  wire fq_poison;
   wire [KN_LOCK_HASH_W-1:0] fq_hash;
-  wire [    FS_ENTRY_W-1:0] fq_entry;
-  wire [     KN_LINE_W-1:0] fq_line;
-  wire [    KN_STAMP_W-1:0] fq_stamp;
+  wire [FS_ENTRY_W-1:0] fq_entry;
+  wire [KN_LINE_W-1:0] fq_line;
+  wire [KN_STAMP_W-1:0] fq_stamp;
   wire [KN_AGE_CLASS_W-1:0] fq_class;
-  wire                      fq_head_live;
-  wire                      fq_head_pin;
-  wire                      fq_head_dirty;
-  wire                      fq_head_poison;
-  wire [     KN_LINE_W-1:0] fq_head_line;
-  wire [    KN_STAMP_W-1:0] fq_head_stamp;
+  wire fq_head_live;
+  wire fq_head_pin;
+  wire fq_head_dirty;
+  wire fq_head_poison;
+  wire [KN_LINE_W-1:0] fq_head_line;
+  wire [KN_STAMP_W-1:0] fq_head_stamp;
   wire [KN_AGE_CLASS_W-1:0] fq_head_class;
-  wire                      pend_go;
-  wire                      fq_push;
+  wire pend_go;
+  wire fq_push;
   wire [KN_LOCK_HASH_W-1:0] fq_push_hash;
-  wire [    FS_ENTRY_W-1:0] fq_push_entry;
-  wire [     KN_LINE_W-1:0] fq_push_line;
-  wire [    KN_STAMP_W-1:0] fq_push_stamp;
+  wire [FS_ENTRY_W-1:0] fq_push_entry;
+  wire [KN_LINE_W-1:0] fq_push_line;
+  wire [KN_STAMP_W-1:0] fq_push_stamp;
   wire [KN_AGE_CLASS_W-1:0] fq_push_class;
-  wire                      fq_push_poison;
-  wire                      fq_push_pin;
-  reg                       fq_update;
-  reg                       fq_update_line;
-  reg                       fq_update_stamp;
-  reg                       fq_update_class;
-  reg                       fq_update_pin;
-  reg                       fq_update_pin_data;
-  reg                       fq_update_poison;
-  reg                       fq_update_kill;
-  reg                       fq_pop;
-  wire                      fill_take;
-  wire                      fill_has_line;
-  wire                      clear = cfg_table_init_start;
-  wire [    FQ_INDEX_W-1:0] fq_read_index = (c_op_q == OP_INSTALL) ? c_fq_index_q : fq_hit_index;
+  wire fq_push_poison;
+  wire fq_push_pin;
+  reg fq_update;
+  reg fq_update_line;
+  reg fq_update_stamp;
+  reg fq_update_class;
+  reg fq_update_pin;
+  reg fq_update_pin_data;
+  reg fq_update_poison;
+  reg fq_update_kill;
+  reg fq_pop;
+  wire [FS_FQ_INDEX_W-1:0] fq_read_index = (c_op_q == FS_OP_INSTALL) ? c_fq_index_q : fq_hit_index;
 
   kn_fsc_fq #(
-      .DEPTH  (FQ_DEPTH),
-      .INDEX_W(FQ_INDEX_W),
+      .DEPTH  (FS_FQ_DEPTH),
+      .INDEX_W(FS_FQ_INDEX_W),
       .HASH_W (KN_LOCK_HASH_W),
       .ENTRY_W(FS_ENTRY_W),
-      .LINE_W (KN_LINE_W)
+      .LINE_W (KN_LINE_W),
+      .STAMP_W(KN_STAMP_W),
+      .CLASS_W(KN_AGE_CLASS_W)
   ) u_fq (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -431,135 +341,77 @@ module kn_fsc (
       .read_index        (fq_read_index)
   );
 
-  // Clear bytes 41 to 43, where the dispatcher places the entry index for firmware
-  function automatic [KN_LINE_W-1:0] clear_index_bytes;
-    input [KN_LINE_W-1:0] line;
-    reg [KN_LINE_W-1:0] cleared;
-    begin
-      cleared = line;
-      cleared[FS_HW_SPARE_LSB+:FS_HW_SPARE_W] = {FS_HW_SPARE_W{1'b0}};
-      clear_index_bytes = cleared;
-    end
-  endfunction
-
-  // Issue stage
-  wire b_advance;
-  wire a_free = !b_valid_q || b_advance;
-  wire install_pending = fq_head_valid && !install_busy_q;
-  // Install in cycles without a command. Only a nearly full queue takes a command's slot,
-  // which happens when the miss channel holds the pipeline and the dispatcher waits anyway.
-  assign a_install = install_pending && (fq_count >= FQ_URGENT[FQ_INDEX_W:0] || !dsp_fsc_valid);
+  // Issue and tag stages
   wire ecc_throttle;
   wire ecc_overflow;
-  wire a_open = active_q && a_free && !ecc_throttle && !clear;
-  assign a_issue = a_open && (a_install || dsp_fsc_valid);
-  assign dsp_fsc_ready = a_open && !a_install;
-  assign a_set = a_install ? head_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W] :
-      dsp_fsc_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W];
+  wire install_retry;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  kn_fsc_tag u_tag (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .dsp_fsc_valid  (dsp_fsc_valid),
+      .dsp_fsc_ready  (dsp_fsc_ready),
+      .dsp_fsc_op     (dsp_fsc_op),
+      .dsp_fsc_ctx    (dsp_fsc_ctx),
+      .dsp_fsc_hash   (dsp_fsc_hash),
+      .dsp_fsc_key    (dsp_fsc_key),
+      .dsp_fsc_stamp  (dsp_fsc_stamp),
+      .dsp_fsc_class  (dsp_fsc_class),
+      .dsp_fsc_syn    (dsp_fsc_syn),
+      .dsp_fsc_disp   (dsp_fsc_disp),
+      .dsp_fsc_line   (dsp_fsc_line),
+      .dsp_fsc_unlock (dsp_fsc_unlock),
+      .dsp_fsc_entry  (dsp_fsc_entry),
+      .dsp_fsc_partner(dsp_fsc_partner),
+      .dsp_fsc_seq    (dsp_fsc_seq),
+      .fq_head_valid  (fq_head_valid),
+      .fq_head_index  (fq_head_index),
+      .fq_head_hash   (head_hash),
+      .fq_count       (fq_count),
+      .install_done   (fq_pop || pend_go || install_retry),
+      .throttle       (ecc_throttle),
+      .tag_rd_data    (tag_rd_data),
+      .tag_rd_ce      (tag_rd_ce),
+      .tag_rd_ue      (tag_rd_ue),
+      .tag_write      (c_tag_write),
+      .tag_write_set  (c_set),
+      .tag_write_row  (tag_new_row),
+      .active         (active),
+      .a_issue        (a_issue),
+      .a_install      (a_install),
+      .a_set          (a_set),
+      .b_row_raw      (b_row_raw),
+      .c_done         (c_done),
+      .c_valid_q      (c_valid_q),
+      .c_first_q      (c_first_q),
+      .c_op_q         (c_op_q),
+      .c_ctx_q        (c_ctx_q),
+      .c_hash_q       (c_hash_q),
+      .c_key_q        (c_key_q),
+      .c_stamp_q      (c_stamp_q),
+      .c_class_q      (c_class_q),
+      .c_syn_q        (c_syn_q),
+      .c_disp_q       (c_disp_q),
+      .c_line_q       (c_line_q),
+      .c_unlock_q     (c_unlock_q),
+      .c_entry_q      (c_entry_q),
+      .c_partner_q    (c_partner_q),
+      .c_seq_q        (c_seq_q),
+      .c_fq_index_q   (c_fq_index_q),
+      .c_row_q        (c_row_q),
+      .c_ce_q         (c_ce_q),
+      .c_ue_q         (c_ue_q)
+  );
 
-  // Tag read stage
-  reg  [KN_FSC_WAYS*WAY_W-1:0] b_row_raw;
-  reg  [KN_FSC_WAYS*WAY_W-1:0] b_row;
-  reg  [      KN_FSC_WAYS-1:0] b_ce;
-  reg  [      KN_FSC_WAYS-1:0] b_ue;
-  wire                         c_accept;
-  wire [     KN_FSC_SET_W-1:0] b_set = b_hash_q[KN_HASH_SET_LSB+:KN_FSC_SET_W];
-
-  always @(*) begin
-    for (index_1 = 0; index_1 < KN_FSC_WAYS; index_1 = index_1 + 1) begin
-      b_row_raw[index_1*WAY_W+:WAY_W] = tag_rd_data[index_1*64+:WAY_W];
-    end
-    if (b_held_q) begin
-      b_row = b_row_held_q;
-      b_ce  = b_ce_held_q;
-      b_ue  = b_ue_held_q;
-    end else begin
-      b_row = b_row_raw;
-      b_ce  = tag_rd_ce;
-      b_ue  = tag_rd_ue;
-    end
-
-    // Forward tag rows written in the read cycle and behind the read
-    if (!b_held_q && tag_last_write_q && tag_last_set_q == b_set) begin
-      b_row = tag_last_row_q;
-      b_ce  = {KN_FSC_WAYS{1'b0}};
-      b_ue  = {KN_FSC_WAYS{1'b0}};
-    end
-    if (c_tag_write && c_set == b_set) begin
-      b_row = tag_new_row;
-      b_ce  = {KN_FSC_WAYS{1'b0}};
-      b_ue  = {KN_FSC_WAYS{1'b0}};
-    end
-  end
-
-  assign b_advance = b_valid_q && c_accept;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_valid_q <= 1'b0;
-      b_held_q  <= 1'b0;
-    end else begin
-      if (a_issue) begin
-        b_valid_q <= 1'b1;
-        b_held_q  <= 1'b0;
-      end else if (b_advance) begin
-        b_valid_q <= 1'b0;
-        b_held_q  <= 1'b0;
-      end else if (b_valid_q) begin
-        b_held_q <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (a_issue) begin
-      b_op_q       <= a_install ? OP_INSTALL : dsp_fsc_op;
-      b_ctx_q      <= dsp_fsc_ctx;
-      b_hash_q     <= a_install ? {{(KN_HASH_W - KN_LOCK_HASH_W) {1'b0}}, head_hash} : dsp_fsc_hash;
-      b_key_q      <= dsp_fsc_key;
-      b_stamp_q    <= dsp_fsc_stamp;
-      b_class_q    <= dsp_fsc_class;
-      b_syn_q      <= dsp_fsc_syn;
-      b_disp_q     <= dsp_fsc_disp;
-      b_line_q     <= clear_index_bytes(dsp_fsc_line);
-      b_unlock_q   <= dsp_fsc_unlock;
-      b_entry_q    <= dsp_fsc_entry;
-      b_partner_q  <= dsp_fsc_partner && !a_install;
-      b_seq_q      <= a_install ? {KN_SEQ_W{1'b0}} : dsp_fsc_seq;
-      b_fq_index_q <= fq_head_index;
-    end
-    if (b_valid_q && !b_advance) begin
-      b_row_held_q <= b_row;
-      b_ce_held_q  <= b_ce;
-      b_ue_held_q  <= b_ue;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      install_busy_q <= 1'b0;
-    end else if (clear) begin
-      install_busy_q <= 1'b0;
-    end else if (a_issue && a_install) begin
-      install_busy_q <= 1'b1;
-    end else if (fq_pop || pend_go || install_retry) begin
-      install_busy_q <= 1'b0;
-    end
-  end
+  // Line state of the execute stage's set
+  wire [KN_FSC_WAYS-1:0] set_valid;
+  wire [KN_FSC_WAYS-1:0] set_dirty;
+  wire [KN_FSC_WAYS-1:0] set_pin;
+  wire [KN_FSC_WAYS-1:0] set_poison;
+  wire [FS_PLRU_W-1:0] set_plru;
 
   // Execute stage
-  wire [KN_FSC_WAYS-1:0] set_valid = valid_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  wire [KN_FSC_WAYS-1:0] set_dirty = dirty_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  wire [KN_FSC_WAYS-1:0] set_pin = pin_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  wire [KN_FSC_WAYS-1:0] set_poison = poison_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS];
   wire [KN_FSC_WAYS-1:0] bad_ways = set_valid & c_ue_q;
   wire [KN_FSC_WAYS-1:0] good_ways = set_valid & ~c_ue_q;
   reg [KN_FSC_WAYS-1:0] tag_match;
@@ -568,15 +420,15 @@ module kn_fsc (
   wire [KN_FSC_WAY_W-1:0] victim;
   wire victim_found;
   wire [KN_FSC_WAY_W-1:0] touch_way;
-  wire [6:0] plru_next;
-  wire [FS_ENTRY_W-1:0] hit_entry = c_row_q[hit_way*WAY_W+KN_FSC_TAG_W+:FS_ENTRY_W];
+  wire [FS_PLRU_W-1:0] plru_next;
+  wire [FS_ENTRY_W-1:0] hit_entry = c_row_q[hit_way*FS_TAG_FIELD_W+KN_FSC_TAG_W+:FS_ENTRY_W];
 
   always @(*) begin
     hit_way = {KN_FSC_WAY_W{1'b0}};
-    for (index_2 = 0; index_2 < KN_FSC_WAYS; index_2 = index_2 + 1) begin
-      tag_match[index_2] = good_ways[index_2] && c_row_q[index_2*WAY_W+:KN_FSC_TAG_W] == c_tag;
-      if (tag_match[index_2]) begin
-        hit_way = index_2[KN_FSC_WAY_W-1:0];
+    for (way_1 = 0; way_1 < KN_FSC_WAYS; way_1 = way_1 + 1) begin
+      tag_match[way_1] = good_ways[way_1] && c_row_q[way_1*FS_TAG_FIELD_W+:KN_FSC_TAG_W] == c_tag;
+      if (tag_match[way_1]) begin
+        hit_way = way_1[KN_FSC_WAY_W-1:0];
       end
     end
   end
@@ -584,38 +436,32 @@ module kn_fsc (
   kn_fsc_victim u_victim (
       .valid    (good_ways),
       .pin      (set_pin),
-      .plru     (plru_q[c_set*7+:7]),
+      .plru     (set_plru),
       .touch_way(touch_way),
       .victim   (victim),
       .found    (victim_found),
       .plru_next(plru_next)
   );
 
-  // Write channel queue and eviction pipe
-  reg ev1_valid_q;
-  reg ev2_valid_q;
-  wire [WR_COUNT_W-1:0] wr_count;
-  wire wr_push_ready;
-  wire                  wr_space = active_q && wr_push_ready &&
-      wr_count < WR_DEPTH[WR_COUNT_W-1:0] - 1'b1 && !ev1_valid_q && !ev2_valid_q;
-  wire miss_clear = wr_count == {WR_COUNT_W{1'b0}} && !ev1_valid_q && !ev2_valid_q;
-  wire miss_held;
+  // Miss and write channels
+  wire ev1_valid_q;
+  wire [FS_LINE_INDEX_W-1:0] ev1_index_q;
+  wire wr_space;
   wire miss_room;
-  wire [MISS_COUNT_W-1:0] miss_count;
-  wire miss_take = fsc_flk_miss_valid && fsc_flk_miss_ready;
+  wire exec_error;
 
   // Operation decode
-  wire is_lookup = c_op_q == OP_LOOKUP;
-  wire is_retire = c_op_q == OP_RETIRE;
-  wire is_age = c_op_q == OP_AGE;
-  wire is_install = c_op_q == OP_INSTALL;
+  wire is_lookup = c_op_q == FS_OP_LOOKUP;
+  wire is_retire = c_op_q == FS_OP_RETIRE;
+  wire is_age = c_op_q == FS_OP_AGE;
+  wire is_install = c_op_q == FS_OP_INSTALL;
   // After LOOKUP_ERROR the entry may exist, so every disposition acts as discard
-  wire [2:0] disp = error_ctx_q[c_ctx_q] ? KN_DISP_DISCARD : c_disp_q;
+  wire [FS_DISP_W-1:0] disp = exec_error ? KN_DISP_DISCARD : c_disp_q;
   wire disp_write = disp == KN_DISP_WRITE || disp == KN_DISP_RELEARN;
   wire disp_insert = disp == KN_DISP_INSERT;
   wire disp_delete = disp == KN_DISP_DELETE;
   wire disp_relearn = disp == KN_DISP_RELEARN;
-  wire disp_keep = disp == KN_DISP_DISCARD && !error_ctx_q[c_ctx_q];
+  wire disp_keep = disp == KN_DISP_DISCARD && !exec_error;
   wire disp_update = disp_write || disp_insert;
   wire on_chip = fq_hit || cache_hit;
   wire entry_known = c_entry_q[FS_ENTRY_W];
@@ -651,9 +497,9 @@ module kn_fsc (
 
   always @(*) begin
     poison_way = {KN_FSC_WAY_W{1'b0}};
-    for (index_3 = KN_FSC_WAYS - 1; index_3 >= 0; index_3 = index_3 - 1) begin
-      if (demand_poison ? poison_ways[index_3] : scrub_poison_ways[index_3]) begin
-        poison_way = index_3[KN_FSC_WAY_W-1:0];
+    for (way_2 = KN_FSC_WAYS - 1; way_2 >= 0; way_2 = way_2 - 1) begin
+      if (demand_poison ? poison_ways[way_2] : scrub_poison_ways[way_2]) begin
+        poison_way = way_2[KN_FSC_WAY_W-1:0];
       end
     end
   end
@@ -690,10 +536,9 @@ module kn_fsc (
       (lookup_miss && !miss_room) ||
       (retire_wr && !wr_space));
   wire install_write = c_valid_q && is_install && fq_live && victim_found && !install_skip;
-  wire c_done = c_valid_q && !c_stall;
+  assign c_done = c_valid_q && !c_stall;
   wire evict_start = c_done && install_evict && !install_skip;
   assign install_retry = c_done && is_install && install_skip;
-  assign c_accept = !c_valid_q || c_done;
   assign c_tag_write = install_write;
   wire [KN_FSC_WAY_W-1:0] install_way = victim;
   assign touch_way = is_install ? install_way : hit_way;
@@ -701,46 +546,11 @@ module kn_fsc (
   // New tag row for an install
   generate
     for (way_index = 0; way_index < KN_FSC_WAYS; way_index = way_index + 1) begin : g_new_row
-      assign tag_new_row[way_index*WAY_W+:WAY_W] = (install_way == way_index) ?
-          {fq_entry, fq_hash[KN_HASH_TAG_LSB+:KN_FSC_TAG_W]} : c_row_q[way_index*WAY_W+:WAY_W];
+      assign tag_new_row[way_index*FS_TAG_FIELD_W+:FS_TAG_FIELD_W] = (install_way == way_index) ?
+          {fq_entry, fq_hash[KN_HASH_TAG_LSB+:KN_FSC_TAG_W]} :
+          c_row_q[way_index*FS_TAG_FIELD_W+:FS_TAG_FIELD_W];
     end
   endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c_valid_q <= 1'b0;
-      c_first_q <= 1'b0;
-    end else begin
-      c_first_q <= b_advance;
-      if (b_advance) begin
-        c_valid_q <= 1'b1;
-      end else if (c_done) begin
-        c_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (b_advance) begin
-      c_op_q       <= b_op_q;
-      c_ctx_q      <= b_ctx_q;
-      c_hash_q     <= b_hash_q;
-      c_key_q      <= b_key_q;
-      c_stamp_q    <= b_stamp_q;
-      c_class_q    <= b_class_q;
-      c_syn_q      <= b_syn_q;
-      c_disp_q     <= b_disp_q;
-      c_line_q     <= b_line_q;
-      c_unlock_q   <= b_unlock_q;
-      c_entry_q    <= b_entry_q;
-      c_partner_q  <= b_partner_q;
-      c_seq_q      <= b_seq_q;
-      c_fq_index_q <= b_fq_index_q;
-      c_row_q      <= b_row;
-      c_ce_q       <= b_ce;
-      c_ue_q       <= b_ue;
-    end
-  end
 
   // Actions of the execute stage
   wire c_go = c_valid_q && !c_stall;
@@ -766,12 +576,12 @@ module kn_fsc (
   reg touch_bit;
   reg miss_send;
   reg wr_send;
-  reg [1:0] wr_kind;
+  reg [FS_WR_KIND_W-1:0] wr_kind;
   reg [FS_ENTRY_W-1:0] wr_entry;
   reg [KN_LINE_W-1:0] wr_line;
   reg answer;
-  reg [1:0] answer_op;
-  reg [1:0] answer_src;
+  reg [FS_OP_W-1:0] answer_op;
+  reg [SRC_W-1:0] answer_src;
   reg [KN_STATUS_W-1:0] answer_status;
   reg answer_compare;
   reg [KN_LINE_W-1:0] answer_line;
@@ -782,25 +592,25 @@ module kn_fsc (
   reg answer_class_ram;
   reg count_hit;
   reg count_miss;
+  wire [KN_LINE_W-1:0] retire_merged;
+  wire [KN_LINE_W-1:0] fq_merged;
 
-  // Merge the hardware byte and stamp of a line
-  function automatic [KN_LINE_W-1:0] merge_line;
-    input [KN_LINE_W-1:0] line;
-    input poison;
-    input [KN_AGE_CLASS_W-1:0] class_value;
-    input [KN_STAMP_W-1:0] stamp;
-    reg [KN_LINE_W-1:0] merged;
-    begin
-      merged = line;
-      merged[FS_HW_LSB+:FS_HW_WORD_W] = {FS_HW_WORD_W{1'b0}};
-      merged[FS_HW_LSB+KN_HW_VALID] = 1'b1;
-      merged[FS_HW_LSB+KN_HW_REPLY] = line[FS_HW_LSB+KN_HW_REPLY];
-      merged[FS_HW_LSB+KN_HW_POISON] = poison;
-      merged[FS_HW_LSB+KN_HW_CLASS_LSB+:KN_AGE_CLASS_W] = class_value;
-      merged[FS_STAMP_LSB+:KN_STAMP_W] = stamp;
-      merge_line = merged;
-    end
-  endfunction
+  // Lines written through, with their hardware word and stamp
+  kn_fsc_merge u_retire_merge (
+      .line       (c_line_q),
+      .poison     (c_line_q[FS_HW_LSB+KN_HW_POISON]),
+      .class_value(c_class_q),
+      .stamp      (c_stamp_q),
+      .merged     (retire_merged)
+  );
+
+  kn_fsc_merge u_fq_merge (
+      .line       (fq_line),
+      .poison     (fq_poison),
+      .class_value(fq_class),
+      .stamp      (fq_stamp),
+      .merged     (fq_merged)
+  );
 
   always @(*) begin
     data_rd = 1'b0;
@@ -824,7 +634,7 @@ module kn_fsc (
     wr_send = 1'b0;
     wr_kind = FS_WR_LINE;
     wr_entry = c_entry_q[FS_ENTRY_W-1:0];
-    wr_line = merge_line(c_line_q, c_line_q[FS_HW_LSB+KN_HW_POISON], c_class_q, c_stamp_q);
+    wr_line = retire_merged;
     fq_update = 1'b0;
     fq_update_line = 1'b0;
     fq_update_stamp = 1'b0;
@@ -835,7 +645,7 @@ module kn_fsc (
     fq_update_kill = 1'b0;
     fq_pop = 1'b0;
     answer = 1'b0;
-    answer_op = 2'd0;
+    answer_op = ANSWER_LOOKUP;
     answer_src = SRC_REG;
     answer_status = KN_ST_HIT;
     answer_compare = 1'b0;
@@ -849,7 +659,7 @@ module kn_fsc (
     count_miss = 1'b0;
     if (c_go) begin
       case (c_op_q)
-        OP_LOOKUP, OP_AGE: begin
+        FS_OP_LOOKUP, FS_OP_AGE: begin
           if (on_chip) begin
             answer = 1'b1;
             answer_compare = 1'b1;
@@ -877,9 +687,9 @@ module kn_fsc (
             count_miss = is_lookup;
           end
         end
-        OP_RETIRE: begin
+        FS_OP_RETIRE: begin
           answer = !c_unlock_q || c_partner_q || disp_insert;
-          answer_op = 2'd1;
+          answer_op = ANSWER_RETIRE;
           answer_line = c_line_q;
           answer_status = (on_chip && !disp_delete) ? KN_ST_HIT : KN_ST_NOT_FOUND;
           if (use_fq) begin
@@ -934,7 +744,7 @@ module kn_fsc (
             fq_pop   = 1'b1;
             wr_send  = fq_dirty;
             wr_entry = fq_entry;
-            wr_line  = merge_line(fq_line, fq_poison, fq_class, fq_stamp);
+            wr_line  = fq_merged;
           end else if (install_evict) begin
             // Read the dirty victim now and write the new line in a later idle cycle
             data_rd = 1'b1;
@@ -958,44 +768,16 @@ module kn_fsc (
     end
   end
 
+
   // Deferred write of a line installed over a dirty victim. It waits for a cycle in which the
   // execute stage leaves the arrays and the queue head alone, and the queue keeps serving the
   // line until then.
   reg pend_q;
-  reg [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] pend_index_q;
+  reg [FS_LINE_INDEX_W-1:0] pend_index_q;
   wire c_array_busy = data_rd || data_wr || stamp_rd || stamp_wr || class_rd || class_wr;
   wire c_head_update = fq_update && fq_read_index == fq_head_index;
   assign pend_go = pend_q && !c_array_busy && !c_head_update && !ev1_valid_q && !clear;
   assign poison_go = poison_read_q && !c_array_busy && !pend_go && wr_space && !clear;
-
-  // Scrub reads take the arrays only in cycles that nothing else uses them, and the tag row
-  // only when no command, install or tag write uses the tag ports
-  wire scrub_wants_tag = age_fsc_scrub_row[KN_FSC_WAY_W-1:0] == {KN_FSC_WAY_W{1'b0}};
-  assign age_fsc_scrub_ready = active_q && !clear && !ecc_throttle && !c_array_busy && !pend_go &&
-      !poison_go && (!scrub_wants_tag || (!a_issue && !c_tag_write));
-  wire scrub_go = age_fsc_scrub_valid && age_fsc_scrub_ready;
-  assign scrub_tag_go = scrub_go && scrub_wants_tag;
-  assign tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write && !scrub_tag_go;
-  reg scrub1_live_q;
-  reg scrub1_tag_q;
-  reg [FS_LINE_INDEX_W-1:0] scrub1_index_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub1_live_q <= 1'b0;
-      scrub1_tag_q  <= 1'b0;
-    end else begin
-      // Rows of empty ways hold no line, so only a valid line's rows are checked
-      scrub1_live_q <= scrub_go && valid_q[age_fsc_scrub_row];
-      scrub1_tag_q  <= scrub_tag_go;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (scrub_go) begin
-      scrub1_index_q <= age_fsc_scrub_row;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1015,33 +797,73 @@ module kn_fsc (
     end
   end
 
+  // Scrub reads take the arrays only in cycles that nothing else uses them, and the tag row
+  // only when no command, install or tag write uses the tag ports
+  wire scrub_wants_tag = age_fsc_scrub_row[KN_FSC_WAY_W-1:0] == {KN_FSC_WAY_W{1'b0}};
+  assign age_fsc_scrub_ready = active && !clear && !ecc_throttle && !c_array_busy && !pend_go &&
+      !poison_go && (!scrub_wants_tag || (!a_issue && !c_tag_write));
+  wire scrub_go = age_fsc_scrub_valid && age_fsc_scrub_ready;
+  assign scrub_tag_go = scrub_go && scrub_wants_tag;
+  assign tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write && !scrub_tag_go;
+  wire scrub_row_valid;
+  reg scrub1_live_q;
+  reg scrub1_tag_q;
+  reg [FS_LINE_INDEX_W-1:0] scrub1_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub1_live_q <= 1'b0;
+      scrub1_tag_q  <= 1'b0;
+    end else begin
+      // Rows of empty ways hold no line, so only a valid line's rows are checked
+      scrub1_live_q <= scrub_go && scrub_row_valid;
+      scrub1_tag_q  <= scrub_tag_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scrub_go) begin
+      scrub1_index_q <= age_fsc_scrub_row;
+    end
+  end
+
   // Data, stamp and class arrays
-  wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] line_index = {c_set, act_way};
-  wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] array_index = pend_go ? pend_index_q :
+  wire [FS_LINE_INDEX_W-1:0] line_index = {c_set, act_way};
+  wire [FS_LINE_INDEX_W-1:0] array_index = pend_go ? pend_index_q :
       (poison_go ? {poison_set_q, poison_way_q} : (scrub_go ? age_fsc_scrub_row : line_index));
-  wire [LINE_ROW_W-1:0] data_wr_row;
-  wire [LINE_ROW_W-1:0] data_rd_row;
-  wire [KN_STAMP_W+7:0] stamp_rd_row;
-  wire [KN_AGE_CLASS_W+7:0] class_rd_row;
-  wire [KN_STAMP_W+7:0] stamp_wr_row;
-  wire [KN_AGE_CLASS_W+7:0] class_wr_row;
-  wire [7:0] stamp_check;
-  wire [7:0] class_check;
+  wire [FS_LINE_ROW_W-1:0] data_wr_row;
+  wire [FS_LINE_ROW_W-1:0] data_rd_row;
+  wire [STAMP_ROW_W-1:0] stamp_rd_row;
+  wire [CLASS_ROW_W-1:0] class_rd_row;
+  wire [STAMP_ROW_W-1:0] stamp_wr_row;
+  wire [CLASS_ROW_W-1:0] class_wr_row;
+  wire [FS_CHECK_W-1:0] stamp_check;
+  wire [FS_CHECK_W-1:0] class_check;
+  wire [KN_STAMP_W-1:0] stamp_wr_value = pend_go ? fq_head_stamp : stamp_wr_data;
+  wire [KN_AGE_CLASS_W-1:0] class_wr_value = pend_go ? fq_head_class : class_wr_data;
+  wire data_fix_valid;
+  wire [FS_LINE_INDEX_W-1:0] data_fix_index;
+  wire [FS_LINE_ROW_W-1:0] data_fix_row;
+  wire stamp_fix_valid;
+  wire [FS_LINE_INDEX_W-1:0] stamp_fix_index;
+  wire [STAMP_ROW_W-1:0] stamp_fix_row;
+  wire class_fix_valid;
+  wire [FS_LINE_INDEX_W-1:0] class_fix_index;
+  wire [CLASS_ROW_W-1:0] class_fix_row;
+  wire side_port_idle = !pend_go && !poison_go && !scrub_go;
+  wire data_fix_go = data_fix_valid && !data_rd && !data_wr && side_port_idle;
+  wire stamp_fix_go = stamp_fix_valid && !stamp_rd && !stamp_wr && side_port_idle;
+  wire class_fix_go = class_fix_valid && !class_rd && !class_wr && side_port_idle;
 
   kn_fsc_line_enc #(
-      .WORDS(KN_LINE_W / 64)
+      .WORDS(FS_LINE_WORDS)
   ) u_data_enc (
       .data(pend_go ? fq_head_line : data_wr_line),
       .row (data_wr_row)
   );
 
-  wire data_fix_valid;
-  wire [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] data_fix_index;
-  wire [LINE_ROW_W-1:0] data_fix_row;
-  wire data_fix_go = data_fix_valid && !data_rd && !data_wr && !pend_go && !poison_go && !scrub_go;
-
   kn_ram_sp #(
-      .WIDTH(LINE_ROW_W),
+      .WIDTH(FS_LINE_ROW_W),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_data (
       .clk    (clk),
@@ -1053,228 +875,58 @@ module kn_fsc (
   );
 
   kn_fsc_word_enc u_stamp_enc (
-      .data ({{(64 - KN_STAMP_W) {1'b0}}, pend_go ? fq_head_stamp : stamp_wr_data}),
+      .data ({{(FS_WORD_W - KN_STAMP_W) {1'b0}}, stamp_wr_value}),
       .check(stamp_check)
   );
 
   kn_fsc_word_enc u_class_enc (
-      .data ({{(64 - KN_AGE_CLASS_W) {1'b0}}, pend_go ? fq_head_class : class_wr_data}),
+      .data ({{(FS_WORD_W - KN_AGE_CLASS_W) {1'b0}}, class_wr_value}),
       .check(class_check)
   );
 
-  assign stamp_wr_row = {stamp_check, pend_go ? fq_head_stamp : stamp_wr_data};
-  assign class_wr_row = {class_check, pend_go ? fq_head_class : class_wr_data};
-
-  // Rewrites of corrected stamp and class rows
-  wire stamp_fix_valid;
-  wire [FS_LINE_INDEX_W-1:0] stamp_fix_index;
-  wire [KN_STAMP_W-1:0] stamp_fix_data;
-  wire [7:0] stamp_fix_check;
-  wire class_fix_valid;
-  wire [FS_LINE_INDEX_W-1:0] class_fix_index;
-  wire [KN_AGE_CLASS_W-1:0] class_fix_data;
-  wire [7:0] class_fix_check;
-  wire side_port_idle = !pend_go && !poison_go && !scrub_go;
-  wire stamp_fix_go = stamp_fix_valid && !stamp_rd && !stamp_wr && side_port_idle;
-  wire class_fix_go = class_fix_valid && !class_rd && !class_wr && side_port_idle;
-
-  kn_fsc_word_enc u_stamp_fix_enc (
-      .data ({{(64 - KN_STAMP_W) {1'b0}}, stamp_fix_data}),
-      .check(stamp_fix_check)
-  );
-
-  kn_fsc_word_enc u_class_fix_enc (
-      .data ({{(64 - KN_AGE_CLASS_W) {1'b0}}, class_fix_data}),
-      .check(class_fix_check)
-  );
+  assign stamp_wr_row = {stamp_check, stamp_wr_value};
+  assign class_wr_row = {class_check, class_wr_value};
 
   kn_ram_sp #(
-      .WIDTH(KN_STAMP_W + 8),
+      .WIDTH(STAMP_ROW_W),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_stamps (
       .clk    (clk),
       .rd_en  (stamp_rd || poison_go || scrub_go),
       .wr_en  (stamp_wr || pend_go || stamp_fix_go),
       .addr   (stamp_fix_go ? stamp_fix_index : array_index),
-      .wr_data(stamp_fix_go ? {stamp_fix_check, stamp_fix_data} : stamp_wr_row),
+      .wr_data(stamp_fix_go ? stamp_fix_row : stamp_wr_row),
       .rd_data(stamp_rd_row)
   );
 
   kn_ram_sp #(
-      .WIDTH(KN_AGE_CLASS_W + 8),
+      .WIDTH(CLASS_ROW_W),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_classes (
       .clk    (clk),
       .rd_en  (class_rd || poison_go || scrub_go),
       .wr_en  (class_wr || pend_go || class_fix_go),
       .addr   (class_fix_go ? class_fix_index : array_index),
-      .wr_data(class_fix_go ? {class_fix_check, class_fix_data} : class_wr_row),
+      .wr_data(class_fix_go ? class_fix_row : class_wr_row),
       .rd_data(class_rd_row)
   );
 
-  // Scrubbed tag row, checked as a command's read would be
-  assign scrub_set = scrub1_index_q[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
-  wire [KN_FSC_WAYS-1:0] scrub_valid = valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  wire [KN_FSC_WAYS-1:0] scrub_dirty = dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  wire [KN_FSC_WAYS-1:0] scrub_bad_ways = scrub1_tag_q ? scrub_valid & tag_rd_ue : {KN_FSC_WAYS{1'b0}};
-  assign scrub_poison_ways = scrub_bad_ways & scrub_dirty;
-  // Both tag checks can clear ways of one set in the same cycle
-  wire [KN_FSC_WAYS-1:0] scrub_clear = scrub_bad_ways |
-      ((c_first_q && c_set == scrub_set) ? bad_ways : {KN_FSC_WAYS{1'b0}});
-  wire scrub_tag_ce = scrub1_tag_q && |(scrub_valid & tag_rd_ce);
-  wire scrub_tag_ue = |scrub_bad_ways;
-  wire [KN_FSC_WAYS*WAY_W-1:0] scrub_tag_fields = b_row_raw;
-
-  // A scrubbed data row that is uncorrectable poisons its line unless the line is written now
-  wire scrub_line_written = (data_wr && line_index == scrub1_index_q) ||
-      (pend_go && pend_index_q == scrub1_index_q);
-  wire scrub_poison_line = scrub1_live_q && |data_rd_ue && valid_q[scrub1_index_q] &&
-      !scrub_line_written;
-
-  // Line state updates
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q  <= {KN_FSC_SETS * KN_FSC_WAYS{1'b0}};
-      dirty_q  <= {KN_FSC_SETS * KN_FSC_WAYS{1'b0}};
-      pin_q    <= {KN_FSC_SETS * KN_FSC_WAYS{1'b0}};
-      poison_q <= {KN_FSC_SETS * KN_FSC_WAYS{1'b0}};
-      plru_q   <= {KN_FSC_SETS * 7{1'b0}};
-    end else if (clear) begin
-      valid_q <= {KN_FSC_SETS * KN_FSC_WAYS{1'b0}};
-      pin_q   <= {KN_FSC_SETS * KN_FSC_WAYS{1'b0}};
-      dirty_q <= {KN_FSC_SETS * KN_FSC_WAYS{1'b0}};
-    end else begin
-      if (c_first_q && |bad_ways) begin
-        valid_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= valid_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~bad_ways;
-        pin_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= pin_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~bad_ways;
-        dirty_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= dirty_q[c_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~bad_ways;
-      end
-      if (|scrub_bad_ways) begin
-        valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
-        pin_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= pin_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
-        dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
-      end
-      if (touch_bit) begin
-        plru_q[c_set*7+:7] <= plru_next;
-      end
-      if (set_pin_bit) begin
-        pin_q[{c_set, act_way}] <= 1'b1;
-      end
-      if (clear_pin_bit) begin
-        pin_q[{c_set, act_way}] <= 1'b0;
-      end
-      if (set_dirty_bit) begin
-        dirty_q[{c_set, act_way}] <= 1'b1;
-      end
-      if (clear_poison_bit) begin
-        poison_q[{c_set, act_way}] <= 1'b0;
-      end
-      if (invalidate_bit) begin
-        valid_q[{c_set, act_way}] <= 1'b0;
-        pin_q[{c_set, act_way}]   <= 1'b0;
-        dirty_q[{c_set, act_way}] <= 1'b0;
-      end
-      if (evict_bit) begin
-        valid_q[{c_set, act_way}]  <= 1'b0;
-        pin_q[{c_set, act_way}]    <= 1'b0;
-        dirty_q[{c_set, act_way}]  <= 1'b0;
-        poison_q[{c_set, act_way}] <= 1'b0;
-      end
-      if (pend_go) begin
-        valid_q[pend_index_q]  <= fq_head_live;
-        dirty_q[pend_index_q]  <= fq_head_dirty;
-        pin_q[pend_index_q]    <= fq_head_pin;
-        poison_q[pend_index_q] <= fq_head_poison;
-      end
-      if (install_bit) begin
-        valid_q[{c_set, act_way}]  <= 1'b1;
-        dirty_q[{c_set, act_way}]  <= fq_dirty;
-        pin_q[{c_set, act_way}]    <= fq_pin;
-        poison_q[{c_set, act_way}] <= fq_poison;
-      end
-      if (d_data_ue) begin
-        poison_q[{d_set_q, d_way_q}] <= 1'b1;
-      end
-      if (scrub_poison_line) begin
-        poison_q[scrub1_index_q] <= 1'b1;
-      end
-    end
-  end
-
-  // Per-context lookup flags
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_ctx_q   <= {KN_CTXS{1'b0}};
-      error_ctx_q <= {KN_CTXS{1'b0}};
-    end else begin
-      if (c_go && (is_lookup || is_retire)) begin
-        error_ctx_q[c_ctx_q] <= 1'b0;
-      end
-      if (fill_take) begin
-        error_ctx_q[flk_fsc_fill_ctx] <= flk_fsc_fill_status == KN_ST_LOOKUP_ERROR;
-      end
-      if (miss_send) begin
-        age_ctx_q[c_ctx_q] <= is_age;
-      end
-    end
-  end
-
-  // Miss queue. Misses wait here for the channel, so the commands, installs and deferred
-  // writes behind them go on. The head is offered only once the writes queued before it have
-  // left, and stays offered once it is, so a miss never overtakes an eviction of its own line.
-  reg miss_offered_q;
-  wire [MISS_W-1:0] miss_head;
-
-  kn_fifo #(
-      .WIDTH  (MISS_W),
-      .DEPTH  (MISS_DEPTH),
-      .USE_RAM(0)
-  ) u_miss_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (miss_send),
-      .in_ready (miss_room),
-      .in_data  ({c_ctx_q, c_hash_q, c_key_q, c_syn_q && is_lookup && !c_partner_q, is_age, c_stamp_q, c_seq_q}),
-      .out_valid(miss_held),
-      .out_ready(fsc_flk_miss_ready && (miss_clear || miss_offered_q)),
-      .out_data (miss_head),
-      .count    (miss_count)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      miss_offered_q <= 1'b0;
-    end else begin
-      miss_offered_q <= fsc_flk_miss_valid && !fsc_flk_miss_ready;
-    end
-  end
-
-  assign fsc_flk_miss_valid = miss_held && (miss_clear || miss_offered_q);
-  assign {fsc_flk_miss_ctx, fsc_flk_miss_hash, fsc_flk_miss_key, fsc_flk_miss_syn,
-      fsc_flk_miss_age, fsc_flk_miss_stamp, fsc_flk_miss_seq} = miss_head;
-
-  // Eviction pipe
-  reg [FS_ENTRY_W-1:0] ev1_entry_q;
-  reg ev1_poison_q;
-  reg [1:0] ev1_kind_q;
-  reg [1:0] ev2_kind_q;
-  reg [KN_FSC_SET_W+KN_FSC_WAY_W-1:0] ev1_index_q;
-  reg [FS_ENTRY_W-1:0] ev2_entry_q;
-  reg [KN_LINE_W-1:0] ev2_line_q;
+  // Decode the rows read
   wire [KN_LINE_W-1:0] data_rd_line;
-  wire [KN_LINE_W/64-1:0] data_rd_ce;
-  wire [7:0] data_rd_syndrome;
-  wire [63:0] stamp_rd_word;
-  wire [63:0] class_rd_word;
+  wire [FS_LINE_WORDS-1:0] data_rd_ce;
+  wire [FS_LINE_WORDS-1:0] data_rd_ue;
+  wire [FS_CHECK_W-1:0] data_rd_syndrome;
+  wire [FS_WORD_W-1:0] stamp_rd_word;
+  wire [FS_WORD_W-1:0] class_rd_word;
   wire stamp_rd_ce;
   wire stamp_rd_ue;
   wire class_rd_ce;
   wire class_rd_ue;
-  wire [7:0] stamp_rd_syndrome;
-  wire [7:0] class_rd_syndrome;
+  wire [FS_CHECK_W-1:0] stamp_rd_syndrome;
+  wire [FS_CHECK_W-1:0] class_rd_syndrome;
 
   kn_fsc_line_dec #(
-      .WORDS(KN_LINE_W / 64)
+      .WORDS(FS_LINE_WORDS)
   ) u_data_dec (
       .row          (data_rd_row),
       .data         (data_rd_line),
@@ -1284,8 +936,8 @@ module kn_fsc (
   );
 
   kn_fsc_word_dec u_stamp_dec (
-      .data         ({{(64 - KN_STAMP_W) {1'b0}}, stamp_rd_row[KN_STAMP_W-1:0]}),
-      .check        (stamp_rd_row[KN_STAMP_W+:8]),
+      .data         ({{(FS_WORD_W - KN_STAMP_W) {1'b0}}, stamp_rd_row[KN_STAMP_W-1:0]}),
+      .check        (stamp_rd_row[KN_STAMP_W+:FS_CHECK_W]),
       .corrected    (stamp_rd_word),
       .syndrome     (stamp_rd_syndrome),
       .correctable  (stamp_rd_ce),
@@ -1293,410 +945,291 @@ module kn_fsc (
   );
 
   kn_fsc_word_dec u_class_dec (
-      .data         ({{(64 - KN_AGE_CLASS_W) {1'b0}}, class_rd_row[KN_AGE_CLASS_W-1:0]}),
-      .check        (class_rd_row[KN_AGE_CLASS_W+:8]),
+      .data         ({{(FS_WORD_W - KN_AGE_CLASS_W) {1'b0}}, class_rd_row[KN_AGE_CLASS_W-1:0]}),
+      .check        (class_rd_row[KN_AGE_CLASS_W+:FS_CHECK_W]),
       .corrected    (class_rd_word),
       .syndrome     (class_rd_syndrome),
       .correctable  (class_rd_ce),
       .uncorrectable(class_rd_ue)
   );
 
-  wire unused_side = |{stamp_rd_word[63:KN_STAMP_W], class_rd_word[63:KN_AGE_CLASS_W]};
+  wire [KN_STAMP_W-1:0] read_stamp = stamp_rd_word[KN_STAMP_W-1:0];
+  wire [KN_AGE_CLASS_W-1:0] read_class = class_rd_word[KN_AGE_CLASS_W-1:0];
+  wire unused_side = |{stamp_rd_word[FS_WORD_W-1:KN_STAMP_W], class_rd_word[FS_WORD_W-1:KN_AGE_CLASS_W]};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev1_valid_q <= 1'b0;
-      ev2_valid_q <= 1'b0;
-    end else begin
-      ev1_valid_q <= evict_start || poison_go;
-      ev2_valid_q <= ev1_valid_q;
-    end
-  end
+  // Scrubbed tag row, checked as a command's read would be
+  wire [KN_FSC_WAYS-1:0] scrub_valid;
+  wire [KN_FSC_WAYS-1:0] scrub_dirty;
+  wire scrub_index_valid;
+  assign scrub_set = scrub1_index_q[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
+  wire [KN_FSC_WAYS-1:0] scrub_bad_ways = scrub1_tag_q ? scrub_valid & tag_rd_ue : {KN_FSC_WAYS{1'b0}};
+  assign scrub_poison_ways = scrub_bad_ways & scrub_dirty;
+  // Both tag checks can clear ways of one set in the same cycle
+  wire [KN_FSC_WAYS-1:0] scrub_clear = scrub_bad_ways |
+      ((c_first_q && c_set == scrub_set) ? bad_ways : {KN_FSC_WAYS{1'b0}});
+  wire scrub_tag_ce = scrub1_tag_q && |(scrub_valid & tag_rd_ce);
+  wire scrub_tag_ue = |scrub_bad_ways;
 
-  always @(posedge clk) begin
-    if (evict_start) begin
-      ev1_entry_q  <= c_row_q[victim*WAY_W+KN_FSC_TAG_W+:FS_ENTRY_W];
-      ev1_poison_q <= set_poison[victim];
-      ev1_index_q  <= {c_set, victim};
-      ev1_kind_q   <= FS_WR_LINE;
-    end
-    // The entry index was in the lost tag word, so the lookup unit finds it by the key
-    if (poison_go) begin
-      ev1_entry_q  <= {FS_ENTRY_W{1'b0}};
-      ev1_poison_q <= 1'b1;
-      ev1_index_q  <= {poison_set_q, poison_way_q};
-      ev1_kind_q   <= FS_WR_POISON;
-    end
-    if (ev1_valid_q) begin
-      ev2_entry_q <= ev1_entry_q;
-      ev2_kind_q  <= ev1_kind_q;
-      ev2_line_q <= merge_line(
-          data_rd_line,
-          ev1_poison_q | (|data_rd_ue) | stamp_rd_ue | class_rd_ue,
-          class_rd_word[KN_AGE_CLASS_W-1:0],
-          stamp_rd_word[KN_STAMP_W-1:0]
-      );
-    end
-  end
-
-  // Write channel queue
-  wire wr_push = ev2_valid_q || (wr_send && c_go);
-  wire [WR_W-1:0] wr_push_data = ev2_valid_q ?
-      {ev2_kind_q, c_ctx_q, ev2_entry_q, c_hash_q, ev2_line_q} :
-      {wr_kind, c_ctx_q, wr_entry, c_hash_q, wr_line};
-  wire [WR_W-1:0] wr_out_data;
-
-  kn_fifo #(
-      .WIDTH  (WR_W),
-      .DEPTH  (WR_DEPTH),
-      .USE_RAM(0),
-      .COUNT_W(WR_COUNT_W)
-  ) u_wr_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wr_push),
-      .in_ready (wr_push_ready),
-      .in_data  (wr_push_data),
-      .out_valid(fsc_flk_wr_valid),
-      .out_ready(fsc_flk_wr_ready),
-      .out_data (wr_out_data),
-      .count    (wr_count)
-  );
-
-  assign {fsc_flk_wr_kind, fsc_flk_wr_ctx, fsc_flk_wr_entry, fsc_flk_wr_hash, fsc_flk_wr_line} =
-      wr_out_data;
+  // A scrubbed data row that is uncorrectable poisons its line unless the line is written now
+  wire scrub_line_written = (data_wr && line_index == scrub1_index_q) ||
+      (pend_go && pend_index_q == scrub1_index_q);
+  wire scrub_poison_line = scrub1_live_q && |data_rd_ue && scrub_index_valid && !scrub_line_written;
 
   // Answer stage
+  wire d_valid_q;
+  wire d_from_ram;
+  wire d_class_ram_q;
+  wire d_data_ue;
+  wire [FS_LINE_INDEX_W-1:0] d_index_q;
+  wire [KN_SEQ_W-1:0] d_seq_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d_valid_q <= 1'b0;
-    end else begin
-      d_valid_q <= answer;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (answer) begin
-      d_op_q        <= answer_op;
-      d_src_q       <= answer_src;
-      d_ctx_q       <= c_ctx_q;
-      d_status_q    <= answer_status;
-      d_compare_q   <= answer_compare;
-      d_key_q       <= c_key_q;
-      d_line_q      <= answer_line;
-      d_poison_q    <= answer_poison;
-      d_entry_q     <= answer_entry;
-      d_seq_q       <= (is_lookup || is_retire) ? c_seq_q : {KN_SEQ_W{1'b0}};
-      d_stamp_q     <= answer_stamp;
-      d_class_q     <= answer_class;
-      d_class_ram_q <= answer_class_ram;
-      d_set_q       <= c_set;
-      d_way_q       <= act_way;
-    end
-  end
-
-  wire [KN_LINE_W-1:0] d_line = d_from_ram ? data_rd_line : d_line_q;
-  wire d_key_match = d_line[KN_KEY_W-1:0] == d_key_q;
-  wire [KN_AGE_CLASS_W-1:0] d_class = d_class_ram_q ? class_rd_word[KN_AGE_CLASS_W-1:0] : d_class_q;
-  wire [KN_STAMP_W-1:0] d_stamp = d_from_ram ? stamp_rd_word[KN_STAMP_W-1:0] : d_stamp_q;
-  wire d_poisoned = d_poison_q || d_data_ue;
-  reg [KN_STATUS_W-1:0] d_status;
-
-  always @(*) begin
-    d_status = d_status_q;
-    // Answer an uncorrectable data row as poisoned before the key compare, because its key
-    // bytes cannot be trusted
-    if (d_op_q == 2'd0) begin
-      if (d_compare_q && !d_key_match && !d_data_ue) begin
-        d_status = KN_ST_ALIAS;
-      end else if (d_poisoned) begin
-        d_status = KN_ST_POISONED;
-      end
-    end
-  end
-
-  // Lookup answers of a line and retire outcomes of an existing entry carry its index
-  wire d_index_valid = d_entry_q[FS_ENTRY_W] && ((d_op_q == 2'd0 && (d_status == KN_ST_HIT ||
-      d_status == KN_ST_NEW || d_status == KN_ST_POISONED)) ||
-      (d_op_q == 2'd1 && d_status == KN_ST_HIT));
-
-  // Answers, fills and insert decisions share the output
-  assign fill_has_line = flk_fsc_fill_status == KN_ST_HIT || flk_fsc_fill_status == KN_ST_NEW ||
-      flk_fsc_fill_status == KN_ST_POISONED;
-  // A fill that finds the fetch queue full is answered and not installed, like one that finds
-  // its set pinned. Waiting for room would stall the read returns behind evictions that wait for
-  // those same reads.
-  assign flk_fsc_fill_ready = active_q && !d_valid_q && !clear;
-  assign fill_take = flk_fsc_fill_valid && flk_fsc_fill_ready;
-  assign flk_fsc_ins_ready = active_q && !d_valid_q && !flk_fsc_fill_valid;
-  wire ins_take = flk_fsc_ins_valid && flk_fsc_ins_ready;
-
-  // Keep the line of an insert retire until its decision, then install it clean like a fill,
-  // because the insert writes the same line to DRAM
-  wire ins_capture = c_go && wr_send && wr_kind == FS_WR_INSERT;
-  wire ins_found;
-  wire [KN_LOCK_HASH_W-1:0] ins_hash;
-  wire [KN_LINE_W-1:0] ins_line;
-  wire [KN_STAMP_W-1:0] ins_stamp;
-  wire [KN_AGE_CLASS_W-1:0] ins_class;
-  wire ins_poison;
-  wire ins_pin;
-
-  kn_fsc_insbuf #(
-      .DEPTH  (INS_DEPTH),
-      .CTX_W  (KN_CTX_W),
-      .HASH_W (KN_LOCK_HASH_W),
-      .LINE_W (KN_LINE_W),
-      .STAMP_W(KN_STAMP_W),
-      .CLASS_W(KN_AGE_CLASS_W)
-  ) u_insbuf (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (clear),
-      .capture       (ins_capture),
-      .capture_ctx   (c_ctx_q),
-      .capture_hash  (c_hash_q[KN_LOCK_HASH_W-1:0]),
-      .capture_line  (wr_line),
-      .capture_stamp (c_stamp_q),
-      .capture_class (c_class_q),
-      .capture_poison(c_line_q[FS_HW_LSB+KN_HW_POISON]),
-      .capture_pin   (!c_unlock_q),
-      .release_valid (ins_take),
-      .release_ctx   (flk_fsc_ins_ctx),
-      .found         (ins_found),
-      .found_hash    (ins_hash),
-      .found_line    (ins_line),
-      .found_stamp   (ins_stamp),
-      .found_class   (ins_class),
-      .found_poison  (ins_poison),
-      .found_pin     (ins_pin)
+  // Line state
+  kn_fsc_state u_state (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .exec_set         (c_set),
+      .exec_way         (act_way),
+      .set_valid        (set_valid),
+      .set_dirty        (set_dirty),
+      .set_pin          (set_pin),
+      .set_poison       (set_poison),
+      .set_plru         (set_plru),
+      .tag_bad          (c_first_q && |bad_ways),
+      .tag_bad_ways     (bad_ways),
+      .touch            (touch_bit),
+      .plru_next        (plru_next),
+      .pin_set          (set_pin_bit),
+      .pin_clear        (clear_pin_bit),
+      .dirty_set        (set_dirty_bit),
+      .poison_clear     (clear_poison_bit),
+      .invalidate       (invalidate_bit),
+      .evict            (evict_bit),
+      .install          (install_bit),
+      .install_dirty    (fq_dirty),
+      .install_pin      (fq_pin),
+      .install_poison   (fq_poison),
+      .pend_go          (pend_go),
+      .pend_index       (pend_index_q),
+      .pend_live        (fq_head_live),
+      .pend_dirty       (fq_head_dirty),
+      .pend_pin         (fq_head_pin),
+      .pend_poison      (fq_head_poison),
+      .answer_poison    (d_data_ue),
+      .answer_index     (d_index_q),
+      .scrub_row        (age_fsc_scrub_row),
+      .scrub_row_valid  (scrub_row_valid),
+      .scrub_set        (scrub_set),
+      .scrub_valid      (scrub_valid),
+      .scrub_dirty      (scrub_dirty),
+      .scrub_bad        (|scrub_bad_ways),
+      .scrub_clear      (scrub_clear),
+      .scrub_poison     (scrub_poison_line),
+      .scrub_index      (scrub1_index_q),
+      .scrub_index_valid(scrub_index_valid)
   );
 
-  // Fills and insert decisions never meet, so they share the queue's push
-  wire ins_install = ins_take && flk_fsc_ins_ok && ins_found && !fq_full;
-  assign fq_push = (fill_take && fill_has_line && !fq_full) || ins_install;
-  assign fq_push_hash = ins_install ? ins_hash : flk_fsc_fill_hash[KN_LOCK_HASH_W-1:0];
-  assign fq_push_entry = ins_install ? flk_fsc_ins_entry : flk_fsc_fill_entry;
-  assign fq_push_line = ins_install ? ins_line : clear_index_bytes(flk_fsc_fill_line);
-  assign fq_push_stamp = ins_install ? ins_stamp :
-      flk_fsc_fill_line[FS_STAMP_LSB+:KN_STAMP_W];
-  assign fq_push_class = ins_install ? ins_class :
-      flk_fsc_fill_line[FS_HW_LSB+KN_HW_CLASS_LSB+:KN_AGE_CLASS_W];
-  assign fq_push_poison = ins_install ? ins_poison : flk_fsc_fill_status == KN_ST_POISONED;
-  assign fq_push_pin = ins_install ? ins_pin : !age_ctx_q[flk_fsc_fill_ctx];
-  wire ins_answer = ins_take;
+  // Miss queue, eviction pipe and write queue
+  kn_fsc_wr u_wr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .active            (active),
+      .miss_send         (miss_send),
+      .miss_ctx          (c_ctx_q),
+      .miss_hash         (c_hash_q),
+      .miss_key          (c_key_q),
+      .miss_syn          (c_syn_q && is_lookup && !c_partner_q),
+      .miss_age          (is_age),
+      .miss_stamp        (c_stamp_q),
+      .miss_seq          (c_seq_q),
+      .miss_room         (miss_room),
+      .fsc_flk_miss_valid(fsc_flk_miss_valid),
+      .fsc_flk_miss_ready(fsc_flk_miss_ready),
+      .fsc_flk_miss_ctx  (fsc_flk_miss_ctx),
+      .fsc_flk_miss_hash (fsc_flk_miss_hash),
+      .fsc_flk_miss_key  (fsc_flk_miss_key),
+      .fsc_flk_miss_syn  (fsc_flk_miss_syn),
+      .fsc_flk_miss_age  (fsc_flk_miss_age),
+      .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
+      .fsc_flk_miss_seq  (fsc_flk_miss_seq),
+      .evict_start       (evict_start),
+      .evict_entry       (c_row_q[victim*FS_TAG_FIELD_W+KN_FSC_TAG_W+:FS_ENTRY_W]),
+      .evict_poison      (set_poison[victim]),
+      .evict_index       ({c_set, victim}),
+      .poison_go         (poison_go),
+      .poison_index      ({poison_set_q, poison_way_q}),
+      .read_line         (data_rd_line),
+      .read_ue           ((|data_rd_ue) | stamp_rd_ue | class_rd_ue),
+      .read_stamp        (read_stamp),
+      .read_class        (read_class),
+      .ev1_valid_q       (ev1_valid_q),
+      .ev1_index_q       (ev1_index_q),
+      .wr_send           (wr_send && c_go),
+      .wr_kind           (wr_kind),
+      .wr_ctx            (c_ctx_q),
+      .wr_entry          (wr_entry),
+      .wr_hash           (c_hash_q),
+      .wr_line           (wr_line),
+      .wr_space          (wr_space),
+      .fsc_flk_wr_valid  (fsc_flk_wr_valid),
+      .fsc_flk_wr_ready  (fsc_flk_wr_ready),
+      .fsc_flk_wr_kind   (fsc_flk_wr_kind),
+      .fsc_flk_wr_ctx    (fsc_flk_wr_ctx),
+      .fsc_flk_wr_entry  (fsc_flk_wr_entry),
+      .fsc_flk_wr_hash   (fsc_flk_wr_hash),
+      .fsc_flk_wr_line   (fsc_flk_wr_line)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fsc_dsp_valid <= 1'b0;
-    end else begin
-      fsc_dsp_valid <= d_valid_q || fill_take || ins_answer;
-    end
-  end
+  // Answers, fills and insert decisions
+  kn_fsc_answer u_answer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .active             (active),
+      .clear              (clear),
+      .answer             (answer),
+      .answer_op          (answer_op),
+      .answer_src         (answer_src),
+      .answer_status      (answer_status),
+      .answer_compare     (answer_compare),
+      .answer_line        (answer_line),
+      .answer_poison      (answer_poison),
+      .answer_entry       (answer_entry),
+      .answer_stamp       (answer_stamp),
+      .answer_class       (answer_class),
+      .answer_class_ram   (answer_class_ram),
+      .answer_seq         ((is_lookup || is_retire) ? c_seq_q : {KN_SEQ_W{1'b0}}),
+      .exec_go            (c_go),
+      .exec_command       (is_lookup || is_retire),
+      .exec_ctx           (c_ctx_q),
+      .exec_key           (c_key_q),
+      .exec_index         (line_index),
+      .exec_error         (exec_error),
+      .miss_send          (miss_send),
+      .miss_age           (is_age),
+      .read_line          (data_rd_line),
+      .read_ue            (data_rd_ue),
+      .read_stamp         (read_stamp),
+      .read_class         (read_class),
+      .d_valid_q          (d_valid_q),
+      .d_from_ram         (d_from_ram),
+      .d_class_ram_q      (d_class_ram_q),
+      .d_data_ue          (d_data_ue),
+      .d_index_q          (d_index_q),
+      .d_seq_q            (d_seq_q),
+      .ins_capture        (c_go && wr_send && wr_kind == FS_WR_INSERT),
+      .ins_capture_hash   (c_hash_q[KN_LOCK_HASH_W-1:0]),
+      .ins_capture_line   (wr_line),
+      .ins_capture_stamp  (c_stamp_q),
+      .ins_capture_class  (c_class_q),
+      .ins_capture_poison (c_line_q[FS_HW_LSB+KN_HW_POISON]),
+      .ins_capture_pin    (!c_unlock_q),
+      .fq_full            (fq_full),
+      .fq_push            (fq_push),
+      .fq_push_hash       (fq_push_hash),
+      .fq_push_entry      (fq_push_entry),
+      .fq_push_line       (fq_push_line),
+      .fq_push_stamp      (fq_push_stamp),
+      .fq_push_class      (fq_push_class),
+      .fq_push_poison     (fq_push_poison),
+      .fq_push_pin        (fq_push_pin),
+      .flk_fsc_fill_valid (flk_fsc_fill_valid),
+      .flk_fsc_fill_ready (flk_fsc_fill_ready),
+      .flk_fsc_fill_ctx   (flk_fsc_fill_ctx),
+      .flk_fsc_fill_status(flk_fsc_fill_status),
+      .flk_fsc_fill_entry (flk_fsc_fill_entry),
+      .flk_fsc_fill_hash  (flk_fsc_fill_hash),
+      .flk_fsc_fill_line  (flk_fsc_fill_line),
+      .flk_fsc_ins_valid  (flk_fsc_ins_valid),
+      .flk_fsc_ins_ready  (flk_fsc_ins_ready),
+      .flk_fsc_ins_ctx    (flk_fsc_ins_ctx),
+      .flk_fsc_ins_ok     (flk_fsc_ins_ok),
+      .flk_fsc_ins_entry  (flk_fsc_ins_entry),
+      .fsc_dsp_valid      (fsc_dsp_valid),
+      .fsc_dsp_op         (fsc_dsp_op),
+      .fsc_dsp_ctx        (fsc_dsp_ctx),
+      .fsc_dsp_status     (fsc_dsp_status),
+      .fsc_dsp_line       (fsc_dsp_line),
+      .fsc_dsp_entry      (fsc_dsp_entry),
+      .fsc_dsp_index      (fsc_dsp_index)
+  );
 
-  always @(posedge clk) begin
-    if (d_valid_q) begin
-      fsc_dsp_op <= d_op_q;
-      fsc_dsp_ctx <= d_ctx_q;
-      fsc_dsp_status <= d_status;
-      fsc_dsp_line <= (d_op_q == 2'd0) ? merge_line(d_line, d_poisoned, d_class, d_stamp) : d_line;
-      fsc_dsp_entry <= d_entry_q;
-      fsc_dsp_index <= d_index_valid ? d_entry_q[FS_ENTRY_W-1:0] : {FS_ENTRY_W{1'b0}};
-    end else if (fill_take) begin
-      fsc_dsp_op     <= 2'd0;
-      fsc_dsp_ctx    <= flk_fsc_fill_ctx;
-      fsc_dsp_status <= flk_fsc_fill_status;
-      fsc_dsp_line   <= flk_fsc_fill_line;
-      fsc_dsp_entry  <= {fill_has_line, flk_fsc_fill_entry};
-      fsc_dsp_index  <= fill_has_line ? flk_fsc_fill_entry : {FS_ENTRY_W{1'b0}};
-    end else if (ins_take) begin
-      fsc_dsp_op     <= 2'd1;
-      fsc_dsp_ctx    <= flk_fsc_ins_ctx;
-      fsc_dsp_status <= flk_fsc_ins_ok ? KN_ST_HIT : KN_ST_NOT_FOUND;
-      fsc_dsp_entry  <= {flk_fsc_ins_ok, flk_fsc_ins_entry};
-      fsc_dsp_index  <= flk_fsc_ins_ok ? flk_fsc_ins_entry : {FS_ENTRY_W{1'b0}};
-    end
-  end
-
-  // ECC events
+  // ECC reports of the rows read. The data, stamp and class rows of one line are read together.
   wire tag_ce = c_first_q && |(set_valid & c_ce_q);
   wire tag_ue = c_first_q && |bad_ways;
   wire side_read = d_valid_q && d_from_ram || ev1_valid_q || scrub1_live_q;
+  wire class_read = d_valid_q && d_class_ram_q || ev1_valid_q || scrub1_live_q;
   wire data_ce = side_read && |data_rd_ce;
   wire data_ue = side_read && |data_rd_ue;
-  wire class_read = d_valid_q && d_class_ram_q || ev1_valid_q || scrub1_live_q;
-  wire stamp_read = d_valid_q && d_from_ram || ev1_valid_q || scrub1_live_q;
-
-  wire stamp_ce = stamp_read && stamp_rd_ce;
-  wire stamp_ue = stamp_read && stamp_rd_ue;
+  wire stamp_ce = side_read && stamp_rd_ce;
+  wire stamp_ue = side_read && stamp_rd_ue;
   wire class_ce = class_read && class_rd_ce;
   wire class_ue = class_read && class_rd_ue;
-
-  // Line rows read together, and the line they belong to
-  wire line_ce = data_ce || stamp_ce || class_ce;
-  wire line_ue = data_ue || stamp_ue || class_ue;
-  wire [FS_LINE_INDEX_W-1:0] line_event_index = ev1_valid_q ? ev1_index_q :
-      (scrub1_live_q ? scrub1_index_q : {d_set_q, d_way_q});
   wire line_event_demand = !ev1_valid_q && !scrub1_live_q;
+  wire [FS_LINE_INDEX_W-1:0] line_event_index = ev1_valid_q ? ev1_index_q :
+      (scrub1_live_q ? scrub1_index_q : d_index_q);
 
-  // Each array reports at most one row a cycle, and every report is counted
-  kn_fsc_events #(
-      .SOURCES  (ECC_SOURCES),
-      .BACKLOG_W(ECC_BACKLOG_W),
-      .THROTTLE (ECC_THROTTLE)
-  ) u_events (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .hit        (count_hit),
-      .miss       (count_miss),
-      .corrected  ({tag_ce, scrub_tag_ce, data_ce, stamp_ce, class_ce}),
-      .uncorrected({tag_ue, scrub_tag_ue, data_ue, stamp_ue, class_ue}),
-      .cnt_event  (cnt_event),
-      .throttle   (ecc_throttle),
-      .overflow   (ecc_overflow)
+  kn_fsc_ecc u_ecc (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (clear),
+      .hit                (count_hit),
+      .miss               (count_miss),
+      .tag_ce             (tag_ce),
+      .tag_ue             (tag_ue),
+      .tag_set            (c_set),
+      .tag_seq            ((is_lookup || is_retire) ? c_seq_q : {KN_SEQ_W{1'b0}}),
+      .scrub_tag_ce       (scrub_tag_ce),
+      .scrub_tag_ue       (scrub_tag_ue),
+      .scrub_set          (scrub_set),
+      .data_ce            (data_ce),
+      .data_ue            (data_ue),
+      .data_syndrome      (data_rd_syndrome),
+      .stamp_ce           (stamp_ce),
+      .stamp_ue           (stamp_ue),
+      .stamp_syndrome     (stamp_rd_syndrome),
+      .class_ce           (class_ce),
+      .class_ue           (class_ue),
+      .class_syndrome     (class_rd_syndrome),
+      .line_index         (line_event_index),
+      .line_seq           (line_event_demand ? d_seq_q : {KN_SEQ_W{1'b0}}),
+      .tag_fix_push       ((tag_ce && !(|c_ue_q)) || (scrub_tag_ce && !(|tag_rd_ue))),
+      .tag_fix_push_set   (tag_ce ? c_set : scrub_set),
+      .tag_fix_push_fields(tag_ce ? c_row_q : b_row_raw),
+      .tag_write          (c_tag_write),
+      .tag_write_set      (c_set),
+      .tag_fix_valid      (tag_fix_valid),
+      .tag_fix_take       (tag_fix_go),
+      .tag_fix_set        (tag_fix_set),
+      .tag_fix_row        (tag_fix_row),
+      .read_line          (data_rd_line),
+      .read_stamp         (read_stamp),
+      .read_class         (read_class),
+      .data_write         (data_wr || pend_go),
+      .stamp_write        (stamp_wr || pend_go),
+      .class_write        (class_wr || pend_go),
+      .write_index        (array_index),
+      .data_fix_valid     (data_fix_valid),
+      .data_fix_take      (data_fix_go),
+      .data_fix_index     (data_fix_index),
+      .data_fix_row       (data_fix_row),
+      .stamp_fix_valid    (stamp_fix_valid),
+      .stamp_fix_take     (stamp_fix_go),
+      .stamp_fix_index    (stamp_fix_index),
+      .stamp_fix_row      (stamp_fix_row),
+      .class_fix_valid    (class_fix_valid),
+      .class_fix_take     (class_fix_go),
+      .class_fix_index    (class_fix_index),
+      .class_fix_row      (class_fix_row),
+      .cnt_event          (cnt_event),
+      .throttle           (ecc_throttle),
+      .overflow           (ecc_overflow),
+      .ev_valid           (ev_valid),
+      .ev_code            (ev_code),
+      .ev_addr            (ev_addr),
+      .ev_syndrome        (ev_syndrome),
+      .ev_seq             (ev_seq)
   );
 
-  // Queue corrected tag and data rows for rewrite. Every write to a queued row cancels its
-  // rewrite, because the queued copy would put the older value back.
-  wire [KN_FSC_WAYS*WAY_W-1:0] tag_fix_fields;
-  wire [KN_FSC_WAYS*64-1:0] tag_fix_words;
-  wire [KN_LINE_W-1:0] data_fix_line;
-
-  kn_fsc_rewrite #(
-      .INDEX_W(KN_FSC_SET_W),
-      .DATA_W (KN_FSC_WAYS * WAY_W),
-      .DEPTH  (2)
-  ) u_tag_fix (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (clear),
-      .push       ((tag_ce && !(|c_ue_q)) || (scrub_tag_ce && !(|tag_rd_ue))),
-      .push_index (tag_ce ? c_set : scrub_set),
-      .push_data  (tag_ce ? c_row_q : scrub_tag_fields),
-      .write      (c_tag_write),
-      .write_index(c_set),
-      .out_valid  (tag_fix_valid),
-      .out_take   (tag_fix_go),
-      .out_index  (tag_fix_set),
-      .out_data   (tag_fix_fields)
-  );
-
-  generate
-    for (way_index = 0; way_index < KN_FSC_WAYS; way_index = way_index + 1) begin : g_fix_pack
-      assign tag_fix_words[way_index*64+:64] = {
-        {(64 - WAY_W) {1'b0}}, tag_fix_fields[way_index*WAY_W+:WAY_W]
-      };
-    end
-  endgenerate
-
-  kn_fsc_line_enc #(
-      .WORDS(KN_FSC_WAYS)
-  ) u_tag_fix_enc (
-      .data(tag_fix_words),
-      .row (tag_fix_row)
-  );
-
-  kn_fsc_rewrite #(
-      .INDEX_W(KN_FSC_SET_W + KN_FSC_WAY_W),
-      .DATA_W (KN_LINE_W),
-      .DEPTH  (2)
-  ) u_data_fix (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (clear),
-      .push       (data_ce && !data_ue),
-      .push_index (line_event_index),
-      .push_data  (data_rd_line),
-      .write      (data_wr || pend_go),
-      .write_index(array_index),
-      .out_valid  (data_fix_valid),
-      .out_take   (data_fix_go),
-      .out_index  (data_fix_index),
-      .out_data   (data_fix_line)
-  );
-
-  kn_fsc_line_enc #(
-      .WORDS(KN_LINE_W / 64)
-  ) u_data_fix_enc (
-      .data(data_fix_line),
-      .row (data_fix_row)
-  );
-
-  kn_fsc_rewrite #(
-      .INDEX_W(FS_LINE_INDEX_W),
-      .DATA_W (KN_STAMP_W),
-      .DEPTH  (2)
-  ) u_stamp_fix (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (clear),
-      .push       (stamp_ce),
-      .push_index (line_event_index),
-      .push_data  (stamp_rd_word[KN_STAMP_W-1:0]),
-      .write      (stamp_wr || pend_go),
-      .write_index(array_index),
-      .out_valid  (stamp_fix_valid),
-      .out_take   (stamp_fix_go),
-      .out_index  (stamp_fix_index),
-      .out_data   (stamp_fix_data)
-  );
-
-  kn_fsc_rewrite #(
-      .INDEX_W(FS_LINE_INDEX_W),
-      .DATA_W (KN_AGE_CLASS_W),
-      .DEPTH  (2)
-  ) u_class_fix (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (clear),
-      .push       (class_ce),
-      .push_index (line_event_index),
-      .push_data  (class_rd_word[KN_AGE_CLASS_W-1:0]),
-      .write      (class_wr || pend_go),
-      .write_index(array_index),
-      .out_valid  (class_fix_valid),
-      .out_take   (class_fix_go),
-      .out_index  (class_fix_index),
-      .out_data   (class_fix_data)
-  );
-
-  // Error log, one event a cycle. The data, stamp and class rows of one line read make one
-  // event, uncorrectable first, and take the cycle ahead of a tag row's event.
-  reg [7:0] line_syndrome;
-
-  always @(*) begin
-    if (line_ue) begin
-      line_syndrome = data_ue ? data_rd_syndrome : (stamp_ue ? stamp_rd_syndrome : class_rd_syndrome);
-    end else begin
-      line_syndrome = data_ce ? data_rd_syndrome : (stamp_ce ? stamp_rd_syndrome : class_rd_syndrome);
-    end
-  end
-
-  wire tag_event_demand = is_lookup || is_retire;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_valid <= 1'b0;
-    end else begin
-      ev_valid <= tag_ue || line_ue || tag_ce || line_ce || scrub_tag_ce || scrub_tag_ue;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (line_ue || line_ce) begin
-      ev_code     <= line_ue ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
-      ev_addr     <= {20'd0, line_event_index};
-      ev_syndrome <= {24'd0, line_syndrome};
-      ev_seq      <= line_event_demand ? d_seq_q : {KN_SEQ_W{1'b0}};
-    end else begin
-      ev_code     <= (tag_ue || (!tag_ce && scrub_tag_ue)) ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
-      ev_addr     <= {1'b1, 22'd0, (tag_ue || tag_ce) ? c_set : scrub_set};
-      ev_syndrome <= 32'd0;
-      ev_seq      <= ((tag_ue || tag_ce) && tag_event_demand) ? c_seq_q : {KN_SEQ_W{1'b0}};
-    end
-  end
-
-  wire unused_inputs = |{flk_fsc_fill_hash[KN_HASH_W-1:KN_LOCK_HASH_W], c_hash_q[KN_HASH_W-1:KN_LOCK_HASH_W], fq_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W],
-      tag_rd_syndrome, fq_tail_index, fsc_flk_wr_valid, ecc_overflow, miss_count, miss_take};
+  wire unused_inputs = |{c_hash_q[KN_HASH_W-1:KN_LOCK_HASH_W], fq_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W],
+      tag_rd_syndrome, fq_tail_index, ecc_overflow, a_install};
 endmodule

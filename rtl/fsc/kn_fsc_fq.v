@@ -4,7 +4,9 @@ module kn_fsc_fq #(
     parameter INDEX_W = 3,
     parameter HASH_W  = 41,
     parameter ENTRY_W = 22,
-    parameter LINE_W  = 512
+    parameter LINE_W  = 512,
+    parameter STAMP_W = 32,
+    parameter CLASS_W = 3
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -13,8 +15,8 @@ module kn_fsc_fq #(
     input  wire [ HASH_W-1:0] push_hash,
     input  wire [ENTRY_W-1:0] push_entry,
     input  wire [ LINE_W-1:0] push_line,
-    input  wire [       31:0] push_stamp,
-    input  wire [        2:0] push_class,
+    input  wire [STAMP_W-1:0] push_stamp,
+    input  wire [CLASS_W-1:0] push_class,
     input  wire               push_poison,
     input  wire               push_pin,
     input  wire [ HASH_W-1:0] search_hash,
@@ -25,9 +27,9 @@ module kn_fsc_fq #(
     input  wire               update_line,
     input  wire [ LINE_W-1:0] update_line_data,
     input  wire               update_stamp,
-    input  wire [       31:0] update_stamp_data,
+    input  wire [STAMP_W-1:0] update_stamp_data,
     input  wire               update_class,
-    input  wire [        2:0] update_class_data,
+    input  wire [CLASS_W-1:0] update_class_data,
     input  wire               update_pin,
     input  wire               update_pin_data,
     input  wire               update_poison,
@@ -43,8 +45,8 @@ module kn_fsc_fq #(
     output wire               head_dirty,
     output wire               head_poison,
     output wire [ LINE_W-1:0] head_line,
-    output wire [       31:0] head_stamp,
-    output wire [        2:0] head_class,
+    output wire [STAMP_W-1:0] head_stamp,
+    output wire [CLASS_W-1:0] head_class,
     output wire               full,
     output wire [  INDEX_W:0] count,
     output wire               entry_live,
@@ -54,8 +56,8 @@ module kn_fsc_fq #(
     output wire [ HASH_W-1:0] entry_hash,
     output wire [ENTRY_W-1:0] entry_entry,
     output wire [ LINE_W-1:0] entry_line,
-    output wire [       31:0] entry_stamp,
-    output wire [        2:0] entry_class,
+    output wire [STAMP_W-1:0] entry_stamp,
+    output wire [CLASS_W-1:0] entry_class,
     input  wire [INDEX_W-1:0] read_index
 );
   reg [DEPTH-1:0] live_q;
@@ -65,8 +67,8 @@ module kn_fsc_fq #(
   reg [HASH_W-1:0] hash_q[0:DEPTH-1];
   reg [ENTRY_W-1:0] entry_q[0:DEPTH-1];
   reg [LINE_W-1:0] line_q[0:DEPTH-1];
-  reg [31:0] stamp_q[0:DEPTH-1];
-  reg [2:0] class_q[0:DEPTH-1];
+  reg [STAMP_W-1:0] stamp_q[0:DEPTH-1];
+  reg [CLASS_W-1:0] class_q[0:DEPTH-1];
   reg [INDEX_W-1:0] head_q;
   reg [INDEX_W-1:0] tail_q;
   reg [INDEX_W:0] count_q;

@@ -1,19 +1,25 @@
 // Line SECDED encoder
-module kn_fsc_line_enc #(
-    parameter WORDS = 8
-) (
-    input  wire [WORDS*64-1:0] data,
-    output wire [WORDS*72-1:0] row
+module kn_fsc_line_enc (
+    data,
+    row
 );
+  `include "kn_defs.vh"
+  `include "kn_fsc_defs.vh"
+
+  parameter integer WORDS = 8;
+
+  input wire [WORDS*FS_WORD_W-1:0] data;
+  output wire [WORDS*FS_CODEWORD_W-1:0] row;
+
   genvar word;
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_word
-      wire [7:0] check;
+      wire [FS_CHECK_W-1:0] check;
       kn_fsc_word_enc u_enc (
-          .data (data[word*64+:64]),
+          .data (data[word*FS_WORD_W+:FS_WORD_W]),
           .check(check)
       );
-      assign row[word*72+:72] = {check, data[word*64+:64]};
+      assign row[word*FS_CODEWORD_W+:FS_CODEWORD_W] = {check, data[word*FS_WORD_W+:FS_WORD_W]};
     end
   endgenerate
 endmodule

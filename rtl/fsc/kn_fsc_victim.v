@@ -1,20 +1,31 @@
 // Victim choice and pseudo-LRU update
 module kn_fsc_victim (
-    input  wire [7:0] valid,
-    input  wire [7:0] pin,
-    input  wire [6:0] plru,
-    input  wire [2:0] touch_way,
-    output reg  [2:0] victim,
-    output wire       found,
-    output wire [6:0] plru_next
+    valid,
+    pin,
+    plru,
+    touch_way,
+    victim,
+    found,
+    plru_next
 );
-  wire [2:0] preferred;
-  wire [7:0] free_ways = ~valid;
-  wire [7:0] open_ways = ~pin;
-  wire [15:0] open_twice = {open_ways, open_ways};
-  wire [7:0] open_rotated = open_twice[{1'b0, preferred}+:8];
-  reg [2:0] lowest_free;
-  reg [2:0] rotated_first;
+  `include "kn_defs.vh"
+  `include "kn_fsc_defs.vh"
+
+  input wire [KN_FSC_WAYS-1:0] valid;
+  input wire [KN_FSC_WAYS-1:0] pin;
+  input wire [FS_PLRU_W-1:0] plru;
+  input wire [KN_FSC_WAY_W-1:0] touch_way;
+  output reg [KN_FSC_WAY_W-1:0] victim;
+  output wire found;
+  output wire [FS_PLRU_W-1:0] plru_next;
+
+  wire [KN_FSC_WAY_W-1:0] preferred;
+  wire [KN_FSC_WAYS-1:0] free_ways = ~valid;
+  wire [KN_FSC_WAYS-1:0] open_ways = ~pin;
+  wire [2*KN_FSC_WAYS-1:0] open_twice = {open_ways, open_ways};
+  wire [KN_FSC_WAYS-1:0] open_rotated = open_twice[{1'b0, preferred}+:KN_FSC_WAYS];
+  reg [KN_FSC_WAY_W-1:0] lowest_free;
+  reg [KN_FSC_WAY_W-1:0] rotated_first;
   integer way_1;
   integer way_2;
 
@@ -25,20 +36,20 @@ module kn_fsc_victim (
 
   // Take an empty way first
   always @(*) begin
-    lowest_free = 3'd0;
-    for (way_1 = 7; way_1 >= 0; way_1 = way_1 - 1) begin
+    lowest_free = {KN_FSC_WAY_W{1'b0}};
+    for (way_1 = KN_FSC_WAYS - 1; way_1 >= 0; way_1 = way_1 - 1) begin
       if (free_ways[way_1]) begin
-        lowest_free = way_1[2:0];
+        lowest_free = way_1[KN_FSC_WAY_W-1:0];
       end
     end
   end
 
   // Otherwise the first unpinned way from the preferred one on
   always @(*) begin
-    rotated_first = 3'd0;
-    for (way_2 = 7; way_2 >= 0; way_2 = way_2 - 1) begin
+    rotated_first = {KN_FSC_WAY_W{1'b0}};
+    for (way_2 = KN_FSC_WAYS - 1; way_2 >= 0; way_2 = way_2 - 1) begin
       if (open_rotated[way_2]) begin
-        rotated_first = way_2[2:0];
+        rotated_first = way_2[KN_FSC_WAY_W-1:0];
       end
     end
   end

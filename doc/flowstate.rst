@@ -317,10 +317,18 @@ made on that read. An ``insert`` retire reads the bucket again in the same way a
 on the insert decision channel.
 
 Every decision is made in the last stage of the return pipeline, one per cycle, in the
-order the bucket reads return. A claim writes the entry line first. When its B response
-arrives, the slot word (valid and signature) is queued with byte strobes, and the claim
-leaves the table when that write completes. A delete queues the zeroed slot word and
-cancels a claim whose slot word is not yet queued.
+order the bucket reads return. A claim queues the entry line in the write buffer at once and
+the slot word (valid and signature, with byte strobes) at the next cycle in which the return
+pipeline does not push. The pending-insert table holds a claim only for those few cycles, and
+it has four places. From then on the slot word in the write buffer patches every returning
+bucket read, and it keeps the slot from being claimed again until its B response. The slot
+can never point at an old entry line, because the entry line is written first on the same
+AXI ID and an entry line with a write in the buffer is served from the buffer.
+
+A claim needs two free write-buffer entries besides one for the slot word of every earlier
+claim still in the table. Write-channel pushes never come between a claim and its slot word,
+so a delete can never meet an open claim. A claim that finds no room reads its bucket again,
+as does a poison write that finds fewer than four free entries beyond those of the open claims.
 
 .. list-table:: Return pipeline
    :header-rows: 1
@@ -335,8 +343,13 @@ cancels a claim whose slot word is not yet queued.
      - Queues an entry read, a bucket re-read, a claim, a fill or an insert decision
 
 A read beat is taken only when every queue behind the pipeline has room for the three
-stages, so the pipeline never stalls once a beat is in. Reads use ``arid`` equal to the read
-slot, and the lowest free slot is taken.
+stages, so the pipeline never stalls once a beat is in. While a write in the buffer still
+waits for its B response, a read beat is also taken only when the buffer has room for a claim
+from each of the three stages (six entries beyond those of the open claims), so claims seldom
+read their bucket again. A buffer whose writes all have their B responses never holds back a
+read beat, because its entries may wait for that very read. Reads use ``arid`` equal to the
+read slot, and the lowest free slot is taken. ``flk_free_slots`` counts the free read slots
+(128 at rest) and changes in the cycle after a slot is taken or freed.
 
 A poison write (``FS_WR_POISON`` on the write channel) carries a dirty line whose cache tag
 was lost. ``kn_flk`` takes one at a time, hashes the key in the line with ``cfg_seed`` in
@@ -345,22 +358,31 @@ key matches an entry, the line is queued as a whole-line write of that entry wit
 bit set, and then the slot's flag byte with the valid and poison bits. ``flk_fsc_poison_done``
 pulses for one cycle when the flag byte is queued, or when the lookup ends without a match
 or with a read error, in which case nothing is written. A matched poison write that finds
-fewer than four free write-buffer entries reads the bucket again rather than stalling the
-return pipeline.
+too little room in the write buffer reads the bucket again rather than stalling the return
+pipeline.
 
 An aging read (``age_flk_rd_*``) reads one bucket or entry line for ``kn_age``. ``kn_flk``
-takes one at a time and gives it the request stage only in a cycle in which no lookup read
-waits there, so it uses one of the read slots that the lookup limit below leaves free. The
-read passes the return pipeline like a lookup's read. A bucket is answered patched with the
-newest slot words and flag bytes in the write buffer and with the pending claims, and an
-entry line with a whole-line write in the write buffer is served from there, with its poison
-bit set when that write failed. ``flk_age_rd_error`` is set when DRAM answered SLVERR or
-DECERR. The answer waits in a two-entry queue for ``flk_age_rd_ready``.
+takes up to eight at once into a ring kept in request order. Each waits for a cycle in which
+no lookup read waits at the request stage, so aging reads use only spare request cycles and
+the read slots that the lookup limit below leaves free. The read passes the return pipeline
+like a lookup's read. A bucket is answered patched with the newest slot words and flag bytes
+in the write buffer and with the pending claims, and an entry line with a whole-line write in
+the write buffer is served from there, with its poison bit set when that write failed.
+``flk_age_rd_error`` is set when DRAM answered SLVERR or DECERR. Answers may return from DRAM
+in any order. Each waits in its ring place (a RAM of eight rows) until every older answer has
+left, and then passes a two-entry queue to ``flk_age_rd_valid``, so ``kn_age`` sees its
+answers in request order.
 
 At most 116 lookups and inserts are in flight in ``kn_flk``, 12 fewer than the read slots.
-Each one holds at most one slot, so an entry read always finds a free slot. Without the
-limit, 128 bucket reads can hold every slot while their returns wait for room in the entry
-read queue, and the lookup stops.
+Each one holds at most one slot, so an entry read always finds a free slot. The poison write
+and the eight aging reads fit in the other 12. Without the limit, 128 bucket reads can hold
+every slot while their returns wait for room in the entry read queue, and the lookup stops.
+
+A DRAM read error is logged with the sequence number that came with the miss
+(``fsc_flk_miss_seq``), which ``kn_flk`` keeps in the lookup's context row beside its hash
+and key. Read errors of an ``insert`` retire and of a poison write's lookup, and every write
+error, are logged with sequence number zero, because ``kn_flk`` does not know the packet
+then. A read error of an aging read is not logged. It is answered with ``flk_age_rd_error``.
 
 Write buffer
 ------------
@@ -625,6 +647,15 @@ backpressure. Each case below is checked against a reference map of the flows.
      - 2,000 lookups in 8,945 cycles, 128.6 Mpps at 575 MHz (target 75)
    * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
      - One lookup per 3.69 cycles, 155.8 Mpps (target 75)
+   * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173
+       cycles (``test-fs``, ``insert_rate``)
+     - One insert per 9.39 cycles, 61.2 Mpps, with 2.63 DRAM writes per insert (a known
+       failure against the line rate)
+   * - The same with writes answered after 40 cycles (``test-fs``, ``insert_rate_fast_writes``)
+     - One insert per 3.86 cycles, the offered line rate
+   * - Aging reads of buckets beside all-miss lookups (``test-fs``, ``age_read_rate``)
+     - 0.0435 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.69 cycles
+       each against 3.70 without aging reads
    * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)
      - 0.9511 over 189,216 packets with 8,976 SYNs (target 0.95)
    * - Commands at line rate, 5% new flows (``test-fs``, ``cache_rate_new_5``)

@@ -60,6 +60,10 @@ bucket, with its signature, whose entry line holds its key and equals one of the
 flow went through (lines still dirty in the cache need not have been written back). A valid slot
 that no live flow owns is an error.
 
+In every cycle ``flk_free_slots`` must be within two of the free read slots that the DRAM model
+implies (128 less the reads it holds and a read waiting on AR), and exactly 128 once the block
+has drained.
+
 The bench also checks, for every packet:
 
 * bank words 0 to 15 equal the parser's fields, with the status filled in;
@@ -265,6 +269,32 @@ from ``make test-fs`` on the design as it stands.
        still in the write buffer and an entry read is served from an insert's line still in
        the write buffer
      - Aging read port
+     - Pass
+   * - ``insert_rate``
+     - 2,000 SYNs of new flows, one every 3.86 cycles, each auto-inserted, DRAM reads and
+       writes answered after 173 cycles. Every SYN must be answered ``NEW``, the DRAM table must
+       match the reference, and the middle 80% must be dispatched at the line rate (one per
+       3.96 cycles at most). Reports the insert rate, the writes per insert and the cycles in
+       which each lookup channel was refused.
+     - Insert rate at line rate
+     - Fail
+   * - ``insert_rate_fast_writes``
+     - As ``insert_rate`` with writes answered after 40 cycles, so that the write buffer does
+       not limit the rate
+     - Insert rate at line rate
+     - Pass
+   * - ``read_error_seq``
+     - A bucket read of a stored flow gets SLVERR. The packet is ``LOOKUP_ERROR`` and exactly
+       one read error is logged by ``kn_flk``, with the packet's sequence number.
+     - Sequence number in the error log
+     - Fail
+   * - ``age_read_rate``
+     - 3,000 all-miss lookups of stored flows that discard, once alone and once with 2,000
+       aging reads of buckets offered back to back. Every aging answer must equal the bucket in
+       DRAM in request order, more than one aging read must be open at once, some must be
+       answered while the lookups run, and the lookups must run within 1% of their rate
+       alone. Reports aging reads per cycle with and without the lookups.
+     - Aging read port, lookup rate
    * - ``cache_hit_rate_working_set``
      - Target (a) traffic shape: 10,000 flows of 20 packets (the first 1,024 with 1 to 20), 1,024
        live at a time, each opening with a SYN, one packet every 3.86 cycles in shuffled rounds
@@ -465,3 +495,13 @@ Open failures
      - Every offered command is accepted while the fills are installed
      - The miss path holds the pipeline, the fetch queue reaches six entries, and its installs
        take 4,357 issue cycles from offered commands
+   * - ``insert_rate``
+     - 2,000 SYNs of new flows at line rate, DRAM writes answered after 173 cycles
+     - One insert per 3.86 cycles
+     - One insert per 9.39 cycles (61.2 Mpps). Each write holds a write-buffer entry until its
+       B response, each insert costs 2.63 writes, and the 64 entries are full
+   * - ``read_error_seq``
+     - SLVERR on the bucket read of a packet with sequence number 5
+     - One read error logged with sequence number 5
+     - Sequence number 0, because the cache does not drive ``fsc_flk_miss_seq`` yet and the
+       testbench ties it to zero

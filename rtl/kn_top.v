@@ -758,6 +758,11 @@ module kn_top (
   wire flk_age_rd_valid;
   wire [KN_LINE_W-1:0] flk_age_rd_line;
   wire flk_age_rd_error;
+  wire [KN_SEQ_W-1:0] flk_ev_seq;
+  wire [KN_AXI_ID_W:0] flk_free_slots;
+
+  // Held low until the cache drives it
+  wire [KN_SEQ_W-1:0] fsc_flk_miss_seq = {KN_SEQ_W{1'b0}};
 
   kn_flk u_flk (
       .clk                 (clk),
@@ -772,6 +777,7 @@ module kn_top (
       .flk_age_rd_ready    (flk_age_rd_ready),
       .flk_age_rd_line     (flk_age_rd_line),
       .flk_age_rd_error    (flk_age_rd_error),
+      .flk_free_slots      (flk_free_slots),
       .cfg_bucket_base     (cfg_bucket_base),
       .cfg_entry_base      (cfg_entry_base),
       .cfg_bucket_log2     (cfg_bucket_log2),
@@ -787,6 +793,7 @@ module kn_top (
       .fsc_flk_miss_syn    (fsc_flk_miss_syn),
       .fsc_flk_miss_age    (fsc_flk_miss_age),
       .fsc_flk_miss_stamp  (fsc_flk_miss_stamp),
+      .fsc_flk_miss_seq    (fsc_flk_miss_seq),
       .fsc_flk_wr_valid    (fsc_flk_wr_valid),
       .fsc_flk_wr_ready    (fsc_flk_wr_ready),
       .fsc_flk_wr_kind     (fsc_flk_wr_kind),
@@ -839,7 +846,8 @@ module kn_top (
       .ev_valid            (flk_ev_valid),
       .ev_code             (flk_ev_code),
       .ev_addr             (flk_ev_addr),
-      .ev_syndrome         (flk_ev_syndrome)
+      .ev_syndrome         (flk_ev_syndrome),
+      .ev_seq              (flk_ev_seq)
   );
 
   // Engine cluster
@@ -1342,7 +1350,6 @@ module kn_top (
   wire [KN_CTL_UNIT_W-1:0] flk_ev_unit = KN_UNIT_FLK;
   wire [KN_ENG_W-1:0] flk_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] flk_ev_thread = {KN_TID_W{1'b0}};
-  wire [KN_SEQ_W-1:0] flk_ev_seq = {KN_SEQ_W{1'b0}};
 
   wire [KN_CTL_UNIT_W-1:0] cl_ev_unit = KN_UNIT_ENG;
   wire [KN_SEQ_W-1:0] cl_ev_seq = cl_err_seq;
@@ -1491,6 +1498,7 @@ module kn_top (
 
   wire unused_ok = ^{
     pbuf_free_count,
+    flk_free_slots,
     cl_trace_valid,
     cl_trace_tid,
     cl_trace_pc,

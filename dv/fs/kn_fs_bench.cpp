@@ -2,6 +2,7 @@
 #include "kn_fs_bench.h"
 
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 
 #include "Vkn_fs_tb.h"
@@ -115,9 +116,16 @@ void FsBench::start(const BenchConfig &config) {
   failed_since_ = {};
   fsc_events_ = {};
   flk_events_ = {};
+  flk_log_.clear();
+  free_slots_reported_ = false;
   stray_events_ = 0;
   issue_ = Issue();
+  stalls_ = Stalls();
   scrub_rows_.clear();
+  age_stream_.clear();
+  age_streaming_ = false;
+  age_answers_.clear();
+  age_reads_open_ = age_reads_peak_ = 0;
   age_check_state_ = kAgeIdle;
   age_result_ = -1;
   age_timeout_.fill(0xffffffffu);
@@ -301,6 +309,16 @@ void FsBench::retire_now(uint64_t id) {
 }
 
 void FsBench::drive() {
+  // Aging reads offered back to back
+  if (age_streaming_ || !age_stream_.empty()) {
+    age_streaming_ = !age_stream_.empty();
+    top_->age_flk_rd_valid = age_streaming_;
+    if (age_streaming_) {
+      top_->age_flk_rd_kind = age_stream_.front().first;
+      top_->age_flk_rd_index = age_stream_.front().second;
+    }
+  }
+
   // Parser side: take a free context only for a queued packet, present the oldest one
   top_->dsp_fex_ctx_ready = collect_contexts_ || contexts_.size() < std::min<size_t>(2, queue_.size());
   const bool seq_free = seq_issued_ - seq_released_ < 512;
@@ -577,7 +595,17 @@ void FsBench::sample() {
   poison_done_ += top_->flk_fsc_poison_done;
   age_taken_ = top_->age_flk_rd_valid && top_->age_flk_rd_ready;
   age_answered_ = top_->flk_age_rd_valid && top_->flk_age_rd_ready;
+  if (age_taken_) {
+    if (age_streaming_ && !age_stream_.empty()) age_stream_.pop_front();
+    age_reads_open_++;
+    age_reads_peak_ = std::max(age_reads_peak_, age_reads_open_);
+  }
   if (age_answered_) {
+    Line answer{};
+    for (unsigned i = 0; i < 16; i++) put32(answer.data() + 4 * i, top_->flk_age_rd_line[i]);
+    age_answers_.push_back({answer, bool(top_->flk_age_rd_error), cycle_});
+    last_progress_ = cycle_;
+    if (age_reads_open_) age_reads_open_--;
     for (unsigned i = 0; i < 16; i++) put32(age_line_.data() + 4 * i, top_->flk_age_rd_line[i]);
     age_error_ = top_->flk_age_rd_error;
   }
@@ -604,6 +632,8 @@ void FsBench::sample() {
   // Reorder buffer first, because a context may come back in the cycle of its record
   if (top_->dsp_ord_valid) on_ord_record();
 
+  if (top_->ev_flk_valid) flk_log_.push_back({unsigned(top_->ev_flk_code), unsigned(top_->ev_flk_seq)});
+
   // Count events, each on the unit that owns the counter
   const uint32_t fsc = top_->cnt_fsc;
   const uint32_t flk = top_->cnt_flk;
@@ -618,6 +648,11 @@ void FsBench::sample() {
     fail(text);
     stray_events_ |= stray;
   }
+
+  stalls_.miss += top_->flk_miss_stall;
+  stalls_.fill += top_->flk_fill_stall;
+  stalls_.write += top_->flk_write_stall;
+  stalls_.read_data += top_->m_axi_rvalid && !top_->m_axi_rready;
 
   // Cache issue stage
   issue_.offered_cycles += top_->fsc_cmd_valid;
@@ -731,6 +766,15 @@ void FsBench::step() {
   dram_->clock(request, cycle_);
   for (size_t i = errors_before; i < dram_->errors().size(); i++) fail(dram_->errors()[i]);
   peak_reads_ = std::max<uint64_t>(peak_reads_, dram_->outstanding_reads());
+
+  // Free read slots against the reads the DRAM holds and the one waiting on AR
+  const int busy = kReadSlots - int(top_->flk_free_slots);
+  const int open = int(dram_->outstanding_reads()) + int(top_->m_axi_arvalid);
+  if (std::abs(busy - open) > 2 && !free_slots_reported_) {
+    fail("flk_free_slots " + std::to_string(top_->flk_free_slots) + " with " + std::to_string(open) + " reads open");
+    free_slots_reported_ = true;
+  }
+  checks_++;
   peak_writes_ = std::max(peak_writes_, writes_open_);
   cycle_++;
 }
@@ -827,6 +871,10 @@ void FsBench::finish_checks(bool check_table) {
   }
   expect(contexts_out_.empty(), std::to_string(contexts_out_.size()) + " contexts of ended packets not offered again");
   if (contexts_.empty()) expect(top_->status_drained, "status_drained low after the block drained");
+  if (contexts_.empty()) {
+    expect(top_->flk_free_slots == kReadSlots,
+           "flk_free_slots " + std::to_string(top_->flk_free_slots) + " after the block drained");
+  }
 
   // Take the whole pool to show that no context leaked
   collect_contexts_ = true;

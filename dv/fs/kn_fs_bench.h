@@ -26,6 +26,9 @@ namespace fs {
 // A run that ends with this fault code fails its engine, and the packet runs again
 constexpr unsigned kFaultParity = 8;
 
+// Read slots of kn_flk, as the specification sizes them
+constexpr int kReadSlots = 128;
+
 // What the cluster does with a dispatched packet
 struct Plan {
   unsigned delay = 40;
@@ -104,6 +107,18 @@ class FsBench {
   // Read a bucket (kind 0) or an entry line (kind 1) through the aging read port
   bool age_read(unsigned kind, uint32_t index, Line *line, bool *error, uint64_t limit);
 
+  // Offer aging reads back to back on the aging read port. Answers are kept in order with the
+  // cycle they arrived in.
+  struct AgeAnswer {
+    Line line;
+    bool error;
+    uint64_t cycle;
+  };
+  void age_stream(unsigned kind, uint32_t index) { age_stream_.push_back({kind, index}); }
+  size_t age_stream_waiting() const { return age_stream_.size(); }
+  const std::vector<AgeAnswer> &age_answers() const { return age_answers_; }
+  unsigned age_reads_open_peak() const { return age_reads_peak_; }
+
   // Offer an age check on age_dsp_*. The reference decides it when the dispatcher takes it,
   // and the outcome on dsp_age_* is checked against that decision.
   void age_check(const FlowSpec &flow, uint32_t now);
@@ -160,9 +175,25 @@ class FsBench {
   };
   Issue issue() const { return issue_; }
 
+  // Cycles in which a lookup channel or the R channel was refused
+  struct Stalls {
+    uint64_t miss = 0;
+    uint64_t fill = 0;
+    uint64_t write = 0;
+    uint64_t read_data = 0;
+  };
+  Stalls stalls() const { return stalls_; }
+
   // Scrub reads of cache lines, offered in order on age_fsc_scrub_*
   void scrub(unsigned row) { scrub_rows_.push_back(row); }
   bool scrubs_pending() const { return !scrub_rows_.empty(); }
+
+  // Error-log events of kn_flk: code and sequence number
+  struct LogEntry {
+    unsigned code;
+    unsigned seq;
+  };
+  const std::vector<LogEntry> &flk_log() const { return flk_log_; }
 
   unsigned errors() const { return errors_; }
   unsigned checks() const { return checks_; }
@@ -224,6 +255,8 @@ class FsBench {
   std::array<unsigned, 32> fsc_events_{};
   std::array<unsigned, 32> flk_events_{};
   uint32_t stray_events_ = 0;
+  std::vector<LogEntry> flk_log_;
+  bool free_slots_reported_ = false;
   bool poison_taken_ = false;
   unsigned poison_done_ = 0;
   bool age_taken_ = false;
@@ -231,6 +264,7 @@ class FsBench {
   Line age_line_{};
   bool age_error_ = false;
   Issue issue_;
+  Stalls stalls_;
   enum { kAgeIdle, kAgeOffered, kAgeTaken } age_check_state_ = kAgeIdle;
   Key age_key_{};
   uint64_t age_hash_ = 0;
@@ -241,6 +275,11 @@ class FsBench {
   uint64_t age_result_cycle_ = 0;
   std::array<uint32_t, 8> age_timeout_{};
   std::deque<unsigned> scrub_rows_;
+  std::deque<std::pair<unsigned, uint32_t>> age_stream_;
+  bool age_streaming_ = false;
+  std::vector<AgeAnswer> age_answers_;
+  unsigned age_reads_open_ = 0;
+  unsigned age_reads_peak_ = 0;
 
   std::array<Thread, 64> threads_;
   std::deque<unsigned> retire_queue_;

@@ -17,7 +17,12 @@ struct NamedCase {
 namespace {
 
 constexpr unsigned kCounterAxiErrors = 23;
+constexpr unsigned kCounterInserts = 10;
+constexpr unsigned kEventReadError = 4;
 constexpr uint64_t kSetMask = 0x1ff;
+
+// Cycles between 64-byte frames at 100 Gb/s and 575 MHz
+constexpr double kLineRateCycles = 3.86;
 
 BenchConfig lookup_config() {
   BenchConfig config;
@@ -290,12 +295,163 @@ void case_age_reads(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// Inserts at line rate: every packet is the SYN of a new flow, and each is auto-inserted. The
+// rate is taken over the middle 80% of the dispatches and must keep up with the offered rate.
+void insert_rate(FsBench &bench, unsigned write_latency) {
+  BenchConfig config = lookup_config();
+  config.table.bucket_log2 = 16;
+  config.dram.write_latency = write_latency;
+  config.cycle_limit = 2000000;
+  bench.start(config);
+  PlanTable plans;
+  plans.fallback = state_plan(7, 100, kWrite);
+  plans.install(bench);
+  const unsigned flows = 2000;
+  const auto before = bench.events();
+  const FsBench::Stalls stalls_before = bench.stalls();
+  const uint64_t writes_before = bench.dram().writes();
+  const uint64_t start = bench.cycle() + 10;
+  std::vector<uint64_t> ids;
+  for (unsigned f = 0; f < flows; f++) {
+    ids.push_back(bench.send(numbered_flow(700000 + f), kTcpSyn, start + uint64_t(f * kLineRateCycles)));
+  }
+  std::printf("    %u SYNs of new flows, one per %.2f cycles, writes answered after %u cycles\n", flows,
+              kLineRateCycles, write_latency);
+  if (!bench.drain(2000000)) return;
+  bench.finish_checks(true);
+  unsigned answered_new = 0;
+  for (uint64_t id : ids) answered_new += bench.packet(id).dispatched && bench.packet(id).status == kNew;
+  const unsigned inserts = bench.events()[kCounterInserts] - before[kCounterInserts];
+  bench.expect(answered_new == flows, std::to_string(answered_new) + " of " + std::to_string(flows) + " SYNs answered NEW");
+  bench.expect(inserts == flows, std::to_string(inserts) + " inserts counted");
+  const auto &cycles = bench.dispatch_cycles();
+  if (cycles.size() < flows) return;
+  const uint64_t from = cycles[flows / 10];
+  const uint64_t to = cycles[flows - flows / 10];
+  const double per_insert = double(to - from) / double(flows - 2 * (flows / 10));
+  std::printf("    one insert per %.2f cycles (%.3f per cycle, %.1f Mpps), last dispatch %llu cycles after the "
+              "first SYN, peak %llu reads and %llu writes open\n",
+              per_insert, 1.0 / per_insert, 575.0 / per_insert, (unsigned long long)(cycles.back() - start),
+              (unsigned long long)bench.peak_reads(), (unsigned long long)bench.peak_writes());
+  const FsBench::Stalls stalls = bench.stalls();
+  std::printf("    %.2f DRAM writes per insert\n", double(bench.dram().writes() - writes_before) / double(flows));
+  std::printf("    cycles refused: miss %llu, fill %llu, write %llu, R %llu\n",
+              (unsigned long long)(stalls.miss - stalls_before.miss), (unsigned long long)(stalls.fill - stalls_before.fill),
+              (unsigned long long)(stalls.write - stalls_before.write),
+              (unsigned long long)(stalls.read_data - stalls_before.read_data));
+  bench.expect(per_insert <= kLineRateCycles + 0.1,
+               "inserts fall behind the line rate: one per " + std::to_string(per_insert) + " cycles");
+}
+
+// At the specification's DRAM latency for writes as well as reads
+void case_insert_rate(FsBench &bench) { insert_rate(bench, 173); }
+
+// With writes answered early, so that the write buffer does not limit the rate
+void case_insert_rate_fast_writes(FsBench &bench) { insert_rate(bench, 40); }
+
+// A DRAM read error is logged with the sequence number of the lookup's packet
+void case_read_error_seq(FsBench &bench) {
+  bench.start(lookup_config());
+  PlanTable plans;
+  plans.install(bench);
+  const uint32_t state[4] = {3, 4, 5, 6};
+  const FlowSpec flow = numbered_flow(3300);
+  bench.preload(flow, state, 1, false);
+  const uint64_t hash = hash_of(flow, bench.ref().config().seed);
+  const uint64_t bucket_line = bench.ref().bucket_address(bench.ref().bucket_of(hash));
+
+  // Move the sequence numbers away from zero first
+  for (unsigned i = 0; i < 5; i++) bench.send(numbered_flow(3310 + i), kTcpAck);
+  if (!bench.drain()) return;
+  bench.set_read_error(bucket_line, true);
+  const uint64_t p1 = bench.send(flow, kTcpAck);
+  if (!bench.run_until([&] { return bench.dispatched(p1); }, 5000)) return;
+  bench.set_read_error(bucket_line, false);
+  if (!bench.drain()) return;
+  expect_status(bench, p1, kLookupError, "bucket read with SLVERR");
+  unsigned logged = 0;
+  for (const FsBench::LogEntry &entry : bench.flk_log()) {
+    if (entry.code != kEventReadError) continue;
+    logged++;
+    bench.expect(entry.seq == bench.packet(p1).seq, "read error logged with sequence number " +
+                                                        std::to_string(entry.seq) + ", packet's is " +
+                                                        std::to_string(bench.packet(p1).seq));
+  }
+  bench.expect(logged == 1, std::to_string(logged) + " read errors logged");
+  bench.finish_checks(true);
+}
+
+// Aging reads of buckets offered back to back beside all-miss lookups of stored flows. Every
+// packet discards, so no bucket changes and each answer must equal the bucket in DRAM. The
+// lookups must run as fast as they do without aging reads.
+void case_age_read_rate(FsBench &bench) {
+  const unsigned flows = 3000;
+  const unsigned reads = 2000;
+  double per_lookup[2] = {0.0, 0.0};
+  for (unsigned variant = 0; variant < 2; variant++) {
+    BenchConfig config = lookup_config();
+    config.table.bucket_log2 = 14;
+    config.cycle_limit = 2000000;
+    bench.start(config);
+    PlanTable plans;
+    plans.fallback = state_plan(9, 60, kDiscard);
+    plans.install(bench);
+    const uint32_t state[4] = {1, 2, 3, 4};
+    for (unsigned f = 0; f < flows; f++) bench.preload(numbered_flow(800000 + f), state, 0, false);
+    const unsigned buckets = 1u << config.table.bucket_log2;
+    const unsigned offered = variant ? reads : 0;
+    for (unsigned i = 0; i < offered; i++) bench.age_stream(0, (i * 7) % buckets);
+    const uint64_t start = bench.cycle();
+    for (unsigned f = 0; f < flows; f++) bench.send(numbered_flow(800000 + f), kTcpAck);
+    if (!bench.run_until([&] { return bench.dispatched_count() >= flows; }, 1000000)) return;
+    const uint64_t traffic_end = bench.cycle();
+    const size_t during = bench.age_answers().size();
+    if (!bench.run_until([&] { return bench.age_answers().size() >= offered; }, 1000000)) return;
+    const uint64_t alone_end = bench.cycle();
+    if (!bench.drain()) return;
+    bench.finish_checks(true);
+
+    const auto &cycles = bench.dispatch_cycles();
+    if (cycles.size() < flows) return;
+    per_lookup[variant] = double(cycles[flows - flows / 10] - cycles[flows / 10]) / double(flows - 2 * (flows / 10));
+    std::printf("    %s: one lookup per %.2f cycles\n", variant ? "with aging reads" : "lookups alone",
+                per_lookup[variant]);
+    if (!variant) continue;
+
+    // Answers in request order, each the stored bucket
+    unsigned wrong = 0;
+    for (unsigned i = 0; i < offered && i < bench.age_answers().size(); i++) {
+      const FsBench::AgeAnswer &answer = bench.age_answers()[i];
+      const uint32_t bucket = (i * 7) % buckets;
+      if (answer.error || answer.line != bench.dram().read_line(bench.ref().bucket_address(bucket))) {
+        if (wrong++ < 3) bench.fail("aging read " + std::to_string(i) + " of bucket " + std::to_string(bucket) +
+                                    "\n    seen " + line_text(answer.line));
+      }
+    }
+    bench.expect(bench.age_answers().size() == offered, std::to_string(bench.age_answers().size()) + " of " +
+                                                             std::to_string(offered) + " aging reads answered");
+    const double with_traffic = double(during) / double(traffic_end - start);
+    const double alone = double(offered - during) / double(alone_end - traffic_end);
+    std::printf("    aging reads: %.4f per cycle beside the lookups (%zu), %.4f per cycle alone, up to %u open\n",
+                with_traffic, during, alone, bench.age_reads_open_peak());
+    bench.expect(bench.age_reads_open_peak() > 1, "aging reads served one at a time");
+    bench.expect(during > 0, "no aging read answered while lookups ran");
+  }
+  bench.expect(per_lookup[1] <= per_lookup[0] * 1.01,
+               "lookups slowed by aging reads: one per " + std::to_string(per_lookup[1]) + " cycles against " +
+                   std::to_string(per_lookup[0]));
+}
+
 }  // namespace
 
 std::vector<NamedCase> with_lookup_cases(std::vector<NamedCase> cases) {
   cases.push_back({"write_error_poison", case_write_error});
   cases.push_back({"poison_write_lost_tag", case_poison_write});
   cases.push_back({"age_reads", case_age_reads});
+  cases.push_back({"insert_rate", case_insert_rate});
+  cases.push_back({"insert_rate_fast_writes", case_insert_rate_fast_writes});
+  cases.push_back({"read_error_seq", case_read_error_seq});
+  cases.push_back({"age_read_rate", case_age_read_rate});
   return cases;
 }
 

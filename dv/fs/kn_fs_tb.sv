@@ -116,6 +116,11 @@ module kn_fs_tb (
     output wire [4:0] ev_fsc_code,
     output wire ev_flk_valid,
     output wire [4:0] ev_flk_code,
+    output wire [8:0] ev_flk_seq,
+    output wire [7:0] flk_free_slots,
+    output wire flk_miss_stall,
+    output wire flk_fill_stall,
+    output wire flk_write_stall,
     output wire flk_init_busy,
     output wire flk_idle,
     output wire fsc_cmd_valid,
@@ -345,6 +350,7 @@ module kn_fs_tb (
       .flk_age_rd_ready(flk_age_rd_ready),
       .flk_age_rd_line(flk_age_rd_line),
       .flk_age_rd_error(flk_age_rd_error),
+      .flk_free_slots(flk_free_slots),
       .cfg_bucket_base(cfg_bucket_base),
       .cfg_entry_base(cfg_entry_base),
       .cfg_bucket_log2(cfg_bucket_log2),
@@ -360,6 +366,7 @@ module kn_fs_tb (
       .fsc_flk_miss_syn(fsc_flk_miss_syn),
       .fsc_flk_miss_age(fsc_flk_miss_age),
       .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
+      .fsc_flk_miss_seq({KN_SEQ_W{1'b0}}),
       .fsc_flk_wr_valid(fsc_flk_wr_valid || tb_poison_sel),
       .fsc_flk_wr_ready(flk_wr_ready),
       .fsc_flk_wr_kind(tb_poison_sel ? 2'd3 : fsc_flk_wr_kind),
@@ -412,8 +419,14 @@ module kn_fs_tb (
       .ev_valid(ev_flk_valid),
       .ev_code(ev_flk_code),
       .ev_addr(ev_flk_addr),
-      .ev_syndrome(ev_flk_syndrome)
+      .ev_syndrome(ev_flk_syndrome),
+      .ev_seq(ev_flk_seq)
   );
+
+  // Lookup channels refused, as the rate cases count them
+  assign flk_miss_stall = fsc_flk_miss_valid && !fsc_flk_miss_ready;
+  assign flk_fill_stall = flk_fsc_fill_valid && !flk_fsc_fill_ready;
+  assign flk_write_stall = fsc_flk_wr_valid && !fsc_flk_wr_ready;
 
   // Cache issue stage as the rate cases count it
   assign fsc_cmd_valid = dsp_fsc_valid;

@@ -229,6 +229,8 @@ module kn_fsc_smoke_top (
   wire flk_age_rd_valid;
   wire [511:0] flk_age_rd_line;
   wire flk_age_rd_error;
+  wire [KN_AXI_ID_W:0] flk_free_slots;
+  wire [KN_SEQ_W-1:0] flk_ev_seq;
 
   kn_flk u_flk (
       .clk(clk),
@@ -243,6 +245,7 @@ module kn_fsc_smoke_top (
       .flk_age_rd_ready(1'b1),
       .flk_age_rd_line(flk_age_rd_line),
       .flk_age_rd_error(flk_age_rd_error),
+      .flk_free_slots(flk_free_slots),
       .cfg_bucket_base(cfg_bucket_base),
       .cfg_entry_base(cfg_entry_base),
       .cfg_bucket_log2(cfg_bucket_log2),
@@ -258,6 +261,7 @@ module kn_fsc_smoke_top (
       .fsc_flk_miss_syn(fsc_flk_miss_syn),
       .fsc_flk_miss_age(fsc_flk_miss_age),
       .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
+      .fsc_flk_miss_seq({KN_SEQ_W{1'b0}}),
       .fsc_flk_wr_valid(fsc_flk_wr_valid),
       .fsc_flk_wr_ready(fsc_flk_wr_ready),
       .fsc_flk_wr_kind(fsc_flk_wr_kind),
@@ -310,8 +314,11 @@ module kn_fsc_smoke_top (
       .ev_valid(flk_ev_valid),
       .ev_code(flk_ev_code),
       .ev_addr(flk_ev_addr),
-      .ev_syndrome(flk_ev_syndrome)
+      .ev_syndrome(flk_ev_syndrome),
+      .ev_seq(flk_ev_seq)
   );
+
+  wire unused_flk = |{flk_free_slots, flk_ev_seq};
 
   wire unused = |{fsc_scrub_ready, fsc_ev_code, fsc_ev_addr, fsc_ev_syndrome, flk_ev_code, flk_ev_addr, flk_ev_syndrome,
       age_flk_rd_ready, flk_age_rd_valid, flk_age_rd_line, flk_age_rd_error};

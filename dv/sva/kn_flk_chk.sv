@@ -29,9 +29,13 @@ module kn_flk_chk (
     input logic         wb_push,
     input logic [  6:0] wb_free,
     input logic         wr_take,
+    input logic         intake_wb_push,
+    input logic [  3:0] claim_valid_q,
     input logic         fix_pending,
-    input logic         age_answer_push,
+    input logic         age_read_q,
     input logic         age_answer_in_ready,
+    input logic [  3:0] age_count_q,
+    input logic [  3:0] age_waiting_q,
     input logic         age_flk_rd_valid,
     input logic         age_flk_rd_ready,
     input logic         flk_age_rd_valid,
@@ -97,21 +101,33 @@ module kn_flk_chk (
       m_axi_wvalid |-> m_axi_wstrb == {64{1'b1}} || $onehot(m_axi_wstrb) ||
           $countones(m_axi_wstrb) == 8);
 
+  // A claim's slot word always finds its reserved entry, and no write channel push can come
+  // between a claim and its slot word, so no delete can meet an open claim
+  a_claim_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_free >= 7'($countones(claim_valid_q)));
+
+  a_claim_before_intake :
+  assert property (@(posedge clk) disable iff (!rst_n) |claim_valid_q |-> !intake_wb_push);
+
   // A flag clear follows its line write before the next write is taken
   a_clear_before_intake :
   assert property (@(posedge clk) disable iff (!rst_n) fix_pending |-> !wr_take);
 
-  // Aging reads: one in flight, so its answer always finds room, and the answer is held
+  // Aging reads: at most eight taken and not yet answered, and the oldest answer moves to the
+  // output queue only when it has room
   a_age_answer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) age_answer_push |-> age_answer_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) age_read_q |-> age_answer_in_ready);
+
+  a_age_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_flk_rd_valid && age_flk_rd_ready |-> age_count_q < 4'd8);
+
+  a_age_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) age_count_q <= 4'd8 && age_waiting_q <= age_count_q);
 
   a_age_answer_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       flk_age_rd_valid && !flk_age_rd_ready |=> flk_age_rd_valid && $stable(flk_age_rd_line));
-
-  a_age_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flk_age_rd_valid |-> !(age_flk_rd_valid && age_flk_rd_ready));
 
 
 endmodule
@@ -146,9 +162,13 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .wb_push       (wb_push),
     .wb_free       (wb_free),
     .wr_take       (wr_take),
+    .intake_wb_push(intake_wb_push),
+    .claim_valid_q (claim_valid_q),
     .fix_pending   (fix_pending),
-    .age_answer_push(age_answer_push),
+    .age_read_q    (age_read_q),
     .age_answer_in_ready(age_answer_in_ready),
+    .age_count_q   (age_count_q),
+    .age_waiting_q (age_waiting_q),
     .age_flk_rd_valid(age_flk_rd_valid),
     .age_flk_rd_ready(age_flk_rd_ready),
     .flk_age_rd_valid(flk_age_rd_valid),

@@ -18,6 +18,7 @@ module kn_flk (
     fsc_flk_miss_syn,
     fsc_flk_miss_age,
     fsc_flk_miss_stamp,
+    fsc_flk_miss_seq,
     fsc_flk_wr_valid,
     fsc_flk_wr_ready,
     fsc_flk_wr_kind,
@@ -46,6 +47,7 @@ module kn_flk (
     flk_age_rd_ready,
     flk_age_rd_line,
     flk_age_rd_error,
+    flk_free_slots,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -79,10 +81,13 @@ module kn_flk (
     ev_valid,
     ev_code,
     ev_addr,
-    ev_syndrome
+    ev_syndrome,
+    ev_seq
 );
   `include "kn_defs.vh"
   `include "kn_fsc_defs.vh"
+
+  localparam FREE_SLOTS_W = KN_AXI_ID_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -102,6 +107,7 @@ module kn_flk (
   input wire fsc_flk_miss_syn;
   input wire fsc_flk_miss_age;
   input wire [KN_STAMP_W-1:0] fsc_flk_miss_stamp;
+  input wire [KN_SEQ_W-1:0] fsc_flk_miss_seq;
   input wire fsc_flk_wr_valid;
   output wire fsc_flk_wr_ready;
   input wire [1:0] fsc_flk_wr_kind;
@@ -130,6 +136,7 @@ module kn_flk (
   input wire flk_age_rd_ready;
   output wire [KN_LINE_W-1:0] flk_age_rd_line;
   output wire flk_age_rd_error;
+  output reg [FREE_SLOTS_W-1:0] flk_free_slots;
   output wire [KN_AXI_ID_W-1:0] m_axi_awid;
   output wire [KN_DRAM_ADDR_W-1:0] m_axi_awaddr;
   output wire [7:0] m_axi_awlen;
@@ -164,38 +171,39 @@ module kn_flk (
   output reg [4:0] ev_code;
   output reg [31:0] ev_addr;
   output reg [31:0] ev_syndrome;
+  output reg [KN_SEQ_W-1:0] ev_seq;
   integer index_1;
   integer index_2;
   integer index_3;
   integer index_4;
   integer index_5;
-  integer claim_1;
 
   localparam ADDR_W = KN_DRAM_ADDR_W - 6;
   localparam SLOT_W = KN_AXI_ID_W;
   localparam WB_INDEX_W = 6;
-  localparam CLAIMS = 16;
+  localparam CLAIMS = 4;
   localparam MARKS = 16;
   localparam MARK_W = 4;
   localparam LOOKUP_LIMIT = KN_READ_SLOTS - 12;
-  localparam CLAIM_W = 4;
+  localparam CLAIM_W = 2;
+  localparam CLAIM_RESERVE = 6;
   localparam BUCKET_W = KN_BUCKET_LOG2_MAX;
   localparam ROW_W = KN_HASH_W + KN_LINE_W;
+  localparam CTX_ROW_W = KN_SEQ_W + ROW_W;
   localparam FILL_W = KN_CTX_W + KN_STATUS_W + FS_ENTRY_W + KN_HASH_W + KN_LINE_W;
   localparam INS_W = KN_CTX_W + 1 + FS_ENTRY_W;
   localparam ID_W = KN_CTX_W + 1;
   localparam IDS = KN_CTXS + 2;
   localparam [ID_W-1:0] POISON_ID = KN_CTXS[ID_W-1:0];
-  localparam [ID_W-1:0] AGE_ID = POISON_ID + 1'b1;
+  localparam AGES = 8;
+  localparam AGE_W = 3;
+  localparam [ID_W-1:0] AGE_ID_BASE = KN_CTXS[ID_W-1:0] + AGES[ID_W-1:0];
   localparam AGE_ANSWER_W = KN_LINE_W + 1;
   localparam ENTRY_REQ_W = ID_W + FS_ENTRY_W;
   localparam BUCKET_REQ_W = ID_W + BUCKET_W;
   localparam [1:0] KIND_LINE = 2'd0;
   localparam [1:0] KIND_SLOT = 2'd1;
   localparam [1:0] KIND_ZERO = 2'd2;
-  localparam [1:0] CLAIM_ENTRY = 2'd1;
-  localparam [1:0] CLAIM_READY = 2'd2;
-  localparam [1:0] CLAIM_SLOT = 2'd3;
 
 
   reg active_q;
@@ -229,15 +237,11 @@ module kn_flk (
   reg [2:0] ctx_slot_q[0:IDS-1];
   reg [7:0] ctx_flagged_q[0:IDS-1];
 
-  // Claims of the pending-insert table
+  // Claims whose slot word is not in the write buffer yet
   reg [CLAIMS-1:0] claim_valid_q;
-  reg [2*CLAIMS-1:0] claim_state_q;
-  reg [CLAIMS-1:0] cancel_mask;
-  reg [CLAIMS-1:0] ready_mask;
   reg [BUCKET_W-1:0] claim_bucket_q[0:CLAIMS-1];
   reg [2:0] claim_slot_q[0:CLAIMS-1];
   reg [KN_SIG_W-1:0] claim_sig_q[0:CLAIMS-1];
-  reg [CLAIMS-1:0] claim_deleted_q;
 
   // Final return stage
   reg r2_valid_q;
@@ -254,7 +258,8 @@ module kn_flk (
   reg [KN_LINE_W-1:0] r2_line_q;
   reg [KN_HASH_W-1:0] r2_hash_q;
   reg [BUCKET_W-1:0] r2_bucket_index_q;
-  reg [4:0] claims_free;
+  reg [KN_SEQ_W-1:0] r2_seq_q;
+  reg [CLAIM_W:0] claims_free;
   reg [2:0] r2_next_slot_after;
 
   // Write buffer
@@ -265,7 +270,6 @@ module kn_flk (
   reg [63:0] wb_push_word;
   reg [KN_LINE_W-1:0] wb_push_data;
   reg wb_push_claim;
-  reg [CLAIM_W-1:0] wb_push_claim_index;
   reg wb_push_flags;
   reg wb_push_cover;
   wire wb_kill;
@@ -284,6 +288,7 @@ module kn_flk (
   wire [8*8-1:0] patch_flag_byte;
   wire [WB_INDEX_W:0] wb_free;
   wire wb_empty;
+  wire wb_pending;
   wire [ADDR_W-1:0] patch_addr;
   wire [7:0] patch_valid;
   wire [8*64-1:0] patch_word;
@@ -302,9 +307,6 @@ module kn_flk (
   wire [SLOT_W-1:0] read_return_slot;
   wire [ADDR_W-1:0] return_addr;
   wire done_valid;
-  wire done_claim;
-  wire [CLAIM_W-1:0] done_claim_index;
-  wire done_slot_kind;
   wire done_error;
   wire [ADDR_W-1:0] done_addr;
 
@@ -313,8 +315,7 @@ module kn_flk (
       .INDEX_W(WB_INDEX_W),
       .SLOTS  (KN_READ_SLOTS),
       .SLOT_W (SLOT_W),
-      .ADDR_W (ADDR_W),
-      .CLAIM_W(CLAIM_W)
+      .ADDR_W (ADDR_W)
   ) u_wbuf (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -325,7 +326,6 @@ module kn_flk (
       .push_word       (wb_push_word),
       .push_data       (wb_push_data),
       .push_claim      (wb_push_claim),
-      .push_claim_index(wb_push_claim_index),
       .push_flags      (wb_push_flags),
       .push_cover      (wb_push_cover),
       .push_cover_index(flags_cover_index),
@@ -339,6 +339,7 @@ module kn_flk (
       .superseded      (wb_superseded),
       .free_count      (wb_free),
       .empty           (wb_empty),
+      .pending         (wb_pending),
       .patch_addr      (patch_addr),
       .patch_valid     (patch_valid),
       .patch_word      (patch_word),
@@ -359,9 +360,6 @@ module kn_flk (
       .read_return_slot(read_return_slot),
       .return_addr     (return_addr),
       .done_valid      (done_valid),
-      .done_claim      (done_claim),
-      .done_claim_index(done_claim_index),
-      .done_slot_kind  (done_slot_kind),
       .done_error      (done_error),
       .done_addr       (done_addr),
       .m_axi_awvalid   (m_axi_awvalid),
@@ -477,13 +475,13 @@ module kn_flk (
   // Context rows, written at intake and read at every return
   wire ctx_write;
   wire [KN_CTX_W-1:0] ctx_write_index;
-  wire [ROW_W-1:0] ctx_write_row;
+  wire [CTX_ROW_W-1:0] ctx_write_row;
   wire ctx_read;
   wire [KN_CTX_W-1:0] ctx_read_index;
-  wire [ROW_W-1:0] ctx_row;
+  wire [CTX_ROW_W-1:0] ctx_row;
 
   kn_ram_sp #(
-      .WIDTH(ROW_W),
+      .WIDTH(CTX_ROW_W),
       .DEPTH(KN_CTXS)
   ) u_ctx_rows (
       .clk    (clk),
@@ -579,7 +577,8 @@ module kn_flk (
 
   assign ctx_write = (wr_take && wr_is_insert) || miss_take;
   assign ctx_write_index = miss_take ? fsc_flk_miss_ctx : fsc_flk_wr_ctx;
-  assign ctx_write_row = miss_take ? {fsc_flk_miss_hash, miss_line} : {fsc_flk_wr_hash, fsc_flk_wr_line};
+  assign ctx_write_row = miss_take ? {fsc_flk_miss_seq, fsc_flk_miss_hash, miss_line} :
+      {{KN_SEQ_W{1'b0}}, fsc_flk_wr_hash, fsc_flk_wr_line};
   wire [KN_HASH_W-1:0] intake_hash = miss_take ? fsc_flk_miss_hash : fsc_flk_wr_hash;
   wire intake_bucket_push = ctx_write;
   wire [ID_W-1:0] ctx_write_id = {1'b0, ctx_write_index};
@@ -626,46 +625,74 @@ module kn_flk (
   assign entry_pop  = p_load && entry_out_valid;
   assign bucket_pop = p_load && !entry_out_valid && bucket_out_valid;
 
-  // Aging reads take the request stage only when no lookup read waits, one at a time, so they
-  // use a slot of the twelve that the lookup limit leaves free
-  reg age_request_q;
-  reg age_busy_q;
-  reg age_kind_q;
-  reg [FS_ENTRY_W-1:0] age_index_q;
-  wire age_answer_pop;
-  wire age_pop = p_load && !entry_out_valid && !bucket_out_valid && age_request_q;
-  assign age_flk_rd_ready = active_q && !init_busy_q && !age_busy_q;
+  // Aging reads wait in a ring in request order and take the request stage only when no lookup
+  // read waits there. At most AGES are in flight, within the read slots that the lookup limit
+  // leaves free, and their answers leave in request order.
+  reg [AGES-1:0] age_done_q;
+  reg [AGES-1:0] age_kind_q;
+  reg [FS_ENTRY_W-1:0] age_index_q[0:AGES-1];
+  reg [AGE_W-1:0] age_tail_q;
+  reg [AGE_W-1:0] age_issue_q;
+  reg [AGE_W-1:0] age_head_q;
+  reg [AGE_W:0] age_count_q;
+  reg [AGE_W:0] age_waiting_q;
+  reg age_read_q;
+  wire age_answer_write;
+  wire [AGE_W-1:0] age_answer_entry;
+  wire [1:0] age_answer_count;
+  wire age_pop = p_load && !entry_out_valid && !bucket_out_valid && age_waiting_q != {(AGE_W + 1) {1'b0}};
+  assign age_flk_rd_ready = active_q && !init_busy_q && age_count_q != AGES[AGE_W:0];
   wire age_take = age_flk_rd_valid && age_flk_rd_ready;
+  wire age_read = age_done_q[age_head_q] && {1'b0, age_answer_count} + {2'b00, age_read_q} < 3'd2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_request_q <= 1'b0;
-      age_busy_q    <= 1'b0;
+      age_done_q    <= {AGES{1'b0}};
+      age_tail_q    <= {AGE_W{1'b0}};
+      age_issue_q   <= {AGE_W{1'b0}};
+      age_head_q    <= {AGE_W{1'b0}};
+      age_count_q   <= {(AGE_W + 1) {1'b0}};
+      age_waiting_q <= {(AGE_W + 1) {1'b0}};
+      age_read_q    <= 1'b0;
     end else begin
       if (age_take) begin
-        age_request_q <= 1'b1;
-        age_busy_q    <= 1'b1;
-      end else if (age_pop) begin
-        age_request_q <= 1'b0;
+        age_tail_q <= age_tail_q + 1'b1;
       end
-      if (age_answer_pop) begin
-        age_busy_q <= 1'b0;
+      if (age_pop) begin
+        age_issue_q <= age_issue_q + 1'b1;
       end
+      if (age_take != age_pop) begin
+        age_waiting_q <= age_take ? age_waiting_q + 1'b1 : age_waiting_q - 1'b1;
+      end
+      if (age_take != age_read) begin
+        age_count_q <= age_take ? age_count_q + 1'b1 : age_count_q - 1'b1;
+      end
+      if (age_answer_write) begin
+        age_done_q[age_answer_entry] <= 1'b1;
+      end
+      if (age_read) begin
+        age_done_q[age_head_q] <= 1'b0;
+        age_head_q <= age_head_q + 1'b1;
+      end
+      age_read_q <= age_read;
     end
   end
 
   always @(posedge clk) begin
     if (age_take) begin
-      age_kind_q  <= age_flk_rd_kind;
-      age_index_q <= age_flk_rd_index;
+      age_kind_q[age_tail_q]  <= age_flk_rd_kind;
+      age_index_q[age_tail_q] <= age_flk_rd_index;
     end
   end
+
+  wire age_pop_kind = age_kind_q[age_issue_q];
+  wire [FS_ENTRY_W-1:0] age_pop_index = age_index_q[age_issue_q];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p_valid_q <= 1'b0;
     end else if (p_load) begin
-      p_valid_q <= entry_out_valid || bucket_out_valid || age_request_q;
+      p_valid_q <= entry_out_valid || bucket_out_valid || age_waiting_q != {(AGE_W + 1) {1'b0}};
     end
   end
 
@@ -681,11 +708,11 @@ module kn_flk (
       p_addr_q   <= cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
           {{(ADDR_W - BUCKET_W) {1'b0}}, bucket_out_data[BUCKET_W-1:0]};
     end else if (age_pop) begin
-      p_ctx_q <= AGE_ID;
-      p_bucket_q <= !age_kind_q;
-      p_addr_q <= age_kind_q ? cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
-          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, age_index_q} : cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
-          {{(ADDR_W - BUCKET_W) {1'b0}}, age_index_q[BUCKET_W-1:0] & bucket_mask};
+      p_ctx_q <= AGE_ID_BASE | {{(ID_W - AGE_W) {1'b0}}, age_issue_q};
+      p_bucket_q <= !age_pop_kind;
+      p_addr_q <= age_pop_kind ? cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
+          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, age_pop_index} : cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+          {{(ADDR_W - BUCKET_W) {1'b0}}, age_pop_index[BUCKET_W-1:0] & bucket_mask};
     end
   end
 
@@ -748,8 +775,10 @@ module kn_flk (
   end
 
   // Return pipeline admission leaves room for everything the three stages can push
-  wire admit = fill_count <= 4'd5 && entry_count <= 4'd5 && ins_count <= 3'd1 &&
+  wire queue_room = fill_count <= 4'd5 && entry_count <= 4'd5 && ins_count <= 3'd1 &&
       bucket_count <= 3'd1;
+  wire claim_admit;
+  wire admit = queue_room && claim_admit;
   assign m_axi_rready = active_q && admit && !serve_q;
   wire axi_take = m_axi_rvalid && m_axi_rready;
   assign r0_take = axi_take || serve_q;
@@ -769,6 +798,17 @@ module kn_flk (
     end
   end
 
+  // Count free read slots
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flk_free_slots <= KN_READ_SLOTS[FREE_SLOTS_W-1:0];
+    end else if (p_read && !axi_take) begin
+      flk_free_slots <= flk_free_slots - 1'b1;
+    end else if (axi_take && !p_read) begin
+      flk_free_slots <= flk_free_slots + 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (p_read) begin
       slot_ctx_q[free_slot]    <= p_ctx_q;
@@ -781,6 +821,7 @@ module kn_flk (
   reg [ID_W-1:0] r1_ctx_q;
   reg r1_poison_id_q;
   reg r1_age_q;
+  reg [AGE_W-1:0] r1_age_entry_q;
   reg r1_bucket_q;
   reg [KN_LINE_W-1:0] r1_data_q;
   reg r1_error_q;
@@ -803,7 +844,8 @@ module kn_flk (
     if (r0_take) begin
       r1_ctx_q    <= r0_ctx;
       r1_poison_id_q <= r0_poison_id;
-      r1_age_q       <= r0_ctx == AGE_ID;
+      r1_age_q       <= r0_ctx >= AGE_ID_BASE;
+      r1_age_entry_q <= r0_ctx[AGE_W-1:0];
       r1_bucket_q <= !serve_q && slot_bucket_q[m_axi_rid];
       r1_data_q   <= serve_q ? serve_data : m_axi_rdata;
       r1_error_q  <= !serve_q && m_axi_rresp[1];
@@ -813,9 +855,11 @@ module kn_flk (
   end
 
   // Return stage 2: patch the bucket, compare signatures or the key
-  wire [KN_HASH_W-1:0] age_row_hash = {{(KN_HASH_W - BUCKET_W) {1'b0}}, age_index_q[BUCKET_W-1:0]};
+  wire [FS_ENTRY_W-1:0] r1_age_index = age_index_q[r1_age_entry_q];
+  wire [KN_HASH_W-1:0] age_row_hash = {{(KN_HASH_W - BUCKET_W) {1'b0}}, r1_age_index[BUCKET_W-1:0]};
   wire [ROW_W-1:0] row_data = r1_poison_id_q ? poison_row_q :
-      (r1_age_q ? {age_row_hash, {KN_LINE_W{1'b0}}} : ctx_row);
+      (r1_age_q ? {age_row_hash, {KN_LINE_W{1'b0}}} : ctx_row[ROW_W-1:0]);
+  wire [KN_SEQ_W-1:0] row_seq = r1_poison_id_q || r1_age_q ? {KN_SEQ_W{1'b0}} : ctx_row[ROW_W+:KN_SEQ_W];
   wire [KN_HASH_W-1:0] row_hash = row_data[KN_LINE_W+:KN_HASH_W];
   wire [KN_LINE_W-1:0] row_line = row_data[KN_LINE_W-1:0];
   wire [BUCKET_W-1:0] row_bucket = row_hash[BUCKET_W-1:0] & bucket_mask;
@@ -836,10 +880,9 @@ module kn_flk (
     end
 
     // A claimed slot counts as valid until its own slot write is queued
-    if (!ctx_insert_q[r1_ctx_q]) begin
+    if (r1_age_q || !ctx_insert_q[r1_ctx_q]) begin
       for (index_2 = 0; index_2 < CLAIMS; index_2 = index_2 + 1) begin
-        if (claim_valid_q[index_2] && !claim_deleted_q[index_2] && claim_state_q[index_2*2+:2] != CLAIM_SLOT &&
-            claim_bucket_q[index_2] == row_bucket) begin
+        if (claim_valid_q[index_2] && claim_bucket_q[index_2] == row_bucket) begin
           bucket_words[claim_slot_q[index_2]*64+:64] = {30'd0, 1'b0, 1'b1, claim_sig_q[index_2]};
         end
       end
@@ -861,14 +904,30 @@ module kn_flk (
   wire entry_poison = entry_flagged || r1_data_q[FS_HW_LSB+KN_HW_POISON];
 
   // Answer an aging read with the patched bucket, or the entry line marked poisoned when it
-  // was served from a failed write
-  wire age_answer_push = r1_valid_q && r1_age_q;
+  // was served from a failed write. Answers wait in a RAM row of their ring entry, and the
+  // oldest moves to the output queue when it has room.
+  assign age_answer_write = r1_valid_q && r1_age_q;
+  assign age_answer_entry = r1_age_entry_q;
   wire [KN_LINE_W-1:0] age_entry_line = r1_data_q |
       ({{(KN_LINE_W - 1) {1'b0}}, r1_poison_q} << (FS_HW_LSB + KN_HW_POISON));
   wire [AGE_ANSWER_W-1:0] age_answer_data = {r1_error_q, r1_bucket_q ? bucket_words : age_entry_line};
+  wire [AGE_ANSWER_W-1:0] age_answer_row;
   wire [AGE_ANSWER_W-1:0] age_answer_out;
   wire age_answer_in_ready;
-  wire [1:0] age_answer_count;
+
+  kn_ram_1r1w #(
+      .WIDTH (AGE_ANSWER_W),
+      .DEPTH (AGES),
+      .ADDR_W(AGE_W)
+  ) u_age_answers (
+      .clk    (clk),
+      .wr_en  (age_answer_write),
+      .wr_addr(age_answer_entry),
+      .wr_data(age_answer_data),
+      .rd_en  (age_read),
+      .rd_addr(age_head_q),
+      .rd_data(age_answer_row)
+  );
 
   kn_fifo #(
       .WIDTH  (AGE_ANSWER_W),
@@ -877,9 +936,9 @@ module kn_flk (
   ) u_age_answer (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (age_answer_push),
+      .in_valid (age_read_q),
       .in_ready (age_answer_in_ready),
-      .in_data  (age_answer_data),
+      .in_data  (age_answer_row),
       .out_valid(flk_age_rd_valid),
       .out_ready(flk_age_rd_ready),
       .out_data (age_answer_out),
@@ -887,7 +946,6 @@ module kn_flk (
   );
 
   assign {flk_age_rd_error, flk_age_rd_line} = age_answer_out;
-  assign age_answer_pop = flk_age_rd_valid && flk_age_rd_ready;
 
 
   always @(posedge clk or negedge rst_n) begin
@@ -913,6 +971,7 @@ module kn_flk (
       r2_line_q         <= row_line;
       r2_hash_q         <= row_hash;
       r2_bucket_index_q <= row_bucket;
+      r2_seq_q          <= row_seq;
     end
   end
 
@@ -930,14 +989,14 @@ module kn_flk (
 
   always @(*) begin
     claimed_mask = 8'd0;
-    claims_free = 5'd0;
+    claims_free = {(CLAIM_W + 1) {1'b0}};
     claim_free_index = {CLAIM_W{1'b0}};
     for (index_3 = CLAIMS - 1; index_3 >= 0; index_3 = index_3 - 1) begin
       if (claim_valid_q[index_3] && claim_bucket_q[index_3] == r2_bucket_index_q) begin
         claimed_mask[claim_slot_q[index_3]] = 1'b1;
       end
       if (!claim_valid_q[index_3]) begin
-        claims_free = claims_free + 5'd1;
+        claims_free = claims_free + 1'b1;
         claim_free_index = index_3[CLAIM_W-1:0];
       end
     end
@@ -966,9 +1025,17 @@ module kn_flk (
   wire r2_more = |r2_remaining;
   wire r2_decide = r2_valid_q && !r2_error_q && r2_bucket_q && r2_insert;
   wire r2_none = r2_valid_q && !r2_error_q && !r2_found && !r2_decide && !r2_more;
-  // A claim that finds no free write-buffer entry or claim reads the bucket again instead of
-  // holding the return pipeline, because both free up only as reads return
-  wire claim_room = wb_free != {(WB_INDEX_W + 1) {1'b0}} && claims_free != 5'd0;
+  // A claim needs two write-buffer entries besides those reserved for the slot words of earlier
+  // claims. Without them it reads the bucket again instead of holding the return pipeline.
+  wire [CLAIM_W:0] claims_open = CLAIMS[CLAIM_W:0] - claims_free;
+  wire claim_room = wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + 1'b1 &&
+      claims_free != {(CLAIM_W + 1) {1'b0}};
+
+  // Returns wait while the write buffer lacks room for a claim from each return stage, so that
+  // claims seldom read their bucket again. They never wait on a buffer whose writes all have
+  // their B responses, because its entries may be held for a read that waits behind them.
+  assign claim_admit = !wb_pending ||
+      wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + CLAIM_RESERVE[WB_INDEX_W:0];
   wire r2_try_insert = r2_decide || (r2_none && r2_bucket_q && r2_auto);
   wire r2_want_claim = r2_try_insert && |candidates;
   wire r2_claim = r2_want_claim && claim_room;
@@ -978,7 +1045,7 @@ module kn_flk (
   wire [7:0] delete_wait = r2_free_q & ~claimed_mask & held_mask;
   wire r2_delete_wait = r2_try_insert && !(|candidates) && |delete_wait;
   // A found poison write waits for room for its two writes by reading the bucket again
-  wire poison_room = wb_free > 7'd3 && !fix_pending;
+  wire poison_room = wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + 7'd3 && !fix_pending;
   wire poison_hold = r2_valid_q && r2_poison_id && r2_found && !poison_room;
   wire r2_retry = r2_valid_q && !r2_error_q && ((r2_want_claim && !claim_room) || r2_delete_wait ||
       poison_hold);
@@ -1073,15 +1140,18 @@ module kn_flk (
     ready_found = 1'b0;
     ready_claim = {CLAIM_W{1'b0}};
     for (index_5 = CLAIMS - 1; index_5 >= 0; index_5 = index_5 - 1) begin
-      if (claim_valid_q[index_5] && !claim_deleted_q[index_5] && claim_state_q[index_5*2+:2] == CLAIM_READY) begin
+      if (claim_valid_q[index_5]) begin
         ready_found = 1'b1;
         ready_claim = index_5[CLAIM_W-1:0];
       end
     end
   end
 
+  // The slot word of a claim follows its entry line into the write buffer at the next free push
+  // cycle. Writes leave in order with one ID, and entry reads are served from the buffer while
+  // the line is in it, so no read sees the slot valid with an old entry line.
   assign r2_wb_push = r2_claim || poison_line_push;
-  assign claim_push = !r2_wb_push && ready_found && wb_free > 7'd3;
+  assign claim_push = !r2_wb_push && ready_found;
   wire intake_wb_push = wr_take && (fsc_flk_wr_kind == FS_WR_LINE || wr_is_delete);
   assign init_push = init_walk_q && !r2_wb_push && !claim_push && !flags_push &&
       wb_free > 7'd8;
@@ -1102,7 +1172,6 @@ module kn_flk (
     wb_push_word = 64'd0;
     wb_push_data = fsc_flk_wr_line;
     wb_push_claim = 1'b0;
-    wb_push_claim_index = claim_free_index;
     wb_push_flags = 1'b0;
     wb_push_cover = 1'b0;
     if (poison_line_push) begin
@@ -1123,8 +1192,6 @@ module kn_flk (
           {{(ADDR_W - BUCKET_W) {1'b0}}, claim_bucket_q[ready_claim]};
       wb_push_slot = claim_slot_q[ready_claim];
       wb_push_word = {30'd0, 1'b0, 1'b1, claim_sig_q[ready_claim]};
-      wb_push_claim = 1'b1;
-      wb_push_claim_index = ready_claim;
     end else if (flags_push) begin
       wb_push = 1'b1;
       wb_push_kind = KIND_SLOT;
@@ -1194,40 +1261,15 @@ module kn_flk (
   assign wb_kill_addr = wr_entry_addr;
 
   // Pending-insert table
-  always @(*) begin
-    for (claim_1 = 0; claim_1 < CLAIMS; claim_1 = claim_1 + 1) begin
-      ready_mask[claim_1] = claim_state_q[claim_1*2+:2] == CLAIM_READY;
-      cancel_mask[claim_1] = intake_wb_push && wr_is_delete && claim_valid_q[claim_1] &&
-          claim_state_q[claim_1*2+:2] != CLAIM_SLOT && claim_bucket_q[claim_1] == wr_bucket &&
-          claim_slot_q[claim_1] == fsc_flk_wr_entry[2:0];
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      claim_valid_q   <= {CLAIMS{1'b0}};
-      claim_deleted_q <= {CLAIMS{1'b0}};
-      claim_state_q   <= {2 * CLAIMS{1'b0}};
+      claim_valid_q <= {CLAIMS{1'b0}};
     end else begin
-      // A delete cancels a claim whose slot write is not queued yet
-      claim_deleted_q <= claim_deleted_q | cancel_mask;
-      claim_valid_q   <= claim_valid_q & ~((cancel_mask | claim_deleted_q) & ready_mask);
-
-      if (done_valid && done_claim) begin
-        if (done_slot_kind || claim_deleted_q[done_claim_index]) begin
-          claim_valid_q[done_claim_index] <= 1'b0;
-        end else begin
-          claim_state_q[done_claim_index*2+:2] <= CLAIM_READY;
-        end
-      end
       if (claim_push) begin
-        claim_state_q[ready_claim*2+:2] <= CLAIM_SLOT;
+        claim_valid_q[ready_claim] <= 1'b0;
       end
-
       if (r2_claim) begin
         claim_valid_q[claim_free_index] <= 1'b1;
-        claim_deleted_q[claim_free_index] <= 1'b0;
-        claim_state_q[claim_free_index*2+:2] <= CLAIM_ENTRY;
       end
     end
   end
@@ -1264,7 +1306,7 @@ module kn_flk (
     end
   end
 
-  assign flk_idle = wb_empty && !flags_busy && !poison_busy && !age_busy_q && ~|slot_busy_q && !p_valid_q && !r1_valid_q && !r2_valid_q &&
+  assign flk_idle = wb_empty && !flags_busy && !poison_busy && age_count_q == {(AGE_W + 1) {1'b0}} && !flk_age_rd_valid && ~|slot_busy_q && !p_valid_q && !r1_valid_q && !r2_valid_q &&
       ~|claim_valid_q;
 
   // Events
@@ -1295,16 +1337,18 @@ module kn_flk (
       ev_code <= KN_EV_AXI_RD_ERR;
       ev_addr <= {r2_ctx_q[KN_CTX_W-1:0], 24'd0};
       ev_syndrome <= 32'd0;
+      ev_seq <= r2_seq_q;
     end else begin
       ev_code <= KN_EV_AXI_WR_ERR;
       ev_addr <= done_addr[31:0];
       ev_syndrome <= 32'd0;
+      ev_seq <= {KN_SEQ_W{1'b0}};
     end
   end
 
   assign cnt_event = cnt_q;
 
-  wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_age, age_answer_in_ready, age_answer_count, intake_hash[KN_HASH_W-1:BUCKET_W],
+  wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_age, age_answer_in_ready, r1_age_index[FS_ENTRY_W-1:BUCKET_W], intake_hash[KN_HASH_W-1:BUCKET_W],
       cfg_bucket_base[5:0], cfg_entry_base[5:0], m_axi_rlast, fill_in_ready, ins_in_ready, entry_in_ready,
       r2_rest, r2_next_entry, done_addr[ADDR_W-1:32], bucket_count_cfg};
 endmodule

@@ -4,8 +4,7 @@ module kn_flk_wbuf #(
     parameter INDEX_W = 6,
     parameter SLOTS   = 128,
     parameter SLOT_W  = 7,
-    parameter ADDR_W  = 34,
-    parameter CLAIM_W = 4
+    parameter ADDR_W  = 34
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -16,7 +15,6 @@ module kn_flk_wbuf #(
     input  wire [       63:0] push_word,
     input  wire [      511:0] push_data,
     input  wire               push_claim,
-    input  wire [CLAIM_W-1:0] push_claim_index,
     input  wire               push_flags,
     input  wire               push_cover,
     input  wire [INDEX_W-1:0] push_cover_index,
@@ -30,6 +28,7 @@ module kn_flk_wbuf #(
     output wire [ENTRIES-1:0] superseded,
     output wire [  INDEX_W:0] free_count,
     output wire               empty,
+    output wire               pending,
     input  wire [ ADDR_W-1:0] patch_addr,
     output reg  [        7:0] patch_valid,
     output reg  [   8*64-1:0] patch_word,
@@ -50,9 +49,6 @@ module kn_flk_wbuf #(
     input  wire [ SLOT_W-1:0] read_return_slot,
     output wire [ ADDR_W-1:0] return_addr,
     output wire               done_valid,
-    output wire               done_claim,
-    output wire [CLAIM_W-1:0] done_claim_index,
-    output wire               done_slot_kind,
     output wire               done_error,
     output wire [ ADDR_W-1:0] done_addr,
     output reg                m_axi_awvalid,
@@ -94,7 +90,6 @@ module kn_flk_wbuf #(
   reg     [       ADDR_W-1:0] addr_q       [0:ENTRIES-1];
   reg     [              2:0] slot_q       [0:ENTRIES-1];
   reg     [             63:0] word_q       [0:ENTRIES-1];
-  reg     [      CLAIM_W-1:0] claim_index_q[0:ENTRIES-1];
   reg     [        SLOTS-1:0] slot_busy_q;
   reg     [       ADDR_W-1:0] slot_addr_q  [  0:SLOTS-1];
   wire    [SLOTS*ENTRIES-1:0] slot_mask;
@@ -109,6 +104,7 @@ module kn_flk_wbuf #(
 
   assign free_count = ENTRIES[INDEX_W:0] - used_count;
   assign empty = ~|valid_q;
+  assign pending = |(valid_q & ~done_q);
 
   // Lowest free entry
   always @(*) begin
@@ -230,7 +226,7 @@ module kn_flk_wbuf #(
   // Data RAM, written at push and read for serving and issue
   wire ram_write = push_take && push_kind == KIND_LINE;
   wire issue_line = issue_valid && kind_q[issue_index] == KIND_LINE;
-  wire aw_free = !m_axi_awvalid && !m_axi_wvalid;
+  wire aw_free = (!m_axi_awvalid || m_axi_awready) && (!m_axi_wvalid || m_axi_wready);
   reg stage_valid_q;
   reg [INDEX_W-1:0] stage_index_q;
   reg stage_from_ram_q;
@@ -340,9 +336,6 @@ module kn_flk_wbuf #(
   assign return_addr  = slot_addr_q[read_return_slot];
   wire b_take = m_axi_bvalid && bq_valid;
   assign done_valid = b_take;
-  assign done_claim = claim_q[bq_index];
-  assign done_claim_index = claim_index_q[bq_index];
-  assign done_slot_kind = kind_q[bq_index] == KIND_SLOT;
   assign done_error = m_axi_bresp[1];
   assign done_addr = addr_q[bq_index];
 
@@ -422,7 +415,6 @@ module kn_flk_wbuf #(
       addr_q[free_index]        <= push_addr;
       slot_q[free_index]        <= push_slot;
       word_q[free_index]        <= push_word;
-      claim_index_q[free_index] <= push_claim_index;
       cover_index_q[free_index] <= push_cover_index;
     end
   end

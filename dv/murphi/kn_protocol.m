@@ -13,8 +13,9 @@ const
   NCHAN : 6;
   MAXVER : 6;
   ERROR_BUDGET : 1;
-  -- Age checks run in a copy of this model with two packets (see run_models.sh)
+  -- Age checks and partner commands run in copies of this model with two packets (see run_models.sh)
   AGE_CHECKS : false;
+  PARTNER : false;
 
   FIX_DR1 : true;
   FIX_DR2 : true;
@@ -30,6 +31,12 @@ const
   FIX_KEY_COMPARE : true;
   FIX_AGE_LOCK : true;
   FIX_AGE_HANDOFF : true;
+  FIX_PARTNER_LOCK : true;
+  FIX_PARTNER_EARLY : true;
+  FIX_PARTNER_CONTEXT : true;
+  FIX_ONE_LOCK : true;
+  FIX_MARKER_CHECK : true;
+  FIX_MARKER_KEEP : true;
 
 type
   Flow : 0..NFLOW-1;
@@ -60,6 +67,7 @@ type
     key : Key;
     ver : Ver;
     slot : Slot;
+    reply : boolean;
   end;
 
   SlotWord : record
@@ -73,13 +81,15 @@ type
     valid : boolean;
     key : Key;
     ver : Ver;
+    reply : boolean;
   end;
 
   Status : enum { FOUND, INSERTED, NOT_FOUND, TABLE_FULL, LOOKUP_ERROR };
   Disp : enum { D_WRITE, D_DISCARD, D_INSERT, D_DELETE, D_RELEARN, D_KILL };
   Handoff : enum { H_LINE, H_NO_ENTRY, H_RELOOKUP };
   PktState : enum { P_IDLE, P_PARSE, P_LOCK_READ, P_WAIT, P_LOOKUP, P_READY,
-                    P_RUN, P_INSERT, P_AGE, P_DONE };
+                    P_RUN, P_INSERT, P_AGE, P_PARTNER, P_COMMAND, P_DONE };
+  Command : enum { C_NO_COMMAND, C_PAIR, C_UNPAIR };
   FlkState : enum { L_IDLE, L_BUCKET_WANT, L_BUCKET, L_ENTRY_WANT, L_ENTRY };
   ClaimState : enum { C_NONE, C_ENTRY, C_SLOT };
 
@@ -123,6 +133,17 @@ type
     flk : FlkState;
     flk_insert : boolean;
     flk_slot : Slot;
+    -- Partner command: the pending one until the retire ends, then the running one
+    pending : Command;
+    command : Command;
+    own_reply : boolean;
+    recorded : boolean;
+    reused : boolean;
+    held : LockSel;
+    held_flow : Flow;
+    held_hand : Handoff;
+    held_line : Line;
+    after : array [Pkt] of boolean;
   end;
 
   Thread : record
@@ -172,6 +193,8 @@ type
 
 var
   lock_alias : boolean;
+  -- With partner commands one packet of each flow arrives, in either order
+  first_flow : Flow;
   arrived : Count;
   errors : 0..ERROR_BUDGET;
   ctx : array [Pkt] of Context;
@@ -191,6 +214,7 @@ var
   dram_entry : array [Slot] of EntryLine;
   ref_exists : array [Key] of boolean;
   ref_ver : array [Flow] of Ver;
+  ref_reply : array [Key] of boolean;
 
 -- Helpers
 
@@ -200,6 +224,12 @@ begin
     return 0;
   end;
   return f;
+end;
+
+-- The reply key of flow A is flow B and the other way round
+function partner(f : Flow) : Flow;
+begin
+  return NFLOW - 1 - f;
 end;
 
 procedure send(var c : Chan; m : Msg);
@@ -454,6 +484,7 @@ begin
     assert ctx[p].line.key = f "packet received another flow's state";
     assert ref_exists[f] "packet received state of a deleted flow";
     assert ctx[p].line.ver = ref_ver[f] "packet received stale state";
+    assert ctx[p].line.reply = ref_reply[f] "packet received a line whose reply marker was changed";
   case NOT_FOUND:
     assert !ref_exists[f] "existing flow dispatched as NOT_FOUND";
     assert !ctx[p].syn "TCP SYN dispatched as NOT_FOUND and not inserted";
@@ -466,19 +497,31 @@ end;
 procedure check_order(p : Pkt);
 begin
   for q : Pkt do
-    if q < p & ctx[q].st != P_IDLE & ctx[q].st != P_DONE then
+    if q < p & ctx[q].st != P_IDLE & ctx[q].st != P_DONE & ctx[q].command = C_NO_COMMAND then
       assert ctx[q].flow != ctx[p].flow "packet retired ahead of an earlier packet of its flow";
     end;
   end;
 end;
 
-procedure claim_check(f : Flow);
+procedure claim_check(f : Flow; reply : boolean);
 begin
   assert !ref_exists[f] "flow inserted twice";
   assert room_left() > 0 "insert claimed a slot of a full bucket";
   assert ref_ver[f] < MAXVER "version counter overflow";
   ref_exists[f] := true;
   ref_ver[f] := ref_ver[f] + 1;
+  ref_reply[f] := reply;
+end;
+
+-- A partner command that ran must be seen by every packet of its key that arrived after
+-- the command's packet had left
+procedure check_after(p : Pkt);
+begin
+  for q : Pkt do
+    if ctx[p].after[q] then
+      assert ctx[q].st = P_DONE "packet that arrived after its partner had left missed the partner command";
+    end;
+  end;
 end;
 
 -- Dispatcher
@@ -505,10 +548,18 @@ begin
     undefine ctx[p].line;
   end;
   check_state(p);
+  if PARTNER & p < NPKT & ctx[p].command = C_NO_COMMAND then
+    check_after(p);
+    for q : Pkt do
+      ctx[p].after[q] := false;
+    end;
+  end;
 
-  -- The age check decides on the state it read instead of running on a thread
+  -- The age check and a partner command decide on the state they read instead of running on a thread
   if p = NPKT then
     ctx[p].st := P_AGE;
+  elsif ctx[p].command != C_NO_COMMAND then
+    ctx[p].st := P_COMMAND;
   else
     push(ready_q, p);
   end;
@@ -519,6 +570,15 @@ var m : Msg;
 begin
   msg(m, M_UNPIN, 0);
   m.flow := f;
+  send(dsp_fsc, m);
+end;
+
+-- Send an update of entry k, which must be made under k's own lock
+procedure send_update(p : Pkt; m : Msg; k : Key);
+begin
+  assert k != NFLOW "update of the third flow";
+  assert ctx[p].owner "entry updated without its key's lock";
+  assert lck[ctx[p].lock].hash = lock_hash(k) "entry updated without its key's lock";
   send(dsp_fsc, m);
 end;
 
@@ -618,10 +678,162 @@ begin
   return FIX_DR1 | !exists q : Pkt do ctx[q].st = P_LOCK_READ end;
 end;
 
+-- Partner commands
+
+-- Hand the retiring packet's lock on. Without the fix a packet with a command keeps its lock
+-- until the command ends, so it holds two locks at once.
+procedure retire_hand(p : Pkt; h : Handoff; l : Line; c : Command);
+begin
+  if c != C_NO_COMMAND & !FIX_ONE_LOCK then
+    ctx[p].held := ctx[p].lock;
+    ctx[p].held_flow := ctx[p].flow;
+    ctx[p].held_hand := h;
+    ctx[p].held_line := l;
+    ctx[p].owner := false;
+    undefine ctx[p].lock;
+  else
+    hand_off(p, h, l);
+  end;
+end;
+
+procedure end_command(p : Pkt);
+begin
+  ctx[p].st := P_DONE;
+  if ctx[p].held != NLOCK then
+    ctx[p].lock := ctx[p].held;
+    ctx[p].flow := ctx[p].held_flow;
+    ctx[p].owner := true;
+    ctx[p].held := NLOCK;
+    hand_off(p, ctx[p].held_hand, ctx[p].held_line);
+    undefine ctx[p].held_flow;
+    undefine ctx[p].held_hand;
+    undefine ctx[p].held_line;
+  end;
+  ctx[p].command := C_NO_COMMAND;
+  ctx[p].recorded := false;
+  ctx[p].reused := false;
+  undefine ctx[p].own_reply;
+  undefine ctx[p].flow;
+  undefine ctx[p].syn;
+end;
+
+procedure partner_enter(p : Pkt);
+begin
+  if FIX_PARTNER_LOCK then
+    lock_take(p);
+  else
+    start_lookup(p);
+  end;
+end;
+
+-- The retiring packet's context becomes the command's context, on the partner key
+procedure partner_start(p : Pkt; c : Command; f : Flow);
+begin
+  ctx[p].pending := C_NO_COMMAND;
+  ctx[p].command := c;
+  ctx[p].flow := partner(f);
+  ctx[p].syn := false;
+  if FIX_PARTNER_EARLY then
+    partner_enter(p);
+  else
+    ctx[p].st := P_PARTNER;
+  end;
+
+  -- Write the reorder record, after which the packet may leave the block
+  ctx[p].recorded := true;
+end;
+
+-- Without the fix the command enters the lock stage some time after the reorder record
+ruleset p : Pkt do
+  rule "partner enter"
+    ctx[p].st = P_PARTNER & lock_stage_free()
+  ==>
+  begin
+    partner_enter(p);
+  end;
+end;
+
+-- Without the fix the context was freed at retire, and a new packet writes its key into it
+ruleset p : Pkt do
+  rule "context reuse"
+    !FIX_PARTNER_CONTEXT & ctx[p].command != C_NO_COMMAND & !ctx[p].reused
+  ==>
+  begin
+    ctx[p].flow := partner(ctx[p].flow);
+    ctx[p].reused := true;
+  end;
+end;
+
+procedure command_hand(p : Pkt; h : Handoff; l : Line);
+begin
+  ctx[p].st := P_DONE;
+  if FIX_PARTNER_LOCK then
+    hand_off(p, h, l);
+  else
+    unpin(ctx[p].flow);
+  end;
+  end_command(p);
+end;
+
+-- Insert, write, delete or discard under the partner key's lock
+ruleset p : Pkt do
+  rule "partner decide"
+    ctx[p].st = P_COMMAND
+  ==>
+  var k : Flow;
+      s : Status;
+      l : Line;
+      n : Line;
+      m : Msg;
+  begin
+    k := ctx[p].flow;
+    s := ctx[p].status;
+    l := ctx[p].line;
+    undefine ctx[p].status;
+    undefine ctx[p].line;
+    if s = LOOKUP_ERROR then
+      command_hand(p, H_RELOOKUP, l);
+
+    elsif ctx[p].command = C_PAIR & s = NOT_FOUND then
+      ctx[p].st := P_INSERT;
+      msg(m, M_INSERT, p);
+      m.flow := k;
+      send_update(p, m, k);
+
+    elsif ctx[p].command = C_PAIR & (l.reply | !FIX_MARKER_CHECK) then
+      assert ref_reply[k] "pair replaced an original-direction entry";
+      assert l.ver < MAXVER "version counter overflow";
+      n := l;
+      n.ver := l.ver + 1;
+      n.reply := true;
+      ref_ver[k] := n.ver;
+      msg(m, M_RETIRE_WRITE, p);
+      m.line := n;
+      send_update(p, m, k);
+      command_hand(p, H_LINE, n);
+
+    elsif ctx[p].command = C_UNPAIR & s = FOUND
+          & (l.reply != ctx[p].own_reply | !FIX_MARKER_CHECK) then
+      assert ref_reply[k] != ctx[p].own_reply "unpair deleted an entry of its own direction";
+      ref_exists[k] := false;
+      msg(m, M_DELETE, p);
+      m.line := l;
+      send_update(p, m, k);
+      command_hand(p, H_NO_ENTRY, l);
+
+    elsif s = FOUND then
+      command_hand(p, H_LINE, l);
+    else
+      command_hand(p, H_NO_ENTRY, l);
+    end;
+  end;
+end;
+
 -- Arrival from the parser, behind any reissued packet
 ruleset f : Flow; s : boolean do
   rule "arrive"
     arrived < NPKT & parse_q.n = 0 & lock_stage_free()
+    & !(PARTNER & ((f = 1 & s) | (arrived > 0 & f = first_flow)))
   ==>
   var p : Pkt;
   begin
@@ -629,6 +841,18 @@ ruleset f : Flow; s : boolean do
     arrived := arrived + 1;
     ctx[p].flow := f;
     ctx[p].syn := s;
+    if PARTNER & p = 0 then
+      first_flow := f;
+    end;
+
+    -- Note the partner commands whose packet has left and that this packet must see
+    if PARTNER then
+      for q : Pkt do
+        if ctx[q].command != C_NO_COMMAND & ctx[q].recorded & ctx[q].st != P_DONE then
+          ctx[p].after[q] := ctx[q].flow = f;
+        end;
+      end;
+    end;
     lock_stage(p);
   end;
 end;
@@ -736,6 +960,8 @@ procedure dsp_receive(r : Msg);
 var m : Msg;
     p : Pkt;
     l : Line;
+    f : Flow;
+    c : Command;
 begin
   m := r;
   p := m.pkt;
@@ -751,17 +977,25 @@ begin
       error "dsp: insert result for a packet that did not insert";
     end;
     ctx[p].st := P_DONE;
+    f := ctx[p].flow;
+    c := ctx[p].pending;
     if m.ok then
       l := m.line;
       msg(m, M_RETIRE_WRITE, p);
       m.line := l;
-      send(dsp_fsc, m);
-      hand_off(p, H_LINE, l);
+      send_update(p, m, l.key);
+      retire_hand(p, H_LINE, l, c);
     else
-      hand_off(p, H_NO_ENTRY, l);
+      retire_hand(p, H_NO_ENTRY, l, c);
     end;
-    undefine ctx[p].flow;
-    undefine ctx[p].syn;
+    if ctx[p].command != C_NO_COMMAND then
+      end_command(p);
+    elsif c != C_NO_COMMAND then
+      partner_start(p, c, f);
+    else
+      undefine ctx[p].flow;
+      undefine ctx[p].syn;
+    end;
 
   else
     error "dsp: unexpected message";
@@ -793,7 +1027,7 @@ begin
 end;
 
 -- Retire with a disposition. The retire read and the retire bus are not modelled.
-procedure retire(p : Pkt; d : Disp; bank : Line);
+procedure retire(p : Pkt; d : Disp; bank : Line; c : Command);
 var f : Flow;
     e : LockId;
     m : Msg;
@@ -804,6 +1038,12 @@ begin
   e := ctx[p].lock;
   s := ctx[p].status;
   l := ctx[p].line;
+  if c != C_NO_COMMAND then
+    ctx[p].own_reply := false;
+    if s = FOUND | s = INSERTED then
+      ctx[p].own_reply := l.reply;
+    end;
+  end;
   assert ctx[p].owner "retire without the lock";
   check_order(p);
   thr[ctx[p].thr].busy := false;
@@ -821,52 +1061,56 @@ begin
     if FIX_DR2 | lck[e].n = 0 then
       msg(m, M_RETIRE_WRITE, p);
       m.line := bank;
-      send(dsp_fsc, m);
+      send_update(p, m, f);
     end;
-    hand_off(p, H_LINE, bank);
+    retire_hand(p, H_LINE, bank, c);
 
   case D_DISCARD:
     if s = LOOKUP_ERROR then
-      hand_off(p, H_RELOOKUP, l);
+      retire_hand(p, H_RELOOKUP, l, c);
     elsif s = FOUND | s = INSERTED then
       if FIX_DR2 then
-        hand_off(p, H_LINE, l);
+        retire_hand(p, H_LINE, l, c);
       else
-        hand_off(p, H_LINE, bank);
+        retire_hand(p, H_LINE, bank, c);
       end;
     else
-      hand_off(p, H_NO_ENTRY, l);
+      retire_hand(p, H_NO_ENTRY, l, c);
     end;
 
   case D_DELETE:
     ref_exists[f] := false;
     msg(m, M_DELETE, p);
     m.line := l;
-    send(dsp_fsc, m);
+    send_update(p, m, f);
     if FIX_DR3 then
-      hand_off(p, H_NO_ENTRY, l);
+      retire_hand(p, H_NO_ENTRY, l, c);
     else
-      hand_off(p, H_LINE, l);
+      retire_hand(p, H_LINE, l, c);
     end;
 
   case D_INSERT:
     ctx[p].st := P_INSERT;
+    ctx[p].pending := c;
     msg(m, M_INSERT, p);
     m.flow := f;
-    send(dsp_fsc, m);
+    send_update(p, m, f);
 
   case D_KILL:
     hand_off(p, H_RELOOKUP, l);
   end;
-  if ctx[p].st = P_DONE then
+  if ctx[p].st = P_DONE & c != C_NO_COMMAND then
+    partner_start(p, c, f);
+  elsif ctx[p].st = P_DONE then
     undefine ctx[p].flow;
   end;
 end;
 
 -- Firmware completion and retire. Relearn takes the write path because poison is not modelled.
-ruleset p : Pkt; d : Disp; scratch : boolean do
+ruleset p : Pkt; d : Disp; scratch : boolean; c : Command do
   rule "thread done"
     ctx[p].st = P_RUN & d != D_KILL & d != D_RELEARN
+    & (c = C_NO_COMMAND | (PARTNER & (c = C_UNPAIR | ctx[p].flow = 0)))
     & (((ctx[p].status = FOUND | ctx[p].status = INSERTED)
         & (d = D_WRITE | d = D_DELETE | d = D_DISCARD))
        | (ctx[p].status = NOT_FOUND & (d = D_INSERT | d = D_DISCARD))
@@ -883,10 +1127,15 @@ ruleset p : Pkt; d : Disp; scratch : boolean do
       assert ctx[p].line.ver < MAXVER "version counter overflow";
       bank := ctx[p].line;
       bank.ver := ctx[p].line.ver + 1;
+
+      -- Without the fix the retire line is built without the reply marker
+      if !FIX_MARKER_KEEP then
+        bank.reply := false;
+      end;
     elsif !FIX_DR2 & d = D_DISCARD & (ctx[p].status = FOUND | ctx[p].status = INSERTED) then
       bank := ctx[p].line;
     end;
-    retire(p, d, bank);
+    retire(p, d, bank, c);
   end;
 end;
 
@@ -899,7 +1148,7 @@ ruleset p : Pkt do
   begin
     errors := errors + 1;
     undefine bank;
-    retire(p, D_KILL, bank);
+    retire(p, D_KILL, bank, C_NO_COMMAND);
   end;
 end;
 
@@ -1152,10 +1401,11 @@ begin
   for s : Slot do
     if !ok & !b[s].valid & claim[s].st = C_NONE & (!FIX_DELETE_HOLD | !word_pending(s)) then
       ok := true;
-      claim_check(f);
+      claim_check(f, ctx[p].command = C_PAIR);
       l.key := f;
       l.ver := ref_ver[f];
       l.slot := s;
+      l.reply := ctx[p].command = C_PAIR;
       claim[s].st := C_ENTRY;
       claim[s].key := f;
       claim[s].deleted := false;
@@ -1303,6 +1553,7 @@ ruleset r : RdId; slverr : boolean do
             e.valid := true;
             e.key := wb[i].line.key;
             e.ver := wb[i].line.ver;
+            e.reply := wb[i].line.reply;
           end;
         end;
       end;
@@ -1353,6 +1604,7 @@ ruleset r : RdId; slverr : boolean do
         l.key := f;
         l.ver := e.ver;
         l.slot := id;
+        l.reply := e.reply;
         fill(p, FOUND, l);
       else
         fill(p, NOT_FOUND, l);
@@ -1382,6 +1634,7 @@ ruleset i : WbId do
       dram_entry[s].valid := true;
       dram_entry[s].key := wb[i].line.key;
       dram_entry[s].ver := wb[i].line.ver;
+      dram_entry[s].reply := wb[i].line.reply;
 
       -- Issue the slot write of an insert only after its entry line has landed
       if wb[i].claim then
@@ -1402,6 +1655,29 @@ ruleset i : WbId do
       wb_remove(i);
     end;
   end;
+end;
+
+-- The key of a slot as the next lookup sees it (a live claim, else the newest queued slot
+-- write, else DRAM), or NFLOW + 1 when it is free
+function slot_now(s : Slot) : 0..NFLOW + 1;
+var w : SlotWord;
+begin
+  w := dram_bucket[s];
+  for i : WbId do
+    if i < wb_n & wb[i].id = NSLOT then
+      if wb[i].word_slot = s then
+        w := wb[i].word;
+      end;
+    end;
+  end;
+  if claim[s].st = C_ENTRY & !claim[s].deleted then
+    w.valid := true;
+    w.sig := claim[s].key;
+  end;
+  if !w.valid then
+    return NFLOW + 1;
+  end;
+  return w.sig;
 end;
 
 -- Quiescence
@@ -1439,9 +1715,19 @@ invariant "owner matches its lock entry"
 invariant "state is read only under the lock"
   forall p : Pkt do
     (ctx[p].st = P_LOOKUP | ctx[p].st = P_READY | ctx[p].st = P_RUN
-     | ctx[p].st = P_INSERT | ctx[p].st = P_AGE)
+     | ctx[p].st = P_INSERT | ctx[p].st = P_AGE | ctx[p].st = P_COMMAND)
     -> ctx[p].owner
   end;
+
+invariant "a context owns at most one lock"
+  forall e : LockId do forall x : LockId do
+    (e != x & lck[e].valid & lck[x].valid) -> lck[e].owner != lck[x].owner
+  end end;
+
+invariant "one entry per key"
+  forall s : Slot do forall t : Slot do
+    (s != t & slot_now(s) <= NFLOW) -> slot_now(s) != slot_now(t)
+  end end;
 
 invariant "DRAM pairs every valid slot with its own flow's entry"
   forall s : Slot do
@@ -1465,15 +1751,19 @@ invariant "nothing leaks at quiescence"
 
 -- Initial tables: each flow is absent, in DRAM, or cached dirty over an older DRAM copy
 
-ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2 do
+ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2; reply_b : boolean do
   startstate "init"
   var a : 0..2;
       b : 0..2;
       next : Slot;
+      reply : boolean;
   begin
+    -- With partner commands flow B may start as a stale reply entry or as another connection's original
+    reply := PARTNER & reply_b;
     lock_alias := aliased;
     arrived := 0;
     errors := 0;
+    undefine first_flow;
 
     a := init_a;
     b := init_b;
@@ -1491,6 +1781,14 @@ ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2 do
       ctx[p].flk := L_IDLE;
       ctx[p].flk_insert := false;
       ctx[p].read_hit := false;
+      ctx[p].pending := C_NO_COMMAND;
+      ctx[p].command := C_NO_COMMAND;
+      ctx[p].recorded := false;
+      ctx[p].reused := false;
+      ctx[p].held := NLOCK;
+      for q : Pkt do
+        ctx[p].after[q] := false;
+      end;
     end;
     for t : Thr do
       undefine thr[t];
@@ -1534,6 +1832,7 @@ ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2 do
     end;
     for k : Key do
       ref_exists[k] := false;
+      ref_reply[k] := false;
     end;
     for f : Flow do
       ref_ver[f] := 0;
@@ -1546,6 +1845,7 @@ ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2 do
       dram_entry[NSLOT - 1].valid := true;
       dram_entry[NSLOT - 1].key := NFLOW;
       dram_entry[NSLOT - 1].ver := 0;
+      dram_entry[NSLOT - 1].reply := false;
       ref_exists[NFLOW] := true;
     end;
 
@@ -1558,7 +1858,9 @@ ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2 do
         dram_entry[next].valid := true;
         dram_entry[next].key := f;
         dram_entry[next].ver := 0;
+        dram_entry[next].reply := f = 1 & reply;
         ref_exists[f] := true;
+        ref_reply[f] := f = 1 & reply;
         if (f = 0 & a = 2) | (f = 1 & b = 2) then
           way[0].valid := true;
           way[0].pin := false;
@@ -1566,6 +1868,7 @@ ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2 do
           way[0].line.key := f;
           way[0].line.slot := next;
           way[0].line.ver := 1;
+          way[0].line.reply := f = 1 & reply;
           ref_ver[f] := 1;
         end;
         if next + 1 < NSLOT then

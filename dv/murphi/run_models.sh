@@ -4,8 +4,9 @@ set -u
 
 model_dir="$(cd "$(dirname "$0")" && pwd)"
 build_dir="${1:-build/model}"
-threads="${KN_MODEL_THREADS:-8}"
-jobs="${KN_MODEL_JOBS:-4}"
+threads="${KN_MODEL_THREADS:-4}"
+jobs="${KN_MODEL_JOBS:-2}"
+models="${KN_MODELS:-kn_protocol kn_protocol_age kn_protocol_partner kn_pipeline kn_pipeline_partner}"
 mkdir -p "$build_dir"
 build_dir="$(cd "$build_dir" && pwd)"
 
@@ -21,20 +22,32 @@ done
 declare -A deadlock=(
   [kn_protocol]=stuck
   [kn_protocol_age]=stuck
+  [kn_protocol_partner]=stuck
   [kn_pipeline]=stuttering
+  [kn_pipeline_partner]=stuttering
 )
 declare -A fixes=(
   [kn_protocol]="FIX_DR1 FIX_DR2 FIX_DR3 FIX_DR4 FIX_DR7 FIX_DR9 FIX_DR12 FIX_CLAIM_VISIBLE FIX_DELETE_HOLD FIX_DELETE_CLAIM FIX_RELOOKUP FIX_KEY_COMPARE"
   [kn_protocol_age]="FIX_AGE_LOCK FIX_AGE_HANDOFF FIX_RELOOKUP"
+  [kn_protocol_partner]="FIX_PARTNER_LOCK FIX_PARTNER_EARLY FIX_PARTNER_CONTEXT FIX_ONE_LOCK FIX_MARKER_CHECK FIX_MARKER_KEEP FIX_KEY_COMPARE FIX_RELOOKUP"
   [kn_pipeline]="FIX_DR1 FIX_DR2 FIX_DR3 FIX_DR4 FIX_DR9 FIX_DR12 FIX_KEY_COMPARE"
+  [kn_pipeline_partner]="FIX_PARTNER_EARLY FIX_PARTNER_BYPASS FIX_PARTNER_INSERT"
 )
 
-# The age-check model is the message model with age checks on and two packets
+# The age-check model is the message model with age checks on and two packets. The partner
+# models switch partner commands on, the message model with two packets and no errors.
 source_of() {
   case "$1" in
     kn_protocol_age)
       sed 's/^  AGE_CHECKS : false;/  AGE_CHECKS : true;/; s/^  NPKT : 3;/  NPKT : 2;/' \
         "$model_dir/kn_protocol.m"
+      ;;
+    kn_protocol_partner)
+      sed 's/^  PARTNER : false;/  PARTNER : true;/; s/^  NPKT : 3;/  NPKT : 2;/; s/^  ERROR_BUDGET : 1;/  ERROR_BUDGET : 0;/' \
+        "$model_dir/kn_protocol.m"
+      ;;
+    kn_pipeline_partner)
+      sed 's/^  PARTNER : false;/  PARTNER : true;/' "$model_dir/kn_pipeline.m"
       ;;
     *)
       cat "$model_dir/$1.m"
@@ -44,7 +57,12 @@ source_of() {
 
 # Write each model and each variant with one fix off into the build folder
 runs=()
-for model in kn_protocol kn_protocol_age kn_pipeline; do
+for model in $models; do
+  if [ -z "${deadlock[$model]:-}" ]; then
+    echo "model: unknown model $model"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
   source_of "$model" > "$build_dir/$model.m"
   echo "${deadlock[$model]}" > "$build_dir/$model.mode"
   runs+=("$model")
@@ -58,11 +76,14 @@ for model in kn_protocol kn_protocol_age kn_pipeline; do
 done
 
 # Every derived model must differ from its source
-if cmp -s "$build_dir/kn_protocol.m" "$build_dir/kn_protocol_age.m"; then
-  echo "model: kn_protocol_age was not derived"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
+for derived in kn_protocol_age:kn_protocol kn_protocol_partner:kn_protocol kn_pipeline_partner:kn_pipeline; do
+  model="${derived%%:*}"
+  if [ -f "$build_dir/$model.m" ] && cmp -s "$model_dir/${derived#*:}.m" "$build_dir/$model.m"; then
+    echo "model: $model was not derived"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
 
 # Generate and compile the verifiers in parallel
 echo "model: generating and compiling ${#runs[@]} verifiers"

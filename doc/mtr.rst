@@ -96,6 +96,10 @@ Ports
      - out
      - 14, 8
      - Meter index and the syndrome of the reported codeword
+   * - ``mtr_err_seq``
+     - out
+     - 9
+     - Sequence number of the packet whose request found the error, zero for a read command or a scrub read
    * - ``mtr_cnt_ops``, ``mtr_cnt_corrected``, ``mtr_cnt_uncorrected``
      - out
      - 1 each
@@ -321,7 +325,11 @@ Configure commands, initialization and requests answered from the journal ignore
 
 An operation that sees errors logs one event on ``mtr_err_*`` four cycles after acceptance
 (``KN_EV_ECC_UNCORR`` when any word is uncorrectable, else ``KN_EV_ECC_CORR``), with the
-syndrome of the lowest word of that kind.
+syndrome of the lowest word of that kind. An event raised by a packet's request carries
+that packet's ``cl_mtr_seq`` in ``mtr_err_seq``, which the top level passes to the error log
+as the event's sequence number. Read commands and scrub reads belong to no packet, so
+their events carry zero. A request answered from the journal reads no row and raises no
+event.
 
 ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` count codewords, so a row read with three
 corrected words adds three. Each kind has a backlog of pulses to send. A row's errors are

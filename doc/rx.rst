@@ -247,6 +247,10 @@ sources (rows, walk links, free list) can report in one cycle, and each keeps on
 until it is sent. A newer event of a source that is still waiting is counted but not
 reported.
 
+A row read does not carry the packet it was made for, so ``kn_pbuf`` cannot name the
+packet of an event. Its events are logged with sequence number zero, and you find the
+packet from the row, the cell it names.
+
 .. list-table:: Error event fields
    :header-rows: 1
 

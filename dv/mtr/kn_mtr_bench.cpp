@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -64,6 +65,7 @@ struct Command {
 struct Event {
   unsigned code;
   unsigned row;
+  unsigned seq;
 };
 
 struct Expectation {
@@ -171,6 +173,7 @@ class MeterBench {
                                           request_.reissued, request_.timestamp, request_.bytes, request_.color,
                                           &pending.from_journal);
       journal_answers_ += pending.from_journal;
+      row_sequence_[request_.index] = request_.sequence;
       accepted_ops_++;
       request_valid_ = false;
       request_taken_ = true;
@@ -192,6 +195,7 @@ class MeterBench {
         answer.last = meter.last;
       }
       answers_.push_back(answer);
+      row_sequence_[command_.index] = 0;
       command_valid_ = false;
       command_taken_ = true;
     }
@@ -199,6 +203,7 @@ class MeterBench {
     // Scrub read accepted
     if (top_->age_mtr_scrub_valid && top_->age_mtr_scrub_ready) {
       scrubs_++;
+      row_sequence_[top_->age_mtr_scrub_row] = 0;
       scrub_taken_ = true;
     }
 
@@ -253,7 +258,18 @@ class MeterBench {
     ops_counted_ += top_->mtr_cnt_ops;
     corrected_counted_ += top_->mtr_cnt_corrected;
     uncorrected_counted_ += top_->mtr_cnt_uncorrected;
-    if (top_->mtr_err_valid) events_.push_back(Event{top_->mtr_err_code, top_->mtr_err_row});
+    if (top_->mtr_err_valid) {
+      const unsigned row = top_->mtr_err_row;
+      events_.push_back(Event{top_->mtr_err_code, row, top_->mtr_err_seq});
+
+      // A request's event carries its sequence number, a command's or a scrub read's zero
+      const auto source = row_sequence_.find(row);
+      const unsigned expected = source == row_sequence_.end() ? 0u : source->second;
+      char text[96];
+      std::snprintf(text, sizeof text, "meter %u sequence %u expected %u", row, unsigned(top_->mtr_err_seq),
+                    expected);
+      check(top_->mtr_err_seq == expected, "error event sequence number", text);
+    }
   }
 
   // Stimulus
@@ -681,6 +697,7 @@ class MeterBench {
     unsigned expect_corrected = 0;
     unsigned expect_uncorrected = 0;
     std::vector<unsigned> rows;
+    std::vector<unsigned> sequences;
 
     for (unsigned trial = 0; trial < 64; trial++) {
       const unsigned index = 5000 + trial;
@@ -709,8 +726,10 @@ class MeterBench {
       if (uncorrectable && word < 2) model_.lose_configuration(index);
       if (by_read) {
         read(index);
+        sequences.push_back(0);
       } else {
         operate(index, 700, aware ? trial % 3 : 0, now_ns());
+        sequences.push_back(row_sequence_[index]);
       }
       expect_corrected += !uncorrectable;
       expect_uncorrected += uncorrectable;
@@ -742,6 +761,17 @@ class MeterBench {
     }
     std::snprintf(text, sizeof text, "%u corrected and %u uncorrectable events", corr_events, uncorr_events);
     check(corr_events == expect_corrected && uncorr_events == expect_uncorrected && rows_right, "error events", text);
+
+    // Events found by requests name the request's packet, those found by reads name none
+    unsigned named = 0;
+    bool in_order = events_.size() == sequences.size();
+    for (size_t i = 0; in_order && i < events_.size(); i++) {
+      in_order = events_[i].seq == sequences[i];
+      named += events_[i].seq != 0;
+    }
+    std::snprintf(text, sizeof text, "%u of %zu events name a packet", named, events_.size());
+    std::printf("  %s\n", text);
+    check(in_order && named > 0, "error events carry the requesting packet's sequence number", text);
   }
 
   // Table initialization gives every meter the reset configuration
@@ -1111,6 +1141,7 @@ class MeterBench {
   uint64_t corrected_counted_ = 0;
   uint64_t uncorrected_counted_ = 0;
   std::vector<Event> events_;
+  std::map<unsigned, unsigned> row_sequence_;
   std::unique_ptr<KnMeterRows> rows_;
   bool scrub_valid_ = false;
   bool scrub_taken_ = false;

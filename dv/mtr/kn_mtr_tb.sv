@@ -37,6 +37,7 @@ module kn_mtr_tb (
     output logic [ 4:0] mtr_err_code,
     output logic [13:0] mtr_err_row,
     output logic [ 7:0] mtr_err_syndrome,
+    output logic [ 8:0] mtr_err_seq,
     output logic        mtr_cnt_ops,
     output logic        mtr_cnt_corrected,
     output logic        mtr_cnt_uncorrected
@@ -80,6 +81,7 @@ module kn_mtr_tb (
       .mtr_err_code       (mtr_err_code),
       .mtr_err_row        (mtr_err_row),
       .mtr_err_syndrome   (mtr_err_syndrome),
+      .mtr_err_seq        (mtr_err_seq),
       .mtr_cnt_ops        (mtr_cnt_ops),
       .mtr_cnt_corrected  (mtr_cnt_corrected),
       .mtr_cnt_uncorrected(mtr_cnt_uncorrected)

@@ -37,6 +37,7 @@ module kn_mtr (
     mtr_err_code,
     mtr_err_row,
     mtr_err_syndrome,
+    mtr_err_seq,
     mtr_cnt_ops,
     mtr_cnt_corrected,
     mtr_cnt_uncorrected
@@ -88,6 +89,7 @@ module kn_mtr (
   output reg [4:0] mtr_err_code;
   output reg [KN_METER_W-1:0] mtr_err_row;
   output reg [7:0] mtr_err_syndrome;
+  output reg [KN_SEQ_W-1:0] mtr_err_seq;
   output reg mtr_cnt_ops;
   output reg mtr_cnt_corrected;
   output reg mtr_cnt_uncorrected;
@@ -103,7 +105,7 @@ module kn_mtr (
   reg [KN_TS_W-1:0] ts_q[1:MTR_FRONT_STAGE];
   reg [MTR_CFG_W-1:0] request_cfg_q[1:MTR_FRONT_STAGE];
   reg [KN_CTX_W-1:0] ctx_q[1:MTR_RESULT_STAGE];
-  reg [KN_SEQ_W-1:0] seq_q[1:2];
+  reg [KN_SEQ_W-1:0] seq_q[1:3];
   reg [KN_METER_CALL_W-1:0] call_q[1:MTR_RESULT_STAGE];
   reg reissue_q[1:2];
 
@@ -258,6 +260,7 @@ module kn_mtr (
     call_q[1] <= cl_mtr_call;
     reissue_q[1] <= cl_mtr_reissue;
     seq_q[2] <= seq_q[1];
+    seq_q[3] <= seq_q[2];
     reissue_q[2] <= reissue_q[1];
     color_q[1] <= cl_mtr_color;
     bytes_q[1] <= cl_mtr_bytes;
@@ -591,6 +594,7 @@ module kn_mtr (
       mtr_err_code <= KN_EV_ECC_CORR;
       mtr_err_row <= {KN_METER_W{1'b0}};
       mtr_err_syndrome <= 8'd0;
+      mtr_err_seq <= {KN_SEQ_W{1'b0}};
       mtr_cnt_corrected <= 1'b0;
       mtr_cnt_uncorrected <= 1'b0;
     end else begin
@@ -598,6 +602,7 @@ module kn_mtr (
       mtr_err_code <= any_uncorrectable ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
       mtr_err_row <= row_q[3];
       mtr_err_syndrome <= reported_syndrome;
+      mtr_err_seq <= kind_q[3] == MTR_OP_METER ? seq_q[3] : {KN_SEQ_W{1'b0}};
       mtr_cnt_corrected <= corrected_send;
       mtr_cnt_uncorrected <= uncorrected_send;
     end

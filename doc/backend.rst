@@ -26,6 +26,14 @@ answer. The read clears the valid bit, advances the head and, one cycle later, p
 retire writes the buffer releases one slot per cycle. ``ord_idle`` is high when no slot is
 valid and nothing is queued, for the drained status.
 
+``ord_free_slots`` counts the slots that hold no record: 512 less the records written and
+not yet read at the head. A counter goes up with each write and down with each head read,
+and the output is a register behind it, so it shows the buffer as it was two cycles
+earlier. It reads 512 after reset and whenever the buffer has drained, and the register
+file shows it in ``FREE_ORDER_SLOTS``. A sequence number that ``kn_rx`` has given out and
+whose packet has not retired yet holds no slot, so it is not counted until its record is
+written.
+
 .. list-table:: ``kn_ord`` ports (``SEQ_W`` is 9 except in the proof)
    :header-rows: 1
 
@@ -77,6 +85,10 @@ valid and nothing is queued, for the drained status.
      - out
      - 1
      - No record held
+   * - ``ord_free_slots``
+     - out
+     - ``SEQ_W`` + 1
+     - Slots that hold no record, two cycles late
 
 You must only write a record to a slot that holds no record. The checker fails otherwise.
 

@@ -236,7 +236,8 @@ module kn_be_tb (
       .ord_fmo_edit       (ord_fmo_edit),
       .ord_fmo_hdr_info   (ord_fmo_hdr_info),
       .ord_fmo_punt_reason(ord_fmo_punt_reason),
-      .ord_idle           (ord_idle)
+      .ord_idle           (ord_idle),
+      .ord_free_slots     ()
   );
 
   kn_fmo u_fmo (

@@ -39,6 +39,7 @@ module kn_ord_smoke_top (
     output logic          rx_idle,
     output logic [ 11:0] pbuf_free_count,
     output logic         ord_idle,
+    output logic [  9:0] ord_free_slots,
     output logic         tx_idle,
     output logic         ord_rx_release,
     output logic [ 31:0] cnt_event
@@ -230,7 +231,8 @@ module kn_ord_smoke_top (
       .ord_fmo_edit       (ord_fmo_edit),
       .ord_fmo_hdr_info   (ord_fmo_hdr_info),
       .ord_fmo_punt_reason(ord_fmo_punt_reason),
-      .ord_idle           (ord_idle)
+      .ord_idle           (ord_idle),
+      .ord_free_slots     (ord_free_slots)
   );
 
   kn_fmo u_fmo (

@@ -18,6 +18,7 @@ namespace {
 
 // Values typed in from the interface specification
 constexpr int kCells = 2048;
+constexpr int kOrderSlots = 512;
 constexpr int kSeqSlots = 512;
 constexpr uint64_t kWatchdogCycles = 4000000;
 
@@ -134,12 +135,31 @@ class Bench {
     std::exit(failed_ == 0 ? 0 : 1);
   }
 
+  // The free slot count shows the records held after the edge before the last one
+  void SampleFreeSlots() {
+    if (!top_->rst_n) {
+      slot_writes_ = 0;
+      slot_releases_ = 0;
+      held_last_ = 0;
+      return;
+    }
+    if (top_->ord_rx_release) slot_releases_++;
+    const int expected = kOrderSlots - static_cast<int>(held_last_);
+    if (top_->ord_free_slots != expected) {
+      Check(false, "cycle %llu: ord_free_slots %d, expected %d", static_cast<unsigned long long>(cycle_),
+            top_->ord_free_slots, expected);
+    }
+    held_last_ = slot_writes_ - slot_releases_;
+    if (top_->dsp_ord_valid) slot_writes_++;
+  }
+
   // Sample outputs before the rising edge
   void Sample() {
     for (int i = 0; i < 32; i++) {
       if ((top_->cnt_event >> i) & 1) counts_[i]++;
     }
     if (top_->ord_rx_release) released_++;
+    SampleFreeSlots();
     if (top_->rx_fex_valid && top_->rx_fex_ready) {
       descs_.push_back({});
       for (int w = 0; w < 4; w++) descs_.back()[w] = top_->rx_fex_desc[w];
@@ -296,6 +316,9 @@ class Bench {
   int failed_ = 0;
   uint64_t counts_[32] = {};
   uint64_t released_ = 0;
+  uint64_t slot_writes_ = 0;
+  uint64_t slot_releases_ = 0;
+  uint64_t held_last_ = 0;
   uint64_t beats_ = 0;
   uint64_t frames_out_ = 0;
   uint64_t first_beat_cycle_ = 0;
@@ -567,6 +590,8 @@ void CheckCounts(Bench& bench, const char* phase) {
               static_cast<unsigned long long>(bench.counts_[kCntOutDrops]), static_cast<unsigned long long>(drops));
   bench.Check(bench.top_->pbuf_free_count == kCells, "%s: %d cells free after the drain, expected %d", phase,
               bench.top_->pbuf_free_count, kCells);
+  bench.Check(bench.top_->ord_free_slots == kOrderSlots, "%s: %d order slots free after the drain, expected %d",
+              phase, bench.top_->ord_free_slots, kOrderSlots);
   bench.Check(bench.released_ == bench.packets_.size(), "%s: %llu sequence numbers released, expected %zu", phase,
               static_cast<unsigned long long>(bench.released_), bench.packets_.size());
   std::printf("%s: %llu MAC frames, %llu host frames, %llu aborted, %llu dropped packets\n", phase,

@@ -21,7 +21,8 @@ module kn_ord (
     ord_fmo_edit,
     ord_fmo_hdr_info,
     ord_fmo_punt_reason,
-    ord_idle
+    ord_idle,
+    ord_free_slots
 );
 
   parameter integer SEQ_W = 9;
@@ -57,6 +58,7 @@ module kn_ord (
   output wire [31:0] ord_fmo_hdr_info;
   output wire [7:0] ord_fmo_punt_reason;
   output reg ord_idle;
+  output reg [SEQ_W:0] ord_free_slots;
 
   reg [SLOTS-1:0] slot_valid;
   reg [SEQ_W-1:0] head_seq;
@@ -122,6 +124,19 @@ module kn_ord (
       ord_idle <= 1'b1;
     end else begin
       ord_idle <= ~(|slot_valid) & ~read_pending & (out_count == 2'd0) & ~dsp_ord_valid;
+    end
+  end
+
+  // Count the slots written and not yet released
+  reg [SEQ_W:0] held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= {(SEQ_W + 1) {1'b0}};
+      ord_free_slots <= SLOTS[SEQ_W:0];
+    end else begin
+      held <= held + {{SEQ_W{1'b0}}, dsp_ord_valid} - {{SEQ_W{1'b0}}, issue};
+      ord_free_slots <= SLOTS[SEQ_W:0] - held;
     end
   end
 

@@ -616,6 +616,37 @@ int main(int argc, char** argv) {
   }
   finish("init", before);
 
+  // A scrub pass over a fresh block, every cell free and none ever written, finds no error.
+  // Every array is filled with random bits first, as after power-up, and reset again.
+  before = bench.failures_;
+  {
+    std::mt19937 garbage(77);
+    for (const char* path : {"u_pbuf.u_cells.u_row_ram", "u_pbuf.u_cells.u_link_ram", "u_pbuf.u_free.u_link_ram",
+                             "u_pbuf.u_free.u_list_ram"}) {
+      const std::string instance = KnRamBackdoor::find(bench.context_.get(), path);
+      if (instance.empty()) {
+        bench.fail("no RAM model for %s", path);
+        continue;
+      }
+      KnRamBackdoor ram(bench.context_.get(), instance);
+      for (uint32_t row = 0; row < ram.tile_depth(); ++row) {
+        for (uint32_t bit = 0; bit < ram.tile_width(); ++bit) ram.set(row, bit, garbage() & 1);
+      }
+    }
+    bench.reset();
+    const uint64_t start = bench.cycle_;
+    while (!bench.top_->rx_init_done && bench.cycle_ - start < 5000) bench.step();
+    if (!bench.top_->rx_init_done) bench.fail("initialization did not finish after the second reset");
+    const int events = bench.err_events_;
+    bench.scrub_passes(1, 100000);
+    if (bench.err_events_ != events) bench.fail("%d error events in a scrub pass of a fresh block", bench.err_events_ - events);
+    bench.counts_match("fresh scrub");
+    bench.check_free_count(2048);
+    std::printf("  one pass: %llu scrub reads, %d error events\n", static_cast<unsigned long long>(bench.scrub_reads_),
+                bench.err_events_ - events);
+  }
+  finish("scrub of a fresh block", before);
+
   // Spaced MAC and inject frames of every size
   before = bench.failures_;
   bench.mac_.gap_min = 10;

@@ -461,8 +461,9 @@ and lost cells add up to 2,048 in every cycle.
 ``make test-rx-smoke`` runs a short self-checking test of both blocks together. It covers
 initialization, spaced and back-to-back traffic on both sources, each drop reason, a full
 descriptor queue, the sequence number and cell limits, corrected and uncorrectable reads,
-a corrected walk link, the scrub port (see the aging and scrub guide) and a reset in
-mid-traffic, and it prints
+a corrected walk link, the scrub port (see the aging and scrub guide), a scrub pass over a
+block whose arrays held random bits before its reset, which must find no error, and a reset
+in mid-traffic, and it prints
 ``N passed, N failed``. The unit's full tests are written separately from this document.
 
 Synthesis

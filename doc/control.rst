@@ -195,6 +195,21 @@ Transmit raises ``PUNT_FRAMES`` when a punt leaves for the host queue, which can
 it, so ``kn_csr`` ignores that bit of transmit's vector and takes ``PUNT_FRAMES`` from
 ``kn_hif`` alone.
 
+Free counts
+-----------
+
+The ``FREE_*`` registers show how many cells, contexts, lock entries, DRAM read slots, idle
+threads and reorder slots are free. Each count is a plain wire from its unit, which
+``kn_csr`` registers once. The idle threads come as one bit per thread and are counted in
+two more register stages, eight threads per group and then the eight groups, so
+``FREE_THREADS`` shows the threads as they were three cycles earlier. The registers take the
+reset values of the register map while ``rst_n`` is low and follow their units from the
+first cycle after it, so during initialization they show what the units report. Writes
+are ignored and answered OKAY.
+
+A count is a snapshot and can change between two reads. You compare the counts with their
+reset values only after ``STATUS.DRAINED`` is set, where any difference is a leak.
+
 Error log and interrupt
 -----------------------
 
@@ -441,6 +456,14 @@ ready signals.
      - in
      - 1, 40, 40, 48
      - Answer to every command
+   * - ``pbuf_free_count``, ``dsp_free_contexts``, ``dsp_free_locks``, ``flk_free_slots``, ``ord_free_slots``
+     - in
+     - 12, 9, 9, 8, 10
+     - Free counts of the units, shown in the ``FREE_*`` registers
+   * - ``cl_dsp_idle``
+     - in
+     - 64
+     - Idle threads, counted into ``FREE_THREADS``
 
 .. list-table:: kn_err ports
    :header-rows: 1
@@ -543,7 +566,9 @@ the stored bits of every read-write register, every SLVERR case above, the write
 rule, table initialization (refused while any unit is busy, while receive is enabled and
 during an age check), ``DRAINED`` and ``AGE_BUSY``, every window, the bus timeout, the meter
 commands, quarantine by parity, the cause bits, every field of every error source in the
-log, and the log with a burst and an overflow. The counters are checked against a count of
+log, the log with a burst and an overflow, and the free counts (random counts and idle
+vectors read back, writes ignored, and a count that changes every cycle read within five
+cycles). The counters are checked against a count of
 the events driven: every source raising every counter in the same cycle for 200 cycles,
 random events on every source at three densities for 3,000 cycles each, and events held
 while the bus reads.

@@ -956,6 +956,7 @@ module kn_top (
   wire [4:0] mtr_err_code;
   wire [KN_METER_W-1:0] mtr_err_row;
   wire [7:0] mtr_err_syndrome;
+  wire [KN_SEQ_W-1:0] mtr_err_seq;
   wire mtr_cnt_ops;
   wire mtr_cnt_corrected;
   wire mtr_cnt_uncorrected;
@@ -998,6 +999,7 @@ module kn_top (
       .mtr_err_code       (mtr_err_code),
       .mtr_err_row        (mtr_err_row),
       .mtr_err_syndrome   (mtr_err_syndrome),
+      .mtr_err_seq        (mtr_err_seq),
       .mtr_cnt_ops        (mtr_cnt_ops),
       .mtr_cnt_corrected  (mtr_cnt_corrected),
       .mtr_cnt_uncorrected(mtr_cnt_uncorrected)
@@ -1014,6 +1016,7 @@ module kn_top (
   wire [31:0] ord_fmo_hdr_info;
   wire [7:0] ord_fmo_punt_reason;
   wire ord_idle;
+  wire [KN_SEQ_W:0] ord_free_slots;
 
   kn_ord u_ord (
       .clk                (clk),
@@ -1037,7 +1040,8 @@ module kn_top (
       .ord_fmo_edit       (ord_fmo_edit),
       .ord_fmo_hdr_info   (ord_fmo_hdr_info),
       .ord_fmo_punt_reason(ord_fmo_punt_reason),
-      .ord_idle           (ord_idle)
+      .ord_idle           (ord_idle),
+      .ord_free_slots     (ord_free_slots)
   );
 
   // Editor
@@ -1218,6 +1222,9 @@ module kn_top (
 
   // Units that do not drive these yet
   wire [KN_CNT_NUM-1:0] dsp_cnt_event = {KN_CNT_NUM{1'b0}};
+  wire [KN_CTX_W:0] dsp_free_contexts = {(KN_CTX_W + 1) {1'b0}};
+  wire [KN_LOCK_W:0] dsp_free_locks = {(KN_LOCK_W + 1) {1'b0}};
+  wire [KN_AXI_ID_W:0] flk_free_slots = {(KN_AXI_ID_W + 1) {1'b0}};
 
   // Register file
   kn_csr u_csr (
@@ -1324,7 +1331,13 @@ module kn_top (
       .mtr_csr_rvalid         (mtr_csr_rvalid),
       .mtr_csr_tc             (mtr_csr_tc),
       .mtr_csr_te             (mtr_csr_te),
-      .mtr_csr_last           (mtr_csr_last)
+      .mtr_csr_last           (mtr_csr_last),
+      .pbuf_free_count        (pbuf_free_count),
+      .dsp_free_contexts      (dsp_free_contexts),
+      .dsp_free_locks         (dsp_free_locks),
+      .flk_free_slots         (flk_free_slots),
+      .cl_dsp_idle            (cl_dsp_idle),
+      .ord_free_slots         (ord_free_slots)
   );
 
   // Error source fields, one set of wires per unit
@@ -1352,7 +1365,7 @@ module kn_top (
   wire [KN_CTL_UNIT_W-1:0] mtr_ev_unit = KN_UNIT_MTR;
   wire [KN_ENG_W-1:0] mtr_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] mtr_ev_thread = {KN_TID_W{1'b0}};
-  wire [KN_SEQ_W-1:0] mtr_ev_seq = {KN_SEQ_W{1'b0}};
+  wire [KN_SEQ_W-1:0] mtr_ev_seq = mtr_err_seq;
   wire [EV_WORD_W-1:0] mtr_ev_addr = {{(EV_WORD_W - KN_METER_W) {1'b0}}, mtr_err_row};
   wire [EV_WORD_W-1:0] mtr_ev_syndrome = {{(EV_WORD_W - 8) {1'b0}}, mtr_err_syndrome};
 
@@ -1490,7 +1503,6 @@ module kn_top (
   );
 
   wire unused_ok = ^{
-    pbuf_free_count,
     cl_trace_valid,
     cl_trace_tid,
     cl_trace_pc,

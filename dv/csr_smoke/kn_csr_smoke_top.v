@@ -94,6 +94,12 @@ module kn_csr_smoke_top (
     input  wire [ 39:0] mtr_csr_tc,
     input  wire [ 39:0] mtr_csr_te,
     input  wire [ 47:0] mtr_csr_last,
+    input  wire [ 11:0] pbuf_free_count,
+    input  wire [  8:0] dsp_free_contexts,
+    input  wire [  8:0] dsp_free_locks,
+    input  wire [  7:0] flk_free_slots,
+    input  wire [ 63:0] cl_dsp_idle,
+    input  wire [  9:0] ord_free_slots,
     input  wire [  8:0] ev_valid,
     input  wire [ 44:0] ev_code,
     input  wire [ 35:0] ev_unit,
@@ -220,7 +226,13 @@ module kn_csr_smoke_top (
       .mtr_csr_rvalid         (mtr_csr_rvalid),
       .mtr_csr_tc             (mtr_csr_tc),
       .mtr_csr_te             (mtr_csr_te),
-      .mtr_csr_last           (mtr_csr_last)
+      .mtr_csr_last           (mtr_csr_last),
+      .pbuf_free_count        (pbuf_free_count),
+      .dsp_free_contexts      (dsp_free_contexts),
+      .dsp_free_locks         (dsp_free_locks),
+      .flk_free_slots         (flk_free_slots),
+      .cl_dsp_idle            (cl_dsp_idle),
+      .ord_free_slots         (ord_free_slots)
   );
 
   kn_err #(

@@ -69,9 +69,26 @@ const Reg kOtherResets[] = {
     {"LOG_DATA0", 0x0200C, 0, 0},         {"LOG_DATA1", 0x02010, 0, 0},
     {"LOG_DATA2", 0x02014, 0, 0},         {"LOG_DATA3", 0x02018, 0, 0},
     {"LOG_POP (write only)", 0x0201C, 0, 0},
+    {"FREE_CELLS", 0x00064, 2048, 0},     {"FREE_CONTEXTS", 0x00068, 256, 0},
+    {"FREE_LOCKS", 0x0006C, 256, 0},      {"FREE_READ_SLOTS", 0x00070, 128, 0},
+    {"FREE_THREADS", 0x00074, 64, 0},     {"FREE_ORDER_SLOTS", 0x00078, 512, 0},
 };
 
-const uint32_t kUnmapped[] = {0x00064, 0x0007C, 0x000CC, 0x000FC, 0x0012C, 0x00FFC,
+// Free-count inputs, their register and their width, in the order of the register map
+struct FreeCount {
+  const char *name;
+  uint32_t addr;
+  unsigned width;
+  uint32_t full;
+};
+
+const FreeCount kFreeCounts[] = {
+    {"FREE_CELLS", KN_REG_FREE_CELLS, 12, 2048},         {"FREE_CONTEXTS", KN_REG_FREE_CONTEXTS, 9, 256},
+    {"FREE_LOCKS", KN_REG_FREE_LOCKS, 9, 256},           {"FREE_READ_SLOTS", KN_REG_FREE_READ_SLOTS, 8, 128},
+    {"FREE_THREADS", KN_REG_FREE_THREADS, 7, 64},        {"FREE_ORDER_SLOTS", KN_REG_FREE_ORDER_SLOTS, 10, 512},
+};
+
+const uint32_t kUnmapped[] = {0x0007C, 0x000CC, 0x000FC, 0x0012C, 0x00FFC,
                               0x01080, 0x01FFC, 0x02020, 0x03FFC, 0x04100, 0x1FFFC,
                               0x42000, 0x7FFFC, 0xA0800, 0xFFFFC};
 
@@ -456,6 +473,83 @@ void test_read_write() {
   expect_read(0x01000, 0, "COUNTER0 unchanged");
   expect_write(0x02008, 0x12345678, kOkay, "write to LOG_COUNT");
   expect_read(0x02008, 0, "LOG_COUNT unchanged");
+}
+
+// Drive the free-count inputs; the thread count comes from the idle vector
+void set_free_counts(const uint32_t *values, uint64_t idle) {
+  dut->pbuf_free_count = values[0];
+  dut->dsp_free_contexts = values[1];
+  dut->dsp_free_locks = values[2];
+  dut->flk_free_slots = values[3];
+  dut->cl_dsp_idle = idle;
+  dut->ord_free_slots = values[5];
+}
+
+void set_full_counts() {
+  uint32_t full[6];
+  for (unsigned index = 0; index < 6; index++) full[index] = kFreeCounts[index].full;
+  set_free_counts(full, ~uint64_t{0});
+}
+
+void test_free_counts() {
+  section("free counts");
+  std::mt19937_64 random(2026);
+
+  // Random counts and idle vectors, read back after the sampling stages
+  for (unsigned round = 0; round < 40; round++) {
+    uint32_t values[6];
+    for (unsigned index = 0; index < 6; index++) {
+      const uint32_t limit = kFreeCounts[index].full;
+      values[index] = round == 0 ? 0 : round == 1 ? limit : static_cast<uint32_t>(random() % (limit + 1));
+    }
+    uint64_t idle = round == 0 ? 0 : round == 1 ? ~uint64_t{0} : random() & random();
+    if (round == 2) idle = uint64_t{1} << 63;
+    if (round == 3) idle = 0x00000000000000FFull;
+    values[4] = static_cast<uint32_t>(__builtin_popcountll(idle));
+    set_free_counts(values, idle);
+    ticks(4);
+    for (unsigned index = 0; index < 6; index++) expect_read(kFreeCounts[index].addr, values[index], kFreeCounts[index].name);
+  }
+
+  // The registers follow the inputs between reads, and ignore writes
+  uint32_t values[6] = {1000, 17, 250, 3, 0, 400};
+  const uint64_t idle = 0x0F0F00000000F0F1ull;
+  values[4] = static_cast<uint32_t>(__builtin_popcountll(idle));
+  set_free_counts(values, idle);
+  ticks(4);
+  for (unsigned index = 0; index < 6; index++) {
+    expect_write(kFreeCounts[index].addr, 0xFFFFFFFF, kOkay, "write to a free count");
+    expect_read(kFreeCounts[index].addr, values[index], kFreeCounts[index].name);
+  }
+
+  // A count changes every cycle, and a read returns a value from the last few cycles
+  unsigned recent = 0;
+  for (unsigned read = 0; read < 20; read++) {
+    std::vector<uint32_t> history;
+    uint32_t data = 0;
+    dut->s_axil_araddr = KN_REG_FREE_CELLS;
+    dut->s_axil_arvalid = 1;
+    dut->s_axil_rready = 1;
+    for (unsigned wait = 0; wait < 20; wait++) {
+      const uint32_t value = static_cast<uint32_t>(random() % 2049);
+      dut->pbuf_free_count = value;
+      history.push_back(value);
+      dut->eval();
+      const bool ar_fire = dut->s_axil_arvalid && dut->s_axil_arready;
+      const bool r_fire = dut->s_axil_rvalid && dut->s_axil_rready;
+      data = dut->s_axil_rdata;
+      tick();
+      if (ar_fire) dut->s_axil_arvalid = 0;
+      if (r_fire) break;
+    }
+    dut->s_axil_rready = 0;
+    bool found = false;
+    for (size_t back = 1; back <= 5 && back <= history.size(); back++) found |= history[history.size() - back] == data;
+    recent += found;
+  }
+  check(recent == 20, "FREE_CELLS reads a value of the last five cycles", recent, 20);
+  set_full_counts();
+  ticks(4);
 }
 
 void test_slverr() {
@@ -964,6 +1058,7 @@ int main(int argc, char **argv) {
   dut->csr_mtr_ready = 0;
   dut->mtr_csr_rvalid = 0;
   dut->ev_valid = 0;
+  set_full_counts();
   dut->clk = 0;
   dut->rst_n = 1;
   dut->eval();
@@ -983,6 +1078,7 @@ int main(int argc, char **argv) {
   test_meter_window();
   test_errors_and_interrupt();
   test_log_every_source();
+  test_free_counts();
 
   dut->final();
   dut.reset();

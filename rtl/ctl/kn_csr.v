@@ -103,11 +103,18 @@ module kn_csr (
     mtr_csr_rvalid,
     mtr_csr_tc,
     mtr_csr_te,
-    mtr_csr_last
+    mtr_csr_last,
+    pbuf_free_count,
+    dsp_free_contexts,
+    dsp_free_locks,
+    flk_free_slots,
+    cl_dsp_idle,
+    ord_free_slots
 );
 
   `include "kn_defs.vh"
   `include "kn_ctl_defs.vh"
+  `include "kn_csr_defs.vh"
 
   // AXI4-Lite slave
   input wire clk;
@@ -226,6 +233,14 @@ module kn_csr (
   input wire [KN_TOKEN_W-1:0] mtr_csr_tc;
   input wire [KN_TOKEN_W-1:0] mtr_csr_te;
   input wire [KN_TS_W-1:0] mtr_csr_last;
+
+  // Free counts of the units
+  input wire [KN_CSR_CELLS_W-1:0] pbuf_free_count;
+  input wire [KN_CSR_CONTEXTS_W-1:0] dsp_free_contexts;
+  input wire [KN_CSR_LOCKS_W-1:0] dsp_free_locks;
+  input wire [KN_CSR_READ_SLOTS_W-1:0] flk_free_slots;
+  input wire [KN_THREADS-1:0] cl_dsp_idle;
+  input wire [KN_CSR_ORDER_SLOTS_W-1:0] ord_free_slots;
 
   // Answer SLVERR when a window read gets no answer, so a unit that never responds cannot
   // hold the bus
@@ -394,6 +409,76 @@ module kn_csr (
     end
   end
 
+  // Sample the free counts
+  // Every input is registered first, and the idle threads are counted over two more
+  // stages, so a count reads its unit as it was three cycles earlier at most.
+  reg [KN_CSR_CELLS_W-1:0] free_cells_q;
+  reg [KN_CSR_CONTEXTS_W-1:0] free_contexts_q;
+  reg [KN_CSR_LOCKS_W-1:0] free_locks_q;
+  reg [KN_CSR_READ_SLOTS_W-1:0] free_read_slots_q;
+  reg [KN_CSR_ORDER_SLOTS_W-1:0] free_order_slots_q;
+  reg [KN_THREADS-1:0] idle_q;
+  reg [KN_CSR_IDLE_GROUPS*KN_CSR_IDLE_GROUP_W-1:0] idle_groups_q;
+  reg [KN_CSR_THREADS_W-1:0] free_threads_q;
+  reg [KN_CSR_IDLE_GROUPS*KN_CSR_IDLE_GROUP_W-1:0] idle_groups;
+  reg [KN_CSR_THREADS_W-1:0] idle_total;
+
+  // Count each group, then add the groups
+  always @(*) begin : b_idle_count
+    integer group;
+    integer bit_index;
+    idle_groups = {(KN_CSR_IDLE_GROUPS * KN_CSR_IDLE_GROUP_W) {1'b0}};
+    for (group = 0; group < KN_CSR_IDLE_GROUPS; group = group + 1) begin
+      for (bit_index = 0; bit_index < KN_CSR_IDLE_GROUP; bit_index = bit_index + 1) begin
+        idle_groups[group*KN_CSR_IDLE_GROUP_W+:KN_CSR_IDLE_GROUP_W] =
+            idle_groups[group*KN_CSR_IDLE_GROUP_W+:KN_CSR_IDLE_GROUP_W] +
+            {{(KN_CSR_IDLE_GROUP_W - 1) {1'b0}}, idle_q[group*KN_CSR_IDLE_GROUP+bit_index]};
+      end
+    end
+    idle_total = {KN_CSR_THREADS_W{1'b0}};
+    for (group = 0; group < KN_CSR_IDLE_GROUPS; group = group + 1) begin
+      idle_total = idle_total + {{(KN_CSR_THREADS_W - KN_CSR_IDLE_GROUP_W) {1'b0}},
+          idle_groups_q[group*KN_CSR_IDLE_GROUP_W+:KN_CSR_IDLE_GROUP_W]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_cells_q <= KN_CELLS[KN_CSR_CELLS_W-1:0];
+      free_contexts_q <= KN_CTXS[KN_CSR_CONTEXTS_W-1:0];
+      free_locks_q <= KN_LOCKS[KN_CSR_LOCKS_W-1:0];
+      free_read_slots_q <= KN_READ_SLOTS[KN_CSR_READ_SLOTS_W-1:0];
+      free_order_slots_q <= KN_SEQ_SLOTS[KN_CSR_ORDER_SLOTS_W-1:0];
+      idle_q <= {KN_THREADS{1'b1}};
+      idle_groups_q <= {KN_CSR_IDLE_GROUPS{KN_CSR_IDLE_GROUP[KN_CSR_IDLE_GROUP_W-1:0]}};
+      free_threads_q <= KN_THREADS[KN_CSR_THREADS_W-1:0];
+    end else begin
+      free_cells_q <= pbuf_free_count;
+      free_contexts_q <= dsp_free_contexts;
+      free_locks_q <= dsp_free_locks;
+      free_read_slots_q <= flk_free_slots;
+      free_order_slots_q <= ord_free_slots;
+      idle_q <= cl_dsp_idle;
+      idle_groups_q <= idle_groups;
+      free_threads_q <= idle_total;
+    end
+  end
+
+  reg [DATA_W-1:0] free_data;
+
+  always @(*) begin
+    free_data = {DATA_W{1'b0}};
+    case (index[2:0])
+      KN_CSR_FREE_CELLS[2:0]: free_data[KN_CSR_CELLS_W-1:0] = free_cells_q;
+      KN_CSR_FREE_CONTEXTS[2:0]: free_data[KN_CSR_CONTEXTS_W-1:0] = free_contexts_q;
+      KN_CSR_FREE_LOCKS[2:0]: free_data[KN_CSR_LOCKS_W-1:0] = free_locks_q;
+      KN_CSR_FREE_READ_SLOTS[2:0]: free_data[KN_CSR_READ_SLOTS_W-1:0] = free_read_slots_q;
+      KN_CSR_FREE_THREADS[2:0]: free_data[KN_CSR_THREADS_W-1:0] = free_threads_q;
+      KN_CSR_FREE_ORDER_SLOTS[2:0]: free_data[KN_CSR_ORDER_SLOTS_W-1:0] = free_order_slots_q;
+      default: free_data = {DATA_W{1'b0}};
+    endcase
+  end
+
   // Select the read data
   reg [DATA_W-1:0] read_data;
 
@@ -437,6 +522,7 @@ module kn_csr (
       KN_CTL_T_IRQ_ENABLE: read_data[KN_CTL_IRQ_W-1:0] = err_csr_enable;
       KN_CTL_T_LOG_COUNT: read_data[KN_CTL_LOG_COUNT_W-1:0] = err_csr_log_count;
       KN_CTL_T_LOG_DATA: read_data = err_csr_log_data[index[1:0]*KN_CTL_EV_WORD_W+:DATA_W];
+      KN_CSR_T_FREE: read_data = free_data;
       default: read_data = {DATA_W{1'b0}};
     endcase
   end

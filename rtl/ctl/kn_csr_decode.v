@@ -14,6 +14,7 @@ module kn_csr_decode (
 
   `include "kn_defs.vh"
   `include "kn_ctl_defs.vh"
+  `include "kn_csr_defs.vh"
 
   input wire [KN_CSR_ADDR_W-1:0] req_addr;
   input wire req_write;
@@ -34,6 +35,7 @@ module kn_csr_decode (
   localparam integer DISPATCH_BYTES = 4 * KN_CLASSES;
   localparam integer COUNTER_BYTES = 4 * KN_CNT_NUM;
   localparam integer LOG_BYTES = KN_CTL_LOG_W / 8;
+  localparam integer FREE_BYTES = 4 * KN_CSR_FREE_REGS;
   localparam [ADDR_W-1:0] MTR_LAST_OFFSET = KN_REG_MTR_LAST_HI - KN_REG_MTR_INDEX;
   localparam [ADDR_W-1:0] MTR_CMD_OFFSET = KN_REG_MTR_CMD - KN_REG_MTR_INDEX;
   localparam integer UCODE_BYTES = 4 * KN_UCODE_WORDS;
@@ -49,6 +51,7 @@ module kn_csr_decode (
   wire [ADDR_W-1:0] dispatch_offset = req_addr - KN_REG_DISPATCH;
   wire [ADDR_W-1:0] counter_offset = req_addr - KN_REG_COUNTERS;
   wire [ADDR_W-1:0] log_offset = req_addr - KN_REG_LOG_DATA;
+  wire [ADDR_W-1:0] free_offset = req_addr - KN_REG_FREE_CELLS;
   wire [ADDR_W-1:0] mtr_offset = req_addr - KN_REG_MTR_INDEX;
   wire [ADDR_W-1:0] ucode_offset = req_addr - KN_WIN_UCODE;
   wire [ADDR_W-1:0] imem_offset = req_addr - KN_WIN_IMEM;
@@ -96,6 +99,10 @@ module kn_csr_decode (
     if (counter_offset < COUNTER_BYTES[ADDR_W-1:0]) begin
       decode_target = KN_CTL_T_COUNTER;
       decode_index  = counter_offset[KN_CTL_INDEX_W+1:2];
+    end
+    if (free_offset < FREE_BYTES[ADDR_W-1:0]) begin
+      decode_target = KN_CSR_T_FREE;
+      decode_index  = free_offset[KN_CTL_INDEX_W+1:2];
     end
     if (mtr_offset <= MTR_LAST_OFFSET) begin
       decode_target = KN_CTL_T_MTR;

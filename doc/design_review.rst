@@ -61,7 +61,7 @@ case is in its test plan.
      - A lock owner is reissued after an engine failure, and its waiter runs first on the stale state.
      - Serious
      - A reissued packet keeps its lock and its waiters stay queued behind it.
-     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``. ``make test-sys`` cases ``rec_parity_reissue`` (the reissued packets keep their order, state and first meter colors) and ``rec_full_pool_reissue``. Both are listed as known failures only because the commit-trace check does not expect a thread that a parity error stopped.
+     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``. ``make test-sys`` cases ``rec_parity_reissue`` (the reissued packets keep their order, state and first meter colors) and ``rec_full_pool_reissue``. Both are listed as known failures only because the dispatcher's and flow lookup's free counts are not connected yet.
    * - DR-10
      - One flow fills every context with waiters, the parser stalls holding new frames, and a reissue cannot re-enter the parser.
      - Serious
@@ -101,7 +101,7 @@ case is in its test plan.
      - The cluster's capacity was overstated, and a hung thread stopped all output with no set limit.
      - Serious
      - The rate table states the cluster's capacity. The watchdog limit resets to 256 instructions.
-     - ``make test-eng`` (watchdog limits). Target (d): ``make test-sys-recovery-targets``, one case for each kind of error. All six are known failures, because the block falls below full line rate on the all-hit traffic before any error. At 80% load every kind recovers within 1,105 cycles.
+     - ``make test-eng`` (watchdog limits). Target (d): ``make test-sys-recovery-targets``, one case for each kind of error in all-hit traffic at full line rate. Every kind is back at full rate within 1,106 cycles, and the watchdog kill is the slowest. The six cases are listed as known failures only because the dispatcher's and flow lookup's free counts are not connected yet.
    * - DR-18
      - Uniform traffic over 10,000 flows cannot reach 95% hits.
      - Serious

@@ -234,7 +234,10 @@ injection changed (a flow poisoned, one lookup failing, an output aborted). Afte
 phase it reads the error log and the interrupt causes, and the common checks follow:
 counters, ``STATUS.DRAINED``, the flow table in DRAM and the meter token counts. Counters
 that depend on the injection (``ECC_CORRECTED``, ``ECC_UNCORRECTED``, ``PARITY``) are
-compared with the growth that each case works out.
+compared with the growth that each case works out. Last, every free-count register must
+read its reset value from the register map: 2,048 cells, 256 contexts, 256 lock entries,
+128 read slots, 64 threads and 512 order slots. ``FREE_THREADS`` counts the idle threads of
+quarantined engines too, so it reads 64 after an engine has failed.
 
 .. list-table:: Recovery cases
    :header-rows: 1
@@ -296,7 +299,8 @@ compared with the growth that each case works out.
      - As above for the cache, the tag and data rows rewritten
    * - ``rec_ecc_meter``
      - One bit of a meter row
-     - As above for the meter unit, exact tokens
+     - As above for the meter unit, exact tokens, and the log entry names the sequence
+       number of the packet whose meter call found the error
    * - ``rec_pbuf_uncorrectable``
      - Two bits of the header cell of a 60-byte frame and of the second cell of a 354-byte
        frame
@@ -319,6 +323,10 @@ compared with the growth that each case works out.
    * - ``rec_two_outputs_backpressure``
      - TTL 7 packets with two outputs each, under 50% MAC and 30% host backpressure
      - Both outputs in order
+   * - ``rec_scrub_fresh``
+     - None. After 16 flows have run, scrub is enabled at one request per cycle for one
+       whole pass, while most packet buffer cells have never been written since reset.
+     - No ECC count and no log entry from any array
 
 Where the specification leaves a detail open, the cases take this reading:
 
@@ -404,6 +412,12 @@ stage cycles of those packets.
 
 Target (d) is measured for each kind of error by its own case, ``target_d_<kind>``, which
 ``make test-sys-recovery-targets`` runs and ``make test-sys-targets`` runs with the others.
+The traffic is 256 preloaded flows, warmed up at 30% load and then sent round robin as hits
+at full line rate, 4,000 frames with the injection at the 1,500th. The recovery test program
+takes 38 instructions for a hit, well inside the 61.8 issue slots that each thread has per
+packet at line rate, so the block keeps up with the offered rate before the error. Each case
+also prints the instructions per packet and the unit occupancy, and fails on any receive
+drop.
 
 .. list-table:: Target (d) injections
    :header-rows: 1
@@ -519,27 +533,23 @@ in the known-failure list fails for the reason given there.
 
    * - Case
      - Result
-   * - ``rec_watchdog_dirty``, ``rec_data_uncorrectable``, ``rec_tag_uncorrectable``,
-       ``rec_pinned_set``, ``rec_random_mix``, ``rec_dram_read_error``, ``rec_dram_write_error``,
-       ``rec_ecc_pbuf``, ``rec_ecc_meter``, ``rec_pbuf_uncorrectable``, ``rec_evict_in_flight``,
-       ``rec_bucket_full``, ``rec_two_outputs_backpressure``
-     - Pass
-   * - ``rec_parity_reissue``, ``rec_full_pool_reissue``
-     - Fail only in the commit-trace check, which compares a thread that the parity error
-       stopped with the ISS. Outputs, state, meter colors and tokens, quarantine and log pass.
-   * - ``rec_data_uncorrectable_key``
-     - Fails: the packet after the error is dispatched ``ALIAS`` and passed unmodified
+   * - Every ``rec_*`` case and every ``target_d_*`` case
+     - Fails only because ``FREE_CONTEXTS``, ``FREE_LOCKS`` and ``FREE_READ_SLOTS`` read zero,
+       since the dispatcher and flow lookup do not drive their counts yet. ``FREE_CELLS``,
+       ``FREE_THREADS`` and ``FREE_ORDER_SLOTS`` read their reset values in every case, and
+       every other check passes, except in ``rec_ecc_cache`` below.
    * - ``rec_ecc_cache``
-     - Fails: the stamp and class corrections are counted but not logged
+     - Also fails because the stamp and class corrections are counted but not logged
+   * - ``rec_ecc_meter``
+     - The meter's log entry names sequence number 2, that of the packet whose meter call
+       corrected the row
+   * - ``rec_scrub_fresh``
+     - One scrub pass in 33,180 cycles, no ECC count and no log entry
    * - ``target_d_*`` at full line rate
-     - Fails in every case before any error: the output runs at about 0.75 of the offered rate
-       and about 450 outputs are missing
+     - Back at full rate after: watchdog 1,106 cycles, corrected ECC 2, uncorrected ECC 2,
+       parity 319, DRAM read error 0 and DRAM write error 2 cycles. Every window before the
+       error runs at 0.98 of the offered rate or faster.
 
-At 80% load (``--load 0.8``), where the block still keeps up with this traffic, the recovery
-times are: watchdog 1,105 cycles, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read
-error 5 and DRAM write error 6 cycles, and every case passes its other checks. That is not
-the target's condition. At 90% load frames are lost before any error, as at full rate.
-
-Not covered yet: aging and scrub at the top level, partner commands for translated flows
-(not built), reset of the block during table initialization, and free counts of cells,
-contexts, locks and read slots, which the block does not expose.
+Not covered yet: aging at the top level, partner commands for translated flows (not built),
+and reset of the block during table initialization. Scrub at the top level is covered only
+by ``rec_scrub_fresh``, which finds no error, and not with injected errors.

@@ -8,6 +8,7 @@
 #include "kn_image.h"
 #include "kn_native.h"
 #include "kn_regs.h"
+#include "kn_sys_perf.h"
 
 extern "C" {
 extern const kn_entry_fn kn_dispatch_recovery[16];
@@ -141,58 +142,39 @@ CaseRun &Harness::begin(const SysCase &item, const Frames &frames) {
 }
 
 bool Harness::finish(std::string *summary) {
-  // Every cell is free again once the traffic has drained
+  // Every free count is back at its reset value once the traffic has drained
   auto body = run_->after_traffic;
   run_->after_traffic = [this, body](CaseRun &run) {
     if (body) body(run);
-    if (check_cells) check_free_list();
-  };
-  auto case_tick = on_tick;
-  bool looked = false;
-  on_tick = [this, case_tick, looked]() mutable {
-    if (case_tick) case_tick();
-    if (!looked && bench_->mac_source().frames_sent() > 0) {
-      looked = true;
-      initial_list_ok_ = free_list_in_order();
-    }
+    if (check_free) check_free_counts();
   };
   return run_->run(summary);
 }
 
-// The free list ring holds cell indices, each in the low bits of its row. After
-// initialization row i holds cell i.
-bool Harness::free_list_in_order() {
-  auto ring = ram("u_pbuf.u_free.u_list_ram");
-  if (!ring) return false;
-  for (uint32_t row = 0; row < ring->tile_depth(); row++) {
-    if (cell_at(*ring, row) != row) return false;
+// Reset values of the free-count registers, from the register map
+void Harness::check_free_counts() {
+  struct Count {
+    const char *name;
+    uint32_t address;
+    uint32_t full;
+  };
+  const Count counts[] = {
+      {"FREE_CELLS", KN_REG_FREE_CELLS, 2048},       {"FREE_CONTEXTS", KN_REG_FREE_CONTEXTS, 256},
+      {"FREE_LOCKS", KN_REG_FREE_LOCKS, 256},        {"FREE_READ_SLOTS", KN_REG_FREE_READ_SLOTS, 128},
+      {"FREE_THREADS", KN_REG_FREE_THREADS, 64},     {"FREE_ORDER_SLOTS", KN_REG_FREE_ORDER_SLOTS, 512},
+  };
+  std::string seen;
+  bool all = true;
+  for (const Count &count : counts) {
+    const uint32_t value = read(count.address);
+    seen += std::string(seen.empty() ? "" : ", ") + count.name + " " + std::to_string(value);
+    if (value != count.full) {
+      fail(std::string(count.name) + " reads " + std::to_string(value) + " after the traffic drained, expected " +
+           std::to_string(count.full));
+      all = false;
+    }
   }
-  return true;
-}
-
-uint32_t Harness::cell_at(KnRamBackdoor &ring, uint32_t row) {
-  uint32_t value = 0;
-  for (uint32_t bit = 0; bit < kCellBits; bit++) value |= uint32_t(ring.get(row, bit)) << bit;
-  return value;
-}
-
-// With every cell free, the ring rows hold each cell exactly once: the free entries, and the
-// cells of the allocation buffer in the rows they were last read from
-void Harness::check_free_list() {
-  if (!initial_list_ok_) {
-    fail("the free list did not read as cells 0 to 2,047 after initialization, so cell leaks cannot be checked");
-    return;
-  }
-  auto ring = ram("u_pbuf.u_free.u_list_ram");
-  if (!ring) return;
-  std::vector<unsigned> seen(ring->tile_depth(), 0);
-  for (uint32_t row = 0; row < ring->tile_depth(); row++) {
-    const uint32_t cell = cell_at(*ring, row);
-    if (cell < seen.size()) seen[cell]++;
-  }
-  const auto missing = std::count(seen.begin(), seen.end(), 0u);
-  if (missing) fail(std::to_string(missing) + " cells are missing from the free list after the traffic drained");
-  else note("every cell is on the free list");
+  note(std::string(all ? "every free count is at its reset value: " : "free counts after the drain: ") + seen);
 }
 
 void Harness::note(const std::string &text) {
@@ -769,13 +751,14 @@ class CounterWatch {
 };
 
 // One logged ECC event of the unit, and no other entry
-void expect_ecc_log(Harness &h, unsigned code, unsigned unit, const std::string &what) {
+LogEntry expect_ecc_log(Harness &h, unsigned code, unsigned unit, const std::string &what) {
   const auto log = h.pop_log();
   const auto events = entries_of(h, log, code, {});
   if (events.size() != 1 || events[0].unit() != unit) {
     h.fail(what + ": " + std::to_string(events.size()) + " ECC events logged, expected one from unit " +
            std::to_string(unit));
   }
+  return events.empty() ? LogEntry{} : events[0];
 }
 
 void expect_row(Harness &h, KnRamBackdoor &door, uint32_t row, const std::vector<bool> &saved,
@@ -977,7 +960,17 @@ bool ecc_meter(Harness &h, std::string *summary) {
     h.send({pool.frame(f, kAck), pool.frame(f, kAck)}, 0.3);
     corrected.expect(1, "meter");
     expect_row(h, *rows, meter, saved, "meter configuration word");
-    expect_ecc_log(h, KN_EV_ECC_CORR, KN_UNIT_MTR, "meter");
+    const LogEntry entry = expect_ecc_log(h, KN_EV_ECC_CORR, KN_UNIT_MTR, "meter");
+
+    // The first of the two packets found the error, so the entry names its sequence number
+    const auto &packets = h.model().packets();
+    const unsigned seq = packets.size() >= 2 ? packets[packets.size() - 2].seq : 0;
+    if (entry.seq() != seq) {
+      h.fail("meter event logged with sequence number " + std::to_string(entry.seq()) + ", the packet has " +
+             std::to_string(seq));
+    } else {
+      h.note("meter event names sequence number " + std::to_string(seq));
+    }
     run.board().expect_counter(kn::kCntEccCorrected, corrected.value());
   };
   return h.finish(summary);
@@ -1249,6 +1242,40 @@ bool two_outputs_backpressure(Harness &h, std::string *summary) {
   return h.finish(summary);
 }
 
+// A scrub pass over a block that has run a little traffic after table initialization, so
+// most packet buffer cells were never written, finds no error in any array. The end checks
+// expect both ECC counters at zero and an empty log.
+bool scrub_fresh(Harness &h, std::string *summary) {
+  const Pool &pool = h.pool();
+  std::vector<std::pair<unsigned, Kind>> list;
+  for (unsigned flow = 600; flow < 616; flow++) {
+    list.push_back({flow, kSyn});
+    list.push_back({flow, kAck});
+  }
+  SysCase item = h.base("rec_scrub_fresh");
+  CaseRun &run = h.begin(item, frames_of(pool, list));
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t counter = KN_COUNTER_REG(KN_CNT_SCRUB_PASSES);
+    const uint32_t before = h.read(counter);
+    h.write(KN_REG_SCRUB_CTRL, KN_BIT(KN_SCRUB_CTRL_ENABLE) | 1u);
+    const uint64_t start = h.bench().cycle();
+    uint32_t passes = 0;
+    while (passes < 1 && h.bench().cycle() - start < 200000) {
+      for (unsigned i = 0; i < 1000; i++) h.bench().tick();
+      passes = h.read(counter) - before;
+    }
+    h.write(KN_REG_SCRUB_CTRL, 0);
+    if (passes < 1) {
+      h.fail("no scrub pass within 200,000 cycles");
+      return;
+    }
+    h.note("one scrub pass in " + std::to_string(h.bench().cycle() - start) + " cycles, " +
+           std::to_string(h.read(KN_COUNTER_REG(KN_CNT_ECC_CORRECTED))) + " corrected and " +
+           std::to_string(h.read(KN_COUNTER_REG(KN_CNT_ECC_UNCORRECTED))) + " uncorrectable errors counted");
+  };
+  return h.finish(summary);
+}
+
 // Target (d): one error of each kind in hit traffic at full line rate, and the cycles
 // until the output rate is back
 enum class Shot { kWatchdog, kCorrected, kUncorrected, kParity, kDramRead, kDramWrite };
@@ -1437,6 +1464,14 @@ bool target_d(Harness &h, std::string *summary, Shot shot, const std::string &na
                   static_cast<unsigned long long>(result.cycles), result.baseline_rate);
     h.note(text);
     *summary = text;
+
+    // Report the cluster load and the units, which show where a slow baseline comes from
+    const PerfProbe &probe = PerfProbe::get();
+    std::printf("  instructions per packet: %.1f over %llu packets\n",
+                probe.received() ? double(probe.retired_from(0)) / double(probe.received()) : 0.0,
+                static_cast<unsigned long long>(probe.received()));
+    probe.report_units();
+    if (probe.rx_drops()) h.fail("receive dropped " + std::to_string(probe.rx_drops()) + " frames");
     if (!result.baseline) h.fail("output below full rate before the injection, so recovery cannot be measured");
     if (!result.recovered) h.fail("target (d): output never back at full rate");
     else if (result.cycles > kTargetD) h.fail("target (d): " + std::to_string(result.cycles) + " cycles, above 2,000");
@@ -1502,6 +1537,7 @@ const ExtraRunAdder adder({
     recovery_case("rec_evict_in_flight", evict_in_flight),
     recovery_case("rec_bucket_full", bucket_full),
     recovery_case("rec_two_outputs_backpressure", two_outputs_backpressure),
+    recovery_case("rec_scrub_fresh", scrub_fresh),
     target_case("target_d_watchdog", Shot::kWatchdog),
     target_case("target_d_ecc_corrected", Shot::kCorrected),
     target_case("target_d_ecc_uncorrected", Shot::kUncorrected),

@@ -28,7 +28,6 @@ constexpr unsigned kTtlHang = 13;
 constexpr unsigned kSets = 512;
 constexpr unsigned kWays = 8;
 constexpr unsigned kTagCodeword = 72;
-constexpr unsigned kCellBits = 11;
 constexpr unsigned kMeterBankRows = 2048;
 constexpr unsigned kMeterCalls = 4;
 
@@ -124,8 +123,8 @@ class Harness {
   void fail(const std::string &text) { run_->fail(text); }
   void note(const std::string &text);
 
-  // Check at the end that every cell is back on the free list
-  bool check_cells = true;
+  // Check at the end that every free count is back at its reset value
+  bool check_free = true;
 
  private:
   Options options_;
@@ -139,11 +138,8 @@ class Harness {
   uint64_t last_progress_ = 0;
   bool irq_seen_ = false;
   std::set<unsigned> configured_;
-  bool initial_list_ok_ = false;
 
-  bool free_list_in_order();
-  uint32_t cell_at(KnRamBackdoor &ring, uint32_t row);
-  void check_free_list();
+  void check_free_counts();
 };
 
 // Bit layout of a SECDED row of 72-bit codewords, data first in each

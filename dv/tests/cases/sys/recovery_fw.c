@@ -19,16 +19,14 @@
 #define REASON_POISONED 5u
 #define REASON_TABLE_FULL 6u
 
-static uint32_t flow_meter(uint32_t info) {
-  uint32_t hash = kn_bank[KN_BW_KEY + 3] ^ kn_bank[KN_BW_KEY + 7] ^ kn_bank[KN_BW_KEY + 8] ^
-                  kn_bank[KN_BW_KEY + 9];
+/* Meter of the flow: bits 13:0 of the ports word, which the meter instruction takes as
+   its index, so every pool flow has a meter of its own */
+static uint32_t flow_meter(void) { return kn_bank[KN_BW_PORTS]; }
 
-  if (KN_INFO_KEY_TYPE(info) == 2) {
-    hash ^= kn_bank[KN_BW_KEY] ^ kn_bank[KN_BW_KEY + 1] ^ kn_bank[KN_BW_KEY + 2];
-    hash ^= kn_bank[KN_BW_KEY + 4] ^ kn_bank[KN_BW_KEY + 5] ^ kn_bank[KN_BW_KEY + 6];
-  }
-  return (hash * 0x9e3779b1u) >> 18;
-}
+/* Meter operand: the length word holds the frame length in bits 13:0 and the EtherType in
+   bits 31:16, whose bits 17:16 the meter reads as the pre-color. The meters are color-blind,
+   so the word is passed as it is. */
+static uint32_t meter_operand(void) { return kn_bank[KN_BW_LEN]; }
 
 /* Scribble over the state words, then spin until the watchdog kills the thread */
 static void hang(void) {
@@ -54,7 +52,6 @@ static void send_echo(uint32_t count, uint32_t status, uint32_t color) {
 static uint32_t count_flow(void) {
   uint32_t info = kn_info();
   uint32_t status = KN_INFO_STATUS(info);
-  uint32_t flags = (kn_bank[KN_BW_L4] >> 8) & 0xffu;
   uint32_t ttl = (kn_bank[KN_BW_L3] >> 16) & 0xffu;
   uint32_t disposition = KN_DISP_WRITE;
   uint32_t count;
@@ -62,30 +59,32 @@ static uint32_t count_flow(void) {
 
   if (ttl == TTL_HANG) hang();
 
-  /* Statuses without usable state */
-  if (status == KN_ST_LOOKUP_ERROR) return kn_punt(REASON_LOOKUP);
-  if (status == KN_ST_TABLE_FULL) return kn_punt(REASON_TABLE_FULL);
-  if (status == KN_ST_NO_FLOW || status == KN_ST_ALIAS) return kn_pass();
+  /* Take a hit straight to the count, and sort out the other statuses first */
+  if (status != KN_ST_HIT) {
+    uint32_t flags = (kn_bank[KN_BW_L4] >> 8) & 0xffu;
 
-  /* A poisoned flow is relearned by a SYN and punted otherwise */
-  if (status == KN_ST_POISONED) {
-    if ((flags & (KN_TCP_SYN | KN_TCP_ACK)) != KN_TCP_SYN) return kn_punt(REASON_POISONED);
-    kn_bank[KN_BW_STATE] = RELEARN_COUNT;
+    /* Statuses without usable state */
+    if (status == KN_ST_LOOKUP_ERROR) return kn_punt(REASON_LOOKUP);
+    if (status == KN_ST_TABLE_FULL) return kn_punt(REASON_TABLE_FULL);
+    if (status == KN_ST_NO_FLOW || status == KN_ST_ALIAS) return kn_pass();
+
+    /* Relearn a poisoned flow on a SYN, punt its other packets */
+    if (status == KN_ST_POISONED) {
+      if ((flags & (KN_TCP_SYN | KN_TCP_ACK)) != KN_TCP_SYN) return kn_punt(REASON_POISONED);
+      kn_bank[KN_BW_STATE] = RELEARN_COUNT;
+      disposition = KN_DISP_RELEARN;
+    } else {
+      kn_bank[KN_BW_STATE] = 0;
+      if (status == KN_ST_NOT_FOUND) disposition = KN_DISP_INSERT;
+    }
     kn_bank[KN_BW_STATE + 1] = 0;
     kn_bank[KN_BW_STATE + 2] = 0;
     kn_bank[KN_BW_STATE + 3] = 0;
-    disposition = KN_DISP_RELEARN;
-  } else if (status == KN_ST_NOT_FOUND || status == KN_ST_NEW) {
-    kn_bank[KN_BW_STATE] = 0;
-    kn_bank[KN_BW_STATE + 1] = 0;
-    kn_bank[KN_BW_STATE + 2] = 0;
-    kn_bank[KN_BW_STATE + 3] = 0;
-    if (status == KN_ST_NOT_FOUND) disposition = KN_DISP_INSERT;
   }
 
   /* Count the packet and its color */
   count = kn_bank[KN_BW_STATE] + 1u;
-  color = kn_meter(flow_meter(info), KN_METER_OPERAND(kn_bank[KN_BW_LEN] & 0x3fffu, KN_GREEN));
+  color = kn_meter(flow_meter(), meter_operand());
   kn_bank[KN_BW_STATE] = count;
   if (color < 3u) kn_bank[KN_BW_STATE + 1 + color] += 1;
   send_echo(count, status, color);

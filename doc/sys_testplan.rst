@@ -332,8 +332,8 @@ Where the specification leaves a detail open, the cases take this reading:
 
 * A double-bit data error is counted once for each read that finds it, and the case accepts
   any count of at least one.
-* Every corrected error is logged, in the stamp and class rows too, because the interface
-  specification logs each event.
+* Every corrected error is logged, in the stamp and class rows too, as the "Errors" table of
+  the interface specification states for every SECDED array.
 * After a relearn the slot's poison bit in DRAM is not compared, because the specification
   does not say when a poisoned slot is written back clean.
 * An imem parity error may be reported by every thread of the engine that fetched the word

@@ -24,8 +24,8 @@
 static uint32_t flow_meter(void) { return kn_bank[KN_BW_PORTS]; }
 
 /* Meter operand: the length word holds the frame length in bits 13:0 and the EtherType in
-   bits 31:16, whose bits 17:16 the meter reads as the pre-color. The meters are color-blind,
-   so the word is passed as it is. */
+   bits 31:16. The meter reads bits 17:16 as the pre-color, which is green for IPv4, and the
+   recovery cases configure color-blind meters anyway, so the word is passed as it is. */
 static uint32_t meter_operand(void) { return kn_bank[KN_BW_LEN]; }
 
 /* Scribble over the state words, then spin until the watchdog kills the thread */

@@ -33,9 +33,19 @@ KN_VERILATOR_FLAGS = --cc --exe --build -Wall -Wno-SYNCASYNCNET --assert \
     --x-assign unique --x-initial unique -j $(KN_BUILD_JOBS) -MAKEFLAGS OPT_FAST=-O1 \
     -CFLAGS -I$(abspath $(DV_DIR)/common)
 
+# Verilator's builds go through ccache when it is on PATH, into a cache inside the build folder,
+# so that a mutant's build compiles only the objects that its fault changes. Paths below the
+# project folder are hashed relative to the build folder, which a mutant's tree copy repeats.
+KN_CCACHE := $(shell command -v ccache 2> /dev/null)
+ifneq ($(KN_CCACHE),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 # The system model is the longest build of a test run, so it may take more jobs than the others
 KN_SYS_BUILD_JOBS ?= $(KN_BUILD_JOBS)
-$(BUILD_DIR)/sys/obj_top/Vkn_top: KN_BUILD_JOBS = $(KN_SYS_BUILD_JOBS)
+$(BUILD_DIR)/sys/obj_top/Vkn_top: KN_BUILD_JOBS := $(KN_SYS_BUILD_JOBS)
 
 # Checkers and binds for the common modules
 KN_COMMON_SVA = -F $(DV_DIR)/sva/common_sva.f
@@ -141,10 +151,13 @@ test:
 	@echo "test summary:"
 	$(call kn_summary,$(BUILD_DIR)/tests,$(words $(TEST_TARGETS)))
 
+# The .built file tells the mutant runner that the target's objects are in the compiler cache
 run-test/%:
 	@echo "test $*: started"
 	@log=$(BUILD_DIR)/tests/$*.log; \
-	if timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $* > $$log 2>&1; then \
+	if timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $*.build > $$log 2>&1 && \
+	   touch $(BUILD_DIR)/tests/$*.built && \
+	   timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $* >> $$log 2>&1; then \
 	  echo pass > $(BUILD_DIR)/tests/$*.status; \
 	  echo "test $*: pass ($$(tail -n 1 $$log))"; \
 	else \

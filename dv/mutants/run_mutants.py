@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Run the mutant table against the tests that must catch each fault.
 
-Every row whose unit is listed in enabled_units.txt is applied to its own copy of the RTL tree
-under <build-dir>/<id>/rtl, and its test target is built and run by make with RTL_DIR and
-BUILD_DIR pointed at that copy. Each target is first run once on an unmodified copy, since a
-target that already fails would appear to catch every fault.
+Every row whose unit is listed in enabled_units.txt is applied to its own copy of the source
+tree under <build-dir>/<id>, and its test target is built and run there by make. The copy has
+the same layout as the project, so the compiler cache (ccache, when it is on PATH) finds every
+object that the fault does not change, and a row's build waits until the unmodified build of its
+target has filled the cache. Each target is also run once without a fault, since a target that
+already fails would appear to catch every fault.
 
 Outcomes:
     KILLED            the test failed, by a check, an assertion or its cycle watchdog
@@ -29,6 +31,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -57,11 +60,11 @@ def read_units(path):
         return [line.split("#")[0].strip() for line in listing if line.split("#")[0].strip()]
 
 
-def make(target, rtl_dir, build_dir, log_path, timeout):
-    """Run one make target; return its exit code, or None on time-out."""
+def make(target, tree, log_path, timeout):
+    """Run one make target in a tree copy; return its exit code, or None on time-out."""
     environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
-    command = ["make", "--no-print-directory", "-C", ROOT, f"RTL_DIR={rtl_dir}", f"BUILD_DIR={build_dir}", target]
-    with open(log_path, "w") as log:
+    command = ["make", "--no-print-directory", "-C", tree, "RTL_DIR=rtl", "BUILD_DIR=build", target]
+    with open(log_path, "a") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)
         try:
@@ -70,6 +73,34 @@ def make(target, rtl_dir, build_dir, log_path, timeout):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+
+
+def copy_tree(work, build_dir):
+    """Copy the source tree into work, leaving out git and the build folders."""
+    skip = {".git", "build"}
+    inside = os.path.relpath(build_dir, ROOT)
+    if not inside.startswith(".."):
+        skip.add(inside.split(os.sep)[0])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for entry in sorted(os.listdir(ROOT)):
+        if entry in skip:
+            continue
+        source = os.path.join(ROOT, entry)
+        if os.path.isdir(source) and not os.path.islink(source):
+            shutil.copytree(source, os.path.join(work, entry), symlinks=True)
+        else:
+            shutil.copy2(source, os.path.join(work, entry), follow_symlinks=False)
+
+
+def use_compiler_cache(build_dir):
+    """Let Verilator's builds share objects through ccache within this run."""
+    if os.environ.get("OBJCACHE") is not None or shutil.which("ccache") is None:
+        return os.environ.get("OBJCACHE") or "off (ccache is not on PATH)"
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", os.path.join(build_dir, "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", ROOT)
+    return f"ccache in {os.environ['CCACHE_DIR']}"
 
 
 def apply_fault(row, rtl_copy):
@@ -116,20 +147,16 @@ def run_row(row, build_dir, timeout, proof=None, moved=None):
     if moved is not None:
         row = dict(row, file=moved["file"], line=moved["line"])
     work = os.path.join(build_dir, row["id"])
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    rtl_copy = os.path.join(work, "rtl")
-    shutil.copytree(os.path.join(ROOT, "rtl"), rtl_copy)
-    note = apply_fault(row, rtl_copy)
+    copy_tree(work, build_dir)
+    note = apply_fault(row, os.path.join(work, "rtl"))
     if note is None:
         return "LINE-GONE", "", 0.0
-    build_output = os.path.join(work, "build")
-    status = make(row["target"] + ".build", rtl_copy, build_output, os.path.join(work, "build.log"), timeout)
+    status = make(row["target"] + ".build", work, os.path.join(work, "build.log"), timeout)
     if status is None:
         return "TIMEOUT", note, time.time() - started
     if status != 0:
         return "NOT-KILLED-BUILD", note, time.time() - started
-    status = make(row["target"], rtl_copy, build_output, os.path.join(work, "test.log"), timeout)
+    status = make(row["target"], work, os.path.join(work, "test.log"), timeout)
     if status is None:
         return "TIMEOUT", note, time.time() - started
     if status != 0:
@@ -201,62 +228,103 @@ def main():
         per_target[row["target"]] = per_target.get(row["target"], 0) + 1
     rows.sort(key=lambda row: (row["target"].endswith("-smoke"), -per_target[row["target"]], row["target"], row["id"]))
     targets = sorted(per_target, key=lambda target: (target.endswith("-smoke"), -per_target[target], target))
+    print(f"mutants: compiler cache {use_compiler_cache(build_dir)}", flush=True)
 
-    # Run every target once without a fault, beside the rows. Each baseline has its own build
-    # folder, because targets of one unit can share outputs.
     started_at = time.time()
+    built = {target: threading.Event() for target in targets}
+    verdicts = {}
 
-    def baseline(target):
-        if args.baseline_from:
-            return baseline_from_tests(target)
-        work = os.path.join(build_dir, "baseline", target)
-        os.makedirs(work, exist_ok=True)
+    # Build and run each target once without a fault, in a tree copy laid out like a row's
+    def own_baseline(target):
+        work = os.path.join(build_dir, "baseline-" + target)
+        copy_tree(work, build_dir)
         log = os.path.join(work, "test.log")
         started = time.time()
-        status = make(target, os.path.join(ROOT, "rtl"), work, log, args.timeout)
+        try:
+            status = make(target + ".build", work, log, args.timeout)
+        finally:
+            built[target].set()
+        if status == 0:
+            status = make(target, work, log, args.timeout)
         print(f"mutants: baseline {target}: {'pass' if status == 0 else 'FAIL, see ' + log} "
               f"({time.time() - started:.0f} s)", flush=True)
         return status == 0
 
-    # Wait for the test run's verdict, written after this run started
+    # Take the verdict from the test run beside this one, whose build and result files are
+    # written after this run started
+    def fresh(path):
+        return os.path.exists(path) and os.path.getmtime(path) >= started_at - 1
+
     def baseline_from_tests(target):
         status_path = os.path.join(args.baseline_from, f"{target}.status")
+        built_path = os.path.join(args.baseline_from, f"{target}.built")
         deadline = started_at + 2 * args.timeout
         while time.time() < deadline:
-            if os.path.exists(status_path) and os.path.getmtime(status_path) >= started_at:
+            if fresh(built_path) or fresh(status_path):
+                built[target].set()
+            if fresh(status_path):
                 with open(status_path) as status_file:
                     verdict = status_file.read().strip()
                 print(f"mutants: baseline {target}: {'pass' if verdict == 'pass' else 'FAIL'} "
                       f"(from the test run, {status_path})", flush=True)
                 return verdict == "pass"
-            time.sleep(5)
+            time.sleep(2)
+        built[target].set()
         print(f"mutants: baseline {target}: FAIL, no result in {status_path}", flush=True)
         return False
 
     passed = 0
     failed = 0
     outcomes = {}
+    watchers = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(targets)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = {target: pool.submit(baseline, target) for target in targets}
-        futures = {}
-        for row in rows:
-            futures[pool.submit(run_row, row, build_dir, args.timeout, proofs.get(row["id"]),
-                                moved.get(row["id"]))] = row
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            outcome, note, seconds = future.result()
+        running = set()
+        if args.baseline_from:
+            for target in targets:
+                verdicts[target] = watchers.submit(baseline_from_tests, target)
+        else:
+            for target in targets:
+                verdicts[target] = pool.submit(own_baseline, target)
+                running.add(verdicts[target])
 
-            # A row of a target that fails without a fault proves nothing
-            if not baselines[row["target"]].result():
-                outcome, note = "BASELINE-FAIL", ""
-            outcomes[row["id"]] = outcome
-            ok = outcome in ("KILLED", "EQUIVALENT") or (outcome == "SURVIVED" and row["id"] in waived)
-            passed += ok
-            failed += not ok
-            waiver_note = " (waived)" if outcome == "SURVIVED" and row["id"] in waived else ""
-            place = moved[row["id"]] if row["id"] in moved else row
-            print(f"{row['id']} {outcome}{waiver_note} {place['file']}:{place['line']}{note} "
-                  f"{row['class']} {row['target']} ({seconds:.0f} s)", flush=True)
+        # Start a row once its target's unmodified build is done and a place is free
+        pending = list(rows)
+        futures = {}
+        while pending or futures:
+            while len(running) < args.jobs:
+                row = next((row for row in pending if built[row["target"]].is_set()), None)
+                if row is None:
+                    break
+                pending.remove(row)
+                future = pool.submit(run_row, row, build_dir, args.timeout, proofs.get(row["id"]),
+                                     moved.get(row["id"]))
+                futures[future] = row
+                running.add(future)
+            if not running and not futures:
+                time.sleep(2)
+                continue
+            done, _ = concurrent.futures.wait(running | set(futures), timeout=2,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            running -= {future for future in running if future.done()}
+            for future in [future for future in done if future in futures]:
+                row = futures.pop(future)
+                outcome, note, seconds = future.result()
+
+                # A row of a target that fails without a fault proves nothing
+                if not verdicts[row["target"]].result():
+                    outcome, note = "BASELINE-FAIL", ""
+                outcomes[row["id"]] = outcome
+                ok = outcome in ("KILLED", "EQUIVALENT") or (outcome == "SURVIVED" and row["id"] in waived)
+                passed += ok
+                failed += not ok
+                waiver_note = " (waived)" if outcome == "SURVIVED" and row["id"] in waived else ""
+                place = moved[row["id"]] if row["id"] in moved else row
+                print(f"{row['id']} {outcome}{waiver_note} {place['file']}:{place['line']}{note} "
+                      f"{row['class']} {row['target']} ({seconds:.0f} s)", flush=True)
+        for target in targets:
+            verdicts[target].result()
+    watchers.shutdown()
+    print(f"mutants: {len(rows)} rows in {time.time() - started_at:.0f} s", flush=True)
 
     counts = {}
     for outcome in outcomes.values():

@@ -88,6 +88,10 @@ lint:
 KN_RTL_V_FILES = $(sort $(shell find $(RTL_DIR) -name '*.v'))
 KN_RTL_INCDIRS = $(addprefix -I,$(sort $(dir $(shell find $(RTL_DIR) -name '*.vh'))))
 
+# Lint every macro model alone too, because a wrapper selects only some of them
+KN_MACRO_MODELS = $(basename $(notdir $(wildcard $(RTL_DIR)/common/sim/fake*.v)))
+LINT_TOPS += $(foreach model,$(KN_MACRO_MODELS),$(model):$(RTL_DIR)/common/sim/fakeram_sim.f)
+
 .PHONY: lint-v2005
 lint-v2005:
 	@mkdir -p $(BUILD_DIR)/lint

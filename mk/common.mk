@@ -69,6 +69,12 @@ define kn_summary
 	[ $$failed -eq 0 ]
 endef
 
+# Put the tops that take Yosys or Verilator longest first in a list of top:list entries, so
+# that a parallel run does not end waiting on one of them
+KN_SLOW_TOPS = kn_top kn_fsc kn_pbuf kn_flk kn_dsp kn_fmo kn_cluster
+kn_slow_first = $(foreach top,$(KN_SLOW_TOPS),$(filter $(top):%,$(1))) \
+                $(filter-out $(addsuffix :%,$(KN_SLOW_TOPS)),$(1))
+
 kn_top = $(word 1,$(subst @, ,$(1)))
 kn_list = $(word 2,$(subst @, ,$(1)))
 kn_key = $(subst /,_,$(subst @,-,$(1)))
@@ -78,7 +84,7 @@ kn_key = $(subst /,_,$(subst @,-,$(1)))
 lint:
 	@rm -rf $(BUILD_DIR)/lint && mkdir -p $(BUILD_DIR)/lint
 	@echo "lint: $(words $(LINT_TOPS)) tops and the Verilog-2005 check"
-	@$(if $(LINT_TOPS),$(MAKE) --no-print-directory lint-v2005 $(foreach top,$(LINT_TOPS),lint-one/$(subst :,@,$(top))),true)
+	@$(if $(LINT_TOPS),$(MAKE) --no-print-directory $(foreach top,$(call kn_slow_first,$(LINT_TOPS)),lint-one/$(subst :,@,$(top))) lint-v2005,true)
 	@echo "lint summary:"
 	$(call kn_summary,$(BUILD_DIR)/lint,$(words $(LINT_TOPS) v2005))
 
@@ -122,7 +128,7 @@ lint-one/%:
 elab:
 	@rm -rf $(BUILD_DIR)/elab && mkdir -p $(BUILD_DIR)/elab
 	@echo "elab: $(words $(ELAB_TOPS)) tops"
-	@$(if $(ELAB_TOPS),$(MAKE) --no-print-directory $(foreach top,$(ELAB_TOPS),elab-one/$(subst :,@,$(top))),true)
+	@$(if $(ELAB_TOPS),$(MAKE) --no-print-directory $(foreach top,$(call kn_slow_first,$(ELAB_TOPS)),elab-one/$(subst :,@,$(top))),true)
 	@echo "elab summary:"
 	$(call kn_summary,$(BUILD_DIR)/elab,$(words $(ELAB_TOPS)))
 
@@ -142,9 +148,9 @@ elab-one/%:
 	  grep -iE "warning|error|latch" $$log | head -40; \
 	fi
 
-# Tests, run in parallel, each into its own log. The longest ones start first, so that the run
-# does not end waiting on one of them.
-KN_SLOW_TESTS = test-sys test-be test-fe test-fs test-eng test-mtr test-fex-smoke
+# Tests, run in parallel, each into its own log. The longest ones and those with mutants start
+# first, so that the run does not end waiting on one of them and the mutants start early.
+KN_SLOW_TESTS = test-sys test-fs test-fe test-be test-cluster-smoke test-age test-eng test-mtr test-fex-smoke
 KN_TEST_ORDER = $(foreach target,$(KN_SLOW_TESTS),$(filter $(target),$(TEST_TARGETS))) \
                 $(filter-out $(KN_SLOW_TESTS),$(TEST_TARGETS))
 

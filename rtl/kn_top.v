@@ -754,8 +754,8 @@ module kn_top (
       .ev_seq              (fsc_ev_seq)
   );
 
-  // Left open until kn_dsp and kn_flk take them
-  wire unused_fsc_ports = ^{fsc_dsp_index, fsc_flk_miss_seq};
+  // Left open until kn_dsp takes it
+  wire unused_fsc_ports = ^{fsc_dsp_index};
 
   // Flow lookup and DRAM master
   wire flk_init_busy;
@@ -775,9 +775,6 @@ module kn_top (
   wire flk_age_rd_error;
   wire [KN_SEQ_W-1:0] flk_ev_seq;
   wire [KN_AXI_ID_W:0] flk_free_slots;
-
-  // Held low until the cache drives it
-  wire [KN_SEQ_W-1:0] fsc_flk_miss_seq = {KN_SEQ_W{1'b0}};
 
   kn_flk u_flk (
       .clk                 (clk),

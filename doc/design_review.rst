@@ -86,7 +86,7 @@ case is in its test plan.
      - A flow whose packets retire ``discard`` never refreshed its last-seen time, and aging deleted it mid-connection.
      - Serious
      - A last-seen stamp and the aging class are kept beside each tag and updated at every lookup and retire.
-     - ``make test-fs`` (stamp and class checked on every dispatch, ``fault_retire``, ``r5_lock_twins``)
+     - ``make test-fs`` (stamp and class checked on every dispatch, ``fault_retire``, ``r5_lock_twins``). ``make test-sys`` cases ``age_expire`` (flows that keep sending are never aged, idle flows of every class go after their class's timeout) and ``age_discard_evicted``.
    * - DR-15
      - Recovery from an uncorrectable state error had no disposition to write fresh state.
      - Minor
@@ -136,7 +136,7 @@ case is in its test plan.
      - A flow that only retires ``discard`` is installed clean, its new stamp is lost on a clean eviction, and aging deletes a live flow.
      - Serious
      - A change of the stamp or the aging class marks the line dirty. A fill that was not installed is written at retire when its stamp changed.
-     - Every stamp and class write marks the line dirty, which is stronger than the rule. ``make test-fs`` case ``age_discard_evicted`` (a discard-only flow keeps its newest stamp through evictions and is not aged out).
+     - Every stamp and class write marks the line dirty, which is stronger than the rule. ``make test-fs`` case ``age_discard_evicted`` (a discard-only flow keeps its newest stamp through evictions and is not aged out). ``make test-sys`` case ``age_discard_evicted`` (the same at the top level: the walk visits the flow's bucket while its line keeps leaving the cache, long after its last written stamp, and the flow stays).
    * - R-3
      - An IPv6 packet with two extension headers is overtaken in the parser by a short packet of the same flow, which takes the lock first.
      - Serious
@@ -146,7 +146,7 @@ case is in its test plan.
      - A SYN waiting behind a delete was dispatched as NOT_FOUND and never auto-inserted.
      - Minor
      - After a retire that leaves no entry, the head waiter performs its own lookup, including auto-insert.
-     - ``make model`` (variant ``kn_protocol_no_relookup`` fails). ``make test-fs`` cases ``dr3_delete_waiters`` and ``age_waiter`` (a SYN behind an age delete is inserted).
+     - ``make model`` (variant ``kn_protocol_no_relookup`` fails). ``make test-fs`` cases ``dr3_delete_waiters`` and ``age_waiter`` (a SYN behind an age delete is inserted). ``make test-sys`` case ``age_race`` (SYNs of idle flows sent 0 to 620 cycles after the walk reads their entry lines; wherever the check came first, the SYN is auto-inserted as ``NEW``).
    * - R-5
      - A waiter whose flow has the same lock identity as the retiring flow is handed the other flow's state.
      - Serious

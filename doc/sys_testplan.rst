@@ -343,6 +343,91 @@ from). The case first checks that the ring reads as cells 0 to 2,047 when traffi
 which confirms that the index sits in the low 11 bits of a row. Locks and read slots are not
 checked beyond ``STATUS.DRAINED``.
 
+Aging and scrub cases
+---------------------
+
+The aging and scrub cases run in ``make test-sys`` from ``dv/sys/kn_sys_age.cpp``, on the
+recovery firmware and the recovery pools, so that the echoed lookup status and count show
+at the port whether a flow was still in the table. The aging cases make time run fast: the
+MAC source writes 4,096 ns per cycle into the ``tuser`` timestamp, so the stamp (timestamp
+bits 51:20) steps every 256 cycles. The table has 64 buckets.
+
+The model ages entries by the rule of "Stamps and aging": a flow is deleted when the current
+stamp less its stored stamp exceeds ``AGE_TIMEOUT`` of its class. The specification does not
+fix when the walk reaches a flow, so the cases compare only what it does fix. A flow whose
+packets come within its timeout must stay, and every output of such a flow is compared with
+the model. A flow that goes idle sends nothing until the case has made a quiet pass. In a
+quiet pass no frame is sent, so the current stamp stands still, and the case waits until the
+walk has read every bucket from 0 to 63 in order at the DRAM port after the last frame. It
+then clears ``AGE_CTRL[31]``, requires ``STATUS.AGE_BUSY`` to fall within 20,000 cycles and no
+table read in the 3,000 cycles after that, lets the model age every entry at that stamp, and
+compares ``AGED`` and the whole table in DRAM with the model. A flow idle past its timeout is
+then gone and every other flow is still there, whatever the walk's speed.
+
+.. list-table:: Aging and scrub cases
+   :header-rows: 1
+
+   * - Case
+     - Traffic and steps
+     - Checks in particular
+   * - ``age_expire``
+     - Sixteen keepers send every 40 stamps. Sixteen flows go idle after two packets (class 2
+       from the firmware), and 24 entries of classes 0 to 7 are written by software. Timeouts
+       are 60 + 40c stamps for class c, the walk interval 16. A quiet pass after 200 stamps,
+       two expired and two kept flows coming back with aging off, and a quiet pass 160 stamps
+       later.
+     - Classes 0 to 3 and the idle flows gone after the first pass and classes 4 to 7 kept,
+       every flow but the keepers gone after the second. An expired flow comes back as
+       ``NEW`` (a SYN) or ``NOT_FOUND``, a kept one hits with its count.
+   * - ``age_discard_evicted``
+     - A table of 1,024 buckets. One flow in one of the first 32 buckets sends only
+       ``discard`` packets (TTL 9), each followed by one packet of each of fourteen set-mates,
+       every 8 stamps, with a timeout of 24 stamps. Aging starts 72 stamps after the flow's
+       SYN, so only a stamp kept through the evictions keeps the flow, and runs for 64 stamps.
+       A witness entry in the flow's bucket never sends, so each read of its line is a walk
+       visit.
+     - The flow hits to the end, at least half of its lookups read DRAM (its line left the
+       cache), the walk visits its bucket, and ``AGED`` stays zero (review case R-2)
+   * - ``age_race``
+     - 32 entries of class 5 (timeout 20 stamps), each alone in its bucket and only in DRAM,
+       pass their timeout while aging is off. With aging on at interval 1, each flow's one
+       frame (SYN or ACK in turn) is sent 0 to 620 cycles after the walk reads its entry line.
+     - Each output is the model's for one of the two orders: packet first, the flow hits and
+       stays, or check first, the flow is deleted and the frame looks it up again, a SYN being
+       auto-inserted as ``NEW`` (review case R-4). The model follows the order that the echoed
+       status shows. Both orders must occur, and the quiet pass after them must agree.
+   * - ``age_disable``
+     - 40 flows, receive off, aging at interval 1 with timeouts that are never reached
+     - ``CTRL.TABLE_INIT`` written while ``AGE_BUSY`` is set starts nothing and leaves the
+       table. Clearing ``AGE_CTRL[31]`` lowers ``AGE_BUSY`` and the walk reads nothing more.
+       Table initialization then runs and clears the table, and the walk resumes at the bucket
+       after the last one it read. The flows' next packets find them gone.
+   * - ``scrub_arrays``
+     - 200 SYNs and 800 frames of three cells, so every cell row has been written. Scrub at
+       interval 1 for two clean passes, then, with scrub off, one single-bit error planted
+       through the RAM models in a cell row, a walk link, a free-list row, the tag codeword of
+       one flow's way, the data row of another flow's line, and a meter row
+     - The clean passes find nothing. Two passes later ``ECC_CORRECTED`` has grown by exactly
+       six, every row is rewritten, and the log holds three corrected events of the packet
+       buffer, two of the cache and one of the meters. A double-bit error planted in a free
+       cell row just after a pass ends is counted once by the next pass, logged once with its
+       row and sets cause bit 1. ``SCRUB_PASSES`` counts every pass waited for.
+   * - ``scrub_fresh``
+     - The same after a second reset during which every row of every SECDED array is filled
+       with random bits, as at power-up, with scrub enabled right after table initialization
+       and eight frames
+     - As above. The clean passes find nothing, because the specification has you enable scrub
+       after table initialization.
+   * - ``scrub_cache_rows``
+     - As ``scrub_arrays``, with single-bit errors in the stamp row and the class row of a line
+       and in the tag codeword of a way that holds no line
+     - As above for the three rows
+
+``make test-sys-targets`` also runs ``target_a_aging``: the target (a) case with aging at
+interval 1 from reset and timeouts that the run never reaches. It has the checks of target (a)
+and reports ``AGE_CHECKS`` per cycle over the traffic and the period of a walk over a full table
+of 4,194,304 entries at that rate.
+
 Targets
 -------
 
@@ -540,6 +625,6 @@ times are: watchdog 1,105 cycles, corrected ECC 8, uncorrected ECC 8, parity 390
 error 5 and DRAM write error 6 cycles, and every case passes its other checks. That is not
 the target's condition. At 90% load frames are lost before any error, as at full rate.
 
-Not covered yet: aging and scrub at the top level, partner commands for translated flows
+Not covered yet: partner commands for translated flows
 (not built), reset of the block during table initialization, and free counts of cells,
 contexts, locks and read slots, which the block does not expose.

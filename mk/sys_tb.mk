@@ -21,6 +21,7 @@ SYS_MODEL_SOURCES = $(DV_DIR)/model/kn_ref_model.cpp $(DV_DIR)/model/kn_parse_mo
     $(DV_DIR)/model/kn_mtr_model.cpp $(DV_DIR)/iss/kn_native.cpp $(DV_DIR)/iss/kn_iss.cpp \
     $(DV_DIR)/iss/kn_traffic.cpp $(DV_DIR)/iss/kn_image.cpp $(DV_DIR)/fe/kn_pcap.cpp \
     $(DV_DIR)/sys/kn_sys_models.cpp $(DV_DIR)/sys/kn_scoreboard.cpp $(DV_DIR)/sys/kn_bringup.cpp
+SYS_MODEL_SOURCES += $(DV_DIR)/model/kn_ref_age.cpp
 SYS_EDIT_SOURCES = $(DV_DIR)/model/kn_edit_model.cpp $(DV_DIR)/sys/kn_ref_edit.cpp
 SYS_HEADERS = $(wildcard $(DV_DIR)/sys/*.h $(DV_DIR)/model/*.h $(DV_DIR)/iss/*.h $(DV_DIR)/fe/kn_pcap.h \
     sw/include/*.h fw/include/*.h)
@@ -84,6 +85,7 @@ SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_bench.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_host.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_perf.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_trace.cpp
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_age.cpp
 SYS_TB_HEADERS = $(DV_DIR)/sys/kn_sys_bench.h $(DV_DIR)/sys/kn_sys_perf.h
 
 SYS_TB_FLAGS = -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -O1 \

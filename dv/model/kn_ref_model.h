@@ -249,6 +249,9 @@ class RefModel {
   unsigned next_seq_ = 0;
   std::set<Key> failing_lookups_;
   std::set<uint32_t> loose_slot_poison_;
+
+  // Aging of entries (kn_ref_age.h)
+  friend class RefAging;
 };
 
 // Stamp kept in an entry line: ingress timestamp bits 51:20

@@ -92,7 +92,8 @@ void StreamSource::prepare(uint64_t cycle) {
     offset_ = 0;
     first_cycle_ = cycle;
     current_user_ = (current_.port & 0xfu) | (current_.error ? 0x10u : 0u) |
-                    (cycle_ns(cycle) & ((uint64_t{1} << 48) - 1)) << 16;
+                    ((ns_per_cycle > 0.0 ? uint64_t(double(cycle) * ns_per_cycle) : cycle_ns(cycle)) &
+                     ((uint64_t{1} << 48) - 1)) << 16;
   }
 
   beat_ = Beat();
@@ -328,6 +329,7 @@ void DramModel::clock(const AxiRequest &request, uint64_t cycle) {
 
   // Read address
   if (request.ar_valid && response_.ar_ready) {
+    if (on_read) on_read(request.ar_addr, cycle);
     check_address(cycle, "AR", request.ar_addr, request.ar_len, request.ar_size, request.ar_burst);
     for (const Read &read : reads_) {
       if (read.id == request.ar_id) error(cycle, "ARID " + std::to_string(request.ar_id) + " reused while outstanding");

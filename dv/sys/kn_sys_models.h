@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <map>
 #include <random>
 #include <string>
@@ -91,6 +92,10 @@ class StreamSource {
   Beat beat_;
   uint64_t stall_cycles_ = 0;
   uint64_t frames_sent_ = 0;
+
+  // Aging cases: ingress time in nanoseconds per clock cycle, 0 for real time
+ public:
+  double ns_per_cycle = 0.0;
 };
 
 // Frame sink for the MAC transmit and host punt streams, with backpressure
@@ -292,6 +297,10 @@ class DramModel {
   std::vector<std::string> errors_;
   std::vector<ErrorEvent> error_events_;
   unsigned pick_next(std::map<uint64_t, std::deque<unsigned>> &table, uint64_t address);
+
+  // Aging cases: called with the address and cycle of every read the model takes
+ public:
+  std::function<void(uint64_t address, uint64_t cycle)> on_read;
 };
 
 // AXI4-Lite master that runs one transaction at a time

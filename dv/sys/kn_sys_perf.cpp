@@ -179,3 +179,76 @@ extern "C" void kn_perf_sample(int unit, int occupancy, int held) {
 extern "C" void kn_perf_event(int kind, int seq, int ctx) {
   kn::systb::PerfProbe::get().event(unsigned(kind), unsigned(seq), unsigned(ctx));
 }
+
+// Target (a) with aging at its highest rate
+
+namespace kn {
+namespace systb {
+
+namespace {
+
+constexpr uint32_t kAgeInterval = 1;
+constexpr uint32_t kNeverIdle = 0x7fffffffu;
+constexpr double kFullTable = 4194304.0;
+constexpr unsigned kCntAgeChecks = 26;
+constexpr unsigned kCntAgeSkipped = 27;
+
+// The walk runs at interval 1 from reset, before the first insert, and the timeouts are far
+// beyond the run, so every age check keeps its flow and the outputs are the model's. The case
+// reports the age checks per cycle and the period of a full table at that rate.
+bool target_a_aging(const Options &options, int argc, char **argv, std::string *summary) {
+  SysCase item;
+  for (const SysCase &candidate : kn::sys::sys_cases()) {
+    if (candidate.name == "target_a") item = candidate;
+  }
+  item.name = "target_a_aging";
+  std::string error;
+  const auto frames = read_frames(options.cases + "/" + item.pcap, &error);
+  if (frames.empty()) {
+    std::printf("  FAIL %s\n", error.empty() ? "no frames" : error.c_str());
+    *summary = error;
+    return false;
+  }
+  auto context = make_context(argc, argv);
+  Bench bench(context.get());
+  bench.reset(kResetCycles);
+  for (unsigned c = 0; c < KN_AGE_CLASSES; c++) bench.write(KN_AGE_TIMEOUT_REG(c), kNeverIdle);
+  bench.write(KN_REG_AGE_CTRL, KN_BIT(KN_AGE_CTRL_ENABLE) | kAgeInterval);
+
+  uint64_t first_frame = 0;
+  bench.on_tick = [&]() {
+    if (!first_frame && bench.mac_source().frames_sent()) first_frame = bench.cycle();
+  };
+  CaseRun run(bench, options, item, frames, false);
+  std::string report;
+  run.after_traffic = [&](CaseRun &r) {
+    const uint64_t cycles = bench.cycle() - first_frame;
+    uint32_t checks = 0;
+    uint32_t skipped = 0;
+    uint32_t control = 0;
+    bench.read(KN_COUNTER_REG(kCntAgeChecks), &checks);
+    bench.read(KN_COUNTER_REG(kCntAgeSkipped), &skipped);
+    bench.read(KN_REG_AGE_CTRL, &control);
+    const double rate = cycles ? double(checks) / double(cycles) : 0.0;
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "%u age checks (%u skipped) in %llu cycles, %.5f per cycle, full table of 4,194,304 entries "
+                  "every %.0f cycles (%.2f s)",
+                  checks, skipped, static_cast<unsigned long long>(cycles), rate, rate > 0 ? kFullTable / rate : 0.0,
+                  rate > 0 ? kFullTable / rate / (kClockMhz * 1e6) : 0.0);
+    std::printf("  %s\n", text);
+    report = text;
+    if (control != (KN_BIT(KN_AGE_CTRL_ENABLE) | kAgeInterval)) r.fail("AGE_CTRL did not keep its setting");
+    if (checks == 0) r.fail("no age check reached the lock stage during the run");
+  };
+  const bool ok = run.run(summary);
+  *summary += (summary->empty() ? "" : ", ") + report;
+  return ok;
+}
+
+const ExtraRunAdder target_a_aging_adder({{"target_a_aging", true, target_a_aging}});
+
+}  // namespace
+
+}  // namespace systb
+}  // namespace kn

@@ -620,6 +620,36 @@ in the known-failure list fails for the reason given there.
      - Fails in every case before any error: the output runs at about 0.75 of the offered rate
        and about 450 outputs are missing
 
+The aging and scrub cases, run on their own with ``--case`` on the design of this tree, give
+the results below.
+
+.. list-table:: Aging and scrub results
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - ``age_expire``
+     - Pass. The first quiet pass ages out 28 flows (the 16 idle flows and classes 0 to 3) and
+       keeps the 16 keepers and classes 4 to 7, the second ages out the other 15. A walk of the
+       64 buckets at interval 16 took 20,399 to 27,427 cycles.
+   * - ``age_discard_evicted``
+     - Pass. The flow's lookups read DRAM in 16 of 17 rounds, the walk visited its bucket twice
+       while aging ran, and no flow was aged.
+   * - ``age_race``
+     - Pass. By delay from 0 to 620 cycles in steps of 20, the orders were
+       ``PPPPPPPPCPPCPCCCCPCCCCPCCCCCCCCC`` (P packet first, C check first), with 13 checks
+       skipped on a held lock and 19 flows aged.
+   * - ``age_disable``
+     - Pass. ``AGE_BUSY`` fell 1,721 cycles after aging was disabled at interval 1, the refused
+       initialization changed nothing, and the walk resumed at the next bucket.
+   * - ``scrub_arrays``, ``scrub_fresh``
+     - Pass. Two passes at interval 1 took 65,551 cycles from enable, about 32,770 cycles a
+       pass, so the 16,384 meter rows are read every second cycle. Random power-up content in
+       every array left no error after table initialization.
+   * - ``scrub_cache_rows``
+     - Fails: the stamp and class corrections are counted in every pass but neither logged nor
+       rewritten, and the tag error of a way that holds no line is never found
+
 At 80% load (``--load 0.8``), where the block still keeps up with this traffic, the recovery
 times are: watchdog 1,105 cycles, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read
 error 5 and DRAM write error 6 cycles, and every case passes its other checks. That is not

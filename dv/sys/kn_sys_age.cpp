@@ -92,7 +92,6 @@ class WalkWatch {
   bool pass_done() const { return state_ == kDone; }
   int last_bucket() const { return last_bucket_; }
   uint64_t reads() const { return reads_; }
-  uint64_t bucket_reads() const { return bucket_reads_; }
 
   std::function<void(uint32_t entry, uint64_t cycle)> on_entry;
   std::function<void(uint32_t bucket, uint64_t cycle)> on_bucket;
@@ -104,7 +103,6 @@ class WalkWatch {
     reads_++;
     if (address >= bucket_base_ && address < bucket_base_ + 64ull * buckets_) {
       const uint32_t bucket = uint32_t((address - bucket_base_) / 64);
-      bucket_reads_++;
       last_bucket_ = int(bucket);
       if (on_bucket) on_bucket(bucket, cycle);
       if ((state_ == kWaitFirst && bucket == 0) || (state_ == kCounting && bucket == next_)) {
@@ -125,7 +123,6 @@ class WalkWatch {
   uint32_t next_ = 0;
   int last_bucket_ = -1;
   uint64_t reads_ = 0;
-  uint64_t bucket_reads_ = 0;
 };
 
 // One aging case: the recovery harness with fast ingress time and the model's aging
@@ -133,7 +130,6 @@ class AgeCase {
  public:
   AgeCase(Harness &h, const RefAging::Timeouts &timeouts) : h_(h), aging_(timeouts) {}
 
-  Harness &h() { return h_; }
   RefAging &aging() { return aging_; }
   kn::RefModel &model() { return h_.model(); }
 
@@ -790,7 +786,7 @@ bool scrub_case(Harness &h, std::string *summary, ScrubMode mode, const std::str
   while (used_sets.count(empty_set)) empty_set++;
   constexpr uint32_t kInterval = 1;
   constexpr uint32_t kMeter = 5000;
-  constexpr uint64_t kPassCycles = 20000;
+  constexpr uint64_t kPassCycles = 40000;
 
   run.after_traffic = [&](CaseRun &) {
     uint32_t corrected = h.read(KN_COUNTER_REG(kn::kCntEccCorrected));

@@ -240,6 +240,12 @@ bool target_a_aging(const Options &options, int argc, char **argv, std::string *
     report = text;
     if (control != (KN_BIT(KN_AGE_CTRL_ENABLE) | kAgeInterval)) r.fail("AGE_CTRL did not keep its setting");
     if (checks == 0) r.fail("no age check reached the lock stage during the run");
+
+    // The walk's reads keep STATUS.DRAINED clear, so aging stops before the final checks
+    bench.write(KN_REG_AGE_CTRL, kAgeInterval);
+    if (!kn::sys::poll(bench, KN_REG_STATUS, KN_BIT(KN_STATUS_AGE_BUSY), 0, 2000, 8)) {
+      r.fail("STATUS.AGE_BUSY still set after aging was disabled");
+    }
   };
   const bool ok = run.run(summary);
   *summary += (summary->empty() ? "" : ", ") + report;

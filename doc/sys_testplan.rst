@@ -649,6 +649,13 @@ the results below.
    * - ``scrub_cache_rows``
      - Fails: the stamp and class corrections are counted in every pass but neither logged nor
        rewritten, and the tag error of a way that holds no line is never found
+   * - ``target_a_aging`` (``make test-sys-targets``)
+     - Pass: 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.953.
+       The walk made 1,070 age checks (14 skipped on a held lock) in the 850,966 cycles of
+       traffic, 0.00126 per cycle, which is one walk of a full table of 4,194,304 entries every
+       3.3 billion cycles (5.8 s). The table of this case holds about a thousand live flows in
+       16,384 buckets, so most of its walk is bucket reads, and the figure for a full table is
+       an extrapolation.
 
 At 80% load (``--load 0.8``), where the block still keeps up with this traffic, the recovery
 times are: watchdog 1,105 cycles, corrected ECC 8, uncorrected ECC 8, parity 390, DRAM read

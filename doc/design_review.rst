@@ -146,7 +146,7 @@ case is in its test plan.
      - A SYN waiting behind a delete was dispatched as NOT_FOUND and never auto-inserted.
      - Minor
      - After a retire that leaves no entry, the head waiter performs its own lookup, including auto-insert.
-     - ``make model`` (variant ``kn_protocol_no_relookup`` fails). ``make test-fs`` cases ``dr3_delete_waiters`` and ``age_waiter`` (a SYN behind an age delete is inserted). ``make test-sys`` case ``age_race`` (SYNs of idle flows sent 0 to 620 cycles after the walk reads their entry lines; wherever the check came first, the SYN is auto-inserted as ``NEW``).
+     - ``make model`` (variant ``kn_protocol_no_relookup`` fails). ``make test-fs`` cases ``dr3_delete_waiters`` and ``age_waiter`` (a SYN behind an age delete is inserted). ``make test-sys`` case ``age_race`` (SYNs of idle flows sent 0 to 620 cycles after the walk reads their entry lines; wherever the check came first, the SYN is auto-inserted as ``NEW``, and the latencies show SYNs that waited behind the check's lock).
    * - R-5
      - A waiter whose flow has the same lock identity as the retiring flow is handed the other flow's state.
      - Serious

@@ -395,7 +395,8 @@ then gone and every other flow is still there, whatever the walk's speed.
      - Each output is the model's for one of the two orders: packet first, the flow hits and
        stays, or check first, the flow is deleted and the frame looks it up again, a SYN being
        auto-inserted as ``NEW`` (review case R-4). The model follows the order that the echoed
-       status shows. Both orders must occur, and the quiet pass after them must agree.
+       status shows. Both orders must occur, and the quiet pass after them must agree. The case
+       prints each frame's order and latency by delay.
    * - ``age_disable``
      - 40 flows, receive off, aging at interval 1 with timeouts that are never reached
      - ``CTRL.TABLE_INIT`` written while ``AGE_BUSY`` is set starts nothing and leaves the
@@ -638,7 +639,11 @@ the results below.
    * - ``age_race``
      - Pass. By delay from 0 to 620 cycles in steps of 20, the orders were
        ``PPPPPPPPCPPCPCCCCPCCCCPCCCCCCCCC`` (P packet first, C check first), with 13 checks
-       skipped on a held lock and 19 flows aged.
+       skipped on a held lock and 19 flows aged. Packet-first frames took 697 to 706 cycles.
+       Check-first frames took 904 cycles at the shortest delay that met the check and fell
+       to 544 cycles at the longest, so the early ones waited behind the check's lock. Among
+       them, the SYNs at 260, 280 and 300 cycles took 820, 784 and 778 cycles and were
+       auto-inserted as ``NEW``.
    * - ``age_disable``
      - Pass. ``AGE_BUSY`` fell 1,721 cycles after aging was disabled at interval 1, the refused
        initialization changed nothing, and the walk resumed at the next bucket.

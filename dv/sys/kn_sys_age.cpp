@@ -571,6 +571,19 @@ bool age_race(Harness &h, std::string *summary) {
     const uint32_t skipped = h.read(KN_COUNTER_REG(kn::kCntAgeSkipped));
     h.note("AGE_SKIPPED " + number(skipped) + ", AGED " + number(h.read(KN_COUNTER_REG(kn::kCntAged))));
 
+    // Latency of each contested frame by delay: a frame that waited behind the check's lock
+    // takes longer than one that found the flow already gone
+    std::vector<std::string> latency(contested.size(), "?");
+    for (const auto &[packet, cycles] : h.run().board().packet_latency()) {
+      auto found = packet_flow.find(packet);
+      if (found == packet_flow.end()) continue;
+      const unsigned index = found->second;
+      latency[rank[index]] = std::string(index % 2 ? "A" : "S") + (order[index] ? "C" : "P") + number(cycles);
+    }
+    std::string text;
+    for (const auto &item : latency) text += " " + item;
+    h.note("latency by delay (S SYN, A ACK):" + text);
+
     // Whatever the order, the table ends as the model says after a quiet pass
     c.start_aging(kInterval);
     c.quiet_pass(watch, kInterval, "after the race");

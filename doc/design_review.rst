@@ -86,7 +86,7 @@ case is in its test plan.
      - A flow whose packets retire ``discard`` never refreshed its last-seen time, and aging deleted it mid-connection.
      - Serious
      - A last-seen stamp and the aging class are kept beside each tag and updated at every lookup and retire.
-     - ``make test-fs`` (stamp and class checked on every dispatch, ``fault_retire``, ``r5_lock_twins``). ``make test-sys`` cases ``age_expire`` (flows that keep sending are never aged, idle flows of every class go after their class's timeout) and ``age_discard_evicted``.
+     - ``make test-fs`` (stamp and class checked on every dispatch, ``fault_retire``, ``r5_lock_twins``). ``make test-sys`` cases ``age_expire`` (flows that keep sending are never aged, idle flows of every class go after their class's timeout), ``age_tcp_states`` (the firewall's half-open connections age by class 1 and its established ones by class 2) and ``age_discard_evicted``.
    * - DR-15
      - Recovery from an uncorrectable state error had no disposition to write fresh state.
      - Minor

@@ -348,7 +348,8 @@ Aging and scrub cases
 
 The aging and scrub cases run in ``make test-sys`` from ``dv/sys/kn_sys_age.cpp``, on the
 recovery firmware and the recovery pools, so that the echoed lookup status and count show
-at the port whether a flow was still in the table. The aging cases make time run fast: the
+at the port whether a flow was still in the table. ``age_tcp_states`` runs the firewall on
+the same pools. The aging cases make time run fast: the
 MAC source writes 4,096 ns per cycle into the ``tuser`` timestamp, so the stamp (timestamp
 bits 51:20) steps every 256 cycles. The table has 64 buckets.
 
@@ -379,6 +380,16 @@ then gone and every other flow is still there, whatever the walk's speed.
      - Classes 0 to 3 and the idle flows gone after the first pass and classes 4 to 7 kept,
        every flow but the keepers gone after the second. An expired flow comes back as
        ``NEW`` (a SYN) or ``NOT_FOUND``, a kept one hits with its count.
+   * - ``age_tcp_states``
+     - The firewall application, whose SYN leaves aging class 1 and whose ACK of an open
+       connection leaves class 2. Twelve connections stay half-open, twelve are established
+       and go idle, twelve keepers send every 40 stamps. Timeouts 40 stamps for class 1 and
+       200 for class 2, a quiet pass after 120 stamps, then an ACK of an aged half-open
+       connection, a new SYN of another and an ACK of an idle established one, and a quiet
+       pass 220 stamps later.
+     - The half-open connections are gone after the first pass and the established ones
+       stay. The ACK of the aged connection is dropped, the SYN opens its connection again,
+       and the established one is forwarded. After the second pass only the keepers stay.
    * - ``age_discard_evicted``
      - A table of 1,024 buckets. One flow in one of the first 32 buckets sends only
        ``discard`` packets (TTL 9), each followed by one packet of each of fourteen set-mates,
@@ -633,6 +644,10 @@ the results below.
      - Pass. The first quiet pass ages out 28 flows (the 16 idle flows and classes 0 to 3) and
        keeps the 16 keepers and classes 4 to 7, the second ages out the other 15. A walk of the
        64 buckets at interval 16 took 20,399 to 27,427 cycles.
+   * - ``age_tcp_states``
+     - Pass. The first pass ages out the 12 half-open connections and keeps 24 connections of
+       class 2, the second ages out the other 13 (the idle established ones and the reopened
+       one) and keeps the 12 keepers.
    * - ``age_discard_evicted``
      - Pass. The flow's lookups read DRAM in 16 of 17 rounds, the walk visited its bucket twice
        while aging ran, and no flow was aged.

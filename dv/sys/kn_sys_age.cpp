@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <memory>
 #include <random>
 #include <set>
 
@@ -73,9 +74,10 @@ std::vector<unsigned> range(unsigned first, unsigned count) {
 std::string number(uint64_t value) { return std::to_string(value); }
 
 // Walk as seen at the DRAM port: every read of a bucket line or an entry line of the table
+template <typename H>
 class WalkWatch {
  public:
-  explicit WalkWatch(Harness &h) : h_(h) {
+  explicit WalkWatch(H &h) : h_(h) {
     const kn::RefConfig &config = h.model().config();
     bucket_base_ = config.bucket_base;
     entry_base_ = config.entry_base;
@@ -115,7 +117,7 @@ class WalkWatch {
     }
   }
 
-  Harness &h_;
+  H &h_;
   uint64_t bucket_base_ = 0;
   uint64_t entry_base_ = 0;
   uint32_t buckets_ = 1;
@@ -125,10 +127,11 @@ class WalkWatch {
   uint64_t reads_ = 0;
 };
 
-// One aging case: the recovery harness with fast ingress time and the model's aging
+// One aging case: a harness with fast ingress time and the model's aging
+template <typename H>
 class AgeCase {
  public:
-  AgeCase(Harness &h, const RefAging::Timeouts &timeouts) : h_(h), aging_(timeouts) {}
+  AgeCase(H &h, const RefAging::Timeouts &timeouts) : h_(h), aging_(timeouts) {}
 
   RefAging &aging() { return aging_; }
   kn::RefModel &model() { return h_.model(); }
@@ -146,7 +149,7 @@ class AgeCase {
   }
 
   // Clear AGE_CTRL[31]: AGE_BUSY must fall within the bound, and the walk reads nothing more
-  bool stop_aging(WalkWatch &watch, uint32_t interval) {
+  bool stop_aging(WalkWatch<H> &watch, uint32_t interval) {
     h_.write(KN_REG_AGE_CTRL, interval);
     const uint64_t start = h_.bench().cycle();
     bool stopped = false;
@@ -210,7 +213,7 @@ class AgeCase {
 
   // With no traffic the stamp stands still, so once the walk has made a whole pass after the
   // last frame, every flow idle past its timeout is gone and every other flow is still there
-  void quiet_pass(WalkWatch &watch, uint32_t interval, const std::string &what) {
+  void quiet_pass(WalkWatch<H> &watch, uint32_t interval, const std::string &what) {
     const uint32_t stamp = now();
     watch.arm();
     const uint64_t start = h_.bench().cycle();
@@ -257,7 +260,7 @@ class AgeCase {
   bool live(unsigned flow) const { return h_.model().find_entry(h_.pool().flow(flow).key) >= 0; }
 
  private:
-  Harness &h_;
+  H &h_;
   RefAging aging_;
 };
 
@@ -282,6 +285,178 @@ bool run_case(const Options &options, int argc, char **argv, std::string *summar
   Harness h(options, argc, argv);
   if (!h.load_pool(summary)) return false;
   return body(h, summary);
+}
+
+// Harness for an application of fw/, with the recovery pool's frames and the calls that the
+// aging helpers make of the recovery harness
+class AppRun {
+ public:
+  AppRun(const Options &options, int argc, char **argv) : options_(options), argc_(argc), argv_(argv) {}
+
+  bool load_pool(std::string *summary) {
+    std::string error;
+    if (pool_.load(options_, &error)) return true;
+    std::printf("  FAIL %s\n", error.c_str());
+    *summary = error;
+    return false;
+  }
+
+  CaseRun &begin(const SysCase &item, const Frames &frames) {
+    context_ = make_context(argc_, argv_);
+    bench_.reset(new Bench(context_.get()));
+    bench_->reset(kResetCycles);
+    run_.reset(new CaseRun(*bench_, options_, item, frames, false));
+    kn::RefModel dry(run_->model().config());
+    for (const auto &frame : frames) dry.receive(frame, 0, false);
+    configured_ = dry.meters_used();
+    return *run_;
+  }
+  bool finish(std::string *summary) { return run_->run(summary); }
+
+  const Pool &pool() const { return pool_; }
+  Bench &bench() { return *bench_; }
+  CaseRun &run() { return *run_; }
+  kn::RefModel &model() { return run_->model(); }
+  void fail(const std::string &text) { run_->fail(text); }
+  void note(const std::string &text) {
+    std::printf("  cycle %llu: %s\n", static_cast<unsigned long long>(bench_->cycle()), text.c_str());
+  }
+
+  uint32_t read(uint32_t address) {
+    uint32_t value = 0;
+    if (bench_->read(address, &value) != 0) fail("read of " + number(address) + " not answered OKAY");
+    return value;
+  }
+  void write(uint32_t address, uint32_t value) {
+    if (bench_->write(address, value) != 0) fail("write of " + number(address) + " not answered OKAY");
+  }
+
+  void collect() {
+    for (auto *sink : {&bench_->mac_sink(), &bench_->host_sink()}) {
+      while (!sink->frames().empty()) {
+        if (sink == &bench_->mac_sink()) run_->board().mac_frame(sink->frames().front());
+        else run_->board().host_frame(sink->frames().front());
+        sink->frames().pop_front();
+        last_progress_ = bench_->cycle();
+      }
+    }
+  }
+
+  void settle() {
+    last_progress_ = bench_->cycle();
+    while (true) {
+      bench_->tick();
+      collect();
+      const bool idle = bench_->mac_source().idle() && bench_->host_source().idle();
+      if (idle && run_->board().outstanding() == 0) break;
+      if (bench_->cycle() - last_progress_ > kStallLimit) {
+        fail("no output for " + number(kStallLimit) + " cycles with " + number(run_->board().outstanding()) +
+             " outputs outstanding");
+        break;
+      }
+    }
+    bench_->wait(400);
+    collect();
+  }
+
+  void send(const Frames &frames, double load) {
+    configure_meters(frames);
+    const auto starts = kn::sys::pace(frames, load, bench_->cycle() + 16);
+    for (size_t i = 0; i < frames.size(); i++) bench_->mac_source().push({frames[i], 0, false}, starts[i]);
+    note("sending " + number(frames.size()) + " more frames");
+    settle();
+  }
+
+  void configure_meters(const Frames &frames) {
+    kn::RefModel dry(model().config());
+    for (const auto &frame : frames) dry.receive(frame, 0, false);
+    const kn::MeterConfig &meter = run_->item().meter;
+    for (unsigned index : dry.meters_used()) {
+      if (!configured_.insert(index).second) continue;
+      write(KN_REG_MTR_INDEX, index);
+      write(KN_REG_MTR_CIR, meter.cir);
+      write(KN_REG_MTR_CBS, meter.cbs);
+      write(KN_REG_MTR_EBS, meter.ebs);
+      write(KN_REG_MTR_CMD, KN_BIT(KN_MTR_CMD_WRITE));
+      if (!kn::sys::poll(*bench_, KN_REG_MTR_CMD, KN_BIT(KN_MTR_CMD_BUSY), 0, 1000, 4)) {
+        fail("meter command " + number(index) + " stayed busy");
+      }
+      model().configure_meter(index, meter);
+    }
+  }
+
+ private:
+  Options options_;
+  int argc_;
+  char **argv_;
+  Pool pool_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Bench> bench_;
+  std::unique_ptr<CaseRun> run_;
+  std::set<unsigned> configured_;
+  uint64_t last_progress_ = 0;
+};
+
+// The firewall ages connections by TCP state: a SYN leaves class 1 and an ACK of an open
+// connection class 2. Half-open connections go after the short timeout of class 1, idle
+// established ones after the long one of class 2, and a packet of a connection that was aged
+// out finds no connection.
+bool age_tcp_states(const Options &options, int argc, char **argv, std::string *summary) {
+  AppRun h(options, argc, argv);
+  if (!h.load_pool(summary)) return false;
+  const Pool &pool = h.pool();
+  const auto established = range(0, 12);
+  const auto keepers = range(12, 12);
+  const auto half_open = range(24, 12);
+  RefAging::Timeouts timeouts = all_classes(kNeverIdle);
+  timeouts[1] = 40;
+  timeouts[2] = 200;
+
+  SysCase item;
+  item.name = "age_tcp_states";
+  item.pcap = "recovery_pool.pcap";
+  item.app = kn::App::kFirewall;
+  item.bucket_log2 = kLog2;
+  item.load = 0.1;
+  item.meter = {8192, 3000, 6000, false};
+  std::vector<FlowKind> first;
+  for (const auto &flow : with_kind(range(0, 36), recovery::kSyn)) first.push_back(flow);
+  for (const auto &flow : with_kind(range(0, 24), recovery::kAck)) first.push_back(flow);
+  CaseRun &run = h.begin(item, frames_of(pool, first));
+  h.bench().mac_source().ns_per_cycle = kNsPerCycle;
+  AgeCase c(h, timeouts);
+  constexpr uint32_t kInterval = 16;
+
+  run.after_traffic = [&](CaseRun &) {
+    WalkWatch watch(h);
+    c.write_timeouts();
+    c.start_aging(kInterval);
+
+    // Half-open connections pass the class 1 timeout, established ones stay within class 2's
+    c.keep_sending(with_kind(keepers, recovery::kAck), 40, c.now() + 120);
+    c.quiet_pass(watch, kInterval, "first pass");
+    for (unsigned flow : half_open) {
+      if (c.live(flow)) h.fail("the model keeps half-open connection " + number(flow));
+    }
+    for (unsigned flow : established) {
+      if (!c.live(flow)) h.fail("the model lost established connection " + number(flow));
+    }
+
+    // An ACK of an aged half-open connection is dropped, a new SYN opens it again, and an ACK
+    // of an idle established connection is forwarded
+    std::vector<FlowKind> back = {{half_open[0], recovery::kAck},
+                                  {half_open[1], recovery::kSyn},
+                                  {established[0], recovery::kAck}};
+    for (const auto &keeper : with_kind(keepers, recovery::kAck)) back.push_back(keeper);
+    h.send(frames_of(pool, back), 0.1);
+    c.start_aging(kInterval);
+    c.keep_sending(with_kind(keepers, recovery::kAck), 40, c.now() + 220);
+    c.quiet_pass(watch, kInterval, "second pass");
+    for (unsigned flow : keepers) {
+      if (!c.live(flow)) h.fail("the model lost keeper connection " + number(flow));
+    }
+  };
+  return h.finish(summary);
 }
 
 // Flows of every aging class go idle and are deleted after the timeout of their class, and
@@ -948,6 +1123,7 @@ ExtraRun age_run(const std::string &name, bool (*body)(Harness &, std::string *)
 
 const ExtraRunAdder adder({
     age_run("age_expire", age_expire),
+    {"age_tcp_states", false, age_tcp_states},
     age_run("age_discard_evicted", age_discard_evicted),
     age_run("age_race", age_race),
     age_run("age_disable", age_disable),

@@ -349,9 +349,9 @@ Aging and scrub cases
 The aging and scrub cases run in ``make test-sys`` from ``dv/sys/kn_sys_age.cpp``, on the
 recovery firmware and the recovery pools, so that the echoed lookup status and count show
 at the port whether a flow was still in the table. ``age_tcp_states`` runs the firewall on
-the same pools. The aging cases make time run fast: the
-MAC source writes 4,096 ns per cycle into the ``tuser`` timestamp, so the stamp (timestamp
-bits 51:20) steps every 256 cycles. The table has 64 buckets.
+the same pools. The aging cases make time run fast: the MAC source writes 4,096 ns per cycle
+into the ``tuser`` timestamp, so the stamp (timestamp bits 51:20) steps every 256 cycles. The
+table has 64 buckets unless the case says otherwise.
 
 The model ages entries by the rule of "Stamps and aging": a flow is deleted when the current
 stamp less its stored stamp exceeds ``AGE_TIMEOUT`` of its class. The specification does not
@@ -434,6 +434,16 @@ then gone and every other flow is still there, whatever the walk's speed.
      - As ``scrub_arrays``, with single-bit errors in the stamp row and the class row of a line
        and in the tag codeword of a way that holds no line
      - As above for the three rows
+
+Where the specification leaves a detail open, the cases take this reading:
+
+* "Exceeds" is strictly greater, and a stored stamp newer than the current stamp is not idle.
+* The current stamp follows the newest ingress timestamp, so it stands still while no frame
+  arrives, and the first frame after a pause moves it on by the whole pause. The cases
+  therefore restart aging only after the flows that must stay have sent again.
+* A flow deleted by aging counts in both ``AGED`` and ``DELETES``.
+* A scrub read of a meter goes through the meter's read-modify-write pipeline, so only the
+  configuration codeword of the meter row is compared after the rewrite.
 
 ``make test-sys-targets`` also runs ``target_a_aging``: the target (a) case with aging at
 interval 1 from reset and timeouts that the run never reaches. It has the checks of target (a)

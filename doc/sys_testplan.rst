@@ -606,7 +606,10 @@ Results
    * - ``test-sys``
      - The cases that are not listed as known failures pass, and the listed recovery cases
        fail for their listed reasons (five to seven minutes). ``STATUS.DRAINED`` is set at the
-       end of every case.
+       end of every case. With the aging and scrub cases the run gave 43 passed, 0 failed and
+       two known failures (``rec_ecc_cache``, ``scrub_cache_rows``), in 12 minutes with
+       ``KN_SYS_JOBS=3`` on a machine shared with other builds. The aging and scrub cases take
+       18 to 58 seconds of processor time each.
    * - ``test-sys-targets``
      - Target (a) passes: 148.8 Mpps out over the middle 90% of frames, no receive drop, every
        output as the model says, hit rate 0.953 over the run (0.957 after the warm-up) and 49.1

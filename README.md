@@ -167,7 +167,8 @@ Missed targets and weaknesses:
   read at a time (about 190 cycles each, so about 1.5 s for a full table), and `kn_dsp`
   handles one age check at a time (about 370 cycles for a flow that is only in DRAM).
   Whether target (a) keeps line rate with aging at its highest rate is not measured. There
-  are no system-level aging or scrub cases yet, and the reference model does not age flows.
+  are no system-level aging cases yet, and the reference model does not age flows. The one
+  system-level scrub case (`rec_scrub_fresh`) runs a pass with no error planted.
 - Scrub is off at reset, because a meter row that was never written since reset reads as
   uncorrectable until table initialization clears it. Software enables scrub after table
   initialization. The packet buffer clears every cell and link row while it initializes, so

@@ -211,8 +211,8 @@ serves the injection.
 
 The cases run the recovery firmware (``dv/tests/cases/sys/recovery_fw.c``), so that the state
 each packet saw is visible at the port. For every TCP or UDP packet with a flow, it counts the
-flow's packets in state word 0, meters the packet on a meter chosen from the key, counts the
-color, and sends the packet to the MAC with the new count, the lookup status and the color
+flow's packets in state word 0, meters the packet on the meter named by its source port (bits
+13:0 of bank word 6, different for every pool flow), counts the color, and sends the packet to the MAC with the new count, the lookup status and the color
 written into the destination MAC. It inserts a flow that is not found, relearns a
 ``POISONED`` flow on a SYN and punts its other packets with reason 5, and punts
 ``LOOKUP_ERROR`` with reason 3. The IPv4 TTL marks special packets, because the TTL is not

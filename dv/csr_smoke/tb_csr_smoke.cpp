@@ -475,7 +475,7 @@ void test_read_write() {
   expect_read(0x02008, 0, "LOG_COUNT unchanged");
 }
 
-// Drive the free-count inputs; the thread count comes from the idle vector
+// Drive the free-count inputs, with the thread count taken from the idle vector
 void set_free_counts(const uint32_t *values, uint64_t idle) {
   dut->pbuf_free_count = values[0];
   dut->dsp_free_contexts = values[1];

@@ -384,6 +384,32 @@ and key. Read errors of an ``insert`` retire and of a poison write's lookup, and
 error, are logged with sequence number zero, because ``kn_flk`` does not know the packet
 then. A read error of an aging read is not logged. It is answered with ``flk_age_rd_error``.
 
+.. list-table:: Modules of ``kn_flk``
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``kn_flk``
+     - Intake of misses and the write channel, the request stage, the queues between the
+       stages, the write-buffer push order, table initialization and events
+   * - ``kn_flk_slots``
+     - Read slots, the AR register and ``flk_free_slots``
+   * - ``kn_flk_return``
+     - The compare and decide stages of the return pipeline and the per-context lookup state
+   * - ``kn_flk_claims``
+     - The pending-insert table
+   * - ``kn_flk_age``
+     - The aging read ring and its answer RAM
+   * - ``kn_flk_wbuf``
+     - The write buffer, its issue and response queues and the reads each entry must wait for
+   * - ``kn_flk_flags``
+     - Slot poison flags and the answer of a poison write
+
+The fill queue (8 rows of 610 bits) keeps its rows in a RAM behind the RAM wrapper. The line
+addresses of the read slots (128 × 34 bits) stay in flops, because every write-buffer push is
+compared with the line of every outstanding read in the same cycle to keep rule 4 of the hazard
+rules, and a RAM cannot be searched that way.
+
 Write buffer
 ------------
 
@@ -642,20 +668,20 @@ backpressure. Each case below is checked against a reference map of the flows.
    * - Figure
      - Value
    * - Checks (``test-fsc-smoke``)
-     - 32,417 passed, 0 failed
+     - 32,587 passed, 0 failed
    * - All-miss lookup rate (``test-fsc-smoke``)
-     - 2,000 lookups in 8,945 cycles, 128.6 Mpps at 575 MHz (target 75)
+     - 2,000 lookups in 8,948 cycles, 128.5 Mpps at 575 MHz (target 75)
    * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
-     - One lookup per 3.69 cycles, 155.8 Mpps (target 75)
+     - One lookup per 3.66 cycles, 157.0 Mpps (target 75)
    * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173
        cycles (``test-fs``, ``insert_rate``)
-     - One insert per 9.39 cycles, 61.2 Mpps, with 2.63 DRAM writes per insert (a known
+     - One insert per 9.38 cycles, 61.3 Mpps, with 2.63 DRAM writes per insert (a known
        failure against the line rate)
    * - The same with writes answered after 40 cycles (``test-fs``, ``insert_rate_fast_writes``)
      - One insert per 3.86 cycles, the offered line rate
    * - Aging reads of buckets beside all-miss lookups (``test-fs``, ``age_read_rate``)
-     - 0.0435 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.69 cycles
-       each against 3.70 without aging reads
+     - 0.0436 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.68 cycles
+       each against 3.73 without aging reads
    * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)
      - 0.9511 over 189,216 packets with 8,976 SYNs (target 0.95)
    * - Commands at line rate, 5% new flows (``test-fs``, ``cache_rate_new_5``)

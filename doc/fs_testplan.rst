@@ -498,7 +498,7 @@ Open failures
    * - ``insert_rate``
      - 2,000 SYNs of new flows at line rate, DRAM writes answered after 173 cycles
      - One insert per 3.86 cycles
-     - One insert per 9.39 cycles (61.2 Mpps). Each write holds a write-buffer entry until its
+     - One insert per 9.38 cycles (61.3 Mpps). Each write holds a write-buffer entry until its
        B response, each insert costs 2.63 writes, and the 64 entries are full
    * - ``read_error_seq``
      - SLVERR on the bucket read of a packet with sequence number 5

@@ -49,6 +49,10 @@ fsc/kn_fsc_insbuf.v
 fsc/kn_fsc.v
 fsc/kn_flk_wbuf.v
 fsc/kn_flk_flags.v
+fsc/kn_flk_age.v
+fsc/kn_flk_slots.v
+fsc/kn_flk_claims.v
+fsc/kn_flk_return.v
 fsc/kn_flk.v
 eng/kn_eng_decode.v
 eng/kn_eng_alu.v

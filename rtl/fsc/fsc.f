@@ -14,4 +14,8 @@ kn_fsc.v
 ../fex/kn_fex_hash.v
 kn_flk_wbuf.v
 kn_flk_flags.v
+kn_flk_age.v
+kn_flk_slots.v
+kn_flk_claims.v
+kn_flk_return.v
 kn_flk.v

@@ -88,12 +88,20 @@ module kn_flk (
   `include "kn_fsc_defs.vh"
 
   localparam FREE_SLOTS_W = KN_AXI_ID_W + 1;
+  localparam BUCKET_LOG2_W = 5;
+  localparam WR_KIND_W = 2;
+  localparam AXI_LEN_W = 8;
+  localparam AXI_SIZE_W = 3;
+  localparam AXI_BURST_W = 2;
+  localparam AXI_RESP_W = 2;
+  localparam EV_CODE_W = 5;
+  localparam EV_WORD_W = 32;
 
   input wire clk;
   input wire rst_n;
   input wire [KN_DRAM_ADDR_W-1:0] cfg_bucket_base;
   input wire [KN_DRAM_ADDR_W-1:0] cfg_entry_base;
-  input wire [4:0] cfg_bucket_log2;
+  input wire [BUCKET_LOG2_W-1:0] cfg_bucket_log2;
   input wire cfg_auto_insert;
   input wire cfg_table_init_start;
   input wire [KN_HASH_W-1:0] cfg_seed;
@@ -110,7 +118,7 @@ module kn_flk (
   input wire [KN_SEQ_W-1:0] fsc_flk_miss_seq;
   input wire fsc_flk_wr_valid;
   output wire fsc_flk_wr_ready;
-  input wire [1:0] fsc_flk_wr_kind;
+  input wire [WR_KIND_W-1:0] fsc_flk_wr_kind;
   input wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   input wire [FS_ENTRY_W-1:0] fsc_flk_wr_entry;
   input wire [KN_HASH_W-1:0] fsc_flk_wr_hash;
@@ -136,12 +144,12 @@ module kn_flk (
   input wire flk_age_rd_ready;
   output wire [KN_LINE_W-1:0] flk_age_rd_line;
   output wire flk_age_rd_error;
-  output reg [FREE_SLOTS_W-1:0] flk_free_slots;
+  output wire [FREE_SLOTS_W-1:0] flk_free_slots;
   output wire [KN_AXI_ID_W-1:0] m_axi_awid;
   output wire [KN_DRAM_ADDR_W-1:0] m_axi_awaddr;
-  output wire [7:0] m_axi_awlen;
-  output wire [2:0] m_axi_awsize;
-  output wire [1:0] m_axi_awburst;
+  output wire [AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [AXI_BURST_W-1:0] m_axi_awburst;
   output wire m_axi_awvalid;
   input wire m_axi_awready;
   output wire [KN_LINE_W-1:0] m_axi_wdata;
@@ -150,33 +158,28 @@ module kn_flk (
   output wire m_axi_wvalid;
   input wire m_axi_wready;
   input wire [KN_AXI_ID_W-1:0] m_axi_bid;
-  input wire [1:0] m_axi_bresp;
+  input wire [AXI_RESP_W-1:0] m_axi_bresp;
   input wire m_axi_bvalid;
   output wire m_axi_bready;
-  output reg [KN_AXI_ID_W-1:0] m_axi_arid;
-  output reg [KN_DRAM_ADDR_W-1:0] m_axi_araddr;
-  output wire [7:0] m_axi_arlen;
-  output wire [2:0] m_axi_arsize;
-  output wire [1:0] m_axi_arburst;
-  output reg m_axi_arvalid;
+  output wire [KN_AXI_ID_W-1:0] m_axi_arid;
+  output wire [KN_DRAM_ADDR_W-1:0] m_axi_araddr;
+  output wire [AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [AXI_BURST_W-1:0] m_axi_arburst;
+  output wire m_axi_arvalid;
   input wire m_axi_arready;
   input wire [KN_AXI_ID_W-1:0] m_axi_rid;
   input wire [KN_LINE_W-1:0] m_axi_rdata;
-  input wire [1:0] m_axi_rresp;
+  input wire [AXI_RESP_W-1:0] m_axi_rresp;
   input wire m_axi_rlast;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
   output wire [KN_CNT_NUM-1:0] cnt_event;
   output reg ev_valid;
-  output reg [4:0] ev_code;
-  output reg [31:0] ev_addr;
-  output reg [31:0] ev_syndrome;
+  output reg [EV_CODE_W-1:0] ev_code;
+  output reg [EV_WORD_W-1:0] ev_addr;
+  output reg [EV_WORD_W-1:0] ev_syndrome;
   output reg [KN_SEQ_W-1:0] ev_seq;
-  integer index_1;
-  integer index_2;
-  integer index_3;
-  integer index_4;
-  integer index_5;
 
   localparam ADDR_W = KN_DRAM_ADDR_W - 6;
   localparam SLOT_W = KN_AXI_ID_W;
@@ -193,7 +196,6 @@ module kn_flk (
   localparam FILL_W = KN_CTX_W + KN_STATUS_W + FS_ENTRY_W + KN_HASH_W + KN_LINE_W;
   localparam INS_W = KN_CTX_W + 1 + FS_ENTRY_W;
   localparam ID_W = KN_CTX_W + 1;
-  localparam IDS = KN_CTXS + 2;
   localparam [ID_W-1:0] POISON_ID = KN_CTXS[ID_W-1:0];
   localparam AGES = 8;
   localparam AGE_W = 3;
@@ -226,41 +228,40 @@ module kn_flk (
 
   wire [BUCKET_W-1:0] bucket_mask = ~({BUCKET_W{1'b1}} << cfg_bucket_log2);
 
-  // Per-context lookup state
+  // Lookups in flight
   reg [7:0] lookups_q;
   wire lookup_end;
-  reg [IDS-1:0] ctx_syn_q;
-  reg [IDS-1:0] ctx_age_q;
-  reg [IDS-1:0] ctx_insert_q;
-  reg [IDS-1:0] ctx_auto_q;
-  reg [7:0] ctx_match_q[0:IDS-1];
-  reg [2:0] ctx_slot_q[0:IDS-1];
-  reg [7:0] ctx_flagged_q[0:IDS-1];
 
   // Claims whose slot word is not in the write buffer yet
-  reg [CLAIMS-1:0] claim_valid_q;
-  reg [BUCKET_W-1:0] claim_bucket_q[0:CLAIMS-1];
-  reg [2:0] claim_slot_q[0:CLAIMS-1];
-  reg [KN_SIG_W-1:0] claim_sig_q[0:CLAIMS-1];
+  wire [CLAIMS-1:0] claim_valid_q;
+  wire [7:0] claim_patch_valid;
+  wire [8*KN_SIG_W-1:0] claim_patch_sig;
+  wire [7:0] claimed_mask;
+  wire ready_found;
+  wire [BUCKET_W-1:0] ready_bucket;
+  wire [2:0] ready_slot;
+  wire [KN_SIG_W-1:0] ready_sig;
 
   // Final return stage
-  reg r2_valid_q;
-  reg [ID_W-1:0] r2_ctx_q;
-  reg r2_bucket_q;
-  reg r2_error_q;
-  reg [7:0] r2_match_q;
-  reg [7:0] r2_free_q;
-  reg r2_key_match_q;
-  reg r2_poison_q;
-  reg r2_flagged_q;
-  reg [7:0] r2_slot_flagged_q;
-  reg [KN_LINE_W-1:0] r2_data_q;
-  reg [KN_LINE_W-1:0] r2_line_q;
-  reg [KN_HASH_W-1:0] r2_hash_q;
-  reg [BUCKET_W-1:0] r2_bucket_index_q;
-  reg [KN_SEQ_W-1:0] r2_seq_q;
-  reg [CLAIM_W:0] claims_free;
-  reg [2:0] r2_next_slot_after;
+  wire r2_valid_q;
+  wire [ID_W-1:0] r2_ctx_q;
+  wire r2_error_q;
+  wire r2_flagged_q;
+  wire [KN_LINE_W-1:0] r2_line_q;
+  wire [KN_HASH_W-1:0] r2_hash_q;
+  wire [BUCKET_W-1:0] r2_bucket_index_q;
+  wire [KN_SEQ_W-1:0] r2_seq_q;
+  wire r2_found;
+  wire r2_insert;
+  wire r2_auto_insert;
+  wire r2_claim;
+  wire r2_full;
+  wire [2:0] claim_slot;
+  wire [FS_ENTRY_W-1:0] r2_current_entry;
+  wire [FS_ENTRY_W-1:0] r2_claim_entry;
+  wire poison_end;
+  wire poison_line_push;
+  wire [CLAIM_W:0] claims_free;
 
   // Write buffer
   reg wb_push;
@@ -315,7 +316,9 @@ module kn_flk (
       .INDEX_W(WB_INDEX_W),
       .SLOTS  (KN_READ_SLOTS),
       .SLOT_W (SLOT_W),
-      .ADDR_W (ADDR_W)
+      .ADDR_W (ADDR_W),
+      .LINE_W (KN_LINE_W),
+      .WORD_W (KN_SLOT_W)
   ) u_wbuf (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -403,10 +406,11 @@ module kn_flk (
   wire bucket_pop;
   wire [BUCKET_REQ_W-1:0] bucket_out_data;
 
+  // The fill queue is over 4,096 bits, so its rows sit in a RAM
   kn_fifo #(
       .WIDTH  (FILL_W),
       .DEPTH  (8),
-      .USE_RAM(0)
+      .USE_RAM(1)
   ) u_fill_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -501,7 +505,6 @@ module kn_flk (
 
   // Intake of the write channel, then misses
   wire r2_bucket_push;
-  wire r2_reread;
   wire r2_wb_push;
   wire claim_push;
   wire r0_take;
@@ -583,26 +586,6 @@ module kn_flk (
   wire intake_bucket_push = ctx_write;
   wire [ID_W-1:0] ctx_write_id = {1'b0, ctx_write_index};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_syn_q    <= {IDS{1'b0}};
-      ctx_age_q    <= {IDS{1'b0}};
-      ctx_insert_q <= {IDS{1'b0}};
-      ctx_auto_q   <= {IDS{1'b0}};
-    end else begin
-      if (ctx_write) begin
-        ctx_syn_q[ctx_write_id]    <= miss_take && fsc_flk_miss_syn;
-        ctx_age_q[ctx_write_id]    <= miss_take && fsc_flk_miss_age;
-        ctx_insert_q[ctx_write_id] <= !miss_take;
-        ctx_auto_q[ctx_write_id]   <= 1'b0;
-      end
-      if (r2_reread) begin
-        ctx_insert_q[r2_ctx_q] <= 1'b1;
-        ctx_auto_q[r2_ctx_q]   <= 1'b1;
-      end
-    end
-  end
-
   // Limit the lookups in flight below the read slots. Each lookup holds at most one slot, so an
   // entry read always finds a free slot and the return pipeline can never wait for one.
   always @(posedge clk or negedge rst_n) begin
@@ -625,74 +608,55 @@ module kn_flk (
   assign entry_pop  = p_load && entry_out_valid;
   assign bucket_pop = p_load && !entry_out_valid && bucket_out_valid;
 
-  // Aging reads wait in a ring in request order and take the request stage only when no lookup
-  // read waits there. At most AGES are in flight, within the read slots that the lookup limit
-  // leaves free, and their answers leave in request order.
-  reg [AGES-1:0] age_done_q;
-  reg [AGES-1:0] age_kind_q;
-  reg [FS_ENTRY_W-1:0] age_index_q[0:AGES-1];
-  reg [AGE_W-1:0] age_tail_q;
-  reg [AGE_W-1:0] age_issue_q;
-  reg [AGE_W-1:0] age_head_q;
-  reg [AGE_W:0] age_count_q;
-  reg [AGE_W:0] age_waiting_q;
-  reg age_read_q;
+  // Aging reads, in request order
+  wire age_waiting;
+  wire age_pop = p_load && !entry_out_valid && !bucket_out_valid && age_waiting;
+  wire [AGE_W-1:0] age_pop_entry;
+  wire age_pop_kind;
+  wire [FS_ENTRY_W-1:0] age_pop_index;
+  wire [AGE_W-1:0] r1_age_entry;
+  wire [FS_ENTRY_W-1:0] r1_age_index;
   wire age_answer_write;
-  wire [AGE_W-1:0] age_answer_entry;
-  wire [1:0] age_answer_count;
-  wire age_pop = p_load && !entry_out_valid && !bucket_out_valid && age_waiting_q != {(AGE_W + 1) {1'b0}};
-  assign age_flk_rd_ready = active_q && !init_busy_q && age_count_q != AGES[AGE_W:0];
-  wire age_take = age_flk_rd_valid && age_flk_rd_ready;
-  wire age_read = age_done_q[age_head_q] && {1'b0, age_answer_count} + {2'b00, age_read_q} < 3'd2;
+  wire [AGE_ANSWER_W-1:0] age_answer_data;
+  wire [AGE_ANSWER_W-1:0] age_answer_out;
+  wire age_idle;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_done_q    <= {AGES{1'b0}};
-      age_tail_q    <= {AGE_W{1'b0}};
-      age_issue_q   <= {AGE_W{1'b0}};
-      age_head_q    <= {AGE_W{1'b0}};
-      age_count_q   <= {(AGE_W + 1) {1'b0}};
-      age_waiting_q <= {(AGE_W + 1) {1'b0}};
-      age_read_q    <= 1'b0;
-    end else begin
-      if (age_take) begin
-        age_tail_q <= age_tail_q + 1'b1;
-      end
-      if (age_pop) begin
-        age_issue_q <= age_issue_q + 1'b1;
-      end
-      if (age_take != age_pop) begin
-        age_waiting_q <= age_take ? age_waiting_q + 1'b1 : age_waiting_q - 1'b1;
-      end
-      if (age_take != age_read) begin
-        age_count_q <= age_take ? age_count_q + 1'b1 : age_count_q - 1'b1;
-      end
-      if (age_answer_write) begin
-        age_done_q[age_answer_entry] <= 1'b1;
-      end
-      if (age_read) begin
-        age_done_q[age_head_q] <= 1'b0;
-        age_head_q <= age_head_q + 1'b1;
-      end
-      age_read_q <= age_read;
-    end
-  end
+  kn_flk_age #(
+      .AGES    (AGES),
+      .AGE_W   (AGE_W),
+      .INDEX_W (FS_ENTRY_W),
+      .ANSWER_W(AGE_ANSWER_W)
+  ) u_age (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .open             (active_q && !init_busy_q),
+      .age_flk_rd_valid (age_flk_rd_valid),
+      .age_flk_rd_ready (age_flk_rd_ready),
+      .age_flk_rd_kind  (age_flk_rd_kind),
+      .age_flk_rd_index (age_flk_rd_index),
+      .waiting          (age_waiting),
+      .pop              (age_pop),
+      .pop_entry        (age_pop_entry),
+      .pop_kind         (age_pop_kind),
+      .pop_index        (age_pop_index),
+      .look_entry       (r1_age_entry),
+      .look_index       (r1_age_index),
+      .answer_write     (age_answer_write),
+      .answer_entry     (r1_age_entry),
+      .answer_data      (age_answer_data),
+      .flk_age_rd_valid (flk_age_rd_valid),
+      .flk_age_rd_ready (flk_age_rd_ready),
+      .flk_age_rd_answer(age_answer_out),
+      .idle             (age_idle)
+  );
 
-  always @(posedge clk) begin
-    if (age_take) begin
-      age_kind_q[age_tail_q]  <= age_flk_rd_kind;
-      age_index_q[age_tail_q] <= age_flk_rd_index;
-    end
-  end
-
-  wire age_pop_kind = age_kind_q[age_issue_q];
-  wire [FS_ENTRY_W-1:0] age_pop_index = age_index_q[age_issue_q];
+  assign {flk_age_rd_error, flk_age_rd_line} = age_answer_out;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p_valid_q <= 1'b0;
     end else if (p_load) begin
-      p_valid_q <= entry_out_valid || bucket_out_valid || age_waiting_q != {(AGE_W + 1) {1'b0}};
+      p_valid_q <= entry_out_valid || bucket_out_valid || age_waiting;
     end
   end
 
@@ -708,7 +672,7 @@ module kn_flk (
       p_addr_q   <= cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
           {{(ADDR_W - BUCKET_W) {1'b0}}, bucket_out_data[BUCKET_W-1:0]};
     end else if (age_pop) begin
-      p_ctx_q <= AGE_ID_BASE | {{(ID_W - AGE_W) {1'b0}}, age_issue_q};
+      p_ctx_q <= AGE_ID_BASE | {{(ID_W - AGE_W) {1'b0}}, age_pop_entry};
       p_bucket_q <= !age_pop_kind;
       p_addr_q <= age_pop_kind ? cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
           {{(ADDR_W - FS_ENTRY_W) {1'b0}}, age_pop_index} : cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
@@ -717,22 +681,40 @@ module kn_flk (
   end
 
   // Read slots
-  reg [KN_READ_SLOTS-1:0] slot_busy_q;
-  reg [ID_W-1:0] slot_ctx_q[0:KN_READ_SLOTS-1];
-  reg [KN_READ_SLOTS-1:0] slot_bucket_q;
-  reg [SLOT_W-1:0] free_slot;
-  reg slot_found;
+  wire [KN_READ_SLOTS-1:0] slot_busy_q;
+  wire [SLOT_W-1:0] free_slot;
+  wire slot_found;
+  wire p_read;
+  wire axi_take;
+  wire [ID_W-1:0] slot_ctx;
+  wire slot_bucket;
 
-  always @(*) begin
-    slot_found = 1'b0;
-    free_slot  = {SLOT_W{1'b0}};
-    for (index_1 = KN_READ_SLOTS - 1; index_1 >= 0; index_1 = index_1 - 1) begin
-      if (!slot_busy_q[index_1]) begin
-        slot_found = 1'b1;
-        free_slot  = index_1[SLOT_W-1:0];
-      end
-    end
-  end
+  kn_flk_slots #(
+      .SLOTS  (KN_READ_SLOTS),
+      .SLOT_W (SLOT_W),
+      .COUNT_W(FREE_SLOTS_W),
+      .ID_W   (ID_W),
+      .ADDR_W (ADDR_W)
+  ) u_slots (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (p_read),
+      .issue_ctx    (p_ctx_q),
+      .issue_bucket (p_bucket_q),
+      .issue_addr   (p_addr_q),
+      .slot_found   (slot_found),
+      .free_slot    (free_slot),
+      .slot_busy_q  (slot_busy_q),
+      .free_count   (flk_free_slots),
+      .take         (axi_take),
+      .take_slot    (m_axi_rid),
+      .take_ctx     (slot_ctx),
+      .take_bucket  (slot_bucket),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr)
+  );
 
   // Entry lines with a pending whole-line write are read from the write buffer
   reg serve_q;
@@ -742,7 +724,7 @@ module kn_flk (
   wire p_serve = p_valid_q && !p_bucket_q && serve_hit;
   wire serve_port = !(wb_push && wb_push_kind == KIND_LINE);
   assign serve_read = p_serve && serve_port;
-  wire p_read = p_valid_q && !p_serve && ar_free && slot_found;
+  assign p_read = p_valid_q && !p_serve && ar_free && slot_found;
   assign p_leave = serve_read || p_read;
   assign serve_addr = p_addr_q;
   assign read_issue = p_read;
@@ -751,23 +733,13 @@ module kn_flk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_axi_arvalid <= 1'b0;
       serve_q <= 1'b0;
     end else begin
-      if (p_read) begin
-        m_axi_arvalid <= 1'b1;
-      end else if (m_axi_arready) begin
-        m_axi_arvalid <= 1'b0;
-      end
       serve_q <= serve_read;
     end
   end
 
   always @(posedge clk) begin
-    if (p_read) begin
-      m_axi_arid   <= free_slot;
-      m_axi_araddr <= {p_addr_q, 6'd0};
-    end
     if (serve_read) begin
       serve_ctx_q   <= p_ctx_q;
       serve_error_q <= serve_error;
@@ -780,292 +752,99 @@ module kn_flk (
   wire claim_admit;
   wire admit = queue_room && claim_admit;
   assign m_axi_rready = active_q && admit && !serve_q;
-  wire axi_take = m_axi_rvalid && m_axi_rready;
+  assign axi_take = m_axi_rvalid && m_axi_rready;
   assign r0_take = axi_take || serve_q;
   assign read_return = axi_take;
   assign read_return_slot = m_axi_rid;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_busy_q <= {KN_READ_SLOTS{1'b0}};
-    end else begin
-      if (axi_take) begin
-        slot_busy_q[m_axi_rid] <= 1'b0;
-      end
-      if (p_read) begin
-        slot_busy_q[free_slot] <= 1'b1;
-      end
-    end
-  end
-
-  // Count free read slots
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flk_free_slots <= KN_READ_SLOTS[FREE_SLOTS_W-1:0];
-    end else if (p_read && !axi_take) begin
-      flk_free_slots <= flk_free_slots - 1'b1;
-    end else if (axi_take && !p_read) begin
-      flk_free_slots <= flk_free_slots + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p_read) begin
-      slot_ctx_q[free_slot]    <= p_ctx_q;
-      slot_bucket_q[free_slot] <= p_bucket_q;
-    end
-  end
-
-  // Return stage 1: context row read
-  reg r1_valid_q;
-  reg [ID_W-1:0] r1_ctx_q;
-  reg r1_poison_id_q;
-  reg r1_age_q;
-  reg [AGE_W-1:0] r1_age_entry_q;
-  reg r1_bucket_q;
-  reg [KN_LINE_W-1:0] r1_data_q;
-  reg r1_error_q;
-  reg r1_poison_q;
-  reg [ADDR_W-1:0] r1_addr_q;
-  wire [ID_W-1:0] r0_ctx = serve_q ? serve_ctx_q : slot_ctx_q[m_axi_rid];
-  wire r0_poison_id = r0_ctx == POISON_ID;
+  // Return pipeline
+  wire [ID_W-1:0] r0_ctx = serve_q ? serve_ctx_q : slot_ctx;
+  wire r1_valid;
+  wire [BUCKET_W-1:0] row_bucket;
+  wire [CLAIM_W:0] claims_open = CLAIMS[CLAIM_W:0] - claims_free;
   assign ctx_read = r0_take && !r0_ctx[KN_CTX_W];
   assign ctx_read_index = r0_ctx[KN_CTX_W-1:0];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r1_valid_q <= 1'b0;
-    end else begin
-      r1_valid_q <= r0_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r0_take) begin
-      r1_ctx_q    <= r0_ctx;
-      r1_poison_id_q <= r0_poison_id;
-      r1_age_q       <= r0_ctx >= AGE_ID_BASE;
-      r1_age_entry_q <= r0_ctx[AGE_W-1:0];
-      r1_bucket_q <= !serve_q && slot_bucket_q[m_axi_rid];
-      r1_data_q   <= serve_q ? serve_data : m_axi_rdata;
-      r1_error_q  <= !serve_q && m_axi_rresp[1];
-      r1_poison_q <= serve_q && serve_error_q;
-      r1_addr_q   <= return_addr;
-    end
-  end
-
-  // Return stage 2: patch the bucket, compare signatures or the key
-  wire [FS_ENTRY_W-1:0] r1_age_index = age_index_q[r1_age_entry_q];
-  wire [KN_HASH_W-1:0] age_row_hash = {{(KN_HASH_W - BUCKET_W) {1'b0}}, r1_age_index[BUCKET_W-1:0]};
-  wire [ROW_W-1:0] row_data = r1_poison_id_q ? poison_row_q :
-      (r1_age_q ? {age_row_hash, {KN_LINE_W{1'b0}}} : ctx_row[ROW_W-1:0]);
-  wire [KN_SEQ_W-1:0] row_seq = r1_poison_id_q || r1_age_q ? {KN_SEQ_W{1'b0}} : ctx_row[ROW_W+:KN_SEQ_W];
-  wire [KN_HASH_W-1:0] row_hash = row_data[KN_LINE_W+:KN_HASH_W];
-  wire [KN_LINE_W-1:0] row_line = row_data[KN_LINE_W-1:0];
-  wire [BUCKET_W-1:0] row_bucket = row_hash[BUCKET_W-1:0] & bucket_mask;
-  wire [KN_SIG_W-1:0] row_sig = row_hash[KN_HASH_SIG_LSB+:KN_SIG_W];
-  reg [8*64-1:0] bucket_words;
-  reg [7:0] slot_valid;
-  reg [7:0] slot_flagged;
-  reg [7:0] sig_match;
-  assign patch_addr = r1_addr_q;
-
-  always @(*) begin
-    for (index_2 = 0; index_2 < 8; index_2 = index_2 + 1) begin
-      bucket_words[index_2*64+:64] = patch_valid[index_2] ? patch_word[index_2*64+:64] :
-          r1_data_q[index_2*64+:64];
-      if (patch_flags[index_2]) begin
-        bucket_words[index_2*64+KN_SLOT_VALID+:8] = patch_flag_byte[index_2*8+:8];
-      end
-    end
-
-    // A claimed slot counts as valid until its own slot write is queued
-    if (r1_age_q || !ctx_insert_q[r1_ctx_q]) begin
-      for (index_2 = 0; index_2 < CLAIMS; index_2 = index_2 + 1) begin
-        if (claim_valid_q[index_2] && claim_bucket_q[index_2] == row_bucket) begin
-          bucket_words[claim_slot_q[index_2]*64+:64] = {30'd0, 1'b0, 1'b1, claim_sig_q[index_2]};
-        end
-      end
-    end
-    for (index_2 = 0; index_2 < 8; index_2 = index_2 + 1) begin
-      slot_valid[index_2] = bucket_words[index_2*64+KN_SLOT_VALID];
-      slot_flagged[index_2] = bucket_words[index_2*64+KN_SLOT_POISON];
-      sig_match[index_2] = slot_valid[index_2] &&
-          bucket_words[index_2*64+KN_SLOT_SIG_LSB+:KN_SIG_W] == row_sig;
-    end
-  end
-
-  wire key_match = r1_data_q[KN_KEY_W-1:0] == row_line[KN_KEY_W-1:0] &&
-      r1_data_q[FS_HW_LSB+KN_HW_VALID];
-  // A poison flag in the slot means the entry line in DRAM is older than a failed write
-  wire [7:0] r1_ctx_flagged = ctx_flagged_q[r1_ctx_q];
-  wire slot_poison = !r1_bucket_q && r1_ctx_flagged[ctx_slot_q[r1_ctx_q]];
-  wire entry_flagged = r1_poison_q || slot_poison;
-  wire entry_poison = entry_flagged || r1_data_q[FS_HW_LSB+KN_HW_POISON];
-
-  // Answer an aging read with the patched bucket, or the entry line marked poisoned when it
-  // was served from a failed write. Answers wait in a RAM row of their ring entry, and the
-  // oldest moves to the output queue when it has room.
-  assign age_answer_write = r1_valid_q && r1_age_q;
-  assign age_answer_entry = r1_age_entry_q;
-  wire [KN_LINE_W-1:0] age_entry_line = r1_data_q |
-      ({{(KN_LINE_W - 1) {1'b0}}, r1_poison_q} << (FS_HW_LSB + KN_HW_POISON));
-  wire [AGE_ANSWER_W-1:0] age_answer_data = {r1_error_q, r1_bucket_q ? bucket_words : age_entry_line};
-  wire [AGE_ANSWER_W-1:0] age_answer_row;
-  wire [AGE_ANSWER_W-1:0] age_answer_out;
-  wire age_answer_in_ready;
-
-  kn_ram_1r1w #(
-      .WIDTH (AGE_ANSWER_W),
-      .DEPTH (AGES),
-      .ADDR_W(AGE_W)
-  ) u_age_answers (
-      .clk    (clk),
-      .wr_en  (age_answer_write),
-      .wr_addr(age_answer_entry),
-      .wr_data(age_answer_data),
-      .rd_en  (age_read),
-      .rd_addr(age_head_q),
-      .rd_data(age_answer_row)
+  kn_flk_return #(
+      .ENTRY_W(FS_ENTRY_W),
+      .HW_LSB (FS_HW_LSB)
+  ) u_return (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_auto_insert  (cfg_auto_insert),
+      .bucket_mask      (bucket_mask),
+      .ctx_write        (ctx_write),
+      .ctx_write_id     (ctx_write_id),
+      .ctx_write_miss   (miss_take),
+      .ctx_write_syn    (miss_take && fsc_flk_miss_syn),
+      .r0_take          (r0_take),
+      .r0_ctx           (r0_ctx),
+      .r0_bucket        (!serve_q && slot_bucket),
+      .r0_data          (serve_q ? serve_data : m_axi_rdata),
+      .r0_error         (!serve_q && m_axi_rresp[1]),
+      .r0_poison        (serve_q && serve_error_q),
+      .r0_addr          (return_addr),
+      .ctx_row          (ctx_row),
+      .poison_row       (poison_row_q),
+      .r1_valid         (r1_valid),
+      .r1_age_entry     (r1_age_entry),
+      .r1_age_index     (r1_age_index),
+      .patch_addr       (patch_addr),
+      .patch_valid      (patch_valid),
+      .patch_word       (patch_word),
+      .patch_flags      (patch_flags),
+      .patch_flag_byte  (patch_flag_byte),
+      .row_bucket_out   (row_bucket),
+      .claim_patch_valid(claim_patch_valid),
+      .claim_patch_sig  (claim_patch_sig),
+      .claimed_mask     (claimed_mask),
+      .claims_free      (claims_free),
+      .claims_open      (claims_open),
+      .held_mask        (held_mask),
+      .wb_free          (wb_free),
+      .fix_pending      (fix_pending),
+      .age_answer_write (age_answer_write),
+      .age_answer_data  (age_answer_data),
+      .r2_valid_q       (r2_valid_q),
+      .r2_ctx_q         (r2_ctx_q),
+      .r2_error_q       (r2_error_q),
+      .r2_flagged_q     (r2_flagged_q),
+      .r2_line_q        (r2_line_q),
+      .r2_hash_q        (r2_hash_q),
+      .r2_bucket_index_q(r2_bucket_index_q),
+      .r2_seq_q         (r2_seq_q),
+      .r2_found         (r2_found),
+      .r2_insert        (r2_insert),
+      .r2_auto_insert   (r2_auto_insert),
+      .r2_claim         (r2_claim),
+      .r2_full          (r2_full),
+      .claim_slot       (claim_slot),
+      .r2_current_entry (r2_current_entry),
+      .r2_claim_entry   (r2_claim_entry),
+      .r2_bucket_push   (r2_bucket_push),
+      .poison_end       (poison_end),
+      .poison_line_push (poison_line_push),
+      .entry_push       (entry_push),
+      .entry_push_data  (entry_push_data),
+      .fill_push        (fill_push),
+      .fill_push_data   (fill_push_data),
+      .ins_push         (ins_push),
+      .ins_push_data    (ins_push_data),
+      .lookup_end       (lookup_end)
   );
 
-  kn_fifo #(
-      .WIDTH  (AGE_ANSWER_W),
-      .DEPTH  (2),
-      .USE_RAM(0)
-  ) u_age_answer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (age_read_q),
-      .in_ready (age_answer_in_ready),
-      .in_data  (age_answer_row),
-      .out_valid(flk_age_rd_valid),
-      .out_ready(flk_age_rd_ready),
-      .out_data (age_answer_out),
-      .count    (age_answer_count)
-  );
-
-  assign {flk_age_rd_error, flk_age_rd_line} = age_answer_out;
-
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r2_valid_q <= 1'b0;
-    end else begin
-      r2_valid_q <= r1_valid_q && !r1_age_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r1_valid_q) begin
-      r2_ctx_q          <= r1_ctx_q;
-      r2_bucket_q       <= r1_bucket_q;
-      r2_error_q        <= r1_error_q;
-      r2_match_q        <= r1_bucket_q ? sig_match : ctx_match_q[r1_ctx_q];
-      r2_free_q         <= ~slot_valid;
-      r2_key_match_q    <= key_match;
-      r2_poison_q       <= entry_poison;
-      r2_flagged_q      <= entry_flagged;
-      r2_slot_flagged_q <= slot_flagged;
-      r2_data_q         <= r1_data_q;
-      r2_line_q         <= row_line;
-      r2_hash_q         <= row_hash;
-      r2_bucket_index_q <= row_bucket;
-      r2_seq_q          <= row_seq;
-    end
-  end
-
-  // Return stage 3: decide
-  wire r2_insert = ctx_insert_q[r2_ctx_q];
-  wire r2_age = ctx_age_q[r2_ctx_q];
-  wire r2_auto = ctx_auto_q[r2_ctx_q] || (ctx_syn_q[r2_ctx_q] && cfg_auto_insert);
-  reg [7:0] claimed_mask;
-  reg [2:0] next_slot;
-  reg [2:0] claim_slot;
-  reg [CLAIM_W-1:0] claim_free_index;
-  wire [7:0] candidates = r2_free_q & ~claimed_mask & ~held_mask;
+  wire [KN_LINE_W-1:0] poison_line = r2_line_q |
+      ({{(KN_LINE_W - 1) {1'b0}}, 1'b1} << (FS_HW_LSB + KN_HW_POISON));
   assign held_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
       {{(ADDR_W - BUCKET_W) {1'b0}}, r2_bucket_index_q};
-
-  always @(*) begin
-    claimed_mask = 8'd0;
-    claims_free = {(CLAIM_W + 1) {1'b0}};
-    claim_free_index = {CLAIM_W{1'b0}};
-    for (index_3 = CLAIMS - 1; index_3 >= 0; index_3 = index_3 - 1) begin
-      if (claim_valid_q[index_3] && claim_bucket_q[index_3] == r2_bucket_index_q) begin
-        claimed_mask[claim_slot_q[index_3]] = 1'b1;
-      end
-      if (!claim_valid_q[index_3]) begin
-        claims_free = claims_free + 1'b1;
-        claim_free_index = index_3[CLAIM_W-1:0];
-      end
-    end
-    next_slot  = 3'd0;
-    claim_slot = 3'd0;
-    for (index_3 = 7; index_3 >= 0; index_3 = index_3 - 1) begin
-      if (r2_match_q[index_3]) begin
-        next_slot = index_3[2:0];
-      end
-      if (candidates[index_3]) begin
-        claim_slot = index_3[2:0];
-      end
-    end
-  end
-
-  wire [FS_ENTRY_W-1:0] r2_entry_base = {
-    {(FS_ENTRY_W - 3 - BUCKET_W) {1'b0}}, r2_bucket_index_q, 3'd0
-  };
-  wire [FS_ENTRY_W-1:0] r2_current_entry = r2_entry_base | {{(FS_ENTRY_W - 3) {1'b0}},
-      ctx_slot_q[r2_ctx_q]};
-  wire [FS_ENTRY_W-1:0] r2_next_entry = r2_entry_base | {{(FS_ENTRY_W - 3) {1'b0}}, next_slot};
-  wire [FS_ENTRY_W-1:0] r2_claim_entry = r2_entry_base | {{(FS_ENTRY_W - 3) {1'b0}}, claim_slot};
-  wire [7:0] r2_rest = r2_match_q & ~(8'd1 << next_slot);
-  wire [7:0] r2_remaining = r2_bucket_q ? r2_match_q : r2_match_q & ~(8'd1 << ctx_slot_q[r2_ctx_q]);
-  wire r2_found = r2_valid_q && !r2_error_q && !r2_bucket_q && r2_key_match_q;
-  wire r2_more = |r2_remaining;
-  wire r2_decide = r2_valid_q && !r2_error_q && r2_bucket_q && r2_insert;
-  wire r2_none = r2_valid_q && !r2_error_q && !r2_found && !r2_decide && !r2_more;
-  // A claim needs two write-buffer entries besides those reserved for the slot words of earlier
-  // claims. Without them it reads the bucket again instead of holding the return pipeline.
-  wire [CLAIM_W:0] claims_open = CLAIMS[CLAIM_W:0] - claims_free;
-  wire claim_room = wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + 1'b1 &&
-      claims_free != {(CLAIM_W + 1) {1'b0}};
 
   // Returns wait while the write buffer lacks room for a claim from each return stage, so that
   // claims seldom read their bucket again. They never wait on a buffer whose writes all have
   // their B responses, because its entries may be held for a read that waits behind them.
   assign claim_admit = !wb_pending ||
       wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + CLAIM_RESERVE[WB_INDEX_W:0];
-  wire r2_try_insert = r2_decide || (r2_none && r2_bucket_q && r2_auto);
-  wire r2_want_claim = r2_try_insert && |candidates;
-  wire r2_claim = r2_want_claim && claim_room;
 
-  // A slot that a pending delete has freed is not claimed yet, but it is not full either. The
-  // insert reads the bucket again until the delete's write has completed.
-  wire [7:0] delete_wait = r2_free_q & ~claimed_mask & held_mask;
-  wire r2_delete_wait = r2_try_insert && !(|candidates) && |delete_wait;
-  // A found poison write waits for room for its two writes by reading the bucket again
-  wire poison_room = wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + 7'd3 && !fix_pending;
-  wire poison_hold = r2_valid_q && r2_poison_id && r2_found && !poison_room;
-  wire r2_retry = r2_valid_q && !r2_error_q && ((r2_want_claim && !claim_room) || r2_delete_wait ||
-      poison_hold);
-  wire r2_full = r2_try_insert && !(|candidates) && !(|delete_wait);
-  assign r2_reread = r2_none && !r2_bucket_q && r2_auto;
-  wire [2:0] r2_read_slot = r2_next_slot_after;
-
-  always @(*) begin
-    r2_next_slot_after = 3'd0;
-    for (index_4 = 7; index_4 >= 0; index_4 = index_4 - 1) begin
-      if (r2_remaining[index_4]) begin
-        r2_next_slot_after = index_4[2:0];
-      end
-    end
-  end
-
-  wire r2_entry_read = r2_valid_q && !r2_error_q && !r2_found && !r2_decide && r2_more;
-  assign entry_push = r2_entry_read;
-  assign entry_push_data = {r2_ctx_q, r2_entry_base | {{(FS_ENTRY_W - 3) {1'b0}}, r2_read_slot}};
-  assign r2_bucket_push = r2_reread || r2_retry;
+  // Bucket reads: re-reads, then a poison write's lookup, then intake
   assign poison_push = poison_start_q && !r2_bucket_push && bucket_in_ready;
   assign bucket_push = r2_bucket_push || poison_push || intake_bucket_push;
   reg [BUCKET_REQ_W-1:0] bucket_push_data_mux;
@@ -1082,71 +861,7 @@ module kn_flk (
 
   assign bucket_push_data = bucket_push_data_mux;
 
-  always @(posedge clk) begin
-    if (r2_entry_read) begin
-      ctx_match_q[r2_ctx_q] <= r2_remaining & ~(8'd1 << r2_read_slot);
-      ctx_slot_q[r2_ctx_q]  <= r2_read_slot;
-    end
-    if (r2_entry_read && r2_bucket_q) begin
-      ctx_flagged_q[r2_ctx_q] <= r2_slot_flagged_q;
-    end
-  end
-
-  // Answers
-  wire [KN_LINE_W-1:0] new_line = r2_line_q;
-  wire [KN_LINE_W-1:0] poison_line = r2_line_q | ({{(KN_LINE_W - 1) {1'b0}}, 1'b1} << (FS_HW_LSB + KN_HW_POISON));
-  wire [KN_LINE_W-1:0] found_line;
-  assign found_line[FS_HW_LSB-1:0] = r2_data_q[FS_HW_LSB-1:0];
-  assign found_line[FS_HW_LSB+7:FS_HW_LSB] = r2_data_q[FS_HW_LSB+7:FS_HW_LSB] |
-      ({7'd0, r2_poison_q} << KN_HW_POISON);
-  assign found_line[KN_LINE_W-1:FS_HW_LSB+8] = r2_data_q[KN_LINE_W-1:FS_HW_LSB+8];
-
-  wire r2_lookup_end = r2_valid_q && !r2_insert && !poison_hold &&
-      (r2_error_q || r2_found || (r2_none && !r2_reread && !r2_retry));
-  wire poison_end = r2_lookup_end && r2_poison_id;
-  wire poison_line_push = poison_end && r2_found;
-  reg [KN_STATUS_W-1:0] fill_status;
-  always @(*) begin
-    if (r2_error_q) begin
-      fill_status = KN_ST_LOOKUP_ERROR;
-    end else if (r2_found) begin
-      fill_status = r2_poison_q ? KN_ST_POISONED : KN_ST_HIT;
-    end else if (r2_claim) begin
-      fill_status = KN_ST_NEW;
-    end else if (r2_full) begin
-      fill_status = KN_ST_TABLE_FULL;
-    end else begin
-      fill_status = KN_ST_NOT_FOUND;
-    end
-  end
-
-  wire r2_auto_insert = r2_insert && ctx_auto_q[r2_ctx_q];
-  assign fill_push = (r2_lookup_end && !r2_poison_id) || (r2_valid_q && r2_auto_insert && (r2_claim || r2_full || r2_error_q));
-  assign fill_push_data = {
-    r2_ctx_q[KN_CTX_W-1:0],
-    r2_auto_insert && r2_error_q ? KN_ST_LOOKUP_ERROR : fill_status,
-    r2_found ? r2_current_entry : r2_claim_entry,
-    r2_hash_q,
-    r2_found ? found_line : new_line
-  };
-  assign ins_push = r2_valid_q && r2_insert && !r2_auto_insert && (r2_claim || r2_full || r2_error_q);
-  assign ins_push_data = {r2_ctx_q[KN_CTX_W-1:0], r2_claim, r2_claim_entry};
-  assign lookup_end = fill_push || ins_push || poison_end;
-
   // Write buffer pushes: claims, then claim slot writes, then intake and initialization
-  reg [CLAIM_W-1:0] ready_claim;
-  reg ready_found;
-  always @(*) begin
-    ready_found = 1'b0;
-    ready_claim = {CLAIM_W{1'b0}};
-    for (index_5 = CLAIMS - 1; index_5 >= 0; index_5 = index_5 - 1) begin
-      if (claim_valid_q[index_5]) begin
-        ready_found = 1'b1;
-        ready_claim = index_5[CLAIM_W-1:0];
-      end
-    end
-  end
-
   // The slot word of a claim follows its entry line into the write buffer at the next free push
   // cycle. Writes leave in order with one ID, and entry reads are served from the buffer while
   // the line is in it, so no read sees the slot valid with an old entry line.
@@ -1189,9 +904,9 @@ module kn_flk (
       wb_push = 1'b1;
       wb_push_kind = KIND_SLOT;
       wb_push_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
-          {{(ADDR_W - BUCKET_W) {1'b0}}, claim_bucket_q[ready_claim]};
-      wb_push_slot = claim_slot_q[ready_claim];
-      wb_push_word = {30'd0, 1'b0, 1'b1, claim_sig_q[ready_claim]};
+          {{(ADDR_W - BUCKET_W) {1'b0}}, ready_bucket};
+      wb_push_slot = ready_slot;
+      wb_push_word = {30'd0, 1'b0, 1'b1, ready_sig};
     end else if (flags_push) begin
       wb_push = 1'b1;
       wb_push_kind = KIND_SLOT;
@@ -1261,26 +976,33 @@ module kn_flk (
   assign wb_kill_addr = wr_entry_addr;
 
   // Pending-insert table
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      claim_valid_q <= {CLAIMS{1'b0}};
-    end else begin
-      if (claim_push) begin
-        claim_valid_q[ready_claim] <= 1'b0;
-      end
-      if (r2_claim) begin
-        claim_valid_q[claim_free_index] <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r2_claim) begin
-      claim_bucket_q[claim_free_index] <= r2_bucket_index_q;
-      claim_slot_q[claim_free_index]   <= claim_slot;
-      claim_sig_q[claim_free_index]    <= r2_hash_q[KN_HASH_SIG_LSB+:KN_SIG_W];
-    end
-  end
+  kn_flk_claims #(
+      .CLAIMS  (CLAIMS),
+      .CLAIM_W (CLAIM_W),
+      .BUCKET_W(BUCKET_W),
+      .SIG_W   (KN_SIG_W),
+      .SLOTS   (8),
+      .SLOT_W  (3)
+  ) u_claims (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .claim        (r2_claim),
+      .claim_bucket (r2_bucket_index_q),
+      .claim_slot   (claim_slot),
+      .claim_sig    (r2_hash_q[KN_HASH_SIG_LSB+:KN_SIG_W]),
+      .push         (claim_push),
+      .patch_bucket (row_bucket),
+      .patch_valid  (claim_patch_valid),
+      .patch_sig    (claim_patch_sig),
+      .decide_bucket(r2_bucket_index_q),
+      .claimed_mask (claimed_mask),
+      .claims_free  (claims_free),
+      .ready_found  (ready_found),
+      .ready_bucket (ready_bucket),
+      .ready_slot   (ready_slot),
+      .ready_sig    (ready_sig),
+      .claim_valid_q(claim_valid_q)
+  );
 
   // Table initialization walk
   wire [BUCKET_W:0] bucket_count_cfg = {{BUCKET_W{1'b0}}, 1'b1} << cfg_bucket_log2;
@@ -1306,7 +1028,7 @@ module kn_flk (
     end
   end
 
-  assign flk_idle = wb_empty && !flags_busy && !poison_busy && age_count_q == {(AGE_W + 1) {1'b0}} && !flk_age_rd_valid && ~|slot_busy_q && !p_valid_q && !r1_valid_q && !r2_valid_q &&
+  assign flk_idle = wb_empty && !flags_busy && !poison_busy && age_idle && ~|slot_busy_q && !p_valid_q && !r1_valid && !r2_valid_q &&
       ~|claim_valid_q;
 
   // Events
@@ -1348,7 +1070,7 @@ module kn_flk (
 
   assign cnt_event = cnt_q;
 
-  wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_age, age_answer_in_ready, r1_age_index[FS_ENTRY_W-1:BUCKET_W], intake_hash[KN_HASH_W-1:BUCKET_W],
+  wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_hash_q[KN_HASH_SIG_LSB-1:0], intake_hash[KN_HASH_W-1:BUCKET_W],
       cfg_bucket_base[5:0], cfg_entry_base[5:0], m_axi_rlast, fill_in_ready, ins_in_ready, entry_in_ready,
-      r2_rest, r2_next_entry, done_addr[ADDR_W-1:32], bucket_count_cfg};
+      fsc_flk_miss_age, done_addr[ADDR_W-1:32], bucket_count_cfg};
 endmodule

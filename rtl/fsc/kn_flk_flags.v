@@ -5,7 +5,8 @@ module kn_flk_flags #(
     parameter ENTRIES = 64,
     parameter ENTRY_W = 22,
     parameter MARKS   = 16,
-    parameter MARK_W  = 4
+    parameter MARK_W  = 4,
+    parameter FLAG_W  = 8
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -33,7 +34,7 @@ module kn_flk_flags #(
     output wire               fix_pending,
     output wire               flags_push,
     output wire [ ENTRY_W-1:0] flags_entry,
-    output wire [        7:0] flags_byte,
+    output wire [ FLAG_W-1:0] flags_byte,
     output wire               flags_cover,
     output reg  [INDEX_W-1:0] flags_cover_index
 );

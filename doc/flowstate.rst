@@ -481,7 +481,7 @@ Errors
        dropped. A dirty line is written to DRAM poisoned, as described below.
    * - SLVERR or DECERR on a read
      - That lookup ends with ``LOOKUP_ERROR`` (an insert decision with ``ok`` low), counted in
-       ``LOOKUP_ERROR`` and ``AXI_ERRORS``, and logged
+       ``LOOKUP_ERROR`` and ``AXI_ERRORS``, and logged with the sequence number of its miss
    * - SLVERR or DECERR on a write
      - The entry stays in the write buffer, and the slot's poison flag is written, as
        described in "Write buffer". Counted in ``AXI_ERRORS`` and logged with the line
@@ -607,6 +607,21 @@ Other ports
      - out
      - 1
      - No read, write, claim or return is in flight
+   * - ``flk_free_slots``
+     - ``kn_flk``
+     - out
+     - 8
+     - Free read slots, for ``FREE_READ_SLOTS``
+   * - ``fsc_flk_miss_seq``
+     - ``kn_flk``
+     - in
+     - 9
+     - Sequence number of the miss, for the log entry of a read error
+   * - ``ev_seq``
+     - ``kn_flk``
+     - out
+     - 9
+     - Sequence number of the logged event, zero when ``kn_flk`` does not know the packet
    * - ``flk_fsc_poison_done``
      - ``kn_fsc``
      - in

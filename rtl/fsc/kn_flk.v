@@ -183,7 +183,8 @@ module kn_flk (
 
   localparam ADDR_W = KN_DRAM_ADDR_W - 6;
   localparam SLOT_W = KN_AXI_ID_W;
-  localparam WB_INDEX_W = 6;
+  localparam WB_INDEX_W = $clog2(KN_WBUF_ENTRIES);
+  localparam WB_INTAKE_ROOM = 8;
   localparam CLAIMS = 4;
   localparam MARKS = 16;
   localparam MARK_W = 4;
@@ -520,7 +521,7 @@ module kn_flk (
       !(r2_valid_q && r2_poison_id);
   wire fix_pending;
   wire flags_push;
-  wire wb_open = !r2_wb_push && !claim_push && !fix_pending && !flags_push && wb_free > 7'd8;
+  wire wb_open = !r2_wb_push && !claim_push && !fix_pending && !flags_push && wb_free > WB_INTAKE_ROOM[WB_INDEX_W:0];
   reg wr_room;
 
   always @(*) begin
@@ -766,8 +767,10 @@ module kn_flk (
   assign ctx_read_index = r0_ctx[KN_CTX_W-1:0];
 
   kn_flk_return #(
-      .ENTRY_W(FS_ENTRY_W),
-      .HW_LSB (FS_HW_LSB)
+      .ENTRY_W   (FS_ENTRY_W),
+      .HW_LSB    (FS_HW_LSB),
+      .WB_INDEX_W(WB_INDEX_W),
+      .CLAIM_W   (CLAIM_W)
   ) u_return (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -869,7 +872,7 @@ module kn_flk (
   assign claim_push = !r2_wb_push && ready_found;
   wire intake_wb_push = wr_take && (fsc_flk_wr_kind == FS_WR_LINE || wr_is_delete);
   assign init_push = init_walk_q && !r2_wb_push && !claim_push && !flags_push &&
-      wb_free > 7'd8;
+      wb_free > WB_INTAKE_ROOM[WB_INDEX_W:0];
   wire [KN_LINE_W-1:0] claim_line = {
     r2_line_q[KN_LINE_W-1:FS_HW_LSB+8],
     r2_line_q[FS_HW_LSB+:8] | (8'd1 << KN_HW_VALID),

@@ -1,7 +1,9 @@
 // Flow lookup return pipeline
 module kn_flk_return #(
-    parameter ENTRY_W = 22,
-    parameter HW_LSB  = 320
+    parameter ENTRY_W    = 22,
+    parameter HW_LSB     = 320,
+    parameter WB_INDEX_W = 6,
+    parameter CLAIM_W    = 2
 ) (
     clk,
     rst_n,
@@ -69,8 +71,7 @@ module kn_flk_return #(
   `include "kn_defs.vh"
 
   localparam ADDR_W = KN_DRAM_ADDR_W - 6;
-  localparam WB_INDEX_W = 6;
-  localparam CLAIM_W = 2;
+  localparam POISON_ROOM = 3;
   localparam BUCKET_W = KN_BUCKET_LOG2_MAX;
   localparam ROW_W = KN_HASH_W + KN_LINE_W;
   localparam CTX_ROW_W = KN_SEQ_W + ROW_W;
@@ -351,7 +352,7 @@ module kn_flk_return #(
   wire [7:0] delete_wait = r2_free_q & ~claimed_mask & held_mask;
   wire r2_delete_wait = r2_try_insert && !(|candidates) && |delete_wait;
   // A found poison write waits for room for its two writes by reading the bucket again
-  wire poison_room = wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + 7'd3 && !fix_pending;
+  wire poison_room = wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + POISON_ROOM[WB_INDEX_W:0] && !fix_pending;
   wire poison_hold = r2_valid_q && r2_poison_id && r2_found && !poison_room;
   wire r2_retry = r2_valid_q && !r2_error_q && ((r2_want_claim && !claim_room) || r2_delete_wait ||
       poison_hold);

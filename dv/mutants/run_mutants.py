@@ -8,6 +8,11 @@ object that the fault does not change, and a row's build waits until the unmodif
 target has filled the cache. Each target is also run once without a fault, since a target that
 already fails would appear to catch every fault.
 
+A row's test is stopped at the first line in which the testbench reports a failing case or
+check (FAIL_LINE below), since the target then fails whatever follows, and the row counts as
+killed. That holds only while the target's run without a fault prints no such line, so a row
+stopped early is run again to the end when the unmodified run's log has one.
+
 Outcomes:
     KILLED            the test failed, by a check, an assertion or its cycle watchdog
     SURVIVED          the test passed with the fault in place
@@ -26,6 +31,7 @@ waivers.tsv (at most two rows, each with a reason) count as passed. Anything els
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -40,6 +46,9 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "target"]
 MAX_WAIVERS = 2
 PROOF_COLUMNS = ["id", "method", "command", "reason"]
 MOVED_COLUMNS = ["id", "file", "line", "reason"]
+
+# The testbenches' verdict lines for a failing case or check
+FAIL_LINE = re.compile(r"^(case \S+: FAIL\b|  FAIL: \d+ errors|FAIL\b|  FAIL  )")
 
 
 def read_rows(path, columns):
@@ -60,19 +69,45 @@ def read_units(path):
         return [line.split("#")[0].strip() for line in listing if line.split("#")[0].strip()]
 
 
-def make(target, tree, log_path, timeout):
-    """Run one make target in a tree copy; return its exit code, or None on time-out."""
+def make(target, tree, log_path, timeout, stop_at_failure=False):
+    """Run one make target in a tree copy; return its exit code, None on time-out, or the
+    failing line at which it was stopped."""
     environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
     command = ["make", "--no-print-directory", "-C", tree, "RTL_DIR=rtl", "BUILD_DIR=build", target]
-    with open(log_path, "a") as log:
+    with open(log_path, "a") as log, open(log_path) as reader:
+        reader.seek(0, os.SEEK_END)
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+        deadline = time.time() + timeout
+        partial = ""
+        while True:
+            try:
+                status = process.wait(timeout=0.5)
+            except subprocess.TimeoutExpired:
+                status = None
+            if stop_at_failure:
+                partial += reader.read()
+                lines = partial.split("\n")
+                partial = lines.pop()
+                failing = next((line for line in lines if FAIL_LINE.match(line)), None)
+                if failing is not None and status is None:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    return failing.strip()
+            if status is not None:
+                return status
+            if time.time() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return None
+
+
+def has_fail_line(log_path):
+    """True when a log holds a line that would stop a row's test."""
+    if not os.path.exists(log_path):
+        return True
+    with open(log_path, errors="replace") as log:
+        return any(FAIL_LINE.match(line) for line in log)
 
 
 def copy_tree(work, build_dir):
@@ -142,7 +177,8 @@ def run_proof(proof, build_dir, timeout):
     return False, f" (proof {reason}, see {os.path.relpath(log_path, ROOT)})"
 
 
-def run_row(row, build_dir, timeout, proof=None, moved=None):
+def run_row(row, build_dir, timeout, proof=None, moved=None, stop_at_failure=True):
+    """Return the outcome, a note, the seconds taken and whether the test was stopped early."""
     started = time.time()
     if moved is not None:
         row = dict(row, file=moved["file"], line=moved["line"])
@@ -150,23 +186,25 @@ def run_row(row, build_dir, timeout, proof=None, moved=None):
     copy_tree(work, build_dir)
     note = apply_fault(row, os.path.join(work, "rtl"))
     if note is None:
-        return "LINE-GONE", "", 0.0
+        return "LINE-GONE", "", 0.0, False
     status = make(row["target"] + ".build", work, os.path.join(work, "build.log"), timeout)
     if status is None:
-        return "TIMEOUT", note, time.time() - started
+        return "TIMEOUT", note, time.time() - started, False
     if status != 0:
-        return "NOT-KILLED-BUILD", note, time.time() - started
-    status = make(row["target"], work, os.path.join(work, "test.log"), timeout)
+        return "NOT-KILLED-BUILD", note, time.time() - started, False
+    status = make(row["target"], work, os.path.join(work, "test.log"), timeout, stop_at_failure)
     if status is None:
-        return "TIMEOUT", note, time.time() - started
+        return "TIMEOUT", note, time.time() - started, False
+    if isinstance(status, str):
+        return "KILLED", note + f" (stopped at: {status[:60]})", time.time() - started, True
     if status != 0:
-        return "KILLED", note, time.time() - started
+        return "KILLED", note, time.time() - started, False
 
     # Re-run the equivalence proof of a listed survivor
     if proof is not None:
         proved, proof_note = run_proof(proof, build_dir, timeout)
-        return ("EQUIVALENT" if proved else "SURVIVED"), note + proof_note, time.time() - started
-    return "SURVIVED", note, time.time() - started
+        return ("EQUIVALENT" if proved else "SURVIVED"), note + proof_note, time.time() - started, False
+    return "SURVIVED", note, time.time() - started, False
 
 
 def main():
@@ -273,9 +311,15 @@ def main():
         print(f"mutants: baseline {target}: FAIL, no result in {status_path}", flush=True)
         return False
 
+    def baseline_log(target):
+        if args.baseline_from:
+            return os.path.join(args.baseline_from, f"{target}.log")
+        return os.path.join(build_dir, "baseline-" + target, "test.log")
+
     passed = 0
     failed = 0
     outcomes = {}
+    full_runs = set()
     watchers = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(targets)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         running = set()
@@ -287,28 +331,40 @@ def main():
                 verdicts[target] = pool.submit(own_baseline, target)
                 running.add(verdicts[target])
 
-        # Start a row once its target's unmodified build is done and a place is free
+        # Start a row once its target's unmodified build is done and a place is free. A row is
+        # judged once its target's verdict is in.
         pending = list(rows)
         futures = {}
-        while pending or futures:
+        finished = []
+        while pending or futures or finished:
             while len(running) < args.jobs:
                 row = next((row for row in pending if built[row["target"]].is_set()), None)
                 if row is None:
                     break
                 pending.remove(row)
                 future = pool.submit(run_row, row, build_dir, args.timeout, proofs.get(row["id"]),
-                                     moved.get(row["id"]))
+                                     moved.get(row["id"]), row["id"] not in full_runs)
                 futures[future] = row
                 running.add(future)
-            if not running and not futures:
+            if running or futures:
+                done, _ = concurrent.futures.wait(running | set(futures), timeout=2,
+                                                  return_when=concurrent.futures.FIRST_COMPLETED)
+            else:
                 time.sleep(2)
-                continue
-            done, _ = concurrent.futures.wait(running | set(futures), timeout=2,
-                                              return_when=concurrent.futures.FIRST_COMPLETED)
+                done = set()
             running -= {future for future in running if future.done()}
             for future in [future for future in done if future in futures]:
-                row = futures.pop(future)
-                outcome, note, seconds = future.result()
+                finished.append((futures.pop(future), future.result()))
+
+            for item in [item for item in finished if verdicts[item[0]["target"]].done()]:
+                finished.remove(item)
+                row, (outcome, note, seconds, stopped) = item
+
+                # Run a row again to the end when the target prints failing lines without a fault
+                if stopped and has_fail_line(baseline_log(row["target"])):
+                    full_runs.add(row["id"])
+                    pending.insert(0, row)
+                    continue
 
                 # A row of a target that fails without a fault proves nothing
                 if not verdicts[row["target"]].result():

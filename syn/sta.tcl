@@ -81,13 +81,13 @@ foreach unit $units {
 }
 
 # Write the full worst paths to the report
-report_checks -path_delay max -to $flop_inputs -group_path_count 10 -digits 1 > $report
-report_checks -path_delay max -to $macro_inputs -group_path_count 5 -digits 1 >> $report
-report_checks -path_delay max -to [all_outputs] -group_path_count 5 -digits 1 >> $report
+report_checks -path_delay max -to $flop_inputs -group_path_count 10 -fields {fanout} -digits 1 > $report
+report_checks -path_delay max -to $macro_inputs -group_path_count 5 -fields {fanout} -digits 1 >> $report
+report_checks -path_delay max -to [all_outputs] -group_path_count 5 -fields {fanout} -digits 1 >> $report
 foreach unit $units {
   set unit_pins [dict get $unit_flop_pins $unit]
   if {[llength $unit_pins] > 0} {
-    report_checks -path_delay max -to $unit_pins -group_path_count 1 -digits 1 >> $report
+    report_checks -path_delay max -to $unit_pins -group_path_count 1 -fields {fanout} -digits 1 >> $report
   }
 }
 report_tns -digits 1

@@ -4,8 +4,8 @@ BUILD_DIR ?= build
 RTL_DIR ?= rtl
 FLOW_HOME ?= /opt/orfs/flow
 
-SYN_UNITS = fex dsp fsc flk cluster pbuf ord fmo tx csr err hif
-SYN_TOP_UNITS = u_csr u_hif u_rx u_pbuf u_fex u_dsp u_fsc u_flk u_cluster u_mtr u_ord u_fmo u_tx u_err
+SYN_UNITS = fex dsp fsc flk cluster pbuf ord fmo tx csr err hif age
+SYN_TOP_UNITS = u_csr u_hif u_rx u_pbuf u_fex u_dsp u_fsc u_flk u_cluster u_mtr u_ord u_fmo u_tx u_age u_err
 SYN_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
              fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeram_256x128 fakeram_256x64 \
              fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22 fakeregfile_128x64 fakeregfile_32x46 \

@@ -13,7 +13,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 KN_TOP_SOURCES := $(shell sed -n 's/^\([a-z].*\.v\)$$/\1/p' $(KN_RTL_DIR)/kn_top.f)
 export VERILOG_FILES = $(addprefix $(KN_RTL_DIR)/,$(KN_TOP_SOURCES)) \
                        $(KN_RTL_DIR)/common/kn_ram_sp_macro.v $(KN_RTL_DIR)/common/kn_ram_1r1w_macro.v
-export VERILOG_INCLUDE_DIRS = $(addprefix $(KN_RTL_DIR)/,include common rx fex dsp fsc eng mtr ord ctl)
+export VERILOG_INCLUDE_DIRS = $(addprefix $(KN_RTL_DIR)/,include common rx fex dsp fsc eng mtr ord ctl age)
 export VERILOG_DEFINES = -D KN_SYNTH_MACROS
 export SDC_FILE = $(KN_SYN_DIR)/constraint.sdc
 

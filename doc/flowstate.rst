@@ -11,6 +11,13 @@ are described below, and ``kn_flk`` is the only master on the AXI4 DRAM port.
 flags and the answer of a poison write) and the parser's ``kn_fex_hash``, which hashes the key
 of a poison write.
 
+``kn_fsc`` holds the tag, data, stamp and class arrays, the fetch queue and the execute stage.
+It instantiates ``kn_fsc_tag`` (the issue and tag stages and the execute stage's command
+registers), ``kn_fsc_state`` (the line state flops), ``kn_fsc_wr`` (the miss queue, the
+eviction pipe and the write queue), ``kn_fsc_answer`` (the answer stage, fills and insert
+decisions, with ``kn_fsc_insbuf``), ``kn_fsc_ecc`` (ECC counts, rewrite queues and the error
+log), ``kn_fsc_fq`` (the fetch queue) and ``kn_fsc_victim`` (the victim choice).
+
 Cache organization
 ------------------
 
@@ -55,8 +62,13 @@ with ``ALIAS``.
 
 The data array holds the line as the retire or fill wrote it. The hardware byte and the
 stamp that you see in an answer, and that is written to DRAM at eviction, are rebuilt from
-the poison flop, the class array and the stamp. The stamp and class are written only at
-retire, so every answer carries the stored stamp and class.
+the poison flop, the class array and the stamp, and keep the reply marker (bit 5) of the
+stored line. The stamp and class are written only at retire, so every answer carries the
+stored stamp and class.
+
+The dispatcher places the entry index in bytes 41 to 43 of the bank for firmware, so a retire
+line can hold it there. The cache clears bytes 41 to 43 of every retire line and fill before
+it stores them, and every line that it answers or writes to DRAM has them zero.
 
 Every stamp or class write sets the dirty bit. The stamp array is written without a read,
 so the old stamp is not known and the line is marked dirty even when the stamp is
@@ -127,8 +139,10 @@ bucket read points to, after both on-chip searches have missed.
      - Send a miss request that keeps the DRAM stamp
 
 A retire with ``dsp_fsc_unlock`` high clears the line's pin. A retire with
-``dsp_fsc_unlock`` low is answered with a retire outcome: ``HIT`` when the flow's entry
-exists afterwards and ``NOT_FOUND`` otherwise. The outcome of an ``insert`` that was not on
+``dsp_fsc_unlock`` low, and every retire with ``dsp_fsc_partner`` set, is answered with a
+retire outcome: ``HIT`` when the flow's entry exists afterwards and ``NOT_FOUND`` otherwise.
+A lookup with ``dsp_fsc_partner`` set is never auto-inserted, because the cache clears
+``syn`` in its miss request. The outcome of an ``insert`` that was not on
 chip is sent when the decision returns from ``kn_flk``. The dispatcher sends such an insert
 while it still holds the lock and releases the lock only after the outcome, so no later
 packet of the flow can look up ahead of the new entry. After a lookup answered with
@@ -211,6 +225,9 @@ and not on chip.
    * - ``stamp``
      - 32
      - The packet's stamp, placed in the answered line
+   * - ``seq``
+     - 9
+     - The command's sequence number (``dsp_fsc_seq``), for the log entry of a read error
 
 .. list-table:: Write channel (``fsc_flk_wr_*``)
    :header-rows: 1
@@ -277,8 +294,8 @@ and not on chip.
 Dispatcher fields added at the end
 ----------------------------------
 
-Two fields are added at the end of the dispatcher channels. The dispatcher keeps the entry
-index of each context and returns it on retire, so that a retire of a line that is no
+The fields below are added at the end of the dispatcher channels. The dispatcher keeps the
+entry index of each context and returns it on retire, so that a retire of a line that is no
 longer on chip can still be written through.
 
 .. list-table::
@@ -294,6 +311,16 @@ longer on chip can still be written through.
      - 23
      - The same value on retire, as last answered for the context or handed over with the
        line
+   * - ``dsp_fsc_partner``
+     - 1
+     - The lookup or retire is a partner command's
+   * - ``dsp_fsc_seq``
+     - 9
+     - The packet's sequence number, with lookups and retires
+   * - ``fsc_dsp_index``
+     - 22
+     - The flow's entry index with lookup answers ``HIT``, ``NEW`` and ``POISONED`` and with
+       retire outcomes ``HIT``, and zero with every other answer
 
 Flow lookup
 -----------
@@ -317,10 +344,18 @@ made on that read. An ``insert`` retire reads the bucket again in the same way a
 on the insert decision channel.
 
 Every decision is made in the last stage of the return pipeline, one per cycle, in the
-order the bucket reads return. A claim writes the entry line first. When its B response
-arrives, the slot word (valid and signature) is queued with byte strobes, and the claim
-leaves the table when that write completes. A delete queues the zeroed slot word and
-cancels a claim whose slot word is not yet queued.
+order the bucket reads return. A claim queues the entry line in the write buffer at once and
+the slot word (valid and signature, with byte strobes) at the next cycle in which the return
+pipeline does not push. The pending-insert table holds a claim only for those few cycles, and
+it has four places. From then on the slot word in the write buffer patches every returning
+bucket read, and it keeps the slot from being claimed again until its B response. The slot
+can never point at an old entry line, because the entry line is written first on the same
+AXI ID and an entry line with a write in the buffer is served from the buffer.
+
+A claim needs two free write-buffer entries besides one for the slot word of every earlier
+claim still in the table. Write-channel pushes never come between a claim and its slot word,
+so a delete can never meet an open claim. A claim that finds no room reads its bucket again,
+as does a poison write that finds fewer than four free entries beyond those of the open claims.
 
 .. list-table:: Return pipeline
    :header-rows: 1
@@ -335,8 +370,13 @@ cancels a claim whose slot word is not yet queued.
      - Queues an entry read, a bucket re-read, a claim, a fill or an insert decision
 
 A read beat is taken only when every queue behind the pipeline has room for the three
-stages, so the pipeline never stalls once a beat is in. Reads use ``arid`` equal to the read
-slot, and the lowest free slot is taken.
+stages, so the pipeline never stalls once a beat is in. While a write in the buffer still
+waits for its B response, a read beat is also taken only when the buffer has room for a claim
+from each of the three stages (six entries beyond those of the open claims), so claims seldom
+read their bucket again. A buffer whose writes all have their B responses never holds back a
+read beat, because its entries may wait for that very read. Reads use ``arid`` equal to the
+read slot, and the lowest free slot is taken. ``flk_free_slots`` counts the free read slots
+(128 at rest) and changes in the cycle after a slot is taken or freed.
 
 A poison write (``FS_WR_POISON`` on the write channel) carries a dirty line whose cache tag
 was lost. ``kn_flk`` takes one at a time, hashes the key in the line with ``cfg_seed`` in
@@ -345,22 +385,31 @@ key matches an entry, the line is queued as a whole-line write of that entry wit
 bit set, and then the slot's flag byte with the valid and poison bits. ``flk_fsc_poison_done``
 pulses for one cycle when the flag byte is queued, or when the lookup ends without a match
 or with a read error, in which case nothing is written. A matched poison write that finds
-fewer than four free write-buffer entries reads the bucket again rather than stalling the
-return pipeline.
+too little room in the write buffer reads the bucket again rather than stalling the return
+pipeline.
 
 An aging read (``age_flk_rd_*``) reads one bucket or entry line for ``kn_age``. ``kn_flk``
-takes one at a time and gives it the request stage only in a cycle in which no lookup read
-waits there, so it uses one of the read slots that the lookup limit below leaves free. The
-read passes the return pipeline like a lookup's read. A bucket is answered patched with the
-newest slot words and flag bytes in the write buffer and with the pending claims, and an
-entry line with a whole-line write in the write buffer is served from there, with its poison
-bit set when that write failed. ``flk_age_rd_error`` is set when DRAM answered SLVERR or
-DECERR. The answer waits in a two-entry queue for ``flk_age_rd_ready``.
+takes up to eight at once into a ring kept in request order. Each waits for a cycle in which
+no lookup read waits at the request stage, so aging reads use only spare request cycles and
+the read slots that the lookup limit below leaves free. The read passes the return pipeline
+like a lookup's read. A bucket is answered patched with the newest slot words and flag bytes
+in the write buffer and with the pending claims, and an entry line with a whole-line write in
+the write buffer is served from there, with its poison bit set when that write failed.
+``flk_age_rd_error`` is set when DRAM answered SLVERR or DECERR. Answers may return from DRAM
+in any order. Each waits in its ring place (a RAM of eight rows) until every older answer has
+left, and then passes a two-entry queue to ``flk_age_rd_valid``, so ``kn_age`` sees its
+answers in request order.
 
 At most 116 lookups and inserts are in flight in ``kn_flk``, 12 fewer than the read slots.
-Each one holds at most one slot, so an entry read always finds a free slot. Without the
-limit, 128 bucket reads can hold every slot while their returns wait for room in the entry
-read queue, and the lookup stops.
+Each one holds at most one slot, so an entry read always finds a free slot. The poison write
+and the eight aging reads fit in the other 12. Without the limit, 128 bucket reads can hold
+every slot while their returns wait for room in the entry read queue, and the lookup stops.
+
+A DRAM read error is logged with the sequence number that came with the miss
+(``fsc_flk_miss_seq``), which ``kn_flk`` keeps in the lookup's context row beside its hash
+and key. Read errors of an ``insert`` retire and of a poison write's lookup, and every write
+error, are logged with sequence number zero, because ``kn_flk`` does not know the packet
+then. A read error of an aging read is not logged. It is answered with ``flk_age_rd_error``.
 
 Write buffer
 ------------
@@ -423,8 +472,8 @@ Errors
      - Corrected in the answer or eviction, counted in ``ECC_CORRECTED``, logged, and the
        corrected row is queued for rewrite
    * - Correctable error in a stamp or class row
-     - Corrected in the answer or eviction, counted in ``ECC_CORRECTED``. The row is not
-       rewritten, because the next retire of the line writes it.
+     - Corrected in the answer or eviction, counted in ``ECC_CORRECTED``, logged, and the
+       corrected row is queued for rewrite
    * - Uncorrectable error in a data row
      - The answer is ``POISONED`` and the line's poison bit is set. An evicted line is
        written with its poison bit set. The flow stays poisoned until a ``relearn`` retire.
@@ -472,7 +521,7 @@ no line and are not checked. An uncorrectable data row poisons the line unless t
 written in the same cycle, and an uncorrectable tag word is handled as for a command's read,
 including the poison write of a dirty line.
 
-Each of the tag and data arrays has a rewrite queue of two rows. A queued row is written
+Each of the tag, data, stamp and class arrays has a rewrite queue of two rows. A queued row is written
 back only in a cycle in which the pipeline leaves that array's port idle. Every write to a
 queued row cancels its rewrite, and a row written in the cycle it would be queued is not
 queued, because the corrected copy would otherwise put the older value back. A tag row is
@@ -484,11 +533,26 @@ Both units raise bits of their own ``cnt_event`` vector (``CACHE_HITS``, ``CACHE
 ``INSERTS``, ``DELETES`` and ``AXI_ERRORS`` from ``kn_flk``) and drive one error-log event
 per cycle on ``ev_valid``, ``ev_code``, ``ev_addr`` and ``ev_syndrome``.
 
+The cache logs the data, stamp and class rows of one line read as one event, with the
+uncorrectable code if any of them is uncorrectable, the line index in ``ev_addr`` and the
+syndrome of the first row in error. A tag row is logged with bit 31 and the set in
+``ev_addr``. ``ev_seq`` carries ``dsp_fsc_seq`` of the lookup or retire whose read found the
+error, and zero for a scrub, eviction or poison read, an install and an age check. When a
+line read and a tag row report in the same cycle, only the line's event is logged, and both
+are counted.
+
 Limitations
 -----------
 
 The following parts of the specification are not built yet:
 
+* A stamp or class write marks the line dirty even when it leaves both values unchanged,
+  because the stamp and class arrays are written without a read. "Stamps and aging" in the
+  interface specification asks for the dirty bit only on a change, so a line that has only
+  been looked up and retired ``discard`` at the same stamp and class is written back
+  needlessly when it is evicted.
+* The error log takes one cache event per cycle. When a line read and a tag row both report
+  in one cycle, only the line's event is logged, although both are counted.
 * Only the last 16 entries that were answered ``POISONED`` because of a slot flag are
   remembered. When more poisoned flows are relearned while on chip, the flag of an older one
   is not cleared by its write, and its next lookup from DRAM answers ``POISONED`` again, so
@@ -581,6 +645,11 @@ Other ports
      - out
      - 1, 5, 32, 32
      - Error-log event
+   * - ``ev_seq``
+     - ``kn_fsc``
+     - out
+     - 9
+     - Sequence number of the error-log event
 
 Tests
 -----
@@ -588,7 +657,12 @@ Tests
 ``make test-fsc-smoke`` builds both units with their bound checkers (``kn_fsc_chk`` and
 ``kn_flk_chk``, in ``dv/sva``) and runs them against
 a DRAM model with random latency (20 to 100 cycles), out-of-order read returns and random
-backpressure. Each case below is checked against a reference map of the flows.
+backpressure. Each case below is checked against a reference map of the flows. In every case,
+each answer's ``fsc_dsp_index`` must equal the entry bits of ``fsc_dsp_entry`` for a lookup
+answer ``HIT``, ``NEW`` or ``POISONED`` or a retire outcome ``HIT``, and zero otherwise, and
+each miss request must carry the sequence number of the command that missed. Every third flow
+retires lines with the reply marker set and with the entry index in bytes 41 to 43, and every
+answer must show the marker that the flow's stored line holds, with bytes 41 to 43 zero.
 
 .. list-table::
    :header-rows: 1
@@ -607,12 +681,19 @@ backpressure. Each case below is checked against a reference map of the flows.
    * - Bucket read error
      - SLVERR on a bucket read gives ``LOOKUP_ERROR``
    * - Data array errors
-     - A single-bit error in four cached lines is corrected, counted and rewritten, a
-       single-bit tag error is corrected and rewritten, a line written after a corrected read
-       reads back clean, and a double-bit error gives ``POISONED`` until a ``relearn``
+     - A single-bit error in four cached lines is corrected, counted, logged with the line and
+       the lookup's sequence number, and rewritten, a single-bit tag error is corrected and
+       rewritten, a line written after a corrected read reads back clean, and a double-bit
+       error gives ``POISONED`` until a ``relearn``
+   * - Partner commands
+     - A partner lookup with ``syn`` set is answered ``NOT_FOUND``, not ``NEW``, and every
+       partner retire (``insert``, ``write``, ``discard``, ``delete``) with
+       ``dsp_fsc_unlock`` high is answered with its retire outcome, while a packet's retire
+       with ``dsp_fsc_unlock`` high is not
    * - All-miss rate
      - 2,000 lookups of flows that are only in DRAM, at 173 cycles of read latency, with up
-       to 200 in flight
+       to 200 in flight. Each answer must carry the entry index where the flow was placed and
+       the reply marker of its line, which half of the flows have set.
 
 .. list-table:: Results
    :header-rows: 1
@@ -620,11 +701,20 @@ backpressure. Each case below is checked against a reference map of the flows.
    * - Figure
      - Value
    * - Checks (``test-fsc-smoke``)
-     - 32,417 passed, 0 failed
+     - 61,793 passed, 0 failed
    * - All-miss lookup rate (``test-fsc-smoke``)
      - 2,000 lookups in 8,945 cycles, 128.6 Mpps at 575 MHz (target 75)
    * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
      - One lookup per 3.69 cycles, 155.8 Mpps (target 75)
+   * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173
+       cycles (``test-fs``, ``insert_rate``)
+     - One insert per 9.39 cycles, 61.2 Mpps, with 2.63 DRAM writes per insert (a known
+       failure against the line rate)
+   * - The same with writes answered after 40 cycles (``test-fs``, ``insert_rate_fast_writes``)
+     - One insert per 3.86 cycles, the offered line rate
+   * - Aging reads of buckets beside all-miss lookups (``test-fs``, ``age_read_rate``)
+     - 0.0435 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.69 cycles
+       each against 3.70 without aging reads
    * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)
      - 0.9511 over 189,216 packets with 8,976 SYNs (target 0.95)
    * - Commands at line rate, 5% new flows (``test-fs``, ``cache_rate_new_5``)

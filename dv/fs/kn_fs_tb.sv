@@ -116,6 +116,11 @@ module kn_fs_tb (
     output wire [4:0] ev_fsc_code,
     output wire ev_flk_valid,
     output wire [4:0] ev_flk_code,
+    output wire [8:0] ev_flk_seq,
+    output wire [7:0] flk_free_slots,
+    output wire flk_miss_stall,
+    output wire flk_fill_stall,
+    output wire flk_write_stall,
     output wire flk_init_busy,
     output wire flk_idle,
     output wire fsc_cmd_valid,
@@ -124,7 +129,23 @@ module kn_fs_tb (
     output wire fsc_issue_held,
     input wire fsc_scrub_valid,
     output wire fsc_scrub_ready,
-    input wire [11:0] fsc_scrub_row
+    input wire [11:0] fsc_scrub_row,
+
+    // Cache commands, answers, misses and log entries as the cache cases check them
+    output wire [1:0] fsc_cmd_op,
+    output wire [7:0] fsc_cmd_ctx,
+    output wire [319:0] fsc_cmd_key,
+    output wire [8:0] fsc_cmd_seq,
+    output wire fsc_ans_valid,
+    output wire [1:0] fsc_ans_op,
+    output wire [7:0] fsc_ans_ctx,
+    output wire [3:0] fsc_ans_status,
+    output wire [21:0] fsc_ans_index,
+    output wire fsc_miss_taken,
+    output wire [7:0] fsc_miss_ctx,
+    output wire [8:0] fsc_miss_seq,
+    output wire [31:0] ev_fsc_row,
+    output wire [8:0] ev_fsc_seq
 );
   `include "kn_defs.vh"
 
@@ -265,6 +286,32 @@ module kn_fs_tb (
       .status_drained(status_drained)
   );
 
+  // Sequence number of each context's packet, standing in for the dispatcher's dsp_fsc_seq
+  reg [KN_SEQ_W-1:0] tb_ctx_seq[0:KN_CTXS-1];
+  wire [KN_SEQ_W-1:0] tb_fsc_seq = tb_ctx_seq[dsp_fsc_ctx];
+  wire [ENTRY_W-1:0] fsc_dsp_index;
+  wire [KN_SEQ_W-1:0] fsc_flk_miss_seq;
+
+  always @(posedge clk) begin
+    if (fex_dsp_valid && fex_dsp_ready) begin
+      tb_ctx_seq[fex_dsp_ctx] <= fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W];
+    end
+  end
+
+  assign fsc_cmd_op = dsp_fsc_op;
+  assign fsc_cmd_ctx = dsp_fsc_ctx;
+  assign fsc_cmd_key = dsp_fsc_key;
+  assign fsc_cmd_seq = tb_fsc_seq;
+  assign fsc_ans_valid = fsc_dsp_valid;
+  assign fsc_ans_op = fsc_dsp_op;
+  assign fsc_ans_ctx = fsc_dsp_ctx;
+  assign fsc_ans_status = fsc_dsp_status;
+  assign fsc_ans_index = fsc_dsp_index;
+  assign fsc_miss_taken = fsc_flk_miss_valid && fsc_flk_miss_ready;
+  assign fsc_miss_ctx = fsc_flk_miss_ctx;
+  assign fsc_miss_seq = fsc_flk_miss_seq;
+  assign ev_fsc_row = ev_fsc_addr;
+
   kn_fsc u_fsc (
       .clk(clk),
       .rst_n(rst_n),
@@ -282,12 +329,15 @@ module kn_fs_tb (
       .dsp_fsc_line(dsp_fsc_line),
       .dsp_fsc_unlock(dsp_fsc_unlock),
       .dsp_fsc_entry(dsp_fsc_entry),
+      .dsp_fsc_partner(1'b0),
+      .dsp_fsc_seq(tb_fsc_seq),
       .fsc_dsp_valid(fsc_dsp_valid),
       .fsc_dsp_op(fsc_dsp_op),
       .fsc_dsp_ctx(fsc_dsp_ctx),
       .fsc_dsp_status(fsc_dsp_status),
       .fsc_dsp_line(fsc_dsp_line),
       .fsc_dsp_entry(fsc_dsp_entry),
+      .fsc_dsp_index(fsc_dsp_index),
       .fsc_flk_miss_valid(fsc_flk_miss_valid),
       .fsc_flk_miss_ready(fsc_flk_miss_ready),
       .fsc_flk_miss_ctx(fsc_flk_miss_ctx),
@@ -296,6 +346,7 @@ module kn_fs_tb (
       .fsc_flk_miss_syn(fsc_flk_miss_syn),
       .fsc_flk_miss_age(fsc_flk_miss_age),
       .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
+      .fsc_flk_miss_seq(fsc_flk_miss_seq),
       .fsc_flk_wr_valid(fsc_flk_wr_valid),
       .fsc_flk_wr_ready(fsc_flk_wr_ready),
       .fsc_flk_wr_kind(fsc_flk_wr_kind),
@@ -323,7 +374,8 @@ module kn_fs_tb (
       .ev_valid(ev_fsc_valid),
       .ev_code(ev_fsc_code),
       .ev_addr(ev_fsc_addr),
-      .ev_syndrome(ev_fsc_syndrome)
+      .ev_syndrome(ev_fsc_syndrome),
+      .ev_seq(ev_fsc_seq)
   );
 
   // Poison writes from the bench take the write channel while the cache offers nothing
@@ -345,6 +397,7 @@ module kn_fs_tb (
       .flk_age_rd_ready(flk_age_rd_ready),
       .flk_age_rd_line(flk_age_rd_line),
       .flk_age_rd_error(flk_age_rd_error),
+      .flk_free_slots(flk_free_slots),
       .cfg_bucket_base(cfg_bucket_base),
       .cfg_entry_base(cfg_entry_base),
       .cfg_bucket_log2(cfg_bucket_log2),
@@ -360,6 +413,7 @@ module kn_fs_tb (
       .fsc_flk_miss_syn(fsc_flk_miss_syn),
       .fsc_flk_miss_age(fsc_flk_miss_age),
       .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
+      .fsc_flk_miss_seq({KN_SEQ_W{1'b0}}),
       .fsc_flk_wr_valid(fsc_flk_wr_valid || tb_poison_sel),
       .fsc_flk_wr_ready(flk_wr_ready),
       .fsc_flk_wr_kind(tb_poison_sel ? 2'd3 : fsc_flk_wr_kind),
@@ -412,8 +466,14 @@ module kn_fs_tb (
       .ev_valid(ev_flk_valid),
       .ev_code(ev_flk_code),
       .ev_addr(ev_flk_addr),
-      .ev_syndrome(ev_flk_syndrome)
+      .ev_syndrome(ev_flk_syndrome),
+      .ev_seq(ev_flk_seq)
   );
+
+  // Lookup channels refused, as the rate cases count them
+  assign flk_miss_stall = fsc_flk_miss_valid && !fsc_flk_miss_ready;
+  assign flk_fill_stall = flk_fsc_fill_valid && !flk_fsc_fill_ready;
+  assign flk_write_stall = fsc_flk_wr_valid && !fsc_flk_wr_ready;
 
   // Cache issue stage as the rate cases count it
   assign fsc_cmd_valid = dsp_fsc_valid;

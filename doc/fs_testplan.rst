@@ -352,6 +352,14 @@ from ``make test-fs`` on the design as it stands.
      - Age checks in the gaps of traffic
      - Pass
 
+   * - ``t8_reply_marker``
+     - A flow only in DRAM has the reply marker set in its entry line. Its packets fill it,
+       write it and read it from the cache, eight flows of its set push it out to DRAM twice,
+       and a last packet fills it again. Every dispatch must show the marker in bank word 26,
+       the evicted entry line must keep it, and DRAM must match the reference.
+     - T-8 (cache, retire line, eviction)
+     - See "Open failures"
+
 Every age check is also compared with the reference when the dispatcher takes it. The
 reference skips a flow that has a packet between arrival and retire, gives ``GONE`` for a
 flow it does not hold, and otherwise compares the stamp and timeout of the flow's newest line.
@@ -365,6 +373,88 @@ evicted between packets by ``age_discard_evicted``.
 The protocol models also list a lock-hash alias in which flows A and B share a lock but not a
 cache tag. The lock identity is the set and the tag together, so in the design two flows that
 share a lock always meet as ``ALIAS``, which ``r5_lock_twins`` covers.
+
+Partner-command cases
+---------------------
+
+The cases below are the translated-flow rows of the design review and the counterexamples of
+``kn_protocol_partner`` and ``kn_pipeline_partner``. They need the bench to retire a packet
+with a partner command and the reference to apply it, so they are not built yet and have no
+result. In each, O is an original-direction packet, R a packet of its partner key, and a
+reply is sent only after the packet that made the command has left the block. The expected
+values come from the reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Input
+     - Expected
+     - Covers
+   * - ``t10_reply_after_leave``
+     - O (SYN) retires ``insert`` with a ``pair``. R is offered in the cycle after O's
+       sequence number is released, with DRAM at 173 cycles.
+     - R is dispatched ``HIT`` with the pair line (bank words 22 to 25 of O's retire as state
+       words, the reply marker set).
+     - T-10, variants ``no_partner_early`` of both models
+   * - ``t4_pair_replaces_stale``
+     - R's key holds a stale reply entry, cached dirty. O retires ``write`` with a ``pair``.
+     - The reply entry is written over in place (one slot for R's key), and R sees the pair
+       line.
+     - T-4, T-7
+   * - ``pair_original_fails``
+     - R's key belongs to an original-direction entry. O retires with a ``pair``.
+     - R's entry is unchanged, ``PAIR_FAILED`` counts 1 and ``KN_EV_PAIR_FAILED`` is logged
+       with R's bucket index and O's sequence number.
+     - T-7, variant ``no_marker_check``
+   * - ``pair_full_bucket``
+     - R's bucket holds eight other flows. O retires with a ``pair``.
+     - No slot changes, ``PAIR_FAILED`` counts 1, and R is ``NOT_FOUND``.
+     - Insert decision of a pair
+   * - ``pair_no_result``
+     - O emits no result word and retires with a ``pair``.
+     - Nothing changes and ``PAIR_FAILED`` counts 1.
+     - Partner key rule
+   * - ``unpair_rst``
+     - A paired connection. O (RST) retires ``delete`` with an ``unpair``, and R follows. A
+       second connection's O retires ``unpair`` on a key whose entry is original-direction.
+     - R is ``NOT_FOUND`` and both of its slots are free. The original-direction entry is
+       unchanged.
+     - T-4, variant ``no_marker_check``
+   * - ``t6_context_reuse``
+     - 255 contexts are held by waiting packets. O retires with a ``pair`` while a SYN of
+       another flow waits for a context.
+     - The SYN gets a context only after the pair ends, the pair inserts under R's key and the
+       SYN under its own, and DRAM matches the reference.
+     - T-6, variant ``no_partner_context``
+   * - ``t2_partner_lock_twin``
+     - R's key is a lock twin of O's key (equal hash bits 40:0), and a second O packet waits
+       behind O when O retires with a ``pair``.
+     - Nothing hangs, the second O packet sees O's line, and R sees the pair line.
+     - T-2, T-5, variants ``no_one_lock`` and ``no_key_compare``
+   * - ``partner_meets_reply_traffic``
+     - R's packets run back to back when O retires with a ``pair``.
+     - R packets that arrived before O left see the old reply state or the pair line, and
+       every R packet that arrived after O left sees the pair line or a later write.
+     - T-3, variant ``no_partner_lock``
+   * - ``partner_meets_eviction``
+     - R's dirty line is being evicted to the write buffer when the pair looks it up.
+     - The pair writes over the newest line, and R sees it.
+     - Hazard rule 3 for partner commands
+   * - ``partner_age_check``
+     - An age check of R is offered while the pair holds R's lock, and one of O after.
+     - The check of R is ``SKIPPED``. The check of O leaves R's entry alone.
+     - Age checks and partner commands
+   * - ``t9_relearn_pair``
+     - R's reply entry is poisoned. O retires ``relearn`` with a ``pair``.
+     - R's entry is replaced without poison, and R sees ``HIT``.
+     - T-9
+   * - ``lock_table_full_partner``
+     - 256 flows each hold their lock with one packet, and every packet retires with a
+       ``pair`` on a distinct reply key. Each reply is sent after its O has left.
+     - Nothing stalls past the bench's limit, every reply sees its pair line, and the lock
+       table and context pool are full again only after every command has ended.
+     - Lock table and context pool with partner commands in flight
 
 Counters
 --------
@@ -465,3 +555,9 @@ Open failures
      - Every offered command is accepted while the fills are installed
      - The miss path holds the pipeline, the fetch queue reaches six entries, and its installs
        take 4,357 issue cycles from offered commands
+   * - ``t8_reply_marker``
+     - A reply entry loaded in DRAM with hardware byte ``2d`` (valid, class 3, reply marker)
+       is filled and retired ``write``
+     - The next dispatch and the entry line evicted to DRAM keep byte 40 at ``2d``
+     - The first fill shows ``2d``. After the write retire the dispatch shows ``0d``, and the
+       evicted line in DRAM holds ``0d``

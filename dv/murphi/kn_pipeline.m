@@ -11,6 +11,8 @@ const
   NRD : 2;
   MAXVER : 5;
   ERROR_BUDGET : 1;
+  -- Partner commands run in a copy of this model (see run_models.sh)
+  PARTNER : false;
 
   FIX_DR1 : true;
   FIX_DR2 : true;
@@ -19,6 +21,7 @@ const
   FIX_DR9 : true;
   FIX_DR12 : true;
   FIX_KEY_COMPARE : true;
+  FIX_PARTNER_EARLY : true;
 
 type
   Flow : 0..NFLOW-1;
@@ -48,7 +51,7 @@ type
   Disp : enum { D_WRITE, D_DISCARD, D_INSERT, D_DELETE, D_KILL };
   Handoff : enum { H_LINE, H_NO_ENTRY, H_RELOOKUP };
   PktState : enum { P_IDLE, P_INPUT, P_LOCK, P_WAIT, P_STATE, P_MISS, P_READY,
-                    P_RUN, P_RETIRE, P_DONE };
+                    P_RUN, P_RETIRE, P_PARTNER, P_COMMAND, P_DONE };
   Event : enum { E_NONE, E_ARRIVE, E_DONE, E_KILL, E_FAIL, E_READ, E_WRITE };
 
   PktFifo : record
@@ -64,6 +67,10 @@ type
     status : Status;
     line : Line;
     thr : Thr;
+    -- A pair command runs in the context of the packet that made it
+    command : boolean;
+    recorded : boolean;
+    after : array [Pkt] of boolean;
   end;
 
   LockEntry : record
@@ -81,6 +88,8 @@ type
     valid : boolean;
     release : boolean;
     pkt : Pkt;
+    -- The releasing flow, because a pair command takes over the context on the partner key
+    flow : Flow;
     hand : Handoff;
     line : Line;
     hit : boolean;
@@ -112,6 +121,7 @@ type
     pkt : Pkt;
     disp : Disp;
     bank : Line;
+    pair : boolean;
   end;
 
 var
@@ -126,6 +136,8 @@ var
   input_q : PktFifo;
   state_q : PktFifo;
   ready_q : PktFifo;
+  partner_q : PktFifo;
+  command_q : PktFifo;
   lck : LockTable;
   lk2 : LockOp;
   rb : RetireBus;
@@ -312,13 +324,28 @@ begin
   else
     assert !ref_exists[f] "existing flow dispatched as NOT_FOUND";
   end;
-  push(ready_q, p);
+
+  -- A packet that arrived after a pair's packet had left must see the pair
+  if PARTNER & !ctx[p].command then
+    for q : Pkt do
+      if ctx[p].after[q] then
+        assert ctx[q].st = P_DONE "packet that arrived after its partner had left missed the partner command";
+      end;
+      ctx[p].after[q] := false;
+    end;
+  end;
+  if ctx[p].command then
+    ctx[p].st := P_COMMAND;
+    push(command_q, p);
+  else
+    push(ready_q, p);
+  end;
 end;
 
 procedure check_order(p : Pkt);
 begin
   for q : Pkt do
-    if q < p & ctx[q].st != P_IDLE then
+    if q < p & ctx[q].st != P_IDLE & !ctx[q].command then
       if ctx[q].flow = ctx[p].flow then
         assert ctx[q].st = P_DONE "packet retired ahead of an earlier packet of its flow";
       end;
@@ -399,6 +426,7 @@ begin
   op.valid := true;
   op.release := true;
   op.pkt := p;
+  op.flow := f;
 
   switch rb.disp
   case D_WRITE, D_INSERT:
@@ -453,6 +481,14 @@ begin
     op.hand := H_RELOOKUP;
   end;
 
+  if ctx[p].command then
+    ctx[p].command := false;
+    ctx[p].recorded := false;
+    ctx[p].st := P_DONE;
+    undefine ctx[p].status;
+    undefine ctx[p].line;
+    return true;
+  end;
   check_order(p);
   if rb.disp != D_KILL then
     thr_busy[ctx[p].thr] := false;
@@ -462,6 +498,17 @@ begin
   undefine ctx[p].thr;
   undefine ctx[p].status;
   undefine ctx[p].line;
+
+  -- The context becomes the pair command's. It takes the partner key when it enters the lock
+  -- stage, after its packet's release.
+  if rb.pair then
+    ctx[p].command := true;
+    ctx[p].st := P_PARTNER;
+    push(partner_q, p);
+    if !FIX_PARTNER_EARLY then
+      ctx[p].recorded := true;
+    end;
+  end;
   return true;
 end;
 
@@ -497,7 +544,7 @@ begin
     ctx[p].owner := false;
     undefine ctx[p].lock;
     if x.n = 0 then
-      unpin(ctx[p].flow);
+      unpin(op.flow);
       undefine lck[e];
       lck[e].valid := false;
     else
@@ -514,8 +561,8 @@ begin
       ctx[w].owner := true;
       ctx[w].lock := e;
       k := op.hand;
-      if ctx[w].flow != ctx[p].flow then
-        unpin(ctx[p].flow);
+      if ctx[w].flow != op.flow then
+        unpin(op.flow);
         if FIX_KEY_COMPARE then
           k := H_RELOOKUP;
         end;
@@ -656,14 +703,16 @@ end;
 
 -- One clock cycle
 
-ruleset ev : Event; idx : 0..1; d : Disp do
+ruleset ev : Event; idx : 0..1; d : Disp; pair : boolean; partner_first : boolean do
   rule "cycle"
-    (ev = E_NONE & idx = 0 & d = D_WRITE)
+    (!pair | (PARTNER & ev = E_DONE & (d = D_WRITE | d = D_INSERT | d = D_DISCARD)))
+    & (!partner_first | (PARTNER & partner_q.n > 0 & input_q.n > 0))
+    & ((ev = E_NONE & idx = 0 & d = D_WRITE)
     | (ev = E_ARRIVE & arrived < NPKT & d = D_WRITE)
     | ((ev = E_DONE | ev = E_KILL | ev = E_FAIL) & idx < NTHR & thr_busy[idx]
        & (ev = E_DONE | (errors < ERROR_BUDGET & d = D_WRITE)) & (ev != E_FAIL | !rb.valid))
     | (ev = E_READ & idx < NRD & rd[idx].busy & d = D_WRITE)
-    | (ev = E_WRITE & idx = 0 & d = D_WRITE & exists i : WbId do i < wb_n & !wb[i].done end)
+    | (ev = E_WRITE & idx = 0 & d = D_WRITE & exists i : WbId do i < wb_n & !wb[i].done end))
   ==>
   var p : Pkt;
       t : Thr;
@@ -706,6 +755,7 @@ ruleset ev : Event; idx : 0..1; d : Disp do
         rb.valid := true;
         rb.pkt := p;
         rb.disp := d;
+        rb.pair := pair & ctx[p].flow = 0;
         ctx[p].st := P_RETIRE;
         if d = D_WRITE then
           assert ctx[p].line.ver < MAXVER "version counter overflow";
@@ -732,6 +782,7 @@ ruleset ev : Event; idx : 0..1; d : Disp do
       rb.valid := true;
       rb.pkt := p;
       rb.disp := D_KILL;
+      rb.pair := false;
       ctx[p].st := P_RETIRE;
     end;
     if ev = E_FAIL & thread_event & ctx[p].st = P_RUN & !rel.valid then
@@ -751,6 +802,7 @@ ruleset ev : Event; idx : 0..1; d : Disp do
         rel.valid := true;
         rel.release := true;
         rel.pkt := p;
+        rel.flow := ctx[p].flow;
         rel.hand := H_RELOOKUP;
       end;
     end;
@@ -761,6 +813,13 @@ ruleset ev : Event; idx : 0..1; d : Disp do
       arrived := arrived + 1;
       ctx[p].st := P_INPUT;
       ctx[p].flow := idx;
+      if PARTNER then
+        for q : Pkt do
+          if ctx[q].command & ctx[q].recorded then
+            ctx[p].after[q] := (ctx[q].flow = idx) = (ctx[q].st != P_PARTNER);
+          end;
+        end;
+      end;
       push(input_q, p);
     end;
 
@@ -826,8 +885,20 @@ ruleset ev : Event; idx : 0..1; d : Disp do
     end;
     undefine lk2;
     lk2.valid := false;
+    -- A pair command enters after releases. Either it or a new packet may go first, and its
+    -- packet's reorder record is written once it is in.
     if rel.valid then
       lk2 := rel;
+    elsif partner_q.n > 0 & (input_q.n = 0 | partner_first) then
+      p := partner_q.q[0];
+      pop(partner_q);
+      undefine lk2;
+      lk2.valid := true;
+      lk2.release := false;
+      lk2.pkt := p;
+      ctx[p].flow := NFLOW - 1 - ctx[p].flow;
+      ctx[p].st := P_LOCK;
+      ctx[p].recorded := true;
     elsif input_q.n > 0 then
       p := input_q.q[0];
       pop(input_q);
@@ -847,6 +918,29 @@ ruleset ev : Event; idx : 0..1; d : Disp do
         lock_read(lk2, lck);
       else
         lock_read(lk2, old);
+      end;
+    end;
+
+    -- A pair command retires through the retire bus when it is free: a write of the pair line
+    -- over a found entry, or an insert of it
+    if command_q.n > 0 & !rb.valid then
+      p := command_q.q[0];
+      pop(command_q);
+      undefine rb;
+      rb.valid := true;
+      rb.pkt := p;
+      rb.pair := false;
+      ctx[p].st := P_RETIRE;
+      rb.bank.key := ctx[p].flow;
+      rb.bank.valid := true;
+      if ctx[p].status = FOUND then
+        rb.disp := D_WRITE;
+        assert ctx[p].line.ver < MAXVER "version counter overflow";
+        rb.bank.ver := ctx[p].line.ver + 1;
+      else
+        rb.disp := D_INSERT;
+        assert ref_ver[ctx[p].flow] < MAXVER "version counter overflow";
+        rb.bank.ver := ref_ver[ctx[p].flow] + 1;
       end;
     end;
 
@@ -875,6 +969,7 @@ function quiescent() : boolean;
 begin
   return arrived = NPKT & wb_n = 0 & !rb.valid & !lk2.valid
          & input_q.n = 0 & state_q.n = 0 & ready_q.n = 0
+         & partner_q.n = 0 & command_q.n = 0
          & (forall p : Pkt do ctx[p].st = P_DONE end)
          & (forall r : RdId do !rd[r].busy end)
          & (forall i : FqId do !fq[i].valid end);
@@ -898,7 +993,7 @@ invariant "one owner per lock"
 invariant "state is read only under the lock"
   forall p : Pkt do
     (ctx[p].st = P_STATE | ctx[p].st = P_MISS | ctx[p].st = P_READY
-     | ctx[p].st = P_RUN | ctx[p].st = P_RETIRE)
+     | ctx[p].st = P_RUN | ctx[p].st = P_RETIRE | ctx[p].st = P_COMMAND)
     -> ctx[p].owner
   end;
 
@@ -932,6 +1027,11 @@ ruleset aliased : boolean; init_a : 0..2; init_b : 0..2 do
       undefine ctx[p];
       ctx[p].st := P_IDLE;
       ctx[p].owner := false;
+      ctx[p].command := false;
+      ctx[p].recorded := false;
+      for q : Pkt do
+        ctx[p].after[q] := false;
+      end;
     end;
     for t : Thr do
       thr_busy[t] := false;
@@ -944,6 +1044,10 @@ ruleset aliased : boolean; init_a : 0..2; init_b : 0..2 do
     state_q.n := 0;
     undefine ready_q;
     ready_q.n := 0;
+    undefine partner_q;
+    partner_q.n := 0;
+    undefine command_q;
+    command_q.n := 0;
     for e : LockId do
       undefine lck[e];
       lck[e].valid := false;

@@ -31,7 +31,7 @@ declare -A fixes=(
   [kn_protocol_age]="FIX_AGE_LOCK FIX_AGE_HANDOFF FIX_RELOOKUP"
   [kn_protocol_partner]="FIX_PARTNER_LOCK FIX_PARTNER_EARLY FIX_PARTNER_CONTEXT FIX_ONE_LOCK FIX_MARKER_CHECK FIX_MARKER_KEEP FIX_KEY_COMPARE FIX_RELOOKUP"
   [kn_pipeline]="FIX_DR1 FIX_DR2 FIX_DR3 FIX_DR4 FIX_DR9 FIX_DR12 FIX_KEY_COMPARE"
-  [kn_pipeline_partner]="FIX_PARTNER_EARLY FIX_PARTNER_BYPASS FIX_PARTNER_INSERT"
+  [kn_pipeline_partner]="FIX_PARTNER_EARLY"
 )
 
 # The age-check model is the message model with age checks on and two packets. The partner

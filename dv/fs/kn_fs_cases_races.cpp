@@ -1,0 +1,140 @@
+// Translated-flow race cases
+#include <cstdio>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "kn_fs_bench.h"
+
+namespace kn {
+namespace fs {
+
+struct NamedCase {
+  const char *name;
+  void (*run)(FsBench &bench);
+};
+
+namespace {
+
+constexpr uint8_t kHwReply = 0x20;
+constexpr uint64_t kSetMask = 0x1ff;
+
+BenchConfig race_config() {
+  BenchConfig config;
+  config.table.seed = 0x0123456789abcdefull;
+  config.table.bucket_log2 = 12;
+  config.table.auto_insert = true;
+  config.dram.read_latency = 173;
+  config.dram.write_latency = 173;
+  config.dram.seed = 41;
+  return config;
+}
+
+Plan race_plan(uint32_t tag, unsigned delay, unsigned disposition) {
+  Plan plan;
+  plan.delay = delay;
+  plan.disposition = disposition;
+  plan.age_class = 3;
+  for (unsigned i = 0; i < 4; i++) plan.state[i] = tag * 16 + i;
+  return plan;
+}
+
+struct RacePlans {
+  std::map<uint64_t, Plan> by_id;
+  Plan fallback = race_plan(5, 30, kDiscard);
+
+  void install(FsBench &bench) {
+    bench.set_policy([this](const BenchPacket &packet, std::mt19937_64 &) {
+      auto found = by_id.find(packet.id);
+      return found == by_id.end() ? fallback : found->second;
+    });
+  }
+};
+
+// Find the entry line of a preloaded flow through its bucket
+uint64_t entry_address(FsBench &bench, const FlowSpec &flow) {
+  const uint64_t hash = hash_of(flow, bench.ref().config().seed);
+  const uint32_t bucket = bench.ref().bucket_of(hash);
+  const Line row = bench.dram().read_line(bench.ref().bucket_address(bucket));
+  for (unsigned slot = 0; slot < 8; slot++) {
+    const uint64_t word = get64(row.data() + 8 * slot);
+    if ((word & kSlotValid) && uint32_t(word) == uint32_t(hash >> 32)) {
+      return bench.ref().entry_address(bucket * 8 + slot);
+    }
+  }
+  bench.fail("preloaded flow has no slot in its bucket");
+  return 0;
+}
+
+// Turn a preloaded entry into a reply entry, in DRAM and in the reference
+void mark_reply(FsBench &bench, const FlowSpec &flow) {
+  const uint64_t address = entry_address(bench, flow);
+  Line line = bench.dram().read_line(address);
+  line[kLineHw] |= kHwReply;
+  bench.dram().write_line(address, line);
+  bench.ref().replace_line(key_of(flow), line);
+}
+
+// Check the reply marker in bank word 26 of a dispatch
+void marker_seen(FsBench &bench, uint64_t id, const char *what) {
+  const BenchPacket &packet = bench.packet(id);
+  const bool dispatched = packet.dispatched && packet.status == kHit;
+  const bool marked = (packet.bank[26] & kHwReply) != 0;
+  bench.expect(dispatched && marked, std::string(what) + ": packet " + std::to_string(id) +
+                                         " expected HIT with the reply marker, seen " +
+                                         (dispatched ? "HIT" : "no HIT") + (marked ? " marked" : " unmarked"));
+  std::printf("    %s: %s\n", what, marked ? "marked" : "unmarked");
+}
+
+// T-8: a reply entry keeps its marker through the fill, a write retire, a discard,
+// an eviction to DRAM and a second fill
+void case_t8_reply_marker(FsBench &bench) {
+  BenchConfig config = race_config();
+  bench.start(config);
+  RacePlans plans;
+  plans.install(bench);
+  const FlowSpec reply = numbered_flow(3100);
+  const uint32_t state[4] = {0x31, 0x32, 0x33, 0x34};
+  bench.preload(reply, state, 2, false);
+  mark_reply(bench, reply);
+  const auto family = same_bits(reply, config.table.seed, kSetMask, 8, 31000);
+  for (const FlowSpec &flow : family) bench.preload(flow, state, 1, false);
+
+  // Fill from DRAM and write
+  const uint64_t fill = bench.send(reply, kTcpAck);
+  plans.by_id[fill] = race_plan(3101, 20, kWrite);
+  if (!bench.drain()) return;
+  marker_seen(bench, fill, "first fill");
+
+  // Read the written line from the cache and discard
+  const uint64_t hit = bench.send(reply, kTcpAck);
+  plans.by_id[hit] = race_plan(3102, 20, kDiscard);
+  if (!bench.drain()) return;
+  marker_seen(bench, hit, "after the write retire");
+
+  // Push the dirty line out with eight flows of its set, then fill it again
+  for (unsigned round = 0; round < 2; round++) {
+    for (unsigned i = 0; i < family.size(); i++) {
+      plans.by_id[bench.send(family[i], kTcpAck)] = race_plan(3110 + i, 20, kWrite);
+    }
+    if (!bench.drain()) return;
+  }
+  const Line evicted = bench.dram().read_line(entry_address(bench, reply));
+  bench.expect(evicted[kLineHw] & kHwReply, "evicted entry line keeps the reply marker in DRAM");
+  std::printf("    evicted line: hardware byte %02x\n", evicted[kLineHw]);
+  const uint64_t refill = bench.send(reply, kTcpAck);
+  plans.by_id[refill] = race_plan(3103, 20, kWrite);
+  if (!bench.drain()) return;
+  marker_seen(bench, refill, "second fill");
+  bench.finish_checks(true);
+}
+
+}  // namespace
+
+std::vector<NamedCase> with_race_cases(std::vector<NamedCase> cases) {
+  cases.push_back({"t8_reply_marker", case_t8_reply_marker});
+  return cases;
+}
+
+}  // namespace fs
+}  // namespace kn

@@ -131,7 +131,7 @@ case is in its test plan.
      - A reply to a translated connection (source NAT) has a key that no canonical ordering maps to the original flow, so it finds no state and the firewall cannot pass it.
      - Serious
      - The specification's "Translated flows" rule: each direction is a flow of its own, and a partner command in ``done`` pairs or unpairs the reply entry under the partner key's lock. The rows T-1 to T-10 give the cases that the rule must handle.
-     - Not built. The firewall firmware documents the limitation.
+     - Not built. The firewall firmware documents the limitation. The partner-command rule is checked by the ``make model`` runs ``kn_protocol_partner`` and ``kn_pipeline_partner``.
    * - R-2
      - A flow that only retires ``discard`` is installed clean, its new stamp is lost on a clean eviction, and aging deletes a live flow.
      - Serious
@@ -176,42 +176,42 @@ case is in its test plan.
      - A reply under a redirect rule took its own lock and learned the original flow's lock only after its lookup, so an original-direction packet that arrived just after it took the original lock first, and the reply ran on that packet's state.
      - Serious
      - No packet changes lock. Each direction is a flow of its own, and the order between directions is free.
-     - Not built. No test yet.
+     - ``make model`` run ``kn_protocol_partner``, in which packets of both directions race and each must get its own key's newest state. No test-fs case yet.
    * - T-2
      - A reply whose key compare failed at handoff looked up again, found the redirect entry and joined the lock it already owned. The block deadlocked and the context pool drained.
      - Serious
      - As T-1.
-     - Not built. No test yet.
+     - ``make model`` (variants ``kn_protocol_partner_no_one_lock`` and ``kn_protocol_partner_no_key_compare`` fail). No test-fs case yet.
    * - T-3
      - A reply's retire and delete acted under the reply's key, hash and entry, so its write replaced the redirect line or cached the original entry under a second tag, and its delete removed the wrong entry.
      - Serious
      - As T-1. Every update of an entry is made under its own key's lock.
-     - Not built. No test yet.
+     - ``make model`` (variant ``kn_protocol_partner_no_partner_lock`` fails, because the command reads the partner key's state without its lock). No test-fs case yet.
    * - T-4
      - Redirect and original entries were aged, inserted and deleted separately with no link, so replies ran on a deleted or reused entry.
      - Serious
      - Partner commands (``pair``, ``unpair``) run under the partner key's lock, and a ``pair`` replaces a stale reply entry.
-     - Not built. No test yet.
+     - ``make model`` run ``kn_protocol_partner``, which starts flow B as a stale reply entry (variant ``kn_protocol_partner_no_partner_lock`` fails). No test-fs case yet.
    * - T-5
      - A reply held two locks and released one. 256 replies of idle connections filled the lock table and the block hung.
      - Serious
      - As T-1.
-     - Not built. No test yet.
+     - ``make model`` (variant ``kn_protocol_partner_no_one_lock`` fails). No test-fs case yet.
    * - T-6
      - A paired insert was filed under the retiring packet's context after that context had been freed and reused, and its bucket read was decided against another packet's key.
      - Serious
      - The retiring packet's context becomes the partner command's context and is freed only when the command ends.
-     - Not built. No test yet.
+     - ``make model`` (variant ``kn_protocol_partner_no_partner_context`` fails). No test-fs case yet.
    * - T-7
      - Two inside hosts folded to one translated port towards one server. The second pair failed silently after its SYN had left, and the server's answers were translated back to the first host. A stale reply entry after an RST did the same.
      - Serious
      - The test firewall derives the translated tuple from the original flow's entry index, which is unique among live flows, and a ``pair`` replaces an existing reply entry under that key's lock. A failed ``pair`` is counted and logged.
-     - Not built. No test yet.
+     - ``make model`` (variant ``kn_protocol_partner_no_marker_check`` fails). The firmware's derivation of the translated tuple has no test yet.
    * - T-8
      - The reply bit was dropped when the dispatcher built the retire line and when the cache rebuilt the hardware byte, so later replies were handled as original-direction packets.
      - Serious
      - The reply marker is kept through the cache, the fetch queue, the retire line and eviction.
-     - Not built. No test yet.
+     - ``make model`` (variant ``kn_protocol_partner_no_marker_keep`` fails). ``make test-fs`` case ``t8_reply_marker`` covers the cache, retire line and eviction, and fails on the design as it stands (a known failure).
    * - T-9
      - A poisoned reply entry could not be relearned from the reply side, because the inside address lives only in the poisoned line, and a relearn of the original made no pair.
      - Serious
@@ -221,4 +221,4 @@ case is in its test plan.
      - A paired insert became visible about 190 cycles after the SYN had left, so an early SYN-ACK was NOT_FOUND in the block but forwarded by the model.
      - Serious
      - The partner command joins the partner key's lock queue before the SYN's reorder record is written. The outcome of a reply that arrives before its originating packet has left the block is free, and the testbench sends a reply only after that.
-     - Not built. No test yet.
+     - ``make model`` (variants ``kn_protocol_partner_no_partner_early`` and ``kn_pipeline_partner_no_partner_early`` fail). No test-fs case yet.

@@ -374,15 +374,17 @@ The protocol models also list a lock-hash alias in which flows A and B share a l
 cache tag. The lock identity is the set and the tag together, so in the design two flows that
 share a lock always meet as ``ALIAS``, which ``r5_lock_twins`` covers.
 
-Partner-command cases
+Partner-command races
 ---------------------
 
-The cases below are the translated-flow rows of the design review and the counterexamples of
-``kn_protocol_partner`` and ``kn_pipeline_partner``. They need the bench to retire a packet
-with a partner command and the reference to apply it, so they are not built yet and have no
-result. In each, O is an original-direction packet, R a packet of its partner key, and a
-reply is sent only after the packet that made the command has left the block. The expected
-values come from the reference.
+The cases below turn the translated-flow rows of the design review and the counterexamples of
+``kn_protocol_partner`` and ``kn_pipeline_partner`` into races on the bench. The outcome of
+one command on its own (a ``pair`` into an empty, full or original-direction bucket, an
+``unpair``, a ``relearn`` with a ``pair``, a reissue, and a full lock table) is covered by the
+partner cases. These races need the bench to retire a packet with a partner command and the
+reference to apply it, so they are not built yet and have no result. In each, O is an
+original-direction packet and R a packet of its partner key. The expected values come from
+the reference.
 
 .. list-table::
    :header-rows: 1
@@ -391,36 +393,11 @@ values come from the reference.
      - Input
      - Expected
      - Covers
-   * - ``t10_reply_after_leave``
-     - O (SYN) retires ``insert`` with a ``pair``. R is offered in the cycle after O's
-       sequence number is released, with DRAM at 173 cycles.
-     - R is dispatched ``HIT`` with the pair line (bank words 22 to 25 of O's retire as state
-       words, the reply marker set).
+   * - ``t10_reply_same_cycle``
+     - O (SYN) retires ``insert`` with a ``pair`` while other flows' packets are offered every
+       cycle. R is offered in the cycle after O's sequence number is released.
+     - R is dispatched ``HIT`` with the pair line, whatever the lock stage took first.
      - T-10, variants ``no_partner_early`` of both models
-   * - ``t4_pair_replaces_stale``
-     - R's key holds a stale reply entry, cached dirty. O retires ``write`` with a ``pair``.
-     - The reply entry is written over in place (one slot for R's key), and R sees the pair
-       line.
-     - T-4, T-7
-   * - ``pair_original_fails``
-     - R's key belongs to an original-direction entry. O retires with a ``pair``.
-     - R's entry is unchanged, ``PAIR_FAILED`` counts 1 and ``KN_EV_PAIR_FAILED`` is logged
-       with R's bucket index and O's sequence number.
-     - T-7, variant ``no_marker_check``
-   * - ``pair_full_bucket``
-     - R's bucket holds eight other flows. O retires with a ``pair``.
-     - No slot changes, ``PAIR_FAILED`` counts 1, and R is ``NOT_FOUND``.
-     - Insert decision of a pair
-   * - ``pair_no_result``
-     - O emits no result word and retires with a ``pair``.
-     - Nothing changes and ``PAIR_FAILED`` counts 1.
-     - Partner key rule
-   * - ``unpair_rst``
-     - A paired connection. O (RST) retires ``delete`` with an ``unpair``, and R follows. A
-       second connection's O retires ``unpair`` on a key whose entry is original-direction.
-     - R is ``NOT_FOUND`` and both of its slots are free. The original-direction entry is
-       unchanged.
-     - T-4, variant ``no_marker_check``
    * - ``t6_context_reuse``
      - 255 contexts are held by waiting packets. O retires with a ``pair`` while a SYN of
        another flow waits for a context.
@@ -433,28 +410,20 @@ values come from the reference.
      - Nothing hangs, the second O packet sees O's line, and R sees the pair line.
      - T-2, T-5, variants ``no_one_lock`` and ``no_key_compare``
    * - ``partner_meets_reply_traffic``
-     - R's packets run back to back when O retires with a ``pair``.
-     - R packets that arrived before O left see the old reply state or the pair line, and
-       every R packet that arrived after O left sees the pair line or a later write.
-     - T-3, variant ``no_partner_lock``
+     - R's packets run back to back, each retiring ``write``, when O retires with a ``pair``
+       onto R's stale reply entry.
+     - R packets that arrived before O left see the old state or the pair line, and every R
+       packet that arrived after O left sees the pair line or a later write. One slot holds
+       R's key at the end.
+     - T-3, T-4, variant ``no_partner_lock``
    * - ``partner_meets_eviction``
-     - R's dirty line is being evicted to the write buffer when the pair looks it up.
-     - The pair writes over the newest line, and R sees it.
-     - Hazard rule 3 for partner commands
+     - R's dirty reply line is being evicted to the write buffer when the pair looks it up.
+     - The pair writes over the newest line, the marker stays set, and R sees the pair line.
+     - T-8, hazard rule 3 for partner commands
    * - ``partner_age_check``
      - An age check of R is offered while the pair holds R's lock, and one of O after.
      - The check of R is ``SKIPPED``. The check of O leaves R's entry alone.
      - Age checks and partner commands
-   * - ``t9_relearn_pair``
-     - R's reply entry is poisoned. O retires ``relearn`` with a ``pair``.
-     - R's entry is replaced without poison, and R sees ``HIT``.
-     - T-9
-   * - ``lock_table_full_partner``
-     - 256 flows each hold their lock with one packet, and every packet retires with a
-       ``pair`` on a distinct reply key. Each reply is sent after its O has left.
-     - Nothing stalls past the bench's limit, every reply sees its pair line, and the lock
-       table and context pool are full again only after every command has ended.
-     - Lock table and context pool with partner commands in flight
 
 Counters
 --------

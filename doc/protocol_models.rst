@@ -8,7 +8,9 @@ treats the three units as processes that exchange messages. The pipeline model
 (``dv/murphi/kn_pipeline.m``) steps the dispatch, retire and fill path one clock cycle at a
 time, with every table that path reads and writes. A third run, ``kn_protocol_age``, is the
 message model with age checks switched on and two packets instead of three, which
-``run_models.sh`` derives from ``kn_protocol.m`` with ``sed``. Both follow the hazard rules of the
+``run_models.sh`` derives from ``kn_protocol.m`` with ``sed``. Two more runs,
+``kn_protocol_partner`` and ``kn_pipeline_partner``, switch on the partner commands of
+translated flows in each model in the same way. Both follow the hazard rules of the
 architecture specification (section "Flow state"), add no stall or bypass of their own, and
 settle each question that the rules leave open as listed under "Decisions the specification
 must record".
@@ -16,11 +18,12 @@ must record".
 You run both models with ``make model``, which calls ``dv/murphi/run_models.sh`` with the
 build folder ``build/model``. The target is not part of CI. It needs the Debian package
 ``rumur`` and a C compiler. The script copies each model and one variant per fix into the
-build folder, generates and compiles every verifier (``cc -O2 -mcx16``, four at a time), runs
-them one after another on eight threads with state packing off, and ends with a line
+build folder, generates and compiles every verifier (``cc -O2 -mcx16``, two at a time), runs
+them one after another on four threads with state packing off, and ends with a line
 ``N passed, N failed``. A model with every fix passes when rumur finds no error. A variant
 passes when rumur reports a violation. You can set ``KN_MODEL_THREADS`` and ``KN_MODEL_JOBS`` to change the thread count
-and the number of parallel compiles.
+and the number of parallel compiles, and ``KN_MODELS`` to a list of run names (for example
+``kn_protocol_partner``) to check only those runs and their variants.
 
 Each fix is a Boolean constant at the top of its model, for example ``FIX_DR1 : true;``. A
 variant is made by ``sed`` on a copy in the build folder, so the shipped models always have
@@ -92,6 +95,48 @@ cached dirty over an older DRAM copy. Firmware chooses any disposition that the 
 status allows (write, discard and delete after FOUND or INSERTED, insert and discard after
 NOT_FOUND, and discard after TABLE_FULL or LOOKUP_ERROR).
 
+Partner commands
+~~~~~~~~~~~~~~~~
+
+``kn_protocol_partner`` sets ``PARTNER``, so flow B is the reply key of flow A and the other
+way round. One packet of each flow arrives, in either order, and no error is injected. Flow B
+may start absent, in DRAM or cached dirty, and as either a stale reply entry or the original
+entry of another connection. Every line and entry line carries the reply marker, and the
+reference keeps each flow's marker beside its version.
+
+Firmware may attach a ``pair`` to the ``done`` of a flow A packet and an ``unpair`` to the
+``done`` of either flow, with any disposition that the packet's status allows. The retire
+hands the packet's own lock on as usual. In the same step the context takes the partner key,
+enters the lock stage on it and only then counts as recorded, after which the packet may
+leave the block. The command waits behind the partner key's lock like a packet, looks up
+without auto-insert, and then decides:
+
+.. list-table:: Partner command outcomes in the model
+   :header-rows: 1
+
+   * - Command
+     - Lookup
+     - Update
+   * - ``pair``
+     - ``NOT_FOUND``
+     - Insert of the pair line through the insert path at retire. A full bucket leaves no
+       entry, and the head waiter looks up on its own.
+   * - ``pair``
+     - Found, reply marker set
+     - Write of the pair line, with the marker set
+   * - ``pair``
+     - Found, no reply marker
+     - None (the pair fails)
+   * - ``unpair``
+     - Found, marker differs from the retiring flow's
+     - Delete
+   * - either
+     - Anything else
+     - None
+
+The command then hands the partner key's lock on and frees the context. The lock handoff
+follows the same rules as a packet's retire, with the line that the command left.
+
 Pipeline model
 --------------
 
@@ -137,6 +182,15 @@ error, a DRAM read return or a DRAM write completion. The stages then advance in
 
 The initial state has the same choices as in the message model, without the third flow.
 
+``kn_pipeline_partner`` sets ``PARTNER``. A flow A packet's ``done`` may carry a ``pair``.
+When its retire leaves the retire stage, the lock release takes the lock pipeline in that
+cycle and the command waits in a partner queue. In a later cycle the command enters the lock
+pipeline on flow B's hash after any release. Whether it or a new packet from the input queue
+goes first in a cycle when both wait is an environment choice. The packet's reorder record is
+written in the cycle that the command enters. After its state lookup the command waits for a
+free retire bus and retires a ``write`` of the pair line when flow B was found and an
+``insert`` of it otherwise, which then releases flow B's lock through the lock pipeline.
+
 What the models check
 ---------------------
 
@@ -171,6 +225,21 @@ What the models check
    * - Leaks
      - Invariant: when every packet has retired and every queue is empty, no lock entry is
        valid, no line is pinned and no thread is busy.
+   * - Partner lock
+     - Every retire write, insert and delete sent to the cache, a partner command's included,
+       must come from the owner of the lock of the key it updates. Invariant: no context owns
+       two lock entries.
+   * - Partner order
+     - A packet notes at arrival every partner command on its key whose packet has been
+       recorded. When it becomes ready, each of those commands must have ended, so that its
+       state check sees the command's result.
+   * - Reply marker
+     - The marker of every dispatched line must match the reference. A ``pair`` may change only
+       a reply entry, and an ``unpair`` may delete only an entry whose marker differs from the
+       retiring flow's.
+   * - One entry per key
+     - Invariant: no two slots of the bucket hold one key, counting a live claim and the newest
+       queued slot write as the slot's value.
 
 Every rule either advances a packet, drains a queue or, in the pipeline model, is an idle
 cycle, so the models have no cycles of states other than idle ones. A rumur ``liveness``
@@ -292,6 +361,55 @@ counterexample is the shortest one and not always the case in the design review.
      - A SYN behind an age-check delete is dispatched as NOT_FOUND and never inserted
      - Not modelled
 
+The partner runs switch off the fixes below. Every variant of ``kn_protocol_partner`` stopped
+within 2 seconds and 21,000 states, and ``kn_pipeline_partner_no_partner_early`` after 69,145
+states.
+
+.. list-table:: Partner-command variants
+   :header-rows: 1
+
+   * - Constant
+     - Rule it switches off
+     - ``kn_protocol_partner`` reports
+     - ``kn_pipeline_partner`` reports
+   * - ``FIX_PARTNER_LOCK``
+     - The command looks up and updates under the partner key's lock
+     - State read without the lock: the command's lookup holds no lock
+     - Not modelled
+   * - ``FIX_PARTNER_EARLY``
+     - The command enters the lock stage before its packet's reorder record is written
+     - Missed partner command: a reply that arrived after its packet was recorded took flow B's
+       lock ahead of the command
+     - Missed partner command: a new reply packet went into the lock pipeline ahead of the
+       waiting command
+   * - ``FIX_PARTNER_CONTEXT``
+     - The packet's context becomes the command's and stays allocated until the command ends
+     - Another flow's state: a new packet wrote its key into the freed context, and the
+       command's lookup was answered for that key
+     - Not modelled
+   * - ``FIX_ONE_LOCK``
+     - The packet's own lock is handed on before the command takes the partner key's lock
+     - Two locks: one context owns its packet's lock and the partner key's lock at once
+     - Not modelled
+   * - ``FIX_MARKER_CHECK``
+     - A ``pair`` changes only a reply entry, and an ``unpair`` deletes only an entry whose
+       marker differs from its own flow's
+     - A ``pair`` replaced an original-direction entry
+     - Not modelled
+   * - ``FIX_MARKER_KEEP``
+     - The retire line keeps the dispatched line's reply marker
+     - Reply marker changed: flow B's packet retires ``write`` with an unmarked line, and the
+       ``pair`` queued behind it is handed that line
+     - Not modelled
+   * - ``FIX_KEY_COMPARE``
+     - As above
+     - Another flow's state, as in the message model
+     - Not modelled
+   * - ``FIX_RELOOKUP``
+     - As above
+     - A SYN dispatched as ``NOT_FOUND``, as in the message model
+     - Not modelled
+
 With ``FIX_DR2`` off and the scratch case removed, the pipeline model also finds the lost
 write of the design review. P1 hands its written line only to the waiter P2, P2's engine
 fails, and the reissued P2 reads the older line from the cache.
@@ -353,6 +471,27 @@ as stated here, and the specification must record them.
     meets the check's lock waits behind it. A check reads the newest copy as a lookup does,
     and an expired flow is deleted through the delete retire path before the lock passes on.
 
+17. A partner command enters the lock stage only after the retiring packet's own lock has
+    been freed or handed on, so a context never holds two locks, and a command whose partner
+    key shares the retiring flow's lock identity queues behind that lock's waiters.
+18. A partner command has as its context the retiring packet's context, so the lock table
+    can never be full when a command asks for an entry. Every valid entry has an owner
+    context, a waiting command's context owns none, and the pool and the table both have 256
+    entries. The partner run has as many lock entries as packet contexts, so its "lock table
+    full" assertion checks this at that size.
+19. A packet's reorder record waits until its command has entered the lock stage. A new
+    packet may go into the lock stage ahead of a waiting command, and the record then waits
+    longer. It must never be written first, because a reply that arrives after the packet has
+    left would then take the partner key's lock ahead of the command.
+20. A partner lookup never auto-inserts. A ``pair`` that finds ``NOT_FOUND`` inserts through
+    the insert path of a retire, and when the bucket is full its head waiter looks up on its
+    own, as after a failed insert.
+21. An ``unpair`` takes the retiring flow's marker from the line its packet was dispatched
+    with. A packet dispatched without an entry counts as original-direction. An ``unpair``
+    whose partner key is ``NOT_FOUND`` changes nothing.
+22. A partner command whose lookup ends with ``LOOKUP_ERROR`` fails, and its head waiter looks
+    up on its own. The model has this path, but the partner run injects no errors.
+
 The pipeline model also found that, with the lock release passing through the lock pipeline
 before the next owner's state lookup, a state lookup never meets a retire of its own flow on
 the retire bus in the same cycle. The model stops with an error if it does. The retire bus is
@@ -379,6 +518,13 @@ What the models leave out
   message model covers. A miss is one DRAM read of the flow's entry line, and at most one
   environment event happens per cycle.
 * More than one error per run.
+* In the partner runs, errors, kills, reissues and age checks, two packets of one flow in
+  the message model, the counting and logging of a failed ``pair``, a packet that emits no
+  result word, and poison, so a ``relearn`` with a ``pair`` (design review row T-9) is not
+  modelled. A fourth flow of the partner key's bucket is not modelled either, so a full
+  bucket is only the third flow's slot beside flow A's. With each packet free to be of either
+  flow and one error per run, the partner message model had passed 6,800,000 states after
+  nine minutes with its search still growing, so it was cut to this size.
 
 Directed tests
 --------------

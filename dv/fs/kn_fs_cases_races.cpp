@@ -16,7 +16,7 @@ struct NamedCase {
 
 namespace {
 
-constexpr uint8_t kHwReply = 0x20;
+constexpr uint8_t kReplyMarker = 0x20;
 constexpr uint64_t kSetMask = 0x1ff;
 
 BenchConfig race_config() {
@@ -70,7 +70,7 @@ uint64_t entry_address(FsBench &bench, const FlowSpec &flow) {
 void mark_reply(FsBench &bench, const FlowSpec &flow) {
   const uint64_t address = entry_address(bench, flow);
   Line line = bench.dram().read_line(address);
-  line[kLineHw] |= kHwReply;
+  line[kLineHw] |= kReplyMarker;
   bench.dram().write_line(address, line);
   bench.ref().replace_line(key_of(flow), line);
 }
@@ -79,7 +79,7 @@ void mark_reply(FsBench &bench, const FlowSpec &flow) {
 void marker_seen(FsBench &bench, uint64_t id, const char *what) {
   const BenchPacket &packet = bench.packet(id);
   const bool dispatched = packet.dispatched && packet.status == kHit;
-  const bool marked = (packet.bank[26] & kHwReply) != 0;
+  const bool marked = (packet.bank[26] & kReplyMarker) != 0;
   bench.expect(dispatched && marked, std::string(what) + ": packet " + std::to_string(id) +
                                          " expected HIT with the reply marker, seen " +
                                          (dispatched ? "HIT" : "no HIT") + (marked ? " marked" : " unmarked"));
@@ -120,7 +120,7 @@ void case_t8_reply_marker(FsBench &bench) {
     if (!bench.drain()) return;
   }
   const Line evicted = bench.dram().read_line(entry_address(bench, reply));
-  bench.expect(evicted[kLineHw] & kHwReply, "evicted entry line keeps the reply marker in DRAM");
+  bench.expect(evicted[kLineHw] & kReplyMarker, "evicted entry line keeps the reply marker in DRAM");
   std::printf("    evicted line: hardware byte %02x\n", evicted[kLineHw]);
   const uint64_t refill = bench.send(reply, kTcpAck);
   plans.by_id[refill] = race_plan(3103, 20, kWrite);

@@ -275,6 +275,16 @@ other builds at the same time.
      - 1,023,322
      - 2 s
      - No error
+   * - ``kn_protocol_partner``
+     - 1,167,370
+     - 3,397,320
+     - 107 s
+     - No error
+   * - ``kn_pipeline_partner``
+     - 740,059
+     - 4,185,435
+     - 61 s
+     - No error
 
 The whole target, with the 21 verifiers generated and compiled, took 5 minutes 15 seconds and
 reported 21 passed, 0 failed. After the age checks were added it reported 25 passed, 0 failed,
@@ -284,6 +294,18 @@ its variants are the only new work, so the 145 s above is the figure to expect o
 machine. Every variant stopped within 10 seconds. With state packing on
 (rumur's default) the message model took 230 to 340 seconds, depending on the load, so the
 script turns packing off. Its state vector is 774 bits.
+
+The partner runs were measured with ``make model`` and ``KN_MODELS`` set to each of them, on
+two threads at a load average between 15 and 30. Their figures are from that load, so they
+are far above what an idle machine gives (``kn_pipeline`` took 137 s on one thread at the
+same load against 2 s idle). ``kn_protocol_partner`` reported 9 passed, 0 failed, and
+``kn_pipeline_partner`` 2 passed, 0 failed. The partner constants are off in
+``kn_protocol`` and ``kn_pipeline``, which rumur run by hand on the changed models still
+explored in exactly the state counts above (12,843,807 states in 3,178 s on two threads, and
+212,862 in 137 s on one). ``kn_protocol_age``, run the same way, explored its 2,516,659 states
+in 98 s on two threads with no error. The whole ``make model`` target was not run again at
+that load, because generating and compiling one verifier of the message model took about
+13 minutes.
 
 Each variant stops at the first violation that rumur's breadth-first search meets, so the
 counterexample is the shortest one and not always the case in the design review.
@@ -362,8 +384,8 @@ counterexample is the shortest one and not always the case in the design review.
      - Not modelled
 
 The partner runs switch off the fixes below. Every variant of ``kn_protocol_partner`` stopped
-within 2 seconds and 21,000 states, and ``kn_pipeline_partner_no_partner_early`` after 69,145
-states.
+within 2 seconds and 20,000 states, and ``kn_pipeline_partner_no_partner_early`` within 2 seconds
+and 64,000 states.
 
 .. list-table:: Partner-command variants
    :header-rows: 1
@@ -394,7 +416,8 @@ states.
    * - ``FIX_MARKER_CHECK``
      - A ``pair`` changes only a reply entry, and an ``unpair`` deletes only an entry whose
        marker differs from its own flow's
-     - A ``pair`` replaced an original-direction entry
+     - A ``pair`` replaced an original-direction entry, or an ``unpair`` deleted an entry of its
+       own direction (the first one found depends on the thread count)
      - Not modelled
    * - ``FIX_MARKER_KEEP``
      - The retire line keeps the dispatched line's reply marker
@@ -624,3 +647,30 @@ place.
      - P0 (A, SYN) is auto-inserted and retires ``delete`` before its entry write completes,
        P1 (A) waits
      - P1 is dispatched NOT_FOUND, and slot 1 stays invalid in DRAM
+   * - ``kn_dsp``
+     - Partner command ahead of a later reply (T-10)
+     - A in DRAM, B absent
+     - P0 (A) retires ``discard`` with a ``pair``, and P1 (B) arrives once P0's reorder record
+       is written
+     - P1 queues behind the ``pair`` and is dispatched with the pair line
+   * - ``kn_dsp``
+     - Command context (T-6)
+     - A in DRAM, B absent
+     - P0 (A) retires with a ``pair`` while a new packet waits for a context
+     - The new packet gets a context only after the ``pair`` ends, and the ``pair`` inserts
+       under B's key
+   * - ``kn_dsp``
+     - One lock per context (T-5)
+     - A and B share the lock hash, A in DRAM
+     - P0 (A) retires with a ``pair``
+     - P0's lock is freed before the ``pair`` takes B's lock, and nothing hangs
+   * - ``kn_dsp``, ``kn_fsc``
+     - Reply marker at a write retire (T-8)
+     - B a stale reply entry cached dirty
+     - P1 (B) retires ``write`` while P0 (A) retires with a ``pair`` that waits for B's lock
+     - The ``pair`` is handed B's line with the marker set and writes the pair line over it
+   * - ``kn_dsp``
+     - ``pair`` onto an original-direction entry (T-7)
+     - B an original-direction entry in DRAM
+     - P0 (A) retires with a ``pair``
+     - B's entry is unchanged and the ``pair`` is counted as failed

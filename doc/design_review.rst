@@ -211,7 +211,7 @@ case is in its test plan.
      - The reply bit was dropped when the dispatcher built the retire line and when the cache rebuilt the hardware byte, so later replies were handled as original-direction packets.
      - Serious
      - The reply marker is kept through the cache, the fetch queue, the retire line and eviction.
-     - ``make model`` (variant ``kn_protocol_partner_no_marker_keep`` fails). ``make test-fs`` case ``t8_reply_marker`` covers the cache, retire line and eviction, and fails on the design as it stands (a known failure).
+     - ``make model`` (variant ``kn_protocol_partner_no_marker_keep`` fails). ``make test-fs`` cases ``t8_reply_marker`` (cache, retire line, eviction) and ``t8_reply_marker_pinned`` (fetch queue, write-through) fail on the design as it stands and are known failures.
    * - T-9
      - A poisoned reply entry could not be relearned from the reply side, because the inside address lives only in the poisoned line, and a relearn of the original made no pair.
      - Serious

@@ -359,6 +359,12 @@ from ``make test-fs`` on the design as it stands.
        the evicted entry line must keep it, and DRAM must match the reference.
      - T-8 (cache, retire line, eviction)
      - See "Open failures"
+   * - ``t8_reply_marker_pinned``
+     - Eight flows hold every way of a set. A reply entry of that set misses, runs from the
+       fill, retires ``write`` through the write buffer and hands its line to a waiter. The
+       holders then retire and the block drains.
+     - T-8 (fetch queue, write-through)
+     - See "Open failures"
 
 Every age check is also compared with the reference when the dispatcher takes it. The
 reference skips a flow that has a packet between arrival and retire, gives ``GONE`` for a
@@ -530,3 +536,8 @@ Open failures
      - The next dispatch and the entry line evicted to DRAM keep byte 40 at ``2d``
      - The first fill shows ``2d``. After the write retire the dispatch shows ``0d``, and the
        evicted line in DRAM holds ``0d``
+   * - ``t8_reply_marker_pinned``
+     - A reply entry (hardware byte ``2d``) fills into a fully pinned set and retires
+       ``write`` through the write buffer with a waiter behind it
+     - The waiter and the entry line in DRAM keep byte 40 at ``2d``
+     - The fill shows ``2d``. The waiter is handed ``0d``, and DRAM holds ``0d``

@@ -18,6 +18,7 @@ namespace {
 
 constexpr uint8_t kReplyMarker = 0x20;
 constexpr uint64_t kSetMask = 0x1ff;
+constexpr unsigned kForever = 1000000000u;
 
 BenchConfig race_config() {
   BenchConfig config;
@@ -129,10 +130,58 @@ void case_t8_reply_marker(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// T-8: a reply entry filled into a fully pinned set runs from the fill, its write retire goes
+// through the write buffer, and the marker must survive to DRAM and the next fill
+void case_t8_reply_marker_pinned(FsBench &bench) {
+  BenchConfig config = race_config();
+  bench.start(config);
+  RacePlans plans;
+  plans.install(bench);
+  const FlowSpec reply = numbered_flow(3300);
+  const uint32_t state[4] = {0x35, 0x36, 0x37, 0x38};
+  bench.preload(reply, state, 2, false);
+  mark_reply(bench, reply);
+  const auto family = same_bits(reply, config.table.seed, kSetMask, 8, 33000);
+  for (const FlowSpec &flow : family) bench.preload(flow, state, 1, false);
+
+  // Pin every way of the set with eight flows whose threads do not finish
+  std::vector<uint64_t> holders;
+  for (unsigned i = 0; i < family.size(); i++) {
+    const uint64_t id = bench.send(family[i], kTcpAck);
+    plans.by_id[id] = race_plan(3310 + i, kForever, kDiscard);
+    holders.push_back(id);
+  }
+  if (!bench.run_until([&] { return bench.dispatched_count() >= holders.size(); }, 20000)) {
+    bench.fail("pinning packets were not dispatched");
+    return;
+  }
+
+  // Miss into the pinned set and write through the write buffer, then read it back
+  const uint64_t miss = bench.send(reply, kTcpAck);
+  plans.by_id[miss] = race_plan(3301, 20, kWrite);
+  const uint64_t next = bench.send(reply, kTcpAck);
+  plans.by_id[next] = race_plan(3302, 20, kDiscard);
+  if (!bench.run_until([&] { return bench.retired(next); }, 30000)) {
+    bench.fail("packets of the reply entry did not retire beside the pinned set");
+    return;
+  }
+  marker_seen(bench, miss, "fill into the pinned set");
+  marker_seen(bench, next, "after the write-through retire");
+
+  // Release the set and read the entry from DRAM once more
+  for (uint64_t id : holders) bench.retire_now(id);
+  if (!bench.drain()) return;
+  const Line written = bench.dram().read_line(entry_address(bench, reply));
+  bench.expect(written[kLineHw] & kReplyMarker, "written-through entry line keeps the reply marker in DRAM");
+  std::printf("    written-through line: hardware byte %02x\n", written[kLineHw]);
+  bench.finish_checks(true);
+}
+
 }  // namespace
 
 std::vector<NamedCase> with_race_cases(std::vector<NamedCase> cases) {
   cases.push_back({"t8_reply_marker", case_t8_reply_marker});
+  cases.push_back({"t8_reply_marker_pinned", case_t8_reply_marker_pinned});
   return cases;
 }
 

@@ -33,9 +33,19 @@ KN_VERILATOR_FLAGS = --cc --exe --build -Wall -Wno-SYNCASYNCNET --assert \
     --x-assign unique --x-initial unique -j $(KN_BUILD_JOBS) -MAKEFLAGS OPT_FAST=-O1 \
     -CFLAGS -I$(abspath $(DV_DIR)/common)
 
+# Verilator's builds go through ccache when it is on PATH, into a cache inside the build folder,
+# so that a mutant's build compiles only the objects that its fault changes. Paths below the
+# project folder are hashed relative to the build folder, which a mutant's tree copy repeats.
+KN_CCACHE := $(shell command -v ccache 2> /dev/null)
+ifneq ($(KN_CCACHE),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 # The system model is the longest build of a test run, so it may take more jobs than the others
 KN_SYS_BUILD_JOBS ?= $(KN_BUILD_JOBS)
-$(BUILD_DIR)/sys/obj_top/Vkn_top: KN_BUILD_JOBS = $(KN_SYS_BUILD_JOBS)
+$(BUILD_DIR)/sys/obj_top/Vkn_top: KN_BUILD_JOBS := $(KN_SYS_BUILD_JOBS)
 
 # Checkers and binds for the common modules
 KN_COMMON_SVA = -F $(DV_DIR)/sva/common_sva.f
@@ -59,6 +69,12 @@ define kn_summary
 	[ $$failed -eq 0 ]
 endef
 
+# Put the tops that take Yosys or Verilator longest first in a list of top:list entries, so
+# that a parallel run does not end waiting on one of them
+KN_SLOW_TOPS = kn_top kn_fsc kn_pbuf kn_flk kn_dsp kn_fmo kn_cluster
+kn_slow_first = $(foreach top,$(KN_SLOW_TOPS),$(filter $(top):%,$(1))) \
+                $(filter-out $(addsuffix :%,$(KN_SLOW_TOPS)),$(1))
+
 kn_top = $(word 1,$(subst @, ,$(1)))
 kn_list = $(word 2,$(subst @, ,$(1)))
 kn_key = $(subst /,_,$(subst @,-,$(1)))
@@ -68,7 +84,7 @@ kn_key = $(subst /,_,$(subst @,-,$(1)))
 lint:
 	@rm -rf $(BUILD_DIR)/lint && mkdir -p $(BUILD_DIR)/lint
 	@echo "lint: $(words $(LINT_TOPS)) tops and the Verilog-2005 check"
-	@$(if $(LINT_TOPS),$(MAKE) --no-print-directory lint-v2005 $(foreach top,$(LINT_TOPS),lint-one/$(subst :,@,$(top))),true)
+	@$(if $(LINT_TOPS),$(MAKE) --no-print-directory $(foreach top,$(call kn_slow_first,$(LINT_TOPS)),lint-one/$(subst :,@,$(top))) lint-v2005,true)
 	@echo "lint summary:"
 	$(call kn_summary,$(BUILD_DIR)/lint,$(words $(LINT_TOPS) v2005))
 
@@ -77,6 +93,10 @@ lint:
 # the small kn_rst_sync is elaborated, so the parse is what is checked.
 KN_RTL_V_FILES = $(sort $(shell find $(RTL_DIR) -name '*.v'))
 KN_RTL_INCDIRS = $(addprefix -I,$(sort $(dir $(shell find $(RTL_DIR) -name '*.vh'))))
+
+# Lint every macro model alone too, because a wrapper selects only some of them
+KN_MACRO_MODELS = $(basename $(notdir $(wildcard $(RTL_DIR)/common/sim/fake*.v)))
+LINT_TOPS += $(foreach model,$(KN_MACRO_MODELS),$(model):$(RTL_DIR)/common/sim/fakeram_sim.f)
 
 .PHONY: lint-v2005
 lint-v2005:
@@ -108,7 +128,7 @@ lint-one/%:
 elab:
 	@rm -rf $(BUILD_DIR)/elab && mkdir -p $(BUILD_DIR)/elab
 	@echo "elab: $(words $(ELAB_TOPS)) tops"
-	@$(if $(ELAB_TOPS),$(MAKE) --no-print-directory $(foreach top,$(ELAB_TOPS),elab-one/$(subst :,@,$(top))),true)
+	@$(if $(ELAB_TOPS),$(MAKE) --no-print-directory $(foreach top,$(call kn_slow_first,$(ELAB_TOPS)),elab-one/$(subst :,@,$(top))),true)
 	@echo "elab summary:"
 	$(call kn_summary,$(BUILD_DIR)/elab,$(words $(ELAB_TOPS)))
 
@@ -128,9 +148,9 @@ elab-one/%:
 	  grep -iE "warning|error|latch" $$log | head -40; \
 	fi
 
-# Tests, run in parallel, each into its own log. The longest ones start first, so that the run
-# does not end waiting on one of them.
-KN_SLOW_TESTS = test-sys test-be test-fe test-fs test-eng test-mtr test-fex-smoke
+# Tests, run in parallel, each into its own log. The longest ones and those with mutants start
+# first, so that the run does not end waiting on one of them and the mutants start early.
+KN_SLOW_TESTS = test-sys test-fs test-fe test-be test-cluster-smoke test-age test-eng test-mtr test-fex-smoke
 KN_TEST_ORDER = $(foreach target,$(KN_SLOW_TESTS),$(filter $(target),$(TEST_TARGETS))) \
                 $(filter-out $(KN_SLOW_TESTS),$(TEST_TARGETS))
 
@@ -141,10 +161,13 @@ test:
 	@echo "test summary:"
 	$(call kn_summary,$(BUILD_DIR)/tests,$(words $(TEST_TARGETS)))
 
+# The .built file tells the mutant runner that the target's objects are in the compiler cache
 run-test/%:
 	@echo "test $*: started"
 	@log=$(BUILD_DIR)/tests/$*.log; \
-	if timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $* > $$log 2>&1; then \
+	if timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $*.build > $$log 2>&1 && \
+	   touch $(BUILD_DIR)/tests/$*.built && \
+	   timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $* >> $$log 2>&1; then \
 	  echo pass > $(BUILD_DIR)/tests/$*.status; \
 	  echo "test $*: pass ($$(tail -n 1 $$log))"; \
 	else \

@@ -547,7 +547,10 @@ What the models leave out
   modelled. A fourth flow of the partner key's bucket is not modelled either, so a full
   bucket is only the third flow's slot beside flow A's. With each packet free to be of either
   flow and one error per run, the partner message model had passed 6,800,000 states after
-  nine minutes with its search still growing, so it was cut to this size.
+  nine minutes with its search still growing, so it was cut to this size. With age checks and
+  one error per run added back to the cut model (and channels of 10 messages, which they
+  need), it passed 8,800,000 states in six and a half minutes on two threads with its queue
+  still growing, so the partner run leaves age checks out as well.
 
 Directed tests
 --------------

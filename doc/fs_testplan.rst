@@ -408,6 +408,20 @@ from ``make test-fs`` on the design as it stands.
      - Age checks in the gaps of traffic
      - Pass
 
+   * - ``t8_reply_marker``
+     - A flow only in DRAM has the reply marker set in its entry line. Its packets fill it,
+       write it and read it from the cache, eight flows of its set push it out to DRAM twice,
+       and a last packet fills it again. Every dispatch must show the marker in bank word 26,
+       the evicted entry line must keep it, and DRAM must match the reference.
+     - T-8 (cache, retire line, eviction)
+     - See "Open failures"
+   * - ``t8_reply_marker_pinned``
+     - Eight flows hold every way of a set. A reply entry of that set misses, runs from the
+       fill, retires ``write`` through the write buffer and hands its line to a waiter. The
+       holders then retire and the block drains.
+     - T-8 (fetch queue, write-through)
+     - See "Open failures"
+
 Every age check is also compared with the reference when the dispatcher takes it. The
 reference skips a flow that has a packet between arrival and retire, gives ``GONE`` for a
 flow it does not hold, and otherwise compares the stamp and timeout of the flow's newest line.
@@ -421,6 +435,57 @@ evicted between packets by ``age_discard_evicted``.
 The protocol models also list a lock-hash alias in which flows A and B share a lock but not a
 cache tag. The lock identity is the set and the tag together, so in the design two flows that
 share a lock always meet as ``ALIAS``, which ``r5_lock_twins`` covers.
+
+Partner-command races
+---------------------
+
+The cases below turn the translated-flow rows of the design review and the counterexamples of
+``kn_protocol_partner`` and ``kn_pipeline_partner`` into races on the bench. The outcome of
+one command on its own (a ``pair`` into an empty, full or original-direction bucket, an
+``unpair``, a ``relearn`` with a ``pair``, a reissue, and a full lock table) is covered by the
+partner cases. These races need the bench to retire a packet with a partner command and the
+reference to apply it, so they are not built yet and have no result. In each, O is an
+original-direction packet and R a packet of its partner key. The expected values come from
+the reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Input
+     - Expected
+     - Covers
+   * - ``t10_reply_same_cycle``
+     - O (SYN) retires ``insert`` with a ``pair`` while other flows' packets are offered every
+       cycle. R is offered in the cycle after O's sequence number is released.
+     - R is dispatched ``HIT`` with the pair line, whatever the lock stage took first.
+     - T-10, variants ``no_partner_early`` of both models
+   * - ``t6_context_reuse``
+     - 255 contexts are held by waiting packets. O retires with a ``pair`` while a SYN of
+       another flow waits for a context.
+     - The SYN gets a context only after the pair ends, the pair inserts under R's key and the
+       SYN under its own, and DRAM matches the reference.
+     - T-6, variant ``no_partner_context``
+   * - ``t2_partner_lock_twin``
+     - R's key is a lock twin of O's key (equal hash bits 40:0), and a second O packet waits
+       behind O when O retires with a ``pair``.
+     - Nothing hangs, the second O packet sees O's line, and R sees the pair line.
+     - T-2, T-5, variants ``no_one_lock`` and ``no_key_compare``
+   * - ``partner_meets_reply_traffic``
+     - R's packets run back to back, each retiring ``write``, when O retires with a ``pair``
+       onto R's stale reply entry.
+     - R packets that arrived before O left see the old state or the pair line, and every R
+       packet that arrived after O left sees the pair line or a later write. One slot holds
+       R's key at the end.
+     - T-3, T-4, variant ``no_partner_lock``
+   * - ``partner_meets_eviction``
+     - R's dirty reply line is being evicted to the write buffer when the pair looks it up.
+     - The pair writes over the newest line, the marker stays set, and R sees the pair line.
+     - T-8, hazard rule 3 for partner commands
+   * - ``partner_age_check``
+     - An age check of R is offered while the pair holds R's lock, and one of O after.
+     - The check of R is ``SKIPPED``. The check of O leaves R's entry alone.
+     - Age checks and partner commands
 
 Counters
 --------
@@ -531,3 +596,14 @@ Open failures
      - One read error logged with sequence number 5
      - Sequence number 0, because the cache does not drive ``fsc_flk_miss_seq`` yet and the
        testbench ties it to zero
+   * - ``t8_reply_marker``
+     - A reply entry loaded in DRAM with hardware byte ``2d`` (valid, class 3, reply marker)
+       is filled and retired ``write``
+     - The next dispatch and the entry line evicted to DRAM keep byte 40 at ``2d``
+     - The first fill shows ``2d``. After the write retire the dispatch shows ``0d``, and the
+       evicted line in DRAM holds ``0d``
+   * - ``t8_reply_marker_pinned``
+     - A reply entry (hardware byte ``2d``) fills into a fully pinned set and retires
+       ``write`` through the write buffer with a waiter behind it
+     - The waiter and the entry line in DRAM keep byte 40 at ``2d``
+     - The fill shows ``2d``. The waiter is handed ``0d``, and DRAM holds ``0d``

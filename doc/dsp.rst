@@ -8,11 +8,12 @@ the cache, and passes the lock and the same line to the next packet of the flow.
 holds 256 contexts, a 256-entry lock table and the waiter and ready lists, which are linked
 through the contexts so that no queue between them can fill.
 
-The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains four
+The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains five
 modules: ``kn_dsp`` (context pool, entry, lock glue, handoff, ready list),
-``kn_dsp_lock`` (lock table), ``kn_dsp_dispatch`` (thread assignment and bank load) and
-``kn_dsp_retire`` (retire bus and reorder records). Layouts private to the unit are in
-``kn_dsp_defs.vh``.
+``kn_dsp_lock`` (lock table), ``kn_dsp_dispatch`` (thread assignment and bank load),
+``kn_dsp_retire`` (retire bus and reorder records) and ``kn_dsp_partner`` (partner
+commands). ``kn_dsp_partner`` uses the parser's hash module ``kn_fex_hash``, which the file
+list names. Layouts private to the unit are in ``kn_dsp_defs.vh``.
 
 Ports
 -----
@@ -48,6 +49,10 @@ Ports
      - in
      - 256
      - ``AGE_TIMEOUT`` of class k in bits 32k+31:32k
+   * - ``cfg_seed``, ``cfg_bucket_log2``
+     - in
+     - 64, 5
+     - Hash seed for partner keys, and the bucket count for the log entry of a failed pair
    * - ``dsp_fex_ctx_*``
      - out, in, out
      - 1, 1, 8
@@ -63,11 +68,12 @@ Ports
    * - ``dsp_fsc_*``
      - out, in
      - as in the architecture
-     - Ordered command stream to the cache (lookup, retire and age check)
+     - Ordered command stream to the cache (lookup, retire and age check), with
+       ``dsp_fsc_partner`` and ``dsp_fsc_seq``
    * - ``fsc_dsp_*``
      - in
      - as in the architecture
-     - Lookup answers and retire outcomes, without backpressure
+     - Lookup answers and retire outcomes, without backpressure, with ``fsc_dsp_index``
    * - ``dsp_cl_*``
      - out
      - 1, 6, 1, 512, 13, 8, 9
@@ -89,6 +95,20 @@ Ports
      - out
      - 1, 2
      - Age check outcome, without backpressure
+   * - ``cnt_event``
+     - out
+     - 32
+     - Counter events, of which only ``PAIR_FAILED`` is raised
+   * - ``ev_valid``, ``ev_code``, ``ev_seq``, ``ev_addr``, ``ev_syndrome``
+     - out
+     - 1, 5, 9, 32, 32
+     - Error log source: ``KN_EV_PAIR_FAILED`` with the retiring packet's sequence number and
+       the partner key's bucket index, syndrome zero
+   * - ``dsp_free_contexts``, ``dsp_free_locks``
+     - out
+     - 9, 9
+     - Free contexts (those offered to the parser included) and free lock entries, one cycle
+       behind the pool and the table
    * - ``status_drained``
      - out
      - 1
@@ -96,8 +116,8 @@ Ports
        took last. The top level raises ``STATUS.DRAINED`` only while the parser and receive
        are idle too.
 
-No channel has a field beyond those of the architecture. The unit raises no counter event,
-because every counter that its packets touch is counted by the parser, the cache, flow
+No channel has a field beyond those of the architecture. The unit counts only failed pairs,
+because every other counter that its packets touch is counted by the parser, the cache, flow
 lookup, the cluster or the back end. ``kn_age`` counts the age checks from their outcomes.
 
 Context life
@@ -120,16 +140,16 @@ accesses per pass of a packet.
      - Entry
      - Dispatch
    * - Line
-     - Lookup status and the 64-byte line
+     - Lookup status, entry index and the 64-byte line
      - Lookup answer or handoff
-     - Dispatch
+     - Dispatch, partner retire
    * - Retire view
      - Key, hash and descriptor
      - Entry
      - Retire
    * - Waiter view
-     - Key, hash, stamp and auto-insert flag
-     - Entry
+     - Key, hash, stamp, auto-insert flag, sequence number and partner flag
+     - Entry, or a partner command's entry into the lock stage
      - Release of the lock owner ahead of this packet
 
 A thread record (context, status, header information and bank words 26 to 31 as dispatched)
@@ -265,9 +285,13 @@ packet's context and sequence number for the meter journal. Beat 1 carries the l
 entry address is ``DISPATCH`` of the packet's class. If the engine is quarantined in the
 cycle that beat 0 is on the bus, the beat is withdrawn and sent again to another thread.
 
+Beat 1 carries the flow's entry index in word 26 bits 29:8 when the status is ``HIT``,
+``NEW`` or ``POISONED``, and zero there otherwise. A waiter handed the line gets the index
+of the retire that handed it on.
+
 A packet is dispatched only while the running threads plus the entries of the 64-deep retire
-queue (and an age check that has yet to push its release) are fewer than 62, so a retire never
-finds that queue full.
+queue, the partner commands that wait for the lock stage (and an age check that has yet to
+push its release) are fewer than 62, so a retire never finds that queue full.
 
 Age checks
 ----------
@@ -310,12 +334,79 @@ therefore inserts it anew. The outcome is sent when the release leaves
 the lock stage, and the context returns to the pool then, or at the retire outcome when an
 expiry passes the lock to a packet of the same flow.
 
+Partner commands
+----------------
+
+A retire whose ``done`` bits 9:8 are ``pair`` (1) or ``unpair`` (2) makes a partner command,
+unless the packet faulted, is being reissued or has no lock (``NO_FLOW``). A packet without
+a result word has no partner key. Its command fails at once and is counted and logged with
+bucket index zero.
+
+The command keeps the retiring packet's context. Its own lock is released as usual, but that
+release neither frees the context nor waits for the retire outcome. The partner key is built
+in five pipelined cycles: the addresses and ports that the first result word's
+``SRC_ADDR``, ``DST_ADDR``, ``SRC_PORT`` and ``DST_PORT`` rewrite (ports only for TCP and
+UDP) replace the packet's own, the two 18-byte strings are ordered as the parser orders
+them, and ``kn_fex_hash`` hashes the key with ``cfg_seed``. The command then waits in a
+64-deep queue with the packet's reorder record. It enters the lock stage as an arrival once
+its packet's own release has passed the lock stage, with priority over new packets and age
+checks, and the held record is written in the next cycle. A partner arrival that meets a
+held lock waits like a packet.
+
+The partner lookup (``dsp_fsc_partner`` set, never auto-inserted) is answered into the line
+array, and the context joins the ready list. At the head of the list the partner stage
+takes it instead of the dispatcher, reads the answer, and pushes a retire that it builds
+itself into the retire queue:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Answer
+     - Retire
+     - Counted as failed
+   * - ``pair``
+     - ``NOT_FOUND``
+     - ``insert`` of the partner line
+     - When the insert outcome is ``NOT_FOUND`` (bucket full)
+   * - ``pair``
+     - ``HIT`` with the reply marker
+     - ``write`` of the partner line
+     - No
+   * - ``pair``
+     - ``POISONED``
+     - ``relearn`` of the partner line
+     - No
+   * - ``pair``
+     - ``HIT`` without the reply marker, ``LOOKUP_ERROR`` or ``ALIAS``
+     - ``discard``
+     - Yes
+   * - ``unpair``
+     - ``HIT`` or ``POISONED`` whose reply marker differs from the retiring flow's
+     - ``delete``
+     - No
+   * - ``unpair``
+     - Any other
+     - ``discard``
+     - No
+
+The partner line holds the partner key, the hardware byte with valid, the reply marker and
+the class from ``done`` bits 14:12, the packet's stamp and bank words 22 to 25 at retire as
+its state words. A ``discard`` keeps the answered line with the packet's stamp. The
+retiring flow's reply marker is bit 5 of the hardware byte of its dispatched line, and zero
+for a flow dispatched without a line. The partner retire then releases the partner key's
+lock by the rules of the handoff table, and frees the context. A failed pair is counted in
+``cnt_event`` bit ``PAIR_FAILED`` and logged once.
+
+The retire line of every packet keeps the reply marker of its dispatched line.
+
 Retire and reissue
 ------------------
 
 The retire bus is read without backpressure. The reorder record is written two cycles after
 beat 1, with bank words 8 to 23 as the edit words and the header information saved at
-dispatch. A fault gives a record with no result word and reason 0x80 + fault code.
+dispatch, except that a packet with a partner command writes it once the command has entered
+the lock stage (at least seven cycles after beat 1). A fault gives a record with no result word and reason 0x80 + fault code.
 
 A packet is reissued when its thread retires with fault code 8 or was running on an engine
 whose ``cl_dsp_failed`` bit rose. It keeps its context, its lock and its waiters, writes no
@@ -381,15 +472,26 @@ the count of valid entries always equals the count of holders, so no entry outli
 packet.
 
 The bound checkers are ``kn_dsp_chk`` for the ports and queues and
-``kn_dsp_lock_chk`` for the lock table, both in ``dv/sva/kn_dsp_chk.sv``. The flow-state
-testbench (``make test-fs``) runs the dispatcher together with ``kn_fsc`` and ``kn_flk``
-against a reference of the flow table, including the age checks.
+``kn_dsp_lock_chk`` for the lock table, both in ``dv/sva/kn_dsp_chk.sv``. ``kn_dsp_chk``
+also checks that the free count equals the pool, that the partner queues never overflow and
+that a held record follows its command's entry. The flow-state testbench (``make test-fs``)
+runs the dispatcher together with ``kn_fsc`` and ``kn_flk`` against a reference of the flow
+table, including the age checks, the partner commands (``partner_*`` cases), the entry index
+in bank word 26, the sequence number and partner flag of every cache command, the
+``PAIR_FAILED`` events and log entries, and the free counts of a drained block.
 
 Limitations
 -----------
 
 * A packet behind a kept check looks its flow up again instead of taking the line from the
   check, because an age-check answer does not pin the line.
+* Inserts are decided one at a time at the head of the retire queue, partner inserts
+  included. Each waits for a bucket read in ``kn_flk``, so a burst of pairs into flows that
+  are not on chip drains one insert decision at a time, and other releases wait behind it
+  (``partner_lock_table_full`` runs about 52,600 cycles for 300 packets, 240 of which pair
+  new reply entries).
+* A partner lookup stamps an existing entry of the partner key with the retiring packet's
+  stamp, also when the pair then fails on an original-direction entry.
 * A reissued packet's new parse replaces its fields and key in the fields array. When the
   reissue read has an uncorrectable error, a packet that was dispatched without a line shows
   the new (zero) key in words 16 to 25.

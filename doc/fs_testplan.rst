@@ -351,6 +351,75 @@ from ``make test-fs`` on the design as it stands.
        answered while packets are still being dispatched.
      - Age checks in the gaps of traffic
      - Pass
+   * - ``partner_pair_empty``
+     - A connection's original packet retires ``write`` with a source translation in its first
+       result word and a ``pair``. The reply entry must be inserted with the pair's line,
+       two reply packets must see ``HIT`` with the reply marker (the second from the cache),
+       and the original's next packet must see its own marker clear.
+     - Pair into an empty bucket, reply marker through the cache
+     - Known failure, see Open failures
+   * - ``partner_pair_replace``
+     - A ``pair`` over a stale reply entry in DRAM, then a second ``pair`` while the reply entry
+       is on chip. Each must replace the entry, and the reply packets must see the new state
+       words.
+     - Pair replacing a reply entry
+     - Known failure, see Open failures
+   * - ``partner_pair_full``
+     - A ``pair`` whose partner key's bucket holds eight other flows must fail, be counted once
+       in ``PAIR_FAILED`` and logged with the packet's sequence number and the bucket index,
+       and a reply must see ``NOT_FOUND``.
+     - Pair into a full bucket
+     - Pass
+   * - ``partner_pair_original``
+     - A ``pair`` whose partner key is an original-direction entry must fail and leave that
+       entry's state and marker.
+     - Pair onto an original entry
+     - Pass
+   * - ``partner_unpair``
+     - An ``unpair`` of a reply entry from an original flow must delete it, and an ``unpair`` of
+       an entry whose marker equals the retiring flow's must keep it, with no failure
+       counted.
+     - Unpair by marker
+     - Pass
+   * - ``partner_after_record``
+     - For four connections, a reply is sent in the cycle after the pairing packet's reorder
+       record. It must queue behind the partner command and see ``HIT`` with the pair's line.
+     - Partner command ahead of a later reply (review case T-10)
+     - Known failure, see Open failures
+   * - ``partner_relearn_pair``
+     - A poisoned original flow retires ``relearn`` with a ``pair`` over a poisoned reply
+       entry. The reply and the original must then see ``HIT``.
+     - Relearn carrying a pair (review case T-9)
+     - Known failure, see Open failures
+   * - ``partner_reissue_kill``
+     - A packet with a ``pair`` that is reissued after a parity error must make one command,
+       at its second retire. A killed packet whose retire bus still carries the ``done`` bits
+       must make none, and a ``pair`` without a result word must fail and be logged with
+       bucket index zero.
+     - Reissued, killed and result-less packets
+     - Known failure, see Open failures
+   * - ``partner_lock_table_full``
+     - 300 packets of distinct flows with long run times, each retiring with a ``pair`` or an
+       ``unpair``, fill all 256 lock entries. The block must drain with every context and
+       lock back in the pool, ``FREE_LOCKS`` must have reached zero, and DRAM must match the
+       reference.
+     - Lock table full with partner commands in flight
+     - Known failure, see Open failures
+
+The reference decides each partner command at its packet's retire, from the ``done`` bits,
+the first result word and bank words 8 to 16 and 22 to 25 as the retire bus carried them. It
+builds the partner key in its own code (the canonical order of the interface specification,
+hashed by the bench's CRC), and applies the rules of "Translated flows": insert, replace or
+relearn a reply entry, fail on an original-direction entry or a full bucket, and delete by
+marker. It does not model a partner lookup that ends in ``LOOKUP_ERROR`` or ``ALIAS``, nor a
+packet of the partner key that arrives before the pairing packet's record, whose outcome the
+specification leaves free, so no case sends one. The bench counts the expected failures and
+matches every ``PAIR_FAILED`` log entry of the dispatcher to one of them by sequence number
+and bucket index. It also checks, for every packet, the entry index in bank word 26 (zero
+unless the status is ``HIT``, ``NEW`` or ``POISONED``, in the flow's bucket, the same for
+the life of the entry, and the slot that owns the flow in DRAM at the end of the case), the
+sequence number and partner flag of every cache command, and ``FREE_CONTEXTS`` and
+``FREE_LOCKS`` of a drained block.
 
 Every age check is also compared with the reference when the dispatcher takes it. The
 reference skips a flow that has a packet between arrival and retire, gives ``GONE`` for a
@@ -460,6 +529,13 @@ Open failures
      - Input
      - Expected
      - Seen
+   * - ``partner_pair_empty``, ``partner_pair_replace``, ``partner_after_record``,
+       ``partner_relearn_pair``, ``partner_reissue_kill``, ``partner_lock_table_full``
+     - A ``pair`` writes a reply entry with bit 5 of its hardware byte set
+     - The reply entry keeps the marker in the cache and in DRAM
+     - ``kn_fsc`` rebuilds the hardware byte without bit 5 when it writes a retire line and
+       when it reads a cached line, so replies see an original-direction entry. The same
+       cases pass on a copy of the design whose cache line merge keeps bit 5.
    * - ``cache_rate_new_100``
      - 12,000 SYNs of new flows at line rate
      - Every offered command is accepted while the fills are installed

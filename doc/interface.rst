@@ -1087,9 +1087,10 @@ at its own retire. A ``relearn`` may carry a ``pair``, which replaces a poisoned
 entry, so recovering the original flow also recovers its reply entry. Each entry ages by
 its own aging class, and an age check of one direction does not touch the other.
 
-Partner commands are not built in this release. A ``done`` with bits 9:8 other than zero
-acts as if they were zero, and the firewall firmware drops a reply to a translated
-connection, because it finds no flow.
+A ``pair`` whose partner lookup ends in ``LOOKUP_ERROR`` or ``ALIAS`` changes nothing and
+is counted as failed. A packet dispatched with ``NO_FLOW`` makes no partner command. The
+partner lookup sets the last-seen stamp of an existing entry of the partner key to the
+retiring packet's stamp, as any lookup does, also when the ``pair`` then fails.
 
 Meters
 ------

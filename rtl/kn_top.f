@@ -36,6 +36,7 @@ fex/kn_fex.v
 dsp/kn_dsp_lock.v
 dsp/kn_dsp_retire.v
 dsp/kn_dsp_dispatch.v
+dsp/kn_dsp_partner.v
 dsp/kn_dsp.v
 fsc/kn_fsc_word_enc.v
 fsc/kn_fsc_word_dec.v

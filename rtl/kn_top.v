@@ -561,6 +561,21 @@ module kn_top (
   wire [KN_STAMP_W-1:0] age_dsp_now;
   wire dsp_age_valid;
   wire [1:0] dsp_age_result;
+  wire dsp_fsc_partner;
+  wire [KN_SEQ_W-1:0] dsp_fsc_seq;
+  wire [KN_CTX_W:0] dsp_free_contexts;
+  wire [KN_CTX_W:0] dsp_free_locks;
+  wire [KN_CNT_NUM-1:0] dsp_cnt_event;
+  wire dsp_ev_valid;
+  wire [KN_CTL_EV_CODE_W-1:0] dsp_ev_code;
+  wire [KN_SEQ_W-1:0] dsp_ev_seq;
+  wire [EV_WORD_W-1:0] dsp_ev_addr;
+  wire [EV_WORD_W-1:0] dsp_ev_syndrome;
+
+  // The cache gives the entry index with its valid bit in fsc_dsp_entry until it drives
+  // fsc_dsp_index itself
+  wire [ENTRY_W-1:0] fsc_dsp_index = fsc_dsp_entry[ENTRY_W] ? fsc_dsp_entry[ENTRY_W-1:0] :
+      {ENTRY_W{1'b0}};
 
   kn_dsp u_dsp (
       .clk                (clk),
@@ -569,6 +584,8 @@ module kn_top (
       .cfg_mal_action     (cfg_mal_action),
       .cfg_quarantine     (cfg_quarantine),
       .cfg_auto_insert    (cfg_auto_insert),
+      .cfg_seed           (cfg_seed),
+      .cfg_bucket_log2    (cfg_bucket_log2),
       .dsp_fex_ctx_valid  (dsp_fex_ctx_valid),
       .dsp_fex_ctx_ready  (dsp_fex_ctx_ready),
       .dsp_fex_ctx        (dsp_fex_ctx),
@@ -597,12 +614,15 @@ module kn_top (
       .dsp_fsc_line       (dsp_fsc_line),
       .dsp_fsc_unlock     (dsp_fsc_unlock),
       .dsp_fsc_entry      (dsp_fsc_entry),
+      .dsp_fsc_partner    (dsp_fsc_partner),
+      .dsp_fsc_seq        (dsp_fsc_seq),
       .fsc_dsp_valid      (fsc_dsp_valid),
       .fsc_dsp_op         (fsc_dsp_op),
       .fsc_dsp_ctx        (fsc_dsp_ctx),
       .fsc_dsp_status     (fsc_dsp_status),
       .fsc_dsp_line       (fsc_dsp_line),
       .fsc_dsp_entry      (fsc_dsp_entry),
+      .fsc_dsp_index      (fsc_dsp_index),
       .dsp_cl_valid       (dsp_cl_valid),
       .dsp_cl_thread      (dsp_cl_thread),
       .dsp_cl_beat        (dsp_cl_beat),
@@ -639,6 +659,14 @@ module kn_top (
       .age_dsp_now        (age_dsp_now),
       .dsp_age_valid      (dsp_age_valid),
       .dsp_age_result     (dsp_age_result),
+      .cnt_event          (dsp_cnt_event),
+      .ev_valid           (dsp_ev_valid),
+      .ev_code            (dsp_ev_code),
+      .ev_seq             (dsp_ev_seq),
+      .ev_addr            (dsp_ev_addr),
+      .ev_syndrome        (dsp_ev_syndrome),
+      .dsp_free_contexts  (dsp_free_contexts),
+      .dsp_free_locks     (dsp_free_locks),
       .status_drained     (dsp_drained)
   );
 
@@ -1216,8 +1244,6 @@ module kn_top (
       .cnt_event           (age_cnt_event)
   );
 
-  // Units that do not drive these yet
-  wire [KN_CNT_NUM-1:0] dsp_cnt_event = {KN_CNT_NUM{1'b0}};
 
   // Register file
   kn_csr u_csr (
@@ -1373,14 +1399,9 @@ module kn_top (
   wire [EV_WORD_W-1:0] age_ev_addr = {EV_WORD_W{1'b0}};
   wire [EV_WORD_W-1:0] age_ev_syndrome = {EV_WORD_W{1'b0}};
 
-  wire dsp_ev_valid = 1'b0;
-  wire [KN_CTL_EV_CODE_W-1:0] dsp_ev_code = KN_EV_PAIR_FAILED;
   wire [KN_CTL_UNIT_W-1:0] dsp_ev_unit = KN_UNIT_DSP;
   wire [KN_ENG_W-1:0] dsp_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] dsp_ev_thread = {KN_TID_W{1'b0}};
-  wire [KN_SEQ_W-1:0] dsp_ev_seq = {KN_SEQ_W{1'b0}};
-  wire [EV_WORD_W-1:0] dsp_ev_addr = {EV_WORD_W{1'b0}};
-  wire [EV_WORD_W-1:0] dsp_ev_syndrome = {EV_WORD_W{1'b0}};
 
   // Error manager, sources in log port order
   kn_err #(
@@ -1489,8 +1510,14 @@ module kn_top (
       .irq                 (irq)
   );
 
+  // The cache does not take the partner flag and sequence number yet, and the register file
+  // has no free-count inputs yet
   wire unused_ok = ^{
     pbuf_free_count,
+    dsp_fsc_partner,
+    dsp_fsc_seq,
+    dsp_free_contexts,
+    dsp_free_locks,
     cl_trace_valid,
     cl_trace_tid,
     cl_trace_pc,

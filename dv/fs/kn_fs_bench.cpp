@@ -29,6 +29,12 @@ constexpr uint32_t kReissueBit = 1u << 28;
 constexpr uint32_t kFscCounters = 1u << 12 | 1u << 13 | 1u << 20 | 1u << 21;
 constexpr uint32_t kFlkCounters = 1u << 8 | 1u << 9 | 1u << 10 | 1u << 11 | 1u << 23;
 
+// Partner commands: PAIR_FAILED counter, log code and the entry index in bank word 26
+constexpr unsigned kPairFailedCounter = 29;
+constexpr uint32_t kDspCounters = 1u << kPairFailedCounter;
+constexpr unsigned kEvPairFailed = 9;
+constexpr uint32_t kIndexMask = 0x3FFFFFu << 8;
+
 template <typename Wide>
 void put_bits(Wide &wide, unsigned lsb, unsigned width, uint64_t value) {
   for (unsigned i = 0; i < width; i++) {
@@ -115,6 +121,11 @@ void FsBench::start(const BenchConfig &config) {
   failed_since_ = {};
   fsc_events_ = {};
   flk_events_ = {};
+  dsp_events_ = {};
+  dsp_logs_ = 0;
+  partners_.clear();
+  id_by_context_ = {};
+  previous_by_context_ = {};
   stray_events_ = 0;
   issue_ = Issue();
   scrub_rows_.clear();
@@ -226,11 +237,12 @@ void FsBench::reset_in_traffic(unsigned cycles) {
   last_progress_ = cycle_;
 }
 
-void FsBench::preload(const FlowSpec &flow, const uint32_t state[4], unsigned age_class, bool poison) {
+void FsBench::preload(const FlowSpec &flow, const uint32_t state[4], unsigned age_class, bool poison,
+                      bool reply) {
   const Key key = key_of(flow);
   const uint64_t hash = flow_hash(key.data(), 40, config_.table.seed);
   Line line;
-  const int entry = ref_->preload(key, hash, state, age_class, stamp_of(timestamp_), poison, &line);
+  const int entry = ref_->preload(key, hash, state, age_class, stamp_of(timestamp_), poison, &line, reply);
   if (entry < 0) {
     fail("preload into a full bucket");
     return;
@@ -386,8 +398,12 @@ void FsBench::drive() {
     top_->cl_dsp_beat = retire_beat_;
     for (unsigned i = 0; i < 16; i++) top_->cl_dsp_data[i] = packet.retire_bank[16 * retire_beat_ + i];
     const Plan &plan = packet.plan;
-    const bool done = retire_beat_ == 0 && !plan.fault;
-    top_->cl_dsp_done = done ? (plan.disposition & 7) | (plan.age_class & 7) << 4 : 0;
+    // A faulted run carries no done, except that a partner plan keeps its done bits on the bus
+    // to show that a kill ignores them
+    const bool done = retire_beat_ == 0 && (!plan.fault || plan.partner);
+    top_->cl_dsp_done = done ? (plan.disposition & 7) | (plan.age_class & 7) << 4 | (plan.partner & 3) << 8 |
+                                   (plan.partner_class & 7) << 12
+                             : 0;
     top_->cl_dsp_result0 = plan.result[0];
     top_->cl_dsp_result1 = plan.result[1];
     top_->cl_dsp_results = plan.results;
@@ -471,9 +487,15 @@ void FsBench::on_dispatch_beat() {
       expect(seen == want, name + "bank word " + std::to_string(i) + " expected " + hex32(want) + " seen " + hex32(seen));
     }
 
-    // Status and line against the reference
-    const std::string mismatch = ref_->dispatch(packet.id, status, thread.bank + 16);
+    // Status and line against the reference, the entry index of word 26 apart
+    uint32_t line_words[16];
+    std::memcpy(line_words, thread.bank + 16, sizeof line_words);
+    const uint32_t index = (line_words[10] & kIndexMask) >> 8;
+    line_words[10] &= ~kIndexMask;
+    const std::string mismatch = ref_->dispatch(packet.id, status, line_words);
     expect(mismatch.empty(), mismatch);
+    const std::string index_error = ref_->check_index(packet.id, status, index);
+    expect(index_error.empty(), index_error);
     packet.plan = policy_(packet, random_);
   }
   packet.dispatched = true;
@@ -485,6 +507,12 @@ void FsBench::on_dispatch_beat() {
   std::memcpy(packet.retire_bank, thread.bank, sizeof packet.retire_bank);
   for (unsigned i = 8; i < 28; i++) packet.retire_bank[i] = uint32_t(random_());
   for (unsigned i = 0; i < 4; i++) packet.retire_bank[28 + i] = packet.plan.state[i];
+  if (packet.plan.edits_given) {
+    for (unsigned i = 0; i < 9; i++) packet.retire_bank[8 + i] = packet.plan.edit[i];
+  }
+  if (packet.plan.partner) {
+    for (unsigned i = 0; i < 4; i++) packet.retire_bank[22 + i] = packet.plan.partner_state[i];
+  }
   thread.id = packet.id;
   thread.state = Thread::kRunning;
   thread.held = packet.plan.delay >= 1000000000u;
@@ -607,16 +635,63 @@ void FsBench::sample() {
   // Count events, each on the unit that owns the counter
   const uint32_t fsc = top_->cnt_fsc;
   const uint32_t flk = top_->cnt_flk;
+  const uint32_t dsp = top_->cnt_dsp;
   for (unsigned bit = 0; bit < 32; bit++) {
     fsc_events_[bit] += fsc >> bit & 1;
     flk_events_[bit] += flk >> bit & 1;
+    dsp_events_[bit] += dsp >> bit & 1;
   }
-  const uint32_t stray = (fsc & ~kFscCounters) | (flk & ~kFlkCounters);
+  const uint32_t stray = (fsc & ~kFscCounters) | (flk & ~kFlkCounters) | (dsp & ~kDspCounters);
   if (stray & ~stray_events_) {
     char text[96];
     std::snprintf(text, sizeof text, "counter events %08x from a unit that does not own them", stray & ~stray_events_);
     fail(text);
     stray_events_ |= stray;
+  }
+
+  // Failed pairs are logged with the retiring packet's sequence number and the bucket index
+  if (top_->ev_dsp_valid) {
+    dsp_logs_++;
+    const unsigned seq = top_->ev_dsp_seq;
+    const uint32_t bucket = top_->ev_dsp_addr;
+    bool matched = false;
+    for (BenchPartner &made : partners_) {
+      if (made.logged || !made.outcome.failed || made.seq != seq || made.outcome.bucket != bucket) continue;
+      made.logged = true;
+      matched = true;
+      break;
+    }
+    expect(top_->ev_dsp_code == kEvPairFailed, "dispatcher log code " + std::to_string(top_->ev_dsp_code));
+    expect(matched, "PAIR_FAILED log for sequence number " + std::to_string(seq) + " bucket " +
+                        std::to_string(bucket) + " that the reference did not fail");
+  }
+
+  // Every lookup and retire names the sequence number of its context's packet, and only a
+  // retired packet's partner command sets the partner flag. A retire may still be queued when
+  // its context has gone to the next packet.
+  const bool age_release = age_check_state_ == kAgeTaken || (age_result_ >= 0 && cycle_ < age_result_cycle_ + 64);
+  if (top_->fsc_cmd_valid && top_->fsc_cmd_ready && top_->dsp_fsc_op_seen != 2 &&
+      !(top_->dsp_fsc_op_seen == 1 && age_release)) {
+    uint64_t owner = id_by_context_[top_->dsp_fsc_ctx_seen];
+    const uint64_t previous = previous_by_context_[top_->dsp_fsc_ctx_seen];
+    if (top_->dsp_fsc_op_seen == 1 && packets_.count(owner) && packets_.count(previous) &&
+        packets_[owner].seq != top_->dsp_fsc_seq && packets_[previous].seq == top_->dsp_fsc_seq) {
+      owner = previous;
+    }
+    auto found = packets_.find(owner);
+    if (found == packets_.end()) {
+      fail("cache command for context " + std::to_string(top_->dsp_fsc_ctx_seen) + " with no packet");
+    } else {
+      const BenchPacket &packet = found->second;
+      const std::string name = "packet " + std::to_string(packet.id) + " ";
+      expect(top_->dsp_fsc_seq == packet.seq, name + "cache command with sequence number " +
+                                                  std::to_string(top_->dsp_fsc_seq));
+      if (top_->dsp_fsc_partner) {
+        expect(packet.retired && packet.plan.partner, name + "partner command without a partner in done");
+      } else if (top_->dsp_fsc_op_seen == 0) {
+        expect(!packet.retired, name + "lookup without the partner flag after its retire");
+      }
+    }
   }
 
   // Cache issue stage
@@ -647,6 +722,8 @@ void FsBench::sample() {
     BenchPacket &packet = packets_[presented_];
     presenting_ = false;
     contexts_out_.insert(packet.context);
+    previous_by_context_[packet.context] = id_by_context_[packet.context];
+    id_by_context_[packet.context] = packet.id;
     if (by_seq_.count(packet.seq)) fail("sequence number reused while in flight");
     by_seq_[packet.seq] = packet.id;
     next_seq_ = (next_seq_ + 1) % 512;
@@ -669,6 +746,20 @@ void FsBench::sample() {
         packet.first_retire_cycle = cycle_;
       } else {
         ref_->retire(packet.id, plan.disposition, plan.age_class, plan.state, plan.fault != 0);
+        if (plan.partner && !plan.fault) {
+          PartnerCommand command;
+          command.command = plan.partner;
+          command.age_class = plan.partner_class;
+          command.results = plan.results;
+          command.result0 = plan.result[0];
+          for (unsigned i = 0; i < 9; i++) command.words[i] = packet.retire_bank[8 + i];
+          for (unsigned i = 0; i < 4; i++) command.state[i] = packet.retire_bank[22 + i];
+          BenchPartner made;
+          made.id = packet.id;
+          made.seq = packet.seq;
+          made.outcome = ref_->partner(packet.id, packet.bank[0] >> 20 & 1, command);
+          if (made.outcome.made) partners_.push_back(made);
+        }
         packet.retired = true;
         packet.retire_cycle = cycle_;
       }
@@ -826,6 +917,23 @@ void FsBench::finish_checks(bool check_table) {
     expect(packet.recorded, "packet " + std::to_string(packet.id) + " never reached the reorder buffer");
   }
   expect(contexts_out_.empty(), std::to_string(contexts_out_.size()) + " contexts of ended packets not offered again");
+
+  // Failed pairs, counted and logged once each, and the free counts of a drained block
+  unsigned failed_pairs = 0;
+  for (const BenchPartner &made : partners_) {
+    if (!made.outcome.failed) continue;
+    failed_pairs++;
+    expect(made.logged, "failed pair of packet " + std::to_string(made.id) + " (" + made.outcome.what + ") not logged");
+  }
+  expect(dsp_events_[kPairFailedCounter] == failed_pairs,
+         "PAIR_FAILED counted " + std::to_string(dsp_events_[kPairFailedCounter]) + " times, reference " +
+             std::to_string(failed_pairs));
+  expect(dsp_logs_ == failed_pairs, "dispatcher logged " + std::to_string(dsp_logs_) + " events, reference " +
+                                        std::to_string(failed_pairs) + " failed pairs");
+  expect(free_locks() == 256, "free locks " + std::to_string(free_locks()) + " after the block drained");
+  expect(free_contexts() + contexts_.size() == 256,
+         "free contexts " + std::to_string(free_contexts()) + " with " + std::to_string(contexts_.size()) +
+             " held by the parser side");
   if (contexts_.empty()) expect(top_->status_drained, "status_drained low after the block drained");
 
   // Take the whole pool to show that no context leaked
@@ -877,6 +985,10 @@ bool FsBench::table_init(uint64_t limit) {
   ref_.reset(new FsRef(config_.table));
   return true;
 }
+
+unsigned FsBench::free_contexts() const { return top_->dsp_free_contexts; }
+
+unsigned FsBench::free_locks() const { return top_->dsp_free_locks; }
 
 std::array<unsigned, 32> FsBench::events() const {
   std::array<unsigned, 32> total{};

@@ -36,6 +36,22 @@ struct Plan {
   unsigned results = 1;
   uint32_t result[2] = {1, 0};
   uint32_t scribble = 0;
+
+  // Partner command in done bits 9:8 and 14:12. With edits_given, bank words 8 to 16 at
+  // retire are edit[] instead of random words; words 22 to 25 carry partner_state.
+  unsigned partner = 0;
+  unsigned partner_class = 0;
+  bool edits_given = false;
+  uint32_t edit[9] = {};
+  uint32_t partner_state[4] = {};
+};
+
+// A partner command as the reference decided it at its packet's retire
+struct BenchPartner {
+  uint64_t id = 0;
+  unsigned seq = 0;
+  PartnerOutcome outcome;
+  bool logged = false;
 };
 
 struct BenchPacket {
@@ -95,7 +111,8 @@ class FsBench {
   uint64_t cycle() const { return cycle_; }
 
   // Put a flow into the DRAM table as software would
-  void preload(const FlowSpec &flow, const uint32_t state[4], unsigned age_class, bool poison);
+  void preload(const FlowSpec &flow, const uint32_t state[4], unsigned age_class, bool poison,
+               bool reply = false);
   void set_read_error(uint64_t address, bool on);
 
   // Offer a poison write of a line on the write channel and wait for flk_fsc_poison_done
@@ -132,6 +149,14 @@ class FsBench {
 
   // Counter events seen on cnt_event of both units since start
   std::array<unsigned, 32> events() const;
+
+  // Partner commands decided by the reference, PAIR_FAILED events and log entries of the
+  // dispatcher, and its free counts
+  const std::vector<BenchPartner> &partners() const { return partners_; }
+  unsigned pair_failed_events() const { return dsp_events_[29]; }
+  unsigned pair_failed_logs() const { return dsp_logs_; }
+  unsigned free_contexts() const;
+  unsigned free_locks() const;
 
   const BenchPacket &packet(uint64_t id) const { return packets_.at(id); }
   unsigned dispatched_count() const { return dispatched_; }
@@ -223,6 +248,11 @@ class FsBench {
   std::array<uint64_t, 16> failed_since_{};
   std::array<unsigned, 32> fsc_events_{};
   std::array<unsigned, 32> flk_events_{};
+  std::array<unsigned, 32> dsp_events_{};
+  unsigned dsp_logs_ = 0;
+  std::vector<BenchPartner> partners_;
+  std::array<uint64_t, 256> id_by_context_{};
+  std::array<uint64_t, 256> previous_by_context_{};
   uint32_t stray_events_ = 0;
   bool poison_taken_ = false;
   unsigned poison_done_ = 0;

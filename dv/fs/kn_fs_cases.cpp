@@ -991,6 +991,7 @@ struct NamedCase {
 std::vector<NamedCase> with_lookup_cases(std::vector<NamedCase> cases);
 const std::vector<NamedCase> &cache_cases();
 std::vector<NamedCase> with_age_cases(std::vector<NamedCase> cases);
+std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases);
 
 const std::vector<NamedCase> &all_cases() {
   static std::vector<NamedCase> cases = with_lookup_cases({
@@ -1026,6 +1027,7 @@ const std::vector<NamedCase> &all_cases() {
   static const bool joined = [] {
     for (const NamedCase &item : cache_cases()) cases.push_back(item);
     cases = with_age_cases(cases);
+    cases = with_partner_cases(cases);
     return true;
   }();
   (void)joined;

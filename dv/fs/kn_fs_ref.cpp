@@ -4,6 +4,8 @@
 #include <cstdio>
 #include <cstring>
 
+#include "kn_parse_model.h"
+
 namespace kn {
 namespace fs {
 
@@ -95,7 +97,7 @@ unsigned FsRef::pending() const {
 }
 
 int FsRef::preload(const Key &key, uint64_t hash, const uint32_t state[4], unsigned age_class,
-                   uint32_t stamp, bool poison, Line *line) {
+                   uint32_t stamp, bool poison, Line *line, bool reply) {
   const uint32_t bucket_index = bucket_of(hash);
   Bucket &bucket = buckets_[bucket_index];
   std::set<unsigned> used;
@@ -112,7 +114,7 @@ int FsRef::preload(const Key &key, uint64_t hash, const uint32_t state[4], unsig
   flow.hash = hash;
   flow.preload_entry = int(bucket_index * 8 + way);
   flow.line = own_key_line(key);
-  flow.line[kLineHw] = uint8_t(kHwValid | (poison ? kHwPoison : 0) | (age_class & 7) << 2);
+  flow.line[kLineHw] = uint8_t(kHwValid | (poison ? kHwPoison : 0) | (reply ? kHwReply : 0) | (age_class & 7) << 2);
   put32(flow.line.data() + kLineStamp, stamp);
   for (unsigned i = 0; i < 4; i++) put32(flow.line.data() + kLineState + 4 * i, state[i]);
   flow.history.push_back(flow.line);
@@ -196,6 +198,7 @@ void FsRef::create(const FsPacket &packet, const uint32_t state[4], unsigned age
 void FsRef::erase(const Key &key) {
   Flow &flow = flows_[key];
   flow.exists = false;
+  flow.preload_entry = -1;
   Bucket &bucket = buckets_[bucket_of(flow.hash)];
   bucket.members.erase(key);
   bucket.recent_deletes++;
@@ -404,6 +407,163 @@ void FsRef::retire(uint64_t id, unsigned disposition, unsigned age_class, const 
   }
 }
 
+// Partner commands
+Key FsRef::partner_key(const FsPacket &packet, bool direction, const PartnerCommand &command) const {
+  const Key &own = packet.key;
+  const bool v4 = own[37] == 1;
+  const bool ports = own[36] == 6 || own[36] == 17;
+  std::array<uint8_t, 16> src{};
+  std::array<uint8_t, 16> dst{};
+  const unsigned src_at = direction ? 16 : 0;
+  const unsigned dst_at = direction ? 0 : 16;
+  std::memcpy(src.data(), own.data() + src_at, 16);
+  std::memcpy(dst.data(), own.data() + dst_at, 16);
+  unsigned src_port = unsigned(own[direction ? 34 : 32]) << 8 | own[direction ? 35 : 33];
+  unsigned dst_port = unsigned(own[direction ? 32 : 34]) << 8 | own[direction ? 33 : 35];
+
+  // Bank words hold addresses as byte strings, first byte lowest
+  auto take = [&](std::array<uint8_t, 16> &address, unsigned word) {
+    address.fill(0);
+    if (v4) {
+      put32(address.data() + 12, command.words[word]);
+    } else {
+      for (unsigned i = 0; i < 4; i++) put32(address.data() + 4 * i, command.words[word + i]);
+    }
+  };
+  if (command.result0 >> 10 & 1) take(src, 0);
+  if (command.result0 >> 11 & 1) take(dst, 4);
+  if (ports && (command.result0 >> 12 & 1)) src_port = command.words[8] & 0xFFFF;
+  if (ports && (command.result0 >> 13 & 1)) dst_port = command.words[8] >> 16;
+
+  // Order the two 18-byte strings as big-endian numbers
+  std::array<uint8_t, 18> src_string{};
+  std::array<uint8_t, 18> dst_string{};
+  std::memcpy(src_string.data(), src.data(), 16);
+  std::memcpy(dst_string.data(), dst.data(), 16);
+  src_string[16] = uint8_t(src_port >> 8);
+  src_string[17] = uint8_t(src_port);
+  dst_string[16] = uint8_t(dst_port >> 8);
+  dst_string[17] = uint8_t(dst_port);
+  const bool swap = src_string > dst_string;
+  const auto &a = swap ? dst_string : src_string;
+  const auto &b = swap ? src_string : dst_string;
+  Key key{};
+  std::memcpy(key.data(), a.data(), 16);
+  std::memcpy(key.data() + 16, b.data(), 16);
+  key[32] = a[16];
+  key[33] = a[17];
+  key[34] = b[16];
+  key[35] = b[17];
+  key[36] = own[36];
+  key[37] = own[37];
+  return key;
+}
+
+PartnerOutcome FsRef::partner(uint64_t id, bool direction, const PartnerCommand &command) {
+  PartnerOutcome outcome;
+  const FsRecord &record = records_.at(id);
+  const FsPacket &packet = record.packet;
+  if (command.command != kPartnerPair && command.command != kPartnerUnpair) return outcome;
+  if (!packet.flow_key) return outcome;
+  outcome.made = true;
+  if (command.results == 0) {
+    outcome.failed = true;
+    outcome.what = "no result word";
+    return outcome;
+  }
+  outcome.key = partner_key(packet, direction, command);
+  outcome.hash = flow_hash(outcome.key.data(), 40, config_.seed);
+  outcome.bucket = bucket_of(outcome.hash);
+  const bool own_line = record.status == kHit || record.status == kNew || record.status == kPoisoned;
+  const uint8_t own_marker = own_line ? (record.line[kLineHw] & kHwReply) : 0;
+  const uint32_t stamp = stamp_of(packet.timestamp);
+
+  Flow &flow = flows_[outcome.key];
+  flow.hash = outcome.hash;
+  if (command.command == kPartnerPair) {
+    if (flow.exists && !(flow.line[kLineHw] & (kHwReply | kHwPoison))) {
+      // An original-direction entry is left as it was, but the partner lookup stamps it
+      put32(flow.line.data() + kLineStamp, stamp);
+      flow.stamp_open = false;
+      flow.history.push_back(flow.line);
+      outcome.failed = true;
+      outcome.what = "original-direction entry";
+      return outcome;
+    }
+    if (!flow.exists && buckets_[outcome.bucket].members.size() >= 8) {
+      outcome.failed = true;
+      outcome.what = "bucket full";
+      return outcome;
+    }
+    const bool inserted = !flow.exists;
+    if (inserted) {
+      FsPacket made = packet;
+      made.key = outcome.key;
+      made.hash = outcome.hash;
+      create(made, command.state, command.age_class);
+      outcome.what = "inserted";
+    } else {
+      outcome.what = (flow.line[kLineHw] & kHwPoison) ? "relearned" : "replaced";
+    }
+    Line line{};
+    std::memcpy(line.data(), outcome.key.data(), 40);
+    line[kLineHw] = uint8_t(kHwValid | kHwReply | (command.age_class & 7) << 2);
+    put32(line.data() + kLineStamp, stamp);
+    for (unsigned i = 0; i < 4; i++) put32(line.data() + kLineState + 4 * i, command.state[i]);
+    flow.line = line;
+    flow.stamp_open = false;
+    flow.state_open = false;
+    if (inserted) {
+      flow.history.back() = line;
+    } else {
+      flow.history.push_back(line);
+    }
+    return outcome;
+  }
+
+  // Unpair deletes an entry whose reply marker differs from the retiring flow's
+  if (!flow.exists) {
+    outcome.what = "absent";
+    return outcome;
+  }
+  if ((flow.line[kLineHw] & kHwReply) != own_marker) {
+    erase(outcome.key);
+    outcome.what = "deleted";
+    return outcome;
+  }
+  put32(flow.line.data() + kLineStamp, stamp);
+  flow.stamp_open = false;
+  flow.history.push_back(flow.line);
+  outcome.what = "kept";
+  return outcome;
+}
+
+std::string FsRef::check_index(uint64_t id, unsigned status, uint32_t index) {
+  const FsRecord &record = records_.at(id);
+  char text[160];
+  if (status != kHit && status != kNew && status != kPoisoned) {
+    if (index == 0) return "";
+    std::snprintf(text, sizeof text, "packet %llu %s: bank word 26 entry index %u, expected zero",
+                  (unsigned long long)id, status_name(status), index);
+    return text;
+  }
+  Flow &flow = flows_[record.packet.key];
+  const uint32_t bucket = bucket_of(record.packet.hash);
+  if (index / 8 != bucket) {
+    std::snprintf(text, sizeof text, "packet %llu %s: entry index %u is not in bucket %u",
+                  (unsigned long long)id, status_name(status), index, bucket);
+    return text;
+  }
+  if (flow.preload_entry < 0) {
+    flow.preload_entry = int(index);
+    return "";
+  }
+  if (unsigned(flow.preload_entry) == index) return "";
+  std::snprintf(text, sizeof text, "packet %llu %s: entry index %u, expected %d", (unsigned long long)id,
+                status_name(status), index, flow.preload_entry);
+  return text;
+}
+
 std::vector<std::string> FsRef::check_dram(const std::function<Line(uint64_t)> &read_line) const {
   std::vector<std::string> errors;
   char text[200];
@@ -438,6 +598,11 @@ std::vector<std::string> FsRef::check_dram(const std::function<Line(uint64_t)> &
         continue;
       }
       valid.erase(owners[0]);
+      if (flow.preload_entry >= 0 && unsigned(flow.preload_entry) != bucket_index * 8 + owners[0]) {
+        std::snprintf(text, sizeof text, "flow with hash %016llx was dispatched with entry index %d but owns entry %u",
+                      (unsigned long long)flow.hash, flow.preload_entry, bucket_index * 8 + owners[0]);
+        errors.push_back(text);
+      }
       const Line entry = read_line(entry_address(bucket_index * 8 + owners[0]));
       bool known = false;
       for (const Line &version : flow.history) {

@@ -60,6 +60,30 @@ uint64_t get64(const uint8_t *bytes);
 void put64(uint8_t *bytes, uint64_t value);
 std::string line_text(const Line &line);
 
+// Partner commands: done bits 9:8 and 14:12 with the retire bank words they read
+constexpr uint8_t kHwReply = 0x20;
+constexpr unsigned kPartnerNone = 0;
+constexpr unsigned kPartnerPair = 1;
+constexpr unsigned kPartnerUnpair = 2;
+
+struct PartnerCommand {
+  unsigned command = kPartnerNone;
+  unsigned age_class = 0;
+  unsigned results = 0;
+  uint32_t result0 = 0;
+  uint32_t words[9] = {};
+  uint32_t state[4] = {};
+};
+
+struct PartnerOutcome {
+  bool made = false;
+  bool failed = false;
+  uint32_t bucket = 0;
+  Key key{};
+  uint64_t hash = 0;
+  const char *what = "";
+};
+
 struct FsConfig {
   uint64_t seed = 0;
   unsigned bucket_log2 = 12;
@@ -99,7 +123,7 @@ class FsRef {
 
   // Put a flow into DRAM before traffic; returns the entry index, or -1 when its bucket is full
   int preload(const Key &key, uint64_t hash, const uint32_t state[4], unsigned age_class,
-              uint32_t stamp, bool poison, Line *line);
+              uint32_t stamp, bool poison, Line *line, bool reply = false);
 
   // Take a flow found in DRAM as it is, for a restart after reset
   void adopt(const Key &key, uint64_t hash, uint32_t entry, const Line &line);
@@ -126,6 +150,16 @@ class FsRef {
   // A retire of a dispatched packet; fault set means killed (state left as it was)
   void retire(uint64_t id, unsigned disposition, unsigned age_class, const uint32_t state[4],
               bool fault);
+
+  // The partner command of a retired packet, as it stands once the command has run. direction
+  // is bank word 0 bit 20 at dispatch.
+  PartnerOutcome partner(uint64_t id, bool direction, const PartnerCommand &command);
+
+  // The canonical key of the packet's first output as edited
+  Key partner_key(const FsPacket &packet, bool direction, const PartnerCommand &command) const;
+
+  // Check the entry index of bank word 26 at dispatch; empty when allowed
+  std::string check_index(uint64_t id, unsigned status, uint32_t index);
 
   // An age check taken by the dispatcher at stamp now. A flow with a packet between arrival
   // and retire is skipped, and an expired flow is deleted.

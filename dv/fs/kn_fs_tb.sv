@@ -112,6 +112,17 @@ module kn_fs_tb (
 
     output wire [31:0] cnt_fsc,
     output wire [31:0] cnt_flk,
+    output wire [31:0] cnt_dsp,
+    output wire ev_dsp_valid,
+    output wire [4:0] ev_dsp_code,
+    output wire [8:0] ev_dsp_seq,
+    output wire [31:0] ev_dsp_addr,
+    output wire [8:0] dsp_free_contexts,
+    output wire [8:0] dsp_free_locks,
+    output wire dsp_fsc_partner,
+    output wire [8:0] dsp_fsc_seq,
+    output wire [1:0] dsp_fsc_op_seen,
+    output wire [7:0] dsp_fsc_ctx_seen,
     output wire ev_fsc_valid,
     output wire [4:0] ev_fsc_code,
     output wire ev_flk_valid,
@@ -185,10 +196,30 @@ module kn_fs_tb (
   wire [31:0] ev_flk_addr;
   wire [31:0] ev_flk_syndrome;
 
+  // Partner commands: the cache takes the entry index from fsc_dsp_entry until it drives
+  // fsc_dsp_index, and the partner flag and sequence number are watched by the bench
+  wire [ENTRY_W-1:0] fsc_dsp_index = fsc_dsp_entry[ENTRY_W] ? fsc_dsp_entry[ENTRY_W-1:0] : {ENTRY_W{1'b0}};
+  wire [31:0] ev_dsp_syndrome;
+  assign dsp_fsc_op_seen = dsp_fsc_op;
+  assign dsp_fsc_ctx_seen = dsp_fsc_ctx;
+
   kn_dsp u_dsp (
       .clk(clk),
       .dsp_fsc_entry(dsp_fsc_entry),
       .fsc_dsp_entry(fsc_dsp_entry),
+      .fsc_dsp_index(fsc_dsp_index),
+      .dsp_fsc_partner(dsp_fsc_partner),
+      .dsp_fsc_seq(dsp_fsc_seq),
+      .cfg_seed(cfg_seed),
+      .cfg_bucket_log2(cfg_bucket_log2),
+      .cnt_event(cnt_dsp),
+      .ev_valid(ev_dsp_valid),
+      .ev_code(ev_dsp_code),
+      .ev_seq(ev_dsp_seq),
+      .ev_addr(ev_dsp_addr),
+      .ev_syndrome(ev_dsp_syndrome),
+      .dsp_free_contexts(dsp_free_contexts),
+      .dsp_free_locks(dsp_free_locks),
       .rst_n(rst_n),
       .cfg_dispatch(cfg_dispatch),
       .cfg_mal_action(cfg_mal_action),

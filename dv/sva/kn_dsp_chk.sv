@@ -29,7 +29,16 @@ module kn_dsp_chk (
     input logic         rel_valid,
     input logic         dsp_age_valid,
     input logic [  2:0] age_state,
-    input logic         status_drained
+    input logic         status_drained,
+    input logic [  8:0] free_count,
+    input logic         pair_push,
+    input logic         pair_room,
+    input logic         pair_key_push,
+    input logic         pair_key_room,
+    input logic         pair_enter,
+    input logic         dsp_ord_valid,
+    input logic         pair_rel_push,
+    input logic         rel_push_any
 );
 
   // Cache commands hold until taken
@@ -77,12 +86,27 @@ module kn_dsp_chk (
   // Age checks take spare lock cycles only, one at a time, and each gets one outcome
   a_age_spare :
   assert property (@(posedge clk) disable iff (!rst_n)
-      age_dsp_valid && age_dsp_ready |-> !fex_dsp_valid && !rel_valid);
+      age_dsp_ready |-> $past(!fex_dsp_valid && !rel_valid));
   a_age_one :
   assert property (@(posedge clk) disable iff (!rst_n)
       age_dsp_valid && age_dsp_ready |=> !age_dsp_ready);
   a_age_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) dsp_age_valid |-> $past(age_state) != 3'd0);
+
+  // The free count follows the pool exactly
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) == $countones(ctx_free));
+
+  // Partner commands never find their queues full, and each held record leaves the cycle
+  // after its command enters the lock stage
+  a_pair_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_push |-> pair_room);
+  a_pair_key_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_key_push |-> pair_key_room);
+  a_pair_record :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_enter |=> dsp_ord_valid);
+  a_pair_retire_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_rel_push |-> rel_push_any);
 
   // Nothing is accepted in reset or in the first cycle after it
   a_reset_ready :
@@ -265,5 +289,14 @@ bind kn_dsp kn_dsp_chk u_kn_dsp_chk (
     .rel_valid        (rel_valid),
     .dsp_age_valid    (dsp_age_valid),
     .age_state        (age_state),
-    .status_drained   (status_drained)
+    .status_drained   (status_drained),
+    .free_count       (free_count),
+    .pair_push        (pair_in_valid),
+    .pair_room        (u_partner.hold_in_ready),
+    .pair_key_push    (u_partner.s5_valid),
+    .pair_key_room    (u_partner.key_in_ready),
+    .pair_enter       (pair_enter),
+    .dsp_ord_valid    (dsp_ord_valid),
+    .pair_rel_push    (pair_rel_push),
+    .rel_push_any     (rel_push_ready)
 );

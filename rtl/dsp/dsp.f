@@ -5,7 +5,9 @@
 ../common/kn_ram_1r1w.v
 ../common/kn_fifo.v
 ../common/kn_arb_rr.v
+../fex/kn_fex_hash.v
 kn_dsp_lock.v
 kn_dsp_retire.v
 kn_dsp_dispatch.v
+kn_dsp_partner.v
 kn_dsp.v

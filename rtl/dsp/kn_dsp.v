@@ -7,6 +7,8 @@ module kn_dsp (
     cfg_quarantine,
     cfg_auto_insert,
     cfg_age_timeout,
+    cfg_seed,
+    cfg_bucket_log2,
     dsp_fex_ctx_valid,
     dsp_fex_ctx_ready,
     dsp_fex_ctx,
@@ -35,12 +37,15 @@ module kn_dsp (
     dsp_fsc_line,
     dsp_fsc_unlock,
     dsp_fsc_entry,
+    dsp_fsc_partner,
+    dsp_fsc_seq,
     fsc_dsp_valid,
     fsc_dsp_op,
     fsc_dsp_ctx,
     fsc_dsp_status,
     fsc_dsp_line,
     fsc_dsp_entry,
+    fsc_dsp_index,
     dsp_cl_valid,
     dsp_cl_thread,
     dsp_cl_beat,
@@ -76,6 +81,14 @@ module kn_dsp (
     age_dsp_now,
     dsp_age_valid,
     dsp_age_result,
+    cnt_event,
+    ev_valid,
+    ev_code,
+    ev_seq,
+    ev_addr,
+    ev_syndrome,
+    dsp_free_contexts,
+    dsp_free_locks,
     status_drained
 );
 
@@ -89,6 +102,8 @@ module kn_dsp (
   input wire [KN_ENGINES-1:0] cfg_quarantine;
   input wire cfg_auto_insert;
   input wire [KN_AGE_CLASSES*KN_STAMP_W-1:0] cfg_age_timeout;
+  input wire [KN_HASH_W-1:0] cfg_seed;
+  input wire [KN_DSP_BUCKET_LOG2_W-1:0] cfg_bucket_log2;
   output wire dsp_fex_ctx_valid;
   input wire dsp_fex_ctx_ready;
   output wire [KN_CTX_W-1:0] dsp_fex_ctx;
@@ -117,12 +132,15 @@ module kn_dsp (
   output wire [KN_LINE_W-1:0] dsp_fsc_line;
   output wire dsp_fsc_unlock;
   output wire [KN_DSP_ENTRY_W-1:0] dsp_fsc_entry;
+  output wire dsp_fsc_partner;
+  output wire [KN_SEQ_W-1:0] dsp_fsc_seq;
   input wire fsc_dsp_valid;
   input wire [KN_DSP_OP_W-1:0] fsc_dsp_op;
   input wire [KN_CTX_W-1:0] fsc_dsp_ctx;
   input wire [KN_STATUS_W-1:0] fsc_dsp_status;
   input wire [KN_LINE_W-1:0] fsc_dsp_line;
   input wire [KN_DSP_ENTRY_W-1:0] fsc_dsp_entry;
+  input wire [KN_ENTRY_W-1:0] fsc_dsp_index;
   output wire dsp_cl_valid;
   output wire [KN_THREAD_W-1:0] dsp_cl_thread;
   output wire dsp_cl_beat;
@@ -151,13 +169,21 @@ module kn_dsp (
   output wire [KN_DSP_WORD_W-1:0] dsp_ord_hdr_info;
   output wire [KN_DSP_PUNT_W-1:0] dsp_ord_punt_reason;
   input wire age_dsp_valid;
-  output wire age_dsp_ready;
+  output reg age_dsp_ready;
   input wire [KN_HASH_W-1:0] age_dsp_hash;
   input wire [KN_KEY_W-1:0] age_dsp_key;
   input wire [KN_ENTRY_W-1:0] age_dsp_entry;
   input wire [KN_STAMP_W-1:0] age_dsp_now;
   output reg dsp_age_valid;
   output reg [1:0] dsp_age_result;
+  output wire [KN_CNT_NUM-1:0] cnt_event;
+  output wire ev_valid;
+  output wire [KN_DSP_EV_CODE_W-1:0] ev_code;
+  output wire [KN_SEQ_W-1:0] ev_seq;
+  output wire [KN_DSP_EV_WORD_W-1:0] ev_addr;
+  output wire [KN_DSP_EV_WORD_W-1:0] ev_syndrome;
+  output reg [KN_DSP_FREE_W-1:0] dsp_free_contexts;
+  output reg [KN_DSP_FREE_W-1:0] dsp_free_locks;
   output reg status_drained;
 
   localparam integer REL_DEPTH = 64;
@@ -187,6 +213,9 @@ module kn_dsp (
   end
 
   // Handshakes between the stages below
+  wire pair_enter;
+  wire pair_rel_push;
+  wire [KN_DSP_REL_W-1:0] pair_rel_data;
   wire entry_done;
   wire lock_arrive_ready;
   wire ready_entry_grant;
@@ -196,6 +225,7 @@ module kn_dsp (
 
   // Age check handshakes
   wire age_take;
+  wire age_held;
   wire age_room;
   wire age_answer;
   wire age_probe_result;
@@ -212,6 +242,8 @@ module kn_dsp (
   reg [KN_CTXS-1:0] no_lock;
   reg [KN_CTXS-1:0] reissued;
   reg [KN_CTXS-1:0] expect_outcome;
+  reg [KN_CTXS-1:0] partner;
+  reg [KN_CTXS-1:0] release_due;
 
   // ---------------------------------------------------------------------------
   // Context pool
@@ -275,16 +307,19 @@ module kn_dsp (
   wire [KN_DSP_B_W-1:0] b_rd_data;
   wire [KN_CTX_W-1:0] hand_waiter;
   wire [KN_DSP_B_W-1:0] hand_b_data;
+  wire pair_b_req;
+  wire pair_b_grant;
+  wire [KN_CTX_W-1:0] pair_b_addr;
 
   kn_ram_sp #(
       .WIDTH(KN_DSP_B_W),
       .DEPTH(KN_CTXS)
   ) u_line (
       .clk    (clk),
-      .rd_en  (b_rd_grant),
+      .rd_en  (b_rd_grant || pair_b_grant),
       .wr_en  (b_answer || b_hand),
-      .addr   (b_answer ? fsc_dsp_ctx : (b_hand ? hand_waiter : b_rd_addr)),
-      .wr_data(b_answer ? {fsc_dsp_entry, fsc_dsp_status, fsc_dsp_line} : hand_b_data),
+      .addr   (b_answer ? fsc_dsp_ctx : (b_hand ? hand_waiter : (b_rd_req ? b_rd_addr : pair_b_addr))),
+      .wr_data(b_answer ? {fsc_dsp_index, fsc_dsp_entry, fsc_dsp_status, fsc_dsp_line} : hand_b_data),
       .rd_data(b_rd_data)
   );
 
@@ -312,15 +347,23 @@ module kn_dsp (
   wire d_wr_en;
   reg [KN_DSP_D_W-1:0] d_wr_data;
 
+  wire pair_enter_valid;
+  wire [KN_CTX_W-1:0] pair_enter_ctx;
+  wire [KN_SEQ_W-1:0] pair_enter_seq;
+  wire [KN_KEY_W-1:0] pair_enter_key;
+  wire [KN_HASH_W-1:0] pair_enter_hash;
+  wire [KN_STAMP_W-1:0] pair_enter_stamp;
+
   kn_ram_sp #(
       .WIDTH(KN_DSP_D_W),
       .DEPTH(KN_CTXS)
   ) u_waiter_view (
       .clk    (clk),
       .rd_en  (d_rd_en),
-      .wr_en  (d_wr_en),
-      .addr   (d_rd_en ? peek_waiter_addr : entry_ctx_addr),
-      .wr_data(d_wr_data),
+      .wr_en  (d_wr_en || pair_enter),
+      .addr   (d_rd_en ? peek_waiter_addr : (pair_enter ? pair_enter_ctx : entry_ctx_addr)),
+      .wr_data(pair_enter ? {1'b1, pair_enter_seq, 1'b0, pair_enter_stamp, pair_enter_hash, pair_enter_key} :
+                   d_wr_data),
       .rd_data(d_rd_data)
   );
 
@@ -410,6 +453,8 @@ module kn_dsp (
       entry_hdr_info <= {in_word0[27:21], 1'b0, in_word5[31:16], in_word5[7:0]};
       entry_punt_reason <= in_action == KN_MACT_PUNT ? (KN_PUNT_MALFORMED | {3'd0, in_code}) : 8'd0;
       entry_payload <= {
+        2'd0,
+        fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W],
         {KN_DSP_ENTRY_W{1'b0}},
         {KN_STATUS_W{1'b0}},
         2'd0,
@@ -423,7 +468,7 @@ module kn_dsp (
       };
       a_wr_data <= {fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W], fex_dsp_key, fex_dsp_fields};
       c_wr_data <= {fex_dsp_desc, fex_dsp_hash, fex_dsp_key};
-      d_wr_data <= {in_syn, in_stamp, fex_dsp_hash, fex_dsp_key};
+      d_wr_data <= {1'b0, fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W], in_syn, in_stamp, fex_dsp_hash, fex_dsp_key};
     end
   end
 
@@ -431,7 +476,7 @@ module kn_dsp (
   assign entry_ctx_addr = entry_ctx;
   assign a_wr_en = entry_valid && entry_need_a && !a_rd_en;
   assign c_wr_en = entry_valid && entry_need_c && !c_rd_en;
-  assign d_wr_en = entry_valid && entry_need_d && !d_rd_en;
+  assign d_wr_en = entry_valid && entry_need_d && !d_rd_en && !pair_enter;
   wire entry_written = (!entry_need_a || a_wr_en) && (!entry_need_c || c_wr_en) &&
                        (!entry_need_d || d_wr_en);
 
@@ -450,6 +495,22 @@ module kn_dsp (
   wire [KN_THREAD_W-1:0] retired_thread;
   wire [KN_THREADS-1:0] reissue_mark;
   wire [KN_THREAD_W:0] running_count;
+  wire ord_busy;
+  wire [KN_DSP_REC_W-1:0] pair_held_record;
+  wire pair_in_valid;
+  wire pair_in_fail;
+  wire [KN_CTX_W-1:0] pair_in_ctx;
+  wire [KN_SEQ_W-1:0] pair_in_seq;
+  wire [1:0] pair_in_command;
+  wire [KN_AGE_CLASS_W-1:0] pair_in_class;
+  wire [KN_KEY_W-1:0] pair_in_key;
+  wire pair_in_dir;
+  wire [KN_DSP_WORD_W-1:0] pair_in_result0;
+  wire [KN_DSP_EDIT_WORDS*KN_DSP_WORD_W-1:0] pair_in_edit;
+  wire [KN_STATE_WORDS*KN_DSP_WORD_W-1:0] pair_in_state;
+  wire [KN_STAMP_W-1:0] pair_in_stamp;
+  wire pair_in_marker;
+  wire [KN_DSP_REC_W-1:0] pair_in_record;
 
   kn_dsp_retire u_retire (
       .clk             (clk),
@@ -487,7 +548,24 @@ module kn_dsp (
       .rel_valid       (rel_push),
       .rel_data        (rel_push_data),
       .retired         (retired),
-      .retired_thread  (retired_thread)
+      .retired_thread  (retired_thread),
+      .ord_busy        (ord_busy),
+      .held_valid      (pair_enter),
+      .held_record     (pair_held_record),
+      .pair_valid      (pair_in_valid),
+      .pair_fail       (pair_in_fail),
+      .pair_ctx        (pair_in_ctx),
+      .pair_seq        (pair_in_seq),
+      .pair_command    (pair_in_command),
+      .pair_class      (pair_in_class),
+      .pair_key        (pair_in_key),
+      .pair_dir        (pair_in_dir),
+      .pair_result0    (pair_in_result0),
+      .pair_edit       (pair_in_edit),
+      .pair_state      (pair_in_state),
+      .pair_stamp      (pair_in_stamp),
+      .pair_marker     (pair_in_marker),
+      .pair_record     (pair_in_record)
   );
 
   // Queue retires in front of the lock stage. Dispatch keeps room for every running thread,
@@ -504,9 +582,9 @@ module kn_dsp (
   ) u_retire_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rel_push || age_rel_push),
+      .in_valid (rel_push || age_rel_push || pair_rel_push),
       .in_ready (rel_push_ready),
-      .in_data  (rel_push ? rel_push_data : age_rel_data),
+      .in_data  (rel_push ? rel_push_data : (age_rel_push ? age_rel_data : pair_rel_data)),
       .out_valid(rel_valid),
       .out_ready(rel_ready),
       .out_data (rel_data),
@@ -599,8 +677,28 @@ module kn_dsp (
     insert_payload[KN_DSP_PAY_LINE_LSB+KN_LINE_HW*8+KN_HW_VALID] = insert_ok;
   end
 
-  wire lock_op_valid = rel_lock || (entry_valid && entry_action == ACT_LOCK && entry_written) ||
-                       age_take;
+  // A partner command enters after its packet's own release and before its held record,
+  // in a cycle in which the record port and the waiter view are free
+  wire pair_go = pair_enter_valid && !rel_lock && !ord_busy && !d_rd_en && !release_due[pair_enter_ctx];
+  assign pair_enter = pair_go && lock_op_ready;
+
+  wire [KN_DSP_PAY_W-1:0] pair_payload = {
+    2'b01,
+    pair_enter_seq,
+    {KN_DSP_ENTRY_W{1'b0}},
+    {KN_STATUS_W{1'b0}},
+    2'd0,
+    1'b0,
+    3'd0,
+    {KN_AGE_CLASS_W{1'b0}},
+    pair_enter_stamp,
+    pair_enter_hash,
+    {(KN_LINE_W - KN_KEY_W) {1'b0}},
+    pair_enter_key
+  };
+
+  wire lock_op_valid = rel_lock || pair_go || age_take ||
+                       (entry_valid && entry_action == ACT_LOCK && entry_written && !age_held);
   wire res_valid;
   wire res_ready;
   wire [1:0] res_kind;
@@ -615,7 +713,7 @@ module kn_dsp (
   wire peek_move;
 
   wire [KN_DSP_PAY_W-1:0] lock_op_payload = rel_lock ? (rel_insert ? insert_payload : rel_payload) :
-      (age_take ? age_payload : entry_payload);
+      (pair_go ? pair_payload : (age_take ? age_payload : entry_payload));
   wire [KN_LOCK_HASH_W-1:0] lock_op_hash = lock_op_payload[KN_DSP_PAY_HASH_LSB+:KN_LOCK_HASH_W];
 
   kn_dsp_lock #(
@@ -632,7 +730,7 @@ module kn_dsp (
       .op_ready   (lock_op_ready),
       .op_release (rel_lock),
       .op_probe   (age_take),
-      .op_ctx     (rel_lock ? rel_ctx : (age_take ? age_free_ctx : entry_ctx)),
+      .op_ctx     (rel_lock ? rel_ctx : (pair_go ? pair_enter_ctx : (age_take ? age_free_ctx : entry_ctx))),
       .op_hash    (lock_op_hash),
       .op_payload (lock_op_payload),
       .res_valid  (res_valid),
@@ -649,7 +747,7 @@ module kn_dsp (
       .used       (locks_used)
   );
 
-  assign lock_arrive_ready = lock_op_ready && !rel_lock;
+  assign lock_arrive_ready = lock_op_ready && !rel_lock && !pair_go && !age_held;
 
   // Read the head waiter's key while its release is searched, and compare it at the update.
   // A waiter of another key unpins the retiring line and looks its own state up.
@@ -745,6 +843,8 @@ module kn_dsp (
   assign dsp_fsc_disp = cmd_payload[KN_DSP_PAY_DISP_LSB+:3];
   assign dsp_fsc_syn = cmd_payload[KN_DSP_PAY_SYN];
   assign dsp_fsc_entry = cmd_payload[KN_DSP_PAY_ENTRY_LSB+:KN_DSP_ENTRY_W];
+  assign dsp_fsc_partner = cmd_payload[KN_DSP_PAY_PARTNER];
+  assign dsp_fsc_seq = cmd_payload[KN_DSP_PAY_SEQ_LSB+:KN_SEQ_W];
 
   // ---------------------------------------------------------------------------
   // Handoff to the head waiter
@@ -789,22 +889,29 @@ module kn_dsp (
   assign b_answer = answer;
   assign b_hand = hand_direct && !answer;
   assign b_rd_grant = b_rd_req && !answer && !b_hand;
+  assign pair_b_grant = pair_b_req && !answer && !b_hand && !b_rd_req;
   assign hand_waiter = hand_w;
-  assign hand_b_data = {hand_entry, hand_status, hand_line};
+  // A waiter handed the line gets its entry index too
+  wire [KN_ENTRY_W-1:0] hand_index = hand_entry[KN_ENTRY_W] ? hand_entry[KN_ENTRY_W-1:0] :
+      {KN_ENTRY_W{1'b0}};
+  assign hand_b_data = {hand_index, hand_entry, hand_status, hand_line};
 
   assign hand_lookup = hand_relookup && cmd_ready;
   assign hand_cmd = {
     KN_DSP_OP_LOOKUP,
     hand_w,
     1'b0,
+    1'b0,
+    hand_view[KN_DSP_D_PARTNER],
+    hand_view[KN_DSP_D_SEQ_LSB+:KN_SEQ_W],
     {KN_DSP_ENTRY_W{1'b0}},
     {KN_STATUS_W{1'b0}},
     2'd0,
-    hand_view[KN_DSP_D_W-1],
+    hand_view[KN_DSP_D_SYN],
     3'd0,
     {KN_AGE_CLASS_W{1'b0}},
-    hand_view[KN_KEY_W+KN_HASH_W+:KN_STAMP_W],
-    hand_view[KN_KEY_W+:KN_HASH_W],
+    hand_view[KN_DSP_D_STAMP_LSB+:KN_STAMP_W],
+    hand_view[KN_DSP_D_HASH_LSB+:KN_HASH_W],
     {(KN_LINE_W - KN_KEY_W) {1'b0}},
     hand_view[KN_KEY_W-1:0]
   };
@@ -841,7 +948,9 @@ module kn_dsp (
   reg [KN_CTX_W-1:0] ready_head;
   reg [KN_CTX_W-1:0] ready_tail;
   reg [KN_CTX_W:0] ready_count;
-  wire ready_pop;
+  wire dispatch_pop;
+  wire pair_pop;
+  wire ready_pop = dispatch_pop || pair_pop;
 
   // Answers push first, then handoffs, then the parser side
   assign ready_entry_grant = !answer && !hand_ready_push;
@@ -886,9 +995,11 @@ module kn_dsp (
   // between the bus and the queue, which neither count covers
   localparam integer REL_ROOM = REL_DEPTH - 2;
 
-  // An age check keeps a place in the retire queue for its release from its entry on
+  // An age check keeps a place in the retire queue for its release from its entry on, and every
+  // partner command that waits for the lock stage will push a partner retire later
+  wire [6:0] pair_pending;
   wire [KN_THREAD_W+1:0] reserved = {1'b0, running_count} + {{(KN_THREAD_W - 5) {1'b0}}, rel_count} +
-      {{(KN_THREAD_W + 1) {1'b0}}, age_room};
+      {{(KN_THREAD_W - 5) {1'b0}}, pair_pending} + {{(KN_THREAD_W + 1) {1'b0}}, age_room};
 
   kn_dsp_dispatch u_dispatch (
       .clk           (clk),
@@ -898,11 +1009,11 @@ module kn_dsp (
       .cl_dsp_idle   (cl_dsp_idle),
       .cl_dsp_failed (cl_dsp_failed),
       .allow         (reserved < REL_ROOM[KN_THREAD_W+1:0]),
-      .ready_valid   (ready_count != 0),
+      .ready_valid   (ready_count != 0 && !partner[ready_head]),
       .ready_ctx     (ready_head),
       .ready_no_lock (no_lock[ready_head]),
       .ready_reissued(reissued[ready_head]),
-      .ready_pop     (ready_pop),
+      .ready_pop     (dispatch_pop),
       .a_rd_en       (a_rd_en),
       .a_rd_addr     (a_rd_addr),
       .a_rd_data     (a_rd_data),
@@ -927,11 +1038,98 @@ module kn_dsp (
   );
 
   // ---------------------------------------------------------------------------
+  // Partner commands
+  // ---------------------------------------------------------------------------
+
+  wire pair_rel_room = !rel_push && !age_rel_push && reserved < REL_ROOM[KN_THREAD_W+1:0] - 8'd2;
+  wire pair_cnt;
+
+  // A partner insert that found its bucket full fails the pair
+  wire pair_insert_fail = insert_outcome && fsc_dsp_status != KN_ST_HIT && rel_payload[KN_DSP_PAY_PARTNER];
+
+  kn_dsp_partner u_partner (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_seed       (cfg_seed),
+      .cfg_bucket_log2(cfg_bucket_log2),
+      .in_valid       (pair_in_valid),
+      .in_fail        (pair_in_fail),
+      .in_ctx         (pair_in_ctx),
+      .in_seq         (pair_in_seq),
+      .in_command     (pair_in_command),
+      .in_class       (pair_in_class),
+      .in_key         (pair_in_key),
+      .in_dir         (pair_in_dir),
+      .in_result0     (pair_in_result0),
+      .in_edit        (pair_in_edit),
+      .in_state       (pair_in_state),
+      .in_stamp       (pair_in_stamp),
+      .in_marker      (pair_in_marker),
+      .in_record      (pair_in_record),
+      .pending        (pair_pending),
+      .enter_valid    (pair_enter_valid),
+      .enter_ready    (pair_enter),
+      .enter_ctx      (pair_enter_ctx),
+      .enter_seq      (pair_enter_seq),
+      .enter_key      (pair_enter_key),
+      .enter_hash     (pair_enter_hash),
+      .enter_stamp    (pair_enter_stamp),
+      .held_record    (pair_held_record),
+      .head_valid     (ready_count != 0 && partner[ready_head]),
+      .head_ctx       (ready_head),
+      .head_pop       (pair_pop),
+      .b_rd_req       (pair_b_req),
+      .b_rd_grant     (pair_b_grant),
+      .b_rd_addr      (pair_b_addr),
+      .b_rd_data      (b_rd_data),
+      .rel_valid      (pair_rel_push),
+      .rel_room       (pair_rel_room),
+      .rel_data       (pair_rel_data),
+      .insert_fail    (pair_insert_fail),
+      .insert_seq     (rel_payload[KN_DSP_PAY_SEQ_LSB+:KN_SEQ_W]),
+      .insert_hash    (rel_payload[KN_DSP_PAY_HASH_LSB+:KN_HASH_W]),
+      .cnt_pair_failed(pair_cnt),
+      .ev_valid       (ev_valid),
+      .ev_code        (ev_code),
+      .ev_seq         (ev_seq),
+      .ev_addr        (ev_addr),
+      .ev_syndrome    (ev_syndrome)
+  );
+
+  assign cnt_event = {{(KN_CNT_NUM - 1) {1'b0}}, pair_cnt} << KN_CNT_PAIR_FAILED;
+
+  // ---------------------------------------------------------------------------
   // Context flags
   // ---------------------------------------------------------------------------
 
   wire outcome = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_RETIRE && expect_outcome[fsc_dsp_ctx];
   wire entry_ended = entry_done && entry_action == ACT_RECORD;
+
+  // A release whose context goes on to a partner command neither frees it nor waits for the outcome
+  wire res_keep = res_payload[KN_DSP_PAY_KEEP];
+  wire keep_due = rel_push && rel_push_data[KN_DSP_REL_PAY_LSB+KN_DSP_PAY_KEEP];
+
+  // Count the free contexts as the flags change
+  wire free_skip = res_fire && res_kind == KN_DSP_RES_JOIN && age_skip;
+  wire free_release = res_fire && !res_keep && (res_kind == KN_DSP_RES_FREE ||
+                      (res_kind == KN_DSP_RES_PASS && (pass_other || res_quiet)));
+  wire [2:0] freed = {2'd0, entry_ended} + {2'd0, rel_free} + {2'd0, free_skip} +
+      {2'd0, free_release} + {2'd0, outcome};
+  wire [1:0] taken = {1'b0, offer_load} + {1'b0, age_take};
+  reg [KN_DSP_FREE_W-1:0] free_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count <= KN_CTXS[KN_DSP_FREE_W-1:0];
+      dsp_free_contexts <= KN_CTXS[KN_DSP_FREE_W-1:0];
+      dsp_free_locks <= KN_LOCKS[KN_DSP_FREE_W-1:0];
+    end else begin
+      free_count <= free_count + {{(KN_DSP_FREE_W - 3) {1'b0}}, freed} -
+          {{(KN_DSP_FREE_W - 2) {1'b0}}, taken};
+      dsp_free_contexts <= free_count + {{(KN_DSP_FREE_W - 1) {1'b0}}, offer_valid};
+      dsp_free_locks <= KN_LOCKS[KN_DSP_FREE_W-1:0] - locks_used;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -940,12 +1138,24 @@ module kn_dsp (
       no_lock <= {KN_CTXS{1'b0}};
       reissued <= {KN_CTXS{1'b0}};
       expect_outcome <= {KN_CTXS{1'b0}};
+      partner <= {KN_CTXS{1'b0}};
+      release_due <= {KN_CTXS{1'b0}};
     end else begin
       if (offer_load) begin
         ctx_free[lowest_free] <= 1'b0;
+        partner[lowest_free] <= 1'b0;
       end
       if (age_take) begin
         ctx_free[age_free_ctx] <= 1'b0;
+        partner[age_free_ctx] <= 1'b0;
+      end
+
+      // Partner commands
+      if (keep_due) begin
+        release_due[rel_push_data[KN_DSP_REL_CTX_LSB+:KN_CTX_W]] <= 1'b1;
+      end
+      if (pair_enter) begin
+        partner[pair_enter_ctx] <= 1'b1;
       end
 
       // Entry
@@ -965,7 +1175,12 @@ module kn_dsp (
       end
 
       // Lock results
-      if (res_fire) begin
+      if (res_fire && res_keep) begin
+        release_due[res_ctx] <= 1'b0;
+        if (res_kind == KN_DSP_RES_PASS) begin
+          owner[res_waiter] <= 1'b1;
+        end
+      end else if (res_fire) begin
         case (res_kind)
           KN_DSP_RES_ALLOC: owner[res_ctx] <= 1'b1;
           KN_DSP_RES_JOIN: if (age_skip) ctx_free[res_ctx] <= 1'b1;
@@ -1034,6 +1249,7 @@ module kn_dsp (
   localparam [2:0] AGE_JUDGE = 3'd3;
   localparam [2:0] AGE_RELEASE = 3'd4;
   localparam [2:0] AGE_FREE = 3'd5;
+  localparam [2:0] AGE_HELD = 3'd6;
 
   reg [2:0] age_state;
   reg [KN_CTX_W-1:0] age_ctx;
@@ -1054,14 +1270,28 @@ module kn_dsp (
     end
   end
 
-  // Take a check only when no packet and no release wants the lock stage, one at a time
-  assign age_dsp_ready = active && age_state == AGE_IDLE && !offer_load && (|ctx_free) &&
-                         !fex_dsp_valid && !entry_valid && !rel_valid && lock_op_ready &&
-                         reserved < REL_ROOM[KN_THREAD_W+1:0];
+  // Offer to take a check after a cycle in which no packet and no release wanted the lock
+  // stage, one at a time. The ready is a register so that no path runs from the parser or the
+  // cache to kn_age. A taken check is held until the lock stage is free, and a packet that the
+  // parser offers in the cycle of the take queues behind it.
+  wire age_accept = age_dsp_valid && age_dsp_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_dsp_ready <= 1'b0;
+    end else begin
+      age_dsp_ready <= active && age_state == AGE_IDLE && !age_accept && !fex_dsp_valid && !entry_valid &&
+                       !rel_valid && !pair_enter_valid && reserved < REL_ROOM[KN_THREAD_W+1:0];
+    end
+  end
+
+  assign age_held = age_state == AGE_HELD;
+  assign age_take = age_held && !rel_lock && !pair_go && lock_op_ready && !offer_load && (|ctx_free);
   assign age_room = age_state != AGE_IDLE && age_state != AGE_FREE;
-  assign age_take = age_dsp_valid && age_dsp_ready;
 
   assign age_payload = {
+    2'd0,
+    {KN_SEQ_W{1'b0}},
     {KN_DSP_ENTRY_W{1'b0}},
     {KN_STATUS_W{1'b0}},
     2'd0,
@@ -1069,9 +1299,9 @@ module kn_dsp (
     3'd0,
     {KN_AGE_CLASS_W{1'b0}},
     {KN_STAMP_W{1'b0}},
-    age_dsp_hash,
+    age_hash,
     {(KN_LINE_W - KN_KEY_W) {1'b0}},
-    age_dsp_key
+    age_key
   };
 
   // Lock stage results of the check
@@ -1093,6 +1323,8 @@ module kn_dsp (
   // Release the lock through the retire queue. An expired flow is deleted as a delete
   // retire does, and every other check releases without a cache command.
   wire [KN_DSP_PAY_W-1:0] age_rel_payload = {
+    2'd0,
+    {KN_SEQ_W{1'b0}},
     age_expired ? age_entry : {KN_DSP_ENTRY_W{1'b0}},
     KN_ST_HIT,
     KN_DSP_MODE_RELOOKUP,
@@ -1116,7 +1348,8 @@ module kn_dsp (
     end else begin
       dsp_age_valid <= 1'b0;
       case (age_state)
-        AGE_IDLE: if (age_take) age_state <= AGE_LOCK;
+        AGE_IDLE: if (age_accept) age_state <= AGE_HELD;
+        AGE_HELD: if (age_take) age_state <= AGE_LOCK;
         AGE_LOCK: begin
           if (age_result_ctx) begin
             if (res_kind == KN_DSP_RES_JOIN) begin
@@ -1144,11 +1377,13 @@ module kn_dsp (
   end
 
   always @(posedge clk) begin
-    if (age_take) begin
-      age_ctx <= age_free_ctx;
+    if (age_accept) begin
       age_hash <= age_dsp_hash;
       age_key <= age_dsp_key;
       age_now <= age_dsp_now;
+    end
+    if (age_take) begin
+      age_ctx <= age_free_ctx;
     end
     if (age_answer) begin
       age_present <= answer_found && answer_same;

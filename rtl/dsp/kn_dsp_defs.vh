@@ -16,12 +16,20 @@ localparam integer KN_DSP_ENTRY_W = KN_BUCKET_LOG2_MAX + 4;
 localparam integer KN_DSP_A_KEY_LSB = 512;
 localparam integer KN_DSP_A_SEQ_LSB = KN_DSP_A_KEY_LSB + KN_KEY_W;
 localparam integer KN_DSP_A_W = KN_DSP_A_SEQ_LSB + KN_SEQ_W;
-localparam integer KN_DSP_B_W = KN_DSP_ENTRY_W + KN_STATUS_W + KN_LINE_W;
+localparam integer KN_DSP_B_STATUS_LSB = KN_LINE_W;
+localparam integer KN_DSP_B_ENTRY_LSB = KN_DSP_B_STATUS_LSB + KN_STATUS_W;
+localparam integer KN_DSP_B_INDEX_LSB = KN_DSP_B_ENTRY_LSB + KN_DSP_ENTRY_W;
+localparam integer KN_DSP_B_W = KN_DSP_B_INDEX_LSB + KN_ENTRY_W;
 localparam integer KN_DSP_C_KEY_LSB = 0;
 localparam integer KN_DSP_C_HASH_LSB = KN_KEY_W;
 localparam integer KN_DSP_C_DESC_LSB = KN_KEY_W + KN_HASH_W;
 localparam integer KN_DSP_C_W = KN_DSP_C_DESC_LSB + KN_DESC_W;
-localparam integer KN_DSP_D_W = KN_KEY_W + KN_HASH_W + KN_STAMP_W + 1;
+localparam integer KN_DSP_D_HASH_LSB = KN_KEY_W;
+localparam integer KN_DSP_D_STAMP_LSB = KN_DSP_D_HASH_LSB + KN_HASH_W;
+localparam integer KN_DSP_D_SYN = KN_DSP_D_STAMP_LSB + KN_STAMP_W;
+localparam integer KN_DSP_D_SEQ_LSB = KN_DSP_D_SYN + 1;
+localparam integer KN_DSP_D_PARTNER = KN_DSP_D_SEQ_LSB + KN_SEQ_W;
+localparam integer KN_DSP_D_W = KN_DSP_D_PARTNER + 1;
 
 // Thread record, written at dispatch and read at retire
 localparam integer KN_DSP_T_TAIL_LSB = 0;
@@ -30,10 +38,12 @@ localparam integer KN_DSP_T_NOLOCK = 224;
 localparam integer KN_DSP_T_STATUS_LSB = 225;
 localparam integer KN_DSP_T_CTX_LSB = 229;
 localparam integer KN_DSP_T_ENTRY_LSB = 237;
-localparam integer KN_DSP_T_W = KN_DSP_T_ENTRY_LSB + KN_DSP_ENTRY_W;
+localparam integer KN_DSP_T_DIR = KN_DSP_T_ENTRY_LSB + KN_DSP_ENTRY_W;
+localparam integer KN_DSP_T_W = KN_DSP_T_DIR + 1;
 
 // Lock operation payload: line (key in bits 319:0 for an arrival), hash, stamp, class,
-// disposition, auto-insert flag, handoff mode, handoff status and entry index
+// disposition, auto-insert flag, handoff mode, handoff status, entry index, sequence number,
+// partner flag and the keep flag of a release whose context goes on to a partner command
 localparam integer KN_DSP_PAY_LINE_LSB = 0;
 localparam integer KN_DSP_PAY_HASH_LSB = KN_LINE_W;
 localparam integer KN_DSP_PAY_STAMP_LSB = KN_DSP_PAY_HASH_LSB + KN_HASH_W;
@@ -43,7 +53,10 @@ localparam integer KN_DSP_PAY_SYN = KN_DSP_PAY_DISP_LSB + 3;
 localparam integer KN_DSP_PAY_MODE_LSB = KN_DSP_PAY_SYN + 1;
 localparam integer KN_DSP_PAY_HSTATUS_LSB = KN_DSP_PAY_MODE_LSB + 2;
 localparam integer KN_DSP_PAY_ENTRY_LSB = KN_DSP_PAY_HSTATUS_LSB + KN_STATUS_W;
-localparam integer KN_DSP_PAY_W = KN_DSP_PAY_ENTRY_LSB + KN_DSP_ENTRY_W;
+localparam integer KN_DSP_PAY_SEQ_LSB = KN_DSP_PAY_ENTRY_LSB + KN_DSP_ENTRY_W;
+localparam integer KN_DSP_PAY_PARTNER = KN_DSP_PAY_SEQ_LSB + KN_SEQ_W;
+localparam integer KN_DSP_PAY_KEEP = KN_DSP_PAY_PARTNER + 1;
+localparam integer KN_DSP_PAY_W = KN_DSP_PAY_KEEP + 1;
 
 // Retire queue entry
 localparam integer KN_DSP_REL_PAY_LSB = 0;
@@ -75,3 +88,28 @@ localparam [1:0] KN_DSP_OP_AGE = 2'd2;
 
 // Last-seen stamp bits taken from an ingress timestamp (bits 51:20, of which 47:20 exist)
 localparam integer KN_DSP_STAMP_BITS = KN_TS_W - KN_STAMP_SHIFT;
+
+// Retire record held back behind a partner command
+localparam integer KN_DSP_REC_EDIT_LSB = 0;
+localparam integer KN_DSP_REC_DESC_LSB = KN_DATA_W;
+localparam integer KN_DSP_REC_RESULT0_LSB = KN_DSP_REC_DESC_LSB + KN_DESC_W;
+localparam integer KN_DSP_REC_RESULT1_LSB = KN_DSP_REC_RESULT0_LSB + KN_DSP_WORD_W;
+localparam integer KN_DSP_REC_RESULTS_LSB = KN_DSP_REC_RESULT1_LSB + KN_DSP_WORD_W;
+localparam integer KN_DSP_REC_HDR_LSB = KN_DSP_REC_RESULTS_LSB + KN_DSP_RESULTS_W;
+localparam integer KN_DSP_REC_W = KN_DSP_REC_HDR_LSB + KN_DSP_WORD_W;
+
+// Partner command fields from the retire: bank words 8 to 16 and 22 to 25
+localparam integer KN_DSP_EDIT_WORDS = 9;
+localparam integer KN_DSP_PAIR_STATE_WORD = 22;
+localparam integer KN_DSP_ADDR_W = 128;
+localparam integer KN_DSP_L4PORT_W = 16;
+
+// Bucket count register
+localparam integer KN_DSP_BUCKET_LOG2_W = 5;
+
+// Free counts
+localparam integer KN_DSP_FREE_W = KN_CTX_W + 1;
+
+// Error log words
+localparam integer KN_DSP_EV_WORD_W = 32;
+localparam integer KN_DSP_EV_CODE_W = 5;

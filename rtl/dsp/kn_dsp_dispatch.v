@@ -93,6 +93,7 @@ module kn_dsp_dispatch (
   reg [KN_LINE_W-1:0] line;
   reg [KN_STATUS_W-1:0] status;
   reg [KN_DSP_ENTRY_W-1:0] entry;
+  reg [KN_ENTRY_W-1:0] entry_index;
   reg out_valid;
   reg [KN_THREADS-1:0] running;
   reg [KN_ENGINES-1:0] failed_q;
@@ -143,9 +144,14 @@ module kn_dsp_dispatch (
   assign b_rd_addr = ctx;
   wire line_read = b_rd_req && b_rd_grant;
 
-  wire [KN_STATUS_W-1:0] read_status = no_lock ? KN_ST_NO_FLOW : b_rd_data[KN_LINE_W+:KN_STATUS_W];
+  wire [KN_STATUS_W-1:0] read_status = no_lock ? KN_ST_NO_FLOW :
+      b_rd_data[KN_DSP_B_STATUS_LSB+:KN_STATUS_W];
   wire [KN_DSP_ENTRY_W-1:0] read_entry = no_lock ? {KN_DSP_ENTRY_W{1'b0}} :
-      b_rd_data[KN_LINE_W+KN_STATUS_W+:KN_DSP_ENTRY_W];
+      b_rd_data[KN_DSP_B_ENTRY_LSB+:KN_DSP_ENTRY_W];
+  wire read_indexed = read_status == KN_ST_HIT || read_status == KN_ST_NEW ||
+                      read_status == KN_ST_POISONED;
+  wire [KN_ENTRY_W-1:0] read_index = read_indexed ? b_rd_data[KN_DSP_B_INDEX_LSB+:KN_ENTRY_W] :
+      {KN_ENTRY_W{1'b0}};
 
   // Bank words
   wire [KN_STATUS_W-1:0] send_status = state == D_BEAT0 ? read_status : status;
@@ -153,7 +159,15 @@ module kn_dsp_dispatch (
   wire has_line = status == KN_ST_HIT || status == KN_ST_NEW || status == KN_ST_POISONED ||
                   status == KN_ST_ALIAS;
   wire [511:0] beat0 = {fields[511:29], reissued, fields[27:4], send_status};
-  wire [511:0] beat1 = has_line ? line : {192'd0, key};
+  // Put the entry index into bank word 26, whose bits 29:8 are zero in the line itself
+  reg [KN_LINE_W-1:0] indexed_line;
+
+  always @(*) begin
+    indexed_line = line;
+    indexed_line[(KN_BANK_ENTRY_WORD-KN_BW_KEY)*KN_DSP_WORD_W+KN_BANK_ENTRY_LSB+:KN_ENTRY_W] = entry_index;
+  end
+
+  wire [511:0] beat1 = has_line ? indexed_line : {192'd0, key};
   wire [KN_CLASS_W-1:0] packet_class = fields[KN_INFO_CLASS_LSB+:KN_CLASS_W];
   wire [31:0] word0 = fields[31:0];
   wire [31:0] word5 = fields[KN_BW_L4*32+:32];
@@ -216,6 +230,7 @@ module kn_dsp_dispatch (
       status <= send_status;
       line   <= send_line;
       entry  <= read_entry;
+      entry_index <= read_index;
     end
   end
 
@@ -241,7 +256,13 @@ module kn_dsp_dispatch (
   assign t_wr_en = started;
   assign t_wr_addr = dsp_cl_thread;
   assign t_wr_data = {
-    entry, ctx, status, no_lock, hdr_info, has_line ? line[KN_LINE_W-1:320] : 192'd0
+    word0[KN_INFO_DIR],
+    entry,
+    ctx,
+    status,
+    no_lock,
+    hdr_info,
+    has_line ? line[KN_LINE_W-1:320] : 192'd0
   };
 
   // Running threads and reissue marks of failed engines

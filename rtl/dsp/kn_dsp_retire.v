@@ -35,7 +35,24 @@ module kn_dsp_retire (
     rel_valid,
     rel_data,
     retired,
-    retired_thread
+    retired_thread,
+    ord_busy,
+    held_valid,
+    held_record,
+    pair_valid,
+    pair_fail,
+    pair_ctx,
+    pair_seq,
+    pair_command,
+    pair_class,
+    pair_key,
+    pair_dir,
+    pair_result0,
+    pair_edit,
+    pair_state,
+    pair_stamp,
+    pair_marker,
+    pair_record
 );
 
   `include "kn_defs.vh"
@@ -77,6 +94,23 @@ module kn_dsp_retire (
   output wire [KN_DSP_REL_W-1:0] rel_data;
   output wire retired;
   output wire [KN_THREAD_W-1:0] retired_thread;
+  output wire ord_busy;
+  input wire held_valid;
+  input wire [KN_DSP_REC_W-1:0] held_record;
+  output wire pair_valid;
+  output wire pair_fail;
+  output wire [KN_CTX_W-1:0] pair_ctx;
+  output wire [KN_SEQ_W-1:0] pair_seq;
+  output wire [1:0] pair_command;
+  output wire [KN_AGE_CLASS_W-1:0] pair_class;
+  output wire [KN_KEY_W-1:0] pair_key;
+  output wire pair_dir;
+  output wire [KN_DSP_WORD_W-1:0] pair_result0;
+  output wire [KN_DSP_EDIT_WORDS*KN_DSP_WORD_W-1:0] pair_edit;
+  output wire [KN_STATE_WORDS*KN_DSP_WORD_W-1:0] pair_state;
+  output wire [KN_STAMP_W-1:0] pair_stamp;
+  output wire pair_marker;
+  output wire [KN_DSP_REC_W-1:0] pair_record;
 
   // Beat 0
   reg                    first_valid;
@@ -93,6 +127,7 @@ module kn_dsp_retire (
   reg                    second_valid;
   reg  [          255:0] edit_high;
   reg  [          127:0] new_state;
+  reg  [          127:0] pair_words;
   reg  [ KN_DSP_T_W-1:0] thread_row;
 
   wire                   first_beat = cl_dsp_valid && !cl_dsp_beat;
@@ -122,6 +157,7 @@ module kn_dsp_retire (
     if (second_beat) begin
       edit_high  <= cl_dsp_data[0+:256];
       new_state  <= cl_dsp_data[(KN_BW_STATE-16)*32+:128];
+      pair_words <= cl_dsp_data[(KN_DSP_PAIR_STATE_WORD-16)*32+:128];
       thread_row <= t_rd_data;
     end
   end
@@ -142,6 +178,7 @@ module kn_dsp_retire (
   wire [31:0] hdr_info = thread_row[KN_DSP_T_HDR_LSB+:32];
   wire [191:0] old_tail = thread_row[KN_DSP_T_TAIL_LSB+:192];
   wire [KN_DSP_ENTRY_W-1:0] entry = thread_row[KN_DSP_T_ENTRY_LSB+:KN_DSP_ENTRY_W];
+  wire dir = thread_row[KN_DSP_T_DIR];
   wire [KN_DESC_W-1:0] desc = c_rd_data[KN_DSP_C_DESC_LSB+:KN_DESC_W];
   wire [KN_HASH_W-1:0] hash = c_rd_data[KN_DSP_C_HASH_LSB+:KN_HASH_W];
   wire [KN_KEY_W-1:0] key = c_rd_data[KN_DSP_C_KEY_LSB+:KN_KEY_W];
@@ -184,9 +221,10 @@ module kn_dsp_retire (
   wire poison = has_line && old_poison && disp_effective != KN_DISP_RELEARN;
   wire line_valid = has_line || disp_effective == KN_DISP_INSERT;
   wire [KN_STAMP_W-1:0] stamp = status == KN_ST_ALIAS ? old_tail[32+:KN_STAMP_W] : own_stamp;
+  wire reply = has_line && old_tail[KN_HW_REPLY];
 
-  // Build the line the retire leaves
-  wire [7:0] hw_byte = {3'd0, age_class, poison, line_valid};
+  // Build the line the retire leaves, keeping the reply marker of the dispatched line
+  wire [7:0] hw_byte = {2'd0, reply, age_class, poison, line_valid};
   wire [127:0] state_words = writes_state ? new_state : old_tail[64+:128];
   wire [KN_LINE_W-1:0] line = {state_words, stamp, 24'd0, hw_byte, key};
 
@@ -208,29 +246,59 @@ module kn_dsp_retire (
 
   wire [KN_STATUS_W-1:0] hand_status = poison ? KN_ST_POISONED : KN_ST_HIT;
 
+  // Decide whether the retire makes a partner command. Killed, faulted, reissued and
+  // flow-less packets make none, and a packet without a result word has no partner key.
+  wire [1:0] command = done[KN_DONE_PARTNER_LSB+:2];
+  wire partner_asked = second_valid && !reissue && !faulted && !no_lock &&
+                       (command == KN_PARTNER_PAIR || command == KN_PARTNER_UNPAIR);
+  wire partner_made = partner_asked && results != 2'd0;
+  wire [KN_SEQ_W-1:0] seq = desc[KN_DESC_SEQ_LSB+:KN_SEQ_W];
+
   wire [KN_DSP_PAY_W-1:0] payload = {
-    entry, hand_status, mode, 1'b0, disp_effective, age_class, stamp, hash, line
+    partner_made, 1'b0, seq, entry, hand_status, mode, 1'b0, disp_effective, age_class, stamp, hash,
+    line
   };
   wire [1:0] kind = reissue ? KN_DSP_REL_REISSUE : (no_lock ? KN_DSP_REL_FREE : KN_DSP_REL_LOCK);
 
   assign rel_valid = second_valid;
   assign rel_data  = {kind, ctx, desc, payload};
 
-  // Reorder buffer record, retires ahead of malformed drops and punts
-  wire retire_record = second_valid && !reissue;
-  assign drop_taken = drop_valid && !retire_record;
+  // Hand the partner command and its held record on
+  wire [KN_DSP_REC_W-1:0] record = {
+    hdr_info, results, result1, result0, desc, edit_high, edit_low
+  };
+
+  assign pair_valid = partner_made;
+  assign pair_fail = partner_asked && !partner_made;
+  assign pair_ctx = ctx;
+  assign pair_seq = seq;
+  assign pair_command = command;
+  assign pair_class = done[KN_DONE_PARTNER_CLASS_LSB+:KN_AGE_CLASS_W];
+  assign pair_key = key;
+  assign pair_dir = dir;
+  assign pair_result0 = result0;
+  assign pair_edit = {edit_high[31:0], edit_low};
+  assign pair_state = pair_words;
+  assign pair_stamp = own_stamp;
+  assign pair_marker = reply;
+  assign pair_record = record;
+
+  // Reorder buffer record, retires ahead of held records, then malformed drops and punts
+  wire retire_record = second_valid && !reissue && !partner_made;
+  assign ord_busy = retire_record;
+  assign drop_taken = drop_valid && !retire_record && !held_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ord_valid <= 1'b0;
     end else begin
-      ord_valid <= retire_record || drop_valid;
+      ord_valid <= retire_record || held_valid || drop_valid;
     end
   end
 
   always @(posedge clk) begin
     if (retire_record) begin
-      ord_seq <= desc[KN_DESC_SEQ_LSB+:KN_SEQ_W];
+      ord_seq <= seq;
       ord_desc <= desc;
       ord_results <= faulted ? 2'd0 : results;
       ord_result0 <= result0;
@@ -238,6 +306,15 @@ module kn_dsp_retire (
       ord_edit <= {edit_high, edit_low};
       ord_hdr_info <= hdr_info;
       ord_punt_reason <= faulted ? (KN_PUNT_FAULT | {4'd0, fault}) : 8'd0;
+    end else if (held_valid) begin
+      ord_seq <= held_record[KN_DSP_REC_DESC_LSB+KN_DESC_SEQ_LSB+:KN_SEQ_W];
+      ord_desc <= held_record[KN_DSP_REC_DESC_LSB+:KN_DESC_W];
+      ord_results <= held_record[KN_DSP_REC_RESULTS_LSB+:KN_DSP_RESULTS_W];
+      ord_result0 <= held_record[KN_DSP_REC_RESULT0_LSB+:KN_DSP_WORD_W];
+      ord_result1 <= held_record[KN_DSP_REC_RESULT1_LSB+:KN_DSP_WORD_W];
+      ord_edit <= held_record[KN_DSP_REC_EDIT_LSB+:KN_DATA_W];
+      ord_hdr_info <= held_record[KN_DSP_REC_HDR_LSB+:KN_DSP_WORD_W];
+      ord_punt_reason <= 8'd0;
     end else if (drop_valid) begin
       ord_seq <= drop_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W];
       ord_desc <= drop_desc;
@@ -250,6 +327,6 @@ module kn_dsp_retire (
     end
   end
 
-  wire unused = ^done;
+  wire unused = ^{done, edit_high[255:32]};
 
 endmodule

@@ -33,8 +33,8 @@ level `kn_top`. The system test runs frames end to end through `kn_top` with the
 applications, the host path and control cases and the recovery cases, and compares every
 output with the reference model. Targets (a) and (b) are met, and target (c) is met on
 all-hit traffic and on the target (a) traffic shape but not behind bursts of SYNs. Target (d)
-is measured only below full line rate, and translated flows (partner commands) are specified
-but not built: see Known issues.
+is measured only below full line rate, and the partner commands of translated flows are built
+in the dispatcher but lose their reply marker in the cache: see Known issues.
 
 | Unit | Modules | Tests (make target) |
 |---|---|---|
@@ -132,6 +132,14 @@ made before the last changes to the dispatcher and the cache.
 
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
+- `test-fs partner_pair_empty`, `partner_pair_replace`, `partner_after_record`,
+  `partner_relearn_pair`, `partner_reissue_kill`, `partner_lock_table_full`: `kn_fsc`
+  rebuilds the hardware byte of a line without the reply marker (bit 5) when it writes a
+  retire line into the cache and when it reads a cached line, so a reply entry that a `pair`
+  wrote reads back, and reaches DRAM, as an original-direction entry. Handoffs from the
+  dispatcher keep the marker, and a build of the same cases with the marker kept in the
+  cache's line merge passes them.
+
 - `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses
   hold the cache pipeline on the miss channel, the fetch queue reaches six entries, and its
   installs then take issue cycles from offered commands (4,357 cycles refused).
@@ -195,9 +203,16 @@ Missed targets and weaknesses:
 - Only the engine cluster and transmit give `kn_err` a sequence number, so log word 1 reads
   zero for events of the other units (`kn_flk` does not know the packet of a DRAM error).
   Corrected errors of the cache's stamp and class rows are counted but not logged.
-- The block exposes no free count of cells, contexts, locks or read slots. The recovery cases
+- The block exposes no free count of cells or read slots. `kn_dsp` drives its free counts of
+  contexts and locks, but the register file does not take them yet. The recovery cases
   check `STATUS.DRAINED` and read the packet buffer's free list through its RAM model, so a
   leaked lock or read slot would show only as a hang.
+- Partner inserts are decided one at a time at the head of the dispatcher's retire queue, as
+  packet inserts are, so a burst of pairs of flows that are not on chip drains at one
+  insert decision (a bucket read in `kn_flk`) at a time, and other lock releases wait behind
+  them. The
+  cache does not take the partner flag or the sequence number of a command yet, and takes the
+  entry index for bank word 26 from `fsc_dsp_entry`.
 - Order across the MAC and inject streams within one flow is not checked at the top level,
   the system test accepts any set of dropped punts that the counters and the log agree with,
   and table initialization is checked on five sampled meters.

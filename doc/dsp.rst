@@ -8,11 +8,12 @@ the cache, and passes the lock and the same line to the next packet of the flow.
 holds 256 contexts, a 256-entry lock table and the waiter and ready lists, which are linked
 through the contexts so that no queue between them can fill.
 
-The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains five
-modules: ``kn_dsp`` (context pool, entry, lock glue, handoff, ready list),
-``kn_dsp_lock`` (lock table), ``kn_dsp_dispatch`` (thread assignment and bank load),
-``kn_dsp_retire`` (retire bus and reorder records) and ``kn_dsp_partner`` (partner
-commands). ``kn_dsp_partner`` uses the parser's hash module ``kn_fex_hash``, which the file
+The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains seven
+modules: ``kn_dsp`` (context arrays, entry, lock glue, handoff, ready list),
+``kn_dsp_pool`` (context pool, per-context flags and free counts), ``kn_dsp_lock`` (lock
+table), ``kn_dsp_dispatch`` (thread assignment and bank load), ``kn_dsp_retire`` (retire bus
+and reorder records), ``kn_dsp_partner`` (partner commands) and ``kn_dsp_age`` (age
+checks). ``kn_dsp_partner`` uses the parser's hash module ``kn_fex_hash``, which the file
 list names. Layouts private to the unit are in ``kn_dsp_defs.vh``.
 
 Ports
@@ -296,10 +297,13 @@ push its release) are fewer than 62, so a retire never finds that queue full.
 Age checks
 ----------
 
-An age check enters the lock stage only in a cycle in which no packet is offered by the
-parser or held in the entry, and no retire waits in the retire queue. It also needs a free
-context, which it takes from the top of the pool while the parser's offers come from the
-bottom. One check is handled at a time.
+``age_dsp_ready`` is a register. It is raised after a cycle in which no packet was offered
+by the parser or held in the entry, no retire waited in the retire queue and no partner
+command waited for the lock stage, so no path runs from the parser or the cache to
+``kn_age``. A taken check is held until the lock stage is free of releases and partner
+commands, and it enters ahead of a packet that the parser offered in the cycle of the take.
+It also needs a free context, which it takes from the top of the pool while the parser's
+offers come from the bottom. One check is handled at a time.
 
 The check goes through the lock table as a probe. A probe that finds the lock held changes
 nothing in the table and is answered ``KN_AGE_SKIPPED`` at once. Otherwise it takes the lock

@@ -10,4 +10,6 @@ kn_dsp_lock.v
 kn_dsp_retire.v
 kn_dsp_dispatch.v
 kn_dsp_partner.v
+kn_dsp_age.v
+kn_dsp_pool.v
 kn_dsp.v

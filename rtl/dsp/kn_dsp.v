@@ -169,22 +169,22 @@ module kn_dsp (
   output wire [KN_DSP_WORD_W-1:0] dsp_ord_hdr_info;
   output wire [KN_DSP_PUNT_W-1:0] dsp_ord_punt_reason;
   input wire age_dsp_valid;
-  output reg age_dsp_ready;
+  output wire age_dsp_ready;
   input wire [KN_HASH_W-1:0] age_dsp_hash;
   input wire [KN_KEY_W-1:0] age_dsp_key;
   input wire [KN_ENTRY_W-1:0] age_dsp_entry;
   input wire [KN_STAMP_W-1:0] age_dsp_now;
-  output reg dsp_age_valid;
-  output reg [1:0] dsp_age_result;
+  output wire dsp_age_valid;
+  output wire [1:0] dsp_age_result;
   output wire [KN_CNT_NUM-1:0] cnt_event;
   output wire ev_valid;
   output wire [KN_DSP_EV_CODE_W-1:0] ev_code;
   output wire [KN_SEQ_W-1:0] ev_seq;
   output wire [KN_DSP_EV_WORD_W-1:0] ev_addr;
   output wire [KN_DSP_EV_WORD_W-1:0] ev_syndrome;
-  output reg [KN_DSP_FREE_W-1:0] dsp_free_contexts;
-  output reg [KN_DSP_FREE_W-1:0] dsp_free_locks;
-  output reg status_drained;
+  output wire [KN_DSP_FREE_W-1:0] dsp_free_contexts;
+  output wire [KN_DSP_FREE_W-1:0] dsp_free_locks;
+  output wire status_drained;
 
   localparam integer REL_DEPTH = 64;
   localparam integer CMD_W = 2 + KN_CTX_W + 1 + KN_DSP_PAY_W;
@@ -197,9 +197,6 @@ module kn_dsp (
 
   localparam H_EMPTY = 1'b0;
   localparam H_DECIDE = 1'b1;
-
-  integer i;
-  integer age_index;
 
   // Ports accept nothing in reset and in the first cycle after it
   reg active;
@@ -234,47 +231,17 @@ module kn_dsp (
   wire age_rel_push;
   wire [KN_DSP_REL_W-1:0] age_rel_data;
   wire [KN_DSP_PAY_W-1:0] age_payload;
-  reg [KN_CTX_W-1:0] age_free_ctx;
+  wire [KN_CTX_W-1:0] age_free_ctx;
 
   // Per-context flags
-  reg [KN_CTXS-1:0] ctx_free;
-  reg [KN_CTXS-1:0] owner;
-  reg [KN_CTXS-1:0] no_lock;
-  reg [KN_CTXS-1:0] reissued;
-  reg [KN_CTXS-1:0] expect_outcome;
-  reg [KN_CTXS-1:0] partner;
-  reg [KN_CTXS-1:0] release_due;
-
-  // ---------------------------------------------------------------------------
-  // Context pool
-  // ---------------------------------------------------------------------------
-
-  reg offer_valid;
-  reg [KN_CTX_W-1:0] offer_ctx;
-  reg [KN_CTX_W-1:0] lowest_free;
-
-  always @(*) begin
-    lowest_free = {KN_CTX_W{1'b0}};
-    for (i = KN_CTXS - 1; i >= 0; i = i - 1) begin
-      if (ctx_free[i]) lowest_free = i[KN_CTX_W-1:0];
-    end
-  end
-
-  wire offer_load = active && !offer_valid && (|ctx_free);
-  assign dsp_fex_ctx_valid = offer_valid;
-  assign dsp_fex_ctx = offer_ctx;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_valid <= 1'b0;
-      offer_ctx   <= {KN_CTX_W{1'b0}};
-    end else if (offer_load) begin
-      offer_valid <= 1'b1;
-      offer_ctx   <= lowest_free;
-    end else if (dsp_fex_ctx_ready) begin
-      offer_valid <= 1'b0;
-    end
-  end
+  wire [KN_CTXS-1:0] ctx_free;
+  wire [KN_CTXS-1:0] owner;
+  wire [KN_CTXS-1:0] no_lock;
+  wire [KN_CTXS-1:0] reissued;
+  wire [KN_CTXS-1:0] partner;
+  wire [KN_CTXS-1:0] release_due;
+  wire [KN_DSP_FREE_W-1:0] free_count;
+  wire offer_load;
 
   // ---------------------------------------------------------------------------
   // Context arrays
@@ -1099,304 +1066,112 @@ module kn_dsp (
   assign cnt_event = {{(KN_CNT_NUM - 1) {1'b0}}, pair_cnt} << KN_CNT_PAIR_FAILED;
 
   // ---------------------------------------------------------------------------
-  // Context flags
+  // Context pool and flags
   // ---------------------------------------------------------------------------
 
-  wire outcome = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_RETIRE && expect_outcome[fsc_dsp_ctx];
   wire entry_ended = entry_done && entry_action == ACT_RECORD;
 
   // A release whose context goes on to a partner command neither frees it nor waits for the outcome
   wire res_keep = res_payload[KN_DSP_PAY_KEEP];
   wire keep_due = rel_push && rel_push_data[KN_DSP_REL_PAY_LSB+KN_DSP_PAY_KEEP];
 
-  // Count the free contexts as the flags change
-  wire free_skip = res_fire && res_kind == KN_DSP_RES_JOIN && age_skip;
-  wire free_release = res_fire && !res_keep && (res_kind == KN_DSP_RES_FREE ||
-                      (res_kind == KN_DSP_RES_PASS && (pass_other || res_quiet)));
-  wire [2:0] freed = {2'd0, entry_ended} + {2'd0, rel_free} + {2'd0, free_skip} +
-      {2'd0, free_release} + {2'd0, outcome};
-  wire [1:0] taken = {1'b0, offer_load} + {1'b0, age_take};
-  reg [KN_DSP_FREE_W-1:0] free_count;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_count <= KN_CTXS[KN_DSP_FREE_W-1:0];
-      dsp_free_contexts <= KN_CTXS[KN_DSP_FREE_W-1:0];
-      dsp_free_locks <= KN_LOCKS[KN_DSP_FREE_W-1:0];
-    end else begin
-      free_count <= free_count + {{(KN_DSP_FREE_W - 3) {1'b0}}, freed} -
-          {{(KN_DSP_FREE_W - 2) {1'b0}}, taken};
-      dsp_free_contexts <= free_count + {{(KN_DSP_FREE_W - 1) {1'b0}}, offer_valid};
-      dsp_free_locks <= KN_LOCKS[KN_DSP_FREE_W-1:0] - locks_used;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_free <= {KN_CTXS{1'b1}};
-      owner <= {KN_CTXS{1'b0}};
-      no_lock <= {KN_CTXS{1'b0}};
-      reissued <= {KN_CTXS{1'b0}};
-      expect_outcome <= {KN_CTXS{1'b0}};
-      partner <= {KN_CTXS{1'b0}};
-      release_due <= {KN_CTXS{1'b0}};
-    end else begin
-      if (offer_load) begin
-        ctx_free[lowest_free] <= 1'b0;
-        partner[lowest_free] <= 1'b0;
-      end
-      if (age_take) begin
-        ctx_free[age_free_ctx] <= 1'b0;
-        partner[age_free_ctx] <= 1'b0;
-      end
-
-      // Partner commands
-      if (keep_due) begin
-        release_due[rel_push_data[KN_DSP_REL_CTX_LSB+:KN_CTX_W]] <= 1'b1;
-      end
-      if (pair_enter) begin
-        partner[pair_enter_ctx] <= 1'b1;
-      end
-
-      // Entry
-      if (entry_take) begin
-        reissued[fex_dsp_ctx] <= fex_dsp_reissue;
-        if (!in_owner) begin
-          no_lock[fex_dsp_ctx] <= in_no_flow || in_ended;
-        end
-      end
-      if (entry_ended) begin
-        ctx_free[entry_ctx] <= 1'b1;
-      end
-
-      // Retire without a lock
-      if (rel_free) begin
-        ctx_free[rel_ctx] <= 1'b1;
-      end
-
-      // Lock results
-      if (res_fire && res_keep) begin
-        release_due[res_ctx] <= 1'b0;
-        if (res_kind == KN_DSP_RES_PASS) begin
-          owner[res_waiter] <= 1'b1;
-        end
-      end else if (res_fire) begin
-        case (res_kind)
-          KN_DSP_RES_ALLOC: owner[res_ctx] <= 1'b1;
-          KN_DSP_RES_JOIN: if (age_skip) ctx_free[res_ctx] <= 1'b1;
-          KN_DSP_RES_FREE: begin
-            owner[res_ctx] <= 1'b0;
-            ctx_free[res_ctx] <= 1'b1;
-          end
-          KN_DSP_RES_PASS: begin
-            owner[res_ctx] <= 1'b0;
-            owner[res_waiter] <= 1'b1;
-            if (pass_other || res_quiet) begin
-              ctx_free[res_ctx] <= 1'b1;
-            end else begin
-              expect_outcome[res_ctx] <= 1'b1;
-            end
-          end
-          default: ;
-        endcase
-      end
-
-      // Retire outcomes of handed-on locks free the context
-      if (outcome) begin
-        expect_outcome[fsc_dsp_ctx] <= 1'b0;
-        ctx_free[fsc_dsp_ctx] <= 1'b1;
-      end
-    end
-  end
-
-  // Track the context the parser took last
-  reg parser_valid;
-  reg [KN_CTX_W-1:0] parser_ctx;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      parser_valid <= 1'b0;
-      parser_ctx   <= {KN_CTX_W{1'b0}};
-    end else if (dsp_fex_ctx_valid && dsp_fex_ctx_ready) begin
-      parser_valid <= 1'b1;
-      parser_ctx   <= offer_ctx;
-    end else if (entry_take && !fex_dsp_reissue && fex_dsp_ctx == parser_ctx) begin
-      parser_valid <= 1'b0;
-    end
-  end
-
-  // The offered context and the one the parser holds while idle are not in use. A context the
-  // parser has put into a packet is excused here too, so the top level must also see the parser
-  // idle before it reports the block drained.
-  wire [KN_CTXS-1:0] offer_mask = {{(KN_CTXS - 1) {1'b0}}, offer_valid} << offer_ctx;
-  wire [KN_CTXS-1:0] parser_mask = {{(KN_CTXS - 1) {1'b0}}, parser_valid} << parser_ctx;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      status_drained <= 1'b0;
-    end else begin
-      status_drained <= &(ctx_free | offer_mask | parser_mask);
-    end
-  end
+  kn_dsp_pool u_pool (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .active           (active),
+      .dsp_fex_ctx_valid(dsp_fex_ctx_valid),
+      .dsp_fex_ctx_ready(dsp_fex_ctx_ready),
+      .dsp_fex_ctx      (dsp_fex_ctx),
+      .offer_load       (offer_load),
+      .entry_take       (entry_take),
+      .fex_dsp_ctx      (fex_dsp_ctx),
+      .fex_dsp_reissue  (fex_dsp_reissue),
+      .in_owner         (in_owner),
+      .in_no_flow       (in_no_flow),
+      .in_ended         (in_ended),
+      .entry_ended      (entry_ended),
+      .entry_ctx        (entry_ctx),
+      .rel_free         (rel_free),
+      .rel_ctx          (rel_ctx),
+      .keep_due         (keep_due),
+      .keep_ctx         (rel_push_data[KN_DSP_REL_CTX_LSB+:KN_CTX_W]),
+      .pair_enter       (pair_enter),
+      .pair_enter_ctx   (pair_enter_ctx),
+      .res_fire         (res_fire),
+      .res_kind         (res_kind),
+      .res_ctx          (res_ctx),
+      .res_waiter       (res_waiter),
+      .res_keep         (res_keep),
+      .pass_other       (pass_other),
+      .res_quiet        (res_quiet),
+      .age_skip         (age_skip),
+      .age_take         (age_take),
+      .fsc_dsp_valid    (fsc_dsp_valid),
+      .fsc_dsp_op       (fsc_dsp_op),
+      .fsc_dsp_ctx      (fsc_dsp_ctx),
+      .locks_used       (locks_used),
+      .ctx_free         (ctx_free),
+      .owner            (owner),
+      .no_lock          (no_lock),
+      .reissued         (reissued),
+      .partner          (partner),
+      .release_due      (release_due),
+      .age_free_ctx     (age_free_ctx),
+      .free_count       (free_count),
+      .dsp_free_contexts(dsp_free_contexts),
+      .dsp_free_locks   (dsp_free_locks),
+      .status_drained   (status_drained)
+  );
 
   // ---------------------------------------------------------------------------
   // Age checks
   // ---------------------------------------------------------------------------
 
-  localparam [2:0] AGE_IDLE = 3'd0;
-  localparam [2:0] AGE_LOCK = 3'd1;
-  localparam [2:0] AGE_WAIT = 3'd2;
-  localparam [2:0] AGE_JUDGE = 3'd3;
-  localparam [2:0] AGE_RELEASE = 3'd4;
-  localparam [2:0] AGE_FREE = 3'd5;
-  localparam [2:0] AGE_HELD = 3'd6;
+  // Offer a check only after a cycle in which no packet and no release wanted the lock stage
+  wire age_spare = !fex_dsp_valid && !entry_valid && !rel_valid && !pair_enter_valid &&
+                   reserved < REL_ROOM[KN_THREAD_W+1:0];
+  wire age_lock_free = !rel_lock && !pair_go && lock_op_ready && !offer_load && (|ctx_free);
+  wire [2:0] age_state;
 
-  reg [2:0] age_state;
-  reg [KN_CTX_W-1:0] age_ctx;
-  reg [KN_HASH_W-1:0] age_hash;
-  reg [KN_KEY_W-1:0] age_key;
-  reg [KN_STAMP_W-1:0] age_now;
-  reg age_present;
-  reg age_expired;
-  reg [KN_STAMP_W-1:0] age_stamp;
-  reg [KN_AGE_CLASS_W-1:0] age_class;
-  reg [KN_DSP_ENTRY_W-1:0] age_entry;
-
-  // Pick the highest free context, away from the parser's offer
-  always @(*) begin
-    age_free_ctx = {KN_CTX_W{1'b0}};
-    for (age_index = 0; age_index < KN_CTXS; age_index = age_index + 1) begin
-      if (ctx_free[age_index]) age_free_ctx = age_index[KN_CTX_W-1:0];
-    end
-  end
-
-  // Offer to take a check after a cycle in which no packet and no release wanted the lock
-  // stage, one at a time. The ready is a register so that no path runs from the parser or the
-  // cache to kn_age. A taken check is held until the lock stage is free, and a packet that the
-  // parser offers in the cycle of the take queues behind it.
-  wire age_accept = age_dsp_valid && age_dsp_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_dsp_ready <= 1'b0;
-    end else begin
-      age_dsp_ready <= active && age_state == AGE_IDLE && !age_accept && !fex_dsp_valid && !entry_valid &&
-                       !rel_valid && !pair_enter_valid && reserved < REL_ROOM[KN_THREAD_W+1:0];
-    end
-  end
-
-  assign age_held = age_state == AGE_HELD;
-  assign age_take = age_held && !rel_lock && !pair_go && lock_op_ready && !offer_load && (|ctx_free);
-  assign age_room = age_state != AGE_IDLE && age_state != AGE_FREE;
-
-  assign age_payload = {
-    2'd0,
-    {KN_SEQ_W{1'b0}},
-    {KN_DSP_ENTRY_W{1'b0}},
-    {KN_STATUS_W{1'b0}},
-    2'd0,
-    1'b0,
-    3'd0,
-    {KN_AGE_CLASS_W{1'b0}},
-    {KN_STAMP_W{1'b0}},
-    age_hash,
-    {(KN_LINE_W - KN_KEY_W) {1'b0}},
-    age_key
-  };
-
-  // Lock stage results of the check
-  wire age_result_ctx = res_fire && res_ctx == age_ctx;
-  assign age_probe_result = age_state == AGE_LOCK && res_ctx == age_ctx;
-  assign age_skip = age_probe_result && res_kind == KN_DSP_RES_JOIN;
-  assign res_quiet = age_state == AGE_FREE && res_ctx == age_ctx && !age_expired;
-
-  // Answer from the cache
-  assign age_answer = age_state == AGE_WAIT && fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_LOOKUP &&
-                      fsc_dsp_ctx == age_ctx;
-  wire answer_found = fsc_dsp_status == KN_ST_HIT || fsc_dsp_status == KN_ST_POISONED;
-  wire answer_same = fsc_dsp_line[KN_KEY_W-1:0] == age_key;
-
-  // Compare the idle time with the class timeout
-  wire [KN_STAMP_W-1:0] age_timeout = cfg_age_timeout[age_class*KN_STAMP_W+:KN_STAMP_W];
-  wire [KN_STAMP_W-1:0] age_idle = age_now - age_stamp;
-
-  // Release the lock through the retire queue. An expired flow is deleted as a delete
-  // retire does, and every other check releases without a cache command.
-  wire [KN_DSP_PAY_W-1:0] age_rel_payload = {
-    2'd0,
-    {KN_SEQ_W{1'b0}},
-    age_expired ? age_entry : {KN_DSP_ENTRY_W{1'b0}},
-    KN_ST_HIT,
-    KN_DSP_MODE_RELOOKUP,
-    1'b0,
-    age_expired ? KN_DISP_DELETE : KN_DISP_DISCARD,
-    age_class,
-    age_stamp,
-    age_hash,
-    {(KN_LINE_W - KN_KEY_W) {1'b0}},
-    age_key
-  };
-
-  assign age_rel_push = age_state == AGE_RELEASE && !rel_push;
-  assign age_rel_data = {KN_DSP_REL_LOCK, age_ctx, {KN_DESC_W{1'b0}}, age_rel_payload};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_state <= AGE_IDLE;
-      dsp_age_valid <= 1'b0;
-      dsp_age_result <= KN_AGE_KEPT;
-    end else begin
-      dsp_age_valid <= 1'b0;
-      case (age_state)
-        AGE_IDLE: if (age_accept) age_state <= AGE_HELD;
-        AGE_HELD: if (age_take) age_state <= AGE_LOCK;
-        AGE_LOCK: begin
-          if (age_result_ctx) begin
-            if (res_kind == KN_DSP_RES_JOIN) begin
-              age_state <= AGE_IDLE;
-              dsp_age_valid <= 1'b1;
-              dsp_age_result <= KN_AGE_SKIPPED;
-            end else begin
-              age_state <= AGE_WAIT;
-            end
-          end
-        end
-        AGE_WAIT: if (age_answer) age_state <= AGE_JUDGE;
-        AGE_JUDGE: age_state <= AGE_RELEASE;
-        AGE_RELEASE: if (age_rel_push) age_state <= AGE_FREE;
-        default: begin
-          if (age_result_ctx) begin
-            age_state <= AGE_IDLE;
-            dsp_age_valid <= 1'b1;
-            dsp_age_result <= !age_present ? KN_AGE_GONE :
-                (age_expired ? KN_AGE_EXPIRED : KN_AGE_KEPT);
-          end
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (age_accept) begin
-      age_hash <= age_dsp_hash;
-      age_key <= age_dsp_key;
-      age_now <= age_dsp_now;
-    end
-    if (age_take) begin
-      age_ctx <= age_free_ctx;
-    end
-    if (age_answer) begin
-      age_present <= answer_found && answer_same;
-      age_stamp <= fsc_dsp_line[KN_LINE_STAMP*8+:KN_STAMP_W];
-      age_class <= fsc_dsp_line[KN_LINE_HW*8+KN_HW_CLASS_LSB+:KN_AGE_CLASS_W];
-      age_entry <= fsc_dsp_entry;
-    end
-    if (age_state == AGE_JUDGE) begin
-      age_expired <= age_present && age_idle > age_timeout;
-    end
-  end
+  kn_dsp_age u_age (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .active          (active),
+      .cfg_age_timeout (cfg_age_timeout),
+      .age_dsp_valid   (age_dsp_valid),
+      .age_dsp_ready   (age_dsp_ready),
+      .age_dsp_hash    (age_dsp_hash),
+      .age_dsp_key     (age_dsp_key),
+      .age_dsp_now     (age_dsp_now),
+      .dsp_age_valid   (dsp_age_valid),
+      .dsp_age_result  (dsp_age_result),
+      .spare           (age_spare),
+      .lock_free       (age_lock_free),
+      .free_ctx        (age_free_ctx),
+      .age_take        (age_take),
+      .age_held        (age_held),
+      .age_room        (age_room),
+      .age_payload     (age_payload),
+      .age_state       (age_state),
+      .res_fire        (res_fire),
+      .res_ctx         (res_ctx),
+      .res_kind        (res_kind),
+      .age_probe_result(age_probe_result),
+      .age_skip        (age_skip),
+      .res_quiet       (res_quiet),
+      .fsc_dsp_valid   (fsc_dsp_valid),
+      .fsc_dsp_op      (fsc_dsp_op),
+      .fsc_dsp_ctx     (fsc_dsp_ctx),
+      .fsc_dsp_status  (fsc_dsp_status),
+      .fsc_dsp_line    (fsc_dsp_line),
+      .fsc_dsp_entry   (fsc_dsp_entry),
+      .age_answer      (age_answer),
+      .rel_push        (rel_push),
+      .age_rel_push    (age_rel_push),
+      .age_rel_data    (age_rel_data)
+  );
 
   wire unused = ^{res_hash, res_lock, locks_used, rel_push_ready, rei_count, cmd_count, hand_count,
-                 in_word0, in_flags, hand_payload, age_dsp_entry};
+                 in_word0, in_flags, hand_payload, age_dsp_entry, age_state, free_count};
 
 endmodule

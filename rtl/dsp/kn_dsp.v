@@ -7,6 +7,8 @@ module kn_dsp (
     cfg_quarantine,
     cfg_auto_insert,
     cfg_age_timeout,
+    cfg_seed,
+    cfg_bucket_log2,
     dsp_fex_ctx_valid,
     dsp_fex_ctx_ready,
     dsp_fex_ctx,
@@ -35,12 +37,15 @@ module kn_dsp (
     dsp_fsc_line,
     dsp_fsc_unlock,
     dsp_fsc_entry,
+    dsp_fsc_partner,
+    dsp_fsc_seq,
     fsc_dsp_valid,
     fsc_dsp_op,
     fsc_dsp_ctx,
     fsc_dsp_status,
     fsc_dsp_line,
     fsc_dsp_entry,
+    fsc_dsp_index,
     dsp_cl_valid,
     dsp_cl_thread,
     dsp_cl_beat,
@@ -76,6 +81,14 @@ module kn_dsp (
     age_dsp_now,
     dsp_age_valid,
     dsp_age_result,
+    cnt_event,
+    ev_valid,
+    ev_code,
+    ev_seq,
+    ev_addr,
+    ev_syndrome,
+    dsp_free_contexts,
+    dsp_free_locks,
     status_drained
 );
 
@@ -89,6 +102,8 @@ module kn_dsp (
   input wire [KN_ENGINES-1:0] cfg_quarantine;
   input wire cfg_auto_insert;
   input wire [KN_AGE_CLASSES*KN_STAMP_W-1:0] cfg_age_timeout;
+  input wire [KN_HASH_W-1:0] cfg_seed;
+  input wire [KN_DSP_BUCKET_LOG2_W-1:0] cfg_bucket_log2;
   output wire dsp_fex_ctx_valid;
   input wire dsp_fex_ctx_ready;
   output wire [KN_CTX_W-1:0] dsp_fex_ctx;
@@ -117,12 +132,15 @@ module kn_dsp (
   output wire [KN_LINE_W-1:0] dsp_fsc_line;
   output wire dsp_fsc_unlock;
   output wire [KN_DSP_ENTRY_W-1:0] dsp_fsc_entry;
+  output wire dsp_fsc_partner;
+  output wire [KN_SEQ_W-1:0] dsp_fsc_seq;
   input wire fsc_dsp_valid;
   input wire [KN_DSP_OP_W-1:0] fsc_dsp_op;
   input wire [KN_CTX_W-1:0] fsc_dsp_ctx;
   input wire [KN_STATUS_W-1:0] fsc_dsp_status;
   input wire [KN_LINE_W-1:0] fsc_dsp_line;
   input wire [KN_DSP_ENTRY_W-1:0] fsc_dsp_entry;
+  input wire [KN_ENTRY_W-1:0] fsc_dsp_index;
   output wire dsp_cl_valid;
   output wire [KN_THREAD_W-1:0] dsp_cl_thread;
   output wire dsp_cl_beat;
@@ -156,9 +174,17 @@ module kn_dsp (
   input wire [KN_KEY_W-1:0] age_dsp_key;
   input wire [KN_ENTRY_W-1:0] age_dsp_entry;
   input wire [KN_STAMP_W-1:0] age_dsp_now;
-  output reg dsp_age_valid;
-  output reg [1:0] dsp_age_result;
-  output reg status_drained;
+  output wire dsp_age_valid;
+  output wire [1:0] dsp_age_result;
+  output wire [KN_CNT_NUM-1:0] cnt_event;
+  output wire ev_valid;
+  output wire [KN_DSP_EV_CODE_W-1:0] ev_code;
+  output wire [KN_SEQ_W-1:0] ev_seq;
+  output wire [KN_DSP_EV_WORD_W-1:0] ev_addr;
+  output wire [KN_DSP_EV_WORD_W-1:0] ev_syndrome;
+  output wire [KN_DSP_FREE_W-1:0] dsp_free_contexts;
+  output wire [KN_DSP_FREE_W-1:0] dsp_free_locks;
+  output wire status_drained;
 
   localparam integer REL_DEPTH = 64;
   localparam integer CMD_W = 2 + KN_CTX_W + 1 + KN_DSP_PAY_W;
@@ -172,9 +198,6 @@ module kn_dsp (
   localparam H_EMPTY = 1'b0;
   localparam H_DECIDE = 1'b1;
 
-  integer i;
-  integer age_index;
-
   // Ports accept nothing in reset and in the first cycle after it
   reg active;
 
@@ -187,6 +210,9 @@ module kn_dsp (
   end
 
   // Handshakes between the stages below
+  wire pair_enter;
+  wire pair_rel_push;
+  wire [KN_DSP_REL_W-1:0] pair_rel_data;
   wire entry_done;
   wire lock_arrive_ready;
   wire ready_entry_grant;
@@ -196,6 +222,7 @@ module kn_dsp (
 
   // Age check handshakes
   wire age_take;
+  wire age_held;
   wire age_room;
   wire age_answer;
   wire age_probe_result;
@@ -204,45 +231,17 @@ module kn_dsp (
   wire age_rel_push;
   wire [KN_DSP_REL_W-1:0] age_rel_data;
   wire [KN_DSP_PAY_W-1:0] age_payload;
-  reg [KN_CTX_W-1:0] age_free_ctx;
+  wire [KN_CTX_W-1:0] age_free_ctx;
 
   // Per-context flags
-  reg [KN_CTXS-1:0] ctx_free;
-  reg [KN_CTXS-1:0] owner;
-  reg [KN_CTXS-1:0] no_lock;
-  reg [KN_CTXS-1:0] reissued;
-  reg [KN_CTXS-1:0] expect_outcome;
-
-  // ---------------------------------------------------------------------------
-  // Context pool
-  // ---------------------------------------------------------------------------
-
-  reg offer_valid;
-  reg [KN_CTX_W-1:0] offer_ctx;
-  reg [KN_CTX_W-1:0] lowest_free;
-
-  always @(*) begin
-    lowest_free = {KN_CTX_W{1'b0}};
-    for (i = KN_CTXS - 1; i >= 0; i = i - 1) begin
-      if (ctx_free[i]) lowest_free = i[KN_CTX_W-1:0];
-    end
-  end
-
-  wire offer_load = active && !offer_valid && (|ctx_free);
-  assign dsp_fex_ctx_valid = offer_valid;
-  assign dsp_fex_ctx = offer_ctx;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_valid <= 1'b0;
-      offer_ctx   <= {KN_CTX_W{1'b0}};
-    end else if (offer_load) begin
-      offer_valid <= 1'b1;
-      offer_ctx   <= lowest_free;
-    end else if (dsp_fex_ctx_ready) begin
-      offer_valid <= 1'b0;
-    end
-  end
+  wire [KN_CTXS-1:0] ctx_free;
+  wire [KN_CTXS-1:0] owner;
+  wire [KN_CTXS-1:0] no_lock;
+  wire [KN_CTXS-1:0] reissued;
+  wire [KN_CTXS-1:0] partner;
+  wire [KN_CTXS-1:0] release_due;
+  wire [KN_DSP_FREE_W-1:0] free_count;
+  wire offer_load;
 
   // ---------------------------------------------------------------------------
   // Context arrays
@@ -275,16 +274,19 @@ module kn_dsp (
   wire [KN_DSP_B_W-1:0] b_rd_data;
   wire [KN_CTX_W-1:0] hand_waiter;
   wire [KN_DSP_B_W-1:0] hand_b_data;
+  wire pair_b_req;
+  wire pair_b_grant;
+  wire [KN_CTX_W-1:0] pair_b_addr;
 
   kn_ram_sp #(
       .WIDTH(KN_DSP_B_W),
       .DEPTH(KN_CTXS)
   ) u_line (
       .clk    (clk),
-      .rd_en  (b_rd_grant),
+      .rd_en  (b_rd_grant || pair_b_grant),
       .wr_en  (b_answer || b_hand),
-      .addr   (b_answer ? fsc_dsp_ctx : (b_hand ? hand_waiter : b_rd_addr)),
-      .wr_data(b_answer ? {fsc_dsp_entry, fsc_dsp_status, fsc_dsp_line} : hand_b_data),
+      .addr   (b_answer ? fsc_dsp_ctx : (b_hand ? hand_waiter : (b_rd_req ? b_rd_addr : pair_b_addr))),
+      .wr_data(b_answer ? {fsc_dsp_index, fsc_dsp_entry, fsc_dsp_status, fsc_dsp_line} : hand_b_data),
       .rd_data(b_rd_data)
   );
 
@@ -312,15 +314,23 @@ module kn_dsp (
   wire d_wr_en;
   reg [KN_DSP_D_W-1:0] d_wr_data;
 
+  wire pair_enter_valid;
+  wire [KN_CTX_W-1:0] pair_enter_ctx;
+  wire [KN_SEQ_W-1:0] pair_enter_seq;
+  wire [KN_KEY_W-1:0] pair_enter_key;
+  wire [KN_HASH_W-1:0] pair_enter_hash;
+  wire [KN_STAMP_W-1:0] pair_enter_stamp;
+
   kn_ram_sp #(
       .WIDTH(KN_DSP_D_W),
       .DEPTH(KN_CTXS)
   ) u_waiter_view (
       .clk    (clk),
       .rd_en  (d_rd_en),
-      .wr_en  (d_wr_en),
-      .addr   (d_rd_en ? peek_waiter_addr : entry_ctx_addr),
-      .wr_data(d_wr_data),
+      .wr_en  (d_wr_en || pair_enter),
+      .addr   (d_rd_en ? peek_waiter_addr : (pair_enter ? pair_enter_ctx : entry_ctx_addr)),
+      .wr_data(pair_enter ? {1'b1, pair_enter_seq, 1'b0, pair_enter_stamp, pair_enter_hash, pair_enter_key} :
+                   d_wr_data),
       .rd_data(d_rd_data)
   );
 
@@ -410,6 +420,8 @@ module kn_dsp (
       entry_hdr_info <= {in_word0[27:21], 1'b0, in_word5[31:16], in_word5[7:0]};
       entry_punt_reason <= in_action == KN_MACT_PUNT ? (KN_PUNT_MALFORMED | {3'd0, in_code}) : 8'd0;
       entry_payload <= {
+        2'd0,
+        fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W],
         {KN_DSP_ENTRY_W{1'b0}},
         {KN_STATUS_W{1'b0}},
         2'd0,
@@ -423,7 +435,7 @@ module kn_dsp (
       };
       a_wr_data <= {fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W], fex_dsp_key, fex_dsp_fields};
       c_wr_data <= {fex_dsp_desc, fex_dsp_hash, fex_dsp_key};
-      d_wr_data <= {in_syn, in_stamp, fex_dsp_hash, fex_dsp_key};
+      d_wr_data <= {1'b0, fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W], in_syn, in_stamp, fex_dsp_hash, fex_dsp_key};
     end
   end
 
@@ -431,7 +443,7 @@ module kn_dsp (
   assign entry_ctx_addr = entry_ctx;
   assign a_wr_en = entry_valid && entry_need_a && !a_rd_en;
   assign c_wr_en = entry_valid && entry_need_c && !c_rd_en;
-  assign d_wr_en = entry_valid && entry_need_d && !d_rd_en;
+  assign d_wr_en = entry_valid && entry_need_d && !d_rd_en && !pair_enter;
   wire entry_written = (!entry_need_a || a_wr_en) && (!entry_need_c || c_wr_en) &&
                        (!entry_need_d || d_wr_en);
 
@@ -450,6 +462,22 @@ module kn_dsp (
   wire [KN_THREAD_W-1:0] retired_thread;
   wire [KN_THREADS-1:0] reissue_mark;
   wire [KN_THREAD_W:0] running_count;
+  wire ord_busy;
+  wire [KN_DSP_REC_W-1:0] pair_held_record;
+  wire pair_in_valid;
+  wire pair_in_fail;
+  wire [KN_CTX_W-1:0] pair_in_ctx;
+  wire [KN_SEQ_W-1:0] pair_in_seq;
+  wire [1:0] pair_in_command;
+  wire [KN_AGE_CLASS_W-1:0] pair_in_class;
+  wire [KN_KEY_W-1:0] pair_in_key;
+  wire pair_in_dir;
+  wire [KN_DSP_WORD_W-1:0] pair_in_result0;
+  wire [KN_DSP_EDIT_WORDS*KN_DSP_WORD_W-1:0] pair_in_edit;
+  wire [KN_STATE_WORDS*KN_DSP_WORD_W-1:0] pair_in_state;
+  wire [KN_STAMP_W-1:0] pair_in_stamp;
+  wire pair_in_marker;
+  wire [KN_DSP_REC_W-1:0] pair_in_record;
 
   kn_dsp_retire u_retire (
       .clk             (clk),
@@ -487,7 +515,24 @@ module kn_dsp (
       .rel_valid       (rel_push),
       .rel_data        (rel_push_data),
       .retired         (retired),
-      .retired_thread  (retired_thread)
+      .retired_thread  (retired_thread),
+      .ord_busy        (ord_busy),
+      .held_valid      (pair_enter),
+      .held_record     (pair_held_record),
+      .pair_valid      (pair_in_valid),
+      .pair_fail       (pair_in_fail),
+      .pair_ctx        (pair_in_ctx),
+      .pair_seq        (pair_in_seq),
+      .pair_command    (pair_in_command),
+      .pair_class      (pair_in_class),
+      .pair_key        (pair_in_key),
+      .pair_dir        (pair_in_dir),
+      .pair_result0    (pair_in_result0),
+      .pair_edit       (pair_in_edit),
+      .pair_state      (pair_in_state),
+      .pair_stamp      (pair_in_stamp),
+      .pair_marker     (pair_in_marker),
+      .pair_record     (pair_in_record)
   );
 
   // Queue retires in front of the lock stage. Dispatch keeps room for every running thread,
@@ -504,9 +549,9 @@ module kn_dsp (
   ) u_retire_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rel_push || age_rel_push),
+      .in_valid (rel_push || age_rel_push || pair_rel_push),
       .in_ready (rel_push_ready),
-      .in_data  (rel_push ? rel_push_data : age_rel_data),
+      .in_data  (rel_push ? rel_push_data : (age_rel_push ? age_rel_data : pair_rel_data)),
       .out_valid(rel_valid),
       .out_ready(rel_ready),
       .out_data (rel_data),
@@ -599,8 +644,28 @@ module kn_dsp (
     insert_payload[KN_DSP_PAY_LINE_LSB+KN_LINE_HW*8+KN_HW_VALID] = insert_ok;
   end
 
-  wire lock_op_valid = rel_lock || (entry_valid && entry_action == ACT_LOCK && entry_written) ||
-                       age_take;
+  // A partner command enters after its packet's own release and before its held record,
+  // in a cycle in which the record port and the waiter view are free
+  wire pair_go = pair_enter_valid && !rel_lock && !ord_busy && !d_rd_en && !release_due[pair_enter_ctx];
+  assign pair_enter = pair_go && lock_op_ready;
+
+  wire [KN_DSP_PAY_W-1:0] pair_payload = {
+    2'b01,
+    pair_enter_seq,
+    {KN_DSP_ENTRY_W{1'b0}},
+    {KN_STATUS_W{1'b0}},
+    2'd0,
+    1'b0,
+    3'd0,
+    {KN_AGE_CLASS_W{1'b0}},
+    pair_enter_stamp,
+    pair_enter_hash,
+    {(KN_LINE_W - KN_KEY_W) {1'b0}},
+    pair_enter_key
+  };
+
+  wire lock_op_valid = rel_lock || pair_go || age_take ||
+                       (entry_valid && entry_action == ACT_LOCK && entry_written && !age_held);
   wire res_valid;
   wire res_ready;
   wire [1:0] res_kind;
@@ -615,7 +680,7 @@ module kn_dsp (
   wire peek_move;
 
   wire [KN_DSP_PAY_W-1:0] lock_op_payload = rel_lock ? (rel_insert ? insert_payload : rel_payload) :
-      (age_take ? age_payload : entry_payload);
+      (pair_go ? pair_payload : (age_take ? age_payload : entry_payload));
   wire [KN_LOCK_HASH_W-1:0] lock_op_hash = lock_op_payload[KN_DSP_PAY_HASH_LSB+:KN_LOCK_HASH_W];
 
   kn_dsp_lock #(
@@ -632,7 +697,7 @@ module kn_dsp (
       .op_ready   (lock_op_ready),
       .op_release (rel_lock),
       .op_probe   (age_take),
-      .op_ctx     (rel_lock ? rel_ctx : (age_take ? age_free_ctx : entry_ctx)),
+      .op_ctx     (rel_lock ? rel_ctx : (pair_go ? pair_enter_ctx : (age_take ? age_free_ctx : entry_ctx))),
       .op_hash    (lock_op_hash),
       .op_payload (lock_op_payload),
       .res_valid  (res_valid),
@@ -649,7 +714,7 @@ module kn_dsp (
       .used       (locks_used)
   );
 
-  assign lock_arrive_ready = lock_op_ready && !rel_lock;
+  assign lock_arrive_ready = lock_op_ready && !rel_lock && !pair_go && !age_held;
 
   // Read the head waiter's key while its release is searched, and compare it at the update.
   // A waiter of another key unpins the retiring line and looks its own state up.
@@ -745,6 +810,8 @@ module kn_dsp (
   assign dsp_fsc_disp = cmd_payload[KN_DSP_PAY_DISP_LSB+:3];
   assign dsp_fsc_syn = cmd_payload[KN_DSP_PAY_SYN];
   assign dsp_fsc_entry = cmd_payload[KN_DSP_PAY_ENTRY_LSB+:KN_DSP_ENTRY_W];
+  assign dsp_fsc_partner = cmd_payload[KN_DSP_PAY_PARTNER];
+  assign dsp_fsc_seq = cmd_payload[KN_DSP_PAY_SEQ_LSB+:KN_SEQ_W];
 
   // ---------------------------------------------------------------------------
   // Handoff to the head waiter
@@ -789,22 +856,29 @@ module kn_dsp (
   assign b_answer = answer;
   assign b_hand = hand_direct && !answer;
   assign b_rd_grant = b_rd_req && !answer && !b_hand;
+  assign pair_b_grant = pair_b_req && !answer && !b_hand && !b_rd_req;
   assign hand_waiter = hand_w;
-  assign hand_b_data = {hand_entry, hand_status, hand_line};
+  // A waiter handed the line gets its entry index too
+  wire [KN_ENTRY_W-1:0] hand_index = hand_entry[KN_ENTRY_W] ? hand_entry[KN_ENTRY_W-1:0] :
+      {KN_ENTRY_W{1'b0}};
+  assign hand_b_data = {hand_index, hand_entry, hand_status, hand_line};
 
   assign hand_lookup = hand_relookup && cmd_ready;
   assign hand_cmd = {
     KN_DSP_OP_LOOKUP,
     hand_w,
     1'b0,
+    1'b0,
+    hand_view[KN_DSP_D_PARTNER],
+    hand_view[KN_DSP_D_SEQ_LSB+:KN_SEQ_W],
     {KN_DSP_ENTRY_W{1'b0}},
     {KN_STATUS_W{1'b0}},
     2'd0,
-    hand_view[KN_DSP_D_W-1],
+    hand_view[KN_DSP_D_SYN],
     3'd0,
     {KN_AGE_CLASS_W{1'b0}},
-    hand_view[KN_KEY_W+KN_HASH_W+:KN_STAMP_W],
-    hand_view[KN_KEY_W+:KN_HASH_W],
+    hand_view[KN_DSP_D_STAMP_LSB+:KN_STAMP_W],
+    hand_view[KN_DSP_D_HASH_LSB+:KN_HASH_W],
     {(KN_LINE_W - KN_KEY_W) {1'b0}},
     hand_view[KN_KEY_W-1:0]
   };
@@ -841,7 +915,9 @@ module kn_dsp (
   reg [KN_CTX_W-1:0] ready_head;
   reg [KN_CTX_W-1:0] ready_tail;
   reg [KN_CTX_W:0] ready_count;
-  wire ready_pop;
+  wire dispatch_pop;
+  wire pair_pop;
+  wire ready_pop = dispatch_pop || pair_pop;
 
   // Answers push first, then handoffs, then the parser side
   assign ready_entry_grant = !answer && !hand_ready_push;
@@ -886,9 +962,11 @@ module kn_dsp (
   // between the bus and the queue, which neither count covers
   localparam integer REL_ROOM = REL_DEPTH - 2;
 
-  // An age check keeps a place in the retire queue for its release from its entry on
+  // An age check keeps a place in the retire queue for its release from its entry on, and every
+  // partner command that waits for the lock stage will push a partner retire later
+  wire [6:0] pair_pending;
   wire [KN_THREAD_W+1:0] reserved = {1'b0, running_count} + {{(KN_THREAD_W - 5) {1'b0}}, rel_count} +
-      {{(KN_THREAD_W + 1) {1'b0}}, age_room};
+      {{(KN_THREAD_W - 5) {1'b0}}, pair_pending} + {{(KN_THREAD_W + 1) {1'b0}}, age_room};
 
   kn_dsp_dispatch u_dispatch (
       .clk           (clk),
@@ -898,11 +976,11 @@ module kn_dsp (
       .cl_dsp_idle   (cl_dsp_idle),
       .cl_dsp_failed (cl_dsp_failed),
       .allow         (reserved < REL_ROOM[KN_THREAD_W+1:0]),
-      .ready_valid   (ready_count != 0),
+      .ready_valid   (ready_count != 0 && !partner[ready_head]),
       .ready_ctx     (ready_head),
       .ready_no_lock (no_lock[ready_head]),
       .ready_reissued(reissued[ready_head]),
-      .ready_pop     (ready_pop),
+      .ready_pop     (dispatch_pop),
       .a_rd_en       (a_rd_en),
       .a_rd_addr     (a_rd_addr),
       .a_rd_data     (a_rd_data),
@@ -927,241 +1005,173 @@ module kn_dsp (
   );
 
   // ---------------------------------------------------------------------------
-  // Context flags
+  // Partner commands
   // ---------------------------------------------------------------------------
 
-  wire outcome = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_RETIRE && expect_outcome[fsc_dsp_ctx];
+  wire pair_rel_room = !rel_push && !age_rel_push && reserved < REL_ROOM[KN_THREAD_W+1:0] - 8'd2;
+  wire pair_cnt;
+
+  // A partner insert that found its bucket full fails the pair
+  wire pair_insert_fail = insert_outcome && fsc_dsp_status != KN_ST_HIT && rel_payload[KN_DSP_PAY_PARTNER];
+
+  kn_dsp_partner u_partner (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_seed       (cfg_seed),
+      .cfg_bucket_log2(cfg_bucket_log2),
+      .in_valid       (pair_in_valid),
+      .in_fail        (pair_in_fail),
+      .in_ctx         (pair_in_ctx),
+      .in_seq         (pair_in_seq),
+      .in_command     (pair_in_command),
+      .in_class       (pair_in_class),
+      .in_key         (pair_in_key),
+      .in_dir         (pair_in_dir),
+      .in_result0     (pair_in_result0),
+      .in_edit        (pair_in_edit),
+      .in_state       (pair_in_state),
+      .in_stamp       (pair_in_stamp),
+      .in_marker      (pair_in_marker),
+      .in_record      (pair_in_record),
+      .pending        (pair_pending),
+      .enter_valid    (pair_enter_valid),
+      .enter_ready    (pair_enter),
+      .enter_ctx      (pair_enter_ctx),
+      .enter_seq      (pair_enter_seq),
+      .enter_key      (pair_enter_key),
+      .enter_hash     (pair_enter_hash),
+      .enter_stamp    (pair_enter_stamp),
+      .held_record    (pair_held_record),
+      .head_valid     (ready_count != 0 && partner[ready_head]),
+      .head_ctx       (ready_head),
+      .head_pop       (pair_pop),
+      .b_rd_req       (pair_b_req),
+      .b_rd_grant     (pair_b_grant),
+      .b_rd_addr      (pair_b_addr),
+      .b_rd_data      (b_rd_data),
+      .rel_valid      (pair_rel_push),
+      .rel_room       (pair_rel_room),
+      .rel_data       (pair_rel_data),
+      .insert_fail    (pair_insert_fail),
+      .insert_seq     (rel_payload[KN_DSP_PAY_SEQ_LSB+:KN_SEQ_W]),
+      .insert_hash    (rel_payload[KN_DSP_PAY_HASH_LSB+:KN_HASH_W]),
+      .cnt_pair_failed(pair_cnt),
+      .ev_valid       (ev_valid),
+      .ev_code        (ev_code),
+      .ev_seq         (ev_seq),
+      .ev_addr        (ev_addr),
+      .ev_syndrome    (ev_syndrome)
+  );
+
+  assign cnt_event = {{(KN_CNT_NUM - 1) {1'b0}}, pair_cnt} << KN_CNT_PAIR_FAILED;
+
+  // ---------------------------------------------------------------------------
+  // Context pool and flags
+  // ---------------------------------------------------------------------------
+
   wire entry_ended = entry_done && entry_action == ACT_RECORD;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_free <= {KN_CTXS{1'b1}};
-      owner <= {KN_CTXS{1'b0}};
-      no_lock <= {KN_CTXS{1'b0}};
-      reissued <= {KN_CTXS{1'b0}};
-      expect_outcome <= {KN_CTXS{1'b0}};
-    end else begin
-      if (offer_load) begin
-        ctx_free[lowest_free] <= 1'b0;
-      end
-      if (age_take) begin
-        ctx_free[age_free_ctx] <= 1'b0;
-      end
+  // A release whose context goes on to a partner command neither frees it nor waits for the outcome
+  wire res_keep = res_payload[KN_DSP_PAY_KEEP];
+  wire keep_due = rel_push && rel_push_data[KN_DSP_REL_PAY_LSB+KN_DSP_PAY_KEEP];
 
-      // Entry
-      if (entry_take) begin
-        reissued[fex_dsp_ctx] <= fex_dsp_reissue;
-        if (!in_owner) begin
-          no_lock[fex_dsp_ctx] <= in_no_flow || in_ended;
-        end
-      end
-      if (entry_ended) begin
-        ctx_free[entry_ctx] <= 1'b1;
-      end
-
-      // Retire without a lock
-      if (rel_free) begin
-        ctx_free[rel_ctx] <= 1'b1;
-      end
-
-      // Lock results
-      if (res_fire) begin
-        case (res_kind)
-          KN_DSP_RES_ALLOC: owner[res_ctx] <= 1'b1;
-          KN_DSP_RES_JOIN: if (age_skip) ctx_free[res_ctx] <= 1'b1;
-          KN_DSP_RES_FREE: begin
-            owner[res_ctx] <= 1'b0;
-            ctx_free[res_ctx] <= 1'b1;
-          end
-          KN_DSP_RES_PASS: begin
-            owner[res_ctx] <= 1'b0;
-            owner[res_waiter] <= 1'b1;
-            if (pass_other || res_quiet) begin
-              ctx_free[res_ctx] <= 1'b1;
-            end else begin
-              expect_outcome[res_ctx] <= 1'b1;
-            end
-          end
-          default: ;
-        endcase
-      end
-
-      // Retire outcomes of handed-on locks free the context
-      if (outcome) begin
-        expect_outcome[fsc_dsp_ctx] <= 1'b0;
-        ctx_free[fsc_dsp_ctx] <= 1'b1;
-      end
-    end
-  end
-
-  // Track the context the parser took last
-  reg parser_valid;
-  reg [KN_CTX_W-1:0] parser_ctx;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      parser_valid <= 1'b0;
-      parser_ctx   <= {KN_CTX_W{1'b0}};
-    end else if (dsp_fex_ctx_valid && dsp_fex_ctx_ready) begin
-      parser_valid <= 1'b1;
-      parser_ctx   <= offer_ctx;
-    end else if (entry_take && !fex_dsp_reissue && fex_dsp_ctx == parser_ctx) begin
-      parser_valid <= 1'b0;
-    end
-  end
-
-  // The offered context and the one the parser holds while idle are not in use. A context the
-  // parser has put into a packet is excused here too, so the top level must also see the parser
-  // idle before it reports the block drained.
-  wire [KN_CTXS-1:0] offer_mask = {{(KN_CTXS - 1) {1'b0}}, offer_valid} << offer_ctx;
-  wire [KN_CTXS-1:0] parser_mask = {{(KN_CTXS - 1) {1'b0}}, parser_valid} << parser_ctx;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      status_drained <= 1'b0;
-    end else begin
-      status_drained <= &(ctx_free | offer_mask | parser_mask);
-    end
-  end
+  kn_dsp_pool u_pool (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .active           (active),
+      .dsp_fex_ctx_valid(dsp_fex_ctx_valid),
+      .dsp_fex_ctx_ready(dsp_fex_ctx_ready),
+      .dsp_fex_ctx      (dsp_fex_ctx),
+      .offer_load       (offer_load),
+      .entry_take       (entry_take),
+      .fex_dsp_ctx      (fex_dsp_ctx),
+      .fex_dsp_reissue  (fex_dsp_reissue),
+      .in_owner         (in_owner),
+      .in_no_flow       (in_no_flow),
+      .in_ended         (in_ended),
+      .entry_ended      (entry_ended),
+      .entry_ctx        (entry_ctx),
+      .rel_free         (rel_free),
+      .rel_ctx          (rel_ctx),
+      .keep_due         (keep_due),
+      .keep_ctx         (rel_push_data[KN_DSP_REL_CTX_LSB+:KN_CTX_W]),
+      .pair_enter       (pair_enter),
+      .pair_enter_ctx   (pair_enter_ctx),
+      .res_fire         (res_fire),
+      .res_kind         (res_kind),
+      .res_ctx          (res_ctx),
+      .res_waiter       (res_waiter),
+      .res_keep         (res_keep),
+      .pass_other       (pass_other),
+      .res_quiet        (res_quiet),
+      .age_skip         (age_skip),
+      .age_take         (age_take),
+      .fsc_dsp_valid    (fsc_dsp_valid),
+      .fsc_dsp_op       (fsc_dsp_op),
+      .fsc_dsp_ctx      (fsc_dsp_ctx),
+      .locks_used       (locks_used),
+      .ctx_free         (ctx_free),
+      .owner            (owner),
+      .no_lock          (no_lock),
+      .reissued         (reissued),
+      .partner          (partner),
+      .release_due      (release_due),
+      .age_free_ctx     (age_free_ctx),
+      .free_count       (free_count),
+      .dsp_free_contexts(dsp_free_contexts),
+      .dsp_free_locks   (dsp_free_locks),
+      .status_drained   (status_drained)
+  );
 
   // ---------------------------------------------------------------------------
   // Age checks
   // ---------------------------------------------------------------------------
 
-  localparam [2:0] AGE_IDLE = 3'd0;
-  localparam [2:0] AGE_LOCK = 3'd1;
-  localparam [2:0] AGE_WAIT = 3'd2;
-  localparam [2:0] AGE_JUDGE = 3'd3;
-  localparam [2:0] AGE_RELEASE = 3'd4;
-  localparam [2:0] AGE_FREE = 3'd5;
+  // Offer a check only after a cycle in which no packet and no release wanted the lock stage
+  wire age_spare = !fex_dsp_valid && !entry_valid && !rel_valid && !pair_enter_valid &&
+                   reserved < REL_ROOM[KN_THREAD_W+1:0];
+  wire age_lock_free = !rel_lock && !pair_go && lock_op_ready && !offer_load && (|ctx_free);
+  wire [2:0] age_state;
 
-  reg [2:0] age_state;
-  reg [KN_CTX_W-1:0] age_ctx;
-  reg [KN_HASH_W-1:0] age_hash;
-  reg [KN_KEY_W-1:0] age_key;
-  reg [KN_STAMP_W-1:0] age_now;
-  reg age_present;
-  reg age_expired;
-  reg [KN_STAMP_W-1:0] age_stamp;
-  reg [KN_AGE_CLASS_W-1:0] age_class;
-  reg [KN_DSP_ENTRY_W-1:0] age_entry;
-
-  // Pick the highest free context, away from the parser's offer
-  always @(*) begin
-    age_free_ctx = {KN_CTX_W{1'b0}};
-    for (age_index = 0; age_index < KN_CTXS; age_index = age_index + 1) begin
-      if (ctx_free[age_index]) age_free_ctx = age_index[KN_CTX_W-1:0];
-    end
-  end
-
-  // Take a check only when no packet and no release wants the lock stage, one at a time
-  assign age_dsp_ready = active && age_state == AGE_IDLE && !offer_load && (|ctx_free) &&
-                         !fex_dsp_valid && !entry_valid && !rel_valid && lock_op_ready &&
-                         reserved < REL_ROOM[KN_THREAD_W+1:0];
-  assign age_room = age_state != AGE_IDLE && age_state != AGE_FREE;
-  assign age_take = age_dsp_valid && age_dsp_ready;
-
-  assign age_payload = {
-    {KN_DSP_ENTRY_W{1'b0}},
-    {KN_STATUS_W{1'b0}},
-    2'd0,
-    1'b0,
-    3'd0,
-    {KN_AGE_CLASS_W{1'b0}},
-    {KN_STAMP_W{1'b0}},
-    age_dsp_hash,
-    {(KN_LINE_W - KN_KEY_W) {1'b0}},
-    age_dsp_key
-  };
-
-  // Lock stage results of the check
-  wire age_result_ctx = res_fire && res_ctx == age_ctx;
-  assign age_probe_result = age_state == AGE_LOCK && res_ctx == age_ctx;
-  assign age_skip = age_probe_result && res_kind == KN_DSP_RES_JOIN;
-  assign res_quiet = age_state == AGE_FREE && res_ctx == age_ctx && !age_expired;
-
-  // Answer from the cache
-  assign age_answer = age_state == AGE_WAIT && fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_LOOKUP &&
-                      fsc_dsp_ctx == age_ctx;
-  wire answer_found = fsc_dsp_status == KN_ST_HIT || fsc_dsp_status == KN_ST_POISONED;
-  wire answer_same = fsc_dsp_line[KN_KEY_W-1:0] == age_key;
-
-  // Compare the idle time with the class timeout
-  wire [KN_STAMP_W-1:0] age_timeout = cfg_age_timeout[age_class*KN_STAMP_W+:KN_STAMP_W];
-  wire [KN_STAMP_W-1:0] age_idle = age_now - age_stamp;
-
-  // Release the lock through the retire queue. An expired flow is deleted as a delete
-  // retire does, and every other check releases without a cache command.
-  wire [KN_DSP_PAY_W-1:0] age_rel_payload = {
-    age_expired ? age_entry : {KN_DSP_ENTRY_W{1'b0}},
-    KN_ST_HIT,
-    KN_DSP_MODE_RELOOKUP,
-    1'b0,
-    age_expired ? KN_DISP_DELETE : KN_DISP_DISCARD,
-    age_class,
-    age_stamp,
-    age_hash,
-    {(KN_LINE_W - KN_KEY_W) {1'b0}},
-    age_key
-  };
-
-  assign age_rel_push = age_state == AGE_RELEASE && !rel_push;
-  assign age_rel_data = {KN_DSP_REL_LOCK, age_ctx, {KN_DESC_W{1'b0}}, age_rel_payload};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_state <= AGE_IDLE;
-      dsp_age_valid <= 1'b0;
-      dsp_age_result <= KN_AGE_KEPT;
-    end else begin
-      dsp_age_valid <= 1'b0;
-      case (age_state)
-        AGE_IDLE: if (age_take) age_state <= AGE_LOCK;
-        AGE_LOCK: begin
-          if (age_result_ctx) begin
-            if (res_kind == KN_DSP_RES_JOIN) begin
-              age_state <= AGE_IDLE;
-              dsp_age_valid <= 1'b1;
-              dsp_age_result <= KN_AGE_SKIPPED;
-            end else begin
-              age_state <= AGE_WAIT;
-            end
-          end
-        end
-        AGE_WAIT: if (age_answer) age_state <= AGE_JUDGE;
-        AGE_JUDGE: age_state <= AGE_RELEASE;
-        AGE_RELEASE: if (age_rel_push) age_state <= AGE_FREE;
-        default: begin
-          if (age_result_ctx) begin
-            age_state <= AGE_IDLE;
-            dsp_age_valid <= 1'b1;
-            dsp_age_result <= !age_present ? KN_AGE_GONE :
-                (age_expired ? KN_AGE_EXPIRED : KN_AGE_KEPT);
-          end
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (age_take) begin
-      age_ctx <= age_free_ctx;
-      age_hash <= age_dsp_hash;
-      age_key <= age_dsp_key;
-      age_now <= age_dsp_now;
-    end
-    if (age_answer) begin
-      age_present <= answer_found && answer_same;
-      age_stamp <= fsc_dsp_line[KN_LINE_STAMP*8+:KN_STAMP_W];
-      age_class <= fsc_dsp_line[KN_LINE_HW*8+KN_HW_CLASS_LSB+:KN_AGE_CLASS_W];
-      age_entry <= fsc_dsp_entry;
-    end
-    if (age_state == AGE_JUDGE) begin
-      age_expired <= age_present && age_idle > age_timeout;
-    end
-  end
+  kn_dsp_age u_age (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .active          (active),
+      .cfg_age_timeout (cfg_age_timeout),
+      .age_dsp_valid   (age_dsp_valid),
+      .age_dsp_ready   (age_dsp_ready),
+      .age_dsp_hash    (age_dsp_hash),
+      .age_dsp_key     (age_dsp_key),
+      .age_dsp_now     (age_dsp_now),
+      .dsp_age_valid   (dsp_age_valid),
+      .dsp_age_result  (dsp_age_result),
+      .spare           (age_spare),
+      .lock_free       (age_lock_free),
+      .free_ctx        (age_free_ctx),
+      .age_take        (age_take),
+      .age_held        (age_held),
+      .age_room        (age_room),
+      .age_payload     (age_payload),
+      .age_state       (age_state),
+      .res_fire        (res_fire),
+      .res_ctx         (res_ctx),
+      .res_kind        (res_kind),
+      .age_probe_result(age_probe_result),
+      .age_skip        (age_skip),
+      .res_quiet       (res_quiet),
+      .fsc_dsp_valid   (fsc_dsp_valid),
+      .fsc_dsp_op      (fsc_dsp_op),
+      .fsc_dsp_ctx     (fsc_dsp_ctx),
+      .fsc_dsp_status  (fsc_dsp_status),
+      .fsc_dsp_line    (fsc_dsp_line),
+      .fsc_dsp_entry   (fsc_dsp_entry),
+      .age_answer      (age_answer),
+      .rel_push        (rel_push),
+      .age_rel_push    (age_rel_push),
+      .age_rel_data    (age_rel_data)
+  );
 
   wire unused = ^{res_hash, res_lock, locks_used, rel_push_ready, rei_count, cmd_count, hand_count,
-                 in_word0, in_flags, hand_payload, age_dsp_entry};
+                 in_word0, in_flags, hand_payload, age_dsp_entry, age_state, free_count};
 
 endmodule

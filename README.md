@@ -133,6 +133,14 @@ at line rate and the block fell to 0.78 of the offered rate before any error.
 
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
+- `test-fs partner_pair_empty`, `partner_pair_replace`, `partner_after_record`,
+  `partner_relearn_pair`, `partner_reissue_kill`, `partner_lock_table_full`: `kn_fsc`
+  rebuilds the hardware byte of a line without the reply marker (bit 5) when it writes a
+  retire line into the cache and when it reads a cached line, so a reply entry that a `pair`
+  wrote reads back, and reaches DRAM, as an original-direction entry. Handoffs from the
+  dispatcher keep the marker, and a build of the same cases with the marker kept in the
+  cache's line merge passes them.
+
 - `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses
   hold the cache pipeline on the miss channel, the fetch queue reaches six entries, and its
   installs then take issue cycles from offered commands (4,357 cycles refused).
@@ -198,6 +206,10 @@ Missed targets and weaknesses:
   do not drive their counts yet. `FREE_ORDER_SLOTS` counts the reorder slots without a
   record, so a sequence number that receive gave out and whose packet never retired does not
   lower it.
+- Partner inserts are decided one at a time at the head of the dispatcher's retire queue, as
+  packet inserts are, so a burst of pairs of flows that are not on chip drains at one
+  insert decision (a bucket read in `kn_flk`) at a time, and other lock releases wait behind
+  them.
 - Order across the MAC and inject streams within one flow is not checked at the top level,
   the system test accepts any set of dropped punts that the counters and the log agree with,
   and table initialization is checked on five sampled meters.

@@ -60,6 +60,10 @@ bucket, with its signature, whose entry line holds its key and equals one of the
 flow went through (lines still dirty in the cache need not have been written back). A valid slot
 that no live flow owns is an error.
 
+In every cycle ``flk_free_slots`` must be within two of the free read slots that the DRAM model
+implies (128 less the reads it holds and a read waiting on AR), and exactly 128 once the block
+has drained.
+
 The bench also checks, for every packet:
 
 * bank words 0 to 15 equal the parser's fields, with the status filled in;
@@ -265,6 +269,32 @@ from ``make test-fs`` on the design as it stands.
        still in the write buffer and an entry read is served from an insert's line still in
        the write buffer
      - Aging read port
+     - Pass
+   * - ``insert_rate``
+     - 2,000 SYNs of new flows, one every 3.86 cycles, each auto-inserted, DRAM reads and
+       writes answered after 173 cycles. Every SYN must be answered ``NEW``, the DRAM table must
+       match the reference, and the middle 80% must be dispatched at the line rate (one per
+       3.96 cycles at most). Reports the insert rate, the writes per insert and the cycles in
+       which each lookup channel was refused.
+     - Insert rate at line rate
+     - Fail
+   * - ``insert_rate_fast_writes``
+     - As ``insert_rate`` with writes answered after 40 cycles, so that the write buffer does
+       not limit the rate
+     - Insert rate at line rate
+     - Pass
+   * - ``read_error_seq``
+     - A bucket read of a stored flow gets SLVERR. The packet is ``LOOKUP_ERROR`` and exactly
+       one read error is logged by ``kn_flk``, with the packet's sequence number.
+     - Sequence number in the error log
+     - Fail
+   * - ``age_read_rate``
+     - 3,000 all-miss lookups of stored flows that discard, once alone and once with 2,000
+       aging reads of buckets offered back to back. Every aging answer must equal the bucket in
+       DRAM in request order, more than one aging read must be open at once, some must be
+       answered while the lookups run, and the lookups must run within 1% of their rate
+       alone. Reports aging reads per cycle with and without the lookups.
+     - Aging read port, lookup rate
    * - ``cache_hit_rate_working_set``
      - Target (a) traffic shape: 10,000 flows of 20 packets (the first 1,024 with 1 to 20), 1,024
        live at a time, each opening with a SYN, one packet every 3.86 cycles in shuffled rounds
@@ -291,8 +321,8 @@ from ``make test-fs`` on the design as it stands.
    * - ``cache_scrub_corrects``
      - One flipped bit in each of the data, stamp, class and tag rows of a cached line, then
        scrub reads of its set while other flows run. Four corrected rows must be counted, none
-       uncorrectable, and a second pass must find only the stamp and class rows, because the
-       data and tag rows were rewritten.
+       uncorrectable, and a second pass must find none, because every corrected row was
+       rewritten.
      - Scrub, rewrite of corrected rows
      - Pass
    * - ``cache_scrub_poisons``
@@ -300,6 +330,32 @@ from ``make test-fs`` on the design as it stands.
        uncorrectable row is counted, the next packet sees ``POISONED`` and a ``relearn``
        clears it.
      - Scrub of an uncorrectable row
+     - Pass
+   * - ``cache_entry_index_seq``
+     - 16 flows in DRAM and 8 new ones (6 opened by a SYN, 2 by an ``insert`` retire), three
+       packets each back to back, so that the later packets are handed the line by retire
+       outcomes. Every cache answer is watched on ``fsc_dsp_*``. The entry index of each
+       lookup answer ``HIT``, ``NEW`` or ``POISONED`` and each retire outcome ``HIT`` must be
+       the entry that holds the flow's key in the drained DRAM table, and every other answer
+       must carry zero. The first packet of each flow must send a miss request with its own
+       sequence number and context.
+     - Entry index with answers, sequence number with misses
+     - Pass
+   * - ``cache_log_seq``
+     - Single-bit errors in the data, class and tag rows of a cached line, each read by a
+       packet's lookup, must be logged with that packet's sequence number and the line index
+       (or bit 31 and the set for the tag row). A stamp row error found by a scrub read and one
+       found by an eviction must be logged with zero, and a second scrub must find the stamp
+       row rewritten.
+     - Log entries of every cache array, rewrite of stamp rows
+     - Pass
+   * - ``cache_reply_marker``
+     - A flow whose DRAM line has the reply marker set is run with ``discard`` packets. Bank
+       word 26 must show the marker for an answer from the fill, from the cache array, after
+       the line was evicted by set-mates and read again, and after a lost tag word sent the
+       dirty line to DRAM by a poison write. DRAM must hold the marker after the eviction and
+       the poison write, with bytes 41 to 43 zero.
+     - Reply marker through fill, install, hit, eviction and poison write
      - Pass
    * - ``age_expire``
      - A flow on chip, last seen at stamp s with a timeout of 40 in its class, is checked at
@@ -357,13 +413,13 @@ from ``make test-fs`` on the design as it stands.
        two reply packets must see ``HIT`` with the reply marker (the second from the cache),
        and the original's next packet must see its own marker clear.
      - Pair into an empty bucket, reply marker through the cache
-     - Known failure, see Open failures
+     - Pass
    * - ``partner_pair_replace``
      - A ``pair`` over a stale reply entry in DRAM, then a second ``pair`` while the reply entry
        is on chip. Each must replace the entry, and the reply packets must see the new state
        words.
      - Pair replacing a reply entry
-     - Known failure, see Open failures
+     - Pass
    * - ``partner_pair_full``
      - A ``pair`` whose partner key's bucket holds eight other flows must fail, be counted once
        in ``PAIR_FAILED`` and logged with the packet's sequence number and the bucket index,
@@ -385,26 +441,26 @@ from ``make test-fs`` on the design as it stands.
      - For four connections, a reply is sent in the cycle after the pairing packet's reorder
        record. It must queue behind the partner command and see ``HIT`` with the pair's line.
      - Partner command ahead of a later reply (review case T-10)
-     - Known failure, see Open failures
+     - Pass
    * - ``partner_relearn_pair``
      - A poisoned original flow retires ``relearn`` with a ``pair`` over a poisoned reply
        entry. The reply and the original must then see ``HIT``.
      - Relearn carrying a pair (review case T-9)
-     - Known failure, see Open failures
+     - Pass
    * - ``partner_reissue_kill``
      - A packet with a ``pair`` that is reissued after a parity error must make one command,
        at its second retire. A killed packet whose retire bus still carries the ``done`` bits
        must make none, and a ``pair`` without a result word must fail and be logged with
        bucket index zero.
      - Reissued, killed and result-less packets
-     - Known failure, see Open failures
+     - Pass
    * - ``partner_lock_table_full``
      - 300 packets of distinct flows with long run times, each retiring with a ``pair`` or an
        ``unpair``, fill all 256 lock entries. The block must drain with every context and
        lock back in the pool, ``FREE_LOCKS`` must have reached zero, and DRAM must match the
        reference.
      - Lock table full with partner commands in flight
-     - Known failure, see Open failures
+     - Pass
 
 The reference decides each partner command at its packet's retire, from the ``done`` bits,
 the first result word and bank words 8 to 16 and 22 to 25 as the retire bus carried them. It
@@ -529,15 +585,18 @@ Open failures
      - Input
      - Expected
      - Seen
-   * - ``partner_pair_empty``, ``partner_pair_replace``, ``partner_after_record``,
-       ``partner_relearn_pair``, ``partner_reissue_kill``, ``partner_lock_table_full``
-     - A ``pair`` writes a reply entry with bit 5 of its hardware byte set
-     - The reply entry keeps the marker in the cache and in DRAM
-     - ``kn_fsc`` rebuilds the hardware byte without bit 5 when it writes a retire line and
-       when it reads a cached line, so replies see an original-direction entry. The same
-       cases pass on a copy of the design whose cache line merge keeps bit 5.
    * - ``cache_rate_new_100``
      - 12,000 SYNs of new flows at line rate
      - Every offered command is accepted while the fills are installed
      - The miss path holds the pipeline, the fetch queue reaches six entries, and its installs
        take 4,357 issue cycles from offered commands
+   * - ``insert_rate``
+     - 2,000 SYNs of new flows at line rate, DRAM writes answered after 173 cycles
+     - One insert per 3.86 cycles
+     - One insert per 9.39 cycles (61.2 Mpps). Each write holds a write-buffer entry until its
+       B response, each insert costs 2.63 writes, and the 64 entries are full
+   * - ``read_error_seq``
+     - SLVERR on the bucket read of a packet with sequence number 5
+     - One read error logged with sequence number 5
+     - Sequence number 0, because the cache does not drive ``fsc_flk_miss_seq`` yet and the
+       testbench ties it to zero

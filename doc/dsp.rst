@@ -108,8 +108,8 @@ Ports
    * - ``dsp_free_contexts``, ``dsp_free_locks``
      - out
      - 9, 9
-     - Free contexts (those offered to the parser included) and free lock entries, one cycle
-       behind the pool and the table
+     - Free contexts (the one on offer to the parser included, the one that the idle parser
+       holds not) and free lock entries, one cycle behind the pool and the table
    * - ``status_drained``
      - out
      - 1

@@ -217,9 +217,8 @@ module kn_fs_tb (
   wire [31:0] ev_flk_addr;
   wire [31:0] ev_flk_syndrome;
 
-  // Partner commands: the cache takes the entry index from fsc_dsp_entry until it drives
-  // fsc_dsp_index, and the partner flag and sequence number are watched by the bench
-  wire [ENTRY_W-1:0] fsc_dsp_index = fsc_dsp_entry[ENTRY_W] ? fsc_dsp_entry[ENTRY_W-1:0] : {ENTRY_W{1'b0}};
+  // Partner commands, sequence numbers and the entry index between the dispatcher and the cache
+  wire [ENTRY_W-1:0] fsc_dsp_index;
   wire [31:0] ev_dsp_syndrome;
   assign dsp_fsc_op_seen = dsp_fsc_op;
   assign dsp_fsc_ctx_seen = dsp_fsc_ctx;
@@ -317,22 +316,12 @@ module kn_fs_tb (
       .status_drained(status_drained)
   );
 
-  // Sequence number of each context's packet, standing in for the dispatcher's dsp_fsc_seq
-  reg [KN_SEQ_W-1:0] tb_ctx_seq[0:KN_CTXS-1];
-  wire [KN_SEQ_W-1:0] tb_fsc_seq = tb_ctx_seq[dsp_fsc_ctx];
-  wire [ENTRY_W-1:0] fsc_dsp_index;
   wire [KN_SEQ_W-1:0] fsc_flk_miss_seq;
-
-  always @(posedge clk) begin
-    if (fex_dsp_valid && fex_dsp_ready) begin
-      tb_ctx_seq[fex_dsp_ctx] <= fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W];
-    end
-  end
 
   assign fsc_cmd_op = dsp_fsc_op;
   assign fsc_cmd_ctx = dsp_fsc_ctx;
   assign fsc_cmd_key = dsp_fsc_key;
-  assign fsc_cmd_seq = tb_fsc_seq;
+  assign fsc_cmd_seq = dsp_fsc_seq;
   assign fsc_ans_valid = fsc_dsp_valid;
   assign fsc_ans_op = fsc_dsp_op;
   assign fsc_ans_ctx = fsc_dsp_ctx;
@@ -360,8 +349,8 @@ module kn_fs_tb (
       .dsp_fsc_line(dsp_fsc_line),
       .dsp_fsc_unlock(dsp_fsc_unlock),
       .dsp_fsc_entry(dsp_fsc_entry),
-      .dsp_fsc_partner(1'b0),
-      .dsp_fsc_seq(tb_fsc_seq),
+      .dsp_fsc_partner(dsp_fsc_partner),
+      .dsp_fsc_seq(dsp_fsc_seq),
       .fsc_dsp_valid(fsc_dsp_valid),
       .fsc_dsp_op(fsc_dsp_op),
       .fsc_dsp_ctx(fsc_dsp_ctx),

@@ -33,7 +33,7 @@ level `kn_top`. The system test runs frames end to end through `kn_top` with the
 applications, the host path and control cases and the recovery cases, and compares every
 output with the reference model. Targets (a), (b) and (d) are met, and target (c) is met on
 all-hit traffic and on the target (a) traffic shape but not behind bursts of SYNs.
-Translated flows (partner commands) are specified but not built: see Known issues.
+The dispatcher carries out the partner commands of translated flows.
 
 | Unit | Modules | Tests (make target) |
 |---|---|---|
@@ -133,14 +133,6 @@ at line rate and the block fell to 0.78 of the offered rate before any error.
 
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
-- `test-fs partner_pair_empty`, `partner_pair_replace`, `partner_after_record`,
-  `partner_relearn_pair`, `partner_reissue_kill`, `partner_lock_table_full`: `kn_fsc`
-  rebuilds the hardware byte of a line without the reply marker (bit 5) when it writes a
-  retire line into the cache and when it reads a cached line, so a reply entry that a `pair`
-  wrote reads back, and reaches DRAM, as an original-direction entry. Handoffs from the
-  dispatcher keep the marker, and a build of the same cases with the marker kept in the
-  cache's line merge passes them.
-
 - `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, misses
   hold the cache pipeline on the miss channel, the fetch queue reaches six entries, and its
   installs then take issue cycles from offered commands (4,357 cycles refused).
@@ -202,10 +194,12 @@ Missed targets and weaknesses:
   log word 1 reads zero for events of the other units. The packet buffer cannot name the
   packet of a row it reads, and `kn_flk` does not know the packet of a DRAM error yet.
   Corrected errors of the cache's stamp and class rows are counted but not logged.
-- `FREE_CONTEXTS`, `FREE_LOCKS` and `FREE_READ_SLOTS` read zero, because `kn_dsp` and `kn_flk`
-  do not drive their counts yet. `FREE_ORDER_SLOTS` counts the reorder slots without a
-  record, so a sequence number that receive gave out and whose packet never retired does not
-  lower it.
+- `FREE_READ_SLOTS` reads zero, because `kn_flk` does not drive its count yet.
+  `FREE_ORDER_SLOTS` counts the reorder slots without a record, so a sequence number that
+  receive gave out and whose packet never retired does not lower it.
+- `FREE_CONTEXTS` reads 255 after a drain in the top level, because `kn_dsp` does not count
+  the context that the idle parser holds, which `STATUS.DRAINED` excuses. The register map
+  counts contexts offered to the parser as free, and the recovery cases expect 256.
 - Partner inserts are decided one at a time at the head of the dispatcher's retire queue, as
   packet inserts are, so a burst of pairs of flows that are not on chip drains at one
   insert decision (a bucket read in `kn_flk`) at a time, and other lock releases wait behind
@@ -233,7 +227,7 @@ Missed targets and weaknesses:
 
 Features not built:
 
-- Partner commands for translated flows, as specified in "Translated flows" of the interface
-  specification: `done` bits 9:8 are ignored, and the firewall drops a reply to a translated
-  connection because it finds no flow.
+- The test firewall issues no partner command yet, so it drops a reply to a translated
+  connection because it finds no flow. The dispatcher carries partner commands out as
+  "Translated flows" of the interface specification says (`make test-fs`, `partner_*` cases).
 - `make pnr`, coverage, and the formal targets in CI.

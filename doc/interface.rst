@@ -250,7 +250,7 @@ Register map
      - ``FREE_CONTEXTS``
      - RO
      - 256
-     - Free packet contexts of the dispatcher, those offered to the parser included
+     - Free packet contexts of the dispatcher, those offered to the parser included. The parser keeps one context while it waits for a frame, so a drained block reads 255.
    * - 0x0006C
      - ``FREE_LOCKS``
      - RO

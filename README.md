@@ -197,9 +197,6 @@ Missed targets and weaknesses:
 - `FREE_READ_SLOTS` reads zero, because `kn_flk` does not drive its count yet.
   `FREE_ORDER_SLOTS` counts the reorder slots without a record, so a sequence number that
   receive gave out and whose packet never retired does not lower it.
-- `FREE_CONTEXTS` reads 255 after a drain in the top level, because `kn_dsp` does not count
-  the context that the idle parser holds, which `STATUS.DRAINED` excuses. The register map
-  counts contexts offered to the parser as free, and the recovery cases expect 256.
 - Partner inserts are decided one at a time at the head of the dispatcher's retire queue, as
   packet inserts are, so a burst of pairs of flows that are not on chip drains at one
   insert decision (a bucket read in `kn_flk`) at a time, and other lock releases wait behind

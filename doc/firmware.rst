@@ -187,9 +187,37 @@ are passed unmodified and malformed packets are dropped.
 Stateful firewall with NAT
 --------------------------
 
-``fw/apps/firewall.c`` tracks IPv4 TCP connections (class 1) in the flow state and translates
-the source of inside hosts that connect to the outside. The inside network is 10.0.0.0/8 and
-its public address is 198.51.100.1. Auto-insert (``CTRL.AUTO_INSERT``) is expected to be on.
+``fw/apps/firewall.c`` tracks IPv4 TCP connections (class 1) in the flow state. It translates
+the source of inside hosts that connect to the outside (source NAT) and the destination of
+outside hosts that connect to the published service (destination NAT). The inside network is
+10.0.0.0/8. Auto-insert (``CTRL.AUTO_INSERT``) is expected to be on.
+
+A translated connection is kept as two flows, as the specification's "Translated flows"
+section describes. The original entry holds the connection under the key of the packet that
+opened it, and the reply entry holds it under the key of that packet's first output as
+edited. The SYN creates the reply entry with a ``pair`` partner command, so a reply finds its
+own entry and is translated back from that entry's state alone.
+
+.. list-table:: Translation
+   :header-rows: 1
+
+   * - Connection
+     - Original packets
+     - Replies
+   * - Inside host to an outside address
+     - Source set to 198.51.100.128 + (index bits 21:15) and port 0x8000 + (index bits 14:0)
+     - Destination set back to the inside host's address and port
+   * - Outside host to 198.51.100.1 port 80
+     - Destination set to 10.0.0.80 port 8080
+     - Source set back to 198.51.100.1 port 80
+   * - Inside host to an inside address
+     - Not translated
+     - Share the original entry
+
+The index is the original entry's index from bank word 26 bits 29:8. It is unique among live
+flows, so no two live connections get one translated tuple and no ``pair`` meets the reply
+entry of another live connection. A source-translated connection therefore opens only when the
+lookup status carries the index (``HIT``, ``NEW`` or ``POISONED``).
 
 .. list-table:: Firewall flow state
    :header-rows: 1
@@ -202,59 +230,83 @@ its public address is 198.51.100.1. Auto-insert (``CTRL.AUTO_INSERT``) is expect
      - Connection state: 0 none, 1 SYN seen, 2 established
    * - 0
      - 2
-     - The connection is translated
+     - The entry is a reply entry
    * - 0
      - 3
-     - Direction bit of the packet that opened the connection
+     - Direction bit of the packets that the entry translates (or of the opening packet)
+   * - 0
+     - 7:4
+     - Result word bits 13:10 (``SRC_ADDR``, ``DST_ADDR``, ``SRC_PORT``, ``DST_PORT``) that the
+       entry's packets carry, zero for an untranslated connection
+   * - 0
+     - 8, 9
+     - FIN seen from the side that opened the connection, and from the other side
    * - 0
      - 31:16
-     - Translated source port
+     - Port of the edits
    * - 1
      - 
-     - Public address, in bank byte order
+     - Address of the edits, in bank byte order
    * - 2
      - 
-     - Packets of the connection
+     - Packets of the entry
    * - 3
      - 
-     - Bytes of the connection (frame lengths)
+     - Bytes of the entry (frame lengths)
 
 A TCP packet is handled in this order.
 
 1. ``LOOKUP_ERROR`` is punted with reason 3. ``NO_FLOW`` and ``TABLE_FULL`` are dropped.
 2. A packet without a connection (any status but ``HIT``, or a ``HIT`` whose state is 0) opens
-   one only if it is a SYN without ACK, RST and FIN whose source is inside. The state is
-   written with connection state 1 and the packet is sent with disposition ``insert``
-   (``relearn`` for ``POISONED``) and aging class 1. If the destination is outside, the
-   connection is translated: the new source port is 0xC000 plus 14 bits of the source port and
-   address folded together, and the packet is sent with ``SRC_ADDR`` and ``SRC_PORT`` set to the
-   public address and that port. Any other packet without a connection is dropped, with
-   ``delete`` when auto-insert created the entry for it (``NEW``) and ``discard`` otherwise.
-3. A packet of a known connection that carries RST or FIN is sent and the connection is
-   deleted.
-4. Otherwise the first ACK after the SYN moves the connection to established, the packet and
-   byte counts are updated, and the packet is sent with ``write`` and aging class 2 once
-   established (1 before).
+   one only if it is a SYN without ACK, RST and FIN, from an inside host or to the published
+   service. The state is written with connection state 1 and the packet is sent with
+   disposition ``insert`` (``relearn`` for ``POISONED``) and aging class 1. A translated
+   connection also sends ``pair`` with aging class 1 for the reply entry, whose state words
+   (bank words 22 to 25) hold the reversed edits. Any other packet without a connection is
+   dropped, with ``delete`` when auto-insert created the entry for it (``NEW``) and
+   ``discard`` otherwise.
+3. A packet that carries RST is sent and its entry deleted. An entry of a translated
+   connection also sends ``unpair``, which deletes the other entry.
+4. A packet that carries FIN is sent, and it closes the connection when the other direction
+   has already sent its FIN. It then deletes its entry and, when translated, unpairs the other
+   one. Otherwise it records its own FIN with aging class 3, and a FIN of the original
+   direction sends ``pair`` again, so that the reply entry learns of it.
+5. Otherwise the first ACK after the SYN moves the entry to established, the packet and byte
+   counts are updated, and the packet is sent with ``write`` and aging class 2 once
+   established (1 before). The first ACK of a reply entry also stores the direction bit of
+   the replies.
 
-A packet of a translated connection is translated again only when it comes from the side that
-opened it. Other classes follow a per-class rule table in dmem: IPv4 and IPv6 UDP and ICMP
+Every packet that is sent is metered by its source port and has its AF drop precedence marked
+by the color, as before translation. A packet whose direction bit is not its entry's own is
+sent untranslated, because it reached the original entry of a translated connection from the
+other side. Other classes follow a per-class rule table in dmem: IPv4 and IPv6 UDP and ICMP
 pass, IPv6 TCP and ARP are punted with reason 4, and everything else is dropped. Malformed
 packets are dropped.
 
-Limitation of the NAT
-~~~~~~~~~~~~~~~~~~~~~
+Cold paths
+~~~~~~~~~~
 
-The reply direction of a translated connection does not find its flow. A reply is addressed
-to the public address and the translated port, so its flow key differs from the key of the
-original connection (inside address and port), and the lookup returns ``NOT_FOUND``. The
-firewall then drops the reply as a packet without a connection. A translated connection
-therefore never sees its SYN-ACK or any other reply, and it becomes established only through
-the inside host's own ACK.
+The opening and closing paths are kept in one out-of-line function that ends the packet
+itself (``KN_ENDS_PACKET`` in ``kn_fw.h``), so that the hit path calls nothing and saves no
+registers. Run on the instruction-set simulator with one bank each, a hit of an established,
+untranslated connection without AF marking takes 43 instructions (49 with the firewall before
+reply entries were added), a hit of a translated one 53 (54 before), and a hit with AF marking
+61 (69 before). A SYN that opens a translated connection takes 111 and a FIN that pairs again
+92.
 
-Reverse translation needs a second table entry keyed by the translated 5-tuple and a way
-for firmware to insert it, which the ``done`` dispositions do not provide. Connections
-between two inside hosts are not translated, and both of their directions share one key, so
-they are tracked in full. Only IPv4 TCP is tracked, and UDP and ICMP are never translated.
+Limitations of the NAT
+~~~~~~~~~~~~~~~~~~~~~~
+
+The original entry cannot see the replies' FIN, and the reply entry learns of the original
+direction's FIN only through the second ``pair``, which replaces its state. When the outside
+host closes first, its FIN is recorded in the reply entry and then lost to that ``pair``, so
+neither entry sees both FINs and both are left to aging in class 3. The final ACK of a
+connection that closed by both FINs finds no entry and is dropped.
+
+A poisoned reply entry is relearned only by a new SYN of the original direction, because only
+the original entry knows the inside tuple. Replies of such a connection are dropped until
+then. A connection between two inside hosts is never translated, and UDP and ICMP are never
+tracked or translated.
 
 Instructions per packet
 -----------------------
@@ -283,11 +335,15 @@ retire backpressure).
    * - Firewall with NAT
      - TCP sessions (translated, inside to inside, refused from outside, ended by FIN or RST)
        mixed with 15% UDP, ICMP, IPv6, ARP and malformed
-     - 38.9
-     - 41.7
+     - 49.4
+     - Not rerun
 
-Every application is below the budget. The counts include the ``done`` instruction and exclude
-cycles spent waiting for the meter.
+The counts include the ``done`` instruction and exclude cycles spent waiting for the meter.
+IPv4 forwarding and srTCM marking are below the budget. The firewall is above it on this
+traffic, because its sessions are 4 to 12 packets long and each opens with a SYN that pairs
+(111 instructions) and many end with a FIN that pairs again (92). Its hit path, which target
+(a) measures, takes 43 instructions (``make test-sys-targets``, ``target_c_hits`` gives 43.1
+after the warm-up).
 
 Verification
 ------------

@@ -343,6 +343,64 @@ from). The case first checks that the ring reads as cells 0 to 2,047 when traffi
 which confirms that the index sits in the low 11 bits of a row. Locks and read slots are not
 checked beyond ``STATUS.DRAINED``.
 
+Translated-flow cases
+---------------------
+
+The translated-flow cases (``dv/sys/kn_sys_nat.cpp``) run the firewall with partner commands
+on in the model. Their traffic comes from ``gen_nat_traffic.py`` as a pcap and a step file per
+case. A step names its stream, the frame whose outputs must all have left the block before it
+is sent, a wait after that, and the frame whose first output gives its destination. The
+testbench sends the streams round-robin at the case's load, and a frame of one side of a
+session waits until the other side's previous frame has left, so every packet of a partner key
+arrives after the packet whose retire made the command. A server frame of a source-translated
+session is addressed to the source address and port of the model's output for the session's
+SYN, with its checksums recomputed.
+
+Each case also checks the model's outputs against the sessions, independently of the entry
+index: every forwarded reply goes to the address and port that its session's SYN came from,
+every forwarded client frame leaves with its SYN's translated tuple, and, where marked below,
+no two sessions share a tuple. ``PAIR_FAILED`` and the ``KN_EV_PAIR_FAILED`` log entries
+(sequence number and bucket) must match the model's failed pairs, and tshark must find every
+checksum of the transmitted pcap good.
+
+.. list-table:: Translated-flow cases
+   :header-rows: 1
+
+   * - Case
+     - Traffic and conditions
+     - Checks in particular
+   * - ``nat_sessions``
+     - 16 source-translated sessions, 4 to the published service and 4 between inside hosts,
+       ended by a FIN from either side first or an RST from either side, among 900 background
+       frames at 90% load, in a table of 1,024 buckets
+     - Pairs, second pairs at FIN, unpairs from both entries, replies translated back, distinct
+       tuples
+   * - ``nat_full_bucket``
+     - One bucket: an inside server's connection whose key is then the pair key of a connection
+       to the published service, two more connections, a pair into the full bucket and a SYN
+       that finds it full
+     - Two failed pairs (an original-direction entry and a full bucket), ``TABLE_FULL``
+   * - ``nat_reuse``
+     - One bucket: a connection ends by RST, and 3,000 cycles later another inside host opens one
+       to the same server
+     - Same slot and translated tuple, new reply entry, reply reaches the second host
+   * - ``nat_watchdog``
+     - 12 sessions with ``WATCHDOG`` chosen from a dry run on the instruction-set simulator, so
+       that every packet with a partner command is killed before its meter call and every other
+       packet runs, then the same sessions under the reset limit
+     - Killed SYNs punted with reason 0x81 and no pair, entries left with zero state, then
+       opened by the repeated SYNs
+   * - ``nat_parity``
+     - 24 sessions after the imem word that stores bank word 22 (run only by a pair) is flipped
+       in engines 0 to 3
+     - Reissued pairs made at their own retire, ``ENG_FAILED``, ``PARITY``, journaled meter
+       answers
+
+The model decides which packets the watchdog kills by running each one on the instruction-set
+simulator with the case's limit. The parity case uses the RAM backdoor of the recovery cases.
+The recovery harness itself loads the recovery firmware from its own folder, so these cases
+build their own runs.
+
 Targets
 -------
 
@@ -540,6 +598,5 @@ times are: watchdog 1,105 cycles, corrected ECC 8, uncorrected ECC 8, parity 390
 error 5 and DRAM write error 6 cycles, and every case passes its other checks. That is not
 the target's condition. At 90% load frames are lost before any error, as at full rate.
 
-Not covered yet: aging and scrub at the top level, partner commands for translated flows
-(not built), reset of the block during table initialization, and free counts of cells,
+Not covered yet: aging and scrub at the top level, reset of the block during table initialization, and free counts of cells,
 contexts, locks and read slots, which the block does not expose.

@@ -84,6 +84,7 @@ SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_bench.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_host.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_perf.cpp
 SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_trace.cpp
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_nat.cpp
 SYS_TB_HEADERS = $(DV_DIR)/sys/kn_sys_bench.h $(DV_DIR)/sys/kn_sys_perf.h
 
 SYS_TB_FLAGS = -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -O1 \
@@ -194,3 +195,8 @@ test-sys-recovery-targets: test-sys.build
 
 # Commit-trace probe, bound into kn_cluster for the ISS check of every case
 SYS_CHECKERS += $(DV_DIR)/sva/kn_trace_bind.sv
+
+# Translated-flow traffic, a pcap and a step file per case
+$(SYS_CASES)/generated-nat: $(DV_DIR)/tests/cases/sys/gen_nat_traffic.py $(SYS_GENERATOR)
+	$(SYS_PYTHON) $< $(SYS_CASES) && touch $@
+test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-nat

@@ -42,6 +42,12 @@ constexpr uint64_t kSlotPoison = 1ull << 33;
 constexpr uint64_t kLockMask = (1ull << 41) - 1;
 
 constexpr uint8_t kProtoTcp = 6;
+constexpr uint8_t kProtoUdp = 17;
+constexpr unsigned kResultSrcAddr = 1u << 10;
+constexpr unsigned kResultDstAddr = 1u << 11;
+constexpr unsigned kResultSrcPort = 1u << 12;
+constexpr unsigned kResultDstPort = 1u << 13;
+constexpr unsigned kInfoDirection = 1u << 20;
 constexpr uint8_t kTcpSyn = 0x02;
 constexpr uint8_t kTcpAck = 0x10;
 
@@ -365,6 +371,7 @@ bool RefModel::insert(const RefPacket &packet, const uint32_t state[4], unsigned
     record.key = packet.key;
     record.history.clear();
     record.inexact = false;
+    record.reply = false;
     generations_[index]++;
     record_version(index);
     counters_[kCntInserts]++;
@@ -430,6 +437,7 @@ void RefModel::run_firmware(RefPacket &packet) {
   }
 
   retire(packet);
+  partner_command(packet);
 }
 
 std::vector<RefOutput> RefModel::outputs_of(const RefPacket &packet, const Retire &retire) const {
@@ -519,6 +527,9 @@ std::vector<std::string> RefModel::compare_table(
       continue;
     }
     if (!(seen[kLineHw] & kHwValid)) mismatches.push_back(name + ": valid bit clear");
+    if (bool(seen[kLineHw] & kHwReply) != record.reply) {
+      mismatches.push_back(name + (record.reply ? ": reply marker clear" : ": reply marker set"));
+    }
     bool stamp = false;
     bool age_class = false;
     bool state = record.inexact;
@@ -617,6 +628,162 @@ bool RefModel::poison(const Key &key, bool slot_too) {
     loose_slot_poison_.insert(uint32_t(entry));
   }
   return true;
+}
+
+// Translated flows
+
+// Key of the packet's first output as edited: the packet's key with the addresses and ports
+// that the first result word rewrites, ordered in the canonical way
+bool RefModel::partner_key_of(const RefPacket &packet, Key *key, uint64_t *hash) const {
+  if (!packet.flow_key || packet.retire.results == 0) return false;
+  const uint32_t result = packet.retire.result[0];
+  const uint32_t *edit = packet.retire.bank;
+  const bool ipv4 = packet.key[37] == 1;
+  const bool ports = packet.key[36] == kProtoTcp || packet.key[36] == kProtoUdp;
+
+  // Endpoints as 18-byte strings: address, then port, big-endian
+  std::array<uint8_t, 18> a{}, b{};
+  std::memcpy(a.data(), packet.key.data(), 16);
+  std::memcpy(b.data(), packet.key.data() + 16, 16);
+  std::memcpy(a.data() + 16, packet.key.data() + 32, 2);
+  std::memcpy(b.data() + 16, packet.key.data() + 34, 2);
+  const bool swapped = packet.bank[0] & kInfoDirection;
+  std::array<uint8_t, 18> &source = swapped ? b : a;
+  std::array<uint8_t, 18> &destination = swapped ? a : b;
+
+  auto put_address = [&](std::array<uint8_t, 18> &end, unsigned word) {
+    uint8_t bytes[16];
+    for (unsigned i = 0; i < 4; i++) put32(bytes + 4 * i, edit[word + i]);
+    if (ipv4) {
+      std::memset(end.data(), 0, 12);
+      std::memcpy(end.data() + 12, bytes, 4);
+    } else {
+      std::memcpy(end.data(), bytes, 16);
+    }
+  };
+  auto put_port = [](std::array<uint8_t, 18> &end, uint32_t port) {
+    end[16] = uint8_t(port >> 8);
+    end[17] = uint8_t(port);
+  };
+  if (result & kResultSrcAddr) put_address(source, 8);
+  if (result & kResultDstAddr) put_address(destination, 12);
+  if (ports && (result & kResultSrcPort)) put_port(source, edit[16] & 0xffff);
+  if (ports && (result & kResultDstPort)) put_port(destination, edit[16] >> 16);
+
+  const bool order = std::memcmp(source.data(), destination.data(), 18) <= 0;
+  const std::array<uint8_t, 18> &first = order ? source : destination;
+  const std::array<uint8_t, 18> &second = order ? destination : source;
+  key->fill(0);
+  std::memcpy(key->data(), first.data(), 16);
+  std::memcpy(key->data() + 16, second.data(), 16);
+  std::memcpy(key->data() + 32, first.data() + 16, 2);
+  std::memcpy(key->data() + 34, second.data() + 16, 2);
+  (*key)[36] = packet.key[36];
+  (*key)[37] = packet.key[37];
+  *hash = flow_hash(key->data(), key->size(), config_.seed);
+  return true;
+}
+
+// Entry of a key, found as a lookup finds it: matching signatures in slot order
+int RefModel::find_by_hash(const Key &key, uint64_t hash) {
+  const uint32_t bucket = uint32_t(hash) & (buckets() - 1);
+  const uint32_t signature = uint32_t(hash >> 32);
+  for (unsigned way = 0; way < 8; way++) {
+    const uint64_t value = slot(bucket, way);
+    if (!(value & kSlotValid) || uint32_t(value) != signature) continue;
+    const uint32_t entry = bucket * 8 + way;
+    if (std::memcmp(line_at(entry_address(entry)).data(), key.data(), 40) == 0) return int(entry);
+  }
+  return -1;
+}
+
+// A pair inserts the partner entry or replaces a reply entry of its key, and fails on a full
+// bucket or an original-direction entry. An unpair deletes the partner entry when its reply
+// marker differs from the retiring flow's.
+void RefModel::partner_command(RefPacket &packet) {
+  const unsigned command = (packet.retire.done >> 8) & 3;
+  if (!config_.partner_commands || command == kPartnerNone || command > kPartnerUnpair) return;
+  packet.partner = command;
+  if (packet.status == kStatusNoFlow) {
+    packet.uncertain = "partner command of a packet without a flow key";
+    return;
+  }
+  Key key{};
+  uint64_t hash = 0;
+  if (!partner_key_of(packet, &key, &hash)) {
+    packet.partner_failed = true;
+    counters_[kCntPairFailed]++;
+    return;
+  }
+  packet.partner_key = key;
+  packet.partner_hash = hash;
+  auto known = lock_keys_.emplace(hash & kLockMask, key).first;
+  if (known->second != key) packet.uncertain = "partner key shares its lock identity with another key";
+
+  const int entry = find_by_hash(key, hash);
+  packet.partner_entry = entry;
+  const bool reply = entry >= 0 && (line_at(entry_address(entry))[kLineHw] & kHwReply);
+
+  // A command that changes nothing may still refresh the entry's stamp with its lookup
+  auto refresh = [&](int found) {
+    Line stamped = line_at(entry_address(found));
+    put32(stamped.data() + kLineStamp, stamp_of(packet.timestamp));
+    entries_[found].history.push_back(stamped);
+  };
+
+  if (command == kPartnerUnpair) {
+    const bool retiring_reply = (packet.status == kStatusHit || packet.status == kStatusPoisoned ||
+                                 packet.status == kStatusNew) && (packet.bank[26] & kHwReply);
+    if (packet.status == 6) packet.uncertain = "unpair of a packet dispatched as ALIAS";
+    if (entry < 0) return;
+    if (reply == retiring_reply) {
+      refresh(entry);
+      return;
+    }
+    set_slot(uint32_t(entry) / 8, entry % 8, 0);
+    entries_[entry].valid = false;
+    counters_[kCntDeletes]++;
+    return;
+  }
+
+  // Pair: the line the retire supplies
+  const unsigned age_class = (packet.retire.done >> 12) & 7;
+  uint32_t state[4];
+  for (unsigned i = 0; i < 4; i++) state[i] = packet.retire.bank[22 + i];
+  int target = entry;
+  if (entry >= 0 && !reply) {
+    refresh(entry);
+    packet.partner_failed = true;
+    counters_[kCntPairFailed]++;
+    return;
+  }
+  if (entry < 0) {
+    RefPacket partner;
+    partner.key = key;
+    partner.hash = hash;
+    partner.timestamp = packet.timestamp;
+    if (!insert(partner, state, age_class, &target)) {
+      packet.partner_failed = true;
+      counters_[kCntPairFailed]++;
+      return;
+    }
+    packet.partner_entry = target;
+  }
+  Line &line = line_at(entry_address(target));
+  line.fill(0);
+  std::memcpy(line.data(), key.data(), 40);
+  line[kLineHw] = uint8_t(kHwValid | kHwReply | (age_class & 7) << 2);
+  put32(line.data() + kLineStamp, stamp_of(packet.timestamp));
+  for (unsigned i = 0; i < 4; i++) put32(line.data() + kLineState + 4 * i, state[i]);
+  const uint32_t bucket = uint32_t(target) / 8;
+  set_slot(bucket, target % 8, slot(bucket, target % 8) & ~kSlotPoison);
+  // A replaced line starts a new generation, so that the packets of the reply key are not
+  // checked for one version step across it. DRAM may still hold the replaced versions.
+  RefEntry &record = entries_[target];
+  record.reply = true;
+  if (entry < 0) record.history.pop_back();
+  generations_[target]++;
+  record_version(target);
 }
 
 }  // namespace kn

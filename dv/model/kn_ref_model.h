@@ -82,6 +82,10 @@ struct RefConfig {
   // hardware kills (the fault code, or 0 to run the firmware)
   const kn_entry_fn *entries = nullptr;
   std::function<unsigned(const RefPacket &)> fault_rule;
+
+  // Carry out the partner commands of done (the specification's translated flows); without
+  // it their bits act as zero
+  bool partner_commands = false;
 };
 
 struct MeterConfig {
@@ -144,6 +148,13 @@ struct RefPacket {
   // The specification leaves the outcome open (for example an alias or a hit on a line
   // whose DRAM read would fail), so the packet cannot be checked
   std::string uncertain;
+
+  // Partner command of the retire: its key, the entry it acted on and whether it failed
+  unsigned partner = 0;
+  std::array<uint8_t, 40> partner_key{};
+  uint64_t partner_hash = 0;
+  int partner_entry = -1;
+  bool partner_failed = false;
 };
 
 // One flow entry as the table should hold it, with every version it went through
@@ -152,6 +163,7 @@ struct RefEntry {
   std::array<uint8_t, 40> key{};
   std::vector<Line> history;
   bool inexact = false;
+  bool reply = false;
 };
 
 class RefModel {
@@ -212,6 +224,10 @@ class RefModel {
   void count_event(unsigned counter) { counters_[counter]++; }
 
   // The flow's bucket slot may carry the poison bit in DRAM at the end
+  // Translated flows: partner commands on, and the partner key of a retired packet
+  void set_partner_commands(bool on) { config_.partner_commands = on; }
+  bool partner_key_of(const RefPacket &packet, Key *key, uint64_t *hash) const;
+
   void loosen_slot_poison(const Key &key) {
     const int entry = find_entry(key);
     if (entry >= 0) loose_slot_poison_.insert(uint32_t(entry));
@@ -228,6 +244,8 @@ class RefModel {
   bool insert(const RefPacket &packet, const uint32_t state[4], unsigned age_class, int *entry);
   void retire(RefPacket &packet);
   void run_firmware(RefPacket &packet);
+  void partner_command(RefPacket &packet);
+  int find_by_hash(const Key &key, uint64_t hash);
   std::vector<RefOutput> outputs_of(const RefPacket &packet, const Retire &retire) const;
 
   Line &line_at(uint64_t address);
@@ -250,6 +268,13 @@ class RefModel {
   std::set<Key> failing_lookups_;
   std::set<uint32_t> loose_slot_poison_;
 };
+
+// Partner commands in the done operand, the reply marker and the PAIR_FAILED counter
+constexpr unsigned kPartnerNone = 0;
+constexpr unsigned kPartnerPair = 1;
+constexpr unsigned kPartnerUnpair = 2;
+constexpr uint8_t kHwReply = 0x20;
+constexpr unsigned kCntPairFailed = 29;
 
 // Stamp kept in an entry line: ingress timestamp bits 51:20
 uint32_t stamp_of(uint64_t timestamp);

@@ -1,4 +1,4 @@
-/* Stateful TCP firewall with source NAT */
+/* Stateful TCP firewall with NAT */
 #include "kn_fw_util.h"
 
 /* State word 0 */
@@ -6,13 +6,26 @@
 #define CONN_NONE 0u
 #define CONN_SYN 1u
 #define CONN_ESTABLISHED 2u
-#define CONN_NAT (1u << 2)
-#define CONN_INITIATOR_DIR (1u << 3)
+#define CONN_REPLY (1u << 2)
+#define CONN_DIR (1u << 3)
+#define CONN_DIR_SHIFT 17
+#define CONN_FIN_INITIATOR (1u << 8)
+#define CONN_FIN_RESPONDER (1u << 9)
+#define CONN_FINS (CONN_FIN_INITIATOR | CONN_FIN_RESPONDER)
+
+/* Result word edit bits, kept in bits 7:4. The source address bit is bit 4, so the state
+   ANDed with it is the shift that brings the port to the half that the edits read. */
+#define CONN_EDIT_SHIFT 6
+#define CONN_SRC_EDITS ((KN_RES_SRC_ADDR | KN_RES_SRC_PORT) >> CONN_EDIT_SHIFT)
+#define CONN_DST_EDITS ((KN_RES_DST_ADDR | KN_RES_DST_PORT) >> CONN_EDIT_SHIFT)
+#define CONN_EDITS (CONN_SRC_EDITS | CONN_DST_EDITS)
 #define CONN_PORT_SHIFT 16
 
-/* Aging classes */
-#define AGE_SYN 1u
-#define AGE_ESTABLISHED 2u
+/* Aging classes. The first two equal the connection states, so the hit path passes its
+   state on as the class. */
+#define AGE_SYN CONN_SYN
+#define AGE_ESTABLISHED CONN_ESTABLISHED
+#define AGE_CLOSING 3u
 
 /* Actions of the per-class rule */
 #define RULE_DROP 0u
@@ -23,11 +36,21 @@
 #define AF_HALVES 0x000eeee0u
 #define AF_CLASS_MASK 0x38u
 
-/* Inside network 10.0.0.0/8 and its public address 198.51.100.1 */
+/* Inside network 10.0.0.0/8 */
 static const uint32_t inside_prefix = KN_IPV4(10, 0, 0, 0);
 static const uint32_t inside_mask = KN_IPV4(255, 0, 0, 0);
-static const uint32_t public_address = KN_IPV4(198, 51, 100, 1);
-static const uint32_t nat_port_base = 0xc000u;
+
+/* Source NAT pool 198.51.100.128/25: entry index bits 21:15 pick the address and bits 14:0
+   the port above 0x8000 */
+static const uint32_t nat_address_base = KN_IPV4(198, 51, 100, 128);
+static const uint32_t nat_port_base = 0x8000u;
+#define NAT_PORT_BITS 15
+
+/* Published service 198.51.100.1:80, served by 10.0.0.80:8080 */
+static const uint32_t service_public_address = KN_IPV4(198, 51, 100, 1);
+static const uint32_t service_public_port = 80u;
+static const uint32_t service_inside_address = KN_IPV4(10, 0, 0, 80);
+static const uint32_t service_inside_port = 8080u;
 
 static const uint8_t class_rule[KN_CLASSES] = {
     [KN_CLASS_OTHER] = RULE_DROP,      [KN_CLASS_IPV4_UDP] = RULE_PASS,
@@ -61,73 +84,172 @@ static inline __attribute__((always_inline)) uint32_t diffserv(uint32_t result) 
   return result;
 }
 
-/* Send the packet, translating the source when the connection is translated */
-static inline __attribute__((always_inline)) uint32_t send(uint32_t state, uint32_t translate,
+/* Send the packet with the edits of its entry, from state word 1 (address) and bits 31:16
+   of word 0 (port). A packet whose direction is not the entry's own reached an original entry
+   from the responder's side, and it is sent unchanged. */
+static inline __attribute__((always_inline)) uint32_t send(uint32_t info, uint32_t state,
                                                            uint32_t done) {
-  if (translate && (state & CONN_NAT)) {
-    kn_bank[KN_BW_NEW_SRC_ADDR] = kn_bank[KN_BW_STATE + 1];
-    kn_bank[KN_BW_NEW_PORTS] = state >> CONN_PORT_SHIFT;
-    kn_emit(diffserv(KN_DEST_MAC | KN_RES_SRC_ADDR | KN_RES_SRC_PORT));
-  } else {
-    kn_emit(diffserv(KN_DEST_MAC));
+  uint32_t edits = state & CONN_EDITS;
+
+  if (edits) {
+    if (((info >> CONN_DIR_SHIFT) ^ state) & CONN_DIR) {
+      edits = 0;
+    } else {
+      uint32_t address = kn_bank[KN_BW_STATE + 1];
+      kn_bank[KN_BW_NEW_SRC_ADDR] = address;
+      kn_bank[KN_BW_NEW_DST_ADDR] = address;
+      kn_bank[KN_BW_NEW_PORTS] = state >> (state & (KN_RES_SRC_ADDR >> CONN_EDIT_SHIFT));
+    }
   }
+  kn_emit(diffserv(KN_DEST_MAC | (edits << CONN_EDIT_SHIFT)));
   return done;
 }
 
-static uint32_t open_connection(uint32_t info, uint32_t status) {
-  uint32_t source = kn_bank[KN_BW_SRC_ADDR];
-  uint32_t state = CONN_SYN;
-  uint32_t port;
+/* Write the reply entry's state into bank words 22 to 25 for a pair. Its edits undo the
+   original's, so a reply leaves with the tuple that the original packet arrived with. It
+   starts in the SYN state, so that the first reply with ACK sets its direction. */
+static void reply_state(uint32_t state) {
+  uint32_t ports = kn_bank[KN_BW_PORTS];
+  uint32_t reply = (state & CONN_FINS) | CONN_REPLY | CONN_SYN;
 
-  /* Translate only connections that leave the inside network */
-  if (!is_inside(kn_bank[KN_BW_DST_ADDR])) {
-    port = (kn_bank[KN_BW_PORTS] ^ source ^ (source >> 16)) & 0x3fffu;
-    state |= CONN_NAT | ((nat_port_base | port) << CONN_PORT_SHIFT);
+  if (state & CONN_SRC_EDITS) {
+    reply |= CONN_DST_EDITS | (ports << CONN_PORT_SHIFT);
+    kn_bank[KN_BW_PARTNER_STATE + 1] = kn_bank[KN_BW_SRC_ADDR];
+  } else {
+    reply |= CONN_SRC_EDITS | (ports & 0xffff0000u);
+    kn_bank[KN_BW_PARTNER_STATE + 1] = kn_bank[KN_BW_DST_ADDR];
   }
-  if (info & KN_INFO_DIR) state |= CONN_INITIATOR_DIR;
-
-  kn_bank[KN_BW_STATE] = state;
-  kn_bank[KN_BW_STATE + 1] = public_address;
-  kn_bank[KN_BW_STATE + 2] = 1;
-  kn_bank[KN_BW_STATE + 3] = 0;
-  return send(state, 1,
-              KN_DONE(status == KN_ST_POISONED ? KN_DISP_RELEARN : KN_DISP_INSERT, AGE_SYN));
+  kn_bank[KN_BW_PARTNER_STATE] = reply;
+  kn_bank[KN_BW_PARTNER_STATE + 2] = 0;
+  kn_bank[KN_BW_PARTNER_STATE + 3] = 0;
 }
 
-static uint32_t track(void) {
+/* Open a connection, or refuse the packet. Only a bare SYN opens one. */
+static uint32_t open_connection(void) {
   uint32_t info = kn_info();
   uint32_t status = KN_INFO_STATUS(info);
-  uint32_t flags = (kn_bank[KN_BW_L4] >> 8) & 0xffu;
-  uint32_t state = kn_bank[KN_BW_STATE];
-  uint32_t from_initiator;
-  uint32_t age;
+  uint32_t flags = kn_bank[KN_BW_L4] >> 8;
+  uint32_t source = kn_bank[KN_BW_SRC_ADDR];
+  uint32_t destination = kn_bank[KN_BW_DST_ADDR];
+  uint32_t refused = KN_DONE(status == KN_ST_NEW ? KN_DISP_DELETE : KN_DISP_DISCARD, 0);
+  uint32_t state = CONN_SYN;
+  uint32_t address = 0;
+  uint32_t partner = 0;
+  uint32_t index;
 
-  /* Hardware could not tell us about the flow */
-  if (status == KN_ST_LOOKUP_ERROR) return kn_punt(KN_REASON_LOOKUP);
-  if (status == KN_ST_NO_FLOW || status == KN_ST_TABLE_FULL) return kn_drop();
+  if ((flags & (KN_TCP_SYN | KN_TCP_ACK | KN_TCP_RST | KN_TCP_FIN)) != KN_TCP_SYN) return refused;
 
-  /* Unknown flow: only an inside SYN opens a connection */
-  if (status != KN_ST_HIT || (state & CONN_MASK) == CONN_NONE) {
-    if ((flags & (KN_TCP_SYN | KN_TCP_ACK | KN_TCP_RST | KN_TCP_FIN)) == KN_TCP_SYN &&
-        is_inside(kn_bank[KN_BW_SRC_ADDR]))
-      return open_connection(info, status);
-    return KN_DONE(status == KN_ST_NEW ? KN_DISP_DELETE : KN_DISP_DISCARD, 0);
+  /* Translate the source of inside hosts that leave, by the entry index, which only a found
+     or new entry carries */
+  if (is_inside(source)) {
+    if (!is_inside(destination)) {
+      if (status != KN_ST_HIT && status != KN_ST_NEW && status != KN_ST_POISONED) return refused;
+      index = KN_HW_INDEX(kn_bank[KN_BW_HW]);
+      address = nat_address_base | ((index >> NAT_PORT_BITS) << 24);
+      state |= CONN_SRC_EDITS |
+               ((nat_port_base | (index & ((1u << NAT_PORT_BITS) - 1u))) << CONN_PORT_SHIFT);
+    }
+  } else if (destination == service_public_address &&
+             (kn_bank[KN_BW_PORTS] >> 16) == service_public_port) {
+    address = service_inside_address;
+    state |= CONN_DST_EDITS | (service_inside_port << CONN_PORT_SHIFT);
+  } else {
+    return refused;
+  }
+  if (info & KN_INFO_DIR) state |= CONN_DIR;
+
+  /* Pair the reply entry at the first retire */
+  if (state & CONN_EDITS) {
+    reply_state(state);
+    partner = KN_PAIR | KN_PARTNER_AGE(AGE_SYN);
   }
 
-  /* Known connection */
-  from_initiator = ((info & KN_INFO_DIR) != 0) == ((state & CONN_INITIATOR_DIR) != 0);
-  if (flags & (KN_TCP_RST | KN_TCP_FIN))
-    return send(state, from_initiator, KN_DONE(KN_DISP_DELETE, 0));
+  kn_bank[KN_BW_STATE] = state;
+  kn_bank[KN_BW_STATE + 1] = address;
+  kn_bank[KN_BW_STATE + 2] = 1;
+  kn_bank[KN_BW_STATE + 3] = 0;
+  return send(info, state, partner | KN_DONE(status == KN_ST_POISONED ? KN_DISP_RELEARN : KN_DISP_INSERT,
+                                       AGE_SYN));
+}
 
-  /* Any ACK after the SYN completes the handshake */
+/* RST ends the connection at once, and a FIN ends it when the other direction has already
+   sent its own. Each entry of a translated connection sees one direction only, so the
+   original entry tells the reply entry of its FIN with a second pair. */
+static uint32_t close_connection(void) {
+  uint32_t info = kn_info();
+  uint32_t state = kn_bank[KN_BW_STATE];
+  uint32_t translated = state & CONN_EDITS;
+  uint32_t closed = (translated ? KN_UNPAIR : 0) | KN_DONE(KN_DISP_DELETE, 0);
+  uint32_t mine;
+
+  if ((kn_bank[KN_BW_L4] >> 8) & KN_TCP_RST) {
+    if (state & CONN_REPLY) state = (state & ~CONN_DIR) | ((info >> CONN_DIR_SHIFT) & CONN_DIR);
+    return send(info, state, closed);
+  }
+
+  /* Find the direction of the FIN. A reply entry takes the direction of its packets. */
+  if (state & CONN_REPLY) {
+    state = (state & ~CONN_DIR) | ((info >> CONN_DIR_SHIFT) & CONN_DIR);
+    mine = CONN_FIN_RESPONDER;
+  }
+  else if (translated || ((info & KN_INFO_DIR) != 0) == ((state & CONN_DIR) != 0))
+    mine = CONN_FIN_INITIATOR;
+  else
+    mine = CONN_FIN_RESPONDER;
+  if (state & (CONN_FINS ^ mine)) return send(info, state, closed);
+
+  state |= mine;
+  kn_bank[KN_BW_STATE] = state;
+  if (translated && !(state & CONN_REPLY)) {
+    reply_state(state);
+    return send(info, state, KN_PAIR | KN_PARTNER_AGE(AGE_CLOSING) | KN_DONE(KN_DISP_WRITE, AGE_CLOSING));
+  }
+  return send(info, state, KN_DONE(KN_DISP_WRITE, AGE_CLOSING));
+}
+
+/* Unknown flows and the ends of connections take the cold path. It ends the packet itself
+   and is kept out of line with one call, so that the hit path saves no registers. */
+static __attribute__((noinline)) KN_ENDS_PACKET void finish_cold(void) {
+  uint32_t status = KN_INFO_STATUS(kn_info());
+
+  if (status != KN_ST_HIT || (kn_bank[KN_BW_STATE] & CONN_MASK) == CONN_NONE)
+    kn_done(open_connection());
+  else
+    kn_done(close_connection());
+}
+
+static void track(void) {
+  uint32_t info = kn_info();
+  uint32_t status = KN_INFO_STATUS(info);
+  uint32_t flags = kn_bank[KN_BW_L4] >> 8;
+  uint32_t state = kn_bank[KN_BW_STATE];
+
+  /* Hardware could not tell us about the flow */
+  if (status == KN_ST_LOOKUP_ERROR) {
+    kn_done(kn_punt(KN_REASON_LOOKUP));
+    return;
+  }
+  if (status == KN_ST_NO_FLOW || status == KN_ST_TABLE_FULL) {
+    kn_done(kn_drop());
+    return;
+  }
+
+  /* Unknown flow, or a known one that ends */
+  if (status != KN_ST_HIT || (state & CONN_MASK) == CONN_NONE || (flags & (KN_TCP_RST | KN_TCP_FIN))) {
+    finish_cold();
+    return;
+  }
+
+  /* Any ACK after the SYN completes the handshake, and the first one of a reply entry gives
+     the direction of its packets */
   if ((flags & KN_TCP_ACK) && (state & CONN_MASK) == CONN_SYN) {
     state = (state & ~CONN_MASK) | CONN_ESTABLISHED;
+    if (state & CONN_REPLY) state = (state & ~CONN_DIR) | ((info >> CONN_DIR_SHIFT) & CONN_DIR);
     kn_bank[KN_BW_STATE] = state;
   }
   kn_bank[KN_BW_STATE + 2] += 1;
   kn_bank[KN_BW_STATE + 3] += frame_length();
-  age = (state & CONN_MASK) == CONN_ESTABLISHED ? AGE_ESTABLISHED : AGE_SYN;
-  return send(state, from_initiator, KN_DONE(KN_DISP_WRITE, age));
+  kn_done(send(info, state, KN_DONE(KN_DISP_WRITE, state & CONN_MASK)));
 }
 
 static uint32_t by_rule(void) {
@@ -138,7 +260,7 @@ static uint32_t by_rule(void) {
   return kn_drop();
 }
 
-static void entry_tcp(void) { kn_done(track()); }
+static void entry_tcp(void) { track(); }
 
 static void entry_rule(void) { kn_done(by_rule()); }
 

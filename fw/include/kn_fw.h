@@ -26,6 +26,7 @@
 #define KN_BW_VLAN_PUSH 17
 #define KN_BW_NEW_DST_MAC 18
 #define KN_BW_NEW_SRC_MAC 20
+#define KN_BW_PARTNER_STATE 22
 
 /* Info word fields */
 #define KN_INFO_STATUS(w) ((w) & 0xfu)
@@ -36,6 +37,12 @@
 #define KN_INFO_KEY_TYPE(w) (((w) >> 21) & 3u)
 #define KN_INFO_FRAGMENT (1u << 27)
 #define KN_INFO_REISSUED (1u << 28)
+
+/* Hardware word of the entry (bank word 26) */
+#define KN_HW_VALID (1u << 0)
+#define KN_HW_POISON (1u << 1)
+#define KN_HW_REPLY (1u << 5)
+#define KN_HW_INDEX(w) (((w) >> 8) & 0x3fffffu)
 
 /* Lookup status */
 #define KN_ST_HIT 0u
@@ -85,6 +92,11 @@
 #define KN_DISP_RELEARN 4u
 #define KN_DONE(disp, age_class) ((uint32_t)(disp) | (((uint32_t)(age_class) & 7u) << 4))
 
+/* Partner command in the done operand, on the key of the first output as edited */
+#define KN_PAIR (1u << 8)
+#define KN_UNPAIR (2u << 8)
+#define KN_PARTNER_AGE(age_class) (((uint32_t)(age_class) & 7u) << 12)
+
 /* meter operand and colors */
 #define KN_METER_OPERAND(bytes, color) (((uint32_t)(bytes) & 0xffffu) | (((uint32_t)(color) & 3u) << 16))
 #define KN_GREEN 0u
@@ -98,6 +110,14 @@
 #define KN_TCP_ACK 0x10u
 
 typedef void (*kn_entry_fn)(void);
+
+/* A function that ends the packet with kn_done. The native kn_done returns, so there the
+   function returns too and its caller must return at once. */
+#ifdef __riscv
+#define KN_ENDS_PACKET __attribute__((noreturn))
+#else
+#define KN_ENDS_PACKET
+#endif
 
 #ifdef __riscv
 

@@ -1,0 +1,704 @@
+// Translated-flow cases of the system test
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <map>
+#include <memory>
+#include <set>
+#include <sstream>
+
+#include "kn_image.h"
+#include "kn_iss.h"
+#include "kn_ram_backdoor.h"
+#include "kn_regs.h"
+#include "kn_sys_bench.h"
+
+namespace kn {
+namespace systb {
+namespace {
+
+using Frames = std::vector<std::vector<uint8_t>>;
+
+// Untagged IPv4 TCP frame
+constexpr size_t kIpHeader = 14;
+constexpr size_t kIpChecksum = 24;
+constexpr size_t kIpSource = 26;
+constexpr size_t kIpDestination = 30;
+constexpr size_t kTcpHeader = 34;
+constexpr size_t kTcpChecksum = kTcpHeader + 16;
+constexpr size_t kEndpointBytes = 6;
+constexpr uint8_t kProtoTcp = 6;
+
+constexpr unsigned kDestMac = 1;
+constexpr uint32_t kOkay = 0;
+constexpr unsigned kMeterMask = 0x3fff;
+constexpr unsigned kWatchdogReset = 256;
+constexpr uint64_t kGateLimit = 20000;
+
+// One line of a step file
+struct Step {
+  unsigned frame = 0;
+  unsigned stream = 0;
+  int after = -1;
+  uint64_t wait = 0;
+  int reply_to = -1;
+};
+
+bool read_steps(const std::string &path, size_t frames, std::vector<Step> *steps, std::string *error) {
+  std::ifstream file(path);
+  if (!file) {
+    *error = "cannot read " + path;
+    return false;
+  }
+  std::string line;
+  while (std::getline(file, line)) {
+    std::istringstream fields(line);
+    Step step;
+    if (!(fields >> step.frame >> step.stream >> step.after >> step.wait >> step.reply_to) ||
+        step.frame >= frames || step.after >= int(frames) || step.reply_to >= int(frames)) {
+      *error = path + ": cannot parse \"" + line + "\"";
+      return false;
+    }
+    steps->push_back(step);
+  }
+  if (steps->empty()) *error = path + " holds no steps";
+  return !steps->empty();
+}
+
+bool is_tcp4(const std::vector<uint8_t> &frame) {
+  return frame.size() >= kTcpHeader + 20 && frame[12] == 0x08 && frame[13] == 0x00 &&
+         (frame[kIpHeader] >> 4) == 4 && (frame[kIpHeader] & 0xf) == 5 && frame[kIpHeader + 9] == kProtoTcp;
+}
+
+uint32_t ones(const uint8_t *data, size_t length, uint32_t sum = 0) {
+  for (size_t i = 0; i + 1 < length; i += 2) sum += uint32_t(data[i]) << 8 | data[i + 1];
+  if (length & 1) sum += uint32_t(data[length - 1]) << 8;
+  return sum;
+}
+
+uint16_t fold(uint32_t sum) {
+  while (sum >> 16) sum = (sum & 0xffff) + (sum >> 16);
+  return uint16_t(~sum);
+}
+
+// Recompute the IPv4 header and TCP checksums of a frame built by the generator
+void fix_checksums(std::vector<uint8_t> &frame) {
+  const size_t total = size_t(frame[kIpHeader + 2]) << 8 | frame[kIpHeader + 3];
+  frame[kIpChecksum] = frame[kIpChecksum + 1] = 0;
+  const uint16_t header = fold(ones(&frame[kIpHeader], 20));
+  frame[kIpChecksum] = uint8_t(header >> 8);
+  frame[kIpChecksum + 1] = uint8_t(header);
+
+  const size_t segment = total - 20;
+  frame[kTcpChecksum] = frame[kTcpChecksum + 1] = 0;
+  uint32_t sum = ones(&frame[kIpSource], 8) + kProtoTcp + uint32_t(segment);
+  const uint16_t tcp = fold(ones(&frame[kTcpHeader], segment, sum));
+  frame[kTcpChecksum] = uint8_t(tcp >> 8);
+  frame[kTcpChecksum + 1] = uint8_t(tcp);
+}
+
+// A UDP frame that the firewall passes by its class rule, sent before the scheduled traffic
+std::vector<uint8_t> lead_frame() {
+  std::vector<uint8_t> frame(60, 0);
+  const uint8_t header[] = {0x02, 0x4b, 0x4e, 0x00, 0x00, 0x01, 0x02, 0x00, 0x00, 0x00, 0x10, 0x01, 0x08, 0x00,
+                            0x45, 0x00, 0x00, 0x2e, 0x00, 0x01, 0x00, 0x00, 0x40, 0x11, 0x00, 0x00,
+                            10, 7, 9, 9, 8, 8, 8, 8, 0x00, 0x09, 0x00, 0x35, 0x00, 0x1a, 0x00, 0x00};
+  std::copy(std::begin(header), std::end(header), frame.begin());
+  const uint16_t checksum = fold(ones(&frame[kIpHeader], 20));
+  frame[kIpChecksum] = uint8_t(checksum >> 8);
+  frame[kIpChecksum + 1] = uint8_t(checksum);
+  return frame;
+}
+
+// Source or destination address and port of a frame, as 6 bytes
+std::vector<uint8_t> endpoint(const std::vector<uint8_t> &frame, bool source) {
+  std::vector<uint8_t> bytes(kEndpointBytes);
+  std::copy_n(frame.begin() + (source ? kIpSource : kIpDestination), 4, bytes.begin());
+  std::copy_n(frame.begin() + kTcpHeader + (source ? 0 : 2), 2, bytes.begin() + 4);
+  return bytes;
+}
+
+std::string endpoint_text(const std::vector<uint8_t> &bytes) {
+  char text[32];
+  std::snprintf(text, sizeof text, "%u.%u.%u.%u:%u", bytes[0], bytes[1], bytes[2], bytes[3],
+                unsigned(bytes[4]) << 8 | bytes[5]);
+  return text;
+}
+
+struct LogEntry {
+  uint32_t word[4] = {};
+  unsigned code() const { return word[0] & 0x1f; }
+  unsigned unit() const { return (word[0] >> 8) & 0xf; }
+  unsigned engine() const { return (word[0] >> 16) & 0xf; }
+  unsigned seq() const { return word[1] & 0x1ff; }
+};
+
+// One case: the block, a case run with one lead frame, and the scheduled traffic that runs
+// once that frame has left
+class NatCase {
+ public:
+  NatCase(const Options &options, int argc, char **argv, const std::string &name)
+      : options_(options), argc_(argc), argv_(argv) {
+    item.name = name;
+    item.pcap = name + ".pcap";
+    item.app = kn::App::kFirewall;
+    item.meter = {8192, 3000, 6000, false};
+    item.load = 0.9;
+  }
+
+  SysCase item;
+
+  bool load(const std::string &traffic, std::string *summary) {
+    std::string error;
+    frames_ = read_frames(options_.cases + "/" + traffic + ".pcap", &error);
+    if (frames_.empty() || !read_steps(options_.cases + "/" + traffic + ".steps", frames_.size(), &steps_, &error)) {
+      if (error.empty()) error = traffic + ".pcap holds no frames";
+      std::printf("  FAIL %s\n", error.c_str());
+      *summary = error;
+      return false;
+    }
+    return true;
+  }
+
+  CaseRun &start() {
+    context_ = make_context(argc_, argv_);
+    bench_.reset(new Bench(context_.get()));
+    run_.reset(new CaseRun(*bench_, options_, item, Frames{lead_frame()}, true));
+    model().set_partner_commands(true);
+    return *run_;
+  }
+
+  // Run the case, then confirm the transmitted checksums with tshark
+  bool finish(std::string *summary) {
+    const bool passed = run_->run(summary);
+    const unsigned failures = run_->failures();
+    run_.reset();
+    bench_.reset();
+    context_.reset();
+    const std::string pcap = options_.out + "/" + item.name + ".mac.pcap";
+    const std::string command = "sh dv/sys/check_checksums.sh " + pcap;
+    std::printf("  checking transmitted checksums with tshark\n");
+    std::fflush(stdout);
+    if (std::system(command.c_str()) != 0) {
+      std::printf("  FAIL tshark found bad checksums in %s or could not read it\n", pcap.c_str());
+      if (summary->empty() || passed) *summary = "bad checksums in " + pcap;
+      return false;
+    }
+    return passed && failures == 0;
+  }
+
+  Bench &bench() { return *bench_; }
+  CaseRun &run() { return *run_; }
+  kn::RefModel &model() { return run_->model(); }
+  VerilatedContext *context() { return context_.get(); }
+  const Frames &frames() const { return frames_; }
+  const std::vector<Step> &steps() const { return steps_; }
+  void fail(const std::string &text) { run_->fail(text); }
+
+  void note(const std::string &text) {
+    std::printf("  cycle %llu: %s\n", static_cast<unsigned long long>(bench_->cycle()), text.c_str());
+  }
+
+  uint32_t read(uint32_t address) {
+    uint32_t value = 0;
+    if (bench_->read(address, &value) != kOkay) fail("register read not answered OKAY");
+    return value;
+  }
+
+  void write(uint32_t address, uint32_t value) {
+    if (bench_->write(address, value) != kOkay) fail("register write not answered OKAY");
+  }
+
+  std::vector<LogEntry> pop_log() {
+    std::vector<LogEntry> entries;
+    const uint32_t count = read(KN_REG_LOG_COUNT);
+    for (uint32_t i = 0; i < count; i++) {
+      LogEntry entry;
+      for (unsigned w = 0; w < 4; w++) entry.word[w] = read(KN_LOG_DATA_REG(w));
+      write(KN_REG_LOG_POP, 1);
+      entries.push_back(entry);
+    }
+    return entries;
+  }
+
+  // Configure every meter that a TCP frame of the traffic selects by its source port, in the
+  // block and in the model. Replies select the server's port, which their frames carry.
+  void configure_meters() {
+    std::set<unsigned> indices;
+    for (const auto &frame : frames_) {
+      if (is_tcp4(frame)) indices.insert((unsigned(frame[kTcpHeader]) << 8 | frame[kTcpHeader + 1]) & kMeterMask);
+    }
+    for (unsigned index : indices) {
+      if (!configured_.insert(index).second) continue;
+      write(KN_REG_MTR_INDEX, index);
+      write(KN_REG_MTR_CIR, item.meter.cir);
+      write(KN_REG_MTR_CBS, item.meter.cbs);
+      write(KN_REG_MTR_EBS, item.meter.ebs);
+      write(KN_REG_MTR_CMD, KN_BIT(KN_MTR_CMD_WRITE));
+      if (!kn::sys::poll(*bench_, KN_REG_MTR_CMD, KN_BIT(KN_MTR_CMD_BUSY), 0, 1000, 4)) {
+        fail("meter command " + std::to_string(index) + " stayed busy");
+      }
+      model().configure_meter(index, item.meter);
+    }
+    note(std::to_string(configured_.size()) + " meters configured");
+  }
+
+  // Send every step. A step waits for its stream's previous step and for its gate frame to
+  // have left the block, and a reply frame is addressed to its session's translated tuple.
+  void send(double load) {
+    configure_meters();
+    packet_of_.assign(frames_.size(), -1);
+    const size_t base = model().packets().size();
+    size_t pushed = 0;
+    std::map<unsigned, std::vector<size_t>> streams;
+    for (size_t i = 0; i < steps_.size(); i++) streams[steps_[i].stream].push_back(i);
+    std::map<unsigned, size_t> next;
+    std::vector<uint64_t> opened(steps_.size(), 0);
+    std::vector<uint64_t> cumulative;
+    uint64_t next_slot = bench_->cycle();
+    uint64_t last_progress = bench_->cycle();
+    size_t remaining = steps_.size();
+    uint64_t missing = 0;
+    unsigned turn = 0;
+    note("sending " + std::to_string(steps_.size()) + " frames in " + std::to_string(streams.size()) + " streams");
+
+    while (true) {
+      collect(&last_progress);
+      const auto &packets = model().packets();
+      while (cumulative.size() < packets.size()) {
+        const uint64_t before = cumulative.empty() ? 0 : cumulative.back();
+        cumulative.push_back(before + packets[cumulative.size()].outputs.size());
+      }
+      const uint64_t seen = run_->board().mac_frames() + run_->board().host_frames() + missing;
+
+      // A gate opens once its frame's outputs have all left, in sequence order. A gate whose
+      // outputs the block has not sent while it was idle is opened anyway, so that a failing
+      // case still sends all its traffic.
+      auto ready = [&](size_t index) {
+        const Step &step = steps_[index];
+        if (step.after < 0) return true;
+        if (!opened[index]) {
+          const int packet = packet_of_[step.after];
+          if (packet < 0 || size_t(packet) >= cumulative.size()) return false;
+          if (seen < cumulative[packet]) {
+            if (bench_->cycle() - last_progress < kGateLimit || !bench_->mac_source().idle()) return false;
+            fail("frame " + std::to_string(step.after) + " has not left the block " + std::to_string(kGateLimit) +
+                 " cycles after the last output, so frame " + std::to_string(step.frame) + " is sent anyway");
+            missing += cumulative[packet] - seen;
+            last_progress = bench_->cycle();
+          }
+          opened[index] = bench_->cycle();
+        }
+        return bench_->cycle() >= opened[index] + step.wait;
+      };
+
+      if (remaining && bench_->mac_source().queued() < 2 && bench_->cycle() >= next_slot) {
+        auto stream = streams.begin();
+        std::advance(stream, turn % streams.size());
+        for (size_t tries = 0; tries < streams.size(); tries++) {
+          size_t &position = next[stream->first];
+          if (position < stream->second.size() && ready(stream->second[position])) {
+            const Step &step = steps_[stream->second[position]];
+            std::vector<uint8_t> frame = build(step);
+            packet_of_[step.frame] = int(base + pushed);
+            pushed++;
+            position++;
+            remaining--;
+            const double cycles = double(frame.size() + 24) * 0.08 / load / kn::sys::kCycleNs;
+            next_slot = bench_->cycle() + uint64_t(cycles + 0.999);
+            bench_->mac_source().push({frame, 0, false}, bench_->cycle());
+            turn = unsigned(std::distance(streams.begin(), stream)) + 1;
+            break;
+          }
+          if (++stream == streams.end()) stream = streams.begin();
+        }
+      }
+
+      const bool idle = bench_->mac_source().idle() && bench_->host_source().idle();
+      if (!remaining && idle && run_->board().outstanding() == 0) break;
+      if (bench_->cycle() - last_progress > kStallLimit) {
+        fail("no progress for " + std::to_string(kStallLimit) + " cycles with " + std::to_string(remaining) +
+             " frames not sent and " + std::to_string(run_->board().outstanding()) + " outputs outstanding");
+        break;
+      }
+      bench_->tick();
+    }
+    for (unsigned i = 0; i < 400; i++) {
+      bench_->tick();
+      collect(&last_progress);
+    }
+    note("every frame sent and every output seen");
+  }
+
+  // Model packet of a frame in the last send, or null
+  const kn::RefPacket *packet(int frame) const {
+    if (frame < 0 || packet_of_[frame] < 0) return nullptr;
+    const auto &packets = run_->model().packets();
+    return size_t(packet_of_[frame]) < packets.size() ? &packets[packet_of_[frame]] : nullptr;
+  }
+
+  // The model's MAC output of a frame, or null
+  const std::vector<uint8_t> *mac_output(int frame) const {
+    const kn::RefPacket *record = packet(frame);
+    if (!record || record->outputs.empty() || record->outputs[0].dest != kDestMac) return nullptr;
+    return &record->outputs[0].frame;
+  }
+
+  // Independent of the block and of the entry index: every reply that the model forwards is
+  // translated back to the tuple its session's SYN came from, every client frame that it
+  // forwards keeps the SYN's translated tuple, and live sessions have distinct tuples
+  unsigned check_translation(bool distinct) {
+    unsigned checked = 0;
+    std::map<std::vector<uint8_t>, int> tuples;
+    std::map<unsigned, int> syn_of_stream;
+    for (const Step &step : steps_) {
+      if (step.reply_to >= 0) syn_of_stream[step.stream] = step.reply_to;
+    }
+    for (const Step &step : steps_) {
+      auto syn = syn_of_stream.find(step.stream);
+      if (syn == syn_of_stream.end()) continue;
+      const std::vector<uint8_t> &original = frames_[syn->second];
+      const std::vector<uint8_t> *translated = mac_output(syn->second);
+      const std::vector<uint8_t> *output = mac_output(int(step.frame));
+      if (!output || !translated) continue;
+      const std::string name = "frame " + std::to_string(step.frame);
+      if (step.reply_to >= 0) {
+        if (endpoint(*output, false) != endpoint(original, true)) {
+          fail(name + ": reply sent to " + endpoint_text(endpoint(*output, false)) + ", not to the session's " +
+               endpoint_text(endpoint(original, true)));
+        }
+        checked++;
+      } else if (endpoint(frames_[step.frame], true) == endpoint(original, true)) {
+        if (endpoint(*output, true) != endpoint(*translated, true)) {
+          fail(name + ": client frame sent from " + endpoint_text(endpoint(*output, true)) + ", its SYN from " +
+               endpoint_text(endpoint(*translated, true)));
+        }
+        checked++;
+      }
+      if (distinct && step.frame == unsigned(syn->second)) {
+        auto placed = tuples.emplace(endpoint(*translated, true), syn->second);
+        if (!placed.second) {
+          fail(name + ": translated tuple " + endpoint_text(endpoint(*translated, true)) + " also given to frame " +
+               std::to_string(placed.first->second));
+        }
+      }
+    }
+    note(std::to_string(checked) + " translated outputs checked against their sessions");
+    return checked;
+  }
+
+  // PAIR_FAILED against the model, and the log entries of failed pairs
+  void check_pairs(uint32_t pair_failed_before, const std::vector<LogEntry> &log, const std::set<unsigned> &allowed) {
+    const uint32_t seen = read(KN_COUNTER_REG(kn::kCntPairFailed)) - pair_failed_before;
+    const uint64_t want = model().counters()[kn::kCntPairFailed];
+    if (seen != want) fail("PAIR_FAILED is " + std::to_string(seen) + ", expected " + std::to_string(want));
+    std::multiset<std::pair<unsigned, unsigned>> expected;
+    for (const auto &record : model().packets()) {
+      if (record.partner_failed) expected.insert({record.seq, uint32_t(record.partner_hash) & (model().buckets() - 1)});
+    }
+    std::multiset<std::pair<unsigned, unsigned>> logged;
+    for (const LogEntry &entry : log) {
+      if (entry.code() == KN_EV_PAIR_FAILED) {
+        if (entry.unit() != KN_UNIT_DSP) fail("failed pair logged with unit " + std::to_string(entry.unit()));
+        logged.insert({entry.seq(), entry.word[2]});
+      } else if (!allowed.count(entry.code())) {
+        char text[96];
+        std::snprintf(text, sizeof text, "unexpected log entry code %u unit %u (0x%08x 0x%08x 0x%08x)", entry.code(),
+                      entry.unit(), entry.word[0], entry.word[1], entry.word[2]);
+        fail(text);
+      }
+    }
+    if (logged != expected) {
+      fail(std::to_string(logged.size()) + " failed pairs logged with their sequence number and bucket, " +
+           std::to_string(expected.size()) + " expected");
+    }
+    note("PAIR_FAILED " + std::to_string(seen) + ", " + std::to_string(want) + " expected");
+  }
+
+ private:
+  std::vector<uint8_t> build(const Step &step) {
+    std::vector<uint8_t> frame = frames_[step.frame];
+    if (step.reply_to < 0) return frame;
+
+    // Address the reply to the tuple that the SYN left with. Without a translated output
+    // the placeholder destination stays, and the reply finds no flow.
+    const std::vector<uint8_t> *output = mac_output(step.reply_to);
+    if (!output || !is_tcp4(*output) || !is_tcp4(frame)) return frame;
+    std::copy_n(output->begin() + kIpSource, 4, frame.begin() + kIpDestination);
+    std::copy_n(output->begin() + kTcpHeader, 2, frame.begin() + kTcpHeader + 2);
+    fix_checksums(frame);
+    return frame;
+  }
+
+  void collect(uint64_t *last_progress) {
+    for (auto *sink : {&bench_->mac_sink(), &bench_->host_sink()}) {
+      while (!sink->frames().empty()) {
+        if (sink == &bench_->mac_sink()) run_->board().mac_frame(sink->frames().front());
+        else run_->board().host_frame(sink->frames().front());
+        sink->frames().pop_front();
+        *last_progress = bench_->cycle();
+      }
+    }
+  }
+
+  const Options &options_;
+  int argc_;
+  char **argv_;
+  Frames frames_;
+  std::vector<Step> steps_;
+  std::vector<int> packet_of_;
+  std::set<unsigned> configured_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Bench> bench_;
+  std::unique_ptr<CaseRun> run_;
+};
+
+// Translated sessions at 90% of line rate among untranslated sessions and background frames
+bool sessions(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_sessions");
+  if (!nat.load("nat_sessions", summary)) return false;
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    nat.send(0.9);
+    if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
+    nat.check_pairs(pair_failed, nat.pop_log(), {});
+  };
+  return nat.finish(summary);
+}
+
+// One bucket: a pair onto an original-direction entry and a pair into the full bucket fail
+bool full_bucket(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_full_bucket");
+  nat.item.bucket_log2 = 0;
+  if (!nat.load("nat_full_bucket", summary)) return false;
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    nat.send(0.5);
+    nat.check_translation(false);
+    if (nat.model().counters()[kn::kCntPairFailed] != 2) {
+      nat.fail("the model failed " + std::to_string(nat.model().counters()[kn::kCntPairFailed]) +
+               " pairs, the traffic is built for 2");
+    }
+    nat.check_pairs(pair_failed, nat.pop_log(), {KN_EV_TABLE_FULL});
+  };
+  return nat.finish(summary);
+}
+
+// One bucket: the next connection takes the slot of one that ended by RST and is given the
+// same translated tuple towards the same server
+bool reuse(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_reuse");
+  nat.item.bucket_log2 = 0;
+  if (!nat.load("nat_reuse", summary)) return false;
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    nat.send(0.5);
+    nat.check_translation(false);
+
+    // The two SYNs leave with one tuple
+    std::vector<const std::vector<uint8_t> *> syns;
+    for (const Step &step : nat.steps()) {
+      if (step.reply_to >= 0 && std::find(syns.begin(), syns.end(), nat.mac_output(step.reply_to)) == syns.end()) {
+        syns.push_back(nat.mac_output(step.reply_to));
+      }
+    }
+    if (syns.size() != 2 || !syns[0] || !syns[1] || endpoint(*syns[0], true) != endpoint(*syns[1], true)) {
+      nat.fail("the model did not give the second connection the first one's translated tuple");
+    }
+    nat.check_pairs(pair_failed, nat.pop_log(), {});
+  };
+  return nat.finish(summary);
+}
+
+// Watchdog decisions from the instruction-set simulator: a packet is killed when the
+// firewall runs more instructions on it than the limit
+class WatchdogRule {
+ public:
+  bool load(const Options &options, std::string *error) {
+    if (!kn::load_image(options.fw + "/firewall", &image_, error)) return false;
+    imem_.load(image_.imem);
+    return true;
+  }
+
+  // Run a packet, giving its instruction count and the count when it called the meter
+  unsigned run(const kn::RefPacket &packet, unsigned limit, uint64_t *count, uint64_t *meter_at) {
+    kn::Thread thread(&imem_);
+    thread.load_dmem(image_.dmem);
+    thread.set_watchdog(limit);
+    *meter_at = 0;
+    thread.set_meter_handler([&](const kn::MeterRequest &) {
+      if (!*meter_at) *meter_at = thread.instructions();
+      return 0u;
+    });
+    uint32_t bank[kn::kBankWords];
+    std::copy(packet.bank, packet.bank + kn::kBankWords, bank);
+    thread.dispatch(bank, image_.dispatch[packet.packet_class & 15]);
+    *count = thread.run(nullptr);
+    return thread.retire().fault;
+  }
+
+  unsigned operator()(const kn::RefPacket &packet) {
+    uint64_t count = 0;
+    uint64_t meter_at = 0;
+    const unsigned fault = run(packet, limit, &count, &meter_at);
+    if (fault != kn::kFaultNone) {
+      kills++;
+      if (meter_at) metered_kills++;
+    }
+    return fault;
+  }
+
+  unsigned limit = kWatchdogReset;
+  unsigned kills = 0;
+  unsigned metered_kills = 0;
+
+ private:
+  kn::Image image_;
+  kn::Imem imem_;
+};
+
+// Choose the limit from a dry run of the traffic: every packet without a partner command
+// runs to done, and every one with a command is killed before its meter call
+bool choose_limit(NatCase &nat, WatchdogRule *rule, std::string *error) {
+  kn::RefModel dry(kn::sys::case_config(nat.item, nat.frames()));
+  dry.set_partner_commands(true);
+  uint64_t time = 100000;
+  for (const Step &step : nat.steps()) {
+    dry.receive(nat.frames()[step.frame], kn::make_tuser(0, false, 0, time), false);
+    time += 200;
+  }
+  uint64_t longest = 0;
+  uint64_t earliest_meter = ~uint64_t{0};
+  for (const auto &record : dry.packets()) {
+    if (record.outcome != kn::Outcome::kFirmware) continue;
+    uint64_t count = 0;
+    uint64_t meter_at = 0;
+    rule->run(record, kWatchdogReset, &count, &meter_at);
+    if (record.partner) earliest_meter = std::min(earliest_meter, meter_at ? meter_at : count);
+    else longest = std::max(longest, count);
+  }
+  rule->limit = unsigned(longest);
+  std::printf("  longest run without a partner command %llu instructions, earliest meter call of one with a "
+              "command at %llu\n", static_cast<unsigned long long>(longest),
+              static_cast<unsigned long long>(earliest_meter));
+  if (earliest_meter <= longest + 2) {
+    *error = "no watchdog limit kills the partner commands before their meter call and spares the rest";
+    return false;
+  }
+  return true;
+}
+
+bool watchdog(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_watchdog");
+  if (!nat.load("nat_watchdog", summary)) return false;
+  auto rule = std::make_shared<WatchdogRule>();
+  std::string error;
+  if (!rule->load(options, &error) || !choose_limit(nat, rule.get(), &error)) {
+    std::printf("  FAIL %s\n", error.c_str());
+    *summary = error;
+    return false;
+  }
+  nat.item.watchdog = rule->limit;
+  CaseRun &run = nat.start();
+  nat.model().set_fault_rule([rule](const kn::RefPacket &packet) { return (*rule)(packet); });
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+
+    // Killed SYNs make no pair, and their sessions never open
+    nat.note("WATCHDOG is " + std::to_string(rule->limit));
+    nat.send(0.9);
+    nat.note(std::to_string(rule->kills) + " packets killed by the watchdog");
+    if (rule->kills == 0) nat.fail("no packet was killed, so the case tests nothing");
+    if (rule->metered_kills) {
+      nat.fail(std::to_string(rule->metered_kills) + " killed packets metered first, which the model cannot charge");
+    }
+
+    // The same sessions again under the reset limit: their entries exist with zero state
+    nat.write(KN_REG_WATCHDOG, kWatchdogReset);
+    nat.model().set_fault_rule(nullptr);
+    nat.send(0.9);
+    if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
+    nat.check_pairs(pair_failed, nat.pop_log(), {KN_EV_THREAD_FAULT});
+  };
+  return nat.finish(summary);
+}
+
+// The imem word of the firewall that stores bank word 22, which only a pair executes
+int pair_store_word(const kn::Image &image) {
+  for (uint32_t i = 0; i < image.imem.size(); i++) {
+    const uint32_t word = image.imem[i];
+    const uint32_t offset = (word >> 25) << 5 | ((word >> 7) & 0x1f);
+    if ((word & 0x7f) == 0x23 && ((word >> 12) & 7) == 2 && offset == 4 * 22) return int(i);
+  }
+  return -1;
+}
+
+constexpr unsigned kParityEngines = 4;
+
+bool parity(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_parity");
+  if (!nat.load("nat_parity", summary)) return false;
+  kn::Image image;
+  std::string error;
+  const int word = kn::load_image(options.fw + "/firewall", &image, &error) ? pair_store_word(image) : -1;
+  if (word < 0) {
+    if (error.empty()) error = "no store of bank word 22 in the firewall image";
+    std::printf("  FAIL %s\n", error.c_str());
+    *summary = error;
+    return false;
+  }
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+
+    // Flip the word in the first engines, so that the pairs that run there are reissued
+    for (unsigned engine = 0; engine < kParityEngines; engine++) {
+      KnRamBackdoor imem(nat.context(), KnRamBackdoor::find(nat.context(), "g_engine[" + std::to_string(engine) + "].u_eng.u_imem"));
+      imem.set(uint32_t(word), 0, !imem.get(uint32_t(word), 0));
+    }
+    nat.note("imem word " + std::to_string(word) + " flipped in engines 0 to 3");
+    nat.send(0.9);
+
+    const uint32_t failed = nat.read(KN_REG_ENG_FAILED);
+    if (!failed || (failed >> kParityEngines)) nat.fail("ENG_FAILED is " + std::to_string(failed));
+    const auto log = nat.pop_log();
+    unsigned events = 0;
+    for (const LogEntry &entry : log) events += entry.code() == KN_EV_PARITY;
+    const uint32_t counted = nat.read(KN_COUNTER_REG(kn::kCntParity));
+    if (events == 0 || counted != events) {
+      nat.fail("PARITY is " + std::to_string(counted) + " with " + std::to_string(events) + " parity events logged");
+    }
+    nat.run().board().expect_counter(kn::kCntParity, counted);
+    for (uint32_t i = 0; i < counted; i++) nat.model().count_event(kn::kCntParity);
+
+    // Packets of a failed engine that had metered get their colors from the journal
+    const uint32_t meter_ops = nat.read(KN_COUNTER_REG(kn::kCntMeterOps));
+    const uint64_t charged = nat.model().counters()[kn::kCntMeterOps];
+    const unsigned engines = unsigned(__builtin_popcount(failed));
+    if (meter_ops < charged || meter_ops - charged > 4ull * engines) {
+      nat.fail("METER_OPS is " + std::to_string(meter_ops) + " for " + std::to_string(charged) + " calls");
+    }
+    for (uint64_t i = charged; i < meter_ops; i++) nat.model().count_event(kn::kCntMeterOps);
+    nat.note(std::to_string(__builtin_popcount(failed)) + " engines failed, " + std::to_string(counted) +
+             " parity errors counted");
+    if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
+    nat.check_pairs(pair_failed, log, {KN_EV_PARITY});
+  };
+  return nat.finish(summary);
+}
+
+const ExtraRunAdder adder({
+    {"nat_sessions", false, sessions},
+    {"nat_full_bucket", false, full_bucket},
+    {"nat_reuse", false, reuse},
+    {"nat_watchdog", false, watchdog},
+    {"nat_parity", false, parity},
+});
+
+}  // namespace
+}  // namespace systb
+}  // namespace kn

@@ -1,0 +1,256 @@
+#!/usr/bin/env python3
+"""Translated-flow traffic for the system test: sessions through the firewall's NAT.
+
+Each case is a pcap and a step file. A step line holds the frame's index in the pcap, its
+stream, the frame whose outputs must all have left the block before it is sent (-1 for none),
+the number of cycles to wait after that, and the frame whose first output's source address
+and port become this frame's destination (-1 for none). Frames of one stream are sent in
+order. A server frame of a source-translated session is addressed by the testbench to the
+translated tuple that the firewall gave the session's SYN.
+"""
+
+import argparse
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from gen_sys_traffic import frame_bytes, ether, tcp_frame, udp_frame, write_pcap  # noqa: E402
+
+from scapy.layers.inet import ICMP, IP  # noqa: E402
+from scapy.packet import Raw  # noqa: E402
+
+# Placeholder destination of a server frame, replaced by the translated tuple
+TRANSLATED = ("192.0.2.255", 1)
+
+# Published service of the firewall and the inside server behind it
+SERVICE = ("198.51.100.1", 80)
+SERVICE_INSIDE = ("10.0.0.80", 8080)
+
+
+class Script:
+    """Frames of one case with their steps."""
+
+    def __init__(self):
+        self.frames = []
+        self.steps = []
+
+    def add(self, stream, frame, after=-1, wait=0, reply_to=-1):
+        self.frames.append(frame)
+        self.steps.append((len(self.frames) - 1, stream, after, wait, reply_to))
+        return len(self.frames) - 1
+
+    def write(self, out, name):
+        write_pcap(os.path.join(out, name + ".pcap"), self.frames)
+        with open(os.path.join(out, name + ".steps"), "w") as steps:
+            for step in self.steps:
+                steps.write(" ".join(str(field) for field in step) + "\n")
+
+
+class Session:
+    """One TCP connection seen from both sides. The client opens it. For a source-translated
+    session the server's frames go to the translated tuple of the client's SYN, and a
+    published service answers from the inside server behind it."""
+
+    def __init__(self, script, stream, client, server, translated, start_after=-1):
+        self.script = script
+        self.stream = stream
+        self.client = client
+        self.server = server
+        self.answer = SERVICE_INSIDE if server == SERVICE else server
+        self.translated = translated
+        self.syn = -1
+        self.last = start_after
+        self.last_side = None
+        self.seq = {"client": 100, "server": 5000}
+
+    def send(self, side, flags, payload=0, wait=0):
+        if side == "client":
+            src, dst = self.client, self.server
+        else:
+            src, dst = self.answer, TRANSLATED if self.translated else self.client
+        frame = tcp_frame(src[0], dst[0], src[1], dst[1], flags, payload=payload, seq=self.seq[side])
+        self.seq[side] += max(payload, 1)
+
+        # A frame of the other side waits until the previous frame has left the block
+        after = self.last if side != self.last_side else -1
+        if self.last_side is None:
+            after = self.last
+        reply_to = self.syn if side == "server" and self.translated else -1
+        index = self.script.add(self.stream, frame, after, wait, reply_to)
+        if flags == "S" and side == "client":
+            self.syn = index
+        self.last = index
+        self.last_side = side
+        return index
+
+    def open(self, data):
+        self.send("client", "S")
+        self.send("server", "SA")
+        self.send("client", "A")
+        for number in range(data):
+            side = "client" if number % 3 != 2 else "server"
+            self.send(side, "PA", payload=40 + 23 * number)
+
+
+def background(rng, count, base_port):
+    """Frames that need no state: UDP and ICMP pass, stray TCP is dropped."""
+    frames = []
+    for index in range(count):
+        kind = rng.random()
+        size = rng.choice([18, 18, 60, 200, 600])
+        if kind < 0.6:
+            frames.append(udp_frame(f"10.7.{index % 50}.3", "8.8.8.8", base_port + index, 53, payload=size))
+        elif kind < 0.75:
+            frames.append(frame_bytes(ether() / IP(src="10.7.0.9", dst="8.8.4.4") /
+                                      ICMP(type=8, id=index, seq=1) / Raw(b"ping" * 4)))
+        else:
+            frames.append(tcp_frame("203.0.113.200", "10.7.1.1", 7000 + index % 100, 22, "A"))
+    return frames
+
+
+def sessions_case(out):
+    """Source- and destination-translated sessions, closed by FIN from either side first or
+    by RST from either side, with untranslated sessions and background frames in between."""
+    rng = random.Random(31)
+    script = Script()
+    fill = [script.add(0, frame) for frame in background(rng, 900, 30000)]
+    stream = 1
+    sessions = []
+
+    # Source NAT: the four endings in turn
+    for number in range(16):
+        client = (f"10.1.{number}.{10 + number}", 20000 + number)
+        server = (f"203.0.113.{number + 1}", 1000 + number)
+        sessions.append((Session(script, stream, client, server, True, fill[40 * number]), number % 4))
+        stream += 1
+
+    # Destination NAT of the published service
+    for number in range(4):
+        client = (f"198.18.{number}.9", 30000 + number)
+        sessions.append((Session(script, stream, client, SERVICE, False, fill[40 * number + 20]), number % 4))
+        stream += 1
+
+    # Untranslated sessions inside, with a FIN from each side
+    for number in range(4):
+        client = (f"10.2.{number}.5", 40000 + number)
+        server = (f"10.3.{number}.6", 2000 + number)
+        sessions.append((Session(script, stream, client, server, False, fill[40 * number + 30]), 0))
+        stream += 1
+
+    # Interleave the sessions step by step so that their frames mix in the pcap order too
+    plans = []
+    for session, ending in sessions:
+        plans.append((session, ending))
+    for session, ending in plans:
+        session.open(3 + ending)
+    for session, ending in plans:
+        if ending == 0:
+            session.send("client", "FA")
+            session.send("server", "FA")
+            session.send("client", "A")
+        elif ending == 1:
+            session.send("server", "FA")
+            session.send("client", "FA")
+            session.send("server", "A")
+        elif ending == 2:
+            session.send("client", "RA")
+            session.send("server", "PA", payload=30)
+        else:
+            session.send("server", "R")
+            session.send("client", "PA", payload=30)
+    script.write(out, "nat_sessions")
+
+
+def full_bucket_case(out):
+    """One bucket of eight slots: a pair onto an original-direction entry, pairs that fill the
+    bucket, a pair into the full bucket and a SYN that finds it full."""
+    script = Script()
+    previous = [-1]
+
+    def session(client, server, translated):
+        item = Session(script, 1, client, server, translated, previous[0])
+        return item
+
+    def step(item, side, flags, payload=0):
+        previous[0] = item.send(side, flags, payload)
+        item.last = previous[0]
+
+    # An inside server that opens a translated connection to an outside client
+    inside_out = session(SERVICE_INSIDE, ("203.0.113.7", 5555), True)
+    step(inside_out, "client", "S")
+    step(inside_out, "server", "SA")
+
+    # The same outside client to the published service: its pair key is the key above, so
+    # the pair fails and the inside server's answer reaches the first connection's entry
+    published = session(("203.0.113.7", 5555), SERVICE, False)
+    step(published, "client", "S")
+    step(published, "server", "SA")
+
+    # Two more translated connections fill the bucket, and a third one's pair finds it full
+    filling = [session((f"10.4.{n}.4", 41000 + n), (f"203.0.113.{40 + n}", 3000 + n), True) for n in range(3)]
+    for item in filling:
+        step(item, "client", "S")
+    for item in filling:
+        step(item, "server", "SA")
+        step(item, "client", "A")
+
+    # A new connection finds the bucket full
+    late = session(("10.4.9.9", 41999), ("203.0.113.99", 3999), True)
+    step(late, "client", "S")
+    script.write(out, "nat_full_bucket")
+
+
+def reuse_case(out):
+    """One bucket: a translated connection ends by RST, and the next one takes its slot, so
+    it is given the same translated tuple towards the same server."""
+    script = Script()
+    server = ("203.0.113.20", 443)
+    first = Session(script, 1, ("10.5.5.5", 41000), server, True)
+    first.open(2)
+    first.send("client", "RA")
+    close = first.last
+
+    # Wait for the deletes to complete, because an insert reuses only a slot whose delete has
+    # completed
+    second = Session(script, 1, ("10.6.6.6", 42000), server, True, close)
+    second.send("client", "S", wait=3000)
+    second.send("server", "SA")
+    second.send("client", "A")
+    second.send("server", "PA", payload=64)
+    second.send("client", "FA")
+    second.send("server", "FA")
+    script.write(out, "nat_reuse")
+
+
+def recovery_case(out, name, seed, sessions_count):
+    """Source-translated connections opened while engines fail, with background frames."""
+    rng = random.Random(seed)
+    script = Script()
+    fill = [script.add(0, frame) for frame in background(rng, 300, 31000)]
+    for number in range(sessions_count):
+        client = (f"10.8.{number}.{20 + number}", 22000 + number)
+        server = (f"203.0.113.{100 + number}", 1100 + number)
+        item = Session(script, 1 + number, client, server, True, fill[8 * number])
+        item.open(2)
+        item.send("client", "RA" if number % 2 else "FA")
+        item.send("server", "A")
+    script.write(out, name)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("out", help="output folder")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    print(f"writing translated-flow traffic to {args.out}")
+    sessions_case(args.out)
+    full_bucket_case(args.out)
+    reuse_case(args.out)
+    recovery_case(args.out, "nat_watchdog", 41, 12)
+    recovery_case(args.out, "nat_parity", 42, 24)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

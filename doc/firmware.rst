@@ -336,7 +336,7 @@ retire backpressure).
      - TCP sessions (translated, inside to inside, refused from outside, ended by FIN or RST)
        mixed with 15% UDP, ICMP, IPv6, ARP and malformed
      - 49.4
-     - Not rerun
+     - 52.6
 
 The counts include the ``done`` instruction and exclude cycles spent waiting for the meter.
 IPv4 forwarding and srTCM marking are below the budget. The firewall is above it on this

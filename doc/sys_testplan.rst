@@ -356,7 +356,7 @@ arrives after the packet whose retire made the command. A server frame of a sour
 session is addressed to the source address and port of the model's output for the session's
 SYN, with its checksums recomputed.
 
-Each case also checks the model's outputs against the sessions, independently of the entry
+Each case except ``nat_model`` also checks the model's outputs against the sessions, independently of the entry
 index: every forwarded reply goes to the address and port that its session's SYN came from,
 every forwarded client frame leaves with its SYN's translated tuple, and, where marked below,
 no two sessions share a tuple. ``PAIR_FAILED`` and the ``KN_EV_PAIR_FAILED`` log entries
@@ -369,6 +369,12 @@ checksum of the transmitted pcap good.
    * - Case
      - Traffic and conditions
      - Checks in particular
+   * - ``nat_model``
+     - The traffic of the five cases below through the model alone, stream by stream, with
+       every reply addressed from the model's own output
+     - The session checks above, two failed pairs in ``nat_full_bucket``, one tuple for both
+       connections of ``nat_reuse``, and kills before any meter call and without partner
+       commands under the chosen ``WATCHDOG``
    * - ``nat_sessions``
      - 16 source-translated sessions, 4 to the published service and 4 between inside hosts,
        ended by a FIN from either side first or an RST from either side, among 900 background

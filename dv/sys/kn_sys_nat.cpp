@@ -126,6 +126,10 @@ std::string endpoint_text(const std::vector<uint8_t> &bytes) {
   return text;
 }
 
+// Published service of the firewall and the inside server behind it
+const std::vector<uint8_t> kServicePublic = {198, 51, 100, 1, 0, 80};
+const std::vector<uint8_t> kServiceInside = {10, 0, 0, 80, 0x1f, 0x90};
+
 struct LogEntry {
   uint32_t word[4] = {};
   unsigned code() const { return word[0] & 0x1f; }
@@ -190,14 +194,47 @@ class NatCase {
 
   Bench &bench() { return *bench_; }
   CaseRun &run() { return *run_; }
-  kn::RefModel &model() { return run_->model(); }
+  kn::RefModel &model() { return dry_ ? *dry_ : run_->model(); }
+  const kn::RefModel &model() const { return dry_ ? *dry_ : run_->model(); }
   VerilatedContext *context() { return context_.get(); }
   const Frames &frames() const { return frames_; }
   const std::vector<Step> &steps() const { return steps_; }
-  void fail(const std::string &text) { run_->fail(text); }
+  unsigned dry_failures() const { return dry_failures_; }
+
+  void fail(const std::string &text) {
+    if (run_) {
+      run_->fail(text);
+      return;
+    }
+    dry_failures_++;
+    std::printf("  FAIL %s: %s\n", item.name.c_str(), text.c_str());
+  }
 
   void note(const std::string &text) {
+    if (!bench_) {
+      std::printf("  %s: %s\n", item.name.c_str(), text.c_str());
+      return;
+    }
     std::printf("  cycle %llu: %s\n", static_cast<unsigned long long>(bench_->cycle()), text.c_str());
+  }
+
+  // Run the traffic through the model alone, stream by stream in file order, with every reply
+  // addressed from the model's own output
+  void dry_send(const std::function<unsigned(const kn::RefPacket &)> &fault_rule = nullptr) {
+    dry_.reset(new kn::RefModel(kn::sys::case_config(item, frames_)));
+    dry_->set_partner_commands(true);
+    if (fault_rule) dry_->set_fault_rule(fault_rule);
+    packet_of_.assign(frames_.size(), -1);
+    uint64_t time = 100000;
+    for (const Step &step : steps_) {
+      packet_of_[step.frame] = int(dry_->packets().size());
+      dry_->receive(build(step), kn::make_tuser(0, false, 0, time), false);
+      time += 300;
+    }
+    for (const auto &fault : dry_->check_invariants()) fail("model: " + fault);
+    if (dry_->uncertain_packets()) fail(std::to_string(dry_->uncertain_packets()) + " packets the model cannot decide");
+    note(std::to_string(dry_->packets().size()) + " packets through the model, " +
+         std::to_string(dry_->counters()[kn::kCntPairFailed]) + " failed pairs");
   }
 
   uint32_t read(uint32_t address) {
@@ -334,7 +371,7 @@ class NatCase {
   // Model packet of a frame in the last send, or null
   const kn::RefPacket *packet(int frame) const {
     if (frame < 0 || packet_of_[frame] < 0) return nullptr;
-    const auto &packets = run_->model().packets();
+    const auto &packets = model().packets();
     return size_t(packet_of_[frame]) < packets.size() ? &packets[packet_of_[frame]] : nullptr;
   }
 
@@ -350,34 +387,52 @@ class NatCase {
   // forwards keeps the SYN's translated tuple, and live sessions have distinct tuples
   unsigned check_translation(bool distinct) {
     unsigned checked = 0;
-    std::map<std::vector<uint8_t>, int> tuples;
-    std::map<unsigned, int> syn_of_stream;
+    std::set<int> syns;
     for (const Step &step : steps_) {
-      if (step.reply_to >= 0) syn_of_stream[step.stream] = step.reply_to;
+      if (step.reply_to >= 0) syns.insert(step.reply_to);
     }
+    std::map<std::vector<uint8_t>, int> session_of;
+    std::map<std::vector<uint8_t>, int> tuples;
     for (const Step &step : steps_) {
-      auto syn = syn_of_stream.find(step.stream);
-      if (syn == syn_of_stream.end()) continue;
-      const std::vector<uint8_t> &original = frames_[syn->second];
-      const std::vector<uint8_t> *translated = mac_output(syn->second);
-      const std::vector<uint8_t> *output = mac_output(int(step.frame));
+      const int frame = int(step.frame);
+      const std::string name = "frame " + std::to_string(frame);
+      if (syns.count(frame)) session_of[endpoint(frames_[frame], true)] = frame;
+
+      // Frames of the published service, where every pair succeeds
+      const std::vector<uint8_t> *forwarded = mac_output(frame);
+      if (distinct && forwarded && endpoint(frames_[frame], false) == kServicePublic) {
+        if (endpoint(*forwarded, false) != kServiceInside) fail(name + ": service request not sent to the inside server");
+        checked++;
+      }
+      if (distinct && forwarded && endpoint(frames_[frame], true) == kServiceInside) {
+        if (endpoint(*forwarded, true) != kServicePublic) fail(name + ": service answer not sent from the public address");
+        checked++;
+      }
+
+      // The session of a reply is its SYN, and that of a client frame the latest SYN from
+      // the same address and port
+      int syn = step.reply_to;
+      if (syn < 0) {
+        auto found = session_of.find(endpoint(frames_[frame], true));
+        if (found == session_of.end()) continue;
+        syn = found->second;
+      }
+      const std::vector<uint8_t> &original = frames_[syn];
+      const std::vector<uint8_t> *translated = mac_output(syn);
+      const std::vector<uint8_t> *output = mac_output(frame);
       if (!output || !translated) continue;
-      const std::string name = "frame " + std::to_string(step.frame);
       if (step.reply_to >= 0) {
         if (endpoint(*output, false) != endpoint(original, true)) {
           fail(name + ": reply sent to " + endpoint_text(endpoint(*output, false)) + ", not to the session's " +
                endpoint_text(endpoint(original, true)));
         }
-        checked++;
-      } else if (endpoint(frames_[step.frame], true) == endpoint(original, true)) {
-        if (endpoint(*output, true) != endpoint(*translated, true)) {
-          fail(name + ": client frame sent from " + endpoint_text(endpoint(*output, true)) + ", its SYN from " +
-               endpoint_text(endpoint(*translated, true)));
-        }
-        checked++;
+      } else if (endpoint(*output, true) != endpoint(*translated, true)) {
+        fail(name + ": client frame sent from " + endpoint_text(endpoint(*output, true)) + ", its SYN from " +
+             endpoint_text(endpoint(*translated, true)));
       }
-      if (distinct && step.frame == unsigned(syn->second)) {
-        auto placed = tuples.emplace(endpoint(*translated, true), syn->second);
+      checked++;
+      if (distinct && frame == syn) {
+        auto placed = tuples.emplace(endpoint(*translated, true), syn);
         if (!placed.second) {
           fail(name + ": translated tuple " + endpoint_text(endpoint(*translated, true)) + " also given to frame " +
                std::to_string(placed.first->second));
@@ -452,6 +507,8 @@ class NatCase {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Bench> bench_;
   std::unique_ptr<CaseRun> run_;
+  std::unique_ptr<kn::RefModel> dry_;
+  unsigned dry_failures_ = 0;
 };
 
 // Translated sessions at 90% of line rate among untranslated sessions and background frames
@@ -468,6 +525,31 @@ bool sessions(const Options &options, int argc, char **argv, std::string *summar
   return nat.finish(summary);
 }
 
+// The model's own outcome of the full-bucket traffic: two failed pairs
+void expect_full_bucket(NatCase &nat) {
+  nat.check_translation(false);
+  if (nat.model().counters()[kn::kCntPairFailed] != 2) {
+    nat.fail("the model failed " + std::to_string(nat.model().counters()[kn::kCntPairFailed]) +
+             " pairs, the traffic is built for 2");
+  }
+}
+
+// The model's own outcome of the reuse traffic: the two SYNs leave with one tuple
+void expect_reuse(NatCase &nat) {
+  if (nat.check_translation(false) == 0) nat.fail("no translated output to check");
+  std::vector<int> syns;
+  for (const Step &step : nat.steps()) {
+    if (step.reply_to >= 0 && std::find(syns.begin(), syns.end(), step.reply_to) == syns.end()) {
+      syns.push_back(step.reply_to);
+    }
+  }
+  const auto *first = syns.size() == 2 ? nat.mac_output(syns[0]) : nullptr;
+  const auto *second = syns.size() == 2 ? nat.mac_output(syns[1]) : nullptr;
+  if (!first || !second || endpoint(*first, true) != endpoint(*second, true)) {
+    nat.fail("the model did not give the second connection the first one's translated tuple");
+  }
+}
+
 // One bucket: a pair onto an original-direction entry and a pair into the full bucket fail
 bool full_bucket(const Options &options, int argc, char **argv, std::string *summary) {
   NatCase nat(options, argc, argv, "nat_full_bucket");
@@ -477,11 +559,7 @@ bool full_bucket(const Options &options, int argc, char **argv, std::string *sum
   run.after_traffic = [&](CaseRun &) {
     const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
     nat.send(0.5);
-    nat.check_translation(false);
-    if (nat.model().counters()[kn::kCntPairFailed] != 2) {
-      nat.fail("the model failed " + std::to_string(nat.model().counters()[kn::kCntPairFailed]) +
-               " pairs, the traffic is built for 2");
-    }
+    expect_full_bucket(nat);
     nat.check_pairs(pair_failed, nat.pop_log(), {KN_EV_TABLE_FULL});
   };
   return nat.finish(summary);
@@ -497,18 +575,7 @@ bool reuse(const Options &options, int argc, char **argv, std::string *summary) 
   run.after_traffic = [&](CaseRun &) {
     const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
     nat.send(0.5);
-    nat.check_translation(false);
-
-    // The two SYNs leave with one tuple
-    std::vector<const std::vector<uint8_t> *> syns;
-    for (const Step &step : nat.steps()) {
-      if (step.reply_to >= 0 && std::find(syns.begin(), syns.end(), nat.mac_output(step.reply_to)) == syns.end()) {
-        syns.push_back(nat.mac_output(step.reply_to));
-      }
-    }
-    if (syns.size() != 2 || !syns[0] || !syns[1] || endpoint(*syns[0], true) != endpoint(*syns[1], true)) {
-      nat.fail("the model did not give the second connection the first one's translated tuple");
-    }
+    expect_reuse(nat);
     nat.check_pairs(pair_failed, nat.pop_log(), {});
   };
   return nat.finish(summary);
@@ -691,7 +758,48 @@ bool parity(const Options &options, int argc, char **argv, std::string *summary)
   return nat.finish(summary);
 }
 
+// The traffic of every case through the model alone, which needs no partner command in the
+// block: the model's outputs must agree with the sessions, and each case's traffic must give
+// the outcome it is built for
+bool model_only(const Options &options, int argc, char **argv, std::string *summary) {
+  unsigned failures = 0;
+  unsigned checked = 0;
+  for (const char *name : {"nat_sessions", "nat_full_bucket", "nat_reuse", "nat_watchdog", "nat_parity"}) {
+    NatCase nat(options, argc, argv, name);
+    const std::string traffic = name;
+    if (traffic == "nat_full_bucket" || traffic == "nat_reuse") nat.item.bucket_log2 = 0;
+    if (!nat.load(traffic, summary)) return false;
+    if (traffic == "nat_watchdog") {
+      WatchdogRule rule;
+      std::string error;
+      if (!rule.load(options, &error) || !choose_limit(nat, &rule, &error)) {
+        std::printf("  FAIL %s\n", error.c_str());
+        *summary = error;
+        return false;
+      }
+      nat.dry_send([&rule](const kn::RefPacket &packet) { return rule(packet); });
+      unsigned commands = 0;
+      for (const auto &record : nat.model().packets()) commands += record.partner != 0;
+      if (rule.kills == 0 || rule.metered_kills || commands) {
+        nat.fail(std::to_string(rule.kills) + " packets killed, " + std::to_string(rule.metered_kills) +
+                 " of them after their meter call, and " + std::to_string(commands) + " partner commands made");
+      }
+    } else {
+      nat.dry_send();
+      if (traffic == "nat_full_bucket") expect_full_bucket(nat);
+      else if (traffic == "nat_reuse") expect_reuse(nat);
+      else checked += nat.check_translation(true);
+    }
+    failures += nat.dry_failures();
+  }
+  if (checked == 0) failures++;
+  *summary = std::to_string(checked) + " translated outputs checked, " + std::to_string(failures) + " failures";
+  std::printf("  %s\n", summary->c_str());
+  return failures == 0;
+}
+
 const ExtraRunAdder adder({
+    {"nat_model", false, model_only},
     {"nat_sessions", false, sessions},
     {"nat_full_bucket", false, full_bucket},
     {"nat_reuse", false, reuse},

@@ -356,7 +356,7 @@ arrives after the packet whose retire made the command. A server frame of a sour
 session is addressed to the source address and port of the model's output for the session's
 SYN, with its checksums recomputed.
 
-Each case except ``nat_model`` also checks the model's outputs against the sessions, independently of the entry
+Each case also checks the model's outputs against the sessions, independently of the entry
 index: every forwarded reply goes to the address and port that its session's SYN came from,
 every forwarded client frame leaves with its SYN's translated tuple, and, where marked below,
 no two sessions share a tuple. ``PAIR_FAILED`` and the ``KN_EV_PAIR_FAILED`` log entries

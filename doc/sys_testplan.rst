@@ -402,6 +402,21 @@ checksum of the transmitted pcap good.
      - Reissued pairs made at their own retire, ``ENG_FAILED``, ``PARITY``, journaled meter
        answers
 
+Where the specification leaves a detail of partner commands open, the model takes this
+reading:
+
+* A ``pair`` whose insert finds the bucket full counts in ``TABLE_FULL`` as well as in
+  ``PAIR_FAILED``, because ``TABLE_FULL`` counts every insert that found its bucket full.
+* A partner command that leaves an entry unchanged may refresh its last-seen stamp with its
+  lookup, so the table check accepts both stamps.
+* A ``pair`` that meets a poisoned entry without the reply marker fails. The interface
+  specification lets a ``pair`` replace only reply entries, while the architecture's command
+  retire relearns any ``POISONED`` key. No case meets this.
+* The model takes the lowest free slot of a bucket, so its entry index, and with it the
+  translated tuple, equals the block's unless an insert meets a delete in its bucket whose slot
+  write is still pending. ``nat_reuse`` waits 3,000 cycles after its RST for that reason, and
+  the session checks do not depend on the index.
+
 The model decides which packets the watchdog kills by running each one on the instruction-set
 simulator with the case's limit. The parity case uses the RAM backdoor of the recovery cases.
 The recovery harness itself loads the recovery firmware from its own folder, so these cases

@@ -168,8 +168,8 @@ static uint32_t open_connection(void) {
   kn_bank[KN_BW_STATE + 1] = address;
   kn_bank[KN_BW_STATE + 2] = 1;
   kn_bank[KN_BW_STATE + 3] = 0;
-  return send(info, state, partner | KN_DONE(status == KN_ST_POISONED ? KN_DISP_RELEARN : KN_DISP_INSERT,
-                                       AGE_SYN));
+  return send(info, state,
+              partner | KN_DONE(status == KN_ST_POISONED ? KN_DISP_RELEARN : KN_DISP_INSERT, AGE_SYN));
 }
 
 /* RST ends the connection at once, and a FIN ends it when the other direction has already
@@ -191,11 +191,11 @@ static uint32_t close_connection(void) {
   if (state & CONN_REPLY) {
     state = (state & ~CONN_DIR) | ((info >> CONN_DIR_SHIFT) & CONN_DIR);
     mine = CONN_FIN_RESPONDER;
-  }
-  else if (translated || ((info & KN_INFO_DIR) != 0) == ((state & CONN_DIR) != 0))
+  } else if (translated || ((info & KN_INFO_DIR) != 0) == ((state & CONN_DIR) != 0)) {
     mine = CONN_FIN_INITIATOR;
-  else
+  } else {
     mine = CONN_FIN_RESPONDER;
+  }
   if (state & (CONN_FINS ^ mine)) return send(info, state, closed);
 
   state |= mine;

@@ -291,8 +291,8 @@ itself (``KN_ENDS_PACKET`` in ``kn_fw.h``), so that the hit path calls nothing a
 registers. Run on the instruction-set simulator with one bank each, a hit of an established,
 untranslated connection without AF marking takes 43 instructions (49 with the firewall before
 reply entries were added), a hit of a translated one 53 (54 before), and a hit with AF marking
-61 (69 before). A SYN that opens a translated connection takes 111 and a FIN that pairs again
-92.
+61 (69 before). A SYN that opens a translated connection takes 94 and a FIN that pairs again
+83.
 
 Limitations of the NAT
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -335,15 +335,14 @@ retire backpressure).
    * - Firewall with NAT
      - TCP sessions (translated, inside to inside, refused from outside, ended by FIN or RST)
        mixed with 15% UDP, ICMP, IPv6, ARP and malformed
-     - 49.4
+     - 45.9
      - 52.6
 
 The counts include the ``done`` instruction and exclude cycles spent waiting for the meter.
-IPv4 forwarding and srTCM marking are below the budget. The firewall is above it on this
-traffic, because its sessions are 4 to 12 packets long and each opens with a SYN that pairs
-(111 instructions) and many end with a FIN that pairs again (92). Its hit path, which target
-(a) measures, takes 43 instructions (``make test-sys-targets``, ``target_c_hits`` gives 43.1
-after the warm-up).
+The firewall's sessions are 4 to 12 packets long, and each opens with a SYN that pairs (94
+instructions) and many end with a FIN that pairs again (83), so its average lies above its hit
+path, which target (a) measures at 43 instructions (``target_c_hits`` of ``make
+test-sys-targets`` gives 43.1 after the warm-up).
 
 Verification
 ------------

@@ -373,8 +373,8 @@ checksum of the transmitted pcap good.
      - The traffic of the five cases below through the model alone, stream by stream, with
        every reply addressed from the model's own output
      - The session checks above, two failed pairs in ``nat_full_bucket``, one tuple for both
-       connections of ``nat_reuse``, and kills before any meter call and without partner
-       commands under the chosen ``WATCHDOG``
+       connections of ``nat_reuse``, and kills before any meter call and without pairs
+       under the chosen ``WATCHDOG``
    * - ``nat_sessions``
      - 16 source-translated sessions, 4 to the published service and 4 between inside hosts,
        ended by a FIN from either side first or an RST from either side, among 900 background
@@ -392,13 +392,13 @@ checksum of the transmitted pcap good.
      - Same slot and translated tuple, new reply entry, reply reaches the second host
    * - ``nat_watchdog``
      - 12 sessions with ``WATCHDOG`` chosen from a dry run on the instruction-set simulator, so
-       that every packet with a partner command is killed before its meter call and every other
+       that every packet with a pair is killed before its meter call and every other
        packet runs, then the same sessions under the reset limit
      - Killed SYNs punted with reason 0x81 and no pair, entries left with zero state, then
        opened by the repeated SYNs
    * - ``nat_parity``
-     - 24 sessions after the imem word that stores bank word 22 (run only by a pair) is flipped
-       in engines 0 to 3
+     - 24 sessions after the imem words that store bank word 22 (run only by a pair) are
+       flipped in engines 0 to 3
      - Reissued pairs made at their own retire, ``ENG_FAILED``, ``PARITY``, journaled meter
        answers
 

@@ -628,8 +628,8 @@ class WatchdogRule {
   kn::Imem imem_;
 };
 
-// Choose the limit from a dry run of the traffic: every packet without a partner command
-// runs to done, and every one with a command is killed before its meter call
+// Choose the limit from a dry run of the traffic: every packet without a pair runs to done,
+// and every one with a pair is killed before its meter call
 bool choose_limit(NatCase &nat, WatchdogRule *rule, std::string *error) {
   kn::RefModel dry(kn::sys::case_config(nat.item, nat.frames()));
   dry.set_partner_commands(true);
@@ -645,15 +645,14 @@ bool choose_limit(NatCase &nat, WatchdogRule *rule, std::string *error) {
     uint64_t count = 0;
     uint64_t meter_at = 0;
     rule->run(record, kWatchdogReset, &count, &meter_at);
-    if (record.partner) earliest_meter = std::min(earliest_meter, meter_at ? meter_at : count);
+    if (record.partner == kn::kPartnerPair) earliest_meter = std::min(earliest_meter, meter_at ? meter_at : count);
     else longest = std::max(longest, count);
   }
   rule->limit = unsigned(longest);
-  std::printf("  longest run without a partner command %llu instructions, earliest meter call of one with a "
-              "command at %llu\n", static_cast<unsigned long long>(longest),
-              static_cast<unsigned long long>(earliest_meter));
+  std::printf("  longest run without a pair %llu instructions, earliest meter call of one with a pair at %llu\n",
+              static_cast<unsigned long long>(longest), static_cast<unsigned long long>(earliest_meter));
   if (earliest_meter <= longest + 2) {
-    *error = "no watchdog limit kills the partner commands before their meter call and spares the rest";
+    *error = "no watchdog limit kills the pairs before their meter call and spares the rest";
     return false;
   }
   return true;
@@ -694,14 +693,15 @@ bool watchdog(const Options &options, int argc, char **argv, std::string *summar
   return nat.finish(summary);
 }
 
-// The imem word of the firewall that stores bank word 22, which only a pair executes
-int pair_store_word(const kn::Image &image) {
+// The imem words of the firewall that store bank word 22, which only a pair executes
+std::vector<uint32_t> pair_store_words(const kn::Image &image) {
+  std::vector<uint32_t> words;
   for (uint32_t i = 0; i < image.imem.size(); i++) {
     const uint32_t word = image.imem[i];
     const uint32_t offset = (word >> 25) << 5 | ((word >> 7) & 0x1f);
-    if ((word & 0x7f) == 0x23 && ((word >> 12) & 7) == 2 && offset == 4 * 22) return int(i);
+    if ((word & 0x7f) == 0x23 && ((word >> 12) & 7) == 2 && offset == 4 * 22) words.push_back(i);
   }
-  return -1;
+  return words;
 }
 
 constexpr unsigned kParityEngines = 4;
@@ -711,8 +711,9 @@ bool parity(const Options &options, int argc, char **argv, std::string *summary)
   if (!nat.load("nat_parity", summary)) return false;
   kn::Image image;
   std::string error;
-  const int word = kn::load_image(options.fw + "/firewall", &image, &error) ? pair_store_word(image) : -1;
-  if (word < 0) {
+  const std::vector<uint32_t> words =
+      kn::load_image(options.fw + "/firewall", &image, &error) ? pair_store_words(image) : std::vector<uint32_t>();
+  if (words.empty()) {
     if (error.empty()) error = "no store of bank word 22 in the firewall image";
     std::printf("  FAIL %s\n", error.c_str());
     *summary = error;
@@ -722,12 +723,13 @@ bool parity(const Options &options, int argc, char **argv, std::string *summary)
   run.after_traffic = [&](CaseRun &) {
     const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
 
-    // Flip the word in the first engines, so that the pairs that run there are reissued
+    // Flip the words in the first engines, so that the pairs that run there are reissued
     for (unsigned engine = 0; engine < kParityEngines; engine++) {
-      KnRamBackdoor imem(nat.context(), KnRamBackdoor::find(nat.context(), "g_engine[" + std::to_string(engine) + "].u_eng.u_imem"));
-      imem.set(uint32_t(word), 0, !imem.get(uint32_t(word), 0));
+      const std::string path = "g_engine[" + std::to_string(engine) + "].u_eng.u_imem";
+      KnRamBackdoor imem(nat.context(), KnRamBackdoor::find(nat.context(), path));
+      for (uint32_t word : words) imem.set(word, 0, !imem.get(word, 0));
     }
-    nat.note("imem word " + std::to_string(word) + " flipped in engines 0 to 3");
+    nat.note(std::to_string(words.size()) + " imem words flipped in engines 0 to 3");
     nat.send(0.9);
 
     const uint32_t failed = nat.read(KN_REG_ENG_FAILED);
@@ -778,11 +780,11 @@ bool model_only(const Options &options, int argc, char **argv, std::string *summ
         return false;
       }
       nat.dry_send([&rule](const kn::RefPacket &packet) { return rule(packet); });
-      unsigned commands = 0;
-      for (const auto &record : nat.model().packets()) commands += record.partner != 0;
-      if (rule.kills == 0 || rule.metered_kills || commands) {
+      unsigned pairs = 0;
+      for (const auto &record : nat.model().packets()) pairs += record.partner == kn::kPartnerPair;
+      if (rule.kills == 0 || rule.metered_kills || pairs) {
         nat.fail(std::to_string(rule.kills) + " packets killed, " + std::to_string(rule.metered_kills) +
-                 " of them after their meter call, and " + std::to_string(commands) + " partner commands made");
+                 " of them after their meter call, and " + std::to_string(pairs) + " pairs made");
       }
     } else {
       nat.dry_send();

@@ -108,7 +108,7 @@ static inline __attribute__((always_inline)) uint32_t send(uint32_t info, uint32
 /* Write the reply entry's state into bank words 22 to 25 for a pair. Its edits undo the
    original's, so a reply leaves with the tuple that the original packet arrived with. It
    starts in the SYN state, so that the first reply with ACK sets its direction. */
-static void reply_state(uint32_t state) {
+static inline __attribute__((always_inline)) void reply_state(uint32_t state) {
   uint32_t ports = kn_bank[KN_BW_PORTS];
   uint32_t reply = (state & CONN_FINS) | CONN_REPLY | CONN_SYN;
 
@@ -125,10 +125,8 @@ static void reply_state(uint32_t state) {
 }
 
 /* Open a connection, or refuse the packet. Only a bare SYN opens one. */
-static uint32_t open_connection(void) {
-  uint32_t info = kn_info();
+static inline __attribute__((always_inline)) uint32_t open_connection(uint32_t info, uint32_t flags) {
   uint32_t status = KN_INFO_STATUS(info);
-  uint32_t flags = kn_bank[KN_BW_L4] >> 8;
   uint32_t source = kn_bank[KN_BW_SRC_ADDR];
   uint32_t destination = kn_bank[KN_BW_DST_ADDR];
   uint32_t refused = KN_DONE(status == KN_ST_NEW ? KN_DISP_DELETE : KN_DISP_DISCARD, 0);
@@ -175,14 +173,13 @@ static uint32_t open_connection(void) {
 /* RST ends the connection at once, and a FIN ends it when the other direction has already
    sent its own. Each entry of a translated connection sees one direction only, so the
    original entry tells the reply entry of its FIN with a second pair. */
-static uint32_t close_connection(void) {
-  uint32_t info = kn_info();
-  uint32_t state = kn_bank[KN_BW_STATE];
+static inline __attribute__((always_inline)) uint32_t close_connection(uint32_t info, uint32_t state,
+                                                                       uint32_t flags) {
   uint32_t translated = state & CONN_EDITS;
   uint32_t closed = (translated ? KN_UNPAIR : 0) | KN_DONE(KN_DISP_DELETE, 0);
   uint32_t mine;
 
-  if ((kn_bank[KN_BW_L4] >> 8) & KN_TCP_RST) {
+  if (flags & KN_TCP_RST) {
     if (state & CONN_REPLY) state = (state & ~CONN_DIR) | ((info >> CONN_DIR_SHIFT) & CONN_DIR);
     return send(info, state, closed);
   }
@@ -209,13 +206,12 @@ static uint32_t close_connection(void) {
 
 /* Unknown flows and the ends of connections take the cold path. It ends the packet itself
    and is kept out of line with one call, so that the hit path saves no registers. */
-static __attribute__((noinline)) KN_ENDS_PACKET void finish_cold(void) {
-  uint32_t status = KN_INFO_STATUS(kn_info());
-
-  if (status != KN_ST_HIT || (kn_bank[KN_BW_STATE] & CONN_MASK) == CONN_NONE)
-    kn_done(open_connection());
+static __attribute__((noinline)) KN_ENDS_PACKET void finish_cold(uint32_t info, uint32_t state,
+                                                                   uint32_t flags) {
+  if (KN_INFO_STATUS(info) != KN_ST_HIT || (state & CONN_MASK) == CONN_NONE)
+    kn_done(open_connection(info, flags));
   else
-    kn_done(close_connection());
+    kn_done(close_connection(info, state, flags));
 }
 
 static void track(void) {
@@ -236,7 +232,7 @@ static void track(void) {
 
   /* Unknown flow, or a known one that ends */
   if (status != KN_ST_HIT || (state & CONN_MASK) == CONN_NONE || (flags & (KN_TCP_RST | KN_TCP_FIN))) {
-    finish_cold();
+    finish_cold(info, state, flags);
     return;
   }
 

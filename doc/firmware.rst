@@ -336,12 +336,13 @@ retire backpressure).
      - TCP sessions (translated, inside to inside, refused from outside, ended by FIN or RST)
        mixed with 15% UDP, ICMP, IPv6, ARP and malformed
      - 45.9
-     - 52.6
+     - 49.4
 
 The counts include the ``done`` instruction and exclude cycles spent waiting for the meter.
 The firewall's sessions are 4 to 12 packets long, and each opens with a SYN that pairs (94
 instructions) and many end with a FIN that pairs again (83), so its average lies above its hit
-path, which target (a) measures at 43 instructions (``target_c_hits`` of ``make
+path and, on the engine testbench's traffic, above the budget of 48. Target (a) is all hits, and
+there the firewall takes 43 instructions a packet (``target_c_hits`` of ``make
 test-sys-targets`` gives 43.1 after the warm-up).
 
 Verification

@@ -378,7 +378,7 @@ checksum of the transmitted pcap good.
    * - ``nat_sessions``
      - 16 source-translated sessions, 4 to the published service and 4 between inside hosts,
        ended by a FIN from either side first or an RST from either side, among 900 background
-       frames at 90% load, in a table of 1,024 buckets
+       frames at full line rate, in a table of 1,024 buckets
      - Pairs, second pairs at FIN, unpairs from both entries, replies translated back, distinct
        tuples
    * - ``nat_full_bucket``

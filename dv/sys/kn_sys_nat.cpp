@@ -511,14 +511,14 @@ class NatCase {
   unsigned dry_failures_ = 0;
 };
 
-// Translated sessions at 90% of line rate among untranslated sessions and background frames
+// Translated sessions at line rate among untranslated sessions and background frames
 bool sessions(const Options &options, int argc, char **argv, std::string *summary) {
   NatCase nat(options, argc, argv, "nat_sessions");
   if (!nat.load("nat_sessions", summary)) return false;
   CaseRun &run = nat.start();
   run.after_traffic = [&](CaseRun &) {
     const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
-    nat.send(0.9);
+    nat.send(1.0);
     if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
     nat.check_pairs(pair_failed, nat.pop_log(), {});
   };

@@ -184,6 +184,13 @@ class NatCase {
     const std::string command = "sh dv/sys/check_checksums.sh " + pcap;
     std::printf("  checking transmitted checksums with tshark\n");
     std::fflush(stdout);
+
+    // The script counts no bad frame when tshark itself is missing, so look for it first
+    if (std::system("command -v tshark > /dev/null") != 0) {
+      std::printf("  FAIL tshark is not installed, so the checksums cannot be checked\n");
+      *summary = "tshark missing";
+      return false;
+    }
     if (std::system(command.c_str()) != 0) {
       std::printf("  FAIL tshark found bad checksums in %s or could not read it\n", pcap.c_str());
       if (summary->empty() || passed) *summary = "bad checksums in " + pcap;

@@ -370,8 +370,11 @@ checksum of the transmitted pcap good.
      - Traffic and conditions
      - Checks in particular
    * - ``nat_model``
-     - The traffic of the five cases below through the model alone, stream by stream, with
-       every reply addressed from the model's own output
+     - Hand-made partner commands through the model with a test program (insert, replace, a
+       pair onto an original-direction entry, without a result word and into a full bucket,
+       unpairs with equal and differing markers), then the traffic of the five cases below
+       through the model alone, stream by stream, with every reply addressed from the model's
+       own output
      - The session checks above, two failed pairs in ``nat_full_bucket``, one tuple for both
        connections of ``nat_reuse``, and kills before any meter call and without pairs
        under the chosen ``WATCHDOG``

@@ -14,6 +14,12 @@
 #include "kn_regs.h"
 #include "kn_sys_bench.h"
 
+extern "C" {
+extern uint32_t kn_host_bank[32];
+void kn_host_emit(uint32_t word);
+void kn_host_done(uint32_t operand);
+}
+
 namespace kn {
 namespace systb {
 namespace {
@@ -767,11 +773,174 @@ bool parity(const Options &options, int argc, char **argv, std::string *summary)
   return nat.finish(summary);
 }
 
+// Result word bits and the done operand
+constexpr uint32_t kResultMac = 1;
+constexpr uint32_t kResultSrcAddr = 1u << 10;
+constexpr uint32_t kResultDstAddr = 1u << 11;
+constexpr uint32_t kResultSrcPort = 1u << 12;
+constexpr uint32_t kResultDstPort = 1u << 13;
+
+constexpr uint32_t done_operand(uint32_t disposition, uint32_t partner, uint32_t partner_class) {
+  return disposition << KN_DONE_DISP_LSB | partner << KN_DONE_PARTNER_LSB | partner_class << KN_DONE_PARTNER_CLASS_LSB;
+}
+
+// Test firmware for the model's partner commands: one result word with the chosen edits,
+// then done with the chosen operand
+struct PartnerProgram {
+  uint32_t result = 0;
+  uint32_t address = 0;
+  uint32_t ports = 0;
+  uint32_t state = 0;
+  uint32_t done = 0;
+};
+
+PartnerProgram partner_program;
+
+extern "C" void partner_entry() {
+  const PartnerProgram &program = partner_program;
+  for (unsigned i = 0; i < 4; i++) kn_host_bank[22 + i] = program.state + i;
+  kn_host_bank[8] = kn_host_bank[12] = program.address;
+  kn_host_bank[16] = program.ports;
+  if (program.result) kn_host_emit(program.result);
+  kn_host_done(program.done);
+}
+
+const kn_entry_fn partner_entries[16] = {partner_entry, partner_entry, partner_entry, partner_entry,
+                                         partner_entry, partner_entry, partner_entry, partner_entry,
+                                         partner_entry, partner_entry, partner_entry, partner_entry,
+                                         partner_entry, partner_entry, partner_entry, partner_entry};
+
+// An untagged IPv4 TCP frame with good checksums
+std::vector<uint8_t> tcp_frame(const std::vector<uint8_t> &source, const std::vector<uint8_t> &destination,
+                               uint8_t flags) {
+  std::vector<uint8_t> frame = lead_frame();
+  frame[kIpHeader + 3] = 40;
+  frame[kIpHeader + 9] = kProtoTcp;
+  std::copy_n(source.begin(), 4, frame.begin() + kIpSource);
+  std::copy_n(destination.begin(), 4, frame.begin() + kIpDestination);
+  std::fill(frame.begin() + kTcpHeader, frame.end(), 0);
+  std::copy_n(source.begin() + 4, 2, frame.begin() + kTcpHeader);
+  std::copy_n(destination.begin() + 4, 2, frame.begin() + kTcpHeader + 2);
+  frame[kTcpHeader + 12] = 0x50;
+  frame[kTcpHeader + 13] = flags;
+  frame[kTcpHeader + 15] = 0xff;
+  fix_checksums(frame);
+  return frame;
+}
+
+// The partner commands of the model on hand-made cases: insert, replace, a pair onto an
+// original-direction entry, a pair without a result word, a pair into a full bucket, and
+// unpairs with equal and differing reply markers
+unsigned check_partner_model() {
+  unsigned failures = 0;
+  auto check = [&](bool ok, const std::string &what) {
+    if (!ok) {
+      failures++;
+      std::printf("  FAIL partner model: %s\n", what.c_str());
+    }
+  };
+  kn::RefConfig config = kn::sys::case_config(SysCase(), {});
+  config.bucket_log2 = 0;
+  config.partner_commands = true;
+  config.entries = partner_entries;
+  kn::RefModel model(config);
+  uint64_t time = 100000;
+  auto receive = [&](const std::vector<uint8_t> &frame, const PartnerProgram &program) -> const kn::RefPacket & {
+    partner_program = program;
+    time += 1000;
+    return model.receive(frame, kn::make_tuser(0, false, 0, time), false);
+  };
+  auto entry_of = [&](const std::vector<uint8_t> &frame) {
+    kn::RefModel::Key key{};
+    uint64_t hash = 0;
+    return model.key_of(frame, &key, &hash) ? model.find_entry(key) : -1;
+  };
+  auto line_of = [&](int entry) { return model.table().at(model.entry_address(uint32_t(entry))); };
+
+  // Inside 10.9.0.1:1000 to 203.0.113.5:80, sent from 198.51.100.200:5000
+  const std::vector<uint8_t> inside = {10, 9, 0, 1, 0x03, 0xe8};
+  const std::vector<uint8_t> server = {203, 0, 113, 5, 0, 80};
+  const std::vector<uint8_t> outside = {198, 51, 100, 200, 0x13, 0x88};
+  const auto syn = tcp_frame(inside, server, 0x02);
+  const auto reply = tcp_frame(server, outside, 0x12);
+  PartnerProgram pair;
+  pair.result = kResultMac | kResultSrcAddr | kResultSrcPort;
+  pair.address = uint32_t(198) | 51u << 8 | 100u << 16 | 200u << 24;
+  pair.ports = 5000;
+  pair.state = 0x100;
+  pair.done = done_operand(KN_DISP_INSERT, KN_PARTNER_PAIR, 4);
+
+  // A pair inserts the reply entry with the reply marker, its class and its state words
+  const kn::RefPacket &first = receive(syn, pair);
+  const int reply_entry = entry_of(reply);
+  check(first.partner == kn::kPartnerPair && !first.partner_failed && reply_entry >= 0, "pair did not insert");
+  if (reply_entry >= 0) {
+    const auto line = line_of(reply_entry);
+    check(line[40] == (0x01 | kn::kHwReply | 4 << 2), "reply entry's hardware byte");
+    check(line[48] == 0x00 && line[49] == 0x01 && line[52] == 0x01 && line[53] == 0x01, "reply entry's state words");
+  }
+
+  // A second pair replaces it without a new insert
+  const uint64_t inserts = model.counters()[kn::kCntInserts];
+  pair.state = 0x200;
+  receive(syn, pair);
+  check(model.counters()[kn::kCntInserts] == inserts && entry_of(reply) == reply_entry, "second pair inserted again");
+  if (reply_entry >= 0) check(line_of(reply_entry)[49] == 0x02, "second pair did not replace the state");
+
+  // The reply sees its entry as found, with the marker in bank word 26
+  PartnerProgram plain;
+  plain.result = kResultMac;
+  plain.done = done_operand(KN_DISP_DISCARD, KN_PARTNER_NONE, 0);
+  const kn::RefPacket &answer = receive(reply, plain);
+  check(answer.status == 0 && (answer.bank[26] & kn::kHwReply) && ((answer.bank[26] >> 8) == uint32_t(reply_entry)),
+        "reply not found with its marker and index");
+
+  // A pair whose key belongs to an original-direction entry fails and counts
+  PartnerProgram onto = pair;
+  onto.result = kResultMac;
+  const uint64_t failed = model.counters()[kn::kCntPairFailed];
+  const kn::RefPacket &refused = receive(syn, onto);
+  check(refused.partner_failed && model.counters()[kn::kCntPairFailed] == failed + 1, "pair onto an original succeeded");
+
+  // A pair without a result word fails
+  PartnerProgram silent = pair;
+  silent.result = 0;
+  check(receive(syn, silent).partner_failed, "pair without a result word succeeded");
+
+  // An unpair from the reply entry of its own partner key changes nothing, and one from the
+  // original deletes the reply entry
+  PartnerProgram unpair = pair;
+  unpair.done = done_operand(KN_DISP_DISCARD, KN_PARTNER_UNPAIR, 0);
+  PartnerProgram back = unpair;
+  back.result = kResultMac | kResultDstAddr | kResultDstPort;
+  back.address = uint32_t(198) | 51u << 8 | 100u << 16 | 200u << 24;
+  back.ports = uint32_t(5000) << 16;
+  receive(reply, back);
+  check(entry_of(reply) == reply_entry, "unpair with equal markers deleted the entry");
+  const uint64_t deletes = model.counters()[kn::kCntDeletes];
+  receive(syn, unpair);
+  check(entry_of(reply) < 0 && model.counters()[kn::kCntDeletes] == deletes + 1, "unpair did not delete the reply entry");
+
+  // Fill the one bucket with originals, then a pair finds it full
+  for (unsigned host = 2; host < 20 && !model.counters()[kn::kCntTableFull]; host++) {
+    PartnerProgram open;
+    open.result = kResultMac;
+    open.done = done_operand(KN_DISP_INSERT, KN_PARTNER_NONE, 0);
+    receive(tcp_frame({10, 9, 0, uint8_t(host), 0x03, 0xe8}, server, 0x02), open);
+  }
+  const uint64_t full = model.counters()[kn::kCntTableFull];
+  const kn::RefPacket &late = receive(syn, pair);
+  check(late.partner_failed && model.counters()[kn::kCntTableFull] == full + 1, "pair into a full bucket");
+  for (const auto &fault : model.check_invariants()) check(false, "model: " + fault);
+  std::printf("  partner model: %u failures\n", failures);
+  return failures;
+}
+
 // The traffic of every case through the model alone, which needs no partner command in the
 // block: the model's outputs must agree with the sessions, and each case's traffic must give
 // the outcome it is built for
 bool model_only(const Options &options, int argc, char **argv, std::string *summary) {
-  unsigned failures = 0;
+  unsigned failures = check_partner_model();
   unsigned checked = 0;
   for (const char *name : {"nat_sessions", "nat_full_bucket", "nat_reuse", "nat_watchdog", "nat_parity"}) {
     NatCase nat(options, argc, argv, name);

@@ -84,7 +84,11 @@ indices, field macros and codes of the interface specification, and this API.
      - Array ``kn_dispatch_table``
 
 Because the native ``kn_done`` returns, an entry must end with ``kn_done`` and do nothing
-after it. The applications compute the ``done`` operand in one function and pass it to
+after it. A function that ends the packet itself is declared ``KN_ENDS_PACKET``, which is
+``noreturn`` in the RV32IM build and empty in the native one, so its caller must return right
+after calling it. The header also gives the partner command bits of the ``done`` operand
+(``KN_PAIR``, ``KN_UNPAIR``, ``KN_PARTNER_AGE``), the partner state words (bank word 22 on,
+``KN_BW_PARTNER_STATE``) and the fields of bank word 26 (``KN_HW_REPLY``, ``KN_HW_INDEX``). The applications compute the ``done`` operand in one function and pass it to
 ``kn_done`` in a one-line entry. The bank pointer is produced by an empty ``asm`` statement so
 that gcc keeps it in one register instead of rebuilding 0x1000 before every access.
 

@@ -345,9 +345,10 @@ retire backpressure).
 The counts include the ``done`` instruction and exclude cycles spent waiting for the meter.
 The firewall's sessions are 4 to 12 packets long, and each opens with a SYN that pairs (94
 instructions) and many end with a FIN that pairs again (83), so its average lies above its hit
-path and, on the engine testbench's traffic, above the budget of 48. Target (a) is all hits, and
-there the firewall takes 43 instructions a packet (``target_c_hits`` of ``make
-test-sys-targets`` gives 43.1 after the warm-up).
+path and, on the engine testbench's traffic, above the budget of 48. Target (a) is nearly all hits,
+and there the firewall averages 43.9 instructions a packet (``target_a`` of ``make
+test-sys-targets``), which is below the workload of 48 that the case requires, so that case is
+listed as a known failure.
 
 Verification
 ------------

@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Translated-flow traffic for the system test: sessions through the firewall's NAT.
-
-Each case is a pcap and a step file. A step line holds the frame's index in the pcap, its
-stream, the frame whose outputs must all have left the block before it is sent (-1 for none),
-the number of cycles to wait after that, and the frame whose first output's source address
-and port become this frame's destination (-1 for none). Frames of one stream are sent in
-order. A server frame of a source-translated session is addressed by the testbench to the
-translated tuple that the firewall gave the session's SYN.
-"""
+"""Translated-flow traffic for the system test."""
 
 import argparse
 import os
@@ -40,6 +32,9 @@ class Script:
         self.steps.append((len(self.frames) - 1, stream, after, wait, reply_to))
         return len(self.frames) - 1
 
+    # A step line holds the frame's index in the pcap, its stream, the frame whose outputs must
+    # all have left the block before it is sent (-1 for none), the cycles to wait after that,
+    # and the frame whose first output's source address and port become its destination
     def write(self, out, name):
         write_pcap(os.path.join(out, name + ".pcap"), self.frames)
         with open(os.path.join(out, name + ".steps"), "w") as steps:
@@ -138,13 +133,10 @@ def sessions_case(out):
         sessions.append((Session(script, stream, client, server, False, fill[40 * number + 30]), 0))
         stream += 1
 
-    # Interleave the sessions step by step so that their frames mix in the pcap order too
-    plans = []
+    # Open every session, then end each one. The testbench interleaves the streams.
     for session, ending in sessions:
-        plans.append((session, ending))
-    for session, ending in plans:
         session.open(3 + ending)
-    for session, ending in plans:
+    for session, ending in sessions:
         if ending == 0:
             session.send("client", "FA")
             session.send("server", "FA")

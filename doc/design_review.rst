@@ -61,7 +61,7 @@ case is in its test plan.
      - A lock owner is reissued after an engine failure, and its waiter runs first on the stale state.
      - Serious
      - A reissued packet keeps its lock and its waiters stay queued behind it.
-     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``. ``make test-sys`` cases ``rec_parity_reissue`` (the reissued packets keep their order, state and first meter colors) and ``rec_full_pool_reissue``. Both are listed as known failures only because the commit-trace check does not expect a thread that a parity error stopped.
+     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``. ``make test-sys`` cases ``rec_parity_reissue`` (the reissued packets keep their order, state and first meter colors) and ``rec_full_pool_reissue``. Both are listed as known failures only because the dispatcher's and flow lookup's free counts are not connected yet.
    * - DR-10
      - One flow fills every context with waiters, the parser stalls holding new frames, and a reissue cannot re-enter the parser.
      - Serious
@@ -86,7 +86,7 @@ case is in its test plan.
      - A flow whose packets retire ``discard`` never refreshed its last-seen time, and aging deleted it mid-connection.
      - Serious
      - A last-seen stamp and the aging class are kept beside each tag and updated at every lookup and retire.
-     - ``make test-fs`` (stamp and class checked on every dispatch, ``fault_retire``, ``r5_lock_twins``)
+     - ``make test-fs`` (stamp and class checked on every dispatch, ``fault_retire``, ``r5_lock_twins``). ``make test-sys`` cases ``age_expire`` (flows that keep sending are never aged, idle flows of every class go after their class's timeout), ``age_tcp_states`` (the firewall's half-open connections age by class 1 and its established ones by class 2) and ``age_discard_evicted``.
    * - DR-15
      - Recovery from an uncorrectable state error had no disposition to write fresh state.
      - Minor
@@ -101,7 +101,7 @@ case is in its test plan.
      - The cluster's capacity was overstated, and a hung thread stopped all output with no set limit.
      - Serious
      - The rate table states the cluster's capacity. The watchdog limit resets to 256 instructions.
-     - ``make test-eng`` (watchdog limits). Target (d): ``make test-sys-recovery-targets``, one case for each kind of error. All six are known failures, because the block falls below full line rate on the all-hit traffic before any error. At 80% load every kind recovers within 1,105 cycles.
+     - ``make test-eng`` (watchdog limits). Target (d): ``make test-sys-recovery-targets``, one case for each kind of error in all-hit traffic at full line rate. Every kind is back at full rate within 1,106 cycles, and the watchdog kill is the slowest. The six cases are listed as known failures only because the dispatcher's and flow lookup's free counts are not connected yet.
    * - DR-18
      - Uniform traffic over 10,000 flows cannot reach 95% hits.
      - Serious
@@ -136,7 +136,7 @@ case is in its test plan.
      - A flow that only retires ``discard`` is installed clean, its new stamp is lost on a clean eviction, and aging deletes a live flow.
      - Serious
      - A change of the stamp or the aging class marks the line dirty. A fill that was not installed is written at retire when its stamp changed.
-     - Every stamp and class write marks the line dirty, which is stronger than the rule. ``make test-fs`` case ``age_discard_evicted`` (a discard-only flow keeps its newest stamp through evictions and is not aged out).
+     - Every stamp and class write marks the line dirty, which is stronger than the rule. ``make test-fs`` case ``age_discard_evicted`` (a discard-only flow keeps its newest stamp through evictions and is not aged out). ``make test-sys`` case ``age_discard_evicted`` (the same at the top level: the walk visits the flow's bucket while its line keeps leaving the cache, long after its last written stamp, and the flow stays).
    * - R-3
      - An IPv6 packet with two extension headers is overtaken in the parser by a short packet of the same flow, which takes the lock first.
      - Serious
@@ -146,7 +146,7 @@ case is in its test plan.
      - A SYN waiting behind a delete was dispatched as NOT_FOUND and never auto-inserted.
      - Minor
      - After a retire that leaves no entry, the head waiter performs its own lookup, including auto-insert.
-     - ``make model`` (variant ``kn_protocol_no_relookup`` fails). ``make test-fs`` cases ``dr3_delete_waiters`` and ``age_waiter`` (a SYN behind an age delete is inserted).
+     - ``make model`` (variant ``kn_protocol_no_relookup`` fails). ``make test-fs`` cases ``dr3_delete_waiters`` and ``age_waiter`` (a SYN behind an age delete is inserted). ``make test-sys`` case ``age_race`` (SYNs of idle flows sent 0 to 620 cycles after the walk reads their entry lines; wherever the check came first, the SYN is auto-inserted as ``NEW``, and the latencies show SYNs that waited behind the check's lock).
    * - R-5
      - A waiter whose flow has the same lock identity as the retiring flow is handed the other flow's state.
      - Serious

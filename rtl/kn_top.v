@@ -525,6 +525,11 @@ module kn_top (
   wire [KN_STATUS_W-1:0] fsc_dsp_status;
   wire [KN_LINE_W-1:0] fsc_dsp_line;
   wire [ENTRY_W:0] fsc_dsp_entry;
+
+  // Partner commands and sequence numbers, held low until the dispatcher drives them
+  wire dsp_fsc_partner = 1'b0;
+  wire [KN_SEQ_W-1:0] dsp_fsc_seq = {KN_SEQ_W{1'b0}};
+  wire [ENTRY_W-1:0] fsc_dsp_index;
   wire dsp_cl_valid;
   wire [KN_THREAD_W-1:0] dsp_cl_thread;
   wire dsp_cl_beat;
@@ -680,6 +685,8 @@ module kn_top (
   wire [4:0] fsc_ev_code;
   wire [31:0] fsc_ev_addr;
   wire [31:0] fsc_ev_syndrome;
+  wire [KN_SEQ_W-1:0] fsc_ev_seq;
+  wire [KN_SEQ_W-1:0] fsc_flk_miss_seq;
 
   kn_fsc u_fsc (
       .clk                 (clk),
@@ -698,12 +705,15 @@ module kn_top (
       .dsp_fsc_line        (dsp_fsc_line),
       .dsp_fsc_unlock      (dsp_fsc_unlock),
       .dsp_fsc_entry       (dsp_fsc_entry),
+      .dsp_fsc_partner     (dsp_fsc_partner),
+      .dsp_fsc_seq         (dsp_fsc_seq),
       .fsc_dsp_valid       (fsc_dsp_valid),
       .fsc_dsp_op          (fsc_dsp_op),
       .fsc_dsp_ctx         (fsc_dsp_ctx),
       .fsc_dsp_status      (fsc_dsp_status),
       .fsc_dsp_line        (fsc_dsp_line),
       .fsc_dsp_entry       (fsc_dsp_entry),
+      .fsc_dsp_index       (fsc_dsp_index),
       .fsc_flk_miss_valid  (fsc_flk_miss_valid),
       .fsc_flk_miss_ready  (fsc_flk_miss_ready),
       .fsc_flk_miss_ctx    (fsc_flk_miss_ctx),
@@ -712,6 +722,7 @@ module kn_top (
       .fsc_flk_miss_syn    (fsc_flk_miss_syn),
       .fsc_flk_miss_age    (fsc_flk_miss_age),
       .fsc_flk_miss_stamp  (fsc_flk_miss_stamp),
+      .fsc_flk_miss_seq    (fsc_flk_miss_seq),
       .fsc_flk_wr_valid    (fsc_flk_wr_valid),
       .fsc_flk_wr_ready    (fsc_flk_wr_ready),
       .fsc_flk_wr_kind     (fsc_flk_wr_kind),
@@ -739,8 +750,12 @@ module kn_top (
       .ev_valid            (fsc_ev_valid),
       .ev_code             (fsc_ev_code),
       .ev_addr             (fsc_ev_addr),
-      .ev_syndrome         (fsc_ev_syndrome)
+      .ev_syndrome         (fsc_ev_syndrome),
+      .ev_seq              (fsc_ev_seq)
   );
+
+  // Left open until kn_dsp takes it
+  wire unused_fsc_ports = ^{fsc_dsp_index};
 
   // Flow lookup and DRAM master
   wire flk_init_busy;
@@ -758,6 +773,8 @@ module kn_top (
   wire flk_age_rd_valid;
   wire [KN_LINE_W-1:0] flk_age_rd_line;
   wire flk_age_rd_error;
+  wire [KN_SEQ_W-1:0] flk_ev_seq;
+  wire [KN_AXI_ID_W:0] flk_free_slots;
 
   kn_flk u_flk (
       .clk                 (clk),
@@ -772,6 +789,7 @@ module kn_top (
       .flk_age_rd_ready    (flk_age_rd_ready),
       .flk_age_rd_line     (flk_age_rd_line),
       .flk_age_rd_error    (flk_age_rd_error),
+      .flk_free_slots      (flk_free_slots),
       .cfg_bucket_base     (cfg_bucket_base),
       .cfg_entry_base      (cfg_entry_base),
       .cfg_bucket_log2     (cfg_bucket_log2),
@@ -787,6 +805,7 @@ module kn_top (
       .fsc_flk_miss_syn    (fsc_flk_miss_syn),
       .fsc_flk_miss_age    (fsc_flk_miss_age),
       .fsc_flk_miss_stamp  (fsc_flk_miss_stamp),
+      .fsc_flk_miss_seq    (fsc_flk_miss_seq),
       .fsc_flk_wr_valid    (fsc_flk_wr_valid),
       .fsc_flk_wr_ready    (fsc_flk_wr_ready),
       .fsc_flk_wr_kind     (fsc_flk_wr_kind),
@@ -839,7 +858,8 @@ module kn_top (
       .ev_valid            (flk_ev_valid),
       .ev_code             (flk_ev_code),
       .ev_addr             (flk_ev_addr),
-      .ev_syndrome         (flk_ev_syndrome)
+      .ev_syndrome         (flk_ev_syndrome),
+      .ev_seq              (flk_ev_seq)
   );
 
   // Engine cluster
@@ -956,6 +976,7 @@ module kn_top (
   wire [4:0] mtr_err_code;
   wire [KN_METER_W-1:0] mtr_err_row;
   wire [7:0] mtr_err_syndrome;
+  wire [KN_SEQ_W-1:0] mtr_err_seq;
   wire mtr_cnt_ops;
   wire mtr_cnt_corrected;
   wire mtr_cnt_uncorrected;
@@ -998,6 +1019,7 @@ module kn_top (
       .mtr_err_code       (mtr_err_code),
       .mtr_err_row        (mtr_err_row),
       .mtr_err_syndrome   (mtr_err_syndrome),
+      .mtr_err_seq        (mtr_err_seq),
       .mtr_cnt_ops        (mtr_cnt_ops),
       .mtr_cnt_corrected  (mtr_cnt_corrected),
       .mtr_cnt_uncorrected(mtr_cnt_uncorrected)
@@ -1014,6 +1036,7 @@ module kn_top (
   wire [31:0] ord_fmo_hdr_info;
   wire [7:0] ord_fmo_punt_reason;
   wire ord_idle;
+  wire [KN_SEQ_W:0] ord_free_slots;
 
   kn_ord u_ord (
       .clk                (clk),
@@ -1037,7 +1060,8 @@ module kn_top (
       .ord_fmo_edit       (ord_fmo_edit),
       .ord_fmo_hdr_info   (ord_fmo_hdr_info),
       .ord_fmo_punt_reason(ord_fmo_punt_reason),
-      .ord_idle           (ord_idle)
+      .ord_idle           (ord_idle),
+      .ord_free_slots     (ord_free_slots)
   );
 
   // Editor
@@ -1218,6 +1242,8 @@ module kn_top (
 
   // Units that do not drive these yet
   wire [KN_CNT_NUM-1:0] dsp_cnt_event = {KN_CNT_NUM{1'b0}};
+  wire [KN_CTX_W:0] dsp_free_contexts = {(KN_CTX_W + 1) {1'b0}};
+  wire [KN_LOCK_W:0] dsp_free_locks = {(KN_LOCK_W + 1) {1'b0}};
 
   // Register file
   kn_csr u_csr (
@@ -1324,7 +1350,13 @@ module kn_top (
       .mtr_csr_rvalid         (mtr_csr_rvalid),
       .mtr_csr_tc             (mtr_csr_tc),
       .mtr_csr_te             (mtr_csr_te),
-      .mtr_csr_last           (mtr_csr_last)
+      .mtr_csr_last           (mtr_csr_last),
+      .pbuf_free_count        (pbuf_free_count),
+      .dsp_free_contexts      (dsp_free_contexts),
+      .dsp_free_locks         (dsp_free_locks),
+      .flk_free_slots         (flk_free_slots),
+      .cl_dsp_idle            (cl_dsp_idle),
+      .ord_free_slots         (ord_free_slots)
   );
 
   // Error source fields, one set of wires per unit
@@ -1337,12 +1369,10 @@ module kn_top (
   wire [KN_CTL_UNIT_W-1:0] fsc_ev_unit = KN_UNIT_FSC;
   wire [KN_ENG_W-1:0] fsc_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] fsc_ev_thread = {KN_TID_W{1'b0}};
-  wire [KN_SEQ_W-1:0] fsc_ev_seq = {KN_SEQ_W{1'b0}};
 
   wire [KN_CTL_UNIT_W-1:0] flk_ev_unit = KN_UNIT_FLK;
   wire [KN_ENG_W-1:0] flk_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] flk_ev_thread = {KN_TID_W{1'b0}};
-  wire [KN_SEQ_W-1:0] flk_ev_seq = {KN_SEQ_W{1'b0}};
 
   wire [KN_CTL_UNIT_W-1:0] cl_ev_unit = KN_UNIT_ENG;
   wire [KN_SEQ_W-1:0] cl_ev_seq = cl_err_seq;
@@ -1352,7 +1382,7 @@ module kn_top (
   wire [KN_CTL_UNIT_W-1:0] mtr_ev_unit = KN_UNIT_MTR;
   wire [KN_ENG_W-1:0] mtr_ev_engine = {KN_ENG_W{1'b0}};
   wire [KN_TID_W-1:0] mtr_ev_thread = {KN_TID_W{1'b0}};
-  wire [KN_SEQ_W-1:0] mtr_ev_seq = {KN_SEQ_W{1'b0}};
+  wire [KN_SEQ_W-1:0] mtr_ev_seq = mtr_err_seq;
   wire [EV_WORD_W-1:0] mtr_ev_addr = {{(EV_WORD_W - KN_METER_W) {1'b0}}, mtr_err_row};
   wire [EV_WORD_W-1:0] mtr_ev_syndrome = {{(EV_WORD_W - 8) {1'b0}}, mtr_err_syndrome};
 
@@ -1490,7 +1520,6 @@ module kn_top (
   );
 
   wire unused_ok = ^{
-    pbuf_free_count,
     cl_trace_valid,
     cl_trace_tid,
     cl_trace_pc,

@@ -351,6 +351,88 @@ from). The case first checks that the ring reads as cells 0 to 2,047 when traffi
 which confirms that the index sits in the low 11 bits of a row. Locks and read slots are not
 checked beyond ``STATUS.DRAINED``.
 
+Translated-flow cases
+---------------------
+
+The translated-flow cases (``dv/sys/kn_sys_nat.cpp``) run the firewall with partner commands
+on in the model. Their traffic comes from ``gen_nat_traffic.py`` as a pcap and a step file per
+case. A step names its stream, the frame whose outputs must all have left the block before it
+is sent, a wait after that, and the frame whose first output gives its destination. The
+testbench sends the streams round-robin at the case's load, and a frame of one side of a
+session waits until the other side's previous frame has left, so every packet of a partner key
+arrives after the packet whose retire made the command. A server frame of a source-translated
+session is addressed to the source address and port of the model's output for the session's
+SYN, with its checksums recomputed.
+
+Each case also checks the model's outputs against the sessions, independently of the entry
+index: every forwarded reply goes to the address and port that its session's SYN came from,
+every forwarded client frame leaves with its SYN's translated tuple, and, where marked below,
+no two sessions share a tuple. ``PAIR_FAILED`` and the ``KN_EV_PAIR_FAILED`` log entries
+(sequence number and bucket) must match the model's failed pairs, and tshark must find every
+checksum of the transmitted pcap good.
+
+.. list-table:: Translated-flow cases
+   :header-rows: 1
+
+   * - Case
+     - Traffic and conditions
+     - Checks in particular
+   * - ``nat_model``
+     - Hand-made partner commands through the model with a test program (insert, replace, a
+       pair onto an original-direction entry, without a result word and into a full bucket,
+       unpairs with equal and differing markers), then the traffic of the five cases below
+       through the model alone, stream by stream, with every reply addressed from the model's
+       own output
+     - The session checks above, two failed pairs in ``nat_full_bucket``, one tuple for both
+       connections of ``nat_reuse``, and kills before any meter call and without pairs
+       under the chosen ``WATCHDOG``
+   * - ``nat_sessions``
+     - 16 source-translated sessions, 4 to the published service and 4 between inside hosts,
+       ended by a FIN from either side first or an RST from either side, among 900 background
+       frames at full line rate, in a table of 1,024 buckets
+     - Pairs, second pairs at FIN, unpairs from both entries, replies translated back, distinct
+       tuples
+   * - ``nat_full_bucket``
+     - One bucket: an inside server's connection whose key is then the pair key of a connection
+       to the published service, two more connections, a pair into the full bucket and a SYN
+       that finds it full
+     - Two failed pairs (an original-direction entry and a full bucket), ``TABLE_FULL``
+   * - ``nat_reuse``
+     - One bucket: a connection ends by RST, and 3,000 cycles later another inside host opens one
+       to the same server
+     - Same slot and translated tuple, new reply entry, reply reaches the second host
+   * - ``nat_watchdog``
+     - 12 sessions with ``WATCHDOG`` chosen from a dry run on the instruction-set simulator, so
+       that every packet with a pair is killed before its meter call and every other
+       packet runs, then the same sessions under the reset limit
+     - Killed SYNs punted with reason 0x81 and no pair, entries left with zero state, then
+       opened by the repeated SYNs
+   * - ``nat_parity``
+     - 24 sessions after the imem words that store bank word 22 (run only by a pair) are
+       flipped in engines 0 to 3
+     - Reissued pairs made at their own retire, ``ENG_FAILED``, ``PARITY``, journaled meter
+       answers
+
+Where the specification leaves a detail of partner commands open, the model takes this
+reading:
+
+* A ``pair`` whose insert finds the bucket full counts in ``TABLE_FULL`` as well as in
+  ``PAIR_FAILED``, because ``TABLE_FULL`` counts every insert that found its bucket full.
+* A partner command that leaves an entry unchanged may refresh its last-seen stamp with its
+  lookup, so the table check accepts both stamps.
+* A ``pair`` that meets a poisoned entry without the reply marker fails. The interface
+  specification lets a ``pair`` replace only reply entries, while the architecture's command
+  retire relearns any ``POISONED`` key. No case meets this.
+* The model takes the lowest free slot of a bucket, so its entry index, and with it the
+  translated tuple, equals the block's unless an insert meets a delete in its bucket whose slot
+  write is still pending. ``nat_reuse`` waits 3,000 cycles after its RST for that reason, and
+  the session checks do not depend on the index.
+
+The model decides which packets the watchdog kills by running each one on the instruction-set
+simulator with the case's limit. The parity case uses the RAM backdoor of the recovery cases.
+The recovery harness itself loads the recovery firmware from its own folder, so these cases
+build their own runs.
+
 Aging and scrub cases
 ---------------------
 
@@ -705,5 +787,5 @@ the results below.
        16,384 buckets, so most of its walk is bucket reads, and the figure for a full table is
        an extrapolation.
 
-Not covered yet: partner commands for translated flows at the top level, and reset of
-the block during table initialization.
+Not covered yet: reset of the block during table initialization, and a relearn that carries a
+pair for a poisoned reply entry at the top level.

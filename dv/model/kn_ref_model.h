@@ -85,7 +85,7 @@ struct RefConfig {
 
   // Carry out the partner commands of done (the specification's translated flows); without
   // it their bits act as zero
-  bool partner_commands = false;
+  bool partner_commands = true;
 };
 
 struct MeterConfig {

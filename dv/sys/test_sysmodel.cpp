@@ -258,13 +258,13 @@ void test_firewall_nat(const std::string &directory) {
     const uint8_t *src = &frame[26];
     const uint8_t *dst = &frame[30];
     const uint8_t flags = frame[47];
-    if (src[0] != 10 || dst[0] == 10 || flags != 0x02) continue;
+    if (src[0] != 10 || dst[0] == 10 || flags != 0x02 || packet.entry < 0) continue;
 
-    const uint32_t source = src[0] | src[1] << 8 | src[2] << 16 | uint32_t(src[3]) << 24;
-    const uint32_t ports = be16(frame, 34) | uint32_t(be16(frame, 36)) << 16;
-    const unsigned port = 0xc000 | ((ports ^ source ^ (source >> 16)) & 0x3fff);
+    // The translated address and port come from the flow's entry index
+    const unsigned index = unsigned(packet.entry);
+    const unsigned port = 0x8000 | (index & 0x7fff);
     const auto &out = packet.outputs[0].frame;
-    const uint8_t public_address[4] = {198, 51, 100, 1};
+    const uint8_t public_address[4] = {198, 51, 100, uint8_t(128 + (index >> 15))};
     check(std::memcmp(&out[26], public_address, 4) == 0 && be16(out, 34) == port &&
               ipv4_checksum_ok(out, 14) && tcp_checksum_ok(out, 14),
           "SYN of packet " + std::to_string(packet.index) + " translated to port " + std::to_string(port));

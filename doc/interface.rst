@@ -1092,6 +1092,16 @@ is counted as failed. A packet dispatched with ``NO_FLOW`` makes no partner comm
 partner lookup sets the last-seen stamp of an existing entry of the partner key to the
 retiring packet's stamp, as any lookup does, also when the ``pair`` then fails.
 
+A ``pair`` whose partner lookup answers ``POISONED`` relearns the entry with the partner line,
+whatever marker the lost line held, because that marker cannot be read. A ``pair`` into a
+full bucket also counts in ``TABLE_FULL``, as every insert that finds its bucket full does,
+and the waiter behind the command then looks up on its own. An ``unpair`` takes the retiring
+flow's marker from the line its packet was dispatched with, and a packet dispatched without
+an entry counts as original-direction. A partner command enters the lock stage only after the
+retiring packet's own lock has been freed or handed on, and new packets may enter ahead of a
+command that waits, but the retiring packet's reorder record is never written before its
+command has entered.
+
 Meters
 ------
 

@@ -697,8 +697,8 @@ int RefModel::find_by_hash(const Key &key, uint64_t hash) {
   return -1;
 }
 
-// A pair inserts the partner entry or replaces a reply entry of its key, and fails on a full
-// bucket or an original-direction entry. An unpair deletes the partner entry when its reply
+// A pair inserts the partner entry or replaces a reply or poisoned entry of its key, and fails
+// on a full bucket or an original-direction entry. An unpair deletes the partner entry when its reply
 // marker differs from the retiring flow's.
 void RefModel::partner_command(RefPacket &packet) {
   const unsigned command = (packet.retire.done >> 8) & 3;
@@ -751,7 +751,8 @@ void RefModel::partner_command(RefPacket &packet) {
   uint32_t state[4];
   for (unsigned i = 0; i < 4; i++) state[i] = packet.retire.bank[22 + i];
   int target = entry;
-  if (entry >= 0 && !reply) {
+  const bool poisoned = entry >= 0 && (slot(uint32_t(entry) / 8, entry % 8) & kSlotPoison);
+  if (entry >= 0 && !reply && !poisoned) {
     refresh(entry);
     packet.partner_failed = true;
     counters_[kCntPairFailed]++;

@@ -673,7 +673,7 @@ sequence number to the units that log errors.
    * - ``fsc_flk_miss_seq``
      - 9
      - With a miss request: the sequence number of the command that missed, which ``kn_flk``
-       keeps in the read slot and writes into the log entry of a DRAM read error
+       keeps with the lookup and writes into the log entry of a DRAM read error
    * - ``dsp cnt_event``, ``dsp ev_*``
      - 32, as the other sources
      - ``kn_dsp`` counts ``PAIR_FAILED`` and logs ``KN_EV_PAIR_FAILED`` with the partner key's

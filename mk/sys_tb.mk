@@ -95,6 +95,7 @@ SYS_TB_FLAGS = -Wno-fatal -CFLAGS -std=c++17 -CFLAGS -O1 \
 
 $(SYS_BUILD)/shell/Vkn_top: $(SYS_TB_SOURCES) $(SYS_TB_HEADERS) $(DV_DIR)/sys/kn_top_shell.v $(SYS_OBJECTS)
 	@mkdir -p $(@D)
+	@rm -f $@
 	$(VERILATOR) --cc --exe --build -j $(KN_BUILD_JOBS) --prefix Vkn_top --top-module kn_top_shell \
 	    -Mdir $(@D) -o $(@F) $(SYS_TB_FLAGS) $(DV_DIR)/sys/kn_top_shell.v $(abspath $(SYS_TB_SOURCES))
 
@@ -125,6 +126,7 @@ $(SYS_BUILD)/obj_top/Vkn_top: $(SYS_TB_SOURCES) $(SYS_TB_HEADERS) $(SYS_OBJECTS)
 	  echo "test-sys: $(RTL_DIR)/kn_top.v or $(SYS_TOP_LIST) does not exist, so the system test cannot run"; \
 	  echo "0 passed, 1 failed"; exit 1; fi
 	@mkdir -p $(@D)
+	@rm -f $@
 	$(VERILATOR) $(KN_VERILATOR_FLAGS) -Wno-UNUSEDPARAM --top-module kn_top -Mdir $(@D) -o $(@F) \
 	    -F $(SYS_TOP_LIST) $(SYS_CHECKERS) $(KN_LINT_WAIVERS) $(SYS_TB_FLAGS) \
 	    $(abspath $(SYS_TB_SOURCES))

@@ -2,6 +2,11 @@
 # Transmitted checksums decoded by tshark
 passed=0
 failed=0
+if ! command -v tshark > /dev/null; then
+  echo "  FAIL tshark not found, so no checksum can be checked"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 for pcap in "$@"; do
   if [ ! -f "$pcap" ]; then
     echo "  FAIL $pcap: missing"

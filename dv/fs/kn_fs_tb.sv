@@ -433,7 +433,7 @@ module kn_fs_tb (
       .fsc_flk_miss_syn(fsc_flk_miss_syn),
       .fsc_flk_miss_age(fsc_flk_miss_age),
       .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
-      .fsc_flk_miss_seq({KN_SEQ_W{1'b0}}),
+      .fsc_flk_miss_seq(fsc_flk_miss_seq),
       .fsc_flk_wr_valid(fsc_flk_wr_valid || tb_poison_sel),
       .fsc_flk_wr_ready(flk_wr_ready),
       .fsc_flk_wr_kind(tb_poison_sel ? 2'd3 : fsc_flk_wr_kind),

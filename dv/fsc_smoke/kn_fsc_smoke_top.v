@@ -288,7 +288,7 @@ module kn_fsc_smoke_top (
       .fsc_flk_miss_syn(fsc_flk_miss_syn),
       .fsc_flk_miss_age(fsc_flk_miss_age),
       .fsc_flk_miss_stamp(fsc_flk_miss_stamp),
-      .fsc_flk_miss_seq({KN_SEQ_W{1'b0}}),
+      .fsc_flk_miss_seq(fsc_flk_miss_seq),
       .fsc_flk_wr_valid(fsc_flk_wr_valid),
       .fsc_flk_wr_ready(fsc_flk_wr_ready),
       .fsc_flk_wr_kind(fsc_flk_wr_kind),

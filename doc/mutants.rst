@@ -51,15 +51,22 @@ Running
 ``make mutants`` runs every row whose unit is listed in ``enabled_units.txt``. Each test target
 is also run once on the unmodified RTL, because a target that already fails would appear to
 catch every fault, and every row of a target that fails there is reported ``BASELINE-FAIL``.
-Each row is applied to its own copy of the tree under ``build/mutants/<id>/``, and its target
-is built and run with ``RTL_DIR`` and ``BUILD_DIR`` pointed at that copy. The unmodified runs
-and the rows share one pool of jobs, and the targets with the most rows start first, except
-smoke tests, which go last. You can run single rows with ``--only M005 M007``.
+Each row is applied to its own copy of the whole tree under ``build/mutants/<id>/``, laid out
+as the project is, and its target is built and run there with the default folders. Within one
+run the builds share a compiler cache (ccache, when it is on the path), so a row recompiles
+only the objects that its fault changes. The unmodified runs and the rows share one pool of
+jobs, and the targets with the most rows start first, except smoke tests, which go last. You
+can run single rows with ``--only M005 M007``.
+
+A row's test stops at the first line that reports a failing case. If the unmodified run of the
+same target prints such lines too (a listed known failure, for example), the row is run again
+to the end and judged on the whole result.
 
 When one make runs ``test`` and ``mutants`` together, as CI does, the runner builds no
 unmodified model of its own. It takes each target's result from the ``<target>.status`` file
-that the test run writes into ``build/tests``, and a target whose result does not arrive within
-twice the time limit counts as failing there.
+that the test run writes into ``build/tests``, and each row waits for the ``<target>.built``
+file that the test run writes once the target is built. A target whose result does not arrive
+within twice the time limit counts as failing there.
 
 .. list-table::
    :header-rows: 1

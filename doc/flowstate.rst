@@ -503,9 +503,9 @@ Five sources report to the ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` backlogs, a
 row each per cycle: the tag row of a command, the tag row of a scrub read, and the data, stamp
 and class rows. Each row read with at least one corrected or uncorrectable word counts once.
 Each backlog raises its event once per cycle until it is empty, so every report is counted.
-When a backlog holds 32 or more reports, the issue stage takes no command or install and no
-scrub read is taken. A backlog passes 31 by at most 4 (five reports in one cycle less the one
-raised), and the reads already in flight then add at most 17 (four for the command in the tag
+When a backlog holds 32 or more reports, or the error-log queue below holds an event, the
+issue stage takes no command or install and no scrub read is taken. A backlog passes 31 by at
+most 4 (five reports in one cycle less the one raised), and the reads already in flight then add at most 17 (four for the command in the tag
 stage, three each for the execute stage, the answer or eviction read and the poison read, and
 four for a scrub read), so a backlog stays below 53 and its 6-bit counter never overflows,
 which ``kn_fsc_chk`` asserts.
@@ -514,12 +514,20 @@ Scrub reads arrive on ``age_fsc_scrub_*``. The cache raises ``age_fsc_scrub_read
 cycle in which the execute stage, the deferred install write and the poison read leave the
 data, stamp and class arrays idle, and, for a row whose low three bits are zero, no command,
 install or tag write uses the tag array either. A scrub read then reads the line's data, stamp
-and class rows, and the set's tag row when the low three bits are zero. The rows of a valid
-line, and the tag words of valid ways, are corrected, counted and logged as a demand read
-would be, and a corrected data or tag row is queued for rewrite. The rows of an empty way hold
-no line and are not checked. An uncorrectable data row poisons the line unless the line is
-written in the same cycle, and an uncorrectable tag word is handled as for a command's read,
-including the poison write of a dirty line.
+and class rows, and the set's tag row when the low three bits are zero. The data, stamp and
+class rows of a valid line are corrected, counted, logged and queued for rewrite as a demand
+read's would be. The data, stamp and class rows of an empty way hold no line and are not
+checked. The tag row is checked in every way, whether or not the way holds a line. An uncorrectable data row poisons the line unless the line
+is written in the same cycle. An uncorrectable tag word of a valid way is handled as for a
+command's read, including the poison write of a dirty line. One of an empty way is counted and
+logged, and the row is queued for rewrite with that way's word empty, so the next pass finds
+it clean.
+
+Because scrub checks the tag words of empty ways, the cache writes every tag row empty at table
+initialization, one set per cycle (512 cycles). You must therefore run table initialization
+before you enable scrub, or the power-up content of the tag rows is reported. The issue stage
+takes no command or install and no scrub read is taken during the walk, and an install's tag
+write in flight takes the port ahead of it.
 
 Each of the tag, data, stamp and class arrays has a rewrite queue of two rows. A queued row is written
 back only in a cycle in which the pipeline leaves that array's port idle. Every write to a
@@ -533,13 +541,22 @@ Both units raise bits of their own ``cnt_event`` vector (``CACHE_HITS``, ``CACHE
 ``INSERTS``, ``DELETES`` and ``AXI_ERRORS`` from ``kn_flk``) and drive one error-log event
 per cycle on ``ev_valid``, ``ev_code``, ``ev_addr`` and ``ev_syndrome``.
 
-The cache logs the data, stamp and class rows of one line read as one event, with the
-uncorrectable code if any of them is uncorrectable, the line index in ``ev_addr`` and the
-syndrome of the first row in error. A tag row is logged with bit 31 and the set in
-``ev_addr``. ``ev_seq`` carries ``dsp_fsc_seq`` of the lookup or retire whose read found the
-error, and zero for a scrub, eviction or poison read, an install and an age check. When a
-line read and a tag row report in the same cycle, only the line's event is logged, and both
-are counted.
+The cache logs one event for each row it counts, so ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``
+together grow by the number of cache events, less one for each row that holds both a corrected
+and an uncorrectable word (logged once, as uncorrectable). A data, stamp or class row is logged
+with the line index in ``ev_addr`` and its syndrome in ``ev_syndrome``. A tag row is logged
+with bit 31 and the set in ``ev_addr``. ``ev_seq`` carries ``dsp_fsc_seq`` of the lookup or
+retire whose read found the error, and zero for a scrub, eviction or poison read, an install
+and an age check.
+
+The reports of one cycle (up to five rows) take one slot of an eight-slot log queue, and the
+queue sends one event per cycle, the line's rows first, then the command's tag row, then the
+scrub's tag row. While the queue holds a slot, the issue stage takes no command or install
+and no scrub read is taken. A slot is taken only in a cycle with a report, and the reads
+already in flight when the first slot is taken report in at most six more cycles (two for the
+command in the tag stage, its tag row and then its line, and one each for the execute stage,
+the answer or eviction read, the poison read and a scrub read). The queue therefore holds at
+most seven slots, and ``kn_fsc_chk`` asserts that it never overflows.
 
 Limitations
 -----------
@@ -551,8 +568,6 @@ The following parts of the specification are not built yet:
   interface specification asks for the dirty bit only on a change, so a line that has only
   been looked up and retired ``discard`` at the same stamp and class is written back
   needlessly when it is evicted.
-* The error log takes one cache event per cycle. When a line read and a tag row both report
-  in one cycle, only the line's event is logged, although both are counted.
 * Only the last 16 entries that were answered ``POISONED`` because of a slot flag are
   remembered. When more poisoned flows are relearned while on chip, the flag of an older one
   is not cleared by its write, and its next lookup from DRAM answers ``POISONED`` again, so

@@ -357,6 +357,16 @@ from ``make test-fs`` on the design as it stands.
        the poison write, with bytes 41 to 43 zero.
      - Reply marker through fill, install, hit, eviction and poison write
      - Pass
+   * - ``cache_scrub_rows``
+     - A set with all eight ways cached, then single-bit errors in the data row of way 0 and
+       the tag word of way 1 (read by one scrub read), in the stamp and class rows of way 3, in
+       the tag word of way 0 of an empty set, and a double-bit error in the tag word of way 5
+       of another empty set. One scrub pass over these rows must count five corrected and one
+       uncorrectable row and log exactly one event for each, with sequence number zero. A
+       second pass must count and log nothing, and the lost word of the empty way must read
+       back empty.
+     - Scrub of empty ways' tag words, one log event per row, line and tag events in one cycle
+     - Pass
    * - ``age_expire``
      - A flow on chip, last seen at stamp s with a timeout of 40 in its class, is checked at
        s + 40 and must be kept, then at s + 41 and must expire. Its next packet must see

@@ -51,6 +51,7 @@ fsc/kn_fsc_tag.v
 fsc/kn_fsc_state.v
 fsc/kn_fsc_wr.v
 fsc/kn_fsc_answer.v
+fsc/kn_fsc_log.v
 fsc/kn_fsc_ecc.v
 fsc/kn_fsc.v
 fsc/kn_flk_wbuf.v

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <map>
 #include <numeric>
+#include <set>
 #include <vector>
 
 #include "Vkn_fs_tb.h"
@@ -720,6 +721,103 @@ void case_reply_marker(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// Scrub checks the stamp and class rows of a line and the tag word of every way, empty ones
+// included, and logs every row it reports, also when a line and its set's tag row report in
+// the same cycle
+void case_scrub_rows(FsBench &bench) {
+  bench.start(cache_config());
+  bench.drain();
+  bench.expect(bench.table_init(200000), "table initialization finished");
+  CachePorts ports;
+  ports.watch(bench);
+  PlanTable plans;
+  plans.install(bench);
+  const FlowSpec flow = numbered_flow(790000);
+  const uint64_t hash = hash_of(flow, cache_config().table.seed);
+  const uint32_t set = uint32_t(hash) & 511;
+  const uint32_t state[4] = {6, 6, 6, 6};
+
+  // Fill all eight ways of the flow's set, so that way 0 holds a line
+  std::vector<FlowSpec> members = set_mates(hash, 7, 791000);
+  members.push_back(flow);
+  for (const FlowSpec &member : members) {
+    bench.preload(member, state, 2, false);
+    plans.by_id[bench.send(member, kTcpAck)] = state_plan(kDiscard, 7901);
+  }
+  bench.drain();
+  KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
+  KnRamBackdoor data(bench.context(), "TOP.kn_fs_tb.u_fsc.u_data");
+  KnRamBackdoor stamps(bench.context(), "TOP.kn_fs_tb.u_fsc.u_stamps");
+  KnRamBackdoor classes(bench.context(), "TOP.kn_fs_tb.u_fsc.u_classes");
+  std::set<int> ways;
+  for (const FlowSpec &member : members) ways.insert(cached_way(tags, hash_of(member, cache_config().table.seed)));
+  bench.expect(ways.size() == 8 && !ways.count(-1), "eight lines cached in set " + std::to_string(set) + ", seen " +
+                                                        std::to_string(ways.size() - ways.count(-1)));
+  if (ways.size() != 8 || ways.count(-1)) return;
+
+  // Plant the errors: a data row and a tag word read by one scrub read, a stamp and a class
+  // row of one line, a single-bit error in an empty set and a double-bit error in another
+  const uint32_t first_line = set * 8;
+  const uint32_t line = set * 8 + 3;
+  const uint32_t empty_set = (set + 1) % 512;
+  const uint32_t lost_set = (set + 2) % 512;
+  data.flip(first_line, 9);
+  tags.flip(set, 1 * 72 + 40);
+  stamps.flip(line, 1);
+  classes.flip(line, 0);
+  tags.flip(empty_set, 3);
+  tags.flip(lost_set, 5 * 72 + 5);
+  tags.flip(lost_set, 5 * 72 + 30);
+  std::printf("    set %u full, errors planted in lines %u and %u and in the tag rows of empty sets %u and %u\n", set,
+              first_line, line, empty_set, lost_set);
+
+  const std::vector<uint32_t> rows = {first_line, line, empty_set * 8, lost_set * 8};
+  auto pass = [&] {
+    for (uint32_t row : rows) bench.scrub(row);
+    bench.run_until([&] { return !bench.scrubs_pending(); }, 2000);
+    bench.expect(!bench.scrubs_pending(), "scrub reads taken");
+    for (unsigned i = 0; i < 40; i++) bench.step();
+  };
+
+  // First pass: every row reported, counted and logged once
+  size_t mark = ports.log.size();
+  auto before = bench.events();
+  pass();
+  auto after = bench.events();
+  std::printf("    first pass: %u corrected, %u uncorrectable, %zu log entries\n", after[20] - before[20],
+              after[21] - before[21], ports.log.size() - mark);
+  bench.expect(after[20] - before[20] == 5, "five corrected rows counted, seen " + std::to_string(after[20] - before[20]));
+  bench.expect(after[21] - before[21] == 1, "one uncorrectable row counted, seen " + std::to_string(after[21] - before[21]));
+  std::multiset<std::pair<unsigned, uint32_t>> expected = {
+      {0, first_line}, {0, 0x80000000u | set}, {0, line}, {0, line}, {0, 0x80000000u | empty_set},
+      {1, 0x80000000u | lost_set}};
+  std::multiset<std::pair<unsigned, uint32_t>> seen;
+  for (size_t i = mark; i < ports.log.size(); i++) {
+    seen.insert({ports.log[i].code, ports.log[i].row});
+    std::printf("    logged code %u row %08x\n", ports.log[i].code, ports.log[i].row);
+    bench.expect(ports.log[i].seq == 0, "scrub event logged with sequence number 0");
+  }
+  bench.expect(seen == expected, "one log entry for each reported row, " + std::to_string(seen.size()) + " logged, " +
+                                     std::to_string(expected.size()) + " expected");
+
+  // Second pass: every row was rewritten, the lost empty word as an empty one
+  mark = ports.log.size();
+  before = bench.events();
+  pass();
+  after = bench.events();
+  std::printf("    second pass: %u corrected, %u uncorrectable, %zu log entries\n", after[20] - before[20],
+              after[21] - before[21], ports.log.size() - mark);
+  bench.expect(after[20] == before[20] && after[21] == before[21], "second pass finds every row rewritten");
+  bench.expect(ports.log.size() == mark, "second pass logs nothing");
+  bool empty_word = true;
+  for (unsigned bit = 0; bit < 72; bit++) empty_word = empty_word && !tags.get(lost_set, 5 * 72 + bit);
+  bench.expect(empty_word, "lost tag word of an empty way rewritten empty");
+
+  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kDiscard, 7902);
+  bench.drain();
+  bench.finish_checks(true);
+}
+
 void case_rate_new_5(FsBench &bench) { rate_case(bench, 5); }
 void case_rate_new_100(FsBench &bench) { rate_case(bench, 100); }
 
@@ -736,6 +834,7 @@ const std::vector<NamedCase> &cache_cases() {
       {"cache_entry_index_seq", case_entry_index_seq},
       {"cache_log_seq", case_log_seq},
       {"cache_reply_marker", case_reply_marker},
+      {"cache_scrub_rows", case_scrub_rows},
   };
   return cases;
 }

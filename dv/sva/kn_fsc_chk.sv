@@ -75,7 +75,8 @@ module kn_fsc_chk (
   a_fq_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fq_count <= 4'd8 && (fq_full == (fq_count == 4'd8)));
 
-  // The ECC report backlogs never overflow, so the counts stay exact
+  // Neither the ECC report backlogs nor the error-log queue overflow, so counts and events stay
+  // exact
   a_ecc_backlog :
   assert property (@(posedge clk) disable iff (!rst_n) !ecc_overflow);
 

@@ -15,6 +15,7 @@ kn_fsc_tag.v
 kn_fsc_state.v
 kn_fsc_wr.v
 kn_fsc_answer.v
+kn_fsc_log.v
 kn_fsc_ecc.v
 kn_fsc.v
 ../fex/kn_fex_hash.v

@@ -143,6 +143,7 @@ module kn_fsc (
 
   integer way_1;
   integer way_2;
+  integer way_3;
   genvar way_index;
   wire clear = cfg_table_init_start;
 
@@ -194,15 +195,42 @@ module kn_fsc (
   wire scrub_tag_go;
   wire [KN_FSC_SET_W-1:0] scrub_tag_set = age_fsc_scrub_row[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
 
+  // Empty every tag row at table initialization. Scrub checks the tag words of empty ways too,
+  // so power-up content would otherwise be reported.
+  reg tag_init_q;
+  reg [KN_FSC_SET_W-1:0] tag_init_set_q;
+  wire [FS_TAG_ROW_W-1:0] tag_empty_row;
+  wire tag_init_go = tag_init_q && !c_tag_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_init_q     <= 1'b0;
+      tag_init_set_q <= {KN_FSC_SET_W{1'b0}};
+    end else if (clear) begin
+      tag_init_q     <= 1'b1;
+      tag_init_set_q <= {KN_FSC_SET_W{1'b0}};
+    end else if (tag_init_go) begin
+      tag_init_q     <= tag_init_set_q != {KN_FSC_SET_W{1'b1}};
+      tag_init_set_q <= tag_init_set_q + 1'b1;
+    end
+  end
+
+  kn_fsc_line_enc #(
+      .WORDS(KN_FSC_WAYS)
+  ) u_tag_empty_enc (
+      .data({(KN_FSC_WAYS * FS_WORD_W) {1'b0}}),
+      .row (tag_empty_row)
+  );
+
   // Install writes use their own port, so the issue stage never waits for them
   kn_ram_1r1w #(
       .WIDTH(FS_TAG_ROW_W),
       .DEPTH(KN_FSC_SETS)
   ) u_tags (
       .clk    (clk),
-      .wr_en  (c_tag_write || tag_fix_go),
-      .wr_addr(c_tag_write ? c_set : tag_fix_set),
-      .wr_data(c_tag_write ? tag_wr_row : tag_fix_row),
+      .wr_en  (c_tag_write || tag_init_go || tag_fix_go),
+      .wr_addr(c_tag_write ? c_set : (tag_init_go ? tag_init_set_q : tag_fix_set)),
+      .wr_data(c_tag_write ? tag_wr_row : (tag_init_go ? tag_empty_row : tag_fix_row)),
       .rd_en  (a_issue || scrub_tag_go),
       .rd_addr(a_issue ? a_set : scrub_tag_set),
       .rd_data(tag_rd_row)
@@ -370,7 +398,7 @@ module kn_fsc (
       .fq_head_hash   (head_hash),
       .fq_count       (fq_count),
       .install_done   (fq_pop || pend_go || install_retry),
-      .throttle       (ecc_throttle),
+      .throttle       (ecc_throttle || tag_init_q),
       .tag_rd_data    (tag_rd_data),
       .tag_rd_ce      (tag_rd_ce),
       .tag_rd_ue      (tag_rd_ue),
@@ -800,11 +828,11 @@ module kn_fsc (
   // Scrub reads take the arrays only in cycles that nothing else uses them, and the tag row
   // only when no command, install or tag write uses the tag ports
   wire scrub_wants_tag = age_fsc_scrub_row[KN_FSC_WAY_W-1:0] == {KN_FSC_WAY_W{1'b0}};
-  assign age_fsc_scrub_ready = active && !clear && !ecc_throttle && !c_array_busy && !pend_go &&
+  assign age_fsc_scrub_ready = active && !clear && !tag_init_q && !ecc_throttle && !c_array_busy && !pend_go &&
       !poison_go && (!scrub_wants_tag || (!a_issue && !c_tag_write));
   wire scrub_go = age_fsc_scrub_valid && age_fsc_scrub_ready;
   assign scrub_tag_go = scrub_go && scrub_wants_tag;
-  assign tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write && !scrub_tag_go;
+  assign tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write && !tag_init_q && !scrub_tag_go;
   wire scrub_row_valid;
   reg scrub1_live_q;
   reg scrub1_tag_q;
@@ -967,8 +995,22 @@ module kn_fsc (
   // Both tag checks can clear ways of one set in the same cycle
   wire [KN_FSC_WAYS-1:0] scrub_clear = scrub_bad_ways |
       ((c_first_q && c_set == scrub_set) ? bad_ways : {KN_FSC_WAYS{1'b0}});
-  wire scrub_tag_ce = scrub1_tag_q && |(scrub_valid & tag_rd_ce);
-  wire scrub_tag_ue = |scrub_bad_ways;
+  // Every way's tag word is checked, and one of an empty way that cannot be corrected is
+  // rewritten empty
+  wire scrub_tag_ce = scrub1_tag_q && |tag_rd_ce;
+  wire scrub_tag_ue = scrub1_tag_q && |tag_rd_ue;
+  wire [KN_FSC_WAYS-1:0] scrub_empty_ue = scrub1_tag_q ? ~scrub_valid & tag_rd_ue : {KN_FSC_WAYS{1'b0}};
+  wire scrub_tag_fix = (scrub_tag_ce || |scrub_empty_ue) && !(|scrub_bad_ways);
+  reg [TAG_FIELDS_W-1:0] scrub_fix_fields;
+
+  always @(*) begin
+    scrub_fix_fields = b_row_raw;
+    for (way_3 = 0; way_3 < KN_FSC_WAYS; way_3 = way_3 + 1) begin
+      if (scrub_empty_ue[way_3]) begin
+        scrub_fix_fields[way_3*FS_TAG_FIELD_W+:FS_TAG_FIELD_W] = {FS_TAG_FIELD_W{1'b0}};
+      end
+    end
+  end
 
   // A scrubbed data row that is uncorrectable poisons its line unless the line is written now
   wire scrub_line_written = (data_wr && line_index == scrub1_index_q) ||
@@ -1192,9 +1234,9 @@ module kn_fsc (
       .class_syndrome     (class_rd_syndrome),
       .line_index         (line_event_index),
       .line_seq           (line_event_demand ? d_seq_q : {KN_SEQ_W{1'b0}}),
-      .tag_fix_push       ((tag_ce && !(|c_ue_q)) || (scrub_tag_ce && !(|tag_rd_ue))),
+      .tag_fix_push       ((tag_ce && !(|c_ue_q)) || scrub_tag_fix),
       .tag_fix_push_set   (tag_ce ? c_set : scrub_set),
-      .tag_fix_push_fields(tag_ce ? c_row_q : b_row_raw),
+      .tag_fix_push_fields(tag_ce ? c_row_q : scrub_fix_fields),
       .tag_write          (c_tag_write),
       .tag_write_set      (c_set),
       .tag_fix_valid      (tag_fix_valid),

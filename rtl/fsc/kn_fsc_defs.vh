@@ -47,6 +47,16 @@ localparam integer FS_WR_KIND_W = 2;
 localparam integer FS_EV_CODE_W = 5;
 localparam integer FS_EV_WORD_W = 32;
 
+// Error-log queue, one slot for the reports of one cycle
+localparam integer FS_LOG_SOURCES = 5;
+localparam integer FS_LOG_DATA = 0;
+localparam integer FS_LOG_STAMP = 1;
+localparam integer FS_LOG_CLASS = 2;
+localparam integer FS_LOG_TAG = 3;
+localparam integer FS_LOG_SCRUB = 4;
+localparam integer FS_LOG_DEPTH = 8;
+localparam integer FS_LOG_PTR_W = 3;
+
 // Fetch queue
 localparam integer FS_FQ_DEPTH = 8;
 localparam integer FS_FQ_INDEX_W = 3;

@@ -68,9 +68,6 @@ module kn_fsc_ecc (
   localparam integer ECC_THROTTLE = 32;
   localparam integer FIX_DEPTH = 2;
   localparam integer TAG_FIELDS_W = KN_FSC_WAYS * FS_TAG_FIELD_W;
-  localparam integer LINE_PAD_W = FS_EV_WORD_W - FS_LINE_INDEX_W;
-  localparam integer SET_PAD_W = FS_EV_WORD_W - 1 - KN_FSC_SET_W;
-  localparam integer SYNDROME_PAD_W = FS_EV_WORD_W - FS_CHECK_W;
 
   input wire clk;
   input wire rst_n;
@@ -126,11 +123,14 @@ module kn_fsc_ecc (
   output wire [KN_CNT_NUM-1:0] cnt_event;
   output wire throttle;
   output wire overflow;
-  output reg ev_valid;
-  output reg [FS_EV_CODE_W-1:0] ev_code;
-  output reg [FS_EV_WORD_W-1:0] ev_addr;
-  output reg [FS_EV_WORD_W-1:0] ev_syndrome;
-  output reg [KN_SEQ_W-1:0] ev_seq;
+  output wire ev_valid;
+  output wire [FS_EV_CODE_W-1:0] ev_code;
+  output wire [FS_EV_WORD_W-1:0] ev_addr;
+  output wire [FS_EV_WORD_W-1:0] ev_syndrome;
+  output wire [KN_SEQ_W-1:0] ev_seq;
+
+  wire count_throttle;
+  wire count_overflow;
 
   genvar way;
 
@@ -147,8 +147,8 @@ module kn_fsc_ecc (
       .corrected  ({tag_ce, scrub_tag_ce, data_ce, stamp_ce, class_ce}),
       .uncorrected({tag_ue, scrub_tag_ue, data_ue, stamp_ue, class_ue}),
       .cnt_event  (cnt_event),
-      .throttle   (throttle),
-      .overflow   (overflow)
+      .throttle   (count_throttle),
+      .overflow   (count_overflow)
   );
 
   // Queue corrected rows for rewrite. Every write to a queued row cancels its rewrite, because
@@ -273,40 +273,35 @@ module kn_fsc_ecc (
 
   assign class_fix_row = {class_fix_check, class_fix_data};
 
-  // Error log, one event a cycle. The data, stamp and class rows of one line read make one
-  // event, uncorrectable first, and take the cycle ahead of a tag row's event.
-  wire line_ce = data_ce || stamp_ce || class_ce;
-  wire line_ue = data_ue || stamp_ue || class_ue;
-  reg [FS_CHECK_W-1:0] line_syndrome;
+  // Error log, one event for each row reported
+  wire log_busy;
+  wire log_overflow;
 
-  always @(*) begin
-    if (line_ue) begin
-      line_syndrome = data_ue ? data_syndrome : (stamp_ue ? stamp_syndrome : class_syndrome);
-    end else begin
-      line_syndrome = data_ce ? data_syndrome : (stamp_ce ? stamp_syndrome : class_syndrome);
-    end
-  end
+  kn_fsc_log u_log (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .report        ({scrub_tag_ce || scrub_tag_ue, tag_ce || tag_ue, class_ce || class_ue,
+                       stamp_ce || stamp_ue, data_ce || data_ue}),
+      .report_ue     ({scrub_tag_ue, tag_ue, class_ue, stamp_ue, data_ue}),
+      .tag_set       (tag_set),
+      .tag_seq       (tag_seq),
+      .scrub_set     (scrub_set),
+      .line_index    (line_index),
+      .line_seq      (line_seq),
+      .data_syndrome (data_syndrome),
+      .stamp_syndrome(stamp_syndrome),
+      .class_syndrome(class_syndrome),
+      .busy          (log_busy),
+      .overflow      (log_overflow),
+      .ev_valid      (ev_valid),
+      .ev_code       (ev_code),
+      .ev_addr       (ev_addr),
+      .ev_syndrome   (ev_syndrome),
+      .ev_seq        (ev_seq)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_valid <= 1'b0;
-    end else begin
-      ev_valid <= tag_ue || line_ue || tag_ce || line_ce || scrub_tag_ce || scrub_tag_ue;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (line_ue || line_ce) begin
-      ev_code     <= line_ue ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
-      ev_addr     <= {{LINE_PAD_W{1'b0}}, line_index};
-      ev_syndrome <= {{SYNDROME_PAD_W{1'b0}}, line_syndrome};
-      ev_seq      <= line_seq;
-    end else begin
-      ev_code     <= (tag_ue || (!tag_ce && scrub_tag_ue)) ? KN_EV_ECC_UNCORR : KN_EV_ECC_CORR;
-      ev_addr     <= {1'b1, {SET_PAD_W{1'b0}}, (tag_ue || tag_ce) ? tag_set : scrub_set};
-      ev_syndrome <= {FS_EV_WORD_W{1'b0}};
-      ev_seq      <= (tag_ue || tag_ce) ? tag_seq : {KN_SEQ_W{1'b0}};
-    end
-  end
+  // Hold new reads while events wait, so that the reads in flight always fit the queue
+  assign throttle = count_throttle || log_busy;
+  assign overflow = count_overflow || log_overflow;
 
 endmodule

@@ -29,7 +29,8 @@ give. The flow's own logs are in ``logs/asap7/<design>/base`` and the netlist is
 ``results/asap7/<design>/base/1_2_yosys.v``. The timing script prints the figures listed below
 and writes the full worst paths to ``reports/asap7/<design>/base/timing.rpt``.
 
-A unit run needs about 1 GB of memory and 5 to 20 minutes. The full-size run keeps each unit
+A unit run needs about 1 GB of memory and 5 to 60 minutes, depending on the unit and the load
+of the machine. The full-size run keeps each unit
 a module (``SYNTH_HIERARCHICAL``), so that the 16 engines are mapped once, and maps with the
 area script of ABC to shorten technology mapping. ``kn_cluster`` is also synthesized
 hierarchically, because the flattened cluster was still in technology mapping after more than
@@ -101,3 +102,16 @@ against 1,739 ps, and the design state is the commit that the run read.
      - +110.3 ps
      - +136.7 ps
      - 0192290
+
+Both runs mapped with the speed script of ABC.
+
+Failing paths
+-------------
+
+``kn_pbuf`` misses 575 MHz only at the macro pins. The worst path starts at the free list's
+initialization flag, passes five gates and ends at a write-address pin of the
+``u_free.u_link_ram`` tiles. The last two gates drive 40 and 16 loads, and they take 555 ps
+and 1,222 ps of the 2,106 ps. The path will shrink once placement buffers these nets, so the
+figure is not yet a reason to change the logic. If it still fails after placement, a register
+copy of the write address and data for each group of tiles removes it, at the cost of one more
+cycle between a write and a read of the same row.

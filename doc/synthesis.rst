@@ -30,11 +30,12 @@ give. The flow's own logs are in ``logs/asap7/<design>/base`` and the netlist is
 and writes the full worst paths to ``reports/asap7/<design>/base/timing.rpt``.
 
 A unit run needs about 1 GB of memory and 5 to 60 minutes, depending on the unit and the load
-of the machine. The full-size run keeps each unit
-a module (``SYNTH_HIERARCHICAL``), so that the 16 engines are mapped once, and maps with the
-area script of ABC to shorten technology mapping. ``kn_cluster`` is also synthesized
-hierarchically, because the flattened cluster was still in technology mapping after more than
-half an hour. Start only one full-size run at a time, because it needs several GB.
+of the machine. The full-size run keeps each unit a module (``SYNTH_HIERARCHICAL``), so that
+each unit's paths can be reported by instance, and maps with the area script of ABC to shorten
+technology mapping. Each engine instance is still mapped on its own. ``kn_cluster`` is also
+synthesized hierarchically, because the flattened cluster was still in technology mapping
+after more than half an hour. Start only one full-size run at a time, because it needs more
+than 11 GB.
 
 Configuration
 -------------

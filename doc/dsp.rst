@@ -328,7 +328,10 @@ not to the ready list. The outcome follows from that answer:
      - ``KN_AGE_GONE``
      - No cache command
 
-The difference is taken modulo 2^32. A kept check writes nothing, so the flow's stamp and
+The difference is taken modulo 2^32 and read as a signed number. A negative difference
+means that the flow's stamp is newer than the check's own, because a packet of the flow
+arrived after ``kn_age`` queued the check, so the flow is kept. A flow can therefore be
+expired only while it has been idle for less than 2^31 stamps. A kept check writes nothing, so the flow's stamp and
 class stay as its last packet left them. From its entry until its release is pushed, a check
 counts as one more entry of the retire queue in the dispatch limit below, so its release
 finds room in the queue and is pushed in the first cycle in which no packet retires. It is

@@ -407,6 +407,14 @@ from ``make test-fs`` on the design as it stands.
        answered while packets are still being dispatched.
      - Age checks in the gaps of traffic
      - Pass
+   * - ``age_newer_stamp``
+     - A flow's discard packet retires, and a check whose current stamp is one older than the
+       packet's must keep the flow, with the line on chip and again after twelve flows of its
+       set have evicted it. A check a timeout behind must keep it too, and a check past its
+       last stamp plus the timeout must expire it.
+     - Flow stamp newer than the check's current stamp (the system case
+       ``age_discard_evicted``, whose check waited while the flow's packet arrived)
+     - Pass
    * - ``partner_pair_empty``
      - A connection's original packet retires ``write`` with a source translation in its first
        result word and a ``pair``. The reply entry must be inserted with the pair's line,

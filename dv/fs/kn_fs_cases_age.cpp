@@ -286,6 +286,50 @@ void case_age_discard_evicted(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// A check queued before the flow's newest packet arrived carries an older stamp than the
+// flow's own, on chip and after the line was evicted, and must keep the flow
+void case_age_newer_stamp(FsBench &bench) {
+  const BenchConfig config = age_config();
+  bench.start(config);
+  AgePlans plans;
+  plans.install(bench);
+  bench.set_age_timeout(kAgeClass, kTimeout);
+  const uint32_t state[4] = {33, 34, 35, 36};
+  const FlowSpec flow = numbered_flow(3000);
+  bench.preload(flow, state, kAgeClass, false);
+  const std::vector<FlowSpec> mates = same_bits(flow, config.table.seed, 0x1ff, 12, 7100);
+
+  // Send one discard packet, then check with the stamp just before it
+  const uint64_t first = bench.send(flow, kTcpAck);
+  plans.by_id[first] = age_plan(3001, 20, kDiscard);
+  uint32_t last_stamp = bench.stamp_now();
+  if (!bench.drain()) return;
+  status_is(bench, first, kHit, "discard packet");
+  if (!run_check(bench, flow, last_stamp - 1, kAgeKept, "check one stamp behind a cached flow")) return;
+
+  // Evict the line with writes of twelve set-mates, send again and check behind it
+  for (const FlowSpec &mate : mates) {
+    const uint64_t other = bench.send(mate, kTcpSyn);
+    plans.by_id[other] = age_plan(3002, 10, kInsert);
+  }
+  if (!bench.drain()) return;
+  const uint64_t second = bench.send(flow, kTcpAck);
+  plans.by_id[second] = age_plan(3003, 20, kDiscard);
+  last_stamp = bench.stamp_now();
+  if (!bench.drain()) return;
+  status_is(bench, second, kHit, "discard packet after the evictions");
+  for (const FlowSpec &mate : mates) {
+    const uint64_t other = bench.send(mate, kTcpAck);
+    plans.by_id[other] = age_plan(3004, 10, kWrite);
+  }
+  if (!bench.drain()) return;
+  if (!run_check(bench, flow, last_stamp - 1, kAgeKept, "check one stamp behind an evicted flow")) return;
+  if (!run_check(bench, flow, last_stamp - kTimeout, kAgeKept, "check a timeout behind an evicted flow")) return;
+  if (!run_check(bench, flow, last_stamp + kTimeout + 1, kAgeExpired, "evicted flow past its timeout")) return;
+  if (!bench.drain()) return;
+  bench.finish_checks(true);
+}
+
 // Checks of flows only in DRAM taken in the gaps of traffic on other flows
 void case_age_traffic(FsBench &bench) {
   bench.start(age_config());
@@ -335,6 +379,7 @@ std::vector<NamedCase> with_age_cases(std::vector<NamedCase> cases) {
   cases.push_back({"age_lock_twin", case_age_twin});
   cases.push_back({"age_discard_evicted", case_age_discard_evicted});
   cases.push_back({"age_in_traffic", case_age_traffic});
+  cases.push_back({"age_newer_stamp", case_age_newer_stamp});
   return cases;
 }
 

@@ -212,9 +212,11 @@ unsigned FsRef::age_check(const Key &key, uint32_t now, const std::array<uint32_
   }
   if (!exists(key)) return kAgeGone;
 
-  // Compare the idle time with the class timeout, modulo 2^32
+  // Compare the idle time with the class timeout, modulo 2^32. A stamp newer than the check's
+  // own (a packet that arrived after the check was queued) counts as no idle time.
   const Line &line = flows_.at(key).line;
-  const uint32_t idle = now - get32(line.data() + kLineStamp);
+  const uint32_t difference = now - get32(line.data() + kLineStamp);
+  const uint32_t idle = int32_t(difference) < 0 ? 0 : difference;
   if (idle <= timeout[line[kLineHw] >> 2 & 7]) return kAgeKept;
   erase(key);
   return kAgeExpired;

@@ -91,6 +91,7 @@ module kn_dsp_age (
   reg age_present;
   reg age_expired;
   reg [KN_STAMP_W-1:0] age_stamp;
+  reg [KN_STAMP_W-1:0] age_idle;
   reg [KN_AGE_CLASS_W-1:0] age_class;
   reg [KN_DSP_ENTRY_W-1:0] age_entry;
 
@@ -139,9 +140,13 @@ module kn_dsp_age (
   wire answer_found = fsc_dsp_status == KN_ST_HIT || fsc_dsp_status == KN_ST_POISONED;
   wire answer_same = fsc_dsp_line[KN_KEY_W-1:0] == age_key;
 
-  // Compare the idle time with the class timeout
+  // Compare the idle time with the class timeout. The check's current stamp was sampled when
+  // kn_age queued it, so a packet that arrived since can leave the flow a newer stamp. A negative
+  // difference means no idle time, and its wrapped value must not expire the flow.
   wire [KN_STAMP_W-1:0] age_timeout = cfg_age_timeout[age_class*KN_STAMP_W+:KN_STAMP_W];
-  wire [KN_STAMP_W-1:0] age_idle = age_now - age_stamp;
+  wire [KN_STAMP_W-1:0] answer_stamp = fsc_dsp_line[KN_LINE_STAMP*8+:KN_STAMP_W];
+  wire [KN_STAMP_W-1:0] answer_idle = age_now - answer_stamp;
+  wire age_ahead = age_idle[KN_STAMP_W-1];
 
   // Release the lock through the retire queue. An expired flow is deleted as a delete
   // retire does, and every other check releases without a cache command.
@@ -210,12 +215,13 @@ module kn_dsp_age (
     end
     if (age_answer) begin
       age_present <= answer_found && answer_same;
-      age_stamp <= fsc_dsp_line[KN_LINE_STAMP*8+:KN_STAMP_W];
+      age_stamp <= answer_stamp;
+      age_idle <= answer_idle;
       age_class <= fsc_dsp_line[KN_LINE_HW*8+KN_HW_CLASS_LSB+:KN_AGE_CLASS_W];
       age_entry <= fsc_dsp_entry;
     end
     if (age_state == AGE_JUDGE) begin
-      age_expired <= age_present && age_idle > age_timeout;
+      age_expired <= age_present && !age_ahead && age_idle > age_timeout;
     end
   end
 

@@ -163,9 +163,8 @@ Missed targets and weaknesses:
 - The firewall at 49.1 instructions per packet keeps 56 of the 64 threads busy on average at
   line rate (63 at the peak). Its meter index is the source port, so connections whose ports
   agree in their low 14 bits share a meter and their colors depend on arrival order.
-- Aging runs far slower than its pacing allows in the top level: `kn_flk` serves one aging
-  read at a time (about 190 cycles each, so about 1.5 s for a full table), and `kn_dsp`
-  handles one age check at a time (about 370 cycles for a flow that is only in DRAM).
+- Aging runs slower than its pacing allows in the top level, because `kn_dsp` handles one
+  age check at a time (about 370 cycles for a flow that is only in DRAM).
   Whether target (a) keeps line rate with aging at its highest rate is not measured. There
   are no system-level aging cases yet, and the reference model does not age flows. The one
   system-level scrub case (`rec_scrub_fresh`) runs a pass with no error planted.
@@ -188,6 +187,9 @@ Missed targets and weaknesses:
 - `kn_fsc` drops a second dirty line with a bad tag word in one row, or one found while a
   poison write is in flight. It remembers 4 insert retires awaiting their decision, and a
   fifth is written through without being installed.
+- An age check reads the difference of its current stamp and the flow's stamp as a signed
+  number, so that a flow whose packet arrived after the check was queued is kept. A flow
+  idle for 2^31 stamps or more is therefore never expired.
 - Every stamp or class write marks a cache line dirty, which writes back more than the rule
   of "Stamps and aging" needs.
 - Only the engine cluster, the meter unit and transmit give `kn_err` a sequence number, so

@@ -1016,8 +1016,11 @@ Every lookup and retire of a flow sets its last-seen stamp to the packet's ingre
 timestamp bits 51:20, and every retire stores the aging class from ``done``. When either
 changes, the line is marked dirty, so the stamp survives an eviction even when firmware
 only ever retires ``discard``. The age check of a flow deletes it when the current stamp
-less its stored stamp exceeds ``AGE_TIMEOUT`` of its class. A flow whose lock is held is
-skipped by the age check.
+less its stored stamp exceeds ``AGE_TIMEOUT`` of its class. The difference is taken modulo
+2^32 and read as a signed number, so a stored stamp newer than the current one (a packet that
+arrived after the walk read the clock) never expires the flow, and a flow idle for 2^31
+stamps or more (about 26 days) is not expired either. A flow whose lock is held is skipped by
+the age check.
 
 Uncorrectable tag errors
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -230,7 +230,39 @@ def flow_addresses(flow):
     return f"10.{(flow >> 16) & 0xFF}.{(flow >> 8) & 0xFF}.{flow & 0xFF}", f"10.200.{(flow >> 8) & 0xFF}.{flow & 0xFF}"
 
 
-def shaped(flows, packets_per_flow, live, seed):
+def plain_flow(flow, flags):
+    src, dst = flow_addresses(flow)
+    return tcp_frame(src, dst, 1024 + flow % 50000, 80, flags)
+
+
+# Target (a) flow mix. One flow in 40 leaves the inside network to its own server and is
+# source-translated, and one flow in 3 carries an AF class, which the firewall remarks by its
+# meter color. The other flows stay between inside hosts with DSCP 0.
+TRANSLATED_EVERY = 40
+AF_EVERY = 3
+AF_DSCPS = [10, 12, 14, 18, 20, 22, 26, 28, 30, 34, 36, 38]
+
+
+def mixed_flow(flow, flags):
+    src, dst = flow_addresses(flow)
+    port = 80
+    if flow % TRANSLATED_EVERY == 7:
+        dst = f"203.0.{(flow >> 8) & 0xFF}.{flow & 0xFF}"
+        port = 443
+    tos = 0
+    if flow % AF_EVERY == 0:
+        tos = AF_DSCPS[(flow // AF_EVERY) % len(AF_DSCPS)] << 2
+    return tcp_frame(src, dst, 1024 + flow % 50000, port, flags, tos=tos)
+
+
+def mix_counts(flows):
+    translated = sum(1 for flow in range(flows) if flow % TRANSLATED_EVERY == 7)
+    marked = sum(1 for flow in range(flows) if flow % AF_EVERY == 0)
+    both = sum(1 for flow in range(flows) if flow % TRANSLATED_EVERY == 7 and flow % AF_EVERY == 0)
+    return translated, marked, both
+
+
+def shaped(flows, packets_per_flow, live, seed, build=plain_flow):
     """Firewall TCP flows of 64-byte frames. Each flow opens with a SYN and then sends
     packets_per_flow ACKs. At most live flows are open at once, visited round-robin, so a
     flow's packets are about live frames apart."""
@@ -240,8 +272,7 @@ def shaped(flows, packets_per_flow, live, seed):
     def template(flow, flags):
         key = (flow, flags)
         if key not in templates:
-            src, dst = flow_addresses(flow)
-            templates[key] = tcp_frame(src, dst, 1024 + flow % 50000, 80, flags)
+            templates[key] = build(flow, flags)
         return templates[key]
 
     frames = []
@@ -268,7 +299,7 @@ def shaped(flows, packets_per_flow, live, seed):
     return frames, warmups
 
 
-def staggered(flows, packets_per_flow, live, seed):
+def staggered(flows, packets_per_flow, live, seed, build=plain_flow):
     """Firewall TCP flows of 64-byte frames with new flows spread through the run. live slots
     are visited in one fixed random order, one frame per slot in each round, so every flow's
     frames are live frames apart. A slot sends its flow's SYN in one round and an ACK in each
@@ -295,9 +326,8 @@ def staggered(flows, packets_per_flow, live, seed):
         for slot in slots:
             flow, budget, opening = slot
             if opening:
-                src, dst = flow_addresses(flow)
-                frames.append(tcp_frame(src, dst, 1024 + flow % 50000, 80, "S"))
-                acks_of[flow] = tcp_frame(src, dst, 1024 + flow % 50000, 80, "A")
+                frames.append(build(flow, "S"))
+                acks_of[flow] = build(flow, "A")
                 slot[2] = False
                 continue
             frames.append(acks_of[flow])
@@ -342,14 +372,16 @@ def main():
         frames.append(tcp_frame(src, dst, 1024 + flow % 50000, 80, "A"))
     write_pcap(os.path.join(args.out, "target_b.pcap"), frames)
 
-    # Target (a): 200,000 measured packets over 10,000 flows
+    # Target (a): 200,000 measured packets over 10,000 flows of the mix above,
     # and the same flows opened in bursts of 1,024 SYNs, one burst every 20 rounds
     if args.large:
-        frames, warmups = staggered(10000, 20, 1024, 24)
+        frames, warmups = staggered(10000, 20, 1024, 24, mixed_flow)
         write_pcap(os.path.join(args.out, "target_a.pcap"), frames)
         syns = sum(1 for frame in frames if frame[47] == 0x02)
-        print(f"  target_a: {warmups} SYN warm-up frames, {len(frames) - warmups} measured, {syns} SYNs")
-        frames, warmups = shaped(10000, 20, 1024, 24)
+        translated, marked, both = mix_counts(10000)
+        print(f"  target_a: {warmups} SYN warm-up frames, {len(frames) - warmups} measured, {syns} SYNs, "
+              f"{translated} translated flows, {marked} AF flows, {both} of them both")
+        frames, warmups = shaped(10000, 20, 1024, 24, mixed_flow)
         write_pcap(os.path.join(args.out, "target_a_bursts.pcap"), frames)
         print(f"  target_a_bursts: {warmups} SYN frames, {len(frames) - warmups} ACKs")
     return 0

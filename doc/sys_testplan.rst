@@ -559,28 +559,37 @@ target stops holding, run one case at another load, for example
    * - Target
      - Traffic
      - Measurement and pass rule
-   * - (a) 148.8 Mpps, 95% hits
-     - 10,000 firewall TCP flows between inside hosts, each a SYN and then ACKs of 64 bytes, in
-       1,024 slots visited in one fixed random order, so a flow's frames are exactly 1,024
-       frames apart. A slot opens its next flow with a SYN in the round after its flow's last
-       ACK. The first flows get 11 to 30 ACKs, so flows end and SYNs arrive in every round
-       (one frame in 21), and once all 10,000 flows are open a slot goes on with its flow
-       until 200,944 ACKs have been sent. The first round (1,024 SYNs) is the warm-up at 10%
-       load, and the other 209,920 frames are offered at full load. ``target_a_bursts`` sends
-       the same flows with every slot opened in the same round, so 1,024 SYNs arrive back to
-       back every 21 rounds.
+   * - (a) 148.8 Mpps, 95% hits, 48 instructions
+     - 10,000 firewall TCP flows, each a SYN and then ACKs of 64 bytes, in 1,024 slots visited
+       in one fixed random order, so a flow's frames are exactly 1,024 frames apart. A slot
+       opens its next flow with a SYN in the round after its flow's last ACK. The first flows
+       get 11 to 30 ACKs, so flows end and SYNs arrive in every round (one frame in 21), and
+       once all 10,000 flows are open a slot goes on with its flow until 200,944 ACKs have
+       been sent. The first round (1,024 SYNs) is the warm-up at 10% load, and the other
+       209,920 frames are offered at full load. ``target_a_bursts`` sends the same flows with
+       every slot opened in the same round, so 1,024 SYNs arrive back to back every 21 rounds.
+
+       The flows mix the firewall's own work. One flow in 40 (250 flows) goes from an inside
+       host to an outside server of its own, so it is source-translated and its SYN pairs a
+       reply entry. One flow in 3 (3,334 flows) carries an AF class, AF11 to AF43 in turn,
+       which the firewall meters and remarks, and 83 flows are both. The other flows run
+       between inside hosts with DSCP 0. On the ISS the firewall image takes 43 instructions
+       for a plain ACK, 53 for a translated one, 61 for a marked one and 71 for one that is
+       both. The translated share is kept small because each pair is one more lookup that
+       reads DRAM.
      - No receive drop, every output as the model says, output rate over the middle 90% of
-       MAC frames at least 148.8 Mpps, and ``CACHE_HITS / (CACHE_HITS + CACHE_MISSES)`` over
-       the run at least 0.95. The report also gives the hit rate after the warm-up from the
-       counter events and the engines' retired instructions per packet.
+       MAC frames at least 148.8 Mpps, ``CACHE_HITS / (CACHE_HITS + CACHE_MISSES)`` over
+       the run at least 0.95, and the engines' retired instructions per packet after the
+       warm-up at least 48. The report also gives the hit rate after the warm-up from the
+       counter events.
    * - (b) 75 Mpps, all misses
      - 4,000 ACKs of 64 bytes, each of its own established flow written into DRAM before
        traffic, at 51% load
      - Output rate at least 75 Mpps with no frame lost
    * - (c) 700 cycles
      - 256 flows of 16 ACKs after their SYNs (``target_c_hits``), 512 flows of 8 ACKs opened
-       64 at a time (``target_c_mixed``), or 3,000 flows in the shape of the target (a)
-       traffic (``target_c_spread``), at 80% load
+       64 at a time (``target_c_mixed``), or 3,000 flows between inside hosts in the shape of
+       the target (a) traffic (``target_c_spread``), at 80% load
      - Largest first-beat to first-beat latency of a packet whose lookup hit, at most 700
        cycles, with no receive drop. The report splits each hit's cycles into stages
        (receive, parse, lock and lookup, ready list, thread, reorder, edit and transmit).
@@ -707,15 +716,20 @@ Results
        ``KN_SYS_JOBS=3`` on a machine shared with other builds. The aging and scrub cases take
        18 to 58 seconds of processor time each.
    * - ``test-sys-targets``
-     - Target (a) passes: 148.8 Mpps out over the middle 90% of frames, no receive drop, every
-       output as the model says, hit rate 0.953 over the run (0.957 after the warm-up) and 49.1
-       firmware instructions per packet. ``target_a_bursts`` fails because receive drops frames
-       behind each burst of 1,024 SYNs. Target (b) passes at 75.9 Mpps offered, and the block
-       also keeps up with 104.2 Mpps (load 0.7) with nothing lost. It drops frames at 118.9 Mpps
-       (load 0.8). Target (c) passes in ``target_c_hits`` (517 cycles at most, mean 308) and in
-       ``target_c_spread`` (478 cycles at most, mean 368), and fails in ``target_c_mixed`` with a
-       largest hit latency of 1,665 cycles (mean 1,330), where hits wait behind bursts of 64
-       SYNs.
+     - Each case was run on its own with ``--targets --case``, three at a time on a machine
+       shared with other builds. Target (a) fails. On the mix of translated, AF-marked and
+       plain flows the block gives 138.9 Mpps out with the threads all busy in 595,341 of
+       851,006 cycles and a mean of 151 packets on the ready list, so receive drops 6,907
+       frames and the outputs after them differ from the model. The hit rate is 0.922 (0.926
+       after the warm-up, 14,981 misses where the SYNs and pairs account for about 10,250, so
+       the ACKs of the 250 translated flows appear to miss nearly every time),
+       and the engines retire 47.9 instructions per received packet, dropped frames included.
+       ``target_a_bursts`` fails with 74.7 Mpps out and 8,733 frames dropped behind each burst
+       of 1,024 SYNs. Target (b) passes at 75.9 Mpps (latency mean 624, maximum 632 cycles).
+       Target (c) passes in ``target_c_hits`` (467 cycles at most, mean 280) and in
+       ``target_c_spread`` (513 cycles at most, mean 380), and fails in ``target_c_mixed`` with
+       a largest hit latency of 915 cycles (mean 490), where the first ACKs of new flows wait
+       for the locks of SYNs that queue to be inserted.
 
 The recovery cases, run on their own with ``--case``, give the results below. A case listed
 in the known-failure list fails for the reason given there.
@@ -725,7 +739,7 @@ in the known-failure list fails for the reason given there.
 
    * - Case
      - Result
-   * - Every ``rec_*`` case and every ``target_d_*`` case
+   * - Every ``rec_*`` case
      - Fails only because ``FREE_CONTEXTS``, ``FREE_LOCKS`` and ``FREE_READ_SLOTS`` read zero,
        since the dispatcher and flow lookup do not drive their counts yet. ``FREE_CELLS``,
        ``FREE_THREADS`` and ``FREE_ORDER_SLOTS`` read their reset values in every case, and
@@ -738,9 +752,10 @@ in the known-failure list fails for the reason given there.
    * - ``rec_scrub_fresh``
      - One scrub pass in 33,180 cycles, no ECC count and no log entry
    * - ``target_d_*`` at full line rate
-     - Back at full rate after: watchdog 1,106 cycles, corrected ECC 2, uncorrected ECC 2,
-       parity 319, DRAM read error 0 and DRAM write error 2 cycles. Every window before the
-       error runs at 0.98 of the offered rate or faster.
+     - Pass. Back at full rate after: watchdog 1,106 cycles, corrected ECC 2, uncorrected ECC
+       2, parity 319, DRAM read error 0 and DRAM write error 0 cycles. Every window before the
+       error runs at 0.98 of the offered rate or faster, and the output rate over the run is
+       148.0 to 148.4 Mpps at 38.0 to 38.1 instructions per packet.
 
 The aging and scrub cases, run on their own with ``--case`` on the design of this tree, give
 the results below.
@@ -780,12 +795,12 @@ the results below.
      - Fails: the stamp and class corrections are counted in every pass but neither logged nor
        rewritten, and the tag error of a way that holds no line is never found
    * - ``target_a_aging`` (``make test-sys-targets``)
-     - Pass: 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.953.
-       The walk made 1,070 age checks (14 skipped on a held lock) in the 850,966 cycles of
-       traffic, 0.00126 per cycle, which is one walk of a full table of 4,194,304 entries every
-       3.3 billion cycles (5.8 s). The table of this case holds about a thousand live flows in
-       16,384 buckets, so most of its walk is bucket reads, and the figure for a full table is
-       an extrapolation.
+     - Fails as target (a) does on the same traffic: 137.2 Mpps out, 7,941 frames dropped at
+       receive, hit rate 0.915. The walk made 4,068 age checks (192 skipped on a held lock) in
+       the 911,013 cycles of traffic, 0.00447 per cycle, which is one walk of a full table of
+       4,194,304 entries every 0.94 billion cycles (1.63 s). The table of this case holds about
+       a thousand live flows in 16,384 buckets, so most of its walk is bucket reads, and the
+       figure for a full table is an extrapolation.
 
 Not covered yet: reset of the block during table initialization, and a relearn that carries a
 pair for a poisoned reply entry at the top level.

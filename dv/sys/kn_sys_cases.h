@@ -224,7 +224,12 @@ inline std::vector<SysCase> sys_cases() {
   item.warmup_load = 0.1;
   cases.push_back(item);
 
-  // The same flows opened 1,024 at a time, every 20 rounds, at full load throughout
+  // The same shape with one flow in 40 source-translated
+  item.name = "target_a_translated";
+  item.pcap = "target_a_translated.pcap";
+  cases.push_back(item);
+
+  // The translated mix opened 1,024 flows at a time, every 20 rounds, at full load throughout
   item.name = "target_a_bursts";
   item.pcap = "target_a_bursts.pcap";
   item.warmup = 0;

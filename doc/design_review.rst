@@ -126,12 +126,12 @@ case is in its test plan.
      - A hit released behind a two-read miss comes close to the 700-cycle latency limit.
      - Minor
      - Target (c) is measured on all-hit traffic and on hits behind misses.
-     - Not met: ``make test-sys-targets`` measured a hit latency of 1,615 cycles behind misses against 700.
+     - Not met: ``make test-sys-targets`` measured a hit latency of 915 cycles behind bursts of SYNs against 700 (``target_c_mixed``).
    * - R-1
      - A reply to a translated connection (source NAT) has a key that no canonical ordering maps to the original flow, so it finds no state and the firewall cannot pass it.
      - Serious
      - The specification's "Translated flows" rule: each direction is a flow of its own, and a partner command in ``done`` pairs or unpairs the reply entry under the partner key's lock. The rows T-1 to T-10 give the cases that the rule must handle.
-     - Not built. The firewall firmware documents the limitation. The partner-command rule is checked by the ``make model`` runs ``kn_protocol_partner`` and ``kn_pipeline_partner``.
+     - Built. ``make test-sys`` cases ``nat_sessions``, ``nat_reuse``, ``nat_watchdog`` and ``nat_parity`` pass translated sessions through the block and compare them with the model; ``nat_full_bucket`` fails (listed). The rule is checked by the ``make model`` runs ``kn_protocol_partner`` and ``kn_pipeline_partner``.
    * - R-2
      - A flow that only retires ``discard`` is installed clean, its new stamp is lost on a clean eviction, and aging deletes a live flow.
      - Serious
@@ -216,9 +216,9 @@ case is in its test plan.
      - A poisoned reply entry could not be relearned from the reply side, because the inside address lives only in the poisoned line, and a relearn of the original made no pair.
      - Serious
      - A ``relearn`` may carry a ``pair``, which replaces a poisoned reply entry.
-     - Not built. No test yet.
+     - ``make test-fs`` case ``partner_relearn_pair`` (a relearn of a poisoned original carries a pair that replaces the poisoned reply entry). The partner model runs leave poison out.
    * - T-10
      - A paired insert became visible about 190 cycles after the SYN had left, so an early SYN-ACK was NOT_FOUND in the block but forwarded by the model.
      - Serious
      - The partner command joins the partner key's lock queue before the SYN's reorder record is written. The outcome of a reply that arrives before its originating packet has left the block is free, and the testbench sends a reply only after that.
-     - ``make model`` (variants ``kn_protocol_partner_no_partner_early`` and ``kn_pipeline_partner_no_partner_early`` fail). No test-fs case yet.
+     - ``make model`` (variants ``kn_protocol_partner_no_partner_early`` and ``kn_pipeline_partner_no_partner_early`` fail), and ``make test-fs`` case ``partner_after_record`` (a reply sent right after its pairing packet's record sees the reply entry).

@@ -164,6 +164,11 @@ void Harness::check_free_counts() {
       {"FREE_LOCKS", KN_REG_FREE_LOCKS, 256},        {"FREE_READ_SLOTS", KN_REG_FREE_READ_SLOTS, 128},
       {"FREE_THREADS", KN_REG_FREE_THREADS, 64},     {"FREE_ORDER_SLOTS", KN_REG_FREE_ORDER_SLOTS, 512},
   };
+  // Wait for the block to drain, since the last retire can still hold its context and lock
+  // when its output has left
+  if (!kn::sys::poll(*bench_, KN_REG_STATUS, KN_BIT(KN_STATUS_DRAINED), KN_BIT(KN_STATUS_DRAINED), 400, 50)) {
+    note("STATUS.DRAINED not set within 20,000 cycles, free counts read anyway");
+  }
   std::string seen;
   bool all = true;
   for (const Count &count : counts) {

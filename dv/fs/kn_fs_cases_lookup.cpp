@@ -442,6 +442,72 @@ void case_age_read_rate(FsBench &bench) {
                    std::to_string(per_lookup[0]));
 }
 
+// An insert retire into a full bucket, without auto-insert, then the next packet of the key
+void case_insert_full_bucket(FsBench &bench) {
+  BenchConfig config = lookup_config();
+  config.table.bucket_log2 = 8;
+  config.table.auto_insert = false;
+  bench.start(config);
+  PlanTable plans;
+  plans.install(bench);
+  const uint64_t seed = bench.ref().config().seed;
+  const FlowSpec target = numbered_flow(3300);
+  const uint32_t state[4] = {3, 3, 3, 3};
+  for (const FlowSpec &flow : same_bits(target, seed, 0xff, 8, 33000)) bench.preload(flow, state, 0, false);
+
+  // Send the insert and a packet that waits on its lock
+  const uint64_t p1 = bench.send(target, kTcpAck);
+  const uint64_t p2 = bench.send(target, kTcpAck);
+  plans.by_id[p1] = state_plan(40, 100, kInsert);
+  plans.by_id[p2] = state_plan(41, 20, kDiscard);
+  if (!bench.drain()) return;
+  expect_status(bench, p1, kNotFound, "insert into a full bucket");
+  expect_status(bench, p2, kNotFound, "waiter after the failed insert");
+  bench.expect(entry_in_dram(bench, target) < 0, "failed insert left an entry in DRAM");
+
+  // Look the key up once more after the drain
+  const uint64_t p3 = bench.send(target, kTcpAck);
+  plans.by_id[p3] = state_plan(42, 20, kDiscard);
+  if (!bench.drain()) return;
+  expect_status(bench, p3, kNotFound, "key after the failed insert");
+  bench.finish_checks(true);
+}
+
+// The same with auto-insert on and a bucket filled by SYNs just before, so its slot words are
+// still recent. Two SYNs find the bucket full, then the flows send one packet each, spaced.
+void case_insert_recent_full_bucket(FsBench &bench) {
+  BenchConfig config = lookup_config();
+  config.table.bucket_log2 = 4;
+  bench.start(config);
+  PlanTable plans;
+  plans.install(bench);
+  const uint64_t seed = bench.ref().config().seed;
+  const FlowSpec first = numbered_flow(3400);
+  std::vector<FlowSpec> flows = {first};
+  for (const FlowSpec &flow : same_bits(first, seed, 0xf, 10, 34000)) flows.push_back(flow);
+
+  // Send each packet alone, so every insert is decided before the next lookup
+  std::vector<std::pair<uint64_t, unsigned>> sent;
+  auto one = [&](unsigned index, unsigned flags, unsigned status) {
+    const uint64_t id = bench.send(flows[index], flags);
+    const unsigned disposition = status == kNotFound ? kInsert : (status == kTableFull ? kDiscard : kWrite);
+    plans.by_id[id] = state_plan(50 + index, 20, disposition);
+    sent.push_back({id, status});
+    return bench.drain();
+  };
+  for (unsigned i = 0; i < 10; i++) {
+    if (!one(i, kTcpSyn, i < 8 ? kNew : kTableFull)) return;
+  }
+  for (unsigned i = 0; i < 11; i++) {
+    if (!one(i, kTcpAck, i < 8 ? kHit : kNotFound)) return;
+  }
+  for (unsigned i = 7; i < 11; i++) {
+    if (!one(i, kTcpAck, i < 8 ? kHit : kNotFound)) return;
+  }
+  for (const auto &item : sent) expect_status(bench, item.first, item.second, "packet of the full bucket");
+  bench.finish_checks(true);
+}
+
 }  // namespace
 
 std::vector<NamedCase> with_lookup_cases(std::vector<NamedCase> cases) {
@@ -452,6 +518,8 @@ std::vector<NamedCase> with_lookup_cases(std::vector<NamedCase> cases) {
   cases.push_back({"insert_rate_fast_writes", case_insert_rate_fast_writes});
   cases.push_back({"read_error_seq", case_read_error_seq});
   cases.push_back({"age_read_rate", case_age_read_rate});
+  cases.push_back({"insert_full_bucket", case_insert_full_bucket});
+  cases.push_back({"insert_recent_full_bucket", case_insert_recent_full_bucket});
   return cases;
 }
 

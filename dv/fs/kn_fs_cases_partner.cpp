@@ -198,6 +198,24 @@ void case_pair_full(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// A pair into the one bucket that its own SYN has just filled, then a reply
+void case_pair_own_full(FsBench &bench) {
+  BenchConfig config = partner_config();
+  config.table.bucket_log2 = 0;
+  bench.start(config);
+  PartnerPlans plans;
+  plans.install(bench);
+  const uint32_t state[4] = {9, 10, 11, 12};
+  const std::vector<FlowSpec> fillers =
+      same_bits(reply_flow(5), config.table.seed, (1ull << config.table.bucket_log2) - 1, 8, 510000);
+  for (unsigned i = 0; i < 7; i++) bench.preload(fillers[i], state, 1, false);
+  const uint64_t p1 = send_one(bench, plans, original_flow(5), kTcpSyn, nat_plan(5, 51, kWrite, kPartnerPair));
+  partner_is(bench, p1, true, "pair into a full bucket");
+  const uint64_t r1 = send_one(bench, plans, reply_flow(5), kTcpAck, own_plan(52, kDiscard));
+  status_is(bench, r1, kNotFound, "reply after the failed pair");
+  bench.finish_checks(true);
+}
+
 // A pair onto an original-direction entry fails and leaves the entry as it was
 void case_pair_original(FsBench &bench) {
   bench.start(partner_config());
@@ -352,6 +370,7 @@ std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases) {
   cases.push_back({"partner_pair_empty", case_pair_empty});
   cases.push_back({"partner_pair_replace", case_pair_replace});
   cases.push_back({"partner_pair_full", case_pair_full});
+  cases.push_back({"partner_pair_own_full", case_pair_own_full});
   cases.push_back({"partner_pair_original", case_pair_original});
   cases.push_back({"partner_unpair", case_unpair});
   cases.push_back({"partner_after_record", case_after_record});

@@ -216,6 +216,38 @@ void case_pair_own_full(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// Three SYNs at once fill the one bucket with their own entries and pairs, so the last pair
+// decided finds it full, and every reply goes through. The replies follow at once, or spaced.
+void case_pair_race_full(FsBench &bench) {
+  for (unsigned variant = 0; variant < 2; variant++) {
+    BenchConfig config = partner_config();
+    config.table.bucket_log2 = 0;
+    bench.start(config);
+    PartnerPlans plans;
+    plans.install(bench);
+    const uint32_t state[4] = {9, 10, 11, 12};
+    const std::vector<FlowSpec> fillers = same_bits(reply_flow(6), config.table.seed, 0, 3, 530000);
+    for (const FlowSpec &filler : fillers) bench.preload(filler, state, 1, false);
+
+    // Send the SYNs back to back, then one reply each
+    std::vector<uint64_t> ids;
+    for (uint32_t n = 6; n < 9; n++) {
+      const uint64_t id = bench.send(original_flow(n), kTcpSyn);
+      plans.by_id[id] = nat_plan(n, 60 + n, kWrite, kPartnerPair);
+      ids.push_back(id);
+    }
+    for (uint32_t n = 6; n < 9; n++) {
+      const uint64_t id = bench.send(reply_flow(n), kTcpAck, variant ? bench.cycle() + 300 * (n - 5) : 0);
+      plans.by_id[id] = own_plan(70 + n, kWrite);
+      ids.push_back(id);
+    }
+    if (!bench.drain()) return;
+    for (uint64_t id : ids) bench.expect(bench.packet(id).dispatched, "packet " + std::to_string(id) + " dispatched");
+    bench.expect(bench.pair_failed_events() == 1, "PAIR_FAILED " + std::to_string(bench.pair_failed_events()));
+    bench.finish_checks(true);
+  }
+}
+
 // A pair onto an original-direction entry fails and leaves the entry as it was
 void case_pair_original(FsBench &bench) {
   bench.start(partner_config());
@@ -371,6 +403,7 @@ std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases) {
   cases.push_back({"partner_pair_replace", case_pair_replace});
   cases.push_back({"partner_pair_full", case_pair_full});
   cases.push_back({"partner_pair_own_full", case_pair_own_full});
+  cases.push_back({"partner_pair_race_full", case_pair_race_full});
   cases.push_back({"partner_pair_original", case_pair_original});
   cases.push_back({"partner_unpair", case_unpair});
   cases.push_back({"partner_after_record", case_after_record});

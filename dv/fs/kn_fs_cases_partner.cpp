@@ -216,12 +216,15 @@ void case_pair_own_full(FsBench &bench) {
   bench.finish_checks(true);
 }
 
-// Three SYNs at once fill the one bucket with their own entries and pairs, so the last pair
-// decided finds it full, and every reply goes through. The replies follow at once, or spaced.
+// Three SYNs at once fill the one bucket with their own entries and pairs, so the last insert
+// decided finds it full, and every reply goes through. The replies follow at once, or just
+// after their SYNs retire, and the SYNs are auto-inserted or inserted at retire.
 void case_pair_race_full(FsBench &bench) {
-  for (unsigned variant = 0; variant < 2; variant++) {
+  for (unsigned variant = 0; variant < 4; variant++) {
     BenchConfig config = partner_config();
     config.table.bucket_log2 = 0;
+    config.table.auto_insert = variant < 2;
+    std::printf("    variant %u\n", variant);
     bench.start(config);
     PartnerPlans plans;
     plans.install(bench);
@@ -233,11 +236,17 @@ void case_pair_race_full(FsBench &bench) {
     std::vector<uint64_t> ids;
     for (uint32_t n = 6; n < 9; n++) {
       const uint64_t id = bench.send(original_flow(n), kTcpSyn);
-      plans.by_id[id] = nat_plan(n, 60 + n, kWrite, kPartnerPair);
+      plans.by_id[id] = nat_plan(n, 60 + n, variant < 2 ? kWrite : kInsert, kPartnerPair);
       ids.push_back(id);
     }
     for (uint32_t n = 6; n < 9; n++) {
-      const uint64_t id = bench.send(reply_flow(n), kTcpAck, variant ? bench.cycle() + 300 * (n - 5) : 0);
+      uint64_t at = 0;
+      if (variant % 2) {
+        const uint64_t syn = ids[n - 6];
+        if (!bench.run_until([&] { return bench.dispatched(syn); }, 20000)) return;
+        at = bench.packet(syn).dispatch_cycle + 60;
+      }
+      const uint64_t id = bench.send(reply_flow(n), kTcpAck, at);
       plans.by_id[id] = own_plan(70 + n, kWrite);
       ids.push_back(id);
     }

@@ -198,6 +198,65 @@ void case_pair_full(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// A pair into the one bucket that its own SYN has just filled, then a reply
+void case_pair_own_full(FsBench &bench) {
+  BenchConfig config = partner_config();
+  config.table.bucket_log2 = 0;
+  bench.start(config);
+  PartnerPlans plans;
+  plans.install(bench);
+  const uint32_t state[4] = {9, 10, 11, 12};
+  const std::vector<FlowSpec> fillers =
+      same_bits(reply_flow(5), config.table.seed, (1ull << config.table.bucket_log2) - 1, 8, 510000);
+  for (unsigned i = 0; i < 7; i++) bench.preload(fillers[i], state, 1, false);
+  const uint64_t p1 = send_one(bench, plans, original_flow(5), kTcpSyn, nat_plan(5, 51, kWrite, kPartnerPair));
+  partner_is(bench, p1, true, "pair into a full bucket");
+  const uint64_t r1 = send_one(bench, plans, reply_flow(5), kTcpAck, own_plan(52, kDiscard));
+  status_is(bench, r1, kNotFound, "reply after the failed pair");
+  bench.finish_checks(true);
+}
+
+// Three SYNs at once fill the one bucket with their own entries and pairs, so the last insert
+// decided finds it full, and every reply goes through. The replies follow at once, or just
+// after their SYNs retire, and the SYNs are auto-inserted or inserted at retire.
+void case_pair_race_full(FsBench &bench) {
+  for (unsigned variant = 0; variant < 4; variant++) {
+    BenchConfig config = partner_config();
+    config.table.bucket_log2 = 0;
+    config.table.auto_insert = variant < 2;
+    std::printf("    variant %u\n", variant);
+    bench.start(config);
+    PartnerPlans plans;
+    plans.install(bench);
+    const uint32_t state[4] = {9, 10, 11, 12};
+    const std::vector<FlowSpec> fillers = same_bits(reply_flow(6), config.table.seed, 0, 3, 530000);
+    for (const FlowSpec &filler : fillers) bench.preload(filler, state, 1, false);
+
+    // Send the SYNs back to back, then one reply each
+    std::vector<uint64_t> ids;
+    for (uint32_t n = 6; n < 9; n++) {
+      const uint64_t id = bench.send(original_flow(n), kTcpSyn);
+      plans.by_id[id] = nat_plan(n, 60 + n, variant < 2 ? kWrite : kInsert, kPartnerPair);
+      ids.push_back(id);
+    }
+    for (uint32_t n = 6; n < 9; n++) {
+      uint64_t at = 0;
+      if (variant % 2) {
+        const uint64_t syn = ids[n - 6];
+        if (!bench.run_until([&] { return bench.dispatched(syn); }, 20000)) return;
+        at = bench.packet(syn).dispatch_cycle + 60;
+      }
+      const uint64_t id = bench.send(reply_flow(n), kTcpAck, at);
+      plans.by_id[id] = own_plan(70 + n, kWrite);
+      ids.push_back(id);
+    }
+    if (!bench.drain()) return;
+    for (uint64_t id : ids) bench.expect(bench.packet(id).dispatched, "packet " + std::to_string(id) + " dispatched");
+    bench.expect(bench.pair_failed_events() == 1, "PAIR_FAILED " + std::to_string(bench.pair_failed_events()));
+    bench.finish_checks(true);
+  }
+}
+
 // A pair onto an original-direction entry fails and leaves the entry as it was
 void case_pair_original(FsBench &bench) {
   bench.start(partner_config());
@@ -352,6 +411,8 @@ std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases) {
   cases.push_back({"partner_pair_empty", case_pair_empty});
   cases.push_back({"partner_pair_replace", case_pair_replace});
   cases.push_back({"partner_pair_full", case_pair_full});
+  cases.push_back({"partner_pair_own_full", case_pair_own_full});
+  cases.push_back({"partner_pair_race_full", case_pair_race_full});
   cases.push_back({"partner_pair_original", case_pair_original});
   cases.push_back({"partner_unpair", case_unpair});
   cases.push_back({"partner_after_record", case_after_record});

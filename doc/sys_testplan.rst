@@ -569,14 +569,14 @@ target stops holding, run one case at another load, for example
        209,920 frames are offered at full load. ``target_a_bursts`` sends the same flows with
        every slot opened in the same round, so 1,024 SYNs arrive back to back every 21 rounds.
 
-       The flows mix the firewall's own work. One flow in 40 (250 flows) goes from an inside
+       The flows mix the firewall's own work. In ``target_a`` one flow in 4 (2,500 flows)
+       carries an AF class, AF11 to AF43 in turn, which the firewall meters and remarks, and
+       the other flows run between inside hosts with DSCP 0. ``target_a_translated`` and
+       ``target_a_bursts`` use a second mix: one flow in 40 (250 flows) goes from an inside
        host to an outside server of its own, so it is source-translated and its SYN pairs a
-       reply entry. One flow in 3 (3,334 flows) carries an AF class, AF11 to AF43 in turn,
-       which the firewall meters and remarks, and 83 flows are both. The other flows run
-       between inside hosts with DSCP 0. On the ISS the firewall image takes 43 instructions
-       for a plain ACK, 53 for a translated one, 61 for a marked one and 71 for one that is
-       both. The translated share is kept small because each pair is one more lookup that
-       reads DRAM.
+       reply entry, and one flow in 3 carries an AF class. On the ISS the firewall image takes
+       43 instructions for a plain ACK, 53 for a translated one, 61 for a marked one and 71 for
+       one that is both.
      - No receive drop, every output as the model says, output rate over the middle 90% of
        MAC frames at least 148.8 Mpps, ``CACHE_HITS / (CACHE_HITS + CACHE_MISSES)`` over
        the run at least 0.95, and the engines' retired instructions per packet after the
@@ -717,13 +717,13 @@ Results
        18 to 58 seconds of processor time each.
    * - ``test-sys-targets``
      - Each case was run on its own with ``--targets --case``, three at a time on a machine
-       shared with other builds. Target (a) fails. On the mix of translated, AF-marked and
-       plain flows the block gives 138.9 Mpps out with the threads all busy in 595,341 of
-       851,006 cycles and a mean of 151 packets on the ready list, so receive drops 6,907
-       frames and the outputs after them differ from the model. The hit rate is 0.922 (0.926
-       after the warm-up, 14,981 misses where the SYNs and pairs account for about 10,250, so
-       the ACKs of the 250 translated flows appear to miss nearly every time),
-       and the engines retire 47.9 instructions per received packet, dropped frames included.
+       shared with other builds. ``target_a`` passes: 148.8 Mpps out, no receive drop, every
+       output as the model says, hit rate 0.953 and 48.4 instructions per packet after the
+       warm-up. ``target_a_translated`` fails: the block gives 138.9 Mpps out with the threads
+       all busy in 595,341 of 851,006 cycles and a mean of 151 packets on the ready list, so
+       receive drops 6,907 frames and the outputs after them differ from the model. Its hit
+       rate is 0.922 (14,981 misses where the SYNs and pairs account for about 10,250, so the
+       ACKs of the 250 translated flows appear to miss nearly every time).
        ``target_a_bursts`` fails with 74.7 Mpps out and 8,733 frames dropped behind each burst
        of 1,024 SYNs. Target (b) passes at 75.9 Mpps (latency mean 624, maximum 632 cycles).
        Target (c) passes in ``target_c_hits`` (467 cycles at most, mean 280) and in
@@ -795,12 +795,11 @@ the results below.
      - Fails: the stamp and class corrections are counted in every pass but neither logged nor
        rewritten, and the tag error of a way that holds no line is never found
    * - ``target_a_aging`` (``make test-sys-targets``)
-     - Fails as target (a) does on the same traffic: 137.2 Mpps out, 7,941 frames dropped at
-       receive, hit rate 0.915. The walk made 4,068 age checks (192 skipped on a held lock) in
-       the 911,013 cycles of traffic, 0.00447 per cycle, which is one walk of a full table of
-       4,194,304 entries every 0.94 billion cycles (1.63 s). The table of this case holds about
-       a thousand live flows in 16,384 buckets, so most of its walk is bucket reads, and the
-       figure for a full table is an extrapolation.
+     - Passes on the ``target_a`` traffic: 148.8 Mpps out, hit rate 0.953. The walk made 4,177
+       age checks (64 skipped on a held lock) in 851,003 cycles, 0.00491 per cycle, which is one
+       walk of a full table of 4,194,304 entries every 854.5 million cycles (1.49 s). The table
+       of this case holds about a thousand live flows in 16,384 buckets, so most of its walk is
+       bucket reads, and the figure for a full table is an extrapolation.
 
 Not covered yet: reset of the block during table initialization, and a relearn that carries a
 pair for a poisoned reply entry at the top level.

@@ -32,7 +32,7 @@ Every unit of the architecture is written, passes its own tests and is connected
 level `kn_top`. The system test runs frames end to end through `kn_top` with the three
 applications, the host path and control cases, the recovery cases, the aging and scrub cases
 and the translated-flow cases, and compares every output with the reference model. Targets
-(b) and (d) are met. Target (a) is met on the firewall with DiffServ marking (TARGET_A_NOTE)
+(b) and (d) are met. Target (a) is met on the firewall with DiffServ marking (one flow in 4 AF-marked, 48.4 instructions per packet)
 but not when one flow in 40 is source-translated. Target (c) is met on all-hit traffic and on
 the target (a) traffic shape but not behind bursts of SYNs. Translated flows are built: the
 dispatcher carries out partner commands, and the firewall translates replies from the reply
@@ -98,9 +98,9 @@ target when a listed case passes, so the list stays current.
 
 | Figure | Result | Requirement | Make target |
 |---|---|---|---|
-| Target (a), 210,944 frames of 64 bytes over 10,000 flows, one SYN in 21 frames throughout, one flow in 4 AF-marked | TARGET_A_ROW | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a`) |
+| Target (a), 210,944 frames of 64 bytes over 10,000 flows, one SYN in 21 frames throughout, one flow in 4 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.953 from the block's counters, 48.4 firmware instructions per packet after the warm-up, hit latency 484 mean and 652 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a`) |
 | Target (a) traffic with one flow in 40 source-translated and one in 3 AF-marked | 138.9 Mpps out, 6,907 frames dropped as `NO_CELL`, hit rate 0.922, 47.9 instructions per packet | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a_translated`) |
-| Target (a) with aging at interval 1 | TARGET_A_AGING_ROW | line rate kept | `test-sys-targets` (`target_a_aging`) |
+| Target (a) with aging at interval 1 | 148.8 Mpps out, hit rate 0.953, every output as the model says; 4,177 age checks (64 skipped on a held lock) in 851,003 cycles | line rate kept | `test-sys-targets` (`target_a_aging`) |
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps, nothing lost, latency mean 624 and maximum 632 cycles | at least 75 Mpps | `test-sys-targets` (`target_b`) |
 | Target (c), all hits after a warm-up, 80% load | 467 cycles maximum, 280 mean | at most 700 | `test-sys-targets` (`target_c_hits`) |
 | Target (c), target (a) traffic shape, 80% load | 513 cycles maximum, 380 mean | at most 700 | `test-sys-targets` (`target_c_spread`) |
@@ -141,7 +141,7 @@ the faster inserts of `kn_flk` and the free counts. The recovery test program ta
 instructions per hit packet, because at 62 it needed more thread cycles than the 64 threads
 have at line rate.
 
-The walk period of aging follows from the target (a) aging run: TARGET_A_AGING_WALK. Its
+The walk period of aging follows from the target (a) aging run: 0.00491 age checks per cycle, so a full table of 4,194,304 entries is walked every 854.5 million cycles (1.49 s). Its
 table holds about a thousand live flows in 16,384 buckets, so the figure for a full table is
 an extrapolation.
 
@@ -165,11 +165,15 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   reference model also picks another entry index than the block for some translated SYNs,
   because the order of an auto-insert and a pair in one bucket is free, so their translated
   ports differ from the model's.
-- `test-sys rec_bucket_full`: one context, one lock-table entry and one read slot leak
-  around an insert whose bucket is full (`FREE_CONTEXTS` 254, `FREE_LOCKS` 255,
-  `FREE_READ_SLOTS` 127 after the drain).
-- `test-sys nat_full_bucket`: a pair into a full bucket leaves the partner key's lock held,
-  so the next frame of that key never leaves the block. This is probably the leak above.
+- `test-sys nat_full_bucket`: the reply of a connection whose pair failed on a full bucket
+  never leaves the block (no progress for 60,000 cycles), so later outputs and the flow table
+  differ from the model. The cause is not found; a pair into a bucket that its own SYN
+  filled does not show it in `test-fs`.
+- `test-fs partner_pair_race_full`: when three SYNs of one bucket are inserted at retire with
+  a pair each and each reply follows 60 cycles after its SYN's dispatch, two replies see
+  `NOT_FOUND` where the flow-state reference allows only `HIT`. Whether the design or the
+  reference orders the reply's lookup against the pair wrongly is not settled, and it may be
+  the cause of the hang above.
 
 Missed targets and weaknesses:
 

@@ -792,8 +792,8 @@ the results below.
        pass, so the 16,384 meter rows are read every second cycle. Random power-up content in
        every array left no error after table initialization.
    * - ``scrub_cache_rows``
-     - Fails: the stamp and class corrections are counted in every pass but neither logged nor
-       rewritten, and the tag error of a way that holds no line is never found
+     - Pass: each corrected stamp, class and empty-way tag row is counted once, logged and
+       rewritten
    * - ``target_a_aging`` (``make test-sys-targets``)
      - Passes on the ``target_a`` traffic: 148.8 Mpps out, hit rate 0.953. The walk made 4,177
        age checks (64 skipped on a held lock) in 851,003 cycles, 0.00491 per cycle, which is one

@@ -234,6 +234,8 @@ Missed targets and weaknesses:
   checks, errors and poison, so the relearn of a poisoned reply entry has no model coverage.
 - Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
   change reset values that are never observed, and their equivalence proofs did not finish.
+- The flow-state case files (`dv/fs/kn_fs_cases_*.cpp`) repeat their setup helpers (bench
+  configuration, plan builders, frame senders) instead of sharing them from the bench header.
 - The performance probe of the system test reads internal signal names of `kn_dsp`, `kn_fsc`
   and `kn_flk`, so a rename there breaks the system-test build.
 - CI_NOTE

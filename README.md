@@ -32,11 +32,11 @@ Every unit of the architecture is written, passes its own tests and is connected
 level `kn_top`. The system test runs frames end to end through `kn_top` with the three
 applications, the host path and control cases, the recovery cases, the aging and scrub cases
 and the translated-flow cases, and compares every output with the reference model. Targets
-(b) and (d) are met. Target (a) is met on the firewall with DiffServ marking (one flow in 4 AF-marked, 48.4 instructions per packet)
-but not when one flow in 40 is source-translated. Target (c) is met on all-hit traffic and on
-the target (a) traffic shape but not behind bursts of SYNs. Translated flows are built: the
-dispatcher carries out partner commands, and the firewall translates replies from the reply
-entry. See Known issues for what fails.
+(b) and (d) are met. Target (a) is met on the firewall with DiffServ marking on one flow in 4
+(48.4 instructions per packet), but not when one flow in 40 is also source-translated.
+Target (c) is met on all-hit traffic and on the target (a) traffic shape but not behind
+bursts of SYNs. Translated flows are built: the dispatcher carries out partner commands, and
+the firewall translates replies from the reply entry. See Known issues for what fails.
 
 | Unit | Modules | Tests (make target) |
 |---|---|---|
@@ -130,7 +130,7 @@ target when a listed case passes, so the list stays current.
 | `kn_dsp` after synthesis | 189,341 cells (36,398 flops, 37 macros), +110.3 ps into flops, +136.7 ps into macro pins | 0 or more at 1,739 ps | `synth-dsp` |
 | `kn_pbuf` after synthesis | 38,299 cells (6,402 flops, 63 macros), +12.3 ps into flops, -417.4 ps into macro pins | 0 or more at 1,739 ps | `synth-pbuf` |
 | Partner-command models | message run 1,167,370 states (9 passed), pipeline run 740,059 states (2 passed), each variant fails | every fix holds, every variant fails | `model` (`KN_MODELS` set to the partner runs) |
-| Planted test bugs (34 rows, four of them in `kn_age`) | MUTANT_ROW | at most two waived | `mutants` |
+| Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
 
 The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`
 figure was taken before the last changes to its checksum checks and the split of its loop,
@@ -222,9 +222,10 @@ Missed targets and weaknesses:
   compared with every outstanding read's line in the same cycle. The lock table's hash
   column (256 x 41 bits) is in flops by design, and the synthesis configs raise the flow's
   memory limit for them.
-- `make synth` of the whole block did not finish in this session: it was still in
-  technology mapping after more than three hours on the shared machine, mapping each of the
-  16 engines separately. `kn_fsc`, `kn_flk` and `kn_cluster` have no synthesis figures, and
+- `make synth` of the whole block has not finished on this machine in two attempts. The
+  first ran out of memory in technology mapping while other builds ran, and the second was
+  ended after more than three hours, still in technology mapping (ABC on `kn_fsc`, 11 GB),
+  because Yosys maps each of the 16 engines separately. There is no whole-block figure. `kn_fsc`, `kn_flk` and `kn_cluster` have no synthesis figures, and
   `kn_pbuf` misses 575 MHz by 417.4 ps into its link RAM's address pins (a buffer and a gate
   driving 40 and 16 loads before placement). No failing path has been fixed. `kn_rx` closes
   575 MHz by only 14.8 ps before placement.
@@ -238,7 +239,8 @@ Missed targets and weaknesses:
   configuration, plan builders, frame senders) instead of sharing them from the bench header.
 - The performance probe of the system test reads internal signal names of `kn_dsp`, `kn_fsc`
   and `kn_flk`, so a rename there breaks the system-test build.
-- CI_NOTE
+- `.ci/run` took 666 s (11.1 minutes) on 8 cores on a fresh clone, above the ten-minute
+  aim (lint 50 passed, test 27 passed, elab 30 passed, 34 mutant rows).
 
 Features not built:
 

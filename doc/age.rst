@@ -267,11 +267,10 @@ In the top level
 
 ``kn_top`` connects ``kn_age`` to ``kn_rx`` (``rx_age_now``), ``kn_flk``, ``kn_dsp``,
 ``kn_pbuf``, ``kn_fsc``, ``kn_mtr`` and the register file. In the top level the walk is
-slower than its pacing allows, because ``kn_flk`` serves one aging read at a time and
-``kn_dsp`` handles one age check at a time. Scrub is off at reset, because a row that was
-never written since reset (a meter before table initialization, a packet buffer cell before
-its first frame) reads as uncorrectable. You enable it with ``SCRUB_CTRL`` after table
-initialization.
+slower than its pacing allows, because ``kn_dsp`` handles one age check at a time
+(``kn_flk`` serves up to eight aging reads at once). Scrub is off at reset, because the
+cache's tag rows and the meters hold power-up content until table initialization writes
+them. You enable it with ``SCRUB_CTRL`` after table initialization.
 
 Verification
 ------------

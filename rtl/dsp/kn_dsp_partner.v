@@ -50,11 +50,11 @@ module kn_dsp_partner (
 
   `include "kn_defs.vh"
   `include "kn_dsp_defs.vh"
+  `include "kn_key_order.vh"
 
   localparam integer DEPTH = 64;
   localparam integer COUNT_W = 7;
   localparam integer CHUNKS = 4;
-  localparam integer CHUNK_W = 36;
   localparam integer STRING_W = KN_DSP_ADDR_W + KN_DSP_L4PORT_W;
   localparam integer STATE_W = KN_STATE_WORDS * KN_DSP_WORD_W;
   localparam integer EDIT_W = KN_DSP_EDIT_WORDS * KN_DSP_WORD_W;
@@ -181,18 +181,11 @@ module kn_dsp_partner (
     end
   end
 
-  // Stage 2: compare the two 18-byte strings in chunks, as the parser does
+  // Stage 2: compare the two 18-byte strings in chunks, with the parser's functions
   wire [STRING_W-1:0] src_string = {byte_swap16(s1_src_addr), s1_src_port};
   wire [STRING_W-1:0] dst_string = {byte_swap16(s1_dst_addr), s1_dst_port};
-  wire [CHUNKS-1:0] s1_greater;
-  wire [CHUNKS-1:0] s1_equal;
-
-  generate
-    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_compare
-      assign s1_greater[chunk] = src_string[chunk*CHUNK_W+:CHUNK_W] > dst_string[chunk*CHUNK_W+:CHUNK_W];
-      assign s1_equal[chunk]   = src_string[chunk*CHUNK_W+:CHUNK_W] == dst_string[chunk*CHUNK_W+:CHUNK_W];
-    end
-  endgenerate
+  wire [CHUNKS-1:0] s1_greater = key_chunk_greater(src_string, dst_string);
+  wire [CHUNKS-1:0] s1_equal = key_chunk_equal(src_string, dst_string);
 
   reg s2_valid;
   reg [KN_DSP_ADDR_W-1:0] s2_src_addr;
@@ -222,8 +215,7 @@ module kn_dsp_partner (
   end
 
   // Stage 3: canonical order
-  wire swap = s2_greater[3] || (s2_equal[3] && (s2_greater[2] || (s2_equal[2] &&
-      (s2_greater[1] || (s2_equal[1] && s2_greater[0])))));
+  wire swap = key_swap(s2_greater, s2_equal[3:1]);
 
   reg s3_valid;
   reg [KN_KEY_W-1:0] s3_key;
@@ -558,23 +550,5 @@ module kn_dsp_partner (
     s2_equal[0],
     found_line[KN_KEY_W-1:0]
   };
-
-  function automatic [KN_DSP_ADDR_W-1:0] byte_swap16;
-    input [KN_DSP_ADDR_W-1:0] value;
-    integer b;
-    begin
-      byte_swap16 = {KN_DSP_ADDR_W{1'b0}};
-      for (b = 0; b < 16; b = b + 1) begin
-        byte_swap16[b*8+:8] = value[(15-b)*8+:8];
-      end
-    end
-  endfunction
-
-  function automatic [KN_DSP_L4PORT_W-1:0] byte_swap2;
-    input [KN_DSP_L4PORT_W-1:0] value;
-    begin
-      byte_swap2 = {value[7:0], value[15:8]};
-    end
-  endfunction
 
 endmodule

@@ -47,6 +47,7 @@ module kn_fex_post (
 
   `include "kn_defs.vh"
   `include "kn_fex_ucode.vh"
+  `include "kn_key_order.vh"
 
   localparam integer META_W = KN_FEX_META_W;
   localparam integer FIELDS_W = 16 * 32;
@@ -234,8 +235,8 @@ module kn_fex_post (
   wire [255:0] e2_addr_words = {e2_src_addr, e2_dst_addr};
   wire [143:0] e2_src_string = {e2_src_addr, e2_src_port};
   wire [143:0] e2_dst_string = {e2_dst_addr, e2_dst_port};
-  wire [3:0] e2_greater;
-  wire [3:0] e2_equal;
+  wire [3:0] e2_greater = key_chunk_greater(e2_src_string, e2_dst_string);
+  wire [3:0] e2_equal = key_chunk_equal(e2_src_string, e2_dst_string);
 
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_v4_group
@@ -255,10 +256,6 @@ module kn_fex_post (
       assign e2_addr_group[g] = {2'd0, e2_addr_words[g*64+48+:16]} +
           {2'd0, e2_addr_words[g*64+32+:16]} + {2'd0, e2_addr_words[g*64+16+:16]} +
           {2'd0, e2_addr_words[g*64+:16]};
-    end
-    for (g = 0; g < 4; g = g + 1) begin : g_compare
-      assign e2_greater[g] = e2_src_string[g*36+:36] > e2_dst_string[g*36+:36];
-      assign e2_equal[g]   = e2_src_string[g*36+:36] == e2_dst_string[g*36+:36];
     end
   endgenerate
 
@@ -308,8 +305,7 @@ module kn_fex_post (
   end
 
   // Stage 3: canonical key and second sums
-  wire e3_swap = e3_greater[3] || (e3_equal[3] && (e3_greater[2] || (e3_equal[2] &&
-      (e3_greater[1] || (e3_equal[1] && e3_greater[0])))));
+  wire e3_swap = key_swap(e3_greater, e3_equal[3:1]);
   wire [127:0] e3_addr_a = e3_swap ? e3_dst_addr : e3_src_addr;
   wire [127:0] e3_addr_b = e3_swap ? e3_src_addr : e3_dst_addr;
   wire [15:0] e3_port_a = e3_swap ? e3_dst_port : e3_src_port;
@@ -598,29 +594,10 @@ module kn_fex_post (
     end
   endfunction
 
-  // Reverse byte order so a network-order string lands byte 0 first
-  function automatic [127:0] byte_swap16;
-    input [127:0] value;
-    integer b;
-    begin
-      byte_swap16 = 128'd0;
-      for (b = 0; b < 16; b = b + 1) begin
-        byte_swap16[b*8+:8] = value[(15-b)*8+:8];
-      end
-    end
-  endfunction
-
   function automatic [31:0] byte_swap4;
     input [31:0] value;
     begin
       byte_swap4 = {value[7:0], value[15:8], value[23:16], value[31:24]};
-    end
-  endfunction
-
-  function automatic [15:0] byte_swap2;
-    input [15:0] value;
-    begin
-      byte_swap2 = {value[7:0], value[15:8]};
     end
   endfunction
 

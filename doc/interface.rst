@@ -980,6 +980,10 @@ status ``ALIAS`` cannot change the other flow's line, so its ``write``, ``insert
 
 The order in which packets of different flows reach the cache, the meters or the
 bucket table is free, except that inserts into one bucket are decided in retire order.
+An auto-insert is decided at its lookup, not at a retire, so when it meets an ``insert``
+retire or a ``pair`` of another key in one bucket either of them can take the lower free
+slot. The entry indices of such flows, and what firmware derives from them, are then free
+between those slots.
 
 Table update rules
 ~~~~~~~~~~~~~~~~~~

@@ -750,8 +750,11 @@ void RefModel::partner_command(RefPacket &packet) {
   const unsigned age_class = (packet.retire.done >> 12) & 7;
   uint32_t state[4];
   for (unsigned i = 0; i < 4; i++) state[i] = packet.retire.bank[22 + i];
+  // A partner lookup that answers POISONED (line or slot poison) relearns the entry whatever
+  // marker the lost line held
   int target = entry;
-  const bool poisoned = entry >= 0 && (slot(uint32_t(entry) / 8, entry % 8) & kSlotPoison);
+  const bool poisoned = entry >= 0 && ((line_at(entry_address(entry))[kLineHw] & kHwPoison) ||
+                                       (slot(uint32_t(entry) / 8, entry % 8) & kSlotPoison));
   if (entry >= 0 && !reply && !poisoned) {
     refresh(entry);
     packet.partner_failed = true;

@@ -578,6 +578,22 @@ bool full_bucket(const Options &options, int argc, char **argv, std::string *sum
   return nat.finish(summary);
 }
 
+// One bucket: two translated SYNs back to back, so that the second SYN's auto-insert can take
+// its slot before the first SYN's pair, and the second connection's server answer
+bool full_bucket_min(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_full_bucket_min");
+  nat.item.bucket_log2 = 0;
+  if (!nat.load("nat_full_bucket_min", summary)) return false;
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    nat.send(1.0);
+    if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
+    nat.check_pairs(pair_failed, nat.pop_log(), {});
+  };
+  return nat.finish(summary);
+}
+
 // One bucket: the next connection takes the slot of one that ended by RST and is given the
 // same translated tuple towards the same server
 bool reuse(const Options &options, int argc, char **argv, std::string *summary) {
@@ -980,6 +996,7 @@ const ExtraRunAdder adder({
     {"nat_model", false, model_only},
     {"nat_sessions", false, sessions},
     {"nat_full_bucket", false, full_bucket},
+    {"nat_full_bucket_min", false, full_bucket_min},
     {"nat_reuse", false, reuse},
     {"nat_watchdog", false, watchdog},
     {"nat_parity", false, parity},

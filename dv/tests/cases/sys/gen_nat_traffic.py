@@ -193,6 +193,18 @@ def full_bucket_case(out):
     script.write(out, "nat_full_bucket")
 
 
+def full_bucket_min_case(out):
+    """The smallest traffic that shows the stall of nat_full_bucket: two translated SYNs of one
+    bucket sent back to back, and the second connection's server answer."""
+    script = Script()
+    first = Session(script, 1, ("10.4.1.4", 41001), ("203.0.113.41", 3001), True)
+    second = Session(script, 2, ("10.4.2.4", 41002), ("203.0.113.42", 3002), True)
+    first.send("client", "S")
+    second.send("client", "S")
+    second.send("server", "SA")
+    script.write(out, "nat_full_bucket_min")
+
+
 def reuse_case(out):
     """One bucket: a translated connection ends by RST, and the next one takes its slot, so
     it is given the same translated tuple towards the same server."""
@@ -238,6 +250,7 @@ def main():
     print(f"writing translated-flow traffic to {args.out}")
     sessions_case(args.out)
     full_bucket_case(args.out)
+    full_bucket_min_case(args.out)
     reuse_case(args.out)
     recovery_case(args.out, "nat_watchdog", 41, 12)
     recovery_case(args.out, "nat_parity", 42, 24)

@@ -71,6 +71,7 @@ unsigned RefAging::expire(RefModel &model, uint32_t now) const {
 }
 
 void RefAging::age_out(RefModel &model, uint32_t entry) {
+  model.replayable_ = false;
   model.set_slot(entry / kWays, entry % kWays, 0);
   model.entries_[entry].valid = false;
   model.counters_[kCntDeletes]++;
@@ -119,6 +120,7 @@ void RefAging::copy_entry(const RefModel &from, RefModel &to, uint32_t entry) {
 void RefAging::resolve(RefModel &model, uint64_t packet, bool expired) {
   auto found = branches_.find(packet);
   if (found == branches_.end()) return;
+  model.replayable_ = false;
   if (expired) {
     const Branch &branch = found->second;
     const RefModel &gone = *branch.expired;
@@ -133,6 +135,7 @@ void RefAging::resolve(RefModel &model, uint64_t packet, bool expired) {
 }
 
 void RefAging::set_stamp(RefModel &model, uint32_t entry, uint32_t stamp) {
+  model.replayable_ = false;
   Line &line = model.line_at(model.entry_address(entry));
   for (unsigned i = 0; i < 4; i++) line[kLineStamp + i] = uint8_t(stamp >> (8 * i));
   RefEntry &record = model.entries_[entry];
@@ -140,6 +143,7 @@ void RefAging::set_stamp(RefModel &model, uint32_t entry, uint32_t stamp) {
 }
 
 void RefAging::clear_table(RefModel &model) {
+  model.replayable_ = false;
   model.table_.clear();
   for (auto &[entry, record] : model.entries_) record.valid = false;
 }

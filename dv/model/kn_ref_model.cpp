@@ -126,9 +126,10 @@ bool tuser_error(uint64_t tuser) { return (tuser >> 4) & 1; }
 unsigned tuser_reason(uint64_t tuser) { return (tuser >> 8) & 0xff; }
 uint64_t tuser_timestamp(uint64_t tuser) { return tuser >> 16; }
 
-RefModel::RefModel(const RefConfig &config) : config_(config) {}
+RefModel::RefModel(const RefConfig &config) : config_(config), initial_config_(config) {}
 
 void RefModel::configure_meter(unsigned index, const MeterConfig &meter) {
+  journal_.push_back([index, meter](RefModel &model) { model.configure_meter(index, meter); });
   meters_.configure(index, meter.cir, meter.cbs, meter.ebs, meter.aware);
 }
 
@@ -151,6 +152,8 @@ uint64_t RefModel::slot(uint32_t bucket, unsigned way) {
 }
 
 void RefModel::set_slot(uint32_t bucket, unsigned way, uint64_t value) {
+  // A slot freed in the bucket ends every choice with the inserts before it
+  if ((slot(bucket, way) & kSlotValid) && !(value & kSlotValid)) recent_inserts_.erase(bucket);
   put64(line_at(bucket_address(bucket)).data() + 8 * way, value);
 }
 
@@ -172,8 +175,10 @@ unsigned RefModel::uncertain_packets() const {
 
 const RefPacket &RefModel::receive(const std::vector<uint8_t> &frame, uint64_t tuser,
                                    bool injected) {
+  journal_.push_back([frame, tuser, injected](RefModel &model) { model.receive(frame, tuser, injected); });
   packets_.emplace_back();
   RefPacket &packet = packets_.back();
+  packet.owner = this;
   packet.index = packets_.size() - 1;
   packet.injected = injected;
   packet.frame = frame;
@@ -273,6 +278,8 @@ uint64_t RefModel::bucket_line_of(const std::vector<uint8_t> &frame) const {
 
 bool RefModel::preload(const std::vector<uint8_t> &frame, const uint32_t state[4],
                        unsigned age_class) {
+  const std::array<uint32_t, 4> words = {state[0], state[1], state[2], state[3]};
+  journal_.push_back([frame, words, age_class](RefModel &model) { model.preload(frame, words.data(), age_class); });
   ParseConfig parse_config;
   parse_config.seed = config_.seed;
   const ParseResult parsed = parse_frame(frame, FrameInfo(), parse_config);
@@ -337,7 +344,7 @@ RefModel::Lookup RefModel::lookup(const RefPacket &packet, bool syn) {
   if (config_.auto_insert && syn) {
     const uint32_t state[4] = {};
     int entry = -1;
-    if (!insert(packet, state, 0, &entry)) {
+    if (!insert(packet, state, 0, &entry, packet.index, kInsertOwn, true)) {
       result.status = kStatusTableFull;
       return result;
     }
@@ -351,10 +358,19 @@ RefModel::Lookup RefModel::lookup(const RefPacket &packet, bool syn) {
 }
 
 bool RefModel::insert(const RefPacket &packet, const uint32_t state[4], unsigned age_class,
-                      int *entry) {
+                      int *entry, uint64_t owner, unsigned kind, bool at_lookup) {
   const uint32_t bucket = uint32_t(packet.hash) & (buckets() - 1);
-  for (unsigned way = 0; way < 8; way++) {
+
+  // Take the slot of a choice taken the other way, when it is free
+  int forced = -1;
+  auto found = kind == kInsertNone ? forced_slots_.end() : forced_slots_.find({owner, kind});
+  if (found != forced_slots_.end()) {
+    if (slot(bucket, found->second) & kSlotValid) replayable_ = false;
+    else forced = int(found->second);
+  }
+  for (unsigned way = forced < 0 ? 0 : unsigned(forced); way < 8; way++) {
     if (slot(bucket, way) & kSlotValid) continue;
+    if (kind != kInsertNone) note_insert(bucket, {owner, kind, at_lookup, way});
 
     // Entry line first, then the slot
     const uint32_t index = bucket * 8 + way;
@@ -380,6 +396,49 @@ bool RefModel::insert(const RefPacket &packet, const uint32_t state[4], unsigned
   }
   counters_[kCntTableFull]++;
   return false;
+}
+
+// Each insert into a bucket can be decided before the run of inserts of the other kind just
+// before it, back to the last freed slot. Without a freed slot the slots follow the order of
+// decision, so the inserts are kept in slot order.
+void RefModel::note_insert(uint32_t bucket, const InsertEvent &event) {
+  std::vector<InsertEvent> &recent = recent_inserts_[bucket];
+  auto position = recent.begin();
+  while (position != recent.end() && position->way < event.way) ++position;
+  const size_t end = size_t(position - recent.begin());
+  recent.insert(position, event);
+
+  size_t start = end;
+  while (start > 0) {
+    const InsertEvent &before = recent[start - 1];
+    const uint64_t distance = event.packet > before.packet ? event.packet - before.packet : before.packet - event.packet;
+    if (before.at_lookup == event.at_lookup || before.packet == event.packet || distance >= kMeetWindow) break;
+    start--;
+    SlotChoice choice;
+    choice.bucket = bucket;
+    choice.moves.push_back({event.packet, event.kind, event.way, recent[start].way});
+    for (size_t k = start; k < end; k++) {
+      const unsigned to = k + 1 < end ? recent[k + 1].way : event.way;
+      choice.moves.push_back({recent[k].packet, recent[k].kind, recent[k].way, to});
+    }
+    choices_.push_back(choice);
+  }
+}
+
+std::unique_ptr<RefModel> RefModel::with_choice(const SlotChoice &choice) const {
+  if (!replayable_) return nullptr;
+  std::unique_ptr<RefModel> model(new RefModel(initial_config_));
+  model->forced_slots_ = forced_slots_;
+  for (const SlotMove &move : choice.moves) model->forced_slots_[{move.packet, move.kind}] = move.to;
+  model->taken_ = taken_ + 1;
+  for (const auto &step : journal_) step(*model);
+  if (!model->replayable_ || model->packets_.size() != packets_.size()) return nullptr;
+  return model;
+}
+
+void RefModel::adopt(RefModel &&other) {
+  *this = std::move(other);
+  for (RefPacket &packet : packets_) packet.owner = this;
 }
 
 void RefModel::run_firmware(RefPacket &packet) {
@@ -463,7 +522,7 @@ void RefModel::retire(RefPacket &packet) {
     uint32_t state[4];
     for (unsigned i = 0; i < 4; i++) state[i] = packet.retire.bank[28 + i];
     int entry = -1;
-    insert(packet, state, age_class, &entry);
+    insert(packet, state, age_class, &entry, packet.index, kInsertOwn, false);
     return;
   }
   if (status == kStatusTableFull || status == kStatusLookupError) {
@@ -498,6 +557,31 @@ std::vector<std::string> RefModel::compare_table(
     const std::function<Line(uint64_t address)> &read_line) const {
   std::vector<std::string> mismatches;
 
+  // A choice of slot order that no output showed may have gone either way: the block's table
+  // then holds the moved entries in their other slots
+  std::map<uint32_t, uint32_t> moved;
+  std::map<uint32_t, uint32_t> moved_to;
+  for (const SlotChoice &choice : choices_) {
+    const uint64_t address = bucket_address(choice.bucket);
+    auto known = table_.find(address);
+    if (known == table_.end()) continue;
+    const Line seen = read_line(address);
+    bool fits = true;
+    for (const SlotMove &move : choice.moves) {
+      const uint64_t want = get64(known->second.data() + 8 * move.from);
+      fits &= (want & kSlotValid) && get64(seen.data() + 8 * move.to) == want && !moved.count(choice.bucket * 8 + move.to);
+    }
+    if (!fits) continue;
+    for (const SlotMove &move : choice.moves) {
+      moved[choice.bucket * 8 + move.to] = choice.bucket * 8 + move.from;
+      moved_to[choice.bucket * 8 + move.from] = choice.bucket * 8 + move.to;
+    }
+  }
+  auto place = [&](uint32_t entry) {
+    auto found = moved.find(entry);
+    return found == moved.end() ? entry : found->second;
+  };
+
   // Every bucket: slot valid and poison bits, and the signature of a valid slot
   for (uint32_t bucket = 0; bucket < buckets(); bucket++) {
     const uint64_t address = bucket_address(bucket);
@@ -505,7 +589,8 @@ std::vector<std::string> RefModel::compare_table(
     const Line expected = known == table_.end() ? Line{} : known->second;
     const Line seen = read_line(address);
     for (unsigned way = 0; way < 8; way++) {
-      const uint64_t want = get64(expected.data() + 8 * way);
+      const uint32_t from = place(bucket * 8 + way) % 8;
+      const uint64_t want = get64(expected.data() + 8 * from);
       const uint64_t have = get64(seen.data() + 8 * way);
       uint64_t mask = (want & kSlotValid) ? (kSlotValid | kSlotPoison | 0xffffffffull)
                                           : (kSlotValid | kSlotPoison);
@@ -520,7 +605,8 @@ std::vector<std::string> RefModel::compare_table(
   // Every live entry: its key, and a stamp, class and state that the flow has had
   for (const auto &[entry, record] : entries_) {
     if (!record.valid) continue;
-    const Line seen = read_line(entry_address(entry));
+    auto target = moved_to.find(entry);
+    const Line seen = read_line(entry_address(target == moved_to.end() ? entry : target->second));
     const std::string name = "entry " + std::to_string(entry);
     if (std::memcmp(seen.data(), record.key.data(), 40) != 0) {
       mismatches.push_back(name + ": key differs");
@@ -620,6 +706,7 @@ int RefModel::find_entry(const Key &key) const {
 }
 
 bool RefModel::poison(const Key &key, bool slot_too) {
+  journal_.push_back([key, slot_too](RefModel &model) { model.poison(key, slot_too); });
   const int entry = find_entry(key);
   if (entry < 0) return false;
   line_at(entry_address(entry))[kLineHw] |= kHwPoison;
@@ -766,7 +853,7 @@ void RefModel::partner_command(RefPacket &packet) {
     partner.key = key;
     partner.hash = hash;
     partner.timestamp = packet.timestamp;
-    if (!insert(partner, state, age_class, &target)) {
+    if (!insert(partner, state, age_class, &target, packet.index, kInsertPartner, false)) {
       packet.partner_failed = true;
       counters_[kCntPairFailed]++;
       return;

@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <functional>
 #include <map>
+#include <memory>
 #include <set>
 #include <string>
 #include <vector>
@@ -21,6 +22,7 @@ typedef void (*kn_entry_fn)(void);
 namespace kn {
 
 struct RefPacket;
+class RefModel;
 
 using Line = std::array<uint8_t, 64>;
 
@@ -155,6 +157,9 @@ struct RefPacket {
   uint64_t partner_hash = 0;
   int partner_entry = -1;
   bool partner_failed = false;
+
+  // Model that decided the packet, for the scoreboard's slot-order choices
+  RefModel *owner = nullptr;
 };
 
 // One flow entry as the table should hold it, with every version it went through
@@ -164,6 +169,23 @@ struct RefEntry {
   std::vector<Line> history;
   bool inexact = false;
   bool reply = false;
+};
+
+// Inserts of one bucket whose order the specification leaves free ("Flow order"): an
+// auto-insert and the retire-time inserts and pairs of other keys just before it in the
+// model's order, or a retire-time insert or pair and the auto-inserts just before it. The
+// model decided the last insert last; in the other order it is decided before the others,
+// takes the first one's slot and moves each of them one slot up.
+struct SlotMove {
+  uint64_t packet = 0;
+  unsigned kind = 0;
+  unsigned from = 0;
+  unsigned to = 0;
+};
+
+struct SlotChoice {
+  uint32_t bucket = 0;
+  std::vector<SlotMove> moves;
 };
 
 class RefModel {
@@ -207,8 +229,14 @@ class RefModel {
 
   // Recovery cases: firmware, faults and injected errors
   using Key = std::array<uint8_t, 40>;
-  void set_firmware(const kn_entry_fn *entries) { config_.entries = entries; }
-  void set_fault_rule(const std::function<unsigned(const RefPacket &)> &rule) { config_.fault_rule = rule; }
+  void set_firmware(const kn_entry_fn *entries) {
+    journal_.push_back([entries](RefModel &model) { model.set_firmware(entries); });
+    config_.entries = entries;
+  }
+  void set_fault_rule(const std::function<unsigned(const RefPacket &)> &rule) {
+    journal_.push_back([rule](RefModel &model) { model.set_fault_rule(rule); });
+    config_.fault_rule = rule;
+  }
   bool key_of(const std::vector<uint8_t> &frame, Key *key, uint64_t *hash) const;
   int find_entry(const Key &key) const;
 
@@ -218,20 +246,41 @@ class RefModel {
   bool poison(const Key &key, bool slot);
 
   // The next lookup of the flow that reads DRAM fails
-  void fail_next_lookup(const Key &key) { failing_lookups_.insert(key); }
+  void fail_next_lookup(const Key &key) {
+    journal_.push_back([key](RefModel &model) { model.fail_next_lookup(key); });
+    failing_lookups_.insert(key);
+  }
 
   // A counter event that follows from an injection, such as an aborted transmit
-  void count_event(unsigned counter) { counters_[counter]++; }
+  void count_event(unsigned counter) {
+    journal_.push_back([counter](RefModel &model) { model.count_event(counter); });
+    counters_[counter]++;
+  }
 
   // The flow's bucket slot may carry the poison bit in DRAM at the end
   // Translated flows: partner commands on, and the partner key of a retired packet
-  void set_partner_commands(bool on) { config_.partner_commands = on; }
+  void set_partner_commands(bool on) {
+    journal_.push_back([on](RefModel &model) { model.set_partner_commands(on); });
+    config_.partner_commands = on;
+  }
   bool partner_key_of(const RefPacket &packet, Key *key, uint64_t *hash) const;
 
   void loosen_slot_poison(const Key &key) {
+    journal_.push_back([key](RefModel &model) { model.loosen_slot_poison(key); });
     const int entry = find_entry(key);
     if (entry >= 0) loose_slot_poison_.insert(uint32_t(entry));
   }
+
+  // Slot-order choices met so far, and a model that replays every input with one of them taken
+  // the other way (and every choice taken before kept), or null when the inputs cannot be
+  // replayed. Packets further apart than kMeetWindow in sequence are not taken to meet.
+  static constexpr uint64_t kMeetWindow = 1024;
+  const std::vector<SlotChoice> &slot_choices() const { return choices_; }
+  std::unique_ptr<RefModel> with_choice(const SlotChoice &choice) const;
+  size_t choices_taken() const { return taken_; }
+
+  // Take over another model, as the one that decides the packets from now on
+  void adopt(RefModel &&other);
 
  private:
   struct Lookup {
@@ -240,8 +289,22 @@ class RefModel {
     Line line{};
   };
 
+  // Insert kinds: the packet's own insert (auto-insert or retire) and its partner's
+  static constexpr unsigned kInsertOwn = 0;
+  static constexpr unsigned kInsertPartner = 1;
+  static constexpr unsigned kInsertNone = 2;
+
+  struct InsertEvent {
+    uint64_t packet = 0;
+    unsigned kind = 0;
+    bool at_lookup = false;
+    unsigned way = 0;
+  };
+
   Lookup lookup(const RefPacket &packet, bool syn);
-  bool insert(const RefPacket &packet, const uint32_t state[4], unsigned age_class, int *entry);
+  bool insert(const RefPacket &packet, const uint32_t state[4], unsigned age_class, int *entry,
+              uint64_t owner = 0, unsigned kind = kInsertNone, bool at_lookup = false);
+  void note_insert(uint32_t bucket, const InsertEvent &event);
   void retire(RefPacket &packet);
   void run_firmware(RefPacket &packet);
   void partner_command(RefPacket &packet);
@@ -267,6 +330,16 @@ class RefModel {
   unsigned next_seq_ = 0;
   std::set<Key> failing_lookups_;
   std::set<uint32_t> loose_slot_poison_;
+
+  // Inputs in order, for a replay with other slot choices, and the choices themselves. A model
+  // that aging changed behind its inputs cannot be replayed.
+  std::vector<std::function<void(RefModel &)>> journal_;
+  bool replayable_ = true;
+  RefConfig initial_config_;
+  std::map<uint32_t, std::vector<InsertEvent>> recent_inserts_;
+  std::vector<SlotChoice> choices_;
+  std::map<std::pair<uint64_t, unsigned>, unsigned> forced_slots_;
+  size_t taken_ = 0;
 
   // Aging of entries (kn_ref_age.h)
   friend class RefAging;

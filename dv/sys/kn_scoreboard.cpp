@@ -46,31 +46,117 @@ void Scoreboard::check(bool ok, const std::string &text) {
   if (messages_.size() < 40) messages_.push_back(text);
 }
 
+std::vector<Scoreboard::Expected> Scoreboard::expected_of(const RefPacket &packet, unsigned dest,
+                                                           uint64_t ingress_cycle) const {
+  // Every list of outputs the packet may have, the model's own first
+  std::vector<std::vector<const RefOutput *>> lists;
+  lists.push_back(outputs_to(packet.outputs, dest));
+  if (packet.meter_order_free) {
+    for (const auto &alternative : packet.alternatives) lists.push_back(outputs_to(alternative, dest));
+  }
+  size_t most = 0;
+  for (const auto &list : lists) most = std::max(most, list.size());
+
+  std::vector<Expected> outputs;
+  for (size_t k = 0; k < most; k++) {
+    Expected expected;
+    expected.packet = packet.index;
+    expected.output = unsigned(k);
+    expected.ingress_cycle = ingress_cycle;
+    expected.model_sends = k < lists[0].size();
+    for (const auto &list : lists) {
+      if (k < list.size()) expected.candidates.push_back(*list[k]);
+      else expected.optional = true;
+    }
+    outputs.push_back(expected);
+  }
+  return outputs;
+}
+
 void Scoreboard::expect(const RefPacket &packet, uint64_t ingress_cycle) {
+  if (packet.owner) model_ = packet.owner;
   for (unsigned dest : {kDestMac, kDestHost}) {
     std::deque<Expected> &queue = dest == kDestMac ? mac_ : host_;
+    for (const Expected &expected : expected_of(packet, dest, ingress_cycle)) queue.push_back(expected);
+  }
+}
 
-    // Every list of outputs the packet may have, the model's own first
-    std::vector<std::vector<const RefOutput *>> lists;
-    lists.push_back(outputs_to(packet.outputs, dest));
-    if (packet.meter_order_free) {
-      for (const auto &alternative : packet.alternatives) lists.push_back(outputs_to(alternative, dest));
+// Outputs already seen must stay as the model gave them, so a choice is taken only when every
+// packet before the first pending one keeps its outputs
+bool Scoreboard::take_slot_choice(const Expected &pending, const SentFrame &frame, unsigned dest) {
+  if (!model_) return false;
+  uint64_t first_pending = pending.packet;
+  for (const auto *queue : {&mac_, &host_}) {
+    if (!queue->empty()) first_pending = std::min(first_pending, queue->front().packet);
+  }
+  const auto &choices = model_->slot_choices();
+  unsigned tries = 0;
+  for (size_t i = choices.size(); i-- > 0 && tries < 8;) {
+    const SlotChoice &choice = choices[i];
+    uint64_t first = pending.packet + 1;
+    std::vector<uint64_t> identity = {choice.bucket};
+    for (const SlotMove &move : choice.moves) {
+      first = std::min(first, move.packet);
+      identity.insert(identity.end(), {move.packet, move.kind, move.to});
     }
-    size_t most = 0;
-    for (const auto &list : lists) most = std::max(most, list.size());
+    if (first > pending.packet || !choices_tried_.insert(identity).second) continue;
+    tries++;
+    std::unique_ptr<RefModel> other = model_->with_choice(choice);
+    if (!other) continue;
 
-    for (size_t k = 0; k < most; k++) {
-      Expected expected;
-      expected.packet = packet.index;
-      expected.output = unsigned(k);
-      expected.ingress_cycle = ingress_cycle;
-      expected.model_sends = k < lists[0].size();
-      for (const auto &list : lists) {
-        if (k < list.size()) expected.candidates.push_back(*list[k]);
-        else expected.optional = true;
+    // The frame must be the packet's output in the other order
+    const RefPacket &packet = other->packets()[pending.packet];
+    const auto outputs = expected_of(packet, dest, pending.ingress_cycle);
+    bool same = false;
+    if (pending.output < outputs.size()) {
+      for (const RefOutput &candidate : outputs[pending.output].candidates) {
+        std::string why;
+        same |= output_matches(candidate, frame.bytes, &why) && ((frame.tuser ^ candidate.tuser) & ~kPortMask) == 0;
       }
-      queue.push_back(expected);
     }
+    if (!same) continue;
+    bool kept = true;
+    for (uint64_t n = std::min(first, first_pending); n < first_pending && kept; n++) {
+      const auto &before = model_->packets()[n].outputs;
+      const auto &after = other->packets()[n].outputs;
+      kept = before.size() == after.size();
+      for (size_t k = 0; kept && k < before.size(); k++) kept = before[k].frame == after[k].frame;
+    }
+    if (!kept) continue;
+
+    std::string moves;
+    for (const SlotMove &move : choice.moves) {
+      moves += " packet " + std::to_string(move.packet) + (move.kind ? " pair " : " insert ") +
+               std::to_string(move.from) + " to " + std::to_string(move.to) + ",";
+    }
+    moves.pop_back();
+    std::printf("  slot order of bucket %u taken the other way:%s\n", choice.bucket, moves.c_str());
+    model_->adopt(std::move(*other));
+    slot_choices_taken_++;
+    refresh();
+    return true;
+  }
+  return false;
+}
+
+// Predict every pending output again, keeping what was already matched of each packet
+void Scoreboard::refresh() {
+  for (unsigned dest : {kDestMac, kDestHost}) {
+    std::deque<Expected> &queue = dest == kDestMac ? mac_ : host_;
+    std::deque<Expected> rebuilt;
+    for (size_t i = 0; i < queue.size();) {
+      const uint64_t packet = queue[i].packet;
+      const unsigned first = queue[i].output;
+      const uint64_t ingress = queue[i].ingress_cycle;
+      const bool aborted = queue[i].aborted;
+      while (i < queue.size() && queue[i].packet == packet) i++;
+      for (Expected expected : expected_of(model_->packets()[packet], dest, ingress)) {
+        if (expected.output < first) continue;
+        expected.aborted = aborted;
+        rebuilt.push_back(expected);
+      }
+    }
+    queue.swap(rebuilt);
   }
 }
 
@@ -118,6 +204,10 @@ void Scoreboard::match(std::deque<Expected> &queue, const SentFrame &frame, unsi
     if (!queue[i].optional && dest != kDestHost) break;
   }
 
+  if (found == queue.size() && take_slot_choice(queue.front(), frame, dest)) {
+    match(queue, frame, dest);
+    return;
+  }
   if (found == queue.size()) {
     const Expected &expected = queue.front();
     check(false, std::string(stream) + " frame " + std::to_string(count) + " (packet " +

@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -59,6 +60,7 @@ class Scoreboard {
   uint64_t last_output_cycle() const { return last_output_; }
   uint64_t punts_skipped() const { return punts_skipped_; }
   uint64_t order_free_resolved() const { return order_free_resolved_; }
+  uint64_t slot_choices_taken() const { return slot_choices_taken_; }
 
   // Recovery cases: counters whose value the case works out from its injections, in place
   // of the value seen at the ports or zero
@@ -81,6 +83,12 @@ class Scoreboard {
 
   void check(bool ok, const std::string &text);
   void match(std::deque<Expected> &queue, const SentFrame &frame, unsigned dest);
+  std::vector<Expected> expected_of(const RefPacket &packet, unsigned dest, uint64_t ingress_cycle) const;
+
+  // Take the other order of a slot choice of the model when that explains a frame the model
+  // does not give, and predict every pending output again from that order
+  bool take_slot_choice(const Expected &expected, const SentFrame &frame, unsigned dest);
+  void refresh();
 
   std::deque<Expected> mac_;
   std::deque<Expected> host_;
@@ -99,6 +107,9 @@ class Scoreboard {
   int64_t drop_adjust_ = 0;
   int64_t tx_adjust_ = 0;
   std::map<unsigned, uint64_t> counter_overrides_;
+  RefModel *model_ = nullptr;
+  uint64_t slot_choices_taken_ = 0;
+  std::set<std::vector<uint64_t>> choices_tried_;
 };
 
 }  // namespace sys

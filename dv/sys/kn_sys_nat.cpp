@@ -49,6 +49,7 @@ struct Step {
   int after = -1;
   uint64_t wait = 0;
   int reply_to = -1;
+  unsigned phase = 0;
 };
 
 bool read_steps(const std::string &path, size_t frames, std::vector<Step> *steps, std::string *error) {
@@ -61,7 +62,7 @@ bool read_steps(const std::string &path, size_t frames, std::vector<Step> *steps
   while (std::getline(file, line)) {
     std::istringstream fields(line);
     Step step;
-    if (!(fields >> step.frame >> step.stream >> step.after >> step.wait >> step.reply_to) ||
+    if (!(fields >> step.frame >> step.stream >> step.after >> step.wait >> step.reply_to >> step.phase) ||
         step.frame >= frames || step.after >= int(frames) || step.reply_to >= int(frames)) {
       *error = path + ": cannot parse \"" + line + "\"";
       return false;
@@ -296,22 +297,25 @@ class NatCase {
 
   // Send every step. A step waits for its stream's previous step and for its gate frame to
   // have left the block, and a reply frame is addressed to its session's translated tuple.
-  void send(double load) {
+  void send(double load, unsigned phase = 0) {
     configure_meters();
-    packet_of_.assign(frames_.size(), -1);
+    if (phase == 0) packet_of_.assign(frames_.size(), -1);
     const size_t base = model().packets().size();
     size_t pushed = 0;
     std::map<unsigned, std::vector<size_t>> streams;
-    for (size_t i = 0; i < steps_.size(); i++) streams[steps_[i].stream].push_back(i);
+    for (size_t i = 0; i < steps_.size(); i++) {
+      if (steps_[i].phase == phase) streams[steps_[i].stream].push_back(i);
+    }
     std::map<unsigned, size_t> next;
     std::vector<uint64_t> opened(steps_.size(), 0);
     std::vector<uint64_t> cumulative;
     uint64_t next_slot = bench_->cycle();
     uint64_t last_progress = bench_->cycle();
-    size_t remaining = steps_.size();
+    size_t remaining = 0;
+    for (const auto &stream : streams) remaining += stream.second.size();
     uint64_t missing = 0;
     unsigned turn = 0;
-    note("sending " + std::to_string(steps_.size()) + " frames in " + std::to_string(streams.size()) + " streams");
+    note("sending " + std::to_string(remaining) + " frames in " + std::to_string(streams.size()) + " streams");
 
     while (true) {
       collect(&last_progress);
@@ -590,6 +594,112 @@ bool full_bucket_min(const Options &options, int argc, char **argv, std::string 
     nat.send(1.0);
     if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
     nat.check_pairs(pair_failed, nat.pop_log(), {});
+  };
+  return nat.finish(summary);
+}
+
+// Cache data rows of one SECDED-protected 64-byte line, data first in each 72-bit codeword
+constexpr unsigned kCacheSets = 512;
+constexpr unsigned kCacheWays = 8;
+constexpr unsigned kCodeword = 72;
+constexpr unsigned kStateCodeword = 6;
+
+// The cache row that holds a flow's line, found by the key in its first 40 bytes, or -1
+int cache_row(KnRamBackdoor &data, const kn::RefModel::Key &key, uint64_t hash) {
+  const unsigned set = unsigned(hash & (kCacheSets - 1));
+  for (unsigned way = 0; way < kCacheWays; way++) {
+    const uint32_t row = set * kCacheWays + way;
+    bool same = true;
+    for (unsigned byte = 0; byte < key.size() && same; byte++) {
+      unsigned value = 0;
+      for (unsigned bit = 0; bit < 8; bit++) value |= unsigned(data.get(row, kCodeword * (byte / 8) + 8 * (byte % 8) + bit)) << bit;
+      same = value == key[byte];
+    }
+    if (same) return int(row);
+  }
+  return -1;
+}
+
+// A translated connection whose reply entry, and then its original entry, take a double-bit
+// error in their cache lines. The server's next frame finds the reply entry poisoned, and the
+// client's SYN relearns the original entry with a pair that relearns the reply entry.
+bool poisoned_reply(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_poisoned_reply");
+  if (!nat.load("nat_poisoned_reply", summary)) return false;
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    const uint32_t uncorrected = nat.read(KN_COUNTER_REG(kn::kCntEccUncorrected));
+    nat.send(0.5, 0);
+
+    // Frames of the case: the first and second SYN, and the server frame of phase 1
+    std::vector<int> syns;
+    int lost = -1;
+    for (const Step &step : nat.steps()) {
+      if (step.reply_to >= 0 && std::find(syns.begin(), syns.end(), step.reply_to) == syns.end()) syns.push_back(step.reply_to);
+      if (step.phase == 1 && lost < 0) lost = int(step.frame);
+    }
+    const kn::RefPacket *first = syns.empty() ? nullptr : nat.packet(syns[0]);
+    if (!first || first->partner != kn::kPartnerPair || first->partner_failed || first->partner_entry < 0) {
+      nat.fail("the first SYN made no pair in the model");
+      return;
+    }
+    const kn::RefModel::Key reply_key = first->partner_key;
+    const uint64_t reply_hash = first->partner_hash;
+    const int reply_entry = first->partner_entry;
+    const kn::RefModel::Key original_key = first->key;
+    const uint64_t original_hash = first->hash;
+
+    // Two bits of the state codeword of each line, the reply entry's first
+    KnRamBackdoor data(nat.context(), KnRamBackdoor::find(nat.context(), "u_fsc.u_data"));
+    auto poison = [&](const kn::RefModel::Key &key, uint64_t hash, const std::string &name) {
+      const int row = cache_row(data, key, hash);
+      if (row < 0) {
+        nat.fail("the " + name + " is not in the cache, so its line cannot be poisoned");
+        return false;
+      }
+      data.flip(uint32_t(row), kCodeword * kStateCodeword + 3);
+      data.flip(uint32_t(row), kCodeword * kStateCodeword + 17);
+      nat.model().poison(key, false);
+      nat.note("two bits flipped in cache row " + std::to_string(row) + ", the " + name + "'s line");
+      return true;
+    };
+    if (!poison(reply_key, reply_hash, "reply entry")) return;
+    nat.send(0.5, 1);
+    const kn::RefPacket *dropped = nat.packet(lost);
+    if (!dropped || dropped->status != 5 || !dropped->outputs.empty()) {
+      nat.fail("the model does not drop the server frame as POISONED");
+    }
+    if (!poison(original_key, original_hash, "original entry")) return;
+    nat.send(0.5, 2);
+
+    // The second SYN relearns its entry, and its pair relearns the reply entry in its slot
+    const kn::RefPacket *second = syns.size() == 2 ? nat.packet(syns[1]) : nullptr;
+    if (!second || second->status != 5 || (second->retire.done & 7) != KN_DISP_RELEARN ||
+        second->partner != kn::kPartnerPair || second->partner_failed || second->partner_entry != reply_entry ||
+        second->partner_key != reply_key) {
+      nat.fail("the model does not relearn both entries with the second SYN");
+    } else {
+      nat.note("the second SYN relearned entry " + std::to_string(second->entry) + " and its pair entry " +
+               std::to_string(reply_entry));
+    }
+    // The relearned connection keeps its translated tuple, so both SYNs leave with one tuple
+    if (nat.check_translation(false) == 0) nat.fail("no translated output to check");
+    const auto *before = nat.mac_output(syns[0]);
+    const auto *after = syns.size() == 2 ? nat.mac_output(syns[1]) : nullptr;
+    if (!before || !after || endpoint(*before, true) != endpoint(*after, true)) {
+      nat.fail("the second SYN does not leave with the first one's translated tuple");
+    }
+
+    // Both errors counted and logged
+    const uint32_t counted = nat.read(KN_COUNTER_REG(kn::kCntEccUncorrected)) - uncorrected;
+    if (counted < 2) nat.fail("ECC_UNCORRECTED grew by " + std::to_string(counted) + " for two poisoned lines");
+    nat.run().board().expect_counter(kn::kCntEccUncorrected, counted);
+    const auto log = nat.pop_log();
+    unsigned events = 0;
+    for (const LogEntry &entry : log) events += entry.code() == KN_EV_ECC_UNCORR;
+    if (events < 2) nat.fail(std::to_string(events) + " uncorrectable ECC events logged for two poisoned lines");
+    nat.check_pairs(pair_failed, log, {KN_EV_ECC_UNCORR, KN_EV_POISON_WRITE});
   };
   return nat.finish(summary);
 }
@@ -997,6 +1107,7 @@ const ExtraRunAdder adder({
     {"nat_sessions", false, sessions},
     {"nat_full_bucket", false, full_bucket},
     {"nat_full_bucket_min", false, full_bucket_min},
+    {"nat_poisoned_reply", false, poisoned_reply},
     {"nat_reuse", false, reuse},
     {"nat_watchdog", false, watchdog},
     {"nat_parity", false, parity},

@@ -26,15 +26,17 @@ class Script:
     def __init__(self):
         self.frames = []
         self.steps = []
+        self.phase = 0
 
     def add(self, stream, frame, after=-1, wait=0, reply_to=-1):
         self.frames.append(frame)
-        self.steps.append((len(self.frames) - 1, stream, after, wait, reply_to))
+        self.steps.append((len(self.frames) - 1, stream, after, wait, reply_to, self.phase))
         return len(self.frames) - 1
 
     # A step line holds the frame's index in the pcap, its stream, the frame whose outputs must
     # all have left the block before it is sent (-1 for none), the cycles to wait after that,
-    # and the frame whose first output's source address and port become its destination
+    # the frame whose first output's source address and port become its destination, and the
+    # phase of the case in which it is sent
     def write(self, out, name):
         write_pcap(os.path.join(out, name + ".pcap"), self.frames)
         with open(os.path.join(out, name + ".steps"), "w") as steps:
@@ -205,6 +207,29 @@ def full_bucket_min_case(out):
     script.write(out, "nat_full_bucket_min")
 
 
+def poisoned_reply_case(out):
+    """One translated connection. Phase 0 opens it and carries data both ways, so that both
+    entries are on chip. The testbench then poisons the reply entry, and phase 1 is a server
+    frame that finds it poisoned. The testbench poisons the original entry too, and in phase 2
+    the client sends its SYN again, whose relearn carries a pair that relearns the reply entry,
+    and the connection goes on and closes."""
+    script = Script()
+    item = Session(script, 1, ("10.9.1.1", 42001), ("203.0.113.77", 4000), True)
+    item.open(2)
+    item.send("server", "PA", payload=32)
+    script.phase = 1
+    item.send("server", "PA", payload=48)
+    script.phase = 2
+    item.send("client", "S")
+    item.send("server", "SA")
+    item.send("client", "A")
+    item.send("server", "PA", payload=20)
+    item.send("client", "FA")
+    item.send("server", "FA")
+    item.send("client", "A")
+    script.write(out, "nat_poisoned_reply")
+
+
 def reuse_case(out):
     """One bucket: a translated connection ends by RST, and the next one takes its slot, so
     it is given the same translated tuple towards the same server."""
@@ -251,6 +276,7 @@ def main():
     sessions_case(args.out)
     full_bucket_case(args.out)
     full_bucket_min_case(args.out)
+    poisoned_reply_case(args.out)
     reuse_case(args.out)
     recovery_case(args.out, "nat_watchdog", 41, 12)
     recovery_case(args.out, "nat_parity", 42, 24)

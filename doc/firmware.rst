@@ -231,7 +231,7 @@ lookup status carries the index (``HIT``, ``NEW`` or ``POISONED``).
      - Contents
    * - 0
      - 1:0
-     - Connection state: 0 none, 1 SYN seen, 2 established
+     - Connection state: 0 none or closing, 1 SYN seen, 2 established
    * - 0
      - 2
      - The entry is a reply entry
@@ -244,7 +244,8 @@ lookup status carries the index (``HIT``, ``NEW`` or ``POISONED``).
        entry's packets carry, zero for an untranslated connection
    * - 0
      - 8, 9
-     - FIN seen from the side that opened the connection, and from the other side
+     - FIN seen from the side that opened the connection, and from the other side. An entry
+       with a FIN recorded is closing, and its connection state is 0.
    * - 0
      - 31:16
      - Port of the edits
@@ -271,11 +272,15 @@ A TCP packet is handled in this order.
    ``discard`` otherwise.
 3. A packet that carries RST is sent and its entry deleted. An entry of a translated
    connection also sends ``unpair``, which deletes the other entry.
-4. A packet that carries FIN is sent, and it closes the connection when the other direction
-   has already sent its FIN. It then deletes its entry and, when translated, unpairs the other
-   one. Otherwise it records its own FIN with aging class 3, and a FIN of the original
-   direction sends ``pair`` again, so that the reply entry learns of it.
-5. Otherwise the first ACK after the SYN moves the entry to established, the packet and byte
+4. A packet that carries FIN is sent, its side's FIN is recorded and the connection state is
+   cleared, and the entry is written with aging class 3. Every later packet of the entry takes
+   the cold path.
+5. The last ACK is sent and closes the connection: its entry is deleted and, when translated,
+   the other entry is unpaired. The last ACK is the first packet without FIN or SYN from a side
+   whose FIN is recorded, once both FINs are seen. Each entry of a translated connection sees
+   one side only, so there the side's own FIN stands for both (see Limitations). Any other
+   packet of a closing entry is sent with ``write`` and aging class 3.
+6. Otherwise the first ACK after the SYN moves the entry to established, the packet and byte
    counts are updated, and the packet is sent with ``write`` and aging class 2 once
    established (1 before). The first ACK of a reply entry also stores the direction bit of
    the replies.
@@ -294,22 +299,30 @@ The opening and closing paths are kept in one out-of-line function that ends the
 itself (``KN_ENDS_PACKET`` in ``kn_fw.h``), so that the hit path calls nothing and saves no
 registers. Run on the instruction-set simulator with one bank each, a hit of an established,
 untranslated connection without AF marking takes 43 instructions (49 with the firewall before
-reply entries were added), a hit of a translated one 53 (54 before), and a hit with AF marking
-61 (69 before). A SYN that opens a translated connection takes 94 and a FIN that pairs again
-83.
+reply entries were added), a hit of a translated one 53 (54 before), a hit with AF marking 61
+(69 before), and a hit with both 71. A SYN takes 57, and one that opens a translated connection
+94. A FIN takes 62 untranslated and 65 translated, and a last ACK 56 and 60. Replies take as
+many as the original direction. The ``nat_model`` case of ``make test-sys`` prints these counts
+for every path of a plain and a translated connection, with and without AF marking.
 
 Limitations of the NAT
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The original entry cannot see the replies' FIN, and the reply entry learns of the original
-direction's FIN only through the second ``pair``, which replaces its state. When the outside
-host closes first, its FIN is recorded in the reply entry and then lost to that ``pair``, so
-neither entry sees both FINs and both are left to aging in class 3. The final ACK of a
-connection that closed by both FINs finds no entry and is dropped.
+Each entry of a translated connection sees the packets of one side only. The reply entry
+cannot tell the original entry of its FIN, because a ``pair`` never replaces an original
+entry, and a ``pair`` from the original entry would replace the reply entry's own FIN record.
+The firewall therefore takes a side's own FIN as the end of the connection there: the first
+packet without FIN from that side after its FIN is taken as the last ACK, and it deletes both
+entries. A connection closed by both FINs, in either order and with or without a separate ACK
+of the first FIN, ends with the last ACK forwarded and both entries deleted. A translated
+connection that is half closed loses the rest of it: when one side has sent its FIN and
+acknowledges data that the other side still sends, that ACK deletes both entries, and the
+other side's later packets are dropped. In a simultaneous close the second last ACK finds no
+entry and is dropped.
 
-A poisoned reply entry is relearned only by a new SYN of the original direction, because only
-the original entry knows the inside tuple. Replies of such a connection are dropped until
-then. A connection between two inside hosts is never translated, and UDP and ICMP are never
+A poisoned reply entry is relearned only by a new SYN of the original direction, whose
+``relearn`` or ``insert`` carries a ``pair``, because only the original entry knows the inside
+tuple. Replies of such a connection are dropped until then. A connection between two inside hosts is never translated, and UDP and ICMP are never
 tracked or translated.
 
 Instructions per packet
@@ -339,13 +352,13 @@ retire backpressure).
    * - Firewall with NAT
      - TCP sessions (translated, inside to inside, refused from outside, ended by FIN or RST)
        mixed with 15% UDP, ICMP, IPv6, ARP and malformed
-     - 45.9
+     - 45.0
      - 49.4
 
 The counts include the ``done`` instruction and exclude cycles spent waiting for the meter.
 The firewall's sessions are 4 to 12 packets long, and each opens with a SYN that pairs (94
-instructions) and many end with a FIN that pairs again (83), so its average lies above its hit
-path and, on the engine testbench's traffic, above the budget of 48. Target (a) is nearly all hits,
+instructions) and many end with FINs and a last ACK on the cold path, so its average lies above
+its hit path and, on the engine testbench's traffic, above the budget of 48. Target (a) is nearly all hits,
 and there the firewall averages 43.9 instructions a packet (``target_a`` of ``make
 test-sys-targets``), which is below the workload of 48 that the case requires, so that case is
 listed as a known failure.

@@ -704,6 +704,57 @@ bool poisoned_reply(const Options &options, int argc, char **argv, std::string *
   return nat.finish(summary);
 }
 
+// Connections closed by both FINs in either order, the outside host's first in three of them:
+// the last ACK is forwarded and both entries of each connection are deleted
+bool fin_outside_first(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_fin_outside_first");
+  if (!nat.load("nat_fin_outside_first", summary)) return false;
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    nat.send(0.9);
+    if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
+
+    // Frames of each session's stream, in order
+    std::map<unsigned, std::vector<int>> streams;
+    for (const Step &step : nat.steps()) {
+      if (step.stream) streams[step.stream].push_back(int(step.frame));
+    }
+    unsigned closed = 0;
+    for (const auto &[stream, frames] : streams) {
+      const std::string name = "session " + std::to_string(stream);
+      const kn::RefPacket *syn = nat.packet(frames.front());
+      if (!syn || syn->entry < 0) {
+        nat.fail(name + ": the SYN has no entry in the model");
+        continue;
+      }
+      const kn::RefModel::Key original = syn->key;
+      const bool paired = syn->partner == kn::kPartnerPair && !syn->partner_failed;
+      const kn::RefModel::Key reply = syn->partner_key;
+
+      // The last ACK: the last frame, or the one before a stray ACK that finds no entry
+      int last_frame = frames.back();
+      const kn::RefPacket *stray = nat.packet(last_frame);
+      if (stray && stray->status == 2 && frames.size() > 1) {
+        if (!stray->outputs.empty()) nat.fail(name + ": the ACK after the close is forwarded");
+        last_frame = frames[frames.size() - 2];
+      }
+      const kn::RefPacket *last = nat.packet(last_frame);
+      if (!last || last->status != 0 || !nat.mac_output(last_frame) || (last->retire.done & 7) != KN_DISP_DELETE) {
+        nat.fail(name + ": the last ACK is not forwarded with a delete");
+      }
+      if (nat.model().find_entry(original) >= 0 || (paired && nat.model().find_entry(reply) >= 0)) {
+        nat.fail(name + ": an entry is left after the close");
+      } else {
+        closed++;
+      }
+    }
+    nat.note(std::to_string(closed) + " of " + std::to_string(streams.size()) + " connections closed with no entry left");
+    nat.check_pairs(pair_failed, nat.pop_log(), {});
+  };
+  return nat.finish(summary);
+}
+
 // One bucket: the next connection takes the slot of one that ended by RST and is given the
 // same translated tuple towards the same server
 bool reuse(const Options &options, int argc, char **argv, std::string *summary) {
@@ -1062,11 +1113,65 @@ unsigned check_partner_model() {
   return failures;
 }
 
+// Instructions of the firewall's paths on the instruction-set simulator, one bank each, from
+// a plain and a translated connection through the model, each with and without AF marking
+bool report_paths(const Options &options) {
+  WatchdogRule rule;
+  std::string error;
+  if (!rule.load(options, &error)) {
+    std::printf("  FAIL %s\n", error.c_str());
+    return false;
+  }
+  kn::RefConfig config = kn::sys::case_config(SysCase(), {});
+  config.app = kn::App::kFirewall;
+  config.partner_commands = true;
+  kn::RefModel model(config);
+  uint64_t time = 100000;
+  bool ok = true;
+  auto run = [&](const std::string &label, std::vector<uint8_t> frame, uint8_t tos) {
+    frame[kIpHeader + 1] = tos;
+    fix_checksums(frame);
+    time += 1000;
+    const kn::RefPacket &packet = model.receive(frame, kn::make_tuser(0, false, 0, time), false);
+    uint64_t count = 0;
+    uint64_t meter_at = 0;
+    const unsigned fault = rule.run(packet, kWatchdogReset, &count, &meter_at);
+    if (fault != kn::kFaultNone || packet.outcome != kn::Outcome::kFirmware) ok = false;
+    std::printf("  firewall path %-28s %3llu instructions (status %u, %zu outputs)\n", label.c_str(),
+                static_cast<unsigned long long>(count), packet.status, packet.outputs.size());
+    return packet.outputs.empty() ? std::vector<uint8_t>() : packet.outputs[0].frame;
+  };
+
+  // One connection of each kind, opened, carrying data both ways and closed by both FINs
+  const uint8_t kAf11 = 10 << 2;
+  for (uint8_t tos : {uint8_t(0), kAf11}) {
+    const std::string mark = tos ? ", AF" : "";
+    const uint8_t host = tos ? 2 : 1;
+    for (bool translated : {false, true}) {
+      const std::vector<uint8_t> client = {10, host, 0, 5, 0x9c, 0x40};
+      const std::vector<uint8_t> server = translated ? std::vector<uint8_t>{203, 0, 113, host, 0x03, 0xe8}
+                                                     : std::vector<uint8_t>{10, 3, 0, host, 0x07, 0xd0};
+      const std::string kind = std::string(translated ? "translated" : "plain") + mark;
+      const auto syn = run(kind + " SYN", tcp_frame(client, server, 0x02), tos);
+      const std::vector<uint8_t> outside = syn.empty() ? client : endpoint(syn, true);
+      run(kind + " SYN-ACK", tcp_frame(server, outside, 0x12), tos);
+      run(kind + " first ACK", tcp_frame(client, server, 0x10), tos);
+      run(kind + " hit", tcp_frame(client, server, 0x18), tos);
+      run(kind + " reply hit", tcp_frame(server, outside, 0x18), tos);
+      run(kind + " FIN", tcp_frame(client, server, 0x11), tos);
+      run(kind + " reply FIN", tcp_frame(server, outside, 0x11), tos);
+      run(kind + " last ACK", tcp_frame(client, server, 0x10), tos);
+    }
+  }
+  return ok;
+}
+
 // The traffic of every case through the model alone, which needs no partner command in the
 // block: the model's outputs must agree with the sessions, and each case's traffic must give
 // the outcome it is built for
 bool model_only(const Options &options, int argc, char **argv, std::string *summary) {
   unsigned failures = check_partner_model();
+  if (!report_paths(options)) failures++;
   unsigned checked = 0;
   for (const char *name : {"nat_sessions", "nat_full_bucket", "nat_reuse", "nat_watchdog", "nat_parity"}) {
     NatCase nat(options, argc, argv, name);
@@ -1108,6 +1213,7 @@ const ExtraRunAdder adder({
     {"nat_full_bucket", false, full_bucket},
     {"nat_full_bucket_min", false, full_bucket_min},
     {"nat_poisoned_reply", false, poisoned_reply},
+    {"nat_fin_outside_first", false, fin_outside_first},
     {"nat_reuse", false, reuse},
     {"nat_watchdog", false, watchdog},
     {"nat_parity", false, parity},

@@ -110,7 +110,7 @@ static inline __attribute__((always_inline)) uint32_t send(uint32_t info, uint32
    starts in the SYN state, so that the first reply with ACK sets its direction. */
 static inline __attribute__((always_inline)) void reply_state(uint32_t state) {
   uint32_t ports = kn_bank[KN_BW_PORTS];
-  uint32_t reply = (state & CONN_FINS) | CONN_REPLY | CONN_SYN;
+  uint32_t reply = CONN_REPLY | CONN_SYN;
 
   if (state & CONN_SRC_EDITS) {
     reply |= CONN_DST_EDITS | (ports << CONN_PORT_SHIFT);
@@ -170,21 +170,21 @@ static inline __attribute__((always_inline)) uint32_t open_connection(uint32_t i
               partner | KN_DONE(status == KN_ST_POISONED ? KN_DISP_RELEARN : KN_DISP_INSERT, AGE_SYN));
 }
 
-/* RST ends the connection at once, and a FIN ends it when the other direction has already
-   sent its own. Each entry of a translated connection sees one direction only, so the
-   original entry tells the reply entry of its FIN with a second pair. */
+/* RST ends the connection at once. A FIN is recorded, and the connection's state bits are
+   cleared so that every later packet of the entry takes the cold path. The last ACK is the
+   first packet without FIN from a side whose FIN is recorded, once both FINs are seen. Each
+   entry of a translated connection sees one side only and cannot learn of the other side's
+   FIN (a pair cannot replace an original entry, and a pair into the reply entry would lose
+   the FIN it recorded), so there the side's own FIN stands for both: its next packet without
+   FIN deletes the entry and unpairs the other one. */
 static inline __attribute__((always_inline)) uint32_t close_connection(uint32_t info, uint32_t state,
                                                                        uint32_t flags) {
   uint32_t translated = state & CONN_EDITS;
   uint32_t closed = (translated ? KN_UNPAIR : 0) | KN_DONE(KN_DISP_DELETE, 0);
   uint32_t mine;
+  uint32_t seen;
 
-  if (flags & KN_TCP_RST) {
-    if (state & CONN_REPLY) state = (state & ~CONN_DIR) | ((info >> CONN_DIR_SHIFT) & CONN_DIR);
-    return send(info, state, closed);
-  }
-
-  /* Find the direction of the FIN. A reply entry takes the direction of its packets. */
+  /* Find the side of the packet. A reply entry takes the direction of its packets. */
   if (state & CONN_REPLY) {
     state = (state & ~CONN_DIR) | ((info >> CONN_DIR_SHIFT) & CONN_DIR);
     mine = CONN_FIN_RESPONDER;
@@ -193,14 +193,16 @@ static inline __attribute__((always_inline)) uint32_t close_connection(uint32_t 
   } else {
     mine = CONN_FIN_RESPONDER;
   }
-  if (state & (CONN_FINS ^ mine)) return send(info, state, closed);
+  if (flags & KN_TCP_RST) return send(info, state, closed);
 
-  state |= mine;
-  kn_bank[KN_BW_STATE] = state;
-  if (translated && !(state & CONN_REPLY)) {
-    reply_state(state);
-    return send(info, state, KN_PAIR | KN_PARTNER_AGE(AGE_CLOSING) | KN_DONE(KN_DISP_WRITE, AGE_CLOSING));
+  /* The last ACK */
+  seen = translated ? CONN_FINS : state & CONN_FINS;
+  if (!(flags & (KN_TCP_FIN | KN_TCP_SYN)) && (state & mine) && seen == CONN_FINS) {
+    return send(info, state, closed);
   }
+
+  if (flags & KN_TCP_FIN) state = (state & ~CONN_MASK) | mine;
+  kn_bank[KN_BW_STATE] = state;
   return send(info, state, KN_DONE(KN_DISP_WRITE, AGE_CLOSING));
 }
 
@@ -208,7 +210,7 @@ static inline __attribute__((always_inline)) uint32_t close_connection(uint32_t 
    and is kept out of line with one call, so that the hit path saves no registers. */
 static __attribute__((noinline)) KN_ENDS_PACKET void finish_cold(uint32_t info, uint32_t state,
                                                                    uint32_t flags) {
-  if (KN_INFO_STATUS(info) != KN_ST_HIT || (state & CONN_MASK) == CONN_NONE)
+  if (KN_INFO_STATUS(info) != KN_ST_HIT || (state & (CONN_MASK | CONN_FINS)) == CONN_NONE)
     kn_done(open_connection(info, flags));
   else
     kn_done(close_connection(info, state, flags));

@@ -230,6 +230,37 @@ def poisoned_reply_case(out):
     script.write(out, "nat_poisoned_reply")
 
 
+def fin_outside_first_case(out):
+    """Connections closed by both FINs, the outside host's first: source-translated ones whose
+    server closes first, with and without a separate ACK of its FIN, one to the published service
+    whose client closes first, and for comparison an inside client that closes first and an
+    untranslated connection. The client of two connections sends one more ACK after the close,
+    which finds no entry."""
+    rng = random.Random(43)
+    script = Script()
+    fill = [script.add(0, frame) for frame in background(rng, 60, 32000)]
+    endings = {
+        "server_first": [("server", "FA"), ("client", "FA"), ("server", "A")],
+        "server_first_acked": [("server", "FA"), ("client", "A"), ("client", "FA"), ("server", "A")],
+        "client_first_acked": [("client", "FA"), ("server", "A"), ("server", "FA"), ("client", "A")],
+    }
+    sessions = [
+        (("10.11.0.1", 43001), ("203.0.113.81", 5001), True, "server_first", True),
+        (("10.11.0.2", 43002), ("203.0.113.82", 5002), True, "server_first_acked", False),
+        (("198.18.9.9", 43003), SERVICE, False, "client_first_acked", True),
+        (("10.11.0.4", 43004), ("203.0.113.84", 5004), True, "client_first_acked", False),
+        (("10.11.0.5", 43005), ("10.12.0.5", 5005), False, "server_first", False),
+    ]
+    for number, (client, server, translated, ending, stray) in enumerate(sessions):
+        item = Session(script, 1 + number, client, server, translated, fill[10 * number])
+        item.open(2)
+        for side, flags in endings[ending]:
+            item.send(side, flags)
+        if stray:
+            item.send("client", "A", wait=2000)
+    script.write(out, "nat_fin_outside_first")
+
+
 def reuse_case(out):
     """One bucket: a translated connection ends by RST, and the next one takes its slot, so
     it is given the same translated tuple towards the same server."""
@@ -277,6 +308,7 @@ def main():
     full_bucket_case(args.out)
     full_bucket_min_case(args.out)
     poisoned_reply_case(args.out)
+    fin_outside_first_case(args.out)
     reuse_case(args.out)
     recovery_case(args.out, "nat_watchdog", 41, 12)
     recovery_case(args.out, "nat_parity", 42, 24)

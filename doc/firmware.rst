@@ -353,15 +353,15 @@ retire backpressure).
      - TCP sessions (translated, inside to inside, refused from outside, ended by FIN or RST)
        mixed with 15% UDP, ICMP, IPv6, ARP and malformed
      - 45.0
-     - 49.4
+     - 48.4
 
 The counts include the ``done`` instruction and exclude cycles spent waiting for the meter.
 The firewall's sessions are 4 to 12 packets long, and each opens with a SYN that pairs (94
 instructions) and many end with FINs and a last ACK on the cold path, so its average lies above
-its hit path and, on the engine testbench's traffic, above the budget of 48. Target (a) is nearly all hits,
-and there the firewall averages 43.9 instructions a packet (``target_a`` of ``make
-test-sys-targets``), which is below the workload of 48 that the case requires, so that case is
-listed as a known failure.
+its hit path and, on the engine testbench's traffic, just above the budget of 48. Target (a) is
+nearly all hits and has no FIN. Its traffic marks one flow in 4 with an AF class, so that the
+firewall averages 48.4 instructions a packet after the warm-up (``target_a`` of ``make
+test-sys-targets``, measured before the close paths changed, which that traffic never takes).
 
 Verification
 ------------

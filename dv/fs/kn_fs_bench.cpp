@@ -549,6 +549,8 @@ void FsBench::on_ord_record() {
   by_seq_.erase(found);
   last_progress_ = cycle_;
 
+  ref_->partner_recorded(packet.id, cycle_);
+
   // Release sequence numbers in order, as the reorder buffer frees its slots
   seq_recorded_[seq] = true;
   while (seq_released_ < seq_issued_ && seq_recorded_[seq_released_ % 512]) {
@@ -557,6 +559,7 @@ void FsBench::on_ord_record() {
   }
   const std::string name = "packet " + std::to_string(packet.id) + " record: ";
   packet.recorded = true;
+  packet.record_cycle = cycle_;
   contexts_out_.erase(packet.context);
 
   uint32_t desc[kDescWords] = {};
@@ -648,15 +651,20 @@ void FsBench::sample() {
       age_result_ = int(top_->dsp_age_result);
       age_result_cycle_ = cycle_;
       age_check_state_ = kAgeIdle;
-      expect(unsigned(age_result_) == age_expected_,
-             std::string("age check outcome expected ") + age_name(age_expected_) + " seen " + age_name(unsigned(age_result_)));
+      std::string allowed;
+      for (unsigned result = 0; result < 4; result++) {
+        if (age_allowed_ >> result & 1) allowed += std::string(allowed.empty() ? "" : " or ") + age_name(result);
+      }
+      expect(unsigned(age_result_) < 4 && (age_allowed_ >> age_result_ & 1),
+             "age check outcome expected " + allowed + " seen " + age_name(unsigned(age_result_)));
+      ref_->age_outcome(unsigned(age_result_));
       last_progress_ = cycle_;
     }
   }
   if (top_->age_dsp_valid && top_->age_dsp_ready) {
     age_check_state_ = kAgeTaken;
     age_taken_cycle_ = cycle_;
-    age_expected_ = ref_->age_check(age_key_, age_now_, age_timeout_);
+    age_allowed_ = ref_->age_choices(age_key_, age_now_, age_timeout_);
   }
 
   // Reorder buffer first, because a context may come back in the cycle of its record
@@ -692,8 +700,11 @@ void FsBench::sample() {
     const unsigned seq = top_->ev_dsp_seq;
     const uint32_t bucket = top_->ev_dsp_addr;
     bool matched = false;
+    partners();
     for (BenchPartner &made : partners_) {
-      if (made.logged || !made.outcome.failed || made.seq != seq || made.outcome.bucket != bucket) continue;
+      if (made.logged || made.seq != seq || made.outcome.bucket != bucket) continue;
+      if (!made.outcome.failed && !(made.outcome.pending && ref_->partner_failed(made.id))) continue;
+      made.outcome = ref_->partner_outcome(made.id);
       made.logged = true;
       matched = true;
       break;
@@ -766,7 +777,7 @@ void FsBench::sample() {
     next_seq_ = (next_seq_ + 1) % 512;
     seq_issued_++;
     peak_in_flight_ = std::max(peak_in_flight_, seq_issued_ - seq_released_);
-    ref_->arrive(packet.frame.packet);
+    ref_->arrive(packet.frame.packet, cycle_);
     last_progress_ = cycle_;
   }
   if (top_->dsp_fex_rei_valid) on_reissue_offer();
@@ -949,12 +960,23 @@ bool FsBench::drain(uint64_t limit) {
 
   // Let the write buffer empty and the contexts come back
   uint64_t still = 0;
-  return run_until(
+  const bool drained = run_until(
       [&] {
         still = (dram_->idle() && writes_open_ == 0) ? still + 1 : 0;
         return still > 300;
       },
       limit);
+
+  // Every partner command has ended on a drained block
+  if (drained) ref_->run_partners();
+  return drained;
+}
+
+const std::vector<BenchPartner> &FsBench::partners() const {
+  for (BenchPartner &made : partners_) {
+    if (made.outcome.pending) made.outcome = ref_->partner_outcome(made.id);
+  }
+  return partners_;
 }
 
 void FsBench::finish_checks(bool check_table) {
@@ -965,6 +987,8 @@ void FsBench::finish_checks(bool check_table) {
   expect(contexts_out_.empty(), std::to_string(contexts_out_.size()) + " contexts of ended packets not offered again");
 
   // Failed pairs, counted and logged once each, and the free counts of a drained block
+  ref_->run_partners();
+  partners();
   unsigned failed_pairs = 0;
   for (const BenchPartner &made : partners_) {
     if (!made.outcome.failed) continue;
@@ -1044,6 +1068,98 @@ std::array<unsigned, 32> FsBench::events() const {
   std::array<unsigned, 32> total{};
   for (unsigned bit = 0; bit < 32; bit++) total[bit] = fsc_events_[bit] + flk_events_[bit];
   return total;
+}
+
+// Case setup
+BenchConfig bench_config(uint64_t dram_seed) {
+  BenchConfig config;
+  config.table.seed = 0x0123456789abcdefull;
+  config.table.bucket_log2 = 12;
+  config.table.auto_insert = true;
+  config.dram.read_latency = 173;
+  config.dram.write_latency = 173;
+  config.dram.seed = dram_seed;
+  return config;
+}
+
+Plan state_plan(uint32_t tag, unsigned delay, unsigned disposition, unsigned age_class) {
+  Plan plan;
+  plan.delay = delay;
+  plan.disposition = disposition;
+  plan.age_class = age_class;
+  for (unsigned i = 0; i < 4; i++) plan.state[i] = tag * 16 + i;
+  return plan;
+}
+
+void PacketPlans::install(FsBench &bench) {
+  bench.set_policy([this](const BenchPacket &packet, std::mt19937_64 &) {
+    auto found = by_id.find(packet.id);
+    return found == by_id.end() ? fallback : found->second;
+  });
+}
+
+bool await_dispatch(FsBench &bench, uint64_t id, uint64_t limit) {
+  return bench.run_until([&] { return bench.dispatched(id); }, limit);
+}
+
+int entry_of(FsBench &bench, const FlowSpec &flow) {
+  const uint64_t hash = hash_of(flow, bench.ref().config().seed);
+  const uint32_t bucket = bench.ref().bucket_of(hash);
+  const Line bucket_line = bench.dram().read_line(bench.ref().bucket_address(bucket));
+  const Key key = key_of(flow);
+  for (unsigned way = 0; way < 8; way++) {
+    const uint64_t slot = get64(bucket_line.data() + 8 * way);
+    if (!(slot & kSlotValid) || uint32_t(slot) != uint32_t(hash >> 32)) continue;
+    const Line entry = bench.dram().read_line(bench.ref().entry_address(bucket * 8 + way));
+    if (std::memcmp(entry.data(), key.data(), 40) == 0) return int(bucket * 8 + way);
+  }
+  return -1;
+}
+
+void check_status(FsBench &bench, uint64_t id, unsigned status, const std::string &what) {
+  const BenchPacket &packet = bench.packet(id);
+  bench.expect(packet.dispatched && packet.status == status,
+               what + ": packet " + std::to_string(id) + " expected " + status_name(status) + " seen " +
+                   (packet.dispatched ? status_name(packet.status) : "no dispatch"));
+}
+
+FlowSpec translated_original(uint32_t n) {
+  FlowSpec flow;
+  flow.src = 0x0a000000 + n;
+  flow.dst = 0xc0a80001;
+  flow.sport = uint16_t(1024 + n);
+  flow.dport = 80;
+  return flow;
+}
+
+FlowSpec translated_reply(uint32_t n) {
+  const FlowSpec original = translated_original(n);
+  FlowSpec flow;
+  flow.src = original.dst;
+  flow.dst = 0xac100000 + (n & 0xffff);
+  flow.sport = original.dport;
+  flow.dport = uint16_t(40000 + n);
+  return flow;
+}
+
+uint32_t address_bytes(uint32_t address) {
+  return (address >> 24 & 0xff) | (address >> 16 & 0xff) << 8 | (address >> 8 & 0xff) << 16 | (address & 0xff) << 24;
+}
+
+Plan translated_plan(uint32_t n, uint32_t tag, unsigned disposition, unsigned command, unsigned age_class,
+                     unsigned partner_class) {
+  const FlowSpec reply = translated_reply(n);
+  Plan plan = state_plan(tag, 30, disposition, age_class);
+  plan.results = 1;
+  plan.result[0] = 1u | 1u << 10 | 1u << 12;
+  plan.edits_given = true;
+  for (unsigned i = 0; i < 9; i++) plan.edit[i] = 0x5a5a0000u + i;
+  plan.edit[0] = address_bytes(reply.dst);
+  plan.edit[8] = reply.dport | 0xbeefu << 16;
+  plan.partner = command;
+  plan.partner_class = partner_class;
+  for (unsigned i = 0; i < 4; i++) plan.partner_state[i] = 0x70000000u + tag * 16 + i;
+  return plan;
 }
 
 }  // namespace fs

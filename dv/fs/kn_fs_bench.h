@@ -67,6 +67,7 @@ struct BenchPacket {
   bool dispatched = false;
   bool retired = false;
   bool recorded = false;
+  uint64_t record_cycle = 0;
   unsigned status = 0;
   unsigned thread = 0;
   uint32_t bank[32] = {};
@@ -107,6 +108,9 @@ class FsBench {
   void reset_in_traffic(unsigned cycles);
 
   void set_policy(const Policy &policy) { policy_ = policy; }
+
+  // Packets sent and not yet handed to the dispatcher
+  size_t queued() const { return queue_.size(); }
 
   // A port watcher that runs in every sampled cycle until the next start
   void set_monitor(const std::function<void()> &monitor) { monitor_ = monitor; }
@@ -171,7 +175,7 @@ class FsBench {
 
   // Partner commands decided by the reference, PAIR_FAILED events and log entries of the
   // dispatcher, and its free counts
-  const std::vector<BenchPartner> &partners() const { return partners_; }
+  const std::vector<BenchPartner> &partners() const;
   unsigned pair_failed_events() const { return dsp_events_[29]; }
   unsigned pair_failed_logs() const { return dsp_logs_; }
   unsigned free_contexts() const;
@@ -286,7 +290,7 @@ class FsBench {
   std::array<unsigned, 32> flk_events_{};
   std::array<unsigned, 32> dsp_events_{};
   unsigned dsp_logs_ = 0;
-  std::vector<BenchPartner> partners_;
+  mutable std::vector<BenchPartner> partners_;
   std::array<uint64_t, 256> id_by_context_{};
   std::array<uint64_t, 256> previous_by_context_{};
   uint32_t stray_events_ = 0;
@@ -304,7 +308,7 @@ class FsBench {
   Key age_key_{};
   uint64_t age_hash_ = 0;
   uint32_t age_now_ = 0;
-  unsigned age_expected_ = 0;
+  unsigned age_allowed_ = 0;
   int age_result_ = -1;
   uint64_t age_taken_cycle_ = 0;
   uint64_t age_result_cycle_ = 0;
@@ -331,6 +335,42 @@ class FsBench {
   unsigned printed_ = 0;
   unsigned checks_ = 0;
 };
+
+// Case setup shared by the case files
+
+// The flow table and DRAM most cases run with: 4,096 buckets, auto-insert, 173-cycle DRAM
+BenchConfig bench_config(uint64_t dram_seed);
+
+// A retire with state words tag * 16 + i
+Plan state_plan(uint32_t tag, unsigned delay, unsigned disposition, unsigned age_class);
+
+// Plans by packet, with a default for the rest
+struct PacketPlans {
+  std::map<uint64_t, Plan> by_id;
+  Plan fallback;
+
+  explicit PacketPlans(const Plan &otherwise) : fallback(otherwise) {}
+  void install(FsBench &bench);
+};
+
+bool await_dispatch(FsBench &bench, uint64_t id, uint64_t limit = 20000);
+
+// Entry index that holds the flow's key in the DRAM table, or -1
+int entry_of(FsBench &bench, const FlowSpec &flow);
+void check_status(FsBench &bench, uint64_t id, unsigned status, const std::string &what);
+
+// Translated connection n: its original direction, and its reply after the source is
+// rewritten to a translated address and port
+FlowSpec translated_original(uint32_t n);
+FlowSpec translated_reply(uint32_t n);
+
+// A retire of connection n that rewrites its source in the first result word and carries a
+// partner command, with partner state words 0x70000000 + tag * 16 + i
+Plan translated_plan(uint32_t n, uint32_t tag, unsigned disposition, unsigned command, unsigned age_class,
+                     unsigned partner_class);
+
+// Bank word 8 and the port word of a rewrite, addresses as byte strings with the first byte lowest
+uint32_t address_bytes(uint32_t address);
 
 }  // namespace fs
 }  // namespace kn

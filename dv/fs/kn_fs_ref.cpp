@@ -3,6 +3,7 @@
 
 #include <cstdio>
 #include <cstring>
+#include <memory>
 
 #include "kn_parse_model.h"
 
@@ -161,10 +162,11 @@ void FsRef::replace_line(const Key &key, const Line &line) {
   flow.history.push_back(line);
 }
 
-void FsRef::arrive(const FsPacket &packet) {
+void FsRef::arrive(const FsPacket &packet, uint64_t cycle) {
   FsRecord &record = records_[packet.id];
   record = FsRecord();
   record.packet = packet;
+  record.arrival_cycle = cycle;
   if (packet.flow_key && packet.syn) waiting_syn_.insert(packet.id);
 }
 
@@ -222,6 +224,42 @@ unsigned FsRef::age_check(const Key &key, uint32_t now, const std::array<uint32_
   return kAgeExpired;
 }
 
+unsigned FsRef::age_choices(const Key &key, uint32_t now, const std::array<uint32_t, 8> &timeout) {
+  age_branches_.clear();
+  std::vector<size_t> mine;
+  for (size_t i = 0; i < pending_partners_.size(); i++) {
+    if (pending_partners_[i].outcome.key == key) mine.push_back(i);
+  }
+  if (mine.empty()) return 1u << age_check(key, now, timeout);
+
+  // A command may hold the lock, or the check may come before or after each command
+  unsigned mask = 1u << kAgeSkipped;
+  for (size_t count = 0; count <= mine.size(); count++) {
+    std::shared_ptr<FsRef> branch(new FsRef(*this));
+    branch->age_branches_.clear();
+    for (size_t n = 0; n < count; n++) branch->run_partner(mine[n] - n, false);
+    const unsigned result = branch->age_check(key, now, timeout);
+    mask |= 1u << result;
+    age_branches_.push_back({result, branch});
+  }
+  return mask;
+}
+
+void FsRef::age_outcome(unsigned result) {
+  if (age_branches_.empty() || result == kAgeSkipped) {
+    age_branches_.clear();
+    return;
+  }
+  for (const auto &branch : age_branches_) {
+    if (branch.first != result) continue;
+    const std::shared_ptr<FsRef> chosen = branch.second;
+    *this = *chosen;
+    age_branches_.clear();
+    return;
+  }
+  age_branches_.clear();
+}
+
 void FsRef::settle() {
   for (auto &item : buckets_) {
     item.second.recent_deletes = 0;
@@ -245,6 +283,60 @@ std::string FsRef::expect_text(const FsRecord &record,
 }
 
 std::string FsRef::dispatch(uint64_t id, unsigned status, const uint32_t words[16]) {
+  auto found = records_.find(id);
+  if (found == records_.end() || !found->second.packet.flow_key) return dispatch_now(id, status, words);
+  const FsRecord &record = found->second;
+
+  // Find the pending commands on the packet's key. Those recorded before it arrived have
+  // entered the lock stage ahead of it and must have run.
+  std::vector<size_t> mine;
+  size_t required = 0;
+  for (size_t i = 0; i < pending_partners_.size(); i++) {
+    const PendingPartner &pending = pending_partners_[i];
+    if (pending.outcome.key != record.packet.key) continue;
+    mine.push_back(i);
+    if (pending.recorded && pending.record_cycle < record.arrival_cycle) required = mine.size();
+  }
+  if (mine.empty()) return dispatch_now(id, status, words);
+
+  // Try each number of commands carried out ahead of the packet, fewest first, and follow the
+  // first that allows the dispatch. A command that may fail freely is tried failed as well.
+  std::string first_error;
+  std::unique_ptr<FsRef> stamp_branch;
+  std::string stamp_error;
+  for (size_t count = required; count <= mine.size(); count++) {
+    for (unsigned failing = 0; failing < 2; failing++) {
+      std::unique_ptr<FsRef> branch(new FsRef(*this));
+      bool possible = true;
+      for (size_t n = 0; n < count && possible; n++) {
+        const bool free_failure = failing && branch->may_fail_freely(branch->pending_partners_[mine[n] - n]);
+        if (failing && !free_failure) possible = false;
+        branch->run_partner(mine[n] - n, free_failure);
+      }
+      if (!possible || (failing && count == 0)) continue;
+      const std::string error = branch->dispatch_now(id, status, words);
+      if (branch->records_.at(id).dispatched) {
+        if (error.empty()) {
+          *this = *branch;
+          return "";
+        }
+        if (!stamp_branch) {
+          stamp_branch = std::move(branch);
+          stamp_error = error;
+        }
+      } else if (first_error.empty()) {
+        first_error = error;
+      }
+    }
+  }
+  if (stamp_branch) {
+    *this = *stamp_branch;
+    return stamp_error;
+  }
+  return first_error;
+}
+
+std::string FsRef::dispatch_now(uint64_t id, unsigned status, const uint32_t words[16]) {
   auto found = records_.find(id);
   if (found == records_.end()) return "dispatch of a packet that never arrived";
   FsRecord &record = found->second;
@@ -285,7 +377,7 @@ std::string FsRef::dispatch(uint64_t id, unsigned status, const uint32_t words[1
       }
       const unsigned count = unsigned(bucket.members.size());
       const unsigned low = count > bucket.recent_inserts ? count - bucket.recent_inserts : 0;
-      const unsigned high = count + bucket.recent_deletes + others;
+      const unsigned high = count + bucket.recent_deletes + others + pending_pairs_in(bucket_index);
       if (low < 8) {
         Line line = own_key_line(packet.key);
         line[kLineHw] = kHwValid;
@@ -471,14 +563,137 @@ PartnerOutcome FsRef::partner(uint64_t id, bool direction, const PartnerCommand 
   if (command.results == 0) {
     outcome.failed = true;
     outcome.what = "no result word";
+    partner_outcomes_[id] = outcome;
     return outcome;
   }
   outcome.key = partner_key(packet, direction, command);
   outcome.hash = flow_hash(outcome.key.data(), 40, config_.seed);
   outcome.bucket = bucket_of(outcome.hash);
+  outcome.pending = true;
+  outcome.what = "pending";
+
+  PendingPartner pending;
+  pending.id = id;
+  pending.outcome = outcome;
+  pending.command = command;
   const bool own_line = record.status == kHit || record.status == kNew || record.status == kPoisoned;
-  const uint8_t own_marker = own_line ? (record.line[kLineHw] & kHwReply) : 0;
-  const uint32_t stamp = stamp_of(packet.timestamp);
+  pending.own_marker = own_line ? (record.line[kLineHw] & kHwReply) : 0;
+  pending.stamp = stamp_of(packet.timestamp);
+  pending_partners_.push_back(pending);
+  partner_outcomes_[id] = outcome;
+  return outcome;
+}
+
+void FsRef::partner_recorded(uint64_t id, uint64_t cycle) {
+  for (PendingPartner &pending : pending_partners_) {
+    if (pending.id != id) continue;
+    pending.recorded = true;
+    pending.record_cycle = cycle;
+  }
+}
+
+PartnerOutcome FsRef::partner_outcome(uint64_t id) const {
+  auto found = partner_outcomes_.find(id);
+  return found == partner_outcomes_.end() ? PartnerOutcome() : found->second;
+}
+
+void FsRef::run_partners() {
+  while (!pending_partners_.empty()) run_partner(0, false);
+}
+
+unsigned FsRef::pending_pairs_in(uint32_t bucket) const {
+  unsigned count = 0;
+  for (const PendingPartner &pending : pending_partners_) {
+    count += pending.command.command == kPartnerPair && pending.outcome.bucket == bucket && !exists(pending.outcome.key);
+  }
+  return count;
+}
+
+// A partner lookup ends in ALIAS when a lock twin's line is on chip, and in LOOKUP_ERROR when
+// a read of its bucket fails. The reference does not model the cache, so both are free.
+bool FsRef::may_fail_freely(const PendingPartner &pending) const {
+  FsPacket probe;
+  probe.key = pending.outcome.key;
+  probe.hash = pending.outcome.hash;
+  if (may_error(probe)) return true;
+  for (const auto &item : flows_) {
+    if (item.first == pending.outcome.key || !item.second.exists) continue;
+    if ((item.second.hash & kLockMask) == (pending.outcome.hash & kLockMask)) return true;
+  }
+  return false;
+}
+
+bool FsRef::partner_failed(uint64_t id) {
+  auto known = partner_outcomes_.find(id);
+  if (known == partner_outcomes_.end()) return false;
+  if (!known->second.pending) return known->second.failed;
+
+  // Carry out the earlier commands on the same key, then this one as it stands now
+  size_t index = 0;
+  while (index < pending_partners_.size() && pending_partners_[index].id != id) index++;
+  if (index == pending_partners_.size()) return false;
+  const Key key = pending_partners_[index].outcome.key;
+  FsRef branch(*this);
+  size_t at = index;
+  for (size_t i = 0; i < at;) {
+    if (branch.pending_partners_[i].outcome.key == key) {
+      branch.run_partner(i, false);
+      at--;
+    } else {
+      i++;
+    }
+  }
+  FsRef normal(branch);
+  if (normal.run_partner(at, false).failed) {
+    *this = normal;
+    return true;
+  }
+
+  // Earlier pairs into the same bucket may have filled it first
+  FsRef filled(branch);
+  size_t filled_at = at;
+  const uint32_t bucket = filled.pending_partners_[at].outcome.bucket;
+  for (size_t i = 0; i < filled_at;) {
+    const PendingPartner &earlier = filled.pending_partners_[i];
+    if (earlier.outcome.bucket == bucket && earlier.command.command == kPartnerPair) {
+      filled.run_partner(i, false);
+      filled_at--;
+    } else {
+      i++;
+    }
+  }
+  FsRef after_fill(filled);
+  if (after_fill.run_partner(filled_at, false).failed) {
+    *this = after_fill;
+    return true;
+  }
+  if (!branch.may_fail_freely(branch.pending_partners_[at])) return false;
+  branch.run_partner(at, true);
+  *this = branch;
+  return true;
+}
+
+PartnerOutcome FsRef::run_partner(size_t index, bool free_failure) {
+  const PendingPartner pending = pending_partners_[index];
+  pending_partners_.erase(pending_partners_.begin() + long(index));
+  PartnerOutcome outcome = pending.outcome;
+  outcome.pending = false;
+  const PartnerCommand &command = pending.command;
+  const uint32_t stamp = pending.stamp;
+
+  // A lookup that ended in ALIAS or LOOKUP_ERROR changes nothing in the partner entry
+  if (free_failure) {
+    outcome.failed = true;
+    outcome.what = "alias or read error";
+    for (auto &item : flows_) {
+      if (item.first != outcome.key && item.second.exists &&
+          (item.second.hash & kLockMask) == (outcome.hash & kLockMask)) {
+        item.second.stamp_open = true;
+      }
+    }
+    partner_outcomes_[pending.id] = outcome;
+    return outcome;
+  }
 
   Flow &flow = flows_[outcome.key];
   flow.hash = outcome.hash;
@@ -490,53 +705,51 @@ PartnerOutcome FsRef::partner(uint64_t id, bool direction, const PartnerCommand 
       flow.history.push_back(flow.line);
       outcome.failed = true;
       outcome.what = "original-direction entry";
-      return outcome;
-    }
-    if (!flow.exists && buckets_[outcome.bucket].members.size() >= 8) {
+    } else if (!flow.exists && buckets_[outcome.bucket].members.size() >= 8) {
       outcome.failed = true;
       outcome.what = "bucket full";
-      return outcome;
-    }
-    const bool inserted = !flow.exists;
-    if (inserted) {
-      FsPacket made = packet;
-      made.key = outcome.key;
-      made.hash = outcome.hash;
-      create(made, command.state, command.age_class);
-      outcome.what = "inserted";
     } else {
-      outcome.what = (flow.line[kLineHw] & kHwPoison) ? "relearned" : "replaced";
+      const bool inserted = !flow.exists;
+      if (inserted) {
+        FsPacket made = records_.at(pending.id).packet;
+        made.key = outcome.key;
+        made.hash = outcome.hash;
+        create(made, command.state, command.age_class);
+        outcome.what = "inserted";
+      } else {
+        outcome.what = (flow.line[kLineHw] & kHwPoison) ? "relearned" : "replaced";
+      }
+      Line line{};
+      std::memcpy(line.data(), outcome.key.data(), 40);
+      line[kLineHw] = uint8_t(kHwValid | kHwReply | (command.age_class & 7) << 2);
+      put32(line.data() + kLineStamp, stamp);
+      for (unsigned i = 0; i < 4; i++) put32(line.data() + kLineState + 4 * i, command.state[i]);
+      flow.line = line;
+      flow.stamp_open = false;
+      flow.state_open = false;
+      if (inserted) {
+        flow.history.back() = line;
+      } else {
+        flow.history.push_back(line);
+      }
     }
-    Line line{};
-    std::memcpy(line.data(), outcome.key.data(), 40);
-    line[kLineHw] = uint8_t(kHwValid | kHwReply | (command.age_class & 7) << 2);
-    put32(line.data() + kLineStamp, stamp);
-    for (unsigned i = 0; i < 4; i++) put32(line.data() + kLineState + 4 * i, command.state[i]);
-    flow.line = line;
-    flow.stamp_open = false;
-    flow.state_open = false;
-    if (inserted) {
-      flow.history.back() = line;
-    } else {
-      flow.history.push_back(line);
-    }
+    partner_outcomes_[pending.id] = outcome;
     return outcome;
   }
 
   // Unpair deletes an entry whose reply marker differs from the retiring flow's
   if (!flow.exists) {
     outcome.what = "absent";
-    return outcome;
-  }
-  if ((flow.line[kLineHw] & kHwReply) != own_marker) {
+  } else if ((flow.line[kLineHw] & kHwReply) != pending.own_marker) {
     erase(outcome.key);
     outcome.what = "deleted";
-    return outcome;
+  } else {
+    put32(flow.line.data() + kLineStamp, stamp);
+    flow.stamp_open = false;
+    flow.history.push_back(flow.line);
+    outcome.what = "kept";
   }
-  put32(flow.line.data() + kLineStamp, stamp);
-  flow.stamp_open = false;
-  flow.history.push_back(flow.line);
-  outcome.what = "kept";
+  partner_outcomes_[pending.id] = outcome;
   return outcome;
 }
 

@@ -4,8 +4,10 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <map>
+#include <memory>
 #include <set>
 #include <string>
 #include <vector>
@@ -77,6 +79,7 @@ struct PartnerCommand {
 
 struct PartnerOutcome {
   bool made = false;
+  bool pending = false;
   bool failed = false;
   uint32_t bucket = 0;
   Key key{};
@@ -110,6 +113,7 @@ struct FsRecord {
   unsigned status = 0;
   Line line{};
   std::string note;
+  uint64_t arrival_cycle = 0;
 };
 
 class FsRef {
@@ -141,7 +145,7 @@ class FsRef {
   void replace_line(const Key &key, const Line &line);
 
   // A packet has been handed to the dispatcher
-  void arrive(const FsPacket &packet);
+  void arrive(const FsPacket &packet, uint64_t cycle = 0);
 
   // Check a dispatch against the flow's newest state. Returns an empty string when the status
   // and bank words 16 to 31 are allowed, and otherwise the expected and seen values.
@@ -151,9 +155,26 @@ class FsRef {
   void retire(uint64_t id, unsigned disposition, unsigned age_class, const uint32_t state[4],
               bool fault);
 
-  // The partner command of a retired packet, as it stands once the command has run. direction
-  // is bank word 0 bit 20 at dispatch.
+  // The partner command of a retired packet. direction is bank word 0 bit 20 at dispatch. The
+  // command is left pending, because packets of the partner key that arrived before the
+  // retiring packet's record may take the partner lock ahead of it. It is carried out when a
+  // dispatch or an age check shows that it has run, when its failure is logged, or by
+  // run_partners once the block has drained.
   PartnerOutcome partner(uint64_t id, bool direction, const PartnerCommand &command);
+
+  // The retiring packet's reorder record was written in this cycle
+  void partner_recorded(uint64_t id, uint64_t cycle);
+
+  // The design logged the packet's partner command as failed. Returns false when the
+  // specification allows no failure for it.
+  bool partner_failed(uint64_t id);
+
+  // The outcome of a packet's partner command, pending or carried out
+  PartnerOutcome partner_outcome(uint64_t id) const;
+
+  // Carry out every pending partner command, oldest first
+  void run_partners();
+  unsigned partners_pending() const { return unsigned(pending_partners_.size()); }
 
   // The canonical key of the packet's first output as edited
   Key partner_key(const FsPacket &packet, bool direction, const PartnerCommand &command) const;
@@ -164,6 +185,12 @@ class FsRef {
   // An age check taken by the dispatcher at stamp now. A flow with a packet between arrival
   // and retire is skipped, and an expired flow is deleted.
   unsigned age_check(const Key &key, uint32_t now, const std::array<uint32_t, 8> &timeout);
+
+  // The outcomes an age check may have, as a mask of results. With no partner command pending
+  // on the key it is age_check. Otherwise the check may come before or after each command, or
+  // meet one holding the lock, and age_outcome applies the result that the check gave.
+  unsigned age_choices(const Key &key, uint32_t now, const std::array<uint32_t, 8> &timeout);
+  void age_outcome(unsigned result);
 
   // The design has drained, so no insert or delete of the past is still in flight
   void settle();
@@ -195,6 +222,21 @@ class FsRef {
     unsigned recent_inserts = 0;
   };
 
+  struct PendingPartner {
+    uint64_t id = 0;
+    PartnerOutcome outcome;
+    PartnerCommand command;
+    uint8_t own_marker = 0;
+    uint32_t stamp = 0;
+    bool recorded = false;
+    uint64_t record_cycle = 0;
+  };
+
+  std::string dispatch_now(uint64_t id, unsigned status, const uint32_t words[16]);
+  PartnerOutcome run_partner(size_t index, bool free_failure);
+  bool may_fail_freely(const PendingPartner &pending) const;
+  unsigned pending_pairs_in(uint32_t bucket) const;
+
   std::string expect_text(const FsRecord &record, const std::vector<std::pair<unsigned, Line>> &choices,
                           unsigned status, const Line &seen) const;
   bool may_error(const FsPacket &packet) const;
@@ -207,6 +249,9 @@ class FsRef {
   std::map<uint32_t, Bucket> buckets_;
   std::set<uint64_t> read_errors_;
   std::set<uint64_t> waiting_syn_;
+  std::deque<PendingPartner> pending_partners_;
+  std::map<uint64_t, PartnerOutcome> partner_outcomes_;
+  std::vector<std::pair<unsigned, std::shared_ptr<FsRef>>> age_branches_;
   unsigned inserts_ = 0;
   unsigned deletes_ = 0;
 };

@@ -51,13 +51,13 @@ Line key_line(const Key &key) {
 struct Harness {
   explicit Harness(const FsConfig &config) : ref(config) {}
 
-  FsPacket send(const FlowSpec &flow, unsigned flags) {
+  FsPacket send(const FlowSpec &flow, unsigned flags, uint64_t cycle = 0) {
     ParseConfig parse;
     parse.seed = ref.config().seed;
     FsPacket packet = make_frame(flow, flags, timestamp, parse).packet;
     timestamp += 3ull << 20;
     packet.id = next_id++;
-    ref.arrive(packet);
+    ref.arrive(packet, cycle);
     return packet;
   }
 
@@ -292,6 +292,64 @@ void test_alias_and_dram() {
   check(h.ref.check_dram(reader).size() == 1, "a missing slot is reported");
 }
 
+
+// A pair whose reply arrives before the pairing packet's record may run before or after it
+void test_partner_pending() {
+  std::printf("partner commands: free before the record, fixed after it\n");
+  FsConfig config;
+  config.seed = 0x5eed;
+  config.bucket_log2 = 6;
+  const FlowSpec original = numbered_flow(70);
+  FlowSpec reply;
+  reply.src = original.dst;
+  reply.dst = 0xac100046;
+  reply.sport = original.dport;
+  reply.dport = 40070;
+  const uint32_t state[4] = {1, 2, 3, 4};
+
+  PartnerCommand command;
+  command.command = kPartnerPair;
+  command.age_class = 6;
+  command.results = 1;
+  command.result0 = 1u | 1u << 10 | 1u << 12;
+  command.words[0] = 0x460010ac;
+  command.words[8] = 40070;
+  for (unsigned i = 0; i < 4; i++) command.state[i] = 0x700 + i;
+
+  for (unsigned order = 0; order < 3; order++) {
+    Harness h(config);
+    Line line;
+    h.ref.preload(key_of(original), hash_of(original, config.seed), state, 3, 4, false, &line);
+    FsPacket o = h.send(original, kTcpAck, 10);
+    check(h.dispatch(o, kHit, line), "original found");
+    h.ref.retire(o.id, kWrite, 3, state, false);
+    const PartnerOutcome made = h.ref.partner(o.id, false, command);
+    check(made.made && made.pending && made.key == key_of(reply), "pair pending under the reply key");
+
+    // The reply arrives before the record (orders 0 and 1) or after it (order 2)
+    FsPacket r = h.send(reply, kTcpAck, order < 2 ? 20 : 40);
+    h.ref.partner_recorded(o.id, 30);
+    Line pair_line = key_line(key_of(reply));
+    pair_line[kLineHw] = uint8_t(kHwValid | kHwReply | 6 << 2);
+    put32(pair_line.data() + kLineStamp, stamp_of(o.timestamp));
+    for (unsigned i = 0; i < 4; i++) put32(pair_line.data() + kLineState + 4 * i, 0x700 + i);
+    if (order == 0) {
+      check(h.dispatch(r, kNotFound, key_line(key_of(reply))), "early reply ahead of the pair");
+      check(h.ref.partners_pending() == 1, "pair still pending behind the early reply");
+    } else if (order == 1) {
+      check(h.dispatch(r, kHit, pair_line), "early reply behind the pair");
+      check(h.ref.partners_pending() == 0, "pair carried out before the early reply");
+    } else {
+      check(!h.dispatch(r, kNotFound, key_line(key_of(reply))), "late reply ahead of the pair is refused");
+      check(h.dispatch(r, kHit, pair_line), "late reply behind the pair");
+    }
+    h.ref.retire(r.id, kDiscard, 6, state, false);
+    h.ref.run_partners();
+    check(!h.ref.partner_outcome(o.id).failed && h.ref.exists(key_of(reply)), "pair inserted the reply entry");
+    check(!h.ref.partner_failed(o.id), "a failure log of a pair that inserted is refused");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -300,6 +358,7 @@ int main() {
   test_order();
   test_full_and_errors();
   test_alias_and_dram();
+  test_partner_pending();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }

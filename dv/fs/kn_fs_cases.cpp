@@ -12,16 +12,7 @@ namespace {
 
 constexpr unsigned kForever = 1000000000u;
 
-BenchConfig base_config() {
-  BenchConfig config;
-  config.table.seed = 0x0123456789abcdefull;
-  config.table.bucket_log2 = 12;
-  config.table.auto_insert = true;
-  config.dram.read_latency = 173;
-  config.dram.write_latency = 173;
-  config.dram.seed = 11;
-  return config;
-}
+BenchConfig base_config() { return bench_config(11); }
 
 Plan write_plan(uint32_t tag, unsigned delay, unsigned disposition = kWrite) {
   Plan plan;
@@ -35,29 +26,10 @@ Plan write_plan(uint32_t tag, unsigned delay, unsigned disposition = kWrite) {
   return plan;
 }
 
-// Plans by packet, with a default for the rest
-struct Plans {
-  std::map<uint64_t, Plan> by_id;
-  Plan fallback = write_plan(7, 30);
-
-  void install(FsBench &bench) {
-    bench.set_policy([this](const BenchPacket &packet, std::mt19937_64 &) {
-      auto found = by_id.find(packet.id);
-      return found == by_id.end() ? fallback : found->second;
-    });
-  }
+// Plans by packet, written with tag 7 for the rest
+struct Plans : PacketPlans {
+  Plans() : PacketPlans(write_plan(7, 30)) {}
 };
-
-bool wait_dispatch(FsBench &bench, uint64_t id) {
-  return bench.run_until([&] { return bench.dispatched(id); }, 20000);
-}
-
-void status_is(FsBench &bench, uint64_t id, unsigned status, const char *what) {
-  const BenchPacket &packet = bench.packet(id);
-  bench.expect(packet.dispatched && packet.status == status,
-               std::string(what) + ": packet " + std::to_string(id) + " expected " + status_name(status) +
-                   " seen " + (packet.dispatched ? status_name(packet.status) : "no dispatch"));
-}
 
 void finish(FsBench &bench, bool table = true) {
   bench.drain();
@@ -79,8 +51,8 @@ void case_smoke(FsBench &bench) {
   }
   plans.by_id[first] = write_plan(99, 50, kInsert);
   finish(bench);
-  status_is(bench, first, kNew, "first SYN");
-  for (uint64_t id : ids) status_is(bench, id, kHit, "later packets");
+  check_status(bench, first, kNew, "first SYN");
+  for (uint64_t id : ids) check_status(bench, id, kHit, "later packets");
 }
 
 // DR-1: a retire and a new lookup of the flow within a few cycles of each other
@@ -93,15 +65,15 @@ void case_dr1(FsBench &bench) {
     const FlowSpec flow = numbered_flow(200 + unsigned(offset + 6));
     const uint64_t first = bench.send(flow, kTcpSyn);
     plans.by_id[first] = write_plan(300 + unsigned(offset + 6), delay);
-    if (!wait_dispatch(bench, first)) return;
+    if (!await_dispatch(bench, first)) return;
     const uint64_t at = uint64_t(int64_t(bench.packet(first).dispatch_cycle + delay) + offset);
     const uint64_t second = bench.send(flow, kTcpAck, at);
     plans.by_id[second] = write_plan(400 + unsigned(offset + 6), 10);
     const uint64_t third = bench.send(flow, kTcpAck, at + 1);
     plans.by_id[third] = write_plan(500, 10, kDiscard);
     bench.drain();
-    status_is(bench, second, kHit, "lookup next to the retire");
-    status_is(bench, third, kHit, "following packet");
+    check_status(bench, second, kHit, "lookup next to the retire");
+    check_status(bench, third, kHit, "following packet");
   }
   finish(bench);
 }
@@ -122,8 +94,8 @@ void case_dr2(FsBench &bench) {
     plans.by_id[p2] = scratch;
     plans.by_id[p3] = write_plan(630, 20, kDiscard);
     bench.drain();
-    status_is(bench, p2, kHit, "waiter after write");
-    status_is(bench, p3, kHit, variant ? "read after kill" : "read after discard");
+    check_status(bench, p2, kHit, "waiter after write");
+    check_status(bench, p3, kHit, variant ? "read after kill" : "read after discard");
   }
   finish(bench);
 }
@@ -149,10 +121,10 @@ void case_dr3(FsBench &bench) {
   plans.by_id[b2] = write_plan(721, 20, kWrite);
   plans.by_id[b3] = write_plan(722, 20, kDiscard);
   finish(bench);
-  status_is(bench, a1, kHit, "delete owner");
-  status_is(bench, a2, kNotFound, "waiter after delete");
-  status_is(bench, b2, kNew, "SYN waiter after delete");
-  status_is(bench, b3, kHit, "packet after the re-inserted flow");
+  check_status(bench, a1, kHit, "delete owner");
+  check_status(bench, a2, kNotFound, "waiter after delete");
+  check_status(bench, b2, kNew, "SYN waiter after delete");
+  check_status(bench, b3, kHit, "packet after the re-inserted flow");
 }
 
 // Same-set flows for eviction and pinning
@@ -187,9 +159,9 @@ void case_dr4(FsBench &bench) {
   plans.by_id[p3] = write_plan(811, 30, kDiscard);
   plans.by_id[p4] = write_plan(812, 30, kDiscard);
   finish(bench);
-  status_is(bench, p2, kHit, "reinstalled line");
-  status_is(bench, p3, kHit, "waiter");
-  status_is(bench, p4, kHit, "later lookup");
+  check_status(bench, p2, kHit, "reinstalled line");
+  check_status(bench, p3, kHit, "waiter");
+  check_status(bench, p4, kHit, "later lookup");
 }
 
 // DR-7 and claim visibility: inserts into one bucket whose reads return after later writes
@@ -248,16 +220,16 @@ void case_dr12(FsBench &bench) {
   plans.by_id[insert] = write_plan(1221, 40, kInsert);
   plans.by_id[miss_next] = write_plan(1222, 40, kDiscard);
   bench.run_until([&] { return bench.retired(miss_next) && bench.retired(insert); }, 30000);
-  status_is(bench, miss, kHit, "miss into a pinned set");
-  status_is(bench, insert, kNew, "insert into a pinned set");
-  status_is(bench, miss_next, kHit, "waiter behind the pinned-set miss");
+  check_status(bench, miss, kHit, "miss into a pinned set");
+  check_status(bench, insert, kNew, "insert into a pinned set");
+  check_status(bench, miss_next, kHit, "waiter behind the pinned-set miss");
 
   // Release the holders and read every flow once more
   for (uint64_t id : holders) bench.retire_now(id);
   std::vector<uint64_t> after;
   for (const FlowSpec &flow : family) after.push_back(bench.send(flow, kTcpAck));
   finish(bench);
-  for (uint64_t id : after) status_is(bench, id, kHit, "after the pinned set drained");
+  for (uint64_t id : after) check_status(bench, id, kHit, "after the pinned set drained");
 }
 
 // two flows that share bits 40:0 of their hash and so share a lock
@@ -281,7 +253,7 @@ void case_r5(FsBench &bench) {
     const BenchPacket &seen = bench.packet(p2);
     bench.expect(seen.dispatched && seen.status != kHit && seen.status != kPoisoned,
                  "twin waiter must not be dispatched with the first flow's line as its own");
-    status_is(bench, p3, kHit, "first flow after its twin");
+    check_status(bench, p3, kHit, "first flow after its twin");
   }
   finish(bench);
 }
@@ -302,8 +274,8 @@ void case_table_full(FsBench &bench) {
   plans.by_id[p1] = write_plan(1410, 100, kInsert);
   plans.by_id[p2] = write_plan(1411, 20, kDiscard);
   bench.drain();
-  status_is(bench, p1, kTableFull, "SYN into a full bucket");
-  status_is(bench, p2, kTableFull, "waiter after a failed insert");
+  check_status(bench, p1, kTableFull, "SYN into a full bucket");
+  check_status(bench, p2, kTableFull, "waiter after a failed insert");
 
   // Delete one filler; the next SYN takes its slot
   const uint64_t gone = bench.send(fillers[3], kTcpAck | kTcpFin);
@@ -313,8 +285,8 @@ void case_table_full(FsBench &bench) {
   const uint64_t p3 = bench.send(target, kTcpSyn);
   plans.by_id[p3] = write_plan(1413, 20, kWrite);
   finish(bench);
-  status_is(bench, gone, kHit, "filler before its delete");
-  status_is(bench, p3, kNew, "SYN after a delete freed a slot");
+  check_status(bench, gone, kHit, "filler before its delete");
+  check_status(bench, p3, kNew, "SYN after a delete freed a slot");
 }
 
 // A fault retire: state as before, lock passed on, packet punted
@@ -336,7 +308,7 @@ void case_fault(FsBench &bench) {
   const uint64_t p4 = bench.send(flow, kTcpAck);
   plans.by_id[p4] = write_plan(1513, 20, kDiscard);
   finish(bench);
-  status_is(bench, p4, kHit, "packet after two kills");
+  check_status(bench, p4, kHit, "packet after two kills");
 }
 
 // A lookup that gets SLVERR, and the next packet looks up again
@@ -356,11 +328,11 @@ void case_lookup_error(FsBench &bench) {
   const uint64_t p2 = bench.send(flow, kTcpAck);
   plans.by_id[p1] = write_plan(1610, 300, kWrite);
   plans.by_id[p2] = write_plan(1611, 20, kDiscard);
-  if (!wait_dispatch(bench, p1)) return;
+  if (!await_dispatch(bench, p1)) return;
   bench.set_read_error(bucket_line, false);
   bench.drain();
-  status_is(bench, p1, kLookupError, "bucket read with SLVERR");
-  status_is(bench, p2, kHit, "waiter looks up again");
+  check_status(bench, p1, kLookupError, "bucket read with SLVERR");
+  check_status(bench, p2, kHit, "waiter looks up again");
 
   // An error on the entry line read
   const uint64_t hash2 = hash_of(second, base_config().table.seed);
@@ -375,13 +347,13 @@ void case_lookup_error(FsBench &bench) {
   bench.set_read_error(entry_line, true);
   const uint64_t q1 = bench.send(second, kTcpAck);
   plans.by_id[q1] = write_plan(1620, 20, kInsert);
-  if (!wait_dispatch(bench, q1)) return;
+  if (!await_dispatch(bench, q1)) return;
   bench.set_read_error(entry_line, false);
   const uint64_t q2 = bench.send(second, kTcpAck);
   plans.by_id[q2] = write_plan(1621, 20, kDiscard);
   finish(bench);
-  status_is(bench, q1, kLookupError, "entry read with SLVERR");
-  status_is(bench, q2, kHit, "next packet after the entry error");
+  check_status(bench, q1, kLookupError, "entry read with SLVERR");
+  check_status(bench, q2, kHit, "next packet after the entry error");
 }
 
 // Packets without a flow key and the four malformed actions
@@ -415,7 +387,7 @@ void case_malformed(FsBench &bench) {
       if (action >= 2) {
         bench.expect(!packet.dispatched && packet.recorded, "malformed drop or punt without dispatch");
       } else if (!packet.frame.packet.flow_key) {
-        status_is(bench, id, kNoFlow, "packet without a flow key");
+        check_status(bench, id, kNoFlow, "packet without a flow key");
       }
     }
   }
@@ -436,9 +408,9 @@ void case_poison(FsBench &bench) {
   plans.by_id[p2] = write_plan(1811, 20, kRelearn);
   plans.by_id[p3] = write_plan(1812, 20, kDiscard);
   finish(bench);
-  status_is(bench, p1, kPoisoned, "poisoned entry");
-  status_is(bench, p2, kPoisoned, "write keeps the poison");
-  status_is(bench, p3, kHit, "relearn clears the poison");
+  check_status(bench, p1, kPoisoned, "poisoned entry");
+  check_status(bench, p2, kPoisoned, "write keeps the poison");
+  check_status(bench, p3, kHit, "relearn clears the poison");
 }
 
 // Delete and insert racing on one slot with slow writes (protocol model's delete rules)
@@ -464,9 +436,9 @@ void case_delete_races(FsBench &bench) {
   const uint64_t q4 = bench.send(target, kTcpAck, 500);
   plans.by_id[q2] = write_plan(1912, 5, kWrite);
   finish(bench);
-  status_is(bench, p1, kNew, "insert");
-  status_is(bench, q3, kNotFound, "deleted flow");
-  status_is(bench, q4, kNotFound, "deleted fresh insert");
+  check_status(bench, p1, kNew, "insert");
+  check_status(bench, q3, kNotFound, "deleted flow");
+  check_status(bench, q4, kNotFound, "deleted fresh insert");
 }
 
 // Random traffic over a few flows or many flows
@@ -572,9 +544,9 @@ void case_dr9(FsBench &bench) {
                                                std::to_string(bench.packet(p0).runs) + " times");
   bench.expect(bench.packet(p1).dispatch_cycle > bench.packet(p0).retire_cycle,
                "waiter dispatched before the reissued owner retired");
-  status_is(bench, p0, kHit, "failed owner");
-  status_is(bench, p1, kHit, "first waiter");
-  status_is(bench, p2, kHit, "second waiter");
+  check_status(bench, p0, kHit, "failed owner");
+  check_status(bench, p1, kHit, "first waiter");
+  check_status(bench, p2, kHit, "second waiter");
 
   // Fail the waiter that was handed a written line, so its rerun must see the same line
   const FlowSpec waiter_flow = numbered_flow(2002);
@@ -591,8 +563,8 @@ void case_dr9(FsBench &bench) {
   bench.expect(bench.packet(q1).runs == 2, "waiter on the failed engine must run exactly twice");
   bench.expect(bench.packet(q2).dispatch_cycle > bench.packet(q1).retire_cycle,
                "next packet dispatched before the reissued waiter retired");
-  status_is(bench, q1, kHit, "failed waiter");
-  status_is(bench, q2, kHit, "packet after the failed waiter");
+  check_status(bench, q1, kHit, "failed waiter");
+  check_status(bench, q2, kHit, "packet after the failed waiter");
 
   // Fail a newly inserted owner with no waiters, then read the flow
   const FlowSpec alone = numbered_flow(2003);
@@ -605,8 +577,8 @@ void case_dr9(FsBench &bench) {
   plans.by_id[r1] = write_plan(2031, 20, kDiscard);
   finish(bench);
   bench.expect(bench.packet(r0).runs == 2, "lone owner on the failed engine must run exactly twice");
-  status_is(bench, r0, kNew, "failed new flow");
-  status_is(bench, r1, kHit, "flow after its reissued insert");
+  check_status(bench, r0, kNew, "failed new flow");
+  check_status(bench, r1, kHit, "flow after its reissued insert");
 }
 
 // Table initialization clears the buckets and the cache without write-back
@@ -628,8 +600,8 @@ void case_table_init(FsBench &bench) {
   plans.by_id[a] = write_plan(2110, 30);
   plans.by_id[b] = write_plan(2111, 30);
   bench.drain();
-  status_is(bench, a, kNew, "SYN before initialization");
-  status_is(bench, b, kHit, "stored flow before initialization");
+  check_status(bench, a, kNew, "SYN before initialization");
+  check_status(bench, b, kHit, "stored flow before initialization");
   if (!bench.table_init(100000)) return;
 
   // Nothing of the old table comes back, and a new flow is inserted as usual
@@ -643,9 +615,9 @@ void case_table_init(FsBench &bench) {
   plans.by_id[f1] = write_plan(2121, 40);
   plans.by_id[f2] = write_plan(2122, 20, kDiscard);
   finish(bench);
-  for (uint64_t id : gone) status_is(bench, id, kNotFound, "flow after table initialization");
-  status_is(bench, f1, kNew, "SYN after table initialization");
-  status_is(bench, f2, kHit, "packet after that SYN");
+  for (uint64_t id : gone) check_status(bench, id, kNotFound, "flow after table initialization");
+  check_status(bench, f1, kNew, "SYN after table initialization");
+  check_status(bench, f2, kHit, "packet after that SYN");
 }
 
 // Counter events of the cache and flow lookup, one step at a time
@@ -708,7 +680,7 @@ void case_counters(FsBench &bench) {
   plans.by_id[errored] = write_plan(2209, 20, kDiscard);
   step("bucket read error", {0, 1, 0, 0, 0, 1, 0, 0, 1});
   bench.set_read_error(bucket_line, false);
-  status_is(bench, errored, kLookupError, "bucket read with SLVERR");
+  check_status(bench, errored, kLookupError, "bucket read with SLVERR");
 
   // An insert at retire, then a hit on the line it installed
   const FlowSpec later = numbered_flow(2210);
@@ -731,7 +703,7 @@ void case_dr4_search_order(FsBench &bench) {
   bench.preload(flow, state, 1, false);
   const uint64_t warm = bench.send(flow, kTcpAck);
   plans.by_id[warm] = write_plan(2401, 20);
-  if (!wait_dispatch(bench, warm)) return;
+  if (!await_dispatch(bench, warm)) return;
   bench.run_until([&] { return bench.retired(warm); }, 20000);
 
   // Delete with a waiter that inserts the flow again
@@ -744,12 +716,12 @@ void case_dr4_search_order(FsBench &bench) {
   // The delete's slot write takes 3,000 cycles, so this lookup meets it in the write buffer
   const uint64_t p2 = bench.send(flow, kTcpAck, bench.cycle() + 50);
   plans.by_id[p2] = write_plan(2404, 20, kDiscard);
-  if (!wait_dispatch(bench, p2)) return;
+  if (!await_dispatch(bench, p2)) return;
   std::printf("    lookup at cycle %llu, %llu writes open\n", (unsigned long long)bench.packet(p2).dispatch_cycle,
               (unsigned long long)bench.peak_writes());
   finish(bench);
-  status_is(bench, p1, kNotFound, "waiter behind the delete");
-  status_is(bench, p2, kHit, "lookup after the re-insert");
+  check_status(bench, p1, kNotFound, "waiter behind the delete");
+  check_status(bench, p2, kHit, "lookup after the re-insert");
 }
 
 // DR-4 by key and the delete during an insert: a fresh insert deleted before its entry lands
@@ -771,9 +743,9 @@ void case_dr4_buffer_by_key(FsBench &bench) {
   const uint64_t q0 = bench.send(neighbour, kTcpAck, 200);
   plans.by_id[q0] = write_plan(2453, 20, kDiscard);
   finish(bench);
-  status_is(bench, p0, kNew, "SYN");
-  status_is(bench, p1, kNotFound, "waiter behind the delete of a fresh insert");
-  status_is(bench, q0, kHit, "other flow of the bucket");
+  check_status(bench, p0, kNew, "SYN");
+  check_status(bench, p1, kNotFound, "waiter behind the delete of a fresh insert");
+  check_status(bench, q0, kHit, "other flow of the bucket");
 }
 
 // DR-7: the waiter's bucket read and the delete's slot write in both orders
@@ -801,8 +773,8 @@ void case_dr7_delete_read(FsBench &bench) {
     const uint64_t p2 = bench.send(flow, kTcpAck, 3000);
     plans.by_id[p2] = write_plan(2475, 20, kDiscard);
     finish(bench);
-    status_is(bench, p1, kNotFound, "waiter behind the delete");
-    status_is(bench, p2, kNotFound, "later packet of the deleted flow");
+    check_status(bench, p1, kNotFound, "waiter behind the delete");
+    check_status(bench, p2, kNotFound, "later packet of the deleted flow");
   }
 }
 
@@ -836,8 +808,8 @@ void case_claimed_slot(FsBench &bench) {
   bench.expect(early, "waiter looked up after the entry write had landed, so the case proves nothing");
   for (uint64_t id : holders) bench.retire_now(id);
   finish(bench);
-  status_is(bench, p0, kNew, "SYN into a pinned set");
-  status_is(bench, p2, kHit, "waiter after the kill");
+  check_status(bench, p0, kNew, "SYN into a pinned set");
+  check_status(bench, p2, kHit, "waiter after the kill");
 }
 
 // An insert into a full bucket whose slot is being deleted
@@ -865,7 +837,7 @@ void case_delete_full_bucket(FsBench &bench) {
     // The SYN reads the bucket while the delete's slot write is in flight
     const uint64_t p0 = bench.send(flow, kTcpAck | kTcpRst);
     plans.by_id[p0] = write_plan(2493, 20, kDelete);
-    if (!wait_dispatch(bench, p0)) return;
+    if (!await_dispatch(bench, p0)) return;
     const uint64_t p1 = bench.send(family[7], kTcpSyn, bench.cycle() + 10);
     plans.by_id[p1] = write_plan(2494, 20, kDiscard);
     bench.drain();
@@ -875,7 +847,7 @@ void case_delete_full_bucket(FsBench &bench) {
     const uint64_t p2 = bench.send(family[7], kTcpAck);
     plans.by_id[p2] = write_plan(2495, 20, kDiscard);
     finish(bench);
-    status_is(bench, p2, status == kNew ? kHit : kNotFound, "packet after the SYN");
+    check_status(bench, p2, status == kNew ? kHit : kNotFound, "packet after the SYN");
   }
 }
 
@@ -918,8 +890,8 @@ void case_insert_retire_order(FsBench &bench) {
     bench.drain();
     std::printf("    round %u: first flow %s, second flow %s\n", round, status_name(bench.packet(q1).status),
                 status_name(bench.packet(q2).status));
-    status_is(bench, q1, kHit, "flow of the earlier insert retire");
-    status_is(bench, q2, kNotFound, "flow of the later insert retire");
+    check_status(bench, q1, kHit, "flow of the earlier insert retire");
+    check_status(bench, q2, kNotFound, "flow of the later insert retire");
   }
   finish(bench);
 }
@@ -971,8 +943,8 @@ void case_full_set_install(FsBench &bench) {
   step("eight flows after the install", 7, 1);
   finish(bench);
 
-  status_is(bench, first, kHit, "ninth flow from DRAM");
-  status_is(bench, second, kHit, "ninth flow after its write");
+  check_status(bench, first, kHit, "ninth flow from DRAM");
+  check_status(bench, second, kHit, "ninth flow after its write");
   const BenchPacket &seen = bench.packet(second);
   for (unsigned i = 0; i < 4; i++) {
     bench.expect(seen.bank[28 + i] == plans.by_id[first].state[i],

@@ -19,44 +19,15 @@ namespace {
 constexpr unsigned kAgeClass = 5;
 constexpr uint32_t kTimeout = 40;
 
-BenchConfig age_config() {
-  BenchConfig config;
-  config.table.seed = 0x0123456789abcdefull;
-  config.table.bucket_log2 = 12;
-  config.table.auto_insert = true;
-  config.dram.read_latency = 173;
-  config.dram.write_latency = 173;
-  config.dram.seed = 31;
-  return config;
-}
+BenchConfig age_config() { return bench_config(31); }
 
 Plan age_plan(uint32_t tag, unsigned delay, unsigned disposition) {
-  Plan plan;
-  plan.delay = delay;
-  plan.disposition = disposition;
-  plan.age_class = kAgeClass;
-  for (unsigned i = 0; i < 4; i++) plan.state[i] = tag * 16 + i;
-  return plan;
+  return state_plan(tag, delay, disposition, kAgeClass);
 }
 
-struct AgePlans {
-  std::map<uint64_t, Plan> by_id;
-  Plan fallback = age_plan(3, 30, kDiscard);
-
-  void install(FsBench &bench) {
-    bench.set_policy([this](const BenchPacket &packet, std::mt19937_64 &) {
-      auto found = by_id.find(packet.id);
-      return found == by_id.end() ? fallback : found->second;
-    });
-  }
+struct AgePlans : PacketPlans {
+  AgePlans() : PacketPlans(age_plan(3, 30, kDiscard)) {}
 };
-
-void status_is(FsBench &bench, uint64_t id, unsigned status, const char *what) {
-  const BenchPacket &packet = bench.packet(id);
-  bench.expect(packet.dispatched && packet.status == status,
-               std::string(what) + ": packet " + std::to_string(id) + " expected " + status_name(status) +
-                   " seen " + (packet.dispatched ? status_name(packet.status) : "no dispatch"));
-}
 
 // Run one check to its outcome and compare it with the rule's answer
 bool run_check(FsBench &bench, const FlowSpec &flow, uint32_t now, unsigned expected, const char *what) {
@@ -87,7 +58,7 @@ void case_age_expire(FsBench &bench) {
   const FlowSpec flow = numbered_flow(2100);
   bench.preload(flow, state, kAgeClass, false);
   const uint64_t p1 = warm(bench, plans, flow, 2101);
-  status_is(bench, p1, kHit, "warm-up packet");
+  check_status(bench, p1, kHit, "warm-up packet");
 
   // Check at the edge of the timeout first, then past it
   if (!run_check(bench, flow, bench.stamp_now() + kTimeout, kAgeKept, "idle for exactly the timeout")) return;
@@ -98,11 +69,11 @@ void case_age_expire(FsBench &bench) {
   const uint64_t p2 = bench.send(flow, kTcpAck);
   plans.by_id[p2] = age_plan(2102, 20, kDiscard);
   if (!bench.drain()) return;
-  status_is(bench, p2, kNotFound, "packet after the expiry");
+  check_status(bench, p2, kNotFound, "packet after the expiry");
   const uint64_t p3 = bench.send(flow, kTcpSyn);
   plans.by_id[p3] = age_plan(2103, 20, kWrite);
   if (!bench.drain()) return;
-  status_is(bench, p3, kNew, "SYN after the expiry");
+  check_status(bench, p3, kNew, "SYN after the expiry");
   bench.finish_checks(true);
 }
 
@@ -131,7 +102,7 @@ void case_age_keep(FsBench &bench) {
   const uint64_t p2 = bench.send(flow, kTcpAck);
   plans.by_id[p2] = age_plan(2202, 20, kDiscard);
   if (!bench.drain()) return;
-  status_is(bench, p2, kHit, "packet after the kept checks");
+  check_status(bench, p2, kHit, "packet after the kept checks");
   bench.finish_checks(true);
 }
 
@@ -150,7 +121,7 @@ void case_age_skip(FsBench &bench) {
   if (!run_check(bench, flow, bench.stamp_now() + 1000, kAgeSkipped, "flow whose packet runs")) return;
   bench.expect(!bench.retired(p1), "packet still running when the check was skipped");
   if (!bench.drain()) return;
-  status_is(bench, p1, kHit, "packet holding the lock");
+  check_status(bench, p1, kHit, "packet holding the lock");
   bench.expect(bench.ref().exists(key_of(flow)), "skipped flow still in the table");
   bench.finish_checks(true);
 }
@@ -198,7 +169,7 @@ void case_age_waiter(FsBench &bench) {
                 (unsigned long long)packet.dispatch_cycle);
     bench.expect(packet.dispatch_cycle > bench.age_result_cycle(),
                  std::string(variant.what) + ": packet dispatched before the check released the lock");
-    status_is(bench, id, variant.status, variant.what);
+    check_status(bench, id, variant.status, variant.what);
   }
   bench.finish_checks(true);
 }
@@ -219,7 +190,7 @@ void case_age_dram(FsBench &bench) {
   const uint64_t p1 = bench.send(flow, kTcpAck);
   plans.by_id[p1] = age_plan(2501, 20, kDiscard);
   if (!bench.drain()) return;
-  status_is(bench, p1, kNotFound, "packet after the DRAM expiry");
+  check_status(bench, p1, kNotFound, "packet after the DRAM expiry");
 
   // A key that was never in the table
   if (!run_check(bench, numbered_flow(2510), stamp + 1000, kAgeGone, "unknown key")) return;
@@ -248,7 +219,7 @@ void case_age_twin(FsBench &bench) {
     const uint64_t id = bench.send(first, kTcpAck);
     plans.by_id[id] = age_plan(2820 + variant, 20, kDiscard);
     if (!bench.drain()) return;
-    status_is(bench, id, kHit, "first flow after its twin's check");
+    check_status(bench, id, kHit, "first flow after its twin's check");
   }
   bench.finish_checks(true);
 }
@@ -272,7 +243,7 @@ void case_age_discard_evicted(FsBench &bench) {
     plans.by_id[id] = age_plan(2901, 20, kDiscard);
     last_stamp = bench.stamp_now();
     if (!bench.drain()) return;
-    status_is(bench, id, kHit, "discard packet");
+    check_status(bench, id, kHit, "discard packet");
     for (const FlowSpec &mate : mates) {
       const uint64_t other = bench.send(mate, round == 0 ? kTcpSyn : kTcpAck);
       plans.by_id[other] = age_plan(2902, 10, round == 0 ? kInsert : kWrite);
@@ -304,7 +275,7 @@ void case_age_newer_stamp(FsBench &bench) {
   plans.by_id[first] = age_plan(3001, 20, kDiscard);
   uint32_t last_stamp = bench.stamp_now();
   if (!bench.drain()) return;
-  status_is(bench, first, kHit, "discard packet");
+  check_status(bench, first, kHit, "discard packet");
   if (!run_check(bench, flow, last_stamp - 1, kAgeKept, "check one stamp behind a cached flow")) return;
 
   // Evict the line with writes of twelve set-mates, send again and check behind it
@@ -317,7 +288,7 @@ void case_age_newer_stamp(FsBench &bench) {
   plans.by_id[second] = age_plan(3003, 20, kDiscard);
   last_stamp = bench.stamp_now();
   if (!bench.drain()) return;
-  status_is(bench, second, kHit, "discard packet after the evictions");
+  check_status(bench, second, kHit, "discard packet after the evictions");
   for (const FlowSpec &mate : mates) {
     const uint64_t other = bench.send(mate, kTcpAck);
     plans.by_id[other] = age_plan(3004, 10, kWrite);
@@ -364,7 +335,7 @@ void case_age_traffic(FsBench &bench) {
   std::printf("    %u of 16 checks answered while traffic was dispatched\n", taken_in_traffic);
   bench.expect(taken_in_traffic > 0, "some checks answered during traffic");
   if (!bench.drain()) return;
-  for (uint64_t id : ids) status_is(bench, id, kHit, "traffic packet");
+  for (uint64_t id : ids) check_status(bench, id, kHit, "traffic packet");
   bench.finish_checks(true);
 }
 

@@ -28,13 +28,8 @@ constexpr unsigned kMissesBit = 13;
 constexpr double kLineRateCycles = 3.86;
 
 BenchConfig cache_config() {
-  BenchConfig config;
-  config.table.seed = 0x0123456789abcdefull;
+  BenchConfig config = bench_config(23);
   config.table.bucket_log2 = 14;
-  config.table.auto_insert = true;
-  config.dram.read_latency = 173;
-  config.dram.write_latency = 173;
-  config.dram.seed = 23;
   config.cycle_limit = 4000000;
   return config;
 }
@@ -223,36 +218,18 @@ void rate_case(FsBench &bench, unsigned new_percent) {
 }
 
 // Plans by packet, with a discard for the rest
-struct PlanTable {
-  std::map<uint64_t, Plan> by_id;
-
-  void install(FsBench &bench) {
-    bench.set_policy([this](const BenchPacket &packet, std::mt19937_64 &) {
-      auto found = by_id.find(packet.id);
-      if (found != by_id.end()) return found->second;
-      Plan plan;
-      plan.delay = 30;
-      plan.disposition = kDiscard;
-      return plan;
-    });
-  }
-};
-
-Plan state_plan(unsigned disposition, uint32_t tag) {
+Plan plain_discard() {
   Plan plan;
   plan.delay = 30;
-  plan.disposition = disposition;
-  plan.age_class = tag % 8;
-  for (unsigned i = 0; i < 4; i++) plan.state[i] = tag * 16 + i;
+  plan.disposition = kDiscard;
   return plan;
 }
 
-void status_is(FsBench &bench, uint64_t id, unsigned status, const char *what) {
-  const BenchPacket &packet = bench.packet(id);
-  bench.expect(packet.dispatched && packet.status == status,
-               std::string(what) + ": packet " + std::to_string(id) + " expected " + status_name(status) +
-                   " seen " + (packet.dispatched ? status_name(packet.status) : "no dispatch"));
-}
+struct PlanTable : PacketPlans {
+  PlanTable() : PacketPlans(plain_discard()) {}
+};
+
+Plan disposition_plan(unsigned disposition, uint32_t tag) { return state_plan(tag, 30, disposition, tag % 8); }
 
 // Way of the cache's tag row that holds the flow, or -1
 int cached_way(KnRamBackdoor &tags, uint64_t hash) {
@@ -275,7 +252,7 @@ void case_tag_error_dirty(FsBench &bench) {
   const FlowSpec flow = numbered_flow(700000);
   const uint32_t state[4] = {7, 7, 7, 7};
   bench.preload(flow, state, 1, false);
-  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kWrite, 7001);
+  plans.by_id[bench.send(flow, kTcpAck)] = disposition_plan(kWrite, 7001);
   bench.drain();
 
   // Flip two bits of the flow's tag word
@@ -292,13 +269,13 @@ void case_tag_error_dirty(FsBench &bench) {
   const auto before = bench.events();
   const uint64_t p2 = bench.send(flow, kTcpAck);
   const uint64_t p3 = bench.send(flow, kTcpAck);
-  plans.by_id[p2] = state_plan(kRelearn, 7002);
-  plans.by_id[p3] = state_plan(kDiscard, 7003);
+  plans.by_id[p2] = disposition_plan(kRelearn, 7002);
+  plans.by_id[p3] = disposition_plan(kDiscard, 7003);
   bench.drain();
   bench.finish_checks(true);
   const auto after = bench.events();
-  status_is(bench, p2, kPoisoned, "packet after the tag error");
-  status_is(bench, p3, kHit, "packet after the relearn");
+  check_status(bench, p2, kPoisoned, "packet after the tag error");
+  check_status(bench, p3, kHit, "packet after the relearn");
   bench.expect(after[21] - before[21] == 1, "one ECC_UNCORRECTED for the tag word, seen " +
                                                 std::to_string(after[21] - before[21]));
 }
@@ -320,7 +297,7 @@ void case_scrub_corrects(FsBench &bench) {
   const FlowSpec flow = numbered_flow(710000);
   const uint32_t state[4] = {5, 5, 5, 5};
   bench.preload(flow, state, 2, false);
-  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kWrite, 7101);
+  plans.by_id[bench.send(flow, kTcpAck)] = disposition_plan(kWrite, 7101);
   bench.drain();
 
   KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
@@ -362,7 +339,7 @@ void case_scrub_corrects(FsBench &bench) {
   const auto last = bench.events();
   bench.expect(last[20] == again[20], "second pass finds every row rewritten, seen " +
                                           std::to_string(last[20] - again[20]) + " corrections");
-  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kDiscard, 7102);
+  plans.by_id[bench.send(flow, kTcpAck)] = disposition_plan(kDiscard, 7102);
   bench.drain();
   bench.finish_checks(true);
 }
@@ -375,7 +352,7 @@ void case_scrub_poisons(FsBench &bench) {
   const FlowSpec flow = numbered_flow(730000);
   const uint32_t state[4] = {6, 6, 6, 6};
   bench.preload(flow, state, 3, false);
-  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kWrite, 7301);
+  plans.by_id[bench.send(flow, kTcpAck)] = disposition_plan(kWrite, 7301);
   bench.drain();
 
   KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
@@ -398,12 +375,12 @@ void case_scrub_poisons(FsBench &bench) {
 
   const uint64_t p2 = bench.send(flow, kTcpAck);
   const uint64_t p3 = bench.send(flow, kTcpAck);
-  plans.by_id[p2] = state_plan(kRelearn, 7302);
-  plans.by_id[p3] = state_plan(kDiscard, 7303);
+  plans.by_id[p2] = disposition_plan(kRelearn, 7302);
+  plans.by_id[p3] = disposition_plan(kDiscard, 7303);
   bench.drain();
   bench.finish_checks(true);
-  status_is(bench, p2, kPoisoned, "packet after the scrub found the error");
-  status_is(bench, p3, kHit, "packet after the relearn");
+  check_status(bench, p2, kPoisoned, "packet after the scrub found the error");
+  check_status(bench, p3, kHit, "packet after the relearn");
 }
 
 
@@ -501,7 +478,7 @@ void case_entry_index_seq(FsBench &bench) {
       const bool inserted = i >= 22 && n == 0;
       const uint64_t id = bench.send(flows[i], opens && !inserted ? kTcpSyn : kTcpAck, bench.cycle() + 4 * n);
       if (n == 0) first_packets.push_back(id);
-      plans.by_id[id] = state_plan(inserted ? kInsert : (n == 1 ? kWrite : kDiscard), 7400 + i * 4 + n);
+      plans.by_id[id] = disposition_plan(inserted ? kInsert : (n == 1 ? kWrite : kDiscard), 7400 + i * 4 + n);
     }
   }
   bench.drain();
@@ -568,7 +545,7 @@ void case_log_seq(FsBench &bench) {
   const FlowSpec flow = numbered_flow(750000);
   const uint32_t state[4] = {8, 8, 8, 8};
   bench.preload(flow, state, 2, false);
-  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kWrite, 7501);
+  plans.by_id[bench.send(flow, kTcpAck)] = disposition_plan(kWrite, 7501);
   bench.drain();
 
   KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
@@ -599,7 +576,7 @@ void case_log_seq(FsBench &bench) {
   data.flip(line, 3 * 72 + 11);
   size_t mark = ports.log.size();
   uint64_t id = bench.send(flow, kTcpAck);
-  plans.by_id[id] = state_plan(kDiscard, 7502);
+  plans.by_id[id] = disposition_plan(kDiscard, 7502);
   bench.drain();
   expect_log(mark, line, bench.packet(id).seq, "data row read by a lookup");
 
@@ -607,7 +584,7 @@ void case_log_seq(FsBench &bench) {
   classes.flip(line, 2);
   mark = ports.log.size();
   id = bench.send(flow, kTcpAck);
-  plans.by_id[id] = state_plan(kDiscard, 7503);
+  plans.by_id[id] = disposition_plan(kDiscard, 7503);
   bench.drain();
   expect_log(mark, line, bench.packet(id).seq, "class row read by a lookup");
 
@@ -615,7 +592,7 @@ void case_log_seq(FsBench &bench) {
   tags.flip(set, unsigned(way) * 72 + 5);
   mark = ports.log.size();
   id = bench.send(flow, kTcpAck);
-  plans.by_id[id] = state_plan(kDiscard, 7504);
+  plans.by_id[id] = disposition_plan(kDiscard, 7504);
   bench.drain();
   expect_log(mark, 0x80000000u | set, bench.packet(id).seq, "tag row read by a lookup");
 
@@ -638,7 +615,7 @@ void case_log_seq(FsBench &bench) {
   stamps.flip(line, 9);
   mark = ports.log.size();
   for (const FlowSpec &mate : set_mates(hash, 12, 760000)) {
-    plans.by_id[bench.send(mate, kTcpSyn)] = state_plan(kDiscard, 7505);
+    plans.by_id[bench.send(mate, kTcpSyn)] = disposition_plan(kDiscard, 7505);
   }
   bench.drain();
   bench.expect(cached_way(tags, hash) < 0, "flow's line evicted by its set-mates");
@@ -680,17 +657,17 @@ void case_reply_marker(FsBench &bench) {
 
   // Fill, then a hit on the installed line
   uint64_t first = bench.send(flow, kTcpAck);
-  plans.by_id[first] = state_plan(kDiscard, 7701);
+  plans.by_id[first] = disposition_plan(kDiscard, 7701);
   bench.drain();
   uint64_t second = bench.send(flow, kTcpAck);
-  plans.by_id[second] = state_plan(kDiscard, 7702);
+  plans.by_id[second] = disposition_plan(kDiscard, 7702);
   bench.drain();
   marker_at_dispatch(first, "answer from the fill");
   marker_at_dispatch(second, "answer from the cache");
 
   // Eviction by set-mates, then a fill from DRAM
   for (const FlowSpec &mate : set_mates(hash, 12, 780000)) {
-    plans.by_id[bench.send(mate, kTcpSyn)] = state_plan(kDiscard, 7703);
+    plans.by_id[bench.send(mate, kTcpSyn)] = disposition_plan(kDiscard, 7703);
   }
   bench.drain();
   {
@@ -699,7 +676,7 @@ void case_reply_marker(FsBench &bench) {
   }
   marker_in_dram("eviction");
   uint64_t third = bench.send(flow, kTcpAck);
-  plans.by_id[third] = state_plan(kDiscard, 7704);
+  plans.by_id[third] = disposition_plan(kDiscard, 7704);
   bench.drain();
   marker_at_dispatch(third, "answer after the eviction");
 
@@ -712,9 +689,9 @@ void case_reply_marker(FsBench &bench) {
     tags.flip(uint32_t(hash) & 511, unsigned(way) * 72 + 20);
     bench.ref().poison(key);
     const uint64_t fourth = bench.send(flow, kTcpAck);
-    plans.by_id[fourth] = state_plan(kDiscard, 7705);
+    plans.by_id[fourth] = disposition_plan(kDiscard, 7705);
     bench.drain();
-    status_is(bench, fourth, kPoisoned, "packet after the tag error");
+    check_status(bench, fourth, kPoisoned, "packet after the tag error");
     marker_in_dram("poison write");
     marker_at_dispatch(fourth, "poisoned answer");
   }
@@ -742,7 +719,7 @@ void case_scrub_rows(FsBench &bench) {
   members.push_back(flow);
   for (const FlowSpec &member : members) {
     bench.preload(member, state, 2, false);
-    plans.by_id[bench.send(member, kTcpAck)] = state_plan(kDiscard, 7901);
+    plans.by_id[bench.send(member, kTcpAck)] = disposition_plan(kDiscard, 7901);
   }
   bench.drain();
   KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
@@ -813,7 +790,7 @@ void case_scrub_rows(FsBench &bench) {
   for (unsigned bit = 0; bit < 72; bit++) empty_word = empty_word && !tags.get(lost_set, 5 * 72 + bit);
   bench.expect(empty_word, "lost tag word of an empty way rewritten empty");
 
-  plans.by_id[bench.send(flow, kTcpAck)] = state_plan(kDiscard, 7902);
+  plans.by_id[bench.send(flow, kTcpAck)] = disposition_plan(kDiscard, 7902);
   bench.drain();
   bench.finish_checks(true);
 }

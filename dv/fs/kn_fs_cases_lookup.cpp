@@ -24,61 +24,16 @@ constexpr uint64_t kSetMask = 0x1ff;
 // Cycles between 64-byte frames at 100 Gb/s and 575 MHz
 constexpr double kLineRateCycles = 3.86;
 
-BenchConfig lookup_config() {
-  BenchConfig config;
-  config.table.seed = 0x0123456789abcdefull;
-  config.table.bucket_log2 = 12;
-  config.table.auto_insert = true;
-  config.dram.read_latency = 173;
-  config.dram.write_latency = 173;
-  config.dram.seed = 23;
-  return config;
+BenchConfig lookup_config() { return bench_config(23); }
+
+// A retire whose aging class follows its tag
+Plan tagged_plan(uint32_t tag, unsigned delay, unsigned disposition) {
+  return state_plan(tag, delay, disposition, tag % 8);
 }
 
-Plan state_plan(uint32_t tag, unsigned delay, unsigned disposition) {
-  Plan plan;
-  plan.delay = delay;
-  plan.disposition = disposition;
-  plan.age_class = tag % 8;
-  for (unsigned i = 0; i < 4; i++) plan.state[i] = tag * 16 + i;
-  return plan;
-}
-
-struct PlanTable {
-  std::map<uint64_t, Plan> by_id;
-  Plan fallback = state_plan(5, 30, kDiscard);
-
-  void install(FsBench &bench) {
-    bench.set_policy([this](const BenchPacket &packet, std::mt19937_64 &) {
-      auto found = by_id.find(packet.id);
-      return found == by_id.end() ? fallback : found->second;
-    });
-  }
+struct PlanTable : PacketPlans {
+  PlanTable() : PacketPlans(tagged_plan(5, 30, kDiscard)) {}
 };
-
-void expect_status(FsBench &bench, uint64_t id, unsigned status, const char *what) {
-  const BenchPacket &packet = bench.packet(id);
-  bench.expect(packet.dispatched && packet.status == status,
-               std::string(what) + ": packet " + std::to_string(id) + " expected " + status_name(status) +
-                   " seen " + (packet.dispatched ? status_name(packet.status) : "no dispatch"));
-}
-
-// Entry index of a flow as DRAM holds it, or -1
-int entry_in_dram(FsBench &bench, const FlowSpec &flow) {
-  const uint64_t hash = hash_of(flow, bench.ref().config().seed);
-  const uint32_t bucket = bench.ref().bucket_of(hash);
-  const Line bucket_line = bench.dram().read_line(bench.ref().bucket_address(bucket));
-  const Key key = key_of(flow);
-  for (unsigned way = 0; way < 8; way++) {
-    const uint64_t slot = get64(bucket_line.data() + 8 * way);
-    if (!(slot & kSlotValid) || uint32_t(slot) != uint32_t(hash >> 32)) continue;
-    const Line entry = bench.dram().read_line(bench.ref().entry_address(bucket * 8 + way));
-    bool same = true;
-    for (unsigned i = 0; i < 40; i++) same = same && entry[i] == key[i];
-    if (same) return int(bucket * 8 + way);
-  }
-  return -1;
-}
 
 uint64_t slot_word(FsBench &bench, unsigned entry) {
   const Line bucket_line = bench.dram().read_line(bench.ref().bucket_address(entry / 8));
@@ -93,7 +48,7 @@ void evict_with_set(FsBench &bench, PlanTable &plans, const FlowSpec &flow, uint
   for (const FlowSpec &other : same_bits(flow, seed, kSetMask, 40, start)) {
     if (sent == 12 || bench.ref().bucket_of(hash_of(other, seed)) == bucket) continue;
     const uint64_t id = bench.send(other, kTcpSyn);
-    plans.by_id[id] = state_plan(start % 1000 + 3, 10, kWrite);
+    plans.by_id[id] = tagged_plan(start % 1000 + 3, 10, kWrite);
     sent++;
   }
 }
@@ -110,18 +65,18 @@ void case_write_error(FsBench &bench) {
     const FlowSpec mate = same_bits(flow, seed, 0xfff, 1, 31000)[0];
     const uint64_t f0 = bench.send(flow, kTcpSyn);
     const uint64_t m0 = bench.send(mate, kTcpSyn);
-    plans.by_id[f0] = state_plan(30, 20, kWrite);
-    plans.by_id[m0] = state_plan(31, 20, kWrite);
+    plans.by_id[f0] = tagged_plan(30, 20, kWrite);
+    plans.by_id[m0] = tagged_plan(31, 20, kWrite);
     if (!bench.drain()) return;
-    const int entry = entry_in_dram(bench, flow);
-    const int mate_entry = entry_in_dram(bench, mate);
+    const int entry = entry_of(bench, flow);
+    const int mate_entry = entry_of(bench, mate);
     bench.expect(entry >= 0 && mate_entry >= 0, "both flows inserted in DRAM");
     if (entry < 0 || mate_entry < 0) return;
     const uint64_t entry_line = bench.ref().entry_address(unsigned(entry));
     const uint64_t bucket_line = bench.ref().bucket_address(unsigned(entry) / 8);
 
     const uint64_t f1 = bench.send(flow, kTcpAck);
-    plans.by_id[f1] = state_plan(32, 20, kWrite);
+    plans.by_id[f1] = tagged_plan(32, 20, kWrite);
     if (!bench.drain()) return;
 
     // Fail the eviction of the flow's dirty line
@@ -144,13 +99,13 @@ void case_write_error(FsBench &bench) {
     const uint64_t f2 = bench.send(flow, kTcpAck);
     const uint64_t f3 = bench.send(flow, kTcpAck);
     const uint64_t m1 = bench.send(mate, kTcpAck);
-    plans.by_id[f2] = state_plan(33, 20, kWrite);
-    plans.by_id[f3] = state_plan(34, 20, kRelearn);
-    plans.by_id[m1] = state_plan(35, 20, kDiscard);
+    plans.by_id[f2] = tagged_plan(33, 20, kWrite);
+    plans.by_id[f3] = tagged_plan(34, 20, kRelearn);
+    plans.by_id[m1] = tagged_plan(35, 20, kDiscard);
     if (!bench.drain()) return;
-    expect_status(bench, f2, kPoisoned, "lookup after the failed write");
-    expect_status(bench, f3, kPoisoned, "write keeps the poison");
-    expect_status(bench, m1, kHit, "bucket mate");
+    check_status(bench, f2, kPoisoned, "lookup after the failed write");
+    check_status(bench, f3, kPoisoned, "write keeps the poison");
+    check_status(bench, m1, kHit, "bucket mate");
 
     // A clean eviction of the relearned line clears the flag
     evict_with_set(bench, plans, flow, 41000 + 100 * variant);
@@ -158,10 +113,10 @@ void case_write_error(FsBench &bench) {
     bench.expect(!(slot_word(bench, unsigned(entry)) & kSlotPoison), "poison flag cleared by the relearned line");
     const uint64_t f4 = bench.send(flow, kTcpAck);
     const uint64_t m2 = bench.send(mate, kTcpAck);
-    plans.by_id[f4] = state_plan(36, 20, kDiscard);
+    plans.by_id[f4] = tagged_plan(36, 20, kDiscard);
     if (!bench.drain()) return;
-    expect_status(bench, f4, kHit, "relearned flow read from DRAM");
-    expect_status(bench, m2, kHit, "bucket mate again");
+    check_status(bench, f4, kHit, "relearned flow read from DRAM");
+    check_status(bench, m2, kHit, "bucket mate again");
     bench.finish_checks(true);
   }
 }
@@ -179,8 +134,8 @@ void case_poison_write(FsBench &bench) {
   const uint32_t state[4] = {0x11, 0x22, 0x33, 0x44};
   bench.preload(flow, state, 2, false);
   bench.preload(mate, state, 3, false);
-  const int entry = entry_in_dram(bench, flow);
-  const int mate_entry = entry_in_dram(bench, mate);
+  const int entry = entry_of(bench, flow);
+  const int mate_entry = entry_of(bench, mate);
   bench.expect(entry >= 0 && mate_entry >= 0, "both flows stored in DRAM");
   if (entry < 0 || mate_entry < 0) return;
 
@@ -212,14 +167,14 @@ void case_poison_write(FsBench &bench) {
   const uint64_t f2 = bench.send(flow, kTcpAck);
   const uint64_t f3 = bench.send(flow, kTcpAck);
   const uint64_t m1 = bench.send(mate, kTcpAck);
-  plans.by_id[f1] = state_plan(50, 20, kWrite);
-  plans.by_id[f2] = state_plan(51, 20, kRelearn);
-  plans.by_id[f3] = state_plan(52, 20, kDiscard);
+  plans.by_id[f1] = tagged_plan(50, 20, kWrite);
+  plans.by_id[f2] = tagged_plan(51, 20, kRelearn);
+  plans.by_id[f3] = tagged_plan(52, 20, kDiscard);
   if (!bench.drain()) return;
-  expect_status(bench, f1, kPoisoned, "lookup after the poison write");
-  expect_status(bench, f2, kPoisoned, "write keeps the poison");
-  expect_status(bench, f3, kHit, "relearned flow");
-  expect_status(bench, m1, kHit, "bucket mate");
+  check_status(bench, f1, kPoisoned, "lookup after the poison write");
+  check_status(bench, f2, kPoisoned, "write keeps the poison");
+  check_status(bench, f3, kHit, "relearned flow");
+  check_status(bench, m1, kHit, "bucket mate");
   bench.finish_checks(true);
 }
 
@@ -238,8 +193,8 @@ void case_age_reads(FsBench &bench) {
   const uint32_t state[4] = {5, 6, 7, 8};
   bench.preload(first, state, 1, false);
   bench.preload(second, state, 1, false);
-  const int first_entry = entry_in_dram(bench, first);
-  const int second_entry = entry_in_dram(bench, second);
+  const int first_entry = entry_of(bench, first);
+  const int second_entry = entry_of(bench, second);
   bench.expect(first_entry >= 0 && second_entry >= 0, "both flows stored in DRAM");
   if (first_entry < 0 || second_entry < 0) return;
   const uint32_t bucket = unsigned(first_entry) / 8;
@@ -264,7 +219,7 @@ void case_age_reads(FsBench &bench) {
   // A delete whose slot write is held in the write buffer shows in the bucket
   bench.dram().config().aw_stall = 1.0;
   const uint64_t p1 = bench.send(first, kTcpAck);
-  plans.by_id[p1] = state_plan(60, 20, kDelete);
+  plans.by_id[p1] = tagged_plan(60, 20, kDelete);
   if (!bench.run_until([&] { return bench.retired(p1); }, 5000)) return;
   const uint64_t settle = bench.cycle() + 200;
   bench.run_until([&] { return bench.cycle() >= settle; }, 400);
@@ -281,7 +236,7 @@ void case_age_reads(FsBench &bench) {
   const uint32_t fresh_bucket = bench.ref().bucket_of(hash_of(fresh, seed));
   const uint32_t fresh_entry = fresh_bucket * 8;
   const uint64_t f1 = bench.send(fresh, kTcpSyn);
-  plans.by_id[f1] = state_plan(61, 20, kWrite);
+  plans.by_id[f1] = tagged_plan(61, 20, kWrite);
   if (!bench.run_until([&] { return bench.retired(f1); }, 5000)) return;
   const Line open_line = bench.dram().read_line(bench.ref().entry_address(fresh_entry));
   if (!bench.age_read(1, fresh_entry, &line, &error, 2000)) return;
@@ -304,7 +259,7 @@ void insert_rate(FsBench &bench, unsigned write_latency) {
   config.cycle_limit = 2000000;
   bench.start(config);
   PlanTable plans;
-  plans.fallback = state_plan(7, 100, kWrite);
+  plans.fallback = tagged_plan(7, 100, kWrite);
   plans.install(bench);
   const unsigned flows = 2000;
   const auto before = bench.events();
@@ -368,7 +323,7 @@ void case_read_error_seq(FsBench &bench) {
   if (!bench.run_until([&] { return bench.dispatched(p1); }, 5000)) return;
   bench.set_read_error(bucket_line, false);
   if (!bench.drain()) return;
-  expect_status(bench, p1, kLookupError, "bucket read with SLVERR");
+  check_status(bench, p1, kLookupError, "bucket read with SLVERR");
   unsigned logged = 0;
   for (const FsBench::LogEntry &entry : bench.flk_log()) {
     if (entry.code != kEventReadError) continue;
@@ -394,7 +349,7 @@ void case_age_read_rate(FsBench &bench) {
     config.cycle_limit = 2000000;
     bench.start(config);
     PlanTable plans;
-    plans.fallback = state_plan(9, 60, kDiscard);
+    plans.fallback = tagged_plan(9, 60, kDiscard);
     plans.install(bench);
     const uint32_t state[4] = {1, 2, 3, 4};
     for (unsigned f = 0; f < flows; f++) bench.preload(numbered_flow(800000 + f), state, 0, false);
@@ -458,18 +413,18 @@ void case_insert_full_bucket(FsBench &bench) {
   // Send the insert and a packet that waits on its lock
   const uint64_t p1 = bench.send(target, kTcpAck);
   const uint64_t p2 = bench.send(target, kTcpAck);
-  plans.by_id[p1] = state_plan(40, 100, kInsert);
-  plans.by_id[p2] = state_plan(41, 20, kDiscard);
+  plans.by_id[p1] = tagged_plan(40, 100, kInsert);
+  plans.by_id[p2] = tagged_plan(41, 20, kDiscard);
   if (!bench.drain()) return;
-  expect_status(bench, p1, kNotFound, "insert into a full bucket");
-  expect_status(bench, p2, kNotFound, "waiter after the failed insert");
-  bench.expect(entry_in_dram(bench, target) < 0, "failed insert left an entry in DRAM");
+  check_status(bench, p1, kNotFound, "insert into a full bucket");
+  check_status(bench, p2, kNotFound, "waiter after the failed insert");
+  bench.expect(entry_of(bench, target) < 0, "failed insert left an entry in DRAM");
 
   // Look the key up once more after the drain
   const uint64_t p3 = bench.send(target, kTcpAck);
-  plans.by_id[p3] = state_plan(42, 20, kDiscard);
+  plans.by_id[p3] = tagged_plan(42, 20, kDiscard);
   if (!bench.drain()) return;
-  expect_status(bench, p3, kNotFound, "key after the failed insert");
+  check_status(bench, p3, kNotFound, "key after the failed insert");
   bench.finish_checks(true);
 }
 
@@ -491,7 +446,7 @@ void case_insert_recent_full_bucket(FsBench &bench) {
   auto one = [&](unsigned index, unsigned flags, unsigned status) {
     const uint64_t id = bench.send(flows[index], flags);
     const unsigned disposition = status == kNotFound ? kInsert : (status == kTableFull ? kDiscard : kWrite);
-    plans.by_id[id] = state_plan(50 + index, 20, disposition);
+    plans.by_id[id] = tagged_plan(50 + index, 20, disposition);
     sent.push_back({id, status});
     return bench.drain();
   };
@@ -504,7 +459,7 @@ void case_insert_recent_full_bucket(FsBench &bench) {
   for (unsigned i = 7; i < 11; i++) {
     if (!one(i, kTcpAck, i < 8 ? kHit : kNotFound)) return;
   }
-  for (const auto &item : sent) expect_status(bench, item.first, item.second, "packet of the full bucket");
+  for (const auto &item : sent) check_status(bench, item.first, item.second, "packet of the full bucket");
   bench.finish_checks(true);
 }
 

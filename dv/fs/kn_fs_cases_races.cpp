@@ -20,51 +20,22 @@ constexpr uint8_t kReplyMarker = 0x20;
 constexpr uint64_t kSetMask = 0x1ff;
 constexpr unsigned kForever = 1000000000u;
 
-BenchConfig race_config() {
-  BenchConfig config;
-  config.table.seed = 0x0123456789abcdefull;
-  config.table.bucket_log2 = 12;
-  config.table.auto_insert = true;
-  config.dram.read_latency = 173;
-  config.dram.write_latency = 173;
-  config.dram.seed = 41;
-  return config;
-}
+BenchConfig race_config() { return bench_config(41); }
 
-Plan race_plan(uint32_t tag, unsigned delay, unsigned disposition) {
-  Plan plan;
-  plan.delay = delay;
-  plan.disposition = disposition;
-  plan.age_class = 3;
-  for (unsigned i = 0; i < 4; i++) plan.state[i] = tag * 16 + i;
-  return plan;
-}
+Plan race_plan(uint32_t tag, unsigned delay, unsigned disposition) { return state_plan(tag, delay, disposition, 3); }
 
-struct RacePlans {
-  std::map<uint64_t, Plan> by_id;
-  Plan fallback = race_plan(5, 30, kDiscard);
-
-  void install(FsBench &bench) {
-    bench.set_policy([this](const BenchPacket &packet, std::mt19937_64 &) {
-      auto found = by_id.find(packet.id);
-      return found == by_id.end() ? fallback : found->second;
-    });
-  }
+struct RacePlans : PacketPlans {
+  RacePlans() : PacketPlans(race_plan(5, 30, kDiscard)) {}
 };
 
 // Find the entry line of a preloaded flow through its bucket
 uint64_t entry_address(FsBench &bench, const FlowSpec &flow) {
-  const uint64_t hash = hash_of(flow, bench.ref().config().seed);
-  const uint32_t bucket = bench.ref().bucket_of(hash);
-  const Line row = bench.dram().read_line(bench.ref().bucket_address(bucket));
-  for (unsigned slot = 0; slot < 8; slot++) {
-    const uint64_t word = get64(row.data() + 8 * slot);
-    if ((word & kSlotValid) && uint32_t(word) == uint32_t(hash >> 32)) {
-      return bench.ref().entry_address(bucket * 8 + slot);
-    }
+  const int entry = entry_of(bench, flow);
+  if (entry < 0) {
+    bench.fail("preloaded flow has no slot in its bucket");
+    return 0;
   }
-  bench.fail("preloaded flow has no slot in its bucket");
-  return 0;
+  return bench.ref().entry_address(uint32_t(entry));
 }
 
 // Turn a preloaded entry into a reply entry, in DRAM and in the reference

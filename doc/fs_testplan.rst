@@ -287,7 +287,7 @@ from ``make test-fs`` on the design as it stands.
      - A bucket read of a stored flow gets SLVERR. The packet is ``LOOKUP_ERROR`` and exactly
        one read error is logged by ``kn_flk``, with the packet's sequence number.
      - Sequence number in the error log
-     - Fail
+     - Pass
    * - ``age_read_rate``
      - 3,000 all-miss lookups of stored flows that discard, once alone and once with 2,000
        aging reads of buckets offered back to back. Every aging answer must equal the bucket in
@@ -465,6 +465,16 @@ from ``make test-fs`` on the design as it stands.
        entry. The reply and the original must then see ``HIT``.
      - Relearn carrying a pair (review case T-9)
      - Pass
+   * - ``t9_pair_poisoned``
+     - A ``pair`` onto a poisoned entry of its partner key, four times: a reply entry only in
+       DRAM and an entry without the reply marker only in DRAM, each after an O ``write``, a
+       reply entry on chip (an R packet was dispatched ``POISONED`` before) after an O
+       ``write``, and an unmarked entry on chip after a poisoned O retires ``relearn``. The
+       ``pair`` must relearn the entry each time, R must then see ``HIT`` with the pair line
+       and the reply marker, and O its own line.
+     - ``pair`` onto a ``POISONED`` partner lookup, whatever marker the lost line held
+       (review case T-9)
+     - Pass
    * - ``partner_reissue_kill``
      - A packet with a ``pair`` that is reissued after a parity error must make one command,
        at its second retire. A killed packet whose retire bus still carries the ``done`` bits
@@ -479,35 +489,74 @@ from ``make test-fs`` on the design as it stands.
        reference.
      - Lock table full with partner commands in flight
      - Pass
-
-The reference decides each partner command at its packet's retire, from the ``done`` bits,
-the first result word and bank words 8 to 16 and 22 to 25 as the retire bus carried them. It
-builds the partner key in its own code (the canonical order of the interface specification,
-hashed by the bench's CRC), and applies the rules of "Translated flows": insert, replace or
-relearn a reply entry, fail on an original-direction entry or a full bucket, and delete by
-marker. It does not model a partner lookup that ends in ``LOOKUP_ERROR`` or ``ALIAS``, nor a
-packet of the partner key that arrives before the pairing packet's record, whose outcome the
-specification leaves free, so no case sends one. The bench counts the expected failures and
-matches every ``PAIR_FAILED`` log entry of the dispatcher to one of them by sequence number
-and bucket index. It also checks, for every packet, the entry index in bank word 26 (zero
-unless the status is ``HIT``, ``NEW`` or ``POISONED``, in the flow's bucket, the same for
-the life of the entry, and the slot that owns the flow in DRAM at the end of the case), the
-sequence number and partner flag of every cache command, and ``FREE_CONTEXTS`` and
-``FREE_LOCKS`` of a drained block.
-
    * - ``t8_reply_marker``
      - A flow only in DRAM has the reply marker set in its entry line. Its packets fill it,
        write it and read it from the cache, eight flows of its set push it out to DRAM twice,
        and a last packet fills it again. Every dispatch must show the marker in bank word 26,
        the evicted entry line must keep it, and DRAM must match the reference.
      - T-8 (cache, retire line, eviction)
-     - See "Open failures"
+     - Pass
    * - ``t8_reply_marker_pinned``
      - Eight flows hold every way of a set. A reply entry of that set misses, runs from the
        fill, retires ``write`` through the write buffer and hands its line to a waiter. The
        holders then retire and the block drains.
      - T-8 (fetch queue, write-through)
-     - See "Open failures"
+     - Pass
+   * - ``partner_pair_own_full``
+     - A SYN with a ``pair`` fills the last free slot of the only bucket, so its ``pair`` must
+       fail on the full bucket, and a reply must see ``NOT_FOUND``.
+     - Pair into the bucket its own packet filled
+     - Pass
+   * - ``partner_pair_race_full``
+     - Three SYNs of the only bucket, each with a ``pair``, fill it beside three stored flows,
+       so exactly one ``pair`` fails. The SYNs are auto-inserted or inserted at retire, and the
+       replies follow at once or 60 cycles after their SYN's dispatch. An inserted SYN keeps
+       its lock until the insert is decided, about 200 cycles, so most replies arrive before
+       their SYN has left the block and may see ``NOT_FOUND`` or the pair line.
+     - Pairs racing into one bucket, replies before the record
+     - Pass
+   * - ``insert_full_bucket``
+     - With auto-insert off, a ``NOT_FOUND`` packet retires ``insert`` into a bucket that eight
+       stored flows fill, with a waiter behind it. The packet, its waiter and a later packet
+       must see ``NOT_FOUND``, and DRAM must hold no entry of the key.
+     - Insert retire into a full bucket
+     - Pass
+   * - ``insert_recent_full_bucket``
+     - Ten SYNs fill one bucket one at a time (eight ``NEW``, two ``TABLE_FULL``), then every
+       flow sends single packets, so each lookup meets slot words that were written just
+       before. The stored flows must hit and the others must be ``NOT_FOUND``.
+     - Full bucket with recent inserts
+     - Pass
+
+The reference builds the partner key in its own code (the canonical order of the interface
+specification, hashed by the bench's CRC) from the ``done`` bits, the first result word and
+bank words 8 to 16 and 22 to 25 as the retire bus carried them. It applies the rules of
+"Translated flows": insert, replace or relearn a reply entry, fail on an original-direction
+entry or a full bucket, and delete by marker.
+
+A command is kept pending from its packet's retire until it must have run, because the
+specification fixes its order only against packets of the partner key that arrive after the
+pairing packet's reorder record. For such a packet the reference carries the command out
+before it checks the dispatch. A packet of the partner key that arrived before the record
+may see the line with or without the command, and the reference allows both and follows the
+one that was dispatched. An age check of the partner key may meanwhile be ``SKIPPED`` or see
+either line. A partner lookup that ends in ``ALIAS`` (a live flow shares the partner key's
+lock identity) or ``LOOKUP_ERROR`` (a read of its bucket is set to fail) makes the command
+fail without a change. The reference does not model the cache, so it allows that failure
+freely and takes the dispatcher's ``PAIR_FAILED`` log entry as the sign of it. A log entry
+for a command that the specification does not let fail is an error, and so is a failure that
+the reference requires but the dispatcher does not log. Commands still pending when the block
+has drained are carried out in retire order.
+
+The reference decides an insert retire before any ``pair`` still pending in the same bucket.
+Their order is free when the bucket has one free slot, so no case lets the two meet there.
+
+The bench counts the expected failures and matches every ``PAIR_FAILED`` log entry of the
+dispatcher to one of them by sequence number and bucket index. It also checks, for every
+packet, the entry index in bank word 26 (zero unless the status is ``HIT``, ``NEW`` or
+``POISONED``, in the flow's bucket, the same for the life of the entry, and the slot that
+owns the flow in DRAM at the end of the case), the sequence number and partner flag of every
+cache command, and ``FREE_CONTEXTS`` and ``FREE_LOCKS`` of a drained block.
 
 Every age check is also compared with the reference when the dispatcher takes it. The
 reference skips a flow that has a packet between arrival and retire, gives ``GONE`` for a
@@ -530,10 +579,10 @@ The cases below turn the translated-flow rows of the design review and the count
 ``kn_protocol_partner`` and ``kn_pipeline_partner`` into races on the bench. The outcome of
 one command on its own (a ``pair`` into an empty, full or original-direction bucket, an
 ``unpair``, a ``relearn`` with a ``pair``, a reissue, and a full lock table) is covered by the
-partner cases. These races need the bench to retire a packet with a partner command and the
-reference to apply it, so they are not built yet and have no result. In each, O is an
-original-direction packet and R a packet of its partner key. The expected values come from
-the reference.
+partner cases above. In each race, O is an original-direction packet and R a packet of its
+partner key. The expected values come from the reference, which allows every outcome that
+the specification leaves free, and each case then checks the outcome that the row names. The
+results are from ``make test-fs``.
 
 .. list-table::
    :header-rows: 1
@@ -542,37 +591,69 @@ the reference.
      - Input
      - Expected
      - Covers
+     - Result
    * - ``t10_reply_same_cycle``
-     - O (SYN) retires ``insert`` with a ``pair`` while other flows' packets are offered every
-       cycle. R is offered in the cycle after O's sequence number is released.
-     - R is dispatched ``HIT`` with the pair line, whatever the lock stage took first.
+     - O (SYN) retires with a ``pair`` while packets of 200 stored flows are offered every
+       fourth cycle, about the line rate. R is queued in the cycle after O's record and is
+       handed over 2 to 5 cycles later, once the parser side holds a context. O is
+       auto-inserted and retires ``write`` in one run, and is ``NOT_FOUND`` and retires
+       ``insert`` in the other, four connections each.
+     - R is dispatched ``HIT`` with the pair line and the reply marker, whatever the lock stage
+       took first.
      - T-10, variants ``no_partner_early`` of both models
+     - Pass
    * - ``t6_context_reuse``
-     - 255 contexts are held by waiting packets. O retires with a ``pair`` while a SYN of
-       another flow waits for a context.
-     - The SYN gets a context only after the pair ends, the pair inserts under R's key and the
-       SYN under its own, and DRAM matches the reference.
+     - O and a holder flow's owner run until released, and 254 waiters of the holder take the
+       other contexts. A SYN of another flow waits 2,000 cycles for a context, then O retires
+       ``write`` with a ``pair``.
+     - No context is handed out before the last cache command of the ``pair``. The SYN gets
+       O's context, is dispatched ``NEW``, and later packets of both keys hit the lines the
+       reference gives. DRAM matches the reference.
      - T-6, variant ``no_partner_context``
+     - Pass
    * - ``t2_partner_lock_twin``
-     - R's key is a lock twin of O's key (equal hash bits 40:0), and a second O packet waits
-       behind O when O retires with a ``pair``.
-     - Nothing hangs, the second O packet sees O's line, and R sees the pair line.
+     - R's key is a lock twin of O's key (equal hash bits 40:0, solved from the CRC), and a
+       second O packet waits behind O. O's first result word rewrites both addresses and
+       ports to R's key. O retires ``write`` with a ``pair`` in one run and ``delete`` with a
+       ``pair`` in the other, and R is sent after O's record.
+     - Nothing hangs. After the ``write`` the second O packet sees O's line, and O's line is
+       on chip, so the pair's lookup may end in ``ALIAS``: R then sees ``ALIAS`` with O's line
+       and the ``pair`` is counted and logged as failed, or the ``pair`` inserts and R sees
+       the pair line. After the ``delete`` the second O packet is ``NOT_FOUND``, no line of
+       the lock is on chip, and R must see the pair line.
      - T-2, T-5, variants ``no_one_lock`` and ``no_key_compare``
+     - Pass. After the ``write`` the ``pair`` failed on ``ALIAS``.
    * - ``partner_meets_reply_traffic``
-     - R's packets run back to back, each retiring ``write``, when O retires with a ``pair``
-       onto R's stale reply entry.
-     - R packets that arrived before O left see the old state or the pair line, and every R
-       packet that arrived after O left sees the pair line or a later write. One slot holds
-       R's key at the end.
+     - Thirty R packets, one every 25 cycles, each retiring ``write``, while O retires
+       ``write`` with a ``pair`` onto R's stale reply entry. O is sent with the fourth R
+       packet.
+     - Every R packet is ``HIT`` with the marker. R packets that arrived before O left see the
+       old state, a reply write or the pair line, and every R packet that arrived after O left
+       sees the pair line or a later write. Some R packet sees the pair line, and one slot
+       holds R's key at the end.
      - T-3, T-4, variant ``no_partner_lock``
+     - Pass. Twenty R packets arrived before O's record and all ran ahead of the ``pair``,
+       and the first R packet after the record saw the pair line.
    * - ``partner_meets_eviction``
-     - R's dirty reply line is being evicted to the write buffer when the pair looks it up.
-     - The pair writes over the newest line, the marker stays set, and R sees the pair line.
+     - R's reply line is written dirty and pushed out of the cache by twelve dirty lines of its
+       set, with DRAM writes answered after 3,000 cycles. O retires with a ``pair`` while the
+       eviction's write is still open (seen on AW), and R follows after O's record.
+     - The ``pair`` replaces the newest line, and R sees ``HIT`` with the pair line and the
+       marker.
      - T-8, hazard rule 3 for partner commands
+     - Pass
    * - ``partner_age_check``
-     - An age check of R is offered while the pair holds R's lock, and one of O after.
-     - The check of R is ``SKIPPED``. The check of O leaves R's entry alone.
+     - R's stale reply entry is only in DRAM, so the ``pair``'s lookup holds R's lock for two
+       reads of 173 cycles. An age check of R is offered in the cycle after O's record. After
+       the drain, a check of O one stamp past its class's timeout of 40 is offered.
+     - The check of R is taken before the ``pair``'s bucket read can have returned and is
+       ``SKIPPED``. The check of O expires O, R still sees ``HIT`` with the pair line, and O's
+       next packet is ``NOT_FOUND``.
      - Age checks and partner commands
+     - Pass
+
+The protocol models' variants ``no_marker_check`` and the ``pair`` onto an original-direction
+entry are covered by ``partner_pair_original`` and ``partner_unpair``.
 
 Counters
 --------
@@ -678,19 +759,3 @@ Open failures
      - One insert per 3.86 cycles
      - One insert per 9.38 cycles (61.3 Mpps). Each write holds a write-buffer entry until its
        B response, each insert costs 2.63 writes, and the 64 entries are full
-   * - ``read_error_seq``
-     - SLVERR on the bucket read of a packet with sequence number 5
-     - One read error logged with sequence number 5
-     - Sequence number 0, because the cache does not drive ``fsc_flk_miss_seq`` yet and the
-       testbench ties it to zero
-   * - ``t8_reply_marker``
-     - A reply entry loaded in DRAM with hardware byte ``2d`` (valid, class 3, reply marker)
-       is filled and retired ``write``
-     - The next dispatch and the entry line evicted to DRAM keep byte 40 at ``2d``
-     - The first fill shows ``2d``. After the write retire the dispatch shows ``0d``, and the
-       evicted line in DRAM holds ``0d``
-   * - ``t8_reply_marker_pinned``
-     - A reply entry (hardware byte ``2d``) fills into a fully pinned set and retires
-       ``write`` through the write buffer with a waiter behind it
-     - The waiter and the entry line in DRAM keep byte 40 at ``2d``
-     - The fill shows ``2d``. The waiter is handed ``0d``, and DRAM holds ``0d``

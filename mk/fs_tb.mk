@@ -11,6 +11,7 @@ FS_REF_HEADERS = $(DV_DIR)/fs/kn_fs_ref.h $(DV_DIR)/fs/kn_fs_traffic.h $(DV_DIR)
 FS_TB_SOURCES = $(DV_DIR)/fs/kn_fs_main.cpp $(DV_DIR)/fs/kn_fs_bench.cpp $(DV_DIR)/fs/kn_fs_cases.cpp $(DV_DIR)/fs/kn_fs_cases_lookup.cpp $(DV_DIR)/fs/kn_fs_cases_cache.cpp \
                 $(DV_DIR)/fs/kn_fs_cases_age.cpp $(DV_DIR)/fs/kn_fs_cases_races.cpp \
                 $(DV_DIR)/fs/kn_fs_cases_partner.cpp \
+                $(DV_DIR)/fs/kn_fs_cases_partner_races.cpp \
                 $(DV_DIR)/sys/kn_sys_models.cpp $(FS_REF_SOURCES)
 FS_TB_HEADERS = $(DV_DIR)/fs/kn_fs_bench.h $(DV_DIR)/sys/kn_sys_models.h $(FS_REF_HEADERS)
 FS_RTL = $(wildcard $(RTL_DIR)/dsp/*.v $(RTL_DIR)/dsp/*.vh $(RTL_DIR)/dsp/*.f $(RTL_DIR)/fsc/*.v \

@@ -965,6 +965,7 @@ const std::vector<NamedCase> &cache_cases();
 std::vector<NamedCase> with_age_cases(std::vector<NamedCase> cases);
 std::vector<NamedCase> with_race_cases(std::vector<NamedCase> cases);
 std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases);
+std::vector<NamedCase> with_partner_race_cases(std::vector<NamedCase> cases);
 
 const std::vector<NamedCase> &all_cases() {
   static std::vector<NamedCase> cases = with_lookup_cases({
@@ -1002,6 +1003,7 @@ const std::vector<NamedCase> &all_cases() {
     cases = with_age_cases(cases);
     cases = with_race_cases(cases);
     cases = with_partner_cases(cases);
+    cases = with_partner_race_cases(cases);
     return true;
   }();
   (void)joined;

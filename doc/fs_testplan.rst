@@ -47,6 +47,9 @@ each of them:
 * a stamp of zero or of the packet itself in bank word 27 for ``NEW``;
 * any state, stamp and aging class with ``POISONED`` for a flow whose entry write a case has
   made fail, after which the reference takes the dispatched line as the flow's line.
+* the line with or without a partner command for a packet of the partner key that arrived
+  before the pairing packet's reorder record, and a failed ``pair`` whose lookup could end in
+  ``ALIAS`` or ``LOOKUP_ERROR`` (see "Cases" for how the reference follows them).
 
 The bench can also offer a poison write on ``kn_flk``'s write channel in a cycle in which the
 cache offers nothing, and can drive the aging read port of ``kn_flk``.

@@ -1103,10 +1103,12 @@ bool await_dispatch(FsBench &bench, uint64_t id, uint64_t limit) {
 }
 
 int entry_of(FsBench &bench, const FlowSpec &flow) {
-  const uint64_t hash = hash_of(flow, bench.ref().config().seed);
+  return entry_of(bench, key_of(flow), hash_of(flow, bench.ref().config().seed));
+}
+
+int entry_of(FsBench &bench, const Key &key, uint64_t hash) {
   const uint32_t bucket = bench.ref().bucket_of(hash);
   const Line bucket_line = bench.dram().read_line(bench.ref().bucket_address(bucket));
-  const Key key = key_of(flow);
   for (unsigned way = 0; way < 8; way++) {
     const uint64_t slot = get64(bucket_line.data() + 8 * way);
     if (!(slot & kSlotValid) || uint32_t(slot) != uint32_t(hash >> 32)) continue;
@@ -1114,6 +1116,13 @@ int entry_of(FsBench &bench, const FlowSpec &flow) {
     if (std::memcmp(entry.data(), key.data(), 40) == 0) return int(bucket * 8 + way);
   }
   return -1;
+}
+
+uint64_t send_alone(FsBench &bench, PacketPlans &plans, const FlowSpec &flow, unsigned tcp_flags, const Plan &plan) {
+  const uint64_t id = bench.send(flow, tcp_flags);
+  plans.by_id[id] = plan;
+  bench.drain();
+  return id;
 }
 
 void check_status(FsBench &bench, uint64_t id, unsigned status, const std::string &what) {

@@ -356,7 +356,11 @@ struct PacketPlans {
 bool await_dispatch(FsBench &bench, uint64_t id, uint64_t limit = 20000);
 
 // Entry index that holds the flow's key in the DRAM table, or -1
+int entry_of(FsBench &bench, const Key &key, uint64_t hash);
 int entry_of(FsBench &bench, const FlowSpec &flow);
+
+// Send one packet with its plan and let the block drain
+uint64_t send_alone(FsBench &bench, PacketPlans &plans, const FlowSpec &flow, unsigned tcp_flags, const Plan &plan);
 void check_status(FsBench &bench, uint64_t id, unsigned status, const std::string &what);
 
 // Translated connection n: its original direction, and its reply after the source is

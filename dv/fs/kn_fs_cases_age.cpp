@@ -42,10 +42,7 @@ bool run_check(FsBench &bench, const FlowSpec &flow, uint32_t now, unsigned expe
 
 // Bring a flow on chip with one written packet, then let the block drain
 uint64_t warm(FsBench &bench, AgePlans &plans, const FlowSpec &flow, uint32_t tag) {
-  const uint64_t id = bench.send(flow, kTcpAck);
-  plans.by_id[id] = age_plan(tag, 20, kWrite);
-  bench.drain();
-  return id;
+  return send_alone(bench, plans, flow, kTcpAck, age_plan(tag, 20, kWrite));
 }
 
 // An idle flow on chip expires and is deleted; the next packet misses and a SYN inserts it

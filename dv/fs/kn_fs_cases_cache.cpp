@@ -438,19 +438,6 @@ struct CachePorts {
   }
 };
 
-// Entry index of a key in the drained DRAM table, or -1
-int entry_of_key(FsBench &bench, const Key &key, uint64_t hash) {
-  const uint32_t bucket = bench.ref().bucket_of(hash);
-  const Line bucket_line = bench.dram().read_line(bench.ref().bucket_address(bucket));
-  for (unsigned way = 0; way < 8; way++) {
-    const uint64_t slot = get64(bucket_line.data() + 8 * way);
-    if (!(slot & kSlotValid) || uint32_t(slot) != uint32_t(hash >> 32)) continue;
-    const Line entry = bench.dram().read_line(bench.ref().entry_address(bucket * 8 + way));
-    if (std::equal(key.begin(), key.end(), entry.begin())) return int(bucket * 8 + way);
-  }
-  return -1;
-}
-
 // Entry index with every lookup answer of a line and every retire outcome of an existing
 // entry, zero with every other answer, and each miss request with its packet's sequence number
 void case_entry_index_seq(FsBench &bench) {
@@ -496,7 +483,7 @@ void case_entry_index_seq(FsBench &bench) {
                                           std::to_string(answer.index) + ", expected zero");
       continue;
     }
-    const int entry = entry_of_key(bench, answer.key, hash->second);
+    const int entry = entry_of(bench, answer.key, hash->second);
     bench.expect(entry >= 0 && answer.index == uint32_t(entry),
                  "answer to context " + std::to_string(answer.ctx) + " carries index " + std::to_string(answer.index) +
                      ", the flow's entry is " + std::to_string(entry));
@@ -635,7 +622,7 @@ void case_reply_marker(FsBench &bench) {
   bench.preload(flow, state, 3, false);
   const Key key = key_of(flow);
   const uint64_t hash = hash_of(flow, cache_config().table.seed);
-  const int entry = entry_of_key(bench, key, hash);
+  const int entry = entry_of(bench, key, hash);
   bench.expect(entry >= 0, "reply entry preloaded");
   if (entry < 0) return;
   Line stored = bench.dram().read_line(bench.ref().entry_address(unsigned(entry)));

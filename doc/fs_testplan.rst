@@ -298,6 +298,7 @@ from ``make test-fs`` on the design as it stands.
        answered while the lookups run, and the lookups must run within 1% of their rate
        alone. Reports aging reads per cycle with and without the lookups.
      - Aging read port, lookup rate
+     - Pass
    * - ``cache_hit_rate_working_set``
      - Target (a) traffic shape: 10,000 flows of 20 packets (the first 1,024 with 1 to 20), 1,024
        live at a time, each opening with a SYN, one packet every 3.86 cycles in shuffled rounds
@@ -756,7 +757,7 @@ Open failures
      - 12,000 SYNs of new flows at line rate
      - Every offered command is accepted while the fills are installed
      - The miss path holds the pipeline, the fetch queue reaches six entries, and its installs
-       take 4,357 issue cycles from offered commands
+       take issue cycles from offered commands, so 3,136 offered commands are refused
    * - ``insert_rate``
      - 2,000 SYNs of new flows at line rate, DRAM writes answered after 173 cycles
      - One insert per 3.86 cycles

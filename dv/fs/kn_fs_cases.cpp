@@ -3,7 +3,7 @@
 #include <map>
 #include <set>
 
-#include "kn_fs_bench.h"
+#include "kn_fs_cases.h"
 
 namespace kn {
 namespace fs {
@@ -954,18 +954,6 @@ void case_full_set_install(FsBench &bench) {
 }
 
 }  // namespace
-
-struct NamedCase {
-  const char *name;
-  void (*run)(FsBench &bench);
-};
-
-std::vector<NamedCase> with_lookup_cases(std::vector<NamedCase> cases);
-const std::vector<NamedCase> &cache_cases();
-std::vector<NamedCase> with_age_cases(std::vector<NamedCase> cases);
-std::vector<NamedCase> with_race_cases(std::vector<NamedCase> cases);
-std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases);
-std::vector<NamedCase> with_partner_race_cases(std::vector<NamedCase> cases);
 
 const std::vector<NamedCase> &all_cases() {
   static std::vector<NamedCase> cases = with_lookup_cases({

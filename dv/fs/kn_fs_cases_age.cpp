@@ -4,15 +4,10 @@
 #include <string>
 #include <vector>
 
-#include "kn_fs_bench.h"
+#include "kn_fs_cases.h"
 
 namespace kn {
 namespace fs {
-
-struct NamedCase {
-  const char *name;
-  void (*run)(FsBench &bench);
-};
 
 namespace {
 

@@ -8,16 +8,11 @@
 #include <vector>
 
 #include "Vkn_fs_tb.h"
-#include "kn_fs_bench.h"
+#include "kn_fs_cases.h"
 #include "kn_ram_backdoor.h"
 
 namespace kn {
 namespace fs {
-
-struct NamedCase {
-  const char *name;
-  void (*run)(FsBench &bench);
-};
 
 namespace {
 

@@ -7,18 +7,8 @@
 #include <vector>
 
 #include "Vkn_fs_tb.h"
-#include "kn_fs_bench.h"
+#include "kn_fs_cases.h"
 #include "verilated.h"
-
-namespace kn {
-namespace fs {
-struct NamedCase {
-  const char *name;
-  void (*run)(FsBench &bench);
-};
-const std::vector<NamedCase> &all_cases();
-}  // namespace fs
-}  // namespace kn
 
 int main(int argc, char **argv) {
   std::string only;

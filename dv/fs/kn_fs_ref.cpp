@@ -623,6 +623,18 @@ bool FsRef::may_fail_freely(const PendingPartner &pending) const {
   return false;
 }
 
+size_t FsRef::run_ahead(size_t at, const std::function<bool(const PendingPartner &)> &which) {
+  for (size_t i = 0; i < at;) {
+    if (which(pending_partners_[i])) {
+      run_partner(i, false);
+      at--;
+    } else {
+      i++;
+    }
+  }
+  return at;
+}
+
 bool FsRef::partner_failed(uint64_t id) {
   auto known = partner_outcomes_.find(id);
   if (known == partner_outcomes_.end()) return false;
@@ -632,17 +644,9 @@ bool FsRef::partner_failed(uint64_t id) {
   size_t index = 0;
   while (index < pending_partners_.size() && pending_partners_[index].id != id) index++;
   if (index == pending_partners_.size()) return false;
-  const Key key = pending_partners_[index].outcome.key;
+  const PartnerOutcome own = pending_partners_[index].outcome;
   FsRef branch(*this);
-  size_t at = index;
-  for (size_t i = 0; i < at;) {
-    if (branch.pending_partners_[i].outcome.key == key) {
-      branch.run_partner(i, false);
-      at--;
-    } else {
-      i++;
-    }
-  }
+  const size_t at = branch.run_ahead(index, [&](const PendingPartner &earlier) { return earlier.outcome.key == own.key; });
   FsRef normal(branch);
   if (normal.run_partner(at, false).failed) {
     *this = normal;
@@ -651,20 +655,11 @@ bool FsRef::partner_failed(uint64_t id) {
 
   // Earlier pairs into the same bucket may have filled it first
   FsRef filled(branch);
-  size_t filled_at = at;
-  const uint32_t bucket = filled.pending_partners_[at].outcome.bucket;
-  for (size_t i = 0; i < filled_at;) {
-    const PendingPartner &earlier = filled.pending_partners_[i];
-    if (earlier.outcome.bucket == bucket && earlier.command.command == kPartnerPair) {
-      filled.run_partner(i, false);
-      filled_at--;
-    } else {
-      i++;
-    }
-  }
-  FsRef after_fill(filled);
-  if (after_fill.run_partner(filled_at, false).failed) {
-    *this = after_fill;
+  const size_t filled_at = filled.run_ahead(at, [&](const PendingPartner &earlier) {
+    return earlier.outcome.bucket == own.bucket && earlier.command.command == kPartnerPair;
+  });
+  if (filled.run_partner(filled_at, false).failed) {
+    *this = filled;
     return true;
   }
   if (!branch.may_fail_freely(branch.pending_partners_[at])) return false;

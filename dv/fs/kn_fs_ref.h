@@ -234,6 +234,7 @@ class FsRef {
 
   std::string dispatch_now(uint64_t id, unsigned status, const uint32_t words[16]);
   PartnerOutcome run_partner(size_t index, bool free_failure);
+  size_t run_ahead(size_t at, const std::function<bool(const PendingPartner &)> &which);
   bool may_fail_freely(const PendingPartner &pending) const;
   unsigned pending_pairs_in(uint32_t bucket) const;
 

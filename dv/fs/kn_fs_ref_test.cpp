@@ -348,6 +348,43 @@ void test_partner_pending() {
     check(!h.ref.partner_outcome(o.id).failed && h.ref.exists(key_of(reply)), "pair inserted the reply entry");
     check(!h.ref.partner_failed(o.id), "a failure log of a pair that inserted is refused");
   }
+
+  // Two pairs into the last free slot: the later one may fail once the earlier has run
+  FsConfig single = config;
+  single.bucket_log2 = 0;
+  Harness h(single);
+  Line line;
+  for (const FlowSpec &flow : same_bits(original, single.seed, 0, 7, 71000)) {
+    h.ref.preload(key_of(flow), hash_of(flow, single.seed), state, 1, 4, false, &line);
+  }
+  uint64_t ids[2] = {};
+  for (unsigned n = 0; n < 2; n++) {
+    FsPacket o = h.send(numbered_flow(72000 + n), kTcpAck);
+    check(h.dispatch(o, kNotFound, key_line(o.key)), "pairing packet not found");
+    h.ref.retire(o.id, kDiscard, 0, state, false);
+    PartnerCommand second = command;
+    second.words[0] = 0x500010ac + (n << 24);
+    h.ref.partner(o.id, false, second);
+    ids[n] = o.id;
+  }
+  check(h.ref.partner_failed(ids[1]), "the later pair fails after the earlier filled the bucket");
+  check(h.ref.partners_pending() == 0 && !h.ref.partner_outcome(ids[0]).failed, "the earlier pair inserted");
+
+  // A pair onto a lock twin of a live flow may fail on ALIAS
+  Harness t(config);
+  const FlowSpec twin = lock_twin(original, config.seed, 0);
+  t.ref.preload(key_of(original), hash_of(original, config.seed), state, 3, 4, false, &line);
+  FsPacket o = t.send(original, kTcpAck);
+  check(t.dispatch(o, kHit, line), "original found");
+  t.ref.retire(o.id, kWrite, 3, state, false);
+  PartnerCommand to_twin = command;
+  to_twin.result0 = 1u | 0xfu << 10;
+  to_twin.words[0] = twin.src >> 24 | (twin.src >> 16 & 0xff) << 8 | (twin.src >> 8 & 0xff) << 16 | (twin.src & 0xff) << 24;
+  to_twin.words[4] = twin.dst >> 24 | (twin.dst >> 16 & 0xff) << 8 | (twin.dst >> 8 & 0xff) << 16 | (twin.dst & 0xff) << 24;
+  to_twin.words[8] = twin.sport | uint32_t(twin.dport) << 16;
+  check(t.ref.partner(o.id, false, to_twin).key == key_of(twin), "partner key is the twin's key");
+  check(t.ref.partner_failed(o.id), "a pair onto a lock twin may fail");
+  check(!t.ref.exists(key_of(twin)), "the failed pair changed nothing");
 }
 
 }  // namespace

@@ -373,7 +373,7 @@ FlowSpec translated_reply(uint32_t n);
 Plan translated_plan(uint32_t n, uint32_t tag, unsigned disposition, unsigned command, unsigned age_class,
                      unsigned partner_class);
 
-// Bank word 8 and the port word of a rewrite, addresses as byte strings with the first byte lowest
+// An IPv4 address as the bank holds it for a rewrite, first byte lowest
 uint32_t address_bytes(uint32_t address);
 
 }  // namespace fs

@@ -95,7 +95,7 @@ void case_t10_reply_same_cycle(FsBench &bench) {
         return;
       }
 
-      // Offer the reply at once, ahead of the background packets
+      // Queue the reply at once, ahead of the background packets
       const uint64_t recorded_at = bench.cycle();
       const uint64_t reply = bench.send(translated_reply(n), kTcpAck);
       plans.by_id[reply] = own_state(200 + n, kWrite);
@@ -277,7 +277,7 @@ void case_partner_meets_reply_traffic(FsBench &bench) {
   if (!bench.drain()) return;
   bench.expect(!pair_failed(bench, o), "the pair replaced the reply entry");
 
-  // Sort the replies by arrival against O's record
+  // Count the replies that arrived before O's record
   const uint64_t o_left = bench.packet(o).record_cycle;
   unsigned before = 0;
   int first_pair = -1;

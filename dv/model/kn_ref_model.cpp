@@ -430,7 +430,6 @@ std::unique_ptr<RefModel> RefModel::with_choice(const SlotChoice &choice) const 
   std::unique_ptr<RefModel> model(new RefModel(initial_config_));
   model->forced_slots_ = forced_slots_;
   for (const SlotMove &move : choice.moves) model->forced_slots_[{move.packet, move.kind}] = move.to;
-  model->taken_ = taken_ + 1;
   for (const auto &step : journal_) step(*model);
   if (!model->replayable_ || model->packets_.size() != packets_.size()) return nullptr;
   return model;

@@ -277,7 +277,6 @@ class RefModel {
   static constexpr uint64_t kMeetWindow = 1024;
   const std::vector<SlotChoice> &slot_choices() const { return choices_; }
   std::unique_ptr<RefModel> with_choice(const SlotChoice &choice) const;
-  size_t choices_taken() const { return taken_; }
 
   // Take over another model, as the one that decides the packets from now on
   void adopt(RefModel &&other);
@@ -339,7 +338,6 @@ class RefModel {
   std::map<uint32_t, std::vector<InsertEvent>> recent_inserts_;
   std::vector<SlotChoice> choices_;
   std::map<std::pair<uint64_t, unsigned>, unsigned> forced_slots_;
-  size_t taken_ = 0;
 
   // Aging of entries (kn_ref_age.h)
   friend class RefAging;

@@ -1113,6 +1113,63 @@ unsigned check_partner_model() {
   return failures;
 }
 
+// The scoreboard's slot choices on two translated SYNs of one bucket back to back: the second
+// SYN's output with the port of the slot that the first SYN's pair took is accepted and kept,
+// and one with a port that no slot order gives fails
+unsigned check_slot_choices() {
+  unsigned failures = 0;
+  auto check = [&](bool ok, const std::string &what) {
+    if (!ok) {
+      failures++;
+      std::printf("  FAIL slot choices: %s\n", what.c_str());
+    }
+  };
+  const std::vector<uint8_t> first_client = {10, 4, 1, 4, 0xa0, 0x29};
+  const std::vector<uint8_t> second_client = {10, 4, 2, 4, 0xa0, 0x2a};
+  const std::vector<uint8_t> first_server = {203, 0, 113, 41, 0x0b, 0xb9};
+  const std::vector<uint8_t> second_server = {203, 0, 113, 42, 0x0b, 0xba};
+  for (unsigned port_low : {1u, 5u}) {
+    kn::RefConfig config = kn::sys::case_config(SysCase(), {});
+    config.app = kn::App::kFirewall;
+    config.bucket_log2 = 0;
+    config.partner_commands = true;
+    kn::RefModel model(config);
+    kn::sys::Scoreboard board;
+    uint64_t time = 100000;
+    for (const auto *client : {&first_client, &second_client}) {
+      const auto &server = client == &first_client ? first_server : second_server;
+      time += 300;
+      board.expect(model.receive(tcp_frame(*client, server, 0x02), kn::make_tuser(0, false, 0, time), false), time);
+    }
+    const kn::RefPacket &first = model.packets()[0];
+    const kn::RefPacket &second = model.packets()[1];
+    check(first.entry == 0 && first.partner_entry == 1 && second.entry == 2 && model.slot_choices().size() == 1,
+          "the model did not keep the second SYN's insert and the first SYN's pair as a choice");
+    if (first.outputs.empty() || second.outputs.empty()) {
+      check(false, "a SYN is not forwarded");
+      continue;
+    }
+
+    // The second SYN leaves from port 0x8000 + port_low
+    std::vector<uint8_t> seen = second.outputs[0].frame;
+    seen[kTcpHeader + 1] = uint8_t(port_low);
+    fix_checksums(seen);
+    const kn::sys::SentFrame sent_first = {first.outputs[0].frame, first.outputs[0].tuser, 1, 2};
+    const kn::sys::SentFrame sent_second = {seen, second.outputs[0].tuser, 3, 4};
+    board.mac_frame(sent_first);
+    board.mac_frame(sent_second);
+    if (port_low == 1) {
+      check(board.failures() == 0 && board.slot_choices_taken() == 1, "the other slot order was not accepted");
+      check(model.packets()[1].entry == 1 && model.packets()[0].partner_entry == 2 && model.slot_choices().empty(),
+            "the model did not keep the block's slot order");
+    } else {
+      check(board.failures() == 1 && board.slot_choices_taken() == 0, "a port that no slot order gives was accepted");
+    }
+  }
+  std::printf("  slot choices: %u failures\n", failures);
+  return failures;
+}
+
 // Instructions of the firewall's paths on the instruction-set simulator, one bank each, from
 // a plain and a translated connection through the model, each with and without AF marking
 bool report_paths(const Options &options) {
@@ -1171,6 +1228,7 @@ bool report_paths(const Options &options) {
 // the outcome it is built for
 bool model_only(const Options &options, int argc, char **argv, std::string *summary) {
   unsigned failures = check_partner_model();
+  failures += check_slot_choices();
   if (!report_paths(options)) failures++;
   unsigned checked = 0;
   for (const char *name : {"nat_sessions", "nat_full_bucket", "nat_reuse", "nat_watchdog", "nat_parity"}) {

@@ -655,6 +655,17 @@ results are from ``make test-fs``.
        next packet is ``NOT_FOUND``.
      - Age checks and partner commands
      - Pass
+   * - ``partner_random``
+     - Sixteen translated connections, 600 packets a few cycles apart, three in four of them
+       replies, with run times of 20 to 200 cycles, on three seeds. Originals retire
+       ``write`` with a ``pair`` (7 in 10), an ``unpair`` (1 in 10) or no command, and a
+       reply that is ``NOT_FOUND`` retires ``insert`` once in 64.
+     - Every dispatch, partner outcome, failure log and the DRAM table as the reference gives
+       them. The run reports how many replies went ahead of a pending command and how many
+       behind it.
+     - T-3, T-4, T-10 under load
+     - Pass. On the three seeds 862 replies went ahead of a pending command and 11 behind it,
+       and 27 of 375 commands failed.
 
 The protocol models' variants ``no_marker_check`` and the ``pair`` onto an original-direction
 entry are covered by ``partner_pair_original`` and ``partner_unpair``.

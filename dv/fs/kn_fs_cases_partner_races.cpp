@@ -1,5 +1,6 @@
 // Partner-command race cases
 #include <cstdio>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -442,6 +443,72 @@ void case_t9_pair_poisoned(FsBench &bench) {
   }
 }
 
+// Both directions of sixteen connections at random times, with pairs and unpairs from the
+// original side and replies that write, discard or insert, checked packet by packet
+void partner_random_run(FsBench &bench, uint64_t seed) {
+  BenchConfig config = races_config();
+  config.seed = seed;
+  config.dram.seed = seed;
+  std::printf("    seed %llu\n", (unsigned long long)seed);
+  bench.start(config);
+  const uint32_t state[4] = {29, 30, 31, 32};
+  const uint32_t first = 80;
+  const unsigned connections = 16;
+  for (uint32_t n = first; n < first + connections; n++) bench.preload(translated_original(n), state, kOwnClass, false);
+
+  // Originals pair, unpair or neither, and a few replies insert when not found
+  std::map<uint64_t, std::pair<uint32_t, bool>> sent;
+  uint32_t tag = 900;
+  bench.set_policy([&](const BenchPacket &packet, std::mt19937_64 &random) {
+    const auto &item = sent.at(packet.id);
+    const unsigned roll = unsigned(random() % 10);
+    Plan plan;
+    if (item.second) {
+      const unsigned command = roll < 7 ? kPartnerPair : (roll < 8 ? kPartnerUnpair : kPartnerNone);
+      plan = translated_plan(item.first, tag++, packet.status == kNotFound ? kInsert : kWrite, command, kOwnClass,
+                             kReplyClass);
+    } else if (packet.status == kNotFound) {
+      plan = own_state(tag++, random() % 64 == 0 ? kInsert : kDiscard);
+    } else {
+      plan = own_state(tag++, roll < 6 ? kWrite : kDiscard);
+    }
+    plan.delay = 20 + unsigned(random() % 180);
+    return plan;
+  });
+
+  // Send 600 packets, three in four of them replies, a few cycles apart
+  std::mt19937_64 &random = bench.random();
+  uint64_t at = bench.cycle();
+  unsigned replies = 0;
+  for (unsigned i = 0; i < 600; i++) {
+    const uint32_t n = first + uint32_t(random() % connections);
+    const bool original = random() % 4 == 0;
+    at += random() % 12;
+    const uint64_t id = bench.send(original ? translated_original(n) : translated_reply(n), kTcpAck, at);
+    sent[id] = {n, original};
+    replies += !original;
+  }
+  if (!bench.drain(400000)) return;
+
+  unsigned made = 0;
+  unsigned failed = 0;
+  unsigned hits = 0;
+  for (const BenchPartner &command : bench.partners()) {
+    made++;
+    failed += command.outcome.failed;
+  }
+  for (const auto &item : sent) hits += !item.second.second && bench.packet(item.first).status == kHit;
+  std::printf("    %u replies, %u of them HIT; %u partner commands, %u failed; %u replies went ahead of a pending "
+              "command and %u behind it\n",
+              replies, hits, made, failed, bench.ref().free_orders_ahead(), bench.ref().free_orders_behind());
+  bench.expect(hits > replies / 4 && made > 50, "replies found the entries that pairs made");
+  bench.finish_checks(true);
+}
+
+void case_partner_random(FsBench &bench) {
+  for (uint64_t seed = 7; seed < 10; seed++) partner_random_run(bench, seed);
+}
+
 }  // namespace
 
 std::vector<NamedCase> with_partner_race_cases(std::vector<NamedCase> cases) {
@@ -452,6 +519,7 @@ std::vector<NamedCase> with_partner_race_cases(std::vector<NamedCase> cases) {
   cases.push_back({"partner_meets_eviction", case_partner_meets_eviction});
   cases.push_back({"partner_age_check", case_partner_age_check});
   cases.push_back({"t9_pair_poisoned", case_t9_pair_poisoned});
+  cases.push_back({"partner_random", case_partner_random});
   return cases;
 }
 

@@ -316,6 +316,7 @@ std::string FsRef::dispatch(uint64_t id, unsigned status, const uint32_t words[1
       if (!possible || (failing && count == 0)) continue;
       const std::string error = branch->dispatch_now(id, status, words);
       if (branch->records_.at(id).dispatched) {
+        if (required == 0) (count == 0 ? branch->free_ahead_ : branch->free_behind_)++;
         if (error.empty()) {
           *this = *branch;
           return "";

@@ -176,6 +176,11 @@ class FsRef {
   void run_partners();
   unsigned partners_pending() const { return unsigned(pending_partners_.size()); }
 
+  // Dispatches of a partner key whose order against a pending command was free, split by
+  // whether the packet went ahead of the command or behind it
+  unsigned free_orders_ahead() const { return free_ahead_; }
+  unsigned free_orders_behind() const { return free_behind_; }
+
   // The canonical key of the packet's first output as edited
   Key partner_key(const FsPacket &packet, bool direction, const PartnerCommand &command) const;
 
@@ -255,6 +260,8 @@ class FsRef {
   std::vector<std::pair<unsigned, std::shared_ptr<FsRef>>> age_branches_;
   unsigned inserts_ = 0;
   unsigned deletes_ = 0;
+  unsigned free_ahead_ = 0;
+  unsigned free_behind_ = 0;
 };
 
 }  // namespace fs

@@ -112,7 +112,7 @@ int FsRef::preload(const Key &key, uint64_t hash, const uint32_t state[4], unsig
   Flow &flow = flows_[key];
   flow = Flow();
   flow.exists = true;
-  flow.hash = hash;
+  set_hash(key, flow, hash);
   flow.preload_entry = int(bucket_index * 8 + way);
   flow.line = own_key_line(key);
   flow.line[kLineHw] = uint8_t(kHwValid | (poison ? kHwPoison : 0) | (reply ? kHwReply : 0) | (age_class & 7) << 2);
@@ -135,7 +135,7 @@ void FsRef::adopt(const Key &key, uint64_t hash, uint32_t entry, const Line &lin
   Flow &flow = flows_[key];
   flow = Flow();
   flow.exists = true;
-  flow.hash = hash;
+  set_hash(key, flow, hash);
   flow.preload_entry = int(entry);
   flow.line = line;
   flow.history.push_back(line);
@@ -182,7 +182,7 @@ bool FsRef::may_error(const FsPacket &packet) const {
 void FsRef::create(const FsPacket &packet, const uint32_t state[4], unsigned age_class) {
   Flow &flow = flows_[packet.key];
   flow.exists = true;
-  flow.hash = packet.hash;
+  set_hash(packet.key, flow, packet.hash);
   flow.stamp_open = false;
   flow.preload_entry = -1;
   flow.line = own_key_line(packet.key);
@@ -195,6 +195,34 @@ void FsRef::create(const FsPacket &packet, const uint32_t state[4], unsigned age
   bucket.members.insert(packet.key);
   bucket.recent_inserts++;
   inserts_++;
+}
+
+// Index each flow by its lock identity, so that an alias search reads one lock's flows
+void FsRef::set_hash(const Key &key, Flow &flow, uint64_t hash) {
+  auto indexed = lock_of_.find(key);
+  if (indexed != lock_of_.end()) {
+    auto members = lock_members_.find(indexed->second);
+    members->second.erase(key);
+    if (members->second.empty()) lock_members_.erase(members);
+  }
+  flow.hash = hash;
+  lock_of_[key] = hash & kLockMask;
+  lock_members_[hash & kLockMask].insert(key);
+}
+
+// Visit the flows whose hash shares a lock identity, in key order. Flows created without a hash
+// read zero, so lock identity zero searches every flow.
+void FsRef::for_lock(uint64_t hash, const std::function<void(const Key &, Flow &)> &visit) {
+  const uint64_t lock = hash & kLockMask;
+  if (lock == 0) {
+    for (auto &item : flows_) {
+      if ((item.second.hash & kLockMask) == 0) visit(item.first, item.second);
+    }
+    return;
+  }
+  auto members = lock_members_.find(lock);
+  if (members == lock_members_.end()) return;
+  for (const Key &key : members->second) visit(key, flows_.at(key));
 }
 
 void FsRef::erase(const Key &key) {
@@ -363,7 +391,7 @@ std::string FsRef::dispatch_now(uint64_t id, unsigned status, const uint32_t wor
     add(kNoFlow, own_key_line(packet.key), "no flow key");
   } else {
     flow = &flows_[packet.key];
-    flow->hash = packet.hash;
+    set_hash(packet.key, *flow, packet.hash);
     if (flow->exists) {
       const bool poisoned = flow->line[kLineHw] & kHwPoison;
       Choice *found_choice = add(poisoned ? kPoisoned : kHit, flow->line, "found");
@@ -392,11 +420,10 @@ std::string FsRef::dispatch_now(uint64_t id, unsigned status, const uint32_t wor
     if (may_error(packet)) add(kLookupError, own_key_line(packet.key), "read error");
 
     // Another flow of the same lock identity may hold the cache line
-    for (auto &item : flows_) {
-      if (item.first == packet.key || !item.second.exists) continue;
-      if ((item.second.hash & kLockMask) != (packet.hash & kLockMask)) continue;
-      add(kAlias, item.second.line, "alias")->any_stamp = true;
-    }
+    for_lock(packet.hash, [&](const Key &key, Flow &other) {
+      if (key == packet.key || !other.exists) return;
+      add(kAlias, other.line, "alias")->any_stamp = true;
+    });
   }
 
   const Choice *match = nullptr;
@@ -451,11 +478,9 @@ std::string FsRef::dispatch_now(uint64_t id, unsigned status, const uint32_t wor
       break;
     }
     case kAlias:
-      for (auto &item : flows_) {
-        if (item.first != packet.key && (item.second.hash & kLockMask) == (packet.hash & kLockMask)) {
-          item.second.stamp_open = true;
-        }
-      }
+      for_lock(packet.hash, [&](const Key &key, Flow &other) {
+        if (key != packet.key) other.stamp_open = true;
+      });
       break;
     default:
       break;
@@ -681,18 +706,15 @@ PartnerOutcome FsRef::run_partner(size_t index, bool free_failure) {
   if (free_failure) {
     outcome.failed = true;
     outcome.what = "alias or read error";
-    for (auto &item : flows_) {
-      if (item.first != outcome.key && item.second.exists &&
-          (item.second.hash & kLockMask) == (outcome.hash & kLockMask)) {
-        item.second.stamp_open = true;
-      }
-    }
+    for_lock(outcome.hash, [&](const Key &key, Flow &other) {
+      if (key != outcome.key && other.exists) other.stamp_open = true;
+    });
     partner_outcomes_[pending.id] = outcome;
     return outcome;
   }
 
   Flow &flow = flows_[outcome.key];
-  flow.hash = outcome.hash;
+  set_hash(outcome.key, flow, outcome.hash);
   if (command.command == kPartnerPair) {
     if (flow.exists && !(flow.line[kLineHw] & (kHwReply | kHwPoison))) {
       // An original-direction entry is left as it was, but the partner lookup stamps it

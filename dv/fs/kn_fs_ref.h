@@ -248,10 +248,14 @@ class FsRef {
   bool may_error(const FsPacket &packet) const;
   void create(const FsPacket &packet, const uint32_t state[4], unsigned age_class);
   void erase(const Key &key);
+  void set_hash(const Key &key, Flow &flow, uint64_t hash);
+  void for_lock(uint64_t hash, const std::function<void(const Key &, Flow &)> &visit);
 
   FsConfig config_;
   std::map<uint64_t, FsRecord> records_;
   std::map<Key, Flow> flows_;
+  std::map<uint64_t, std::set<Key>> lock_members_;
+  std::map<Key, uint64_t> lock_of_;
   std::map<uint32_t, Bucket> buckets_;
   std::set<uint64_t> read_errors_;
   std::set<uint64_t> waiting_syn_;

@@ -54,9 +54,16 @@ catch every fault, and every row of a target that fails there is reported ``BASE
 Each row is applied to its own copy of the whole tree under ``build/mutants/<id>/``, laid out
 as the project is, and its target is built and run there with the default folders. Within one
 run the builds share a compiler cache (ccache, when it is on the path), so a row recompiles
-only the objects that its fault changes. The unmodified runs and the rows share one pool of
-jobs, and the targets with the most rows start first, except smoke tests, which go last. You
-can run single rows with ``--only M005 M007``.
+only the objects that its fault changes. Generated inputs that do not depend on the RTL (the
+parser and editor test frames, the firmware and the engine case images) are copied into the
+row's tree from the unmodified build, with their times kept, so make does not generate them
+again. You can run single rows with ``--only M005 M007``.
+
+The unmodified runs and the rows share one pool of jobs. The targets with the most rows start
+first, except smoke tests, which go last. A waived row is expected to survive, so it runs its
+whole target and is the longest row of the run. It starts as soon as its target is built, in
+a place of its own beside the pool. Each row builds and runs in a session of its own, which
+Linux schedules as one group beside the rest of the run.
 
 A row's test stops at the first line that reports a failing case. If the unmodified run of the
 same target prints such lines too (a listed known failure, for example), the row is run again

@@ -43,9 +43,12 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-# The system model is the longest build of a test run, so it may take more jobs than the others
+# The system and flow-state models are the longest builds of a test run, and the flow-state
+# test is the longest run, so these two builds may take more jobs than the others
 KN_SYS_BUILD_JOBS ?= $(KN_BUILD_JOBS)
+KN_FS_BUILD_JOBS ?= $(KN_BUILD_JOBS)
 $(BUILD_DIR)/sys/obj_top/Vkn_top: KN_BUILD_JOBS := $(KN_SYS_BUILD_JOBS)
+$(BUILD_DIR)/fs/obj/Vkn_fs_tb: KN_BUILD_JOBS := $(KN_FS_BUILD_JOBS)
 
 # Checkers and binds for the common modules
 KN_COMMON_SVA = -F $(DV_DIR)/sva/common_sva.f
@@ -150,9 +153,16 @@ elab-one/%:
 
 # Tests, run in parallel, each into its own log. The longest ones and those with mutants start
 # first, so that the run does not end waiting on one of them and the mutants start early.
-KN_SLOW_TESTS = test-sys test-fs test-fe test-be test-cluster-smoke test-age test-eng test-mtr test-fex-smoke
+KN_SLOW_TESTS = test-fs test-sys test-fe test-be test-cluster-smoke test-age test-eng test-mtr test-fex-smoke
 KN_TEST_ORDER = $(foreach target,$(KN_SLOW_TESTS),$(filter $(target),$(TEST_TARGETS))) \
                 $(filter-out $(KN_SLOW_TESTS),$(TEST_TARGETS))
+
+# The longest tests build and run in a session of their own. Linux schedules each session as
+# one group (autogroup) and shares the processors equally between busy groups, so in its own
+# session a long single-threaded test keeps a whole processor instead of sharing one group with
+# every build, lint and elaboration job of the run.
+KN_OWN_SESSION_TESTS = test-fs test-sys
+kn_session = $(if $(filter $(1),$(KN_OWN_SESSION_TESTS)),setsid -w)
 
 test:
 	@rm -rf $(BUILD_DIR)/tests && mkdir -p $(BUILD_DIR)/tests
@@ -165,9 +175,9 @@ test:
 run-test/%:
 	@echo "test $*: started"
 	@log=$(BUILD_DIR)/tests/$*.log; \
-	if timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $*.build > $$log 2>&1 && \
+	if $(call kn_session,$*) timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $*.build > $$log 2>&1 && \
 	   touch $(BUILD_DIR)/tests/$*.built && \
-	   timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $* >> $$log 2>&1; then \
+	   $(call kn_session,$*) timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $* >> $$log 2>&1; then \
 	  echo pass > $(BUILD_DIR)/tests/$*.status; \
 	  echo "test $*: pass ($$(tail -n 1 $$log))"; \
 	else \

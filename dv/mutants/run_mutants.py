@@ -47,6 +47,14 @@ MAX_WAIVERS = 2
 PROOF_COLUMNS = ["id", "method", "command", "reason"]
 MOVED_COLUMNS = ["id", "file", "line", "reason"]
 
+# Generated inputs of a target that do not depend on the RTL. A row's copy takes them from the
+# unmodified build instead of running their generators again.
+SHARED_INPUTS = {
+    "test-be": ["be/cases"],
+    "test-eng": ["fw", "engtb/cases"],
+    "test-fe": ["fe/cases"],
+}
+
 # The testbenches' verdict lines for a failing case or check
 FAIL_LINE = re.compile(r"^(case \S+: FAIL\b|  FAIL: \d+ errors|FAIL\b|  FAIL  )")
 
@@ -128,6 +136,15 @@ def copy_tree(work, build_dir):
             shutil.copy2(source, os.path.join(work, entry), follow_symlinks=False)
 
 
+def share_inputs(target, source_build, work):
+    """Copy the target's generated inputs from the unmodified build, keeping their times so that
+    make finds them up to date."""
+    for folder in SHARED_INPUTS.get(target, []):
+        source = os.path.join(source_build, folder)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(work, "build", folder), symlinks=True, dirs_exist_ok=True)
+
+
 def use_compiler_cache(build_dir):
     """Let Verilator's builds share objects through ccache within this run."""
     if os.environ.get("OBJCACHE") is not None or shutil.which("ccache") is None:
@@ -177,7 +194,7 @@ def run_proof(proof, build_dir, timeout):
     return False, f" (proof {reason}, see {os.path.relpath(log_path, ROOT)})"
 
 
-def run_row(row, build_dir, timeout, proof=None, moved=None, stop_at_failure=True):
+def run_row(row, build_dir, timeout, proof=None, moved=None, stop_at_failure=True, source_build=None):
     """Return the outcome, a note, the seconds taken and whether the test was stopped early."""
     started = time.time()
     if moved is not None:
@@ -187,6 +204,8 @@ def run_row(row, build_dir, timeout, proof=None, moved=None, stop_at_failure=Tru
     note = apply_fault(row, os.path.join(work, "rtl"))
     if note is None:
         return "LINE-GONE", "", 0.0, False
+    if source_build is not None:
+        share_inputs(row["target"], source_build, work)
     status = make(row["target"] + ".build", work, os.path.join(work, "build.log"), timeout)
     if status is None:
         return "TIMEOUT", note, time.time() - started, False
@@ -260,11 +279,13 @@ def main():
     print(f"mutants: {len(rows)} rows for {' '.join(units)}, {args.jobs} at a time")
     os.makedirs(build_dir, exist_ok=True)
 
-    # Start the slow targets first, because the run ends with its longest row
+    # Start the longest rows first, because the run ends with its longest row. A waived row runs
+    # its whole target, while most others stop within seconds at their first failing case.
     per_target = {}
     for row in rows:
         per_target[row["target"]] = per_target.get(row["target"], 0) + 1
-    rows.sort(key=lambda row: (row["target"].endswith("-smoke"), -per_target[row["target"]], row["target"], row["id"]))
+    rows.sort(key=lambda row: (row["id"] not in waived, row["target"].endswith("-smoke"), -per_target[row["target"]],
+                               row["target"], row["id"]))
     targets = sorted(per_target, key=lambda target: (target.endswith("-smoke"), -per_target[target], target))
     print(f"mutants: compiler cache {use_compiler_cache(build_dir)}", flush=True)
 
@@ -316,12 +337,19 @@ def main():
             return os.path.join(args.baseline_from, f"{target}.log")
         return os.path.join(build_dir, "baseline-" + target, "test.log")
 
+    # The unmodified build of a target, whose generated inputs the rows reuse
+    def source_build(target):
+        if args.baseline_from:
+            return os.path.dirname(os.path.abspath(args.baseline_from))
+        return os.path.join(build_dir, "baseline-" + target, "build")
+
     passed = 0
     failed = 0
     outcomes = {}
     full_runs = set()
     watchers = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(targets)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    waived_rows = sum(1 for row in rows if row["id"] in waived)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + waived_rows) as pool:
         running = set()
         if args.baseline_from:
             for target in targets:
@@ -331,21 +359,28 @@ def main():
                 verdicts[target] = pool.submit(own_baseline, target)
                 running.add(verdicts[target])
 
-        # Start a row once its target's unmodified build is done and a place is free. A row is
-        # judged once its target's verdict is in.
+        # Start a row once its target's unmodified build is done and a place is free. A waived
+        # row runs its whole target, so it is the longest row of its target and starts at once,
+        # beside the others. A row is judged once its target's verdict is in.
         pending = list(rows)
         futures = {}
         finished = []
+        beside = set()
         while pending or futures or finished:
-            while len(running) < args.jobs:
-                row = next((row for row in pending if built[row["target"]].is_set()), None)
+            while True:
+                ready = [row for row in pending if built[row["target"]].is_set()]
+                row = next((row for row in ready if row["id"] in waived), None)
+                if row is None and ready and len(running - beside) < args.jobs:
+                    row = ready[0]
                 if row is None:
                     break
                 pending.remove(row)
                 future = pool.submit(run_row, row, build_dir, args.timeout, proofs.get(row["id"]),
-                                     moved.get(row["id"]), row["id"] not in full_runs)
+                                     moved.get(row["id"]), row["id"] not in full_runs, source_build(row["target"]))
                 futures[future] = row
                 running.add(future)
+                if row["id"] in waived:
+                    beside.add(future)
             if running or futures:
                 done, _ = concurrent.futures.wait(running | set(futures), timeout=2,
                                                   return_when=concurrent.futures.FIRST_COMPLETED)
@@ -353,6 +388,7 @@ def main():
                 time.sleep(2)
                 done = set()
             running -= {future for future in running if future.done()}
+            beside -= {future for future in beside if future.done()}
             for future in [future for future in done if future in futures]:
                 finished.append((futures.pop(future), future.result()))
 

@@ -141,8 +141,15 @@ def share_inputs(target, source_build, work):
     make finds them up to date."""
     for folder in SHARED_INPUTS.get(target, []):
         source = os.path.join(source_build, folder)
-        if os.path.isdir(source):
-            shutil.copytree(source, os.path.join(work, "build", folder), symlinks=True, dirs_exist_ok=True)
+        copy = os.path.join(work, "build", folder)
+        if not os.path.isdir(source):
+            continue
+
+        # Leave a folder that changed during the copy to make, which then generates it again
+        try:
+            shutil.copytree(source, copy, symlinks=True, dirs_exist_ok=True)
+        except (shutil.Error, OSError):
+            shutil.rmtree(copy, ignore_errors=True)
 
 
 def use_compiler_cache(build_dir):

@@ -171,28 +171,21 @@ test:
 	@echo "test summary:"
 	$(call kn_summary,$(BUILD_DIR)/tests,$(words $(TEST_TARGETS)))
 
-# Inputs that more than one test needs are made once, ahead of those tests, because two test
-# builds running side by side would otherwise generate or compile the same files at the same
-# time. A failure here is left to each test's own build, which then fails in its own log.
-KN_SHARED_fe = $(FE_CASES)/generated
-KN_SHARED_be = $(BE_CASES)/edit_cases.txt
-KN_SHARED_fw = $(SYS_FW_IMAGES) $(ENGTB_CASE_IMAGES)
-KN_SHARED_sys = $(SYS_CASES)/generated $(SYS_CASES)/generated-nat $(SYS_OBJECTS)
-
-run-test/test-fe run-test/test-parse-model: shared-inputs/fe
-run-test/test-be run-test/test-models-be: shared-inputs/be
-run-test/test-eng run-test/test-iss run-test/test-sys: shared-inputs/fw
-run-test/test-sys run-test/test-sysmodel: shared-inputs/sys
-
-shared-inputs/%:
-	@echo "test inputs $*: started"
-	@$(MAKE) --no-print-directory $(KN_SHARED_$*) > $(BUILD_DIR)/tests/inputs-$*.log 2>&1 || \
-	  echo "test inputs $*: FAIL, see $(BUILD_DIR)/tests/inputs-$*.log"
+# A test that shares generated inputs with another test's build starts after that build, because
+# two builds side by side would generate or compile the same files at the same time. It waits
+# for the other test's .built or .status file, at most for the test time limit.
+KN_AFTER_test-parse-model = test-fe
+KN_AFTER_test-models-be = test-be
+KN_AFTER_test-sysmodel = test-sys
+kn_wait = $(if $(KN_AFTER_$(1)),waited=0; \
+    while [ ! -e $(BUILD_DIR)/tests/$(KN_AFTER_$(1)).built ] && [ ! -e $(BUILD_DIR)/tests/$(KN_AFTER_$(1)).status ] && \
+          [ $$waited -lt $(KN_TEST_TIMEOUT) ]; do sleep 2; waited=$$((waited + 2)); done;)
 
 # The .built file tells the mutant runner that the target's objects are in the compiler cache
 run-test/%:
 	@echo "test $*: started"
 	@log=$(BUILD_DIR)/tests/$*.log; \
+	$(call kn_wait,$*) \
 	if $(call kn_session,$*) timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $*.build > $$log 2>&1 && \
 	   touch $(BUILD_DIR)/tests/$*.built && \
 	   $(call kn_session,$*) timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $* >> $$log 2>&1; then \

@@ -164,6 +164,12 @@ KN_TEST_ORDER = $(foreach target,$(KN_SLOW_TESTS),$(filter $(target),$(TEST_TARG
 KN_OWN_SESSION_TESTS = test-fs test-sys
 kn_session = $(if $(filter $(1),$(KN_OWN_SESSION_TESTS)),setsid -w)
 
+# Their builds also make their inputs with jobs of their own (make then leaves the shared job
+# pool), so that the system test's case generators and model objects do not wait in turn for
+# the pool's few free places
+KN_SESSION_BUILD_JOBS ?= 4
+kn_session_jobs = $(if $(filter $(1),$(KN_OWN_SESSION_TESTS)),-j$(KN_SESSION_BUILD_JOBS))
+
 test:
 	@rm -rf $(BUILD_DIR)/tests && mkdir -p $(BUILD_DIR)/tests
 	@echo "test: $(words $(TEST_TARGETS)) targets"
@@ -186,7 +192,8 @@ run-test/%:
 	@echo "test $*: started"
 	@log=$(BUILD_DIR)/tests/$*.log; \
 	$(call kn_wait,$*) \
-	if $(call kn_session,$*) timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $*.build > $$log 2>&1 && \
+	if $(call kn_session,$*) timeout $(KN_TEST_TIMEOUT) $(MAKE) $(call kn_session_jobs,$*) --no-print-directory $*.build \
+	     > $$log 2>&1 && \
 	   touch $(BUILD_DIR)/tests/$*.built && \
 	   $(call kn_session,$*) timeout $(KN_TEST_TIMEOUT) $(MAKE) --no-print-directory $* >> $$log 2>&1; then \
 	  echo pass > $(BUILD_DIR)/tests/$*.status; \

@@ -51,13 +51,13 @@ Line key_line(const Key &key) {
 struct Harness {
   explicit Harness(const FsConfig &config) : ref(config) {}
 
-  FsPacket send(const FlowSpec &flow, unsigned flags) {
+  FsPacket send(const FlowSpec &flow, unsigned flags, uint64_t cycle = 0) {
     ParseConfig parse;
     parse.seed = ref.config().seed;
     FsPacket packet = make_frame(flow, flags, timestamp, parse).packet;
     timestamp += 3ull << 20;
     packet.id = next_id++;
-    ref.arrive(packet);
+    ref.arrive(packet, cycle);
     return packet;
   }
 
@@ -292,6 +292,101 @@ void test_alias_and_dram() {
   check(h.ref.check_dram(reader).size() == 1, "a missing slot is reported");
 }
 
+
+// A pair whose reply arrives before the pairing packet's record may run before or after it
+void test_partner_pending() {
+  std::printf("partner commands: free before the record, fixed after it\n");
+  FsConfig config;
+  config.seed = 0x5eed;
+  config.bucket_log2 = 6;
+  const FlowSpec original = numbered_flow(70);
+  FlowSpec reply;
+  reply.src = original.dst;
+  reply.dst = 0xac100046;
+  reply.sport = original.dport;
+  reply.dport = 40070;
+  const uint32_t state[4] = {1, 2, 3, 4};
+
+  PartnerCommand command;
+  command.command = kPartnerPair;
+  command.age_class = 6;
+  command.results = 1;
+  command.result0 = 1u | 1u << 10 | 1u << 12;
+  command.words[0] = 0x460010ac;
+  command.words[8] = 40070;
+  for (unsigned i = 0; i < 4; i++) command.state[i] = 0x700 + i;
+
+  for (unsigned order = 0; order < 3; order++) {
+    Harness h(config);
+    Line line;
+    h.ref.preload(key_of(original), hash_of(original, config.seed), state, 3, 4, false, &line);
+    FsPacket o = h.send(original, kTcpAck, 10);
+    check(h.dispatch(o, kHit, line), "original found");
+    h.ref.retire(o.id, kWrite, 3, state, false);
+    const PartnerOutcome made = h.ref.partner(o.id, false, command);
+    check(made.made && made.pending && made.key == key_of(reply), "pair pending under the reply key");
+
+    // The reply arrives before the record (orders 0 and 1) or after it (order 2)
+    FsPacket r = h.send(reply, kTcpAck, order < 2 ? 20 : 40);
+    h.ref.partner_recorded(o.id, 30);
+    Line pair_line = key_line(key_of(reply));
+    pair_line[kLineHw] = uint8_t(kHwValid | kHwReply | 6 << 2);
+    put32(pair_line.data() + kLineStamp, stamp_of(o.timestamp));
+    for (unsigned i = 0; i < 4; i++) put32(pair_line.data() + kLineState + 4 * i, 0x700 + i);
+    if (order == 0) {
+      check(h.dispatch(r, kNotFound, key_line(key_of(reply))), "early reply ahead of the pair");
+      check(h.ref.partners_pending() == 1, "pair still pending behind the early reply");
+    } else if (order == 1) {
+      check(h.dispatch(r, kHit, pair_line), "early reply behind the pair");
+      check(h.ref.partners_pending() == 0, "pair carried out before the early reply");
+    } else {
+      check(!h.dispatch(r, kNotFound, key_line(key_of(reply))), "late reply ahead of the pair is refused");
+      check(h.dispatch(r, kHit, pair_line), "late reply behind the pair");
+    }
+    h.ref.retire(r.id, kDiscard, 6, state, false);
+    h.ref.run_partners();
+    check(!h.ref.partner_outcome(o.id).failed && h.ref.exists(key_of(reply)), "pair inserted the reply entry");
+    check(!h.ref.partner_failed(o.id), "a failure log of a pair that inserted is refused");
+  }
+
+  // Two pairs into the last free slot: the later one may fail once the earlier has run
+  FsConfig single = config;
+  single.bucket_log2 = 0;
+  Harness h(single);
+  Line line;
+  for (const FlowSpec &flow : same_bits(original, single.seed, 0, 7, 71000)) {
+    h.ref.preload(key_of(flow), hash_of(flow, single.seed), state, 1, 4, false, &line);
+  }
+  uint64_t ids[2] = {};
+  for (unsigned n = 0; n < 2; n++) {
+    FsPacket o = h.send(numbered_flow(72000 + n), kTcpAck);
+    check(h.dispatch(o, kNotFound, key_line(o.key)), "pairing packet not found");
+    h.ref.retire(o.id, kDiscard, 0, state, false);
+    PartnerCommand second = command;
+    second.words[0] = 0x500010ac + (n << 24);
+    h.ref.partner(o.id, false, second);
+    ids[n] = o.id;
+  }
+  check(h.ref.partner_failed(ids[1]), "the later pair fails after the earlier filled the bucket");
+  check(h.ref.partners_pending() == 0 && !h.ref.partner_outcome(ids[0]).failed, "the earlier pair inserted");
+
+  // A pair onto a lock twin of a live flow may fail on ALIAS
+  Harness t(config);
+  const FlowSpec twin = lock_twin(original, config.seed, 0);
+  t.ref.preload(key_of(original), hash_of(original, config.seed), state, 3, 4, false, &line);
+  FsPacket o = t.send(original, kTcpAck);
+  check(t.dispatch(o, kHit, line), "original found");
+  t.ref.retire(o.id, kWrite, 3, state, false);
+  PartnerCommand to_twin = command;
+  to_twin.result0 = 1u | 0xfu << 10;
+  to_twin.words[0] = twin.src >> 24 | (twin.src >> 16 & 0xff) << 8 | (twin.src >> 8 & 0xff) << 16 | (twin.src & 0xff) << 24;
+  to_twin.words[4] = twin.dst >> 24 | (twin.dst >> 16 & 0xff) << 8 | (twin.dst >> 8 & 0xff) << 16 | (twin.dst & 0xff) << 24;
+  to_twin.words[8] = twin.sport | uint32_t(twin.dport) << 16;
+  check(t.ref.partner(o.id, false, to_twin).key == key_of(twin), "partner key is the twin's key");
+  check(t.ref.partner_failed(o.id), "a pair onto a lock twin may fail");
+  check(!t.ref.exists(key_of(twin)), "the failed pair changed nothing");
+}
+
 }  // namespace
 
 int main() {
@@ -300,6 +395,7 @@ int main() {
   test_order();
   test_full_and_errors();
   test_alias_and_dram();
+  test_partner_pending();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }

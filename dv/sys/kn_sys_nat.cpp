@@ -49,6 +49,7 @@ struct Step {
   int after = -1;
   uint64_t wait = 0;
   int reply_to = -1;
+  unsigned phase = 0;
 };
 
 bool read_steps(const std::string &path, size_t frames, std::vector<Step> *steps, std::string *error) {
@@ -61,7 +62,7 @@ bool read_steps(const std::string &path, size_t frames, std::vector<Step> *steps
   while (std::getline(file, line)) {
     std::istringstream fields(line);
     Step step;
-    if (!(fields >> step.frame >> step.stream >> step.after >> step.wait >> step.reply_to) ||
+    if (!(fields >> step.frame >> step.stream >> step.after >> step.wait >> step.reply_to >> step.phase) ||
         step.frame >= frames || step.after >= int(frames) || step.reply_to >= int(frames)) {
       *error = path + ": cannot parse \"" + line + "\"";
       return false;
@@ -296,22 +297,25 @@ class NatCase {
 
   // Send every step. A step waits for its stream's previous step and for its gate frame to
   // have left the block, and a reply frame is addressed to its session's translated tuple.
-  void send(double load) {
+  void send(double load, unsigned phase = 0) {
     configure_meters();
-    packet_of_.assign(frames_.size(), -1);
+    if (phase == 0) packet_of_.assign(frames_.size(), -1);
     const size_t base = model().packets().size();
     size_t pushed = 0;
     std::map<unsigned, std::vector<size_t>> streams;
-    for (size_t i = 0; i < steps_.size(); i++) streams[steps_[i].stream].push_back(i);
+    for (size_t i = 0; i < steps_.size(); i++) {
+      if (steps_[i].phase == phase) streams[steps_[i].stream].push_back(i);
+    }
     std::map<unsigned, size_t> next;
     std::vector<uint64_t> opened(steps_.size(), 0);
     std::vector<uint64_t> cumulative;
     uint64_t next_slot = bench_->cycle();
     uint64_t last_progress = bench_->cycle();
-    size_t remaining = steps_.size();
+    size_t remaining = 0;
+    for (const auto &stream : streams) remaining += stream.second.size();
     uint64_t missing = 0;
     unsigned turn = 0;
-    note("sending " + std::to_string(steps_.size()) + " frames in " + std::to_string(streams.size()) + " streams");
+    note("sending " + std::to_string(remaining) + " frames in " + std::to_string(streams.size()) + " streams");
 
     while (true) {
       collect(&last_progress);
@@ -574,6 +578,179 @@ bool full_bucket(const Options &options, int argc, char **argv, std::string *sum
     nat.send(0.5);
     expect_full_bucket(nat);
     nat.check_pairs(pair_failed, nat.pop_log(), {KN_EV_TABLE_FULL});
+  };
+  return nat.finish(summary);
+}
+
+// One bucket: two translated SYNs back to back, so that the second SYN's auto-insert can take
+// its slot before the first SYN's pair, and the second connection's server answer
+bool full_bucket_min(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_full_bucket_min");
+  nat.item.bucket_log2 = 0;
+  if (!nat.load("nat_full_bucket_min", summary)) return false;
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    nat.send(1.0);
+    if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
+    nat.check_pairs(pair_failed, nat.pop_log(), {});
+  };
+  return nat.finish(summary);
+}
+
+// Cache data rows of one SECDED-protected 64-byte line, data first in each 72-bit codeword
+constexpr unsigned kCacheSets = 512;
+constexpr unsigned kCacheWays = 8;
+constexpr unsigned kCodeword = 72;
+constexpr unsigned kStateCodeword = 6;
+
+// The cache row that holds a flow's line, found by the key in its first 40 bytes, or -1
+int cache_row(KnRamBackdoor &data, const kn::RefModel::Key &key, uint64_t hash) {
+  const unsigned set = unsigned(hash & (kCacheSets - 1));
+  for (unsigned way = 0; way < kCacheWays; way++) {
+    const uint32_t row = set * kCacheWays + way;
+    bool same = true;
+    for (unsigned byte = 0; byte < key.size() && same; byte++) {
+      unsigned value = 0;
+      for (unsigned bit = 0; bit < 8; bit++) value |= unsigned(data.get(row, kCodeword * (byte / 8) + 8 * (byte % 8) + bit)) << bit;
+      same = value == key[byte];
+    }
+    if (same) return int(row);
+  }
+  return -1;
+}
+
+// A translated connection whose reply entry, and then its original entry, take a double-bit
+// error in their cache lines. The server's next frame finds the reply entry poisoned, and the
+// client's SYN relearns the original entry with a pair that relearns the reply entry.
+bool poisoned_reply(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_poisoned_reply");
+  if (!nat.load("nat_poisoned_reply", summary)) return false;
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    const uint32_t uncorrected = nat.read(KN_COUNTER_REG(kn::kCntEccUncorrected));
+    nat.send(0.5, 0);
+
+    // Frames of the case: the first and second SYN, and the server frame of phase 1
+    std::vector<int> syns;
+    int lost = -1;
+    for (const Step &step : nat.steps()) {
+      if (step.reply_to >= 0 && std::find(syns.begin(), syns.end(), step.reply_to) == syns.end()) syns.push_back(step.reply_to);
+      if (step.phase == 1 && lost < 0) lost = int(step.frame);
+    }
+    const kn::RefPacket *first = syns.empty() ? nullptr : nat.packet(syns[0]);
+    if (!first || first->partner != kn::kPartnerPair || first->partner_failed || first->partner_entry < 0) {
+      nat.fail("the first SYN made no pair in the model");
+      return;
+    }
+    const kn::RefModel::Key reply_key = first->partner_key;
+    const uint64_t reply_hash = first->partner_hash;
+    const int reply_entry = first->partner_entry;
+    const kn::RefModel::Key original_key = first->key;
+    const uint64_t original_hash = first->hash;
+
+    // Two bits of the state codeword of each line, the reply entry's first
+    KnRamBackdoor data(nat.context(), KnRamBackdoor::find(nat.context(), "u_fsc.u_data"));
+    auto poison = [&](const kn::RefModel::Key &key, uint64_t hash, const std::string &name) {
+      const int row = cache_row(data, key, hash);
+      if (row < 0) {
+        nat.fail("the " + name + " is not in the cache, so its line cannot be poisoned");
+        return false;
+      }
+      data.flip(uint32_t(row), kCodeword * kStateCodeword + 3);
+      data.flip(uint32_t(row), kCodeword * kStateCodeword + 17);
+      nat.model().poison(key, false);
+      nat.note("two bits flipped in cache row " + std::to_string(row) + ", the " + name + "'s line");
+      return true;
+    };
+    if (!poison(reply_key, reply_hash, "reply entry")) return;
+    nat.send(0.5, 1);
+    const kn::RefPacket *dropped = nat.packet(lost);
+    if (!dropped || dropped->status != 5 || !dropped->outputs.empty()) {
+      nat.fail("the model does not drop the server frame as POISONED");
+    }
+    if (!poison(original_key, original_hash, "original entry")) return;
+    nat.send(0.5, 2);
+
+    // The second SYN relearns its entry, and its pair relearns the reply entry in its slot
+    const kn::RefPacket *second = syns.size() == 2 ? nat.packet(syns[1]) : nullptr;
+    if (!second || second->status != 5 || (second->retire.done & 7) != KN_DISP_RELEARN ||
+        second->partner != kn::kPartnerPair || second->partner_failed || second->partner_entry != reply_entry ||
+        second->partner_key != reply_key) {
+      nat.fail("the model does not relearn both entries with the second SYN");
+    } else {
+      nat.note("the second SYN relearned entry " + std::to_string(second->entry) + " and its pair entry " +
+               std::to_string(reply_entry));
+    }
+    // The relearned connection keeps its translated tuple, so both SYNs leave with one tuple
+    if (nat.check_translation(false) == 0) nat.fail("no translated output to check");
+    const auto *before = nat.mac_output(syns[0]);
+    const auto *after = syns.size() == 2 ? nat.mac_output(syns[1]) : nullptr;
+    if (!before || !after || endpoint(*before, true) != endpoint(*after, true)) {
+      nat.fail("the second SYN does not leave with the first one's translated tuple");
+    }
+
+    // Both errors counted and logged
+    const uint32_t counted = nat.read(KN_COUNTER_REG(kn::kCntEccUncorrected)) - uncorrected;
+    if (counted < 2) nat.fail("ECC_UNCORRECTED grew by " + std::to_string(counted) + " for two poisoned lines");
+    nat.run().board().expect_counter(kn::kCntEccUncorrected, counted);
+    const auto log = nat.pop_log();
+    unsigned events = 0;
+    for (const LogEntry &entry : log) events += entry.code() == KN_EV_ECC_UNCORR;
+    if (events < 2) nat.fail(std::to_string(events) + " uncorrectable ECC events logged for two poisoned lines");
+    nat.check_pairs(pair_failed, log, {KN_EV_ECC_UNCORR, KN_EV_POISON_WRITE});
+  };
+  return nat.finish(summary);
+}
+
+// Connections closed by both FINs in either order, the outside host's first in three of them:
+// the last ACK is forwarded and both entries of each connection are deleted
+bool fin_outside_first(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_fin_outside_first");
+  if (!nat.load("nat_fin_outside_first", summary)) return false;
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    nat.send(0.9);
+    if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
+
+    // Frames of each session's stream, in order
+    std::map<unsigned, std::vector<int>> streams;
+    for (const Step &step : nat.steps()) {
+      if (step.stream) streams[step.stream].push_back(int(step.frame));
+    }
+    unsigned closed = 0;
+    for (const auto &[stream, frames] : streams) {
+      const std::string name = "session " + std::to_string(stream);
+      const kn::RefPacket *syn = nat.packet(frames.front());
+      if (!syn || syn->entry < 0) {
+        nat.fail(name + ": the SYN has no entry in the model");
+        continue;
+      }
+      const kn::RefModel::Key original = syn->key;
+      const bool paired = syn->partner == kn::kPartnerPair && !syn->partner_failed;
+      const kn::RefModel::Key reply = syn->partner_key;
+
+      // The last ACK: the last frame, or the one before a stray ACK that finds no entry
+      int last_frame = frames.back();
+      const kn::RefPacket *stray = nat.packet(last_frame);
+      if (stray && stray->status == 2 && frames.size() > 1) {
+        if (!stray->outputs.empty()) nat.fail(name + ": the ACK after the close is forwarded");
+        last_frame = frames[frames.size() - 2];
+      }
+      const kn::RefPacket *last = nat.packet(last_frame);
+      if (!last || last->status != 0 || !nat.mac_output(last_frame) || (last->retire.done & 7) != KN_DISP_DELETE) {
+        nat.fail(name + ": the last ACK is not forwarded with a delete");
+      }
+      if (nat.model().find_entry(original) >= 0 || (paired && nat.model().find_entry(reply) >= 0)) {
+        nat.fail(name + ": an entry is left after the close");
+      } else {
+        closed++;
+      }
+    }
+    nat.note(std::to_string(closed) + " of " + std::to_string(streams.size()) + " connections closed with no entry left");
+    nat.check_pairs(pair_failed, nat.pop_log(), {});
   };
   return nat.finish(summary);
 }
@@ -936,11 +1113,123 @@ unsigned check_partner_model() {
   return failures;
 }
 
+// The scoreboard's slot choices on two translated SYNs of one bucket back to back: the second
+// SYN's output with the port of the slot that the first SYN's pair took is accepted and kept,
+// and one with a port that no slot order gives fails
+unsigned check_slot_choices() {
+  unsigned failures = 0;
+  auto check = [&](bool ok, const std::string &what) {
+    if (!ok) {
+      failures++;
+      std::printf("  FAIL slot choices: %s\n", what.c_str());
+    }
+  };
+  const std::vector<uint8_t> first_client = {10, 4, 1, 4, 0xa0, 0x29};
+  const std::vector<uint8_t> second_client = {10, 4, 2, 4, 0xa0, 0x2a};
+  const std::vector<uint8_t> first_server = {203, 0, 113, 41, 0x0b, 0xb9};
+  const std::vector<uint8_t> second_server = {203, 0, 113, 42, 0x0b, 0xba};
+  for (unsigned port_low : {1u, 5u}) {
+    kn::RefConfig config = kn::sys::case_config(SysCase(), {});
+    config.app = kn::App::kFirewall;
+    config.bucket_log2 = 0;
+    config.partner_commands = true;
+    kn::RefModel model(config);
+    kn::sys::Scoreboard board;
+    uint64_t time = 100000;
+    for (const auto *client : {&first_client, &second_client}) {
+      const auto &server = client == &first_client ? first_server : second_server;
+      time += 300;
+      board.expect(model.receive(tcp_frame(*client, server, 0x02), kn::make_tuser(0, false, 0, time), false), time);
+    }
+    const kn::RefPacket &first = model.packets()[0];
+    const kn::RefPacket &second = model.packets()[1];
+    check(first.entry == 0 && first.partner_entry == 1 && second.entry == 2 && model.slot_choices().size() == 1,
+          "the model did not keep the second SYN's insert and the first SYN's pair as a choice");
+    if (first.outputs.empty() || second.outputs.empty()) {
+      check(false, "a SYN is not forwarded");
+      continue;
+    }
+
+    // The second SYN leaves from port 0x8000 + port_low
+    std::vector<uint8_t> seen = second.outputs[0].frame;
+    seen[kTcpHeader + 1] = uint8_t(port_low);
+    fix_checksums(seen);
+    const kn::sys::SentFrame sent_first = {first.outputs[0].frame, first.outputs[0].tuser, 1, 2};
+    const kn::sys::SentFrame sent_second = {seen, second.outputs[0].tuser, 3, 4};
+    board.mac_frame(sent_first);
+    board.mac_frame(sent_second);
+    if (port_low == 1) {
+      check(board.failures() == 0 && board.slot_choices_taken() == 1, "the other slot order was not accepted");
+      check(model.packets()[1].entry == 1 && model.packets()[0].partner_entry == 2 && model.slot_choices().empty(),
+            "the model did not keep the block's slot order");
+    } else {
+      check(board.failures() == 1 && board.slot_choices_taken() == 0, "a port that no slot order gives was accepted");
+    }
+  }
+  std::printf("  slot choices: %u failures\n", failures);
+  return failures;
+}
+
+// Instructions of the firewall's paths on the instruction-set simulator, one bank each, from
+// a plain and a translated connection through the model, each with and without AF marking
+bool report_paths(const Options &options) {
+  WatchdogRule rule;
+  std::string error;
+  if (!rule.load(options, &error)) {
+    std::printf("  FAIL %s\n", error.c_str());
+    return false;
+  }
+  kn::RefConfig config = kn::sys::case_config(SysCase(), {});
+  config.app = kn::App::kFirewall;
+  config.partner_commands = true;
+  kn::RefModel model(config);
+  uint64_t time = 100000;
+  bool ok = true;
+  auto run = [&](const std::string &label, std::vector<uint8_t> frame, uint8_t tos) {
+    frame[kIpHeader + 1] = tos;
+    fix_checksums(frame);
+    time += 1000;
+    const kn::RefPacket &packet = model.receive(frame, kn::make_tuser(0, false, 0, time), false);
+    uint64_t count = 0;
+    uint64_t meter_at = 0;
+    const unsigned fault = rule.run(packet, kWatchdogReset, &count, &meter_at);
+    if (fault != kn::kFaultNone || packet.outcome != kn::Outcome::kFirmware) ok = false;
+    std::printf("  firewall path %-28s %3llu instructions (status %u, %zu outputs)\n", label.c_str(),
+                static_cast<unsigned long long>(count), packet.status, packet.outputs.size());
+    return packet.outputs.empty() ? std::vector<uint8_t>() : packet.outputs[0].frame;
+  };
+
+  // One connection of each kind, opened, carrying data both ways and closed by both FINs
+  const uint8_t kAf11 = 10 << 2;
+  for (uint8_t tos : {uint8_t(0), kAf11}) {
+    const std::string mark = tos ? ", AF" : "";
+    const uint8_t host = tos ? 2 : 1;
+    for (bool translated : {false, true}) {
+      const std::vector<uint8_t> client = {10, host, 0, 5, 0x9c, 0x40};
+      const std::vector<uint8_t> server = translated ? std::vector<uint8_t>{203, 0, 113, host, 0x03, 0xe8}
+                                                     : std::vector<uint8_t>{10, 3, 0, host, 0x07, 0xd0};
+      const std::string kind = std::string(translated ? "translated" : "plain") + mark;
+      const auto syn = run(kind + " SYN", tcp_frame(client, server, 0x02), tos);
+      const std::vector<uint8_t> outside = syn.empty() ? client : endpoint(syn, true);
+      run(kind + " SYN-ACK", tcp_frame(server, outside, 0x12), tos);
+      run(kind + " first ACK", tcp_frame(client, server, 0x10), tos);
+      run(kind + " hit", tcp_frame(client, server, 0x18), tos);
+      run(kind + " reply hit", tcp_frame(server, outside, 0x18), tos);
+      run(kind + " FIN", tcp_frame(client, server, 0x11), tos);
+      run(kind + " reply FIN", tcp_frame(server, outside, 0x11), tos);
+      run(kind + " last ACK", tcp_frame(client, server, 0x10), tos);
+    }
+  }
+  return ok;
+}
+
 // The traffic of every case through the model alone, which needs no partner command in the
 // block: the model's outputs must agree with the sessions, and each case's traffic must give
 // the outcome it is built for
 bool model_only(const Options &options, int argc, char **argv, std::string *summary) {
   unsigned failures = check_partner_model();
+  failures += check_slot_choices();
+  if (!report_paths(options)) failures++;
   unsigned checked = 0;
   for (const char *name : {"nat_sessions", "nat_full_bucket", "nat_reuse", "nat_watchdog", "nat_parity"}) {
     NatCase nat(options, argc, argv, name);
@@ -980,6 +1269,9 @@ const ExtraRunAdder adder({
     {"nat_model", false, model_only},
     {"nat_sessions", false, sessions},
     {"nat_full_bucket", false, full_bucket},
+    {"nat_full_bucket_min", false, full_bucket_min},
+    {"nat_poisoned_reply", false, poisoned_reply},
+    {"nat_fin_outside_first", false, fin_outside_first},
     {"nat_reuse", false, reuse},
     {"nat_watchdog", false, watchdog},
     {"nat_parity", false, parity},

@@ -272,15 +272,10 @@ A TCP packet is handled in this order.
    ``discard`` otherwise.
 3. A packet that carries RST is sent and its entry deleted. An entry of a translated
    connection also sends ``unpair``, which deletes the other entry.
-4. A packet that carries FIN is sent, its side's FIN is recorded and the connection state is
+4. A packet that carries FIN is sent, its side's FIN is recorded, the connection state is
    cleared, and the entry is written with aging class 3. Every later packet of the entry takes
-   the cold path.
-5. The last ACK is sent and closes the connection: its entry is deleted and, when translated,
-   the other entry is unpaired. The last ACK is the first packet without FIN or SYN from a side
-   whose FIN is recorded, once both FINs are seen. Each entry of a translated connection sees
-   one side only, so there the side's own FIN stands for both (see Limitations). Any other
-   packet of a closing entry is sent with ``write`` and aging class 3.
-6. Otherwise the first ACK after the SYN moves the entry to established, the packet and byte
+   the cold path, as described in "Closing connections".
+5. Otherwise the first ACK after the SYN moves the entry to established, the packet and byte
    counts are updated, and the packet is sent with ``write`` and aging class 2 once
    established (1 before). The first ACK of a reply entry also stores the direction bit of
    the replies.
@@ -292,6 +287,54 @@ other side. Other classes follow a per-class rule table in dmem: IPv4 and IPv6 U
 pass, IPv6 TCP and ARP are punted with reason 4, and everything else is dropped. Malformed
 packets are dropped.
 
+Closing connections
+~~~~~~~~~~~~~~~~~~~
+
+An entry moves through the aging classes below. You set ``AGE_TIMEOUT[c]`` for each class, and
+an entry that has been idle for longer than the timeout of its class is deleted by aging.
+
+.. list-table:: Aging classes of the firewall
+   :header-rows: 1
+
+   * - Class
+     - Entries
+   * - 0
+     - An entry that a refused packet found with no connection
+   * - 1
+     - A connection that has seen its SYN, and a reply entry until its first ACK
+   * - 2
+     - An established connection
+   * - 3
+     - An entry with a FIN recorded (closing)
+
+A packet of a closing entry is handled as follows.
+
+* A packet with RST is sent and deletes its entry, and a translated connection also sends
+  ``unpair`` for the other entry, as for an open connection.
+* A packet with FIN is sent and its side's FIN is recorded.
+* A SYN without ACK, RST and FIN that finds a closing original entry opens the connection
+  again as in step 2 (the status is ``HIT``, so the disposition acts as ``write``). A source
+  translation is again derived from the entry index, so the connection gets the same tuple,
+  and its ``pair`` replaces the closing reply entry in its slot. You can therefore reuse a
+  tuple as soon as the connection has closed.
+* Any other packet is sent, translated as before, and the entry is written with aging class
+  3. For an untranslated connection, the first packet without FIN or SYN from a side whose FIN
+  is recorded, once both FINs are recorded, is the last ACK. It is sent and deletes the entry.
+
+An untranslated connection is kept in one entry, which sees both sides, so it ends exactly at
+its last ACK. Each entry of a translated connection sees the packets of one side only, so
+neither entry can tell when both sides have finished. The two entries are therefore never
+deleted by a FIN or an ACK. Each one records the FIN of its own side, keeps forwarding and
+translating its side's packets, and is deleted by aging once it has been idle for
+``AGE_TIMEOUT[3]``. This covers every ordinary close:
+
+* In a normal close, with or without a separate ACK of the first FIN and whichever side closes
+  first, every packet including the last ACK is forwarded.
+* In a half-close, one side sends its FIN and then only acknowledges the data that the other
+  side still sends. Its entry is closing, and the other side's entry stays established until
+  that side sends its own FIN. Every packet of both sides is forwarded.
+* In a simultaneous close, the FINs cross and both last ACKs are forwarded.
+
 Cold paths
 ~~~~~~~~~~
 
@@ -301,29 +344,61 @@ registers. Run on the instruction-set simulator with one bank each, a hit of an 
 untranslated connection without AF marking takes 43 instructions (49 with the firewall before
 reply entries were added), a hit of a translated one 53 (54 before), a hit with AF marking 61
 (69 before), and a hit with both 71. A SYN takes 57, and one that opens a translated connection
-94. A FIN takes 62 untranslated and 65 translated, and a last ACK 56 and 60. Replies take as
-many as the original direction. The ``nat_model`` case of ``make test-sys`` prints these counts
-for every path of a plain and a translated connection, with and without AF marking.
+94. Without AF marking, the cold paths of a closing connection take these counts.
+
+.. list-table:: Closing paths without AF marking
+   :header-rows: 1
+
+   * - Packet
+     - Untranslated
+     - Translated
+   * - Client FIN
+     - 62
+     - 65
+   * - Server data after the client FIN
+     - 57
+     - 53 (a hit of the reply entry)
+   * - Client ACK after its FIN
+     - 60
+     - 63
+   * - Server FIN after the client FIN
+     - 60
+     - 70
+   * - Client last ACK
+     - 58 (deletes the entry)
+     - 63
+   * - Server last ACK
+     - 26 (finds no entry)
+     - 68
+   * - Client SYN that opens the closed connection again
+     - 57 (a new entry)
+     - 105
+
+AF marking adds 18 to every path that sends a packet. The ``nat_model`` case of ``make
+test-sys`` prints these counts for every path of a plain and a translated connection, with and
+without AF marking.
 
 Limitations of the NAT
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each entry of a translated connection sees the packets of one side only. The reply entry
-cannot tell the original entry of its FIN, because a ``pair`` never replaces an original
-entry, and a ``pair`` from the original entry would replace the reply entry's own FIN record.
-The firewall therefore takes a side's own FIN as the end of the connection there: the first
-packet without FIN from that side after its FIN is taken as the last ACK, and it deletes both
-entries. A connection closed by both FINs, in either order and with or without a separate ACK
-of the first FIN, ends with the last ACK forwarded and both entries deleted. A translated
-connection that is half closed loses the rest of it: when one side has sent its FIN and
-acknowledges data that the other side still sends, that ACK deletes both entries, and the
-other side's later packets are dropped. In a simultaneous close the second last ACK finds no
-entry and is dropped.
+The entries of a closed translated connection stay in the table until aging deletes them, so
+they hold table slots for ``AGE_TIMEOUT[3]`` after the last packet. A stray packet of the
+connection in that time is forwarded. The closing side of a half-closed connection refreshes
+its entry only when it acknowledges data, so ``AGE_TIMEOUT[3]`` must be longer than the longest
+pause of the other side's data that you want to carry. When the entry of one side has aged out
+and that side sends again, its packet finds no connection and is dropped. A reply entry left
+behind in this way is replaced by the ``pair`` of the next connection that gets the same
+translated tuple, or deleted by aging.
+
+The entry of an untranslated connection is deleted by the first ACK that follows both FINs.
+In a simultaneous close of such a connection the other side's last ACK therefore finds no entry
+and is dropped, because without sequence numbers the firewall cannot tell whether the first ACK
+acknowledged the other side's FIN.
 
 A poisoned reply entry is relearned only by a new SYN of the original direction, whose
 ``relearn`` or ``insert`` carries a ``pair``, because only the original entry knows the inside
-tuple. Replies of such a connection are dropped until then. A connection between two inside hosts is never translated, and UDP and ICMP are never
-tracked or translated.
+tuple. Replies of such a connection are dropped until then. A connection between two inside
+hosts is never translated, and UDP and ICMP are never tracked or translated.
 
 Instructions per packet
 -----------------------
@@ -356,8 +431,8 @@ retire backpressure).
      - 48.4
 
 The counts include the ``done`` instruction and exclude cycles spent waiting for the meter.
-The firewall's sessions are 4 to 12 packets long, and each opens with a SYN that pairs (94
-instructions) and many end with FINs and a last ACK on the cold path, so its average lies above
+The firewall's sessions are 4 to 12 packets long. Each opens with a SYN on the cold path (94
+instructions when it pairs) and ends with a FIN or an RST on the cold path, so its average lies above
 its hit path and, on the engine testbench's traffic, just above the budget of 48. Target (a) is
 nearly all hits and has no FIN. Its traffic marks one flow in 4 with an AF class, so that the
 firewall averages 48.4 instructions a packet after the warm-up (``target_a`` of ``make

@@ -11,6 +11,7 @@
 #include "kn_image.h"
 #include "kn_iss.h"
 #include "kn_ram_backdoor.h"
+#include "kn_ref_age.h"
 #include "kn_regs.h"
 #include "kn_sys_bench.h"
 
@@ -41,6 +42,27 @@ constexpr uint32_t kOkay = 0;
 constexpr unsigned kMeterMask = 0x3fff;
 constexpr unsigned kWatchdogReset = 256;
 constexpr uint64_t kGateLimit = 20000;
+
+// Lookup status, disposition and aging class of the firewall's closing entries
+constexpr unsigned kStatusHit = 0;
+constexpr unsigned kStatusNotFound = 2;
+constexpr unsigned kAgeClosing = 3;
+constexpr uint32_t kDoneKeep = 7u << KN_DONE_DISP_LSB | 7u << KN_DONE_CLASS_LSB;
+
+// Disposition and aging class of a done operand
+constexpr uint32_t retire_with(uint32_t disposition, uint32_t age_class) {
+  return disposition << KN_DONE_DISP_LSB | age_class << KN_DONE_CLASS_LSB;
+}
+
+// Aging cases run ingress time at 4,096 ns a cycle, so the stamp (bits 51:20) steps every 256
+// cycles. Every class but the closing one never expires.
+constexpr double kAgeNsPerCycle = 4096.0;
+constexpr unsigned kCyclesPerStamp = 256;
+constexpr uint32_t kNeverIdle = 0x7fffffffu;
+constexpr uint32_t kClosingTimeout = 16;
+constexpr uint32_t kWalkInterval = 16;
+constexpr uint64_t kPassBound = 600000;
+constexpr uint64_t kStopBound = 20000;
 
 // One line of a step file
 struct Step {
@@ -448,9 +470,10 @@ class NatCase {
              endpoint_text(endpoint(*translated, true)));
       }
       checked++;
+      // A SYN that opens its own closed connection again keeps that connection's tuple
       if (distinct && frame == syn) {
         auto placed = tuples.emplace(endpoint(*translated, true), syn);
-        if (!placed.second) {
+        if (!placed.second && endpoint(frames_[placed.first->second], true) != endpoint(original, true)) {
           fail(name + ": translated tuple " + endpoint_text(endpoint(*translated, true)) + " also given to frame " +
                std::to_string(placed.first->second));
         }
@@ -486,6 +509,100 @@ class NatCase {
            std::to_string(expected.size()) + " expected");
     }
     note("PAIR_FAILED " + std::to_string(seen) + ", " + std::to_string(want) + " expected");
+  }
+
+  // Frames of each session stream in step order, stream 0 (background) left out
+  std::map<unsigned, std::vector<int>> session_frames(unsigned phase) const {
+    std::map<unsigned, std::vector<int>> streams;
+    for (const Step &step : steps_) {
+      if (step.stream && step.phase == phase) streams[step.stream].push_back(int(step.frame));
+    }
+    return streams;
+  }
+
+  // Every frame of a session is forwarded to the MAC by the model, which the scoreboard holds
+  // the block to
+  unsigned expect_forwarded(const std::map<unsigned, std::vector<int>> &streams) {
+    unsigned forwarded = 0;
+    for (const auto &[stream, frames] : streams) {
+      for (int frame : frames) {
+        if (mac_output(frame)) {
+          forwarded++;
+        } else {
+          fail("session " + std::to_string(stream) + ": frame " + std::to_string(frame) + " is not forwarded");
+        }
+      }
+    }
+    note(std::to_string(forwarded) + " session frames forwarded");
+    return forwarded;
+  }
+
+  // Aging class of a live entry in the model, or -1 when the key has no entry
+  int entry_class(const kn::RefModel::Key &key) const {
+    const int entry = model().find_entry(key);
+    return entry < 0 ? -1 : int(kn::line_class(kn::RefAging::line(model(), uint32_t(entry))));
+  }
+
+  // Let ingress time run past the closing timeout, send the phase that moves the block's stamp,
+  // then make one whole walk of the table with aging enabled and age the model at that stamp.
+  // The block's table must then match the model's, and AGED the model's count.
+  void age_closing(unsigned phase) {
+    kn::RefAging::Timeouts timeouts;
+    timeouts.fill(kNeverIdle);
+    timeouts[kAgeClosing] = kClosingTimeout;
+    const kn::RefAging aging(timeouts);
+    for (unsigned c = 0; c < kn::kAgeClasses; c++) write(KN_AGE_TIMEOUT_REG(c), timeouts[c]);
+    const uint32_t aged_before = read(KN_COUNTER_REG(kn::kCntAged));
+    const uint64_t model_aged = model().counters()[kn::kCntAged];
+    bench_->wait((kClosingTimeout + 4) * kCyclesPerStamp);
+    send(0.5, phase);
+    const uint32_t stamp = kn::RefAging::newest_stamp(model());
+
+    // Watch the walk's bucket reads at the DRAM port for a pass from bucket 0 to the last
+    const uint64_t bucket_base = model().config().bucket_base;
+    const uint32_t buckets = model().buckets();
+    bool counting = false;
+    bool done = false;
+    uint32_t next = 0;
+    bench_->dram().on_read = [&](uint64_t address, uint64_t) {
+      if (address < bucket_base || address >= bucket_base + 64ull * buckets) return;
+      const uint32_t bucket = uint32_t((address - bucket_base) / 64);
+      if ((!counting && bucket == 0) || (counting && bucket == next)) {
+        counting = true;
+        next = bucket + 1;
+        if (next == buckets) done = true;
+      }
+    };
+    write(KN_REG_AGE_CTRL, KN_BIT(KN_AGE_CTRL_ENABLE) | kWalkInterval);
+    const uint64_t start = bench_->cycle();
+    while (!done && bench_->cycle() - start < kPassBound) bench_->tick();
+    write(KN_REG_AGE_CTRL, kWalkInterval);
+    bench_->dram().on_read = nullptr;
+    if (!done) {
+      fail("the walk made no whole pass in " + std::to_string(kPassBound) + " cycles");
+      return;
+    }
+    note("the walk read every bucket in " + std::to_string(bench_->cycle() - start) + " cycles at stamp " +
+         std::to_string(stamp));
+    if (!kn::sys::poll(*bench_, KN_REG_STATUS, KN_BIT(KN_STATUS_AGE_BUSY), 0, kStopBound / 8, 8)) {
+      fail("STATUS.AGE_BUSY still set after aging was disabled");
+    }
+
+    // Age the model, then compare the counters and the table in DRAM
+    const unsigned deleted = aging.expire(model(), stamp);
+    const uint32_t aged = read(KN_COUNTER_REG(kn::kCntAged)) - aged_before;
+    note("the model ages out " + std::to_string(deleted) + " entries, the block " + std::to_string(aged));
+    if (aged != model().counters()[kn::kCntAged] - model_aged) {
+      fail("AGED grew by " + std::to_string(aged) + ", the model aged " + std::to_string(deleted));
+    }
+    bench_->wait(2000);
+    const auto mismatches = model().compare_table([&](uint64_t address) {
+      const kn::sys::LineBytes bytes = bench_->dram().read_line(address);
+      kn::Line line;
+      std::copy(bytes.begin(), bytes.end(), line.begin());
+      return line;
+    });
+    for (const auto &mismatch : mismatches) fail("flow table after aging: " + mismatch);
   }
 
  private:
@@ -704,52 +821,216 @@ bool poisoned_reply(const Options &options, int argc, char **argv, std::string *
   return nat.finish(summary);
 }
 
-// Connections closed by both FINs in either order, the outside host's first in three of them:
-// the last ACK is forwarded and both entries of each connection are deleted
+// The SYN of a session stream, its original key and, when its pair succeeded, its reply key
+struct Connection {
+  const kn::RefPacket *syn = nullptr;
+  kn::RefModel::Key original{};
+  kn::RefModel::Key reply{};
+  bool paired = false;
+};
+
+Connection connection_of(NatCase &nat, const std::string &name, int syn_frame) {
+  Connection connection;
+  connection.syn = nat.packet(syn_frame);
+  if (!connection.syn || connection.syn->entry < 0) {
+    nat.fail(name + ": the SYN has no entry in the model");
+    connection.syn = nullptr;
+    return connection;
+  }
+  connection.original = connection.syn->key;
+  connection.paired = connection.syn->partner == kn::kPartnerPair && !connection.syn->partner_failed;
+  connection.reply = connection.syn->partner_key;
+  return connection;
+}
+
+// A translated connection after its close: both entries are still there, in the closing class
+void expect_closing(NatCase &nat, const std::string &name, const Connection &connection) {
+  if (!connection.paired) {
+    nat.fail(name + ": the SYN made no pair");
+    return;
+  }
+  const int original = nat.entry_class(connection.original);
+  const int reply = nat.entry_class(connection.reply);
+  if (original != int(kAgeClosing) || reply != int(kAgeClosing)) {
+    nat.fail(name + ": after the close the original entry's class is " + std::to_string(original) +
+             " and the reply entry's " + std::to_string(reply) + " (-1 for none), both should be closing");
+  }
+}
+
+// Connections closed by both FINs in either order, the outside host's first in three of them.
+// Every frame of each connection is forwarded, including the last ACKs and a later ACK of the
+// client. The untranslated connection's last ACK deletes its entry. The entries of translated
+// connections stay in the closing class until a walk with a short closing timeout ages them
+// out, and ACKs sent after that find no entry.
 bool fin_outside_first(const Options &options, int argc, char **argv, std::string *summary) {
   NatCase nat(options, argc, argv, "nat_fin_outside_first");
   if (!nat.load("nat_fin_outside_first", summary)) return false;
+  CaseRun &run = nat.start();
+  nat.bench().mac_source().ns_per_cycle = kAgeNsPerCycle;
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    nat.send(0.9, 0);
+    if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
+    const auto streams = nat.session_frames(0);
+    nat.expect_forwarded(streams);
+
+    // The last ACK of each connection retires in the closing class, or deletes the entry of an
+    // untranslated connection
+    unsigned closing = 0;
+    for (const auto &[stream, frames] : streams) {
+      const std::string name = "session " + std::to_string(stream);
+      const Connection connection = connection_of(nat, name, frames.front());
+      if (!connection.syn) continue;
+      const kn::RefPacket *last = nat.packet(frames.back());
+      const bool translated = connection.syn->partner == kn::kPartnerPair;
+      const uint32_t want = translated ? retire_with(KN_DISP_WRITE, kAgeClosing) : retire_with(KN_DISP_DELETE, 0);
+      if (!last || last->status != kStatusHit || (last->retire.done & kDoneKeep) != want) {
+        nat.fail(name + ": the last frame does not retire with " + (translated ? "write in the closing class" : "delete"));
+      }
+      if (translated) {
+        expect_closing(nat, name, connection);
+        closing++;
+      } else if (nat.model().find_entry(connection.original) >= 0) {
+        nat.fail(name + ": the untranslated connection's entry is left after its last ACK");
+      }
+    }
+    nat.note(std::to_string(closing) + " translated connections closing");
+
+    // Age out the closing entries: none is left
+    nat.age_closing(1);
+    const auto left = kn::RefAging::live(nat.model());
+    if (!left.empty()) nat.fail(std::to_string(left.size()) + " entries left after the closing entries aged out");
+    if (nat.model().counters()[kn::kCntAged] != 2 * closing) {
+      nat.fail("the model aged " + std::to_string(nat.model().counters()[kn::kCntAged]) + " entries, " +
+               std::to_string(2 * closing) + " expected");
+    }
+
+    // ACKs after aging find no entry and are dropped
+    nat.send(0.5, 2);
+    unsigned dropped = 0;
+    for (const auto &[stream, frames] : nat.session_frames(2)) {
+      for (int frame : frames) {
+        const kn::RefPacket *late = nat.packet(frame);
+        if (!late || late->status != kStatusNotFound || !late->outputs.empty()) {
+          nat.fail("session " + std::to_string(stream) + ": frame " + std::to_string(frame) +
+                   " after aging is not dropped as NOT_FOUND");
+        } else {
+          dropped++;
+        }
+      }
+    }
+    nat.note(std::to_string(dropped) + " frames after aging dropped");
+    nat.check_pairs(pair_failed, nat.pop_log(), {});
+  };
+  return nat.finish(summary);
+}
+
+// The first FIN of a stream's frames, its side given by its source
+int first_fin(NatCase &nat, const std::vector<int> &frames) {
+  for (int frame : frames) {
+    const auto &bytes = nat.frames()[size_t(frame)];
+    if (is_tcp4(bytes) && (bytes[kTcpHeader + 13] & 0x01)) return frame;
+  }
+  return -1;
+}
+
+// Half-closed connections: after one side's FIN the other side's data and the closer's ACKs of
+// it are all forwarded and translated, and the closer's frames retire in the closing class
+bool half_close(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_half_close");
+  if (!nat.load("nat_half_close", summary)) return false;
   CaseRun &run = nat.start();
   run.after_traffic = [&](CaseRun &) {
     const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
     nat.send(0.9);
     if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
+    const auto streams = nat.session_frames(0);
+    nat.expect_forwarded(streams);
 
-    // Frames of each session's stream, in order
-    std::map<unsigned, std::vector<int>> streams;
-    for (const Step &step : nat.steps()) {
-      if (step.stream) streams[step.stream].push_back(int(step.frame));
-    }
-    unsigned closed = 0;
+    unsigned acks = 0;
     for (const auto &[stream, frames] : streams) {
       const std::string name = "session " + std::to_string(stream);
-      const kn::RefPacket *syn = nat.packet(frames.front());
-      if (!syn || syn->entry < 0) {
-        nat.fail(name + ": the SYN has no entry in the model");
-        continue;
-      }
-      const kn::RefModel::Key original = syn->key;
-      const bool paired = syn->partner == kn::kPartnerPair && !syn->partner_failed;
-      const kn::RefModel::Key reply = syn->partner_key;
+      const Connection connection = connection_of(nat, name, frames.front());
+      const int fin = first_fin(nat, frames);
+      if (!connection.syn || fin < 0) continue;
+      const bool translated = connection.syn->partner == kn::kPartnerPair;
 
-      // The last ACK: the last frame, or the one before a stray ACK that finds no entry
-      int last_frame = frames.back();
-      const kn::RefPacket *stray = nat.packet(last_frame);
-      if (stray && stray->status == 2 && frames.size() > 1) {
-        if (!stray->outputs.empty()) nat.fail(name + ": the ACK after the close is forwarded");
-        last_frame = frames[frames.size() - 2];
+      // Frames of the closer after its FIN, up to the last one, keep its entry closing
+      const auto closer = endpoint(nat.frames()[size_t(fin)], true);
+      for (size_t i = size_t(std::find(frames.begin(), frames.end(), fin) - frames.begin()) + 1; i + 1 < frames.size(); i++) {
+        if (endpoint(nat.frames()[size_t(frames[i])], true) != closer) continue;
+        const kn::RefPacket *ack = nat.packet(frames[i]);
+        if (!ack || ack->status != kStatusHit || (ack->retire.done & kDoneKeep) != retire_with(KN_DISP_WRITE, kAgeClosing)) {
+          nat.fail(name + ": frame " + std::to_string(frames[i]) + " of the closing side does not retire in the closing class");
+        }
+        acks++;
       }
-      const kn::RefPacket *last = nat.packet(last_frame);
-      if (!last || last->status != 0 || !nat.mac_output(last_frame) || (last->retire.done & 7) != KN_DISP_DELETE) {
-        nat.fail(name + ": the last ACK is not forwarded with a delete");
-      }
-      if (nat.model().find_entry(original) >= 0 || (paired && nat.model().find_entry(reply) >= 0)) {
-        nat.fail(name + ": an entry is left after the close");
-      } else {
-        closed++;
+      if (translated) {
+        expect_closing(nat, name, connection);
+      } else if (nat.model().find_entry(connection.original) >= 0) {
+        nat.fail(name + ": the untranslated connection's entry is left after its last ACK");
       }
     }
-    nat.note(std::to_string(closed) + " of " + std::to_string(streams.size()) + " connections closed with no entry left");
+    nat.note(std::to_string(acks) + " frames of a half-closed side checked");
+    if (acks == 0) nat.fail("no frame of a half-closed side to check");
+    nat.check_pairs(pair_failed, nat.pop_log(), {});
+  };
+  return nat.finish(summary);
+}
+
+// FINs that cross: every frame is forwarded, and the client's SYN opens its closing connection
+// again with the same translated tuple, replacing the reply entry in its slot
+bool simultaneous_close(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_simultaneous_close");
+  if (!nat.load("nat_simultaneous_close", summary)) return false;
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    nat.send(0.9);
+    if (nat.check_translation(true) == 0) nat.fail("no translated output to check");
+    const auto streams = nat.session_frames(0);
+    nat.expect_forwarded(streams);
+
+    unsigned reopened = 0;
+    for (const auto &[stream, frames] : streams) {
+      const std::string name = "session " + std::to_string(stream);
+      std::vector<int> syns;
+      for (const Step &step : nat.steps()) {
+        if (step.stream == stream && step.reply_to >= 0 &&
+            std::find(syns.begin(), syns.end(), step.reply_to) == syns.end()) {
+          syns.push_back(step.reply_to);
+        }
+      }
+      if (syns.empty()) syns.push_back(frames.front());
+      for (int frame : frames) {
+        const auto &bytes = nat.frames()[size_t(frame)];
+        if (frame != syns.front() && is_tcp4(bytes) && bytes[kTcpHeader + 13] == 0x02 &&
+            std::find(syns.begin(), syns.end(), frame) == syns.end()) {
+          syns.push_back(frame);
+        }
+      }
+      const Connection first = connection_of(nat, name, syns.front());
+      const kn::RefPacket *again = syns.size() == 2 ? nat.packet(syns[1]) : nullptr;
+      if (!first.syn || !again) {
+        nat.fail(name + ": the traffic holds no second SYN");
+        continue;
+      }
+      if (again->status != kStatusHit || again->entry != first.syn->entry || again->partner != kn::kPartnerPair ||
+          again->partner_failed || again->partner_entry != first.syn->partner_entry || again->partner_key != first.reply) {
+        nat.fail(name + ": the second SYN does not open the closing connection again in both of its entries");
+        continue;
+      }
+      const auto *before = nat.mac_output(syns[0]);
+      const auto *after = nat.mac_output(syns[1]);
+      if (!before || !after || endpoint(*before, true) != endpoint(*after, true) ||
+          endpoint(*before, false) != endpoint(*after, false)) {
+        nat.fail(name + ": the second SYN does not leave with the first one's tuple");
+        continue;
+      }
+      expect_closing(nat, name, first);
+      reopened++;
+    }
+    nat.note(std::to_string(reopened) + " of " + std::to_string(streams.size()) + " connections opened again");
     nat.check_pairs(pair_failed, nat.pop_log(), {});
   };
   return nat.finish(summary);
@@ -1194,12 +1475,13 @@ bool report_paths(const Options &options) {
     uint64_t meter_at = 0;
     const unsigned fault = rule.run(packet, kWatchdogReset, &count, &meter_at);
     if (fault != kn::kFaultNone || packet.outcome != kn::Outcome::kFirmware) ok = false;
-    std::printf("  firewall path %-28s %3llu instructions (status %u, %zu outputs)\n", label.c_str(),
+    std::printf("  firewall path %-32s %3llu instructions (status %u, %zu outputs)\n", label.c_str(),
                 static_cast<unsigned long long>(count), packet.status, packet.outputs.size());
     return packet.outputs.empty() ? std::vector<uint8_t>() : packet.outputs[0].frame;
   };
 
-  // One connection of each kind, opened, carrying data both ways and closed by both FINs
+  // One connection of each kind, opened, carrying data both ways, half closed by the client,
+  // closed by both FINs and opened again
   const uint8_t kAf11 = 10 << 2;
   for (uint8_t tos : {uint8_t(0), kAf11}) {
     const std::string mark = tos ? ", AF" : "";
@@ -1216,8 +1498,12 @@ bool report_paths(const Options &options) {
       run(kind + " hit", tcp_frame(client, server, 0x18), tos);
       run(kind + " reply hit", tcp_frame(server, outside, 0x18), tos);
       run(kind + " FIN", tcp_frame(client, server, 0x11), tos);
+      run(kind + " reply after FIN", tcp_frame(server, outside, 0x18), tos);
+      run(kind + " ACK after FIN", tcp_frame(client, server, 0x10), tos);
       run(kind + " reply FIN", tcp_frame(server, outside, 0x11), tos);
       run(kind + " last ACK", tcp_frame(client, server, 0x10), tos);
+      run(kind + " reply last ACK", tcp_frame(server, outside, 0x10), tos);
+      run(kind + " SYN again", tcp_frame(client, server, 0x02), tos);
     }
   }
   return ok;
@@ -1231,7 +1517,8 @@ bool model_only(const Options &options, int argc, char **argv, std::string *summ
   failures += check_slot_choices();
   if (!report_paths(options)) failures++;
   unsigned checked = 0;
-  for (const char *name : {"nat_sessions", "nat_full_bucket", "nat_reuse", "nat_watchdog", "nat_parity"}) {
+  for (const char *name : {"nat_sessions", "nat_full_bucket", "nat_reuse", "nat_watchdog", "nat_parity", "nat_half_close",
+                           "nat_simultaneous_close"}) {
     NatCase nat(options, argc, argv, name);
     const std::string traffic = name;
     if (traffic == "nat_full_bucket" || traffic == "nat_reuse") nat.item.bucket_log2 = 0;
@@ -1256,6 +1543,7 @@ bool model_only(const Options &options, int argc, char **argv, std::string *summ
       if (traffic == "nat_full_bucket") expect_full_bucket(nat);
       else if (traffic == "nat_reuse") expect_reuse(nat);
       else checked += nat.check_translation(true);
+      if (traffic == "nat_half_close" || traffic == "nat_simultaneous_close") nat.expect_forwarded(nat.session_frames(0));
     }
     failures += nat.dry_failures();
   }
@@ -1272,6 +1560,8 @@ const ExtraRunAdder adder({
     {"nat_full_bucket_min", false, full_bucket_min},
     {"nat_poisoned_reply", false, poisoned_reply},
     {"nat_fin_outside_first", false, fin_outside_first},
+    {"nat_half_close", false, half_close},
+    {"nat_simultaneous_close", false, simultaneous_close},
     {"nat_reuse", false, reuse},
     {"nat_watchdog", false, watchdog},
     {"nat_parity", false, parity},

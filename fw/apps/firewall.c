@@ -170,19 +170,17 @@ static inline __attribute__((always_inline)) uint32_t open_connection(uint32_t i
               partner | KN_DONE(status == KN_ST_POISONED ? KN_DISP_RELEARN : KN_DISP_INSERT, AGE_SYN));
 }
 
-/* RST ends the connection at once. A FIN is recorded, and the connection's state bits are
-   cleared so that every later packet of the entry takes the cold path. The last ACK is the
-   first packet without FIN from a side whose FIN is recorded, once both FINs are seen. Each
-   entry of a translated connection sees one side only and cannot learn of the other side's
-   FIN (a pair cannot replace an original entry, and a pair into the reply entry would lose
-   the FIN it recorded), so there the side's own FIN stands for both: its next packet without
-   FIN deletes the entry and unpairs the other one. */
+/* RST ends the connection at once. A FIN is recorded for its side, and the connection's state
+   bits are cleared so that every later packet of the entry takes the cold path. An untranslated
+   connection ends at its last ACK, the first packet without FIN or SYN from a side whose FIN is
+   recorded once both FINs are seen. Each entry of a translated connection sees one side only, so
+   it cannot tell when both sides are done. Its entries stay in the closing class, keep
+   forwarding both sides, and are removed by aging. */
 static inline __attribute__((always_inline)) uint32_t close_connection(uint32_t info, uint32_t state,
                                                                        uint32_t flags) {
   uint32_t translated = state & CONN_EDITS;
   uint32_t closed = (translated ? KN_UNPAIR : 0) | KN_DONE(KN_DISP_DELETE, 0);
   uint32_t mine;
-  uint32_t seen;
 
   /* Find the side of the packet. A reply entry takes the direction of its packets. */
   if (state & CONN_REPLY) {
@@ -195,13 +193,18 @@ static inline __attribute__((always_inline)) uint32_t close_connection(uint32_t 
   }
   if (flags & KN_TCP_RST) return send(info, state, closed);
 
-  /* The last ACK */
-  seen = translated ? CONN_FINS : state & CONN_FINS;
-  if (!(flags & (KN_TCP_FIN | KN_TCP_SYN)) && (state & mine) && seen == CONN_FINS) {
+  /* The last ACK of an untranslated connection */
+  if (!translated && !(flags & (KN_TCP_FIN | KN_TCP_SYN)) && (state & mine) && (state & CONN_FINS) == CONN_FINS) {
     return send(info, state, closed);
   }
 
-  if (flags & KN_TCP_FIN) state = (state & ~CONN_MASK) | mine;
+  /* A bare SYN on a closing original entry opens the connection again, so that its tuple can
+     be reused before the entries age out */
+  if (flags & KN_TCP_FIN) {
+    state = (state & ~CONN_MASK) | mine;
+  } else if ((flags & (KN_TCP_SYN | KN_TCP_ACK | KN_TCP_RST)) == KN_TCP_SYN && !(state & CONN_REPLY)) {
+    return open_connection(info, flags);
+  }
   kn_bank[KN_BW_STATE] = state;
   return send(info, state, KN_DONE(KN_DISP_WRITE, AGE_CLOSING));
 }

@@ -61,7 +61,7 @@ class Session:
         self.last_side = None
         self.seq = {"client": 100, "server": 5000}
 
-    def send(self, side, flags, payload=0, wait=0):
+    def send(self, side, flags, payload=0, wait=0, after=None):
         if side == "client":
             src, dst = self.client, self.server
         else:
@@ -69,10 +69,12 @@ class Session:
         frame = tcp_frame(src[0], dst[0], src[1], dst[1], flags, payload=payload, seq=self.seq[side])
         self.seq[side] += max(payload, 1)
 
-        # A frame of the other side waits until the previous frame has left the block
-        after = self.last if side != self.last_side else -1
-        if self.last_side is None:
-            after = self.last
+        # A frame of the other side waits until the previous frame has left the block, unless
+        # the caller names the frame it waits for
+        if after is None:
+            after = self.last if side != self.last_side else -1
+            if self.last_side is None:
+                after = self.last
         reply_to = self.syn if side == "server" and self.translated else -1
         index = self.script.add(self.stream, frame, after, wait, reply_to)
         if flags == "S" and side == "client":
@@ -231,17 +233,20 @@ def poisoned_reply_case(out):
 
 
 def fin_outside_first_case(out):
-    """Connections closed by both FINs, the outside host's first: source-translated ones whose
-    server closes first, with and without a separate ACK of its FIN, one to the published service
-    whose client closes first, and for comparison an inside client that closes first and an
-    untranslated connection. The client of two connections sends one more ACK after the close,
-    which finds no entry."""
+    """Connections closed by both FINs, in phase 0: source-translated ones whose server closes
+    first, with and without a separate ACK of its FIN, one to the published service whose client
+    closes first, an inside client that closes first with and without a separate ACK, and an
+    untranslated connection. The client of two connections sends one more ACK after the close.
+    Phase 1 is one UDP frame that moves the block's stamp past the closing timeout, and in phase
+    2, after the testbench has aged out the closing entries, each translated connection's client
+    and server send one more ACK, which find no entry."""
     rng = random.Random(43)
     script = Script()
     fill = [script.add(0, frame) for frame in background(rng, 60, 32000)]
     endings = {
         "server_first": [("server", "FA"), ("client", "FA"), ("server", "A")],
         "server_first_acked": [("server", "FA"), ("client", "A"), ("client", "FA"), ("server", "A")],
+        "client_first": [("client", "FA"), ("server", "FA"), ("client", "A")],
         "client_first_acked": [("client", "FA"), ("server", "A"), ("server", "FA"), ("client", "A")],
     }
     sessions = [
@@ -250,7 +255,9 @@ def fin_outside_first_case(out):
         (("198.18.9.9", 43003), SERVICE, False, "client_first_acked", True),
         (("10.11.0.4", 43004), ("203.0.113.84", 5004), True, "client_first_acked", False),
         (("10.11.0.5", 43005), ("10.12.0.5", 5005), False, "server_first", False),
+        (("10.11.0.6", 43006), ("203.0.113.86", 5006), True, "client_first", False),
     ]
+    items = []
     for number, (client, server, translated, ending, stray) in enumerate(sessions):
         item = Session(script, 1 + number, client, server, translated, fill[10 * number])
         item.open(2)
@@ -258,7 +265,73 @@ def fin_outside_first_case(out):
             item.send(side, flags)
         if stray:
             item.send("client", "A", wait=2000)
+        items.append(item)
+
+    script.phase = 1
+    script.add(0, udp_frame("10.7.0.1", "8.8.8.8", 31999, 53))
+
+    script.phase = 2
+    for item in items:
+        if item.server != ("10.12.0.5", 5005):
+            item.send("client", "A")
+            item.send("server", "A")
     script.write(out, "nat_fin_outside_first")
+
+
+def half_close_case(out):
+    """Half-closed connections: the client of a source-translated connection, the outside
+    client of the published service and the client of an untranslated connection send their
+    FIN, then the server sends more data that the client acknowledges, and closes. The server
+    of another source-translated connection closes first while its client goes on sending."""
+    rng = random.Random(47)
+    script = Script()
+    fill = [script.add(0, frame) for frame in background(rng, 40, 33000)]
+    sessions = [
+        (("10.13.0.1", 44001), ("203.0.113.91", 6001), True, "client"),
+        (("198.18.10.10", 44002), SERVICE, False, "client"),
+        (("10.13.0.3", 44003), ("10.14.0.3", 6003), False, "client"),
+        (("10.13.0.4", 44004), ("203.0.113.94", 6004), True, "server"),
+    ]
+    for number, (client, server, translated, closer) in enumerate(sessions):
+        item = Session(script, 1 + number, client, server, translated, fill[10 * number])
+        item.open(2)
+        other = "server" if closer == "client" else "client"
+        item.send(closer, "FA")
+        for segment in range(4):
+            item.send(other, "PA", payload=200 + 100 * segment)
+            item.send(closer, "A")
+        item.send(other, "FA")
+        item.send(closer, "A")
+    script.write(out, "nat_half_close")
+
+
+def simultaneous_close_case(out):
+    """A source-translated connection and one to the published service close with FINs that
+    cross: each side sends its FIN before the other's has left the block, and then its ACK of
+    the other's FIN. The client then opens the same tuple again before the entries age out,
+    sends data both ways and closes once more."""
+    script = Script()
+    sessions = [
+        (("10.15.0.1", 45001), ("203.0.113.101", 7001), True),
+        (("198.18.11.11", 45002), SERVICE, False),
+    ]
+    for number, (client, server, translated) in enumerate(sessions):
+        item = Session(script, 1 + number, client, server, translated)
+        item.open(2)
+        before = item.last
+        client_fin = item.send("client", "FA")
+        server_fin = item.send("server", "FA", after=before)
+        item.send("client", "A", after=server_fin)
+        item.send("server", "A", after=client_fin)
+        item.send("client", "S", wait=500)
+        item.send("server", "SA")
+        item.send("client", "A")
+        item.send("client", "PA", payload=80)
+        item.send("server", "PA", payload=300)
+        item.send("client", "FA")
+        item.send("server", "FA")
+        item.send("client", "A")
+    script.write(out, "nat_simultaneous_close")
 
 
 def reuse_case(out):
@@ -309,6 +382,8 @@ def main():
     full_bucket_min_case(args.out)
     poisoned_reply_case(args.out)
     fin_outside_first_case(args.out)
+    half_close_case(args.out)
+    simultaneous_close_case(args.out)
     reuse_case(args.out)
     recovery_case(args.out, "nat_watchdog", 41, 12)
     recovery_case(args.out, "nat_parity", 42, 24)

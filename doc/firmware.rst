@@ -317,9 +317,9 @@ A packet of a closing entry is handled as follows.
   translation is again derived from the entry index, so the connection gets the same tuple,
   and its ``pair`` replaces the closing reply entry in its slot. You can therefore reuse a
   tuple as soon as the connection has closed.
-* Any other packet is sent, translated as before, and the entry is written with aging class
-  3. For an untranslated connection, the first packet without FIN or SYN from a side whose FIN
-  is recorded, once both FINs are recorded, is the last ACK. It is sent and deletes the entry.
+* In an untranslated connection, the last ACK is sent and deletes the entry. It is the first
+  packet without FIN or SYN from a side whose FIN is recorded, once both FINs are recorded.
+* Any other packet is sent, translated as before, and the entry is written with aging class 3.
 
 An untranslated connection is kept in one entry, which sees both sides, so it ends exactly at
 its last ACK. Each entry of a translated connection sees the packets of one side only, so

@@ -174,8 +174,8 @@ static inline __attribute__((always_inline)) uint32_t open_connection(uint32_t i
    bits are cleared so that every later packet of the entry takes the cold path. An untranslated
    connection ends at its last ACK, the first packet without FIN or SYN from a side whose FIN is
    recorded once both FINs are seen. Each entry of a translated connection sees one side only, so
-   it cannot tell when both sides are done. Its entries stay in the closing class, keep
-   forwarding both sides, and are removed by aging. */
+   it cannot tell when both sides are done. It records its own side's FIN, goes on forwarding in
+   the closing class, and is removed by aging. */
 static inline __attribute__((always_inline)) uint32_t close_connection(uint32_t info, uint32_t state,
                                                                        uint32_t flags) {
   uint32_t translated = state & CONN_EDITS;

@@ -386,9 +386,9 @@ they hold table slots for ``AGE_TIMEOUT[3]`` after the last packet. A stray pack
 connection in that time is forwarded. The closing side of a half-closed connection refreshes
 its entry only when it acknowledges data, so ``AGE_TIMEOUT[3]`` must be longer than the longest
 pause of the other side's data that you want to carry. When the entry of one side has aged out
-and that side sends again, its packet finds no connection and is dropped. A reply entry left
-behind in this way is replaced by the ``pair`` of the next connection that gets the same
-translated tuple, or deleted by aging.
+and that side sends again, its packet finds no connection and is dropped. When the original
+entry has aged out first, the reply entry stays until aging deletes it or the ``pair`` of the
+next connection that gets the same translated tuple replaces it.
 
 The entry of an untranslated connection is deleted by the first ACK that follows both FINs.
 In a simultaneous close of such a connection the other side's last ACK therefore finds no entry

@@ -36,6 +36,9 @@ constexpr size_t kTcpHeader = 34;
 constexpr size_t kTcpChecksum = kTcpHeader + 16;
 constexpr size_t kEndpointBytes = 6;
 constexpr uint8_t kProtoTcp = 6;
+constexpr uint8_t kTcpFin = 0x01;
+constexpr uint8_t kTcpSyn = 0x02;
+constexpr uint8_t kTcpRst = 0x04;
 
 constexpr unsigned kDestMac = 1;
 constexpr uint32_t kOkay = 0;
@@ -520,20 +523,34 @@ class NatCase {
     return streams;
   }
 
-  // Every frame of a session is forwarded to the MAC by the model, which the scoreboard holds
-  // the block to
+  // Every frame of a session up to its RST is forwarded to the MAC by the model, which the
+  // scoreboard holds the block to, and every frame after the RST finds no entry
   unsigned expect_forwarded(const std::map<unsigned, std::vector<int>> &streams) {
     unsigned forwarded = 0;
+    unsigned dropped = 0;
     for (const auto &[stream, frames] : streams) {
+      bool reset = false;
       for (int frame : frames) {
+        const std::string name = "session " + std::to_string(stream) + ": frame " + std::to_string(frame);
+        const kn::RefPacket *record = packet(frame);
+        if (reset) {
+          if (!record || record->status != kStatusNotFound || !record->outputs.empty()) {
+            fail(name + " after the RST is not dropped as NOT_FOUND");
+          } else {
+            dropped++;
+          }
+          continue;
+        }
         if (mac_output(frame)) {
           forwarded++;
         } else {
-          fail("session " + std::to_string(stream) + ": frame " + std::to_string(frame) + " is not forwarded");
+          fail(name + " is not forwarded");
         }
+        const auto &bytes = frames_[size_t(frame)];
+        reset = is_tcp4(bytes) && (bytes[kTcpHeader + 13] & kTcpRst);
       }
     }
-    note(std::to_string(forwarded) + " session frames forwarded");
+    note(std::to_string(forwarded) + " session frames forwarded, " + std::to_string(dropped) + " after an RST dropped");
     return forwarded;
   }
 
@@ -929,13 +946,14 @@ bool fin_outside_first(const Options &options, int argc, char **argv, std::strin
 int first_fin(NatCase &nat, const std::vector<int> &frames) {
   for (int frame : frames) {
     const auto &bytes = nat.frames()[size_t(frame)];
-    if (is_tcp4(bytes) && (bytes[kTcpHeader + 13] & 0x01)) return frame;
+    if (is_tcp4(bytes) && (bytes[kTcpHeader + 13] & kTcpFin)) return frame;
   }
   return -1;
 }
 
 // Half-closed connections: after one side's FIN the other side's data and the closer's ACKs of
-// it are all forwarded and translated, and the closer's frames retire in the closing class
+// it are all forwarded and translated, and the closer's frames retire in the closing class. An
+// RST of the server ends one of them, and the client's next ACK finds no entry.
 bool half_close(const Options &options, int argc, char **argv, std::string *summary) {
   NatCase nat(options, argc, argv, "nat_half_close");
   if (!nat.load("nat_half_close", summary)) return false;
@@ -965,7 +983,17 @@ bool half_close(const Options &options, int argc, char **argv, std::string *summ
         }
         acks++;
       }
-      if (translated) {
+      // An RST deletes both entries of the closing connection at once
+      const bool reset = std::any_of(frames.begin(), frames.end(), [&](int frame) {
+        const auto &bytes = nat.frames()[size_t(frame)];
+        return is_tcp4(bytes) && (bytes[kTcpHeader + 13] & kTcpRst);
+      });
+      if (reset) {
+        if (nat.model().find_entry(connection.original) >= 0 ||
+            (connection.paired && nat.model().find_entry(connection.reply) >= 0)) {
+          nat.fail(name + ": an entry is left after the RST");
+        }
+      } else if (translated) {
         expect_closing(nat, name, connection);
       } else if (nat.model().find_entry(connection.original) >= 0) {
         nat.fail(name + ": the untranslated connection's entry is left after its last ACK");
@@ -1004,7 +1032,7 @@ bool simultaneous_close(const Options &options, int argc, char **argv, std::stri
       if (syns.empty()) syns.push_back(frames.front());
       for (int frame : frames) {
         const auto &bytes = nat.frames()[size_t(frame)];
-        if (frame != syns.front() && is_tcp4(bytes) && bytes[kTcpHeader + 13] == 0x02 &&
+        if (frame != syns.front() && is_tcp4(bytes) && bytes[kTcpHeader + 13] == kTcpSyn &&
             std::find(syns.begin(), syns.end(), frame) == syns.end()) {
           syns.push_back(frame);
         }

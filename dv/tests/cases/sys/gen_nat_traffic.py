@@ -282,7 +282,9 @@ def half_close_case(out):
     """Half-closed connections: the client of a source-translated connection, the outside
     client of the published service and the client of an untranslated connection send their
     FIN, then the server sends more data that the client acknowledges, and closes. The server
-    of another source-translated connection closes first while its client goes on sending."""
+    of another source-translated connection closes first while its client goes on sending. The
+    server of a last one resets the half-closed connection, and its client's next ACK finds no
+    entry."""
     rng = random.Random(47)
     script = Script()
     fill = [script.add(0, frame) for frame in background(rng, 40, 33000)]
@@ -302,6 +304,14 @@ def half_close_case(out):
             item.send(closer, "A")
         item.send(other, "FA")
         item.send(closer, "A")
+
+    item = Session(script, 1 + len(sessions), ("10.13.0.5", 44005), ("203.0.113.95", 6005), True, fill[35])
+    item.open(2)
+    item.send("client", "FA")
+    item.send("server", "PA", payload=120)
+    item.send("client", "A")
+    item.send("server", "R")
+    item.send("client", "A")
     script.write(out, "nat_half_close")
 
 

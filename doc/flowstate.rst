@@ -125,12 +125,14 @@ bucket read points to, after both on-chip searches have missed.
    * - Retire ``write``, ``relearn``, ``insert``
      - Write the whole line, stamp and class, mark it dirty. ``relearn`` clears the poison
        bit.
-     - Write the line through the write buffer to the entry that ``dsp_fsc_entry`` names.
-       An ``insert`` goes to ``kn_flk`` for a decision instead, and its line is installed
-       when the decision claims an entry.
+     - Install the line, dirty, over an empty way or a clean victim, or else write it through
+       the write buffer, to the entry that ``dsp_fsc_entry`` names. An ``insert`` goes to
+       ``kn_flk`` for a decision instead, and its line is installed when the decision claims
+       an entry.
    * - Retire ``discard``
      - Write the stamp and class
-     - Nothing
+     - As for ``write``, with the line that the flow was dispatched with, so the flow keeps
+       its new stamp
    * - Retire ``delete``
      - Invalidate the line without write-back and send a delete
      - Send a delete for the entry that ``dsp_fsc_entry`` names
@@ -154,12 +156,13 @@ unpinned ways. An install over an empty way or a clean victim writes the tag row
 the stamp and the class in its execute cycle and leaves the fetch queue. An install over a
 dirty victim writes the tag row, invalidates the victim and reads its data, stamp and class in
 its execute cycle. The new line's data, stamp, class and line state are written later, in the
-first cycle in which the execute stage uses none of the three arrays and updates no queue head,
-and the line leaves the fetch queue then. Until that write, the queue keeps answering and
-updating the line, and the way looks empty to every command. The victim's line, with its
-stamp, class and poison merged into the hardware byte, goes to the write queue two cycles
-after its read. An install that needs the write queue and finds it without room changes
-nothing and is issued again later.
+first cycle in which the execute stage uses none of the three arrays and does not update that
+queue entry, and the entry is emptied then. Until that write, the queue keeps answering and
+updating the line, and the way looks empty to every command, so no other install or merge
+(see "Fetch queue") starts while it is pending. The victim's line, with its stamp, class and
+poison merged into the hardware byte, goes to the write queue two cycles after its read. An
+install that needs the write queue and finds it without room, or meets a pending deferred
+write, changes nothing and is issued again later.
 
 Fetch queue
 -----------
@@ -168,13 +171,20 @@ The fetch queue has 8 entries. A fill from ``kn_flk`` with a line (``HIT``, ``NE
 ``POISONED``) is answered to the dispatcher in the cycle after it is taken and is pushed
 into the fetch queue, pinned (except for an age check) and clean, because DRAM holds the
 same line. The queue is searched by
-lock identity on every command and updated in place by retires. Its head is installed
-through the command pipeline, one install at a time. An install is issued only in a cycle in
-which no command is offered, except when six or more entries are in use. That happens when
-the miss queue is full and misses hold the pipeline, and the install then takes the issue cycle
-ahead of the waiting command. A SYN that misses therefore costs three issue slots (its lookup, its
-install and its retire), and at line rate with 5% new flows the install always finds an idle
-slot.
+lock identity on every command and updated in place by retires.
+
+A queued line reaches the cache in one of two ways. A lookup or a retire (other than
+``delete``) that finds its line in the queue merges the install into its own execute cycle,
+with the tag row that it has read, when the set has a victim, a dirty victim finds room in the
+write queue, and no install of that entry or deferred write is under way. Over an empty way or
+a clean victim the entry is emptied at once, and over a dirty victim the deferred write above
+follows. Otherwise the head is installed through the command pipeline, one install at a time.
+Such an install is issued only in a cycle in which no command is offered, so it never delays
+a command, and a head that 127 commands have overtaken takes the next issue cycle, which
+bounds its wait. An emptied entry leaves the head of the queue without an issue cycle. A SYN
+that misses therefore costs two issue slots (its lookup and its retire) when its line is merged
+and three when it waits for an idle slot, and at line rate with 5% new flows the install
+always finds an idle slot.
 
 An ``insert`` retire of a flow that is not on chip keeps its line, stamp, class and context
 in one of four insert slots until the decision returns. When the decision claims an entry, the
@@ -189,7 +199,8 @@ the write buffer, and the packet runs from the answer. The flow's later retire t
 the line off chip and writes through the write buffer as well, so retire never waits for
 the fetch queue or a free way. A fill that finds the fetch queue full is handled in the same
 way. Waiting for room would stall the read returns behind evictions that wait for those same
-reads.
+reads. The queue fills when misses hold the execute stage, because installs cannot be issued
+then while fills go on arriving (see "Limitations").
 
 Channels between the cache and the lookup
 -----------------------------------------
@@ -601,8 +612,16 @@ The following parts of the specification are not built yet:
 * An insert's entry line that fails stays in the write buffer until a later write of the
   line, and a flag write that fails leaves its failed line there too, so each such failure
   holds one of the 64 entries.
-* A retire write of a line that is not on chip is written through and not installed. An
-  ``insert`` retire is the exception, as described under "Fetch queue".
+* A retire write of a line that is not on chip is installed only over an empty way or a clean
+  victim, and is otherwise written through. An ``insert`` retire is installed when its decision
+  returns, as described under "Fetch queue".
+* Installs cannot be issued while a miss that finds the miss queue full holds the execute
+  stage, but fills go on arriving, so the fetch queue can fill and later fills are answered
+  without being installed. With every packet a SYN of a new flow at line rate, 6,893 of 12,000
+  fills were not installed (``test-fs``, ``cache_rate_new_100``, counted by a probe of the
+  cache's events), because the miss channel then carries fewer misses than the line rate and
+  misses hold the execute stage for 13,406 cycles. Their retires installed 733 of those lines
+  over clean or empty ways and wrote the rest through.
 * An ``insert`` retire of a flow that exists in DRAM but is not on chip inserts a second
   entry.
 * Inserts into one bucket are decided in the order their bucket reads return, which can
@@ -764,17 +783,18 @@ answer must show the marker that the flow's stored line holds, with bytes 41 to 
      - One lookup per 3.66 cycles, 157.0 Mpps (target 75)
    * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173
        cycles (``test-fs``, ``insert_rate``)
-     - One insert per 9.38 cycles, 61.3 Mpps, with 2.63 DRAM writes per insert (a known
+     - One insert per 6.16 cycles, 93.4 Mpps, with 2.00 DRAM writes per insert (a known
        failure against the line rate)
    * - The same with writes answered after 40 cycles (``test-fs``, ``insert_rate_fast_writes``)
      - One insert per 3.86 cycles, the offered line rate
    * - Aging reads of buckets beside all-miss lookups (``test-fs``, ``age_read_rate``)
-     - 0.0436 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.68 cycles
-       each against 3.73 without aging reads
+     - 0.0433 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.73 cycles
+       each against 3.75 without aging reads
    * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)
-     - 0.9511 over 189,216 packets with 8,976 SYNs (target 0.95)
+     - 0.9520 over 189,216 packets with 8,976 SYNs (target 0.95)
    * - Commands at line rate, 5% new flows (``test-fs``, ``cache_rate_new_5``)
      - 0.473 accepted per cycle, no offered command refused, 3.00 issue slots for each SYN
        that misses
    * - Commands at line rate, every packet a new flow (``test-fs``, ``cache_rate_new_100``)
-     - 0.337 accepted per cycle, 4,357 cycles refused for installs (a known failure)
+     - 0.472 accepted per cycle, no offered command refused for an install, 2.37 issue slots
+       for each SYN

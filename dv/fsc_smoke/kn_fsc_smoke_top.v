@@ -28,6 +28,8 @@ module kn_fsc_smoke_top (
     fsc_miss_taken,
     fsc_miss_ctx,
     fsc_miss_seq,
+    fsc_fq_count,
+    fsc_install_issue,
     cfg_bucket_base,
     cfg_entry_base,
     cfg_bucket_log2,
@@ -102,6 +104,8 @@ module kn_fsc_smoke_top (
   output wire fsc_miss_taken;
   output wire [KN_CTX_W-1:0] fsc_miss_ctx;
   output wire [KN_SEQ_W-1:0] fsc_miss_seq;
+  output wire [FS_FQ_INDEX_W:0] fsc_fq_count;
+  output wire fsc_install_issue;
   input wire [KN_DRAM_ADDR_W-1:0] cfg_bucket_base;
   input wire [KN_DRAM_ADDR_W-1:0] cfg_entry_base;
   input wire [4:0] cfg_bucket_log2;
@@ -249,6 +253,10 @@ module kn_fsc_smoke_top (
 
   // Miss requests as the lookup unit takes them
   assign fsc_miss_taken = fsc_flk_miss_valid && fsc_flk_miss_ready;
+
+  // Fetch-queue occupancy and install issue, for the install cases
+  assign fsc_fq_count = u_fsc.fq_count;
+  assign fsc_install_issue = u_fsc.a_issue && u_fsc.a_install;
   assign fsc_miss_ctx = fsc_flk_miss_ctx;
   assign fsc_miss_seq = fsc_flk_miss_seq;
 

@@ -430,11 +430,35 @@ void retire_flow(Flow& flow) {
   flow.since = cycle;
 }
 
+// Watch of the install cases: commands taken while the fetch queue holds a line, before its
+// first install issue
+struct InstallWatch {
+  bool on = false;
+  int taken = -1;
+  int taken_at_install = -1;
+  bool install_over_command = false;
+  int installs = 0;
+};
+InstallWatch watch;
+
+void watch_installs() {
+  if (!watch.on) return;
+  const bool taken = top->dsp_fsc_valid && top->dsp_fsc_ready;
+  if (top->fsc_install_issue) watch.installs++;
+  if (watch.taken < 0 && top->fsc_fq_count != 0) watch.taken = 0;
+  if (top->fsc_install_issue && watch.taken >= 0 && watch.taken_at_install < 0) {
+    watch.taken_at_install = watch.taken;
+    watch.install_over_command = top->dsp_fsc_valid;
+  }
+  if (watch.taken >= 0 && watch.taken_at_install < 0 && taken) watch.taken++;
+}
+
 void tick() {
   drive_command();
   drive_dram();
   top->clk = 0;
   top->eval();
+  watch_installs();
   bool command_taken = top->dsp_fsc_valid && top->dsp_fsc_ready;
   if (command_taken) seq_of_ctx[top->dsp_fsc_ctx] = top->dsp_fsc_seq;
   count_hits += (top->fsc_cnt_event >> 12) & 1;
@@ -765,6 +789,102 @@ int main(int argc, char** argv) {
     run_until(all_idle, kWaitLimit, "packet retire taken");
     for (int i = 0; i < 200; i++) tick();
     std::printf("  %d checks passed in the partner commands\n", passed - outcomes_before);
+  }
+
+  // Installs beside a steady stream of commands. Discard retires of a cached flow keep a command
+  // offered in every cycle, so no install finds an idle cycle.
+  std::printf("installs beside a steady command stream\n");
+  {
+    flows.resize(141);
+    for (int id = 128; id < 141; id++) {
+      const uint64_t set = id < 132 ? 20 : 21;
+      make_flow(flows[id], id, set | ((uint64_t)id << 9) | (((uint64_t)id * 2654435761ull & 0x7fffff) << 41));
+    }
+    auto lookup = [](Flow& flow, bool syn) {
+      send_lookup(flow, syn);
+      for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
+      check(flow.fsm == HOLD, "install case lookup answered", flow.id, flow.fsm, HOLD);
+    };
+    auto write = [](Flow& flow) {
+      uint8_t state[16];
+      for (int b = 0; b < 16; b++) state[b] = (uint8_t)rng();
+      send_retire(flow, WRITE, state, true);
+      std::memcpy(flow.state, state, 16);
+      flow.stored_reply = flow.reply;
+      flow.fsm = IDLE;
+    };
+    auto settle = [] {
+      run_until(all_idle, kWaitLimit, "install case commands taken");
+      for (int i = 0; i < 300; i++) tick();
+    };
+    auto filler = [] {
+      while (commands.size() < 4) send_retire(flows[128], DISCARD, flows[128].state, true);
+    };
+    lookup(flows[128], true);
+    write(flows[128]);
+    settle();
+
+    // A new flow's line waits in the queue for exactly 127 commands, then takes a command's slot
+    watch = InstallWatch();
+    watch.on = true;
+    send_lookup(flows[129], true);
+    for (int i = 0; i < 3000 && watch.taken_at_install < 0; i++) {
+      filler();
+      tick();
+    }
+    watch.on = false;
+    check(watch.taken_at_install == 127, "commands taken while the queue head waits for its install", 129,
+          watch.taken_at_install, 127);
+    check(watch.install_over_command, "the overdue install takes an offered command's slot", 129,
+          watch.install_over_command, 1);
+    for (int i = 0; i < 300; i++) tick();
+    check(flows[129].fsm == HOLD, "new flow answered before its install", 129, flows[129].fsm, HOLD);
+    write(flows[129]);
+    settle();
+    lookup(flows[129], false);
+    write(flows[129]);
+    settle();
+
+    // A retire that finds its line in the queue installs it with no issue cycle of its own, over
+    // an empty way, then over a dirty victim in a set of eight written flows
+    for (int id = 132; id < 140; id++) {
+      lookup(flows[id], true);
+      write(flows[id]);
+      settle();
+    }
+    for (int id : {130, 140}) {
+      watch = InstallWatch();
+      watch.on = true;
+      send_lookup(flows[id], true);
+      int after = -1;
+      for (int i = 0; i < 3000 && after < 60; i++) {
+        if (after < 0 && flows[id].fsm == HOLD) {
+          filler();
+          write(flows[id]);
+          after = 0;
+        }
+        filler();
+        tick();
+        if (after >= 0) after++;
+      }
+
+      // The deferred write over a dirty victim holds the stream for a cycle once it has waited
+      // 15 cycles, so the queue is empty before the stream ends
+      check(top->fsc_fq_count == 0, "fetch queue empty after the retire's install", id, top->fsc_fq_count, 0);
+      settle();
+      watch.on = false;
+      check(watch.taken >= 0, "the line entered the fetch queue", id, watch.taken, 0);
+      check(watch.installs == 0, "no install issued for a line that its retire installs", id, watch.installs, 0);
+    }
+
+    // Every flow of both sets reads back its newest state, from the cache or from DRAM
+    for (int id = 128; id < 141; id++) {
+      if (id == 131) continue;
+      lookup(flows[id], false);
+      write(flows[id]);
+      settle();
+    }
+    std::printf("  %d passed, %d failed so far\n", passed, failed);
   }
 
   // Every lookup misses and reads a bucket and an entry at 300 ns

@@ -15,6 +15,7 @@ module kn_fsc_chk (
     input logic       dsp_fsc_valid,
     input logic       a_issue,
     input logic       a_install,
+    input logic       install_overdue,
     input logic       pend_go,
     input logic       pend_q,
     input logic       evict_start,
@@ -55,10 +56,10 @@ module kn_fsc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       install_write |-> !(set_valid[install_way] && set_pin[install_way]));
 
-  // Installs take a command's issue cycle only when the fetch queue is nearly full
+  // Installs take a command's issue cycle only after 127 commands have overtaken the queue head
   a_install_yields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      a_issue && a_install && dsp_fsc_valid |-> fq_count >= 4'd6);
+      a_issue && a_install && dsp_fsc_valid |-> install_overdue);
 
   // The deferred install write uses an idle data port, and one is pending at a time
   a_pend_port :
@@ -129,6 +130,7 @@ bind kn_fsc kn_fsc_chk u_kn_fsc_chk (
     .dsp_fsc_valid     (dsp_fsc_valid),
     .a_issue           (a_issue),
     .a_install         (a_install),
+    .install_overdue   (u_tag.install_overdue),
     .pend_go           (pend_go),
     .pend_q            (pend_q),
     .evict_start       (evict_start),
@@ -147,6 +149,6 @@ bind kn_fsc kn_fsc_chk u_kn_fsc_chk (
     .fsc_dsp_entry     (fsc_dsp_entry),
     .fsc_dsp_index     (fsc_dsp_index),
     .data_wr_spare     (data_wr_line[351:328]),
-    .fq_head_spare     (fq_head_line[351:328]),
+    .fq_head_spare     (fq_pend_line[351:328]),
     .fsc_flk_wr_spare  (fsc_flk_wr_line[351:328])
 );

@@ -281,13 +281,20 @@ module kn_fsc (
   wire [KN_STAMP_W-1:0] fq_stamp;
   wire [KN_AGE_CLASS_W-1:0] fq_class;
   wire fq_head_live;
-  wire fq_head_pin;
-  wire fq_head_dirty;
-  wire fq_head_poison;
-  wire [KN_LINE_W-1:0] fq_head_line;
-  wire [KN_STAMP_W-1:0] fq_head_stamp;
-  wire [KN_AGE_CLASS_W-1:0] fq_head_class;
+  wire fq_pend_live;
+  wire fq_pend_pin;
+  wire fq_pend_dirty;
+  wire fq_pend_poison;
+  wire [KN_LINE_W-1:0] fq_pend_line;
+  wire [KN_STAMP_W-1:0] fq_pend_stamp;
+  wire [KN_AGE_CLASS_W-1:0] fq_pend_class;
   wire pend_go;
+  reg pend_q;
+  reg pend_install_q;
+  reg [FS_FQ_INDEX_W-1:0] pend_fq_index_q;
+  wire install_busy;
+  // Pop a dead head at once, so it never takes an issue cycle
+  wire fq_head_drop = fq_head_valid && !fq_head_live && !install_busy;
   wire fq_push;
   wire [KN_LOCK_HASH_W-1:0] fq_push_hash;
   wire [FS_ENTRY_W-1:0] fq_push_entry;
@@ -343,18 +350,22 @@ module kn_fsc (
       .update_poison     (fq_update_poison),
       .update_poison_data(1'b0),
       .update_kill       (fq_update_kill),
-      .pop               (fq_pop || pend_go),
+      .drop              (pend_go),
+      .drop_index        (pend_fq_index_q),
+      .pop               (fq_pop || fq_head_drop),
       .head_valid        (fq_head_valid),
       .head_index        (fq_head_index),
       .tail_index        (fq_tail_index),
       .head_hash         (head_hash),
       .head_live         (fq_head_live),
-      .head_pin          (fq_head_pin),
-      .head_dirty        (fq_head_dirty),
-      .head_poison       (fq_head_poison),
-      .head_line         (fq_head_line),
-      .head_stamp        (fq_head_stamp),
-      .head_class        (fq_head_class),
+      .pend_index        (pend_fq_index_q),
+      .pend_live         (fq_pend_live),
+      .pend_pin          (fq_pend_pin),
+      .pend_dirty        (fq_pend_dirty),
+      .pend_poison       (fq_pend_poison),
+      .pend_line         (fq_pend_line),
+      .pend_stamp        (fq_pend_stamp),
+      .pend_class        (fq_pend_class),
       .full              (fq_full),
       .count             (fq_count),
       .entry_live        (fq_live),
@@ -396,8 +407,10 @@ module kn_fsc (
       .fq_head_valid  (fq_head_valid),
       .fq_head_index  (fq_head_index),
       .fq_head_hash   (head_hash),
-      .fq_count       (fq_count),
-      .install_done   (fq_pop || pend_go || install_retry),
+      .fq_head_live   (fq_head_live),
+      .pend_busy      (pend_q),
+      .install_done   (fq_pop || (pend_go && pend_install_q) || install_retry),
+      .install_busy   (install_busy),
       .throttle       (ecc_throttle || tag_init_q),
       .tag_rd_data    (tag_rd_data),
       .tag_rd_ce      (tag_rd_ce),
@@ -503,8 +516,22 @@ module kn_fsc (
   wire install_drop = is_install && fq_live && !victim_found;
   wire install_evict = is_install && fq_live && victim_found && victim_dirty;
   // An install without room for its write-back leaves the queue head for a later retry, so
-  // the execute stage never stalls on an install
-  wire install_skip = ((install_drop && fq_dirty) || install_evict) && !wr_space;
+  // the execute stage never stalls on an install. So does one that meets a deferred install
+  // write, whose way looks empty until it is written.
+  wire install_skip = is_install && fq_live && (pend_q || (((install_drop && fq_dirty) || install_evict) &&
+      !wr_space));
+  // A lookup or retire that finds its line in the fetch queue installs it with the tag row it
+  // has read, so the line needs no issue cycle of its own. It falls back to the queue when the
+  // set has no victim, a dirty victim finds no write room, or another install is under way.
+  wire merge_busy = pend_q || (install_busy && fq_hit_index == fq_head_index);
+  wire merge_try = fq_hit && !merge_busy && (is_lookup || (is_retire && !disp_delete));
+  wire merge_clean = merge_try && victim_found && !victim_dirty;
+  wire merge_evict = merge_try && victim_found && victim_dirty && wr_space;
+  wire merge = merge_clean || merge_evict;
+  // A write or discard retire of a line that is not on chip installs the line over an empty
+  // way or a clean victim instead of writing it through
+  wire retire_install = is_retire && !on_chip && entry_known && (disp_write || disp_keep) && !pend_q &&
+      victim_found && !victim_dirty;
   // Poison write of a dirty line whose tag word is uncorrectable. The set's commands wait from
   // the tag error until the lookup unit reports the write decided, so no command of the set
   // can reach the flow's older DRAM state first.
@@ -559,30 +586,40 @@ module kn_fsc (
     end
   end
 
+  // A deferred install write that has waited 15 cycles for idle arrays holds the execute stage
+  // for one cycle, so a steady stream of hits cannot starve it and the installs behind it
+  localparam integer PEND_WAIT_W = 4;
+  reg [PEND_WAIT_W-1:0] pend_wait_q;
+  wire pend_overdue = pend_q && pend_wait_q == {PEND_WAIT_W{1'b1}};
+
   wire c_stall = c_valid_q && (
       poison_hold ||
+      pend_overdue ||
       (lookup_miss && !miss_room) ||
       (retire_wr && !wr_space));
-  wire install_write = c_valid_q && is_install && fq_live && victim_found && !install_skip;
   assign c_done = c_valid_q && !c_stall;
-  wire evict_start = c_done && install_evict && !install_skip;
-  assign install_retry = c_done && is_install && install_skip;
+  wire install_write = c_done && ((is_install && fq_live && victim_found && !install_skip) || merge ||
+      retire_install);
+  wire evict_start = c_done && ((install_evict && !install_skip) || merge_evict);
+  assign install_retry = c_done && install_skip;
   assign c_tag_write = install_write;
   wire [KN_FSC_WAY_W-1:0] install_way = victim;
-  assign touch_way = is_install ? install_way : hit_way;
+  assign touch_way = (is_install || merge || retire_install) ? install_way : hit_way;
 
   // New tag row for an install
+  wire [FS_TAG_FIELD_W-1:0] install_field = retire_install ? {c_entry_q[FS_ENTRY_W-1:0], c_tag} :
+      {fq_entry, fq_hash[KN_HASH_TAG_LSB+:KN_FSC_TAG_W]};
+
   generate
     for (way_index = 0; way_index < KN_FSC_WAYS; way_index = way_index + 1) begin : g_new_row
       assign tag_new_row[way_index*FS_TAG_FIELD_W+:FS_TAG_FIELD_W] = (install_way == way_index) ?
-          {fq_entry, fq_hash[KN_HASH_TAG_LSB+:KN_FSC_TAG_W]} :
-          c_row_q[way_index*FS_TAG_FIELD_W+:FS_TAG_FIELD_W];
+          install_field : c_row_q[way_index*FS_TAG_FIELD_W+:FS_TAG_FIELD_W];
     end
   endgenerate
 
   // Actions of the execute stage
   wire c_go = c_valid_q && !c_stall;
-  wire [KN_FSC_WAY_W-1:0] act_way = is_install ? install_way : hit_way;
+  wire [KN_FSC_WAY_W-1:0] act_way = (is_install || merge || retire_install) ? install_way : hit_way;
   wire use_fq = fq_hit;
   wire use_cache = !fq_hit && cache_hit;
   reg data_rd;
@@ -601,6 +638,9 @@ module kn_fsc (
   reg invalidate_bit;
   reg evict_bit;
   reg install_bit;
+  reg install_dirty_bit;
+  reg install_pin_bit;
+  reg install_poison_bit;
   reg touch_bit;
   reg miss_send;
   reg wr_send;
@@ -657,6 +697,9 @@ module kn_fsc (
     invalidate_bit = 1'b0;
     evict_bit = 1'b0;
     install_bit = 1'b0;
+    install_dirty_bit = fq_dirty;
+    install_pin_bit = fq_pin;
+    install_poison_bit = fq_poison;
     touch_bit = 1'b0;
     miss_send = 1'b0;
     wr_send = 1'b0;
@@ -700,6 +743,10 @@ module kn_fsc (
               fq_update = is_lookup;
               fq_update_pin = 1'b1;
               fq_update_pin_data = 1'b1;
+              install_pin_bit = 1'b1;
+              data_wr_line = fq_line;
+              stamp_wr_data = fq_stamp;
+              class_wr_data = fq_class;
             end else begin
               answer_src = is_age ? SRC_AGE : SRC_RAM;
               answer_poison = set_poison[hit_way];
@@ -729,6 +776,10 @@ module kn_fsc (
             fq_update_pin = c_unlock_q;
             fq_update_pin_data = 1'b0;
             fq_update_kill = disp_delete;
+            install_dirty_bit = 1'b1;
+            install_pin_bit = fq_pin && !c_unlock_q;
+            install_poison_bit = fq_poison && !disp_relearn;
+            data_wr_line = disp_update ? c_line_q : fq_line;
           end else if (use_cache) begin
             data_wr = disp_update;
             stamp_wr = !disp_delete;
@@ -752,6 +803,16 @@ module kn_fsc (
               wr_send = 1'b1;
               wr_kind = FS_WR_INSERT;
               answer  = 1'b0;
+            end else if (retire_install) begin
+              answer_status = KN_ST_HIT;
+              install_bit = 1'b1;
+              install_dirty_bit = 1'b1;
+              install_pin_bit = !c_unlock_q;
+              install_poison_bit = c_line_q[FS_HW_LSB+KN_HW_POISON] && !disp_relearn;
+              touch_bit = 1'b1;
+              data_wr = 1'b1;
+              stamp_wr = 1'b1;
+              class_wr = 1'b1;
             end else if (entry_known && (disp_write || disp_keep)) begin
               // Write a discard through as well, so the flow keeps its new stamp
               wr_send = 1'b1;
@@ -793,6 +854,24 @@ module kn_fsc (
           end
         end
       endcase
+
+      // Install the command's fetch-queue line. Over a dirty victim the line stays queued, and
+      // takes the retire's update, until the deferred write.
+      if (merge_clean) begin
+        fq_update = 1'b1;
+        fq_update_kill = 1'b1;
+        install_bit = 1'b1;
+        touch_bit = 1'b1;
+        data_wr = 1'b1;
+        stamp_wr = 1'b1;
+        class_wr = 1'b1;
+      end else if (merge_evict) begin
+        data_rd = 1'b1;
+        stamp_rd = 1'b1;
+        class_rd = 1'b1;
+        evict_bit = 1'b1;
+        touch_bit = 1'b1;
+      end
     end
   end
 
@@ -800,11 +879,10 @@ module kn_fsc (
   // Deferred write of a line installed over a dirty victim. It waits for a cycle in which the
   // execute stage leaves the arrays and the queue head alone, and the queue keeps serving the
   // line until then.
-  reg pend_q;
   reg [FS_LINE_INDEX_W-1:0] pend_index_q;
   wire c_array_busy = data_rd || data_wr || stamp_rd || stamp_wr || class_rd || class_wr;
-  wire c_head_update = fq_update && fq_read_index == fq_head_index;
-  assign pend_go = pend_q && !c_array_busy && !c_head_update && !ev1_valid_q && !clear;
+  wire c_pend_update = fq_update && fq_read_index == pend_fq_index_q;
+  assign pend_go = pend_q && !c_array_busy && !c_pend_update && !ev1_valid_q && !clear;
   assign poison_go = poison_read_q && !c_array_busy && !pend_go && wr_space && !clear;
 
   always @(posedge clk or negedge rst_n) begin
@@ -819,9 +897,21 @@ module kn_fsc (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_wait_q <= {PEND_WAIT_W{1'b0}};
+    end else if (!pend_q || pend_go) begin
+      pend_wait_q <= {PEND_WAIT_W{1'b0}};
+    end else if (!pend_overdue) begin
+      pend_wait_q <= pend_wait_q + 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (evict_start) begin
-      pend_index_q <= {c_set, victim};
+      pend_index_q    <= {c_set, victim};
+      pend_fq_index_q <= fq_read_index;
+      pend_install_q  <= is_install;
     end
   end
 
@@ -867,8 +957,8 @@ module kn_fsc (
   wire [CLASS_ROW_W-1:0] class_wr_row;
   wire [FS_CHECK_W-1:0] stamp_check;
   wire [FS_CHECK_W-1:0] class_check;
-  wire [KN_STAMP_W-1:0] stamp_wr_value = pend_go ? fq_head_stamp : stamp_wr_data;
-  wire [KN_AGE_CLASS_W-1:0] class_wr_value = pend_go ? fq_head_class : class_wr_data;
+  wire [KN_STAMP_W-1:0] stamp_wr_value = pend_go ? fq_pend_stamp : stamp_wr_data;
+  wire [KN_AGE_CLASS_W-1:0] class_wr_value = pend_go ? fq_pend_class : class_wr_data;
   wire data_fix_valid;
   wire [FS_LINE_INDEX_W-1:0] data_fix_index;
   wire [FS_LINE_ROW_W-1:0] data_fix_row;
@@ -886,7 +976,7 @@ module kn_fsc (
   kn_fsc_line_enc #(
       .WORDS(FS_LINE_WORDS)
   ) u_data_enc (
-      .data(pend_go ? fq_head_line : data_wr_line),
+      .data(pend_go ? fq_pend_line : data_wr_line),
       .row (data_wr_row)
   );
 
@@ -1048,15 +1138,15 @@ module kn_fsc (
       .invalidate       (invalidate_bit),
       .evict            (evict_bit),
       .install          (install_bit),
-      .install_dirty    (fq_dirty),
-      .install_pin      (fq_pin),
-      .install_poison   (fq_poison),
+      .install_dirty    (install_dirty_bit),
+      .install_pin      (install_pin_bit),
+      .install_poison   (install_poison_bit),
       .pend_go          (pend_go),
       .pend_index       (pend_index_q),
-      .pend_live        (fq_head_live),
-      .pend_dirty       (fq_head_dirty),
-      .pend_pin         (fq_head_pin),
-      .pend_poison      (fq_head_poison),
+      .pend_live        (fq_pend_live),
+      .pend_dirty       (fq_pend_dirty),
+      .pend_pin         (fq_pend_pin),
+      .pend_poison      (fq_pend_poison),
       .answer_poison    (d_data_ue),
       .answer_index     (d_index_q),
       .scrub_row        (age_fsc_scrub_row),
@@ -1273,5 +1363,5 @@ module kn_fsc (
   );
 
   wire unused_inputs = |{c_hash_q[KN_HASH_W-1:KN_LOCK_HASH_W], fq_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W],
-      tag_rd_syndrome, fq_tail_index, ecc_overflow, a_install};
+      tag_rd_syndrome, fq_tail_index, fq_count, ecc_overflow, a_install};
 endmodule

@@ -35,18 +35,22 @@ module kn_fsc_fq #(
     input  wire               update_poison,
     input  wire               update_poison_data,
     input  wire               update_kill,
+    input  wire               drop,
+    input  wire [INDEX_W-1:0] drop_index,
     input  wire               pop,
     output wire               head_valid,
     output wire [INDEX_W-1:0] head_index,
     output wire [INDEX_W-1:0] tail_index,
     output wire [ HASH_W-1:0] head_hash,
     output wire               head_live,
-    output wire               head_pin,
-    output wire               head_dirty,
-    output wire               head_poison,
-    output wire [ LINE_W-1:0] head_line,
-    output wire [STAMP_W-1:0] head_stamp,
-    output wire [CLASS_W-1:0] head_class,
+    input  wire [INDEX_W-1:0] pend_index,
+    output wire               pend_live,
+    output wire               pend_pin,
+    output wire               pend_dirty,
+    output wire               pend_poison,
+    output wire [ LINE_W-1:0] pend_line,
+    output wire [STAMP_W-1:0] pend_stamp,
+    output wire [CLASS_W-1:0] pend_class,
     output wire               full,
     output wire [  INDEX_W:0] count,
     output wire               entry_live,
@@ -79,14 +83,17 @@ module kn_fsc_fq #(
   assign tail_index = tail_q;
   assign head_hash = hash_q[head_q];
   assign head_live = live_q[head_q];
-  assign head_pin = pin_q[head_q];
-  assign head_dirty = dirty_q[head_q];
-  assign head_poison = poison_q[head_q];
-  assign head_line = line_q[head_q];
-  assign head_stamp = stamp_q[head_q];
-  assign head_class = class_q[head_q];
   assign full = count_q == DEPTH[INDEX_W:0];
   assign count = count_q;
+
+  // Read port for the deferred install write
+  assign pend_live = live_q[pend_index];
+  assign pend_pin = pin_q[pend_index];
+  assign pend_dirty = dirty_q[pend_index];
+  assign pend_poison = poison_q[pend_index];
+  assign pend_line = line_q[pend_index];
+  assign pend_stamp = stamp_q[pend_index];
+  assign pend_class = class_q[pend_index];
 
   // Read port for the entry in the execute stage
   assign entry_live = live_q[read_index];
@@ -164,6 +171,10 @@ module kn_fsc_fq #(
         if (update_kill) begin
           live_q[update_index] <= 1'b0;
         end
+      end
+      if (drop) begin
+        live_q[drop_index] <= 1'b0;
+        pin_q[drop_index]  <= 1'b0;
       end
       if (push) begin
         live_q[tail_q]   <= 1'b1;

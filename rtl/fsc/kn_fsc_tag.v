@@ -21,8 +21,10 @@ module kn_fsc_tag (
     fq_head_valid,
     fq_head_index,
     fq_head_hash,
-    fq_count,
+    fq_head_live,
+    pend_busy,
     install_done,
+    install_busy,
     throttle,
     tag_rd_data,
     tag_rd_ce,
@@ -59,7 +61,8 @@ module kn_fsc_tag (
   `include "kn_defs.vh"
   `include "kn_fsc_defs.vh"
 
-  localparam integer FQ_URGENT = 6;
+  localparam integer INSTALL_WAIT_W = 7;
+  localparam [INSTALL_WAIT_W-1:0] INSTALL_WAIT_MAX = {INSTALL_WAIT_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -82,8 +85,10 @@ module kn_fsc_tag (
   input wire fq_head_valid;
   input wire [FS_FQ_INDEX_W-1:0] fq_head_index;
   input wire [KN_LOCK_HASH_W-1:0] fq_head_hash;
-  input wire [FS_FQ_INDEX_W:0] fq_count;
+  input wire fq_head_live;
+  input wire pend_busy;
   input wire install_done;
+  output wire install_busy;
   input wire throttle;
   input wire [KN_FSC_WAYS*FS_WORD_W-1:0] tag_rd_data;
   input wire [KN_FSC_WAYS-1:0] tag_rd_ce;
@@ -140,6 +145,7 @@ module kn_fsc_tag (
   reg [KN_FSC_WAYS-1:0] b_ce_held_q;
   reg [KN_FSC_WAYS-1:0] b_ue_held_q;
   reg install_busy_q;
+  reg [INSTALL_WAIT_W-1:0] install_wait_q;
 
   // Remember the install write of the issue cycle, which the read does not see
   reg tag_last_write_q;
@@ -164,10 +170,14 @@ module kn_fsc_tag (
   // Issue stage
   wire b_advance;
   wire a_free = !b_valid_q || b_advance;
-  wire install_pending = fq_head_valid && !install_busy_q;
-  // Install in cycles without a command. Only a nearly full queue takes a command's slot,
-  // which happens when the miss channel holds the pipeline and the dispatcher waits anyway.
-  assign a_install = install_pending && (fq_count >= FQ_URGENT[FS_FQ_INDEX_W:0] || !dsp_fsc_valid);
+  // A dead head leaves the queue without an issue cycle, and nothing is installed while a
+  // deferred install write holds its empty way
+  wire install_pending = fq_head_valid && fq_head_live && !install_busy_q && !pend_busy;
+  wire install_overdue = install_wait_q == INSTALL_WAIT_MAX;
+  // Install in cycles without a command, so an install never delays one. A head that 127
+  // commands have overtaken takes the next slot, so a steady command stream cannot starve it.
+  assign a_install = install_pending && (install_overdue || !dsp_fsc_valid);
+  assign install_busy = install_busy_q;
   wire a_open = active && a_free && !throttle && !clear;
   assign a_issue = a_open && (a_install || dsp_fsc_valid);
   assign dsp_fsc_ready = a_open && !a_install;
@@ -269,6 +279,17 @@ module kn_fsc_tag (
       install_busy_q <= 1'b1;
     end else if (install_done) begin
       install_busy_q <= 1'b0;
+    end
+  end
+
+  // Count the commands that overtake the queue head
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      install_wait_q <= {INSTALL_WAIT_W{1'b0}};
+    end else if (clear || !install_pending || (a_issue && a_install)) begin
+      install_wait_q <= {INSTALL_WAIT_W{1'b0}};
+    end else if (a_issue && !install_overdue) begin
+      install_wait_q <= install_wait_q + 1'b1;
     end
   end
 

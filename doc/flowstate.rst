@@ -157,7 +157,8 @@ the stamp and the class in its execute cycle and leaves the fetch queue. An inst
 dirty victim writes the tag row, invalidates the victim and reads its data, stamp and class in
 its execute cycle. The new line's data, stamp, class and line state are written later, in the
 first cycle in which the execute stage uses none of the three arrays and does not update that
-queue entry, and the entry is emptied then. Until that write, the queue keeps answering and
+queue entry, and the entry is emptied then. A deferred write that has waited 15 cycles holds
+the execute stage for one cycle, so a steady stream of hits cannot starve it. Until that write, the queue keeps answering and
 updating the line, and the way looks empty to every command, so no other install or merge
 (see "Fetch queue") starts while it is pending. The victim's line, with its stamp, class and
 poison merged into the hardware byte, goes to the write queue two cycles after its read. An
@@ -532,9 +533,11 @@ execute stage, and every command of that set behind it, from the tag error until
 queue has room, it reads the line's data, stamp and class and sends the line, with its poison
 bit set, on the write channel as ``FS_WR_POISON``. ``kn_flk`` takes the key from the line,
 finds the entry and writes it poisoned (see "Recovery, aging and scrub channels" in the
-architecture specification). One poison write is in flight at a time. A second dirty line
-with an uncorrectable tag word in the same row, or one found while a poison write is in
-flight, is dropped.
+architecture specification). One poison write is in flight at a time. Every dirty line of the
+row whose tag word is uncorrectable is written this way, one after another in way order, and
+the set's commands wait until the last of them is decided. The dirty lines of one more set,
+found by a scrub read or a command while these writes go on, wait their turn, and the commands
+of that set wait as well. A dirty line found while a second set already waits is dropped.
 
 Five sources report to the ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` backlogs, at most one
 row each per cycle: the tag row of a command, the tag row of a scrub read, and the data, stamp
@@ -765,6 +768,17 @@ answer must show the marker that the flow's stored line holds, with bytes 41 to 
        partner retire (``insert``, ``write``, ``discard``, ``delete``) with
        ``dsp_fsc_unlock`` high is answered with its retire outcome, while a packet's retire
        with ``dsp_fsc_unlock`` high is not
+   * - Installs beside a steady command stream
+     - Discard retires of a cached flow offered in every cycle. A new flow's line must wait in
+       the fetch queue for exactly 127 commands and then take an offered command's slot. A
+       retire that finds its line in the queue must install it with no install issued, over an
+       empty way and over a dirty victim, and the queue must be empty before the stream ends.
+       Every flow then reads back its newest state.
+   * - Two uncorrectable tag words in one row
+     - Three dirty lines in one set, two of them with a double-bit error in their tag word. A
+       lookup of the third must be answered, the row counted once in ``ECC_UNCORRECTED``, and
+       a poison write with the poison bit set must be sent for each of the two lines, in way
+       order.
    * - All-miss rate
      - 2,000 lookups of flows that are only in DRAM, at 173 cycles of read latency, with up
        to 200 in flight. Each answer must carry the entry index where the flow was placed and
@@ -776,9 +790,9 @@ answer must show the marker that the flow's stored line holds, with bytes 41 to 
    * - Figure
      - Value
    * - Checks (``test-fsc-smoke``)
-     - 61,793 passed, 0 failed
+     - 62,117 passed, 0 failed
    * - All-miss lookup rate (``test-fsc-smoke``)
-     - 2,000 lookups in 8,948 cycles, 128.5 Mpps at 575 MHz (target 75)
+     - 2,000 lookups in 9,077 cycles, 126.7 Mpps at 575 MHz (target 75)
    * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
      - One lookup per 3.66 cycles, 157.0 Mpps (target 75)
    * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173

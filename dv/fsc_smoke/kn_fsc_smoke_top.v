@@ -30,6 +30,9 @@ module kn_fsc_smoke_top (
     fsc_miss_seq,
     fsc_fq_count,
     fsc_install_issue,
+    fsc_poison_write,
+    fsc_poison_key,
+    fsc_poison_hw,
     cfg_bucket_base,
     cfg_entry_base,
     cfg_bucket_log2,
@@ -106,6 +109,9 @@ module kn_fsc_smoke_top (
   output wire [KN_SEQ_W-1:0] fsc_miss_seq;
   output wire [FS_FQ_INDEX_W:0] fsc_fq_count;
   output wire fsc_install_issue;
+  output wire fsc_poison_write;
+  output wire [KN_KEY_W-1:0] fsc_poison_key;
+  output wire [7:0] fsc_poison_hw;
   input wire [KN_DRAM_ADDR_W-1:0] cfg_bucket_base;
   input wire [KN_DRAM_ADDR_W-1:0] cfg_entry_base;
   input wire [4:0] cfg_bucket_log2;
@@ -161,7 +167,8 @@ module kn_fsc_smoke_top (
   wire fsc_flk_wr_valid;
   wire fsc_flk_wr_ready;
   wire [1:0] fsc_flk_wr_kind;
-  // The lookup unit does not act on poison writes yet, so a taken poison write counts as decided
+  // The flows of this test have hashes of their own, so the lookup unit's poison-write lookup,
+  // which hashes the key, finds no entry and reports the write decided without writing it
   wire fsc_scrub_ready;
   wire [KN_CTX_W-1:0] fsc_flk_wr_ctx;
   wire [FS_ENTRY_W-1:0] fsc_flk_wr_entry;
@@ -257,6 +264,11 @@ module kn_fsc_smoke_top (
   // Fetch-queue occupancy and install issue, for the install cases
   assign fsc_fq_count = u_fsc.fq_count;
   assign fsc_install_issue = u_fsc.a_issue && u_fsc.a_install;
+
+  // Poison writes taken by the lookup unit, with the key and hardware byte of their line
+  assign fsc_poison_write = fsc_flk_wr_valid && fsc_flk_wr_ready && fsc_flk_wr_kind == FS_WR_POISON;
+  assign fsc_poison_key = fsc_flk_wr_line[KN_KEY_W-1:0];
+  assign fsc_poison_hw = fsc_flk_wr_line[FS_HW_LSB+:8];
   assign fsc_miss_ctx = fsc_flk_miss_ctx;
   assign fsc_miss_seq = fsc_flk_miss_seq;
 

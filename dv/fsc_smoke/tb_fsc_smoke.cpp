@@ -441,7 +441,21 @@ struct InstallWatch {
 };
 InstallWatch watch;
 
+// Poison writes taken by the lookup unit: the flow id in the line's key and the hardware byte
+struct PoisonWrite {
+  int id;
+  int hw;
+};
+std::vector<PoisonWrite> poison_writes;
+
 void watch_installs() {
+  if (top->fsc_poison_write) {
+    uint8_t key[40];
+    get_bytes(top->fsc_poison_key, key, 40);
+    int id = 0;
+    std::memcpy(&id, key, 4);
+    poison_writes.push_back({id, top->fsc_poison_hw});
+  }
   if (!watch.on) return;
   const bool taken = top->dsp_fsc_valid && top->dsp_fsc_ready;
   if (top->fsc_install_issue) watch.installs++;
@@ -883,6 +897,55 @@ int main(int argc, char** argv) {
       lookup(flows[id], false);
       write(flows[id]);
       settle();
+    }
+    std::printf("  %d passed, %d failed so far\n", passed, failed);
+  }
+
+  // Two dirty lines of one set whose tag words are uncorrectable are both written poisoned
+  std::printf("two dirty lines with uncorrectable tag words in one row\n");
+  {
+    KnRamBackdoor tags(top->contextp(), "TOP.kn_fsc_smoke_top.u_fsc.u_tags");
+    const int set = 25;
+    const int way_bits = 72;
+    flows.resize(144);
+    for (int id = 141; id < 144; id++) {
+      make_flow(flows[id], id, set | ((uint64_t)id << 9) | (((uint64_t)id * 2654435761ull & 0x7fffff) << 41));
+      Flow& flow = flows[id];
+      send_lookup(flow, true);
+      for (int wait = 0; wait < kWaitLimit && flow.fsm == WAIT_LOOKUP; wait++) tick();
+      uint8_t state[16];
+      for (int b = 0; b < 16; b++) state[b] = (uint8_t)rng();
+      send_retire(flow, WRITE, state, true);
+      std::memcpy(flow.state, state, 16);
+      flow.stored_reply = flow.reply;
+      flow.fsm = IDLE;
+      run_until(all_idle, kWaitLimit, "poisoned-tag flow written");
+      for (int i = 0; i < 100; i++) tick();
+    }
+
+    // The set was empty, so the three lines sit in ways 0, 1 and 2. Break the tag words of
+    // ways 0 and 1 with two flipped bits each, then look up the flow in way 2.
+    for (int way = 0; way < 2; way++) {
+      tags.flip(set, way * way_bits);
+      tags.flip(set, way * way_bits + 1);
+    }
+    poison_writes.clear();
+    const int uncorrected_before = count_uncorrected;
+    Flow& survivor = flows[143];
+    send_lookup(survivor, false);
+    for (int wait = 0; wait < kWaitLimit && survivor.fsm == WAIT_LOOKUP; wait++) tick();
+    check(survivor.fsm == HOLD, "lookup behind two poison writes answered", 143, survivor.fsm, HOLD);
+    send_retire(survivor, DISCARD, survivor.state, true);
+    survivor.fsm = IDLE;
+    run_until(all_idle, kWaitLimit, "lookup behind two poison writes retired");
+    for (int i = 0; i < 2000; i++) tick();
+    check(count_uncorrected - uncorrected_before == 1, "uncorrectable tag row counted once", set,
+          count_uncorrected - uncorrected_before, 1);
+    check(poison_writes.size() == 2, "a poison write for each dirty line of the row", set, (int)poison_writes.size(), 2);
+    for (size_t i = 0; i < poison_writes.size() && i < 2; i++) {
+      check(poison_writes[i].id == 141 + (int)i, "poison writes in way order", set, poison_writes[i].id, 141 + (int)i);
+      check((poison_writes[i].hw >> 1) & 1, "poison write carries the poison bit", poison_writes[i].id,
+            poison_writes[i].hw, 3);
     }
     std::printf("  %d passed, %d failed so far\n", passed, failed);
   }

@@ -532,28 +532,42 @@ module kn_fsc (
   // way or a clean victim instead of writing it through
   wire retire_install = is_retire && !on_chip && entry_known && (disp_write || disp_keep) && !pend_q &&
       victim_found && !victim_dirty;
-  // Poison write of a dirty line whose tag word is uncorrectable. The set's commands wait from
-  // the tag error until the lookup unit reports the write decided, so no command of the set
-  // can reach the flow's older DRAM state first.
+  // Poison writes of dirty lines whose tag word is uncorrectable. The set's commands wait from
+  // the tag error until the lookup unit reports the last of its writes decided, so no command of
+  // the set can reach a flow's older DRAM state first. The ways of the active set are written
+  // one at a time, and the ways of one more set found meanwhile wait their turn.
   reg poison_busy_q;
   reg poison_read_q;
   reg [KN_FSC_SET_W-1:0] poison_set_q;
-  reg [KN_FSC_WAY_W-1:0] poison_way_q;
+  reg [KN_FSC_WAYS-1:0] poison_left_q;
+  reg poison_wait_q;
+  reg [KN_FSC_SET_W-1:0] poison_wait_set_q;
+  reg [KN_FSC_WAYS-1:0] poison_wait_ways_q;
   reg [KN_FSC_WAY_W-1:0] poison_way;
   wire [KN_FSC_WAYS-1:0] poison_ways = bad_ways & set_dirty;
   wire [KN_FSC_WAYS-1:0] scrub_poison_ways;
   wire [KN_FSC_SET_W-1:0] scrub_set;
   wire demand_poison = c_first_q && |poison_ways;
-  wire poison_start = (demand_poison || |scrub_poison_ways) && !poison_busy_q;
+  wire poison_found = demand_poison || |scrub_poison_ways;
   wire [KN_FSC_SET_W-1:0] poison_new_set = demand_poison ? c_set : scrub_set;
-  wire poison_hold = (poison_start && c_set == poison_new_set) ||
-      (poison_busy_q && c_set == poison_set_q);
+  wire [KN_FSC_WAYS-1:0] poison_new_ways = demand_poison ? poison_ways : scrub_poison_ways;
+  wire [KN_FSC_WAYS-1:0] poison_way_bit = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << poison_way;
+  wire [KN_FSC_WAYS-1:0] poison_left_next = poison_left_q & ~poison_way_bit;
+  wire poison_way_done = poison_busy_q && flk_fsc_poison_done && !poison_read_q;
+  wire poison_next_way = poison_way_done && |poison_left_next;
+  wire poison_promote = poison_way_done && !(|poison_left_next) && poison_wait_q;
+  wire poison_ends = poison_way_done && !(|poison_left_next) && !poison_wait_q;
+  wire poison_start = poison_found && (!poison_busy_q || poison_ends);
+  wire poison_queue = poison_found && !poison_start && (!poison_wait_q || poison_promote);
+  wire poison_hold = ((poison_start || poison_queue) && c_set == poison_new_set) ||
+      (poison_busy_q && c_set == poison_set_q) || (poison_wait_q && c_set == poison_wait_set_q);
   wire poison_go;
 
+  // Write the lowest way left
   always @(*) begin
     poison_way = {KN_FSC_WAY_W{1'b0}};
     for (way_2 = KN_FSC_WAYS - 1; way_2 >= 0; way_2 = way_2 - 1) begin
-      if (demand_poison ? poison_ways[way_2] : scrub_poison_ways[way_2]) begin
+      if (poison_left_q[way_2]) begin
         poison_way = way_2[KN_FSC_WAY_W-1:0];
       end
     end
@@ -563,18 +577,36 @@ module kn_fsc (
     if (!rst_n) begin
       poison_busy_q <= 1'b0;
       poison_read_q <= 1'b0;
+      poison_left_q <= {KN_FSC_WAYS{1'b0}};
+      poison_wait_q <= 1'b0;
     end else if (clear) begin
       poison_busy_q <= 1'b0;
       poison_read_q <= 1'b0;
-    end else if (poison_start) begin
-      poison_busy_q <= 1'b1;
-      poison_read_q <= 1'b1;
+      poison_left_q <= {KN_FSC_WAYS{1'b0}};
+      poison_wait_q <= 1'b0;
     end else begin
-      if (poison_go) begin
+      if (poison_start) begin
+        poison_busy_q <= 1'b1;
+        poison_read_q <= 1'b1;
+        poison_left_q <= poison_new_ways;
+      end else if (poison_next_way) begin
+        poison_read_q <= 1'b1;
+        poison_left_q <= poison_left_next;
+      end else if (poison_promote) begin
+        poison_read_q <= 1'b1;
+        poison_left_q <= poison_wait_ways_q;
+      end else if (poison_way_done) begin
+        poison_busy_q <= 1'b0;
+        poison_left_q <= {KN_FSC_WAYS{1'b0}};
+      end else if (poison_go) begin
         poison_read_q <= 1'b0;
       end
-      if (flk_fsc_poison_done && !poison_read_q) begin
-        poison_busy_q <= 1'b0;
+
+      // Queue a second set, or drop its lines when one already waits
+      if (poison_queue) begin
+        poison_wait_q <= 1'b1;
+      end else if (poison_promote) begin
+        poison_wait_q <= 1'b0;
       end
     end
   end
@@ -582,7 +614,12 @@ module kn_fsc (
   always @(posedge clk) begin
     if (poison_start) begin
       poison_set_q <= poison_new_set;
-      poison_way_q <= poison_way;
+    end else if (poison_promote) begin
+      poison_set_q <= poison_wait_set_q;
+    end
+    if (poison_queue) begin
+      poison_wait_set_q  <= poison_new_set;
+      poison_wait_ways_q <= poison_new_ways;
     end
   end
 
@@ -948,7 +985,7 @@ module kn_fsc (
   // Data, stamp and class arrays
   wire [FS_LINE_INDEX_W-1:0] line_index = {c_set, act_way};
   wire [FS_LINE_INDEX_W-1:0] array_index = pend_go ? pend_index_q :
-      (poison_go ? {poison_set_q, poison_way_q} : (scrub_go ? age_fsc_scrub_row : line_index));
+      (poison_go ? {poison_set_q, poison_way} : (scrub_go ? age_fsc_scrub_row : line_index));
   wire [FS_LINE_ROW_W-1:0] data_wr_row;
   wire [FS_LINE_ROW_W-1:0] data_rd_row;
   wire [STAMP_ROW_W-1:0] stamp_rd_row;
@@ -1189,7 +1226,7 @@ module kn_fsc (
       .evict_poison      (set_poison[victim]),
       .evict_index       ({c_set, victim}),
       .poison_go         (poison_go),
-      .poison_index      ({poison_set_q, poison_way_q}),
+      .poison_index      ({poison_set_q, poison_way}),
       .read_line         (data_rd_line),
       .read_ue           ((|data_rd_ue) | stamp_rd_ue | class_rd_ue),
       .read_stamp        (read_stamp),

@@ -315,7 +315,7 @@ from ``make test-fs`` on the design as it stands.
    * - ``cache_rate_new_100``
      - As ``cache_rate_new_5`` with every packet a SYN of a new flow
      - Install rate under misses
-     - Fail
+     - Pass (0.472 accepted per cycle, none refused for installs)
    * - ``cache_tag_error_dirty``
      - A flow's line is written dirty, two bits of its tag word are flipped through the RAM
        backdoor, and the next packet must see ``POISONED`` with the written state, a
@@ -764,13 +764,8 @@ Open failures
      - Input
      - Expected
      - Seen
-   * - ``cache_rate_new_100``
-     - 12,000 SYNs of new flows at line rate
-     - Every offered command is accepted while the fills are installed
-     - The miss path holds the pipeline, the fetch queue reaches six entries, and its installs
-       take issue cycles from offered commands, so 3,136 offered commands are refused
    * - ``insert_rate``
      - 2,000 SYNs of new flows at line rate, DRAM writes answered after 173 cycles
      - One insert per 3.86 cycles
-     - One insert per 9.38 cycles (61.3 Mpps). Each write holds a write-buffer entry until its
-       B response, each insert costs 2.63 writes, and the 64 entries are full
+     - One insert per 6.16 cycles (93.4 Mpps). Each write holds a write-buffer entry until its
+       B response, each insert costs 2.00 writes, and the 64 entries are full

@@ -108,16 +108,16 @@ target when a listed case passes, so the list stays current.
 | Target (d), one error of each kind in all-hit traffic at full line rate (256 flows, 38 firmware instructions per packet) | watchdog 1,106, corrected ECC 2, uncorrected ECC 2, parity 319, DRAM read 0, DRAM write 0 cycles to full rate; 148.0 to 148.4 Mpps and 0.98 of the offered rate before the error | within 2,000 cycles | `test-sys-recovery-targets` |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 3.66 cycles (157.0 Mpps) | 75 Mpps | `test-fs` |
-| Inserts with every packet a SYN of a new flow, DRAM writes answered after 173 cycles | one per 9.38 cycles (61.3 Mpps), 2.63 DRAM writes per insert | line rate | `test-fs` (`insert_rate`) |
+| Inserts with every packet a SYN of a new flow, DRAM writes answered after 173 cycles | one per 6.16 cycles (93.4 Mpps), 2.00 DRAM writes per insert | line rate | `test-fs` (`insert_rate`) |
 | The same with writes answered after 40 cycles | one per 3.86 cycles (149.0 Mpps) | line rate | `test-fs` (`insert_rate_fast_writes`) |
 | Aging reads beside all-miss lookups | 0.0436 per cycle (0.0447 alone), lookups one per 3.68 cycles | | `test-fs` (`age_read_rate`) |
-| Cache hit rate on the target (a) traffic shape | 0.9521 | at least 0.95 | `test-fs` |
+| Cache hit rate on the target (a) traffic shape | 0.9520 | at least 0.95 | `test-fs` |
 | Cache commands at line rate, 5% new flows | 0.473 accepted per cycle, none refused, a SYN miss costs 3.00 issue slots | every offered command accepted | `test-fs` |
-| Cache commands at line rate, every packet a new flow | 0.455 accepted per cycle, 3,136 cycles refused for installs | every offered command accepted | `test-fs` |
+| Cache commands at line rate, every packet a new flow | 0.472 accepted per cycle, none refused for installs, a SYN costs 2.37 issue slots | every offered command accepted | `test-fs` |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles mean | one per 2 cycles, under 16 | `test-mtr` |
 | Back end at 64-byte frames | 1.50 cycles per frame | 3.86 (line rate) | `test-be` |
-| Firewall instructions per packet on the engine test traffic | 49.4 | | `test-eng` |
-| Firewall hit paths on one bank each | 43 plain, 53 translated, 61 AF-marked, 71 both; a SYN 57, a translated SYN 94 | | instruction-set simulator on `build/fw/firewall` |
+| Firewall instructions per packet on the engine test traffic | 48.4 | | `test-eng` |
+| Firewall hit paths on one bank each | 43 plain, 53 translated, 61 AF-marked, 71 both; a SYN 57, a translated SYN 94; a FIN 62 plain and 65 translated, a last ACK 58 plain and 63 or 68 translated | | `test-sys` (`nat_model`) |
 | Aging walk of 524,288 buckets at interval 1, against a lookup model that answers each read after 190 cycles | 11.0 ms with about 10,000 valid slots, 30.1 ms with every slot valid | | `test-age-period` |
 | Scrub pass over every SECDED row at the default interval of 256 cycles | 4,194,052 cycles (7.29 ms) | | `test-age` |
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
@@ -149,14 +149,10 @@ an extrapolation.
 
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
-- `test-fs cache_rate_new_100`: with every packet a SYN of a new flow at line rate, the
-  cache's installs take issue cycles from offered commands (3,136 cycles refused). Installing
-  only in cycles without an offered command made the case pass in a trial, which was not
-  finished.
 - `test-fs insert_rate`: every DRAM write holds a write-buffer entry until its response
-  (about 175 cycles), and an insert needs about 2.6 writes, so the 64-entry write buffer
-  limits inserts to one per 9.4 cycles. A 128-entry buffer reached line rate in a trial build;
-  the buffer size is the architecture's.
+  (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer limits
+  inserts to one per 6.16 cycles. A 128-entry buffer reached line rate in a trial build; the
+  buffer size is the architecture's.
 - `test-sys-targets target_c_mixed` (915 cycles) and `target_a_bursts`: bursts of SYNs
   arrive at about twice the insert rate, so the SYNs and the hits behind them wait.
 - `test-sys-targets target_a_translated`: with one flow in 40 translated, the ACKs of the
@@ -165,29 +161,27 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   reference model also picks another entry index than the block for some translated SYNs,
   because the order of an auto-insert and a pair in one bucket is free, so their translated
   ports differ from the model's.
-- `test-sys nat_full_bucket`: the reply of a connection whose pair failed on a full bucket
-  never leaves the block (no progress for 60,000 cycles), so later outputs and the flow table
-  differ from the model. The cause is not found; a pair into a bucket that its own SYN
-  filled does not show it in `test-fs`.
-- `test-fs partner_pair_race_full`: when three SYNs of one bucket are inserted at retire with
-  a pair each and each reply follows 60 cycles after its SYN's dispatch, two replies see
-  `NOT_FOUND` where the flow-state reference allows only `HIT`. Whether the design or the
-  reference orders the reply's lookup against the pair wrongly is not settled, and it may be
-  the cause of the hang above.
 
 Missed targets and weaknesses:
 
 - Partner inserts are decided one at a time at the head of the dispatcher's retire queue, as
   packet inserts are, so a burst of pairs of flows that are not on chip drains at one insert
   decision at a time and other lock releases wait behind them.
-- Fills that arrive while misses wait for the lookup unit can fill the fetch queue, and later
-  fills are then answered without being installed.
+- Fills that arrive while misses hold the cache's execute stage can fill the fetch queue,
+  because installs are issued only in free cycles, and later fills are then answered without
+  being installed. With every packet a SYN of a new flow, 6,893 of 12,000 fills are answered
+  so (`test-fs`, `cache_rate_new_100`); their retires write the lines through or install them.
 - The firewall's meter index is the source port, so connections whose ports agree in their
-  low 14 bits share a meter and their colors depend on arrival order. When the outside host
-  of a translated connection sends its FIN first, the second pair overwrites the reply
-  entry's FIN record, so both entries are left to aging; the last ACK after both FINs finds
-  no entry and is dropped; and a poisoned reply entry is relearned only by a new SYN from
-  inside.
+  low 14 bits share a meter and their colors depend on arrival order. A poisoned reply entry
+  is relearned only by a new SYN from inside.
+- Each entry of a translated connection sees one side only, so the firewall cannot tell when
+  both sides have closed. A FIN moves its entry to the closing class and both entries are
+  removed by aging, so a closed translated connection holds two slots for `AGE_TIMEOUT` of
+  class 3, and a stray packet in that time is forwarded. In a half-close the closing side
+  refreshes its entry only when it acknowledges data, so a pause of the other side longer
+  than that timeout ages the entry out and later ACKs are dropped. In a simultaneous close of
+  an untranslated connection the second last ACK finds no entry and is dropped (no case
+  covers it).
 - `kn_dsp` handles one age check at a time (about 370 cycles for a flow that is only in DRAM),
   which sets the walk's pace in the top level. An age check reads the difference of its
   current stamp and the flow's stamp as a signed number, so a flow idle for 2^31 stamps or
@@ -204,8 +198,9 @@ Missed targets and weaknesses:
 - An `insert` retire of a flow that exists in DRAM but is not on chip inserts a second
   entry, and inserts into one bucket are decided in the order their bucket reads return,
   which can differ from retire order (see "Limitations" in the flow-state guide).
-- `kn_fsc` drops a second dirty line with a bad tag word in one row, or one found while a
-  poison write is in flight. It remembers 4 insert retires awaiting their decision, and a
+- `kn_fsc` writes every dirty line with a bad tag word of a row poisoned, and lines of one
+  more set found meanwhile wait their turn, but a line found while a second set already waits
+  is dropped. It remembers 4 insert retires awaiting their decision, and a
   fifth is written through without being installed. Each logged cache error holds the
   cache's issue for a few cycles while its event queue drains.
 - Every stamp or class write marks a cache line dirty, which writes back more than the rule
@@ -235,8 +230,17 @@ Missed targets and weaknesses:
   checks, errors and poison, so the relearn of a poisoned reply entry has no model coverage.
 - Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
   change reset values that are never observed, and their equivalence proofs did not finish.
-- The flow-state case files (`dv/fs/kn_fs_cases_*.cpp`) repeat their setup helpers (bench
-  configuration, plan builders, frame senders) instead of sharing them from the bench header.
+- `dv/fs/kn_fs_cases_partner.cpp` keeps its own copies of the setup helpers that the other
+  flow-state case files take from the bench header.
+- The flow-state reference decides an `insert` retire before any `pair` still pending in the
+  same bucket, and no case lets the two meet on a bucket with one free slot. It recognizes a
+  `pair` that fails on `ALIAS` or `LOOKUP_ERROR` by the dispatcher's `PAIR_FAILED` log entry,
+  so a log entry that arrived after the partner key's next dispatch would be reported as an
+  error, and it accepts `SKIPPED` for any age check of a partner key while a command on it is
+  pending.
+- The system reference model takes the other slot order of an auto-insert and a retire-time
+  insert or `pair` in one bucket only for packets less than 1,024 sequence numbers apart, and
+  a model that aging has changed is not replayed, so the aging cases take no slot choice.
 - The performance probe of the system test reads internal signal names of `kn_dsp`, `kn_fsc`
   and `kn_flk`, so a rename there breaks the system-test build.
 - `.ci/run` took 666 s (11.1 minutes) on 8 cores on a fresh clone, above the ten-minute

@@ -74,7 +74,8 @@ Ports
    * - ``fsc_dsp_*``
      - in
      - as in the architecture
-     - Lookup answers and retire outcomes, without backpressure, with ``fsc_dsp_index``
+     - Lookup answers and retire outcomes, without backpressure. ``fsc_dsp_index`` is not
+       used, because the entry index of bank word 26 is taken from ``fsc_dsp_entry``
    * - ``dsp_cl_*``
      - out
      - 1, 6, 1, 512, 13, 8, 9
@@ -287,8 +288,9 @@ entry address is ``DISPATCH`` of the packet's class. If the engine is quarantine
 cycle that beat 0 is on the bus, the beat is withdrawn and sent again to another thread.
 
 Beat 1 carries the flow's entry index in word 26 bits 29:8 when the status is ``HIT``,
-``NEW`` or ``POISONED``, and zero there otherwise. A waiter handed the line gets the index
-of the retire that handed it on.
+``NEW`` or ``POISONED``, and zero there otherwise. The index is taken from ``fsc_dsp_entry``
+of the lookup answer when its valid bit is set. A waiter handed the line gets the index of
+the retire that handed it on.
 
 A packet is dispatched only while the running threads plus the entries of the 64-deep retire
 queue, the partner commands that wait for the lock stage (and an age check that has yet to

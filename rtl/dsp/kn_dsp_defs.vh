@@ -104,6 +104,10 @@ localparam integer KN_DSP_PAIR_STATE_WORD = 22;
 localparam integer KN_DSP_ADDR_W = 128;
 localparam integer KN_DSP_L4PORT_W = 16;
 
+// Hardware byte of an entry line
+localparam integer KN_DSP_HW_W = 8;
+localparam integer KN_DSP_HW_PAD_W = (KN_LINE_STAMP - KN_LINE_HW) * 8 - KN_DSP_HW_W;
+
 // Bucket count register
 localparam integer KN_DSP_BUCKET_LOG2_W = 5;
 

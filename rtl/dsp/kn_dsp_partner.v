@@ -380,7 +380,7 @@ module kn_dsp_partner (
   wire [KN_LINE_W-1:0] found_line = b_rd_data[KN_LINE_W-1:0];
   wire [KN_STATUS_W-1:0] found_status = b_rd_data[KN_DSP_B_STATUS_LSB+:KN_STATUS_W];
   wire [KN_DSP_ENTRY_W-1:0] found_entry = b_rd_data[KN_DSP_B_ENTRY_LSB+:KN_DSP_ENTRY_W];
-  wire [7:0] found_hw = found_line[KN_LINE_HW*8+:8];
+  wire [KN_DSP_HW_W-1:0] found_hw = found_line[KN_LINE_HW*8+:KN_DSP_HW_W];
   wire [KN_KEY_W-1:0] row_key = row_data[ROW_KEY_LSB+:KN_KEY_W];
   wire [KN_HASH_W-1:0] row_hash = row_data[ROW_HASH_LSB+:KN_HASH_W];
   wire [KN_STAMP_W-1:0] row_stamp = row_data[ROW_STAMP_LSB+:KN_STAMP_W];
@@ -399,15 +399,25 @@ module kn_dsp_partner (
   wire [KN_AGE_CLASS_W-1:0] found_class = found_hw[KN_HW_CLASS_LSB+:KN_AGE_CLASS_W];
 
   // Partner line: key, valid and reply marker with the partner class, stamp, state words
-  wire [7:0] pair_hw = {2'd0, 1'b1, row_class, 1'b0, 1'b1};
-  wire [KN_LINE_W-1:0] pair_line = {row_state, row_stamp, 24'd0, pair_hw, row_key};
+  reg [KN_DSP_HW_W-1:0] pair_hw;
+
+  always @(*) begin
+    pair_hw = {KN_DSP_HW_W{1'b0}};
+    pair_hw[KN_HW_VALID] = 1'b1;
+    pair_hw[KN_HW_REPLY] = 1'b1;
+    pair_hw[KN_HW_CLASS_LSB+:KN_AGE_CLASS_W] = row_class;
+  end
+
+  wire [KN_LINE_W-1:0] pair_line = {row_state, row_stamp, {KN_DSP_HW_PAD_W{1'b0}}, pair_hw, row_key};
 
   // The line a discard leaves: the answered line with the new stamp, or the key alone
   wire [KN_LINE_W-1:0] kept_line = {
-    found_line[KN_LINE_W-1:KN_LINE_STATE*8], row_stamp, 24'd0, found_hw, row_key
+    found_line[KN_LINE_W-1:KN_LINE_STATE*8], row_stamp, {KN_DSP_HW_PAD_W{1'b0}}, found_hw, row_key
   };
   wire [KN_LINE_W-1:0] alias_line = {found_line[KN_LINE_W-1:KN_LINE_HW*8], row_key};
-  wire [KN_LINE_W-1:0] empty_line = {{(STATE_W) {1'b0}}, row_stamp, 32'd0, row_key};
+  wire [KN_LINE_W-1:0] empty_line = {
+    {(STATE_W) {1'b0}}, row_stamp, {(KN_DSP_HW_PAD_W + KN_DSP_HW_W) {1'b0}}, row_key
+  };
 
   // Choose the retire that the command makes
   reg [2:0] disp;

@@ -224,9 +224,18 @@ module kn_dsp_retire (
   wire reply = has_line && old_tail[KN_HW_REPLY];
 
   // Build the line the retire leaves, keeping the reply marker of the dispatched line
-  wire [7:0] hw_byte = {2'd0, reply, age_class, poison, line_valid};
+  reg [KN_DSP_HW_W-1:0] hw_byte;
+
+  always @(*) begin
+    hw_byte = {KN_DSP_HW_W{1'b0}};
+    hw_byte[KN_HW_VALID] = line_valid;
+    hw_byte[KN_HW_POISON] = poison;
+    hw_byte[KN_HW_CLASS_LSB+:KN_AGE_CLASS_W] = age_class;
+    hw_byte[KN_HW_REPLY] = reply;
+  end
+
   wire [127:0] state_words = writes_state ? new_state : old_tail[64+:128];
-  wire [KN_LINE_W-1:0] line = {state_words, stamp, 24'd0, hw_byte, key};
+  wire [KN_LINE_W-1:0] line = {state_words, stamp, {KN_DSP_HW_PAD_W{1'b0}}, hw_byte, key};
 
   // Choose how the head waiter gets its state
   reg [1:0] mode;

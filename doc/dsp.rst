@@ -8,12 +8,12 @@ the cache, and passes the lock and the same line to the next packet of the flow.
 holds 256 contexts, a 256-entry lock table and the waiter and ready lists, which are linked
 through the contexts so that no queue between them can fill.
 
-The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains seven
+The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains eight
 modules: ``kn_dsp`` (context arrays, entry, lock glue, handoff, ready list),
 ``kn_dsp_pool`` (context pool, per-context flags and free counts), ``kn_dsp_lock`` (lock
 table), ``kn_dsp_dispatch`` (thread assignment and bank load), ``kn_dsp_retire`` (retire bus
-and reorder records), ``kn_dsp_partner`` (partner commands) and ``kn_dsp_age`` (age
-checks). ``kn_dsp_partner`` uses the parser's hash module ``kn_fex_hash``, which the file
+and reorder records), ``kn_dsp_insert`` (insert decisions in flight), ``kn_dsp_partner``
+(partner commands) and ``kn_dsp_age`` (age checks). ``kn_dsp_partner`` uses the parser's hash module ``kn_fex_hash``, which the file
 list names. Layouts private to the unit are in ``kn_dsp_defs.vh``.
 
 Ports
@@ -251,11 +251,17 @@ comparison.
      - Own lookup at once
 
 An insert of a flow that was dispatched without a line is decided before its lock is
-released. The retire queue holds such a retire at its head, sends the ``insert`` to the
-cache, and waits for the retire outcome. The lock is then released as a ``write`` of the
-inserted line when the outcome is ``HIT``, or as a ``discard`` when it is ``NOT_FOUND``.
-Other retires behind it wait in the queue, which is sized so that a retire never waits at
-the cluster.
+released. When such a retire reaches the head of the retire queue, the ``insert`` is sent to
+the cache and the retire moves to one of four decision slots (``kn_dsp_insert``), so the
+retires behind it go on. Four is the number of insert retires that the cache holds while
+their decisions are pending. A slot waits for the retire outcome of its context, and the lock
+is then released as a ``write`` of the inserted line when the outcome is ``HIT``, or as a
+``discard`` when it is ``NOT_FOUND``. An insert is held at the head while an earlier insert of
+its bucket waits for its decision, so inserts into one bucket are decided in retire order.
+Decided slots enter the lock stage ahead of the retire queue head, lowest slot first. Only the order of releases of different locks changes, so
+every packet of the inserted flow still waits for the decision behind the held lock. With
+all four slots waiting, a fifth insert waits at the head of the queue, which is sized so
+that a retire never waits at the cluster.
 
 The disposition that reaches the cache in ``dsp_fsc_disp`` follows these rules:
 
@@ -480,8 +486,11 @@ holds it, and a free only without waiters. A pass goes to the oldest waiter of t
 the count of valid entries always equals the count of holders, so no entry outlives its last
 packet.
 
-The bound checkers are ``kn_dsp_chk`` for the ports and queues and
-``kn_dsp_lock_chk`` for the lock table, both in ``dv/sva/kn_dsp_chk.sv``. ``kn_dsp_chk``
+The bound checkers are ``kn_dsp_chk`` for the ports and queues, ``kn_dsp_lock_chk`` for
+the lock table and ``kn_dsp_insert_chk`` for the decision slots (a slot is taken only when
+one is free and never twice for a context, an outcome decides at most one waiting slot, and
+a failed pair is released only while its log entry can be taken), all in
+``dv/sva/kn_dsp_chk.sv``. ``kn_dsp_chk``
 also checks that the free count equals the pool, that the partner queues never overflow and
 that a held record follows its command's entry. The flow-state testbench (``make test-fs``)
 runs the dispatcher together with ``kn_fsc`` and ``kn_flk`` against a reference of the flow
@@ -494,11 +503,11 @@ Limitations
 
 * A packet behind a kept check looks its flow up again instead of taking the line from the
   check, because an age-check answer does not pin the line.
-* Inserts are decided one at a time at the head of the retire queue, partner inserts
-  included. Each waits for a bucket read in ``kn_flk``, so a burst of pairs into flows that
-  are not on chip drains one insert decision at a time, and other releases wait behind it
-  (``partner_lock_table_full`` runs about 52,600 cycles for 300 packets, 240 of which pair
-  new reply entries).
+* At most four inserts wait for their decisions at a time, partner inserts included. Each
+  waits for a bucket read in ``kn_flk``, so a burst of more than four pairs into flows that
+  are not on chip holds the retire queue head until a slot is free
+  (``partner_lock_table_full`` runs about 18,700 cycles for 300 packets, 240 of which pair
+  new reply entries, against about 52,600 with one decision at a time).
 * A partner lookup stamps an existing entry of the partner key with the retiring packet's
   stamp, also when the pair then fails on an original-direction entry.
 * A reissued packet's new parse replaces its fields and key in the fields array. When the

@@ -39,6 +39,7 @@ dsp/kn_dsp_dispatch.v
 dsp/kn_dsp_partner.v
 dsp/kn_dsp_age.v
 dsp/kn_dsp_pool.v
+dsp/kn_dsp_insert.v
 dsp/kn_dsp.v
 fsc/kn_fsc_word_enc.v
 fsc/kn_fsc_word_dec.v

@@ -405,6 +405,110 @@ void case_lock_table_full(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+
+// A pair into a bucket that other flows filled, with a reply of the partner key queued
+// behind the command, so the failed insert hands the lock to the reply
+void case_pair_full_waiter(FsBench &bench) {
+  bench.start(partner_config());
+  PartnerPlans plans;
+  plans.install(bench);
+  const uint32_t state[4] = {33, 34, 35, 36};
+  const BenchConfig config = partner_config();
+  bench.preload(original_flow(15), state, kOwnClass, false);
+  const std::vector<FlowSpec> fillers =
+      same_bits(reply_flow(15), config.table.seed, (1ull << config.table.bucket_log2) - 1, 8, 540000);
+  for (const FlowSpec &filler : fillers) bench.preload(filler, state, 1, false);
+  const uint64_t p1 = bench.send(original_flow(15), kTcpAck);
+  plans.by_id[p1] = nat_plan(15, 101, kWrite, kPartnerPair);
+  if (!bench.run_until([&] { return bench.packet(p1).recorded; }, 20000)) return;
+  const uint64_t r1 = bench.send(reply_flow(15), kTcpAck);
+  plans.by_id[r1] = own_plan(102, kWrite);
+  if (!bench.drain()) return;
+  partner_is(bench, p1, true, "pair into a full bucket");
+  status_is(bench, r1, kNotFound, "reply queued behind the failed pair");
+  bench.finish_checks(true);
+}
+
+// Three SYNs of one bucket auto-inserted with a pair each, each reply sent once its SYN has
+// left the block, so the pair that finds the bucket full has its reply queued behind it
+void case_pair_full_after_record(FsBench &bench) {
+  BenchConfig config = partner_config();
+  config.table.bucket_log2 = 0;
+  bench.start(config);
+  PartnerPlans plans;
+  plans.install(bench);
+  const uint32_t state[4] = {9, 10, 11, 12};
+  const std::vector<FlowSpec> fillers = same_bits(reply_flow(16), config.table.seed, 0, 3, 550000);
+  for (const FlowSpec &filler : fillers) bench.preload(filler, state, 1, false);
+  std::vector<uint64_t> syns;
+  for (uint32_t n = 16; n < 19; n++) {
+    const uint64_t id = bench.send(original_flow(n), kTcpSyn);
+    plans.by_id[id] = nat_plan(n, 100 + n, kWrite, kPartnerPair);
+    syns.push_back(id);
+  }
+  std::vector<uint64_t> replies(3, 0);
+  const bool sent = bench.run_until(
+      [&] {
+        bool all = true;
+        for (unsigned i = 0; i < 3; i++) {
+          if (!replies[i] && bench.packet(syns[i]).recorded) {
+            replies[i] = bench.send(reply_flow(16 + i), kTcpAck);
+            plans.by_id[replies[i]] = own_plan(120 + i, kWrite);
+          }
+          all = all && replies[i];
+        }
+        return all;
+      },
+      20000);
+  if (!sent || !bench.drain()) return;
+  unsigned failed = 0;
+  for (unsigned i = 0; i < 3; i++) {
+    for (const BenchPartner &made : bench.partners()) {
+      if (made.id != syns[i]) continue;
+      failed += made.outcome.failed;
+      status_is(bench, replies[i], made.outcome.failed ? kNotFound : kHit, "reply sent after its SYN left");
+    }
+  }
+  bench.expect(failed == 1, "one pair failed, " + std::to_string(failed) + " seen");
+  bench.finish_checks(true);
+}
+
+// A release behind an insert that waits for its decision goes ahead of it, so the next packet
+// of that flow runs before the inserted flow's own next packet
+void case_insert_not_held(FsBench &bench) {
+  BenchConfig config = partner_config();
+  config.table.auto_insert = false;
+  bench.start(config);
+  PartnerPlans plans;
+  plans.install(bench);
+  const uint32_t state[4] = {37, 38, 39, 40};
+  bench.preload(original_flow(20), state, kOwnClass, false);
+  send_one(bench, plans, original_flow(20), kTcpAck, own_plan(130, kWrite));
+
+  // Insert flow 21 at retire while flow 20, now on chip, retires late with a waiter
+  const uint64_t a1 = bench.send(original_flow(21), kTcpSyn);
+  plans.by_id[a1] = own_plan(131, kInsert);
+  const uint64_t a2 = bench.send(original_flow(21), kTcpAck);
+  plans.by_id[a2] = own_plan(132, kDiscard);
+  const uint64_t b2 = bench.send(original_flow(20), kTcpAck);
+  Plan late = own_plan(133, kWrite);
+  late.delay = 300;
+  plans.by_id[b2] = late;
+  const uint64_t b3 = bench.send(original_flow(20), kTcpAck);
+  plans.by_id[b3] = own_plan(134, kDiscard);
+  if (!bench.drain()) return;
+  status_is(bench, a1, kNotFound, "inserted flow");
+  status_is(bench, a2, kHit, "packet behind the insert");
+  status_is(bench, b3, kHit, "packet behind the late retire");
+  std::printf("    late retire %llu, its waiter dispatched %llu, insert's waiter dispatched %llu\n",
+              (unsigned long long)bench.packet(b2).retire_cycle, (unsigned long long)bench.packet(b3).dispatch_cycle,
+              (unsigned long long)bench.packet(a2).dispatch_cycle);
+  bench.expect(bench.packet(b2).retire_cycle > bench.packet(a1).retire_cycle, "late retire follows the insert");
+  bench.expect(bench.packet(b3).dispatch_cycle < bench.packet(a2).dispatch_cycle,
+               "waiter of the late retire runs before the insert is decided");
+  bench.finish_checks(true);
+}
+
 }  // namespace
 
 std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases) {
@@ -419,6 +523,9 @@ std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases) {
   cases.push_back({"partner_relearn_pair", case_relearn_pair});
   cases.push_back({"partner_reissue_kill", case_reissue_kill});
   cases.push_back({"partner_lock_table_full", case_lock_table_full});
+  cases.push_back({"partner_pair_full_waiter", case_pair_full_waiter});
+  cases.push_back({"partner_pair_full_after_record", case_pair_full_after_record});
+  cases.push_back({"partner_insert_not_held", case_insert_not_held});
   return cases;
 }
 

@@ -241,6 +241,73 @@ module kn_dsp_lock_chk #(
 
 endmodule
 
+// Insert decisions in flight
+module kn_dsp_insert_chk #(
+    parameter int SLOTS = 4,
+    parameter int CTX_W = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             take,
+    input logic [SLOTS-1:0] used,
+    input logic [SLOTS-1:0] decided,
+    input logic [SLOTS-1:0] match,
+    input logic             outcome,
+    input logic             release_valid,
+    input logic             release_ready,
+    input logic             release_failed_pair,
+    input logic             fail_ready,
+    input logic [CTX_W-1:0] head_ctx,
+    input logic [CTX_W-1:0] ctx    [SLOTS]
+);
+
+  function automatic logic ctx_waiting(input logic [SLOTS-1:0] flags, input logic [CTX_W-1:0] ctxs[SLOTS],
+                                       input logic [CTX_W-1:0] wanted);
+    ctx_waiting = 1'b0;
+    for (int i = 0; i < SLOTS; i++) if (flags[i] && ctxs[i] == wanted) ctx_waiting = 1'b1;
+  endfunction
+
+  // A slot is taken only when one is free, and never for a context that already waits
+  a_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !(&used));
+  a_take_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !ctx_waiting(used, ctx, head_ctx));
+
+  // An outcome decides at most one slot, and only one that waits
+  a_match_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match));
+  a_match_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (match & ~(used & ~decided)) == '0);
+  a_match_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) |match |-> outcome);
+
+  // Only decided slots release, and a failed pair only while its log entry can be taken
+  a_release_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> |(used & decided));
+  a_release_log :
+  assert property (@(posedge clk) disable iff (!rst_n) release_failed_pair |-> fail_ready && release_ready);
+
+endmodule
+
+bind kn_dsp_insert kn_dsp_insert_chk #(
+    .SLOTS(KN_DSP_INSERTS),
+    .CTX_W(KN_CTX_W)
+) u_kn_dsp_insert_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .take               (take),
+    .used               (used),
+    .decided            (decided),
+    .match              (match),
+    .outcome            (outcome),
+    .release_valid      (release_valid),
+    .release_ready      (release_ready),
+    .release_failed_pair(release_failed_pair),
+    .fail_ready         (fail_ready),
+    .head_ctx           (head_ctx),
+    .ctx                (ctx)
+);
+
 bind kn_dsp_lock kn_dsp_lock_chk #(
     .LOCK_W(LOCK_W),
     .CTXS  (CTXS),

@@ -594,65 +594,55 @@ module kn_dsp (
   // ---------------------------------------------------------------------------
 
   wire lock_op_ready;
+
   // An insert of a flow that was not found is decided before its lock is released, so the next
   // packet of the flow can never look up ahead of the new entry. The retire queue head sends the
-  // insert to the cache, waits for the decision and then releases the lock as a write of the
-  // inserted line, or as a discard when the insert failed.
-  localparam [1:0] I_IDLE = 2'd0;
-  localparam [1:0] I_WAIT = 2'd1;
-  localparam [1:0] I_RELEASE = 2'd2;
-
-  reg [1:0] insert_state;
-  reg [KN_CTX_W-1:0] insert_ctx;
-  reg insert_ok;
-  reg [KN_DSP_ENTRY_W-1:0] insert_entry;
+  // insert to the cache and moves to a decision slot, so the retires behind it go on. A decided
+  // slot releases its lock as a write of the inserted line, or as a discard when the insert failed.
   wire insert_cmd;
+  wire insert_send_ok;
+  wire park_valid;
+  wire park_go;
+  wire [KN_CTX_W-1:0] park_ctx;
+  wire [KN_DSP_PAY_W-1:0] park_payload;
+  wire pair_insert_fail;
+  wire pair_insert_ready;
+  wire [KN_DSP_INSERT_COUNT_W-1:0] inserts_waiting;
 
   wire rel_insert = rel_valid && rel_kind == KN_DSP_REL_LOCK &&
                     rel_payload[KN_DSP_PAY_MODE_LSB+:2] == KN_DSP_MODE_INSERT;
-  wire insert_outcome = insert_state == I_WAIT && fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_RETIRE &&
-                        fsc_dsp_ctx == insert_ctx;
-  wire rel_lock = rel_valid && rel_kind == KN_DSP_REL_LOCK &&
-                  (!rel_insert || insert_state == I_RELEASE);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      insert_state <= I_IDLE;
-    end else begin
-      case (insert_state)
-        I_IDLE:  if (insert_cmd) insert_state <= I_WAIT;
-        I_WAIT:  if (insert_outcome) insert_state <= I_RELEASE;
-        default: if (lock_op_ready) insert_state <= I_IDLE;
-      endcase
-    end
-  end
+  kn_dsp_insert u_insert (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_bucket_log2    (cfg_bucket_log2),
+      .head_valid         (rel_insert),
+      .head_ctx           (rel_ctx),
+      .head_payload       (rel_payload),
+      .send_ok            (insert_send_ok),
+      .take               (insert_cmd),
+      .fsc_dsp_valid      (fsc_dsp_valid),
+      .fsc_dsp_op         (fsc_dsp_op),
+      .fsc_dsp_ctx        (fsc_dsp_ctx),
+      .fsc_dsp_status     (fsc_dsp_status),
+      .fsc_dsp_entry      (fsc_dsp_entry),
+      .fail_ready         (pair_insert_ready),
+      .release_valid      (park_valid),
+      .release_ready      (park_go),
+      .release_ctx        (park_ctx),
+      .release_payload    (park_payload),
+      .release_failed_pair(pair_insert_fail),
+      .waiting            (inserts_waiting)
+  );
 
-  always @(posedge clk) begin
-    if (insert_cmd) begin
-      insert_ctx <= rel_ctx;
-    end
-    if (insert_outcome) begin
-      insert_ok <= fsc_dsp_status == KN_ST_HIT;
-      insert_entry <= fsc_dsp_entry;
-    end
-  end
-
-  // Release payload after the decision
-  reg [KN_DSP_PAY_W-1:0] insert_payload;
-
-  always @(*) begin
-    insert_payload = rel_payload;
-    insert_payload[KN_DSP_PAY_DISP_LSB+:3] = insert_ok ? KN_DISP_WRITE : KN_DISP_DISCARD;
-    insert_payload[KN_DSP_PAY_MODE_LSB+:2] = insert_ok ? KN_DSP_MODE_DIRECT : KN_DSP_MODE_RELOOKUP;
-    insert_payload[KN_DSP_PAY_HSTATUS_LSB+:KN_STATUS_W] = KN_ST_HIT;
-    insert_payload[KN_DSP_PAY_ENTRY_LSB+:KN_DSP_ENTRY_W] = insert_ok ? insert_entry :
-        {KN_DSP_ENTRY_W{1'b0}};
-    insert_payload[KN_DSP_PAY_LINE_LSB+KN_LINE_HW*8+KN_HW_VALID] = insert_ok;
-  end
+  // Decided inserts go ahead of the retire queue head, whose release is of another lock
+  assign park_go = park_valid && lock_op_ready;
+  wire rel_lock = rel_valid && rel_kind == KN_DSP_REL_LOCK && !rel_insert && !park_valid;
+  wire release_go = park_valid || rel_lock;
 
   // A partner command enters after its packet's own release and before its held record,
   // in a cycle in which the record port and the waiter view are free
-  wire pair_go = pair_enter_valid && !rel_lock && !ord_busy && !d_rd_en && !release_due[pair_enter_ctx];
+  wire pair_go = pair_enter_valid && !release_go && !ord_busy && !d_rd_en && !release_due[pair_enter_ctx];
   assign pair_enter = pair_go && lock_op_ready;
 
   wire [KN_DSP_PAY_W-1:0] pair_payload = {
@@ -670,7 +660,7 @@ module kn_dsp (
     pair_enter_key
   };
 
-  wire lock_op_valid = rel_lock || pair_go || age_take ||
+  wire lock_op_valid = release_go || pair_go || age_take ||
                        (entry_valid && entry_action == ACT_LOCK && entry_written && !age_held);
   wire res_valid;
   wire res_ready;
@@ -685,8 +675,8 @@ module kn_dsp (
   wire [KN_CTX_W-1:0] peek_waiter;
   wire peek_move;
 
-  wire [KN_DSP_PAY_W-1:0] lock_op_payload = rel_lock ? (rel_insert ? insert_payload : rel_payload) :
-      (pair_go ? pair_payload : (age_take ? age_payload : entry_payload));
+  wire [KN_DSP_PAY_W-1:0] lock_op_payload = park_valid ? park_payload : (rel_lock ? rel_payload :
+      (pair_go ? pair_payload : (age_take ? age_payload : entry_payload)));
   wire [KN_LOCK_HASH_W-1:0] lock_op_hash = lock_op_payload[KN_DSP_PAY_HASH_LSB+:KN_LOCK_HASH_W];
 
   kn_dsp_lock #(
@@ -701,9 +691,10 @@ module kn_dsp (
       .rst_n      (rst_n),
       .op_valid   (lock_op_valid),
       .op_ready   (lock_op_ready),
-      .op_release (rel_lock),
+      .op_release (release_go),
       .op_probe   (age_take),
-      .op_ctx     (rel_lock ? rel_ctx : (pair_go ? pair_enter_ctx : (age_take ? age_free_ctx : entry_ctx))),
+      .op_ctx     (park_valid ? park_ctx : (rel_lock ? rel_ctx : (pair_go ? pair_enter_ctx :
+                   (age_take ? age_free_ctx : entry_ctx)))),
       .op_hash    (lock_op_hash),
       .op_payload (lock_op_payload),
       .res_valid  (res_valid),
@@ -720,7 +711,7 @@ module kn_dsp (
       .used       (locks_used)
   );
 
-  assign lock_arrive_ready = lock_op_ready && !rel_lock && !pair_go && !age_held;
+  assign lock_arrive_ready = lock_op_ready && !release_go && !pair_go && !age_held;
 
   // Read the head waiter's key while its release is searched, and compare it at the update.
   // A waiter of another key unpins the retiring line and looks its own state up.
@@ -750,8 +741,7 @@ module kn_dsp (
   wire [1:0] res_mode = pass_other ? KN_DSP_MODE_RELOOKUP : res_payload[KN_DSP_PAY_MODE_LSB+:2];
 
   // Retire queue head: release a lock, free a context, or reissue
-  assign rel_ready = (rel_kind == KN_DSP_REL_LOCK && lock_op_ready && (!rel_insert ||
-                     insert_state == I_RELEASE)) || rel_kind == KN_DSP_REL_FREE ||
+  assign rel_ready = (rel_lock && lock_op_ready) || insert_cmd || rel_kind == KN_DSP_REL_FREE ||
                      (rel_kind == KN_DSP_REL_REISSUE && rei_push_ready);
   wire rel_free = rel_valid && rel_kind == KN_DSP_REL_FREE;
 
@@ -781,7 +771,7 @@ module kn_dsp (
     res_payload[KN_DSP_PAY_MODE_LSB-1:0]
   };
 
-  assign insert_cmd = insert_state == I_IDLE && rel_insert && cmd_ready && !hand_lookup && !res_cmd;
+  assign insert_send_ok = cmd_ready && !hand_lookup && !res_cmd;
   wire [CMD_W-1:0] insert_cmd_data = {KN_DSP_OP_RETIRE, rel_ctx, 1'b0, rel_payload};
 
   wire [CMD_W-1:0] cmd_out;
@@ -1017,9 +1007,6 @@ module kn_dsp (
   wire pair_rel_room = !rel_push && !age_rel_push && reserved < REL_ROOM[KN_THREAD_W+1:0] - 8'd2;
   wire pair_cnt;
 
-  // A partner insert that found its bucket full fails the pair
-  wire pair_insert_fail = insert_outcome && fsc_dsp_status != KN_ST_HIT && rel_payload[KN_DSP_PAY_PARTNER];
-
   kn_dsp_partner u_partner (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -1059,8 +1046,9 @@ module kn_dsp (
       .rel_room       (pair_rel_room),
       .rel_data       (pair_rel_data),
       .insert_fail    (pair_insert_fail),
-      .insert_seq     (rel_payload[KN_DSP_PAY_SEQ_LSB+:KN_SEQ_W]),
-      .insert_hash    (rel_payload[KN_DSP_PAY_HASH_LSB+:KN_HASH_W]),
+      .insert_ready   (pair_insert_ready),
+      .insert_seq     (park_payload[KN_DSP_PAY_SEQ_LSB+:KN_SEQ_W]),
+      .insert_hash    (park_payload[KN_DSP_PAY_HASH_LSB+:KN_HASH_W]),
       .cnt_pair_failed(pair_cnt),
       .ev_valid       (ev_valid),
       .ev_code        (ev_code),
@@ -1136,7 +1124,7 @@ module kn_dsp (
   // Offer a check only after a cycle in which no packet and no release wanted the lock stage
   wire age_spare = !fex_dsp_valid && !entry_valid && !rel_valid && !pair_enter_valid &&
                    reserved < REL_ROOM[KN_THREAD_W+1:0];
-  wire age_lock_free = !rel_lock && !pair_go && lock_op_ready && !offer_load && (|ctx_free);
+  wire age_lock_free = !release_go && !pair_go && lock_op_ready && !offer_load && (|ctx_free);
   wire [2:0] age_state;
 
   kn_dsp_age u_age (
@@ -1178,6 +1166,7 @@ module kn_dsp (
   );
 
   wire unused = ^{res_hash, res_lock, locks_used, rel_push_ready, rei_count, cmd_count, hand_count,
-                 fsc_dsp_index, in_word0, in_flags, hand_payload, age_dsp_entry, age_state, free_count};
+                 inserts_waiting, fsc_dsp_index, in_word0, in_flags, hand_payload, age_dsp_entry, age_state,
+                 free_count};
 
 endmodule

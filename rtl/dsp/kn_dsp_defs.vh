@@ -89,6 +89,10 @@ localparam [1:0] KN_DSP_OP_AGE = 2'd2;
 // Last-seen stamp bits taken from an ingress timestamp (bits 51:20, of which 47:20 exist)
 localparam integer KN_DSP_STAMP_BITS = KN_TS_W - KN_STAMP_SHIFT;
 
+// Insert decisions in flight, one per insert retire that the cache can hold
+localparam integer KN_DSP_INSERTS = 4;
+localparam integer KN_DSP_INSERT_COUNT_W = 3;
+
 // Retire record held back behind a partner command
 localparam integer KN_DSP_REC_EDIT_LSB = 0;
 localparam integer KN_DSP_REC_DESC_LSB = KN_DATA_W;

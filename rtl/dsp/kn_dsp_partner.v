@@ -38,6 +38,7 @@ module kn_dsp_partner (
     rel_room,
     rel_data,
     insert_fail,
+    insert_ready,
     insert_seq,
     insert_hash,
     cnt_pair_failed,
@@ -124,6 +125,7 @@ module kn_dsp_partner (
   input wire rel_room;
   output wire [KN_DSP_REL_W-1:0] rel_data;
   input wire insert_fail;
+  output wire insert_ready;
   input wire [KN_SEQ_W-1:0] insert_seq;
   input wire [KN_HASH_W-1:0] insert_hash;
   output reg cnt_pair_failed;
@@ -487,8 +489,8 @@ module kn_dsp_partner (
   // Failed pairs
   // ---------------------------------------------------------------------------
 
-  // Retire failures cannot wait, insert outcomes wait one cycle at most, and the answer
-  // stage holds its retire until the log port is free
+  // Retire failures cannot wait, a failed insert is released only while no other waits, and
+  // the answer stage holds its retire until the log port is free
   reg retire_pending;
   reg [KN_SEQ_W-1:0] retire_seq;
   reg insert_pending;
@@ -506,6 +508,8 @@ module kn_dsp_partner (
   always @(*) begin
     event_slot = !retire_pending && !insert_pending;
   end
+
+  assign insert_ready = !insert_pending;
 
   wire send_retire = retire_pending;
   wire send_insert = !retire_pending && insert_pending;

@@ -177,9 +177,10 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 Missed targets and weaknesses:
 
-- Partner inserts are decided one at a time at the head of the dispatcher's retire queue, as
-  packet inserts are, so a burst of pairs of flows that are not on chip drains at one insert
-  decision at a time and other lock releases wait behind them.
+- At most four inserts at retire (partner inserts included) wait for their decisions at a
+  time, one for each insert line that the cache holds, so a burst of more than four pairs of
+  flows that are not on chip holds the dispatcher's retire queue head until a decision
+  returns.
 - Fills that arrive while misses wait for the lookup unit can fill the fetch queue, and later
   fills are then answered without being installed.
 - The firewall's meter index is the source port, so connections whose ports agree in their

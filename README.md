@@ -165,15 +165,16 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   reference model also picks another entry index than the block for some translated SYNs,
   because the order of an auto-insert and a pair in one bucket is free, so their translated
   ports differ from the model's.
-- `test-sys nat_full_bucket`: the reply of a connection whose pair failed on a full bucket
-  never leaves the block (no progress for 60,000 cycles), so later outputs and the flow table
-  differ from the model. The cause is not found; a pair into a bucket that its own SYN
-  filled does not show it in `test-fs`.
-- `test-fs partner_pair_race_full`: when three SYNs of one bucket are inserted at retire with
-  a pair each and each reply follows 60 cycles after its SYN's dispatch, two replies see
-  `NOT_FOUND` where the flow-state reference allows only `HIT`. Whether the design or the
-  reference orders the reply's lookup against the pair wrongly is not settled, and it may be
-  the cause of the hang above.
+- `test-sys nat_full_bucket`: the block does not hang. Its three SYNs of one bucket are
+  auto-inserted at their lookups before the first pair is decided, an order that the
+  specification leaves free, so the block and the model give the second connection different
+  entry indices and translated tuples. The testbench addresses that connection's reply to the
+  model's tuple, which no pair made in the block, so the block drops the reply as
+  `NOT_FOUND` and the testbench waits for the output that the model forwards.
+- `test-fs partner_pair_race_full`: in the variant with inserts at retire, each reply is sent
+  60 cycles after its SYN's dispatch, before the SYN has left the block, so the
+  specification leaves its outcome free, but the flow-state reference applies the pair at
+  the SYN's retire and allows only `HIT`.
 
 Missed targets and weaknesses:
 

@@ -298,9 +298,11 @@ Beat 1 carries the flow's entry index in word 26 bits 29:8 when the status is ``
 of the lookup answer when its valid bit is set. A waiter handed the line gets the index of
 the retire that handed it on.
 
-A packet is dispatched only while the running threads plus the entries of the 64-deep retire
-queue, the partner commands that wait for the lock stage (and an age check that has yet to
-push its release) are fewer than 62, so a retire never finds that queue full.
+A packet is dispatched only while the running threads plus the entries of the 128-deep
+retire queue, the partner commands that wait for the lock stage (and an age check that has
+yet to push its release) are fewer than 126, so a retire never finds that queue full. The
+queue is twice the thread count so that this room never holds a packet back while a thread
+is free, which a 64-deep queue did for two of the 64 threads.
 
 Age checks
 ----------

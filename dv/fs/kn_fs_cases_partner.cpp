@@ -509,6 +509,41 @@ void case_insert_not_held(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// Long-running packets of many flows take every thread, because the room kept in the retire
+// queue for the running threads never holds a packet back while a thread is free
+void case_dispatch_every_thread(FsBench &bench) {
+  bench.start(partner_config());
+  PartnerPlans plans;
+  plans.install(bench);
+  const uint32_t state[4] = {41, 42, 43, 44};
+  std::vector<uint64_t> ids;
+  for (uint32_t n = 0; n < 80; n++) {
+    bench.preload(original_flow(2000 + n), state, kOwnClass, false);
+    const uint64_t id = bench.send(original_flow(2000 + n), kTcpAck);
+    Plan plan = own_plan(140 + n, kWrite);
+    plan.delay = 3000;
+    plans.by_id[id] = plan;
+    ids.push_back(id);
+  }
+  unsigned peak = 0;
+  const bool done = bench.run_until(
+      [&] {
+        unsigned running = 0;
+        bool all = true;
+        for (uint64_t id : ids) {
+          running += bench.packet(id).dispatched && !bench.packet(id).retired;
+          all = all && bench.packet(id).retired;
+        }
+        peak = std::max(peak, running);
+        return all;
+      },
+      100000);
+  std::printf("    at most %u packets running at once\n", peak);
+  if (!done || !bench.drain()) return;
+  bench.expect(peak == 64, "every thread ran a packet at once, " + std::to_string(peak) + " seen");
+  bench.finish_checks(true);
+}
+
 }  // namespace
 
 std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases) {
@@ -526,6 +561,7 @@ std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases) {
   cases.push_back({"partner_pair_full_waiter", case_pair_full_waiter});
   cases.push_back({"partner_pair_full_after_record", case_pair_full_after_record});
   cases.push_back({"partner_insert_not_held", case_insert_not_held});
+  cases.push_back({"dispatch_every_thread", case_dispatch_every_thread});
   return cases;
 }
 

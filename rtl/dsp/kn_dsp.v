@@ -186,7 +186,8 @@ module kn_dsp (
   output wire [KN_DSP_FREE_W-1:0] dsp_free_locks;
   output wire status_drained;
 
-  localparam integer REL_DEPTH = 64;
+  localparam integer REL_DEPTH = 128;
+  localparam integer REL_COUNT_W = 8;
   localparam integer CMD_W = 2 + KN_CTX_W + 1 + KN_DSP_PAY_W;
   localparam integer HAND_W = KN_DSP_D_W + KN_CTX_W + KN_DSP_PAY_W;
   localparam integer REI_W = KN_CTX_W + KN_DESC_W;
@@ -542,12 +543,13 @@ module kn_dsp (
   );
 
   // Queue retires in front of the lock stage. Dispatch keeps room for every running thread,
-  // so a push never finds the queue full.
+  // so a push never finds the queue full. The queue is deeper than the thread count, so that
+  // the room it keeps never leaves a thread idle.
   wire rel_push_ready;
   wire rel_valid;
   wire rel_ready;
   wire [KN_DSP_REL_W-1:0] rel_data;
-  wire [6:0] rel_count;
+  wire [REL_COUNT_W-1:0] rel_count;
 
   kn_fifo #(
       .WIDTH(KN_DSP_REL_W),
@@ -957,12 +959,15 @@ module kn_dsp (
   // Leave room for the packet between the ready list and its start and for the retire that is
   // between the bus and the queue, which neither count covers
   localparam integer REL_ROOM = REL_DEPTH - 2;
+  localparam integer PAIR_ROOM = REL_ROOM - 2;
 
   // An age check keeps a place in the retire queue for its release from its entry on, and every
   // partner command that waits for the lock stage will push a partner retire later
   wire [6:0] pair_pending;
-  wire [KN_THREAD_W+1:0] reserved = {1'b0, running_count} + {{(KN_THREAD_W - 5) {1'b0}}, rel_count} +
-      {{(KN_THREAD_W - 5) {1'b0}}, pair_pending} + {{(KN_THREAD_W + 1) {1'b0}}, age_room};
+  localparam integer RESERVED_W = REL_COUNT_W + 1;
+
+  wire [RESERVED_W-1:0] reserved = {{(RESERVED_W - KN_THREAD_W - 1) {1'b0}}, running_count} +
+      {1'b0, rel_count} + {{(RESERVED_W - 7) {1'b0}}, pair_pending} + {{(RESERVED_W - 1) {1'b0}}, age_room};
 
   kn_dsp_dispatch u_dispatch (
       .clk           (clk),
@@ -971,7 +976,7 @@ module kn_dsp (
       .cfg_quarantine(cfg_quarantine),
       .cl_dsp_idle   (cl_dsp_idle),
       .cl_dsp_failed (cl_dsp_failed),
-      .allow         (reserved < REL_ROOM[KN_THREAD_W+1:0]),
+      .allow         (reserved < REL_ROOM[RESERVED_W-1:0]),
       .ready_valid   (ready_count != 0 && !partner[ready_head]),
       .ready_ctx     (ready_head),
       .ready_no_lock (no_lock[ready_head]),
@@ -1004,7 +1009,7 @@ module kn_dsp (
   // Partner commands
   // ---------------------------------------------------------------------------
 
-  wire pair_rel_room = !rel_push && !age_rel_push && reserved < REL_ROOM[KN_THREAD_W+1:0] - 8'd2;
+  wire pair_rel_room = !rel_push && !age_rel_push && reserved < PAIR_ROOM[RESERVED_W-1:0];
   wire pair_cnt;
 
   kn_dsp_partner u_partner (
@@ -1123,7 +1128,7 @@ module kn_dsp (
 
   // Offer a check only after a cycle in which no packet and no release wanted the lock stage
   wire age_spare = !fex_dsp_valid && !entry_valid && !rel_valid && !pair_enter_valid &&
-                   reserved < REL_ROOM[KN_THREAD_W+1:0];
+                   reserved < REL_ROOM[RESERVED_W-1:0];
   wire age_lock_free = !release_go && !pair_go && lock_op_ready && !offer_load && (|ctx_free);
   wire [2:0] age_state;
 

@@ -26,15 +26,17 @@ class Script:
     def __init__(self):
         self.frames = []
         self.steps = []
+        self.phase = 0
 
     def add(self, stream, frame, after=-1, wait=0, reply_to=-1):
         self.frames.append(frame)
-        self.steps.append((len(self.frames) - 1, stream, after, wait, reply_to))
+        self.steps.append((len(self.frames) - 1, stream, after, wait, reply_to, self.phase))
         return len(self.frames) - 1
 
     # A step line holds the frame's index in the pcap, its stream, the frame whose outputs must
     # all have left the block before it is sent (-1 for none), the cycles to wait after that,
-    # and the frame whose first output's source address and port become its destination
+    # the frame whose first output's source address and port become its destination, and the
+    # phase of the case in which it is sent
     def write(self, out, name):
         write_pcap(os.path.join(out, name + ".pcap"), self.frames)
         with open(os.path.join(out, name + ".steps"), "w") as steps:
@@ -193,6 +195,72 @@ def full_bucket_case(out):
     script.write(out, "nat_full_bucket")
 
 
+def full_bucket_min_case(out):
+    """The smallest traffic that shows the stall of nat_full_bucket: two translated SYNs of one
+    bucket sent back to back, and the second connection's server answer."""
+    script = Script()
+    first = Session(script, 1, ("10.4.1.4", 41001), ("203.0.113.41", 3001), True)
+    second = Session(script, 2, ("10.4.2.4", 41002), ("203.0.113.42", 3002), True)
+    first.send("client", "S")
+    second.send("client", "S")
+    second.send("server", "SA")
+    script.write(out, "nat_full_bucket_min")
+
+
+def poisoned_reply_case(out):
+    """One translated connection. Phase 0 opens it and carries data both ways, so that both
+    entries are on chip. The testbench then poisons the reply entry, and phase 1 is a server
+    frame that finds it poisoned. The testbench poisons the original entry too, and in phase 2
+    the client sends its SYN again, whose relearn carries a pair that relearns the reply entry,
+    and the connection goes on and closes."""
+    script = Script()
+    item = Session(script, 1, ("10.9.1.1", 42001), ("203.0.113.77", 4000), True)
+    item.open(2)
+    item.send("server", "PA", payload=32)
+    script.phase = 1
+    item.send("server", "PA", payload=48)
+    script.phase = 2
+    item.send("client", "S")
+    item.send("server", "SA")
+    item.send("client", "A")
+    item.send("server", "PA", payload=20)
+    item.send("client", "FA")
+    item.send("server", "FA")
+    item.send("client", "A")
+    script.write(out, "nat_poisoned_reply")
+
+
+def fin_outside_first_case(out):
+    """Connections closed by both FINs, the outside host's first: source-translated ones whose
+    server closes first, with and without a separate ACK of its FIN, one to the published service
+    whose client closes first, and for comparison an inside client that closes first and an
+    untranslated connection. The client of two connections sends one more ACK after the close,
+    which finds no entry."""
+    rng = random.Random(43)
+    script = Script()
+    fill = [script.add(0, frame) for frame in background(rng, 60, 32000)]
+    endings = {
+        "server_first": [("server", "FA"), ("client", "FA"), ("server", "A")],
+        "server_first_acked": [("server", "FA"), ("client", "A"), ("client", "FA"), ("server", "A")],
+        "client_first_acked": [("client", "FA"), ("server", "A"), ("server", "FA"), ("client", "A")],
+    }
+    sessions = [
+        (("10.11.0.1", 43001), ("203.0.113.81", 5001), True, "server_first", True),
+        (("10.11.0.2", 43002), ("203.0.113.82", 5002), True, "server_first_acked", False),
+        (("198.18.9.9", 43003), SERVICE, False, "client_first_acked", True),
+        (("10.11.0.4", 43004), ("203.0.113.84", 5004), True, "client_first_acked", False),
+        (("10.11.0.5", 43005), ("10.12.0.5", 5005), False, "server_first", False),
+    ]
+    for number, (client, server, translated, ending, stray) in enumerate(sessions):
+        item = Session(script, 1 + number, client, server, translated, fill[10 * number])
+        item.open(2)
+        for side, flags in endings[ending]:
+            item.send(side, flags)
+        if stray:
+            item.send("client", "A", wait=2000)
+    script.write(out, "nat_fin_outside_first")
+
+
 def reuse_case(out):
     """One bucket: a translated connection ends by RST, and the next one takes its slot, so
     it is given the same translated tuple towards the same server."""
@@ -238,6 +306,9 @@ def main():
     print(f"writing translated-flow traffic to {args.out}")
     sessions_case(args.out)
     full_bucket_case(args.out)
+    full_bucket_min_case(args.out)
+    poisoned_reply_case(args.out)
+    fin_outside_first_case(args.out)
     reuse_case(args.out)
     recovery_case(args.out, "nat_watchdog", 41, 12)
     recovery_case(args.out, "nat_parity", 42, 24)

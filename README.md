@@ -165,16 +165,6 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   reference model also picks another entry index than the block for some translated SYNs,
   because the order of an auto-insert and a pair in one bucket is free, so their translated
   ports differ from the model's.
-- `test-sys nat_full_bucket`: the block does not hang. Its three SYNs of one bucket are
-  auto-inserted at their lookups before the first pair is decided, an order that the
-  specification leaves free, so the block and the model give the second connection different
-  entry indices and translated tuples. The testbench addresses that connection's reply to the
-  model's tuple, which no pair made in the block, so the block drops the reply as
-  `NOT_FOUND` and the testbench waits for the output that the model forwards.
-- `test-fs partner_pair_race_full`: in the variant with inserts at retire, each reply is sent
-  60 cycles after its SYN's dispatch, before the SYN has left the block, so the
-  specification leaves its outcome free, but the flow-state reference applies the pair at
-  the SYN's retire and allows only `HIT`.
 
 Missed targets and weaknesses:
 

@@ -498,7 +498,11 @@ that a held record follows its command's entry. The flow-state testbench (``make
 runs the dispatcher together with ``kn_fsc`` and ``kn_flk`` against a reference of the flow
 table, including the age checks, the partner commands (``partner_*`` cases), the entry index
 in bank word 26, the sequence number and partner flag of every cache command, the
-``PAIR_FAILED`` events and log entries, and the free counts of a drained block.
+``PAIR_FAILED`` events and log entries, and the free counts of a drained block. Three of its
+cases check the decision slots and the retire queue room: ``partner_insert_not_held`` (a
+late release behind a waiting insert hands its lock on before the insert is decided),
+``insert_retire_order`` (two inserts into one bucket are decided in retire order) and
+``dispatch_every_thread`` (80 long-running packets keep all 64 threads busy at once).
 
 Limitations
 -----------
@@ -508,7 +512,7 @@ Limitations
 * At most four inserts wait for their decisions at a time, partner inserts included. Each
   waits for a bucket read in ``kn_flk``, so a burst of more than four pairs into flows that
   are not on chip holds the retire queue head until a slot is free
-  (``partner_lock_table_full`` runs about 18,700 cycles for 300 packets, 240 of which pair
+  (``partner_lock_table_full`` runs about 17,500 cycles for 300 packets, 240 of which pair
   new reply entries, against about 52,600 with one decision at a time).
 * A partner lookup stamps an existing entry of the partner key with the retiring packet's
   stamp, also when the pair then fails on an original-direction entry.

@@ -8,12 +8,12 @@ the cache, and passes the lock and the same line to the next packet of the flow.
 holds 256 contexts, a 256-entry lock table and the waiter and ready lists, which are linked
 through the contexts so that no queue between them can fill.
 
-The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains seven
+The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains eight
 modules: ``kn_dsp`` (context arrays, entry, lock glue, handoff, ready list),
 ``kn_dsp_pool`` (context pool, per-context flags and free counts), ``kn_dsp_lock`` (lock
 table), ``kn_dsp_dispatch`` (thread assignment and bank load), ``kn_dsp_retire`` (retire bus
-and reorder records), ``kn_dsp_partner`` (partner commands) and ``kn_dsp_age`` (age
-checks). ``kn_dsp_partner`` uses the parser's hash module ``kn_fex_hash``, which the file
+and reorder records), ``kn_dsp_insert`` (insert decisions in flight), ``kn_dsp_partner``
+(partner commands) and ``kn_dsp_age`` (age checks). ``kn_dsp_partner`` uses the parser's hash module ``kn_fex_hash``, which the file
 list names. Layouts private to the unit are in ``kn_dsp_defs.vh``.
 
 Ports
@@ -74,7 +74,8 @@ Ports
    * - ``fsc_dsp_*``
      - in
      - as in the architecture
-     - Lookup answers and retire outcomes, without backpressure, with ``fsc_dsp_index``
+     - Lookup answers and retire outcomes, without backpressure. ``fsc_dsp_index`` is not
+       used, because the entry index of bank word 26 is taken from ``fsc_dsp_entry``
    * - ``dsp_cl_*``
      - out
      - 1, 6, 1, 512, 13, 8, 9
@@ -250,11 +251,17 @@ comparison.
      - Own lookup at once
 
 An insert of a flow that was dispatched without a line is decided before its lock is
-released. The retire queue holds such a retire at its head, sends the ``insert`` to the
-cache, and waits for the retire outcome. The lock is then released as a ``write`` of the
-inserted line when the outcome is ``HIT``, or as a ``discard`` when it is ``NOT_FOUND``.
-Other retires behind it wait in the queue, which is sized so that a retire never waits at
-the cluster.
+released. When such a retire reaches the head of the retire queue, the ``insert`` is sent to
+the cache and the retire moves to one of four decision slots (``kn_dsp_insert``), so the
+retires behind it go on. Four is the number of insert retires that the cache holds while
+their decisions are pending. A slot waits for the retire outcome of its context, and the lock
+is then released as a ``write`` of the inserted line when the outcome is ``HIT``, or as a
+``discard`` when it is ``NOT_FOUND``. An insert is held at the head while an earlier insert of
+its bucket waits for its decision, so inserts into one bucket are decided in retire order.
+Decided slots enter the lock stage ahead of the retire queue head, lowest slot first. Only the order of releases of different locks changes, so
+every packet of the inserted flow still waits for the decision behind the held lock. With
+all four slots waiting, a fifth insert waits at the head of the queue, which is sized so
+that a retire never waits at the cluster.
 
 The disposition that reaches the cache in ``dsp_fsc_disp`` follows these rules:
 
@@ -287,12 +294,15 @@ entry address is ``DISPATCH`` of the packet's class. If the engine is quarantine
 cycle that beat 0 is on the bus, the beat is withdrawn and sent again to another thread.
 
 Beat 1 carries the flow's entry index in word 26 bits 29:8 when the status is ``HIT``,
-``NEW`` or ``POISONED``, and zero there otherwise. A waiter handed the line gets the index
-of the retire that handed it on.
+``NEW`` or ``POISONED``, and zero there otherwise. The index is taken from ``fsc_dsp_entry``
+of the lookup answer when its valid bit is set. A waiter handed the line gets the index of
+the retire that handed it on.
 
-A packet is dispatched only while the running threads plus the entries of the 64-deep retire
-queue, the partner commands that wait for the lock stage (and an age check that has yet to
-push its release) are fewer than 62, so a retire never finds that queue full.
+A packet is dispatched only while the running threads plus the entries of the 128-deep
+retire queue, the partner commands that wait for the lock stage (and an age check that has
+yet to push its release) are fewer than 126, so a retire never finds that queue full. The
+queue is twice the thread count so that this room never holds a packet back while a thread
+is free, which a 64-deep queue did for two of the 64 threads.
 
 Age checks
 ----------
@@ -478,25 +488,32 @@ holds it, and a free only without waiters. A pass goes to the oldest waiter of t
 the count of valid entries always equals the count of holders, so no entry outlives its last
 packet.
 
-The bound checkers are ``kn_dsp_chk`` for the ports and queues and
-``kn_dsp_lock_chk`` for the lock table, both in ``dv/sva/kn_dsp_chk.sv``. ``kn_dsp_chk``
+The bound checkers are ``kn_dsp_chk`` for the ports and queues, ``kn_dsp_lock_chk`` for
+the lock table and ``kn_dsp_insert_chk`` for the decision slots (a slot is taken only when
+one is free and never twice for a context, an outcome decides at most one waiting slot, and
+a failed pair is released only while its log entry can be taken), all in
+``dv/sva/kn_dsp_chk.sv``. ``kn_dsp_chk``
 also checks that the free count equals the pool, that the partner queues never overflow and
 that a held record follows its command's entry. The flow-state testbench (``make test-fs``)
 runs the dispatcher together with ``kn_fsc`` and ``kn_flk`` against a reference of the flow
 table, including the age checks, the partner commands (``partner_*`` cases), the entry index
 in bank word 26, the sequence number and partner flag of every cache command, the
-``PAIR_FAILED`` events and log entries, and the free counts of a drained block.
+``PAIR_FAILED`` events and log entries, and the free counts of a drained block. Three of its
+cases check the decision slots and the retire queue room: ``partner_insert_not_held`` (a
+late release behind a waiting insert hands its lock on before the insert is decided),
+``insert_retire_order`` (two inserts into one bucket are decided in retire order) and
+``dispatch_every_thread`` (80 long-running packets keep all 64 threads busy at once).
 
 Limitations
 -----------
 
 * A packet behind a kept check looks its flow up again instead of taking the line from the
   check, because an age-check answer does not pin the line.
-* Inserts are decided one at a time at the head of the retire queue, partner inserts
-  included. Each waits for a bucket read in ``kn_flk``, so a burst of pairs into flows that
-  are not on chip drains one insert decision at a time, and other releases wait behind it
-  (``partner_lock_table_full`` runs about 52,600 cycles for 300 packets, 240 of which pair
-  new reply entries).
+* At most four inserts wait for their decisions at a time, partner inserts included. Each
+  waits for a bucket read in ``kn_flk``, so a burst of more than four pairs into flows that
+  are not on chip holds the retire queue head until a slot is free
+  (``partner_lock_table_full`` runs about 17,500 cycles for 300 packets, 240 of which pair
+  new reply entries, against about 52,600 with one decision at a time).
 * A partner lookup stamps an existing entry of the partner key with the retiring packet's
   stamp, also when the pair then fails on an original-direction entry.
 * A reissued packet's new parse replaces its fields and key in the fields array. When the

@@ -89,6 +89,10 @@ localparam [1:0] KN_DSP_OP_AGE = 2'd2;
 // Last-seen stamp bits taken from an ingress timestamp (bits 51:20, of which 47:20 exist)
 localparam integer KN_DSP_STAMP_BITS = KN_TS_W - KN_STAMP_SHIFT;
 
+// Insert decisions in flight, one per insert retire that the cache can hold
+localparam integer KN_DSP_INSERTS = 4;
+localparam integer KN_DSP_INSERT_COUNT_W = 3;
+
 // Retire record held back behind a partner command
 localparam integer KN_DSP_REC_EDIT_LSB = 0;
 localparam integer KN_DSP_REC_DESC_LSB = KN_DATA_W;
@@ -103,6 +107,10 @@ localparam integer KN_DSP_EDIT_WORDS = 9;
 localparam integer KN_DSP_PAIR_STATE_WORD = 22;
 localparam integer KN_DSP_ADDR_W = 128;
 localparam integer KN_DSP_L4PORT_W = 16;
+
+// Hardware byte of an entry line
+localparam integer KN_DSP_HW_W = 8;
+localparam integer KN_DSP_HW_PAD_W = (KN_LINE_STAMP - KN_LINE_HW) * 8 - KN_DSP_HW_W;
 
 // Bucket count register
 localparam integer KN_DSP_BUCKET_LOG2_W = 5;

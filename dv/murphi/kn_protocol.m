@@ -16,6 +16,9 @@ const
   -- Age checks and partner commands run in copies of this model with two packets (see run_models.sh)
   AGE_CHECKS : false;
   PARTNER : false;
+  -- Poisoned lines run in a copy of the partner model without kills, reissues or read errors
+  POISON : false;
+  FAULTS : true;
 
   FIX_DR1 : true;
   FIX_DR2 : true;
@@ -37,6 +40,9 @@ const
   FIX_ONE_LOCK : true;
   FIX_MARKER_CHECK : true;
   FIX_MARKER_KEEP : true;
+  FIX_POISON_PAIR : true;
+  FIX_RELEARN_PAIR : true;
+  FIX_POISON_KEEP : true;
 
 type
   Flow : 0..NFLOW-1;
@@ -68,6 +74,7 @@ type
     ver : Ver;
     slot : Slot;
     reply : boolean;
+    poison : boolean;
   end;
 
   SlotWord : record
@@ -82,9 +89,10 @@ type
     key : Key;
     ver : Ver;
     reply : boolean;
+    poison : boolean;
   end;
 
-  Status : enum { FOUND, INSERTED, NOT_FOUND, TABLE_FULL, LOOKUP_ERROR };
+  Status : enum { FOUND, INSERTED, NOT_FOUND, TABLE_FULL, LOOKUP_ERROR, POISONED };
   Disp : enum { D_WRITE, D_DISCARD, D_INSERT, D_DELETE, D_RELEARN, D_KILL };
   Handoff : enum { H_LINE, H_NO_ENTRY, H_RELOOKUP };
   PktState : enum { P_IDLE, P_PARSE, P_LOCK_READ, P_WAIT, P_LOOKUP, P_READY,
@@ -144,6 +152,7 @@ type
     held_hand : Handoff;
     held_line : Line;
     after : array [Pkt] of boolean;
+    clean : boolean;
   end;
 
   Thread : record
@@ -215,6 +224,9 @@ var
   ref_exists : array [Key] of boolean;
   ref_ver : array [Flow] of Ver;
   ref_reply : array [Key] of boolean;
+  ref_poison : array [Key] of boolean;
+  -- Set for a key once a packet whose done asked for a pair onto it has left the block
+  pair_left : array [Flow] of boolean;
 
 -- Helpers
 
@@ -483,8 +495,13 @@ begin
   case FOUND, INSERTED:
     assert ctx[p].line.key = f "packet received another flow's state";
     assert ref_exists[f] "packet received state of a deleted flow";
+    assert !ref_poison[f] "packet received the lost line of a poisoned flow as found";
     assert ctx[p].line.ver = ref_ver[f] "packet received stale state";
     assert ctx[p].line.reply = ref_reply[f] "packet received a line whose reply marker was changed";
+  case POISONED:
+    assert ctx[p].line.key = f "packet received another flow's state";
+    assert ref_exists[f] "packet received state of a deleted flow";
+    assert ref_poison[f] "flow dispatched as POISONED after it was relearned";
   case NOT_FOUND:
     assert !ref_exists[f] "existing flow dispatched as NOT_FOUND";
     assert !ctx[p].syn "TCP SYN dispatched as NOT_FOUND and not inserted";
@@ -511,6 +528,7 @@ begin
   ref_exists[f] := true;
   ref_ver[f] := ref_ver[f] + 1;
   ref_reply[f] := reply;
+  ref_poison[f] := false;
 end;
 
 -- A partner command that ran must be seen by every packet of its key that arrived after
@@ -544,6 +562,11 @@ begin
   ctx[p].status := s;
   if s = FOUND | s = INSERTED then
     ctx[p].line := l;
+
+    -- A line with its poison bit set is answered POISONED, also when a handoff passes it on
+    if POISON & l.poison then
+      ctx[p].status := POISONED;
+    end;
   else
     undefine ctx[p].line;
   end;
@@ -553,6 +576,9 @@ begin
     for q : Pkt do
       ctx[p].after[q] := false;
     end;
+    assert !(ctx[p].clean & ctx[p].status = POISONED)
+      "reply entry still poisoned after a pair onto it had left";
+    ctx[p].clean := false;
   end;
 
   -- The age check and a partner command decide on the state they read instead of running on a thread
@@ -741,6 +767,9 @@ begin
 
   -- Write the reorder record, after which the packet may leave the block
   ctx[p].recorded := true;
+  if POISON & c = C_PAIR then
+    pair_left[partner(f)] := true;
+  end;
 end;
 
 -- Without the fix the command enters the lock stage some time after the reorder record
@@ -800,6 +829,33 @@ ruleset p : Pkt do
       m.flow := k;
       send_update(p, m, k);
 
+    -- The entry is relearned as a reply entry, whatever marker the lost line held
+    elsif ctx[p].command = C_PAIR & s = POISONED then
+      assert ref_ver[k] < MAXVER "version counter overflow";
+      ref_ver[k] := ref_ver[k] + 1;
+      ref_reply[k] := true;
+      ref_poison[k] := false;
+      n := l;
+      n.ver := ref_ver[k];
+      n.reply := true;
+      if FIX_POISON_PAIR then
+        n.poison := false;
+        msg(m, M_RETIRE_WRITE, p);
+        m.line := n;
+        send_update(p, m, k);
+        command_hand(p, H_LINE, n);
+
+      -- Without the fix the lost line's marker decides, as for a found entry, and a write
+      -- keeps the poison
+      elsif l.reply then
+        msg(m, M_RETIRE_WRITE, p);
+        m.line := n;
+        send_update(p, m, k);
+        command_hand(p, H_LINE, n);
+      else
+        command_hand(p, H_LINE, l);
+      end;
+
     elsif ctx[p].command = C_PAIR & (l.reply | !FIX_MARKER_CHECK) then
       assert ref_reply[k] "pair replaced an original-direction entry";
       assert l.ver < MAXVER "version counter overflow";
@@ -812,16 +868,17 @@ ruleset p : Pkt do
       send_update(p, m, k);
       command_hand(p, H_LINE, n);
 
-    elsif ctx[p].command = C_UNPAIR & s = FOUND
+    elsif ctx[p].command = C_UNPAIR & (s = FOUND | s = POISONED)
           & (l.reply != ctx[p].own_reply | !FIX_MARKER_CHECK) then
       assert ref_reply[k] != ctx[p].own_reply "unpair deleted an entry of its own direction";
       ref_exists[k] := false;
+      ref_poison[k] := false;
       msg(m, M_DELETE, p);
       m.line := l;
       send_update(p, m, k);
       command_hand(p, H_NO_ENTRY, l);
 
-    elsif s = FOUND then
+    elsif s = FOUND | s = POISONED then
       command_hand(p, H_LINE, l);
     else
       command_hand(p, H_NO_ENTRY, l);
@@ -841,6 +898,7 @@ ruleset f : Flow; s : boolean do
     arrived := arrived + 1;
     ctx[p].flow := f;
     ctx[p].syn := s;
+    ctx[p].clean := POISON & pair_left[f];
     if PARTNER & p = 0 then
       first_flow := f;
     end;
@@ -906,8 +964,9 @@ ruleset expire : boolean do
     undefine ctx[NPKT].status;
     undefine ctx[NPKT].line;
     undefine ctx[NPKT].syn;
-    if expire & s = FOUND then
+    if expire & (s = FOUND | s = POISONED) then
       ref_exists[f] := false;
+      ref_poison[f] := false;
       msg(m, M_DELETE, NPKT);
       m.line := l;
       send(dsp_fsc, m);
@@ -1027,20 +1086,30 @@ begin
 end;
 
 -- Retire with a disposition. The retire read and the retire bus are not modelled.
-procedure retire(p : Pkt; d : Disp; bank : Line; c : Command);
+procedure retire(p : Pkt; d : Disp; bank : Line; asked : Command);
 var f : Flow;
     e : LockId;
     m : Msg;
     s : Status;
     l : Line;
+    c : Command;
 begin
   f := ctx[p].flow;
   e := ctx[p].lock;
   s := ctx[p].status;
   l := ctx[p].line;
+  c := asked;
+
+  -- Without the fix a relearn makes no partner command, and its record is written at once
+  if d = D_RELEARN & !FIX_RELEARN_PAIR then
+    if c = C_PAIR then
+      pair_left[partner(f)] := true;
+    end;
+    c := C_NO_COMMAND;
+  end;
   if c != C_NO_COMMAND then
     ctx[p].own_reply := false;
-    if s = FOUND | s = INSERTED then
+    if s = FOUND | s = INSERTED | s = POISONED then
       ctx[p].own_reply := l.reply;
     end;
   end;
@@ -1065,10 +1134,19 @@ begin
     end;
     retire_hand(p, H_LINE, bank, c);
 
+  case D_RELEARN:
+    assert ref_exists[f] "relearn of a flow that does not exist";
+    ref_ver[f] := bank.ver;
+    ref_poison[f] := false;
+    msg(m, M_RETIRE_WRITE, p);
+    m.line := bank;
+    send_update(p, m, f);
+    retire_hand(p, H_LINE, bank, c);
+
   case D_DISCARD:
     if s = LOOKUP_ERROR then
       retire_hand(p, H_RELOOKUP, l, c);
-    elsif s = FOUND | s = INSERTED then
+    elsif s = FOUND | s = INSERTED | s = POISONED then
       if FIX_DR2 then
         retire_hand(p, H_LINE, l, c);
       else
@@ -1080,6 +1158,7 @@ begin
 
   case D_DELETE:
     ref_exists[f] := false;
+    ref_poison[f] := false;
     msg(m, M_DELETE, p);
     m.line := l;
     send_update(p, m, f);
@@ -1106,14 +1185,15 @@ begin
   end;
 end;
 
--- Firmware completion and retire. Relearn takes the write path because poison is not modelled.
+-- Firmware completion and retire. Relearn is offered only after POISONED, with a write's version.
 ruleset p : Pkt; d : Disp; scratch : boolean; c : Command do
   rule "thread done"
-    ctx[p].st = P_RUN & d != D_KILL & d != D_RELEARN
+    ctx[p].st = P_RUN & d != D_KILL
     & (c = C_NO_COMMAND | (PARTNER & (c = C_UNPAIR | ctx[p].flow = 0)))
     & (((ctx[p].status = FOUND | ctx[p].status = INSERTED)
         & (d = D_WRITE | d = D_DELETE | d = D_DISCARD))
        | (ctx[p].status = NOT_FOUND & (d = D_INSERT | d = D_DISCARD))
+       | (ctx[p].status = POISONED & d = D_RELEARN)
        | d = D_DISCARD)
     & (!scratch | (!FIX_DR2 & d = D_DISCARD
                    & (ctx[p].status = FOUND | ctx[p].status = INSERTED)))
@@ -1123,10 +1203,11 @@ ruleset p : Pkt; d : Disp; scratch : boolean; c : Command do
     undefine bank;
 
     -- Model a discard that used the state words as scratch with a bumped version
-    if d = D_WRITE | scratch then
+    if d = D_WRITE | d = D_RELEARN | scratch then
       assert ctx[p].line.ver < MAXVER "version counter overflow";
       bank := ctx[p].line;
       bank.ver := ctx[p].line.ver + 1;
+      bank.poison := false;
 
       -- Without the fix the retire line is built without the reply marker
       if !FIX_MARKER_KEEP then
@@ -1142,7 +1223,7 @@ end;
 -- Watchdog kill
 ruleset p : Pkt do
   rule "kill"
-    errors < ERROR_BUDGET & ctx[p].st = P_RUN
+    FAULTS & errors < ERROR_BUDGET & ctx[p].st = P_RUN
   ==>
   var bank : Line;
   begin
@@ -1155,7 +1236,7 @@ end;
 -- Engine parity error and reissue
 ruleset p : Pkt do
   rule "engine fail"
-    errors < ERROR_BUDGET & ctx[p].st = P_RUN
+    FAULTS & errors < ERROR_BUDGET & ctx[p].st = P_RUN
   ==>
   var l : Line;
   begin
@@ -1189,6 +1270,11 @@ begin
     if way[v].valid & way[v].dirty then
       msg(m, M_WRITE_BACK, 0);
       m.line := way[v].line;
+
+      -- Without the fix an evicted line loses its poison bit
+      if !FIX_POISON_KEEP then
+        m.line.poison := false;
+      end;
       send(fsc_flk, m);
     end;
     way[v].valid := true;
@@ -1406,6 +1492,7 @@ begin
       l.ver := ref_ver[f];
       l.slot := s;
       l.reply := ctx[p].command = C_PAIR;
+      l.poison := false;
       claim[s].st := C_ENTRY;
       claim[s].key := f;
       claim[s].deleted := false;
@@ -1508,7 +1595,7 @@ end;
 ruleset r : RdId; slverr : boolean do
   rule "flk read return"
     rd[r].busy & fq_free()
-    & (!slverr | (errors < ERROR_BUDGET & !ctx[rd[r].pkt].flk_insert))
+    & (!slverr | (FAULTS & errors < ERROR_BUDGET & !ctx[rd[r].pkt].flk_insert))
   ==>
   var p : Pkt;
       f : Flow;
@@ -1554,6 +1641,7 @@ ruleset r : RdId; slverr : boolean do
             e.key := wb[i].line.key;
             e.ver := wb[i].line.ver;
             e.reply := wb[i].line.reply;
+            e.poison := wb[i].line.poison;
           end;
         end;
       end;
@@ -1605,6 +1693,7 @@ ruleset r : RdId; slverr : boolean do
         l.ver := e.ver;
         l.slot := id;
         l.reply := e.reply;
+        l.poison := e.poison;
         fill(p, FOUND, l);
       else
         fill(p, NOT_FOUND, l);
@@ -1635,6 +1724,7 @@ ruleset i : WbId do
       dram_entry[s].key := wb[i].line.key;
       dram_entry[s].ver := wb[i].line.ver;
       dram_entry[s].reply := wb[i].line.reply;
+      dram_entry[s].poison := wb[i].line.poison;
 
       -- Issue the slot write of an insert only after its entry line has landed
       if wb[i].claim then
@@ -1741,6 +1831,28 @@ invariant "cached copy is never older than a pending write"
     -> (wb[i].line.key != way[v].line.key | wb[i].line.ver <= way[v].line.ver)
   end end;
 
+-- The newest copy of flow f once everything has drained: its cache line, else the DRAM entry
+-- that its slot names
+function table_matches(f : Flow) : boolean;
+var v : WaySel;
+begin
+  v := way_of(f);
+  if v != NWAY then
+    return ref_exists[f] & way[v].line.poison = ref_poison[f]
+           & (ref_poison[f] | (way[v].line.ver = ref_ver[f] & way[v].line.reply = ref_reply[f]));
+  end;
+  for s : Slot do
+    if dram_bucket[s].valid & dram_bucket[s].sig = f then
+      return ref_exists[f] & dram_entry[s].poison = ref_poison[f]
+             & (ref_poison[f] | (dram_entry[s].ver = ref_ver[f] & dram_entry[s].reply = ref_reply[f]));
+    end;
+  end;
+  return !ref_exists[f];
+end;
+
+invariant "table matches the reference at quiescence"
+  (POISON & quiescent()) -> forall f : Flow do table_matches(f) end;
+
 invariant "nothing leaks at quiescence"
   quiescent()
   -> ((forall e : LockId do !lck[e].valid end)
@@ -1751,12 +1863,14 @@ invariant "nothing leaks at quiescence"
 
 -- Initial tables: each flow is absent, in DRAM, or cached dirty over an older DRAM copy
 
-ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2; reply_b : boolean do
+ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2; reply_b : boolean;
+        poison_a : boolean; poison_b : boolean do
   startstate "init"
   var a : 0..2;
       b : 0..2;
       next : Slot;
       reply : boolean;
+      lost : boolean;
   begin
     -- With partner commands flow B may start as a stale reply entry or as another connection's original
     reply := PARTNER & reply_b;
@@ -1786,6 +1900,7 @@ ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2; reply_
       ctx[p].recorded := false;
       ctx[p].reused := false;
       ctx[p].held := NLOCK;
+      ctx[p].clean := false;
       for q : Pkt do
         ctx[p].after[q] := false;
       end;
@@ -1833,9 +1948,11 @@ ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2; reply_
     for k : Key do
       ref_exists[k] := false;
       ref_reply[k] := false;
+      ref_poison[k] := false;
     end;
     for f : Flow do
       ref_ver[f] := 0;
+      pair_left[f] := false;
     end;
 
     -- Place the third flow in the last slot
@@ -1846,21 +1963,25 @@ ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2; reply_
       dram_entry[NSLOT - 1].key := NFLOW;
       dram_entry[NSLOT - 1].ver := 0;
       dram_entry[NSLOT - 1].reply := false;
+      dram_entry[NSLOT - 1].poison := false;
       ref_exists[NFLOW] := true;
     end;
 
-    -- Place flows A and B
+    -- Place flows A and B. A poisoned flow's newest copy has its poison bit set.
     next := 0;
     for f : Flow do
       if (f = 0 & a > 0) | (f = 1 & b > 0) then
+        lost := POISON & ((f = 0 & poison_a) | (f = 1 & poison_b));
         dram_bucket[next].valid := true;
         dram_bucket[next].sig := f;
         dram_entry[next].valid := true;
         dram_entry[next].key := f;
         dram_entry[next].ver := 0;
         dram_entry[next].reply := f = 1 & reply;
+        dram_entry[next].poison := false;
         ref_exists[f] := true;
         ref_reply[f] := f = 1 & reply;
+        ref_poison[f] := lost;
         if (f = 0 & a = 2) | (f = 1 & b = 2) then
           way[0].valid := true;
           way[0].pin := false;
@@ -1869,7 +1990,10 @@ ruleset aliased : boolean; third : boolean; init_a : 0..2; init_b : 0..2; reply_
           way[0].line.slot := next;
           way[0].line.ver := 1;
           way[0].line.reply := f = 1 & reply;
+          way[0].line.poison := lost;
           ref_ver[f] := 1;
+        else
+          dram_entry[next].poison := lost;
         end;
         if next + 1 < NSLOT then
           next := next + 1;

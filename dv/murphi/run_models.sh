@@ -6,7 +6,7 @@ model_dir="$(cd "$(dirname "$0")" && pwd)"
 build_dir="${1:-build/model}"
 threads="${KN_MODEL_THREADS:-4}"
 jobs="${KN_MODEL_JOBS:-2}"
-models="${KN_MODELS:-kn_protocol kn_protocol_age kn_protocol_partner kn_pipeline kn_pipeline_partner}"
+models="${KN_MODELS:-kn_protocol kn_protocol_age kn_protocol_partner kn_protocol_poison kn_pipeline kn_pipeline_partner}"
 mkdir -p "$build_dir"
 build_dir="$(cd "$build_dir" && pwd)"
 
@@ -23,6 +23,7 @@ declare -A deadlock=(
   [kn_protocol]=stuck
   [kn_protocol_age]=stuck
   [kn_protocol_partner]=stuck
+  [kn_protocol_poison]=stuck
   [kn_pipeline]=stuttering
   [kn_pipeline_partner]=stuttering
 )
@@ -30,12 +31,14 @@ declare -A fixes=(
   [kn_protocol]="FIX_DR1 FIX_DR2 FIX_DR3 FIX_DR4 FIX_DR7 FIX_DR9 FIX_DR12 FIX_CLAIM_VISIBLE FIX_DELETE_HOLD FIX_DELETE_CLAIM FIX_RELOOKUP FIX_KEY_COMPARE"
   [kn_protocol_age]="FIX_AGE_LOCK FIX_AGE_HANDOFF FIX_RELOOKUP"
   [kn_protocol_partner]="FIX_PARTNER_LOCK FIX_PARTNER_EARLY FIX_PARTNER_CONTEXT FIX_ONE_LOCK FIX_MARKER_CHECK FIX_MARKER_KEEP FIX_KEY_COMPARE FIX_RELOOKUP"
+  [kn_protocol_poison]="FIX_POISON_PAIR FIX_RELEARN_PAIR FIX_POISON_KEEP"
   [kn_pipeline]="FIX_DR1 FIX_DR2 FIX_DR3 FIX_DR4 FIX_DR9 FIX_DR12 FIX_KEY_COMPARE"
   [kn_pipeline_partner]="FIX_PARTNER_EARLY"
 )
 
 # The age-check model is the message model with age checks on and two packets. The partner
-# models switch partner commands on, the message model with two packets and no errors.
+# models switch partner commands on, the message model with two packets and no errors. The
+# poison model is the partner message model with poisoned flows.
 source_of() {
   case "$1" in
     kn_protocol_age)
@@ -44,6 +47,10 @@ source_of() {
       ;;
     kn_protocol_partner)
       sed 's/^  PARTNER : false;/  PARTNER : true;/; s/^  NPKT : 3;/  NPKT : 2;/; s/^  ERROR_BUDGET : 1;/  ERROR_BUDGET : 0;/' \
+        "$model_dir/kn_protocol.m"
+      ;;
+    kn_protocol_poison)
+      sed 's/^  PARTNER : false;/  PARTNER : true;/; s/^  POISON : false;/  POISON : true;/; s/^  FAULTS : true;/  FAULTS : false;/; s/^  NPKT : 3;/  NPKT : 2;/; s/^  ERROR_BUDGET : 1;/  ERROR_BUDGET : 0;/' \
         "$model_dir/kn_protocol.m"
       ;;
     kn_pipeline_partner)
@@ -76,7 +83,7 @@ for model in $models; do
 done
 
 # Every derived model must differ from its source
-for derived in kn_protocol_age:kn_protocol kn_protocol_partner:kn_protocol kn_pipeline_partner:kn_pipeline; do
+for derived in kn_protocol_age:kn_protocol kn_protocol_partner:kn_protocol kn_protocol_poison:kn_protocol kn_pipeline_partner:kn_pipeline; do
   model="${derived%%:*}"
   if [ -f "$build_dir/$model.m" ] && cmp -s "$model_dir/${derived#*:}.m" "$build_dir/$model.m"; then
     echo "model: $model was not derived"

@@ -216,7 +216,7 @@ case is in its test plan.
      - A poisoned reply entry could not be relearned from the reply side, because the inside address lives only in the poisoned line, and a relearn of the original made no pair.
      - Serious
      - A ``relearn`` may carry a ``pair``, which replaces a poisoned reply entry.
-     - ``make test-fs`` case ``partner_relearn_pair`` (a relearn of a poisoned original carries a pair that replaces the poisoned reply entry). The partner model runs leave poison out.
+     - ``make model`` run ``kn_protocol_poison`` (variants ``kn_protocol_poison_no_relearn_pair`` and ``kn_protocol_poison_no_poison_pair`` fail: a relearn that makes no pair, and a pair that decides on the lost line's marker, leave the reply entry poisoned). ``make test-fs`` case ``partner_relearn_pair`` (a relearn of a poisoned original carries a pair that replaces the poisoned reply entry).
    * - T-10
      - A paired insert became visible about 190 cycles after the SYN had left, so an early SYN-ACK was NOT_FOUND in the block but forwarded by the model.
      - Serious

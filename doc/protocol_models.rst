@@ -10,7 +10,8 @@ time, with every table that path reads and writes. A third run, ``kn_protocol_ag
 message model with age checks switched on and two packets instead of three, which
 ``run_models.sh`` derives from ``kn_protocol.m`` with ``sed``. Two more runs,
 ``kn_protocol_partner`` and ``kn_pipeline_partner``, switch on the partner commands of
-translated flows in each model in the same way. Both follow the hazard rules of the
+translated flows in each model in the same way, and ``kn_protocol_poison`` adds poisoned
+flows to the partner message model. Both models follow the hazard rules of the
 architecture specification (section "Flow state"), add no stall or bypass of their own, and
 settle each question that the rules leave open as listed under "Decisions the specification
 must record".
@@ -79,6 +80,9 @@ the receiving state does not expect stops the check with an ``error`` statement.
    * - Age checks
      - only in ``kn_protocol_age``, which has 2 packets: at most one check per run, in place
        of the error
+   * - Poison
+     - only in ``kn_protocol_poison``, which has 2 packets and no errors: either flow may
+       start poisoned
 
 With ``AGE_CHECKS`` on, an age check of either flow may enter the lock stage whenever no
 packet is offered, in place of the run's one error. A check whose flow's lock is held is
@@ -136,6 +140,40 @@ without auto-insert, and then decides:
 
 The command then hands the partner key's lock on and frees the context. The lock handoff
 follows the same rules as a packet's retire, with the line that the command left.
+
+Poisoned flows
+~~~~~~~~~~~~~~
+
+``kn_protocol_poison`` is ``kn_protocol_partner`` with ``POISON`` set and ``FAULTS``
+cleared. Every line and entry line carries a poison bit, and the reference keeps each flow's
+poison beside its version and marker. Either flow may start poisoned, in DRAM or in its
+dirty cache line, and flow B may then be a stale reply entry or the original entry of
+another connection. No poison arises during the run, and there are no kills, reissues or
+read errors.
+
+A lookup or a handoff that meets a line with its poison bit set answers ``POISONED`` with
+that line. Firmware may retire a ``POISONED`` packet with ``relearn`` or ``discard``, with a
+partner command as after any other status. A ``relearn`` writes the whole line
+with the poison bit clear, as a ``write`` does otherwise, and hands the new line on. An
+eviction writes the line to DRAM with its poison bit. The partner command decides as in
+the table above, with these rows added:
+
+.. list-table:: Partner command outcomes on a poisoned entry
+   :header-rows: 1
+
+   * - Command
+     - Lookup
+     - Update
+   * - ``pair``
+     - ``POISONED``, either marker
+     - Relearn of the pair line, with the marker set and the poison bit clear
+   * - ``unpair``
+     - ``POISONED``, marker differs from the retiring flow's
+     - Delete
+
+With ``AGE_CHECKS`` also set, an age check treats a ``POISONED`` answer as found and
+deletes only its own key's entry when it expires it. The run that ``make model`` makes
+leaves age checks out (see "What the models leave out").
 
 Pipeline model
 --------------
@@ -240,6 +278,16 @@ What the models check
    * - One entry per key
      - Invariant: no two slots of the bucket hold one key, counting a live claim and the newest
        queued slot write as the slot's value.
+   * - Poison
+     - A packet or command is dispatched ``POISONED`` exactly when the reference has its flow
+       poisoned, and never ``FOUND`` then. A flow B packet that arrives after a flow A packet
+       whose ``done`` asked for a ``pair`` has left the block must not be dispatched
+       ``POISONED``.
+   * - Table at the end
+     - In ``kn_protocol_poison``, invariant: when every packet has retired and every queue is
+       empty, each flow's newest copy (its cache line, else the DRAM entry that its slot names)
+       exists exactly when the reference says so, has the reference's poison bit, and, unless
+       poisoned, the reference's version and marker.
 
 Every rule either advances a packet, drains a queue or, in the pipeline model, is an idle
 cycle, so the models have no cycles of states other than idle ones. A rumur ``liveness``
@@ -285,6 +333,11 @@ other builds at the same time.
      - 4,185,435
      - 61 s
      - No error
+   * - ``kn_protocol_poison``
+     - 2,024,046
+     - 5,771,239
+     - 312 s
+     - No error
 
 The whole target, with the 21 verifiers generated and compiled, took 5 minutes 15 seconds and
 reported 21 passed, 0 failed. After the age checks were added it reported 25 passed, 0 failed,
@@ -306,6 +359,11 @@ explored in exactly the state counts above (12,843,807 states in 3,178 s on two 
 in 98 s on two threads with no error. The whole ``make model`` target was not run again at
 that load, because generating and compiling one verifier of the message model took about
 13 minutes.
+
+``kn_protocol_poison`` was measured with ``make model`` and ``KN_MODELS=kn_protocol_poison``
+on two threads (``KN_MODEL_THREADS=2``) at a load average between 20 and 25. It reported
+4 passed, 0 failed. Its three variants stopped within 9 seconds and 81,000 states. Run by
+hand a little earlier, at a load average near 15, the same model took 192 s.
 
 Each variant stops at the first violation that rumur's breadth-first search meets, so the
 counterexample is the shortest one and not always the case in the design review.
@@ -433,6 +491,28 @@ and 64,000 states.
      - A SYN dispatched as ``NOT_FOUND``, as in the message model
      - Not modelled
 
+``kn_protocol_poison`` switches off the fixes below, one per variant. Each counterexample is
+the shortest one and is given as a case in "Directed tests".
+
+.. list-table:: Poison variants
+   :header-rows: 1
+
+   * - Constant
+     - Rule it switches off
+     - ``kn_protocol_poison`` reports
+   * - ``FIX_POISON_PAIR``
+     - A ``pair`` whose lookup answers ``POISONED`` relearns the entry, whatever its marker
+     - Flow dispatched as ``POISONED`` after it was relearned: the ``pair`` read the marker of
+       the lost line, found it clear and failed
+   * - ``FIX_RELEARN_PAIR``
+     - A ``relearn`` may carry a ``pair``
+     - Reply entry still poisoned after a ``pair`` onto it had left: the ``relearn`` of the
+       poisoned original made no command
+   * - ``FIX_POISON_KEEP``
+     - An evicted line is written to DRAM with its poison bit
+     - Lost line of a poisoned flow received as found: the eviction dropped the poison bit, and
+       the next lookup was served from the write buffer
+
 With ``FIX_DR2`` off and the scratch case removed, the pipeline model also finds the lost
 write of the design review. P1 hands its written line only to the waiter P2, P2's engine
 fails, and the reissued P2 reads the older line from the cache.
@@ -514,6 +594,16 @@ as stated here, and the specification must record them.
     whose partner key is ``NOT_FOUND`` changes nothing.
 22. A partner command whose lookup ends with ``LOOKUP_ERROR`` fails, and its head waiter looks
     up on its own. The model has this path, but the partner run injects no errors.
+23. A ``relearn`` that carries a ``pair`` is a partner command like any other. Its own lock
+    passes on with the relearned line, and its reorder record waits until the command has
+    entered the lock stage.
+24. An ``unpair`` whose partner lookup answers ``POISONED`` deletes the entry when the marker
+    of the poisoned line differs from the retiring flow's, as for a found entry. The
+    specification says that the marker of a lost line cannot be read, yet this rule and the
+    retire line of a ``relearn`` (which keeps the dispatched line's marker) both read it. The
+    model keeps the marker of a poisoned line intact, so it does not check either case, and
+    the specification must say which marker a ``relearn`` of a ``POISONED`` line writes and
+    what an ``unpair`` of a ``POISONED`` entry does.
 
 The pipeline model also found that, with the lock release passing through the lock pipeline
 before the next owner's state lookup, a state lookup never meets a retire of its own flow on
@@ -523,7 +613,10 @@ still searched first, because a different retire timing in the RTL would need it
 What the models leave out
 -------------------------
 
-* Poison, ECC errors and scrub rewrites (hazard rule 7). Relearn takes the write path.
+* Poison outside ``kn_protocol_poison``, and in that run poison that arises during the run
+  (a flow is poisoned only in the initial state), a ``write`` or ``delete`` of a
+  ``POISONED`` packet, and a poisoned line whose reply marker is unreadable. ECC errors and
+  scrub rewrites (hazard rule 7) are not modelled.
 * The ALIAS status. Flows have distinct cache tags and bucket signatures.
 * Meters, the reorder buffer and the retire read.
 * Age checks in the three-packet message model and in the pipeline model. Checking them with
@@ -542,15 +635,19 @@ What the models leave out
   environment event happens per cycle.
 * More than one error per run.
 * In the partner runs, errors, kills, reissues and age checks, two packets of one flow in
-  the message model, the counting and logging of a failed ``pair``, a packet that emits no
-  result word, and poison, so a ``relearn`` with a ``pair`` (design review row T-9) is not
-  modelled. A fourth flow of the partner key's bucket is not modelled either, so a full
-  bucket is only the third flow's slot beside flow A's. With each packet free to be of either
+  the message model, the counting and logging of a failed ``pair``, and a packet that emits
+  no result word. Poison, and with it a ``relearn`` that carries a ``pair`` (design review
+  row T-9), is only in ``kn_protocol_poison``. A fourth flow of the partner key's bucket is
+  not modelled either, so a full bucket is only the third flow's slot beside flow A's. With each packet free to be of either
   flow and one error per run, the partner message model had passed 6,800,000 states after
   nine minutes with its search still growing, so it was cut to this size. With age checks and
   one error per run added back to the cut model (and channels of 10 messages, which they
   need), it passed 8,800,000 states in six and a half minutes on two threads with its queue
-  still growing, so the partner run leaves age checks out as well.
+  still growing, so the partner run leaves age checks out as well. ``kn_protocol_poison``
+  with age checks (one check per run, channels of 10 messages) was stopped after 31 minutes
+  on two threads at a load average near 35, with 11,170,000 states explored and 560,000
+  still queued, so it leaves them out too. Neither the aging class of a reply entry nor an
+  age check racing a partner command is therefore checked by a model.
 
 Directed tests
 --------------
@@ -677,3 +774,23 @@ place.
      - B an original-direction entry in DRAM
      - P0 (A) retires with a ``pair``
      - B's entry is unchanged and the ``pair`` is counted as failed
+   * - ``kn_dsp``
+     - ``pair`` onto a poisoned entry
+     - A absent, B an original-direction entry cached dirty and poisoned
+     - P0 (A, no SYN) is dispatched NOT_FOUND and retires ``discard`` with a ``pair``, and
+       P1 (B) arrives once P0's reorder record is written
+     - The ``pair`` relearns B, and P1 is dispatched ``HIT`` with the pair line, the reply
+       marker set and the poison bit clear. The ``pair`` is not counted as failed.
+   * - ``kn_dsp``
+     - ``relearn`` with a ``pair`` (T-9)
+     - A poisoned in DRAM, B an original-direction entry cached dirty and poisoned
+     - P0 (A) is dispatched ``POISONED`` and retires ``relearn`` with a ``pair``, and P1 (B)
+       arrives once P0's reorder record is written
+     - P1 queues behind the ``pair`` and is dispatched ``HIT`` with the pair line, the reply
+       marker set and the poison bit clear
+   * - ``kn_fsc``
+     - Poison kept through an eviction
+     - A absent, B cached dirty and poisoned
+     - P0 (A, SYN) is auto-inserted, and its line evicts B's to the write buffer. P1 (B)
+       misses, and its entry read is served from the write buffer.
+     - P1 is dispatched ``POISONED``

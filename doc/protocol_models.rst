@@ -646,7 +646,8 @@ What the models leave out
   still growing, so the partner run leaves age checks out as well. ``kn_protocol_poison``
   with age checks (one check per run, channels of 10 messages) was stopped after 31 minutes
   on two threads at a load average near 35, with 11,170,000 states explored and 560,000
-  still queued, so it leaves them out too. Neither the aging class of a reply entry nor an
+  still queued. That is far past the five minutes allowed even on an idle machine, so it
+  leaves them out too. Neither the aging class of a reply entry nor an
   age check racing a partner command is therefore checked by a model.
 
 Directed tests

@@ -365,6 +365,49 @@ on two threads (``KN_MODEL_THREADS=2``) at a load average between 20 and 25. It 
 4 passed, 0 failed. Its three variants stopped within 9 seconds and 81,000 states. Run by
 hand a little earlier, at a load average near 15, the same model took 192 s.
 
+The whole target was run once more with ``KN_MODEL_THREADS=2`` and ``KN_MODEL_JOBS=1``, on
+the models as they were before ``kn_protocol_poison`` was added, at a load average between
+10 and 36. Generating and compiling its 36 verifiers took 120 minutes. Each verifier was
+also run by hand from the build folder as soon as it was built, on the same two threads.
+Every model with all its fixes found no error, and every variant stopped with a violation.
+
+.. list-table:: Runs on two threads, from the build folder of ``make model``
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Check time
+     - Load average (approximate)
+   * - ``kn_protocol``
+     - 12,843,807
+     - 2,803 s
+     - 20 to 35
+   * - ``kn_protocol_age``
+     - 2,516,659
+     - 439 s
+     - 15 to 30
+   * - ``kn_protocol_partner``
+     - 1,167,370
+     - 91 s
+     - 10 to 20
+   * - ``kn_pipeline``
+     - 212,862
+     - 10 s
+     - about 10
+   * - ``kn_pipeline_partner``
+     - 740,059
+     - 48 s
+     - about 10
+
+The variants stopped within 121 seconds and 601,000 states, except
+``kn_protocol_no_dr12``, which needed 1,901,535 states and 528 s at a load near 30. Two of
+them met a different first violation from the one given in the tables below, because the
+search order depends on the thread count: ``kn_protocol_no_delete_claim`` stopped at the
+invariant "one entry per key", and ``kn_pipeline_no_dr4`` at stale state. After the poison
+constants were added, rumur run by hand on the changed model explored exactly the same
+states in ``kn_protocol`` (960 s on two threads at a load average near 12),
+``kn_protocol_age`` and ``kn_protocol_partner`` with no error.
+
 Each variant stops at the first violation that rumur's breadth-first search meets, so the
 counterexample is the shortest one and not always the case in the design review.
 

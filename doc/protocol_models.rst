@@ -366,47 +366,41 @@ on two threads (``KN_MODEL_THREADS=2``) at a load average between 20 and 25. It 
 hand a little earlier, at a load average near 15, the same model took 192 s.
 
 The whole target was run once more with ``KN_MODEL_THREADS=2`` and ``KN_MODEL_JOBS=1``, on
-the models as they were before ``kn_protocol_poison`` was added, at a load average between
-10 and 36. Generating and compiling its 36 verifiers took 120 minutes. Each verifier was
-also run by hand from the build folder as soon as it was built, on the same two threads.
-Every model with all its fixes found no error, and every variant stopped with a violation.
+the models as they were before ``kn_protocol_poison`` was added. It reported 36 passed,
+0 failed after 134 minutes, of which generating and compiling the 36 verifiers took 120
+minutes at a load average between 10 and 36. The checks ran at a load average near 10.
 
-.. list-table:: Runs on two threads, from the build folder of ``make model``
+.. list-table:: Whole target on two threads
    :header-rows: 1
 
    * - Model
      - States
      - Check time
-     - Load average (approximate)
    * - ``kn_protocol``
      - 12,843,807
-     - 2,803 s
-     - 20 to 35
+     - 547 s
    * - ``kn_protocol_age``
      - 2,516,659
-     - 439 s
-     - 15 to 30
+     - 88 s
    * - ``kn_protocol_partner``
      - 1,167,370
-     - 91 s
-     - 10 to 20
+     - 40 s
    * - ``kn_pipeline``
      - 212,862
      - 10 s
-     - about 10
    * - ``kn_pipeline_partner``
      - 740,059
-     - 48 s
-     - about 10
+     - 38 s
 
-The variants stopped within 121 seconds and 601,000 states, except
-``kn_protocol_no_dr12``, which needed 1,901,535 states and 528 s at a load near 30. Two of
-them met a different first violation from the one given in the tables below, because the
-search order depends on the thread count: ``kn_protocol_no_delete_claim`` stopped at the
-invariant "one entry per key", and ``kn_pipeline_no_dr4`` at stale state. After the poison
-constants were added, rumur run by hand on the changed model explored exactly the same
-states in ``kn_protocol`` (960 s on two threads at a load average near 12),
-``kn_protocol_age`` and ``kn_protocol_partner`` with no error.
+Every variant stopped within 64 seconds. ``kn_protocol_no_dr12`` needed the most states
+(1,897,741), and the others fewer than 620,000. The first violation depends on the thread
+count, so ``kn_protocol_no_delete_claim`` stopped at the invariant "one entry per key", not
+at the violation given in the table below. While the verifiers were being
+compiled, each was also run by hand from the build folder as soon as it was built, at a
+load average between 10 and 35, with the same outcomes (``kn_protocol`` took 2,803 s then).
+After the poison constants were added, rumur run by hand on the changed model explored
+exactly the same states in ``kn_protocol`` (960 s on two threads), ``kn_protocol_age`` and
+``kn_protocol_partner`` with no error.
 
 Each variant stops at the first violation that rumur's breadth-first search meets, so the
 counterexample is the shortest one and not always the case in the design review.

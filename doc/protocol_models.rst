@@ -336,7 +336,7 @@ other builds at the same time.
    * - ``kn_protocol_poison``
      - 2,024,046
      - 5,771,239
-     - 312 s
+     - 64 s
      - No error
 
 The whole target, with the 21 verifiers generated and compiled, took 5 minutes 15 seconds and
@@ -361,9 +361,9 @@ that load, because generating and compiling one verifier of the message model to
 13 minutes.
 
 ``kn_protocol_poison`` was measured with ``make model`` and ``KN_MODELS=kn_protocol_poison``
-on two threads (``KN_MODEL_THREADS=2``) at a load average between 20 and 25. It reported
-4 passed, 0 failed. Its three variants stopped within 9 seconds and 81,000 states. Run by
-hand a little earlier, at a load average near 15, the same model took 192 s.
+on two threads (``KN_MODEL_THREADS=2``). It reported 4 passed, 0 failed, and took 64 s at a
+load average near 7 and 312 s at a load average between 20 and 25. Its three variants
+stopped within 9 seconds and 81,000 states.
 
 The whole target was run once more with ``KN_MODEL_THREADS=2`` and ``KN_MODEL_JOBS=1``, on
 the models as they were before ``kn_protocol_poison`` was added. It reported 36 passed,

@@ -1100,7 +1100,11 @@ partner lookup sets the last-seen stamp of an existing entry of the partner key 
 retiring packet's stamp, as any lookup does, also when the ``pair`` then fails.
 
 A ``pair`` whose partner lookup answers ``POISONED`` relearns the entry with the partner line,
-whatever marker the lost line held, because that marker cannot be read. A ``pair`` into a
+whatever marker the lost line held, because that marker may be wrong. A ``POISONED`` answer
+carries the hardware byte as it was read. A ``relearn`` of a ``POISONED`` line keeps that
+byte's reply marker, and an ``unpair`` whose partner lookup answers ``POISONED`` deletes the
+entry when that marker differs from the retiring flow's, as for a found entry. When the error
+hit the hardware byte itself, both act on a marker that may be wrong. A ``pair`` into a
 full bucket also counts in ``TABLE_FULL``, as every insert that finds its bucket full does,
 and the waiter behind the command then looks up on its own. An ``unpair`` takes the retiring
 flow's marker from the line its packet was dispatched with, and a packet dispatched without

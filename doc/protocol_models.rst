@@ -635,12 +635,11 @@ as stated here, and the specification must record them.
     passes on with the relearned line, and its reorder record waits until the command has
     entered the lock stage.
 24. An ``unpair`` whose partner lookup answers ``POISONED`` deletes the entry when the marker
-    of the poisoned line differs from the retiring flow's, as for a found entry. The
-    specification says that the marker of a lost line cannot be read, yet this rule and the
-    retire line of a ``relearn`` (which keeps the dispatched line's marker) both read it. The
-    model keeps the marker of a poisoned line intact, so it does not check either case, and
-    the specification must say which marker a ``relearn`` of a ``POISONED`` line writes and
-    what an ``unpair`` of a ``POISONED`` entry does.
+    of the poisoned line differs from the retiring flow's, as for a found entry, and a
+    ``relearn`` of a ``POISONED`` line keeps the marker that the line was dispatched with. The
+    specification states both, and that the marker may be wrong when the error hit the
+    hardware byte. The model keeps the marker of a poisoned line intact, so it does not check
+    a wrong marker.
 
 The pipeline model also found that, with the lock release passing through the lock pipeline
 before the next owner's state lookup, a state lookup never meets a retire of its own flow on

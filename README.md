@@ -130,7 +130,7 @@ target when a listed case passes, so the list stays current.
 | `kn_fmo` after synthesis | 91,571 cells (18,553 flops), +662.4 ps | 0 or more at 1,739 ps | `synth-fmo` |
 | `kn_dsp` after synthesis | 189,341 cells (36,398 flops, 37 macros), +110.3 ps into flops, +136.7 ps into macro pins | 0 or more at 1,739 ps | `synth-dsp` |
 | `kn_pbuf` after synthesis | 38,299 cells (6,402 flops, 63 macros), +12.3 ps into flops, -417.4 ps into macro pins | 0 or more at 1,739 ps | `synth-pbuf` |
-| Partner-command models | message run 1,167,370 states (9 passed), pipeline run 740,059 states (2 passed), each variant fails | every fix holds, every variant fails | `model` (`KN_MODELS` set to the partner runs) |
+| Protocol models, the whole target on 2 threads | 36 runs passed, 0 failed: message model 12,843,807 states (547 s), age-check run 2,516,659, partner runs 1,167,370 and 740,059, poisoned-flow run 2,024,046, pipeline model 212,862; every one of the 31 variants with a fix off fails | every fix holds, every variant fails | `model` |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
 
 The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`
@@ -222,10 +222,11 @@ Missed targets and weaknesses:
   `kn_pbuf` misses 575 MHz by 417.4 ps into its link RAM's address pins (a buffer and a gate
   driving 40 and 16 loads before placement). No failing path has been fixed. `kn_rx` closes
   575 MHz by only 14.8 ps before placement.
-- `make formal-dsp` is a bounded proof to depth 13 at two entries. The whole `make model`
-  target was not rerun after the partner runs were added; the base message model took
-  3,178 s by hand on the loaded machine and found no error. The partner runs leave out age
-  checks, errors and poison, so the relearn of a poisoned reply entry has no model coverage.
+- `make formal-dsp` is a bounded proof to depth 13 at two entries. The partner runs of the
+  protocol models leave out age checks and errors, and the poisoned-flow run leaves out age
+  checks (with them it had not finished after 31 minutes), so no model checks aging classes
+  or age checks together with partner commands. The models keep the marker of a poisoned
+  line intact, so a marker that the error itself changed is not checked.
 - Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
   change reset values that are never observed, and their equivalence proofs did not finish.
 - `dv/fs/kn_fs_cases_partner.cpp` keeps its own copies of the setup helpers that the other

@@ -130,7 +130,7 @@ target when a listed case passes, so the list stays current.
 | `kn_fmo` after synthesis | 91,571 cells (18,553 flops), +662.4 ps | 0 or more at 1,739 ps | `synth-fmo` |
 | `kn_dsp` after synthesis | 189,341 cells (36,398 flops, 37 macros), +110.3 ps into flops, +136.7 ps into macro pins | 0 or more at 1,739 ps | `synth-dsp` |
 | `kn_pbuf` after synthesis | 38,299 cells (6,402 flops, 63 macros), +12.3 ps into flops, -417.4 ps into macro pins | 0 or more at 1,739 ps | `synth-pbuf` |
-| Protocol models, the whole target on 2 threads | 36 runs passed, 0 failed: message model 12,843,807 states (547 s), age-check run 2,516,659, partner runs 1,167,370 and 740,059, poisoned-flow run 2,024,046, pipeline model 212,862; every one of the 31 variants with a fix off fails | every fix holds, every variant fails | `model` |
+| Protocol models, the whole target on 2 threads | 36 runs passed, 0 failed: message model 12,843,807 states (547 s), age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails; the poisoned-flow run, added after, 2,024,046 states with its 3 variants failing (4 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS=kn_protocol_poison` |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
 
 The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`

@@ -4,7 +4,9 @@ BUILD_DIR ?= build
 RTL_DIR ?= rtl
 FLOW_HOME ?= /opt/orfs/flow
 
+SYN_BUILD = $(abspath $(BUILD_DIR))
 SYN_UNITS = fex dsp fsc flk cluster pbuf ord fmo tx csr err hif age
+SYN_BLOCK_UNITS = fsc flk eng dsp fmo cluster pbuf fex rx mtr ord tx csr err hif age
 SYN_TOP_UNITS = u_csr u_hif u_rx u_pbuf u_fex u_dsp u_fsc u_flk u_cluster u_mtr u_ord u_fmo u_tx u_age u_err
 SYN_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
              fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeram_256x128 fakeram_256x64 \
@@ -15,37 +17,57 @@ SYN_STA_LIBS = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_2
                  $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group)) \
                $(foreach macro,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 
-.PHONY: synth synth-sta $(addprefix synth-,$(SYN_UNITS)) $(addprefix synth-sta-,$(SYN_UNITS))
+syn_netlist = $(SYN_BUILD)/syn_$(1)/results/asap7/kn_$(1)/base/1_2_yosys.v
+syn_log = $(SYN_BUILD)/syn_$(1)/logs/asap7/kn_$(1)/base/1_2_yosys.log
 
-# Run the flow's synthesis, then slow-corner timing of the netlist: $(1) design, $(2) config
-# folder, $(3) work folder, $(4) instances to report one by one
-define kn_synth
-	@mkdir -p $(3)
-	@echo "synthesis of $(1) into $(3)"
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(2))/config.mk \
-	    KN_RTL_DIR=$(abspath $(RTL_DIR)) WORK_HOME=$(3) synth
-	$(call kn_sta,$(1),$(2),$(3),$(4))
-endef
+.PHONY: synth synth-sta synth-runs $(addprefix synth-,$(SYN_UNITS)) $(addprefix synth-sta-,$(SYN_UNITS)) \
+        $(addprefix synth-netlist-,$(SYN_BLOCK_UNITS) top)
 
+# Run the flow's synthesis of syn/$(1) up to the netlist. The flow's make skips a design whose
+# netlist is newer than its sources.
+$(addprefix synth-netlist-,$(SYN_BLOCK_UNITS) top): synth-netlist-%:
+	@mkdir -p $(SYN_BUILD)/syn_$*
+	@echo "synthesis of kn_$* into $(SYN_BUILD)/syn_$*"
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/$*)/config.mk \
+	    KN_RTL_DIR=$(abspath $(RTL_DIR)) WORK_HOME=$(SYN_BUILD)/syn_$* $(call syn_netlist,$*)
+
+# Time netlists at the slow corner: $(1) design, $(2) config folder, $(3) work folder,
+# $(4) instances to report one by one, $(5) netlists
 define kn_sta
 	@echo "slow-corner timing of $(1)"
-	KN_STA_TOP=$(1) KN_STA_LIBS="$(SYN_STA_LIBS)" KN_STA_UNITS="$(4)" \
-	    KN_STA_NETLIST=$(3)/results/asap7/$(1)/base/1_2_yosys.v \
+	@mkdir -p $(3)/reports/asap7/$(1)/base
+	KN_STA_TOP=$(1) KN_STA_LIBS="$(SYN_STA_LIBS)" KN_STA_UNITS="$(4)" KN_STA_NETLISTS="$(5)" \
 	    KN_STA_SDC=$(abspath $(2))/constraint.sdc \
 	    KN_STA_REPORT=$(3)/reports/asap7/$(1)/base/timing.rpt \
-	    sta -no_init -exit syn/sta.tcl
+	    sta -no_init -exit syn/sta.tcl > $(3)/reports/asap7/$(1)/base/timing.log 2>&1; \
+	    status=$$?; cat $(3)/reports/asap7/$(1)/base/timing.log; exit $$status
 	@echo "reports in $(3)/reports/asap7/$(1)/base"
 endef
 
-synth:
-	$(call kn_synth,kn_top,syn/top,$(abspath $(BUILD_DIR))/syn_top,$(SYN_TOP_UNITS))
+# Whole block: every unit flat in its own run, the glue of kn_top with the units as black boxes,
+# then one timing run over all netlists
+synth: synth-runs
+	$(call kn_sta,kn_top,syn/top,$(SYN_BUILD)/syn_top,$(SYN_TOP_UNITS),\
+	    $(foreach unit,top $(SYN_BLOCK_UNITS),$(call syn_netlist,$(unit))))
+	@echo "run times and peak memory of the synthesis runs"
+	@for unit in top $(SYN_BLOCK_UNITS); do \
+	    printf '%-8s ' $$unit; grep -h 'Elapsed time' $(SYN_BUILD)/syn_$$unit/logs/asap7/kn_$$unit/base/1_2_yosys.log \
+	    || echo 'no run time in the log'; done
 
-# Time an existing kn_top netlist again, for example after a change to the script
+synth-runs: $(addprefix synth-netlist-,$(SYN_BLOCK_UNITS) top)
+
+# Time an existing set of netlists again, for example after a change to the script
 synth-sta:
-	$(call kn_sta,kn_top,syn/top,$(abspath $(BUILD_DIR))/syn_top,$(SYN_TOP_UNITS))
+	$(call kn_sta,kn_top,syn/top,$(SYN_BUILD)/syn_top,$(SYN_TOP_UNITS),\
+	    $(foreach unit,top $(SYN_BLOCK_UNITS),$(call syn_netlist,$(unit))))
 
-$(addprefix synth-,$(SYN_UNITS)): synth-%:
-	$(call kn_synth,kn_$*,syn/$*,$(abspath $(BUILD_DIR))/syn_$*,)
+# One unit alone, with its own constraints. The cluster is timed with the engine's netlist.
+$(addprefix synth-,$(SYN_UNITS)): synth-%: synth-netlist-%
+	$(call kn_sta,kn_$*,syn/$*,$(SYN_BUILD)/syn_$*,,$(call syn_netlist,$*) \
+	    $(if $(filter cluster,$*),$(call syn_netlist,eng)))
+
+synth-cluster: synth-netlist-eng
 
 $(addprefix synth-sta-,$(SYN_UNITS)): synth-sta-%:
-	$(call kn_sta,kn_$*,syn/$*,$(abspath $(BUILD_DIR))/syn_$*,)
+	$(call kn_sta,kn_$*,syn/$*,$(SYN_BUILD)/syn_$*,,$(call syn_netlist,$*) \
+	    $(if $(filter cluster,$*),$(call syn_netlist,eng)))

@@ -1,7 +1,7 @@
 # Kalocsa-NPU designs in the ASAP7 reference flow
 #
-# A design config sets DESIGN_NAME and includes this file. It reads the whole kn_top file list,
-# and slang elaborates only the modules below DESIGN_NAME.
+# A design config sets DESIGN_NAME and KN_UNIT_FILES and includes this file. Slang elaborates
+# only the modules below DESIGN_NAME.
 
 KN_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 KN_RTL_DIR ?= $(abspath $(KN_SYN_DIR)/../../rtl)
@@ -9,8 +9,11 @@ KN_RTL_DIR ?= $(abspath $(KN_SYN_DIR)/../../rtl)
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-# Read the same file list as simulation, with the macro wrappers
-KN_TOP_SOURCES := $(shell sed -n 's/^\([a-z].*\.v\)$$/\1/p' $(KN_RTL_DIR)/kn_top.f)
+# Read the unit's own files from the file list of simulation, with the macro wrappers. The flow
+# runs a design again when one of these files is newer than its netlist, so a unit config names
+# only what its unit instantiates.
+KN_UNIT_FILES ?= %
+KN_TOP_SOURCES := $(filter $(KN_UNIT_FILES),$(shell sed -n 's/^\([a-z].*\.v\)$$/\1/p' $(KN_RTL_DIR)/kn_top.f))
 export VERILOG_FILES = $(addprefix $(KN_RTL_DIR)/,$(KN_TOP_SOURCES)) \
                        $(KN_RTL_DIR)/common/kn_ram_sp_macro.v $(KN_RTL_DIR)/common/kn_ram_1r1w_macro.v
 export VERILOG_INCLUDE_DIRS = $(addprefix $(KN_RTL_DIR)/,include common rx fex dsp fsc eng mtr ord ctl age)

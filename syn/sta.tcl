@@ -1,18 +1,25 @@
 # Slow-corner timing of a synthesized netlist
 
 set top $::env(KN_STA_TOP)
-set netlist $::env(KN_STA_NETLIST)
+set netlists $::env(KN_STA_NETLISTS)
 set report $::env(KN_STA_REPORT)
 set units $::env(KN_STA_UNITS)
 set unit_flop_pins [dict create]
+set unit_input_pins [dict create]
 
 # Read the slow-corner libraries and the macros
 puts "reading libraries"
 foreach lib $::env(KN_STA_LIBS) {
   read_liberty $lib
 }
-puts "reading $netlist"
-read_verilog $netlist
+foreach netlist $netlists {
+  if {![file exists $netlist]} {
+    puts "error: no netlist $netlist"
+    exit 1
+  }
+  puts "reading $netlist"
+  read_verilog $netlist
+}
 link_design $top
 read_sdc $::env(KN_STA_SDC)
 
@@ -80,6 +87,22 @@ foreach unit $units {
   dict set unit_flop_pins $unit [get_pins -of_objects $unit_flops -filter "direction == input && name == D"]
 }
 
+# Report the worst path that enters each unit from another unit or a port
+foreach unit $units {
+  set unit_inputs [get_pins $unit/* -filter "direction == input"]
+  dict set unit_input_pins $unit $unit_inputs
+  set path [find_timing_paths -path_delay max -through $unit_inputs -group_path_count 1]
+  if {[llength $path] == 0} {
+    puts [format "worst %-28s unconstrained" "into $unit"]
+    continue
+  }
+  set path [lindex $path 0]
+  puts [format "worst %-28s slack %8.1f ps  from %s  to %s" "into $unit" \
+    [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+
 # Write the full worst paths to the report
 report_checks -path_delay max -to $flop_inputs -group_path_count 10 -fields {fanout} -digits 1 > $report
 report_checks -path_delay max -to $macro_inputs -group_path_count 5 -fields {fanout} -digits 1 >> $report
@@ -89,6 +112,8 @@ foreach unit $units {
   if {[llength $unit_pins] > 0} {
     report_checks -path_delay max -to $unit_pins -group_path_count 1 -fields {fanout} -digits 1 >> $report
   }
+  report_checks -path_delay max -through [dict get $unit_input_pins $unit] -group_path_count 1 \
+    -fields {fanout} -digits 1 >> $report
 }
 report_tns -digits 1
 puts "worst paths in $report"

@@ -1,11 +1,8 @@
-# kn_top in the ASAP7 reference flow
+# kn_top glue in the ASAP7 reference flow, with every unit a black box
 export DESIGN_NAME = kn_top
 include $(dir $(DESIGN_CONFIG))../flow.mk
 
-# Keep each unit a module, so that each unit's paths can be reported by instance. Yosys still
-# maps each engine instance on its own. The area script of the technology mapping is used for the
-# full-size run to shorten it, because the flattened run with the speed script was still in
-# coarse synthesis after half an hour on the shared machine. The unit runs use the speed script
-# unless ABC_AREA=1 is given.
-export SYNTH_HIERARCHICAL = 1
-export ABC_AREA = 1
+# Each unit is synthesized flat in its own run, and timing links their netlists into this one.
+# A flat run of the whole block ran out of memory or did not finish technology mapping.
+export SYNTH_BLACKBOXES = kn_hif kn_rx kn_pbuf kn_fex kn_dsp kn_fsc kn_flk kn_cluster kn_mtr kn_ord \
+                          kn_fmo kn_tx kn_age kn_csr kn_err

@@ -18,7 +18,14 @@ SYN_STA_LIBS = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_2
                $(foreach macro,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 
 syn_netlist = $(SYN_BUILD)/syn_$(1)/results/asap7/kn_$(1)/base/1_2_yosys.v
-syn_log = $(SYN_BUILD)/syn_$(1)/logs/asap7/kn_$(1)/base/1_2_yosys.log
+syn_sta_netlist = $(SYN_BUILD)/syn_$(1)/results/asap7/kn_$(1)/base/1_2_yosys_sta.v
+SYN_STA_NETLISTS = $(call syn_sta_netlist,top) $(call syn_sta_netlist,cluster) \
+                   $(foreach unit,$(filter-out cluster,$(SYN_BLOCK_UNITS)),$(call syn_netlist,$(unit)))
+
+# Drop the parameter values of black-box instances, which OpenSTA cannot read. Yosys writes every
+# parameter and localparam of the module on such an instance.
+SYN_STRIP_PARAMS = /^  kn_[a-z_]* \#($$/,/^  ) /{/\#($$/{s/ \#($$//;p;};/^  ) /{s/^  ) /    /;p;};d;}
+syn_strip = sed -e '$(SYN_STRIP_PARAMS)' $(call syn_netlist,$(1)) > $(call syn_sta_netlist,$(1))
 
 .PHONY: synth synth-sta synth-runs $(addprefix synth-,$(SYN_UNITS)) $(addprefix synth-sta-,$(SYN_UNITS)) \
         $(addprefix synth-netlist-,$(SYN_BLOCK_UNITS) top)
@@ -47,8 +54,9 @@ endef
 # Whole block: every unit flat in its own run, the glue of kn_top with the units as black boxes,
 # then one timing run over all netlists
 synth: synth-runs
-	$(call kn_sta,kn_top,syn/top,$(SYN_BUILD)/syn_top,$(SYN_TOP_UNITS),\
-	    $(foreach unit,top $(SYN_BLOCK_UNITS),$(call syn_netlist,$(unit))))
+	$(call syn_strip,top)
+	$(call syn_strip,cluster)
+	$(call kn_sta,kn_top,syn/top,$(SYN_BUILD)/syn_top,$(SYN_TOP_UNITS),$(SYN_STA_NETLISTS))
 	@echo "run times and peak memory of the synthesis runs"
 	@for unit in top $(SYN_BLOCK_UNITS); do \
 	    printf '%-8s ' $$unit; grep -h 'Elapsed time' $(SYN_BUILD)/syn_$$unit/logs/asap7/kn_$$unit/base/1_2_yosys.log \
@@ -58,16 +66,19 @@ synth-runs: $(addprefix synth-netlist-,$(SYN_BLOCK_UNITS) top)
 
 # Time an existing set of netlists again, for example after a change to the script
 synth-sta:
-	$(call kn_sta,kn_top,syn/top,$(SYN_BUILD)/syn_top,$(SYN_TOP_UNITS),\
-	    $(foreach unit,top $(SYN_BLOCK_UNITS),$(call syn_netlist,$(unit))))
+	$(call syn_strip,top)
+	$(call syn_strip,cluster)
+	$(call kn_sta,kn_top,syn/top,$(SYN_BUILD)/syn_top,$(SYN_TOP_UNITS),$(SYN_STA_NETLISTS))
 
 # One unit alone, with its own constraints. The cluster is timed with the engine's netlist.
 $(addprefix synth-,$(SYN_UNITS)): synth-%: synth-netlist-%
-	$(call kn_sta,kn_$*,syn/$*,$(SYN_BUILD)/syn_$*,,$(call syn_netlist,$*) \
+	$(call syn_strip,$*)
+	$(call kn_sta,kn_$*,syn/$*,$(SYN_BUILD)/syn_$*,,$(call syn_sta_netlist,$*) \
 	    $(if $(filter cluster,$*),$(call syn_netlist,eng)))
 
 synth-cluster: synth-netlist-eng
 
 $(addprefix synth-sta-,$(SYN_UNITS)): synth-sta-%:
-	$(call kn_sta,kn_$*,syn/$*,$(SYN_BUILD)/syn_$*,,$(call syn_netlist,$*) \
+	$(call syn_strip,$*)
+	$(call kn_sta,kn_$*,syn/$*,$(SYN_BUILD)/syn_$*,,$(call syn_sta_netlist,$*) \
 	    $(if $(filter cluster,$*),$(call syn_netlist,eng)))

@@ -21,6 +21,15 @@ foreach netlist $netlists {
   read_verilog $netlist
 }
 link_design $top
+
+# Fail on a module without a netlist, which the link turns into an empty black box
+set black_boxes [get_cells -hierarchical -filter "is_hierarchical == 0 && ref_name =~ kn_*" *]
+if {[llength $black_boxes] > 0} {
+  foreach cell $black_boxes {
+    puts "error: no netlist for [get_full_name $cell] ([get_property $cell ref_name])"
+  }
+  exit 1
+}
 read_sdc $::env(KN_STA_SDC)
 
 # Count cells, flops and macros

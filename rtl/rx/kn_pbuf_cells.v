@@ -194,6 +194,36 @@ module kn_pbuf_cells #(
   assign link_wr_cell  = ram_write_row;
   assign link_wr_code  = ram_write_link;
 
+  // Register the array port. Every address and enable bit drives all tiles of both arrays, so
+  // the arbitration ends at these flops and the array works one cycle behind it. The raw row
+  // is then taken from the array output unregistered, which keeps the read latency.
+  reg              port_read;
+  reg              port_write;
+  reg [ IDX_W-1:0] port_addr;
+  reg [ ROW_W-1:0] port_row;
+  reg [LINK_W-1:0] port_link;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_read  <= 1'b0;
+      port_write <= 1'b0;
+      port_addr  <= {IDX_W{1'b0}};
+    end else begin
+      port_read  <= ram_read;
+      port_write <= ram_write;
+      if (ram_read | ram_write) begin
+        port_addr <= ram_addr;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ram_write) begin
+      port_row  <= ram_write_data;
+      port_link <= ram_write_link;
+    end
+  end
+
   wire [ ROW_W-1:0] ram_row;
   wire [LINK_W-1:0] ram_link;
 
@@ -202,10 +232,10 @@ module kn_pbuf_cells #(
       .DEPTH(KN_CELLS)
   ) u_row_ram (
       .clk    (clk),
-      .rd_en  (ram_read),
-      .wr_en  (ram_write),
-      .addr   (ram_addr),
-      .wr_data(ram_write_data),
+      .rd_en  (port_read),
+      .wr_en  (port_write),
+      .addr   (port_addr),
+      .wr_data(port_row),
       .rd_data(ram_row)
   );
 
@@ -214,10 +244,10 @@ module kn_pbuf_cells #(
       .DEPTH(KN_CELLS)
   ) u_link_ram (
       .clk    (clk),
-      .rd_en  (ram_read),
-      .wr_en  (ram_write),
-      .addr   (ram_addr),
-      .wr_data(ram_write_link),
+      .rd_en  (port_read),
+      .wr_en  (port_write),
+      .addr   (port_addr),
+      .wr_data(port_link),
       .rd_data(ram_link)
   );
 
@@ -244,8 +274,8 @@ module kn_pbuf_cells #(
   reg              raw_valid;
   reg [       1:0] raw_kind;
   reg [ IDX_W-1:0] raw_row_index;
-  reg [ ROW_W-1:0] raw_row;
-  reg [LINK_W-1:0] raw_link;
+  wire [ROW_W-1:0] raw_row = ram_row;
+  wire [LINK_W-1:0] raw_link = ram_link;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,13 +288,6 @@ module kn_pbuf_cells #(
         raw_kind <= read_kind_q;
         raw_row_index <= read_row;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_valid) begin
-      raw_row  <= ram_row;
-      raw_link <= ram_link;
     end
   end
 

@@ -136,16 +136,45 @@ module kn_pbuf_free #(
   wire [LINK_W-1:0] walk_ram_code = link_wr_valid ? link_wr_code : walk_fix_code;
   wire [ IDX_W-1:0] walk_rd_addr = walk_read ? walk_cell : scrub_cell;
 
-  assign scrub_ready = init_done & ~walk_read & ~list_read & ~scrub_busy & ~walk_fix_valid & ~list_fix_valid;
+  // Register the link array's write port, so that the write address reaches all 16 tiles
+  // straight from flops. A link lands one cycle after kn_pbuf_cells writes its cell, still
+  // before any walk can read it, and a scrub read waits one cycle after initialization for
+  // the last initial link.
+  reg               walk_port_write;
+  reg  [ IDX_W-1:0] walk_port_row;
+  reg  [LINK_W-1:0] walk_port_code;
+  reg               links_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_port_write <= 1'b0;
+      walk_port_row   <= {IDX_W{1'b0}};
+      links_ready     <= 1'b0;
+    end else begin
+      walk_port_write <= walk_ram_write;
+      if (walk_ram_write) begin
+        walk_port_row <= walk_ram_row;
+      end
+      links_ready <= init_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_ram_write) begin
+      walk_port_code <= walk_ram_code;
+    end
+  end
+
+  assign scrub_ready = links_ready & ~walk_read & ~list_read & ~scrub_busy & ~walk_fix_valid & ~list_fix_valid;
 
   kn_ram_1r1w #(
       .WIDTH(LINK_W),
       .DEPTH(KN_CELLS)
   ) u_link_ram (
       .clk    (clk),
-      .wr_en  (walk_ram_write),
-      .wr_addr(walk_ram_row),
-      .wr_data(walk_ram_code),
+      .wr_en  (walk_port_write),
+      .wr_addr(walk_port_row),
+      .wr_data(walk_port_code),
       .rd_en  (walk_read | scrub_take),
       .rd_addr(walk_rd_addr),
       .rd_data(walk_code)
@@ -391,7 +420,8 @@ module kn_pbuf_free #(
       walk_rd_valid <= walk_read | scrub_take;
       if (walk_read | scrub_take) begin
         walk_rd_row <= walk_rd_addr;
-        walk_rd_stale <= link_wr_valid & (link_wr_cell == walk_rd_addr);
+        walk_rd_stale <= (link_wr_valid & (link_wr_cell == walk_rd_addr))
+            | (walk_port_write & (walk_port_row == walk_rd_addr));
       end
       list_rd_valid <= list_read | scrub_take;
       if (list_read | scrub_take) begin

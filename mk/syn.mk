@@ -25,7 +25,7 @@ SYN_STA_NETLISTS = $(call syn_sta_netlist,top) $(call syn_sta_netlist,cluster) \
 # Drop the parameter values of black-box instances, which OpenSTA cannot read. Yosys writes every
 # parameter and localparam of the module on such an instance.
 SYN_STRIP_PARAMS = /^  kn_[a-z_]* \#($$/,/^  ) /{/\#($$/{s/ \#($$//;p;};/^  ) /{s/^  ) /    /;p;};d;}
-syn_strip = sed -e '$(SYN_STRIP_PARAMS)' $(call syn_netlist,$(1)) > $(call syn_sta_netlist,$(1))
+syn_strip = test ! -f $(call syn_netlist,$(1)) || sed -e '$(SYN_STRIP_PARAMS)' $(call syn_netlist,$(1)) > $(call syn_sta_netlist,$(1))
 
 .PHONY: synth synth-sta synth-runs $(addprefix synth-,$(SYN_UNITS)) $(addprefix synth-sta-,$(SYN_UNITS)) \
         $(addprefix synth-netlist-,$(SYN_BLOCK_UNITS) top)

@@ -12,23 +12,23 @@ puts "reading libraries"
 foreach lib $::env(KN_STA_LIBS) {
   read_liberty $lib
 }
+set missing 0
 foreach netlist $netlists {
   if {![file exists $netlist]} {
     puts "error: no netlist $netlist"
-    exit 1
+    set missing 1
+    continue
   }
   puts "reading $netlist"
   read_verilog $netlist
 }
 link_design $top
 
-# Fail on a module without a netlist, which the link turns into an empty black box
+# A module without a netlist becomes an empty black box in the link. Time the rest, then fail.
 set black_boxes [get_cells -hierarchical -filter "is_hierarchical == 0 && ref_name =~ kn_*" *]
-if {[llength $black_boxes] > 0} {
-  foreach cell $black_boxes {
-    puts "error: no netlist for [get_full_name $cell] ([get_property $cell ref_name])"
-  }
-  exit 1
+foreach cell $black_boxes {
+  puts "error: no netlist for [get_full_name $cell] ([get_property $cell ref_name]), its paths are not timed"
+  set missing 1
 }
 read_sdc $::env(KN_STA_SDC)
 
@@ -82,6 +82,11 @@ worst_path "output ports" [all_outputs]
 
 # Report each unit's cells, flops and macro inputs apart
 foreach unit $units {
+  if {![get_property [get_cells $unit] is_hierarchical]} {
+    puts [format "unit %-10s no netlist" $unit]
+    dict set unit_flop_pins $unit {}
+    continue
+  }
   current_instance $unit
   set unit_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
   set unit_flops [leaf_cells "ref_name =~ DFF*"]
@@ -98,6 +103,10 @@ foreach unit $units {
 
 # Report the worst path that enters each unit from another unit or a port
 foreach unit $units {
+  if {![get_property [get_cells $unit] is_hierarchical]} {
+    dict set unit_input_pins $unit {}
+    continue
+  }
   set unit_inputs [get_pins $unit/* -filter "direction == input"]
   dict set unit_input_pins $unit $unit_inputs
   set path [find_timing_paths -path_delay max -through $unit_inputs -group_path_count 1]
@@ -113,17 +122,23 @@ foreach unit $units {
 }
 
 # Write the full worst paths to the report
-report_checks -path_delay max -to $flop_inputs -group_path_count 10 -fields {fanout} -digits 1 > $report
-report_checks -path_delay max -to $macro_inputs -group_path_count 5 -fields {fanout} -digits 1 >> $report
-report_checks -path_delay max -to [all_outputs] -group_path_count 5 -fields {fanout} -digits 1 >> $report
-foreach unit $units {
-  set unit_pins [dict get $unit_flop_pins $unit]
-  if {[llength $unit_pins] > 0} {
-    report_checks -path_delay max -to $unit_pins -group_path_count 1 -fields {fanout} -digits 1 >> $report
+proc report_paths {direction pins count report} {
+  if {[llength $pins] > 0} {
+    report_checks -path_delay max $direction $pins -group_path_count $count -fields {fanout} -digits 1 >> $report
   }
-  report_checks -path_delay max -through [dict get $unit_input_pins $unit] -group_path_count 1 \
-    -fields {fanout} -digits 1 >> $report
+}
+close [open $report w]
+report_paths -to $flop_inputs 10 $report
+report_paths -to $macro_inputs 5 $report
+report_paths -to [all_outputs] 5 $report
+foreach unit $units {
+  report_paths -to [dict get $unit_flop_pins $unit] 1 $report
+  report_paths -through [dict get $unit_input_pins $unit] 1 $report
 }
 report_tns -digits 1
 puts "worst paths in $report"
+if {$missing} {
+  puts "error: the timing is incomplete"
+  exit 1
+}
 exit

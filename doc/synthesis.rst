@@ -2,10 +2,13 @@ Synthesis
 =========
 
 The block is synthesized with the OpenROAD flow scripts and the ASAP7 platform for one clock
-of 575 MHz (1,739 ps). Synthesis reads the same file list as simulation (``rtl/kn_top.f``)
-with ``KN_SYNTH_MACROS`` defined, so every array above 4,096 bits becomes tiles of the
-platform's fakeram macros behind the RAM wrappers. The netlist is then timed at the slow
-corner by ``syn/sta.tcl`` in OpenSTA. Neither step runs in CI.
+of 575 MHz (1,739 ps), from the bottom up. Each unit is synthesized flat in its own run, the
+engine once for all 16 instances, the cluster with its engines as black boxes and ``kn_top``
+with every unit as a black box, so that its run holds only the glue. One OpenSTA run then
+reads all these netlists, links ``kn_top`` and times the whole block at the slow corner.
+Synthesis reads the same source files as simulation with ``KN_SYNTH_MACROS`` defined, so every
+array above 4,096 bits becomes tiles of the platform's fakeram macros behind the RAM wrappers.
+Neither step runs in CI.
 
 Running synthesis
 -----------------
@@ -16,32 +19,39 @@ Running synthesis
    * - Target
      - What it does
    * - ``make synth``
-     - Synthesis of the full-size ``kn_top``, then its timing with each unit reported apart
+     - Every unit run that is out of date, the glue run of ``kn_top``, then the timing of the
+       whole block with each unit reported apart
+   * - ``make synth-sta``
+     - The timing of the whole block again, from the netlists already built
    * - ``make synth-<unit>``
-     - The same for one unit alone: ``fex``, ``dsp``, ``fsc``, ``flk``, ``cluster``,
-       ``pbuf``, ``ord``, ``fmo``, ``tx``, ``csr``, ``err``, ``hif`` and ``age`` (``rx``, ``eng`` and
-       ``mtr`` have their own rules in their units' make files)
-   * - ``make synth-sta``, ``make synth-sta-<unit>``
-     - Timing of an existing netlist again, without synthesis
+     - One unit alone, with its own constraints: ``fex``, ``dsp``, ``fsc``, ``flk``,
+       ``cluster``, ``pbuf``, ``ord``, ``fmo``, ``tx``, ``csr``, ``err``, ``hif`` and ``age``
+       (``rx``, ``eng`` and ``mtr`` have their own rules in their units' make files)
+   * - ``make synth-sta-<unit>``
+     - The timing of one unit's netlist again
 
-Each run writes to ``build/syn_top`` or ``build/syn_<unit>``, or below the ``BUILD_DIR`` you
-give. The flow's own logs are in ``logs/asap7/<design>/base`` and the netlist is
-``results/asap7/<design>/base/1_2_yosys.v``. The timing script prints the figures listed below
-and writes the full worst paths to ``reports/asap7/<design>/base/timing.rpt``.
+Run ``make -j3 synth`` to let three unit runs go side by side. Each run writes to
+``build/syn_<unit>`` (``build/syn_top`` for the glue), or below the ``BUILD_DIR`` you give.
+The flow's logs are in ``logs/asap7/<design>/base``, with the run time and peak memory on the
+last line of ``1_2_yosys.log``, and the netlist is ``results/asap7/<design>/base/1_2_yosys.v``.
+The timing run prints the figures listed below to ``build/syn_top/reports/asap7/kn_top/base/timing.log``
+and writes the full worst paths to ``timing.rpt`` beside it.
 
-A unit run needs about 1 GB of memory and 5 to 60 minutes, depending on the unit and the load
-of the machine. The full-size run keeps each unit a module (``SYNTH_HIERARCHICAL``), so that
-each unit's paths can be reported by instance, and maps with the area script of ABC to shorten
-technology mapping. Each engine instance is still mapped on its own. ``kn_cluster`` is also
-synthesized hierarchically, because the flattened cluster was still in technology mapping
-after more than half an hour. Start only one full-size run at a time, because it needs more
-than 11 GB.
+The flow runs a design again only when a file in its list or a library is newer than its
+netlist. Each unit config therefore lists only its own source folders in ``KN_UNIT_FILES``, so
+that a change to one unit leaves the netlists of the others in place. A change to a config or
+an SDC file is not seen, so remove ``build/syn_<unit>`` after one.
+
+Each unit run is given the parameters that ``kn_top`` gives the unit. Today these are all the
+modules' defaults (``PBUF_RD_LATENCY`` of 3 for ``kn_fex`` and ``kn_tx``, ``SOURCES`` of 9 for
+``kn_err``), and ``kn_eng`` has no parameters, so one engine netlist serves all 16 instances.
+A unit that ``kn_top`` gives another value must set it in ``VERILOG_TOP_PARAMS`` of its config.
 
 Configuration
 -------------
 
-Every design config in ``syn/<unit>/config.mk`` sets the design name and includes
-``syn/flow.mk``, which holds the settings common to all of them:
+Every design config in ``syn/<unit>/config.mk`` sets the design name and its source folders and
+includes ``syn/flow.mk``, which holds the settings common to all of them:
 
 - the slang front end and the file list of ``kn_top`` with the macro wrappers;
 - every fakeram macro's LEF and Liberty file, the worst and best corners, and the macro halo;
@@ -50,69 +60,42 @@ Every design config in ``syn/<unit>/config.mk`` sets the design name and include
   every cycle. The fill queue of ``kn_flk`` (8 × 610 bits) and its read slots' line addresses
   (128 × 34 bits) also pass only because of this limit.
 
+The configs of ``kn_rx``, ``kn_eng`` and ``kn_mtr`` list their files and macros themselves.
+``syn/cluster/config.mk`` makes ``kn_eng`` a black box and ``syn/top/config.mk`` every unit.
+
 Each ``syn/<unit>/constraint.sdc`` creates ``core_clock`` on ``clk`` at 1,739 ps, gives every
 input and output port a maximum delay of 30% of the period and a minimum delay of 0, and
-declares the asynchronous reset a false path.
+declares the asynchronous reset a false path. In the whole-block timing these budgets apply
+only to the ports of ``kn_top``, and a path between two units is timed from flop to flop.
 
 Timing report
 -------------
 
 ``syn/sta.tcl`` reads the slow-corner (SS) libraries of the standard cells and the macros and
-prints:
+the netlists, and stops with an error if a module has no netlist. Yosys writes the parameter
+values of a black-box instance, which OpenSTA cannot read, so the make rule removes them from
+the glue and cluster netlists first. The script prints:
 
 - the number of cells, flip-flops and macros, and each macro type with its instances;
 - the worst path into the data pins of the flip-flops, into the macro input pins and to the
   output ports;
-- for ``make synth``, each unit's cells, flip-flops and macros and the worst paths into its own
-  flip-flops and macro pins;
+- for ``make synth``, each unit's cells, flip-flops and macros, the worst paths into its own
+  flip-flops and macro pins, and the worst path that enters the unit from another unit or a
+  port;
 - the total negative slack.
 
 The figures are taken before placement. Clocks are ideal, wires have no load, and the
 asynchronous reset is not timed, because its tree is not buffered before placement. Nets
 with many loads are not buffered either, so a net that drives all tiles of a wide macro array
-(for example a shared write address) shows a delay that placement's repair would remove. A
-path that fails only through such a net is listed with its fanout in the results below.
+(for example a shared write address) shows a delay that placement's repair would remove.
+``make pnr`` is not a target of the project, and no figure here comes from a placed design.
 
 Results
 -------
 
-The table gives the figures of each unit run. Slack is the worst setup slack at the slow corner
-against 1,739 ps, and the design state is the commit that the run read.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (target)
-     - Cells
-     - Flip-flops
-     - Macros
-     - Slack into flip-flops
-     - Slack into macro pins
-     - Design state
-   * - ``kn_pbuf`` (``make synth-pbuf``)
-     - 38,299
-     - 6,402
-     - 31 fakeram7_2048x39, 32 fakeregfile_128x64
-     - +12.3 ps
-     - −417.4 ps (see below)
-     - 0192290
-   * - ``kn_dsp`` (``make synth-dsp``)
-     - 189,341
-     - 36,398
-     - 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 17 fakeregfile_64x64
-     - +110.3 ps
-     - +136.7 ps
-     - 0192290
-
-Both runs mapped with the speed script of ABC.
+RESULTS
 
 Failing paths
 -------------
 
-``kn_pbuf`` misses 575 MHz only at the macro pins. The worst path starts at the free list's
-initialization flag, passes five gates and ends at a write-address pin of the
-``u_free.u_link_ram`` tiles. The last two gates drive 40 and 16 loads, and they take 555 ps
-and 1,222 ps of the 2,106 ps. The path will shrink once placement buffers these nets, so the
-figure is not yet a reason to change the logic. If it still fails after placement, a register
-copy of the write address and data for each group of tiles removes it, at the cost of one more
-cycle between a write and a read of the same row.
+FAILING

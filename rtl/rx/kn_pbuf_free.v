@@ -392,9 +392,16 @@ module kn_pbuf_free #(
   reg  [IDX_W-1:0] list_rd_row;
   reg              list_rd_stale;
   wire             walk_hit = link_wr_valid & (link_wr_cell == walk_rd_row);
+
+  // A registered write that landed in the cycle of the read also makes the read stale. It is
+  // compared a cycle later, against the registered read row, to keep it off the walk loop.
+  reg              walk_landed_write;
+  reg  [IDX_W-1:0] walk_landed_row;
+  wire             walk_landed = walk_landed_write & (walk_landed_row == walk_rd_row);
+
   wire             list_hit = push_valid & (list_tail == list_rd_row);
-  wire walk_fix_load = walk_rd_valid & walk_correctable & ~walk_uncorrectable & ~walk_rd_stale & ~walk_hit
-      & ~walk_fix_valid;
+  wire walk_fix_load = walk_rd_valid & walk_correctable & ~walk_uncorrectable & ~walk_rd_stale & ~walk_landed
+      & ~walk_hit & ~walk_fix_valid;
   wire list_fix_load = list_rd_valid & list_correctable & ~list_uncorrectable & ~list_rd_stale & ~list_hit
       & ~list_fix_valid;
 
@@ -402,6 +409,8 @@ module kn_pbuf_free #(
     if (!rst_n) begin
       scrub_busy <= 1'b0;
       scrub_row <= {IDX_W{1'b0}};
+      walk_landed_write <= 1'b0;
+      walk_landed_row <= {IDX_W{1'b0}};
       walk_rd_valid <= 1'b0;
       walk_rd_row <= {IDX_W{1'b0}};
       walk_rd_stale <= 1'b0;
@@ -417,11 +426,12 @@ module kn_pbuf_free #(
       if (scrub_take) begin
         scrub_row <= scrub_cell;
       end
+      walk_landed_write <= walk_port_write;
+      walk_landed_row <= walk_port_row;
       walk_rd_valid <= walk_read | scrub_take;
       if (walk_read | scrub_take) begin
         walk_rd_row <= walk_rd_addr;
-        walk_rd_stale <= (link_wr_valid & (link_wr_cell == walk_rd_addr))
-            | (walk_port_write & (walk_port_row == walk_rd_addr));
+        walk_rd_stale <= link_wr_valid & (link_wr_cell == walk_rd_addr);
       end
       list_rd_valid <= list_read | scrub_take;
       if (list_read | scrub_take) begin

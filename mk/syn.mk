@@ -27,7 +27,7 @@ SYN_STA_NETLISTS = $(call syn_sta_netlist,top) $(call syn_sta_netlist,cluster) \
 SYN_STRIP_PARAMS = /^  kn_[a-z_]* \#($$/,/^  ) /{/\#($$/{s/ \#($$//;p;};/^  ) /{s/^  ) /    /;p;};d;}
 syn_strip = test ! -f $(call syn_netlist,$(1)) || sed -e '$(SYN_STRIP_PARAMS)' $(call syn_netlist,$(1)) > $(call syn_sta_netlist,$(1))
 
-.PHONY: synth synth-sta synth-runs $(addprefix synth-,$(SYN_UNITS)) $(addprefix synth-sta-,$(SYN_UNITS)) \
+.PHONY: synth synth-sta synth-runs $(addprefix synth-,$(SYN_UNITS)) $(addprefix synth-sta-,$(SYN_UNITS) rx eng mtr) \
         $(addprefix synth-netlist-,$(SYN_BLOCK_UNITS) top)
 
 # Run the flow's synthesis of syn/$(1) up to the netlist. The flow's make skips a design whose
@@ -78,7 +78,7 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%: synth-netlist-%
 
 synth-cluster: synth-netlist-eng
 
-$(addprefix synth-sta-,$(SYN_UNITS)): synth-sta-%:
+$(addprefix synth-sta-,$(SYN_UNITS) rx eng mtr): synth-sta-%:
 	$(call syn_strip,$*)
 	$(call kn_sta,kn_$*,syn/$*,$(SYN_BUILD)/syn_$*,,$(call syn_sta_netlist,$*) \
 	    $(if $(filter cluster,$*),$(call syn_netlist,eng)))

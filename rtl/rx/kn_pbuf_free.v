@@ -387,16 +387,19 @@ module kn_pbuf_free #(
   // between the read and the rewrite makes the corrected copy stale, so it drops the rewrite.
   reg              walk_rd_valid;
   reg  [IDX_W-1:0] walk_rd_row;
-  reg              walk_rd_stale;
   reg              list_rd_valid;
   reg  [IDX_W-1:0] list_rd_row;
   reg              list_rd_stale;
   wire             walk_hit = link_wr_valid & (link_wr_cell == walk_rd_row);
 
-  // A registered write that landed in the cycle of the read also makes the read stale. It is
-  // compared a cycle later, against the registered read row, to keep it off the walk loop.
+  // A link write in the cycle of the read, or a registered write landing in it, makes the read
+  // stale. Both are compared a cycle later against the registered read row, because the read
+  // address comes out of the walk loop with no time to spare.
+  reg              walk_same_write;
+  reg  [IDX_W-1:0] walk_same_row;
   reg              walk_landed_write;
   reg  [IDX_W-1:0] walk_landed_row;
+  wire             walk_rd_stale = walk_same_write & (walk_same_row == walk_rd_row);
   wire             walk_landed = walk_landed_write & (walk_landed_row == walk_rd_row);
 
   wire             list_hit = push_valid & (list_tail == list_rd_row);
@@ -409,11 +412,12 @@ module kn_pbuf_free #(
     if (!rst_n) begin
       scrub_busy <= 1'b0;
       scrub_row <= {IDX_W{1'b0}};
+      walk_same_write <= 1'b0;
+      walk_same_row <= {IDX_W{1'b0}};
       walk_landed_write <= 1'b0;
       walk_landed_row <= {IDX_W{1'b0}};
       walk_rd_valid <= 1'b0;
       walk_rd_row <= {IDX_W{1'b0}};
-      walk_rd_stale <= 1'b0;
       list_rd_valid <= 1'b0;
       list_rd_row <= {IDX_W{1'b0}};
       list_rd_stale <= 1'b0;
@@ -426,12 +430,13 @@ module kn_pbuf_free #(
       if (scrub_take) begin
         scrub_row <= scrub_cell;
       end
+      walk_same_write <= link_wr_valid;
+      walk_same_row <= link_wr_cell;
       walk_landed_write <= walk_port_write;
       walk_landed_row <= walk_port_row;
       walk_rd_valid <= walk_read | scrub_take;
       if (walk_read | scrub_take) begin
         walk_rd_row <= walk_rd_addr;
-        walk_rd_stale <= link_wr_valid & (link_wr_cell == walk_rd_addr);
       end
       list_rd_valid <= list_read | scrub_take;
       if (list_read | scrub_take) begin

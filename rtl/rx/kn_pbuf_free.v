@@ -108,6 +108,7 @@ module kn_pbuf_free #(
   wire              walk_bad = walk_checked & walk_uncorrectable;
   wire              walk_emit = walk_active & ~walk_bad;
   wire              walk_more = walk_left > 8'd1;
+  wire              walk_going = walk_active & walk_more;
   wire              walk_read = walk_emit & walk_more;
   wire              walk_done = walk_active & (walk_bad | ~walk_more);
   wire              walk_open = init_done & (~walk_active | ~walk_more);
@@ -134,7 +135,10 @@ module kn_pbuf_free #(
   wire              walk_ram_write = link_wr_valid | walk_fix_write;
   wire [ IDX_W-1:0] walk_ram_row = link_wr_valid ? link_wr_cell : walk_fix_row;
   wire [LINK_W-1:0] walk_ram_code = link_wr_valid ? link_wr_code : walk_fix_code;
-  wire [ IDX_W-1:0] walk_rd_addr = walk_read ? walk_cell : scrub_cell;
+
+  // Select the read address without the link's error check, which comes late out of the walk
+  // loop. A scrub read therefore also waits while a walk stops on an uncorrectable link.
+  wire [ IDX_W-1:0] walk_rd_addr = walk_going ? walk_cell : scrub_cell;
 
   // Register the link array's write port, so that the write address reaches all 16 tiles
   // straight from flops. A link lands one cycle after kn_pbuf_cells writes its cell, still
@@ -165,7 +169,7 @@ module kn_pbuf_free #(
     end
   end
 
-  assign scrub_ready = links_ready & ~walk_read & ~list_read & ~scrub_busy & ~walk_fix_valid & ~list_fix_valid;
+  assign scrub_ready = links_ready & ~walk_going & ~list_read & ~scrub_busy & ~walk_fix_valid & ~list_fix_valid;
 
   kn_ram_1r1w #(
       .WIDTH(LINK_W),
@@ -435,7 +439,7 @@ module kn_pbuf_free #(
       walk_landed_write <= walk_port_write;
       walk_landed_row <= walk_port_row;
       walk_rd_valid <= walk_read | scrub_take;
-      if (walk_read | scrub_take) begin
+      if (walk_going | scrub_take) begin
         walk_rd_row <= walk_rd_addr;
       end
       list_rd_valid <= list_read | scrub_take;

@@ -16,3 +16,6 @@ set_output_delay -min $io_min -clock $clk_name [all_outputs]
 
 # The reset tree is not buffered before placement, so the asynchronous reset is not timed here
 set_false_path -from [get_ports rst_n]
+
+# The synchronized reset is not buffered before placement either, so it is not timed here
+set_false_path -through [get_nets rst_n_sync]

@@ -93,7 +93,124 @@ with many loads are not buffered either, so a net that drives all tiles of a wid
 Results
 -------
 
-RESULTS
+The unit runs below were made with ``make synth-netlist-<unit>`` (the step of ``make synth``
+that builds one netlist) and timed with ``make synth-sta-<unit>``, each against its own SDC, on
+the design at commit 834a612. Slack is the worst setup slack at the slow corner against
+1,739 ps. Run time and peak memory are those of the flow's Yosys step on the shared machine,
+whose load average was between 8 and 35 during these runs.
+
+.. list-table:: Unit runs
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Slack into flip-flops
+     - Slack into macro pins
+     - Run time, peak memory
+   * - ``kn_rx``
+     - 43,017
+     - 8,988
+     - 25 fakeregfile_32x46
+     - +290.8 ps
+     - +585.6 ps
+     - 3 min 49 s, 0.8 GB
+   * - ``kn_pbuf``
+     - PBUF_CELLS
+     - PBUF_FLOPS
+     - 31 fakeram7_2048x39, 32 fakeregfile_128x64
+     - PBUF_FLOP_SLACK
+     - PBUF_MACRO_SLACK
+     - PBUF_TIME
+   * - ``kn_fex``
+     - 179,159
+     - 36,286
+     - none
+     - +555.6 ps
+     -
+     - 11 min 57 s, 0.6 GB
+   * - ``kn_eng``
+     - 86,220
+     - 10,720
+     - 2 fakeram7_2048x39
+     - +288.6 ps
+     - +522.5 ps
+     - 15 min 7 s, 0.3 GB
+   * - ``kn_cluster`` with its 16 engines
+     - 1,433,988
+     - 182,488
+     - 32 fakeram7_2048x39
+     - +288.6 ps
+     - +348.6 ps
+     - 1 min 55 s, 0.2 GB (glue only)
+   * - ``kn_mtr``
+     - 24,222
+     - 4,443
+     - 64 fakeram7_2048x39, 4 fakeram_64x20
+     - +287.0 ps
+     - +1,321.7 ps
+     - 2 min 4 s, 0.2 GB
+   * - ``kn_ord``
+     - 11,080
+     - 1,991
+     - 6 fakeram7_256x256
+     - +844.6 ps
+     - +853.2 ps
+     - 51 s, 0.2 GB
+   * - ``kn_fmo``
+     - 91,960
+     - 18,652
+     - none
+     - +634.7 ps
+     -
+     - 9 min 14 s, 0.4 GB
+   * - ``kn_tx``
+     - 47,873
+     - 8,993
+     - none
+     - +687.2 ps
+     -
+     - 1 min 27 s, 0.2 GB
+   * - ``kn_csr``
+     - 16,034
+     - 2,913
+     - none
+     - +807.2 ps
+     -
+     - 1 min 30 s, 0.2 GB
+   * - ``kn_err``
+     - 36,978
+     - 6,906
+     - none
+     - +1,004.3 ps
+     -
+     - 1 min 10 s, 0.2 GB
+   * - ``kn_hif``
+     - 22,116
+     - 4,372
+     - 10 fakeregfile_64x64
+     - +540.9 ps
+     - +619.1 ps
+     - 42 s, 0.2 GB
+   * - ``kn_age``
+     - 26,399
+     - 4,795
+     - 7 fakeregfile_64x64
+     - +604.3 ps
+     - +1,146.8 ps
+     - 1 min 46 s, 0.2 GB
+   * - ``kn_top`` glue
+     - 21
+     - 2
+     - none
+     -
+     -
+     - 5 s, 0.2 GB
+
+DSP_FLK_FSC
+
+WHOLE
 
 Failing paths
 -------------

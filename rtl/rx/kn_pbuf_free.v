@@ -398,7 +398,9 @@ module kn_pbuf_free #(
 
   // A link write in the cycle of the read, or a registered write landing in it, makes the read
   // stale. Both are compared a cycle later against the registered read row, because the read
-  // address comes out of the walk loop with no time to spare.
+  // address comes out of the walk loop with no time to spare. The copy of the write is taken
+  // only in read cycles, so that synthesis cannot merge it with the cell array's write enable
+  // flop, which drives all 32 tiles.
   reg              walk_same_write;
   reg  [IDX_W-1:0] walk_same_row;
   reg              walk_landed_write;
@@ -434,8 +436,10 @@ module kn_pbuf_free #(
       if (scrub_take) begin
         scrub_row <= scrub_cell;
       end
-      walk_same_write <= link_wr_valid;
-      walk_same_row <= link_wr_cell;
+      walk_same_write <= link_wr_valid & (walk_going | scrub_take);
+      if (walk_going | scrub_take) begin
+        walk_same_row <= link_wr_cell;
+      end
       walk_landed_write <= walk_port_write;
       walk_landed_row <= walk_port_row;
       walk_rd_valid <= walk_read | scrub_take;

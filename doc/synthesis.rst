@@ -95,7 +95,8 @@ Results
 
 The unit runs below were made with ``make synth-netlist-<unit>`` (the step of ``make synth``
 that builds one netlist) and timed with ``make synth-sta-<unit>``, each against its own SDC, on
-the design at commit 834a612. Slack is the worst setup slack at the slow corner against
+the design at commit 511affc, whose RTL differs from main's (commit f162428) only in
+``kn_pbuf``. Slack is the worst setup slack at the slow corner against
 1,739 ps. Run time and peak memory are those of the flow's Yosys step on the shared machine,
 whose load average was between 8 and 35 during these runs.
 
@@ -117,12 +118,20 @@ whose load average was between 8 and 35 during these runs.
      - +585.6 ps
      - 3 min 49 s, 0.8 GB
    * - ``kn_pbuf``
-     - PBUF_CELLS
-     - PBUF_FLOPS
+     - 38,936
+     - 6,469
      - 31 fakeram7_2048x39, 32 fakeregfile_128x64
-     - PBUF_FLOP_SLACK
-     - PBUF_MACRO_SLACK
-     - PBUF_TIME
+     - +167.7 ps
+     - +316.4 ps
+     - 3 min 31 s, 0.3 GB
+   * - ``kn_dsp`` (area script)
+     - 246,390
+     - 43,764
+     - 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 18 fakeregfile_128x64,
+       37 fakeregfile_64x64
+     - −1,655.4 ps
+     - −52.7 ps
+     - 21 min 42 s, 2.7 GB
    * - ``kn_fex``
      - 179,159
      - 36,286
@@ -208,11 +217,40 @@ whose load average was between 8 and 35 during these runs.
      -
      - 5 s, 0.2 GB
 
-DSP_FLK_FSC
+``kn_flk`` and ``kn_fsc`` have no netlist of this design yet, and ``kn_dsp`` none from the speed
+script. Their flat runs with the speed script of ABC were still in technology mapping after
+54 minutes of CPU time for ``kn_dsp`` (147,000 gates into ABC), more than 76 minutes for
+``kn_flk`` (279,000 gates) and 13 minutes for ``kn_fsc``, whose Yosys steps before ABC alone
+had taken 49 minutes on the loaded machine. The ``kn_dsp`` and ``kn_fsc`` runs were stopped to
+free the machine for the other units. ``kn_fsc`` is the largest of the three, with about 483,000 gates into ABC in an
+earlier run. A ``kn_dsp`` run with the area script of ABC (``make synth-netlist-dsp
+ABC_AREA=1``) finished in 21 minutes and is timed in the table above and below. Its figures
+overstate the delays that the speed script would give.
 
 WHOLE
 
 Failing paths
 -------------
 
-FAILING
+``kn_pbuf`` missed 575 MHz by 417.4 ps at its macro pins in ``make synth-pbuf`` on the design
+of main (commit f162428). The worst path ran from the initialization flag through the write
+arbitration of ``kn_pbuf_cells`` and the link write select of ``kn_pbuf_free`` to the write
+address of the 16 walk link tiles, and its last two gates drove 40 and 16 loads (555 ps and
+1,222 ps). All 248 address pins of the cell and link arrays failed, and a transmit read
+request from its port also missed by 46.3 ps through the gate that drives the address of all
+31 cell array tiles.
+
+The cell array port (enables, address, row and link) of ``kn_pbuf_cells`` and the write port
+of the walk link array in ``kn_pbuf_free`` are now registered, so every macro pin is driven
+from a flop. The arbitration is unchanged and the arrays work one cycle behind it. The read
+row is decoded straight from the array output instead of from a register, so a read still
+answers 3 cycles after it is accepted, and one read or write is still accepted per cycle. A
+walk link lands one cycle after its cell is written, which is still before a walk can read
+it, and a link scrub is accepted from one cycle after ``pbuf_init_done``. The stale check of
+a corrected walk link compares the write of the read's cycle, and a registered write landing
+in it, one cycle later against the registered read row, and the walk selects its read address
+without the link's error check, because the walk loop (link array, decode, next read address)
+is now the unit's longest path. ``make test-rx-smoke`` (16 passed) and ``make test-fe``
+(28 passed) pass on the changed unit.
+
+PBUF_AFTER

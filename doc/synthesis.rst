@@ -93,7 +93,8 @@ with many loads are not buffered either, so a net that drives all tiles of a wid
 Results
 -------
 
-The unit runs below were made with ``make synth-netlist-<unit>`` (the step of ``make synth``
+``make synth`` has not finished on this machine, because the runs of ``kn_flk`` and ``kn_fsc``
+did not finish in the time available (see below). The unit runs below were made with ``make synth-netlist-<unit>`` (the step of ``make synth``
 that builds one netlist) and timed with ``make synth-sta-<unit>``, each against its own SDC, on
 the design at commit 511affc, whose RTL differs from main's (commit f162428) only in
 ``kn_pbuf``. Slack is the worst setup slack at the slow corner against
@@ -227,7 +228,80 @@ earlier run. A ``kn_dsp`` run with the area script of ABC (``make synth-netlist-
 ABC_AREA=1``) finished in 21 minutes and is timed in the table above and below. Its figures
 overstate the delays that the speed script would give.
 
-WHOLE
+``make synth-sta`` on these netlists linked ``kn_top`` with every unit except ``kn_flk`` and
+``kn_fsc`` and timed it against ``syn/top/constraint.sdc``. It reads the ``kn_pbuf`` netlist of
+commit 834a612, one change before the figure in the table. The run took about 20 minutes and
+8 GB, and it ends with an error, because two units have no netlist and their paths are not
+timed.
+
+.. list-table:: Whole block without kn_flk and kn_fsc (``make synth-sta``)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 2,217,798
+   * - Flip-flops
+     - 331,061
+   * - Macros
+     - 286: 127 fakeram7_2048x39, 10 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64,
+       4 fakeram_64x20, 50 fakeregfile_128x64, 25 fakeregfile_32x46, 54 fakeregfile_64x64
+   * - Worst slack into flip-flops
+     - −1,655.4 ps, inside ``u_dsp`` (context pool)
+   * - Worst slack into macro pins
+     - −52.7 ps, inside ``u_dsp`` (waiter view address)
+   * - Worst slack to output ports
+     - +650.2 ps (``s_axil_awvalid`` to ``s_axil_arready``)
+
+Inside the whole block each unit's flip-flops see their real neighbours instead of the 30%
+port budgets. The table gives the worst path into each unit instance's flip-flops and macro
+pins. Where it starts in another unit, that unit is named.
+
+.. list-table:: Unit instances in the whole block (``make synth-sta``)
+   :header-rows: 1
+
+   * - Instance
+     - Slack into flip-flops
+     - Slack into macro pins
+   * - ``u_rx``
+     - +290.8 ps (from the ``s_mac_tkeep`` port)
+     - +585.6 ps
+   * - ``u_pbuf`` (commit 834a612)
+     - −8.9 ps (see below)
+     - +319.5 ps
+   * - ``u_fex``
+     - +555.6 ps
+     -
+   * - ``u_dsp`` (area script)
+     - −1,655.4 ps
+     - −52.7 ps
+   * - ``u_cluster``
+     - +288.6 ps
+     - +647.6 ps
+   * - ``u_mtr``
+     - +287.0 ps
+     - +1,321.7 ps
+   * - ``u_ord``
+     - +985.7 ps (from ``u_dsp``)
+     - +991.4 ps (from ``u_dsp``)
+   * - ``u_fmo``
+     - +672.1 ps
+     -
+   * - ``u_tx``
+     - +175.2 ps (through ``u_hif`` and back)
+     -
+   * - ``u_csr``
+     - +817.7 ps
+     -
+   * - ``u_err``
+     - +1,069.7 ps
+     -
+   * - ``u_hif``
+     - +750.1 ps (from ``u_tx``)
+     - +828.3 ps (from ``u_tx``)
+   * - ``u_age``
+     - +352.1 ps (from ``u_ord``)
+     - +1,146.8 ps
 
 Failing paths
 -------------
@@ -236,13 +310,13 @@ Failing paths
 of main (commit f162428). The worst path ran from the initialization flag through the write
 arbitration of ``kn_pbuf_cells`` and the link write select of ``kn_pbuf_free`` to the write
 address of the 16 walk link tiles, and its last two gates drove 40 and 16 loads (555 ps and
-1,222 ps). All 248 address pins of the cell and link arrays failed, and a transmit read
-request from its port also missed by 46.3 ps through the gate that drives the address of all
-31 cell array tiles.
+1,222 ps). 344 address pins of the three arrays failed, and a transmit read request from its
+port also missed by 46.3 ps through the gate that drives the address of all 31 cell array
+tiles.
 
 The cell array port (enables, address, row and link) of ``kn_pbuf_cells`` and the write port
-of the walk link array in ``kn_pbuf_free`` are now registered, so every macro pin is driven
-from a flop. The arbitration is unchanged and the arrays work one cycle behind it. The read
+of the walk link array in ``kn_pbuf_free`` are now registered, so these pins are driven from
+flops with no logic between. The arbitration is unchanged and the arrays work one cycle behind it. The read
 row is decoded straight from the array output instead of from a register, so a read still
 answers 3 cycles after it is accepted, and one read or write is still accepted per cycle. A
 walk link lands one cycle after its cell is written, which is still before a walk can read
@@ -253,4 +327,21 @@ without the link's error check, because the walk loop (link array, decode, next 
 is now the unit's longest path. ``make test-rx-smoke`` (16 passed) and ``make test-fe``
 (28 passed) pass on the changed unit.
 
-PBUF_AFTER
+After the change the unit run gives +167.7 ps into flip-flops, on the walk loop from the link
+array's read data to the registered read row, and +316.4 ps into macro pins. The whole-block
+run read the netlist of one change earlier. There, Yosys had merged the copy of the link write
+that the stale check keeps with the cell array's write enable flop, because both took the same
+input, so the copy drove all 32 tiles and the path from it to ``walk_fix_row`` missed by
+8.9 ps. The copy is now taken only in read cycles, which keeps the two flops apart.
+
+The figures of ``kn_dsp`` come from the area script, which gives deeper logic than the speed
+script, so they overstate its delays. Its worst path (−1,655.4 ps, arrival 3,356.9 ps) starts at
+``u_pool.ctx_free[255]`` and ends at ``u_pool.ctx_free[216]``. The lowest free context is found
+by a loop over the 256 free bits, which maps to a chain of more than 100 AOI21 and OAI21 gates,
+and the bit of the found context is cleared in the same cycle. Its worst macro path (−52.7 ps)
+runs from the read pointer of the partner hold queue (``u_partner.u_hold_queue``) through the
+read select of the waiter list to the address pins of ``u_waiter_view``, where a buffer drives
+24 loads in 327 ps. Its total negative slack is −1,000,758.6 ps.
+
+No other unit has a failing path in its own run or in the whole block, as far as the whole
+block could be timed. ``kn_flk`` and ``kn_fsc`` have not been timed.

@@ -79,9 +79,9 @@ the glue and cluster netlists first. The script prints:
 - the number of cells, flip-flops and macros, and each macro type with its instances;
 - the worst path into the data pins of the flip-flops, into the macro input pins and to the
   output ports;
-- for ``make synth``, each unit's cells, flip-flops and macros, the worst paths into its own
-  flip-flops and macro pins, and the worst path that enters the unit from another unit or a
-  port;
+- for ``make synth``, each unit's cells, flip-flops and macros and the worst paths into its own
+  flip-flops and macro pins. A path between two units shows up here when it is the worst into
+  the unit, and its startpoint then lies in the other unit;
 - the total negative slack.
 
 The figures are taken before placement. Clocks are ideal, wires have no load, and the
@@ -230,9 +230,12 @@ overstate the delays that the speed script would give.
 
 ``make synth-sta`` on these netlists linked ``kn_top`` with every unit except ``kn_flk`` and
 ``kn_fsc`` and timed it against ``syn/top/constraint.sdc``. It reads the ``kn_pbuf`` netlist of
-commit 834a612, one change before the figure in the table. The run took about 20 minutes and
-8 GB, and it ends with an error, because two units have no netlist and their paths are not
-timed.
+commit 834a612, one change before the figure in the table. The figures below are from its log.
+That run still searched the worst path entering each unit through the unit's input pins, a
+step that was removed from the script because it had reached only the second unit after
+14 minutes at 9 GB, so it was stopped there and wrote no full path report and no total negative
+slack for the whole block. The timing of the whole block remains incomplete while two units
+have no netlist, and ``make synth-sta`` ends with an error until they do.
 
 .. list-table:: Whole block without kn_flk and kn_fsc (``make synth-sta``)
    :header-rows: 1

@@ -5,7 +5,6 @@ set netlists $::env(KN_STA_NETLISTS)
 set report $::env(KN_STA_REPORT)
 set units $::env(KN_STA_UNITS)
 set unit_flop_pins [dict create]
-set unit_input_pins [dict create]
 
 # Read the slow-corner libraries and the macros
 puts "reading libraries"
@@ -101,26 +100,6 @@ foreach unit $units {
   dict set unit_flop_pins $unit [get_pins -of_objects $unit_flops -filter "direction == input && name == D"]
 }
 
-# Report the worst path that enters each unit from another unit or a port
-foreach unit $units {
-  if {![get_property [get_cells $unit] is_hierarchical]} {
-    dict set unit_input_pins $unit {}
-    continue
-  }
-  set unit_inputs [get_pins $unit/* -filter "direction == input"]
-  dict set unit_input_pins $unit $unit_inputs
-  set path [find_timing_paths -path_delay max -through $unit_inputs -group_path_count 1]
-  if {[llength $path] == 0} {
-    puts [format "worst %-28s unconstrained" "into $unit"]
-    continue
-  }
-  set path [lindex $path 0]
-  puts [format "worst %-28s slack %8.1f ps  from %s  to %s" "into $unit" \
-    [get_property $path slack] \
-    [get_full_name [get_property $path startpoint]] \
-    [get_full_name [get_property $path endpoint]]]
-}
-
 # Write the full worst paths to the report
 proc report_paths {direction pins count report} {
   if {[llength $pins] > 0} {
@@ -133,7 +112,6 @@ report_paths -to $macro_inputs 5 $report
 report_paths -to [all_outputs] 5 $report
 foreach unit $units {
   report_paths -to [dict get $unit_flop_pins $unit] 1 $report
-  report_paths -through [dict get $unit_input_pins $unit] 1 $report
 }
 report_tns -digits 1
 puts "worst paths in $report"

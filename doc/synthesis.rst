@@ -27,8 +27,10 @@ Running synthesis
      - One unit alone, with its own constraints: ``fex``, ``dsp``, ``fsc``, ``flk``,
        ``cluster``, ``pbuf``, ``ord``, ``fmo``, ``tx``, ``csr``, ``err``, ``hif`` and ``age``
        (``rx``, ``eng`` and ``mtr`` have their own rules in their units' make files)
+   * - ``make synth-netlist-<unit>``
+     - Only the synthesis of one unit (also ``rx``, ``eng``, ``mtr`` and ``top`` for the glue)
    * - ``make synth-sta-<unit>``
-     - The timing of one unit's netlist again
+     - The timing of one unit's netlist again (also ``rx``, ``eng`` and ``mtr``)
 
 Run ``make -j3 synth`` to let three unit runs go side by side. Each run writes to
 ``build/syn_<unit>`` (``build/syn_top`` for the glue), or below the ``BUILD_DIR`` you give.
@@ -65,14 +67,17 @@ The configs of ``kn_rx``, ``kn_eng`` and ``kn_mtr`` list their files and macros 
 
 Each ``syn/<unit>/constraint.sdc`` creates ``core_clock`` on ``clk`` at 1,739 ps, gives every
 input and output port a maximum delay of 30% of the period and a minimum delay of 0, and
-declares the asynchronous reset a false path. In the whole-block timing these budgets apply
+declares the asynchronous reset a false path. The SDC of ``kn_top`` also excludes the
+synchronized reset net (``rst_n_sync``), which is not buffered before placement either and
+reaches every unit. In the whole-block timing these budgets apply
 only to the ports of ``kn_top``, and a path between two units is timed from flop to flop.
 
 Timing report
 -------------
 
 ``syn/sta.tcl`` reads the slow-corner (SS) libraries of the standard cells and the macros and
-the netlists, and stops with an error if a module has no netlist. Yosys writes the parameter
+the netlists. A module without a netlist is reported, the rest is timed, and the run then ends
+with an error. Yosys writes the parameter
 values of a black-box instance, which OpenSTA cannot read, so the make rule removes them from
 the glue and cluster netlists first. The script prints:
 

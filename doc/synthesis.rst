@@ -234,13 +234,9 @@ ABC_AREA=1``) finished in 21 minutes and is timed in the table above and below. 
 overstate the delays that the speed script would give.
 
 ``make synth-sta`` on these netlists linked ``kn_top`` with every unit except ``kn_flk`` and
-``kn_fsc`` and timed it against ``syn/top/constraint.sdc``. It reads the ``kn_pbuf`` netlist of
-commit 834a612, one change before the figure in the table. The figures below are from its log.
-That run still searched the worst path entering each unit through the unit's input pins, a
-step that was removed from the script because it had reached only the second unit after
-14 minutes at 9 GB, so it was stopped there and wrote no full path report and no total negative
-slack for the whole block. The timing of the whole block remains incomplete while two units
-have no netlist, and ``make synth-sta`` ends with an error until they do.
+``kn_fsc`` and timed it against ``syn/top/constraint.sdc``, in about 10 minutes and 9 GB. The
+timing of the whole block remains incomplete while two units have no netlist, and
+``make synth-sta`` ends with an error until they do.
 
 .. list-table:: Whole block without kn_flk and kn_fsc (``make synth-sta``)
    :header-rows: 1
@@ -248,9 +244,9 @@ have no netlist, and ``make synth-sta`` ends with an error until they do.
    * - Figure
      - Value
    * - Cells
-     - 2,217,798
+     - 2,218,160
    * - Flip-flops
-     - 331,061
+     - 331,062
    * - Macros
      - 286: 127 fakeram7_2048x39, 10 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64,
        4 fakeram_64x20, 50 fakeregfile_128x64, 25 fakeregfile_32x46, 54 fakeregfile_64x64
@@ -274,9 +270,9 @@ pins. Where it starts in another unit, that unit is named.
    * - ``u_rx``
      - +290.8 ps (from the ``s_mac_tkeep`` port)
      - +585.6 ps
-   * - ``u_pbuf`` (commit 834a612)
-     - −8.9 ps (see below)
-     - +319.5 ps
+   * - ``u_pbuf``
+     - +167.7 ps
+     - +316.4 ps
    * - ``u_fex``
      - +555.6 ps
      -
@@ -335,12 +331,12 @@ without the link's error check, because the walk loop (link array, decode, next 
 is now the unit's longest path. ``make test-rx-smoke`` (16 passed) and ``make test-fe``
 (28 passed) pass on the changed unit.
 
-After the change the unit run gives +167.7 ps into flip-flops, on the walk loop from the link
-array's read data to the registered read row, and +316.4 ps into macro pins. The whole-block
-run read the netlist of one change earlier. There, Yosys had merged the copy of the link write
-that the stale check keeps with the cell array's write enable flop, because both took the same
-input, so the copy drove all 32 tiles and the path from it to ``walk_fix_row`` missed by
-8.9 ps. The copy is now taken only in read cycles, which keeps the two flops apart.
+After the change the unit gives +167.7 ps into flip-flops, on the walk loop from the link
+array's read data to the registered read row, and +316.4 ps into macro pins, alone and in the
+whole block. One step before, Yosys had merged the copy of the link write that the stale check
+keeps with the cell array's write enable flop, because both took the same input, so the copy
+drove all 32 tiles and the path from it to ``walk_fix_row`` missed by 8.9 ps. The copy is now
+taken only in read cycles, which keeps the two flops apart.
 
 The figures of ``kn_dsp`` come from the area script, which gives deeper logic than the speed
 script, so they overstate its delays. Its worst path (−1,655.4 ps, arrival 3,356.9 ps) starts at

@@ -234,7 +234,7 @@ ABC_AREA=1``) finished in 21 minutes and is timed in the table above and below. 
 overstate the delays that the speed script would give.
 
 ``make synth-sta`` on these netlists linked ``kn_top`` with every unit except ``kn_flk`` and
-``kn_fsc`` and timed it against ``syn/top/constraint.sdc``, in about 10 minutes and 9 GB. The
+``kn_fsc`` and timed it against ``syn/top/constraint.sdc``, in about 8 minutes with about 9 GB of memory. The
 timing of the whole block remains incomplete while two units have no netlist, and
 ``make synth-sta`` ends with an error until they do.
 
@@ -256,6 +256,8 @@ timing of the whole block remains incomplete while two units have no netlist, an
      - −52.7 ps, inside ``u_dsp`` (waiter view address)
    * - Worst slack to output ports
      - +650.2 ps (``s_axil_awvalid`` to ``s_axil_arready``)
+   * - Total negative slack
+     - −800,177.2 ps, all of it at endpoints in ``u_dsp``
 
 Inside the whole block each unit's flip-flops see their real neighbours instead of the 30%
 port budgets. The table gives the worst path into each unit instance's flip-flops and macro
@@ -304,7 +306,7 @@ pins. Where it starts in another unit, that unit is named.
      - +750.1 ps (from ``u_tx``)
      - +828.3 ps (from ``u_tx``)
    * - ``u_age``
-     - +352.1 ps (from ``u_ord``)
+     - +351.3 ps (from ``u_ord``)
      - +1,146.8 ps
 
 Failing paths

@@ -1,7 +1,7 @@
 # Slow-corner timing of a synthesized netlist
 
 set top $::env(KN_STA_TOP)
-set netlist $::env(KN_STA_NETLIST)
+set netlists $::env(KN_STA_NETLISTS)
 set report $::env(KN_STA_REPORT)
 set units $::env(KN_STA_UNITS)
 set unit_flop_pins [dict create]
@@ -11,9 +11,24 @@ puts "reading libraries"
 foreach lib $::env(KN_STA_LIBS) {
   read_liberty $lib
 }
-puts "reading $netlist"
-read_verilog $netlist
+set missing 0
+foreach netlist $netlists {
+  if {![file exists $netlist]} {
+    puts "error: no netlist $netlist"
+    set missing 1
+    continue
+  }
+  puts "reading $netlist"
+  read_verilog $netlist
+}
 link_design $top
+
+# A module without a netlist becomes an empty black box in the link. Time the rest, then fail.
+set black_boxes [get_cells -hierarchical -filter "is_hierarchical == 0 && ref_name =~ kn_*" *]
+foreach cell $black_boxes {
+  puts "error: no netlist for [get_full_name $cell] ([get_property $cell ref_name]), its paths are not timed"
+  set missing 1
+}
 read_sdc $::env(KN_STA_SDC)
 
 # Count cells, flops and macros
@@ -66,6 +81,11 @@ worst_path "output ports" [all_outputs]
 
 # Report each unit's cells, flops and macro inputs apart
 foreach unit $units {
+  if {![get_property [get_cells $unit] is_hierarchical]} {
+    puts [format "unit %-10s no netlist" $unit]
+    dict set unit_flop_pins $unit {}
+    continue
+  }
   current_instance $unit
   set unit_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
   set unit_flops [leaf_cells "ref_name =~ DFF*"]
@@ -81,15 +101,22 @@ foreach unit $units {
 }
 
 # Write the full worst paths to the report
-report_checks -path_delay max -to $flop_inputs -group_path_count 10 -fields {fanout} -digits 1 > $report
-report_checks -path_delay max -to $macro_inputs -group_path_count 5 -fields {fanout} -digits 1 >> $report
-report_checks -path_delay max -to [all_outputs] -group_path_count 5 -fields {fanout} -digits 1 >> $report
-foreach unit $units {
-  set unit_pins [dict get $unit_flop_pins $unit]
-  if {[llength $unit_pins] > 0} {
-    report_checks -path_delay max -to $unit_pins -group_path_count 1 -fields {fanout} -digits 1 >> $report
+proc report_paths {direction pins count report} {
+  if {[llength $pins] > 0} {
+    report_checks -path_delay max $direction $pins -group_path_count $count -fields {fanout} -digits 1 >> $report
   }
+}
+close [open $report w]
+report_paths -to $flop_inputs 10 $report
+report_paths -to $macro_inputs 5 $report
+report_paths -to [all_outputs] 5 $report
+foreach unit $units {
+  report_paths -to [dict get $unit_flop_pins $unit] 1 $report
 }
 report_tns -digits 1
 puts "worst paths in $report"
+if {$missing} {
+  puts "error: the timing is incomplete"
+  exit 1
+}
 exit

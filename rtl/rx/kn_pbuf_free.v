@@ -108,6 +108,7 @@ module kn_pbuf_free #(
   wire              walk_bad = walk_checked & walk_uncorrectable;
   wire              walk_emit = walk_active & ~walk_bad;
   wire              walk_more = walk_left > 8'd1;
+  wire              walk_going = walk_active & walk_more;
   wire              walk_read = walk_emit & walk_more;
   wire              walk_done = walk_active & (walk_bad | ~walk_more);
   wire              walk_open = init_done & (~walk_active | ~walk_more);
@@ -134,18 +135,50 @@ module kn_pbuf_free #(
   wire              walk_ram_write = link_wr_valid | walk_fix_write;
   wire [ IDX_W-1:0] walk_ram_row = link_wr_valid ? link_wr_cell : walk_fix_row;
   wire [LINK_W-1:0] walk_ram_code = link_wr_valid ? link_wr_code : walk_fix_code;
-  wire [ IDX_W-1:0] walk_rd_addr = walk_read ? walk_cell : scrub_cell;
 
-  assign scrub_ready = init_done & ~walk_read & ~list_read & ~scrub_busy & ~walk_fix_valid & ~list_fix_valid;
+  // Select the read address without the link's error check, which comes late out of the walk
+  // loop. A scrub read therefore also waits while a walk stops on an uncorrectable link.
+  wire [ IDX_W-1:0] walk_rd_addr = walk_going ? walk_cell : scrub_cell;
+
+  // Register the link array's write port, so that the write address reaches all 16 tiles
+  // straight from flops. A link lands one cycle after kn_pbuf_cells writes its cell, still
+  // before any walk can read it, and a scrub read waits one cycle after initialization for
+  // the last initial link.
+  reg               walk_port_write;
+  reg  [ IDX_W-1:0] walk_port_row;
+  reg  [LINK_W-1:0] walk_port_code;
+  reg               links_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_port_write <= 1'b0;
+      walk_port_row   <= {IDX_W{1'b0}};
+      links_ready     <= 1'b0;
+    end else begin
+      walk_port_write <= walk_ram_write;
+      if (walk_ram_write) begin
+        walk_port_row <= walk_ram_row;
+      end
+      links_ready <= init_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_ram_write) begin
+      walk_port_code <= walk_ram_code;
+    end
+  end
+
+  assign scrub_ready = links_ready & ~walk_going & ~list_read & ~scrub_busy & ~walk_fix_valid & ~list_fix_valid;
 
   kn_ram_1r1w #(
       .WIDTH(LINK_W),
       .DEPTH(KN_CELLS)
   ) u_link_ram (
       .clk    (clk),
-      .wr_en  (walk_ram_write),
-      .wr_addr(walk_ram_row),
-      .wr_data(walk_ram_code),
+      .wr_en  (walk_port_write),
+      .wr_addr(walk_port_row),
+      .wr_data(walk_port_code),
       .rd_en  (walk_read | scrub_take),
       .rd_addr(walk_rd_addr),
       .rd_data(walk_code)
@@ -358,14 +391,26 @@ module kn_pbuf_free #(
   // between the read and the rewrite makes the corrected copy stale, so it drops the rewrite.
   reg              walk_rd_valid;
   reg  [IDX_W-1:0] walk_rd_row;
-  reg              walk_rd_stale;
   reg              list_rd_valid;
   reg  [IDX_W-1:0] list_rd_row;
   reg              list_rd_stale;
   wire             walk_hit = link_wr_valid & (link_wr_cell == walk_rd_row);
+
+  // A link write in the cycle of the read, or a registered write landing in it, makes the read
+  // stale. Both are compared a cycle later against the registered read row, because the read
+  // address comes out of the walk loop with no time to spare. The copy of the write is taken
+  // only in read cycles, so that synthesis cannot merge it with the cell array's write enable
+  // flop, which drives all 32 tiles.
+  reg              walk_same_write;
+  reg  [IDX_W-1:0] walk_same_row;
+  reg              walk_landed_write;
+  reg  [IDX_W-1:0] walk_landed_row;
+  wire             walk_rd_stale = walk_same_write & (walk_same_row == walk_rd_row);
+  wire             walk_landed = walk_landed_write & (walk_landed_row == walk_rd_row);
+
   wire             list_hit = push_valid & (list_tail == list_rd_row);
-  wire walk_fix_load = walk_rd_valid & walk_correctable & ~walk_uncorrectable & ~walk_rd_stale & ~walk_hit
-      & ~walk_fix_valid;
+  wire walk_fix_load = walk_rd_valid & walk_correctable & ~walk_uncorrectable & ~walk_rd_stale & ~walk_landed
+      & ~walk_hit & ~walk_fix_valid;
   wire list_fix_load = list_rd_valid & list_correctable & ~list_uncorrectable & ~list_rd_stale & ~list_hit
       & ~list_fix_valid;
 
@@ -373,9 +418,12 @@ module kn_pbuf_free #(
     if (!rst_n) begin
       scrub_busy <= 1'b0;
       scrub_row <= {IDX_W{1'b0}};
+      walk_same_write <= 1'b0;
+      walk_same_row <= {IDX_W{1'b0}};
+      walk_landed_write <= 1'b0;
+      walk_landed_row <= {IDX_W{1'b0}};
       walk_rd_valid <= 1'b0;
       walk_rd_row <= {IDX_W{1'b0}};
-      walk_rd_stale <= 1'b0;
       list_rd_valid <= 1'b0;
       list_rd_row <= {IDX_W{1'b0}};
       list_rd_stale <= 1'b0;
@@ -388,10 +436,15 @@ module kn_pbuf_free #(
       if (scrub_take) begin
         scrub_row <= scrub_cell;
       end
+      walk_same_write <= link_wr_valid & (walk_going | scrub_take);
+      if (walk_going | scrub_take) begin
+        walk_same_row <= link_wr_cell;
+      end
+      walk_landed_write <= walk_port_write;
+      walk_landed_row <= walk_port_row;
       walk_rd_valid <= walk_read | scrub_take;
-      if (walk_read | scrub_take) begin
+      if (walk_going | scrub_take) begin
         walk_rd_row <= walk_rd_addr;
-        walk_rd_stale <= link_wr_valid & (link_wr_cell == walk_rd_addr);
       end
       list_rd_valid <= list_read | scrub_take;
       if (list_read | scrub_take) begin

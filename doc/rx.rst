@@ -142,6 +142,12 @@ codeword, and fills the free list with cells 0 to 2,047. This takes 2,048 cycles
 ``pbuf_init_done`` rises in the cycle after. No read, allocation or free is accepted
 before then.
 
+The cell array's port (enables, address, row and link) and the walk link array's write port
+are registered, so both arrays work one cycle behind the arbitration that chooses their
+access. This keeps every macro address pin behind a flop for 575 MHz. A read still answers
+in 3 cycles, because the read row is decoded straight from the array output, and one access
+is still accepted per cycle.
+
 Reads
 ~~~~~
 
@@ -236,7 +242,9 @@ request. For a cell row it is high only in a cycle with no write, no pending or 
 rewrite, no maintenance read in flight and no transmit or reissue read request. For a link
 row it reads the walk copy and the free list at that index together, and it is high only
 in a cycle in which neither the free walk nor the allocator reads them, no link rewrite is
-pending and no other link scrub is in flight. A row with an uncorrectable error is counted
+pending and no other link scrub is in flight. A link scrub is accepted from one cycle after
+``pbuf_init_done``, and not in the cycle in which a walk with cells left stops on an
+uncorrectable link. A row with an uncorrectable error is counted
 each time it is read, by a port or for scrub, until it is written again.
 
 Error events

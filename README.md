@@ -88,7 +88,7 @@ test command:
 | `make test-age-period` | The aging walk over a full-size table (outside CI) |
 | `make model` | The rumur models (message, pipeline, age-check and partner-command runs) and every variant with one fix off (outside CI) |
 | `make formal-dsp`, `make formal-ord` | SymbiYosys proofs of the lock table and the reorder buffer (outside CI) |
-| `make synth` | Synthesis of the full-size `kn_top` in the OpenROAD flow with the ASAP7 platform, then slow-corner timing of the netlist with the cell count, the macros and each unit's worst path (outside CI) |
+| `make synth` | Synthesis of the full-size `kn_top` in the OpenROAD flow with the ASAP7 platform, bottom up (each unit in its own run), then slow-corner timing of the linked netlists with the cell count, the macros and each unit's worst path (outside CI); `make synth-sta` times existing netlists again |
 | `make synth-<unit>` | The same for one unit: `fex`, `dsp`, `fsc`, `flk`, `cluster`, `pbuf`, `ord`, `fmo`, `tx`, `csr`, `err`, `hif`, `rx`, `eng`, `mtr` and `age` (outside CI); `doc/synthesis.rst` describes the flow |
 
 Test cases that fail on the design as it stands are listed in `dv/known_failures.txt`. The
@@ -122,21 +122,25 @@ target when a listed case passes, so the list stays current.
 | Aging walk of 524,288 buckets at interval 1, against a lookup model that answers each read after 190 cycles | 11.0 ms with about 10,000 valid slots, 30.1 ms with every slot valid | | `test-age-period` |
 | Scrub pass over every SECDED row at the default interval of 256 cycles | 4,194,052 cycles (7.29 ms) | | `test-age` |
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
-| `kn_rx` worst setup slack, slow corner, after synthesis | +14.8 ps | 0 or more at 1,739 ps | `synth-rx` |
-| `kn_eng` worst path, slow corner, after synthesis | 1,431 ps | 1,739 ps | `synth-eng` |
-| `kn_fex` worst path, slow corner, after synthesis | 1,272 ps | 1,739 ps | `synth-fex` |
-| `kn_mtr` worst setup slack, slow corner, after synthesis | +332.8 ps (macro pins +1,321.7 ps) | 0 or more at 1,739 ps | `synth-mtr` |
-| `kn_ord` after synthesis | 11,060 cells (1,971 flops, 6 fakeram7_256x256), +859.8 ps | 0 or more at 1,739 ps | `synth-ord` |
-| `kn_fmo` after synthesis | 91,571 cells (18,553 flops), +662.4 ps | 0 or more at 1,739 ps | `synth-fmo` |
-| `kn_dsp` after synthesis | 189,341 cells (36,398 flops, 37 macros), +110.3 ps into flops, +136.7 ps into macro pins | 0 or more at 1,739 ps | `synth-dsp` |
-| `kn_pbuf` after synthesis | 38,299 cells (6,402 flops, 63 macros), +12.3 ps into flops, -417.4 ps into macro pins | 0 or more at 1,739 ps | `synth-pbuf` |
+| Whole block without `kn_flk` and `kn_fsc`, slow corner, before placement | 2,218,160 cells, 331,062 flops, 286 macros; worst into flops -1,655.4 ps and into macro pins -52.7 ps, both in `kn_dsp` (area script); every other unit and every path between units positive, the lowest +175.2 ps | 0 or more at 1,739 ps | `synth-sta` after the unit runs of `synth` |
+| `kn_rx` | 43,017 cells (8,988 flops, 25 macros), +290.8 ps into flops, +585.6 ps into macro pins | 0 or more at 1,739 ps | `synth-rx` |
+| `kn_pbuf` | 38,936 cells (6,469 flops, 63 macros), +167.7 ps into flops, +316.4 ps into macro pins | 0 or more at 1,739 ps | `synth-pbuf` |
+| `kn_fex` | 179,159 cells (36,286 flops), +555.6 ps | 0 or more at 1,739 ps | `synth-fex` |
+| `kn_eng` | 86,220 cells (10,720 flops, 2 macros), +288.6 ps into flops, +522.5 ps into macro pins | 0 or more at 1,739 ps | `synth-eng` |
+| `kn_cluster` with 16 engines | 1,433,988 cells (182,488 flops, 32 macros), +288.6 ps into flops, +348.6 ps into macro pins | 0 or more at 1,739 ps | `synth-cluster` |
+| `kn_mtr` | 24,222 cells (4,443 flops, 68 macros), +287.0 ps into flops, +1,321.7 ps into macro pins | 0 or more at 1,739 ps | `synth-mtr` |
+| `kn_ord` | 11,080 cells (1,991 flops, 6 macros), +844.6 ps | 0 or more at 1,739 ps | `synth-ord` |
+| `kn_fmo` | 91,960 cells (18,652 flops), +634.7 ps | 0 or more at 1,739 ps | `synth-fmo` |
+| `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age` | +687.2, +807.2, +1,004.3, +540.9 and +604.3 ps into flops | 0 or more at 1,739 ps | `synth-tx`, `synth-csr`, `synth-err`, `synth-hif`, `synth-age` |
+| `kn_dsp` with the area script | 246,390 cells (43,764 flops, 75 macros), -1,655.4 ps into flops, -52.7 ps into macro pins | 0 or more at 1,739 ps | `synth-dsp` with `ABC_AREA=1` |
 | Protocol models, the whole target on 2 threads | 36 runs passed, 0 failed: message model 12,843,807 states (547 s), age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails; the poisoned-flow run, added after, 2,024,046 states with its 3 variants failing (4 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS=kn_protocol_poison` |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
 
-The synthesis figures are before placement, with ideal clocks and no wire load. The `kn_fex`
-figure was taken before the last changes to its checksum checks and the split of its loop,
-and the `kn_dsp` and `kn_pbuf` figures on the design before partner commands, free counts
-and the splits of the flow-state units. The target figures come from `make test-sys-targets`
+The synthesis figures are before placement, with ideal clocks and no wire load, on the
+design before the dispatcher's insert decision slots and the cache's install changes. Each
+unit is synthesized flat in its own run with its own constraints; `make synth` runs them all,
+the cluster with the engine as a black box and the glue of `kn_top` with every unit as a
+black box, and then times the whole block over their netlists. The packet buffer's cell array port and its walk link array's write port are registered, which took its macro address pins from -417.4 ps to +316.4 ps. The target figures come from `make test-sys-targets`
 and `make test-sys-recovery-targets` run case by case on the design with partner commands,
 the faster inserts of `kn_flk` and the free counts. The `target_a_translated` figure was
 taken after the dispatcher's insert decision slots and its 128-deep retire queue were added,
@@ -215,13 +219,17 @@ Missed targets and weaknesses:
   compared with every outstanding read's line in the same cycle. The lock table's hash
   column (256 x 41 bits) is in flops by design, and the synthesis configs raise the flow's
   memory limit for them.
-- `make synth` of the whole block has not finished on this machine in two attempts. The
-  first ran out of memory in technology mapping while other builds ran, and the second was
-  ended after more than three hours, still in technology mapping (ABC on `kn_fsc`, 11 GB),
-  because Yosys maps each of the 16 engines separately. There is no whole-block figure. `kn_fsc`, `kn_flk` and `kn_cluster` have no synthesis figures, and
-  `kn_pbuf` misses 575 MHz by 417.4 ps into its link RAM's address pins (a buffer and a gate
-  driving 40 and 16 loads before placement). No failing path has been fixed. `kn_rx` closes
-  575 MHz by only 14.8 ps before placement.
+- `make synth` has no whole-block figure yet: the unit runs of `kn_flk` and `kn_fsc` did not
+  finish technology mapping (`kn_flk` was still mapping 279,000 gates after 76 CPU-minutes,
+  and `kn_fsc` took 49 minutes before mapping and sent about 483,000 gates into ABC), so
+  the timing run links the block without them and then fails. Their paths, and the paths
+  between them and the other units, are not timed.
+- `kn_dsp` fails 575 MHz in its only finished run, which used ABC's area script: -1,655.4 ps
+  from the context pool's free bits through the search for the lowest free context (a chain
+  of over 100 gates in that mapping) back into the free bits, and -52.7 ps into the address
+  pins of the waiter view's RAM (a buffer driving 24 loads). The speed-script run had not
+  finished after 54 CPU-minutes. The last speed-script figure, +110.3 ps on the design
+  before partner commands, had the same search. The path is not fixed.
 - `make formal-dsp` is a bounded proof to depth 13 at two entries. The partner runs of the
   protocol models leave out age checks and errors, and the poisoned-flow run leaves out age
   checks (with them it had not finished after 31 minutes), so no model checks aging classes

@@ -99,13 +99,13 @@ target when a listed case passes, so the list stays current.
 
 | Figure | Result | Requirement | Make target |
 |---|---|---|---|
-| Target (a), 210,944 frames of 64 bytes over 10,000 flows, one SYN in 21 frames throughout, one flow in 4 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.953 from the block's counters, 48.4 firmware instructions per packet after the warm-up, hit latency 484 mean and 652 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a`) |
-| Target (a) traffic with one flow in 40 source-translated and one in 3 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.951 (0.956 after the warm-up), 50.3 firmware instructions per packet, hit latency 500 mean and 756 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a_translated`) |
+| Target (a), 210,944 frames of 64 bytes over 10,000 flows, one SYN in 21 frames throughout, one flow in 4 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.953 from the block's counters, 48.4 firmware instructions per packet after the warm-up, hit latency 481 mean and 603 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a`) |
+| Target (a) traffic with one flow in 40 source-translated and one in 3 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.951 (0.956 after the warm-up), 50.3 firmware instructions per packet, hit latency 500 mean and 757 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a_translated`) |
 | Target (a) with aging at interval 1 | 148.8 Mpps out, hit rate 0.953, every output as the model says; 4,177 age checks (64 skipped on a held lock) in 851,003 cycles | line rate kept | `test-sys-targets` (`target_a_aging`) |
-| Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps, nothing lost, latency mean 624 and maximum 632 cycles | at least 75 Mpps | `test-sys-targets` (`target_b`) |
-| Target (c), all hits after a warm-up, 80% load | 467 cycles maximum, 280 mean | at most 700 | `test-sys-targets` (`target_c_hits`) |
-| Target (c), target (a) traffic shape, 80% load | 513 cycles maximum, 380 mean | at most 700 | `test-sys-targets` (`target_c_spread`) |
-| Target (c), hits behind bursts of 64 SYNs, 80% load | 915 cycles maximum, 490 mean | at most 700 | `test-sys-targets` (`target_c_mixed`) |
+| Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps, nothing lost, latency mean 624 and maximum 633 cycles | at least 75 Mpps | `test-sys-targets` (`target_b`) |
+| Target (c), all hits after a warm-up, 80% load | 468 cycles maximum, 280 mean | at most 700 | `test-sys-targets` (`target_c_hits`) |
+| Target (c), target (a) traffic shape, 80% load | 512 cycles maximum, 380 mean | at most 700 | `test-sys-targets` (`target_c_spread`) |
+| Target (c), hits behind bursts of 64 SYNs, 80% load | 911 cycles maximum, 493 mean | at most 700 | `test-sys-targets` (`target_c_mixed`) |
 | Target (d), one error of each kind in all-hit traffic at full line rate (256 flows, 38 firmware instructions per packet) | watchdog 1,106, corrected ECC 2, uncorrected ECC 2, parity 319, DRAM read 0, DRAM write 0 cycles to full rate; 148.0 to 148.4 Mpps and 0.98 of the offered rate before the error | within 2,000 cycles | `test-sys-recovery-targets` |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 3.66 cycles (157.0 Mpps) | 75 Mpps | `test-fs` |
@@ -138,15 +138,18 @@ target when a listed case passes, so the list stays current.
 
 The synthesis figures are before placement, with ideal clocks and no wire load, on the
 design before the dispatcher's insert decision slots and the cache's install changes. Each
-unit is synthesized flat in its own run with its own constraints; `make synth` runs them all,
+unit is synthesized flat in its own run with its own constraints. `make synth` runs them all,
 the cluster with the engine as a black box and the glue of `kn_top` with every unit as a
-black box, and then times the whole block over their netlists. The packet buffer's cell array port and its walk link array's write port are registered, which took its macro address pins from -417.4 ps to +316.4 ps. The target figures come from `make test-sys-targets`
-and `make test-sys-recovery-targets` run case by case on the design with partner commands,
-the faster inserts of `kn_flk` and the free counts. The `target_a_translated` figure was
-taken after the dispatcher's insert decision slots and its 128-deep retire queue were added,
-and the other target figures before. The recovery test program takes 38
-instructions per hit packet, because at 62 it needed more thread cycles than the 64 threads
-have at line rate.
+black box, and then times the whole block over their netlists. The packet buffer's cell
+array port and its walk link array's write port are registered, which took its macro address
+pins from -417.4 ps to +316.4 ps.
+
+The `test-sys-targets` figures come from one run of that target on the design with the
+dispatcher's insert decision slots, its 128-deep retire queue and the cache's install
+changes, before the packet buffer's array ports were registered. The target (d) figures of
+`make test-sys-recovery-targets` were taken before all three and were not run again. The
+recovery test program takes 38 instructions per hit packet, because at 62 it needed more
+thread cycles than the 64 threads have at line rate.
 
 The walk period of aging follows from the target (a) aging run: 0.00491 age checks per cycle, so a full table of 4,194,304 entries is walked every 854.5 million cycles (1.49 s). Its
 table holds about a thousand live flows in 16,384 buckets, so the figure for a full table is
@@ -160,8 +163,9 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer limits
   inserts to one per 6.16 cycles. A 128-entry buffer reached line rate in a trial build; the
   buffer size is the architecture's.
-- `test-sys-targets target_c_mixed` (915 cycles) and `target_a_bursts`: bursts of SYNs
-  arrive at about twice the insert rate, so the SYNs and the hits behind them wait.
+- `test-sys-targets target_c_mixed` (911 cycles) and `target_a_bursts` (84.2 Mpps, 5,400
+  frames dropped): bursts of SYNs arrive faster than `kn_flk` inserts, so the SYNs and the
+  hits behind them wait.
 
 Missed targets and weaknesses:
 

@@ -254,8 +254,15 @@ Missed targets and weaknesses:
   a model that aging has changed is not replayed, so the aging cases take no slot choice.
 - The performance probe of the system test reads internal signal names of `kn_dsp`, `kn_fsc`
   and `kn_flk`, so a rename there breaks the system-test build.
-- `.ci/run` took 666 s (11.1 minutes) on 8 cores on a fresh clone, above the ten-minute
-  aim (lint 50 passed, test 27 passed, elab 30 passed, 34 mutant rows).
+- `kn_fsc` still drives `fsc_dsp_index`, which `kn_dsp` no longer reads (bank word 26 is taken
+  from `fsc_dsp_entry`). `kn_fsc.v` has about 1,400 lines after the install changes and is
+  due for another split.
+- `.ci/run` took 716 s (11.9 minutes, package installation included) on a fresh clone on 8
+  cores while other runs kept the load average at about 17, above the ten-minute aim (lint
+  50 passed, test 27 passed, elab 30 passed, 34 mutant rows with 32 killed and 2 waived). It
+  has not been timed on an idle machine. The flow-state reference's alias search now reads
+  one lock's flows, which took the case `cache_hit_rate_working_set` from about 290 to 23
+  CPU seconds, and the longest tests build and run in sessions of their own.
 
 Features not built:
 

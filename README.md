@@ -101,7 +101,7 @@ target when a listed case passes, so the list stays current.
 |---|---|---|---|
 | Target (a), 210,944 frames of 64 bytes over 10,000 flows, one SYN in 21 frames throughout, one flow in 4 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.953 from the block's counters, 48.4 firmware instructions per packet after the warm-up, hit latency 481 mean and 603 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a`) |
 | Target (a) traffic with one flow in 40 source-translated and one in 3 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.951 (0.956 after the warm-up), 50.3 firmware instructions per packet, hit latency 500 mean and 757 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a_translated`) |
-| Target (a) with aging at interval 1 | 148.8 Mpps out, hit rate 0.953, every output as the model says; 4,177 age checks (64 skipped on a held lock) in 851,003 cycles | line rate kept | `test-sys-targets` (`target_a_aging`) |
+| Target (a) with aging at interval 1 | 148.8 Mpps out, hit rate 0.953, every output as the model says; 4,213 age checks (71 skipped on a held lock) in 851,004 cycles | line rate kept | `test-sys-targets` (`target_a_aging`) |
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps, nothing lost, latency mean 624 and maximum 633 cycles | at least 75 Mpps | `test-sys-targets` (`target_b`) |
 | Target (c), all hits after a warm-up, 80% load | 468 cycles maximum, 280 mean | at most 700 | `test-sys-targets` (`target_c_hits`) |
 | Target (c), target (a) traffic shape, 80% load | 512 cycles maximum, 380 mean | at most 700 | `test-sys-targets` (`target_c_spread`) |
@@ -146,12 +146,12 @@ pins from -417.4 ps to +316.4 ps.
 
 The `test-sys-targets` figures come from one run of that target on the design with the
 dispatcher's insert decision slots, its 128-deep retire queue and the cache's install
-changes, before the packet buffer's array ports were registered. The target (d) figures of
-`make test-sys-recovery-targets` were taken before all three and were not run again. The
-recovery test program takes 38 instructions per hit packet, because at 62 it needed more
+changes, before the packet buffer's array ports were registered. That run includes the
+target (d) cases of `make test-sys-recovery-targets`, which gave the same figures as before.
+The recovery test program takes 38 instructions per hit packet, because at 62 it needed more
 thread cycles than the 64 threads have at line rate.
 
-The walk period of aging follows from the target (a) aging run: 0.00491 age checks per cycle, so a full table of 4,194,304 entries is walked every 854.5 million cycles (1.49 s). Its
+The walk period of aging follows from the target (a) aging run: 0.00495 age checks per cycle, so a full table of 4,194,304 entries is walked every 847.2 million cycles (1.47 s). Its
 table holds about a thousand live flows in 16,384 buckets, so the figure for a full table is
 an extrapolation.
 

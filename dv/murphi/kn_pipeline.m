@@ -11,8 +11,11 @@ const
   NRD : 2;
   MAXVER : 5;
   ERROR_BUDGET : 1;
-  -- Partner commands run in a copy of this model (see run_models.sh)
+  BUCKET_SLOTS : 2;
+  NPEND : 2;
+  -- Partner commands and decision slots run in copies of this model (see run_models.sh)
   PARTNER : false;
+  DECISION_SLOTS : 0;
 
   FIX_DR1 : true;
   FIX_DR2 : true;
@@ -22,6 +25,7 @@ const
   FIX_DR12 : true;
   FIX_KEY_COMPARE : true;
   FIX_PARTNER_EARLY : true;
+  FIX_BUCKET_HOLD : true;
 
 type
   Flow : 0..NFLOW-1;
@@ -39,6 +43,8 @@ type
   RdId : 0..NRD-1;
   RdSel : 0..NRD;
   Ver : 0..MAXVER;
+  PendId : 0..NPEND-1;
+  PendCount : 0..NPEND;
 
   -- A line with valid false is a deleted entry
   Line : record
@@ -51,8 +57,8 @@ type
   Disp : enum { D_WRITE, D_DISCARD, D_INSERT, D_DELETE, D_KILL };
   Handoff : enum { H_LINE, H_NO_ENTRY, H_RELOOKUP };
   PktState : enum { P_IDLE, P_INPUT, P_LOCK, P_WAIT, P_STATE, P_MISS, P_READY,
-                    P_RUN, P_RETIRE, P_PARTNER, P_COMMAND, P_DONE };
-  Event : enum { E_NONE, E_ARRIVE, E_DONE, E_KILL, E_FAIL, E_READ, E_WRITE };
+                    P_RUN, P_RETIRE, P_DECIDE, P_PARTNER, P_COMMAND, P_DONE };
+  Event : enum { E_NONE, E_ARRIVE, E_DONE, E_KILL, E_FAIL, E_READ, E_WRITE, E_DECIDE };
 
   PktFifo : record
     n : Count;
@@ -122,10 +128,24 @@ type
     disp : Disp;
     bank : Line;
     pair : boolean;
+    -- An insert at the head that waits for its decision there
+    sent : boolean;
+  end;
+
+  -- An insert sent to the cache and waiting for its decision, in retire order
+  Pending : record
+    pkt : Pkt;
+    line : Line;
+    pair : boolean;
+    decided : boolean;
+    ok : boolean;
   end;
 
 var
   lock_alias : boolean;
+  -- Flows in one bucket or in two, and a slot of bucket 0 held by a flow that sends nothing
+  split : boolean;
+  third : boolean;
   arrived : Count;
   errors : 0..ERROR_BUDGET;
   drained : boolean;
@@ -149,6 +169,9 @@ var
   dram : array [Flow] of Line;
   ref_exists : array [Flow] of boolean;
   ref_ver : array [Flow] of Ver;
+  slot_held : array [Flow] of boolean;
+  pend : array [PendId] of Pending;
+  pend_n : PendCount;
 
 -- Helpers
 
@@ -158,6 +181,47 @@ begin
     return 0;
   end;
   return f;
+end;
+
+function bucket_of(f : Flow) : Flow;
+begin
+  if split then
+    return f;
+  end;
+  return 0;
+end;
+
+function bucket_room(b : Flow) : boolean;
+var n : 0..NFLOW + 1;
+begin
+  n := 0;
+  if third & b = 0 then
+    n := 1;
+  end;
+  for f : Flow do
+    if slot_held[f] & bucket_of(f) = b then
+      n := n + 1;
+    end;
+  end;
+  return n < BUCKET_SLOTS;
+end;
+
+function undecided_in(b : Flow) : boolean;
+begin
+  return exists i : PendId do
+    i < pend_n & !pend[i].decided & bucket_of(pend[i].line.key) = b
+  end;
+end;
+
+procedure pend_remove(i : PendId);
+begin
+  for j : PendId do
+    if j >= i & j + 1 < pend_n then
+      pend[j] := pend[j + 1];
+    end;
+  end;
+  pend_n := pend_n - 1;
+  undefine pend[pend_n];
 end;
 
 procedure push(var f : PktFifo; p : Pkt);
@@ -407,7 +471,86 @@ begin
   return true;
 end;
 
--- Retire stage. Returns false when the retire stalls.
+-- Free the thread of a retiring packet
+procedure leave_thread(p : Pkt; kill : boolean);
+begin
+  if ctx[p].command then
+    undefine ctx[p].status;
+    undefine ctx[p].line;
+    return;
+  end;
+  check_order(p);
+  if !kill then
+    thr_busy[ctx[p].thr] := false;
+    undefine thr_pkt[ctx[p].thr];
+  end;
+  undefine ctx[p].thr;
+  undefine ctx[p].status;
+  undefine ctx[p].line;
+end;
+
+-- End a retire once its release is in the lock pipeline
+procedure retire_end(p : Pkt; pair : boolean);
+begin
+  ctx[p].st := P_DONE;
+  if ctx[p].command then
+    ctx[p].command := false;
+    ctx[p].recorded := false;
+    return;
+  end;
+
+  -- The context becomes the pair command's. It takes the partner key when it enters the lock
+  -- stage, after its packet's release.
+  if pair then
+    ctx[p].command := true;
+    ctx[p].st := P_PARTNER;
+    push(partner_q, p);
+    if !FIX_PARTNER_EARLY then
+      ctx[p].recorded := true;
+    end;
+  end;
+end;
+
+-- Send the insert at the head to the cache
+procedure send_insert(p : Pkt);
+begin
+  pend[pend_n].pkt := p;
+  pend[pend_n].line := rb.bank;
+  pend[pend_n].pair := rb.pair;
+  pend[pend_n].decided := false;
+  pend_n := pend_n + 1;
+  leave_thread(p, false);
+  ctx[p].st := P_DECIDE;
+end;
+
+-- Release the lock of a decided insert. Returns false when its line write stalls.
+function release_insert(var op : LockOp; i : PendId) : boolean;
+var p : Pkt;
+begin
+  p := pend[i].pkt;
+  undefine op;
+  op.valid := true;
+  op.release := true;
+  op.pkt := p;
+  op.flow := ctx[p].flow;
+  if pend[i].ok then
+    -- Without the fix an insert with a waiter goes to the waiter alone
+    if FIX_DR2 | lck[ctx[p].lock].n = 0 then
+      if !retire_write(pend[i].line) then
+        return false;
+      end;
+    end;
+    op.hand := H_LINE;
+    op.line := pend[i].line;
+  else
+    op.hand := H_NO_ENTRY;
+  end;
+  retire_end(p, pend[i].pair);
+  pend_remove(i);
+  return true;
+end;
+
+-- Retire stage for a retire other than an insert. Returns false when it stalls.
 function retire_stage(var op : LockOp) : boolean;
 var p : Pkt;
     f : Flow;
@@ -429,7 +572,7 @@ begin
   op.flow := f;
 
   switch rb.disp
-  case D_WRITE, D_INSERT:
+  case D_WRITE:
     -- Without the fix a write with a waiter goes to the waiter alone
     if FIX_DR2 | lck[e].n = 0 then
       if !retire_write(rb.bank) then
@@ -470,6 +613,7 @@ begin
     l.valid := false;
     wb_push(l);
     ref_exists[f] := false;
+    slot_held[f] := false;
     if FIX_DR3 then
       op.hand := H_NO_ENTRY;
     else
@@ -479,37 +623,83 @@ begin
 
   case D_KILL:
     op.hand := H_RELOOKUP;
+
+  case D_INSERT:
+    error "insert in the retire stage";
   end;
 
-  if ctx[p].command then
-    ctx[p].command := false;
-    ctx[p].recorded := false;
-    ctx[p].st := P_DONE;
-    undefine ctx[p].status;
-    undefine ctx[p].line;
-    return true;
-  end;
-  check_order(p);
-  if rb.disp != D_KILL then
-    thr_busy[ctx[p].thr] := false;
-    undefine thr_pkt[ctx[p].thr];
-  end;
-  ctx[p].st := P_DONE;
-  undefine ctx[p].thr;
-  undefine ctx[p].status;
-  undefine ctx[p].line;
+  leave_thread(p, rb.disp = D_KILL);
+  retire_end(p, rb.pair);
+  return true;
+end;
 
-  -- The context becomes the pair command's. It takes the partner key when it enters the lock
-  -- stage, after its packet's release.
-  if rb.pair then
-    ctx[p].command := true;
-    ctx[p].st := P_PARTNER;
-    push(partner_q, p);
-    if !FIX_PARTNER_EARLY then
-      ctx[p].recorded := true;
+-- Retire queue head and decision slots. A decided slot takes the lock pipeline ahead of the
+-- head. Returns true when the head has left.
+function retire_cycle(var op : LockOp; pick : PendId) : boolean;
+var i : PendCount;
+begin
+  undefine op;
+  op.valid := false;
+
+  -- Decided slot, the chosen one or else the oldest
+  if DECISION_SLOTS > 0 then
+    i := NPEND;
+    for j : PendId do
+      if i = NPEND & j < pend_n then
+        if pend[j].decided then
+          i := j;
+        end;
+      end;
+    end;
+    if pick < pend_n then
+      if pend[pick].decided then
+        i := pick;
+      end;
+    end;
+    if i != NPEND then
+      if !release_insert(op, i) then
+        undefine op;
+        op.valid := false;
+      end;
+      return false;
     end;
   end;
-  return true;
+  if !rb.valid then
+    return false;
+  end;
+
+  -- Insert at the head: wait there for the decision, or move to a free slot unless an earlier
+  -- insert of its bucket is undecided
+  if rb.disp = D_INSERT then
+    if DECISION_SLOTS = 0 then
+      if !rb.sent then
+        send_insert(rb.pkt);
+        rb.sent := true;
+        return false;
+      end;
+      if pend[0].decided then
+        if release_insert(op, 0) then
+          return true;
+        end;
+        undefine op;
+        op.valid := false;
+      end;
+      return false;
+    end;
+    if pend_n < DECISION_SLOTS
+       & (!FIX_BUCKET_HOLD | !undecided_in(bucket_of(ctx[rb.pkt].flow))) then
+      send_insert(rb.pkt);
+      return true;
+    end;
+    return false;
+  end;
+
+  if retire_stage(op) then
+    return true;
+  end;
+  undefine op;
+  op.valid := false;
+  return false;
 end;
 
 -- Lock pipeline, second stage: write back what the first stage read
@@ -703,16 +893,19 @@ end;
 
 -- One clock cycle
 
-ruleset ev : Event; idx : 0..1; d : Disp; pair : boolean; partner_first : boolean do
+ruleset ev : Event; idx : 0..1; d : Disp; pair : boolean; partner_first : boolean;
+        pick : PendId do
   rule "cycle"
-    (!pair | (PARTNER & ev = E_DONE & (d = D_WRITE | d = D_INSERT | d = D_DISCARD)))
+    (pick = 0 | (DECISION_SLOTS > 0 & pick < pend_n & pend[pick].decided))
+    & (!pair | (PARTNER & ev = E_DONE & (d = D_WRITE | d = D_INSERT | d = D_DISCARD)))
     & (!partner_first | (PARTNER & partner_q.n > 0 & input_q.n > 0))
     & ((ev = E_NONE & idx = 0 & d = D_WRITE)
     | (ev = E_ARRIVE & arrived < NPKT & d = D_WRITE)
     | ((ev = E_DONE | ev = E_KILL | ev = E_FAIL) & idx < NTHR & thr_busy[idx]
        & (ev = E_DONE | (errors < ERROR_BUDGET & d = D_WRITE)) & (ev != E_FAIL | !rb.valid))
     | (ev = E_READ & idx < NRD & rd[idx].busy & d = D_WRITE)
-    | (ev = E_WRITE & idx = 0 & d = D_WRITE & exists i : WbId do i < wb_n & !wb[i].done end))
+    | (ev = E_WRITE & idx = 0 & d = D_WRITE & exists i : WbId do i < wb_n & !wb[i].done end)
+    | (ev = E_DECIDE & idx < pend_n & d = D_WRITE & !pend[idx].decided))
   ==>
   var p : Pkt;
       t : Thr;
@@ -724,19 +917,34 @@ ruleset ev : Event; idx : 0..1; d : Disp; pair : boolean; partner_first : boolea
       l : Line;
       i : FqSel;
       first : WbCount;
+      f : Flow;
   begin
-    undefine rel;
-    rel.valid := false;
+    -- Insert decision, in any order between the inserts in flight. It is taken before the
+    -- retire stage so that a decided slot can enter the lock pipeline in the same cycle.
+    if ev = E_DECIDE then
+      f := pend[idx].line.key;
+      for j : PendId do
+        if j < idx & !pend[j].decided then
+          assert bucket_of(pend[j].line.key) != bucket_of(f)
+            "inserts of one bucket decided out of retire order";
+        end;
+      end;
+      assert !slot_held[f] "insert of a flow that holds a slot";
+      pend[idx].decided := true;
+      pend[idx].ok := bucket_room(bucket_of(f));
+      if pend[idx].ok then
+        slot_held[f] := true;
+        ref_exists[f] := true;
+        ref_ver[f] := pend[idx].line.ver;
+      else
+        undefine pend[idx].line;
+      end;
+    end;
 
     -- Retire stage
-    if rb.valid then
-      if retire_stage(rel) then
-        undefine rb;
-        rb.valid := false;
-      else
-        undefine rel;
-        rel.valid := false;
-      end;
+    if retire_cycle(rel, pick) then
+      undefine rb;
+      rb.valid := false;
     end;
 
     -- Thread events, unless the retire stage has just freed the thread
@@ -756,6 +964,7 @@ ruleset ev : Event; idx : 0..1; d : Disp; pair : boolean; partner_first : boolea
         rb.pkt := p;
         rb.disp := d;
         rb.pair := pair & ctx[p].flow = 0;
+        rb.sent := false;
         ctx[p].st := P_RETIRE;
         if d = D_WRITE then
           assert ctx[p].line.ver < MAXVER "version counter overflow";
@@ -783,6 +992,7 @@ ruleset ev : Event; idx : 0..1; d : Disp; pair : boolean; partner_first : boolea
       rb.pkt := p;
       rb.disp := D_KILL;
       rb.pair := false;
+      rb.sent := false;
       ctx[p].st := P_RETIRE;
     end;
     if ev = E_FAIL & thread_event & ctx[p].st = P_RUN & !rel.valid then
@@ -930,6 +1140,7 @@ ruleset ev : Event; idx : 0..1; d : Disp; pair : boolean; partner_first : boolea
       rb.valid := true;
       rb.pkt := p;
       rb.pair := false;
+      rb.sent := false;
       ctx[p].st := P_RETIRE;
       rb.bank.key := ctx[p].flow;
       rb.bank.valid := true;
@@ -969,7 +1180,7 @@ function quiescent() : boolean;
 begin
   return arrived = NPKT & wb_n = 0 & !rb.valid & !lk2.valid
          & input_q.n = 0 & state_q.n = 0 & ready_q.n = 0
-         & partner_q.n = 0 & command_q.n = 0
+         & partner_q.n = 0 & command_q.n = 0 & pend_n = 0
          & (forall p : Pkt do ctx[p].st = P_DONE end)
          & (forall r : RdId do !rd[r].busy end)
          & (forall i : FqId do !fq[i].valid end);
@@ -993,9 +1204,21 @@ invariant "one owner per lock"
 invariant "state is read only under the lock"
   forall p : Pkt do
     (ctx[p].st = P_STATE | ctx[p].st = P_MISS | ctx[p].st = P_READY
-     | ctx[p].st = P_RUN | ctx[p].st = P_RETIRE | ctx[p].st = P_COMMAND)
+     | ctx[p].st = P_RUN | ctx[p].st = P_RETIRE | ctx[p].st = P_DECIDE
+     | ctx[p].st = P_COMMAND)
     -> ctx[p].owner
   end;
+
+invariant "table matches the reference at quiescence"
+  quiescent()
+  -> forall f : Flow do
+       (way_of(f) != NWAY
+        -> (way[way_of(f)].line.valid = ref_exists[f]
+            & (!ref_exists[f] | way[way_of(f)].line.ver = ref_ver[f])))
+       & (way_of(f) = NWAY
+          -> (dram[f].valid = ref_exists[f]
+              & (!ref_exists[f] | dram[f].ver = ref_ver[f])))
+     end;
 
 invariant "cached copy is never older than a pending write"
   forall v : Way do forall i : WbId do
@@ -1011,17 +1234,24 @@ invariant "nothing leaks at quiescence"
 
 -- Initial tables: each flow is absent, in DRAM, or cached dirty over an older DRAM copy
 
-ruleset aliased : boolean; init_a : 0..2; init_b : 0..2 do
+-- The third flow's slot leaves one free slot in a shared bucket, so only one flow may start
+-- with an entry there.
+ruleset aliased : boolean; shared : boolean; held : boolean; init_a : 0..2; init_b : 0..2 do
   startstate "init"
   var b : 0..2;
   begin
     lock_alias := aliased;
+    split := !shared;
+    third := held;
     arrived := 0;
     errors := 0;
     drained := false;
     b := init_b;
     if init_a = 2 & b = 2 then
       b := 1;
+    end;
+    if shared & held & init_a > 0 then
+      b := 0;
     end;
     for p : Pkt do
       undefine ctx[p];
@@ -1048,6 +1278,8 @@ ruleset aliased : boolean; init_a : 0..2; init_b : 0..2 do
     partner_q.n := 0;
     undefine command_q;
     command_q.n := 0;
+    undefine pend;
+    pend_n := 0;
     for e : LockId do
       undefine lck[e];
       lck[e].valid := false;
@@ -1075,6 +1307,7 @@ ruleset aliased : boolean; init_a : 0..2; init_b : 0..2 do
       dram[f].valid := (f = 0 & init_a > 0) | (f = 1 & b > 0);
       dram[f].ver := 0;
       ref_exists[f] := dram[f].valid;
+      slot_held[f] := dram[f].valid;
       ref_ver[f] := 0;
       if (f = 0 & init_a = 2) | (f = 1 & b = 2) then
         way[0].valid := true;

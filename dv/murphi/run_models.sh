@@ -6,7 +6,7 @@ model_dir="$(cd "$(dirname "$0")" && pwd)"
 build_dir="${1:-build/model}"
 threads="${KN_MODEL_THREADS:-4}"
 jobs="${KN_MODEL_JOBS:-2}"
-models="${KN_MODELS:-kn_protocol kn_protocol_age kn_protocol_partner kn_protocol_poison kn_pipeline kn_pipeline_partner}"
+models="${KN_MODELS:-kn_protocol kn_protocol_age kn_protocol_partner kn_protocol_poison kn_pipeline kn_pipeline_partner kn_pipeline_slots kn_pipeline_partner_slots}"
 mkdir -p "$build_dir"
 build_dir="$(cd "$build_dir" && pwd)"
 
@@ -26,6 +26,8 @@ declare -A deadlock=(
   [kn_protocol_poison]=stuck
   [kn_pipeline]=stuttering
   [kn_pipeline_partner]=stuttering
+  [kn_pipeline_slots]=stuttering
+  [kn_pipeline_partner_slots]=stuttering
 )
 declare -A fixes=(
   [kn_protocol]="FIX_DR1 FIX_DR2 FIX_DR3 FIX_DR4 FIX_DR7 FIX_DR9 FIX_DR12 FIX_CLAIM_VISIBLE FIX_DELETE_HOLD FIX_DELETE_CLAIM FIX_RELOOKUP FIX_KEY_COMPARE"
@@ -34,11 +36,14 @@ declare -A fixes=(
   [kn_protocol_poison]="FIX_POISON_PAIR FIX_RELEARN_PAIR FIX_POISON_KEEP"
   [kn_pipeline]="FIX_DR1 FIX_DR2 FIX_DR3 FIX_DR4 FIX_DR9 FIX_DR12 FIX_KEY_COMPARE"
   [kn_pipeline_partner]="FIX_PARTNER_EARLY"
+  [kn_pipeline_slots]="FIX_BUCKET_HOLD"
+  [kn_pipeline_partner_slots]="FIX_BUCKET_HOLD"
 )
 
 # The age-check model is the message model with age checks on and two packets. The partner
 # models switch partner commands on, the message model with two packets and no errors. The
-# poison model is the partner message model with poisoned flows.
+# poison model is the partner message model with poisoned flows. The slot models let inserts
+# wait for their decisions in two slots beside the retire queue.
 source_of() {
   case "$1" in
     kn_protocol_age)
@@ -55,6 +60,13 @@ source_of() {
       ;;
     kn_pipeline_partner)
       sed 's/^  PARTNER : false;/  PARTNER : true;/' "$model_dir/kn_pipeline.m"
+      ;;
+    kn_pipeline_slots)
+      sed 's/^  DECISION_SLOTS : 0;/  DECISION_SLOTS : 2;/' "$model_dir/kn_pipeline.m"
+      ;;
+    kn_pipeline_partner_slots)
+      sed 's/^  PARTNER : false;/  PARTNER : true;/; s/^  DECISION_SLOTS : 0;/  DECISION_SLOTS : 2;/' \
+        "$model_dir/kn_pipeline.m"
       ;;
     *)
       cat "$model_dir/$1.m"
@@ -83,7 +95,7 @@ for model in $models; do
 done
 
 # Every derived model must differ from its source
-for derived in kn_protocol_age:kn_protocol kn_protocol_partner:kn_protocol kn_protocol_poison:kn_protocol kn_pipeline_partner:kn_pipeline; do
+for derived in kn_protocol_age:kn_protocol kn_protocol_partner:kn_protocol kn_protocol_poison:kn_protocol kn_pipeline_partner:kn_pipeline kn_pipeline_slots:kn_pipeline kn_pipeline_partner_slots:kn_pipeline; do
   model="${derived%%:*}"
   if [ -f "$build_dir/$model.m" ] && cmp -s "$model_dir/${derived#*:}.m" "$build_dir/$model.m"; then
     echo "model: $model was not derived"

@@ -11,7 +11,8 @@ message model with age checks switched on and two packets instead of three, whic
 ``run_models.sh`` derives from ``kn_protocol.m`` with ``sed``. Two more runs,
 ``kn_protocol_partner`` and ``kn_pipeline_partner``, switch on the partner commands of
 translated flows in each model in the same way, and ``kn_protocol_poison`` adds poisoned
-flows to the partner message model. Both models follow the hazard rules of the
+flows to the partner message model. ``kn_pipeline_slots`` and ``kn_pipeline_partner_slots``
+let inserts at retire wait for their decisions in slots beside the retire queue. Both models follow the hazard rules of the
 architecture specification (section "Flow state"), add no stall or bypass of their own, and
 settle each question that the rules leave open as listed under "Decisions the specification
 must record".
@@ -182,9 +183,10 @@ One rule is one clock cycle. In each cycle the environment supplies at most one 
 packet arrival, a thread's ``done`` with its disposition, a watchdog kill, an engine parity
 error, a DRAM read return or a DRAM write completion. The stages then advance in this order.
 
-1. The retire stage writes the line of a write or insert into the fetch queue, the cache or a
-   free way, or writes it through the write buffer when every way is pinned, and issues the
-   release of the lock.
+1. The retire stage writes the line of a write or a decided insert into the fetch queue, the
+   cache or a free way, or writes it through the write buffer when every way is pinned, and
+   issues the release of the lock. An insert at the head of the retire queue is sent to the
+   cache first and waits there for its decision (see "Insert decisions").
 2. The state stage searches the retire bus, the fetch queue, the cache, the newest write-buffer
    entry of the line and DRAM, in that order, and pins the line it finds.
 3. The fetch queue installs its head line in an unpinned way, evicting a dirty victim to the
@@ -217,8 +219,38 @@ error, a DRAM read return or a DRAM write completion. The stages then advance in
      - 2
    * - Errors
      - at most one per run: a watchdog kill or an engine parity error
+   * - Bucket
+     - 2 slots, shared by both flows or one bucket per flow
+   * - Retire queue
+     - 1 entry, the retire bus, with 2 decision slots in the ``_slots`` runs
 
-The initial state has the same choices as in the message model, without the third flow.
+The initial state has the same choices as in the message model. The third flow sends no
+packets and only holds a slot of flow A's bucket, so in a shared bucket with the third flow
+at most one of A and B starts with an entry.
+
+Insert decisions
+~~~~~~~~~~~~~~~~
+
+An insert at retire (a packet's ``insert`` or a ``pair`` command's insert) is sent to the
+cache from the head of the retire queue and decided later, in a cycle that the environment
+chooses. The decision succeeds when the flow's bucket has a slot that no other flow holds.
+Inserts that are in flight at the same time may be decided in either order, as in the
+design, where bucket reads return out of order. The inserting packet keeps its lock until
+the decision has entered the lock pipeline as its release. A successful insert then writes
+its line through the normal retire write and hands the line on, and a failed one hands on
+no entry. A delete frees its flow's slot when it leaves the retire stage.
+
+``DECISION_SLOTS`` sets where an insert waits. With 0 (``kn_pipeline`` and
+``kn_pipeline_partner``) it waits at the head of the retire queue, and every retire behind it
+waits too. With 2 (``kn_pipeline_slots`` and ``kn_pipeline_partner_slots``) it moves to a
+free decision slot, so the next retire reaches the retire stage and may release its lock and
+send its cache command before the insert is decided. That retire can be a write, a delete or
+a write-through of the other flow in the same bucket, a kill, or a ``pair`` command's
+release. A decided slot enters the lock pipeline ahead of the queue head, and when two slots
+are decided in one cycle either may go first. An insert whose bucket already has an
+undecided insert stays at the head until that one is decided (``FIX_BUCKET_HOLD``). The
+design has four slots. The model has two, which is as many inserts as its two flows can have
+in flight, so a full set of slots never holds the head in these runs.
 
 ``kn_pipeline_partner`` sets ``PARTNER``. A flow A packet's ``done`` may carry a ``pair``.
 When its retire leaves the retire stage, the lock release takes the lock pipeline in that
@@ -255,6 +287,9 @@ What the models check
    * - Order
      - At retire, every earlier packet of the same flow has retired, including across a
        reissue.
+   * - Insert order
+     - In the pipeline model, when an insert is decided, no insert into its bucket that left
+       the retire queue earlier may still be undecided.
    * - Deadlock
      - The message model uses rumur's stuck check, and a rule that is enabled only when every
        packet has retired and every queue is empty. In the pipeline model the clock rule is
@@ -284,7 +319,10 @@ What the models check
        whose ``done`` asked for a ``pair`` has left the block must not be dispatched
        ``POISONED``.
    * - Table at the end
-     - In ``kn_protocol_poison``, invariant: when every packet has retired and every queue is
+     - In the pipeline model, invariant: when every packet has retired and every queue is
+       empty, each flow's newest copy (its cache line, else its DRAM entry line) exists
+       exactly when the reference says so and has the reference's version. In
+       ``kn_protocol_poison``, invariant: when every packet has retired and every queue is
        empty, each flow's newest copy (its cache line, else the DRAM entry that its slot names)
        exists exactly when the reference says so, has the reference's poison bit, and, unless
        poisoned, the reference's version and marker.
@@ -402,6 +440,59 @@ After the poison constants were added, rumur run by hand on the changed model ex
 exactly the same states in ``kn_protocol`` (960 s on two threads), ``kn_protocol_age`` and
 ``kn_protocol_partner`` with no error.
 
+Insert decisions were added to the pipeline model after the runs above, so their figures for
+``kn_pipeline`` and ``kn_pipeline_partner`` belong to the model without them. The four
+pipeline runs were measured again with ``make model``, ``KN_MODEL_THREADS=2`` and
+``KN_MODELS="kn_pipeline kn_pipeline_slots kn_pipeline_partner kn_pipeline_partner_slots"``,
+at a load average that rose from 4 to 17 during the run. The target reported 14 passed,
+0 failed after 16 minutes, of which generating and compiling the 14 verifiers took about
+four. The message model runs were not repeated, because the message model did not change.
+
+.. list-table:: Pipeline runs with insert decisions, on two threads
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Check time
+     - Result
+   * - ``kn_pipeline``
+     - 704,908
+     - 3,362,922
+     - 76 s
+     - No error
+   * - ``kn_pipeline_slots``
+     - 737,258
+     - 3,532,354
+     - 169 s
+     - No error
+   * - ``kn_pipeline_partner``
+     - 2,409,067
+     - 13,373,954
+     - 219 s
+     - No error
+   * - ``kn_pipeline_partner_slots``
+     - 2,571,143
+     - 14,405,876
+     - 207 s
+     - No error
+
+The variants of ``kn_pipeline`` stopped within 59 seconds and 252,000 states, and
+``kn_pipeline_partner_no_partner_early`` within 7 seconds and 182,000 states.
+``kn_pipeline_slots_no_bucket_hold`` stopped after 160,200 states in 11 seconds and
+``kn_pipeline_partner_slots_no_bucket_hold`` after 262,539 states in 12 seconds. The slot
+runs pass more states than their head-of-queue runs by only about 5%, because with one
+retire bus and two threads little else can happen while an insert is undecided.
+
+To show that the slot runs reach the passes they are meant to check, copies of them were
+run by hand, each with an ``error`` placed where one kind of retire leaves the retire stage
+while an insert is undecided. A write and a delete of the other flow in the same bucket, a
+kill, a handoff to a waiter, and (in the partner run) a ``pair`` command's release were all
+reached within 386,000 states. A write-through of another flow while an insert is undecided
+was not reached in 737,258 states. It needs the only way to be pinned by a third flow with
+packets, which the model does not have (see "What the models leave out"). A decided
+insert's own write-through was reached.
+
 Each variant stops at the first violation that rumur's breadth-first search meets, so the
 counterexample is the shortest one and not always the case in the design review.
 
@@ -428,8 +519,8 @@ counterexample is the shortest one and not always the case in the design review.
      - Search order puts the cache ahead of the write buffer
      - State of a deleted flow: a write buffer searched by key ahead of the cache returns the
        entry line of a deleted insert
-     - Existing flow as NOT_FOUND: the write buffer's older delete hides the re-inserted line
-       in the cache
+     - Stale state: flow B's evicted line in the write buffer hides the newer line that B's
+       ``write`` put back in the cache
    * - ``FIX_DR7``
      - Returning reads are patched, and writes to one line complete in order
      - State of a deleted flow: an unpatched bucket read misses the pending slot invalidate
@@ -550,6 +641,17 @@ the shortest one and is given as a case in "Directed tests".
      - Lost line of a poisoned flow received as found: the eviction dropped the poison bit, and
        the next lookup was served from the write buffer
 
+The slot runs switch off ``FIX_BUCKET_HOLD``, which holds an insert at the head of the
+retire queue while an earlier insert into its bucket is undecided. Without it both report
+"inserts of one bucket decided out of retire order". The shortest counterexample takes nine
+cycles. Flows A and B share a bucket and are both absent. P0 (A) and P1 (B) miss and are
+dispatched NOT_FOUND. P0 retires ``insert`` and moves to a decision slot, P1 runs on the
+thread that P0 left and retires ``insert``, and P1's insert moves to the second slot while
+P0's is undecided. P1's insert is then decided first. The trace that rumur prints has both
+slots of the bucket free, so both inserts succeed and only their slots differ. Run with the
+third flow holding one slot, the same nine cycles give B the last slot and leave A's insert
+to fail. That is the case under "Directed tests".
+
 With ``FIX_DR2`` off and the scratch case removed, the pipeline model also finds the lost
 write of the design review. P1 hands its written line only to the waiter P2, P2's engine
 fails, and the reissued P2 reads the older line from the cache.
@@ -641,6 +743,12 @@ as stated here, and the specification must record them.
     model keeps the marker of a poisoned line intact, so it does not check either case, and
     the specification must say which marker a ``relearn`` of a ``POISONED`` line writes and
     what an ``unpair`` of a ``POISONED`` entry does.
+25. Inserts into one bucket are decided in retire order only because the dispatcher holds a
+    second insert of the bucket at the head of the retire queue while one is undecided. The
+    order in which the cache and flow lookup decide inserts that are in flight together is
+    free, and the table stays consistent either way (the message model sends every insert at
+    once and finds no lost or duplicated entry). Without the hold, the later insert can take
+    the last free slot and the earlier one fail.
 
 The pipeline model also found that, with the lock release passing through the lock pipeline
 before the next owner's state lookup, a state lookup never meets a retire of its own flow on
@@ -667,9 +775,22 @@ What the models leave out
   show that none of them fills at these sizes.
 * A second way. With two flows a second way removes every eviction, and a third flow with
   packets would multiply a state count that already takes about four minutes to check.
-* In the pipeline model, buckets, slot claims, SYN auto-insert and read errors, which the
-  message model covers. A miss is one DRAM read of the flow's entry line, and at most one
-  environment event happens per cycle.
+* In the pipeline model, slot claims, slot writes, SYN auto-insert and read errors, which the
+  message model covers. A bucket is a count of the slots its flows hold, and a delete frees
+  its slot when it leaves the retire stage instead of when its slot write completes. A miss
+  is one DRAM read of the flow's entry line, and at most one environment event happens per
+  cycle.
+* Decision slots and the insert order in the message model. It has no retire queue, so each
+  retire is one step and an insert's lock waits only for its own result. It therefore
+  already lets other retires pass an undecided insert and sends a second insert into a
+  bucket at once, as the ``_slots`` runs do with the hold off, and it has no insert order
+  property.
+* A write-through of another flow's retire while an insert is undecided. With two flows and
+  one way, the way can be pinned only by the flow whose insert is undecided, and that flow
+  has no line on chip.
+* A retire queue deeper than the retire bus. A ``done`` waits while the bus is busy, which the
+  design avoids by keeping room in its queue, so the model has fewer retires in flight than
+  the design can have.
 * More than one error per run.
 * In the partner runs, errors, kills, reissues and age checks, two packets of one flow in
   the message model, the counting and logging of a failed ``pair``, and a packet that emits
@@ -832,3 +953,12 @@ place.
      - P0 (A, SYN) is auto-inserted, and its line evicts B's to the write buffer. P1 (B)
        misses, and its entry read is served from the write buffer.
      - P1 is dispatched ``POISONED``
+   * - ``kn_dsp``
+     - Inserts of one bucket in retire order
+     - A and B absent, the third flow in one of the two slots of their shared bucket
+     - P0 (A) and P1 (B) are dispatched NOT_FOUND and retire ``insert`` one after the other,
+       and the bucket read of P1's insert would return first
+     - P1's insert waits at the head of the retire queue until P0's is decided. A takes the
+       last slot and B's insert fails. The flow-state case ``insert_retire_order`` is this
+       case with eight slots, seven of them preloaded, and DRAM latency jitter to reorder the
+       bucket reads.

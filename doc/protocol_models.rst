@@ -238,7 +238,10 @@ Inserts that are in flight at the same time may be decided in either order, as i
 design, where bucket reads return out of order. The inserting packet keeps its lock until
 the decision has entered the lock pipeline as its release. A successful insert then writes
 its line through the normal retire write and hands the line on, and a failed one hands on
-no entry. A delete frees its flow's slot when it leaves the retire stage.
+no entry. A delete frees its flow's slot when it leaves the retire stage. The model writes
+an inserted line when the slot's release leaves the retire stage rather than when the cache
+learns the decision. No other packet can read the flow's line in between, because the lock
+is still held.
 
 ``DECISION_SLOTS`` sets where an insert waits. With 0 (``kn_pipeline`` and
 ``kn_pipeline_partner``) it waits at the head of the retire queue, and every retire behind it
@@ -275,7 +278,7 @@ What the models check
        retires owns its lock.
    * - Data
      - Each flow has a reference state (exists, version). Every write, insert and delete
-       updates it at retire, and an auto-insert updates it when the slot is claimed. When a
+       updates it at retire (in the pipeline model an insert when it is decided), and an auto-insert updates it when the slot is claimed. When a
        packet becomes ready, its status and line must match the reference (key, existence and
        version). A SYN that is dispatched as NOT_FOUND is a violation.
    * - DRAM
@@ -748,7 +751,10 @@ as stated here, and the specification must record them.
     order in which the cache and flow lookup decide inserts that are in flight together is
     free, and the table stays consistent either way (the message model sends every insert at
     once and finds no lost or duplicated entry). Without the hold, the later insert can take
-    the last free slot and the earlier one fail.
+    the last free slot and the earlier one fail. A delete of another flow that retires after
+    an undecided insert of its bucket may free its slot before that insert is decided, so
+    the insert can succeed where retire order would have failed it. The slot runs allow
+    this, because only inserts into one bucket are ordered.
 
 The pipeline model also found that, with the lock release passing through the lock pipeline
 before the next owner's state lookup, a state lookup never meets a retire of its own flow on
@@ -786,8 +792,8 @@ What the models leave out
   bucket at once, as the ``_slots`` runs do with the hold off, and it has no insert order
   property.
 * A write-through of another flow's retire while an insert is undecided. With two flows and
-  one way, the way can be pinned only by the flow whose insert is undecided, and that flow
-  has no line on chip.
+  one way, the only flow other than the retiring one that can pin the way is the one whose
+  insert is undecided, and that flow has no line on chip.
 * A retire queue deeper than the retire bus. A ``done`` waits while the bus is busy, which the
   design avoids by keeping room in its queue, so the model has fewer retires in flight than
   the design can have.

@@ -496,6 +496,11 @@ was not reached in 737,258 states. It needs the only way to be pinned by a third
 packets, which the model does not have (see "What the models leave out"). A decided
 insert's own write-through was reached.
 
+Because two slots never fill in these runs, ``kn_pipeline_slots`` was also run by hand with
+``DECISION_SLOTS`` set to 1 on two threads. It explored 735,622 states in 58 seconds with no
+error, and a copy with an ``error`` placed where an insert of the other bucket waits at the
+head for the one slot reached it after 61,694 states. This run is not part of ``make model``.
+
 Each variant stops at the first violation that rumur's breadth-first search meets, so the
 counterexample is the shortest one and not always the case in the design review.
 

@@ -751,20 +751,21 @@ as stated here, and the specification must record them.
     model keeps the marker of a poisoned line intact, so it does not check either case, and
     the specification must say which marker a ``relearn`` of a ``POISONED`` line writes and
     what an ``unpair`` of a ``POISONED`` entry does.
-25. Inserts into one bucket are decided in retire order only because the dispatcher holds a
-    second insert of the bucket at the head of the retire queue while one is undecided. The
-    order in which the cache and flow lookup decide inserts that are in flight together is
-    free, and the table stays consistent either way (the message model sends every insert at
-    once and finds no lost or duplicated entry). Without the hold, the later insert can take
-    the last free slot and the earlier one fail. A delete of another flow that retires after
-    an undecided insert of its bucket may free its slot before that insert is decided, so
-    the insert can succeed where retire order would have failed it. The slot runs allow
-    this, because only inserts into one bucket are ordered.
 
 The pipeline model also found that, with the lock release passing through the lock pipeline
 before the next owner's state lookup, a state lookup never meets a retire of its own flow on
 the retire bus in the same cycle. The model stops with an error if it does. The retire bus is
 still searched first, because a different retire timing in the RTL would need it.
+
+The slot runs settle one more question. Inserts into one bucket are decided in retire order
+only because the dispatcher holds a second insert of the bucket at the head of the retire
+queue while one is undecided. The order in which the cache and flow lookup decide inserts
+that are in flight together is free, and the table stays consistent either way (the message
+model sends every insert at once and finds no lost or duplicated entry). Without the hold,
+the later insert can take the last free slot and the earlier one fail. A delete of another
+flow that retires after an undecided insert of its bucket may free its slot before that
+insert is decided, so the insert can succeed where retire order would have failed it. The
+slot runs allow this, because only inserts into one bucket are ordered.
 
 What the models leave out
 -------------------------

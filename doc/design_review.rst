@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported the faults
-they could show. A second reading of the plan added the cases R-1 to R-6, the protocol models found M-1 to M-3, and the review of the translated-flow rules added T-1 to T-10. Each row gives the
+they could show. A second reading of the plan added the cases R-1 to R-6, the protocol models found M-1 to M-3, and the review of the translated-flow rules added T-1 to T-10, and the insert decisions of the dispatcher T-11. Each row gives the
 failing case, its severity, the fix that the architecture and this specification now carry,
 and the test or run that covers it. "No test yet" means that the unit is not built and the
 case is in its test plan.
@@ -131,7 +131,7 @@ case is in its test plan.
      - A reply to a translated connection (source NAT) has a key that no canonical ordering maps to the original flow, so it finds no state and the firewall cannot pass it.
      - Serious
      - The specification's "Translated flows" rule: each direction is a flow of its own, and a partner command in ``done`` pairs or unpairs the reply entry under the partner key's lock. The rows T-1 to T-10 give the cases that the rule must handle.
-     - Built. ``make test-sys`` cases ``nat_sessions``, ``nat_reuse``, ``nat_watchdog`` and ``nat_parity`` pass translated sessions through the block and compare them with the model; ``nat_full_bucket`` fails (listed). The rule is checked by the ``make model`` runs ``kn_protocol_partner`` and ``kn_pipeline_partner``.
+     - Built. ``make test-sys`` cases ``nat_sessions``, ``nat_reuse``, ``nat_watchdog`` and ``nat_parity`` pass translated sessions through the block and compare them with the model, and so do ``nat_full_bucket``, ``nat_poisoned_reply``, ``nat_fin_outside_first``, ``nat_half_close`` and ``nat_simultaneous_close``. ``make test-sys-targets`` case ``target_a_translated`` runs one flow in 40 translated at line rate. The rule is checked by the ``make model`` runs ``kn_protocol_partner`` and ``kn_pipeline_partner``.
    * - R-2
      - A flow that only retires ``discard`` is installed clean, its new stamp is lost on a clean eviction, and aging deletes a live flow.
      - Serious
@@ -176,49 +176,54 @@ case is in its test plan.
      - A reply under a redirect rule took its own lock and learned the original flow's lock only after its lookup, so an original-direction packet that arrived just after it took the original lock first, and the reply ran on that packet's state.
      - Serious
      - No packet changes lock. Each direction is a flow of its own, and the order between directions is free.
-     - ``make model`` run ``kn_protocol_partner``, in which packets of both directions race and each must get its own key's newest state. No test-fs case yet.
+     - ``make model`` run ``kn_protocol_partner``, in which packets of both directions race and each must get its own key's newest state. ``make test-fs`` case ``partner_random`` (16 translated connections with replies interleaved, three seeds).
    * - T-2
      - A reply whose key compare failed at handoff looked up again, found the redirect entry and joined the lock it already owned. The block deadlocked and the context pool drained.
      - Serious
      - As T-1.
-     - ``make model`` (variants ``kn_protocol_partner_no_one_lock`` and ``kn_protocol_partner_no_key_compare`` fail). No test-fs case yet.
+     - ``make model`` (variants ``kn_protocol_partner_no_one_lock`` and ``kn_protocol_partner_no_key_compare`` fail). ``make test-fs`` case ``t2_partner_lock_twin``.
    * - T-3
      - A reply's retire and delete acted under the reply's key, hash and entry, so its write replaced the redirect line or cached the original entry under a second tag, and its delete removed the wrong entry.
      - Serious
      - As T-1. Every update of an entry is made under its own key's lock.
-     - ``make model`` (variant ``kn_protocol_partner_no_partner_lock`` fails, because the command reads the partner key's state without its lock). No test-fs case yet.
+     - ``make model`` (variant ``kn_protocol_partner_no_partner_lock`` fails, because the command reads the partner key's state without its lock). ``make test-fs`` case ``partner_meets_reply_traffic``.
    * - T-4
      - Redirect and original entries were aged, inserted and deleted separately with no link, so replies ran on a deleted or reused entry.
      - Serious
      - Partner commands (``pair``, ``unpair``) run under the partner key's lock, and a ``pair`` replaces a stale reply entry.
-     - ``make model`` run ``kn_protocol_partner``, which starts flow B as a stale reply entry (variant ``kn_protocol_partner_no_partner_lock`` fails). No test-fs case yet.
+     - ``make model`` run ``kn_protocol_partner``, which starts flow B as a stale reply entry (variant ``kn_protocol_partner_no_partner_lock`` fails). ``make test-fs`` cases ``partner_meets_reply_traffic`` and ``partner_age_check``, and ``make test-sys`` case ``nat_reuse``.
    * - T-5
      - A reply held two locks and released one. 256 replies of idle connections filled the lock table and the block hung.
      - Serious
      - As T-1.
-     - ``make model`` (variant ``kn_protocol_partner_no_one_lock`` fails). No test-fs case yet.
+     - ``make model`` (variant ``kn_protocol_partner_no_one_lock`` fails). ``make test-fs`` cases ``partner_lock_table_full`` and ``t2_partner_lock_twin``.
    * - T-6
      - A paired insert was filed under the retiring packet's context after that context had been freed and reused, and its bucket read was decided against another packet's key.
      - Serious
      - The retiring packet's context becomes the partner command's context and is freed only when the command ends.
-     - ``make model`` (variant ``kn_protocol_partner_no_partner_context`` fails). No test-fs case yet.
+     - ``make model`` (variant ``kn_protocol_partner_no_partner_context`` fails). ``make test-fs`` case ``t6_context_reuse``.
    * - T-7
      - Two inside hosts folded to one translated port towards one server. The second pair failed silently after its SYN had left, and the server's answers were translated back to the first host. A stale reply entry after an RST did the same.
      - Serious
      - The test firewall derives the translated tuple from the original flow's entry index, which is unique among live flows, and a ``pair`` replaces an existing reply entry under that key's lock. A failed ``pair`` is counted and logged.
-     - ``make model`` (variant ``kn_protocol_partner_no_marker_check`` fails). The firmware's derivation of the translated tuple has no test yet.
+     - ``make model`` (variant ``kn_protocol_partner_no_marker_check`` fails). ``make test-sys`` cases ``nat_sessions``, ``nat_full_bucket`` and ``nat_full_bucket_min`` check the translated tuples against the model, which derives them from the entry index.
    * - T-8
      - The reply bit was dropped when the dispatcher built the retire line and when the cache rebuilt the hardware byte, so later replies were handled as original-direction packets.
      - Serious
      - The reply marker is kept through the cache, the fetch queue, the retire line and eviction.
-     - ``make model`` (variant ``kn_protocol_partner_no_marker_keep`` fails). ``make test-fs`` cases ``t8_reply_marker`` (cache, retire line, eviction) and ``t8_reply_marker_pinned`` (fetch queue, write-through) fail on the design as it stands and are known failures.
+     - ``make model`` (variant ``kn_protocol_partner_no_marker_keep`` fails). ``make test-fs`` cases ``t8_reply_marker`` (cache, retire line, eviction), ``t8_reply_marker_pinned`` (fetch queue, write-through) and ``partner_meets_eviction``.
    * - T-9
      - A poisoned reply entry could not be relearned from the reply side, because the inside address lives only in the poisoned line, and a relearn of the original made no pair.
      - Serious
      - A ``relearn`` may carry a ``pair``, which replaces a poisoned reply entry.
-     - ``make model`` run ``kn_protocol_poison`` (variants ``kn_protocol_poison_no_relearn_pair`` and ``kn_protocol_poison_no_poison_pair`` fail: a relearn that makes no pair, and a pair that decides on the lost line's marker, leave the reply entry poisoned). ``make test-fs`` case ``partner_relearn_pair`` (a relearn of a poisoned original carries a pair that replaces the poisoned reply entry).
+     - ``make model`` run ``kn_protocol_poison`` (variants ``kn_protocol_poison_no_relearn_pair`` and ``kn_protocol_poison_no_poison_pair`` fail: a relearn that makes no pair, and a pair that decides on the lost line's marker, leave the reply entry poisoned). ``make test-fs`` cases ``partner_relearn_pair`` (a relearn of a poisoned original carries a pair that replaces the poisoned reply entry) and ``t9_pair_poisoned``, and ``make test-sys`` case ``nat_poisoned_reply``.
    * - T-10
      - A paired insert became visible about 190 cycles after the SYN had left, so an early SYN-ACK was NOT_FOUND in the block but forwarded by the model.
      - Serious
      - The partner command joins the partner key's lock queue before the SYN's reorder record is written. The outcome of a reply that arrives before its originating packet has left the block is free, and the testbench sends a reply only after that.
-     - ``make model`` (variants ``kn_protocol_partner_no_partner_early`` and ``kn_pipeline_partner_no_partner_early`` fail), and ``make test-fs`` case ``partner_after_record`` (a reply sent right after its pairing packet's record sees the reply entry).
+     - ``make model`` (variants ``kn_protocol_partner_no_partner_early`` and ``kn_pipeline_partner_no_partner_early`` fail), and ``make test-fs`` cases ``partner_after_record`` (a reply sent right after its pairing packet's record sees the reply entry) and ``t10_reply_same_cycle``.
+   * - T-11
+     - Inserts at retire were decided one at a time at the head of the dispatcher's retire queue, so a pair of a flow not on chip held every lock release behind it and the translated mix fell to 138.9 Mpps. Letting later retires pass an undecided insert also let a second insert into the same bucket be sent, and be decided, before the first.
+     - Serious
+     - Up to four inserts wait for their decisions beside the retire queue while later retires go on, and an insert is held at the queue head while an earlier insert of its bucket is undecided.
+     - ``make model`` runs ``kn_pipeline_slots`` and ``kn_pipeline_partner_slots`` (variants ``kn_pipeline_slots_no_bucket_hold`` and ``kn_pipeline_partner_slots_no_bucket_hold`` fail). ``make test-fs`` cases ``insert_retire_order`` and ``partner_insert_not_held``, and ``make test-sys-targets`` case ``target_a_translated``.

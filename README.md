@@ -133,7 +133,7 @@ target when a listed case passes, so the list stays current.
 | `kn_fmo` | 91,960 cells (18,652 flops), +634.7 ps | 0 or more at 1,739 ps | `synth-fmo` |
 | `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age` | +687.2, +807.2, +1,004.3, +540.9 and +604.3 ps into flops | 0 or more at 1,739 ps | `synth-tx`, `synth-csr`, `synth-err`, `synth-hif`, `synth-age` |
 | `kn_dsp` with the area script | 246,390 cells (43,764 flops, 75 macros), -1,655.4 ps into flops, -52.7 ps into macro pins | 0 or more at 1,739 ps | `synth-dsp` with `ABC_AREA=1` |
-| Protocol models, the whole target on 2 threads | 36 runs passed, 0 failed: message model 12,843,807 states (547 s), age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails; the poisoned-flow run, added after, 2,024,046 states with its 3 variants failing (4 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS=kn_protocol_poison` |
+| Protocol models on 2 threads | Whole target: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails). Added after it: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the added runs |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
 
 The synthesis figures are before placement, with ideal clocks and no wire load, on the

@@ -249,6 +249,12 @@ Missed targets and weaknesses:
   so a log entry that arrived after the partner key's next dispatch would be reported as an
   error, and it accepts `SKIPPED` for any age check of a partner key while a command on it is
   pending.
+- The flow-state case `insert_retire_order` relies on DRAM jitter to return the later
+  insert's bucket read first and does not count the rounds in which it did, so a round can
+  pass without testing the same-bucket hold. Three directed cases of the poisoned-flow model
+  run (a `pair` onto a poisoned original-direction entry, a `relearn` with a `pair` onto a
+  poisoned reply entry, poison kept through an eviction and read from the write buffer) have
+  no flow-state case of their own.
 - The system reference model takes the other slot order of an auto-insert and a retire-time
   insert or `pair` in one bucket only for packets less than 1,024 sequence numbers apart, and
   a model that aging has changed is not replayed, so the aging cases take no slot choice.

@@ -146,7 +146,8 @@ pins from -417.4 ps to +316.4 ps.
 
 The `test-sys-targets` figures come from one run of that target on the design with the
 dispatcher's insert decision slots, its 128-deep retire queue and the cache's install
-changes, before the packet buffer's array ports were registered. That run includes the
+changes, before the packet buffer's array ports were registered (`target_a` alone, run
+again after that change, gave the same figures). That run includes the
 target (d) cases of `make test-sys-recovery-targets`, which gave the same figures as before.
 The recovery test program takes 38 instructions per hit packet, because at 62 it needed more
 thread cycles than the 64 threads have at line rate.

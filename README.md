@@ -122,7 +122,8 @@ target when a listed case passes, so the list stays current.
 | Aging walk of 524,288 buckets at interval 1, against a lookup model that answers each read after 190 cycles | 11.0 ms with about 10,000 valid slots, 30.1 ms with every slot valid | | `test-age-period` |
 | Scrub pass over every SECDED row at the default interval of 256 cycles | 4,194,052 cycles (7.29 ms) | | `test-age` |
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
-| Whole block without `kn_flk` and `kn_fsc`, slow corner, before placement | 2,218,160 cells, 331,062 flops, 286 macros; worst into flops -1,655.4 ps and into macro pins -52.7 ps, both in `kn_dsp` (area script); every other unit and every path between units positive, the lowest +175.2 ps | 0 or more at 1,739 ps | `synth-sta` after the unit runs of `synth` |
+| Whole block without `kn_fsc`, slow corner, before placement | 2,488,973 cells, 365,475 flops, 336 macros; worst into flops -1,655.4 ps in `kn_dsp` (area script) and into macro pins -976.9 ps in `kn_flk`; every other unit positive, `kn_tx` the lowest at +71.4 ps, and +105.8 ps to the output ports | 0 or more at 1,739 ps | `synth-sta` after the unit runs of `synth` (8.5 minutes, 10.3 GB) |
+| `kn_flk` | 270,814 cells (34,413 flops, 50 macros); in the block -683.9 ps into flops and -976.9 ps into the write buffer's RAM address pins from the bucket index of a returning read; alone, with its configuration inputs constrained as ports, -1,092.4 and -1,385.5 ps from `cfg_bucket_base` | 0 or more at 1,739 ps | `synth-flk` (3 h 03 min, 5.1 GB) |
 | `kn_rx` | 43,017 cells (8,988 flops, 25 macros), +290.8 ps into flops, +585.6 ps into macro pins | 0 or more at 1,739 ps | `synth-rx` |
 | `kn_pbuf` | 38,936 cells (6,469 flops, 63 macros), +167.7 ps into flops, +316.4 ps into macro pins | 0 or more at 1,739 ps | `synth-pbuf` |
 | `kn_fex` | 179,159 cells (36,286 flops), +555.6 ps | 0 or more at 1,739 ps | `synth-fex` |
@@ -224,11 +225,15 @@ Missed targets and weaknesses:
   compared with every outstanding read's line in the same cycle. The lock table's hash
   column (256 x 41 bits) is in flops by design, and the synthesis configs raise the flow's
   memory limit for them.
-- `make synth` has no whole-block figure yet: the unit runs of `kn_flk` and `kn_fsc` did not
-  finish technology mapping (`kn_flk` was still mapping 279,000 gates after 76 CPU-minutes,
-  and `kn_fsc` took 49 minutes before mapping and sent about 483,000 gates into ABC), so
-  the timing run links the block without them and then fails. Their paths, and the paths
-  between them and the other units, are not timed.
+- `make synth` has no whole-block figure yet: the unit run of `kn_fsc` did not finish (it took
+  49 minutes before technology mapping and sent about 483,000 gates into ABC), so the timing
+  run links the block without it and then fails. Its paths, and the paths between it and the
+  other units, are not timed. The run of `kn_flk` took 3 hours on the design at the start of
+  the latest changes and is not repeated for them.
+- `kn_flk` fails 575 MHz: -976.9 ps into the write buffer's RAM address pins and -683.9 ps into
+  the fill queue's pointer, both from the bucket index of a returning read through the bucket
+  address add and the compare with the write buffer's entries (about 40 gates). The path is
+  not fixed.
 - `kn_dsp` fails 575 MHz in its only finished run, which used ABC's area script: -1,655.4 ps
   from the context pool's free bits through the search for the lowest free context (a chain
   of over 100 gates in that mapping) back into the free bits, and -52.7 ps into the address

@@ -98,8 +98,8 @@ with many loads are not buffered either, so a net that drives all tiles of a wid
 Results
 -------
 
-``make synth`` has not finished on this machine, because the runs of ``kn_flk`` and ``kn_fsc``
-did not finish in the time available (see below). The unit runs below were made with ``make synth-netlist-<unit>`` (the step of ``make synth``
+``make synth`` has not finished on this machine, because the run of ``kn_fsc`` did not finish
+in the time available, and that of ``kn_flk`` only late (see below). The unit runs below were made with ``make synth-netlist-<unit>`` (the step of ``make synth``
 that builds one netlist) and timed with ``make synth-sta-<unit>``, each against its own SDC, on
 the design at commit 511affc, whose RTL differs from main's (commit f162428) only in
 ``kn_pbuf``. Slack is the worst setup slack at the slow corner against
@@ -259,6 +259,36 @@ timing of the whole block remains incomplete while two units have no netlist, an
    * - Total negative slack
      - −800,177.2 ps, all of it at endpoints in ``u_dsp``
 
+The ``kn_flk`` run finished later, after 3 hours and 3 minutes with a peak of 5.1 GB, on the
+RTL of commit f162428. It has 270,814 cells, 34,413 flip-flops and 50 macros. ``make
+synth-sta`` with it (8.5 minutes, 10.3 GB) gives the whole block without ``kn_fsc``.
+
+.. list-table:: Whole block without kn_fsc (``make synth-sta``)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 2,488,973
+   * - Flip-flops
+     - 365,475
+   * - Macros
+     - 336
+   * - Worst slack into flip-flops
+     - −1,655.4 ps, inside ``u_dsp`` (context pool); −683.9 ps inside ``u_flk``
+   * - Worst slack into macro pins
+     - −976.9 ps, inside ``u_flk`` (write buffer RAM address)
+   * - Worst slack to output ports
+     - +105.8 ps (``u_flk`` write buffer to ``m_axi_rready``)
+   * - Total negative slack
+     - −7,866,455.5 ps
+
+Both ``kn_flk`` paths start at the bucket index of a returning read and run through the
+bucket address add and the compare with the write buffer's entries, about 40 gates. Alone,
+with its configuration inputs constrained as ports, the unit shows −1,092.4 ps into
+flip-flops and −1,385.5 ps into macro pins from ``cfg_bucket_base``. ``kn_tx`` has the
+smallest positive slack in the block, +71.4 ps.
+
 Inside the whole block each unit's flip-flops see their real neighbours instead of the 30%
 port budgets. The table gives the worst path into each unit instance's flip-flops and macro
 pins. Where it starts in another unit, that unit is named.
@@ -349,5 +379,5 @@ runs from the read pointer of the partner hold queue (``u_partner.u_hold_queue``
 read select of the waiter list to the address pins of ``u_waiter_view``, where a buffer drives
 24 loads in 327 ps. Its total negative slack is −1,000,758.6 ps.
 
-No other unit has a failing path in its own run or in the whole block, as far as the whole
-block could be timed. ``kn_flk`` and ``kn_fsc`` have not been timed.
+No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
+whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.

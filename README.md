@@ -248,7 +248,9 @@ Missed targets and weaknesses:
 - Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
   change reset values that are never observed, and their equivalence proofs did not finish.
 - `dv/fs/kn_fs_cases_partner.cpp` keeps its own copies of the setup helpers that the other
-  flow-state case files take from the bench header.
+  flow-state case files take from the bench header, and the close cases of
+  `dv/sys/kn_sys_nat.cpp` (`nat_half_close`, `nat_simultaneous_close`, `nat_fin_outside_first`)
+  repeat their opening and per-session checks instead of sharing them.
 - The flow-state reference decides an `insert` retire before any `pair` still pending in the
   same bucket, and no case lets the two meet on a bucket with one free slot. It recognizes a
   `pair` that fails on `ALIAS` or `LOOKUP_ERROR` by the dispatcher's `PAIR_FAILED` log entry,

@@ -74,8 +74,7 @@ Ports
    * - ``fsc_dsp_*``
      - in
      - as in the architecture
-     - Lookup answers and retire outcomes, without backpressure. ``fsc_dsp_index`` is not
-       used, because the entry index of bank word 26 is taken from ``fsc_dsp_entry``
+     - Lookup answers and retire outcomes, without backpressure
    * - ``dsp_cl_*``
      - out
      - 1, 6, 1, 512, 13, 8, 9
@@ -294,8 +293,8 @@ entry address is ``DISPATCH`` of the packet's class. If the engine is quarantine
 cycle that beat 0 is on the bus, the beat is withdrawn and sent again to another thread.
 
 Beat 1 carries the flow's entry index in word 26 bits 29:8 when the status is ``HIT``,
-``NEW`` or ``POISONED``, and zero there otherwise. The index is taken from ``fsc_dsp_entry``
-of the lookup answer when its valid bit is set. A waiter handed the line gets the index of
+``NEW`` or ``POISONED``, and zero there otherwise. The index is taken from ``fsc_dsp_index``
+of the lookup answer, which the cache sets under that rule. A waiter handed the line gets the index of
 the retire that handed it on.
 
 A packet is dispatched only while the running threads plus the entries of the 128-deep

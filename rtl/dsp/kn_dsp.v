@@ -279,12 +279,6 @@ module kn_dsp (
   wire pair_b_grant;
   wire [KN_CTX_W-1:0] pair_b_addr;
 
-  // Bank word 26 carries the entry index of an answer with a line
-  wire answer_has_line = fsc_dsp_status == KN_ST_HIT || fsc_dsp_status == KN_ST_NEW ||
-                         fsc_dsp_status == KN_ST_POISONED;
-  wire [KN_ENTRY_W-1:0] answer_index = (fsc_dsp_entry[KN_ENTRY_W] && answer_has_line) ?
-      fsc_dsp_entry[KN_ENTRY_W-1:0] : {KN_ENTRY_W{1'b0}};
-
   kn_ram_sp #(
       .WIDTH(KN_DSP_B_W),
       .DEPTH(KN_CTXS)
@@ -293,7 +287,7 @@ module kn_dsp (
       .rd_en  (b_rd_grant || pair_b_grant),
       .wr_en  (b_answer || b_hand),
       .addr   (b_answer ? fsc_dsp_ctx : (b_hand ? hand_waiter : (b_rd_req ? b_rd_addr : pair_b_addr))),
-      .wr_data(b_answer ? {answer_index, fsc_dsp_entry, fsc_dsp_status, fsc_dsp_line} : hand_b_data),
+      .wr_data(b_answer ? {fsc_dsp_index, fsc_dsp_entry, fsc_dsp_status, fsc_dsp_line} : hand_b_data),
       .rd_data(b_rd_data)
   );
 
@@ -1171,7 +1165,7 @@ module kn_dsp (
   );
 
   wire unused = ^{res_hash, res_lock, locks_used, rel_push_ready, rei_count, cmd_count, hand_count,
-                 inserts_waiting, fsc_dsp_index, in_word0, in_flags, hand_payload, age_dsp_entry, age_state,
+                 inserts_waiting, in_word0, in_flags, hand_payload, age_dsp_entry, age_state,
                  free_count};
 
 endmodule

@@ -268,9 +268,9 @@ Missed targets and weaknesses:
   a model that aging has changed is not replayed, so the aging cases take no slot choice.
 - The performance probe of the system test reads internal signal names of `kn_dsp`, `kn_fsc`
   and `kn_flk`, so a rename there breaks the system-test build.
-- `kn_fsc` still drives `fsc_dsp_index`, which `kn_dsp` no longer reads (bank word 26 is taken
-  from `fsc_dsp_entry`). `kn_fsc.v` has about 1,400 lines after the install changes and is
-  due for another split.
+- `fsc_dsp_index` repeats the entry bits of `fsc_dsp_entry` for the answers that carry an
+  index, and `kn_dsp` writes it into bank word 26. `kn_fsc.v` has about 1,400 lines after the
+  install changes and is due for another split.
 - `.ci/run` took 716 s (11.9 minutes, package installation included) on a fresh clone on 8
   cores while other runs kept the load average at about 17, above the ten-minute aim (lint
   50 passed, test 27 passed, elab 30 passed, 34 mutant rows with 32 killed and 2 waived). It

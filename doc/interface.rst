@@ -966,6 +966,18 @@ a flow that is not found is inserted in the lowest free slot of its bucket, with
 and the packet is dispatched with status ``NEW``. A bucket with no free slot gives
 ``TABLE_FULL``. A ``done`` with the ``insert`` disposition inserts in the same way at retire.
 
+An ``insert`` retire first searches its bucket for the key as a lookup does: the entry line of
+every valid slot whose signature matches is read and its key compared. When an entry of the key
+exists, the insert claims no slot and writes the retire's line over that entry, as ``write``
+does, and the head waiter is handed that line with that entry's index. When that entry is
+poisoned (the poison flag of its slot or the poison bit of its line is set), the insert writes
+nothing, the flow stays poisoned and the head waiter performs its own lookup. Only when no
+entry holds the key does the insert claim a slot, even in a full bucket, so a bucket never
+holds two entries of one key. An ``insert`` retire and an auto-insert of one key never meet in
+a decision, because both are made under the flow's lock. A SYN of the key that arrives while
+an ``insert`` retire waits for its decision queues behind it and is dispatched ``HIT`` with the
+retire's line when an entry of the key exists afterwards.
+
 Flow order
 ~~~~~~~~~~
 
@@ -1006,8 +1018,10 @@ in DRAM and in the lookup status when requests meet on one bucket or one entry.
   fetch queue and the cache have missed.
 * A ``NOT_FOUND`` or ``TABLE_FULL`` lookup installs nothing. An auto-insert dispatches the
   packet as ``NEW`` with the new line.
-* An ``insert`` retire reads the bucket again. The lock stays with the packet until the
-  insert is decided, and the head waiter then gets the new line or looks up on its own.
+* An ``insert`` retire reads the bucket again and checks every signature match against its
+  entry line's key before it claims a slot (see "Lookup and insert"). The lock stays with the
+  packet until the insert is decided, and the head waiter then gets the written line or looks
+  up on its own.
 * A delete drops the cached line without writing it back, and writes the slot as zero.
 * A reissued packet keeps its lock, enters ahead of new packets, and is dispatched with the
   newest line of its flow.
@@ -1199,13 +1213,56 @@ Errors
    * - DRAM read error
      - That lookup ends with ``LOOKUP_ERROR``, and the next packet of the flow looks up again.
    * - DRAM write error
-     - The flow reads as ``POISONED`` until a write of its entry succeeds. Logged.
+     - Logged and counted for each failed attempt, and repaired as described under "DRAM
+       write errors". A flow whose entry line failed reads as ``POISONED`` until a write of
+       its entry succeeds.
    * - Punt queue full
      - The punt is dropped and counted in ``PUNT_DROPS``.
 
 Fault codes (the low bits of reason 0x80 + code) are 1 watchdog, 2 illegal instruction,
 3 misaligned access, 4 access outside dmem and the bank, 5 ECALL, 6 EBREAK, 7 third
 ``emit``.
+
+DRAM write errors
+~~~~~~~~~~~~~~~~~
+
+Every write that DRAM answers with SLVERR or DECERR is counted in ``AXI_ERRORS`` and logged
+with code 5 and the line address, once for each failed attempt. The write is then repaired
+as the table below gives, unless a later write of the same bytes was queued before its
+response arrived, in which case it is dropped. Every repair write is issued after the writes
+queued before it, so writes to one line still reach DRAM in order.
+
+.. list-table:: Repair of a failed write
+   :header-rows: 1
+
+   * - Failed write
+     - Repair
+     - The write-buffer entry is freed
+   * - Entry line of an existing flow (an eviction, a write-through, an ``insert`` over an
+       existing entry, or a poison write)
+     - The poison flag of the flow's slot is written (valid and poison bits, one byte strobe).
+       The flow reads as ``POISONED`` from the failed response on, until a line of the flow
+       with the poison bit clear reaches DRAM (a ``relearn`` line written back or through).
+     - At the response of that flag write, whatever the response
+   * - Entry line of an inserted flow
+     - The line is written again from the same entry. The flow is not poisoned, and lookups
+       are served from the pending line meanwhile.
+     - At the first successful response
+   * - Slot word of an insert or a delete, slot poison flag, zero line of table initialization
+     - The write is written again from the same entry, with any poison flag of the same slot
+       that was queued after it.
+     - At the first successful response
+
+A write is written again as often as DRAM refuses it. While it keeps failing it holds one
+write-buffer entry, its flow or slot is seen as that pending write describes, and
+``STATUS.DRAINED`` stays low. A poison flag that fails keeps the flow ``POISONED``, because
+the flag stays pending in the write buffer until it succeeds. When DRAM refuses only single
+attempts, every failed write is freed after one more write round trip (the flag or the
+retry), so a run of write errors never fills the 64 entries of the write buffer.
+
+A ``relearn`` clears the poison of its flow at the first write of its line to DRAM, however
+many flows are poisoned: the slot flag of a poisoned entry is written back to valid right
+after that line.
 
 Malformed codes
 ---------------

@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported the faults
-they could show. A second reading of the plan added the cases R-1 to R-6, the protocol models found M-1 to M-3, and the review of the translated-flow rules added T-1 to T-10, and the insert decisions of the dispatcher T-11. Each row gives the
+they could show. A second reading of the plan added the cases R-1 to R-6, the protocol models found M-1 to M-3, and the review of the translated-flow rules added T-1 to T-10, and the insert decisions of the dispatcher T-11. D-1 to D-3 are faults of the flow table that were found after its RTL was written. Each row gives the
 failing case, its severity, the fix that the architecture and this specification now carry,
 and the test or run that covers it. "No test yet" means that the unit is not built and the
 case is in its test plan.
@@ -70,8 +70,8 @@ case is in its test plan.
    * - DR-11
      - A dirty line's write-back returns SLVERR and leaves the write buffer, and the next miss reads an older entry as valid.
      - Serious
-     - A failed write stays in the write buffer marked poisoned until a write of the slot's poison bit completes.
-     - ``make test-sys`` case ``rec_dram_write_error`` (the flow reads ``POISONED`` after the failed write-back until a SYN relearns it, and the block drains).
+     - A failed write stays in the write buffer marked poisoned until the response of the slot's poison flag write, and a flag write that fails is written again until it succeeds (see D-3).
+     - ``make test-sys`` case ``rec_dram_write_error`` (the flow reads ``POISONED`` after the failed write-back until a SYN relearns it, and the block drains). ``make test-fs`` cases ``write_error_poison`` (also with the flag write failing twice) and ``write_errors_free_entries``.
    * - DR-12
      - Eight locked flows pin a set, and a not-found flow's insert waits for a free way while the pin holders wait behind it.
      - Serious
@@ -227,3 +227,18 @@ case is in its test plan.
      - Serious
      - Up to four inserts wait for their decisions beside the retire queue while later retires go on, and an insert is held at the queue head while an earlier insert of its bucket is undecided.
      - ``make model`` runs ``kn_pipeline_slots`` and ``kn_pipeline_partner_slots`` (variants ``kn_pipeline_slots_no_bucket_hold`` and ``kn_pipeline_partner_slots_no_bucket_hold`` fail). ``make test-fs`` cases ``insert_retire_order`` and ``partner_insert_not_held``, and ``make test-sys-targets`` case ``target_a_translated``.
+   * - D-1
+     - An ``insert`` retire of a key that DRAM holds claimed a free slot without reading the entries whose signatures matched, so the bucket held two entries of the key and later lookups could find either state.
+     - Serious
+     - An insert retire looks its key up first, writes its line over an existing entry as ``write`` does (a poisoned entry takes nothing), and claims a slot only when no entry holds the key. The flow-state reference reports two entries of one key in a bucket.
+     - ``make test-fs`` cases ``insert_existing_entry`` and ``insert_dram_only``, and the DRAM check that ends every case. ``make test-fs-model`` (``insert retire`` checks).
+   * - D-2
+     - ``kn_flk`` remembered the last 16 entries answered ``POISONED`` because of a slot flag. A 17th relearned flow kept its flag when its clean line was written back, read ``POISONED`` again and needed a second ``relearn``.
+     - Serious
+     - Marks of 1,024 bits indexed by entry index bits 9:0, cleared only by table initialization, so every relearned line of a flagged entry is followed by a flag clear.
+     - ``make test-fs`` case ``relearn_many_poisoned`` (64 flows).
+   * - D-3
+     - A failed insert entry line, and a failed poison flag write together with its failed line, held their write-buffer entries until a later write of the line. Enough write errors filled the 64 entries and the block stopped.
+     - Serious
+     - A failed line of an existing entry is freed at the response of its poison flag write, and every other failed write is issued again from its own entry until it succeeds.
+     - ``make test-fs`` case ``write_errors_free_entries`` (100 errors).

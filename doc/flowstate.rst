@@ -188,8 +188,8 @@ and three when it waits for an idle slot, and at line rate with 5% new flows the
 always finds an idle slot.
 
 An ``insert`` retire of a flow that is not on chip keeps its line, stamp, class and context
-in one of four insert slots until the decision returns. When the decision claims an entry, the
-line is pushed into the fetch queue with that entry index, clean because ``kn_flk`` writes the
+in one of four insert slots until the decision returns. When the decision has ``ok`` set (a
+claimed entry, or the existing entry of the key), the line is pushed into the fetch queue with that entry index, clean because ``kn_flk`` writes the
 same line to DRAM, and pinned when the retire kept the lock for a waiter. A decision with
 ``ok`` low frees the slot. An insert that finds every slot in use, or whose decision finds the
 fetch queue full, is not installed, and the flow's next lookup reads the line from the write
@@ -300,8 +300,8 @@ and not on chip.
      - The retiring context
    * - ``ok``, ``entry``
      - 1, 22
-     - The insert claimed entry ``entry``, or (``ok`` low) the bucket was full or its read
-       failed
+     - The insert claimed entry ``entry`` or wrote over the existing entry ``entry`` of its
+       key, or (``ok`` low) the bucket was full, a read failed, or the key's entry is poisoned
 
 Dispatcher fields added at the end
 ----------------------------------
@@ -352,8 +352,13 @@ line that holds the key, the valid bit and the stamp, and ``TABLE_FULL`` when no
 is free in the patched bucket. A slot that is free only because a delete's slot write is
 still waiting for its B response is not claimed, and it does not make the bucket full. The
 bucket is read again instead, until that write has completed. When slots matched but no key did, the bucket is read again and the decision is
-made on that read. An ``insert`` retire reads the bucket again in the same way and answers
-on the insert decision channel.
+made on that read. An ``insert`` retire is looked up in the same way, with the key and line
+that the write channel carried, and answers on the insert decision channel. When an entry
+holds its key and is not poisoned, the retire's line (valid bit set) is queued as a whole-line
+write of that entry and the decision is ``ok`` with that entry's index, so the cache installs
+the line there. A poisoned entry of the key gives ``ok`` low and no write. The write over an
+existing entry needs one free write-buffer entry besides those of the open claims, and without
+it the bucket is read again.
 
 Every decision is made in the last stage of the return pipeline, one per cycle, in the
 order the bucket reads return. A claim queues the entry line in the write buffer at once and
@@ -466,30 +471,44 @@ These rules hold for every entry:
 * No read is issued to an entry line with a whole-line write in the buffer.
 * A returning bucket read takes the newest flag byte of each slot in the buffer over the
   slot word.
-* An entry whose write returned an error stays, and lines served from it are marked
-  poisoned, until a later write of the same line replaces it or the poison flag of its slot
-  has been written.
+* A whole-line write of an existing entry whose write returned an error stays, and lines
+  served from it are marked poisoned, until a later write of the same line replaces it or
+  the response of its slot's poison flag write arrives.
+* Every other write that returned an error is issued again from its own entry and stays
+  pending until a retry succeeds or a later write of the same bytes replaces it.
 
-A whole-line write of an entry that returns SLVERR or DECERR, and that no later write of the
-line has replaced, queues the flag byte of its slot with the valid and poison bits set. The
-failed entry leaves the buffer when that flag write completes without error. From then on a
-lookup that finds the flag set in the matched slot answers ``POISONED`` when the key of the
-entry line matches, because the line in DRAM is older than the write that failed. A delete
-of the flow before the flag is queued cancels the flag, and a flag write that fails itself
-leaves the failed line in the buffer. An insert's entry line that fails keeps its claim and
-stays in the buffer as before, because its slot points at a line that holds no key of the
-flow.
+A whole-line write of an existing entry (an eviction, a write-through, a poison write or an
+``insert`` over an existing entry) that returns SLVERR or DECERR, and that no later write of
+the line has replaced, queues the flag byte of its slot with the valid and poison bits set.
+The flag is queued only while no claim waits for its slot word, so the slot word of an
+insert never lands after the flag of its own entry line. The failed entry leaves the buffer
+when the response of that flag write arrives, whatever it is. From then on a lookup that
+finds the flag set in the matched slot answers ``POISONED`` when the key of the entry line
+matches, because the line in DRAM is older than the write that failed. A delete of the flow
+before the flag is queued cancels the flag.
+
+An insert's entry line, a slot word, a flag byte and a zero line of table initialization that
+fail are put back into the issue queue in the first cycle without a push, from the same
+entry and with the same data, behind every write queued before. A retry whose entry a later
+write has replaced meanwhile is dropped instead. A failed insert entry line is therefore not
+poisoned: lookups go on being served from its entry while it waits. A flag byte queued for
+a slot is also written into any older slot word of that slot that is still in the buffer, so
+a retry of that word cannot undo the flag. A flag write that fails keeps its slot flagged in
+every patched bucket read while it is retried.
 
 A lookup answer of ``POISONED`` always has the poison bit set in the hardware byte of its
 line, so the cache and the dispatcher keep the flow poisoned until a ``relearn`` retire.
 
-``kn_flk`` remembers the entry index of the last 16 lookups that answered ``POISONED``
-because of a slot flag or a failed line in the buffer. When a whole-line write of one of
-these entries arrives with its poison bit clear (a relearned line that is evicted or
-written through), the flag byte is written again with only the valid bit set, right after
-the line, and the entry is forgotten. A later line write with the poison bit set, or a
-delete, also forgets it. If that line write fails in turn, its own poison flag is queued
-after the clear, so DRAM ends flagged.
+``kn_flk`` marks each entry that a lookup answered ``POISONED`` because of a slot flag or a
+failed line in the buffer, and each entry whose poison flag it queues, in 1,024 mark bits
+indexed by entry index bits 9:0. When a whole-line write of a marked entry arrives with its
+poison bit clear (a relearned line that is evicted or written through), the flag byte is
+written again with only the valid bit set, right after the line. The marks are cleared only
+by table initialization, so an entry that shares its low index bits with a poisoned one gets
+a flag write that changes nothing, and a relearned flow is never missed, however many flows
+are poisoned. The flag byte of a line write's slot is always the valid flow's own, because a
+delete drops the cached line, so writing it valid never revives a deleted slot. If that line
+write fails in turn, its own poison flag is queued after the clear, so DRAM ends flagged.
 Table initialization
 --------------------
 
@@ -522,9 +541,9 @@ Errors
      - That lookup ends with ``LOOKUP_ERROR`` (an insert decision with ``ok`` low), counted in
        ``LOOKUP_ERROR`` and ``AXI_ERRORS``, and logged with the sequence number of its miss
    * - SLVERR or DECERR on a write
-     - The entry stays in the write buffer, and the slot's poison flag is written, as
-       described in "Write buffer". Counted in ``AXI_ERRORS`` and logged with the line
-       address
+     - The slot's poison flag is written for a failed line of an existing entry, and every
+       other failed write is issued again, as described in "Write buffer". Counted in
+       ``AXI_ERRORS`` and logged with the line address, once for each failed attempt
 
 The tag word of a way holds its entry index, so a dirty line whose tag word is uncorrectable
 cannot be written back by index. The cache holds the command that found the error in the
@@ -608,13 +627,13 @@ The following parts of the specification are not built yet:
   interface specification asks for the dirty bit only on a change, so a line that has only
   been looked up and retired ``discard`` at the same stamp and class is written back
   needlessly when it is evicted.
-* Only the last 16 entries that were answered ``POISONED`` because of a slot flag are
-  remembered. When more poisoned flows are relearned while on chip, the flag of an older one
-  is not cleared by its write, and its next lookup from DRAM answers ``POISONED`` again, so
-  it must be relearned once more.
-* An insert's entry line that fails stays in the write buffer until a later write of the
-  line, and a flag write that fails leaves its failed line there too, so each such failure
-  holds one of the 64 entries.
+* A write that DRAM keeps refusing is retried without end and holds its write-buffer entry,
+  and a bucket whose delete keeps failing is read again by every insert into it until the
+  delete succeeds.
+* A lookup whose bucket read returned before a failed line's poison flag was queued, and
+  whose entry read waits in the entry read queue until the failed line has left the buffer,
+  would read the older line from DRAM as found. The line stays for a whole write round trip
+  of its flag, far longer than an entry read waits, and no case forces this order.
 * A retire write of a line that is not on chip is installed only over an empty way or a clean
   victim, and is otherwise written through. An ``insert`` retire is installed when its decision
   returns, as described under "Fetch queue".
@@ -625,8 +644,6 @@ The following parts of the specification are not built yet:
   cache's events), because the miss channel then carries fewer misses than the line rate and
   misses hold the execute stage for 13,406 cycles. Their retires installed 733 of those lines
   over clean or empty ways and wrote the rest through.
-* An ``insert`` retire of a flow that exists in DRAM but is not on chip inserts a second
-  entry.
 * Inserts into one bucket are decided in the order their bucket reads return, which can
   differ from retire order.
 

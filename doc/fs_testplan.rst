@@ -61,7 +61,8 @@ run then follows it so that later packets are still checked.
 After a run drains, the DRAM table is checked: every live flow owns exactly one valid slot in its
 bucket, with its signature, whose entry line holds its key and equals one of the versions the
 flow went through (lines still dirty in the cache need not have been written back). A valid slot
-that no live flow owns is an error.
+that no live flow owns is an error, and so are two valid slots of one bucket whose entry lines
+hold the same key, whether or not the reference knows the key.
 
 In every cycle ``flk_free_slots`` must be within two of the free read slots that the DRAM model
 implies (128 less the reads it holds and a read waiting on AR), and exactly 128 once the block
@@ -254,8 +255,8 @@ from ``make test-fs`` on the design as it stands.
      - A dirty line's eviction gets SLVERR. The slot's poison flag is written, the flow then
        reads ``POISONED`` (also after a ``write``), a flow of the same bucket reads ``HIT`` and
        keeps a clean slot, a ``relearn`` and a clean eviction clear the flag, and the flow is
-       then found in DRAM. A second run also fails the flag write, so the failed line stays in
-       the write buffer and is served poisoned.
+       then found in DRAM. A second run also fails the flag write twice, and the flag must be
+       written again until it succeeds, with three write errors counted.
      - DR-11, DRAM write error
      - Pass
    * - ``poison_write_lost_tag``
@@ -530,6 +531,45 @@ from ``make test-fs`` on the design as it stands.
        flow sends single packets, so each lookup meets slot words that were written just
        before. The stored flows must hit and the others must be ``NOT_FOUND``.
      - Full bucket with recent inserts
+     - Pass
+   * - ``insert_existing_entry``
+     - A packet of a key that DRAM does not hold is dispatched ``NOT_FOUND`` and retires
+       ``insert`` 600 cycles later, and the bench stores the key in DRAM meanwhile, as
+       software adds a flow. Five runs: the key added alone, added as the eighth entry of a full
+       bucket, added poisoned, a SYN of a new key waiting behind the insert with auto-insert on,
+       and a SYN waiting behind an insert that finds the added entry. The waiter must be
+       dispatched ``HIT`` with the insert's state words (``POISONED`` for the poisoned entry),
+       the key must keep the entry it was stored in, and no bucket may hold two entries of it.
+     - D-1
+     - Pass
+   * - ``insert_dram_only``
+     - A stored flow is written on chip and pushed out to DRAM, then a packet retires
+       ``insert``, which must act as ``write`` on its entry. A second run retires ``insert``
+       after a bucket read error (``LOOKUP_ERROR``), which must change nothing. The next packet
+       must hit with the expected state and the key must keep its entry.
+     - D-1
+     - Pass
+   * - ``relearn_many_poisoned``
+     - 64 stored flows of distinct cache sets are poisoned and have the poison flag in their
+       slot. Each reads ``POISONED`` and retires ``relearn`` while its line is on chip. Rounds
+       of twelve new flows in each set whose relearned line is not yet in DRAM, six cycles
+       apart, then push the lines out (up to ten rounds). Every relearned line must reach
+       DRAM, no slot may keep its flag, and a packet of each flow must hit with its relearned
+       state.
+     - D-2
+     - Pass
+   * - ``write_errors_free_entries``
+     - 1,200 SYNs of new flows in buckets of their own are offered at the line rate, with the
+       entry line of 60 inserts and the slot word of 20 more answered SLVERR or DECERR once.
+       Then 20 written flows of distinct cache sets have their eviction answered SLVERR once,
+       pushed out by rounds of twelve new flows in their sets (up to twelve rounds), and each
+       eviction must take its error. ``AXI_ERRORS`` must count exactly the 100 errors, each
+       evicted flow's slot must be
+       flagged, and after the drain ``status_drained``, ``flk_idle`` (an empty write buffer),
+       128 free read slots and 256 free locks and contexts are required. The failed inserts
+       must then hit, the failed evictions read ``POISONED`` until relearned, and 2,000 hits of
+       200 flows offered at the line rate must be dispatched at one per 3.94 cycles or better.
+     - D-3, DR-11
      - Pass
 
 The reference builds the partner key in its own code (the canonical order of the interface

@@ -969,7 +969,8 @@ and the packet is dispatched with status ``NEW``. A bucket with no free slot giv
 An ``insert`` retire first searches its bucket for the key as a lookup does: the entry line of
 every valid slot whose signature matches is read and its key compared. When an entry of the key
 exists, the insert claims no slot and writes the retire's line over that entry, as ``write``
-does, and the head waiter is handed that line with that entry's index. When that entry is
+does, without a count in ``INSERTS``, and the head waiter is handed that line with that
+entry's index. When that entry is
 poisoned (the poison flag of its slot or the poison bit of its line is set), the insert writes
 nothing, the flow stays poisoned and the head waiter performs its own lookup. Only when no
 entry holds the key does the insert claim a slot, even in a full bucket, so a bucket never

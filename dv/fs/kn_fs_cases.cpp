@@ -992,6 +992,7 @@ const std::vector<NamedCase> &all_cases() {
     cases = with_race_cases(cases);
     cases = with_partner_cases(cases);
     cases = with_partner_race_cases(cases);
+    cases = with_integrity_cases(cases);
     return true;
   }();
   (void)joined;

@@ -16,6 +16,7 @@ struct NamedCase {
 
 // Cases of each case file, joined in run order by all_cases
 std::vector<NamedCase> with_lookup_cases(std::vector<NamedCase> cases);
+std::vector<NamedCase> with_integrity_cases(std::vector<NamedCase> cases);
 const std::vector<NamedCase> &cache_cases();
 std::vector<NamedCase> with_age_cases(std::vector<NamedCase> cases);
 std::vector<NamedCase> with_race_cases(std::vector<NamedCase> cases);

@@ -49,7 +49,8 @@ void evict_with_set(FsBench &bench, PlanTable &plans, const FlowSpec &flow, uint
 }
 
 // A DRAM write error on an eviction poisons the flow until a clean write of its entry.
-// Variant 1 also fails the poison flag write, so the failed line stays in the write buffer.
+// Variant 1 also fails the poison flag write twice, so the flag is written again until DRAM
+// takes it.
 void case_write_error(FsBench &bench) {
   for (unsigned variant = 0; variant < 2; variant++) {
     bench.start(lookup_config());
@@ -78,16 +79,14 @@ void case_write_error(FsBench &bench) {
     std::printf("    variant %u: flow entry %d, bucket mate entry %d\n", variant, entry, mate_entry);
     const unsigned errors_before = bench.events()[kCounterAxiErrors];
     bench.dram().config().write_errors[entry_line] = sys::kRespSlverr;
-    if (variant == 1) bench.dram().config().write_errors[bucket_line] = sys::kRespDecerr;
+    if (variant == 1) bench.dram().config().write_errors_next[bucket_line] = {sys::kRespDecerr, sys::kRespDecerr};
     bench.ref().lose_write(key_of(flow));
     evict_with_set(bench, plans, flow, 40000 + 100 * variant);
     if (!bench.drain()) return;
     bench.dram().config().write_errors.clear();
     const unsigned logged = bench.events()[kCounterAxiErrors] - errors_before;
-    bench.expect(logged >= 1 + variant, "write errors counted: " + std::to_string(logged));
-    if (variant == 0) {
-      bench.expect(slot_word(bench, unsigned(entry)) & kSlotPoison, "poison flag written to the flow's slot");
-    }
+    bench.expect(logged == 1 + 2 * variant, "write errors counted: " + std::to_string(logged));
+    bench.expect(slot_word(bench, unsigned(entry)) & kSlotPoison, "poison flag written to the flow's slot");
     bench.expect(!(slot_word(bench, unsigned(mate_entry)) & kSlotPoison), "bucket mate's slot not flagged");
 
     // The flow reads as poisoned until relearned, its bucket mate as found

@@ -517,7 +517,20 @@ void FsRef::retire(uint64_t id, unsigned disposition, unsigned age_class, const 
     }
     case kNotFound:
     case kTableFull: {
-      if (disposition != kInsert || exists(packet.key)) return;
+      if (disposition != kInsert) return;
+
+      // An insert of a flow that exists acts as write, and a poisoned entry takes nothing
+      if (exists(packet.key)) {
+        Flow &flow = flows_[packet.key];
+        if (flow.line[kLineHw] & kHwPoison) return;
+        for (unsigned i = 0; i < 4; i++) put32(flow.line.data() + kLineState + 4 * i, state[i]);
+        flow.line[kLineHw] = uint8_t((flow.line[kLineHw] & ~0x1c) | (age_class & 7) << 2);
+        put32(flow.line.data() + kLineStamp, stamp_of(packet.timestamp));
+        flow.stamp_open = false;
+        flow.state_open = false;
+        flow.history.push_back(flow.line);
+        return;
+      }
       if (buckets_[bucket_of(packet.hash)].members.size() >= 8) return;
       create(packet, state, age_class);
       return;
@@ -812,6 +825,21 @@ std::vector<std::string> FsRef::check_dram(const std::function<Line(uint64_t)> &
         errors.push_back(text);
       }
       if (slot & kSlotValid) valid.insert(way);
+    }
+
+    // No bucket holds two entries of one key
+    std::map<Key, unsigned> holders;
+    for (unsigned way : valid) {
+      const Line entry = read_line(entry_address(bucket_index * 8 + way));
+      Key key;
+      std::memcpy(key.data(), entry.data(), 40);
+      if (!(entry[kLineHw] & kHwValid)) continue;
+      auto first = holders.emplace(key, way);
+      if (!first.second) {
+        std::snprintf(text, sizeof text, "bucket %u slots %u and %u hold entries of one key", bucket_index,
+                      first.first->second, way);
+        errors.push_back(text);
+      }
     }
 
     // Every live flow owns exactly one valid slot whose entry holds its key

@@ -293,6 +293,68 @@ void test_alias_and_dram() {
 }
 
 
+// An insert retire of a key that was stored after its lookup acts as write, a poisoned entry
+// takes nothing, and two entries of one key in a bucket are reported
+void test_insert_existing() {
+  std::printf("insert retire: an existing entry of the key is written, never doubled\n");
+  FsConfig config;
+  config.seed = 11;
+  Harness h(config);
+  const FlowSpec flow = numbered_flow(21);
+  const Key key = key_of(flow);
+  const uint64_t hash = hash_of(flow, config.seed);
+  const uint32_t stored[4] = {1, 1, 1, 1};
+  const uint32_t written[4] = {2, 3, 4, 5};
+  FsPacket p1 = h.send(flow, kTcpAck);
+  check(h.dispatch(p1, kNotFound, key_line(key)), "NOT_FOUND before the key is stored");
+  Line line;
+  const int entry = h.ref.preload(key, hash, stored, 0, 4, false, &line);
+  h.ref.retire(p1.id, kInsert, 2, written, false);
+  FsPacket p2 = h.send(flow, kTcpAck);
+  Line expected = key_line(key);
+  expected[kLineHw] = kHwValid | 2 << 2;
+  put32(expected.data() + kLineStamp, stamp_of(p1.timestamp));
+  for (unsigned i = 0; i < 4; i++) put32(expected.data() + kLineState + 4 * i, written[i]);
+  check(!h.dispatch(p2, kHit, line), "the stored line is refused after the insert");
+  check(h.dispatch(p2, kHit, expected), "insert over the stored entry acts as write");
+  check(h.ref.inserts() == 0, "no insert counted");
+
+  // A poisoned entry stored meanwhile keeps its line
+  const FlowSpec sick = numbered_flow(22);
+  FsPacket q1 = h.send(sick, kTcpAck);
+  check(h.dispatch(q1, kNotFound, key_line(key_of(sick))), "NOT_FOUND before the poisoned key is stored");
+  Line sick_line;
+  h.ref.preload(key_of(sick), hash_of(sick, config.seed), stored, 1, 4, true, &sick_line);
+  h.ref.retire(q1.id, kInsert, 2, written, false);
+  FsPacket q2 = h.send(sick, kTcpAck);
+  check(h.dispatch(q2, kPoisoned, sick_line), "insert onto a poisoned entry changes nothing");
+
+  // A bucket with two entries of the key
+  std::map<uint64_t, Line> dram;
+  const uint32_t bucket = h.ref.bucket_of(hash);
+  Line &row = dram[h.ref.bucket_address(bucket)];
+  put64(row.data() + 8 * (entry % 8), kSlotValid | (hash >> 32));
+  put64(row.data() + 8 * (entry % 8 + 1), kSlotValid | (hash >> 32));
+  dram[h.ref.entry_address(unsigned(entry))] = expected;
+  dram[h.ref.entry_address(unsigned(entry) + 1)] = expected;
+  const uint32_t sick_bucket = h.ref.bucket_of(hash_of(sick, config.seed));
+  put64(dram[h.ref.bucket_address(sick_bucket)].data(), kSlotValid | (hash_of(sick, config.seed) >> 32));
+  dram[h.ref.entry_address(sick_bucket * 8)] = sick_line;
+  auto reader = [&](uint64_t address) {
+    auto found = dram.find(address);
+    return found == dram.end() ? Line{} : found->second;
+  };
+  bool doubled = false;
+  for (const std::string &error : h.ref.check_dram(reader)) {
+    if (error.find("entries of one key") != std::string::npos) doubled = true;
+  }
+  check(doubled, "two entries of one key in a bucket are reported");
+  put64(dram[h.ref.bucket_address(bucket)].data() + 8 * (entry % 8 + 1), 0);
+  const auto errors = h.ref.check_dram(reader);
+  check(errors.empty(), "one entry of each key is accepted");
+  for (const auto &error : errors) std::printf("    %s\n", error.c_str());
+}
+
 // A pair whose reply arrives before the pairing packet's record may run before or after it
 void test_partner_pending() {
   std::printf("partner commands: free before the record, fixed after it\n");
@@ -395,6 +457,7 @@ int main() {
   test_order();
   test_full_and_errors();
   test_alias_and_dram();
+  test_insert_existing();
   test_partner_pending();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;

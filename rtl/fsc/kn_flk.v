@@ -186,8 +186,8 @@ module kn_flk (
   localparam WB_INDEX_W = $clog2(KN_WBUF_ENTRIES);
   localparam WB_INTAKE_ROOM = 8;
   localparam CLAIMS = 4;
-  localparam MARKS = 16;
-  localparam MARK_W = 4;
+  localparam MARKS = 1024;
+  localparam MARK_W = 10;
   localparam LOOKUP_LIMIT = KN_READ_SLOTS - 12;
   localparam CLAIM_W = 2;
   localparam CLAIM_RESERVE = 6;
@@ -256,6 +256,7 @@ module kn_flk (
   wire r2_insert;
   wire r2_auto_insert;
   wire r2_claim;
+  wire r2_overwrite;
   wire r2_full;
   wire [2:0] claim_slot;
   wire [FS_ENTRY_W-1:0] r2_current_entry;
@@ -526,8 +527,8 @@ module kn_flk (
 
   always @(*) begin
     case (fsc_flk_wr_kind)
-      FS_WR_INSERT: wr_room = bucket_in_ready && lookup_room;
-      FS_WR_POISON: wr_room = !poison_busy && lookup_room;
+      FS_WR_INSERT: wr_room = bucket_in_ready && lookup_room && !fix_pending;
+      FS_WR_POISON: wr_room = !poison_busy && lookup_room && !fix_pending;
       default: wr_room = wb_open;
     endcase
   end
@@ -820,6 +821,7 @@ module kn_flk (
       .r2_insert        (r2_insert),
       .r2_auto_insert   (r2_auto_insert),
       .r2_claim         (r2_claim),
+      .r2_overwrite     (r2_overwrite),
       .r2_full          (r2_full),
       .claim_slot       (claim_slot),
       .r2_current_entry (r2_current_entry),
@@ -868,7 +870,7 @@ module kn_flk (
   // The slot word of a claim follows its entry line into the write buffer at the next free push
   // cycle. Writes leave in order with one ID, and entry reads are served from the buffer while
   // the line is in it, so no read sees the slot valid with an old entry line.
-  assign r2_wb_push = r2_claim || poison_line_push;
+  assign r2_wb_push = r2_claim || r2_overwrite || poison_line_push;
   assign claim_push = !r2_wb_push && ready_found;
   wire intake_wb_push = wr_take && (fsc_flk_wr_kind == FS_WR_LINE || wr_is_delete);
   assign init_push = init_walk_q && !r2_wb_push && !claim_push && !flags_push &&
@@ -900,9 +902,9 @@ module kn_flk (
     end else if (r2_wb_push) begin
       wb_push = 1'b1;
       wb_push_addr = cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
-          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, r2_claim_entry};
+          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, r2_overwrite ? r2_current_entry : r2_claim_entry};
       wb_push_data = claim_line;
-      wb_push_claim = 1'b1;
+      wb_push_claim = r2_claim;
     end else if (claim_push) begin
       wb_push = 1'b1;
       wb_push_kind = KIND_SLOT;
@@ -953,8 +955,8 @@ module kn_flk (
       .wb_superseded       (wb_superseded),
       .wb_flag_drop        (wb_flag_drop),
       .push_blocked        (r2_wb_push || claim_push),
+      .claims_waiting      (ready_found),
       .wb_free             (wb_free),
-      .intake_push         (intake_wb_push),
       .intake_line         (wr_take && fsc_flk_wr_kind == FS_WR_LINE),
       .intake_line_poison  (fsc_flk_wr_line[FS_HW_LSB+KN_HW_POISON]),
       .intake_entry        (fsc_flk_wr_entry),

@@ -4,8 +4,8 @@ module kn_flk_flags #(
     parameter INDEX_W = 6,
     parameter ENTRIES = 64,
     parameter ENTRY_W = 22,
-    parameter MARKS   = 16,
-    parameter MARK_W  = 4,
+    parameter MARKS   = 1024,
+    parameter MARK_W  = 10,
     parameter FLAG_W  = 8
 ) (
     input  wire               clk,
@@ -18,13 +18,13 @@ module kn_flk_flags #(
     input  wire [ENTRIES-1:0] wb_superseded,
     output wire               wb_flag_drop,
     input  wire               push_blocked,
-    input  wire [    INDEX_W:0] wb_free,
-    input  wire               intake_push,
+    input  wire               claims_waiting,
+    input  wire [  INDEX_W:0] wb_free,
     input  wire               intake_line,
     input  wire               intake_line_poison,
-    input  wire [ ENTRY_W-1:0] intake_entry,
+    input  wire [ENTRY_W-1:0] intake_entry,
     input  wire               found_flagged,
-    input  wire [ ENTRY_W-1:0] found_entry,
+    input  wire [ENTRY_W-1:0] found_entry,
     input  wire               poison_take,
     input  wire               poison_line_push,
     input  wire               poison_missed,
@@ -33,14 +33,13 @@ module kn_flk_flags #(
     output wire               busy,
     output wire               fix_pending,
     output wire               flags_push,
-    output wire [ ENTRY_W-1:0] flags_entry,
+    output wire [ENTRY_W-1:0] flags_entry,
     output wire [ FLAG_W-1:0] flags_byte,
     output wire               flags_cover,
     output reg  [INDEX_W-1:0] flags_cover_index
 );
   localparam [7:0] FLAG_POISON = 8'h03;
   localparam [7:0] FLAG_CLEAR = 8'h01;
-  integer index;
 
   // Stage the poison flag of a failed line write, or drop it when a later write replaced the line
   reg flag_valid_q;
@@ -52,7 +51,10 @@ module kn_flk_flags #(
   wire flag_load = !flag_valid_q && wb_flag_valid;
   wire [ADDR_W-1:0] flag_offset = wb_flag_addr - entry_base;
   wire flag_stale = flag_valid_q && wb_superseded[flags_cover_index];
-  wire push_room = !push_blocked && wb_free > 3;
+
+  // Keep flag writes behind the slot words of open claims, so that no slot word of an insert
+  // overwrites the poison flag of its own failed entry line
+  wire push_room = !push_blocked && !claims_waiting && wb_free > 3;
   wire fix_push = fix_pending_q && push_room;
   wire flag_push = flag_valid_q && !flag_stale && !fix_pending_q && push_room;
   assign wb_flag_drop = flag_stale;
@@ -74,44 +76,40 @@ module kn_flk_flags #(
     end
   end
 
-  // Entries whose slot may carry a poison flag, so a clean write of the line clears the flag
-  reg [MARKS-1:0] mark_valid_q;
-  reg [ENTRY_W-1:0] mark_entry_q[0:MARKS-1];
-  reg [MARK_W-1:0] mark_next_q;
-  reg [MARKS-1:0] mark_intake_hit;
-  reg [MARKS-1:0] mark_found_hit;
-  wire intake_marked = |mark_intake_hit;
-  wire mark_add = found_flagged && !(|mark_found_hit);
-
-  always @(*) begin
-    for (index = 0; index < MARKS; index = index + 1) begin
-      mark_intake_hit[index] = mark_valid_q[index] && mark_entry_q[index] == intake_entry;
-      mark_found_hit[index] = mark_valid_q[index] && mark_entry_q[index] == found_entry;
-    end
-  end
+  // Mark the entries whose slot may hold a poison flag. A mark stands for every entry with the
+  // same low index bits and is cleared only by table initialization, so a clean line write of
+  // a marked entry may write a flag clear that was not needed, but never misses one.
+  reg [MARKS-1:0] mark_q;
+  wire intake_marked = mark_q[intake_entry[MARK_W-1:0]];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mark_valid_q  <= {MARKS{1'b0}};
-      mark_next_q   <= {MARK_W{1'b0}};
+      mark_q <= {MARKS{1'b0}};
+    end else if (cfg_table_init_start) begin
+      mark_q <= {MARKS{1'b0}};
+    end else begin
+      if (found_flagged) begin
+        mark_q[found_entry[MARK_W-1:0]] <= 1'b1;
+      end
+      if (flag_push) begin
+        mark_q[flag_entry_q[MARK_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Clear the slot flag right behind a clean line write of a marked entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fix_pending_q <= 1'b0;
       fix_poison_q  <= 1'b0;
     end else if (cfg_table_init_start) begin
-      mark_valid_q  <= {MARKS{1'b0}};
       fix_pending_q <= 1'b0;
       fix_poison_q  <= 1'b0;
     end else begin
-      if (mark_add) begin
-        mark_valid_q[mark_next_q] <= 1'b1;
-        mark_next_q <= mark_next_q + 1'b1;
-      end
-      if (intake_push && intake_marked) begin
-        mark_valid_q <= mark_valid_q & ~mark_intake_hit;
-      end
       if (poison_line_push) begin
         fix_pending_q <= 1'b1;
         fix_poison_q  <= 1'b1;
-      end else if (intake_line && intake_marked && !intake_line_poison) begin
+      end else if (intake_line && !intake_line_poison && intake_marked) begin
         fix_pending_q <= 1'b1;
         fix_poison_q  <= 1'b0;
       end else if (fix_push) begin
@@ -121,9 +119,6 @@ module kn_flk_flags #(
   end
 
   always @(posedge clk) begin
-    if (mark_add) begin
-      mark_entry_q[mark_next_q] <= found_entry;
-    end
     if (poison_line_push) begin
       fix_entry_q <= found_entry;
       fix_byte_q  <= FLAG_POISON;

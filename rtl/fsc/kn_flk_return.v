@@ -53,6 +53,7 @@ module kn_flk_return #(
     r2_insert,
     r2_auto_insert,
     r2_claim,
+    r2_overwrite,
     r2_full,
     claim_slot,
     r2_current_entry,
@@ -134,6 +135,7 @@ module kn_flk_return #(
   output wire r2_insert;
   output wire r2_auto_insert;
   output wire r2_claim;
+  output wire r2_overwrite;
   output wire r2_full;
   output reg [2:0] claim_slot;
   output wire [ENTRY_W-1:0] r2_current_entry;
@@ -157,6 +159,7 @@ module kn_flk_return #(
   // Per-context lookup state
   reg [IDS-1:0] ctx_syn_q;
   reg [IDS-1:0] ctx_insert_q;
+  reg [IDS-1:0] ctx_retire_q;
   reg [IDS-1:0] ctx_auto_q;
   reg [7:0] ctx_match_q[0:IDS-1];
   reg [2:0] ctx_slot_q[0:IDS-1];
@@ -178,16 +181,18 @@ module kn_flk_return #(
     if (!rst_n) begin
       ctx_syn_q    <= {IDS{1'b0}};
       ctx_insert_q <= {IDS{1'b0}};
+      ctx_retire_q <= {IDS{1'b0}};
       ctx_auto_q   <= {IDS{1'b0}};
     end else begin
       if (ctx_write) begin
         ctx_syn_q[ctx_write_id]    <= ctx_write_syn;
-        ctx_insert_q[ctx_write_id] <= !ctx_write_miss;
+        ctx_insert_q[ctx_write_id] <= 1'b0;
+        ctx_retire_q[ctx_write_id] <= !ctx_write_miss;
         ctx_auto_q[ctx_write_id]   <= 1'b0;
       end
       if (r2_reread) begin
         ctx_insert_q[r2_ctx_q] <= 1'b1;
-        ctx_auto_q[r2_ctx_q]   <= 1'b1;
+        ctx_auto_q[r2_ctx_q]   <= !r2_insert;
       end
     end
   end
@@ -313,8 +318,10 @@ module kn_flk_return #(
     end
   end
 
-  // Return stage 3: decide
-  assign r2_insert = ctx_insert_q[r2_ctx_q];
+  // Return stage 3: decide. An insert retire first looks its key up like a miss, and decides
+  // on a second bucket read only when no entry holds the key.
+  wire r2_deciding = ctx_insert_q[r2_ctx_q];
+  assign r2_insert = ctx_retire_q[r2_ctx_q];
   wire r2_auto = ctx_auto_q[r2_ctx_q] || (ctx_syn_q[r2_ctx_q] && cfg_auto_insert);
   wire [7:0] candidates = r2_free_q & ~claimed_mask & ~held_mask;
 
@@ -336,14 +343,14 @@ module kn_flk_return #(
   wire [7:0] r2_remaining = r2_bucket_q ? r2_match_q : r2_match_q & ~(8'd1 << ctx_slot_q[r2_ctx_q]);
   assign r2_found = r2_valid_q && !r2_error_q && !r2_bucket_q && r2_key_match_q;
   wire r2_more = |r2_remaining;
-  wire r2_decide = r2_valid_q && !r2_error_q && r2_bucket_q && r2_insert;
+  wire r2_decide = r2_valid_q && !r2_error_q && r2_bucket_q && r2_deciding;
   wire r2_none = r2_valid_q && !r2_error_q && !r2_found && !r2_decide && !r2_more;
   // A claim needs two write-buffer entries besides those reserved for the slot words of earlier
   // claims. Without them it reads the bucket again instead of holding the return pipeline.
   wire claim_room = wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + 1'b1 &&
       claims_free != {(CLAIM_W + 1) {1'b0}};
 
-  wire r2_try_insert = r2_decide || (r2_none && r2_bucket_q && r2_auto);
+  wire r2_try_insert = r2_decide || (r2_none && r2_bucket_q && (r2_auto || r2_insert));
   wire r2_want_claim = r2_try_insert && |candidates;
   assign r2_claim = r2_want_claim && claim_room;
 
@@ -354,10 +361,15 @@ module kn_flk_return #(
   // A found poison write waits for room for its two writes by reading the bucket again
   wire poison_room = wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + POISON_ROOM[WB_INDEX_W:0] && !fix_pending;
   wire poison_hold = r2_valid_q && r2_poison_id && r2_found && !poison_room;
+  // An insert retire that finds a clean entry of its key writes its line over that entry
+  wire overwrite_room = wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open};
+  wire r2_found_insert = r2_found && r2_insert && !r2_poison_q;
+  wire overwrite_hold = r2_found_insert && !overwrite_room;
+  assign r2_overwrite = r2_found_insert && overwrite_room;
   wire r2_retry = r2_valid_q && !r2_error_q && ((r2_want_claim && !claim_room) || r2_delete_wait ||
-      poison_hold);
+      poison_hold || overwrite_hold);
   assign r2_full = r2_try_insert && !(|candidates) && !(|delete_wait);
-  assign r2_reread = r2_none && !r2_bucket_q && r2_auto;
+  assign r2_reread = r2_none && !r2_bucket_q && (r2_auto || r2_insert);
   wire [2:0] r2_read_slot = r2_next_slot_after;
 
   always @(*) begin
@@ -392,7 +404,7 @@ module kn_flk_return #(
       ({7'd0, r2_poison_q} << KN_HW_POISON);
   assign found_line[KN_LINE_W-1:HW_LSB+8] = r2_data_q[KN_LINE_W-1:HW_LSB+8];
 
-  wire r2_lookup_end = r2_valid_q && !r2_insert && !poison_hold &&
+  wire r2_lookup_end = r2_valid_q && !r2_deciding && !poison_hold && !overwrite_hold &&
       (r2_error_q || r2_found || (r2_none && !r2_reread && !r2_retry));
   assign poison_end = r2_lookup_end && r2_poison_id;
   assign poison_line_push = poison_end && r2_found;
@@ -411,8 +423,9 @@ module kn_flk_return #(
     end
   end
 
-  assign r2_auto_insert = r2_insert && ctx_auto_q[r2_ctx_q];
-  assign fill_push = (r2_lookup_end && !r2_poison_id) || (r2_valid_q && r2_auto_insert && (r2_claim || r2_full || r2_error_q));
+  assign r2_auto_insert = r2_deciding && ctx_auto_q[r2_ctx_q];
+  assign fill_push = (r2_lookup_end && !r2_poison_id && !r2_insert) ||
+      (r2_valid_q && r2_auto_insert && (r2_claim || r2_full || r2_error_q));
   assign fill_push_data = {
     r2_ctx_q[KN_CTX_W-1:0],
     r2_auto_insert && r2_error_q ? KN_ST_LOOKUP_ERROR : fill_status,
@@ -420,8 +433,12 @@ module kn_flk_return #(
     r2_hash_q,
     r2_found ? found_line : new_line
   };
-  assign ins_push = r2_valid_q && r2_insert && !r2_auto_insert && (r2_claim || r2_full || r2_error_q);
-  assign ins_push_data = {r2_ctx_q[KN_CTX_W-1:0], r2_claim, r2_claim_entry};
+  // A poisoned entry of the key fails the insert without a write, so the flow stays poisoned
+  assign ins_push = r2_valid_q && r2_insert &&
+      (r2_claim || r2_full || r2_error_q || (r2_found && !overwrite_hold));
+  assign ins_push_data = {
+    r2_ctx_q[KN_CTX_W-1:0], r2_claim || r2_overwrite, r2_found ? r2_current_entry : r2_claim_entry
+  };
   assign lookup_end = fill_push || ins_push || poison_end;
 
 endmodule

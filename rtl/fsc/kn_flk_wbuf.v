@@ -80,18 +80,22 @@ module kn_flk_wbuf #(
   integer                     index_4;
   integer                     index_5;
   integer                     entry_1;
+  integer                     merge_1;
+  integer                     retry_1;
 
   reg     [      ENTRIES-1:0] valid_q;
   reg     [      ENTRIES-1:0] done_q;
   reg     [      ENTRIES-1:0] error_q;
   reg     [      ENTRIES-1:0] newer_q;
   reg     [      ENTRIES-1:0] claim_q;
+  reg     [      ENTRIES-1:0] retry_q;
   reg     [      ENTRIES-1:0] flags_q;
   reg     [      ENTRIES-1:0] cover_q;
   reg     [      ENTRIES-1:0] covered_q;
   reg     [      ENTRIES-1:0] cover_wait_q;
   reg     [      ENTRIES-1:0] flag_pending_q;
   reg     [      ENTRIES-1:0] kill_mask;
+  reg     [      ENTRIES-1:0] merge_mask;
   reg     [      INDEX_W-1:0] cover_index_q[0:ENTRIES-1];
   reg     [              1:0] kind_q       [0:ENTRIES-1];
   reg     [       ADDR_W-1:0] addr_q       [0:ENTRIES-1];
@@ -200,10 +204,29 @@ module kn_flk_wbuf #(
   end
 
   assign flag_addr  = addr_q[flag_index];
+
+  // Failed writes to issue again, lowest first
+  reg retry_found;
+  reg [INDEX_W-1:0] retry_index;
+
+  always @(*) begin
+    retry_found = 1'b0;
+    retry_index = {INDEX_W{1'b0}};
+    for (retry_1 = ENTRIES - 1; retry_1 >= 0; retry_1 = retry_1 - 1) begin
+      if (retry_q[retry_1]) begin
+        retry_found = 1'b1;
+        retry_index = retry_1[INDEX_W-1:0];
+      end
+    end
+  end
   assign superseded = newer_q;
 
-  // Issue and response queues in push order
+  // Issue and response queues in push order. A retry takes the issue queue in a cycle without a
+  // push, and a retry that a newer write has replaced meanwhile is dropped.
   wire               push_take = push && free_found;
+  wire               retry_turn = retry_found && !push_take;
+  wire               requeue = retry_turn && !newer_q[retry_index];
+  wire               retry_drop = retry_turn && newer_q[retry_index];
   wire               issue_valid;
   wire [INDEX_W-1:0] issue_index;
   wire               issue_pop;
@@ -221,9 +244,9 @@ module kn_flk_wbuf #(
   ) u_issue_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (push_take),
+      .in_valid (push_take || requeue),
       .in_ready (iq_push_ready),
-      .in_data  (free_index),
+      .in_data  (push_take ? free_index : retry_index),
       .out_valid(issue_valid),
       .out_ready(issue_pop),
       .out_data (issue_index),
@@ -342,6 +365,8 @@ module kn_flk_wbuf #(
   assign m_axi_bready = 1'b1;
   assign return_addr  = slot_addr_q[read_return_slot];
   wire b_take = m_axi_bvalid && bq_valid;
+  wire retry_error = m_axi_bresp[1] && !newer_q[bq_index] &&
+      (kind_q[bq_index] != KIND_LINE || claim_q[bq_index]);
   assign done_valid = b_take;
   assign done_error = m_axi_bresp[1];
   assign done_addr = addr_q[bq_index];
@@ -356,6 +381,9 @@ module kn_flk_wbuf #(
            (slot_q[entry_1] == push_slot && (!push_flags || flags_q[entry_1])));
       kill_mask[entry_1] = kill && valid_q[entry_1] && kind_q[entry_1] == KIND_LINE &&
           addr_q[entry_1] == kill_addr;
+      merge_mask[entry_1] = push_take && push_kind == KIND_SLOT && push_flags && valid_q[entry_1] &&
+          !newer_q[entry_1] && kind_q[entry_1] == KIND_SLOT && !flags_q[entry_1] &&
+          addr_q[entry_1] == push_addr && slot_q[entry_1] == push_slot;
       issue_match[entry_1] = (valid_q[entry_1] && !done_q[entry_1] && addr_q[entry_1] == read_issue_addr) ||
           (push_take && free_index == entry_1[INDEX_W-1:0] && push_addr == read_issue_addr);
     end
@@ -369,6 +397,7 @@ module kn_flk_wbuf #(
       error_q <= {ENTRIES{1'b0}};
       newer_q <= {ENTRIES{1'b0}};
       claim_q <= {ENTRIES{1'b0}};
+      retry_q <= {ENTRIES{1'b0}};
       flags_q <= {ENTRIES{1'b0}};
       cover_q <= {ENTRIES{1'b0}};
       covered_q <= {ENTRIES{1'b0}};
@@ -377,12 +406,25 @@ module kn_flk_wbuf #(
     end else begin
       valid_q <= valid_q & ~release_mask;
       newer_q <= newer_q | newer_mask | kill_mask;
-      if (b_take) begin
+      // Write a failed slot word, flag byte, insert entry line or zero line again from its own
+      // entry, which stays pending until a retry succeeds
+      if (b_take && !retry_error) begin
         done_q[bq_index]  <= 1'b1;
         error_q[bq_index] <= m_axi_bresp[1];
       end
+      if (b_take && retry_error) begin
+        retry_q[bq_index] <= 1'b1;
+      end
+      if (requeue || retry_drop) begin
+        retry_q[retry_index] <= 1'b0;
+      end
+      if (retry_drop) begin
+        done_q[retry_index]  <= 1'b1;
+        error_q[retry_index] <= 1'b1;
+      end
 
-      // A failed line write that no later write replaces waits for its slot's poison flag
+      // A failed line write of an existing entry that no later write replaces waits for its
+      // slot's poison flag
       if (b_take && m_axi_bresp[1] && kind_q[bq_index] == KIND_LINE && !claim_q[bq_index] &&
           !newer_q[bq_index]) begin
         flag_pending_q[bq_index] <= 1'b1;
@@ -393,10 +435,11 @@ module kn_flk_wbuf #(
         cover_wait_q[flag_drop_index]   <= 1'b0;
       end
 
-      // Release a failed line once the poison flag of its slot is in DRAM
+      // Release a failed line at the response of its slot's poison flag. A flag that failed in
+      // turn is retried from its own entry, which keeps the flow poisoned meanwhile.
       if (b_take && cover_q[bq_index]) begin
         cover_wait_q[cover_index_q[bq_index]] <= 1'b0;
-        covered_q[cover_index_q[bq_index]] <= !m_axi_bresp[1];
+        covered_q[cover_index_q[bq_index]] <= 1'b1;
       end
       if (push_take && push_cover) begin
         flag_pending_q[push_cover_index] <= 1'b0;
@@ -407,6 +450,7 @@ module kn_flk_wbuf #(
         error_q[free_index] <= 1'b0;
         newer_q[free_index] <= 1'b0;
         claim_q[free_index] <= push_claim;
+        retry_q[free_index] <= 1'b0;
         flags_q[free_index] <= push_flags;
         cover_q[free_index] <= push_cover;
         covered_q[free_index] <= 1'b0;
@@ -416,7 +460,13 @@ module kn_flk_wbuf #(
     end
   end
 
+  // Merge a flag byte into the older slot word of its slot, so that a retry of the word keeps it
   always @(posedge clk) begin
+    for (merge_1 = 0; merge_1 < ENTRIES; merge_1 = merge_1 + 1) begin
+      if (merge_mask[merge_1]) begin
+        word_q[merge_1][FLAG_LSB+:8] <= push_word[FLAG_LSB+:8];
+      end
+    end
     if (push_take) begin
       kind_q[free_index]        <= push_kind;
       addr_q[free_index]        <= push_addr;

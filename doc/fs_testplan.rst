@@ -36,6 +36,8 @@ reference lists every status and line (bank words 16 to 31) that the specificati
 that packet, given the retires of the packets before it in its flow, and the dispatch must match
 one of them. The packet's own lookup effects are then applied (the last-seen stamp, an
 auto-insert). At each retire the disposition is applied to the flow as the retire bus carried it.
+An ``insert`` of a packet dispatched ``NOT_FOUND`` or ``TABLE_FULL`` whose key exists by then
+acts as ``write``, and changes nothing when that entry is poisoned.
 
 Some outcomes depend on timing that the specification leaves free, and the reference allows
 each of them:

@@ -1259,7 +1259,9 @@ write-buffer entry, its flow or slot is seen as that pending write describes, an
 ``STATUS.DRAINED`` stays low. A poison flag that fails keeps the flow ``POISONED``, because
 the flag stays pending in the write buffer until it succeeds. When DRAM refuses only single
 attempts, every failed write is freed after one more write round trip (the flag or the
-retry), so a run of write errors never fills the 64 entries of the write buffer.
+retry), so a run of write errors never fills the 64 entries of the write buffer. As for every
+write, an entry also stays until the reads of its line that were outstanding while it was
+pending have returned.
 
 A ``relearn`` clears the poison of its flow at the first write of its line to DRAM, however
 many flows are poisoned: the slot flag of a poisoned entry is written back to valid right

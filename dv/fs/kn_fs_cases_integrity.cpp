@@ -35,7 +35,8 @@ bool state_is(FsBench &bench, uint64_t id, uint32_t tag) {
 }
 
 // Send twelve written flows of other buckets into the cache set of each target. They are sent
-// six cycles apart, because fills that arrive faster fill the fetch queue and are not installed.
+// six cycles apart, because sent all at once most of them left the set's older dirty lines in
+// place.
 std::vector<uint64_t> evict_sets(FsBench &bench, PacketPlans &plans, const std::vector<FlowSpec> &targets,
                                  uint32_t start) {
   std::vector<uint64_t> ids;

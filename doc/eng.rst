@@ -158,10 +158,9 @@ Meter calls
 Each meter request carries the journal fields that the meter unit needs to answer a
 reissued packet from its journal: the context, the sequence number, the reissue flag and
 the number of calls the thread has made for the packet before this one. The count starts
-at zero with each dispatch. The call field is ``KN_METER_CALL_W`` bits wide and the journal
-keeps ``KN_METER_CALLS`` calls per context, so the engine sends every later call as call
-``KN_METER_CALLS - 1`` with the reissue flag clear. Such a call is then charged on every
-run and never taken from the journal or written into it.
+at zero with each dispatch and stops at ``KN_METER_CALLS`` (4), so every call past the
+fourth goes out as call 4, with the reissue flag as dispatched. The meter unit refuses such
+a call and the thread receives 3 in rd.
 
 Faults and the watchdog
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -467,6 +467,9 @@ Each counter is 32 bits and wraps. Counter n is read at 0x01000 + 4n.
    * - 29
      - ``PAIR_FAILED``
      - Partner pair commands that failed
+   * - 30
+     - ``METER_REFUSED``
+     - Meter calls refused because the packet had made four calls in the run
 
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -568,7 +571,7 @@ The three custom instructions use the custom-0 opcode (0001011) in R-type form w
    * - ``meter``
      - 001
      - rd, rs1, rs2
-     - rs1 bits 13:0 give the meter index. rs2 bits 15:0 give the byte count and bits 17:16 the pre-color. The thread stalls until the color (0 green, 1 yellow, 2 red) is written to rd.
+     - rs1 bits 13:0 give the meter index. rs2 bits 15:0 give the byte count and bits 17:16 the pre-color. The thread stalls until the color (0 green, 1 yellow, 2 red) is written to rd. The fifth and every later call of one run write 3 (``REFUSED``) to rd and charge no meter (see Meters, "Meter journal").
    * - ``emit``
      - 010
      - rs1
@@ -1166,8 +1169,8 @@ order between engines is round-robin and otherwise free.
 
 Configuring a meter sets ``Tc`` to ``CBS`` × 2^16, ``Te`` to ``EBS`` × 2^16 and ``last`` to
 zero. A command is ordered with the packet operations on the same meter by acceptance.
-``METER_OPS`` counts packet operations when their color is returned, and commands are not
-counted.
+``METER_OPS`` counts packet operations when their color is returned, whether charged, taken
+from the journal or refused, and commands are not counted.
 
 The meter memory is not cleared by reset. A meter that was never configured or initialized
 gives a defined but arbitrary answer, usually red with an uncorrectable error logged, so you
@@ -1175,6 +1178,28 @@ must configure every meter that firmware uses, or run table initialization, befo
 metering. An uncorrectable error in a meter's state restarts it with full buckets and
 ``last`` set to the operation's timestamp (zero for a read command). One operation that
 meets several errors on its row logs one event, the uncorrectable one if there is one.
+
+Meter journal
+~~~~~~~~~~~~~
+
+The meter journal lets a packet that is run again after an imem parity error (bank word 0
+bit 28 set) get the colors of its earlier run without charging any meter again. It follows
+these rules:
+
+1. The journal belongs to one packet. Its entries become invalid when the packet's context
+   is given to a new packet, so a first run never takes a color from the journal, and only
+   a reissue of the same packet is answered from it.
+2. A packet's first ``KN_METER_CALLS`` (4) meter calls in a run are charged and journaled,
+   unless they are answered from the journal. Every later call of the same run is refused.
+   rd receives 3 (``REFUSED``), no meter is charged or read, nothing is journaled, and the
+   call is counted in ``METER_REFUSED``.
+3. A reissued packet gets the journaled colors for its first four calls without charging,
+   and 3 for every later call, exactly as in its first run. If an earlier run was cut short
+   after n calls (n less than 4), calls n + 1 to 4 of the reissue are charged and journaled,
+   and a reissue whose earlier runs made no call is charged like a first run.
+
+Note that a reissue answered from the journal gets the earlier colors even when it calls
+other meters or byte counts than the earlier run did.
 
 Errors
 ------

@@ -46,12 +46,20 @@ Ports
      - Context and sequence number of the requesting packet
    * - ``cl_mtr_call``, ``cl_mtr_reissue``
      - in
-     - 2, 1
-     - Calls the packet made before this one, and the reissue flag (see Journal)
+     - 3, 1
+     - Calls the packet made before this one in this run, stopping at 4, and the reissue flag (see Journal)
+   * - ``dsp_mtr_valid``, ``dsp_mtr_beat``
+     - in
+     - 1, 1
+     - The dispatch bus from ``kn_dsp`` to the cluster, taken as it leaves the dispatcher
+   * - ``dsp_mtr_ctx``, ``dsp_mtr_reissue``
+     - in
+     - 8, 1
+     - Context of the dispatch, and bank word 0 bit 28 of beat 0 (the packet is a reissue)
    * - ``mtr_cl_valid``, ``mtr_cl_thread``, ``mtr_cl_color``
      - out
      - 1, 6, 2
-     - Result (0 green, 1 yellow, 2 red), without backpressure
+     - Result (0 green, 1 yellow, 2 red, 3 refused), without backpressure
    * - ``csr_mtr_valid``, ``csr_mtr_ready``
      - in, out
      - 1
@@ -100,10 +108,10 @@ Ports
      - out
      - 9
      - Sequence number of the packet whose request found the error, zero for a read command or a scrub read
-   * - ``mtr_cnt_ops``, ``mtr_cnt_corrected``, ``mtr_cnt_uncorrected``
+   * - ``mtr_cnt_ops``, ``mtr_cnt_corrected``, ``mtr_cnt_uncorrected``, ``mtr_cnt_refused``
      - out
      - 1 each
-     - One-cycle pulses for ``METER_OPS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``
+     - One-cycle pulses for ``METER_OPS``, ``ECC_CORRECTED``, ``ECC_UNCORRECTED`` and ``METER_REFUSED``
 
 ``csr_mtr_ready``, ``cl_mtr_ready`` and ``age_mtr_scrub_ready`` are low while ``rst_n`` is low and in the first cycle
 after it rises. Every output is a register except the three ready signals, which are
@@ -194,11 +202,12 @@ first had written its row, at any spacing.
 Journal
 -------
 
-The journal keeps the colors that each context's packet got, so a packet that is reissued
-after an engine failure gets the colors of its first run and charges no meter twice. It is a
-one-port memory of one row per context (``u_journal``, 256 x 20 bits), read in the same
-cycle as the meter row and written in the same cycle as the meter row, so it needs no
-issue slot of its own.
+The journal keeps the colors that a packet got from its meter calls, so a packet that is
+reissued after an engine failure gets the same colors again and charges no meter twice. It
+is a one-port memory of one row per context (``u_journal``, 256 x 20 bits), read in the same
+cycle as the meter row and written in the same cycle as the meter row, so it needs no issue
+slot of its own. A valid bit per context, in flops, says whether the row belongs to the
+context's current packet.
 
 .. list-table:: Journal row
    :header-rows: 1
@@ -212,26 +221,38 @@ issue slot of its own.
    * - 19:11
      - The sequence number of the packet that made them
 
-A request is answered from the journal when ``cl_mtr_reissue`` is set, the row's sequence
-number equals ``cl_mtr_seq`` and ``cl_mtr_call`` is below the row's count. Such a request
-reads no meter, changes no meter and checks no codeword, and it is answered with the same
-latency as any other request. It is counted in ``METER_OPS`` like any answered request.
+A row belongs to one packet. The unit watches the dispatch bus, and beat 0 of a dispatch
+with bank word 0 bit 28 clear (a first run) clears the valid bit of its context one cycle
+later. The dispatch of a reissue leaves the bit alone. Every valid bit is cleared by reset.
+Because a first-run dispatch always comes before the packet's first call, no call of a new
+packet can see a row of the context's earlier packet, whatever their sequence numbers.
 
-Every other request is charged. Call 0 then starts the row again with its own sequence
-number, a count of 1 and its color. A later call is journaled only if it is the next call of
-the packet in the row (same sequence number, call equal to the count). A reissued packet
-whose first run was cut short therefore finds its first calls in the journal and has its
-remaining calls charged and journaled. The engine sends a call past ``KN_METER_CALLS`` as call
-``KN_METER_CALLS - 1`` with the reissue flag clear (Engine cluster guide, section "Meter
-calls"), so such a call is charged on every run and never journaled.
+A request is answered from the journal when ``cl_mtr_reissue`` is set, the valid bit of
+``cl_mtr_ctx`` is set, the row's sequence number equals ``cl_mtr_seq`` and ``cl_mtr_call``
+is below the row's count. Such a request reads no meter, changes no meter and checks no
+codeword, and it is answered with the same latency as any other request.
+
+A request with ``cl_mtr_call`` of ``KN_METER_CALLS`` (4) or more is refused. It is answered
+3 (``KN_REFUSED``) with the same latency, reads no meter, changes no meter, checks no
+codeword and writes no journal row. The engine stops its call count at 4, so the fifth and
+every later call of a run is refused, in a first run and in a reissue alike.
+
+Every other request is charged. Call 0 then starts the row with its own sequence number, a
+count of 1 and its color, and sets the valid bit. A later call is journaled only if it is the
+next call of the packet in a valid row (same sequence number, call equal to the count). A
+reissued packet whose first run was cut short therefore finds its first calls in the journal
+and has its remaining calls, up to the fourth, charged and journaled. A reissued packet whose
+first run made no call finds an invalid row and is charged like a first run.
+
+Every answered request, charged, journaled or refused, is counted on ``mtr_cnt_ops``.
+A refused request is also counted on ``mtr_cnt_refused``.
 
 A context has at most one meter request in the pipeline, because one thread holds a context
 and waits for each answer. The journal row therefore needs no bypass, and the bound checker
-asserts this rule. The journal is not cleared by reset, by table initialization or when a
-context is given to a new packet. A request with the reissue flag clear never takes an answer
-from it. If the first run of a reissued packet made no meter call, the row still holds an
-earlier packet of the same context, and the reissued call is wrongly answered from it when
-that packet had the same 9-bit sequence number.
+asserts this rule. A context's last call has been answered long before the context reaches
+a new packet's dispatch (retire, context release and a parse lie between them), so the write
+of that call's row never follows the clearing of its valid bit. The journal memory itself is
+not cleared by reset or by table initialization.
 
 Row layout
 ----------
@@ -375,11 +396,15 @@ uncorrectable errors in every word through the RAM backdoor, and a reset under t
 (``dv/model/kn_mtr_model``), which also models the journal. Besides the cases of the smoke
 test it covers 200,000 random operations, a reissued packet that gets its first run's colors
 while the meters keep their tokens, a new packet and a reissue of another packet on the same
-context, which are charged, a packet of six calls whose last two are charged again on
-reissue, 3,000 random packets cut short and reissued on 24 contexts, scrub reads that correct,
-count once and rewrite a single-bit error and restart a meter after a double-bit error,
-a burst of 48 rows with up to four bad codewords each read back to back, and scrub reads
-under traffic.
+context, which are charged, a reissue after the context was given to a packet with the same
+sequence number whose first run made no call (``journal_context_reuse``), a packet of six
+calls whose last two are refused in the first run and in the reissue, and a reissue of six
+calls after a first run of two (``journal_six_calls``), 3,000 random packets of up to seven
+calls cut short and reissued on 24 contexts, scrub reads that correct, count once and
+rewrite a single-bit error and restart a meter after a double-bit error, a burst of 48 rows
+with up to four bad codewords each read back to back, and scrub reads under traffic. The
+journal cases compare the token counts of every meter they use with the model after each
+step, and the counter case compares the ``mtr_cnt_refused`` pulses with the refused calls.
 
 .. list-table::
    :header-rows: 1
@@ -393,7 +418,7 @@ under traffic.
    * - Mean latency from issue at about a packet's rate
      - 11.45 cycles
    * - ECC burst of 48 rows
-     - 113 corrected and 37 uncorrectable codewords counted, as expected, in 137 cycles
+     - 113 corrected and 43 uncorrectable codewords counted, as expected, in 137 cycles
    * - Scrub reads taken in 20,000 cycles of traffic at 60% offered load
      - 1,587
    * - Table initialization
@@ -426,3 +451,5 @@ to ``build/mtr/syn``. Placement has not been run.
 
 Each bank has its own address and enable registers, so no net drives more than the eight
 macros of a bank. The figures are before placement, with ideal clocks and no wire load.
+They were taken before the journal's 256 valid bits and the refused calls were added, and
+``make synth-mtr`` has not been run since.

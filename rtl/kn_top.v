@@ -997,6 +997,7 @@ module kn_top (
   wire mtr_cnt_ops;
   wire mtr_cnt_corrected;
   wire mtr_cnt_uncorrected;
+  wire mtr_cnt_refused;
 
   kn_mtr u_mtr (
       .clk                (clk),
@@ -1012,6 +1013,10 @@ module kn_top (
       .cl_mtr_seq         (cl_mtr_seq),
       .cl_mtr_call        (cl_mtr_call),
       .cl_mtr_reissue     (cl_mtr_reissue),
+      .dsp_mtr_valid      (dsp_cl_valid),
+      .dsp_mtr_beat       (dsp_cl_beat),
+      .dsp_mtr_ctx        (dsp_cl_ctx),
+      .dsp_mtr_reissue    (dsp_cl_data[KN_BW_INFO*32+KN_INFO_REISSUED]),
       .mtr_cl_valid       (mtr_cl_valid),
       .mtr_cl_thread      (mtr_cl_thread),
       .mtr_cl_color       (mtr_cl_color),
@@ -1039,7 +1044,8 @@ module kn_top (
       .mtr_err_seq        (mtr_err_seq),
       .mtr_cnt_ops        (mtr_cnt_ops),
       .mtr_cnt_corrected  (mtr_cnt_corrected),
-      .mtr_cnt_uncorrected(mtr_cnt_uncorrected)
+      .mtr_cnt_uncorrected(mtr_cnt_uncorrected),
+      .mtr_cnt_refused    (mtr_cnt_refused)
   );
 
   // Reorder buffer
@@ -1321,6 +1327,7 @@ module kn_top (
       .mtr_cnt_ops            (mtr_cnt_ops),
       .mtr_cnt_corrected      (mtr_cnt_corrected),
       .mtr_cnt_uncorrected    (mtr_cnt_uncorrected),
+      .mtr_cnt_refused        (mtr_cnt_refused),
       .err_quarantine_set     (err_quarantine_set),
       .hif_queue_status       (hif_queue_status),
       .csr_err_cause_clear    (csr_err_cause_clear),

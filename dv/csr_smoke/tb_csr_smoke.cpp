@@ -160,6 +160,7 @@ void clear_counter_events() {
   dut->mtr_cnt_ops = 0;
   dut->mtr_cnt_corrected = 0;
   dut->mtr_cnt_uncorrected = 0;
+  dut->mtr_cnt_refused = 0;
 }
 
 void check(bool ok, const char *what, uint64_t seen = 0, uint64_t expected = 0) {
@@ -637,9 +638,11 @@ void raise_counter_events(std::mt19937 &random, unsigned density) {
   dut->mtr_cnt_ops = random() % 100 < density;
   dut->mtr_cnt_corrected = random() % 100 < density;
   dut->mtr_cnt_uncorrected = random() % 100 < density;
+  dut->mtr_cnt_refused = random() % 100 < density;
   expected_counts[KN_CNT_METER_OPS] += dut->mtr_cnt_ops;
   expected_counts[KN_CNT_ECC_CORRECTED] += dut->mtr_cnt_corrected;
   expected_counts[KN_CNT_ECC_UNCORRECTED] += dut->mtr_cnt_uncorrected;
+  expected_counts[KN_CNT_METER_REFUSED] += dut->mtr_cnt_refused;
 }
 
 void expect_counters(const char *what) {
@@ -670,13 +673,14 @@ void test_counters() {
   dut->mtr_cnt_ops = 1;
   dut->mtr_cnt_corrected = 1;
   dut->mtr_cnt_uncorrected = 1;
+  dut->mtr_cnt_refused = 1;
   const unsigned burst = 200;
   ticks(burst);
   for (unsigned index = 0; index < kCounters; index++) {
     unsigned sources = kCounterVectors;
     if (index == KN_CNT_PUNT_FRAMES) sources--;
     if (index == KN_CNT_METER_OPS || index == KN_CNT_ECC_CORRECTED ||
-        index == KN_CNT_ECC_UNCORRECTED) {
+        index == KN_CNT_ECC_UNCORRECTED || index == KN_CNT_METER_REFUSED) {
       sources++;
     }
     expected_counts[index] += uint64_t(sources) * burst;

@@ -314,9 +314,9 @@ int main(int argc, char** argv) {
   check_equal("six meter requests", 6, bench.meter_calls[caller].size());
   for (size_t i = 0; i < bench.meter_calls[caller].size(); ++i) {
     const MeterCall& call = bench.meter_calls[caller][i];
-    // Calls past the journal's four go out as call 3, not reissued, so they are charged again
-    check_equal("call number", i < 4 ? i : 3, call.call);
-    check_equal("reissue flag within the journal", i < 4 ? 1 : 0, call.reissued);
+    // Calls past the journal's four go out as call 4, which the meter unit refuses
+    check_equal("call number", i < 4 ? i : 4, call.call);
+    check_equal("reissue flag", 1, call.reissued);
     check_equal("call context", thread_context(caller), call.context);
     check_equal("call sequence number", thread_sequence(caller), call.sequence);
   }

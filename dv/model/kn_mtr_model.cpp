@@ -87,20 +87,22 @@ unsigned MeterJournal::request(MeterModel& meters, unsigned index, unsigned cont
                                unsigned precolor, bool* from_journal) {
   Row& row = rows_.at(context);
   sequence &= kSequenceMask;
-  call %= kJournalCalls;
+  if (from_journal) *from_journal = false;
 
-  // A reissued call that the first run already made
-  const bool same = row.known && row.sequence == sequence;
+  // Refuse a call past the journal's depth, in every run
+  if (call >= kJournalCalls) return kRefused;
+
+  // A reissued call that an earlier run of the packet already made
+  const bool same = row.valid && row.sequence == sequence;
   if (reissued && same && call < row.count) {
     if (from_journal) *from_journal = true;
     return row.colors[call];
   }
-  if (from_journal) *from_journal = false;
 
   // Charge, then journal the first call of a packet or the next call of the journaled one
   const unsigned color = meters.apply(index, timestamp, bytes, precolor);
   if (call == 0) {
-    row.known = true;
+    row.valid = true;
     row.sequence = sequence;
     row.count = 1;
     row.colors[0] = color;

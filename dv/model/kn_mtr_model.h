@@ -7,7 +7,7 @@
 
 namespace kn {
 
-enum MeterColor : unsigned { kGreen = 0, kYellow = 1, kRed = 2 };
+enum MeterColor : unsigned { kGreen = 0, kYellow = 1, kRed = 2, kRefused = 3 };
 
 constexpr unsigned kMeters = 16384;
 constexpr unsigned kTokenFrac = 16;
@@ -63,18 +63,21 @@ class MeterJournal {
  public:
   explicit MeterJournal(unsigned contexts = kJournalContexts);
 
-  // One packet's meter call. call is the call field as the cluster sends it. The answer comes
-  // from the journal, with no meter changed, when *from_journal is set on return.
+  // A first-run dispatch gives the context to a new packet and drops its row
+  void dispatch(unsigned context) { rows_.at(context).valid = false; }
+
+  // One packet's meter call. call is the packet's call number, counted from 0. A call past the
+  // journal's depth is refused. The answer comes from the journal, with no meter changed, when
+  // *from_journal is set on return.
   unsigned request(MeterModel& meters, unsigned index, unsigned context, unsigned sequence, unsigned call,
                    bool reissued, uint64_t timestamp, uint32_t bytes, unsigned precolor,
                    bool* from_journal = nullptr);
 
-  // A row that was never written holds whatever the memory held
-  bool known(unsigned context) const { return rows_.at(context).known; }
+  bool valid(unsigned context) const { return rows_.at(context).valid; }
 
  private:
   struct Row {
-    bool known = false;
+    bool valid = false;
     unsigned sequence = 0;
     unsigned count = 0;
     unsigned colors[kJournalCalls] = {};

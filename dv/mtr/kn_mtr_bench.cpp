@@ -125,6 +125,7 @@ class MeterBench {
     top_->csr_mtr_valid = 0;
     top_->mtr_init_start = 0;
     top_->age_mtr_scrub_valid = 0;
+    top_->dsp_mtr_valid = 0;
     scrub_valid_ = false;
   }
 
@@ -173,6 +174,7 @@ class MeterBench {
                                           request_.reissued, request_.timestamp, request_.bytes, request_.color,
                                           &pending.from_journal);
       journal_answers_ += pending.from_journal;
+      refused_expected_ += request_.call >= kn::kJournalCalls;
       row_sequence_[request_.index] = request_.sequence;
       accepted_ops_++;
       request_valid_ = false;
@@ -256,6 +258,7 @@ class MeterBench {
 
     // Counters
     ops_counted_ += top_->mtr_cnt_ops;
+    refused_counted_ += top_->mtr_cnt_refused;
     corrected_counted_ += top_->mtr_cnt_corrected;
     uncorrected_counted_ += top_->mtr_cnt_uncorrected;
     if (top_->mtr_err_valid) {
@@ -298,7 +301,7 @@ class MeterBench {
     if (packet) {
       request_.context = packet->context;
       request_.sequence = packet->sequence & kn::kSequenceMask;
-      request_.call = packet->call & 3;
+      request_.call = packet->call & 7;
       request_.reissued = packet->reissued;
     } else {
       request_.context = request_.thread;
@@ -659,6 +662,8 @@ class MeterBench {
     char text[96];
     std::snprintf(text, sizeof text, "%" PRIu64 " counted, %" PRIu64 " accepted", ops_counted_, accepted_ops_);
     check(ops_counted_ == accepted_ops_, "METER_OPS events", text);
+    std::snprintf(text, sizeof text, "%" PRIu64 " counted, %" PRIu64 " refused", refused_counted_, refused_expected_);
+    check(refused_counted_ == refused_expected_ && refused_expected_ > 0, "METER_REFUSED events", text);
     check(answered_ops_ == accepted_ops_, "every operation answered once");
   }
 
@@ -837,11 +842,34 @@ class MeterBench {
     return Tokens{last_read_tc_, last_read_te_, last_read_last_};
   }
 
-  // The call field as the cluster sends it: calls past the journal's depth go out as its last
-  // call and not reissued
+  // The call field as the cluster sends it: the call count stops at the journal's depth
   static Packet packet_call(unsigned context, unsigned sequence, unsigned call, bool reissued) {
-    const bool beyond = call >= kn::kJournalCalls;
-    return Packet{context, sequence, beyond ? kn::kJournalCalls - 1 : call, reissued && !beyond};
+    return Packet{context, sequence, std::min(call, kn::kJournalCalls), reissued};
+  }
+
+  // Dispatch beat 0 of a packet on the dispatch bus, as the meter unit sees it
+  void dispatch(unsigned context, bool reissued) {
+    top_->dsp_mtr_valid = 1;
+    top_->dsp_mtr_beat = 0;
+    top_->dsp_mtr_ctx = context;
+    top_->dsp_mtr_reissue = reissued;
+    if (!reissued) journal_.dispatch(context);
+    step();
+    top_->dsp_mtr_beat = 1;
+    top_->dsp_mtr_reissue = 0;
+    step();
+    top_->dsp_mtr_valid = 0;
+  }
+
+  // Compare a meter's tokens with the model and return them
+  Tokens model_tokens(unsigned index, const char* what) {
+    const Tokens seen = tokens(index);
+    const kn::MeterState& meter = model_.state(index);
+    char text[160];
+    std::snprintf(text, sizeof text, "meter %u Tc %" PRIu64 " Te %" PRIu64 ", model %" PRIu64 " %" PRIu64, index,
+                  seen.tc, seen.te, meter.tc, meter.te);
+    check(meter.known && seen.tc == meter.tc && seen.te == meter.te && seen.last == meter.last, what, text);
+    return seen;
   }
 
   // A packet reissued after an engine failure gets its first run's colors without charging
@@ -855,6 +883,7 @@ class MeterBench {
     const uint64_t t = now_ns();
 
     // First run: three calls
+    dispatch(context, false);
     const unsigned sizes[3] = {1400, 900, 1700};
     const unsigned meters[3] = {first, second, first};
     unsigned colors[3];
@@ -864,6 +893,7 @@ class MeterBench {
     const Tokens second_before = tokens(second);
 
     // Reissue: the same colors, and the meters keep their tokens
+    dispatch(context, true);
     const uint64_t journal_before = journal_answers_;
     for (unsigned i = 0; i < 3; i++) {
       const unsigned seen = call(meters[i], sizes[i], t + 500 + i, packet_call(context, 300, i, true));
@@ -880,6 +910,7 @@ class MeterBench {
 
     // A new packet on the same context is charged, and so is a reissue of another sequence number
     const Tokens before_new = tokens(first);
+    dispatch(context, false);
     call(first, 64, t + 700, packet_call(context, 301, 0, false));
     const Tokens after_new = tokens(first);
     check(!(after_new == before_new), "a new packet on the same context is charged");
@@ -887,21 +918,112 @@ class MeterBench {
     check(!(tokens(first) == after_new), "a reissue of another packet is charged");
     call(first, 64, t + 900, packet_call(context, 302, 0, true));
     check(journal_answers_ - journal_before == 4, "the journal then answers that packet");
+    model_tokens(first, "tokens as the model says");
+    model_tokens(second, "tokens as the model says");
+  }
 
-    // Six calls: the first four are journaled, the last two are charged again on reissue
-    const unsigned wide = 201;
-    configure(first, 0, 60000, 0, false);
-    for (unsigned i = 0; i < 6; i++) call(first, 1000, t + 1000, packet_call(wide, 40, i, false));
-    const Tokens after_six = tokens(first);
+  // A context given to a new packet whose first run makes no meter call. The earlier packet
+  // of the context had the same 9-bit sequence number, so only the dropped row keeps its
+  // colors from the reissue.
+  void journal_context_reuse() {
+    std::printf("case journal_context_reuse\n");
+    const unsigned meter = 6010;
+    const unsigned context = 17;
+    const unsigned sequence = 77;
+    configure(meter, 500, 4000, 3000, false);
+    const uint64_t t = now_ns();
+
+    // Earlier packet: two calls, journaled
+    dispatch(context, false);
+    const unsigned early0 = call(meter, 1500, t, packet_call(context, sequence, 0, false));
+    const unsigned early1 = call(meter, 1500, t + 1, packet_call(context, sequence, 1, false));
+    std::printf("  earlier packet colors %u %u\n", early0, early1);
+    model_tokens(meter, "tokens after the earlier packet");
+
+    // The next packet with that sequence number on the context makes no call in its first run
+    dispatch(context, false);
+    check(!journal_.valid(context), "model drops the row at dispatch");
+    dispatch(context, true);
+
+    // Its reissue is charged, and a second reissue is answered from what the first one journaled
+    const uint64_t journal_before = journal_answers_;
+    const Tokens before = tokens(meter);
+    const unsigned late0 = call(meter, 1500, t + 2, packet_call(context, sequence, 0, true));
+    const unsigned late1 = call(meter, 1500, t + 3, packet_call(context, sequence, 1, true));
+    std::printf("  reissue colors %u %u\n", late0, late1);
+    check(journal_answers_ == journal_before, "no answer from the earlier packet's row");
+    check(!(tokens(meter) == before), "the reissue is charged");
+    const Tokens charged = model_tokens(meter, "tokens after the reissue");
+    dispatch(context, true);
+    check(call(meter, 1500, t + 4, packet_call(context, sequence, 0, true)) == late0, "second reissue, call 0");
+    check(call(meter, 1500, t + 5, packet_call(context, sequence, 1, true)) == late1, "second reissue, call 1");
+    check(journal_answers_ - journal_before == 2, "second reissue answered from the journal");
+    check(tokens(meter) == charged, "second reissue charges nothing");
+    model_tokens(meter, "tokens after the second reissue");
+
+    // A first run never takes a color from the journal, whatever its call fields say
+    dispatch(context, false);
+    call(meter, 1500, t + 6, packet_call(context, sequence, 0, false));
+    check(journal_answers_ - journal_before == 2, "a first run is charged");
+    model_tokens(meter, "tokens after a first run");
+  }
+
+  // Six calls in a first run and in its reissue: four are charged and journaled, and the
+  // last two are refused both times
+  void journal_six_calls() {
+    std::printf("case journal_six_calls\n");
+    const unsigned meter = 6020;
+    const unsigned other = 6021;
+    const unsigned context = 201;
+    configure(meter, 0, 60000, 0, false);
+    configure(other, 4000, 3000, 3000, true);
+    const uint64_t t = now_ns();
+    const uint64_t refused_before = refused_counted_;
+
+    dispatch(context, false);
+    unsigned colors[6];
+    for (unsigned i = 0; i < 6; i++) colors[i] = call(meter, 1000, t, packet_call(context, 40, i, false));
+    std::printf("  first run colors %u %u %u %u %u %u\n", colors[0], colors[1], colors[2], colors[3], colors[4],
+                colors[5]);
+    check(colors[4] == kn::kRefused && colors[5] == kn::kRefused, "calls 5 and 6 refused");
+    const Tokens after_six = model_tokens(meter, "tokens after the first run");
+    check(after_six.tc == (uint64_t{60000 - 4000} << 16), "four calls charged");
+
+    dispatch(context, true);
     const uint64_t journal_six = journal_answers_;
-    for (unsigned i = 0; i < 4; i++) call(first, 1000, t + 1000, packet_call(wide, 40, i, true));
-    check(tokens(first) == after_six, "four journaled calls charge nothing");
+    for (unsigned i = 0; i < 6; i++) {
+      const unsigned seen = call(meter, 1000, t, packet_call(context, 40, i, true));
+      check(seen == colors[i], "reissue gets the first run's answer",
+            std::to_string(i) + ": " + std::to_string(seen) + " after " + std::to_string(colors[i]));
+    }
     check(journal_answers_ - journal_six == 4, "four answers from the journal");
-    for (unsigned i = 4; i < 6; i++) call(first, 1000, t + 1000, packet_call(wide, 40, i, true));
-    check(journal_answers_ - journal_six == 4, "calls past the journal's depth are not journaled");
-    const kn::MeterState& meter = model_.state(first);
-    check(tokens(first).tc == after_six.tc - (uint64_t{2000} << 16) && meter.tc == after_six.tc - (uint64_t{2000} << 16),
-          "calls past the journal's depth are charged again");
+    check(tokens(meter) == after_six, "the reissue charges nothing");
+    model_tokens(meter, "tokens after the reissue");
+
+    // A first run of two calls whose reissue makes six: two from the journal, two charged and
+    // journaled, two refused
+    dispatch(context, false);
+    unsigned early[2];
+    for (unsigned i = 0; i < 2; i++) early[i] = call(other, 700, t + 10 + i, packet_call(context, 41, i, false));
+    dispatch(context, true);
+    const uint64_t journal_before = journal_answers_;
+    unsigned late[6];
+    for (unsigned i = 0; i < 6; i++) late[i] = call(other, 700, t + 20 + i, packet_call(context, 41, i, true));
+    check(late[0] == early[0] && late[1] == early[1], "calls of the first run from the journal");
+    check(late[4] == kn::kRefused && late[5] == kn::kRefused, "calls past four refused on the reissue");
+    check(journal_answers_ - journal_before == 2, "two answers from the journal");
+    model_tokens(other, "tokens after the longer reissue");
+    dispatch(context, true);
+    for (unsigned i = 0; i < 6; i++) {
+      check(call(other, 700, t + 30 + i, packet_call(context, 41, i, true)) == late[i], "third run repeats the second");
+    }
+    check(journal_answers_ - journal_before == 6, "four more answers from the journal");
+    model_tokens(other, "tokens after the third run");
+
+    drain();
+    char text[64];
+    std::snprintf(text, sizeof text, "%" PRIu64 " counted", refused_counted_ - refused_before);
+    check(refused_counted_ - refused_before == 8, "eight refused calls counted", text);
   }
 
   // Packets cut short by engine failures and reissued, on contexts that share meters
@@ -922,6 +1044,7 @@ class MeterBench {
     };
     Flow flows[kContexts];
     auto start = [&](Flow& flow, unsigned context) {
+      dispatch(40 + context, false);
       flow.sequence = (flow.sequence + 1 + random_() % 40) & kn::kSequenceMask;
       flow.calls = 1 + random_() % 7;
       flow.done = 0;
@@ -931,7 +1054,6 @@ class MeterBench {
         flow.meters[i] = 6100 + random_() % kMeters;
         flow.bytes[i] = random_bytes() % 1600;
       }
-      (void)context;
     };
     for (unsigned context = 0; context < kContexts; context++) start(flows[context], context);
 
@@ -958,6 +1080,7 @@ class MeterBench {
               flow.limit = random_() % 4 == 0 ? flow.done + random_() % (flow.calls - flow.done + 1) : flow.calls;
               flow.done = 0;
               flow.reissued = true;
+              dispatch(40 + context, true);
               reissues++;
             } else {
               start(flow, context);
@@ -980,6 +1103,7 @@ class MeterBench {
     std::printf("  %u packets, %u reissues, %" PRIu64 " answers from the journal\n", packets, reissues,
                 journal_answers_ - journal_before);
     check(journal_answers_ > journal_before, "the journal answered reissued calls");
+    for (unsigned i = 0; i < kMeters; i++) model_tokens(6100 + i, "tokens as the model says");
   }
 
   // Scrub reads correct and rewrite a single-bit error, and restart a meter after a double one
@@ -1138,6 +1262,8 @@ class MeterBench {
   uint64_t accepted_ops_ = 0;
   uint64_t answered_ops_ = 0;
   uint64_t ops_counted_ = 0;
+  uint64_t refused_counted_ = 0;
+  uint64_t refused_expected_ = 0;
   uint64_t corrected_counted_ = 0;
   uint64_t uncorrected_counted_ = 0;
   std::vector<Event> events_;
@@ -1174,6 +1300,8 @@ int main(int argc, char** argv) {
   bench.commands_in_flight();
   bench.random_traffic("random_traffic", 200000, 8, 120, 70, 20);
   bench.journal_directed();
+  bench.journal_context_reuse();
+  bench.journal_six_calls();
   bench.journal_random();
   bench.issue_rate("issue_rate_many_meters", false);
   bench.issue_rate("issue_rate_one_meter", true);

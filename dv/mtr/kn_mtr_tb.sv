@@ -11,8 +11,12 @@ module kn_mtr_tb (
     input  logic [47:0] cl_mtr_ts,
     input  logic [ 7:0] cl_mtr_ctx,
     input  logic [ 8:0] cl_mtr_seq,
-    input  logic [ 1:0] cl_mtr_call,
+    input  logic [ 2:0] cl_mtr_call,
     input  logic        cl_mtr_reissue,
+    input  logic        dsp_mtr_valid,
+    input  logic        dsp_mtr_beat,
+    input  logic [ 7:0] dsp_mtr_ctx,
+    input  logic        dsp_mtr_reissue,
     output logic        mtr_cl_valid,
     output logic [ 5:0] mtr_cl_thread,
     output logic [ 1:0] mtr_cl_color,
@@ -40,7 +44,8 @@ module kn_mtr_tb (
     output logic [ 8:0] mtr_err_seq,
     output logic        mtr_cnt_ops,
     output logic        mtr_cnt_corrected,
-    output logic        mtr_cnt_uncorrected
+    output logic        mtr_cnt_uncorrected,
+    output logic        mtr_cnt_refused
 );
 
   kn_mtr u_mtr (
@@ -57,6 +62,10 @@ module kn_mtr_tb (
       .cl_mtr_seq         (cl_mtr_seq),
       .cl_mtr_call        (cl_mtr_call),
       .cl_mtr_reissue     (cl_mtr_reissue),
+      .dsp_mtr_valid      (dsp_mtr_valid),
+      .dsp_mtr_beat       (dsp_mtr_beat),
+      .dsp_mtr_ctx        (dsp_mtr_ctx),
+      .dsp_mtr_reissue    (dsp_mtr_reissue),
       .mtr_cl_valid       (mtr_cl_valid),
       .mtr_cl_thread      (mtr_cl_thread),
       .mtr_cl_color       (mtr_cl_color),
@@ -84,7 +93,8 @@ module kn_mtr_tb (
       .mtr_err_seq        (mtr_err_seq),
       .mtr_cnt_ops        (mtr_cnt_ops),
       .mtr_cnt_corrected  (mtr_cnt_corrected),
-      .mtr_cnt_uncorrected(mtr_cnt_uncorrected)
+      .mtr_cnt_uncorrected(mtr_cnt_uncorrected),
+      .mtr_cnt_refused    (mtr_cnt_refused)
   );
 
 endmodule

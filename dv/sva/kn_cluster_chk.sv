@@ -23,7 +23,7 @@ module kn_cluster_chk #(
     input logic [ 5:0] cl_mtr_thread,
     input logic [ 7:0] cl_mtr_ctx,
     input logic [ 8:0] cl_mtr_seq,
-    input logic [ 1:0] cl_mtr_call,
+    input logic [ 2:0] cl_mtr_call,
     input logic        cl_mtr_reissue,
     input logic        csr_imem_we,
     input logic        csr_imem_all,

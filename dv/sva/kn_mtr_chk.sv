@@ -13,8 +13,10 @@ module kn_mtr_chk #(
     input logic [ 1:0] cl_mtr_color,
     input logic [47:0] cl_mtr_ts,
     input logic [ 7:0] cl_mtr_ctx,
+    input logic [ 2:0] cl_mtr_call,
     input logic        mtr_cl_valid,
     input logic [ 5:0] mtr_cl_thread,
+    input logic [ 1:0] mtr_cl_color,
     input logic        csr_mtr_valid,
     input logic        csr_mtr_ready,
     input logic        csr_mtr_write,
@@ -31,7 +33,10 @@ module kn_mtr_chk #(
     input logic [ 4:0] mtr_err_code,
     input logic        mtr_cnt_ops,
     input logic        mtr_cnt_corrected,
-    input logic        mtr_cnt_uncorrected
+    input logic        mtr_cnt_uncorrected,
+    input logic        mtr_cnt_refused,
+    input logic        journal_write,
+    input logic        journal_refused
 );
 
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
@@ -224,6 +229,18 @@ module kn_mtr_chk #(
   a_cl_latency :
   assert property (@(posedge clk) disable iff (!rst_n) cl_take |-> ##RESULT_LATENCY mtr_cl_valid);
 
+  // A call past the journal's depth is answered REFUSED, counted, and never journaled
+  a_refused_color :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cl_take && cl_mtr_call >= 3'd4 |-> ##RESULT_LATENCY mtr_cl_color == 2'd3 && mtr_cnt_refused);
+
+  a_refused_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n) mtr_cnt_refused |-> mtr_cnt_ops);
+
+  a_refused_not_journaled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      journal_refused |-> ##(RESULT_LATENCY - 1) !journal_write);
+
 endmodule
 
 bind kn_mtr kn_mtr_chk #(
@@ -239,8 +256,10 @@ bind kn_mtr kn_mtr_chk #(
     .cl_mtr_color       (cl_mtr_color),
     .cl_mtr_ts          (cl_mtr_ts),
     .cl_mtr_ctx         (cl_mtr_ctx),
+    .cl_mtr_call        (cl_mtr_call),
     .mtr_cl_valid       (mtr_cl_valid),
     .mtr_cl_thread      (mtr_cl_thread),
+    .mtr_cl_color       (mtr_cl_color),
     .csr_mtr_valid      (csr_mtr_valid),
     .csr_mtr_ready      (csr_mtr_ready),
     .csr_mtr_write      (csr_mtr_write),
@@ -257,5 +276,8 @@ bind kn_mtr kn_mtr_chk #(
     .mtr_err_code       (mtr_err_code),
     .mtr_cnt_ops        (mtr_cnt_ops),
     .mtr_cnt_corrected  (mtr_cnt_corrected),
-    .mtr_cnt_uncorrected(mtr_cnt_uncorrected)
+    .mtr_cnt_uncorrected(mtr_cnt_uncorrected),
+    .mtr_cnt_refused    (mtr_cnt_refused),
+    .journal_write      (journal_write),
+    .journal_refused    (journal_refused)
 );

@@ -61,6 +61,7 @@ module kn_csr (
     mtr_cnt_ops,
     mtr_cnt_corrected,
     mtr_cnt_uncorrected,
+    mtr_cnt_refused,
     err_quarantine_set,
     hif_queue_status,
     csr_err_cause_clear,
@@ -184,6 +185,7 @@ module kn_csr (
   input wire mtr_cnt_ops;
   input wire mtr_cnt_corrected;
   input wire mtr_cnt_uncorrected;
+  input wire mtr_cnt_refused;
 
   // Error manager and host queues
   input wire [KN_ENGINES-1:0] err_quarantine_set;
@@ -759,6 +761,7 @@ module kn_csr (
     mtr_cnt_event[KN_CNT_METER_OPS] = mtr_cnt_ops;
     mtr_cnt_event[KN_CNT_ECC_CORRECTED] = mtr_cnt_corrected;
     mtr_cnt_event[KN_CNT_ECC_UNCORRECTED] = mtr_cnt_uncorrected;
+    mtr_cnt_event[KN_CNT_METER_REFUSED] = mtr_cnt_refused;
   end
 
   wire [KN_CTL_CNT_SOURCES*KN_CNT_NUM-1:0] unit_events = {

@@ -68,8 +68,7 @@ module kn_eng_threads (
   `include "kn_eng_defs.vh"
 
   localparam integer THREADS = KN_THREADS_PER_ENG;
-  localparam integer CALLS_W = KN_METER_CALL_W + 1;
-  localparam [CALLS_W-1:0] JOURNAL_CALLS = KN_METER_CALLS[CALLS_W-1:0];
+  localparam [KN_METER_CALL_W-1:0] JOURNAL_CALLS = KN_METER_CALLS[KN_METER_CALL_W-1:0];
   localparam [ENG_WATCHDOG_W-1:0] EXECUTED_MAX = {ENG_WATCHDOG_W{1'b1}};
   localparam [KN_TID_W-1:0] LAST_TID = {KN_TID_W{1'b1}};
 
@@ -157,7 +156,7 @@ module kn_eng_threads (
   reg [KN_CTX_W-1:0] packet_ctx[0:THREADS-1];
   reg [KN_SEQ_W-1:0] packet_seq[0:THREADS-1];
   reg reissued[0:THREADS-1];
-  reg [CALLS_W-1:0] meter_calls[0:THREADS-1];
+  reg [KN_METER_CALL_W-1:0] meter_calls[0:THREADS-1];
 
   // Dispatch
   reg loading;
@@ -197,13 +196,11 @@ module kn_eng_threads (
   assign memory_ctx = packet_ctx[memory_tid];
   assign memory_seq = packet_seq[memory_tid];
 
-  // Calls past the journal's depth go out as the last journaled call, marked as not reissued,
-  // because the call field cannot count further and such a call must be charged again
-  wire meter_call_beyond = meter_calls[memory_tid] >= JOURNAL_CALLS;
+  // The call count stops at the journal's depth, the call number that the meter unit refuses
+  wire meter_call_beyond = meter_calls[memory_tid] == JOURNAL_CALLS;
 
-  assign memory_call = meter_call_beyond ? JOURNAL_CALLS[KN_METER_CALL_W-1:0] - 1'b1 :
-      meter_calls[memory_tid][KN_METER_CALL_W-1:0];
-  assign memory_reissue = reissued[memory_tid] & ~meter_call_beyond;
+  assign memory_call = meter_calls[memory_tid];
+  assign memory_reissue = reissued[memory_tid];
 
   // Retire
   reg retire_busy;
@@ -275,7 +272,7 @@ module kn_eng_threads (
           meter_ready[thread]  <= 1'b0;
           merge_ready[thread]  <= 1'b0;
           fault_code[thread]   <= KN_FAULT_NONE;
-          meter_calls[thread]  <= {CALLS_W{1'b0}};
+          meter_calls[thread]  <= {KN_METER_CALL_W{1'b0}};
         end else begin
           // Start on dispatch beat 1
           if (start) begin
@@ -287,7 +284,7 @@ module kn_eng_threads (
             meter_ready[thread]  <= 1'b0;
             merge_ready[thread]  <= 1'b0;
             fault_code[thread]   <= KN_FAULT_NONE;
-            meter_calls[thread]  <= {CALLS_W{1'b0}};
+            meter_calls[thread]  <= {KN_METER_CALL_W{1'b0}};
           end
 
           // Commit or kill in the memory stage

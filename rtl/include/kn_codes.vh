@@ -79,6 +79,7 @@ localparam [1:0] KN_DEST_HOST = 2'd2;
 localparam [1:0] KN_GREEN = 2'd0;
 localparam [1:0] KN_YELLOW = 2'd1;
 localparam [1:0] KN_RED = 2'd2;
+localparam [1:0] KN_REFUSED = 2'd3;
 
 // Thread fault reasons
 localparam [3:0] KN_FAULT_NONE = 4'd0;

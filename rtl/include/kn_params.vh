@@ -79,7 +79,7 @@ localparam integer KN_TOKEN_W = 40;
 localparam integer KN_TOKEN_FRAC = 16;
 localparam integer KN_METER_DT_W = 32;
 localparam integer KN_METER_CALLS = 4;
-localparam integer KN_METER_CALL_W = 2;
+localparam integer KN_METER_CALL_W = 3;
 
 // Field extraction engine
 localparam integer KN_FEX_SLOTS = 4;

@@ -109,6 +109,7 @@ localparam integer KN_CNT_AGE_CHECKS = 26;
 localparam integer KN_CNT_AGE_SKIPPED = 27;
 localparam integer KN_CNT_SCRUB_PASSES = 28;
 localparam integer KN_CNT_PAIR_FAILED = 29;
+localparam integer KN_CNT_METER_REFUSED = 30;
 localparam integer KN_CNT_NUM = 32;
 
 // Interrupt cause bits

@@ -13,6 +13,10 @@ module kn_mtr (
     cl_mtr_seq,
     cl_mtr_call,
     cl_mtr_reissue,
+    dsp_mtr_valid,
+    dsp_mtr_beat,
+    dsp_mtr_ctx,
+    dsp_mtr_reissue,
     mtr_cl_valid,
     mtr_cl_thread,
     mtr_cl_color,
@@ -40,7 +44,8 @@ module kn_mtr (
     mtr_err_seq,
     mtr_cnt_ops,
     mtr_cnt_corrected,
-    mtr_cnt_uncorrected
+    mtr_cnt_uncorrected,
+    mtr_cnt_refused
 );
 
   `include "kn_defs.vh"
@@ -51,6 +56,7 @@ module kn_mtr (
   localparam integer SIGNED_W = KN_TOKEN_W + 3;
   localparam integer DRAIN_W = 4;
   localparam [KN_METER_W-1:0] LAST_ROW = {KN_METER_W{1'b1}};
+  localparam [KN_METER_CALL_W-1:0] JOURNAL_CALLS = KN_METER_CALLS[KN_METER_CALL_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -65,6 +71,10 @@ module kn_mtr (
   input wire [KN_SEQ_W-1:0] cl_mtr_seq;
   input wire [KN_METER_CALL_W-1:0] cl_mtr_call;
   input wire cl_mtr_reissue;
+  input wire dsp_mtr_valid;
+  input wire dsp_mtr_beat;
+  input wire [KN_CTX_W-1:0] dsp_mtr_ctx;
+  input wire dsp_mtr_reissue;
   output reg mtr_cl_valid;
   output reg [KN_THREAD_W-1:0] mtr_cl_thread;
   output wire [1:0] mtr_cl_color;
@@ -93,6 +103,7 @@ module kn_mtr (
   output reg mtr_cnt_ops;
   output reg mtr_cnt_corrected;
   output reg mtr_cnt_uncorrected;
+  output reg mtr_cnt_refused;
 
   // Pipeline control, indexed by stage
   reg [MTR_WRITE_STAGE:1] stage_valid;
@@ -342,6 +353,7 @@ module kn_mtr (
   // Journal of the meter colors of every context, read and written in the row's slots
   reg [KN_CTX_W-1:0] journal_addr_q;
   wire [MTR_JNL_W-1:0] journal_read;
+  wire journal_write = stage_valid[MTR_WRITE_STAGE] && journal_record_q[MTR_WRITE_STAGE];
 
   always @(posedge clk) begin
     journal_addr_q <= stage_valid[MTR_WRITE_STAGE-1] ? ctx_q[MTR_WRITE_STAGE-1] : cl_mtr_ctx;
@@ -353,23 +365,70 @@ module kn_mtr (
   ) u_journal (
       .clk    (clk),
       .rd_en  (stage_valid[MTR_READ_STAGE] && kind_q[MTR_READ_STAGE] == MTR_OP_METER),
-      .wr_en  (stage_valid[MTR_WRITE_STAGE] && journal_record_q[MTR_WRITE_STAGE]),
+      .wr_en  (journal_write),
       .addr   (journal_addr_q),
       .wr_data(journal_write_q),
       .rd_data(journal_read)
   );
 
-  // Answer a reissued call from the journal, else record the call if it extends the row
+  // Capture the first-run dispatches from the dispatch bus
+  reg dispatch_new_q;
+  reg [KN_CTX_W-1:0] dispatch_ctx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_new_q <= 1'b0;
+    end else begin
+      dispatch_new_q <= dsp_mtr_valid && !dsp_mtr_beat && !dsp_mtr_reissue;
+    end
+  end
+
+  always @(posedge clk) begin
+    dispatch_ctx_q <= dsp_mtr_ctx;
+  end
+
+  // Row valid bits. A context's row is dropped when the context is dispatched to a new packet,
+  // so an earlier packet's calls can never answer a later packet with the same sequence number.
+  reg [KN_CTXS-1:0] journal_valid;
+  reg [KN_CTXS-1:0] journal_valid_next;
+  reg journal_valid_q;
+
+  always @(*) begin
+    journal_valid_next = journal_valid;
+    if (journal_write) begin
+      journal_valid_next[journal_addr_q] = 1'b1;
+    end
+    if (dispatch_new_q) begin
+      journal_valid_next[dispatch_ctx_q] = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      journal_valid   <= {KN_CTXS{1'b0}};
+      journal_valid_q <= 1'b0;
+    end else begin
+      journal_valid   <= journal_valid_next;
+      journal_valid_q <= journal_valid_next[ctx_q[MTR_READ_STAGE]];
+    end
+  end
+
+  // Refuse calls past the journal's depth, answer a reissued call from the journal, else
+  // record the call if it extends the row
   wire [KN_SEQ_W-1:0] journal_seq = journal_read[MTR_JNL_SEQ_LSB+:KN_SEQ_W];
   wire [MTR_JNL_COUNT_W-1:0] journal_count = journal_read[MTR_JNL_COUNT_LSB+:MTR_JNL_COUNT_W];
-  wire [MTR_JNL_COUNT_W-1:0] journal_call = {1'b0, call_q[2]};
+  wire [MTR_JNL_COUNT_W-1:0] journal_call = call_q[2];
   wire journal_meter = stage_valid[2] && kind_q[2] == MTR_OP_METER;
-  wire journal_same = journal_seq == seq_q[2];
-  wire journal_hit = journal_meter && reissue_q[2] && journal_same && journal_count > journal_call;
+  wire journal_refused = journal_meter && call_q[2] >= JOURNAL_CALLS;
+  wire journal_same = journal_valid_q && journal_seq == seq_q[2];
+  wire journal_hit = journal_meter && !journal_refused && reissue_q[2] && journal_same &&
+      journal_count > journal_call;
   wire journal_first = call_q[2] == {KN_METER_CALL_W{1'b0}};
   wire journal_next = journal_same && journal_count == journal_call;
-  wire journal_record = journal_meter && !journal_hit && (journal_first || journal_next);
-  wire [1:0] journal_color = journal_read[MTR_JNL_COLORS_LSB+2*call_q[2]+:2];
+  wire journal_record = journal_meter && !journal_refused && !journal_hit &&
+      (journal_first || journal_next);
+  wire [1:0] journal_color = journal_refused ? KN_REFUSED :
+      journal_read[MTR_JNL_COLORS_LSB+2*call_q[2][MTR_JNL_INDEX_W-1:0]+:2];
   wire [MTR_JNL_W-1:0] journal_base = {
     seq_q[2], journal_call + 1'b1, journal_read[MTR_JNL_COUNT_LSB-1:MTR_JNL_COLORS_LSB]
   };
@@ -379,7 +438,7 @@ module kn_mtr (
       journal_hit_q <= {(MTR_WRITE_STAGE - 2) {1'b0}};
       journal_record_q <= {(MTR_WRITE_STAGE - 2) {1'b0}};
     end else begin
-      journal_hit_q <= {journal_hit_q[MTR_WRITE_STAGE-1:3], journal_hit};
+      journal_hit_q <= {journal_hit_q[MTR_WRITE_STAGE-1:3], journal_hit || journal_refused};
       journal_record_q <= {journal_record_q[MTR_WRITE_STAGE-1:3], journal_record};
     end
   end
@@ -399,7 +458,7 @@ module kn_mtr (
 
   always @(*) begin
     journal_new = journal_row_q[MTR_RESULT_STAGE];
-    journal_new[MTR_JNL_COLORS_LSB+2*call_q[MTR_RESULT_STAGE]+:2] = result_color;
+    journal_new[MTR_JNL_COLORS_LSB+2*call_q[MTR_RESULT_STAGE][MTR_JNL_INDEX_W-1:0]+:2] = result_color;
   end
 
   always @(posedge clk) begin
@@ -676,12 +735,15 @@ module kn_mtr (
       mtr_cl_thread <= {KN_THREAD_W{1'b0}};
       mtr_csr_rvalid <= 1'b0;
       mtr_cnt_ops <= 1'b0;
+      mtr_cnt_refused <= 1'b0;
     end else begin
       mtr_cl_valid <= stage_valid[MTR_RESULT_STAGE-1] && kind_q[MTR_RESULT_STAGE-1] == MTR_OP_METER;
       mtr_cl_thread <= thread_q[MTR_RESULT_STAGE-1];
       mtr_csr_rvalid <= stage_valid[MTR_RESULT_STAGE-1] && !scrub_q[MTR_RESULT_STAGE-1] &&
           (kind_q[MTR_RESULT_STAGE-1] == MTR_OP_READ || kind_q[MTR_RESULT_STAGE-1] == MTR_OP_CONFIG);
       mtr_cnt_ops <= stage_valid[MTR_RESULT_STAGE-1] && kind_q[MTR_RESULT_STAGE-1] == MTR_OP_METER;
+      mtr_cnt_refused <= stage_valid[MTR_RESULT_STAGE-1] && kind_q[MTR_RESULT_STAGE-1] == MTR_OP_METER &&
+          call_q[MTR_RESULT_STAGE-1] >= JOURNAL_CALLS;
     end
   end
 

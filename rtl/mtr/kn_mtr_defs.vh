@@ -33,7 +33,8 @@ localparam integer MTR_TOKENS_W = 2 * KN_TOKEN_W;
 
 // Journal row of one context: a color per call, the number of calls journaled and the
 // sequence number of the packet that made them
-localparam integer MTR_JNL_COUNT_W = KN_METER_CALL_W + 1;
+localparam integer MTR_JNL_COUNT_W = KN_METER_CALL_W;
+localparam integer MTR_JNL_INDEX_W = KN_METER_CALL_W - 1;
 localparam integer MTR_JNL_COLORS_LSB = 0;
 localparam integer MTR_JNL_COUNT_LSB = MTR_JNL_COLORS_LSB + 2 * KN_METER_CALLS;
 localparam integer MTR_JNL_SEQ_LSB = MTR_JNL_COUNT_LSB + MTR_JNL_COUNT_W;

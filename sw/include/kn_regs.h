@@ -150,6 +150,7 @@
 #define KN_CNT_AGE_SKIPPED 27u
 #define KN_CNT_SCRUB_PASSES 28u
 #define KN_CNT_PAIR_FAILED 29u
+#define KN_CNT_METER_REFUSED 30u
 #define KN_CNT_NUM 32u
 
 /* Interrupt cause bits */
@@ -280,6 +281,7 @@
 #define KN_GREEN 0u
 #define KN_YELLOW 1u
 #define KN_RED 2u
+#define KN_REFUSED 3u
 
 /* Thread fault reasons */
 #define KN_FAULT_NONE 0u

@@ -21,7 +21,7 @@ case is in its test plan.
      - P2 of flow F reads F's lock as held, P1 retires with no waiters and frees the lock, then P2 links onto the freed entry, which may belong to another flow by then. P2 is never dispatched and the reorder buffer stops.
      - Serious
      - Lookups, joins, handoffs and frees are read-modify-writes in one pipeline stage that owns the lock table, with a bypass from updates in flight.
-     - ``make model`` (variants ``kn_protocol_no_dr1``, ``kn_pipeline_no_dr1`` fail). ``make test-fs`` case ``dr1_adjacent_retire``, the lock-table checker in ``test-dsp-smoke``, and ``make formal-dsp`` (bounded, depth 13).
+     - ``make model`` (variants ``kn_protocol_no_dr1``, ``kn_pipeline_no_dr1`` fail). ``make test-fs`` case ``dr1_adjacent_retire``, the lock-table checker in ``test-dsp-smoke``, and ``make formal`` (proof ``lock``, unbounded).
    * - DR-2
      - P1 retires ``write`` straight to waiter P2 and the cache keeps the old line. P2 retires ``discard`` or is killed, and P3 reads the old line.
      - Serious
@@ -96,7 +96,7 @@ case is in its test plan.
      - The lock table as a one-port RAM needs four accesses per packet and cannot be searched by hash.
      - Serious
      - The lock table is a 256-entry CAM in flops.
-     - ``make test-dsp-smoke`` and ``make formal-dsp`` (bounded, depth 13, two entries)
+     - ``make test-dsp-smoke`` and ``make formal`` (proof ``lock``, unbounded, two entries)
    * - DR-17
      - The cluster's capacity was overstated, and a hung thread stopped all output with no set limit.
      - Serious

@@ -474,18 +474,46 @@ Verification
        a time and for sequence order, and every packet for exactly one correct record. Drops,
        punts, ``NO_FLOW`` packets, faults, deletes, inserts and parity-error reissues are
        mixed in, and the test ends drained with every flow unpinned.
-   * - ``make formal-dsp``
-     - ``kn_dsp_lock`` with 2 entries, 4 contexts and 2-bit hashes against a reference of
-       every context's lock state, bounded to 13 cycles from reset (about three minutes with
-       abc bmc3). It is run by hand and is not part of CI.
+   * - ``make formal`` (proof ``lock``)
+     - ``kn_dsp_lock`` at reduced size against a reference of every context's lock state, an
+       unbounded proof (see below).
 
-The sby file also has a ``prove`` task (abc pdr), which did not converge within
-ten minutes. The bounded proof and the checker ``kn_dsp_lock_chk`` hold the same
-properties. Arrivals come only from idle contexts and releases only from owners. An
-allocation happens only when no context holds or waits on the hash, a join only when one
-holds it, and a free only without waiters. A pass goes to the oldest waiter of the hash, and
-the count of valid entries always equals the count of holders, so no entry outlives its last
-packet.
+Formal proof of the lock table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make formal`` proves ``kn_dsp_lock`` with SymbiYosys at 2 entries, 4 contexts and 2-bit
+hashes (``dv/formal/dsp``). The engine is smtbmc with yices in k-induction, and the
+induction closes at k = 1, so the proof is unbounded. It takes about a minute. The harness
+drives arrivals (probes included) only from idle contexts and releases only from the owner
+of their hash, with any hash and any ``res_ready``. The payload input is tied to zero. The
+proved properties are:
+
+* exclusive ownership: at most one context owns or releases each hash, and the count of
+  valid entries equals the count of owners;
+* no context lost or duplicated: an allocation or a join answers an arriving context, a
+  free or a pass answers a releasing one and carries its hash, an allocation finds no holder
+  and no waiter of its hash, a join finds a holder, a free finds no waiter, and a pass names
+  a waiting context of the same hash;
+* arrival order: a pass never names a waiter while another waiter of the hash that arrived
+  before it is still waiting (checked for a free pair of contexts held for the whole run);
+* progress: every taken operation, a release included, is answered within 2 cycles in
+  which ``res_ready`` is high, so a released lock is handed on or freed within that bound.
+
+To close the induction the harness also proves invariants that tie the table to the
+reference: each pipeline stage holds the context that is arriving or releasing, the update
+stage's corrected match is the set of valid entries of its hash, valid entries hold
+distinct hashes, each entry's waiter chain runs from its owner through its waiters in
+arrival order to its tail, and the free pick lags a freed entry by one cycle only. The one
+cycle of lag is the reason for the bound of 2.
+
+The proof leaves out the context pool (``kn_dsp_pool`` has no size parameters), the ready
+list, the cache commands and the way ``kn_dsp`` routes results, as well as the peek outputs
+and the payload. Nothing above 2 entries and 4 contexts is proved. In simulation the checker
+``kn_dsp_lock_chk`` holds the same properties at full size for every context: the result
+checks, ``a_one_owner``, ``a_pass_alone``, ``a_pass_oldest`` (arrival counters stand for the
+watched pair), ``a_no_leak`` and ``a_answer_bound``. A copy with the stale-match bypass of a
+free removed, one that passed the lock to the newest waiter and one that held every result
+for a cycle after a free each failed the proof.
 
 The bound checkers are ``kn_dsp_chk`` for the ports and queues, ``kn_dsp_lock_chk`` for
 the lock table and ``kn_dsp_insert_chk`` for the decision slots (a slot is taken only when

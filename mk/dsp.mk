@@ -6,14 +6,13 @@ DSP_RTL = $(wildcard $(RTL_DIR)/dsp/*.v $(RTL_DIR)/dsp/*.vh $(RTL_DIR)/dsp/*.f \
     $(RTL_DIR)/common/*.v $(RTL_DIR)/common/*.vh $(RTL_DIR)/include/*.vh)
 DSP_SVA = $(DV_DIR)/sva/kn_dsp_chk.sv
 DSP_SMOKE_SOURCES = $(DV_DIR)/dsp_smoke/tb_dsp_smoke.cpp
-DSP_FORMAL_DIR = $(DV_DIR)/formal/dsp
 
 LINT_TOPS += kn_dsp:$(DSP_LIST)
 LINT_TOPS += kn_dsp_lock:$(DSP_LIST)
 ELAB_TOPS += kn_dsp:$(DSP_LIST)
 TEST_TARGETS += test-dsp-smoke
 
-.PHONY: test-dsp-smoke test-dsp-smoke.build formal-dsp
+.PHONY: test-dsp-smoke test-dsp-smoke.build
 
 # Dispatcher against models of the parser, the cache and the cluster, with the bound checkers
 $(DSP_BUILD)/smoke/Vkn_dsp: $(DSP_SMOKE_SOURCES) $(DSP_RTL) $(DSP_SVA)
@@ -26,11 +25,3 @@ test-dsp-smoke.build: $(DSP_BUILD)/smoke/Vkn_dsp
 
 test-dsp-smoke: test-dsp-smoke.build
 	$(DSP_BUILD)/smoke/Vkn_dsp
-
-# Bounded lock table proof at 2 entries and 4 contexts, depth 13, run by hand
-formal-dsp:
-	@mkdir -p $(DSP_BUILD)/formal
-	@echo "formal-dsp: checking the lock table to depth 13 in $(DSP_BUILD)/formal"
-	KN_RTL_DIR=$(abspath $(RTL_DIR)) KN_FORMAL_DIR=$(abspath $(DSP_FORMAL_DIR)) \
-	    sby -f -d $(abspath $(DSP_BUILD))/formal/bmc $(abspath $(DSP_FORMAL_DIR))/kn_dsp_lock.sby bmc
-	@echo "formal-dsp: pass"

@@ -8,7 +8,6 @@ ORD_SVA = $(DV_DIR)/sva/kn_ord_chk.sv $(DV_DIR)/sva/kn_fmo_chk.sv $(DV_DIR)/sva/
 ORD_SMOKE_TOP = $(DV_DIR)/ord_smoke/kn_ord_smoke_top.sv
 ORD_SMOKE_SOURCES = $(DV_DIR)/ord_smoke/tb_ord_smoke.cpp $(DV_DIR)/ord_smoke/kn_edit_model.cpp \
     $(DV_DIR)/ord_smoke/kn_edit_model.h
-ORD_FORMAL_DIR = $(DV_DIR)/formal/ord
 
 LINT_TOPS += kn_ord:$(ORD_LIST)
 LINT_TOPS += kn_fmo:$(ORD_LIST)
@@ -17,8 +16,6 @@ ELAB_TOPS += kn_ord:$(ORD_LIST)
 ELAB_TOPS += kn_fmo:$(ORD_LIST)
 ELAB_TOPS += kn_tx:$(ORD_LIST)
 TEST_TARGETS += test-ord-smoke
-
-.PHONY: formal-ord
 
 # Back end behind kn_rx and kn_pbuf, with the bound checkers
 $(ORD_BUILD)/smoke/Vkn_ord_smoke_top: $(ORD_SMOKE_SOURCES) $(ORD_SMOKE_TOP) $(ORD_RTL) $(ORD_SVA)
@@ -32,12 +29,3 @@ test-ord-smoke.build: $(ORD_BUILD)/smoke/Vkn_ord_smoke_top
 
 test-ord-smoke: test-ord-smoke.build
 	$(ORD_BUILD)/smoke/Vkn_ord_smoke_top
-
-# Reorder buffer proofs at 4 and 8 slots, run by hand
-formal-ord:
-	@rm -rf $(ORD_BUILD)/formal && mkdir -p $(ORD_BUILD)/formal
-	@echo "formal-ord: reorder buffer at 4 slots"
-	cd $(ORD_FORMAL_DIR) && sby -f kn_ord.sby -d $(abspath $(ORD_BUILD))/formal/prove4 prove4
-	@echo "formal-ord: reorder buffer at 8 slots"
-	cd $(ORD_FORMAL_DIR) && sby -f kn_ord.sby -d $(abspath $(ORD_BUILD))/formal/prove8 prove8
-	@echo "formal-ord: pass"

@@ -155,6 +155,9 @@ module kn_dsp_lock_chk #(
   logic                         waiter;
   logic                         oldest;
   int                           holders;
+  int                           flow_holders;
+  logic            [       2:0] answer_wait                       [CTXS];
+  logic                         answer_late;
 
   wire                          op_fire = op_valid && op_ready;
   wire                          res_fire = res_valid && res_ready;
@@ -165,8 +168,12 @@ module kn_dsp_lock_chk #(
     waiter  = 1'b0;
     oldest  = 1'b1;
     holders = 0;
+    flow_holders = 0;
+    answer_late = 1'b0;
     for (int c = 0; c < CTXS; c++) begin
+      if (answer_wait[c] > 3'd2) answer_late = 1'b1;
       if (state[c] == OWNER || state[c] == RELEASING) holders++;
+      if ((state[c] == OWNER || state[c] == RELEASING) && flow[c] == res_hash) flow_holders++;
       if (c != int'(res_ctx) && flow[c] == res_hash) begin
         if (state[c] == OWNER || state[c] == RELEASING) holder = 1'b1;
         if (state[c] == WAITING) begin
@@ -218,6 +225,10 @@ module kn_dsp_lock_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       op_fire && op_release |-> state[op_ctx] == OWNER && flow[op_ctx] == op_hash);
 
+  // Every result names its context's own flow
+  a_result_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> flow[res_ctx] == res_hash);
+
   // One owner per lock
   a_alloc_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -238,6 +249,32 @@ module kn_dsp_lock_chk #(
   // Every lock is freed with its last holder
   a_no_leak :
   assert property (@(posedge clk) disable iff (!rst_n) int'(used) == holders);
+
+  // At most one owner of the result's lock, and a pass leaves the waiter as the only one
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> flow_holders <= 1);
+  a_pass_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid && res_kind == 2'd3 |-> !holder);
+
+  // Count the cycles with res_ready high that each taken operation waits, outside the cycle
+  // it is answered in
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTXS; c++) answer_wait[c] <= 3'd0;
+    end else begin
+      for (int c = 0; c < CTXS; c++) begin
+        if (res_fire && int'(res_ctx) == c) begin
+          answer_wait[c] <= 3'd0;
+        end else if ((state[c] == ARRIVING || state[c] == RELEASING) && res_ready && answer_wait[c] != 3'd7) begin
+          answer_wait[c] <= answer_wait[c] + 3'd1;
+        end
+      end
+    end
+  end
+
+  // Every operation, a release included, is answered within 2 cycles of res_ready high
+  a_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !answer_late);
 
 endmodule
 

@@ -1,16 +1,9 @@
-[tasks]
-bmc
-prove
-
 [options]
-bmc: mode bmc
-bmc: depth 13
-prove: mode prove
-prove: depth 20
+mode prove
+depth 1
 
 [engines]
-bmc: abc bmc3
-prove: abc pdr
+smtbmc yices
 
 [script]
 read_slang --top kn_dsp_lock_formal kn_dsp_lock.v kn_dsp_lock_formal.sv

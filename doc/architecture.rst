@@ -528,18 +528,20 @@ tag was lost, aging and scrub. Each is a valid/ready handshake unless it says ot
      - 8, 9
      - The requesting packet's context and sequence number
    * - ``cl_mtr_call``
-     - 2
-     - The number of meter calls that the thread has made for this packet before this one
+     - 3
+     - The number of meter calls that the thread has made for this packet before this one, stopping at ``KN_METER_CALLS``
    * - ``cl_mtr_reissue``
      - 1
      - The packet was reissued (bank word 0 bit 28)
 
 ``kn_mtr`` keeps the meter journal. Each context has ``KN_METER_CALLS`` rows of a color,
-and the sequence number and call count of the packet that wrote them. A request whose
-context, sequence number and call are already in the journal is answered with the journaled
-color and changes no meter. Every other request is charged as usual and its color is
-journaled. A packet that makes more than ``KN_METER_CALLS`` calls is charged again for the
-calls past that number when it is reissued.
+and the sequence number and call count of the packet that wrote them. ``kn_mtr`` also watches
+the dispatch bus (``dsp_cl_valid``, ``dsp_cl_beat``, ``dsp_cl_ctx`` and bank word 0 bit 28 of
+beat 0) and drops a context's journal at every first-run dispatch, so the journal belongs to
+one packet. A reissued request whose context, sequence number and call are in the journal
+is answered with the journaled color and changes no meter. A call past ``KN_METER_CALLS`` is
+refused with color 3 and changes nothing. Every other request is charged as usual and its
+color is journaled.
 
 .. list-table:: Poison write of a line whose tag was lost
    :header-rows: 1

@@ -184,8 +184,8 @@ Counters
 --------
 
 Each unit raises bits of its own ``cnt_event`` vector, one cycle per event, and each vector
-has a port of its own on ``kn_csr``. The meter unit has three single-bit ports instead
-(``METER_OPS``, ``ECC_CORRECTED`` and ``ECC_UNCORRECTED``). ``kn_csr`` registers every
+has a port of its own on ``kn_csr``. The meter unit has four single-bit ports instead
+(``METER_OPS``, ``ECC_CORRECTED``, ``ECC_UNCORRECTED`` and ``METER_REFUSED``). ``kn_csr`` registers every
 vector, adds the raised bits of each counter across all sources in the next stage, and adds
 that sum to the counter in the stage after, so every event is counted however many units
 raise one counter in the same cycle, and in every cycle. A count shows in the register
@@ -408,7 +408,7 @@ ready signals.
      - in
      - 32 each
      - Counter events of each unit
-   * - ``mtr_cnt_ops``, ``mtr_cnt_corrected``, ``mtr_cnt_uncorrected``
+   * - ``mtr_cnt_ops``, ``mtr_cnt_corrected``, ``mtr_cnt_uncorrected``, ``mtr_cnt_refused``
      - in
      - 1
      - Counter events of the meter unit

@@ -258,7 +258,7 @@ engine multiplexer.
      - Meter requests, round-robin over the engines, thread = engine × 4 + tid
    * - ``cl_mtr_ctx``, ``cl_mtr_seq``, ``cl_mtr_call``, ``cl_mtr_reissue``
      - out
-     - 8, 9, 2, 1
+     - 8, 9, 3, 1
      - Journal fields of the request, as described under Meter calls
    * - ``mtr_cl_valid``, ``mtr_cl_thread``, ``mtr_cl_color``
      - in
@@ -318,7 +318,7 @@ these additions.
      - Sequence number of the thread on the retire port
    * - ``mtr_req_ctx``, ``mtr_req_seq``, ``mtr_req_call``, ``mtr_req_reissue``
      - out
-     - 8, 9, 2, 1
+     - 8, 9, 3, 1
      - Journal fields of the meter request
 
 The trace ports report an instruction one cycle after its W stage, in program

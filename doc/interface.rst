@@ -1191,7 +1191,7 @@ these rules:
    a reissue of the same packet is answered from it.
 2. A packet's first ``KN_METER_CALLS`` (4) meter calls in a run are charged and journaled,
    unless they are answered from the journal. Every later call of the same run is refused.
-   rd receives 3 (``REFUSED``), no meter is charged or read, nothing is journaled, and the
+   rd receives 3 (``REFUSED``), no meter is charged or changed, nothing is journaled, and the
    call is counted in ``METER_REFUSED``.
 3. A reissued packet gets the journaled colors for its first four calls without charging,
    and 3 for every later call, exactly as in its first run. If an earlier run was cut short

@@ -233,8 +233,8 @@ is below the row's count. Such a request reads no meter, changes no meter and ch
 codeword, and it is answered with the same latency as any other request.
 
 A request with ``cl_mtr_call`` of ``KN_METER_CALLS`` (4) or more is refused. It is answered
-3 (``KN_REFUSED``) with the same latency, reads no meter, changes no meter, checks no
-codeword and writes no journal row. The engine stops its call count at 4, so the fifth and
+3 (``KN_REFUSED``) with the same latency. The row read in its slot is discarded, so it
+changes no meter, checks no codeword and writes no journal row. The engine stops its call count at 4, so the fifth and
 every later call of a run is refused, in a first run and in a reissue alike.
 
 Every other request is charged. Call 0 then starts the row with its own sequence number, a

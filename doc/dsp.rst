@@ -511,9 +511,11 @@ list, the cache commands and the way ``kn_dsp`` routes results, as well as the p
 and the payload. Nothing above 2 entries and 4 contexts is proved. In simulation the checker
 ``kn_dsp_lock_chk`` holds the same properties at full size for every context: the result
 checks, ``a_one_owner``, ``a_pass_alone``, ``a_pass_oldest`` (arrival counters stand for the
-watched pair), ``a_no_leak`` and ``a_answer_bound``. A copy with the stale-match bypass of a
-free removed, one that passed the lock to the newest waiter and one that held every result
-for a cycle after a free each failed the proof.
+watched pair), ``a_no_leak`` and ``a_answer_bound``. The proof failed on each of four copies
+with a planted fault: the stale-match bypass of a free removed, the lock passed to the newest
+waiter, every result held for a cycle after a free, and the free pick held for two cycles
+after a free. A bounded run of the harness found a counterexample for the first, second and
+fourth, and for the fourth also on the progress property alone with the invariants left out.
 
 The bound checkers are ``kn_dsp_chk`` for the ports and queues, ``kn_dsp_lock_chk`` for
 the lock table and ``kn_dsp_insert_chk`` for the decision slots (a slot is taken only when

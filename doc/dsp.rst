@@ -496,15 +496,18 @@ proved properties are:
   a waiting context of the same hash;
 * arrival order: a pass never names a waiter while another waiter of the hash that arrived
   before it is still waiting (checked for a free pair of contexts held for the whole run);
-* progress: every taken operation, a release included, is answered within 2 cycles in
-  which ``res_ready`` is high, so a released lock is handed on or freed within that bound.
+* progress: every taken operation, a release included, waits at most one cycle in which
+  ``res_ready`` is high and is answered in the next such cycle, so a released lock is handed
+  on or freed in the second cycle with ``res_ready`` high after the release is taken.
+  A bound of zero fails.
 
 To close the induction the harness also proves invariants that tie the table to the
 reference: each pipeline stage holds the context that is arriving or releasing, the update
 stage's corrected match is the set of valid entries of its hash, valid entries hold
 distinct hashes, each entry's waiter chain runs from its owner through its waiters in
-arrival order to its tail, and the free pick lags a freed entry by one cycle only. The one
-cycle of lag is the reason for the bound of 2.
+arrival order to its tail, and the free pick lags a freed entry by one cycle only. An
+arrival that needs the freed entry is taken after the free and reaches the update stage two
+cycles later, so an allocation never waits for the free pick.
 
 The proof leaves out the context pool (``kn_dsp_pool`` has no size parameters), the ready
 list, the cache commands and the way ``kn_dsp`` routes results, as well as the peek outputs

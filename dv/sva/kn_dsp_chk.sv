@@ -171,7 +171,7 @@ module kn_dsp_lock_chk #(
     flow_holders = 0;
     answer_late = 1'b0;
     for (int c = 0; c < CTXS; c++) begin
-      if (answer_wait[c] > 3'd2) answer_late = 1'b1;
+      if (answer_wait[c] > 3'd1) answer_late = 1'b1;
       if (state[c] == OWNER || state[c] == RELEASING) holders++;
       if ((state[c] == OWNER || state[c] == RELEASING) && flow[c] == res_hash) flow_holders++;
       if (c != int'(res_ctx) && flow[c] == res_hash) begin
@@ -272,7 +272,7 @@ module kn_dsp_lock_chk #(
     end
   end
 
-  // Every operation, a release included, is answered within 2 cycles of res_ready high
+  // Every operation, a release included, waits at most one cycle of res_ready high
   a_answer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !answer_late);
 

@@ -19,7 +19,7 @@ module kn_dsp_lock_formal (
   localparam [1:0] RES_PASS = 2'd3;
 
   // Result within this many cycles of res_ready high after the operation is taken
-  localparam [2:0] ANSWER_BOUND = 3'd2;
+  localparam [2:0] ANSWER_BOUND = 3'd1;
 
   // Context states of the reference
   localparam [2:0] IDLE = 3'd0;
@@ -229,8 +229,9 @@ module kn_dsp_lock_formal (
         assert ((state[i] == ARRIVING || state[i] == RELEASING) == pipeline_has);
       end
 
-      // Arrivals in flight never outnumber the free entries
-      arrivals_in_flight = used + (u_lock.s1_valid && !u_lock.s1_release)
+      // Arrivals in flight never outnumber the free entries, counting an entry freed in the
+      // last cycle as taken
+      arrivals_in_flight = used + u_lock.last_free + (u_lock.s1_valid && !u_lock.s1_release)
           + (u_lock.s2_valid && !u_lock.s2_release);
       assert (arrivals_in_flight <= LOCKS);
 
@@ -241,14 +242,14 @@ module kn_dsp_lock_formal (
         end
       end
 
-      // Free entry bookkeeping. The free pick lags a freed entry by one cycle, so an allocation
-      // can wait only in the cycle after a free.
+      // Free entry bookkeeping. The free pick lags a freed entry by one cycle, which the
+      // arrival count above covers, so an allocation never waits for an entry.
       if (settled) begin
         assert (u_lock.free_any == !(&(u_lock.entry_valid | (u_lock.last_free << u_lock.last_free_index))));
       end
       if (u_lock.free_any) assert (!u_lock.entry_valid[u_lock.free_index]);
       if (u_lock.free_any && u_lock.last_free) assert (u_lock.free_index != u_lock.last_free_index);
-      if (u_lock.s2_valid && u_lock.need_alloc && !u_lock.free_any) assert (u_lock.last_free);
+      if (u_lock.s2_valid && u_lock.need_alloc) assert (u_lock.free_any);
       if (u_lock.last_free) assert (!u_lock.entry_valid[u_lock.last_free_index]);
       if (u_lock.last_alloc) assert (u_lock.entry_valid[u_lock.last_alloc_index]);
       if (u_lock.entry_valid[0] && u_lock.entry_valid[1]) begin
@@ -315,13 +316,7 @@ module kn_dsp_lock_formal (
         assert (answer_wait == 3'd0);
       end
       if (u_lock.s1_valid && u_lock.s1_ctx == watch_first) begin
-        assert (answer_wait <= 3'd1);
-        if (answer_wait == 3'd1) begin
-          assert (u_lock.s2_valid && u_lock.need_alloc && u_lock.free_any && !u_lock.last_free);
-        end
-      end
-      if (u_lock.s2_valid && u_lock.s2_ctx == watch_first && answer_wait == 3'd2) begin
-        assert (!u_lock.last_free);
+        assert (answer_wait == 3'd0);
       end
     end
   end

@@ -517,8 +517,9 @@ checks, ``a_one_owner``, ``a_pass_alone``, ``a_pass_oldest`` (arrival counters s
 watched pair), ``a_no_leak`` and ``a_answer_bound``. The proof failed on each of four copies
 with a planted fault: the stale-match bypass of a free removed, the lock passed to the newest
 waiter, every result held for a cycle after a free, and the free pick held for two cycles
-after a free. A bounded run of the harness found a counterexample for the first, second and
-fourth, and for the fourth also on the progress property alone with the invariants left out.
+after a free. A bounded run of the harness found a counterexample for each: at step 7 on a
+join without a holder, at step 9 on the waiter chain invariants, and at step 8 on the
+progress property for the last two, with the invariants left out.
 
 The bound checkers are ``kn_dsp_chk`` for the ports and queues, ``kn_dsp_lock_chk`` for
 the lock table and ``kn_dsp_insert_chk`` for the decision slots (a slot is taken only when

@@ -402,7 +402,7 @@ checks the counters and that every cell comes back, and measures the rates above
 
 ``make formal`` proves the reorder buffer with SymbiYosys at 4 and 8 slots (``SEQ_W`` 2 and
 3, proofs ``ord4`` and ``ord8``). Both proofs are unbounded, because ``abc pdr`` finds an
-inductive invariant, and together they take about a minute. A copy that released the head
+inductive invariant, and together they took one to two and a half minutes on a shared machine. A copy that released the head
 slot without checking that it was written failed both. The environment writes a record only to a slot that holds
 none, with its own sequence number in the descriptor. The properties are the ones of
 ``kn_ord_chk``:

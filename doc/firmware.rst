@@ -247,6 +247,10 @@ lookup status carries the index (``HIT``, ``NEW`` or ``POISONED``).
      - FIN seen from the side that opened the connection, and from the other side. An entry
        with a FIN recorded is closing, and its connection state is 0.
    * - 0
+     - 10, 11
+     - Last ACK seen from the side that opened the connection, and from the other side, once
+       both FINs are recorded (untranslated connections only)
+   * - 0
      - 31:16
      - Port of the edits
    * - 1
@@ -317,23 +321,28 @@ A packet of a closing entry is handled as follows.
   translation is again derived from the entry index, so the connection gets the same tuple,
   and its ``pair`` replaces the closing reply entry in its slot. You can therefore reuse a
   tuple as soon as the connection has closed.
-* In an untranslated connection, the last ACK is sent and deletes the entry. It is the first
-  packet without FIN or SYN from a side whose FIN is recorded, once both FINs are recorded.
+* In an untranslated connection, once both FINs are recorded, a packet without FIN or SYN is a
+  last ACK. It is sent and its side's last ACK is recorded. A last ACK from the other side than
+  one already recorded deletes the entry.
 * Any other packet is sent, translated as before, and the entry is written with aging class 3.
 
-An untranslated connection is kept in one entry, which sees both sides, so it ends exactly at
-its last ACK. Each entry of a translated connection sees the packets of one side only, so
-neither entry can tell when both sides have finished. The two entries are therefore never
-deleted by a FIN or an ACK. Each one records the FIN of its own side, keeps forwarding and
-translating its side's packets, and is deleted by aging once it has been idle for
-``AGE_TIMEOUT[3]``. This covers every ordinary close:
+An untranslated connection is kept in one entry, which sees both sides. The firewall has the
+sequence number but not the acknowledgment number of a segment, so it cannot tell whether the
+second FIN acknowledged the first one. When it did, only the first side sends a last ACK, and
+the entry stays closing until aging deletes it. When the FINs crossed, both sides send one,
+and the second deletes the entry. Each entry of a translated connection sees the packets of
+one side only, so neither entry can tell when both sides have finished. The two entries are
+therefore never deleted by a FIN or an ACK. Each one records the FIN of its own side, keeps
+forwarding and translating its side's packets, and is deleted by aging once it has been idle
+for ``AGE_TIMEOUT[3]``. This covers every ordinary close:
 
 * In a normal close, with or without a separate ACK of the first FIN and whichever side closes
   first, every packet including the last ACK is forwarded.
 * In a half-close, one side sends its FIN and then only acknowledges the data that the other
   side still sends. Its entry is closing, and the other side's entry stays established until
   that side sends its own FIN. Every packet of both sides is forwarded.
-* In a simultaneous close, the FINs cross and both last ACKs are forwarded.
+* In a simultaneous close, the FINs cross and both last ACKs are forwarded. An untranslated
+  connection is then deleted by the second one.
 
 Cold paths
 ~~~~~~~~~~
@@ -390,10 +399,8 @@ and that side sends again, its packet finds no connection and is dropped. When t
 entry has aged out first, the reply entry stays until aging deletes it or the ``pair`` of the
 next connection that gets the same translated tuple replaces it.
 
-The entry of an untranslated connection is deleted by the first ACK that follows both FINs.
-In a simultaneous close of such a connection the other side's last ACK therefore finds no entry
-and is dropped, because without sequence numbers the firewall cannot tell whether the first ACK
-acknowledged the other side's FIN.
+The entry of an untranslated connection that closed the ordinary way, with one last ACK, also
+stays until aging deletes it, and holds its slot for ``AGE_TIMEOUT[3]``.
 
 A poisoned reply entry is relearned only by a new SYN of the original direction, whose
 ``relearn`` or ``insert`` carries a ``pair``, because only the original entry knows the inside

@@ -204,3 +204,22 @@ SYS_CHECKERS += $(DV_DIR)/sva/kn_trace_bind.sv
 $(SYS_CASES)/generated-nat: $(DV_DIR)/tests/cases/sys/gen_nat_traffic.py $(SYS_GENERATOR)
 	$(SYS_PYTHON) $< $(SYS_CASES) && touch $@
 test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-nat
+
+# Data-integrity cases and their test program, built like the recovery firmware
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_integrity.cpp
+SYS_OBJECTS += $(SYS_BUILD)/native/integrity_fw.o
+SYS_INTEGRITY_FW = $(DV_DIR)/tests/cases/sys/integrity_fw.c
+SYS_INTEGRITY_FW_DIR = $(BUILD_DIR)/fw/integrity
+SYS_INTEGRITY_IMAGES = $(addprefix $(SYS_INTEGRITY_FW_DIR)/srtcm,.imem.bin .dmem.bin .dispatch.bin)
+
+$(SYS_BUILD)/native/integrity_fw.o: $(SYS_INTEGRITY_FW) $(wildcard fw/include/*.h)
+	@mkdir -p $(@D)
+	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Ifw/include -Dkn_dispatch_table=kn_dispatch_integrity -c $< -o $@
+
+$(SYS_INTEGRITY_FW_DIR)/srtcm.elf: $(SYS_INTEGRITY_FW) fw/crt0.S fw/kn_fw.ld $(wildcard fw/include/*.h)
+	@mkdir -p $(@D)
+	$(FW_CC) $(FW_CFLAGS) $(FW_LDFLAGS) fw/crt0.S $< -o $@.$$$$ && mv -f $@.$$$$ $@
+
+test-sys.build test-sys-targets.build: $(SYS_INTEGRITY_IMAGES)
+$(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_integrity.cpp \
+    $(SYS_BUILD)/native/integrity_fw.o

@@ -445,8 +445,13 @@ void RefModel::run_firmware(RefPacket &packet) {
   std::string identity = packet.flow_key ? "flow " + hex(packet.hash & kLockMask)
                                          : "packet " + std::to_string(packet.index);
 
-  // Meter operations take effect in model order
+  // Meter operations take effect in model order. A packet's first kMeterCallsCharged calls are
+  // charged, and every later call is refused without touching a meter.
   Thread::MeterHandler meter = [&](const MeterRequest &request) {
+    if (packet.colors.size() >= kMeterCallsCharged) {
+      packet.colors.push_back(kMeterRefused);
+      return kMeterRefused;
+    }
     meters_used_.insert(request.index);
     meter_users_[request.index].insert(identity);
     counters_[kCntMeterOps]++;
@@ -524,7 +529,9 @@ void RefModel::retire(RefPacket &packet) {
     insert(packet, state, age_class, &entry, packet.index, kInsertOwn, false);
     return;
   }
-  if (status == kStatusTableFull || status == kStatusLookupError) {
+  // After LOOKUP_ERROR the flow's entry may exist, so every disposition acts as discard
+  if (status == kStatusLookupError) return;
+  if (status == kStatusTableFull) {
     if (disposition == kDispInsert) packet.uncertain = "insert after a lookup that found no slot";
     return;
   }

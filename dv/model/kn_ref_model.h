@@ -350,6 +350,10 @@ constexpr unsigned kPartnerUnpair = 2;
 constexpr uint8_t kHwReply = 0x20;
 constexpr unsigned kCntPairFailed = 29;
 
+// Meter calls of one packet that are charged and journaled, and the color of every later call
+constexpr unsigned kMeterCallsCharged = 4;
+constexpr unsigned kMeterRefused = 3;
+
 // Stamp kept in an entry line: ingress timestamp bits 51:20
 uint32_t stamp_of(uint64_t timestamp);
 

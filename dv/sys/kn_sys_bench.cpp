@@ -221,6 +221,7 @@ void CaseRun::final_checks() {
     return line;
   });
   for (const auto &mismatch : mismatches) fail("flow table: " + mismatch);
+  check_duplicate_keys();
 
   // Exact token counts of meters that only one flow used
   unsigned compared = 0;
@@ -243,6 +244,30 @@ void CaseRun::final_checks() {
     compared++;
   }
   if (compared) std::printf("  %u meters read back\n", compared);
+}
+
+// No bucket in DRAM may hold two valid entries of one key, whatever the model says
+void CaseRun::check_duplicate_keys() {
+  unsigned valid = 0;
+  unsigned duplicates = 0;
+  for (uint32_t bucket = 0; bucket < model_.buckets(); bucket++) {
+    const kn::sys::LineBytes slots = bench_.dram().read_line(model_.bucket_address(bucket));
+    std::vector<std::array<uint8_t, 40>> keys;
+    for (unsigned way = 0; way < 8; way++) {
+      if (!(slots[8 * way + 4] & 1)) continue;
+      const kn::sys::LineBytes entry = bench_.dram().read_line(model_.entry_address(bucket * 8 + way));
+      std::array<uint8_t, 40> key;
+      std::copy(entry.begin(), entry.begin() + 40, key.begin());
+      if (std::find(keys.begin(), keys.end(), key) != keys.end()) {
+        fail("flow table: bucket " + std::to_string(bucket) + " slot " + std::to_string(way) +
+             " holds a second valid entry of one key");
+        duplicates++;
+      }
+      keys.push_back(key);
+      valid++;
+    }
+  }
+  if (valid) std::printf("  %u valid slots in DRAM, %u of them a second entry of a key\n", valid, duplicates);
 }
 
 void CaseRun::measure(std::string *summary) {

@@ -335,6 +335,7 @@ class CaseRun {
   bool bring_up(const std::vector<std::vector<uint8_t>> &frames);
   void traffic(const std::vector<std::vector<uint8_t>> &frames);
   void final_checks();
+  void check_duplicate_keys();
   void measure(std::string *summary);
 
   const Options &options_;

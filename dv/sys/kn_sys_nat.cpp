@@ -876,9 +876,9 @@ void expect_closing(NatCase &nat, const std::string &name, const Connection &con
 
 // Connections closed by both FINs in either order, the outside host's first in three of them.
 // Every frame of each connection is forwarded, including the last ACKs and a later ACK of the
-// client. The untranslated connection's last ACK deletes its entry. The entries of translated
-// connections stay in the closing class until a walk with a short closing timeout ages them
-// out, and ACKs sent after that find no entry.
+// client. Every entry, the untranslated connection's too, stays in the closing class after its
+// last ACK until a walk with a short closing timeout ages it out, and ACKs sent after that find
+// no entry.
 bool fin_outside_first(const Options &options, int argc, char **argv, std::string *summary) {
   NatCase nat(options, argc, argv, "nat_fin_outside_first");
   if (!nat.load("nat_fin_outside_first", summary)) return false;
@@ -891,35 +891,38 @@ bool fin_outside_first(const Options &options, int argc, char **argv, std::strin
     const auto streams = nat.session_frames(0);
     nat.expect_forwarded(streams);
 
-    // The last ACK of each connection retires in the closing class, or deletes the entry of an
-    // untranslated connection
+    // The last ACK of each connection retires in the closing class. Only the other side's last
+    // ACK would delete an untranslated connection's entry, and an ordinary close has none.
     unsigned closing = 0;
+    unsigned plain = 0;
     for (const auto &[stream, frames] : streams) {
       const std::string name = "session " + std::to_string(stream);
       const Connection connection = connection_of(nat, name, frames.front());
       if (!connection.syn) continue;
       const kn::RefPacket *last = nat.packet(frames.back());
       const bool translated = connection.syn->partner == kn::kPartnerPair;
-      const uint32_t want = translated ? retire_with(KN_DISP_WRITE, kAgeClosing) : retire_with(KN_DISP_DELETE, 0);
+      const uint32_t want = retire_with(KN_DISP_WRITE, kAgeClosing);
       if (!last || last->status != kStatusHit || (last->retire.done & kDoneKeep) != want) {
-        nat.fail(name + ": the last frame does not retire with " + (translated ? "write in the closing class" : "delete"));
+        nat.fail(name + ": the last frame does not retire with write in the closing class");
       }
       if (translated) {
         expect_closing(nat, name, connection);
         closing++;
-      } else if (nat.model().find_entry(connection.original) >= 0) {
-        nat.fail(name + ": the untranslated connection's entry is left after its last ACK");
+      } else if (nat.entry_class(connection.original) != int(kAgeClosing)) {
+        nat.fail(name + ": the untranslated connection's entry is not closing after its last ACK");
+      } else {
+        plain++;
       }
     }
-    nat.note(std::to_string(closing) + " translated connections closing");
+    nat.note(std::to_string(closing) + " translated and " + std::to_string(plain) + " untranslated connections closing");
 
     // Age out the closing entries: none is left
     nat.age_closing(1);
     const auto left = kn::RefAging::live(nat.model());
     if (!left.empty()) nat.fail(std::to_string(left.size()) + " entries left after the closing entries aged out");
-    if (nat.model().counters()[kn::kCntAged] != 2 * closing) {
+    if (nat.model().counters()[kn::kCntAged] != 2 * closing + plain) {
       nat.fail("the model aged " + std::to_string(nat.model().counters()[kn::kCntAged]) + " entries, " +
-               std::to_string(2 * closing) + " expected");
+               std::to_string(2 * closing + plain) + " expected");
     }
 
     // ACKs after aging find no entry and are dropped
@@ -995,8 +998,8 @@ bool half_close(const Options &options, int argc, char **argv, std::string *summ
         }
       } else if (translated) {
         expect_closing(nat, name, connection);
-      } else if (nat.model().find_entry(connection.original) >= 0) {
-        nat.fail(name + ": the untranslated connection's entry is left after its last ACK");
+      } else if (nat.entry_class(connection.original) != int(kAgeClosing)) {
+        nat.fail(name + ": the untranslated connection's entry is not closing after its last ACK");
       }
     }
     nat.note(std::to_string(acks) + " frames of a half-closed side checked");
@@ -1059,6 +1062,72 @@ bool simultaneous_close(const Options &options, int argc, char **argv, std::stri
       reopened++;
     }
     nat.note(std::to_string(reopened) + " of " + std::to_string(streams.size()) + " connections opened again");
+    nat.check_pairs(pair_failed, nat.pop_log(), {});
+  };
+  return nat.finish(summary);
+}
+
+// Untranslated connections whose FINs cross: both last ACKs are forwarded, the first one keeps
+// the entry closing with its side marked, and the second one deletes it. An ordinary close
+// leaves the entry closing, and the client's next SYN opens it again as a hit.
+void expect_plain_close(NatCase &nat, const std::map<unsigned, std::vector<int>> &streams) {
+  unsigned crossed = 0;
+  unsigned reopened = 0;
+  for (const auto &[stream, frames] : streams) {
+    const std::string name = "session " + std::to_string(stream);
+    const Connection connection = connection_of(nat, name, frames.front());
+    if (!connection.syn || frames.size() < 2) continue;
+    if (connection.syn->partner != kn::kPartnerNone) {
+      nat.fail(name + ": the SYN of an untranslated connection made a partner command");
+      continue;
+    }
+    const auto &last_bytes = nat.frames()[size_t(frames.back())];
+    const bool reset = is_tcp4(last_bytes) && (last_bytes[kTcpHeader + 13] & kTcpRst);
+
+    // The ordinary close: the client's SYN after it finds the closing entry
+    if (reset) {
+      int again = -1;
+      for (size_t i = 1; i < frames.size(); i++) {
+        const auto &bytes = nat.frames()[size_t(frames[i])];
+        if (is_tcp4(bytes) && bytes[kTcpHeader + 13] == kTcpSyn) again = frames[i];
+      }
+      const kn::RefPacket *syn = again < 0 ? nullptr : nat.packet(again);
+      if (!syn || syn->status != kStatusHit || syn->entry != connection.syn->entry) {
+        nat.fail(name + ": the SYN after the close does not find the closing entry");
+      } else {
+        reopened++;
+      }
+      if (nat.model().find_entry(connection.original) >= 0) nat.fail(name + ": an entry is left after the RST");
+      continue;
+    }
+
+    // The crossed close: the earlier last ACK keeps the entry, the later one deletes it
+    const kn::RefPacket *first = nat.packet(frames[frames.size() - 2]);
+    const kn::RefPacket *second = nat.packet(frames.back());
+    if (!first || first->status != kStatusHit ||
+        (first->retire.done & kDoneKeep) != retire_with(KN_DISP_WRITE, kAgeClosing)) {
+      nat.fail(name + ": the first last ACK does not retire with write in the closing class");
+    }
+    if (!second || second->status != kStatusHit || (second->retire.done & 7u) != KN_DISP_DELETE) {
+      nat.fail(name + ": the second last ACK does not find the entry and delete it");
+    }
+    if (nat.model().find_entry(connection.original) >= 0) nat.fail(name + ": the entry is left after both last ACKs");
+    crossed++;
+  }
+  nat.note(std::to_string(crossed) + " crossed closes and " + std::to_string(reopened) + " reopened connections checked");
+  if (crossed != 3 || reopened != 1) nat.fail("expected 3 crossed closes and 1 reopened connection");
+}
+
+bool simultaneous_close_plain(const Options &options, int argc, char **argv, std::string *summary) {
+  NatCase nat(options, argc, argv, "nat_simultaneous_close_plain");
+  if (!nat.load("nat_simultaneous_close_plain", summary)) return false;
+  CaseRun &run = nat.start();
+  run.after_traffic = [&](CaseRun &) {
+    const uint32_t pair_failed = nat.read(KN_COUNTER_REG(kn::kCntPairFailed));
+    nat.send(0.9);
+    const auto streams = nat.session_frames(0);
+    nat.expect_forwarded(streams);
+    expect_plain_close(nat, streams);
     nat.check_pairs(pair_failed, nat.pop_log(), {});
   };
   return nat.finish(summary);
@@ -1546,7 +1615,7 @@ bool model_only(const Options &options, int argc, char **argv, std::string *summ
   if (!report_paths(options)) failures++;
   unsigned checked = 0;
   for (const char *name : {"nat_sessions", "nat_full_bucket", "nat_reuse", "nat_watchdog", "nat_parity", "nat_half_close",
-                           "nat_simultaneous_close"}) {
+                           "nat_simultaneous_close", "nat_simultaneous_close_plain"}) {
     NatCase nat(options, argc, argv, name);
     const std::string traffic = name;
     if (traffic == "nat_full_bucket" || traffic == "nat_reuse") nat.item.bucket_log2 = 0;
@@ -1571,7 +1640,10 @@ bool model_only(const Options &options, int argc, char **argv, std::string *summ
       if (traffic == "nat_full_bucket") expect_full_bucket(nat);
       else if (traffic == "nat_reuse") expect_reuse(nat);
       else checked += nat.check_translation(true);
-      if (traffic == "nat_half_close" || traffic == "nat_simultaneous_close") nat.expect_forwarded(nat.session_frames(0));
+      if (traffic == "nat_half_close" || traffic == "nat_simultaneous_close" || traffic == "nat_simultaneous_close_plain") {
+        nat.expect_forwarded(nat.session_frames(0));
+      }
+      if (traffic == "nat_simultaneous_close_plain") expect_plain_close(nat, nat.session_frames(0));
     }
     failures += nat.dry_failures();
   }
@@ -1590,6 +1662,7 @@ const ExtraRunAdder adder({
     {"nat_fin_outside_first", false, fin_outside_first},
     {"nat_half_close", false, half_close},
     {"nat_simultaneous_close", false, simultaneous_close},
+    {"nat_simultaneous_close_plain", false, simultaneous_close_plain},
     {"nat_reuse", false, reuse},
     {"nat_watchdog", false, watchdog},
     {"nat_parity", false, parity},

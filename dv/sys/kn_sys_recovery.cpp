@@ -81,8 +81,14 @@ std::vector<std::vector<unsigned>> Pool::by_bucket(unsigned log2) const {
 
 // Harness
 
-Harness::Harness(const Options &options, int argc, char **argv) : options_(options), argc_(argc), argv_(argv) {
+Harness::Harness(const Options &options, int argc, char **argv)
+    : options_(options), fw_root_(options.fw), entries_(kn_dispatch_recovery), argc_(argc), argv_(argv) {
   options_.fw = options.fw + "/recovery";
+}
+
+void Harness::use_program(const std::string &folder, const kn_entry_fn *entries) {
+  options_.fw = fw_root_ + "/" + folder;
+  entries_ = entries;
 }
 
 bool Harness::load_pool(std::string *summary) {
@@ -124,7 +130,7 @@ CaseRun &Harness::begin(const SysCase &item, const Frames &frames) {
   write(KN_REG_IRQ_ENABLE, kIrqErrors);
 
   run_.reset(new CaseRun(*bench_, options_, item, frames, false));
-  model().set_firmware(kn_dispatch_recovery);
+  model().set_firmware(entries_);
   model().set_fault_rule([](const kn::RefPacket &packet) {
     return ttl_of(packet.frame) == kTtlHang ? kFaultWatchdog : 0u;
   });

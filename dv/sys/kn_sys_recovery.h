@@ -71,6 +71,10 @@ class Harness {
  public:
   Harness(const Options &options, int argc, char **argv);
 
+  // Run another test program, built under the srtcm name in a folder of its own, before
+  // load_pool
+  void use_program(const std::string &folder, const kn_entry_fn *entries);
+
   bool load_pool(std::string *summary);
   const Pool &pool() const { return pool_; }
 
@@ -128,6 +132,8 @@ class Harness {
 
  private:
   Options options_;
+  std::string fw_root_;
+  const kn_entry_fn *entries_ = nullptr;
   int argc_;
   char **argv_;
   Pool pool_;

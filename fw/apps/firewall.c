@@ -12,6 +12,9 @@
 #define CONN_FIN_INITIATOR (1u << 8)
 #define CONN_FIN_RESPONDER (1u << 9)
 #define CONN_FINS (CONN_FIN_INITIATOR | CONN_FIN_RESPONDER)
+#define CONN_LAST_SHIFT 2
+#define CONN_LAST_INITIATOR (CONN_FIN_INITIATOR << CONN_LAST_SHIFT)
+#define CONN_LAST_RESPONDER (CONN_FIN_RESPONDER << CONN_LAST_SHIFT)
 
 /* Result word edit bits, kept in bits 7:4. The source address bit is bit 4, so the state
    ANDed with it is the shift that brings the port to the half that the edits read. */
@@ -171,11 +174,9 @@ static inline __attribute__((always_inline)) uint32_t open_connection(uint32_t i
 }
 
 /* RST ends the connection at once. A FIN is recorded for its side, and the connection's state
-   bits are cleared so that every later packet of the entry takes the cold path. An untranslated
-   connection ends at its last ACK, the first packet without FIN or SYN from a side whose FIN is
-   recorded once both FINs are seen. Each entry of a translated connection sees one side only, so
-   it cannot tell when both sides are done. It records its own side's FIN, goes on forwarding in
-   the closing class, and is removed by aging. */
+   bits are cleared so that every later packet of the entry takes the cold path. Each entry of a
+   translated connection sees one side only, so it cannot tell when both sides are done. It
+   records its own side's FIN, goes on forwarding in the closing class, and is removed by aging. */
 static inline __attribute__((always_inline)) uint32_t close_connection(uint32_t info, uint32_t state,
                                                                        uint32_t flags) {
   uint32_t translated = state & CONN_EDITS;
@@ -193,9 +194,15 @@ static inline __attribute__((always_inline)) uint32_t close_connection(uint32_t 
   }
   if (flags & KN_TCP_RST) return send(info, state, closed);
 
-  /* The last ACK of an untranslated connection */
-  if (!translated && !(flags & (KN_TCP_FIN | KN_TCP_SYN)) && (state & mine) && (state & CONN_FINS) == CONN_FINS) {
-    return send(info, state, closed);
+  /* Once both FINs are in, a packet without FIN or SYN of an untranslated connection is a last
+     ACK. Without the ACK number the firewall cannot tell whether the other side will send one
+     too, as it does when the FINs cross, so the first last ACK keeps the entry with its side
+     marked and only the other side's last ACK deletes it. */
+  if (!translated && !(flags & (KN_TCP_FIN | KN_TCP_SYN)) && (state & CONN_FINS) == CONN_FINS) {
+    if (state & (CONN_LAST_INITIATOR | CONN_LAST_RESPONDER) & ~(mine << CONN_LAST_SHIFT)) {
+      return send(info, state, closed);
+    }
+    state |= mine << CONN_LAST_SHIFT;
   }
 
   /* A bare SYN on a closing original entry opens the connection again, so that its tuple can

@@ -344,6 +344,46 @@ def simultaneous_close_case(out):
     script.write(out, "nat_simultaneous_close")
 
 
+def simultaneous_close_plain_case(out):
+    """Untranslated connections between inside hosts whose FINs cross, so that both sides send
+    a last ACK: the client's first, the server's first, and both at once. A fourth connection
+    closes the ordinary way, leaves its entry closing, and is opened again by its client's SYN
+    and ended by an RST."""
+    rng = random.Random(53)
+    script = Script()
+    fill = [script.add(0, frame) for frame in background(rng, 30, 34000)]
+    orders = ["client", "server", "both"]
+    for number, order in enumerate(orders):
+        client = (f"10.16.0.{1 + number}", 46001 + number)
+        server = (f"10.17.0.{1 + number}", 8001 + number)
+        item = Session(script, 1 + number, client, server, False, fill[8 * number])
+        item.open(2)
+        before = item.last
+        client_fin = item.send("client", "FA")
+        server_fin = item.send("server", "FA", after=before)
+        if order == "client":
+            item.send("client", "A", after=server_fin)
+            item.send("server", "A", after=item.last)
+        elif order == "server":
+            item.send("server", "A", after=client_fin)
+            item.send("client", "A", after=item.last)
+        else:
+            item.send("client", "A", after=server_fin)
+            item.send("server", "A", after=client_fin)
+
+    item = Session(script, 1 + len(orders), ("10.16.0.9", 46009), ("10.17.0.9", 8009), False, fill[28])
+    item.open(2)
+    item.send("client", "FA")
+    item.send("server", "FA")
+    item.send("client", "A")
+    item.send("client", "S", wait=500)
+    item.send("server", "SA")
+    item.send("client", "A")
+    item.send("server", "PA", payload=90)
+    item.send("client", "RA")
+    script.write(out, "nat_simultaneous_close_plain")
+
+
 def reuse_case(out):
     """One bucket: a translated connection ends by RST, and the next one takes its slot, so
     it is given the same translated tuple towards the same server."""
@@ -394,6 +434,7 @@ def main():
     fin_outside_first_case(args.out)
     half_close_case(args.out)
     simultaneous_close_case(args.out)
+    simultaneous_close_plain_case(args.out)
     reuse_case(args.out)
     recovery_case(args.out, "nat_watchdog", 41, 12)
     recovery_case(args.out, "nat_parity", 42, 24)

@@ -61,7 +61,7 @@ case is in its test plan.
      - A lock owner is reissued after an engine failure, and its waiter runs first on the stale state.
      - Serious
      - A reissued packet keeps its lock and its waiters stay queued behind it.
-     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``. ``make test-sys`` cases ``rec_parity_reissue`` (the reissued packets keep their order, state and first meter colors) and ``rec_full_pool_reissue``. Both are listed as known failures only because the dispatcher's and flow lookup's free counts are not connected yet.
+     - ``make model`` (variants ``kn_protocol_no_dr9``, ``kn_pipeline_no_dr9`` fail). ``make test-fs`` case ``dr9_reissue``. ``make test-sys`` cases ``rec_parity_reissue`` (the reissued packets keep their order, state and first meter colors) and ``rec_full_pool_reissue``. The meter journal of a reissue: ``make test-sys`` cases ``int_journal_reuse`` (a reissued packet whose failed runs made no meter call, in a reused context with the sequence number of an earlier packet that did) and ``int_meter_six_calls`` (calls past the fourth refused on first runs and on reissues), with exact token counts.
    * - DR-10
      - One flow fills every context with waiters, the parser stalls holding new frames, and a reissue cannot re-enter the parser.
      - Serious
@@ -71,7 +71,7 @@ case is in its test plan.
      - A dirty line's write-back returns SLVERR and leaves the write buffer, and the next miss reads an older entry as valid.
      - Serious
      - A failed write stays in the write buffer marked poisoned until a write of the slot's poison bit completes.
-     - ``make test-sys`` case ``rec_dram_write_error`` (the flow reads ``POISONED`` after the failed write-back until a SYN relearns it, and the block drains).
+     - ``make test-sys`` case ``rec_dram_write_error`` (the flow reads ``POISONED`` after the failed write-back until a SYN relearns it, and the block drains). ``int_relearn_64`` (64 failed write-backs, each flow ``HIT`` after its relearn on chip and again from DRAM) and ``int_write_errors_100`` (100 failed write-backs and 50 failed poison flag writes among hits at line rate, then hits at full rate, ``STATUS.DRAINED`` and every free count at its reset value).
    * - DR-12
      - Eight locked flows pin a set, and a not-found flow's insert waits for a free way while the pin holders wait behind it.
      - Serious
@@ -91,7 +91,7 @@ case is in its test plan.
      - Recovery from an uncorrectable state error had no disposition to write fresh state.
      - Minor
      - ``relearn`` is a disposition.
-     - ``make test-sys`` case ``rec_data_uncorrectable`` (a SYN relearns a poisoned flow, and its later packets count on from the relearned state). ``rec_dram_write_error`` and ``rec_tag_uncorrectable`` relearn after a write error and after a tag error.
+     - ``make test-sys`` case ``rec_data_uncorrectable`` (a SYN relearns a poisoned flow, and its later packets count on from the relearned state). ``rec_dram_write_error`` and ``rec_tag_uncorrectable`` relearn after a write error and after a tag error, and ``int_relearn_64`` relearns 64 flows poisoned through their slots' poison flags.
    * - DR-16
      - The lock table as a one-port RAM needs four accesses per packet and cannot be searched by hash.
      - Serious
@@ -131,7 +131,7 @@ case is in its test plan.
      - A reply to a translated connection (source NAT) has a key that no canonical ordering maps to the original flow, so it finds no state and the firewall cannot pass it.
      - Serious
      - The specification's "Translated flows" rule: each direction is a flow of its own, and a partner command in ``done`` pairs or unpairs the reply entry under the partner key's lock. The rows T-1 to T-10 give the cases that the rule must handle.
-     - Built. ``make test-sys`` cases ``nat_sessions``, ``nat_reuse``, ``nat_watchdog`` and ``nat_parity`` pass translated sessions through the block and compare them with the model, and so do ``nat_full_bucket``, ``nat_poisoned_reply``, ``nat_fin_outside_first``, ``nat_half_close`` and ``nat_simultaneous_close``. ``make test-sys-targets`` case ``target_a_translated`` runs one flow in 40 translated at line rate. The rule is checked by the ``make model`` runs ``kn_protocol_partner`` and ``kn_pipeline_partner``.
+     - Built. ``make test-sys`` cases ``nat_sessions``, ``nat_reuse``, ``nat_watchdog`` and ``nat_parity`` pass translated sessions through the block and compare them with the model, and so do ``nat_full_bucket``, ``nat_poisoned_reply``, ``nat_fin_outside_first``, ``nat_half_close`` and ``nat_simultaneous_close``, and ``nat_simultaneous_close_plain`` closes untranslated connections whose FINs cross. ``make test-sys-targets`` case ``target_a_translated`` runs one flow in 40 translated at line rate. The rule is checked by the ``make model`` runs ``kn_protocol_partner`` and ``kn_pipeline_partner``.
    * - R-2
      - A flow that only retires ``discard`` is installed clean, its new stamp is lost on a clean eviction, and aging deletes a live flow.
      - Serious
@@ -156,7 +156,7 @@ case is in its test plan.
      - A double-bit error in a dirty line's tag hides the line, and the flow continues on stale DRAM state.
      - Serious
      - An uncorrectable tag of a dirty line poisons the flow named by the key in its data line, and lookups to the set wait until the poison is visible.
-     - ``make test-sys`` case ``rec_tag_uncorrectable`` (the flow reads ``POISONED`` until a SYN relearns it, and the other flow of the set is unaffected).
+     - ``make test-sys`` case ``rec_tag_uncorrectable`` (the flow reads ``POISONED`` until a SYN relearns it, and the other flow of the set is unaffected). ``int_tag_three_sets`` (bad tags of dirty lines in three sets, found by lookups back to back at line rate, each flow ``POISONED`` until relearned).
    * - M-1
      - An insert reuses a slot whose delete has not completed, and the new entry line reaches DRAM while the slot still names the deleted flow.
      - Serious
@@ -226,4 +226,4 @@ case is in its test plan.
      - Inserts at retire were decided one at a time at the head of the dispatcher's retire queue, so a pair of a flow not on chip held every lock release behind it and the translated mix fell to 138.9 Mpps. Letting later retires pass an undecided insert also let a second insert into the same bucket be sent, and be decided, before the first.
      - Serious
      - Up to four inserts wait for their decisions beside the retire queue while later retires go on, and an insert is held at the queue head while an earlier insert of its bucket is undecided.
-     - ``make model`` runs ``kn_pipeline_slots`` and ``kn_pipeline_partner_slots`` (variants ``kn_pipeline_slots_no_bucket_hold`` and ``kn_pipeline_partner_slots_no_bucket_hold`` fail). ``make test-fs`` cases ``insert_retire_order`` and ``partner_insert_not_held``, and ``make test-sys-targets`` case ``target_a_translated``.
+     - ``make model`` runs ``kn_pipeline_slots`` and ``kn_pipeline_partner_slots`` (variants ``kn_pipeline_slots_no_bucket_hold`` and ``kn_pipeline_partner_slots_no_bucket_hold`` fail). ``make test-fs`` cases ``insert_retire_order`` and ``partner_insert_not_held``, and ``make test-sys-targets`` case ``target_a_translated``. The decision of an ``insert`` of a key that exists: ``make test-sys`` cases ``int_insert_evicted``, ``int_insert_lookup_error`` and ``int_insert_full_bucket``, and every system case checks that no bucket in DRAM holds two valid entries of one key.

@@ -223,3 +223,4 @@ $(SYS_INTEGRITY_FW_DIR)/srtcm.elf: $(SYS_INTEGRITY_FW) fw/crt0.S fw/kn_fw.ld $(w
 test-sys.build test-sys-targets.build: $(SYS_INTEGRITY_IMAGES)
 $(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_integrity.cpp \
     $(SYS_BUILD)/native/integrity_fw.o
+$(SYS_BUILD)/test_sysmodel: $(SYS_BUILD)/native/integrity_fw.o

@@ -12,6 +12,10 @@
 #include "kn_sys_cases.h"
 #include "kn_sys_models.h"
 
+extern "C" {
+extern const kn_entry_fn kn_dispatch_integrity[16];
+}
+
 using kn::Line;
 using kn::RefConfig;
 using kn::RefModel;
@@ -338,6 +342,58 @@ void test_lookup_error(const std::string &directory) {
       delete model;
     }
   }
+}
+
+// The data-integrity rules on the model, with the test program of their cases: an insert after
+// LOOKUP_ERROR acts as discard, an insert of a found flow acts as write, and meter calls past
+// the fourth are answered 3 without a charge
+void test_integrity_rules(const std::string &directory) {
+  std::printf("integrity rules\n");
+  const auto pool = load_frames(directory + "/recovery_pool.pcap");
+  if (pool.size() < 2) {
+    check(false, "recovery pool missing");
+    return;
+  }
+  RefConfig config;
+  config.app = kn::App::kSrtcm;
+  config.entries = kn_dispatch_integrity;
+  RefModel model(config);
+  for (unsigned index = 0; index < kn::kMeters; index++) model.configure_meter(index, {16, 300, 300, false});
+  const std::vector<uint8_t> &ack = pool[1];
+  const uint32_t state[4] = {2, 0, 0, 0};
+  check(model.preload(ack, state, 2), "flow preloaded");
+  RefModel::Key key{};
+  uint64_t hash = 0;
+  model.key_of(ack, &key, &hash);
+  const int entry = model.find_entry(key);
+  model.fail_next_lookup(key);
+  uint64_t time = 1000;
+
+  const RefPacket &failed_lookup = model.receive(ack, kn::make_tuser(0, false, 0, time += 1000), false);
+  check(failed_lookup.status == 4 && failed_lookup.outputs.size() == 1 && failed_lookup.outputs[0].reason == 3 &&
+            (failed_lookup.retire.done & 7) == 2 && failed_lookup.uncertain.empty(),
+        "LOOKUP_ERROR punted with reason 3 and retired with insert, decided");
+  const RefPacket &found = model.receive(ack, kn::make_tuser(0, false, 0, time += 1000), false);
+  check(found.status == 0 && found.entry == entry && found.bank[28] == 2, "the insert after LOOKUP_ERROR left the entry");
+  const RefPacket &again = model.receive(ack, kn::make_tuser(0, false, 0, time += 1000), false);
+  check(again.status == 0 && again.entry == entry && again.bank[28] == 3 && model.counters()[kn::kCntInserts] == 0,
+        "an insert of a found flow acts as write and claims no slot");
+
+  // TTL 6 asks for six calls
+  std::vector<uint8_t> six = ack;
+  six[22] = 6;
+  six[24] = six[25] = 0;
+  const uint16_t checksum = uint16_t(~sum16(&six[14], 20));
+  six[24] = checksum >> 8;
+  six[25] = checksum & 0xff;
+  const RefPacket &calls = model.receive(six, kn::make_tuser(0, false, 0, time += 1000), false);
+  check(calls.colors.size() == 6 && calls.colors[4] == 3 && calls.colors[5] == 3, "meter calls five and six refused");
+  check(model.counters()[kn::kCntMeterOps] == 6, "two single calls and four charged calls counted");
+  const unsigned echoed = calls.outputs.empty() ? 0 : be16(calls.outputs[0].frame, 4);
+  unsigned want = calls.status;
+  for (unsigned call = 0; call < 6; call++) want |= (calls.colors[call] & 3u) << (4 + 2 * call);
+  check(calls.outputs.size() == 1 && ((echoed >> 8) | (echoed & 0xff) << 8) == want,
+        "the six colors echoed in the destination MAC");
 }
 
 // Scoreboard on the model's own outputs, then with one fault of each kind
@@ -679,6 +735,7 @@ int main(int argc, char **argv) {
   test_firewall_nat(directory);
   test_table_full(directory);
   test_lookup_error(directory);
+  test_integrity_rules(directory);
   test_scoreboard(directory);
   test_flow_table(directory);
   test_invariants(directory);

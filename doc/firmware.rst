@@ -365,19 +365,19 @@ reply entries were added), a hit of a translated one 53 (54 before), a hit with 
      - 62
      - 65
    * - Server data after the client FIN
-     - 57
+     - 58
      - 53 (a hit of the reply entry)
    * - Client ACK after its FIN
-     - 60
+     - 58
      - 63
    * - Server FIN after the client FIN
      - 60
      - 70
    * - Client last ACK
-     - 58 (deletes the entry)
+     - 67 (keeps the entry)
      - 63
    * - Server last ACK
-     - 26 (finds no entry)
+     - 63 (deletes the entry)
      - 68
    * - Client SYN that opens the closed connection again
      - 57 (a new entry)

@@ -27,6 +27,7 @@ constexpr uint32_t kMarkLui = 0x5a5a5037;
 constexpr uint32_t kLuiMask = 0xfffff07f;
 constexpr unsigned kSpareEngine = 15;
 constexpr unsigned kSeqNumbers = 512;
+constexpr size_t kLogEntries = 32;
 
 using FlowList = std::vector<std::pair<unsigned, Kind>>;
 
@@ -159,6 +160,25 @@ unsigned refused_calls(const kn::RefModel &model) {
   return refused;
 }
 
+// Write error entries of the log, which holds 32 entries: more events than fit must have set
+// the lost-entry cause bit
+void expect_write_log(Harness &h, size_t expected) {
+  const auto log = h.pop_log();
+  size_t writes = 0;
+  for (const LogEntry &entry : log) {
+    if (entry.code() == KN_EV_AXI_WR_ERR) writes++;
+    else if (entry.code() != KN_EV_POISON_WRITE) h.fail("unexpected log entry code " + std::to_string(entry.code()));
+  }
+  const uint32_t cause = h.read(KN_REG_IRQ_CAUSE);
+  const bool lost = cause & KN_BIT(KN_IRQ_LOG_OVERFLOW);
+  h.note(std::to_string(writes) + " write errors in " + std::to_string(log.size()) + " log entries" +
+         (lost ? ", entries lost to a full log" : ""));
+  if (writes > expected || (writes < expected && !(lost && log.size() == kLogEntries))) {
+    h.fail(std::to_string(writes) + " write errors logged for " + std::to_string(expected) + " failed writes");
+  }
+  h.write(KN_REG_IRQ_CAUSE, cause);
+}
+
 // An insert retire of a flow that is only in DRAM, its line evicted by sixteen set-mates, acts
 // as write: the next packets count on and the bucket holds one entry of the key
 bool insert_evicted(Harness &h, std::string *summary) {
@@ -252,22 +272,23 @@ bool insert_full_bucket(Harness &h, std::string *summary) {
 
 // A reissued packet whose failed runs made no meter call, in the context and with the 9-bit
 // sequence number of an earlier packet that did: its call is charged, not answered from the
-// earlier packet's journal. Frames go one at a time, so that contexts are reused in a short cycle.
+// earlier packet's journal. The flow is on chip and its frames go one at a time, far enough
+// apart that each leaves before the next arrives, so that contexts are reused in a short cycle.
 bool journal_reuse(Harness &h, std::string *summary) {
   const Pool &pool = h.pool();
   const unsigned a = 40;
-  Frames frames = {pool.frame(a, kAck)};
-  const auto quiet = with_ttl(pool.frame(a, kAck), kTtlNoMeter);
-  while (frames.size() < kSeqNumbers) frames.push_back(quiet);
   SysCase item = h.base("int_journal_reuse");
-  item.load = 0.01;
   item.meter = {16, 300, 300, false};
-  CaseRun &run = h.begin(item, frames);
+  CaseRun &run = h.begin(item, frames_of(pool, {{a, kSyn}}));
   run.after_traffic = [&](CaseRun &) {
-    compare_meters(h, "after the first packet and 511 without a meter call");
+    Frames frames = {pool.frame(a, kAck)};
+    const auto quiet = with_ttl(pool.frame(a, kAck), kTtlNoMeter);
+    while (frames.size() < kSeqNumbers) frames.push_back(quiet);
+    h.send(frames, 0.008);
+    compare_meters(h, "after one packet with a meter call and 511 without");
     if (!flip_mark(h)) return;
     const auto marked = with_ttl(pool.frame(a, kAck), kTtlMarkFirst);
-    h.send({marked}, 0.01);
+    h.send({marked}, 0.008);
     account_reissues(h, refused_calls(h.model()), true);
     compare_meters(h, "after the reissued packet");
   };
@@ -299,83 +320,6 @@ bool meter_six_calls(Harness &h, std::string *summary) {
     h.send(marked, 0.1);
     account_reissues(h, refused_calls(h.model()), true);
     compare_meters(h, "after eight marked packets of six calls");
-  };
-  return h.finish(summary);
-}
-
-// Data row of a flow's cache line: the only row of its set that its first packets changed
-struct LineRow {
-  std::map<uint32_t, std::vector<bool>> before;
-  int row = -1;
-};
-
-void snapshot_set(KnRamBackdoor &data, unsigned set, LineRow *line) {
-  for (unsigned way = 0; way < kWays; way++) {
-    const uint32_t row = set * kWays + way;
-    line->before[row] = data.row(row, data.tile_width());
-  }
-}
-
-bool locate_line(Harness &h, KnRamBackdoor &data, LineRow *line, const std::string &flow) {
-  const auto rows = h.changed_rows(data, line->before);
-  if (rows.size() != 1) {
-    h.fail("cannot tell the cache line of " + flow + ": " + std::to_string(rows.size()) + " rows of its set changed");
-    return false;
-  }
-  line->row = int(rows[0]);
-  return true;
-}
-
-// Uncorrectable tags of dirty lines in three sets, found by three lookups back to back at line
-// rate: every line is written back poisoned, and each flow reads POISONED until relearned
-bool tag_three_sets(Harness &h, std::string *summary) {
-  const Pool &pool = h.pool();
-  const auto sets = pool.by_set();
-  const unsigned first_set = 120;
-  std::vector<unsigned> flows;
-  for (unsigned i = 0; i < 3; i++) flows.push_back(sets[first_set + i][0]);
-  FlowList list;
-  for (unsigned f : flows) list.push_back({f, kSyn});
-  for (unsigned f : flows) list.push_back({f, kAck});
-  SysCase item = h.base("int_tag_three_sets");
-  CaseRun &run = h.begin(item, frames_of(pool, list));
-  auto data = h.ram("u_fsc.u_data");
-  auto tags = h.ram("u_fsc.u_tags");
-  std::vector<LineRow> lines(flows.size());
-  for (size_t i = 0; i < flows.size() && data; i++) snapshot_set(*data, pool.flow(flows[i]).set(), &lines[i]);
-  run.after_traffic = [&](CaseRun &) {
-    if (!data || !tags) return;
-    if (tags->tile_width() < kWays * kTagCodeword) {
-      h.fail("tag row is " + std::to_string(tags->tile_width()) + " bits, not eight 72-bit codewords");
-      return;
-    }
-    for (size_t i = 0; i < flows.size(); i++) {
-      if (!locate_line(h, *data, &lines[i], "flow " + std::to_string(i))) return;
-      const unsigned way = unsigned(lines[i].row) % kWays;
-      tags->flip(pool.flow(flows[i]).set(), way * kTagCodeword + 5);
-      tags->flip(pool.flow(flows[i]).set(), way * kTagCodeword + 30);
-      h.model().poison(pool.flow(flows[i]).key, true);
-    }
-    h.note("two bits flipped in the tag of each dirty line of sets 120 to 122");
-    h.send(frames_of(pool, {{flows[0], kAck}, {flows[1], kAck}, {flows[2], kAck}}), 1.0);
-    FlowList relearn;
-    for (unsigned f : flows) relearn.push_back({f, kAck});
-    for (unsigned f : flows) relearn.push_back({f, kSyn});
-    for (unsigned f : flows) relearn.push_back({f, kAck});
-    h.send(frames_of(pool, relearn), 0.1);
-
-    // Each bad tag is found at least once, and may be counted again by later reads
-    const uint32_t uncorrected = h.read(KN_COUNTER_REG(kn::kCntEccUncorrected));
-    if (uncorrected < flows.size()) h.fail("ECC_UNCORRECTED is " + std::to_string(uncorrected) + " for three bad tags");
-    run.board().expect_counter(kn::kCntEccUncorrected, uncorrected);
-    const auto log = h.pop_log();
-    unsigned events = 0;
-    for (const LogEntry &entry : log) {
-      if (entry.code() == KN_EV_ECC_UNCORR) events++;
-      else if (entry.code() != KN_EV_POISON_WRITE) h.fail("unexpected log entry code " + std::to_string(entry.code()));
-    }
-    if (events < flows.size()) h.fail(std::to_string(events) + " uncorrectable ECC events logged for three bad tags");
-    h.write(KN_REG_IRQ_CAUSE, h.read(KN_REG_IRQ_CAUSE));
   };
   return h.finish(summary);
 }
@@ -419,6 +363,66 @@ FlowList each(const std::vector<unsigned> &flows, Kind kind) {
   FlowList list;
   for (unsigned flow : flows) list.push_back({flow, kind});
   return list;
+}
+
+// Uncorrectable tags of every way of three sets, each way a dirty line, found by three lookups
+// back to back at line rate: every line is written back poisoned, and each flow reads POISONED
+// until relearned
+bool tag_three_sets(Harness &h, std::string *summary) {
+  const Pool &pool = h.pool();
+  const auto sets = pool.by_set();
+  const unsigned first_set = 120;
+  std::vector<unsigned> flows;
+  for (unsigned set = first_set; set < first_set + 3; set++) {
+    for (unsigned flow : sets[set]) {
+      if (flow < pool.base_flows() && flows.size() < kWays * (set - first_set + 1)) flows.push_back(flow);
+    }
+  }
+  if (flows.size() != 3 * kWays) {
+    *summary = "sets 120 to 122 do not hold eight pool flows each";
+    return false;
+  }
+  SysCase item = h.base("int_tag_three_sets");
+  CaseRun &run = h.begin(item, frames_of(pool, each(flows, kSyn)));
+  auto tags = h.ram("u_fsc.u_tags");
+  run.after_traffic = [&](CaseRun &) {
+    if (!tags) return;
+    if (tags->tile_width() < kWays * kTagCodeword) {
+      h.fail("tag row is " + std::to_string(tags->tile_width()) + " bits, not eight 72-bit codewords");
+      return;
+    }
+    h.send(frames_of(pool, each(flows, kAck)), 0.3);
+    for (unsigned set = first_set; set < first_set + 3; set++) {
+      for (unsigned way = 0; way < kWays; way++) {
+        tags->flip(set, way * kTagCodeword + 5);
+        tags->flip(set, way * kTagCodeword + 30);
+      }
+    }
+    for (unsigned flow : flows) h.model().poison(pool.flow(flow).key, true);
+    h.note("two bits flipped in the tag of every way of sets 120 to 122, 24 dirty lines");
+    h.send(frames_of(pool, {{flows[0], kAck}, {flows[kWays], kAck}, {flows[2 * kWays], kAck}}), 1.0);
+    FlowList relearn = each(flows, kAck);
+    const FlowList syns = each(flows, kSyn);
+    const FlowList acks = each(flows, kAck);
+    relearn.insert(relearn.end(), syns.begin(), syns.end());
+    relearn.insert(relearn.end(), acks.begin(), acks.end());
+    h.send(frames_of(pool, relearn), 0.1);
+
+    // Each bad tag is found at least once, and may be counted again by later reads
+    const uint32_t uncorrected = h.read(KN_COUNTER_REG(kn::kCntEccUncorrected));
+    if (uncorrected < 3) h.fail("ECC_UNCORRECTED is " + std::to_string(uncorrected) + " for three sets of bad tags");
+    run.board().expect_counter(kn::kCntEccUncorrected, uncorrected);
+    const auto log = h.pop_log();
+    unsigned events = 0;
+    for (const LogEntry &entry : log) {
+      if (entry.code() == KN_EV_ECC_UNCORR) events++;
+      else if (entry.code() != KN_EV_POISON_WRITE) h.fail("unexpected log entry code " + std::to_string(entry.code()));
+    }
+    h.note("ECC_UNCORRECTED " + std::to_string(uncorrected) + ", " + std::to_string(events) + " uncorrectable events logged");
+    if (events < 3) h.fail(std::to_string(events) + " uncorrectable ECC events logged for three sets of bad tags");
+    h.write(KN_REG_IRQ_CAUSE, h.read(KN_REG_IRQ_CAUSE));
+  };
+  return h.finish(summary);
 }
 
 // Wait until the block has taken every armed write error, then poison the victims in the model
@@ -475,13 +479,7 @@ bool relearn_64(Harness &h, std::string *summary) {
     h.note("victims evicted again; one more packet each from DRAM");
     h.send(frames_of(pool, each(victims.flows, kAck)), 0.1);
 
-    unsigned writes = 0;
-    for (const LogEntry &entry : h.pop_log()) {
-      if (entry.code() == KN_EV_AXI_WR_ERR) writes++;
-      else if (entry.code() != KN_EV_POISON_WRITE) h.fail("unexpected log entry code " + std::to_string(entry.code()));
-    }
-    if (writes != lines.size()) h.fail(std::to_string(writes) + " write errors logged, expected " + std::to_string(lines.size()));
-    h.write(KN_REG_IRQ_CAUSE, h.read(KN_REG_IRQ_CAUSE));
+    expect_write_log(h, lines.size());
   };
   return h.finish(summary);
 }
@@ -570,12 +568,7 @@ bool write_errors_100(Harness &h, std::string *summary) {
     h.send(frames_of(pool, each(victims.flows, kAck)), 0.1);
     h.send(frames_of(pool, each(victims.flows, kSyn)), 0.1);
     h.send(frames_of(pool, each(victims.flows, kAck)), 0.1);
-    for (const LogEntry &entry : h.pop_log()) {
-      if (entry.code() != KN_EV_AXI_WR_ERR && entry.code() != KN_EV_POISON_WRITE) {
-        h.fail("unexpected log entry code " + std::to_string(entry.code()));
-      }
-    }
-    h.write(KN_REG_IRQ_CAUSE, h.read(KN_REG_IRQ_CAUSE));
+    expect_write_log(h, lines.size() + flag_errors);
   };
   return h.finish(summary);
 }

@@ -414,7 +414,8 @@ The budget is 48 instructions per packet on average. The counts below were measu
 project's instruction-set simulator on the representative traffic that ``make test-iss``
 generates (4,000 packets per application, fixed seed), and on the engine RTL by ``make
 test-eng`` (600 packets per application, another seed, four threads, random meter latency and
-retire backpressure).
+retire backpressure). Both were run again after the last ACKs of untranslated connections
+changed, and the firewall's figures stayed the same.
 
 .. list-table::
    :header-rows: 1

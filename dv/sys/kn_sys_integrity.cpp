@@ -28,6 +28,8 @@ constexpr uint32_t kLuiMask = 0xfffff07f;
 constexpr unsigned kSpareEngine = 15;
 constexpr unsigned kSeqNumbers = 512;
 constexpr size_t kLogEntries = 32;
+constexpr unsigned kScrubPolls = 400;
+constexpr unsigned kScrubPollCycles = 256;
 
 using FlowList = std::vector<std::pair<unsigned, Kind>>;
 
@@ -366,9 +368,10 @@ FlowList each(const std::vector<unsigned> &flows, Kind kind) {
 }
 
 // Uncorrectable tags of every way of three sets, each way a dirty line, found by three lookups
-// back to back at line rate: every line is written back poisoned, and each flow reads POISONED
+// back to back at line rate or by one scrub pass at interval 1, which reads the rows of the three
+// sets in consecutive visits: every line is written back poisoned, and each flow reads POISONED
 // until relearned
-bool tag_three_sets(Harness &h, std::string *summary) {
+bool tag_three_sets(Harness &h, std::string *summary, bool scrub) {
   const Pool &pool = h.pool();
   const auto sets = pool.by_set();
   const unsigned first_set = 120;
@@ -382,7 +385,7 @@ bool tag_three_sets(Harness &h, std::string *summary) {
     *summary = "sets 120 to 122 do not hold eight pool flows each";
     return false;
   }
-  SysCase item = h.base("int_tag_three_sets");
+  SysCase item = h.base(scrub ? "int_tag_three_sets_scrub" : "int_tag_three_sets");
   CaseRun &run = h.begin(item, frames_of(pool, each(flows, kSyn)));
   auto tags = h.ram("u_fsc.u_tags");
   run.after_traffic = [&](CaseRun &) {
@@ -400,7 +403,20 @@ bool tag_three_sets(Harness &h, std::string *summary) {
     }
     for (unsigned flow : flows) h.model().poison(pool.flow(flow).key, true);
     h.note("two bits flipped in the tag of every way of sets 120 to 122, 24 dirty lines");
-    h.send(frames_of(pool, {{flows[0], kAck}, {flows[kWays], kAck}, {flows[2 * kWays], kAck}}), 1.0);
+    if (scrub) {
+      const uint32_t passes = h.read(KN_COUNTER_REG(KN_CNT_SCRUB_PASSES));
+      h.write(KN_REG_SCRUB_CTRL, KN_BIT(KN_SCRUB_CTRL_ENABLE) | 1u);
+      bool done = false;
+      for (unsigned i = 0; i < kScrubPolls && !done; i++) {
+        h.bench().wait(kScrubPollCycles);
+        done = h.read(KN_COUNTER_REG(KN_CNT_SCRUB_PASSES)) != passes;
+      }
+      h.write(KN_REG_SCRUB_CTRL, 1u);
+      if (!done) h.fail("no scrub pass ended within " + std::to_string(kScrubPolls * kScrubPollCycles) + " cycles");
+      else h.note("one scrub pass at interval 1 ended");
+    } else {
+      h.send(frames_of(pool, {{flows[0], kAck}, {flows[kWays], kAck}, {flows[2 * kWays], kAck}}), 1.0);
+    }
     FlowList relearn = each(flows, kAck);
     const FlowList syns = each(flows, kSyn);
     const FlowList acks = each(flows, kAck);
@@ -593,7 +609,8 @@ const ExtraRunAdder adder({
     integrity_case("int_insert_full_bucket", insert_full_bucket),
     integrity_case("int_journal_reuse", journal_reuse),
     integrity_case("int_meter_six_calls", meter_six_calls),
-    integrity_case("int_tag_three_sets", tag_three_sets),
+    integrity_case("int_tag_three_sets", [](Harness &h, std::string *summary) { return tag_three_sets(h, summary, false); }),
+    integrity_case("int_tag_three_sets_scrub", [](Harness &h, std::string *summary) { return tag_three_sets(h, summary, true); }),
     integrity_case("int_relearn_64", relearn_64),
     integrity_case("int_write_errors_100", write_errors_100),
 });

@@ -156,7 +156,7 @@ case is in its test plan.
      - A double-bit error in a dirty line's tag hides the line, and the flow continues on stale DRAM state.
      - Serious
      - An uncorrectable tag of a dirty line poisons the flow named by the key in its data line, and lookups to the set wait until the poison is visible.
-     - ``make test-sys`` case ``rec_tag_uncorrectable`` (the flow reads ``POISONED`` until a SYN relearns it, and the other flow of the set is unaffected). ``int_tag_three_sets`` (bad tags of dirty lines in three sets, found by lookups back to back at line rate, each flow ``POISONED`` until relearned).
+     - ``make test-sys`` case ``rec_tag_uncorrectable`` (the flow reads ``POISONED`` until a SYN relearns it, and the other flow of the set is unaffected). ``int_tag_three_sets`` and ``int_tag_three_sets_scrub`` (bad tags of 24 dirty lines in three sets, found by lookups back to back at line rate or by a scrub pass in consecutive visits, each flow ``POISONED`` until relearned).
    * - M-1
      - An insert reuses a slot whose delete has not completed, and the new entry line reaches DRAM while the slot still names the deleted flow.
      - Serious
@@ -226,4 +226,4 @@ case is in its test plan.
      - Inserts at retire were decided one at a time at the head of the dispatcher's retire queue, so a pair of a flow not on chip held every lock release behind it and the translated mix fell to 138.9 Mpps. Letting later retires pass an undecided insert also let a second insert into the same bucket be sent, and be decided, before the first.
      - Serious
      - Up to four inserts wait for their decisions beside the retire queue while later retires go on, and an insert is held at the queue head while an earlier insert of its bucket is undecided.
-     - ``make model`` runs ``kn_pipeline_slots`` and ``kn_pipeline_partner_slots`` (variants ``kn_pipeline_slots_no_bucket_hold`` and ``kn_pipeline_partner_slots_no_bucket_hold`` fail). ``make test-fs`` cases ``insert_retire_order`` and ``partner_insert_not_held``, and ``make test-sys-targets`` case ``target_a_translated``. The decision of an ``insert`` of a key that exists: ``make test-sys`` cases ``int_insert_evicted``, ``int_insert_lookup_error`` and ``int_insert_full_bucket``, and every system case checks that no bucket in DRAM holds two valid entries of one key.
+     - ``make model`` runs ``kn_pipeline_slots`` and ``kn_pipeline_partner_slots`` (variants ``kn_pipeline_slots_no_bucket_hold`` and ``kn_pipeline_partner_slots_no_bucket_hold`` fail). ``make test-fs`` cases ``insert_retire_order`` and ``partner_insert_not_held``, and ``make test-sys-targets`` case ``target_a_translated``. The decision of an ``insert`` of a key that exists: ``make test-sys`` cases ``int_insert_evicted``, ``int_insert_lookup_error``, ``int_insert_full_bucket`` and ``int_insert_pinned``, and every system case checks that no bucket in DRAM holds two valid entries of one key.

@@ -284,6 +284,9 @@ bool RefModel::preload(const std::vector<uint8_t> &frame, const uint32_t state[4
   parse_config.seed = config_.seed;
   const ParseResult parsed = parse_frame(frame, FrameInfo(), parse_config);
   if (!parsed.flow_key) return false;
+
+  // Software writes each flow once, so a frame of a flow already in the table adds nothing
+  if (find_by_hash(parsed.key, parsed.hash) >= 0) return false;
   RefPacket packet;
   packet.key = parsed.key;
   packet.hash = parsed.hash;

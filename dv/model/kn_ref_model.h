@@ -201,7 +201,8 @@ class RefModel {
   // Bucket line that the lookup of a frame reads first, or 0 when it has no flow key
   uint64_t bucket_line_of(const std::vector<uint8_t> &frame) const;
 
-  // Write a flow into the table before traffic, as software would; not counted as an insert
+  // Write a flow into the table before traffic, as software would; not counted as an insert.
+  // A flow that the table already holds is left as it is, and false is returned.
   bool preload(const std::vector<uint8_t> &frame, const uint32_t state[4], unsigned age_class);
 
   const std::vector<RefPacket> &packets() const { return packets_; }

@@ -39,6 +39,12 @@ Frames frames_of(const Pool &pool, const FlowList &list) {
   return frames;
 }
 
+FlowList each(const std::vector<unsigned> &flows, Kind kind) {
+  FlowList list;
+  for (unsigned flow : flows) list.push_back({flow, kind});
+  return list;
+}
+
 // A copy of an IPv4 frame with another TTL and its header checksum recomputed
 std::vector<uint8_t> with_ttl(std::vector<uint8_t> frame, unsigned ttl) {
   const size_t header = 14;
@@ -272,6 +278,40 @@ bool insert_full_bucket(Harness &h, std::string *summary) {
   return h.finish(summary);
 }
 
+// An insert retire of a flow found in DRAM while the eight lock holders of its set hang, so its
+// fill finds the set fully pinned and is not installed: the insert still acts as write
+bool insert_pinned(Harness &h, std::string *summary) {
+  const Pool &pool = h.pool();
+  const auto sets = pool.by_set();
+  const auto &set = sets[200];
+  std::vector<unsigned> pinners;
+  unsigned f = pool.flows();
+  for (unsigned flow : set) {
+    if (flow < pool.base_flows() && pinners.size() < kWays) pinners.push_back(flow);
+    else if (flow >= pool.base_flows() && f == pool.flows()) f = flow;
+  }
+  SysCase item = h.base("int_insert_pinned");
+  item.bucket_log2 = 12;
+  item.preload = true;
+  item.load = 0.05;
+  CaseRun &run = h.begin(item, frames_of(pool, each(pinners, kAck)));
+  run.after_traffic = [&](CaseRun &) {
+    const Frames flow_f = frames_of(pool, {{f, kAck}});
+    h.preload(flow_f);
+    FlowList phase = each(pinners, kHang);
+    phase.push_back({f, kAck});
+    phase.push_back({f, kAck});
+    const FlowList again = each(pinners, kAck);
+    phase.insert(phase.end(), again.begin(), again.end());
+    phase.push_back({f, kAck});
+    h.send(frames_of(pool, phase), 0.3);
+    expect_one_copy(h, pool.flow(f), "F");
+    h.pop_log();
+    h.write(KN_REG_IRQ_CAUSE, h.read(KN_REG_IRQ_CAUSE));
+  };
+  return h.finish(summary);
+}
+
 // A reissued packet whose failed runs made no meter call, in the context and with the 9-bit
 // sequence number of an earlier packet that did: its call is charged, not answered from the
 // earlier packet's journal. The flow is on chip and its frames go one at a time, far enough
@@ -359,12 +399,6 @@ Victims choose_victims(const Pool &pool, unsigned count, unsigned log2, unsigned
     buckets.insert(pool.flow(victim).bucket(log2));
   }
   return victims;
-}
-
-FlowList each(const std::vector<unsigned> &flows, Kind kind) {
-  FlowList list;
-  for (unsigned flow : flows) list.push_back({flow, kind});
-  return list;
 }
 
 // Uncorrectable tags of every way of three sets, each way a dirty line, found by three lookups
@@ -607,6 +641,7 @@ const ExtraRunAdder adder({
     integrity_case("int_insert_evicted", insert_evicted),
     integrity_case("int_insert_lookup_error", insert_lookup_error),
     integrity_case("int_insert_full_bucket", insert_full_bucket),
+    integrity_case("int_insert_pinned", insert_pinned),
     integrity_case("int_journal_reuse", journal_reuse),
     integrity_case("int_meter_six_calls", meter_six_calls),
     integrity_case("int_tag_three_sets", [](Harness &h, std::string *summary) { return tag_three_sets(h, summary, false); }),

@@ -1,11 +1,17 @@
 /* Flow counter firmware for the data-integrity cases */
 #include "kn_fw_util.h"
 
+#ifndef __riscv
+#include <stdio.h>
+#include <stdlib.h>
+#endif
+
 /* State word 0 counts the flow's packets, words 1 to 3 its colors */
 #define RELEARN_COUNT 1000u
 #define AGE_CLASS 2u
 
 /* TTL markers, kept out of the flow key */
+#define TTL_HANG 13u
 #define TTL_NO_METER 9u
 #define TTL_SIX_CALLS 6u
 #define TTL_MARK_FIRST 11u
@@ -32,6 +38,16 @@ static uint32_t meter_operand(void) { return kn_bank[KN_BW_LEN]; }
 /* Word 17 is read only with VLAN_PUSH, which this program never sets */
 static __attribute__((noinline)) void mark(void) { kn_bank[KN_BW_VLAN_PUSH] = MARK_VALUE; }
 
+/* Spin until the watchdog kills the thread, holding the flow's lock and its line pinned */
+static void hang(void) {
+#ifdef __riscv
+  for (;;) __asm__ volatile("");
+#else
+  fprintf(stderr, "integrity firmware: a hang packet reached the native build\n");
+  abort();
+#endif
+}
+
 /* Send to the MAC with the count in the first four bytes of the destination MAC, and the
    status and the colors of up to six calls, two bits each, in the last two */
 static void send_echo(uint32_t count, uint32_t status, uint32_t colors) {
@@ -50,6 +66,8 @@ static uint32_t count_flow(void) {
   uint32_t colors = 0;
   uint32_t count;
   uint32_t call;
+
+  if (ttl == TTL_HANG) hang();
 
   /* Insert after a failed lookup, with state that no later packet may see */
   if (status == KN_ST_LOOKUP_ERROR) {

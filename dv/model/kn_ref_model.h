@@ -201,7 +201,8 @@ class RefModel {
   // Bucket line that the lookup of a frame reads first, or 0 when it has no flow key
   uint64_t bucket_line_of(const std::vector<uint8_t> &frame) const;
 
-  // Write a flow into the table before traffic, as software would; not counted as an insert
+  // Write a flow into the table before traffic, as software would; not counted as an insert.
+  // A flow that the table already holds is left as it is, and false is returned.
   bool preload(const std::vector<uint8_t> &frame, const uint32_t state[4], unsigned age_class);
 
   const std::vector<RefPacket> &packets() const { return packets_; }
@@ -349,6 +350,10 @@ constexpr unsigned kPartnerPair = 1;
 constexpr unsigned kPartnerUnpair = 2;
 constexpr uint8_t kHwReply = 0x20;
 constexpr unsigned kCntPairFailed = 29;
+
+// Meter calls of one packet that are charged and journaled, and the color of every later call
+constexpr unsigned kMeterCallsCharged = 4;
+constexpr unsigned kMeterRefused = 3;
 
 // Stamp kept in an entry line: ingress timestamp bits 51:20
 uint32_t stamp_of(uint64_t timestamp);

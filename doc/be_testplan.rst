@@ -65,31 +65,39 @@ the one's-complement sum of the covered bytes before and after the edits, from s
    * - Case
      - What it checks
      - Status
+     - Cover point
    * - ``refill_and_order``
      - Refill at 1 Gb/s, equal and older timestamps add nothing and keep ``last``, red
        charges nothing, overflow of C into E
      - Pass
+     - none yet
    * - ``fractional_rate``
      - A CIR of one unit fills one byte in exactly 65,536 ns
      - Pass
+     - none yet
    * - ``saturation``
      - ``dt`` is capped at 2^32 - 1, and the largest rate and bursts fill both buckets
      - Pass
+     - none yet
    * - ``color_modes``
      - Color-blind ignores the pre-color. Color-aware: yellow uses only E, red and
        pre-color 3 charge nothing
      - Pass
+     - none yet
    * - ``errors``
      - Restart with full buckets, lost configuration returns red until reconfigured
      - Pass
+     - none yet
    * - Arithmetic
      - RFC 1071 example sum, odd length, end-around carry
      - Pass
+     - none yet
    * - 39 scapy cases
      - Every edit alone and together on IPv4, IPv6 and ARP frames, tags pushed, popped and
        replaced, fragments, padding, wrong incoming IPv4, TCP and UDP checksums (the error
        must survive), and port rewrites whose new UDP or TCP checksum lands on zero
      - Pass
+     - none yet
 
 Meter testbench
 ---------------
@@ -108,37 +116,46 @@ every request must be answered exactly once.
    * - Case
      - What it checks
      - Status
+     - Cover point
    * - ``never_written``
      - A request and a read of never-written meters are answered once
      - Pass
+     - none yet
    * - ``time_edges``
      - Equal, older and much newer timestamps, saturation at full buckets after more than
        2^32 ns, ``dt`` capped at 2^32 - 1 with CIR of 1, the largest timestamp
      - Pass
+     - none yet
    * - ``color_modes``
      - 48 operations with every pre-color in each mode, then the token counts
      - Pass
+     - none yet
    * - ``same_meter_bursts``
      - 40 bursts of 4 to 63 back-to-back operations on one meter through the bypass, with
        equal and older timestamps and reconfiguration between bursts, and two meters in
        alternation
      - Pass
+     - none yet
    * - ``commands_in_flight``
      - 300 rounds of configure or read commands between operations on the same meter
      - Pass
+     - none yet
    * - ``random_traffic``
      - 200,000 operations on 8 hot and 120 other meters with random rates, bursts, modes,
        byte counts and pre-colors, 35 % of timestamps equal or older, idle gaps up to
        2^34 ns, and 2 % of cycles starting a configure or read command on a hot meter
      - Pass
+     - none yet
    * - ``issue_rate_many_meters``, ``issue_rate_one_meter``
      - With a request offered every cycle, at most 2.0 cycles per operation and a mean
        latency under 16 cycles from acceptance
      - Pass (2.000 cycles, 11.0 cycles)
+     - none yet
    * - ``latency_at_load``
      - Requests offered in one cycle out of four, mean latency under 16 cycles from the
        first cycle a request is offered
      - Pass (11.5 cycles)
+     - none yet
    * - ``memory_errors``
      - 64 trials over the four codewords: single-bit errors are corrected and counted
        once, double-bit errors in the state restart the meter with full buckets (found
@@ -146,18 +163,22 @@ every request must be answered exactly once.
        red until the meter is configured again. The counters and the error events must
        match the planted errors.
      - Pass
+     - ``kn_mtr_chk.c_row_corrected``, ``kn_mtr_chk.c_row_uncorrected``
    * - ``counters``
      - One ``METER_OPS`` pulse for every accepted request
      - Pass
+     - none yet
    * - ``table_init``
      - Nothing is accepted while initialization runs, a waiting request is served after
        it, and every meter then has the reset configuration
      - Pass
+     - ``kn_mtr_chk.c_init_busy``
    * - ``reset_in_traffic``
      - Reset with 200 cycles of traffic in flight, no answer to a request from before the
        reset, a request offered in the first cycle after reset is answered, and a meter
        that was idle keeps its state
      - Pass
+     - none yet
 
 Errors are planted through ``KnRamBackdoor`` in the rows of ``u_rows``, at the bits that
 the unit documentation gives for each codeword. The testbench waits four cycles after the
@@ -188,54 +209,66 @@ host stream.
    * - Case
      - What it checks
      - Status
+     - Cover point
    * - ``directed_edits``
      - The 39 scapy cases as single outputs, pairs of outputs from one frame, and hardware
        punts sent unmodified
      - Pass
+     - none yet
    * - ``random_no_backpressure``
      - 3,000 random frames of 60 to 9,216 bytes with 0, 1 or 2 outputs, drops, firmware and
        hardware punts and random edits, records in a window of 8
      - Pass
+     - none yet
    * - ``random_backpressure``
      - The same with 60 % ready on both streams and a window of 64
      - Pass
+     - none yet
    * - ``long_stalls``
      - 2,000 frames with ``tready`` low for 100 to 800 cycles at a time on both streams,
        a window of 200
      - Pass
+     - ``kn_tx_chk.c_mac_stall``
    * - ``buffer_errors``
      - 75 single-bit errors corrected in the output, and 75 double-bit errors in a cell
        that holds frame bytes, each ending every output of its packet with
        ``tuser.error``
      - Pass (80 aborted outputs)
+     - ``kn_fmo_chk.c_cell_uncorrectable``
    * - ``abort_events``
      - Every aborted output gives one ``KN_EV_TX_ABORT`` event in the cycle after its last
        beat, with the packet's sequence number, its head cell, the half at which the planted
        double-bit error cut the frame and the stream. The bound checker also fails an event
        without an aborted last beat.
      - Pass (85 events for 85 aborted outputs)
+     - ``kn_tx_chk.c_event``
    * - ``line_rate_64``
      - 450 frames of 60 bytes (64 with the FCS), records held back and then written at
        once, output at 3.86 cycles per frame or better
      - Pass (1.50 cycles)
+     - none yet
    * - ``line_rate_1518``, ``line_rate_9000``
      - 100 frames of 1,514 and 20 of 9,000 bytes, output at the line rate of their size
        or better
      - Pass (32.0 and 209.1 cycles against 70.8 and 415.1)
+     - none yet
    * - ``counters``
      - ``TX_FRAMES``, ``PUNT_FRAMES``, ``TX_ABORTED`` and ``OUT_DROPS`` equal the outputs
        that the model expects, no frame was dropped for lack of cells, and the run reached
        aborted outputs, drops, pairs of outputs and hardware punts
      - Pass
+     - none yet
    * - ``tshark_checksums``
      - tshark finds every IPv4, TCP, UDP, ICMP and ICMPv6 checksum good in the outputs of
        well-formed frames, and finds the planted error in every output of a frame whose
        incoming checksum was wrong
      - Pass (8,622 and 440 frames)
+     - none yet
    * - ``reset_in_traffic``
      - Reset with frames in every stage and both streams stalled, then 100 frames offered
        from the first cycle after reset. Every cell must be free again at the end.
      - Pass
+     - none yet
 
 After every case the testbench waits until every expected output has been sent and
 checks that ``pbuf_free_count`` is back to 2,048. The transmitted frames are written to

@@ -167,112 +167,141 @@ Cases
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 58 20
+   :widths: 18 47 15 20
 
    * - Case
      - What it checks
      - Status
+     - Cover point
    * - ``clean_traffic``
      - Clean, VLAN, extension, option and padding groups at line rate, 70% output ready
      - Pass
+     - none yet
    * - ``malformed_codes``
      - Malformed, checksum and beyond groups, default actions
      - Pass
+     - none yet
    * - ``malformed_actions``
      - The same with random actions and a non-zero seed
      - Pass
+     - none yet
    * - ``l4_sum_after_l3_end``
      - The ``trailer`` group: the descriptor sum stops at the L3 end and the L4 checksum
        is checked whatever follows it
      - Pass
+     - none yet
    * - ``window_and_check_order``
      - The ``window`` group, default actions
      - Pass
+     - none yet
    * - ``ipv6_fragment_routing``
      - The ``v6frag`` group, default actions
      - Pass
+     - none yet
    * - ``new_rules_actions``
      - The three groups above with random actions
      - Pass
+     - none yet
    * - ``no_flow_action``
      - Malformed, window and beyond groups with every action 1, so no key type is shown
      - Pass
+     - none yet
    * - ``short_frames``
      - Codes 1, 3, 9, 13 and 18 with ``MIN_FRAME`` 1
      - Pass
+     - none yet
    * - ``random_mix_with_inject``
      - 600 mixed frames, one in eight injected, random actions, 80% output ready
      - Pass
+     - none yet
    * - ``flow_order``
      - Deep and short frames of one flow back to back and at line rate
      - Pass
+     - none yet
    * - ``frame_sizes_line_rate``
      - 60, 64, 65, 128, 129 and 9,000-byte frames at line rate, alone and mixed, no drop
      - Pass
+     - none yet
    * - ``one_write_per_cell``
      - 400 frames of 65 and 129 bytes at line rate while transmit reads are issued every
        cycle. Reads may stall at most once per cell written.
      - Pass (600 stalls for 600 cells)
+     - none yet
    * - ``drop_reasons``
      - MAC error, runt, oversize and disabled drops with both sources, the precedence of
        the reasons, and ``MIN_FRAME`` and ``MAX_FRAME`` at their edges
      - Pass
+     - none yet
    * - ``no_free_cell_and_leak``
      - Frees withheld: exactly 2,048 one-cell frames are taken and the rest dropped as
        ``NO_CELL``. After 300 frames of mixed sizes and drops, the fill is repeated.
      - Pass
+     - ``kn_rx_chk.c_alloc_refused``
    * - ``no_sequence_number``
      - Releases withheld: exactly 512 frames are taken and the rest dropped as ``NO_CELL``
      - Pass
+     - ``kn_rx_chk.c_sequence_full``
    * - ``ecc_correct_detect``
      - Single-bit errors in the buffer RAM model are corrected on transmit and reissue
        reads. Double-bit errors set the flag of their half and give a reissue
        ``BUFFER_ERROR``. Every error event names a corrupted row, and the counters follow
        the events.
      - Pass
+     - ``kn_pbuf_chk.c_fix_write``
    * - ``reissue``
      - Reissues with their own contexts while new frames arrive, with word 0 bit 28 set
      - Pass
+     - ``kn_fex_chk.c_reissue_taken``
    * - ``receive_disabled``
      - The enable seen at the first beat decides, in both directions, and a whole group
        is dropped while disabled
      - Pass
+     - none yet
    * - ``age_now``
      - ``rx_age_now`` is zero after reset and follows bits 51:20 of the timestamp of every
        frame that ends, MAC or injected, good or dropped, older or newer, through idle
        cycles, and is zero again after a second reset
      - Pass
+     - none yet
    * - ``reset_mid_frame``
      - Reset while parsed packets wait at a 20% ready output and a 9,000-byte frame is
        arriving, then clean and malformed traffic
      - Pass
+     - none yet
    * - ``reset_mid_inject``
      - Reset while a 4,000-byte injected frame is arriving, an injected frame taken in the
        first cycle after initialization, then both sources together
      - Fails, see below
+     - none yet
    * - ``ecc_rewrite_race``
      - A one-bit error in a held frame's row is corrected on its transmit read, and a
        burst of one-beat frames into a nearly full buffer writes the freed row before the
        queued rewrite can land. The new frame's cell must read back intact. Repeated with
        the burst started 0 to 6 cycles after the read.
      - Fails, see below
+     - ``kn_pbuf_chk.c_fix_cancel``
    * - ``first_cycle_after_init``
      - The microcode is loaded during initialization and a frame is presented in the first
        cycle after ``rx_init_done``
      - Pass
+     - ``kn_rx_chk.c_beat_at_init_done``
    * - ``inject_source``
      - MAC and injected frames back to back at once
      - Fails, see below
+     - ``kn_rx_chk.c_both_sources``
    * - ``context_wait``
      - Contexts withheld for 18 cycles in every 78 at line rate, no drop
      - Pass
+     - ``kn_fex_chk.c_context_wait``
    * - ``parser_rate_tcp64``
      - 64-byte TCP frames every 3 cycles: at most 3.0 cycles per packet, no growth in
        latency
      - Pass (3.00)
+     - none yet
    * - ``parser_rate_deepest``
      - 98-byte deepest frames at their line rate of 5.61 cycles
      - Pass (5.63 measured at a 5.61 pace)
+     - none yet
 
 Known failures
 --------------

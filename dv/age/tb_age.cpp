@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vkn_age.h"
+#include "kn_coverage.h"
 #include "verilated.h"
 
 static const int SLOTS = 8;
@@ -126,7 +127,10 @@ class Bench {
     top_.reset(new Vkn_age(context_.get()));
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    kn_coverage_write(context_.get());
+  }
 
   Table table;
   Options options;

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vkn_be_tb.h"
+#include "kn_coverage.h"
 #include "kn_be_frames.h"
 #include "kn_edit_cases.h"
 #include "kn_edit_model.h"
@@ -133,7 +134,10 @@ class BackEndBench {
         good_pcap_(out_dir + "/be_well_formed.pcap"),
         broken_pcap_(out_dir + "/be_checksum_errors.pcap") {}
 
-  ~BackEndBench() { top_->final(); }
+  ~BackEndBench() {
+    top_->final();
+    kn_coverage_write(context_);
+  }
 
   unsigned passed() const { return passed_; }
   unsigned failed() const { return failed_; }

@@ -9,6 +9,7 @@
 #include <random>
 
 #include "Vtb_fifo_arb.h"
+#include "kn_coverage.h"
 #include "verilated.h"
 
 namespace {
@@ -251,6 +252,7 @@ int main(int argc, char** argv) {
                 cycle, passed, failed);
   }
 
+  kn_coverage_write(context.get());
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vtb_ram.h"
+#include "kn_coverage.h"
 #include "kn_ram_backdoor.h"
 #include "verilated.h"
 
@@ -89,6 +90,7 @@ class Bench {
     top->clk = 0;
     top->eval();
   }
+  ~Bench() { kn_coverage_write(context); }
 
   void cycle() {
     if (++cycles > kCycleLimit) {

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "Vtb_secded.h"
+#include "kn_coverage.h"
 #include "verilated.h"
 
 namespace {
@@ -56,6 +57,7 @@ struct Codeword {
 class Bench {
  public:
   Bench() : context_(new VerilatedContext), top_(new Vtb_secded(context_.get())) {}
+  ~Bench() { kn_coverage_write(context_.get()); }
 
   uint8_t encode(uint64_t data) {
     top_->enc_data = data;

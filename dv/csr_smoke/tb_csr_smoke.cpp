@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vkn_csr_smoke_top.h"
+#include "kn_coverage.h"
 #include "kn_regs.h"
 #include "verilated.h"
 
@@ -1081,6 +1082,7 @@ int main(int argc, char **argv) {
   test_free_counts();
 
   dut->final();
+  kn_coverage_write(context.get());
   dut.reset();
   context.reset();
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "Vkn_hif.h"
+#include "kn_coverage.h"
 #include "kn_regs.h"
 #include "verilated.h"
 
@@ -313,6 +314,7 @@ int main(int argc, char **argv) {
   test_inject(200);
 
   dut->final();
+  kn_coverage_write(context.get());
   dut.reset();
   context.reset();
   std::printf("%d passed, %d failed\n", passed, failed);

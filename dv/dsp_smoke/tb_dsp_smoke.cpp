@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vkn_dsp.h"
+#include "kn_coverage.h"
 
 namespace {
 
@@ -511,6 +512,7 @@ int main(int argc, char** argv) {
 
   std::printf("%d passed, %d failed\n", passed, failed);
   dut->final();
+  kn_coverage_write(dut->contextp());
   delete dut;
   return failed == 0 ? 0 : 1;
 }

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vkn_eng.h"
+#include "kn_coverage.h"
 #include "kn_image.h"
 #include "kn_iss.h"
 #include "kn_ram_backdoor.h"
@@ -56,7 +57,10 @@ struct Retired {
 class Bench {
  public:
   Bench(VerilatedContext *context) : context_(context), dut_(new Vkn_eng(context)) {}
-  ~Bench() { dut_->final(); }
+  ~Bench() {
+    dut_->final();
+    kn_coverage_write(context_);
+  }
 
   // Test bookkeeping
   void begin(const std::string &name) {

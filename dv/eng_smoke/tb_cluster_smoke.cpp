@@ -11,6 +11,7 @@
 
 #include "Vkn_cluster.h"
 #include "kn_asm.h"
+#include "kn_coverage.h"
 #include "kn_ram_backdoor.h"
 #include "verilated.h"
 
@@ -71,6 +72,8 @@ class Bench {
     top_->cfg_watchdog = 256;
     top_->cfg_quarantine = 0xFFFF;
   }
+
+  ~Bench() { kn_coverage_write(context_.get()); }
 
   Vkn_cluster* top() { return top_.get(); }
   VerilatedContext* context() { return context_.get(); }

@@ -11,6 +11,7 @@
 
 #include "Vkn_eng.h"
 #include "kn_asm.h"
+#include "kn_coverage.h"
 #include "kn_ram_backdoor.h"
 #include "verilated.h"
 
@@ -64,6 +65,8 @@ class Bench {
     top_->cfg_watchdog = 256;
     top_->eng_quarantine = 1;
   }
+
+  ~Bench() { kn_coverage_write(context_.get()); }
 
   Vkn_eng* top() { return top_.get(); }
   VerilatedContext* context() { return context_.get(); }

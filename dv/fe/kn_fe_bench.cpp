@@ -6,6 +6,7 @@
 #include <cstring>
 
 #include "Vkn_fe_tb.h"
+#include "kn_coverage.h"
 #include "kn_ram_backdoor.h"
 #include "kn_ucode.h"
 #include "verilated.h"
@@ -80,6 +81,7 @@ Bench::Bench(VerilatedContext *context, uint64_t seed)
 
 Bench::~Bench() {
   top_->final();
+  kn_coverage_write(context_);
   delete top_;
 }
 

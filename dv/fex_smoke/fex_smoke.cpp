@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vkn_fex.h"
+#include "kn_coverage.h"
 #include "kn_ucode.h"
 #include "verilated.h"
 
@@ -918,6 +919,7 @@ int main(int argc, char** argv) {
   printf("  MALFORMED events %llu, expected %llu\n", (unsigned long long)tb.malformed_events,
          (unsigned long long)tb.expected_malformed);
   tb.dut->final();
+  kn_coverage_write(tb.context.get());
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

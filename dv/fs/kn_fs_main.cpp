@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "Vkn_fs_tb.h"
+#include "kn_coverage.h"
 #include "kn_fs_cases.h"
 #include "verilated.h"
 
@@ -59,6 +60,7 @@ int main(int argc, char **argv) {
     std::fflush(stdout);
   }
   top->final();
+  kn_coverage_write(context.get());
   if (known) std::printf("%u known failures, listed in the known-failure list\n", known);
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed || passed == 0 ? 1 : 0;

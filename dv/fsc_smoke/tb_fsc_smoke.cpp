@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "Vkn_fsc_smoke_top.h"
+#include "kn_coverage.h"
 #include "kn_ram_backdoor.h"
 #include "verilated.h"
 
@@ -1025,6 +1026,7 @@ int main(int argc, char** argv) {
               count_misses, count_corrected, count_uncorrected, misses_seen);
   check(misses_seen > 2000, "miss requests checked for their sequence numbers", -1, misses_seen, 2000);
   check(count_hits > 0 && count_misses > 0, "hits and misses counted", -1, count_hits, count_misses);
+  kn_coverage_write(top->contextp());
   delete top;
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

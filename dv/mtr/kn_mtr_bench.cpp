@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vkn_mtr_tb.h"
+#include "kn_coverage.h"
 #include "kn_mtr_model.h"
 #include "kn_mtr_rows.h"
 #include "verilated.h"
@@ -81,7 +82,10 @@ class MeterBench {
  public:
   explicit MeterBench(VerilatedContext* context) : context_(context), top_(new Vkn_mtr_tb(context)), random_(20261220) {}
 
-  ~MeterBench() { top_->final(); }
+  ~MeterBench() {
+    top_->final();
+    kn_coverage_write(context_);
+  }
 
   unsigned passed() const { return passed_; }
   unsigned failed() const { return failed_; }

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vkn_mtr.h"
+#include "kn_coverage.h"
 #include "kn_mtr_rows.h"
 #include "verilated.h"
 
@@ -96,7 +97,10 @@ class Bench {
     rows_.reset(new KnMeterRows(context_.get(), "TOP.kn_mtr"));
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    kn_coverage_write(context_.get());
+  }
 
   // One clock, taking the handshakes that the inputs offer
   void tick() {

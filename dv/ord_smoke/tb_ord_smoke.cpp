@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vkn_ord_smoke_top.h"
+#include "kn_coverage.h"
 #include "kn_edit_model.h"
 #include "kn_ram_backdoor.h"
 #include "verilated.h"
@@ -131,6 +132,7 @@ class Bench {
 
   int Finish() {
     top_->final();
+    kn_coverage_write(context_.get());
     std::printf("%d passed, %d failed\n", passed_, failed_);
     std::exit(failed_ == 0 ? 0 : 1);
   }

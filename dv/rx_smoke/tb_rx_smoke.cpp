@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vkn_rx_smoke_top.h"
+#include "kn_coverage.h"
 #include "kn_ram_backdoor.h"
 #include "verilated.h"
 
@@ -134,6 +135,7 @@ void shape_ip(std::vector<uint8_t>& bytes, int tags, bool ipv6, int l3_end) {
 class Bench {
  public:
   Bench() : context_(new VerilatedContext), top_(new Vkn_rx_smoke_top(context_.get())), random_(1234) {}
+  ~Bench() { kn_coverage_write(context_.get()); }
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vkn_rx_smoke_top> top_;

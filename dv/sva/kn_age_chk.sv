@@ -128,6 +128,19 @@ module kn_age_chk (
   c_entry_credits_full :
   cover property (@(posedge clk) disable iff (!rst_n) entry_used == 7'(ENTRY_CREDITS));
 
+  // Age check and scrub requests taken
+  c_age_check :
+  cover property (@(posedge clk) disable iff (!rst_n) age_dsp_valid && age_dsp_ready);
+
+  c_scrub_pbuf :
+  cover property (@(posedge clk) disable iff (!rst_n) age_pbuf_scrub_valid && age_pbuf_scrub_ready);
+
+  c_scrub_cache :
+  cover property (@(posedge clk) disable iff (!rst_n) age_fsc_scrub_valid && age_fsc_scrub_ready);
+
+  c_scrub_meter :
+  cover property (@(posedge clk) disable iff (!rst_n) age_mtr_scrub_valid && age_mtr_scrub_ready);
+
 endmodule
 
 bind kn_age kn_age_chk u_kn_age_chk (

@@ -112,6 +112,10 @@ module kn_dsp_chk (
   a_reset_ready :
   assert property (@(posedge clk) $rose(rst_n) |-> !fex_dsp_ready);
 
+  // Partner command enters the lock stage
+  c_pair_enter :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_enter);
+
 endmodule
 
 // Lock table against a reference of every context's lock state

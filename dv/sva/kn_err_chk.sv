@@ -78,6 +78,10 @@ module kn_err_chk #(
   a_irq_reset :
   assert property (@(posedge clk) !rst_n |-> !irq);
 
+  // Engine quarantined
+  c_quarantine :
+  cover property (@(posedge clk) disable iff (!rst_n) |quarantine_set);
+
 endmodule
 
 bind kn_err kn_err_chk #(.SOURCES(SOURCES)) u_kn_err_chk (.*);

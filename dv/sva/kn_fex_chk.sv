@@ -154,6 +154,14 @@ module kn_fex_chk #(
       entry_busy
   )) <= packets_inside);
 
+  // Reissue taken
+  c_reissue_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) dsp_fex_rei_valid && dsp_fex_rei_ready);
+
+  // Descriptor waits for a context
+  c_context_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_fex_valid && !dsp_fex_ctx_ready);
+
 endmodule
 
 bind kn_fex kn_fex_chk #(

@@ -129,6 +129,9 @@ module kn_flk_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       flk_age_rd_valid && !flk_age_rd_ready |=> flk_age_rd_valid && $stable(flk_age_rd_line));
 
+  // Aging read taken
+  c_age_read :
+  cover property (@(posedge clk) disable iff (!rst_n) age_flk_rd_valid && age_flk_rd_ready);
 
 endmodule
 

@@ -70,6 +70,10 @@ module kn_fmo_chk #(
   a_job_shift :
   assert property (@(posedge clk) disable iff (!rst_n) fmo_tx_valid |-> fmo_tx_shift != 2'd3);
 
+  // Uncorrectable cell passed on
+  c_cell_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) fmo_tx_valid && fmo_tx_ready && |fmo_tx_uncorr);
+
 endmodule
 
 bind kn_fmo kn_fmo_chk #(

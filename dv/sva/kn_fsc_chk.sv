@@ -112,6 +112,14 @@ module kn_fsc_chk (
   a_spare_write_channel :
   assert property (@(posedge clk) disable iff (!rst_n) fsc_flk_wr_valid |-> fsc_flk_wr_spare == 24'd0);
 
+  // Every way of a set pinned
+  c_set_pinned :
+  cover property (@(posedge clk) disable iff (!rst_n) &(set_valid & set_pin));
+
+  // Fetch queue full
+  c_fetch_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fq_full);
+
 endmodule
 
 bind kn_fsc kn_fsc_chk u_kn_fsc_chk (

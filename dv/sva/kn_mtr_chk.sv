@@ -224,6 +224,17 @@ module kn_mtr_chk #(
   a_cl_latency :
   assert property (@(posedge clk) disable iff (!rst_n) cl_take |-> ##RESULT_LATENCY mtr_cl_valid);
 
+  // Meter row errors
+  c_row_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) |corrected_new);
+
+  c_row_uncorrected :
+  cover property (@(posedge clk) disable iff (!rst_n) |uncorrected_new);
+
+  // Table initialization
+  c_init_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) mtr_init_busy);
+
 endmodule
 
 bind kn_mtr kn_mtr_chk #(

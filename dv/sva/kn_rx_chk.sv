@@ -122,6 +122,18 @@ module kn_rx_chk #(
   c_alloc_refused :
   cover property (@(posedge clk) disable iff (!rst_n) rx_pbuf_alloc_ready && !pbuf_rx_alloc_valid);
 
+  // Both sources offer a beat
+  c_both_sources :
+  cover property (@(posedge clk) disable iff (!rst_n) s_mac_tvalid && s_inj_tvalid);
+
+  // Every sequence number in flight
+  c_sequence_full :
+  cover property (@(posedge clk) disable iff (!rst_n) in_flight == 10'd512);
+
+  // Frame at the end of initialization
+  c_beat_at_init_done :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_init_done && !$past(rx_init_done) && s_mac_tvalid);
+
 endmodule
 
 bind kn_rx kn_rx_chk #(

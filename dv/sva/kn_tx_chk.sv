@@ -140,6 +140,14 @@ module kn_tx_chk #(
   a_abort_event_code :
   assert property (@(posedge clk) disable iff (!rst_n) tx_ev_valid |-> tx_ev_code == 5'd8);
 
+  // MAC stalls a frame
+  c_mac_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) m_mac_tvalid && !m_mac_tready);
+
+  // Transmit event
+  c_event :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_ev_valid);
+
 endmodule
 
 bind kn_tx kn_tx_chk #(

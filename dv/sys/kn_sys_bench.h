@@ -11,6 +11,7 @@
 
 #include "Vkn_top.h"
 #include "kn_bringup.h"
+#include "kn_coverage.h"
 #include "kn_ref_model.h"
 #include "kn_regs.h"
 #include "kn_scoreboard.h"
@@ -83,6 +84,7 @@ class Bench : public kn::sys::RegisterPort {
   ~Bench() override {
     running_cycle = nullptr;
     top_->final();
+    kn_coverage_write(context_);
   }
 
   Vkn_top &top() { return *top_; }

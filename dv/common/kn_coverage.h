@@ -6,25 +6,35 @@
 #if VM_COVERAGE
 #include <unistd.h>
 
+#include <climits>
 #include <cstdio>
 #include <cstdlib>
 #include <string>
+
+#include "verilated_cov.h"
 #endif
 
-// Write the coverage counters of every model in a context to its own file. Call it before the
-// models are deleted, because the counters live inside them. A build without coverage does
-// nothing here. The folder is KN_COVERAGE_DIR and the file is named after KN_COVERAGE_TEST,
-// the process and a count, because the system test runs each case in a process of its own.
+// Write the coverage counters of every model in a context to a file of its own. Call it before
+// the models are deleted, because the counters live inside them. A build without coverage does
+// nothing here. The file goes into KN_COVERAGE_DIR and is named after the program, the process
+// and a count, because the system test runs each case in a process of its own.
 inline void kn_coverage_write(VerilatedContext *context) {
 #if VM_COVERAGE
   static unsigned written = 0;
   const char *folder = std::getenv("KN_COVERAGE_DIR");
   if (folder == nullptr || *folder == '\0') return;
-  const char *test = std::getenv("KN_COVERAGE_TEST");
-  const std::string name = std::string(folder) + "/" + (test != nullptr && *test ? test : "test") + "-" +
-                           std::to_string(getpid()) + "-" + std::to_string(written++) + ".dat";
+  char program[PATH_MAX] = "model";
+  const ssize_t length = readlink("/proc/self/exe", program, sizeof(program) - 1);
+  if (length > 0) program[length] = '\0';
+  const std::string base = std::string(program).substr(std::string(program).rfind('/') + 1);
+  const std::string name = std::string(folder) + "/" + base + "-" + std::to_string(getpid()) + "-" +
+                           std::to_string(written++) + ".dat";
   context->coveragep()->write(name);
   std::printf("coverage: counters written to %s\n", name.c_str());
+
+  // Forget the written points, because a bench that builds its next model in the same context
+  // would otherwise write this model's counters again after it is deleted
+  context->coveragep()->clear();
 #else
   (void)context;
 #endif

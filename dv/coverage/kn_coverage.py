@@ -11,6 +11,9 @@ import sys
 
 THRESHOLD = 90.0
 RTL_TYPES = ("line", "branch")
+
+# Line points that Verilator gives to the arms of a decision, counted as branches as well
+ARM_COMMENTS = ("case", "elsif", "if", "else")
 NO_POINT = "none yet"
 
 
@@ -212,14 +215,26 @@ def main():
     # Count lines and branches per unit and file
     per_file = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     missed = collections.defaultdict(list)
+    outside = collections.defaultdict(lambda: [0, 0])
+    listed_set = set(listed)
     for key, count in rtl_points.items():
         path, line, _, kind, comment = key
         if not path.startswith(rtl_dir + os.sep) or key in excluded:
             continue
-        per_file[path][kind][1] += 1
-        if count:
-            per_file[path][kind][0] += 1
-        else:
+        if path not in listed_set and not path.endswith(".vh"):
+            outside[path][1] += 1
+            outside[path][0] += 1 if count else 0
+            continue
+        figures = []
+        if kind == "line":
+            figures.append("line")
+        if kind == "branch" or comment in ARM_COMMENTS:
+            figures.append("branch")
+        for figure in figures:
+            per_file[path][figure][1] += 1
+            if count:
+                per_file[path][figure][0] += 1
+        if not count:
             missed[path].append((line, kind, comment))
     for path in listed:
         if path not in per_file:
@@ -268,7 +283,10 @@ def main():
         gap = gaps.get(("unit", name))
         if gap:
             used.add(("unit", name))
-        if short and gap:
+        if not figures["line"][1] + figures["branch"][1]:
+            verdict = "FAIL, no coverage data"
+            errors.append(f"unit {name} has no coverage data")
+        elif short and gap:
             verdict = f"known gap ({gap[1]})"
         elif short:
             verdict = "FAIL, below 90%"
@@ -352,6 +370,9 @@ def main():
     text.append(f"Cover points not named by a test plan: {len(other)}")
     text += [f"  {name}: {'hit ' + str(cover_points[name]) + ' times' if cover_points[name] else 'missed'}"
              for name in other]
+    text.append("")
+    text.append(f"RTL files outside {args.top_list}, not counted: {len(outside)}")
+    text += [f"  {path}: {hit}/{count} points" for path, (hit, count) in sorted(outside.items())]
     text.append("")
     text.append(f"Uncovered points, one per line, in {uncovered}")
     with open(os.path.join(args.out, "report.txt"), "w") as handle:

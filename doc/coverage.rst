@@ -1,0 +1,130 @@
+Coverage
+========
+
+``make coverage`` measures how much of the RTL the tests of ``make test`` reach. It builds every
+testbench model once more with Verilator's line and user counters (``--coverage-line
+--coverage-user``), runs the whole ``make test`` set on those models, and merges the counts of
+all runs. Unit tests and the system test count together, so a line that only the system test
+reaches is covered. The target fails when the RTL as a whole or any unit is below 90% of its
+lines or of its branches, when a file of ``rtl/kn_top.f`` has no coverage data, or when a cover
+point that a test plan names is never hit. A shortfall listed as a known gap is reported without
+failing the target.
+
+How a run works
+---------------
+
+The models with counters are built in ``build/coverage``, a tree of their own, because make
+cannot tell a model built with counters from one built without, and a plain model left in
+``build`` would then be run without counts. Setting ``KN_COVERAGE=1`` on any make command adds
+the counter options to every Verilator testbench build of that command. The counters also make
+Verilator report ``UNOPTFLAT`` on logic that the plain build schedules as one, so warnings are
+not fatal in a coverage build. The plain builds of ``make test`` and ``make lint`` judge them.
+
+Every testbench calls ``kn_coverage_write`` (``dv/common/kn_coverage.h``) before it deletes its
+model, because the counters live inside the model. The call writes one data file into the
+folder named by ``KN_COVERAGE_DIR``, named after the process and a count, since the system test
+runs each case in a process of its own. A build without counters skips the call.
+
+``dv/coverage/kn_coverage.py`` then merges the data files with ``verilator_coverage --write``,
+annotates the sources with ``verilator_coverage --annotate``, and reads the merged file into the
+report. It takes the list of RTL files from ``rtl/kn_top.f`` and the units from the folder and
+module names, so a file that is added or split needs no change here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target or file
+     - What it holds
+   * - ``make coverage``
+     - The tests with counters, then the report. A failing test fails the target after the
+       report, because its counts are incomplete.
+   * - ``make coverage-report``
+     - The report again from the data of the last run, for example after an edit of the
+       known gaps
+   * - ``build/coverage/report.txt``
+     - The unit table, the test plan rows and every cover point, as printed by the target
+   * - ``build/coverage/uncovered.txt``
+     - Every point that no test reaches, one per line, as ``file:line: kind comment``
+   * - ``build/coverage/annotate/``
+     - Each source with the count of every point (``verilator_coverage --annotate-points``)
+   * - ``build/coverage/merged.dat``
+     - The merged counts, readable with ``verilator_coverage``
+
+Lines and branches
+------------------
+
+Both figures count Verilator's coverage points, not source lines, and the annotated sources
+show which points each line carries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Points counted
+   * - Lines
+     - Every point of Verilator's type ``line``. Each is a block of statements that runs as one:
+       the body of an ``always`` block or of a function (comment ``block``), and the body of
+       each ``case`` item and ``else if`` arm (``case``, ``elsif``). A few ``if`` and ``else``
+       arms inside functions are of this type too.
+   * - Branches
+     - Every arm of a decision: the points of type ``branch`` (the ``if`` and ``else`` arms of
+       each ``if``, and the two arms of each ``?:``), and the line points of ``case`` items,
+       ``else if`` arms and ``if`` and ``else`` arms. An ``if`` without an ``else`` still has
+       its ``else`` point, which counts the cycles in which the condition was false.
+
+A point is covered when any instance of its module, under any parameter set, in any test,
+reached it at least once. Continuous assignments carry no point, so a file of nothing but
+continuous assignments has no data. Such a file is listed in the exclusions with that reason,
+and every other file of ``rtl/kn_top.f`` must have data.
+
+The report has one row for each unit and a total. A unit is named by the module prefix of its
+files (``kn_pbuf_cells.v`` belongs to ``pbuf``, ``kn_flk_wbuf.v`` to ``flk``). ``kn_top.v`` has
+the row ``top``, the files under ``rtl/common`` the row ``common``, and functions in the shared
+include files the row ``include``. Points in the bound checkers and testbench files are not RTL
+and are not counted.
+
+Exclusions and known gaps
+-------------------------
+
+``dv/coverage/exclusions.tsv`` removes points that no legal input can reach, or that exist only
+for an assertion. Each line gives the file, a piece of text that marks the excluded line and the
+reason. Every point on a marked line leaves the figures, and an exclusion that marks no point
+fails the target, so the list cannot outlive its lines. Gaps that tests can close are never
+excluded.
+
+``dv/coverage/known_gaps.tsv`` lists what is known to fall short, one line each with its kind,
+its name, the measured figure and the reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Name
+     - Meaning
+   * - ``unit``
+     - A unit row or ``total``
+     - The row is below 90% of lines or branches
+   * - ``point``
+     - A cover point, as ``checker.label``
+     - No test hits the point
+   * - ``row``
+     - A test plan row, as ``plan:case``
+     - The row has no cover point yet
+
+A listed gap that a run closes fails the target, as a listed case that passes fails its test,
+so the list stays current.
+
+Cover points
+------------
+
+Each case table of the test plans has a ``Cover point`` column. A cover point is a labelled
+``cover property`` in a bound checker under ``dv/sva``, named as the checker module and the
+label (``kn_rx_chk.c_alloc_refused``). Verilator counts it with ``--coverage-user``, and it is
+hit when its property held in at least one cycle of any test. The column reads ``none yet`` for
+a row without a point, and such a row must be listed as a known gap of kind ``row``. The report
+lists every row and every point with its count. Cover points that no row names are listed as
+well.
+
+A point is counted over the whole ``make test`` set, not over the case in whose row it stands.
+It shows that the situation of the row was reached somewhere, and the case's own checks show
+that it was handled.

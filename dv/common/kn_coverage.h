@@ -7,7 +7,6 @@
 #include <unistd.h>
 
 #include <climits>
-#include <cstdio>
 #include <cstdlib>
 #include <string>
 
@@ -17,7 +16,8 @@
 // Write the coverage counters of every model in a context to a file of its own. Call it before
 // the models are deleted, because the counters live inside them. A build without coverage does
 // nothing here. The file goes into KN_COVERAGE_DIR and is named after the program, the process
-// and a count, because the system test runs each case in a process of its own.
+// and a count, because the system test runs each case in a process of its own. Nothing is
+// printed, so that the bench's last line stays its summary.
 inline void kn_coverage_write(VerilatedContext *context) {
 #if VM_COVERAGE
   static unsigned written = 0;
@@ -30,7 +30,6 @@ inline void kn_coverage_write(VerilatedContext *context) {
   const std::string name = std::string(folder) + "/" + base + "-" + std::to_string(getpid()) + "-" +
                            std::to_string(written++) + ".dat";
   context->coveragep()->write(name);
-  std::printf("coverage: counters written to %s\n", name.c_str());
 
   // Forget the written points, because a bench that builds its next model in the same context
   // would otherwise write this model's counters again after it is deleted

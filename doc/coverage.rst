@@ -73,9 +73,12 @@ show which points each line carries.
        its ``else`` point, which counts the cycles in which the condition was false.
 
 A point is covered when any instance of its module, under any parameter set, in any test,
-reached it at least once. Continuous assignments carry no point, so a file of nothing but
-continuous assignments has no data. Such a file is listed in the exclusions with that reason,
-and every other file of ``rtl/kn_top.f`` must have data.
+reached it at least once. A continuous assignment carries no line point, and the conditional
+operator of one carries its two branch points only where Verilator keeps it as a conditional,
+so a file of nothing but continuous assignments can have no data. Such a file is listed in the
+exclusions with that reason, and every other file of ``rtl/kn_top.f`` must have data. Note that
+the many continuous assignments of the RTL are measured only through their conditional
+operators, and a plain assignment is never seen by these figures.
 
 The report has one row for each unit and a total. A unit is named by the module prefix of its
 files (``kn_pbuf_cells.v`` belongs to ``pbuf``, ``kn_flk_wbuf.v`` to ``flk``). ``kn_top.v`` has
@@ -89,8 +92,21 @@ Exclusions and known gaps
 ``dv/coverage/exclusions.tsv`` removes points that no legal input can reach, or that exist only
 for an assertion. Each line gives the file, a piece of text that marks the excluded line and the
 reason. Every point on a marked line leaves the figures, and an exclusion that marks no point
-fails the target, so the list cannot outlive its lines. Gaps that tests can close are never
-excluded.
+fails the target, so the list cannot outlive its lines. Two texts have a meaning of their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Text
+     - Meaning
+   * - ``(whole file)``
+     - Every point of the file leaves the figures, for example a file of constant functions
+       that Verilator evaluates at elaboration, whose points can never count
+   * - ``(no points)``
+     - The file has no point because it holds only continuous assignments. The report fails
+       if the file has points, or an ``always`` block, a function or a task.
+
+Gaps that tests can close are never excluded.
 
 ``dv/coverage/known_gaps.tsv`` lists what is known to fall short, one line each with its kind,
 its name, the measured figure and the reason:

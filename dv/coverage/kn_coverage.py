@@ -12,6 +12,10 @@ import sys
 THRESHOLD = 90.0
 RTL_TYPES = ("line", "branch")
 
+# Exclusion texts that stand for every point of a file, and for a file without points
+WHOLE_FILE = "(whole file)"
+NO_POINTS = "(no points)"
+
 # Line points that Verilator gives to the arms of a decision, counted as branches as well
 ARM_COMMENTS = ("case", "elsif", "if", "else")
 NO_POINT = "none yet"
@@ -53,6 +57,14 @@ def unit_of(path, rtl_dir, prefixes):
     parts = stem.split("_")
     prefix = parts[1] if len(parts) > 1 and parts[0] == "kn" else stem
     return prefix if prefix in prefixes else folder
+
+
+def has_statements(path):
+    """Tell whether a file has an always block, a function or a task outside its comments, any
+    of which gives Verilator coverage points."""
+    with open(path) as handle:
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", handle.read(), flags=re.S)
+    return re.search(r"\b(always|always_ff|always_comb|function|task)\b", text) is not None
 
 
 def read_points(merged):
@@ -194,11 +206,26 @@ def main():
         key = (path, int(point.get("l", 0)), point.get("n", ""), kind, point.get("o", ""))
         rtl_points[key] = max(rtl_points.get(key, 0), point["count"])
 
-    # Drop excluded points, each exclusion naming a file and the text of its line
+    # Drop excluded points, each exclusion naming a file and the text of its line, the whole
+    # file, or a file that carries no point at all
     sources = {}
     excluded = set()
+    pointless = set()
     for path, text, reason, number in read_tsv(args.exclusions, 3):
         path = os.path.normpath(path)
+        if text in (WHOLE_FILE, NO_POINTS):
+            keys = [key for key in rtl_points if key[0] == path]
+            if text == NO_POINTS and keys:
+                errors.append(f"exclusion line {number}: {path} has {len(keys)} points")
+            elif text == NO_POINTS and has_statements(path):
+                errors.append(f"exclusion line {number}: {path} has procedural code, so it must "
+                              "have points")
+            elif text == NO_POINTS:
+                pointless.add(path)
+            elif not keys:
+                errors.append(f"exclusion line {number}: {path} has no point to exclude")
+            excluded.update(keys)
+            continue
         if path not in sources:
             if not os.path.isfile(path):
                 errors.append(f"exclusion line {number}: {path} does not exist")
@@ -237,7 +264,7 @@ def main():
         if not count:
             missed[path].append((line, kind, comment))
     for path in listed:
-        if path not in per_file:
+        if path not in per_file and path not in pointless:
             errors.append(f"{path} is in {args.top_list} but has no coverage data")
     per_unit = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "files": 0})
     for path in listed:

@@ -144,3 +144,35 @@ well.
 A point is counted over the whole ``make test`` set, not over the case in whose row it stands.
 It shows that the situation of the row was reached somewhere, and the case's own checks show
 that it was handled.
+
+Cost
+----
+
+A coverage run builds and runs every test once more, so ``make test coverage`` does the work of
+``make test`` about twice. The models with counters take longer to compile, mostly in the
+construction code that registers every point, and run somewhat slower. The figures below were
+taken on a machine shared with other builds (load average about 30 on 8 cores), so the wall
+times are long and only the ratios are worth carrying over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Plain build
+     - With counters
+   * - ``test-mtr`` build, processor time
+     - 32.3 s
+     - 42.5 s
+   * - ``test-mtr`` run, processor time
+     - 2.1 s
+     - 2.5 s
+   * - ``test-sys`` case ``fwd_clean``, processor time
+     - 9.8 s and 11.4 s
+     - 13.6 s
+   * - ``test-sys`` case ``fw_tcp``, processor time
+     - 7.6 s and 9.8 s
+     - 12.1 s twice
+   * - ``test-sys`` build, wall time at ``-j2``
+     - 11.8 minutes
+     - 44.5 minutes, with some objects taken from the compiler cache of an interrupted run.
+       The one file of construction code of ``kn_top`` took about 40 minutes of it.

@@ -266,16 +266,17 @@ def main():
     for path in listed:
         if path not in per_file and path not in pointless:
             errors.append(f"{path} is in {args.top_list} but has no coverage data")
-    per_unit = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "files": 0})
+    per_unit = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "files": 0,
+                                                "files_listed": []})
     for path in listed:
-        per_unit[unit_of(path, rtl_dir, prefixes)]
+        per_unit[unit_of(path, rtl_dir, prefixes)]["files_listed"].append(path)
     for path, figures in per_file.items():
         unit = unit_of(path, rtl_dir, prefixes)
         per_unit[unit]["files"] += 1
         for kind in RTL_TYPES:
             for column in (0, 1):
                 per_unit[unit][kind][column] += figures[kind][column]
-    total = {"line": [0, 0], "branch": [0, 0], "files": len(per_file)}
+    total = {"line": [0, 0], "branch": [0, 0], "files": len(per_file), "files_listed": []}
     for figures in per_unit.values():
         for kind in RTL_TYPES:
             for column in (0, 1):
@@ -310,7 +311,10 @@ def main():
         gap = gaps.get(("unit", name))
         if gap:
             used.add(("unit", name))
-        if not figures["line"][1] + figures["branch"][1]:
+        no_points = figures["files_listed"] and all(path in pointless for path in figures["files_listed"])
+        if not figures["line"][1] + figures["branch"][1] and no_points:
+            verdict = "no points, every file listed as continuous assignments only"
+        elif not figures["line"][1] + figures["branch"][1]:
             verdict = "FAIL, no coverage data"
             errors.append(f"unit {name} has no coverage data")
         elif short and gap:

@@ -145,6 +145,109 @@ A point is counted over the whole ``make test`` set, not over the case in whose 
 It shows that the situation of the row was reached somewhere, and the case's own checks show
 that it was handled.
 
+Results
+-------
+
+The figures come from one run of ``make coverage`` at ``-j2``, in which all 27 tests passed in
+4,200 s (70 minutes) on the shared machine described below, and from ``make coverage-report`` on
+the data of that run after ``kn_top.v`` was listed as a file without points (the run's own
+report failed on that file alone). Every unit is above 90% of its lines
+and branches, so no unit is listed as a known gap. ``kn_top.v`` holds only instances and
+continuous assignments, so its row ``top`` has no point. The 34 points that no test reaches are
+in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp_dispatch.v``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Cover points hit
+   * - ``age``
+     - 100.0% (21 of 21)
+     - 100.0% (54 of 54)
+     - 7 of 7
+   * - ``cluster``
+     - 100.0% (23 of 23)
+     - 100.0% (54 of 54)
+     - 0 of 0
+   * - ``common``
+     - 100.0% (28 of 28)
+     - 100.0% (58 of 58)
+     - 0 of 0
+   * - ``csr``
+     - 99.2% (122 of 123)
+     - 99.3% (266 of 268)
+     - 0 of 0
+   * - ``dsp``
+     - 98.5% (129 of 131)
+     - 97.7% (385 of 394)
+     - 1 of 1
+   * - ``eng``
+     - 99.2% (130 of 131)
+     - 98.5% (259 of 263)
+     - 2 of 2
+   * - ``err``
+     - 100.0% (11 of 11)
+     - 100.0% (17 of 17)
+     - 1 of 1
+   * - ``fex``
+     - 96.9% (127 of 131)
+     - 99.2% (252 of 254)
+     - 2 of 2
+   * - ``flk``
+     - 100.0% (120 of 120)
+     - 99.2% (258 of 260)
+     - 1 of 1
+   * - ``fmo``
+     - 100.0% (53 of 53)
+     - 100.0% (128 of 128)
+     - 1 of 1
+   * - ``fsc``
+     - 98.5% (128 of 130)
+     - 97.5% (357 of 366)
+     - 2 of 2
+   * - ``hif``
+     - 100.0% (5 of 5)
+     - 100.0% (9 of 9)
+     - 0 of 0
+   * - ``mtr``
+     - 100.0% (73 of 73)
+     - 100.0% (110 of 110)
+     - 3 of 3
+   * - ``ord``
+     - 100.0% (3 of 3)
+     - 100.0% (10 of 10)
+     - 0 of 0
+   * - ``pbuf``
+     - 100.0% (48 of 48)
+     - 99.5% (194 of 195)
+     - 4 of 4
+   * - ``rx``
+     - 100.0% (28 of 28)
+     - 98.4% (127 of 129)
+     - 5 of 5
+   * - ``tx``
+     - 100.0% (17 of 17)
+     - 100.0% (70 of 70)
+     - 2 of 2
+   * - Total
+     - 99.1% (1,066 of 1,076)
+     - 98.8% (2,608 of 2,639)
+     - 31 of 31
+
+The exclusions remove 140 points, all in the two headers of constant functions, and 14 files
+have no point because they hold only continuous assignments (13 SECDED encoders, decoders and
+their wiring, and ``kn_top.v``). Of the 191 rows of the test plans, 21 name a cover point, and
+all 24 points they name were hit. The other 170 rows are listed as known gaps: 7 test the
+reference models alone, 8 run outside ``make test``, and 155 have no cover point written yet.
+The bound checkers hold 31 cover points, and every one was hit.
+
+These figures are high because most decisions of the RTL are continuous assignments, which the
+figures see only through their conditional operators, and because the points are counted per
+block and arm rather than per expression. They show that every ``always`` block and every arm
+of its decisions ran, not that every term of the data path was exercised.
+
 Cost
 ----
 

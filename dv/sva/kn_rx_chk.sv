@@ -132,7 +132,9 @@ module kn_rx_chk #(
 
   // Frame at the end of initialization
   c_beat_at_init_done :
-  cover property (@(posedge clk) disable iff (!rst_n) rx_init_done && !$past(rx_init_done) && s_mac_tvalid);
+  cover property (@(posedge clk) disable iff (!rst_n) rx_init_done && !$past(
+      rx_init_done
+  ) && s_mac_tvalid);
 
 endmodule
 

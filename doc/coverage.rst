@@ -22,8 +22,8 @@ not fatal in a coverage build. The plain builds of ``make test`` and ``make lint
 
 Every testbench calls ``kn_coverage_write`` (``dv/common/kn_coverage.h``) before it deletes its
 model, because the counters live inside the model. The call writes one data file into the
-folder named by ``KN_COVERAGE_DIR``, named after the process and a count, since the system test
-runs each case in a process of its own. A build without counters skips the call.
+folder named by ``KN_COVERAGE_DIR``, named after the program, the process and a count, since
+the system test runs each case in a process of its own. A build without counters skips the call.
 
 ``dv/coverage/kn_coverage.py`` then merges the data files with ``verilator_coverage --write``,
 annotates the sources with ``verilator_coverage --annotate``, and reads the merged file into the
@@ -63,13 +63,13 @@ show which points each line carries.
      - Points counted
    * - Lines
      - Every point of Verilator's type ``line``. Each is a block of statements that runs as one:
-       the body of an ``always`` block or of a function (comment ``block``), and the body of
-       each ``case`` item and ``else if`` arm (``case``, ``elsif``). A few ``if`` and ``else``
-       arms inside functions are of this type too.
+       the body of an ``always`` block or of a function (comment ``block``), the body of each
+       ``case`` item (``case``), and each arm of an ``if`` and ``else if`` chain other than its
+       last ``if`` and ``else`` (``elsif``). A few ``if`` and ``else`` arms are of this type too.
    * - Branches
      - Every arm of a decision: the points of type ``branch`` (the ``if`` and ``else`` arms of
-       each ``if``, and the two arms of each ``?:``), and the line points of ``case`` items,
-       ``else if`` arms and ``if`` and ``else`` arms. An ``if`` without an ``else`` still has
+       each ``if``, and the two arms of each ``?:``), and the line points of type ``case``,
+       ``elsif``, ``if`` and ``else``. An ``if`` without an ``else`` still has
        its ``else`` point, which counts the cycles in which the condition was false.
 
 A point is covered when any instance of its module, under any parameter set, in any test,
@@ -124,8 +124,9 @@ its name, the measured figure and the reason:
      - A cover point, as ``checker.label``
      - No test hits the point
    * - ``row``
-     - A test plan row, as ``plan:case``
-     - The row has no cover point yet
+     - A test plan row, as ``plan:case``, or ``plan:target:case`` when the title of the row's
+       table names its test target (``be_testplan:test-mtr:color_modes``)
+     - The row has no cover point
 
 A listed gap that a run closes fails the target, as a listed case that passes fails its test,
 so the list stays current.

@@ -1,0 +1,282 @@
+Coverage
+========
+
+``make coverage`` measures how much of the RTL the tests of ``make test`` reach. It builds every
+testbench model once more with Verilator's line and user counters (``--coverage-line
+--coverage-user``), runs the whole ``make test`` set on those models, and merges the counts of
+all runs. Unit tests and the system test count together, so a line that only the system test
+reaches is covered. The target fails when the RTL as a whole or any unit is below 90% of its
+lines or of its branches, when a file of ``rtl/kn_top.f`` has no coverage data, or when a cover
+point that a test plan names is never hit. A shortfall listed as a known gap is reported without
+failing the target.
+
+How a run works
+---------------
+
+The models with counters are built in ``build/coverage``, a tree of their own, because make
+cannot tell a model built with counters from one built without, and a plain model left in
+``build`` would then be run without counts. Setting ``KN_COVERAGE=1`` on any make command adds
+the counter options to every Verilator testbench build of that command. The counters also make
+Verilator report ``UNOPTFLAT`` on logic that the plain build schedules as one, so warnings are
+not fatal in a coverage build. The plain builds of ``make test`` and ``make lint`` judge them.
+
+Every testbench calls ``kn_coverage_write`` (``dv/common/kn_coverage.h``) before it deletes its
+model, because the counters live inside the model. The call writes one data file into the
+folder named by ``KN_COVERAGE_DIR``, named after the program, the process and a count, since
+the system test runs each case in a process of its own. A build without counters skips the call.
+
+``dv/coverage/kn_coverage.py`` then merges the data files with ``verilator_coverage --write``,
+annotates the sources with ``verilator_coverage --annotate``, and reads the merged file into the
+report. It takes the list of RTL files from ``rtl/kn_top.f`` and the units from the folder and
+module names, so a file that is added or split needs no change here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target or file
+     - What it holds
+   * - ``make coverage``
+     - The tests with counters, then the report. A failing test fails the target after the
+       report, because its counts are incomplete.
+   * - ``make coverage-report``
+     - The report again from the data of the last run, for example after an edit of the
+       known gaps
+   * - ``build/coverage/report.txt``
+     - The unit table, the test plan rows and every cover point, as printed by the target
+   * - ``build/coverage/uncovered.txt``
+     - Every point that no test reaches, one per line, as ``file:line: kind comment``
+   * - ``build/coverage/annotate/``
+     - Each source with the count of every point (``verilator_coverage --annotate-points``)
+   * - ``build/coverage/merged.dat``
+     - The merged counts, readable with ``verilator_coverage``
+
+Lines and branches
+------------------
+
+Both figures count Verilator's coverage points, not source lines, and the annotated sources
+show which points each line carries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Points counted
+   * - Lines
+     - Every point of Verilator's type ``line``. Each is a block of statements that runs as one:
+       the body of an ``always`` block or of a function (comment ``block``), the body of each
+       ``case`` item (``case``), and each arm of an ``if`` and ``else if`` chain other than its
+       last ``if`` and ``else`` (``elsif``). A few ``if`` and ``else`` arms are of this type too.
+   * - Branches
+     - Every arm of a decision: the points of type ``branch`` (the ``if`` and ``else`` arms of
+       each ``if``, and the two arms of each ``?:``), and the line points of type ``case``,
+       ``elsif``, ``if`` and ``else``. An ``if`` without an ``else`` still has
+       its ``else`` point, which counts the cycles in which the condition was false.
+
+A point is covered when any instance of its module, under any parameter set, in any test,
+reached it at least once. A continuous assignment carries no line point, and the conditional
+operator of one carries its two branch points only where Verilator keeps it as a conditional,
+so a file of nothing but continuous assignments can have no data. Such a file is listed in the
+exclusions with that reason, and every other file of ``rtl/kn_top.f`` must have data. Note that
+the many continuous assignments of the RTL are measured only through their conditional
+operators, and a plain assignment is never seen by these figures.
+
+The report has one row for each unit and a total. A unit is named by the module prefix of its
+files (``kn_pbuf_cells.v`` belongs to ``pbuf``, ``kn_flk_wbuf.v`` to ``flk``). ``kn_top.v`` has
+the row ``top``, the files under ``rtl/common`` the row ``common``, and functions in the shared
+include files the row ``include``. Points in the bound checkers and testbench files are not RTL
+and are not counted.
+
+Exclusions and known gaps
+-------------------------
+
+``dv/coverage/exclusions.tsv`` removes points that no legal input can reach, or that exist only
+for an assertion. Each line gives the file, a piece of text that marks the excluded line and the
+reason. Every point on a marked line leaves the figures, and an exclusion that marks no point
+fails the target, so the list cannot outlive its lines. Two texts have a meaning of their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Text
+     - Meaning
+   * - ``(whole file)``
+     - Every point of the file leaves the figures, for example a file of constant functions
+       that Verilator evaluates at elaboration, whose points can never count
+   * - ``(no points)``
+     - The file has no point because it holds only continuous assignments. The report fails
+       if the file has points, or an ``always`` block, a function or a task.
+
+Gaps that tests can close are never excluded.
+
+``dv/coverage/known_gaps.tsv`` lists what is known to fall short, one line each with its kind,
+its name, the measured figure and the reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Name
+     - Meaning
+   * - ``unit``
+     - A unit row or ``total``
+     - The row is below 90% of lines or branches
+   * - ``point``
+     - A cover point, as ``checker.label``
+     - No test hits the point
+   * - ``row``
+     - A test plan row, as ``plan:case``, or ``plan:target:case`` when the title of the row's
+       table names its test target (``be_testplan:test-mtr:color_modes``)
+     - The row has no cover point
+
+A listed gap that a run closes fails the target, as a listed case that passes fails its test,
+so the list stays current.
+
+Cover points
+------------
+
+Each case table of the test plans has a ``Cover point`` column. A cover point is a labelled
+``cover property`` in a bound checker under ``dv/sva``, named as the checker module and the
+label (``kn_rx_chk.c_alloc_refused``). Verilator counts it with ``--coverage-user``, and it is
+hit when its property held in at least one cycle of any test. The column reads ``none yet`` for
+a row without a point, and such a row must be listed as a known gap of kind ``row``. The report
+lists every row and every point with its count. Cover points that no row names are listed as
+well.
+
+A point is counted over the whole ``make test`` set, not over the case in whose row it stands.
+It shows that the situation of the row was reached somewhere, and the case's own checks show
+that it was handled.
+
+Results
+-------
+
+The figures come from one run of ``make coverage`` at ``-j2``, in which all 27 tests passed in
+4,200 s (70 minutes) on the shared machine described below, and from ``make coverage-report`` on
+the data of that run after ``kn_top.v`` was listed as a file without points (the run's own
+report failed on that file alone). Every unit is above 90% of its lines
+and branches, so no unit is listed as a known gap. ``kn_top.v`` holds only instances and
+continuous assignments, so its row ``top`` has no point. The 34 points that no test reaches are
+in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp_dispatch.v``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Cover points hit
+   * - ``age``
+     - 100.0% (21 of 21)
+     - 100.0% (54 of 54)
+     - 7 of 7
+   * - ``cluster``
+     - 100.0% (23 of 23)
+     - 100.0% (54 of 54)
+     - 0 of 0
+   * - ``common``
+     - 100.0% (28 of 28)
+     - 100.0% (58 of 58)
+     - 0 of 0
+   * - ``csr``
+     - 99.2% (122 of 123)
+     - 99.3% (266 of 268)
+     - 0 of 0
+   * - ``dsp``
+     - 98.5% (129 of 131)
+     - 97.7% (385 of 394)
+     - 1 of 1
+   * - ``eng``
+     - 99.2% (130 of 131)
+     - 98.5% (259 of 263)
+     - 2 of 2
+   * - ``err``
+     - 100.0% (11 of 11)
+     - 100.0% (17 of 17)
+     - 1 of 1
+   * - ``fex``
+     - 96.9% (127 of 131)
+     - 99.2% (252 of 254)
+     - 2 of 2
+   * - ``flk``
+     - 100.0% (120 of 120)
+     - 99.2% (258 of 260)
+     - 1 of 1
+   * - ``fmo``
+     - 100.0% (53 of 53)
+     - 100.0% (128 of 128)
+     - 1 of 1
+   * - ``fsc``
+     - 98.5% (128 of 130)
+     - 97.5% (357 of 366)
+     - 2 of 2
+   * - ``hif``
+     - 100.0% (5 of 5)
+     - 100.0% (9 of 9)
+     - 0 of 0
+   * - ``mtr``
+     - 100.0% (73 of 73)
+     - 100.0% (110 of 110)
+     - 3 of 3
+   * - ``ord``
+     - 100.0% (3 of 3)
+     - 100.0% (10 of 10)
+     - 0 of 0
+   * - ``pbuf``
+     - 100.0% (48 of 48)
+     - 99.5% (194 of 195)
+     - 4 of 4
+   * - ``rx``
+     - 100.0% (28 of 28)
+     - 98.4% (127 of 129)
+     - 5 of 5
+   * - ``tx``
+     - 100.0% (17 of 17)
+     - 100.0% (70 of 70)
+     - 2 of 2
+   * - Total
+     - 99.1% (1,066 of 1,076)
+     - 98.8% (2,608 of 2,639)
+     - 31 of 31
+
+The exclusions remove 140 points, all in the two headers of constant functions, and 14 files
+have no point because they hold only continuous assignments (13 SECDED encoders, decoders and
+their wiring, and ``kn_top.v``). Of the 191 rows of the test plans, 21 name a cover point, and
+all 24 points they name were hit. The other 170 rows are listed as known gaps: 7 test the
+reference models alone, 8 run outside ``make test``, and 155 have no cover point written yet.
+The bound checkers hold 31 cover points, and every one was hit.
+
+These figures are high because most decisions of the RTL are continuous assignments, which the
+figures see only through their conditional operators, and because the points are counted per
+block and arm rather than per expression. They show that every ``always`` block and every arm
+of its decisions ran, not that every term of the data path was exercised.
+
+Cost
+----
+
+A coverage run builds and runs every test once more, so ``make test coverage`` does the work of
+``make test`` about twice. The models with counters take longer to compile, mostly in the
+construction code that registers every point, and run somewhat slower. The figures below were
+taken on a machine shared with other builds (load average about 30 on 8 cores), so the wall
+times are long and only the ratios are worth carrying over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Plain build
+     - With counters
+   * - ``test-mtr`` build, processor time
+     - 32.3 s
+     - 42.5 s
+   * - ``test-mtr`` run, processor time
+     - 2.1 s
+     - 2.5 s
+   * - ``test-sys`` case ``fwd_clean``, processor time
+     - 9.8 s and 11.4 s
+     - 13.6 s
+   * - ``test-sys`` case ``fw_tcp``, processor time
+     - 7.6 s and 9.8 s
+     - 12.1 s twice
+   * - ``test-sys`` build, wall time at ``-j2``
+     - 11.8 minutes
+     - 44.5 minutes, with some objects taken from the compiler cache of an interrupted run.
+       The one file of construction code of ``kn_top`` took about 40 minutes of it.

@@ -38,6 +38,7 @@ dsp/kn_dsp_retire.v
 dsp/kn_dsp_dispatch.v
 dsp/kn_dsp_partner.v
 dsp/kn_dsp_age.v
+dsp/kn_dsp_pick.v
 dsp/kn_dsp_pool.v
 dsp/kn_dsp_insert.v
 dsp/kn_dsp.v

@@ -526,7 +526,6 @@ module kn_top (
   wire [KN_LINE_W-1:0] fsc_dsp_line;
   wire [ENTRY_W:0] fsc_dsp_entry;
 
-  wire [ENTRY_W-1:0] fsc_dsp_index;
   wire dsp_cl_valid;
   wire [KN_THREAD_W-1:0] dsp_cl_thread;
   wire dsp_cl_beat;
@@ -619,7 +618,6 @@ module kn_top (
       .fsc_dsp_status     (fsc_dsp_status),
       .fsc_dsp_line       (fsc_dsp_line),
       .fsc_dsp_entry      (fsc_dsp_entry),
-      .fsc_dsp_index      (fsc_dsp_index),
       .dsp_cl_valid       (dsp_cl_valid),
       .dsp_cl_thread      (dsp_cl_thread),
       .dsp_cl_beat        (dsp_cl_beat),
@@ -733,7 +731,6 @@ module kn_top (
       .fsc_dsp_status      (fsc_dsp_status),
       .fsc_dsp_line        (fsc_dsp_line),
       .fsc_dsp_entry       (fsc_dsp_entry),
-      .fsc_dsp_index       (fsc_dsp_index),
       .fsc_flk_miss_valid  (fsc_flk_miss_valid),
       .fsc_flk_miss_ready  (fsc_flk_miss_ready),
       .fsc_flk_miss_ctx    (fsc_flk_miss_ctx),

@@ -380,13 +380,13 @@ void case_scrub_poisons(FsBench &bench) {
 
 
 // Ports of the cache seen by the cases below: commands with their key and sequence number,
-// answers with their entry index, miss requests and log entries
+// answers with their entry field, miss requests and log entries
 struct CachePorts {
   struct Answer {
     unsigned op = 0;
     unsigned ctx = 0;
     unsigned status = 0;
-    uint32_t index = 0;
+    uint32_t entry = 0;
     Key key{};
   };
   struct Miss {
@@ -423,7 +423,7 @@ struct CachePorts {
         answer.op = top->fsc_ans_op;
         answer.ctx = top->fsc_ans_ctx;
         answer.status = top->fsc_ans_status;
-        answer.index = top->fsc_ans_index;
+        answer.entry = top->fsc_ans_entry;
         answer.key = ctx_key[answer.ctx];
         answers.push_back(answer);
       }
@@ -433,8 +433,8 @@ struct CachePorts {
   }
 };
 
-// Entry index with every lookup answer of a line and every retire outcome of an existing
-// entry, zero with every other answer, and each miss request with its packet's sequence number
+// Valid entry index with every lookup answer of a line and every retire outcome of an existing
+// entry, and each miss request with its packet's sequence number
 void case_entry_index_seq(FsBench &bench) {
   bench.start(cache_config());
   CachePorts ports;
@@ -472,16 +472,13 @@ void case_entry_index_seq(FsBench &bench) {
     const bool carries = (answer.op == 0 && (answer.status == kHit || answer.status == kNew || answer.status == kPoisoned)) ||
                          (answer.op == 1 && answer.status == kHit);
     auto hash = hashes.find(answer.key);
-    if (!carries || hash == hashes.end()) {
-      bench.expect(answer.index == 0, "answer " + std::string(status_name(answer.status)) + " to context " +
-                                          std::to_string(answer.ctx) + " carries index " +
-                                          std::to_string(answer.index) + ", expected zero");
-      continue;
-    }
+    if (!carries || hash == hashes.end()) continue;
     const int entry = entry_of(bench, answer.key, hash->second);
-    bench.expect(entry >= 0 && answer.index == uint32_t(entry),
-                 "answer to context " + std::to_string(answer.ctx) + " carries index " + std::to_string(answer.index) +
-                     ", the flow's entry is " + std::to_string(entry));
+    const bool valid = (answer.entry >> 22) & 1;
+    const uint32_t index = answer.entry & ((1u << 22) - 1);
+    bench.expect(entry >= 0 && valid && index == uint32_t(entry),
+                 "answer to context " + std::to_string(answer.ctx) + " carries entry " + (valid ? "" : "(not valid) ") +
+                     std::to_string(index) + ", the flow's entry is " + std::to_string(entry));
     indexed++;
     outcomes += answer.op == 1;
   }

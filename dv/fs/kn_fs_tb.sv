@@ -151,7 +151,7 @@ module kn_fs_tb (
     output wire [1:0] fsc_ans_op,
     output wire [7:0] fsc_ans_ctx,
     output wire [3:0] fsc_ans_status,
-    output wire [21:0] fsc_ans_index,
+    output wire [22:0] fsc_ans_entry,
     output wire fsc_miss_taken,
     output wire [7:0] fsc_miss_ctx,
     output wire [8:0] fsc_miss_seq,
@@ -217,8 +217,7 @@ module kn_fs_tb (
   wire [31:0] ev_flk_addr;
   wire [31:0] ev_flk_syndrome;
 
-  // Partner commands, sequence numbers and the entry index between the dispatcher and the cache
-  wire [ENTRY_W-1:0] fsc_dsp_index;
+  // Partner commands and sequence numbers between the dispatcher and the cache
   wire [31:0] ev_dsp_syndrome;
   assign dsp_fsc_op_seen = dsp_fsc_op;
   assign dsp_fsc_ctx_seen = dsp_fsc_ctx;
@@ -227,7 +226,6 @@ module kn_fs_tb (
       .clk(clk),
       .dsp_fsc_entry(dsp_fsc_entry),
       .fsc_dsp_entry(fsc_dsp_entry),
-      .fsc_dsp_index(fsc_dsp_index),
       .dsp_fsc_partner(dsp_fsc_partner),
       .dsp_fsc_seq(dsp_fsc_seq),
       .cfg_seed(cfg_seed),
@@ -326,7 +324,7 @@ module kn_fs_tb (
   assign fsc_ans_op = fsc_dsp_op;
   assign fsc_ans_ctx = fsc_dsp_ctx;
   assign fsc_ans_status = fsc_dsp_status;
-  assign fsc_ans_index = fsc_dsp_index;
+  assign fsc_ans_entry = fsc_dsp_entry;
   assign fsc_miss_taken = fsc_flk_miss_valid && fsc_flk_miss_ready;
   assign fsc_miss_ctx = fsc_flk_miss_ctx;
   assign fsc_miss_seq = fsc_flk_miss_seq;
@@ -357,7 +355,6 @@ module kn_fs_tb (
       .fsc_dsp_status(fsc_dsp_status),
       .fsc_dsp_line(fsc_dsp_line),
       .fsc_dsp_entry(fsc_dsp_entry),
-      .fsc_dsp_index(fsc_dsp_index),
       .fsc_flk_miss_valid(fsc_flk_miss_valid),
       .fsc_flk_miss_ready(fsc_flk_miss_ready),
       .fsc_flk_miss_ctx(fsc_flk_miss_ctx),

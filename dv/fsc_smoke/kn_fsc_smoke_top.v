@@ -24,7 +24,6 @@ module kn_fsc_smoke_top (
     fsc_dsp_status,
     fsc_dsp_line,
     fsc_dsp_entry,
-    fsc_dsp_index,
     fsc_miss_taken,
     fsc_miss_ctx,
     fsc_miss_seq,
@@ -103,7 +102,6 @@ module kn_fsc_smoke_top (
   output wire [KN_STATUS_W-1:0] fsc_dsp_status;
   output wire [KN_LINE_W-1:0] fsc_dsp_line;
   output wire [FS_ENTRY_W:0] fsc_dsp_entry;
-  output wire [FS_ENTRY_W-1:0] fsc_dsp_index;
   output wire fsc_miss_taken;
   output wire [KN_CTX_W-1:0] fsc_miss_ctx;
   output wire [KN_SEQ_W-1:0] fsc_miss_seq;
@@ -217,7 +215,6 @@ module kn_fsc_smoke_top (
       .fsc_dsp_status(fsc_dsp_status),
       .fsc_dsp_line(fsc_dsp_line),
       .fsc_dsp_entry(fsc_dsp_entry),
-      .fsc_dsp_index(fsc_dsp_index),
       .fsc_flk_miss_valid(fsc_flk_miss_valid),
       .fsc_flk_miss_ready(fsc_flk_miss_ready),
       .fsc_flk_miss_ctx(fsc_flk_miss_ctx),

@@ -287,7 +287,7 @@ std::vector<StormContext> storm_pool;
 std::vector<Flow> storm_flows;
 int storm_answers = 0;
 
-void storm_answer(int op, int ctx, int status, const Line& line, uint32_t index) {
+void storm_answer(int op, int ctx, int status, const Line& line, uint32_t entry) {
   if (op != 0 || ctx >= (int)storm_pool.size() || !storm_pool[ctx].busy) {
     check(false, "storm answer for a busy context", ctx, op, 0);
     return;
@@ -296,8 +296,8 @@ void storm_answer(int op, int ctx, int status, const Line& line, uint32_t index)
   check(status == HIT, "storm lookup found in DRAM", flow.id, status, HIT);
   check(std::memcmp(line.b, flow.key, 40) == 0 && std::memcmp(line.b + 48, flow.state, 16) == 0,
         "storm line matches DRAM", flow.id, line.b[48], flow.state[0]);
-  check(index == flow.entry, "storm answer carries the entry index where the flow was placed", flow.id, (int)index,
-        (int)flow.entry);
+  check((entry >> 22 & 1) && (entry & kEntryMask) == flow.entry,
+        "storm answer carries the entry index where the flow was placed", flow.id, (int)entry, (int)flow.entry);
   check(((line.b[40] >> 5) & 1) == flow.reply, "storm line keeps the reply marker", flow.id, line.b[40], flow.reply);
   Command command = {};
   command.op = 1;
@@ -314,7 +314,7 @@ void storm_answer(int op, int ctx, int status, const Line& line, uint32_t index)
 
 void answer(int op, int ctx, int status, const Line& line, uint32_t entry) {
   if (storm) {
-    storm_answer(op, ctx, status, line, top->fsc_dsp_index);
+    storm_answer(op, ctx, status, line, entry);
     return;
   }
   if (ctx >= (int)flows.size()) {
@@ -376,13 +376,11 @@ void sample_answer() {
   Line line;
   get_bytes(top->fsc_dsp_line, line.b, 64);
 
-  // The index goes with line answers and with retire outcomes of an existing entry, and is zero otherwise
+  // Line answers and retire outcomes of an existing entry carry its index
   const int op = top->fsc_dsp_op;
   const int status = top->fsc_dsp_status;
   const uint32_t entry = top->fsc_dsp_entry;
   const bool indexed = (op == 0 && (status == HIT || status == NEW || status == POISONED)) || (op == 1 && status == HIT);
-  const uint32_t want = indexed && (entry >> 22 & 1) ? (entry & kEntryMask) : 0;
-  check(top->fsc_dsp_index == want, "entry index with the answer", top->fsc_dsp_ctx, top->fsc_dsp_index, want);
   check(!indexed || (entry >> 22 & 1), "an indexed answer has a valid entry", top->fsc_dsp_ctx, entry, 1 << 22);
   answer(op, top->fsc_dsp_ctx, status, line, entry);
 }

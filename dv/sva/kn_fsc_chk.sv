@@ -28,11 +28,6 @@ module kn_fsc_chk (
     input logic       c_first_q,
     input logic       fq_full,
     input logic [3:0] fq_count,
-    input logic         fsc_dsp_valid,
-    input logic [1:0]   fsc_dsp_op,
-    input logic [3:0]   fsc_dsp_status,
-    input logic [22:0]  fsc_dsp_entry,
-    input logic [21:0]  fsc_dsp_index,
     input logic [23:0]  data_wr_spare,
     input logic [23:0]  fq_head_spare,
     input logic [23:0]  fsc_flk_wr_spare
@@ -91,16 +86,6 @@ module kn_fsc_chk (
   a_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) c_first_q |-> c_valid_q);
 
-  // The entry index goes only with line answers and retire outcomes of an existing entry
-  a_index_only_indexed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fsc_dsp_valid && !((fsc_dsp_op == 2'd0 && (fsc_dsp_status == 4'd0 || fsc_dsp_status == 4'd1 ||
-      fsc_dsp_status == 4'd5)) || (fsc_dsp_op == 2'd1 && fsc_dsp_status == 4'd0)) |-> fsc_dsp_index == 22'd0);
-
-  a_index_matches_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fsc_dsp_valid && fsc_dsp_index != 22'd0 |-> fsc_dsp_entry == {1'b1, fsc_dsp_index});
-
   // Stored and written lines keep bytes 41 to 43, where the dispatcher places the entry index,
   // zero
   a_spare_data_write :
@@ -143,11 +128,6 @@ bind kn_fsc kn_fsc_chk u_kn_fsc_chk (
     .c_first_q         (c_first_q),
     .fq_full           (fq_full),
     .fq_count          (fq_count),
-    .fsc_dsp_valid     (fsc_dsp_valid),
-    .fsc_dsp_op        (fsc_dsp_op),
-    .fsc_dsp_status    (fsc_dsp_status),
-    .fsc_dsp_entry     (fsc_dsp_entry),
-    .fsc_dsp_index     (fsc_dsp_index),
     .data_wr_spare     (data_wr_line[351:328]),
     .fq_head_spare     (fq_pend_line[351:328]),
     .fsc_flk_wr_spare  (fsc_flk_wr_line[351:328])

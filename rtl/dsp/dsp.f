@@ -11,6 +11,7 @@ kn_dsp_retire.v
 kn_dsp_dispatch.v
 kn_dsp_partner.v
 kn_dsp_age.v
+kn_dsp_pick.v
 kn_dsp_pool.v
 kn_dsp_insert.v
 kn_dsp.v

@@ -45,7 +45,6 @@ module kn_dsp (
     fsc_dsp_status,
     fsc_dsp_line,
     fsc_dsp_entry,
-    fsc_dsp_index,
     dsp_cl_valid,
     dsp_cl_thread,
     dsp_cl_beat,
@@ -140,7 +139,6 @@ module kn_dsp (
   input wire [KN_STATUS_W-1:0] fsc_dsp_status;
   input wire [KN_LINE_W-1:0] fsc_dsp_line;
   input wire [KN_DSP_ENTRY_W-1:0] fsc_dsp_entry;
-  input wire [KN_ENTRY_W-1:0] fsc_dsp_index;
   output wire dsp_cl_valid;
   output wire [KN_THREAD_W-1:0] dsp_cl_thread;
   output wire dsp_cl_beat;
@@ -187,7 +185,7 @@ module kn_dsp (
   output wire status_drained;
 
   localparam integer REL_DEPTH = 128;
-  localparam integer REL_COUNT_W = 8;
+  localparam integer REL_COUNT_W = $clog2(REL_DEPTH) + 1;
   localparam integer CMD_W = 2 + KN_CTX_W + 1 + KN_DSP_PAY_W;
   localparam integer HAND_W = KN_DSP_D_W + KN_CTX_W + KN_DSP_PAY_W;
   localparam integer REI_W = KN_CTX_W + KN_DESC_W;
@@ -233,6 +231,7 @@ module kn_dsp (
   wire [KN_DSP_REL_W-1:0] age_rel_data;
   wire [KN_DSP_PAY_W-1:0] age_payload;
   wire [KN_CTX_W-1:0] age_free_ctx;
+  wire any_free;
 
   // Per-context flags
   wire [KN_CTXS-1:0] ctx_free;
@@ -287,7 +286,7 @@ module kn_dsp (
       .rd_en  (b_rd_grant || pair_b_grant),
       .wr_en  (b_answer || b_hand),
       .addr   (b_answer ? fsc_dsp_ctx : (b_hand ? hand_waiter : (b_rd_req ? b_rd_addr : pair_b_addr))),
-      .wr_data(b_answer ? {fsc_dsp_index, fsc_dsp_entry, fsc_dsp_status, fsc_dsp_line} : hand_b_data),
+      .wr_data(b_answer ? {fsc_dsp_entry, fsc_dsp_status, fsc_dsp_line} : hand_b_data),
       .rd_data(b_rd_data)
   );
 
@@ -637,8 +636,20 @@ module kn_dsp (
   wire release_go = park_valid || rel_lock;
 
   // A partner command enters after its packet's own release and before its held record,
-  // in a cycle in which the record port and the waiter view are free
-  wire pair_go = pair_enter_valid && !release_go && !ord_busy && !d_rd_en && !release_due[pair_enter_ctx];
+  // in a cycle in which the record port and the waiter view are free. The release check reads
+  // 256 flags, so it is registered, and the cycle after an entry is skipped because the flag
+  // then still belongs to the command that entered.
+  reg pair_released;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_released <= 1'b0;
+    end else begin
+      pair_released <= pair_enter_valid && !pair_enter && !release_due[pair_enter_ctx];
+    end
+  end
+
+  wire pair_go = pair_enter_valid && pair_released && !release_go && !ord_busy && !d_rd_en;
   assign pair_enter = pair_go && lock_op_ready;
 
   wire [KN_DSP_PAY_W-1:0] pair_payload = {
@@ -850,10 +861,7 @@ module kn_dsp (
   assign b_rd_grant = b_rd_req && !answer && !b_hand;
   assign pair_b_grant = pair_b_req && !answer && !b_hand && !b_rd_req;
   assign hand_waiter = hand_w;
-  // A waiter handed the line gets its entry index too
-  wire [KN_ENTRY_W-1:0] hand_index = hand_entry[KN_ENTRY_W] ? hand_entry[KN_ENTRY_W-1:0] :
-      {KN_ENTRY_W{1'b0}};
-  assign hand_b_data = {hand_index, hand_entry, hand_status, hand_line};
+  assign hand_b_data = {hand_entry, hand_status, hand_line};
 
   assign hand_lookup = hand_relookup && cmd_ready;
   assign hand_cmd = {
@@ -957,11 +965,12 @@ module kn_dsp (
 
   // An age check keeps a place in the retire queue for its release from its entry on, and every
   // partner command that waits for the lock stage will push a partner retire later
-  wire [6:0] pair_pending;
+  wire [KN_DSP_PAIR_COUNT_W-1:0] pair_pending;
   localparam integer RESERVED_W = REL_COUNT_W + 1;
 
   wire [RESERVED_W-1:0] reserved = {{(RESERVED_W - KN_THREAD_W - 1) {1'b0}}, running_count} +
-      {1'b0, rel_count} + {{(RESERVED_W - 7) {1'b0}}, pair_pending} + {{(RESERVED_W - 1) {1'b0}}, age_room};
+      {1'b0, rel_count} + {{(RESERVED_W - KN_DSP_PAIR_COUNT_W) {1'b0}}, pair_pending} +
+      {{(RESERVED_W - 1) {1'b0}}, age_room};
 
   kn_dsp_dispatch u_dispatch (
       .clk           (clk),
@@ -1110,6 +1119,7 @@ module kn_dsp (
       .partner          (partner),
       .release_due      (release_due),
       .age_free_ctx     (age_free_ctx),
+      .any_free         (any_free),
       .free_count       (free_count),
       .dsp_free_contexts(dsp_free_contexts),
       .dsp_free_locks   (dsp_free_locks),
@@ -1123,7 +1133,7 @@ module kn_dsp (
   // Offer a check only after a cycle in which no packet and no release wanted the lock stage
   wire age_spare = !fex_dsp_valid && !entry_valid && !rel_valid && !pair_enter_valid &&
                    reserved < REL_ROOM[RESERVED_W-1:0];
-  wire age_lock_free = !release_go && !pair_go && lock_op_ready && !offer_load && (|ctx_free);
+  wire age_lock_free = !release_go && !pair_go && lock_op_ready && !offer_load && any_free;
   wire [2:0] age_state;
 
   kn_dsp_age u_age (
@@ -1166,6 +1176,6 @@ module kn_dsp (
 
   wire unused = ^{res_hash, res_lock, locks_used, rel_push_ready, rei_count, cmd_count, hand_count,
                  inserts_waiting, in_word0, in_flags, hand_payload, age_dsp_entry, age_state,
-                 free_count};
+                 free_count, ctx_free};
 
 endmodule

@@ -18,8 +18,7 @@ localparam integer KN_DSP_A_SEQ_LSB = KN_DSP_A_KEY_LSB + KN_KEY_W;
 localparam integer KN_DSP_A_W = KN_DSP_A_SEQ_LSB + KN_SEQ_W;
 localparam integer KN_DSP_B_STATUS_LSB = KN_LINE_W;
 localparam integer KN_DSP_B_ENTRY_LSB = KN_DSP_B_STATUS_LSB + KN_STATUS_W;
-localparam integer KN_DSP_B_INDEX_LSB = KN_DSP_B_ENTRY_LSB + KN_DSP_ENTRY_W;
-localparam integer KN_DSP_B_W = KN_DSP_B_INDEX_LSB + KN_ENTRY_W;
+localparam integer KN_DSP_B_W = KN_DSP_B_ENTRY_LSB + KN_DSP_ENTRY_W;
 localparam integer KN_DSP_C_KEY_LSB = 0;
 localparam integer KN_DSP_C_HASH_LSB = KN_KEY_W;
 localparam integer KN_DSP_C_DESC_LSB = KN_KEY_W + KN_HASH_W;
@@ -101,6 +100,10 @@ localparam integer KN_DSP_REC_RESULT1_LSB = KN_DSP_REC_RESULT0_LSB + KN_DSP_WORD
 localparam integer KN_DSP_REC_RESULTS_LSB = KN_DSP_REC_RESULT1_LSB + KN_DSP_WORD_W;
 localparam integer KN_DSP_REC_HDR_LSB = KN_DSP_REC_RESULTS_LSB + KN_DSP_RESULTS_W;
 localparam integer KN_DSP_REC_W = KN_DSP_REC_HDR_LSB + KN_DSP_WORD_W;
+
+// Partner commands waiting for the lock stage
+localparam integer KN_DSP_PAIR_DEPTH = 64;
+localparam integer KN_DSP_PAIR_COUNT_W = $clog2(KN_DSP_PAIR_DEPTH) + 1;
 
 // Partner command fields from the retire: bank words 8 to 16 and 22 to 25
 localparam integer KN_DSP_EDIT_WORDS = 9;

@@ -148,10 +148,11 @@ module kn_dsp_dispatch (
       b_rd_data[KN_DSP_B_STATUS_LSB+:KN_STATUS_W];
   wire [KN_DSP_ENTRY_W-1:0] read_entry = no_lock ? {KN_DSP_ENTRY_W{1'b0}} :
       b_rd_data[KN_DSP_B_ENTRY_LSB+:KN_DSP_ENTRY_W];
-  wire read_indexed = read_status == KN_ST_HIT || read_status == KN_ST_NEW ||
-                      read_status == KN_ST_POISONED;
-  wire [KN_ENTRY_W-1:0] read_index = read_indexed ? b_rd_data[KN_DSP_B_INDEX_LSB+:KN_ENTRY_W] :
-      {KN_ENTRY_W{1'b0}};
+
+  // Bank word 26 carries the entry index of a line whose entry is known
+  wire read_indexed = read_entry[KN_ENTRY_W] && (read_status == KN_ST_HIT ||
+                      read_status == KN_ST_NEW || read_status == KN_ST_POISONED);
+  wire [KN_ENTRY_W-1:0] read_index = read_indexed ? read_entry[KN_ENTRY_W-1:0] : {KN_ENTRY_W{1'b0}};
 
   // Bank words
   wire [KN_STATUS_W-1:0] send_status = state == D_BEAT0 ? read_status : status;

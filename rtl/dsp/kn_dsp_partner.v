@@ -53,8 +53,8 @@ module kn_dsp_partner (
   `include "kn_dsp_defs.vh"
   `include "kn_key_order.vh"
 
-  localparam integer DEPTH = 64;
-  localparam integer COUNT_W = 7;
+  localparam integer DEPTH = KN_DSP_PAIR_DEPTH;
+  localparam integer COUNT_W = KN_DSP_PAIR_COUNT_W;
   localparam integer CHUNKS = 4;
   localparam integer STRING_W = KN_DSP_ADDR_W + KN_DSP_L4PORT_W;
   localparam integer STATE_W = KN_STATE_WORDS * KN_DSP_WORD_W;
@@ -559,7 +559,6 @@ module kn_dsp_partner (
     hold_in_ready,
     key_in_ready,
     key_count,
-    b_rd_data[KN_DSP_B_INDEX_LSB+:KN_ENTRY_W],
     insert_hash[KN_HASH_W-1:KN_BUCKET_LOG2_MAX],
     s2_equal[0],
     found_line[KN_KEY_W-1:0]

@@ -41,6 +41,7 @@ module kn_dsp_pool (
     partner,
     release_due,
     age_free_ctx,
+    any_free,
     free_count,
     dsp_free_contexts,
     dsp_free_locks,
@@ -91,13 +92,11 @@ module kn_dsp_pool (
   output reg [KN_CTXS-1:0] partner;
   output reg [KN_CTXS-1:0] release_due;
   output reg [KN_CTX_W-1:0] age_free_ctx;
+  output reg any_free;
   output reg [KN_DSP_FREE_W-1:0] free_count;
   output reg [KN_DSP_FREE_W-1:0] dsp_free_contexts;
   output reg [KN_DSP_FREE_W-1:0] dsp_free_locks;
   output reg status_drained;
-
-  integer i;
-  integer age_index;
 
   reg [KN_CTXS-1:0] expect_outcome;
 
@@ -105,15 +104,51 @@ module kn_dsp_pool (
   reg [KN_CTX_W-1:0] offer_ctx;
   reg [KN_CTX_W-1:0] lowest_free;
 
-  // Offer the lowest free context to the parser
-  always @(*) begin
-    lowest_free = {KN_CTX_W{1'b0}};
-    for (i = KN_CTXS - 1; i >= 0; i = i - 1) begin
-      if (ctx_free[i]) lowest_free = i[KN_CTX_W-1:0];
+  // Pick the next offer and the next age check context one cycle ahead, from the free bits less
+  // the context taken in this cycle, to keep the pick out of the loop that clears the free bit.
+  // A context freed in this cycle can be picked from the next cycle on.
+  wire [KN_CTXS-1:0] pick_flags = ctx_free &
+      ~({{(KN_CTXS - 1) {1'b0}}, offer_load} << lowest_free) &
+      ~({{(KN_CTXS - 1) {1'b0}}, age_take} << age_free_ctx);
+  wire pick_found;
+  wire pick_found_high;
+  wire [KN_CTX_W-1:0] pick_lowest;
+  wire [KN_CTX_W-1:0] pick_highest;
+
+  kn_dsp_pick #(
+      .WIDTH  (KN_CTXS),
+      .INDEX_W(KN_CTX_W),
+      .HIGHEST(0)
+  ) u_pick_lowest (
+      .flags(pick_flags),
+      .found(pick_found),
+      .index(pick_lowest)
+  );
+
+  kn_dsp_pick #(
+      .WIDTH  (KN_CTXS),
+      .INDEX_W(KN_CTX_W),
+      .HIGHEST(1)
+  ) u_pick_highest (
+      .flags(pick_flags),
+      .found(pick_found_high),
+      .index(pick_highest)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_free <= 1'b0;
+      lowest_free <= {KN_CTX_W{1'b0}};
+      age_free_ctx <= {KN_CTX_W{1'b0}};
+    end else begin
+      any_free <= pick_found;
+      lowest_free <= pick_lowest;
+      age_free_ctx <= pick_highest;
     end
   end
 
-  assign offer_load = active && !offer_valid && (|ctx_free);
+  // Offer the lowest free context to the parser
+  assign offer_load = active && !offer_valid && any_free;
   assign dsp_fex_ctx_valid = offer_valid;
   assign dsp_fex_ctx = offer_ctx;
 
@@ -128,15 +163,6 @@ module kn_dsp_pool (
       offer_valid <= 1'b0;
     end
   end
-
-  // Pick the highest free context for an age check, away from the parser's offer
-  always @(*) begin
-    age_free_ctx = {KN_CTX_W{1'b0}};
-    for (age_index = 0; age_index < KN_CTXS; age_index = age_index + 1) begin
-      if (ctx_free[age_index]) age_free_ctx = age_index[KN_CTX_W-1:0];
-    end
-  end
-
 
   wire outcome = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_RETIRE && expect_outcome[fsc_dsp_ctx];
 
@@ -268,5 +294,7 @@ module kn_dsp_pool (
       status_drained <= &(ctx_free | offer_mask | parser_mask);
     end
   end
+
+  wire unused = pick_found_high;
 
 endmodule

@@ -24,7 +24,6 @@ module kn_fsc (
     fsc_dsp_status,
     fsc_dsp_line,
     fsc_dsp_entry,
-    fsc_dsp_index,
     fsc_flk_miss_valid,
     fsc_flk_miss_ready,
     fsc_flk_miss_ctx,
@@ -91,7 +90,6 @@ module kn_fsc (
   output wire [KN_STATUS_W-1:0] fsc_dsp_status;
   output wire [KN_LINE_W-1:0] fsc_dsp_line;
   output wire [FS_ENTRY_W:0] fsc_dsp_entry;
-  output wire [FS_ENTRY_W-1:0] fsc_dsp_index;
   output wire fsc_flk_miss_valid;
   input wire fsc_flk_miss_ready;
   output wire [KN_CTX_W-1:0] fsc_flk_miss_ctx;
@@ -1318,8 +1316,7 @@ module kn_fsc (
       .fsc_dsp_ctx        (fsc_dsp_ctx),
       .fsc_dsp_status     (fsc_dsp_status),
       .fsc_dsp_line       (fsc_dsp_line),
-      .fsc_dsp_entry      (fsc_dsp_entry),
-      .fsc_dsp_index      (fsc_dsp_index)
+      .fsc_dsp_entry      (fsc_dsp_entry)
   );
 
   // ECC reports of the rows read. The data, stamp and class rows of one line are read together.

@@ -67,8 +67,7 @@ module kn_fsc_answer (
     fsc_dsp_ctx,
     fsc_dsp_status,
     fsc_dsp_line,
-    fsc_dsp_entry,
-    fsc_dsp_index
+    fsc_dsp_entry
 );
   `include "kn_defs.vh"
   `include "kn_fsc_defs.vh"
@@ -147,7 +146,6 @@ module kn_fsc_answer (
   output reg [KN_STATUS_W-1:0] fsc_dsp_status;
   output reg [KN_LINE_W-1:0] fsc_dsp_line;
   output reg [FS_ENTRY_W:0] fsc_dsp_entry;
-  output reg [FS_ENTRY_W-1:0] fsc_dsp_index;
 
   reg [FS_OP_W-1:0] d_op_q;
   reg [SRC_W-1:0] d_src_q;
@@ -243,11 +241,6 @@ module kn_fsc_answer (
       .merged     (d_merged)
   );
 
-  // Lookup answers of a line and retire outcomes of an existing entry carry its index
-  wire d_index_valid = d_entry_q[FS_ENTRY_W] && ((d_op_q == ANSWER_LOOKUP && (d_status == KN_ST_HIT ||
-      d_status == KN_ST_NEW || d_status == KN_ST_POISONED)) ||
-      (d_op_q == ANSWER_RETIRE && d_status == KN_ST_HIT));
-
   // Answers, fills and insert decisions share the output
   wire fill_has_line = flk_fsc_fill_status == KN_ST_HIT || flk_fsc_fill_status == KN_ST_NEW ||
       flk_fsc_fill_status == KN_ST_POISONED;
@@ -328,20 +321,17 @@ module kn_fsc_answer (
       fsc_dsp_status <= d_status;
       fsc_dsp_line <= (d_op_q == ANSWER_LOOKUP) ? d_merged : d_line;
       fsc_dsp_entry <= d_entry_q;
-      fsc_dsp_index <= d_index_valid ? d_entry_q[FS_ENTRY_W-1:0] : {FS_ENTRY_W{1'b0}};
     end else if (fill_take) begin
       fsc_dsp_op     <= ANSWER_LOOKUP;
       fsc_dsp_ctx    <= flk_fsc_fill_ctx;
       fsc_dsp_status <= flk_fsc_fill_status;
       fsc_dsp_line   <= flk_fsc_fill_line;
       fsc_dsp_entry  <= {fill_has_line, flk_fsc_fill_entry};
-      fsc_dsp_index  <= fill_has_line ? flk_fsc_fill_entry : {FS_ENTRY_W{1'b0}};
     end else if (ins_take) begin
       fsc_dsp_op     <= ANSWER_RETIRE;
       fsc_dsp_ctx    <= flk_fsc_ins_ctx;
       fsc_dsp_status <= flk_fsc_ins_ok ? KN_ST_HIT : KN_ST_NOT_FOUND;
       fsc_dsp_entry  <= {flk_fsc_ins_ok, flk_fsc_ins_entry};
-      fsc_dsp_index  <= flk_fsc_ins_ok ? flk_fsc_ins_entry : {FS_ENTRY_W{1'b0}};
     end
   end
 

@@ -41,6 +41,8 @@ dsp/kn_dsp_age.v
 dsp/kn_dsp_pick.v
 dsp/kn_dsp_pool.v
 dsp/kn_dsp_insert.v
+dsp/kn_dsp_entry.v
+dsp/kn_dsp_handoff.v
 dsp/kn_dsp.v
 fsc/kn_fsc_word_enc.v
 fsc/kn_fsc_word_dec.v

@@ -14,4 +14,6 @@ kn_dsp_age.v
 kn_dsp_pick.v
 kn_dsp_pool.v
 kn_dsp_insert.v
+kn_dsp_entry.v
+kn_dsp_handoff.v
 kn_dsp.v

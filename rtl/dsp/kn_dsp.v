@@ -186,16 +186,8 @@ module kn_dsp (
 
   localparam integer REL_DEPTH = 128;
   localparam integer REL_COUNT_W = $clog2(REL_DEPTH) + 1;
-  localparam integer CMD_W = 2 + KN_CTX_W + 1 + KN_DSP_PAY_W;
-  localparam integer HAND_W = KN_DSP_D_W + KN_CTX_W + KN_DSP_PAY_W;
+  localparam integer CMD_W = KN_DSP_CMD_W;
   localparam integer REI_W = KN_CTX_W + KN_DESC_W;
-
-  localparam [1:0] ACT_LOCK = 2'd0;
-  localparam [1:0] ACT_READY = 2'd1;
-  localparam [1:0] ACT_RECORD = 2'd2;
-
-  localparam H_EMPTY = 1'b0;
-  localparam H_DECIDE = 1'b1;
 
   // Ports accept nothing in reset and in the first cycle after it
   reg active;
@@ -212,12 +204,9 @@ module kn_dsp (
   wire pair_enter;
   wire pair_rel_push;
   wire [KN_DSP_REL_W-1:0] pair_rel_data;
-  wire entry_done;
   wire lock_arrive_ready;
   wire ready_entry_grant;
   wire drop_taken;
-
-  reg [KN_CTX_W-1:0] hand_w;
 
   // Age check handshakes
   wire age_take;
@@ -252,7 +241,7 @@ module kn_dsp (
   wire [KN_DSP_A_W-1:0] a_rd_data;
   wire a_wr_en;
   wire [KN_CTX_W-1:0] entry_ctx_addr;
-  reg [KN_DSP_A_W-1:0] a_wr_data;
+  wire [KN_DSP_A_W-1:0] a_wr_data;
 
   kn_ram_sp #(
       .WIDTH(KN_DSP_A_W),
@@ -294,7 +283,7 @@ module kn_dsp (
   wire [KN_CTX_W-1:0] c_rd_addr;
   wire [KN_DSP_C_W-1:0] c_rd_data;
   wire c_wr_en;
-  reg [KN_DSP_C_W-1:0] c_wr_data;
+  wire [KN_DSP_C_W-1:0] c_wr_data;
 
   kn_ram_sp #(
       .WIDTH(KN_DSP_C_W),
@@ -312,7 +301,7 @@ module kn_dsp (
   wire [KN_CTX_W-1:0] peek_waiter_addr;
   wire [KN_DSP_D_W-1:0] d_rd_data;
   wire d_wr_en;
-  reg [KN_DSP_D_W-1:0] d_wr_data;
+  wire [KN_DSP_D_W-1:0] d_wr_data;
 
   wire pair_enter_valid;
   wire [KN_CTX_W-1:0] pair_enter_ctx;
@@ -358,99 +347,66 @@ module kn_dsp (
   // Entry from the parser
   // ---------------------------------------------------------------------------
 
-  reg entry_valid;
-  reg [1:0] entry_action;
-  reg entry_need_a;
-  reg entry_need_c;
-  reg entry_need_d;
-  reg [KN_CTX_W-1:0] entry_ctx;
-  reg [KN_DESC_W-1:0] entry_desc;
-  reg [31:0] entry_hdr_info;
-  reg [7:0] entry_punt_reason;
-  reg [KN_DSP_PAY_W-1:0] entry_payload;
+  wire entry_valid;
+  wire entry_take;
+  wire entry_lock_valid;
+  wire entry_ready_valid;
+  wire entry_drop_valid;
+  wire entry_ended;
+  wire in_owner;
+  wire in_no_flow;
+  wire in_ended;
+  wire [KN_CTX_W-1:0] entry_ctx;
+  wire [KN_DESC_W-1:0] entry_desc;
+  wire [KN_DSP_WORD_W-1:0] entry_hdr_info;
+  wire [KN_DSP_PUNT_W-1:0] entry_punt_reason;
+  wire [KN_DSP_PAY_W-1:0] entry_payload;
 
-  wire [31:0] in_word0 = fex_dsp_fields[31:0];
-  wire [31:0] in_word5 = fex_dsp_fields[KN_BW_L4*32+:32];
-  wire [KN_MAL_W-1:0] in_code = in_word0[KN_INFO_MAL_LSB+:KN_MAL_W];
-  wire [1:0] in_action = in_code == KN_MAL_NONE ? KN_MACT_FLOW : cfg_mal_action[{in_code, 1'b0}+:2];
-  wire [1:0] in_key_type = in_word0[KN_INFO_KEY_TYPE_LSB+:2];
-  wire [KN_CLASS_W-1:0] in_class = in_word0[KN_INFO_CLASS_LSB+:KN_CLASS_W];
-  wire [7:0] in_flags = in_word5[KN_L4W_FLAGS_LSB+:8];
-  wire in_tcp = in_class == KN_CLASS_IPV4_TCP || in_class == KN_CLASS_IPV6_TCP;
-  wire in_syn = cfg_auto_insert && in_tcp && in_flags[1] && !in_flags[4];
-  wire in_owner = fex_dsp_reissue && owner[fex_dsp_ctx];
-  wire in_ended = !in_owner && (in_action == KN_MACT_DROP || in_action == KN_MACT_PUNT);
-  wire in_no_flow = !in_owner && !in_ended && (in_key_type == KN_KEY_NONE ||
-                    in_action == KN_MACT_NO_FLOW || fex_dsp_reissue);
+  kn_dsp_entry u_entry (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .active           (active),
+      .cfg_mal_action   (cfg_mal_action),
+      .cfg_auto_insert  (cfg_auto_insert),
+      .fex_dsp_valid    (fex_dsp_valid),
+      .fex_dsp_ready    (fex_dsp_ready),
+      .fex_dsp_ctx      (fex_dsp_ctx),
+      .fex_dsp_desc     (fex_dsp_desc),
+      .fex_dsp_fields   (fex_dsp_fields),
+      .fex_dsp_key      (fex_dsp_key),
+      .fex_dsp_hash     (fex_dsp_hash),
+      .fex_dsp_reissue  (fex_dsp_reissue),
+      .owner            (owner),
+      .entry_take       (entry_take),
+      .in_owner         (in_owner),
+      .in_no_flow       (in_no_flow),
+      .in_ended         (in_ended),
+      .entry_valid      (entry_valid),
+      .entry_ctx        (entry_ctx),
+      .entry_desc       (entry_desc),
+      .entry_hdr_info   (entry_hdr_info),
+      .entry_punt_reason(entry_punt_reason),
+      .entry_payload    (entry_payload),
+      .a_rd_en          (a_rd_en),
+      .a_wr_en          (a_wr_en),
+      .a_wr_data        (a_wr_data),
+      .c_rd_en          (c_rd_en),
+      .c_wr_en          (c_wr_en),
+      .c_wr_data        (c_wr_data),
+      .d_rd_en          (d_rd_en),
+      .d_wr_en          (d_wr_en),
+      .d_wr_data        (d_wr_data),
+      .pair_enter       (pair_enter),
+      .lock_valid       (entry_lock_valid),
+      .lock_ready       (lock_arrive_ready),
+      .ready_valid      (entry_ready_valid),
+      .ready_grant      (ready_entry_grant),
+      .drop_valid       (entry_drop_valid),
+      .drop_taken       (drop_taken),
+      .entry_ended      (entry_ended)
+  );
 
-  assign fex_dsp_ready = active && !entry_valid;
-  wire entry_take = fex_dsp_valid && fex_dsp_ready;
-
-  wire [KN_STAMP_W-1:0] in_stamp = {
-    {(KN_STAMP_W - KN_DSP_STAMP_BITS) {1'b0}},
-    fex_dsp_desc[KN_DESC_TS_LSB+KN_STAMP_SHIFT+:KN_DSP_STAMP_BITS]
-  };
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid  <= 1'b0;
-      entry_need_a <= 1'b0;
-      entry_need_c <= 1'b0;
-      entry_need_d <= 1'b0;
-    end else begin
-      if (entry_take) begin
-        entry_valid  <= 1'b1;
-        entry_need_a <= !in_ended;
-        entry_need_c <= !in_ended && !in_owner;
-        entry_need_d <= !in_ended && !in_owner && !in_no_flow;
-      end else begin
-        if (a_wr_en) entry_need_a <= 1'b0;
-        if (c_wr_en) entry_need_c <= 1'b0;
-        if (d_wr_en) entry_need_d <= 1'b0;
-        if (entry_done) entry_valid <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (entry_take) begin
-      entry_ctx <= fex_dsp_ctx;
-      entry_desc <= fex_dsp_desc;
-      entry_action <= in_ended ? ACT_RECORD : ((in_owner || in_no_flow) ? ACT_READY : ACT_LOCK);
-      entry_hdr_info <= {in_word0[27:21], 1'b0, in_word5[31:16], in_word5[7:0]};
-      entry_punt_reason <= in_action == KN_MACT_PUNT ? (KN_PUNT_MALFORMED | {3'd0, in_code}) : 8'd0;
-      entry_payload <= {
-        2'd0,
-        fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W],
-        {KN_DSP_ENTRY_W{1'b0}},
-        {KN_STATUS_W{1'b0}},
-        2'd0,
-        in_syn,
-        3'd0,
-        {KN_AGE_CLASS_W{1'b0}},
-        in_stamp,
-        fex_dsp_hash,
-        {(KN_LINE_W - KN_KEY_W) {1'b0}},
-        fex_dsp_key
-      };
-      a_wr_data <= {fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W], fex_dsp_key, fex_dsp_fields};
-      c_wr_data <= {fex_dsp_desc, fex_dsp_hash, fex_dsp_key};
-      d_wr_data <= {1'b0, fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W], in_syn, in_stamp, fex_dsp_hash, fex_dsp_key};
-    end
-  end
-
-  // Write each array when its port is free
   assign entry_ctx_addr = entry_ctx;
-  assign a_wr_en = entry_valid && entry_need_a && !a_rd_en;
-  assign c_wr_en = entry_valid && entry_need_c && !c_rd_en;
-  assign d_wr_en = entry_valid && entry_need_d && !d_rd_en && !pair_enter;
-  wire entry_written = (!entry_need_a || a_wr_en) && (!entry_need_c || c_wr_en) &&
-                       (!entry_need_d || d_wr_en);
-
-  assign entry_done = entry_valid && entry_written &&
-                    ((entry_action == ACT_LOCK && lock_arrive_ready) ||
-                     (entry_action == ACT_READY && ready_entry_grant) ||
-                     (entry_action == ACT_RECORD && drop_taken));
 
   // ---------------------------------------------------------------------------
   // Retire
@@ -498,7 +454,7 @@ module kn_dsp (
       .c_rd_en         (c_rd_en),
       .c_rd_addr       (c_rd_addr),
       .c_rd_data       (c_rd_data),
-      .drop_valid      (entry_valid && entry_action == ACT_RECORD),
+      .drop_valid      (entry_drop_valid),
       .drop_taken      (drop_taken),
       .drop_desc       (entry_desc),
       .drop_hdr_info   (entry_hdr_info),
@@ -668,7 +624,7 @@ module kn_dsp (
   };
 
   wire lock_op_valid = release_go || pair_go || age_take ||
-                       (entry_valid && entry_action == ACT_LOCK && entry_written && !age_held);
+                       (entry_lock_valid && !age_held);
   wire res_valid;
   wire res_ready;
   wire [1:0] res_kind;
@@ -817,142 +773,50 @@ module kn_dsp (
   assign dsp_fsc_seq = cmd_payload[KN_DSP_PAY_SEQ_LSB+:KN_SEQ_W];
 
   // ---------------------------------------------------------------------------
-  // Handoff to the head waiter
+  // Handoff to the head waiter and ready list
   // ---------------------------------------------------------------------------
 
-  wire hand_valid;
-  wire hand_pop;
-  wire [1:0] hand_count;
-  wire [HAND_W-1:0] hand_head;
-
-  kn_fifo #(
-      .WIDTH  (HAND_W),
-      .DEPTH  (2),
-      .USE_RAM(0)
-  ) u_handoff_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (res_fire && res_needs_hand),
-      .in_ready (hand_ready_space),
-      .in_data  ({res_view, res_waiter, res_hand_payload}),
-      .out_valid(hand_valid),
-      .out_ready(hand_pop),
-      .out_data (hand_head),
-      .count    (hand_count)
-  );
-
-  reg hand_state;
-  reg [KN_DSP_PAY_W-1:0] hand_payload;
-  reg [KN_DSP_D_W-1:0] hand_view;
-
-  wire [KN_LINE_W-1:0] hand_line = hand_payload[KN_DSP_PAY_LINE_LSB+:KN_LINE_W];
-  wire [1:0] hand_mode = hand_payload[KN_DSP_PAY_MODE_LSB+:2];
-  wire [KN_STATUS_W-1:0] hand_status = hand_payload[KN_DSP_PAY_HSTATUS_LSB+:KN_STATUS_W];
-  wire [KN_DSP_ENTRY_W-1:0] hand_entry = hand_payload[KN_DSP_PAY_ENTRY_LSB+:KN_DSP_ENTRY_W];
-
-  wire deciding = hand_state == H_DECIDE;
-  wire hand_direct = deciding && hand_mode == KN_DSP_MODE_DIRECT;
-  wire hand_relookup = deciding && !hand_direct;
+  wire dispatch_pop;
+  wire pair_pop;
+  wire ready_push;
+  wire [KN_CTX_W-1:0] ready_push_ctx;
+  wire ready_pop;
+  wire [KN_CTX_W-1:0] ready_head;
+  wire [KN_CTX_W:0] ready_count;
 
   // Line writes and ready pushes wait for answers from the cache
   wire answer = fsc_dsp_valid && fsc_dsp_op == KN_DSP_OP_LOOKUP && !age_answer;
   assign b_answer = answer;
-  assign b_hand = hand_direct && !answer;
-  assign b_rd_grant = b_rd_req && !answer && !b_hand;
-  assign pair_b_grant = pair_b_req && !answer && !b_hand && !b_rd_req;
-  assign hand_waiter = hand_w;
-  assign hand_b_data = {hand_entry, hand_status, hand_line};
 
-  assign hand_lookup = hand_relookup && cmd_ready;
-  assign hand_cmd = {
-    KN_DSP_OP_LOOKUP,
-    hand_w,
-    1'b0,
-    1'b0,
-    hand_view[KN_DSP_D_PARTNER],
-    hand_view[KN_DSP_D_SEQ_LSB+:KN_SEQ_W],
-    {KN_DSP_ENTRY_W{1'b0}},
-    {KN_STATUS_W{1'b0}},
-    2'd0,
-    hand_view[KN_DSP_D_SYN],
-    3'd0,
-    {KN_AGE_CLASS_W{1'b0}},
-    hand_view[KN_DSP_D_STAMP_LSB+:KN_STAMP_W],
-    hand_view[KN_DSP_D_HASH_LSB+:KN_HASH_W],
-    {(KN_LINE_W - KN_KEY_W) {1'b0}},
-    hand_view[KN_KEY_W-1:0]
-  };
-
-  wire hand_ready_push = b_hand;
-  wire decide_done = (hand_direct && b_hand) || hand_lookup;
-
-  assign hand_pop = hand_valid && (hand_state == H_EMPTY);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hand_state <= H_EMPTY;
-    end else begin
-      case (hand_state)
-        H_EMPTY: if (hand_pop) hand_state <= H_DECIDE;
-        default: if (decide_done) hand_state <= H_EMPTY;
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hand_pop) begin
-      hand_view <= hand_head[HAND_W-1-:KN_DSP_D_W];
-      hand_w <= hand_head[KN_CTX_W+KN_DSP_PAY_W-1-:KN_CTX_W];
-      hand_payload <= hand_head[KN_DSP_PAY_W-1:0];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Ready list, linked through the contexts
-  // ---------------------------------------------------------------------------
-
-  reg [KN_CTX_W-1:0] ready_next[0:KN_CTXS-1];
-  reg [KN_CTX_W-1:0] ready_head;
-  reg [KN_CTX_W-1:0] ready_tail;
-  reg [KN_CTX_W:0] ready_count;
-  wire dispatch_pop;
-  wire pair_pop;
-  wire ready_pop = dispatch_pop || pair_pop;
-
-  // Answers push first, then handoffs, then the parser side
-  assign ready_entry_grant = !answer && !hand_ready_push;
-  wire entry_ready_push = entry_valid && entry_action == ACT_READY && entry_written &&
-                          ready_entry_grant;
-  wire ready_push = answer || hand_ready_push || entry_ready_push;
-  wire [KN_CTX_W-1:0] ready_push_ctx = answer ? fsc_dsp_ctx : (hand_ready_push ? hand_waiter : entry_ctx);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_head  <= {KN_CTX_W{1'b0}};
-      ready_tail  <= {KN_CTX_W{1'b0}};
-      ready_count <= {(KN_CTX_W + 1) {1'b0}};
-    end else begin
-      if (ready_push && (ready_count == 0 || (ready_pop && ready_count == 1))) begin
-        ready_head <= ready_push_ctx;
-      end else if (ready_pop) begin
-        ready_head <= ready_next[ready_head];
-      end
-      if (ready_push) begin
-        ready_tail <= ready_push_ctx;
-      end
-      if (ready_push && !ready_pop) begin
-        ready_count <= ready_count + 1'b1;
-      end else if (ready_pop && !ready_push) begin
-        ready_count <= ready_count - 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ready_push && ready_count != 0) begin
-      ready_next[ready_tail] <= ready_push_ctx;
-    end
-  end
+  kn_dsp_handoff u_handoff (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hand_in_valid    (res_fire && res_needs_hand),
+      .hand_in_ready    (hand_ready_space),
+      .hand_in_data     ({res_view, res_waiter, res_hand_payload}),
+      .answer           (answer),
+      .answer_ctx       (fsc_dsp_ctx),
+      .cmd_ready        (cmd_ready),
+      .hand_lookup      (hand_lookup),
+      .hand_cmd         (hand_cmd),
+      .b_hand           (b_hand),
+      .hand_waiter      (hand_waiter),
+      .hand_b_data      (hand_b_data),
+      .b_rd_req         (b_rd_req),
+      .b_rd_grant       (b_rd_grant),
+      .pair_b_req       (pair_b_req),
+      .pair_b_grant     (pair_b_grant),
+      .entry_ready_valid(entry_ready_valid),
+      .entry_ctx        (entry_ctx),
+      .ready_entry_grant(ready_entry_grant),
+      .dispatch_pop     (dispatch_pop),
+      .pair_pop         (pair_pop),
+      .ready_push       (ready_push),
+      .ready_push_ctx   (ready_push_ctx),
+      .ready_pop        (ready_pop),
+      .ready_head       (ready_head),
+      .ready_count      (ready_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Dispatch
@@ -1071,7 +935,6 @@ module kn_dsp (
   // Context pool and flags
   // ---------------------------------------------------------------------------
 
-  wire entry_ended = entry_done && entry_action == ACT_RECORD;
 
   // A release whose context goes on to a partner command neither frees it nor waits for the outcome
   wire res_keep = res_payload[KN_DSP_PAY_KEEP];
@@ -1174,8 +1037,8 @@ module kn_dsp (
       .age_rel_data    (age_rel_data)
   );
 
-  wire unused = ^{res_hash, res_lock, locks_used, rel_push_ready, rei_count, cmd_count, hand_count,
-                 inserts_waiting, in_word0, in_flags, hand_payload, age_dsp_entry, age_state,
-                 free_count, ctx_free};
+  wire unused = ^{res_hash, res_lock, locks_used, rel_push_ready, rei_count, cmd_count,
+                 inserts_waiting, age_dsp_entry, age_state,
+                 free_count, ctx_free, ready_push, ready_push_ctx, ready_pop};
 
 endmodule

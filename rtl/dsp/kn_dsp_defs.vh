@@ -57,6 +57,10 @@ localparam integer KN_DSP_PAY_PARTNER = KN_DSP_PAY_SEQ_LSB + KN_SEQ_W;
 localparam integer KN_DSP_PAY_KEEP = KN_DSP_PAY_PARTNER + 1;
 localparam integer KN_DSP_PAY_W = KN_DSP_PAY_KEEP + 1;
 
+// Cache command and handoff queue entries
+localparam integer KN_DSP_CMD_W = KN_DSP_OP_W + KN_CTX_W + 1 + KN_DSP_PAY_W;
+localparam integer KN_DSP_HAND_W = KN_DSP_D_W + KN_CTX_W + KN_DSP_PAY_W;
+
 // Retire queue entry
 localparam integer KN_DSP_REL_PAY_LSB = 0;
 localparam integer KN_DSP_REL_DESC_LSB = KN_DSP_PAY_W;

@@ -304,6 +304,7 @@ module kn_dsp (
   wire [KN_DSP_D_W-1:0] d_wr_data;
 
   wire pair_enter_valid;
+  wire pair_head_valid;
   wire [KN_CTX_W-1:0] pair_enter_ctx;
   wire [KN_SEQ_W-1:0] pair_enter_seq;
   wire [KN_KEY_W-1:0] pair_enter_key;
@@ -593,15 +594,16 @@ module kn_dsp (
 
   // A partner command enters after its packet's own release and before its held record,
   // in a cycle in which the record port and the waiter view are free. The release check reads
-  // 256 flags, so it is registered, and the cycle after an entry is skipped because the flag
-  // then still belongs to the command that entered.
+  // 256 flags, so it is registered from the held record's head, which comes before its key, and
+  // the cycle after an entry is skipped because the flag then still belongs to the command that
+  // entered.
   reg pair_released;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_released <= 1'b0;
     end else begin
-      pair_released <= pair_enter_valid && !pair_enter && !release_due[pair_enter_ctx];
+      pair_released <= pair_head_valid && !pair_enter && !release_due[pair_enter_ctx];
     end
   end
 
@@ -900,6 +902,7 @@ module kn_dsp (
       .in_record      (pair_in_record),
       .pending        (pair_pending),
       .enter_valid    (pair_enter_valid),
+      .enter_head_valid(pair_head_valid),
       .enter_ready    (pair_enter),
       .enter_ctx      (pair_enter_ctx),
       .enter_seq      (pair_enter_seq),

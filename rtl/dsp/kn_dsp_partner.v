@@ -20,6 +20,7 @@ module kn_dsp_partner (
     in_record,
     pending,
     enter_valid,
+    enter_head_valid,
     enter_ready,
     enter_ctx,
     enter_seq,
@@ -107,6 +108,7 @@ module kn_dsp_partner (
   input wire [KN_DSP_REC_W-1:0] in_record;
   output wire [COUNT_W-1:0] pending;
   output wire enter_valid;
+  output wire enter_head_valid;
   input wire enter_ready;
   output wire [KN_CTX_W-1:0] enter_ctx;
   output wire [KN_SEQ_W-1:0] enter_seq;
@@ -315,6 +317,7 @@ module kn_dsp_partner (
   );
 
   assign enter_valid = hold_valid && key_valid;
+  assign enter_head_valid = hold_valid;
   assign enter_ctx = hold_head[HOLD_CTX_LSB+:KN_CTX_W];
   assign enter_seq = hold_head[HOLD_SEQ_LSB+:KN_SEQ_W];
   assign enter_key = key_head[KN_KEY_W-1:0];

@@ -647,8 +647,10 @@ Partner command and sequence-number channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The signals below carry the partner commands of "Translated flows" in the interface
-specification, the entry index that firmware reads in bank word 26, and the packet's
-sequence number to the units that log errors.
+specification and the packet's sequence number to the units that log errors. The entry index
+that firmware reads in bank word 26 comes from ``fsc_dsp_entry``. ``kn_dsp`` writes its
+entry bits there at dispatch when the status is ``HIT``, ``NEW`` or ``POISONED`` and the valid
+bit is set, so lines in the cache and in DRAM keep bytes 41 to 43 zero.
 
 .. list-table:: Additions to the flow-state path and the error sources
    :header-rows: 1
@@ -665,11 +667,6 @@ sequence number to the units that log errors.
      - 9
      - With a lookup or a retire: the packet's sequence number (for a partner command, that
        of the retiring packet that made it), for the cache's log entries
-   * - ``fsc_dsp_index``
-     - 22
-     - With a lookup answer of ``HIT``, ``NEW`` or ``POISONED``, and with a retire outcome of
-       ``HIT``: the flow's entry index. Zero otherwise. ``kn_dsp`` writes it into bank word
-       26 bits 29:8 at dispatch, so lines in the cache and in DRAM keep bytes 41 to 43 zero.
    * - ``fsc_flk_miss_seq``
      - 9
      - With a miss request: the sequence number of the command that missed, which ``kn_flk``

@@ -8,13 +8,39 @@ the cache, and passes the lock and the same line to the next packet of the flow.
 holds 256 contexts, a 256-entry lock table and the waiter and ready lists, which are linked
 through the contexts so that no queue between them can fill.
 
-The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains eight
-modules: ``kn_dsp`` (context arrays, entry, lock glue, handoff, ready list),
-``kn_dsp_pool`` (context pool, per-context flags and free counts), ``kn_dsp_lock`` (lock
-table), ``kn_dsp_dispatch`` (thread assignment and bank load), ``kn_dsp_retire`` (retire bus
-and reorder records), ``kn_dsp_insert`` (insert decisions in flight), ``kn_dsp_partner``
-(partner commands) and ``kn_dsp_age`` (age checks). ``kn_dsp_partner`` uses the parser's hash module ``kn_fex_hash``, which the file
-list names. Layouts private to the unit are in ``kn_dsp_defs.vh``.
+The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains eleven
+modules, one for each stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``kn_dsp``
+     - Context arrays, retire queue, lock stage glue and cache command queue
+   * - ``kn_dsp_entry``
+     - Entry from the parser
+   * - ``kn_dsp_lock``
+     - Lock table
+   * - ``kn_dsp_handoff``
+     - Handoff to the head waiter and the ready list
+   * - ``kn_dsp_dispatch``
+     - Thread assignment and bank load
+   * - ``kn_dsp_retire``
+     - Retire bus and reorder records
+   * - ``kn_dsp_insert``
+     - Insert decisions in flight
+   * - ``kn_dsp_partner``
+     - Partner commands
+   * - ``kn_dsp_age``
+     - Age checks
+   * - ``kn_dsp_pool``
+     - Context pool, per-context flags and free counts
+   * - ``kn_dsp_pick``
+     - Priority pick over a flag vector, built as a tree
+
+``kn_dsp_partner`` uses the parser's hash module ``kn_fex_hash``, which the file list names.
+Layouts private to the unit are in ``kn_dsp_defs.vh``.
 
 Ports
 -----
@@ -125,7 +151,11 @@ Context life
 ------------
 
 A context is offered to the parser from a bitmap of free contexts, lowest index first, and
-the parser holds it from the frame's entry to the end of the packet. When a parsed packet is
+the parser holds it from the frame's entry to the end of the packet. The pool picks the next
+offer and the context of the next age check (the highest free index) one cycle ahead, from the
+free bits less the contexts taken in that cycle, so that the pick is not in the loop that
+clears a free bit. A context that returns to the pool can therefore be offered from the
+second cycle after its return. When a parsed packet is
 taken, its context is written into four one-port arrays, each of which sees at most two
 accesses per pass of a packet.
 
@@ -293,9 +323,10 @@ entry address is ``DISPATCH`` of the packet's class. If the engine is quarantine
 cycle that beat 0 is on the bus, the beat is withdrawn and sent again to another thread.
 
 Beat 1 carries the flow's entry index in word 26 bits 29:8 when the status is ``HIT``,
-``NEW`` or ``POISONED``, and zero there otherwise. The index is taken from ``fsc_dsp_index``
-of the lookup answer, which the cache sets under that rule. A waiter handed the line gets the index of
-the retire that handed it on.
+``NEW`` or ``POISONED`` and the valid bit of the entry kept with the line is set, and zero
+there otherwise. The entry is the one in ``fsc_dsp_entry`` of the lookup answer, or for a
+waiter handed the line, the entry of the retire that handed it on. The dispatch stage
+applies this rule when it reads the line, and nowhere else.
 
 A packet is dispatched only while the running threads plus the entries of the 128-deep
 retire queue, the partner commands that wait for the lock stage (and an age check that has
@@ -366,7 +397,9 @@ UDP) replace the packet's own, the two 18-byte strings are ordered as the parser
 them, and ``kn_fex_hash`` hashes the key with ``cfg_seed``. The command then waits in a
 64-deep queue with the packet's reorder record. It enters the lock stage as an arrival once
 its packet's own release has passed the lock stage, with priority over new packets and age
-checks, and the held record is written in the next cycle. A partner arrival that meets a
+checks, and the held record is written in the next cycle. The release check is registered
+from the head of the held records, which is ready before the key, so a command enters at the
+earliest in the second cycle after its release leaves the lock stage. A partner arrival that meets a
 held lock waits like a packet.
 
 The partner lookup (``dsp_fsc_partner`` set, never auto-inserted) is answered into the line

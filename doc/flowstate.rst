@@ -329,10 +329,6 @@ longer on chip can still be written through.
    * - ``dsp_fsc_seq``
      - 9
      - The packet's sequence number, with lookups and retires
-   * - ``fsc_dsp_index``
-     - 22
-     - The flow's entry index with lookup answers ``HIT``, ``NEW`` and ``POISONED`` and with
-       retire outcomes ``HIT``, and zero with every other answer
 
 Flow lookup
 -----------
@@ -736,11 +732,10 @@ Tests
 ``kn_flk_chk``, in ``dv/sva``) and runs them against
 a DRAM model with random latency (20 to 100 cycles), out-of-order read returns and random
 backpressure. Each case below is checked against a reference map of the flows. In every case,
-each answer's ``fsc_dsp_index`` must equal the entry bits of ``fsc_dsp_entry`` for a lookup
-answer ``HIT``, ``NEW`` or ``POISONED`` or a retire outcome ``HIT``, and zero otherwise, and
-each miss request must carry the sequence number of the command that missed. Every third flow
-retires lines with the reply marker set and with the entry index in bytes 41 to 43, and every
-answer must show the marker that the flow's stored line holds, with bytes 41 to 43 zero.
+each lookup answer ``HIT``, ``NEW`` or ``POISONED`` and each retire outcome ``HIT`` must carry
+``fsc_dsp_entry`` with its valid bit set, and each miss request must carry the sequence number
+of the command that missed. Every third flow retires lines with the reply marker set and with
+the entry index in bytes 41 to 43, and every answer must show the marker that the flow's stored line holds, with bytes 41 to 43 zero.
 
 .. list-table::
    :header-rows: 1

@@ -338,11 +338,12 @@ from ``make test-fs`` on the design as it stands.
    * - ``cache_entry_index_seq``
      - 16 flows in DRAM and 8 new ones (6 opened by a SYN, 2 by an ``insert`` retire), three
        packets each back to back, so that the later packets are handed the line by retire
-       outcomes. Every cache answer is watched on ``fsc_dsp_*``. The entry index of each
-       lookup answer ``HIT``, ``NEW`` or ``POISONED`` and each retire outcome ``HIT`` must be
-       the entry that holds the flow's key in the drained DRAM table, and every other answer
-       must carry zero. The first packet of each flow must send a miss request with its own
-       sequence number and context.
+       outcomes. Every cache answer is watched on ``fsc_dsp_*``. Each lookup answer ``HIT``,
+       ``NEW`` or ``POISONED`` and each retire outcome ``HIT`` must carry a valid
+       ``fsc_dsp_entry`` whose index is the entry that holds the flow's key in the drained
+       DRAM table. The entry of other answers is not checked here, because only the
+       dispatcher reads it, and the reference checks bank word 26 at every dispatch. The first
+       packet of each flow must send a miss request with its own sequence number and context.
      - Entry index with answers, sequence number with misses
      - Pass
    * - ``cache_log_seq``

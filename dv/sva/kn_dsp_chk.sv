@@ -38,7 +38,11 @@ module kn_dsp_chk (
     input logic         pair_enter,
     input logic         dsp_ord_valid,
     input logic         pair_rel_push,
-    input logic         rel_push_any
+    input logic         rel_push_any,
+    input logic         offer_load,
+    input logic [  7:0] offer_pick,
+    input logic         age_take,
+    input logic [  7:0] age_pick
 );
 
   // Cache commands hold until taken
@@ -58,6 +62,12 @@ module kn_dsp_chk (
   ));
   a_ctx_taken :
   assert property (@(posedge clk) disable iff (!rst_n) dsp_fex_ctx_valid |-> !ctx_free[dsp_fex_ctx]);
+
+  // The picks made a cycle ahead still name free contexts when they are taken
+  a_offer_pick_free :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_load |-> ctx_free[offer_pick]);
+  a_age_pick_free :
+  assert property (@(posedge clk) disable iff (!rst_n) age_take |-> ctx_free[age_pick]);
 
   // Beat 0 goes to a free thread, and beat 1 of the same thread follows at once
   a_beat0_free :
@@ -365,5 +375,9 @@ bind kn_dsp kn_dsp_chk u_kn_dsp_chk (
     .pair_enter       (pair_enter),
     .dsp_ord_valid    (dsp_ord_valid),
     .pair_rel_push    (pair_rel_push),
-    .rel_push_any     (rel_push_ready)
+    .rel_push_any     (rel_push_ready),
+    .offer_load       (offer_load),
+    .offer_pick       (u_pool.lowest_free),
+    .age_take         (age_take),
+    .age_pick         (age_free_ctx)
 );

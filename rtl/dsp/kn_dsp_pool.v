@@ -104,12 +104,12 @@ module kn_dsp_pool (
   reg [KN_CTX_W-1:0] offer_ctx;
   reg [KN_CTX_W-1:0] lowest_free;
 
-  // Pick the next offer and the next age check context one cycle ahead, from the free bits less
-  // the context taken in this cycle, to keep the pick out of the loop that clears the free bit.
-  // A context freed in this cycle can be picked from the next cycle on.
-  wire [KN_CTXS-1:0] pick_flags = ctx_free &
-      ~({{(KN_CTXS - 1) {1'b0}}, offer_load} << lowest_free) &
-      ~({{(KN_CTXS - 1) {1'b0}}, age_take} << age_free_ctx);
+  // Pick the next offer and the next age check context one cycle ahead, to keep the pick out of
+  // the loop that clears the free bit. The context that an age check takes in this cycle is
+  // masked, because an offer can be loaded in the next. An offer is never loaded in two cycles
+  // in a row, so its own take needs no mask. A context freed in this cycle can be picked from
+  // the next cycle on.
+  wire [KN_CTXS-1:0] pick_flags = ctx_free & ~({{(KN_CTXS - 1) {1'b0}}, age_take} << age_free_ctx);
   wire pick_found;
   wire pick_found_high;
   wire [KN_CTX_W-1:0] pick_lowest;

@@ -525,8 +525,11 @@ the lock table and ``kn_dsp_insert_chk`` for the decision slots (a slot is taken
 one is free and never twice for a context, an outcome decides at most one waiting slot, and
 a failed pair is released only while its log entry can be taken), all in
 ``dv/sva/kn_dsp_chk.sv``. ``kn_dsp_chk``
-also checks that the free count equals the pool, that the partner queues never overflow and
-that a held record follows its command's entry. The flow-state testbench (``make test-fs``)
+also checks that the free count equals the pool, that the contexts picked a cycle ahead are
+still free when the offer or the age check takes them, that the partner queues never overflow
+and that a held record follows its command's entry. The dispatcher testbench ties the age
+check port off, so the pick of an age check's context is exercised only by the flow-state and
+system tests. The flow-state testbench (``make test-fs``)
 runs the dispatcher together with ``kn_fsc`` and ``kn_flk`` against a reference of the flow
 table, including the age checks, the partner commands (``partner_*`` cases), the entry index
 in bank word 26, the sequence number and partner flag of every cache command, the

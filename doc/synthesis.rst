@@ -31,6 +31,9 @@ Running synthesis
      - Only the synthesis of one unit (also ``rx``, ``eng``, ``mtr`` and ``top`` for the glue)
    * - ``make synth-sta-<unit>``
      - The timing of one unit's netlist again (also ``rx``, ``eng`` and ``mtr``)
+   * - ``make synth-stat-dsp``
+     - The generic gates of every module of ``kn_dsp`` before flattening (see "Gates of
+       kn_dsp by module")
 
 Run ``make -j3 synth`` to let three unit runs go side by side. Each run writes to
 ``build/syn_<unit>`` (``build/syn_top`` for the glue), or below the ``BUILD_DIR`` you give.
@@ -63,6 +66,10 @@ includes ``syn/flow.mk``, which holds the settings common to all of them:
   (128 × 34 bits) also pass only because of this limit.
 
 The configs of ``kn_rx``, ``kn_eng`` and ``kn_mtr`` list their files and macros themselves.
+``syn/dsp/config.mk`` turns on the flow's hierarchical synthesis with a minimum kept size of
+25,000 NAND2 equivalents, so that the largest modules of ``kn_dsp`` are mapped by ABC one at
+a time, because ABC's speed script was still mapping the flat netlist (about 150,000 gates)
+after 54 minutes of CPU time. The kept modules stay as modules in the netlist.
 ``syn/cluster/config.mk`` makes ``kn_eng`` a black box and ``syn/top/config.mk`` every unit.
 
 Each ``syn/<unit>/constraint.sdc`` creates ``core_clock`` on ``clk`` at 1,739 ps, gives every

@@ -82,3 +82,22 @@ $(addprefix synth-sta-,$(SYN_UNITS) rx eng mtr): synth-sta-%:
 	$(call syn_strip,$*)
 	$(call kn_sta,kn_$*,syn/$*,$(SYN_BUILD)/syn_$*,,$(call syn_sta_netlist,$*) \
 	    $(if $(filter cluster,$*),$(call syn_netlist,eng)))
+
+# Cells of every kn_dsp submodule before flattening: generic synthesis without ABC, hierarchy kept
+SYN_STAT_DSP = $(SYN_BUILD)/stat_dsp
+SYN_STAT_DSP_FILES = $(addprefix $(RTL_DIR)/,$(filter common/% dsp/% fex/kn_fex_hash.v,\
+                       $(shell sed -n 's/^\([a-z].*\.v\)$$/\1/p' $(RTL_DIR)/kn_top.f)))
+
+.PHONY: synth-stat-dsp
+synth-stat-dsp:
+	@mkdir -p $(SYN_STAT_DSP)
+	@echo "cells of kn_dsp by submodule into $(SYN_STAT_DSP)"
+	TMPDIR=/tmp $(YOSYS) -q -l $(SYN_STAT_DSP)/yosys.log -p "\
+	    read_liberty -lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib; \
+	    read_verilog -D KN_SYNTH_MACROS $(addprefix -I$(RTL_DIR)/,include common fex dsp) $(SYN_STAT_DSP_FILES) \
+	        $(RTL_DIR)/common/kn_ram_sp_macro.v $(RTL_DIR)/common/kn_ram_1r1w_macro.v; \
+	    synth -top kn_dsp -noabc -run begin:fine; tee -q -o $(SYN_STAT_DSP)/coarse.txt stat; \
+	    synth -top kn_dsp -noabc -run fine:check; tee -q -o $(SYN_STAT_DSP)/fine.txt stat"
+	@echo "gates by module after fine synthesis, before flattening:"
+	@awk '/^=== /{module = $$2} / cells$$/{if (module != "") print "  " $$1 "\t" module; module = ""}' \
+	    $(SYN_STAT_DSP)/fine.txt

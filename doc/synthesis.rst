@@ -346,6 +346,92 @@ pins. Where it starts in another unit, that unit is named.
      - +351.3 ps (from ``u_ord``)
      - +1,146.8 ps
 
+Gates of kn_dsp by module
+-------------------------
+
+``make synth-stat-dsp`` reads the dispatcher's files as the flow does, runs Yosys's generic
+``synth`` without ABC and without flattening up to its ``check`` step, and prints the cells of
+each module without those of its submodules (the full statistics are in ``build/stat_dsp``).
+The counts are generic gates and flip-flops before technology mapping, so they show where the
+logic sits, not the mapped cells. Give ``RTL_DIR`` to count another tree. The table compares
+the design before the timing fix (commit 27d3c2b, counted with ``RTL_DIR`` set to a checkout
+of it) with the design after it.
+
+.. list-table:: Generic cells of kn_dsp by module (``make synth-stat-dsp``)
+   :header-rows: 1
+
+   * - Module
+     - Contents
+     - Before
+     - After
+   * - ``kn_dsp_lock``
+     - Lock table, a 256-entry CAM
+     - 63,355
+     - 63,355
+   * - ``kn_dsp_pool``
+     - Context pool, per-context flags, free counts
+     - 32,443
+     - 29,522
+   * - ``kn_dsp_pick``, two instances
+     - Lowest and highest free context
+     -
+     - 757, 502
+   * - ``kn_dsp``
+     - Array and queue glue, lock stage glue, cache commands
+     - 17,312
+     - 9,791
+   * - ``kn_dsp_handoff``
+     - Handoff to the head waiter, ready list
+     - in ``kn_dsp``
+     - 5,801
+   * - ``kn_dsp_entry``
+     - Entry from the parser
+     - in ``kn_dsp``
+     - 1,434
+   * - ``kn_fex_hash``
+     - Partner key hash
+     - 6,746
+     - 6,746
+   * - ``kn_dsp_partner``
+     - Partner commands, with its row array glue (565)
+     - 6,311
+     - 6,311
+   * - ``kn_dsp_dispatch``
+     - Thread assignment with its arbiter (1,464), bank load
+     - 6,792
+     - 6,816
+   * - ``kn_dsp_insert``
+     - Insert decision slots
+     - 5,122
+     - 5,122
+   * - ``kn_dsp_retire``
+     - Retire bus, reorder records
+     - 3,525
+     - 3,525
+   * - ``kn_dsp_age``
+     - Age checks
+     - 1,990
+     - 1,990
+   * - ``kn_fifo``, six instances
+     - Command queue (666 × 4) 4,700, partner hold queue (895 × 64) 4,652, retire queue
+       (768 × 128) 4,039, handoff queue (1,090 × 2) 3,290, partner key queue (384 × 64)
+       2,097, reissue queue (111 × 8) 1,730
+     - 20,508
+     - 20,508
+   * - RAM wrappers
+     - 75 macro instances, one cell each, and 4 gates
+     - 79
+     - 79
+   * - Total
+     -
+     - 164,183
+     - 162,259
+
+The lock table's hash compare and the pool's per-context flags hold more than half of the
+gates. Each flag vector of the pool is written at up to six context indices in one cycle, so
+every flag bit has a chain of multiplexers behind it. Arrays of 4,096 bits or fewer are
+counted as flip-flops.
+
 Failing paths
 -------------
 

@@ -173,7 +173,7 @@ module kn_dsp (
   input wire [KN_ENTRY_W-1:0] age_dsp_entry;
   input wire [KN_STAMP_W-1:0] age_dsp_now;
   output wire dsp_age_valid;
-  output wire [1:0] dsp_age_result;
+  output wire [KN_DSP_AGE_RESULT_W-1:0] dsp_age_result;
   output wire [KN_CNT_NUM-1:0] cnt_event;
   output wire ev_valid;
   output wire [KN_DSP_EV_CODE_W-1:0] ev_code;
@@ -187,6 +187,10 @@ module kn_dsp (
   localparam integer REL_DEPTH = 128;
   localparam integer REL_COUNT_W = $clog2(REL_DEPTH) + 1;
   localparam integer CMD_W = KN_DSP_CMD_W;
+  localparam integer CMD_DEPTH = 4;
+  localparam integer CMD_COUNT_W = $clog2(CMD_DEPTH) + 1;
+  localparam integer REI_DEPTH = 8;
+  localparam integer REI_COUNT_W = $clog2(REI_DEPTH) + 1;
   localparam integer REI_W = KN_CTX_W + KN_DESC_W;
 
   // Ports accept nothing in reset and in the first cycle after it
@@ -425,7 +429,7 @@ module kn_dsp (
   wire pair_in_fail;
   wire [KN_CTX_W-1:0] pair_in_ctx;
   wire [KN_SEQ_W-1:0] pair_in_seq;
-  wire [1:0] pair_in_command;
+  wire [KN_DSP_COMMAND_W-1:0] pair_in_command;
   wire [KN_AGE_CLASS_W-1:0] pair_in_class;
   wire [KN_KEY_W-1:0] pair_in_key;
   wire pair_in_dir;
@@ -516,18 +520,18 @@ module kn_dsp (
       .count    (rel_count)
   );
 
-  wire [1:0] rel_kind = rel_data[KN_DSP_REL_KIND_LSB+:2];
+  wire [KN_DSP_KIND_W-1:0] rel_kind = rel_data[KN_DSP_REL_KIND_LSB+:KN_DSP_KIND_W];
   wire [KN_CTX_W-1:0] rel_ctx = rel_data[KN_DSP_REL_CTX_LSB+:KN_CTX_W];
   wire [KN_DESC_W-1:0] rel_desc = rel_data[KN_DSP_REL_DESC_LSB+:KN_DESC_W];
   wire [KN_DSP_PAY_W-1:0] rel_payload = rel_data[KN_DSP_REL_PAY_LSB+:KN_DSP_PAY_W];
 
   // Reissue queue
   wire rei_push_ready;
-  wire [3:0] rei_count;
+  wire [REI_COUNT_W-1:0] rei_count;
 
   kn_fifo #(
       .WIDTH  (REI_W),
-      .DEPTH  (8),
+      .DEPTH  (REI_DEPTH),
       .USE_RAM(0)
   ) u_reissue_queue (
       .clk      (clk),
@@ -611,13 +615,14 @@ module kn_dsp (
   assign pair_enter = pair_go && lock_op_ready;
 
   wire [KN_DSP_PAY_W-1:0] pair_payload = {
-    2'b01,
+    1'b0,
+    1'b1,
     pair_enter_seq,
     {KN_DSP_ENTRY_W{1'b0}},
     {KN_STATUS_W{1'b0}},
-    2'd0,
+    {KN_DSP_MODE_W{1'b0}},
     1'b0,
-    3'd0,
+    {KN_DSP_DISP_W{1'b0}},
     {KN_AGE_CLASS_W{1'b0}},
     pair_enter_stamp,
     pair_enter_hash,
@@ -629,7 +634,7 @@ module kn_dsp (
                        (entry_lock_valid && !age_held);
   wire res_valid;
   wire res_ready;
-  wire [1:0] res_kind;
+  wire [KN_DSP_KIND_W-1:0] res_kind;
   wire [KN_CTX_W-1:0] res_ctx;
   wire [KN_CTX_W-1:0] res_waiter;
   wire [KN_LOCK_HASH_W-1:0] res_hash;
@@ -703,7 +708,8 @@ module kn_dsp (
   wire [KN_DSP_D_W-1:0] res_view = peek_loaded ? d_rd_data : waiter_view;
   wire same_key = res_view[KN_KEY_W-1:0] == res_payload[KN_DSP_PAY_LINE_LSB+:KN_KEY_W];
   wire pass_other = res_kind == KN_DSP_RES_PASS && !same_key;
-  wire [1:0] res_mode = pass_other ? KN_DSP_MODE_RELOOKUP : res_payload[KN_DSP_PAY_MODE_LSB+:2];
+  wire [KN_DSP_MODE_W-1:0] res_mode = pass_other ? KN_DSP_MODE_RELOOKUP :
+      res_payload[KN_DSP_PAY_MODE_LSB+:KN_DSP_MODE_W];
 
   // Retire queue head: release a lock, free a context, or reissue
   assign rel_ready = (rel_lock && lock_op_ready) || insert_cmd || rel_kind == KN_DSP_REL_FREE ||
@@ -725,13 +731,13 @@ module kn_dsp (
   wire res_fire = res_valid && res_ready;
   wire res_cmd = res_fire && res_needs_cmd;
 
-  wire [1:0] res_op = res_kind != KN_DSP_RES_ALLOC ? KN_DSP_OP_RETIRE :
+  wire [KN_DSP_OP_W-1:0] res_op = res_kind != KN_DSP_RES_ALLOC ? KN_DSP_OP_RETIRE :
       (age_probe_result ? KN_DSP_OP_AGE : KN_DSP_OP_LOOKUP);
   wire res_unlock = res_kind == KN_DSP_RES_FREE || pass_other;
 
   wire [CMD_W-1:0] res_cmd_data = {res_op, res_ctx, res_unlock, res_payload};
   wire [KN_DSP_PAY_W-1:0] res_hand_payload = {
-    res_payload[KN_DSP_PAY_W-1:KN_DSP_PAY_MODE_LSB+2],
+    res_payload[KN_DSP_PAY_W-1:KN_DSP_PAY_MODE_LSB+KN_DSP_MODE_W],
     res_mode,
     res_payload[KN_DSP_PAY_MODE_LSB-1:0]
   };
@@ -740,11 +746,11 @@ module kn_dsp (
   wire [CMD_W-1:0] insert_cmd_data = {KN_DSP_OP_RETIRE, rel_ctx, 1'b0, rel_payload};
 
   wire [CMD_W-1:0] cmd_out;
-  wire [2:0] cmd_count;
+  wire [CMD_COUNT_W-1:0] cmd_count;
 
   kn_fifo #(
       .WIDTH  (CMD_W),
-      .DEPTH  (4),
+      .DEPTH  (CMD_DEPTH),
       .USE_RAM(0)
   ) u_command_queue (
       .clk      (clk),
@@ -759,8 +765,8 @@ module kn_dsp (
   );
 
   wire [KN_DSP_PAY_W-1:0] cmd_payload = cmd_out[KN_DSP_PAY_W-1:0];
-  assign dsp_fsc_op = cmd_out[CMD_W-1-:2];
-  assign dsp_fsc_ctx = cmd_out[CMD_W-3-:KN_CTX_W];
+  assign dsp_fsc_op = cmd_out[CMD_W-1-:KN_DSP_OP_W];
+  assign dsp_fsc_ctx = cmd_out[CMD_W-KN_DSP_OP_W-1-:KN_CTX_W];
   assign dsp_fsc_unlock = cmd_out[KN_DSP_PAY_W];
   assign dsp_fsc_line = dsp_fsc_op == KN_DSP_OP_RETIRE ? cmd_payload[KN_DSP_PAY_LINE_LSB+:KN_LINE_W] :
       {KN_LINE_W{1'b0}};
@@ -768,7 +774,7 @@ module kn_dsp (
   assign dsp_fsc_hash = cmd_payload[KN_DSP_PAY_HASH_LSB+:KN_HASH_W];
   assign dsp_fsc_stamp = cmd_payload[KN_DSP_PAY_STAMP_LSB+:KN_STAMP_W];
   assign dsp_fsc_class = cmd_payload[KN_DSP_PAY_CLASS_LSB+:KN_AGE_CLASS_W];
-  assign dsp_fsc_disp = cmd_payload[KN_DSP_PAY_DISP_LSB+:3];
+  assign dsp_fsc_disp = cmd_payload[KN_DSP_PAY_DISP_LSB+:KN_DSP_DISP_W];
   assign dsp_fsc_syn = cmd_payload[KN_DSP_PAY_SYN];
   assign dsp_fsc_entry = cmd_payload[KN_DSP_PAY_ENTRY_LSB+:KN_DSP_ENTRY_W];
   assign dsp_fsc_partner = cmd_payload[KN_DSP_PAY_PARTNER];
@@ -1000,7 +1006,7 @@ module kn_dsp (
   wire age_spare = !fex_dsp_valid && !entry_valid && !rel_valid && !pair_enter_valid &&
                    reserved < REL_ROOM[RESERVED_W-1:0];
   wire age_lock_free = !release_go && !pair_go && lock_op_ready && !offer_load && any_free;
-  wire [2:0] age_state;
+  wire [KN_DSP_AGE_STATE_W-1:0] age_state;
 
   kn_dsp_age u_age (
       .clk             (clk),

@@ -8,6 +8,13 @@ localparam integer KN_DSP_WORD_W = 32;
 localparam integer KN_DSP_RESULTS_W = 2;
 localparam integer KN_DSP_FAULT_W = 4;
 localparam integer KN_DSP_PUNT_W = 8;
+localparam integer KN_DSP_AGE_RESULT_W = 2;
+localparam integer KN_DSP_COMMAND_W = 2;
+
+// Internal code widths: retire queue kinds and lock results, handoff modes, age check states
+localparam integer KN_DSP_KIND_W = 2;
+localparam integer KN_DSP_MODE_W = 2;
+localparam integer KN_DSP_AGE_STATE_W = 3;
 
 // Flow entry index with its valid bit on top
 localparam integer KN_DSP_ENTRY_W = KN_BUCKET_LOG2_MAX + 4;
@@ -48,9 +55,9 @@ localparam integer KN_DSP_PAY_HASH_LSB = KN_LINE_W;
 localparam integer KN_DSP_PAY_STAMP_LSB = KN_DSP_PAY_HASH_LSB + KN_HASH_W;
 localparam integer KN_DSP_PAY_CLASS_LSB = KN_DSP_PAY_STAMP_LSB + KN_STAMP_W;
 localparam integer KN_DSP_PAY_DISP_LSB = KN_DSP_PAY_CLASS_LSB + KN_AGE_CLASS_W;
-localparam integer KN_DSP_PAY_SYN = KN_DSP_PAY_DISP_LSB + 3;
+localparam integer KN_DSP_PAY_SYN = KN_DSP_PAY_DISP_LSB + KN_DSP_DISP_W;
 localparam integer KN_DSP_PAY_MODE_LSB = KN_DSP_PAY_SYN + 1;
-localparam integer KN_DSP_PAY_HSTATUS_LSB = KN_DSP_PAY_MODE_LSB + 2;
+localparam integer KN_DSP_PAY_HSTATUS_LSB = KN_DSP_PAY_MODE_LSB + KN_DSP_MODE_W;
 localparam integer KN_DSP_PAY_ENTRY_LSB = KN_DSP_PAY_HSTATUS_LSB + KN_STATUS_W;
 localparam integer KN_DSP_PAY_SEQ_LSB = KN_DSP_PAY_ENTRY_LSB + KN_DSP_ENTRY_W;
 localparam integer KN_DSP_PAY_PARTNER = KN_DSP_PAY_SEQ_LSB + KN_SEQ_W;
@@ -66,7 +73,7 @@ localparam integer KN_DSP_REL_PAY_LSB = 0;
 localparam integer KN_DSP_REL_DESC_LSB = KN_DSP_PAY_W;
 localparam integer KN_DSP_REL_CTX_LSB = KN_DSP_REL_DESC_LSB + KN_DESC_W;
 localparam integer KN_DSP_REL_KIND_LSB = KN_DSP_REL_CTX_LSB + KN_CTX_W;
-localparam integer KN_DSP_REL_W = KN_DSP_REL_KIND_LSB + 2;
+localparam integer KN_DSP_REL_W = KN_DSP_REL_KIND_LSB + KN_DSP_KIND_W;
 
 localparam [1:0] KN_DSP_REL_LOCK = 2'd0;
 localparam [1:0] KN_DSP_REL_FREE = 2'd1;

@@ -88,23 +88,29 @@ module kn_dsp_entry (
   input wire drop_taken;
   output wire entry_ended;
 
-  localparam [1:0] ACT_LOCK = 2'd0;
-  localparam [1:0] ACT_READY = 2'd1;
-  localparam [1:0] ACT_RECORD = 2'd2;
+  localparam integer ACT_W = 2;
+  localparam integer MAL_ACTION_W = 2;
+  localparam integer KEY_TYPE_W = 2;
+  localparam integer FLAGS_W = 8;
 
-  reg [1:0] entry_action;
+  localparam [ACT_W-1:0] ACT_LOCK = 2'd0;
+  localparam [ACT_W-1:0] ACT_READY = 2'd1;
+  localparam [ACT_W-1:0] ACT_RECORD = 2'd2;
+
+  reg [ACT_W-1:0] entry_action;
   reg entry_need_a;
   reg entry_need_c;
   reg entry_need_d;
   wire entry_done;
 
-  wire [31:0] in_word0 = fex_dsp_fields[31:0];
-  wire [31:0] in_word5 = fex_dsp_fields[KN_BW_L4*32+:32];
+  wire [KN_DSP_WORD_W-1:0] in_word0 = fex_dsp_fields[KN_DSP_WORD_W-1:0];
+  wire [KN_DSP_WORD_W-1:0] in_word5 = fex_dsp_fields[KN_BW_L4*KN_DSP_WORD_W+:KN_DSP_WORD_W];
   wire [KN_MAL_W-1:0] in_code = in_word0[KN_INFO_MAL_LSB+:KN_MAL_W];
-  wire [1:0] in_action = in_code == KN_MAL_NONE ? KN_MACT_FLOW : cfg_mal_action[{in_code, 1'b0}+:2];
-  wire [1:0] in_key_type = in_word0[KN_INFO_KEY_TYPE_LSB+:2];
+  wire [MAL_ACTION_W-1:0] in_action = in_code == KN_MAL_NONE ? KN_MACT_FLOW :
+      cfg_mal_action[in_code*MAL_ACTION_W+:MAL_ACTION_W];
+  wire [KEY_TYPE_W-1:0] in_key_type = in_word0[KN_INFO_KEY_TYPE_LSB+:KEY_TYPE_W];
   wire [KN_CLASS_W-1:0] in_class = in_word0[KN_INFO_CLASS_LSB+:KN_CLASS_W];
-  wire [7:0] in_flags = in_word5[KN_L4W_FLAGS_LSB+:8];
+  wire [FLAGS_W-1:0] in_flags = in_word5[KN_L4W_FLAGS_LSB+:FLAGS_W];
   wire in_tcp = in_class == KN_CLASS_IPV4_TCP || in_class == KN_CLASS_IPV6_TCP;
   wire in_syn = cfg_auto_insert && in_tcp && in_flags[1] && !in_flags[4];
   assign in_owner = fex_dsp_reissue && owner[fex_dsp_ctx];
@@ -147,15 +153,17 @@ module kn_dsp_entry (
       entry_desc <= fex_dsp_desc;
       entry_action <= in_ended ? ACT_RECORD : ((in_owner || in_no_flow) ? ACT_READY : ACT_LOCK);
       entry_hdr_info <= {in_word0[27:21], 1'b0, in_word5[31:16], in_word5[7:0]};
-      entry_punt_reason <= in_action == KN_MACT_PUNT ? (KN_PUNT_MALFORMED | {3'd0, in_code}) : 8'd0;
+      entry_punt_reason <= in_action == KN_MACT_PUNT ?
+          (KN_PUNT_MALFORMED | {{(KN_DSP_PUNT_W - KN_MAL_W) {1'b0}}, in_code}) : {KN_DSP_PUNT_W{1'b0}};
       entry_payload <= {
-        2'd0,
+        1'b0,
+        1'b0,
         fex_dsp_desc[KN_DESC_SEQ_LSB+:KN_SEQ_W],
         {KN_DSP_ENTRY_W{1'b0}},
         {KN_STATUS_W{1'b0}},
-        2'd0,
+        {KN_DSP_MODE_W{1'b0}},
         in_syn,
-        3'd0,
+        {KN_DSP_DISP_W{1'b0}},
         {KN_AGE_CLASS_W{1'b0}},
         in_stamp,
         fex_dsp_hash,

@@ -60,18 +60,21 @@ module kn_dsp_handoff (
   output reg [KN_CTX_W-1:0] ready_head;
   output reg [KN_CTX_W:0] ready_count;
 
+  localparam integer HAND_DEPTH = 2;
+  localparam integer HAND_COUNT_W = $clog2(HAND_DEPTH) + 1;
+
   localparam H_EMPTY = 1'b0;
   localparam H_DECIDE = 1'b1;
 
   // Queue handoffs behind the lock stage
   wire hand_valid;
   wire hand_pop;
-  wire [1:0] hand_count;
+  wire [HAND_COUNT_W-1:0] hand_count;
   wire [KN_DSP_HAND_W-1:0] hand_head;
 
   kn_fifo #(
       .WIDTH  (KN_DSP_HAND_W),
-      .DEPTH  (2),
+      .DEPTH  (HAND_DEPTH),
       .USE_RAM(0)
   ) u_handoff_queue (
       .clk      (clk),
@@ -91,7 +94,7 @@ module kn_dsp_handoff (
   reg [KN_DSP_D_W-1:0] hand_view;
 
   wire [KN_LINE_W-1:0] hand_line = hand_payload[KN_DSP_PAY_LINE_LSB+:KN_LINE_W];
-  wire [1:0] hand_mode = hand_payload[KN_DSP_PAY_MODE_LSB+:2];
+  wire [KN_DSP_MODE_W-1:0] hand_mode = hand_payload[KN_DSP_PAY_MODE_LSB+:KN_DSP_MODE_W];
   wire [KN_STATUS_W-1:0] hand_status = hand_payload[KN_DSP_PAY_HSTATUS_LSB+:KN_STATUS_W];
   wire [KN_DSP_ENTRY_W-1:0] hand_entry = hand_payload[KN_DSP_PAY_ENTRY_LSB+:KN_DSP_ENTRY_W];
 
@@ -116,9 +119,9 @@ module kn_dsp_handoff (
     hand_view[KN_DSP_D_SEQ_LSB+:KN_SEQ_W],
     {KN_DSP_ENTRY_W{1'b0}},
     {KN_STATUS_W{1'b0}},
-    2'd0,
+    {KN_DSP_MODE_W{1'b0}},
     hand_view[KN_DSP_D_SYN],
-    3'd0,
+    {KN_DSP_DISP_W{1'b0}},
     {KN_AGE_CLASS_W{1'b0}},
     hand_view[KN_DSP_D_STAMP_LSB+:KN_STAMP_W],
     hand_view[KN_DSP_D_HASH_LSB+:KN_HASH_W],

@@ -9,7 +9,7 @@ holds 256 contexts, a 256-entry lock table and the waiter and ready lists, which
 through the contexts so that no queue between them can fill.
 
 The RTL is in ``rtl/dsp`` and you compile it with ``rtl/dsp/dsp.f``. It contains eleven
-modules, one for each stage:
+modules:
 
 .. list-table::
    :header-rows: 1
@@ -155,9 +155,8 @@ the parser holds it from the frame's entry to the end of the packet. The pool pi
 offer and the context of the next age check (the highest free index) one cycle ahead, from the
 free bits less the contexts taken in that cycle, so that the pick is not in the loop that
 clears a free bit. A context that returns to the pool can therefore be offered from the
-second cycle after its return. When a parsed packet is
-taken, its context is written into four one-port arrays, each of which sees at most two
-accesses per pass of a packet.
+second cycle after its return. When a parsed packet is taken, its context is written into
+four one-port arrays, each of which sees at most two accesses per pass of a packet.
 
 .. list-table::
    :header-rows: 1
@@ -399,8 +398,8 @@ them, and ``kn_fex_hash`` hashes the key with ``cfg_seed``. The command then wai
 its packet's own release has passed the lock stage, with priority over new packets and age
 checks, and the held record is written in the next cycle. The release check is registered
 from the head of the held records, which is ready before the key, so a command enters at the
-earliest in the second cycle after its release leaves the lock stage. A partner arrival that meets a
-held lock waits like a packet.
+earliest in the second cycle after its release leaves the lock stage. A partner arrival that
+meets a held lock waits like a packet.
 
 The partner lookup (``dsp_fsc_partner`` set, never auto-inserted) is answered into the line
 array, and the context joins the ready list. At the head of the list the partner stage
@@ -524,14 +523,13 @@ The bound checkers are ``kn_dsp_chk`` for the ports and queues, ``kn_dsp_lock_ch
 the lock table and ``kn_dsp_insert_chk`` for the decision slots (a slot is taken only when
 one is free and never twice for a context, an outcome decides at most one waiting slot, and
 a failed pair is released only while its log entry can be taken), all in
-``dv/sva/kn_dsp_chk.sv``. ``kn_dsp_chk``
-also checks that the free count equals the pool, that the contexts picked a cycle ahead are
-still free when the offer or the age check takes them, that the partner queues never overflow
-and that a held record follows its command's entry. The dispatcher testbench ties the age
-check port off, so the pick of an age check's context is exercised only by the flow-state and
-system tests. The flow-state testbench (``make test-fs``)
-runs the dispatcher together with ``kn_fsc`` and ``kn_flk`` against a reference of the flow
-table, including the age checks, the partner commands (``partner_*`` cases), the entry index
+``dv/sva/kn_dsp_chk.sv``. ``kn_dsp_chk`` also checks that the free count equals the pool,
+that the contexts picked a cycle ahead are still free when the offer or the age check takes
+them, that the partner queues never overflow and that a held record follows its command's
+entry. The dispatcher testbench ties the age check port off, so the pick of an age check's
+context is exercised only by the flow-state and system tests. The flow-state testbench
+(``make test-fs``) runs the dispatcher together with ``kn_fsc`` and ``kn_flk`` against a
+reference of the flow table, including the age checks, the partner commands (``partner_*`` cases), the entry index
 in bank word 26, the sequence number and partner flag of every cache command, the
 ``PAIR_FAILED`` events and log entries, and the free counts of a drained block. Three of its
 cases check the decision slots and the retire queue room: ``partner_insert_not_held`` (a

@@ -735,7 +735,8 @@ backpressure. Each case below is checked against a reference map of the flows. I
 each lookup answer ``HIT``, ``NEW`` or ``POISONED`` and each retire outcome ``HIT`` must carry
 ``fsc_dsp_entry`` with its valid bit set, and each miss request must carry the sequence number
 of the command that missed. Every third flow retires lines with the reply marker set and with
-the entry index in bytes 41 to 43, and every answer must show the marker that the flow's stored line holds, with bytes 41 to 43 zero.
+the entry index in bytes 41 to 43, and every answer must show the marker that the flow's
+stored line holds, with bytes 41 to 43 zero.
 
 .. list-table::
    :header-rows: 1

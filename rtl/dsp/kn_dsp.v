@@ -206,6 +206,7 @@ module kn_dsp (
 
   // Handshakes between the stages below
   wire pair_enter;
+  wire pair_go;
   wire pair_rel_push;
   wire [KN_DSP_REL_W-1:0] pair_rel_data;
   wire lock_arrive_ready;
@@ -224,7 +225,7 @@ module kn_dsp (
   wire [KN_DSP_REL_W-1:0] age_rel_data;
   wire [KN_DSP_PAY_W-1:0] age_payload;
   wire [KN_CTX_W-1:0] age_free_ctx;
-  wire any_free;
+  wire pick_ready;
 
   // Per-context flags
   wire [KN_CTXS-1:0] ctx_free;
@@ -322,8 +323,8 @@ module kn_dsp (
       .clk    (clk),
       .rd_en  (d_rd_en),
       .wr_en  (d_wr_en || pair_enter),
-      .addr   (d_rd_en ? peek_waiter_addr : (pair_enter ? pair_enter_ctx : entry_ctx_addr)),
-      .wr_data(pair_enter ? {1'b1, pair_enter_seq, 1'b0, pair_enter_stamp, pair_enter_hash, pair_enter_key} :
+      .addr   (d_rd_en ? peek_waiter_addr : (pair_go ? pair_enter_ctx : entry_ctx_addr)),
+      .wr_data(pair_go ? {1'b1, pair_enter_seq, 1'b0, pair_enter_stamp, pair_enter_hash, pair_enter_key} :
                    d_wr_data),
       .rd_data(d_rd_data)
   );
@@ -401,7 +402,7 @@ module kn_dsp (
       .d_rd_en          (d_rd_en),
       .d_wr_en          (d_wr_en),
       .d_wr_data        (d_wr_data),
-      .pair_enter       (pair_enter),
+      .pair_claim       (pair_go),
       .lock_valid       (entry_lock_valid),
       .lock_ready       (lock_arrive_ready),
       .ready_valid      (entry_ready_valid),
@@ -611,7 +612,9 @@ module kn_dsp (
     end
   end
 
-  wire pair_go = pair_enter_valid && pair_released && !release_go && !ord_busy && !d_rd_en;
+  // A command that may enter claims the waiter view's port even when the lock stage then refuses
+  // it, so that the port's selects do not wait for the lock stage's ready.
+  assign pair_go = pair_enter_valid && pair_released && !release_go && !ord_busy && !d_rd_en;
   assign pair_enter = pair_go && lock_op_ready;
 
   wire [KN_DSP_PAY_W-1:0] pair_payload = {
@@ -991,7 +994,7 @@ module kn_dsp (
       .partner          (partner),
       .release_due      (release_due),
       .age_free_ctx     (age_free_ctx),
-      .any_free         (any_free),
+      .pick_ready       (pick_ready),
       .free_count       (free_count),
       .dsp_free_contexts(dsp_free_contexts),
       .dsp_free_locks   (dsp_free_locks),
@@ -1005,7 +1008,7 @@ module kn_dsp (
   // Offer a check only after a cycle in which no packet and no release wanted the lock stage
   wire age_spare = !fex_dsp_valid && !entry_valid && !rel_valid && !pair_enter_valid &&
                    reserved < REL_ROOM[RESERVED_W-1:0];
-  wire age_lock_free = !release_go && !pair_go && lock_op_ready && !offer_load && any_free;
+  wire age_lock_free = !release_go && !pair_go && lock_op_ready && !offer_load && pick_ready;
   wire [KN_DSP_AGE_STATE_W-1:0] age_state;
 
   kn_dsp_age u_age (

@@ -33,7 +33,7 @@ module kn_dsp_entry (
     d_rd_en,
     d_wr_en,
     d_wr_data,
-    pair_enter,
+    pair_claim,
     lock_valid,
     lock_ready,
     ready_valid,
@@ -79,7 +79,7 @@ module kn_dsp_entry (
   input wire d_rd_en;
   output wire d_wr_en;
   output reg [KN_DSP_D_W-1:0] d_wr_data;
-  input wire pair_enter;
+  input wire pair_claim;
   output wire lock_valid;
   input wire lock_ready;
   output wire ready_valid;
@@ -181,7 +181,7 @@ module kn_dsp_entry (
   // Write each array when its port is free
   assign a_wr_en = entry_valid && entry_need_a && !a_rd_en;
   assign c_wr_en = entry_valid && entry_need_c && !c_rd_en;
-  assign d_wr_en = entry_valid && entry_need_d && !d_rd_en && !pair_enter;
+  assign d_wr_en = entry_valid && entry_need_d && !d_rd_en && !pair_claim;
   wire entry_written = (!entry_need_a || a_wr_en) && (!entry_need_c || c_wr_en) &&
                        (!entry_need_d || d_wr_en);
 

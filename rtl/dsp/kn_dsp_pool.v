@@ -41,7 +41,7 @@ module kn_dsp_pool (
     partner,
     release_due,
     age_free_ctx,
-    any_free,
+    pick_ready,
     free_count,
     dsp_free_contexts,
     dsp_free_locks,
@@ -92,7 +92,7 @@ module kn_dsp_pool (
   output reg [KN_CTXS-1:0] partner;
   output reg [KN_CTXS-1:0] release_due;
   output reg [KN_CTX_W-1:0] age_free_ctx;
-  output reg any_free;
+  output wire pick_ready;
   output reg [KN_DSP_FREE_W-1:0] free_count;
   output reg [KN_DSP_FREE_W-1:0] dsp_free_contexts;
   output reg [KN_DSP_FREE_W-1:0] dsp_free_locks;
@@ -103,13 +103,14 @@ module kn_dsp_pool (
   reg offer_valid;
   reg [KN_CTX_W-1:0] offer_ctx;
   reg [KN_CTX_W-1:0] lowest_free;
+  reg any_free;
 
-  // Pick the next offer and the next age check context one cycle ahead, to keep the pick out of
-  // the loop that clears the free bit. The context that an age check takes in this cycle is
-  // masked, because an offer can be loaded in the next. An offer is never loaded in two cycles
-  // in a row, so its own take needs no mask. A context freed in this cycle can be picked from
-  // the next cycle on.
-  wire [KN_CTXS-1:0] pick_flags = ctx_free & ~({{(KN_CTXS - 1) {1'b0}}, age_take} << age_free_ctx);
+  // Pick the next offer and the next age check context one cycle ahead from the free bits
+  // alone, to keep the pick out of the loop that clears a free bit and out of the lock stage's
+  // handshake. The picks are one cycle old, so nothing is taken in the cycle after a take. A
+  // context freed in this cycle can be picked from the next cycle on.
+  wire [KN_CTXS-1:0] pick_flags = ctx_free;
+  reg pick_stale;
   wire pick_found;
   wire pick_found_high;
   wire [KN_CTX_W-1:0] pick_lowest;
@@ -138,17 +139,21 @@ module kn_dsp_pool (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       any_free <= 1'b0;
+      pick_stale <= 1'b0;
       lowest_free <= {KN_CTX_W{1'b0}};
       age_free_ctx <= {KN_CTX_W{1'b0}};
     end else begin
       any_free <= pick_found;
+      pick_stale <= offer_load || age_take;
       lowest_free <= pick_lowest;
       age_free_ctx <= pick_highest;
     end
   end
 
+  assign pick_ready = any_free && !pick_stale;
+
   // Offer the lowest free context to the parser
-  assign offer_load = active && !offer_valid && any_free;
+  assign offer_load = active && !offer_valid && pick_ready;
   assign dsp_fex_ctx_valid = offer_valid;
   assign dsp_fex_ctx = offer_ctx;
 

@@ -152,10 +152,11 @@ Context life
 
 A context is offered to the parser from a bitmap of free contexts, lowest index first, and
 the parser holds it from the frame's entry to the end of the packet. The pool picks the next
-offer and the context of the next age check (the highest free index) one cycle ahead, from the
-free bits less the contexts taken in that cycle, so that the pick is not in the loop that
-clears a free bit. A context that returns to the pool can therefore be offered from the
-second cycle after its return. When a parsed packet is taken, its context is written into
+offer and the context of the next age check (the highest free index) one cycle ahead from the
+free bits alone, so that the pick is not in the loop that clears a free bit. Because a pick is
+one cycle old, neither the parser's offer nor an age check takes a context in the cycle after
+a take. A context that returns to the pool can be offered from the second cycle after its
+return. When a parsed packet is taken, its context is written into
 four one-port arrays, each of which sees at most two accesses per pass of a packet.
 
 .. list-table::
@@ -398,7 +399,9 @@ them, and ``kn_fex_hash`` hashes the key with ``cfg_seed``. The command then wai
 its packet's own release has passed the lock stage, with priority over new packets and age
 checks, and the held record is written in the next cycle. The release check is registered
 from the head of the held records, which is ready before the key, so a command enters at the
-earliest in the second cycle after its release leaves the lock stage. A partner arrival that
+earliest in the second cycle after its release leaves the lock stage. A command that is ready
+to enter claims the waiter view's port for its write, so the entry's write of that array
+waits in such a cycle even when the lock stage refuses the command. A partner arrival that
 meets a held lock waits like a packet.
 
 The partner lookup (``dsp_fsc_partner`` set, never auto-inserted) is answered into the line

@@ -137,14 +137,14 @@ whose load average was between 8 and 35 during these runs.
      - +167.7 ps
      - +316.4 ps
      - 3 min 31 s, 0.3 GB
-   * - ``kn_dsp`` (area script)
-     - 246,390
-     - 43,764
-     - 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 18 fakeregfile_128x64,
-       37 fakeregfile_64x64
-     - −1,655.4 ps
-     - −52.7 ps
-     - 21 min 42 s, 2.7 GB
+   * - ``kn_dsp`` (commit f52b5a1, see below)
+     - 242,799
+     - 46,458
+     - 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64,
+       25 fakeregfile_64x64
+     - −772.5 ps
+     - −319.1 ps
+     - 36 min 4 s, 0.7 GB
    * - ``kn_fex``
      - 179,159
      - 36,286
@@ -230,15 +230,24 @@ whose load average was between 8 and 35 during these runs.
      -
      - 5 s, 0.2 GB
 
-``kn_flk`` and ``kn_fsc`` have no netlist of this design yet, and ``kn_dsp`` none from the speed
-script. Their flat runs with the speed script of ABC were still in technology mapping after
-54 minutes of CPU time for ``kn_dsp`` (147,000 gates into ABC), more than 76 minutes for
+``kn_flk`` and ``kn_fsc`` have no netlist of this design yet. Their flat runs with the speed
+script of ABC were still in technology mapping after more than 76 minutes of CPU time for
 ``kn_flk`` (279,000 gates) and 13 minutes for ``kn_fsc``, whose Yosys steps before ABC alone
-had taken 49 minutes on the loaded machine. The ``kn_dsp`` and ``kn_fsc`` runs were stopped to
-free the machine for the other units. ``kn_fsc`` is the largest of the three, with about 483,000 gates into ABC in an
-earlier run. A ``kn_dsp`` run with the area script of ABC (``make synth-netlist-dsp
-ABC_AREA=1``) finished in 21 minutes and is timed in the table above and below. Its figures
-overstate the delays that the speed script would give.
+had taken 49 minutes on the loaded machine. The ``kn_fsc`` run was stopped to free the machine
+for the other units. ``kn_fsc`` is the larger of the two, with about 483,000 gates into ABC in
+an earlier run.
+
+The ``kn_dsp`` row comes from ``make synth-dsp`` with the speed script on commit f52b5a1,
+synthesized hierarchically as ``syn/dsp/config.mk`` sets. The whole target took 37 minutes
+(2,222 s), of which the flow's Yosys step took 36 minutes and 31 minutes of CPU time, in a
+session of its own on the loaded machine. The worst path to an output port has +450.0 ps and
+the total negative slack is −1,965,648.1 ps. A flat run of the first of these changes (commit
+7b6a79d) was still in ABC after 23 minutes, with 4.4 minutes of CPU time on the loaded
+machine, when it was stopped, and a flat run of the design before had been in ABC for 54
+minutes of CPU time (147,000 gates into ABC) when it was stopped. The whole-block tables below
+still use the netlist of that earlier design from ABC's area script (246,390 cells, 43,764
+flip-flops, 75 macros, −1,655.4 ps into flip-flops, −52.7 ps into macro pins, 21 minutes
+42 seconds), whose figures overstate the delays that the speed script would give.
 
 ``make synth-sta`` on these netlists linked ``kn_top`` with every unit except ``kn_flk`` and
 ``kn_fsc`` and timed it against ``syn/top/constraint.sdc``, in about 8 minutes with about 9 GB of memory. The
@@ -463,14 +472,33 @@ keeps with the cell array's write enable flop, because both took the same input,
 drove all 32 tiles and the path from it to ``walk_fix_row`` missed by 8.9 ps. The copy is now
 taken only in read cycles, which keeps the two flops apart.
 
-The figures of ``kn_dsp`` come from the area script, which gives deeper logic than the speed
-script, so they overstate its delays. Its worst path (−1,655.4 ps, arrival 3,356.9 ps) starts at
-``u_pool.ctx_free[255]`` and ends at ``u_pool.ctx_free[216]``. The lowest free context is found
-by a loop over the 256 free bits, which maps to a chain of more than 100 AOI21 and OAI21 gates,
-and the bit of the found context is cleared in the same cycle. Its worst macro path (−52.7 ps)
-runs from the read pointer of the partner hold queue (``u_partner.u_hold_queue``) through the
-read select of the waiter list to the address pins of ``u_waiter_view``, where a buffer drives
-24 loads in 327 ps. Its total negative slack is −1,000,758.6 ps.
+Before the changes below, the worst path of ``kn_dsp`` (area script, −1,655.4 ps, arrival
+3,356.9 ps) started at ``u_pool.ctx_free[255]`` and ended at ``u_pool.ctx_free[216]``. The
+lowest free context was found by a loop over the 256 free bits, which mapped to a chain of
+more than 100 AOI21 and OAI21 gates, and the bit of the found context was cleared in the same
+cycle. Its worst macro path (−52.7 ps) ran from the read pointer of the partner hold queue
+(``u_partner.u_hold_queue``) through the read of the release flag of the queue head's context
+to the address pins of ``u_waiter_view``, where a buffer drove 24 loads in 327 ps. Its total
+negative slack was −1,000,758.6 ps.
+
+The pool now picks the lowest and the highest free context with two trees of 8 levels
+(``kn_dsp_pick``) and registers the picks, so a free bit is cleared from a registered index,
+and the release check of a partner command is registered as well. With these changes (commit
+f52b5a1, speed script) the ten worst paths into flip-flops end at the registered picks. The
+worst (−772.5 ps, arrival 2,478.3 ps) starts at ``u_lock/last_free_index[4]``, reaches the
+lock stage's ready at about 1,515 ps through the table's allocation check and the result
+handshake, and then runs through the age check's take and the mask of the taken context into
+the pick tree of ``u_pool/lowest_free[1]``. The worst macro path (−319.1 ps) starts at the same
+flop and ends at the write data pins of ``u_waiter_view``, whose data and address were
+selected by a partner command's entry, which waited for the same ready.
+
+Commit fe08457 takes both paths off the lock stage's ready. The picks read the free bits
+alone, and nothing is taken from the pool in the cycle after a take, so no mask is needed. A
+partner command that is ready to enter claims the waiter view's port before the lock stage
+accepts it, so only the array's write enable waits for the ready. That design has not been
+synthesized, so its slack is not known. The lock stage's ready arrives late in the cycle, and
+other logic behind it may still fail. The load of the waiter view's address is left to
+placement's repair.
 
 No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
 whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.

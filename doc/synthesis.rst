@@ -496,9 +496,18 @@ Commit fe08457 takes both paths off the lock stage's ready. The picks read the f
 alone, and nothing is taken from the pool in the cycle after a take, so no mask is needed. A
 partner command that is ready to enter claims the waiter view's port before the lock stage
 accepts it, so only the array's write enable waits for the ready. That design has not been
-synthesized, so its slack is not known. The lock stage's ready arrives late in the cycle, and
-other logic behind it may still fail. The load of the waiter view's address is left to
-placement's repair.
+synthesized, so its slack is not known.
+
+The lock stage's ready and its result handshake arrive late in the cycle (the ready at about
+1,515 ps in the worst path), and much of the unit waits for them, so many more endpoints fail
+in that run. OpenSTA's ``report_check_types -max_delay -violators``, run by hand on the netlist
+of ``make synth-dsp``, lists 13,060 failing endpoints. The worst groups are the pool's flags
+(``ctx_free`` and ``partner``, 256 each, down to −548.6 ps) and free count, the lock stage's
+first-stage registers (down to −496.1 ps), the ready list links (2,048 endpoints, down to
+−380.9 ps), the waiter view's pins (−319.1 ps) and the reorder record registers (down to
+−245.6 ps). The lock table's entry fields and the command queue fail by less than 130 ps. These
+paths need the lock stage's handshake to be registered, which changes the stage's timing and
+is not done. The load of the waiter view's address is left to placement's repair.
 
 No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
 whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.

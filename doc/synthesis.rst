@@ -364,7 +364,7 @@ each module without those of its submodules (the full statistics are in ``build/
 The counts are generic gates and flip-flops before technology mapping, so they show where the
 logic sits, not the mapped cells. Give ``RTL_DIR`` to count another tree. The table compares
 the design before the timing fix (commit 27d3c2b, counted with ``RTL_DIR`` set to a checkout
-of it) with the design after it.
+of it) with the design at commit fe08457.
 
 .. list-table:: Generic cells of kn_dsp by module (``make synth-stat-dsp``)
    :header-rows: 1
@@ -380,7 +380,7 @@ of it) with the design after it.
    * - ``kn_dsp_pool``
      - Context pool, per-context flags, free counts
      - 32,443
-     - 29,522
+     - 28,504
    * - ``kn_dsp_pick``, two instances
      - Lowest and highest free context
      -
@@ -434,7 +434,7 @@ of it) with the design after it.
    * - Total
      -
      - 164,183
-     - 162,259
+     - 161,241
 
 The lock table's hash compare and the pool's per-context flags hold more than half of the
 gates. Each flag vector of the pool is written at up to six context indices in one cycle, so

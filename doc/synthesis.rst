@@ -31,6 +31,9 @@ Running synthesis
      - Only the synthesis of one unit (also ``rx``, ``eng``, ``mtr`` and ``top`` for the glue)
    * - ``make synth-sta-<unit>``
      - The timing of one unit's netlist again (also ``rx``, ``eng`` and ``mtr``)
+   * - ``make synth-stat-dsp``
+     - The generic gates of every module of ``kn_dsp`` before flattening (see "Gates of
+       kn_dsp by module")
 
 Run ``make -j3 synth`` to let three unit runs go side by side. Each run writes to
 ``build/syn_<unit>`` (``build/syn_top`` for the glue), or below the ``BUILD_DIR`` you give.
@@ -63,6 +66,10 @@ includes ``syn/flow.mk``, which holds the settings common to all of them:
   (128 × 34 bits) also pass only because of this limit.
 
 The configs of ``kn_rx``, ``kn_eng`` and ``kn_mtr`` list their files and macros themselves.
+``syn/dsp/config.mk`` turns on the flow's hierarchical synthesis with a minimum kept size of
+25,000 NAND2 equivalents, so that the largest modules of ``kn_dsp`` are mapped by ABC one at
+a time, because ABC's speed script was still mapping the flat netlist (about 150,000 gates)
+after 54 minutes of CPU time. The kept modules stay as modules in the netlist.
 ``syn/cluster/config.mk`` makes ``kn_eng`` a black box and ``syn/top/config.mk`` every unit.
 
 Each ``syn/<unit>/constraint.sdc`` creates ``core_clock`` on ``clk`` at 1,739 ps, gives every
@@ -130,14 +137,14 @@ whose load average was between 8 and 35 during these runs.
      - +167.7 ps
      - +316.4 ps
      - 3 min 31 s, 0.3 GB
-   * - ``kn_dsp`` (area script)
-     - 246,390
-     - 43,764
-     - 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 18 fakeregfile_128x64,
-       37 fakeregfile_64x64
-     - −1,655.4 ps
-     - −52.7 ps
-     - 21 min 42 s, 2.7 GB
+   * - ``kn_dsp`` (commit f52b5a1, see below)
+     - 242,799
+     - 46,458
+     - 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64,
+       25 fakeregfile_64x64
+     - −772.5 ps
+     - −319.1 ps
+     - 36 min 4 s, 0.7 GB
    * - ``kn_fex``
      - 179,159
      - 36,286
@@ -223,15 +230,24 @@ whose load average was between 8 and 35 during these runs.
      -
      - 5 s, 0.2 GB
 
-``kn_flk`` and ``kn_fsc`` have no netlist of this design yet, and ``kn_dsp`` none from the speed
-script. Their flat runs with the speed script of ABC were still in technology mapping after
-54 minutes of CPU time for ``kn_dsp`` (147,000 gates into ABC), more than 76 minutes for
+``kn_flk`` and ``kn_fsc`` have no netlist of this design yet. Their flat runs with the speed
+script of ABC were still in technology mapping after more than 76 minutes of CPU time for
 ``kn_flk`` (279,000 gates) and 13 minutes for ``kn_fsc``, whose Yosys steps before ABC alone
-had taken 49 minutes on the loaded machine. The ``kn_dsp`` and ``kn_fsc`` runs were stopped to
-free the machine for the other units. ``kn_fsc`` is the largest of the three, with about 483,000 gates into ABC in an
-earlier run. A ``kn_dsp`` run with the area script of ABC (``make synth-netlist-dsp
-ABC_AREA=1``) finished in 21 minutes and is timed in the table above and below. Its figures
-overstate the delays that the speed script would give.
+had taken 49 minutes on the loaded machine. The ``kn_fsc`` run was stopped to free the machine
+for the other units. ``kn_fsc`` is the larger of the two, with about 483,000 gates into ABC in
+an earlier run.
+
+The ``kn_dsp`` row comes from ``make synth-dsp`` with the speed script on commit f52b5a1,
+synthesized hierarchically as ``syn/dsp/config.mk`` sets. The whole target took 37 minutes
+(2,222 s), of which the flow's Yosys step took 36 minutes and 31 minutes of CPU time, in a
+session of its own on the loaded machine. The worst path to an output port has +450.0 ps and
+the total negative slack is −1,965,648.1 ps. A flat run of the first of these changes (commit
+7b6a79d) was still in ABC after 23 minutes, with 4.4 minutes of CPU time on the loaded
+machine, when it was stopped, and a flat run of the design before had been in ABC for 54
+minutes of CPU time (147,000 gates into ABC) when it was stopped. The whole-block tables below
+still use the netlist of that earlier design from ABC's area script (246,390 cells, 43,764
+flip-flops, 75 macros, −1,655.4 ps into flip-flops, −52.7 ps into macro pins, 21 minutes
+42 seconds), whose figures overstate the delays that the speed script would give.
 
 ``make synth-sta`` on these netlists linked ``kn_top`` with every unit except ``kn_flk`` and
 ``kn_fsc`` and timed it against ``syn/top/constraint.sdc``, in about 8 minutes with about 9 GB of memory. The
@@ -339,6 +355,92 @@ pins. Where it starts in another unit, that unit is named.
      - +351.3 ps (from ``u_ord``)
      - +1,146.8 ps
 
+Gates of kn_dsp by module
+-------------------------
+
+``make synth-stat-dsp`` reads the dispatcher's files as the flow does, runs Yosys's generic
+``synth`` without ABC and without flattening up to its ``check`` step, and prints the cells of
+each module without those of its submodules (the full statistics are in ``build/stat_dsp``).
+The counts are generic gates and flip-flops before technology mapping, so they show where the
+logic sits, not the mapped cells. Give ``RTL_DIR`` to count another tree. The table compares
+the design before the timing fix (commit 27d3c2b, counted with ``RTL_DIR`` set to a checkout
+of it) with the design at commit fe08457.
+
+.. list-table:: Generic cells of kn_dsp by module (``make synth-stat-dsp``)
+   :header-rows: 1
+
+   * - Module
+     - Contents
+     - Before
+     - After
+   * - ``kn_dsp_lock``
+     - Lock table, a 256-entry CAM
+     - 63,355
+     - 63,355
+   * - ``kn_dsp_pool``
+     - Context pool, per-context flags, free counts
+     - 32,443
+     - 28,504
+   * - ``kn_dsp_pick``, two instances
+     - Lowest and highest free context
+     -
+     - 757, 502
+   * - ``kn_dsp``
+     - Array and queue glue, lock stage glue, cache commands
+     - 17,312
+     - 9,791
+   * - ``kn_dsp_handoff``
+     - Handoff to the head waiter, ready list
+     - in ``kn_dsp``
+     - 5,801
+   * - ``kn_dsp_entry``
+     - Entry from the parser
+     - in ``kn_dsp``
+     - 1,434
+   * - ``kn_fex_hash``
+     - Partner key hash
+     - 6,746
+     - 6,746
+   * - ``kn_dsp_partner``
+     - Partner commands, with its row array glue (565)
+     - 6,311
+     - 6,311
+   * - ``kn_dsp_dispatch``
+     - Thread assignment with its arbiter (1,464), bank load
+     - 6,792
+     - 6,816
+   * - ``kn_dsp_insert``
+     - Insert decision slots
+     - 5,122
+     - 5,122
+   * - ``kn_dsp_retire``
+     - Retire bus, reorder records
+     - 3,525
+     - 3,525
+   * - ``kn_dsp_age``
+     - Age checks
+     - 1,990
+     - 1,990
+   * - ``kn_fifo``, six instances
+     - Command queue (666 × 4) 4,700, partner hold queue (895 × 64) 4,652, retire queue
+       (768 × 128) 4,039, handoff queue (1,090 × 2) 3,290, partner key queue (384 × 64)
+       2,097, reissue queue (111 × 8) 1,730
+     - 20,508
+     - 20,508
+   * - RAM wrappers
+     - 75 macro instances, one cell each, and 4 gates
+     - 79
+     - 79
+   * - Total
+     -
+     - 164,183
+     - 161,241
+
+The lock table's hash compare and the pool's per-context flags hold more than half of the
+gates. Each flag vector of the pool is written at up to six context indices in one cycle, so
+every flag bit has a chain of multiplexers behind it. Arrays of 4,096 bits or fewer are
+counted as flip-flops.
+
 Failing paths
 -------------
 
@@ -370,14 +472,42 @@ keeps with the cell array's write enable flop, because both took the same input,
 drove all 32 tiles and the path from it to ``walk_fix_row`` missed by 8.9 ps. The copy is now
 taken only in read cycles, which keeps the two flops apart.
 
-The figures of ``kn_dsp`` come from the area script, which gives deeper logic than the speed
-script, so they overstate its delays. Its worst path (−1,655.4 ps, arrival 3,356.9 ps) starts at
-``u_pool.ctx_free[255]`` and ends at ``u_pool.ctx_free[216]``. The lowest free context is found
-by a loop over the 256 free bits, which maps to a chain of more than 100 AOI21 and OAI21 gates,
-and the bit of the found context is cleared in the same cycle. Its worst macro path (−52.7 ps)
-runs from the read pointer of the partner hold queue (``u_partner.u_hold_queue``) through the
-read select of the waiter list to the address pins of ``u_waiter_view``, where a buffer drives
-24 loads in 327 ps. Its total negative slack is −1,000,758.6 ps.
+Before the changes below, the worst path of ``kn_dsp`` (area script, −1,655.4 ps, arrival
+3,356.9 ps) started at ``u_pool.ctx_free[255]`` and ended at ``u_pool.ctx_free[216]``. The
+lowest free context was found by a loop over the 256 free bits, which mapped to a chain of
+more than 100 AOI21 and OAI21 gates, and the bit of the found context was cleared in the same
+cycle. Its worst macro path (−52.7 ps) ran from the read pointer of the partner hold queue
+(``u_partner.u_hold_queue``) through the read of the release flag of the queue head's context
+to the address pins of ``u_waiter_view``, where a buffer drove 24 loads in 327 ps. Its total
+negative slack was −1,000,758.6 ps.
+
+The pool now picks the lowest and the highest free context with two trees of 8 levels
+(``kn_dsp_pick``) and registers the picks, so a free bit is cleared from a registered index,
+and the release check of a partner command is registered as well. With these changes (commit
+f52b5a1, speed script) the ten worst paths into flip-flops end at the registered picks. The
+worst (−772.5 ps, arrival 2,478.3 ps) starts at ``u_lock/last_free_index[4]``, reaches the
+lock stage's ready at about 1,515 ps through the table's allocation check and the result
+handshake, and then runs through the age check's take and the mask of the taken context into
+the pick tree of ``u_pool/lowest_free[1]``. The worst macro path (−319.1 ps) starts at the same
+flop and ends at the write data pins of ``u_waiter_view``, whose data and address were
+selected by a partner command's entry, which waited for the same ready.
+
+Commit fe08457 takes both paths off the lock stage's ready. The picks read the free bits
+alone, and nothing is taken from the pool in the cycle after a take, so no mask is needed. A
+partner command that is ready to enter claims the waiter view's port before the lock stage
+accepts it, so only the array's write enable waits for the ready. That design has not been
+synthesized, so its slack is not known.
+
+The lock stage's ready and its result handshake arrive late in the cycle (the ready at about
+1,515 ps in the worst path), and much of the unit waits for them, so many more endpoints fail
+in that run. OpenSTA's ``report_check_types -max_delay -violators``, run by hand on the netlist
+of ``make synth-dsp``, lists 13,060 failing endpoints. The worst groups are the pool's flags
+(``ctx_free`` and ``partner``, 256 each, down to −548.6 ps) and free count, the lock stage's
+first-stage registers (down to −496.1 ps), the ready list links (2,048 endpoints, down to
+−380.9 ps), the waiter view's pins (−319.1 ps) and the reorder record registers (down to
+−245.6 ps). The lock table's entry fields and the command queue fail by less than 130 ps. These
+paths need the lock stage's handshake to be registered, which changes the stage's timing and
+is not done. The load of the waiter view's address is left to placement's repair.
 
 No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
 whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.

@@ -20,6 +20,7 @@ module kn_dsp_partner (
     in_record,
     pending,
     enter_valid,
+    enter_head_valid,
     enter_ready,
     enter_ctx,
     enter_seq,
@@ -53,8 +54,8 @@ module kn_dsp_partner (
   `include "kn_dsp_defs.vh"
   `include "kn_key_order.vh"
 
-  localparam integer DEPTH = 64;
-  localparam integer COUNT_W = 7;
+  localparam integer DEPTH = KN_DSP_PAIR_DEPTH;
+  localparam integer COUNT_W = KN_DSP_PAIR_COUNT_W;
   localparam integer CHUNKS = 4;
   localparam integer STRING_W = KN_DSP_ADDR_W + KN_DSP_L4PORT_W;
   localparam integer STATE_W = KN_STATE_WORDS * KN_DSP_WORD_W;
@@ -107,6 +108,7 @@ module kn_dsp_partner (
   input wire [KN_DSP_REC_W-1:0] in_record;
   output wire [COUNT_W-1:0] pending;
   output wire enter_valid;
+  output wire enter_head_valid;
   input wire enter_ready;
   output wire [KN_CTX_W-1:0] enter_ctx;
   output wire [KN_SEQ_W-1:0] enter_seq;
@@ -315,6 +317,7 @@ module kn_dsp_partner (
   );
 
   assign enter_valid = hold_valid && key_valid;
+  assign enter_head_valid = hold_valid;
   assign enter_ctx = hold_head[HOLD_CTX_LSB+:KN_CTX_W];
   assign enter_seq = hold_head[HOLD_SEQ_LSB+:KN_SEQ_W];
   assign enter_key = key_head[KN_KEY_W-1:0];
@@ -559,7 +562,6 @@ module kn_dsp_partner (
     hold_in_ready,
     key_in_ready,
     key_count,
-    b_rd_data[KN_DSP_B_INDEX_LSB+:KN_ENTRY_W],
     insert_hash[KN_HASH_W-1:KN_BUCKET_LOG2_MAX],
     s2_equal[0],
     found_line[KN_KEY_W-1:0]

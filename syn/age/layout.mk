@@ -1,0 +1,2 @@
+# kn_age layout in the ASAP7 reference flow
+include $(dir $(DESIGN_CONFIG))config.mk

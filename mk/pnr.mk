@@ -1,7 +1,7 @@
 # Layout of the units in the ASAP7 reference flow (outside CI)
 
 # Units that make pnr lays out, one at a time, each whole or at the sizes of its layout config
-PNR_UNITS = ord err hif csr age tx mtr pbuf rx
+PNR_UNITS = ord csr hif age err mtr pbuf rx
 
 PNR_BUILD = $(abspath $(BUILD_DIR))
 PNR_CORES ?= 2

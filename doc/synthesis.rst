@@ -93,7 +93,8 @@ The figures are taken before placement. Clocks are ideal, wires have no load, an
 asynchronous reset is not timed, because its tree is not buffered before placement. Nets
 with many loads are not buffered either, so a net that drives all tiles of a wide macro array
 (for example a shared write address) shows a delay that placement's repair would remove.
-``make pnr`` is not a target of the project, and no figure here comes from a placed design.
+No figure in this section comes from a placed design. Placed and routed figures are given under
+Layout below.
 
 Results
 -------
@@ -381,3 +382,253 @@ read select of the waiter list to the address pins of ``u_waiter_view``, where a
 
 No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
 whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.
+
+Layout
+------
+
+``make pnr`` lays out the units of the layout list one after the other in the stock OpenROAD
+flow with the ASAP7 platform, from synthesis through the final report, and then prints one row
+per unit. ``make pnr-<unit>`` lays out and reports one unit, and ``make pnr-report`` prints the
+rows again from the reports already built. The layout list is ``PNR_UNITS`` in ``mk/pnr.mk``.
+None of these targets runs in CI. Each unit runs in ``build/pnr_<unit>`` with two threads
+(``PNR_CORES``), and the flow's output goes to ``flow.log`` there. About 30,000 cells route in
+an hour and 60,000 cells take about 18 GB, so you should run one layout at a time and keep other
+builds small meanwhile.
+
+Each ``syn/<unit>/layout.mk`` includes the unit's synthesis config and adds only what the layout
+changes. The layout reads the unit's synthesis SDC, so the clock, the maximum port delays of 30%
+of the period and the minimum port delays of 0 are those of synthesis. ``syn/flow.mk`` hooks two
+scripts into the flow, and the configs of ``kn_rx`` and ``kn_mtr``, which do not include it, set
+the same two hooks:
+
+- ``syn/pnr_reset.tcl`` runs at the end of the floorplan;
+- ``syn/pnr_signoff.tcl`` runs after the final report.
+
+The flow writes the constraints again after each stage, so a change to a layout config or an
+SDC is seen only after you remove ``build/pnr_<unit>``.
+
+Reset timing
+~~~~~~~~~~~~
+
+The synthesis constraints declare the asynchronous reset a false path, because the reset net
+drives every flop unbuffered until placement repairs its fanout. ``syn/pnr_reset.tcl`` removes
+that exception at the end of the floorplan, after the floorplan's own timing repair. Placement
+then buffers the reset net like any other, and clock tree synthesis, routing and the final
+report repair and check the recovery and removal of every flop with an asynchronous reset. The
+constraints that the floorplan writes (``2_1_floorplan.sdc``) and all later ones carry no
+exception.
+
+Sign-off figures
+~~~~~~~~~~~~~~~~
+
+``syn/pnr_signoff.tcl`` reads the routed design with the parasitics of the final report and
+writes ``reports/asap7/kn_<unit>/base/6_kn_signoff.rpt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - ``nets N unrouted U``
+     - Signal nets with two or more pins, and those of them without any wire
+   * - ``cells N``
+     - Instances in the final design, fillers and tap cells included
+   * - ``corner C setup S hold H``
+     - Worst setup and hold slack in ps at corner ``WC`` or ``BC``, recovery and removal
+       checks included
+   * - ``reset C recovery S``, ``reset C removal S``
+     - Worst maximum and minimum delay path from ``rst_n`` at each corner, or ``none`` if the
+       reset is not timed
+
+``syn/pnr_report.py`` reads that report, the router's log and DRC report
+(``5_2_route.log``, ``5_route_drc.rpt``) and the run time and peak memory of every stage log,
+and prints one row per unit. A unit passes when no net is unrouted, the router reports no
+violation, the worst setup and hold slack at both corners is 0 or more, and a reset path is
+timed at both corners. A missing stage log or report, a stage still marked as running, a line
+of the sign-off report that the script does not recognize, a router count that disagrees with
+the DRC report, or a missing corner fails the unit, and the script exits with an error after
+the last row.
+
+Layout list
+~~~~~~~~~~~
+
+A unit of at most 40,000 cells is laid out whole. A larger unit is laid out at reduced sizes,
+through its top-level parameters, or as its submodules. Only ``kn_rx`` and ``kn_ord`` have size
+parameters at their top level. Every other unit takes its sizes from the shared localparam
+include files, so it can only be split. The cell counts are those of the synthesis table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Layout
+     - Reason
+   * - ``kn_ord``
+     - 11,080
+     - Whole
+     - Under 40,000 cells
+   * - ``kn_csr``
+     - 16,034
+     - Whole
+     - Under 40,000 cells
+   * - ``kn_hif``
+     - 22,116
+     - Whole
+     - Under 40,000 cells
+   * - ``kn_mtr``
+     - 24,222
+     - Whole
+     - Under 40,000 cells
+   * - ``kn_age``
+     - 26,399
+     - Whole
+     - Under 40,000 cells
+   * - ``kn_err``
+     - 36,978
+     - Whole
+     - Under 40,000 cells
+   * - ``kn_pbuf``
+     - 38,936
+     - Whole
+     - Under 40,000 cells
+   * - ``kn_rx``
+     - 43,017
+     - ``DESC_DEPTH`` and ``DROP_DEPTH`` of 4 instead of 8
+     - Its only size parameters. The 512-bit datapath keeps its width, so the count at this
+       size must be read from its layout
+   * - ``kn_tx``
+     - 47,873
+     - Not in the list
+     - No size parameter. Proposed split: ``kn_tx_stream`` alone and the rest of ``kn_tx``
+   * - ``kn_eng``
+     - 86,220
+     - Not in the list
+     - No size parameter. Proposed split: ``kn_eng_threads``, ``kn_eng_memory``,
+       ``kn_eng_alu``, ``kn_eng_mul`` and ``kn_eng_decode``
+   * - ``kn_cluster``
+     - 1,433,988
+     - Not in the list
+     - Sixteen instances of ``kn_eng`` and their arbiters, so it follows the engine's split
+   * - ``kn_fmo``
+     - 91,960
+     - Not in the list
+     - No size parameter. Proposed split: ``kn_fmo_edit`` and the rest of ``kn_fmo``
+   * - ``kn_fex``
+     - 179,159
+     - Not in the list
+     - No size parameter. Proposed split: ``kn_fex_loop``, ``kn_fex_post`` and the queues of
+       ``kn_fex``
+   * - ``kn_dsp``
+     - 246,390
+     - Not in the list
+     - No size parameter. Proposed split: ``kn_dsp_lock``, ``kn_dsp_pool``,
+       ``kn_dsp_dispatch``, ``kn_dsp_retire``, ``kn_dsp_insert``, ``kn_dsp_partner`` and
+       ``kn_dsp_age``
+   * - ``kn_flk``
+     - 270,814
+     - Not in the list
+     - No size parameter. Proposed split: ``kn_flk_wbuf``, ``kn_flk_slots``,
+       ``kn_flk_return``, ``kn_flk_claims``, ``kn_flk_flags``, ``kn_flk_age`` and the hash
+   * - ``kn_fsc``
+     - no netlist
+     - Not in the list
+     - No size parameter. Proposed split: ``kn_fsc_tag``, ``kn_fsc_state``, ``kn_fsc_fq``,
+       ``kn_fsc_wr``, ``kn_fsc_answer`` and the line coders
+
+``kn_ord`` has ``SEQ_W`` (9), but at 11,080 cells it needs no reduction. The sizes of the
+submodules in the proposed splits have not been measured, and no config or SDC exists for them.
+
+Netlist checks
+--------------
+
+``make gate`` runs two checks on the synthesized netlists, outside CI. Each netlist comes from
+``make synth-netlist-<unit>`` in ``build/syn_<unit>``, which is run first when it is missing or
+out of date.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make gate-xreset``
+     - Starts the netlists of ``kn_ord``, ``kn_tx``, ``kn_csr``, ``kn_err``, ``kn_hif`` and
+       ``kn_age`` from X in Icarus Verilog and fails if a control output is X during or after
+       reset
+   * - ``make gate-ord-smoke``
+     - The back-end smoke test of ``make test-ord-smoke`` with the netlist of ``kn_ord`` in
+       place of its RTL, in Verilator
+   * - ``make gate``
+     - Both
+
+Reset from X
+~~~~~~~~~~~~
+
+``dv/gate/kn_gate_xreset.py`` reads the port list of the unit's netlist, writes a testbench into
+``build/gate/xreset_<unit>``, compiles it with the netlist, the platform's standard-cell models
+(``asap7sc7p5t_*_RVT_TT``) and the project's fakeram models, and runs it. Every flop starts at X,
+because the platform's flop models have no initial value, and so does every fakeram row. The
+testbench runs the clock at 1,739 ps, holds every other input at 0 and ``rst_n`` low for 8
+cycles, releases the reset and runs 2,000 more cycles. At every falling clock edge from the
+second reset cycle on it checks every control output, and the check fails on any X bit, on a
+compile error or on a run that does not finish.
+
+A control output is one whose name ends in ``valid``, ``ready``, ``irq``, ``idle``, ``busy``,
+``done``, ``release``, ``_we``, ``_re``, ``_pop``, ``_clear``, ``_set``, ``_start``,
+``_enable`` or ``quarantine``, or the counter event strobes ``cnt_event``. Data outputs are not
+checked. The script prints the control outputs it found for each unit, and a unit without any
+fails.
+
+Netlist in a unit test
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-ord-smoke`` builds the back-end smoke testbench (``kn_rx``, ``kn_pbuf``, ``kn_fmo``
+and ``kn_tx`` as RTL) with the synthesized ``kn_ord`` and runs it unchanged, with every check
+against the edit model. The checker bound into ``kn_ord`` reads internal signals of the RTL, so
+it is left out. The other bound checkers stay in.
+
+Verilator evaluates the platform's table-based flop models in the same step as the logic they
+drive, so a flop fed directly from another flop took the new value instead of the old one. On
+``kn_ord`` this showed as 4,056 wrong free-slot counts, while Icarus Verilog ran the same
+netlist in step with the RTL. The Verilator build therefore takes the combinational cells from the
+platform's models, the ``DFFHQN`` flops from the flow's own Verilator models (``dff.v`` of the
+platform folder) and the two other flop types that synthesis uses, ``DFFASRHQNx1`` and
+``DFFHQx4``, from ``dv/gate/cells``, which update with nonblocking assignments. A netlist with any
+other sequential cell fails to build.
+
+The whole block's netlist (about 2.5 million cells, without ``kn_fsc``, which has no netlist)
+has not been simulated. ``kn_fsc`` would have to be synthesized first, and the top-level test
+would have to be built on more than 200 times the cells of ``kn_ord``.
+
+Results
+~~~~~~~
+
+The netlists are those of the RTL of this branch, synthesized by ``make gate``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check (make target)
+     - Netlist
+     - Result
+   * - ``gate-xreset``
+     - ``kn_ord``, 11,080 cells
+     - Pass, 3 control outputs
+   * - ``gate-xreset``
+     - ``kn_tx``, 47,873 cells
+     - Pass, 10 control outputs
+   * - ``gate-xreset``
+     - ``kn_csr``, 16,034 cells
+     - Pass, 20 control outputs
+   * - ``gate-xreset``
+     - ``kn_err``, 36,978 cells
+     - Pass, 3 control outputs
+   * - ``gate-xreset``
+     - ``kn_hif``, 22,116 cells
+     - Pass, 6 control outputs
+   * - ``gate-xreset``
+     - ``kn_age``, 26,399 cells
+     - Pass, 8 control outputs
+   * - ``gate-ord-smoke``
+     - ``kn_ord``, 11,080 cells
+     - 53,505 checks passed, 0 failed, in 2.3 s of run time

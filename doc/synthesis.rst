@@ -391,32 +391,40 @@ flow with the ASAP7 platform, from synthesis through the final report, and then 
 per unit. ``make pnr-<unit>`` lays out and reports one unit, and ``make pnr-report`` prints the
 rows again from the reports already built. The layout list is ``PNR_UNITS`` in ``mk/pnr.mk``.
 None of these targets runs in CI. Each unit runs in ``build/pnr_<unit>`` with two threads
-(``PNR_CORES``), and the flow's output goes to ``flow.log`` there. About 30,000 cells route in
-an hour and 60,000 cells take about 18 GB, so you should run one layout at a time and keep other
+(``PNR_CORES``), and the flow's output goes to ``flow.log`` there. A layout takes far longer and
+more memory than the synthesis of the same unit, so you should run one at a time and keep other
 builds small meanwhile.
 
 Each ``syn/<unit>/layout.mk`` includes the unit's synthesis config and adds only what the layout
-changes. The layout reads the unit's synthesis SDC, so the clock, the maximum port delays of 30%
-of the period and the minimum port delays of 0 are those of synthesis. ``syn/flow.mk`` hooks two
-scripts into the flow, and the configs of ``kn_rx`` and ``kn_mtr``, which do not include it, set
-the same two hooks:
+changes. The layout reads the unit's synthesis SDC. ``syn/flow.mk`` hooks two scripts into the
+flow, and the configs of ``kn_rx`` and ``kn_mtr``, which do not include it, set the same two
+hooks:
 
-- ``syn/pnr_reset.tcl`` runs at the end of the floorplan;
+- ``syn/pnr_constraints.tcl`` runs at the end of the floorplan;
 - ``syn/pnr_signoff.tcl`` runs after the final report.
 
-The flow writes the constraints again after each stage, so a change to a layout config or an
-SDC is seen only after you remove ``build/pnr_<unit>``.
+The flow writes the constraints again after each stage, so a change to a layout config, an SDC
+or the first script is seen only after you remove ``build/pnr_<unit>``.
 
-Reset timing
-~~~~~~~~~~~~
+Constraints after the floorplan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The synthesis constraints declare the asynchronous reset a false path, because the reset net
-drives every flop unbuffered until placement repairs its fanout. ``syn/pnr_reset.tcl`` removes
-that exception at the end of the floorplan, after the floorplan's own timing repair. Placement
-then buffers the reset net like any other, and clock tree synthesis, routing and the final
-report repair and check the recovery and removal of every flop with an asynchronous reset. The
-constraints that the floorplan writes (``2_1_floorplan.sdc``) and all later ones carry no
-exception.
+drives every flop unbuffered until placement repairs its fanout. ``syn/pnr_constraints.tcl``
+removes that exception at the end of the floorplan, after the floorplan's own timing repair.
+Placement then buffers the reset net like any other, and clock tree synthesis, routing and the
+final report repair and check the recovery and removal of every flop with an asynchronous
+reset. The constraints that the floorplan writes (``2_1_floorplan.sdc``) and all later ones
+carry no exception.
+
+The same script gives every input and output port its delays again, a maximum of 30% of the
+period and a minimum of 0 as in the unit's SDC, but relative to the clock at the clock pin of
+one flop of the unit (``-reference_pin``) instead of the ideal clock edge. A unit's neighbours
+launch and capture through clock trees like its own, so their data leaves at about the same
+insertion delay. Relative to the ideal edge, every input would instead need a hold fix as long
+as the whole insertion delay. On ``kn_ord`` this was 380 to 530 ps, and the hold repair after
+clock tree synthesis stopped at the flow's buffer limit. Before clock tree synthesis the clock
+is ideal, so the delays there are the same as in synthesis.
 
 Sign-off figures
 ~~~~~~~~~~~~~~~~

@@ -48,5 +48,5 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.5
 
 # Layout settings, which synthesis does not read
-export POST_FLOORPLAN_TCL = $(abspath $(KN_SYN_DIR)/../pnr_reset.tcl)
+export POST_FLOORPLAN_TCL = $(abspath $(KN_SYN_DIR)/../pnr_constraints.tcl)
 export POST_FINAL_REPORT_TCL = $(abspath $(KN_SYN_DIR)/../pnr_signoff.tcl)

@@ -6,5 +6,5 @@ include $(dir $(DESIGN_CONFIG))config.mk
 export VERILOG_TOP_PARAMS = DESC_DEPTH 4 DROP_DEPTH 4
 
 # Take the layout steps of the shared flow file, which this config does not include
-export POST_FLOORPLAN_TCL = $(abspath $(dir $(DESIGN_CONFIG))../pnr_reset.tcl)
+export POST_FLOORPLAN_TCL = $(abspath $(dir $(DESIGN_CONFIG))../pnr_constraints.tcl)
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))../pnr_signoff.tcl)

@@ -547,6 +547,44 @@ include files, so it can only be split. The cell counts are those of the synthes
 ``kn_ord`` has ``SEQ_W`` (9), but at 11,080 cells it needs no reduction. The sizes of the
 submodules in the proposed splits have not been measured, and no config or SDC exists for them.
 
+Layout results
+~~~~~~~~~~~~~~
+
+No unit has finished the flow yet, so ``make pnr`` has no row that passes. ``kn_ord`` was run
+twice with ``make pnr-ord``, on the RTL of this branch, with two threads on the shared machine
+(load average between 25 and 37). The first run gave port delays relative to the ideal clock
+edge, and its hold repair after clock tree synthesis inserted 3,718 buffers, stopped at the
+flow's buffer limit and ended the stage with an error. The worst hold path ran from the
+``dsp_ord_edit`` port straight to the write data pins of the slot array's macros, whose clock
+arrives 380 to 530 ps after the ideal edge. The second run took the constraints of
+``syn/pnr_constraints.tcl`` above and kept the placement of the first run, whose constraints
+were the same while the clock was ideal.
+
+.. list-table:: ``kn_ord`` (``make pnr-ord``)
+   :header-rows: 1
+
+   * - Stage
+     - Result
+   * - Synthesis
+     - 11,080 cells, 37 s
+   * - Floorplan and macro placement
+     - 6 fakeram7_256x256 on a 249 µm square die at 30% utilization. The macro placer took
+       25 minutes
+   * - Placement
+     - Global placement 23 minutes, peak memory 0.9 GB
+   * - Clock tree synthesis
+     - 3,276 hold buffers. The flow's own report after the stage gives a worst setup slack of
+       +48.1 ps over both corners, with no setup or hold violation
+   * - Global routing
+     - Still removing congestion overflow next to the ports and the macro pins (at iteration 10
+       of 30 at the time of writing)
+   * - Detailed routing, final report
+     - Not reached
+
+Up to clock tree synthesis the run took 61 minutes. ``make pnr-csr`` was started once and
+stopped during its global placement to run the second ``kn_ord`` attempt first. No other unit
+of the layout list has been started.
+
 Netlist checks
 --------------
 

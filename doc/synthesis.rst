@@ -461,9 +461,11 @@ Layout list
 ~~~~~~~~~~~
 
 A unit of at most 40,000 cells is laid out whole. A larger unit is laid out at reduced sizes,
-through its top-level parameters, or as its submodules. Only ``kn_rx`` and ``kn_ord`` have size
-parameters at their top level. Every other unit takes its sizes from the shared localparam
-include files, so it can only be split. The cell counts are those of the synthesis table above.
+through its top-level parameters, or as its submodules. Only ``kn_rx`` (``DESC_DEPTH``,
+``DROP_DEPTH``), ``kn_fmo`` (``HDR_DEPTH``), ``kn_ord`` (``SEQ_W``), ``kn_err`` (``QUEUE_DEPTH``)
+and ``kn_hif`` (``PUNT_BEATS``, ``INJECT_BEATS``) have size parameters at their top level. Every
+other unit takes its sizes from the shared localparam include files, so it can only be split.
+The cell counts are those of the synthesis table above.
 
 .. list-table::
    :header-rows: 1
@@ -521,7 +523,9 @@ include files, so it can only be split. The cell counts are those of the synthes
    * - ``kn_fmo``
      - 91,960
      - Not in the list
-     - No size parameter. Proposed split: ``kn_fmo_edit`` and the rest of ``kn_fmo``
+     - ``HDR_DEPTH`` (4) sizes only its three header queues in flops. Proposed: a run at
+       ``HDR_DEPTH`` of 1 to measure its count, and otherwise a split into ``kn_fmo_edit`` and
+       the rest of ``kn_fmo``
    * - ``kn_fex``
      - 179,159
      - Not in the list
@@ -552,7 +556,7 @@ Layout results
 
 No unit has finished the flow yet, so ``make pnr`` has no row that passes. ``kn_ord`` was run
 twice with ``make pnr-ord``, on the RTL of this branch, with two threads on the shared machine
-(load average between 25 and 37). The first run gave port delays relative to the ideal clock
+(load average between 13 and 37). The first run gave port delays relative to the ideal clock
 edge, and its hold repair after clock tree synthesis inserted 3,718 buffers, stopped at the
 flow's buffer limit and ended the stage with an error. The worst hold path ran from the
 ``dsp_ord_edit`` port straight to the write data pins of the slot array's macros, whose clock
@@ -581,9 +585,9 @@ were the same while the clock was ideal.
    * - Detailed routing, final report
      - Not reached
 
-Up to clock tree synthesis the run took 61 minutes. ``make pnr-csr`` was started once and
-stopped during its global placement to run the second ``kn_ord`` attempt first. No other unit
-of the layout list has been started.
+Up to clock tree synthesis the run took 61 minutes. After the first run ``make pnr`` went on to
+``kn_csr`` and was stopped in its global placement, so that the second ``kn_ord`` run could go
+first. No other unit of the layout list has been started.
 
 Netlist checks
 --------------

@@ -555,7 +555,7 @@ Layout results
 ~~~~~~~~~~~~~~
 
 No unit has finished the flow, so ``make pnr`` has no row that passes. ``kn_ord`` was run
-twice with ``make pnr-ord``, on the RTL of this branch, with two threads on the shared machine
+twice with ``make pnr-run-ord`` (the flow step of ``make pnr-ord``), on the RTL of this branch, with two threads on the shared machine
 (load average between 13 and 37). The first run gave port delays relative to the ideal clock
 edge, and its hold repair after clock tree synthesis inserted 3,718 buffers, stopped at the
 flow's buffer limit and ended the stage with an error. The worst hold path ran from the
@@ -580,15 +580,14 @@ were the same while the clock was ideal.
      - 3,276 hold buffers. The flow's own report after the stage gives a worst setup slack of
        +48.1 ps over both corners, with no setup or hold violation
    * - Global routing
-     - Failed after 30 extra iterations with congestion: 595 overflowing edges, 478 of them on
+     - Failed after 30 extra iterations with congestion: a total overflow of 595, 478 of it on
        M6, at a total usage of 13%, in 48 minutes with a peak of 1.2 GB. The 554 congested
        regions of the flow's report all lie within 25 µm of the die's left edge, between 125
        and 250 µm in height
    * - Detailed routing, final report
      - Not reached
 
-Up to clock tree synthesis the second run took 61 minutes, and 109 minutes up to the failed
-global routing. A third attempt was not made. Its candidates are a wider macro halo than the
+The stages up to clock tree synthesis took 61 minutes, and global routing another 48 minutes. A third attempt was not made. Its candidates are a wider macro halo than the
 2 µm of ``syn/flow.mk`` (the platform's default is 10 µm) and a lower placement density, which
 would leave more routing room near the edge. After the first run ``make pnr`` went on to
 ``kn_csr`` and was stopped in its global placement, so that the second ``kn_ord`` run could go

@@ -155,8 +155,8 @@ case is in its test plan.
    * - R-6
      - A double-bit error in a dirty line's tag hides the line, and the flow continues on stale DRAM state.
      - Serious
-     - An uncorrectable tag of a dirty line poisons the flow named by the key in its data line, and lookups to the set wait until the poison is visible.
-     - ``make test-sys`` case ``rec_tag_uncorrectable`` (the flow reads ``POISONED`` until a SYN relearns it, and the other flow of the set is unaffected).
+     - An uncorrectable tag of a dirty line poisons the flow named by the key in its data line, and lookups to the set wait until the poison is visible. Sets found while poison writes are under way wait in a queue, and the issue of commands and scrub reads is held while the queue could not take every set that the reads in flight can find, so no such line is dropped.
+     - ``make test-sys`` case ``rec_tag_uncorrectable`` (the flow reads ``POISONED`` until a SYN relearns it, and the other flow of the set is unaffected). ``make test-fs`` case ``cache_tag_error_three_sets`` (lost tag words of dirty lines in three sets found close together by lookups and a scrub read, none dropped).
    * - M-1
      - An insert reuses a slot whose delete has not completed, and the new entry line reaches DRAM while the slot still names the deleted flow.
      - Serious

@@ -11,12 +11,14 @@ are described below, and ``kn_flk`` is the only master on the AXI4 DRAM port.
 flags and the answer of a poison write) and the parser's ``kn_fex_hash``, which hashes the key
 of a poison write.
 
-``kn_fsc`` holds the tag, data, stamp and class arrays, the fetch queue and the execute stage.
-It instantiates ``kn_fsc_tag`` (the issue and tag stages and the execute stage's command
-registers), ``kn_fsc_state`` (the line state flops), ``kn_fsc_wr`` (the miss queue, the
+``kn_fsc`` holds the tag, data, stamp and class arrays and the fetch queue. It instantiates
+``kn_fsc_tag`` (the issue and tag stages and the execute stage's command registers),
+``kn_fsc_exec`` (the execute stage, with ``kn_fsc_victim`` for the victim choice and
+``kn_fsc_poison`` for the poison writes of lines with a lost tag word), ``kn_fsc_state`` (the
+line state flops), ``kn_fsc_wr`` (the miss queue, the
 eviction pipe and the write queue), ``kn_fsc_answer`` (the answer stage, fills and insert
 decisions, with ``kn_fsc_insbuf``), ``kn_fsc_ecc`` (ECC counts, rewrite queues and the error
-log), ``kn_fsc_fq`` (the fetch queue) and ``kn_fsc_victim`` (the victim choice).
+log) and ``kn_fsc_fq`` (the fetch queue).
 
 Cache organization
 ------------------
@@ -535,9 +537,16 @@ bit set, on the write channel as ``FS_WR_POISON``. ``kn_flk`` takes the key from
 finds the entry and writes it poisoned (see "Recovery, aging and scrub channels" in the
 architecture specification). One poison write is in flight at a time. Every dirty line of the
 row whose tag word is uncorrectable is written this way, one after another in way order, and
-the set's commands wait until the last of them is decided. The dirty lines of one more set,
-found by a scrub read or a command while these writes go on, wait their turn, and the commands
-of that set wait as well. A dirty line found while a second set already waits is dropped.
+the set's commands wait until the last of them is decided. A dirty line whose tag word is
+uncorrectable is never dropped. Sets found by a scrub read or a command while these writes go
+on wait their turn in a queue of eight sets, in the order they were found (a command's set
+ahead of a scrub read's set found in the same cycle), and the commands of every waiting set
+wait as well. While four or more sets wait, the issue stage takes no command or install and
+no scrub read is taken, because the reads already in flight (the commands in the tag and
+execute stages and one scrub read) can find three more sets. Every such tag row is counted in
+``ECC_UNCORRECTED`` and logged as described below, and each of its dirty lines reaches DRAM
+poisoned, so the next packet of each of these flows is answered ``POISONED`` until a
+``relearn`` retire. ``kn_fsc_chk`` asserts that the queue never overflows.
 
 Five sources report to the ``ECC_CORRECTED`` and ``ECC_UNCORRECTED`` backlogs, at most one
 row each per cycle: the tag row of a command, the tag row of a scrub read, and the data, stamp

@@ -322,6 +322,15 @@ from ``make test-fs`` on the design as it stands.
        ``relearn`` clears it, and one ``ECC_UNCORRECTED`` is counted
      - Double-bit error on a dirty line
      - Pass
+   * - ``cache_tag_error_three_sets``
+     - In each of ten rounds, three flows in three new sets are written dirty and two bits of
+       each one's tag word are flipped. Two lookups are sent back to back and a scrub read of
+       the third set's tag row is offered 0 to 40 cycles after them, so the three lost tag words
+       are found while the first set's poison writes are under way. Each flow's next packet must
+       see ``POISONED``, a ``relearn`` must be kept by the packet after it, the DRAM table must
+       match the reference, and three ``ECC_UNCORRECTED`` are counted in each round.
+     - Double-bit errors on dirty lines of several sets, none dropped
+     - Pass
    * - ``cache_scrub_corrects``
      - One flipped bit in each of the data, stamp, class and tag rows of a cached line, then
        scrub reads of its set while other flows run. Four corrected rows must be counted, none

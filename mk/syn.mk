@@ -82,3 +82,22 @@ $(addprefix synth-sta-,$(SYN_UNITS) rx eng mtr): synth-sta-%:
 	$(call syn_strip,$*)
 	$(call kn_sta,kn_$*,syn/$*,$(SYN_BUILD)/syn_$*,,$(call syn_sta_netlist,$*) \
 	    $(if $(filter cluster,$*),$(call syn_netlist,eng)))
+
+# Cells of every kn_fsc submodule before flattening: generic synthesis without ABC, hierarchy kept
+SYN_STAT_FSC = $(SYN_BUILD)/stat_fsc
+SYN_STAT_FSC_FILES = $(addprefix $(RTL_DIR)/,$(filter common/% fsc/kn_fsc%,\
+                       $(shell sed -n 's/^\([a-z].*\.v\)$$/\1/p' $(RTL_DIR)/kn_top.f)))
+
+.PHONY: synth-stat-fsc
+synth-stat-fsc:
+	@mkdir -p $(SYN_STAT_FSC)
+	@echo "cells of kn_fsc by submodule into $(SYN_STAT_FSC)"
+	TMPDIR=/tmp $(YOSYS) -q -l $(SYN_STAT_FSC)/yosys.log -p "\
+	    read_liberty -lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib; \
+	    read_verilog -D KN_SYNTH_MACROS $(addprefix -I$(RTL_DIR)/,include common fsc) $(SYN_STAT_FSC_FILES) \
+	        $(RTL_DIR)/common/kn_ram_sp_macro.v $(RTL_DIR)/common/kn_ram_1r1w_macro.v; \
+	    synth -top kn_fsc -noabc -run begin:fine; tee -q -o $(SYN_STAT_FSC)/coarse.txt stat; \
+	    synth -top kn_fsc -noabc -run fine:check; tee -q -o $(SYN_STAT_FSC)/fine.txt stat"
+	@echo "gates by module after fine synthesis, before flattening:"
+	@awk '/^=== /{module = $$2} / cells$$/{if (module != "") print "  " $$1 "\t" module; module = ""}' \
+	    $(SYN_STAT_FSC)/fine.txt

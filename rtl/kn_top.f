@@ -46,6 +46,8 @@ fsc/kn_fsc_word_dec.v
 fsc/kn_fsc_line_enc.v
 fsc/kn_fsc_line_dec.v
 fsc/kn_fsc_victim.v
+fsc/kn_fsc_poison.v
+fsc/kn_fsc_exec.v
 fsc/kn_fsc_fq.v
 fsc/kn_fsc_events.v
 fsc/kn_fsc_rewrite.v

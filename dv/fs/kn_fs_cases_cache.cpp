@@ -275,6 +275,94 @@ void case_tag_error_dirty(FsBench &bench) {
                                                 std::to_string(after[21] - before[21]));
 }
 
+// Lost tag words of dirty lines in three sets, found close together by two lookups and a
+// scrub read while the poison writes of the first set are still under way. Every line must
+// reach DRAM poisoned, so each flow's next packet sees POISONED and its relearn is kept. The
+// scrub read is offered at a different cycle in each round, from the lookups' own cycle on.
+void case_tag_error_three_sets(FsBench &bench) {
+  bench.start(cache_config());
+  PlanTable plans;
+  plans.install(bench);
+  KnRamBackdoor tags(bench.context(), "TOP.kn_fs_tb.u_fsc.u_tags");
+  const unsigned offsets[] = {0, 1, 2, 3, 4, 6, 8, 12, 20, 40};
+  uint32_t next_flow = 760000;
+  std::set<uint32_t> used_sets;
+  unsigned round = 0;
+  for (unsigned offset : offsets) {
+    // Pick three flows in sets not used before
+    std::vector<FlowSpec> flows;
+    std::vector<uint32_t> sets;
+    while (flows.size() < 3) {
+      const FlowSpec flow = numbered_flow(next_flow++);
+      const uint32_t set = uint32_t(hash_of(flow, cache_config().table.seed)) & 511;
+      if (used_sets.count(set)) continue;
+      used_sets.insert(set);
+      flows.push_back(flow);
+      sets.push_back(set);
+    }
+
+    // Make each line dirty with a write retire
+    for (unsigned i = 0; i < 3; i++) {
+      const uint32_t state[4] = {round, i, 1, 2};
+      bench.preload(flows[i], state, i, false);
+      plans.by_id[bench.send(flows[i], kTcpAck)] = disposition_plan(kWrite, 7600 + 10 * round + i);
+    }
+    bench.drain();
+
+    // Flip two bits of each flow's tag word
+    bool placed = true;
+    for (unsigned i = 0; i < 3; i++) {
+      const int way = cached_way(tags, hash_of(flows[i], cache_config().table.seed));
+      bench.expect(way >= 0, "flow's line found in its tag row");
+      if (way < 0) {
+        placed = false;
+        continue;
+      }
+      tags.flip(sets[i], unsigned(way) * 72 + 6);
+      tags.flip(sets[i], unsigned(way) * 72 + 25);
+      bench.ref().poison(key_of(flows[i]));
+    }
+    if (!placed) return;
+    std::printf("    round %u: lost tag words in sets %u, %u and %u, scrub offered %u cycles after the lookups\n",
+                round, sets[0], sets[1], sets[2], offset);
+
+    // Two lookups back to back, and a scrub read of the third set's tag row
+    const auto before = bench.events();
+    const uint64_t start = bench.cycle() + 2;
+    std::vector<uint64_t> first(3);
+    for (unsigned i = 0; i < 2; i++) {
+      first[i] = bench.send(flows[i], kTcpAck, start);
+      plans.by_id[first[i]] = disposition_plan(kRelearn, 7700 + 10 * round + i);
+    }
+    bench.run_until([&] { return bench.cycle() >= start + offset; }, 1000);
+    bench.scrub(sets[2] * 8);
+    bench.run_until([&] { return !bench.scrubs_pending(); }, 20000);
+    bench.expect(!bench.scrubs_pending(), "scrub read of set " + std::to_string(sets[2]) + " taken");
+    first[2] = bench.send(flows[2], kTcpAck);
+    plans.by_id[first[2]] = disposition_plan(kRelearn, 7702 + 10 * round);
+    bench.drain();
+    const auto after = bench.events();
+    bench.expect(after[21] - before[21] == 3,
+                 "three ECC_UNCORRECTED for the tag words, seen " + std::to_string(after[21] - before[21]));
+
+    // The relearned state is kept
+    std::vector<uint64_t> second(3);
+    for (unsigned i = 0; i < 3; i++) {
+      second[i] = bench.send(flows[i], kTcpAck);
+      plans.by_id[second[i]] = disposition_plan(kDiscard, 7800 + 10 * round + i);
+    }
+    bench.drain();
+    for (unsigned i = 0; i < 3; i++) {
+      check_status(bench, first[i], kPoisoned, "round " + std::to_string(round) + " flow " + std::to_string(i) +
+                                                   " after its tag word was lost");
+      check_status(bench, second[i], kHit, "round " + std::to_string(round) + " flow " + std::to_string(i) +
+                                               " after its relearn");
+    }
+    round++;
+  }
+  bench.finish_checks(true);
+}
+
 // Offer scrub reads of every line of a set and wait until they are taken
 void scrub_set(FsBench &bench, uint32_t set) {
   for (unsigned way = 0; way < 8; way++) bench.scrub(set * 8 + way);
@@ -788,6 +876,7 @@ const std::vector<NamedCase> &cache_cases() {
       {"cache_rate_new_5", case_rate_new_5},
       {"cache_rate_new_100", case_rate_new_100},
       {"cache_tag_error_dirty", case_tag_error_dirty},
+      {"cache_tag_error_three_sets", case_tag_error_three_sets},
       {"cache_scrub_corrects", case_scrub_corrects},
       {"cache_scrub_poisons", case_scrub_poisons},
       {"cache_entry_index_seq", case_entry_index_seq},

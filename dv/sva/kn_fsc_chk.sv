@@ -20,6 +20,7 @@ module kn_fsc_chk (
     input logic       pend_q,
     input logic       evict_start,
     input logic       ecc_overflow,
+    input logic       poison_overflow,
     input logic       scrub_go,
     input logic       scrub_tag_go,
     input logic       data_rd,
@@ -81,6 +82,10 @@ module kn_fsc_chk (
   a_ecc_backlog :
   assert property (@(posedge clk) disable iff (!rst_n) !ecc_overflow);
 
+  // Every set with a lost tag word of a dirty line finds room in the poison queue
+  a_poison_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !poison_overflow);
+
   // Scrub reads use idle ports only
   a_scrub_data_port :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_go |-> !data_rd && !data_wr && !pend_go);
@@ -123,10 +128,10 @@ bind kn_fsc kn_fsc_chk u_kn_fsc_chk (
     .fsc_flk_wr_valid  (fsc_flk_wr_valid),
     .fsc_flk_wr_ready  (fsc_flk_wr_ready),
     .fsc_flk_wr_kind   (fsc_flk_wr_kind),
-    .install_write     (install_write),
+    .install_write     (u_exec.install_write),
     .set_valid         (set_valid),
     .set_pin           (set_pin),
-    .install_way       (install_way),
+    .install_way       (u_exec.install_way),
     .dsp_fsc_valid     (dsp_fsc_valid),
     .a_issue           (a_issue),
     .a_install         (a_install),
@@ -135,6 +140,7 @@ bind kn_fsc kn_fsc_chk u_kn_fsc_chk (
     .pend_q            (pend_q),
     .evict_start       (evict_start),
     .ecc_overflow      (ecc_overflow),
+    .poison_overflow   (poison_overflow),
     .scrub_go          (scrub_go),
     .scrub_tag_go      (scrub_tag_go),
     .data_rd           (data_rd),

@@ -6,6 +6,8 @@ kn_fsc_word_dec.v
 kn_fsc_line_enc.v
 kn_fsc_line_dec.v
 kn_fsc_victim.v
+kn_fsc_poison.v
+kn_fsc_exec.v
 kn_fsc_fq.v
 kn_fsc_events.v
 kn_fsc_rewrite.v

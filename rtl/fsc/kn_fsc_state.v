@@ -34,7 +34,6 @@ module kn_fsc_state (
     answer_index,
     scrub_row,
     scrub_row_valid,
-    scrub_set,
     scrub_valid,
     scrub_dirty,
     scrub_bad,
@@ -82,7 +81,6 @@ module kn_fsc_state (
   input wire [FS_LINE_INDEX_W-1:0] answer_index;
   input wire [FS_LINE_INDEX_W-1:0] scrub_row;
   output wire scrub_row_valid;
-  input wire [KN_FSC_SET_W-1:0] scrub_set;
   output wire [KN_FSC_WAYS-1:0] scrub_valid;
   output wire [KN_FSC_WAYS-1:0] scrub_dirty;
   input wire scrub_bad;
@@ -96,17 +94,212 @@ module kn_fsc_state (
   reg [LINES-1:0] pin_q;
   reg [LINES-1:0] poison_q;
   reg [KN_FSC_SETS*FS_PLRU_W-1:0] plru_q;
-  wire [FS_LINE_INDEX_W-1:0] exec_index = {exec_set, exec_way};
 
-  assign set_valid = valid_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign set_dirty = dirty_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign set_pin = pin_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign set_poison = poison_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign set_plru = plru_q[exec_set*FS_PLRU_W+:FS_PLRU_W];
-  assign scrub_row_valid = valid_q[scrub_row];
-  assign scrub_valid = valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign scrub_dirty = dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign scrub_index_valid = valid_q[scrub_index];
+  // Read a set's state through a binary mux tree, the root selected by the set's top bit. Node n
+  // of the heap (at n - 1) holds the row of its subtree's selected set, and leaf KN_FSC_SETS + s
+  // holds set s. Loops rather than generate blocks keep the simulation model small.
+  localparam integer ROW_W = 4 * KN_FSC_WAYS + FS_PLRU_W;
+  localparam integer NODES = 2 * KN_FSC_SETS - 1;
+  reg [NODES*ROW_W-1:0] exec_tree;
+  reg [NODES*2*KN_FSC_WAYS-1:0] scrub_tree;
+  reg [NODES*KN_FSC_WAYS-1:0] row_tree;
+  wire [KN_FSC_SET_W-1:0] scrub_row_set = scrub_row[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
+  wire [KN_FSC_SET_W-1:0] scrub_set = scrub_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
+  integer leaf;
+  integer level;
+  integer node;
+
+  always @(*) begin
+    for (leaf = 0; leaf < KN_FSC_SETS; leaf = leaf + 1) begin
+      exec_tree[(KN_FSC_SETS+leaf-1)*ROW_W+:ROW_W] = {
+        plru_q[leaf*FS_PLRU_W+:FS_PLRU_W],
+        poison_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        pin_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        dirty_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS]
+      };
+      scrub_tree[(KN_FSC_SETS+leaf-1)*2*KN_FSC_WAYS+:2*KN_FSC_WAYS] = {
+        dirty_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS], valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS]
+      };
+      row_tree[(KN_FSC_SETS+leaf-1)*KN_FSC_WAYS+:KN_FSC_WAYS] = valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS];
+    end
+    for (level = KN_FSC_SET_W - 1; level >= 0; level = level - 1) begin
+      for (node = 1 << level; node < 2 << level; node = node + 1) begin
+        exec_tree[(node-1)*ROW_W+:ROW_W] = exec_set[KN_FSC_SET_W-1-level] ?
+            exec_tree[2*node*ROW_W+:ROW_W] : exec_tree[(2*node-1)*ROW_W+:ROW_W];
+        scrub_tree[(node-1)*2*KN_FSC_WAYS+:2*KN_FSC_WAYS] = scrub_set[KN_FSC_SET_W-1-level] ?
+            scrub_tree[2*node*2*KN_FSC_WAYS+:2*KN_FSC_WAYS] : scrub_tree[(2*node-1)*2*KN_FSC_WAYS+:2*KN_FSC_WAYS];
+        row_tree[(node-1)*KN_FSC_WAYS+:KN_FSC_WAYS] = scrub_row_set[KN_FSC_SET_W-1-level] ?
+            row_tree[2*node*KN_FSC_WAYS+:KN_FSC_WAYS] : row_tree[(2*node-1)*KN_FSC_WAYS+:KN_FSC_WAYS];
+      end
+    end
+  end
+
+  assign {set_plru, set_poison, set_pin, set_dirty, set_valid} = exec_tree[ROW_W-1:0];
+  assign {scrub_dirty, scrub_valid} = scrub_tree[2*KN_FSC_WAYS-1:0];
+  wire [KN_FSC_WAYS-1:0] row_valid = row_tree[KN_FSC_WAYS-1:0];
+  assign scrub_row_valid   = row_valid[scrub_row[KN_FSC_WAY_W-1:0]];
+  assign scrub_index_valid = scrub_valid[scrub_index[KN_FSC_WAY_W-1:0]];
+
+  // Decode each writer's set in two halves, so the sets share the partial decodes
+  localparam integer HIGH_W = KN_FSC_SET_W - KN_FSC_SET_W / 2;
+  localparam integer LOW_W = KN_FSC_SET_W / 2;
+  wire [(1<<HIGH_W)-1:0] exec_high = {{((1 << HIGH_W) - 1) {1'b0}}, 1'b1} << exec_set[KN_FSC_SET_W-1:LOW_W];
+  wire [(1<<LOW_W)-1:0] exec_low = {{((1 << LOW_W) - 1) {1'b0}}, 1'b1} << exec_set[LOW_W-1:0];
+  wire [(1<<HIGH_W)-1:0] scrub_high = {{((1 << HIGH_W) - 1) {1'b0}}, 1'b1} << scrub_set[KN_FSC_SET_W-1:LOW_W];
+  wire [(1<<LOW_W)-1:0] scrub_low = {{((1 << LOW_W) - 1) {1'b0}}, 1'b1} << scrub_set[LOW_W-1:0];
+  wire [(1<<HIGH_W)-1:0] pend_high = {{((1 << HIGH_W) - 1) {1'b0}}, 1'b1} <<
+      pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W+LOW_W];
+  wire [(1<<LOW_W)-1:0] pend_low = {{((1 << LOW_W) - 1) {1'b0}}, 1'b1} << pend_index[KN_FSC_WAY_W+:LOW_W];
+  wire [(1<<HIGH_W)-1:0] answer_high = {{((1 << HIGH_W) - 1) {1'b0}}, 1'b1} <<
+      answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W+LOW_W];
+  wire [(1<<LOW_W)-1:0] answer_low = {{((1 << LOW_W) - 1) {1'b0}}, 1'b1} << answer_index[KN_FSC_WAY_W+:LOW_W];
+
+  // Decode the way of each writer once for all sets
+  wire [KN_FSC_WAYS-1:0] exec_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << exec_way;
+  wire [KN_FSC_WAYS-1:0] pend_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << pend_index[KN_FSC_WAY_W-1:0];
+  wire [KN_FSC_WAYS-1:0] answer_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << answer_index[KN_FSC_WAY_W-1:0];
+  wire [KN_FSC_WAYS-1:0] scrub_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << scrub_index[KN_FSC_WAY_W-1:0];
+  wire [KN_FSC_WAYS-1:0] pend_write = pend_go ? pend_ways : {KN_FSC_WAYS{1'b0}};
+  wire [KN_FSC_WAYS-1:0] answer_mark = answer_poison ? answer_ways : {KN_FSC_WAYS{1'b0}};
+  wire [KN_FSC_WAYS-1:0] scrub_mark = scrub_poison ? scrub_ways : {KN_FSC_WAYS{1'b0}};
+
+  // Fold the execute stage's actions into keep and force masks of its set. A bit becomes
+  // (bit & keep) | force, first for the actions before the deferred install write and then
+  // for the install after it, in the order the actions take effect.
+  reg [KN_FSC_WAYS-1:0] valid_keep;
+  reg [KN_FSC_WAYS-1:0] valid_force;
+  reg [KN_FSC_WAYS-1:0] pin_keep;
+  reg [KN_FSC_WAYS-1:0] pin_force;
+  reg [KN_FSC_WAYS-1:0] dirty_keep;
+  reg [KN_FSC_WAYS-1:0] dirty_force;
+  reg [KN_FSC_WAYS-1:0] poison_keep;
+  reg [KN_FSC_WAYS-1:0] poison_force;
+  reg [KN_FSC_WAYS-1:0] install_keep;
+  reg [KN_FSC_WAYS-1:0] valid_install;
+  reg [KN_FSC_WAYS-1:0] pin_install;
+  reg [KN_FSC_WAYS-1:0] dirty_install;
+  reg [KN_FSC_WAYS-1:0] poison_install;
+
+  always @(*) begin
+    valid_keep   = {KN_FSC_WAYS{1'b1}};
+    valid_force  = {KN_FSC_WAYS{1'b0}};
+    pin_keep     = {KN_FSC_WAYS{1'b1}};
+    pin_force    = {KN_FSC_WAYS{1'b0}};
+    dirty_keep   = {KN_FSC_WAYS{1'b1}};
+    dirty_force  = {KN_FSC_WAYS{1'b0}};
+    poison_keep  = {KN_FSC_WAYS{1'b1}};
+    poison_force = {KN_FSC_WAYS{1'b0}};
+
+    // Drop the ways whose tag word is uncorrectable
+    if (tag_bad) begin
+      valid_keep = valid_keep & ~tag_bad_ways;
+      pin_keep   = pin_keep & ~tag_bad_ways;
+      dirty_keep = dirty_keep & ~tag_bad_ways;
+    end
+
+    // Apply the execute stage's action
+    if (pin_set) begin
+      pin_force = pin_force | exec_ways;
+    end
+    if (pin_clear) begin
+      pin_keep  = pin_keep & ~exec_ways;
+      pin_force = pin_force & ~exec_ways;
+    end
+    if (dirty_set) begin
+      dirty_force = dirty_force | exec_ways;
+    end
+    if (poison_clear) begin
+      poison_keep = poison_keep & ~exec_ways;
+    end
+    if (invalidate || evict) begin
+      valid_keep  = valid_keep & ~exec_ways;
+      pin_keep    = pin_keep & ~exec_ways;
+      pin_force   = pin_force & ~exec_ways;
+      dirty_keep  = dirty_keep & ~exec_ways;
+      dirty_force = dirty_force & ~exec_ways;
+    end
+    if (evict) begin
+      poison_keep  = poison_keep & ~exec_ways;
+      poison_force = poison_force & ~exec_ways;
+    end
+
+    install_keep   = install ? ~exec_ways : {KN_FSC_WAYS{1'b1}};
+    valid_install  = install ? exec_ways : {KN_FSC_WAYS{1'b0}};
+    pin_install    = (install && install_pin) ? exec_ways : {KN_FSC_WAYS{1'b0}};
+    dirty_install  = (install && install_dirty) ? exec_ways : {KN_FSC_WAYS{1'b0}};
+    poison_install = (install && install_poison) ? exec_ways : {KN_FSC_WAYS{1'b0}};
+  end
+
+  // Update each set from its own set matches, so no write decodes a line index of its own
+  reg [LINES-1:0] valid_next;
+  reg [LINES-1:0] pin_next;
+  reg [LINES-1:0] dirty_next;
+  reg [LINES-1:0] poison_next;
+  reg [KN_FSC_SETS*FS_PLRU_W-1:0] plru_next_all;
+  reg exec_here;
+  reg scrub_at;
+  reg pend_here;
+  reg answer_here;
+  reg [KN_FSC_WAYS-1:0] pend_ways_here;
+  reg [KN_FSC_WAYS-1:0] mark_here;
+  reg [KN_FSC_WAYS-1:0] valid_row;
+  reg [KN_FSC_WAYS-1:0] pin_row;
+  reg [KN_FSC_WAYS-1:0] dirty_row;
+  reg [KN_FSC_WAYS-1:0] poison_row;
+  integer set;
+
+  always @(*) begin
+    for (set = 0; set < KN_FSC_SETS; set = set + 1) begin
+      exec_here = exec_high[set>>LOW_W] && exec_low[set%(1<<LOW_W)];
+      scrub_at = scrub_high[set>>LOW_W] && scrub_low[set%(1<<LOW_W)];
+      pend_here = pend_high[set>>LOW_W] && pend_low[set%(1<<LOW_W)];
+      answer_here = answer_high[set>>LOW_W] && answer_low[set%(1<<LOW_W)];
+      pend_ways_here = pend_here ? pend_write : {KN_FSC_WAYS{1'b0}};
+      mark_here = (answer_here ? answer_mark : {KN_FSC_WAYS{1'b0}}) | (scrub_at ? scrub_mark : {KN_FSC_WAYS{1'b0}});
+      valid_row = valid_q[set*KN_FSC_WAYS+:KN_FSC_WAYS];
+      pin_row = pin_q[set*KN_FSC_WAYS+:KN_FSC_WAYS];
+      dirty_row = dirty_q[set*KN_FSC_WAYS+:KN_FSC_WAYS];
+      poison_row = poison_q[set*KN_FSC_WAYS+:KN_FSC_WAYS];
+
+      // Drop the ways that a scrub read found with an uncorrectable tag word
+      if (scrub_bad && scrub_at) begin
+        valid_row = valid_row & ~scrub_clear;
+        pin_row   = pin_row & ~scrub_clear;
+        dirty_row = dirty_row & ~scrub_clear;
+      end
+
+      // Apply the execute stage's action up to the install
+      if (exec_here) begin
+        valid_row  = (valid_row & valid_keep) | valid_force;
+        pin_row    = (pin_row & pin_keep) | pin_force;
+        dirty_row  = (dirty_row & dirty_keep) | dirty_force;
+        poison_row = (poison_row & poison_keep) | poison_force;
+      end
+
+      // Write the state of a deferred install
+      valid_row  = (valid_row & ~pend_ways_here) | (pend_live ? pend_ways_here : {KN_FSC_WAYS{1'b0}});
+      dirty_row  = (dirty_row & ~pend_ways_here) | (pend_dirty ? pend_ways_here : {KN_FSC_WAYS{1'b0}});
+      pin_row    = (pin_row & ~pend_ways_here) | (pend_pin ? pend_ways_here : {KN_FSC_WAYS{1'b0}});
+      poison_row = (poison_row & ~pend_ways_here) | (pend_poison ? pend_ways_here : {KN_FSC_WAYS{1'b0}});
+
+      // Install a line
+      if (exec_here) begin
+        valid_row  = (valid_row & install_keep) | valid_install;
+        pin_row    = (pin_row & install_keep) | pin_install;
+        dirty_row  = (dirty_row & install_keep) | dirty_install;
+        poison_row = (poison_row & install_keep) | poison_install;
+      end
+
+      // Poison lines whose data row was found uncorrectable
+      valid_next[set*KN_FSC_WAYS+:KN_FSC_WAYS]  = valid_row;
+      pin_next[set*KN_FSC_WAYS+:KN_FSC_WAYS]    = pin_row;
+      dirty_next[set*KN_FSC_WAYS+:KN_FSC_WAYS]  = dirty_row;
+      poison_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = poison_row | mark_here;
+      plru_next_all[set*FS_PLRU_W+:FS_PLRU_W] = (touch && exec_here) ? plru_next :
+          plru_q[set*FS_PLRU_W+:FS_PLRU_W];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,65 +313,11 @@ module kn_fsc_state (
       pin_q   <= {LINES{1'b0}};
       dirty_q <= {LINES{1'b0}};
     end else begin
-      // Drop the ways whose tag word is uncorrectable
-      if (tag_bad) begin
-        valid_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= valid_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~tag_bad_ways;
-        pin_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= pin_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~tag_bad_ways;
-        dirty_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= dirty_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~tag_bad_ways;
-      end
-      if (scrub_bad) begin
-        valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
-        pin_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= pin_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
-        dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
-      end
-
-      // Apply the execute stage's action
-      if (touch) begin
-        plru_q[exec_set*FS_PLRU_W+:FS_PLRU_W] <= plru_next;
-      end
-      if (pin_set) begin
-        pin_q[exec_index] <= 1'b1;
-      end
-      if (pin_clear) begin
-        pin_q[exec_index] <= 1'b0;
-      end
-      if (dirty_set) begin
-        dirty_q[exec_index] <= 1'b1;
-      end
-      if (poison_clear) begin
-        poison_q[exec_index] <= 1'b0;
-      end
-      if (invalidate) begin
-        valid_q[exec_index] <= 1'b0;
-        pin_q[exec_index]   <= 1'b0;
-        dirty_q[exec_index] <= 1'b0;
-      end
-      if (evict) begin
-        valid_q[exec_index]  <= 1'b0;
-        pin_q[exec_index]    <= 1'b0;
-        dirty_q[exec_index]  <= 1'b0;
-        poison_q[exec_index] <= 1'b0;
-      end
-      if (pend_go) begin
-        valid_q[pend_index]  <= pend_live;
-        dirty_q[pend_index]  <= pend_dirty;
-        pin_q[pend_index]    <= pend_pin;
-        poison_q[pend_index] <= pend_poison;
-      end
-      if (install) begin
-        valid_q[exec_index]  <= 1'b1;
-        dirty_q[exec_index]  <= install_dirty;
-        pin_q[exec_index]    <= install_pin;
-        poison_q[exec_index] <= install_poison;
-      end
-
-      // Poison lines whose data row was found uncorrectable
-      if (answer_poison) begin
-        poison_q[answer_index] <= 1'b1;
-      end
-      if (scrub_poison) begin
-        poison_q[scrub_index] <= 1'b1;
-      end
+      valid_q  <= valid_next;
+      dirty_q  <= dirty_next;
+      pin_q    <= pin_next;
+      poison_q <= poison_next;
+      plru_q   <= plru_next_all;
     end
   end
 

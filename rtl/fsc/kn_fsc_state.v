@@ -101,7 +101,7 @@ module kn_fsc_state (
   localparam integer ROW_W = 4 * KN_FSC_WAYS + FS_PLRU_W;
   localparam integer NODES = 2 * KN_FSC_SETS - 1;
   reg [NODES*ROW_W-1:0] exec_tree;
-  reg [NODES*2*KN_FSC_WAYS-1:0] scrub_tree;
+  reg [NODES*4*KN_FSC_WAYS-1:0] scrub_tree;
   reg [NODES*KN_FSC_WAYS-1:0] row_tree;
   wire [KN_FSC_SET_W-1:0] scrub_row_set = scrub_row[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
   wire [KN_FSC_SET_W-1:0] scrub_set = scrub_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
@@ -118,8 +118,11 @@ module kn_fsc_state (
         dirty_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
         valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS]
       };
-      scrub_tree[(KN_FSC_SETS+leaf-1)*2*KN_FSC_WAYS+:2*KN_FSC_WAYS] = {
-        dirty_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS], valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS]
+      scrub_tree[(KN_FSC_SETS+leaf-1)*4*KN_FSC_WAYS+:4*KN_FSC_WAYS] = {
+        poison_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        pin_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        dirty_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS]
       };
       row_tree[(KN_FSC_SETS+leaf-1)*KN_FSC_WAYS+:KN_FSC_WAYS] = valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS];
     end
@@ -127,8 +130,8 @@ module kn_fsc_state (
       for (node = 1 << level; node < 2 << level; node = node + 1) begin
         exec_tree[(node-1)*ROW_W+:ROW_W] = exec_set[KN_FSC_SET_W-1-level] ?
             exec_tree[2*node*ROW_W+:ROW_W] : exec_tree[(2*node-1)*ROW_W+:ROW_W];
-        scrub_tree[(node-1)*2*KN_FSC_WAYS+:2*KN_FSC_WAYS] = scrub_set[KN_FSC_SET_W-1-level] ?
-            scrub_tree[2*node*2*KN_FSC_WAYS+:2*KN_FSC_WAYS] : scrub_tree[(2*node-1)*2*KN_FSC_WAYS+:2*KN_FSC_WAYS];
+        scrub_tree[(node-1)*4*KN_FSC_WAYS+:4*KN_FSC_WAYS] = scrub_set[KN_FSC_SET_W-1-level] ?
+            scrub_tree[2*node*4*KN_FSC_WAYS+:4*KN_FSC_WAYS] : scrub_tree[(2*node-1)*4*KN_FSC_WAYS+:4*KN_FSC_WAYS];
         row_tree[(node-1)*KN_FSC_WAYS+:KN_FSC_WAYS] = scrub_row_set[KN_FSC_SET_W-1-level] ?
             row_tree[2*node*KN_FSC_WAYS+:KN_FSC_WAYS] : row_tree[(2*node-1)*KN_FSC_WAYS+:KN_FSC_WAYS];
       end
@@ -136,7 +139,9 @@ module kn_fsc_state (
   end
 
   assign {set_plru, set_poison, set_pin, set_dirty, set_valid} = exec_tree[ROW_W-1:0];
-  assign {scrub_dirty, scrub_valid} = scrub_tree[2*KN_FSC_WAYS-1:0];
+  wire [KN_FSC_WAYS-1:0] scrub_pin;
+  wire [KN_FSC_WAYS-1:0] scrub_poison_old;
+  assign {scrub_poison_old, scrub_pin, scrub_dirty, scrub_valid} = scrub_tree[4*KN_FSC_WAYS-1:0];
   wire [KN_FSC_WAYS-1:0] row_valid = row_tree[KN_FSC_WAYS-1:0];
   assign scrub_row_valid   = row_valid[scrub_row[KN_FSC_WAY_W-1:0]];
   assign scrub_index_valid = scrub_valid[scrub_index[KN_FSC_WAY_W-1:0]];
@@ -231,7 +236,87 @@ module kn_fsc_state (
     poison_install = (install && install_poison) ? exec_ways : {KN_FSC_WAYS{1'b0}};
   end
 
-  // Update each set from its own set matches, so no write decodes a line index of its own
+  // Build the next rows of the execute stage's set and of the scrubbed set once, with every
+  // other write of the cycle that meets the same set, in the order the writes take effect
+  wire scrub_is_exec = scrub_set == exec_set;
+  wire pend_is_exec = pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == exec_set;
+  wire answer_is_exec = answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == exec_set;
+  wire pend_is_scrub = pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == scrub_set;
+  wire answer_is_scrub = answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == scrub_set;
+  reg [KN_FSC_WAYS-1:0] exec_valid_new;
+  reg [KN_FSC_WAYS-1:0] exec_pin_new;
+  reg [KN_FSC_WAYS-1:0] exec_dirty_new;
+  reg [KN_FSC_WAYS-1:0] exec_poison_new;
+  reg [KN_FSC_WAYS-1:0] scrub_valid_new;
+  reg [KN_FSC_WAYS-1:0] scrub_pin_new;
+  reg [KN_FSC_WAYS-1:0] scrub_dirty_new;
+  reg [KN_FSC_WAYS-1:0] scrub_poison_new;
+
+  always @(*) begin
+    exec_valid_new  = set_valid;
+    exec_pin_new    = set_pin;
+    exec_dirty_new  = set_dirty;
+    exec_poison_new = set_poison;
+
+    // Drop the ways that a scrub read found with an uncorrectable tag word
+    if (scrub_bad && scrub_is_exec) begin
+      exec_valid_new = exec_valid_new & ~scrub_clear;
+      exec_pin_new   = exec_pin_new & ~scrub_clear;
+      exec_dirty_new = exec_dirty_new & ~scrub_clear;
+    end
+
+    // Apply the execute stage's action up to the install
+    exec_valid_new  = (exec_valid_new & valid_keep) | valid_force;
+    exec_pin_new    = (exec_pin_new & pin_keep) | pin_force;
+    exec_dirty_new  = (exec_dirty_new & dirty_keep) | dirty_force;
+    exec_poison_new = (exec_poison_new & poison_keep) | poison_force;
+
+    // Write the state of a deferred install
+    if (pend_is_exec) begin
+      exec_valid_new  = (exec_valid_new & ~pend_write) | (pend_live ? pend_write : {KN_FSC_WAYS{1'b0}});
+      exec_dirty_new  = (exec_dirty_new & ~pend_write) | (pend_dirty ? pend_write : {KN_FSC_WAYS{1'b0}});
+      exec_pin_new    = (exec_pin_new & ~pend_write) | (pend_pin ? pend_write : {KN_FSC_WAYS{1'b0}});
+      exec_poison_new = (exec_poison_new & ~pend_write) | (pend_poison ? pend_write : {KN_FSC_WAYS{1'b0}});
+    end
+
+    // Install a line
+    exec_valid_new = (exec_valid_new & install_keep) | valid_install;
+    exec_pin_new = (exec_pin_new & install_keep) | pin_install;
+    exec_dirty_new = (exec_dirty_new & install_keep) | dirty_install;
+    exec_poison_new = (exec_poison_new & install_keep) | poison_install;
+
+    // Poison lines whose data row was found uncorrectable
+    exec_poison_new = exec_poison_new | (answer_is_exec ? answer_mark : {KN_FSC_WAYS{1'b0}}) |
+        (scrub_is_exec ? scrub_mark : {KN_FSC_WAYS{1'b0}});
+  end
+
+  always @(*) begin
+    scrub_valid_new  = scrub_valid;
+    scrub_pin_new    = scrub_pin;
+    scrub_dirty_new  = scrub_dirty;
+    scrub_poison_new = scrub_poison_old;
+
+    // Drop the ways that a scrub read found with an uncorrectable tag word
+    if (scrub_bad) begin
+      scrub_valid_new = scrub_valid_new & ~scrub_clear;
+      scrub_pin_new   = scrub_pin_new & ~scrub_clear;
+      scrub_dirty_new = scrub_dirty_new & ~scrub_clear;
+    end
+
+    // Write the state of a deferred install
+    if (pend_is_scrub) begin
+      scrub_valid_new  = (scrub_valid_new & ~pend_write) | (pend_live ? pend_write : {KN_FSC_WAYS{1'b0}});
+      scrub_dirty_new  = (scrub_dirty_new & ~pend_write) | (pend_dirty ? pend_write : {KN_FSC_WAYS{1'b0}});
+      scrub_pin_new    = (scrub_pin_new & ~pend_write) | (pend_pin ? pend_write : {KN_FSC_WAYS{1'b0}});
+      scrub_poison_new = (scrub_poison_new & ~pend_write) | (pend_poison ? pend_write : {KN_FSC_WAYS{1'b0}});
+    end
+
+    // Poison lines whose data row was found uncorrectable
+    scrub_poison_new = scrub_poison_new | (answer_is_scrub ? answer_mark : {KN_FSC_WAYS{1'b0}}) | scrub_mark;
+  end
+
+  // Take each set's next state from the execute stage's row, the scrubbed row, or its own row
+  // with the deferred install and answer writes that meet it
   reg [LINES-1:0] valid_next;
   reg [LINES-1:0] pin_next;
   reg [LINES-1:0] dirty_next;
@@ -239,10 +324,8 @@ module kn_fsc_state (
   reg [KN_FSC_SETS*FS_PLRU_W-1:0] plru_next_all;
   reg exec_here;
   reg scrub_at;
-  reg pend_here;
-  reg answer_here;
-  reg [KN_FSC_WAYS-1:0] pend_ways_here;
-  reg [KN_FSC_WAYS-1:0] mark_here;
+  reg [KN_FSC_WAYS-1:0] pend_here;
+  reg [KN_FSC_WAYS-1:0] answer_here;
   reg [KN_FSC_WAYS-1:0] valid_row;
   reg [KN_FSC_WAYS-1:0] pin_row;
   reg [KN_FSC_WAYS-1:0] dirty_row;
@@ -253,51 +336,29 @@ module kn_fsc_state (
     for (set = 0; set < KN_FSC_SETS; set = set + 1) begin
       exec_here = exec_high[set>>LOW_W] && exec_low[set%(1<<LOW_W)];
       scrub_at = scrub_high[set>>LOW_W] && scrub_low[set%(1<<LOW_W)];
-      pend_here = pend_high[set>>LOW_W] && pend_low[set%(1<<LOW_W)];
-      answer_here = answer_high[set>>LOW_W] && answer_low[set%(1<<LOW_W)];
-      pend_ways_here = pend_here ? pend_write : {KN_FSC_WAYS{1'b0}};
-      mark_here = (answer_here ? answer_mark : {KN_FSC_WAYS{1'b0}}) | (scrub_at ? scrub_mark : {KN_FSC_WAYS{1'b0}});
-      valid_row = valid_q[set*KN_FSC_WAYS+:KN_FSC_WAYS];
-      pin_row = pin_q[set*KN_FSC_WAYS+:KN_FSC_WAYS];
-      dirty_row = dirty_q[set*KN_FSC_WAYS+:KN_FSC_WAYS];
-      poison_row = poison_q[set*KN_FSC_WAYS+:KN_FSC_WAYS];
-
-      // Drop the ways that a scrub read found with an uncorrectable tag word
-      if (scrub_bad && scrub_at) begin
-        valid_row = valid_row & ~scrub_clear;
-        pin_row   = pin_row & ~scrub_clear;
-        dirty_row = dirty_row & ~scrub_clear;
-      end
-
-      // Apply the execute stage's action up to the install
+      pend_here = (pend_high[set>>LOW_W] && pend_low[set%(1<<LOW_W)]) ? pend_write : {KN_FSC_WAYS{1'b0}};
+      answer_here = (answer_high[set>>LOW_W] && answer_low[set%(1<<LOW_W)]) ? answer_mark : {KN_FSC_WAYS{1'b0}};
+      valid_row = (valid_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) | (pend_live ? pend_here : {KN_FSC_WAYS{1'b0}});
+      pin_row = (pin_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) | (pend_pin ? pend_here : {KN_FSC_WAYS{1'b0}});
+      dirty_row = (dirty_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) | (pend_dirty ? pend_here : {KN_FSC_WAYS{1'b0}});
+      poison_row = (poison_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) |
+          (pend_poison ? pend_here : {KN_FSC_WAYS{1'b0}}) | answer_here;
       if (exec_here) begin
-        valid_row  = (valid_row & valid_keep) | valid_force;
-        pin_row    = (pin_row & pin_keep) | pin_force;
-        dirty_row  = (dirty_row & dirty_keep) | dirty_force;
-        poison_row = (poison_row & poison_keep) | poison_force;
+        valid_row  = exec_valid_new;
+        pin_row    = exec_pin_new;
+        dirty_row  = exec_dirty_new;
+        poison_row = exec_poison_new;
+      end else if (scrub_at) begin
+        valid_row  = scrub_valid_new;
+        pin_row    = scrub_pin_new;
+        dirty_row  = scrub_dirty_new;
+        poison_row = scrub_poison_new;
       end
-
-      // Write the state of a deferred install
-      valid_row  = (valid_row & ~pend_ways_here) | (pend_live ? pend_ways_here : {KN_FSC_WAYS{1'b0}});
-      dirty_row  = (dirty_row & ~pend_ways_here) | (pend_dirty ? pend_ways_here : {KN_FSC_WAYS{1'b0}});
-      pin_row    = (pin_row & ~pend_ways_here) | (pend_pin ? pend_ways_here : {KN_FSC_WAYS{1'b0}});
-      poison_row = (poison_row & ~pend_ways_here) | (pend_poison ? pend_ways_here : {KN_FSC_WAYS{1'b0}});
-
-      // Install a line
-      if (exec_here) begin
-        valid_row  = (valid_row & install_keep) | valid_install;
-        pin_row    = (pin_row & install_keep) | pin_install;
-        dirty_row  = (dirty_row & install_keep) | dirty_install;
-        poison_row = (poison_row & install_keep) | poison_install;
-      end
-
-      // Poison lines whose data row was found uncorrectable
-      valid_next[set*KN_FSC_WAYS+:KN_FSC_WAYS]  = valid_row;
-      pin_next[set*KN_FSC_WAYS+:KN_FSC_WAYS]    = pin_row;
-      dirty_next[set*KN_FSC_WAYS+:KN_FSC_WAYS]  = dirty_row;
-      poison_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = poison_row | mark_here;
-      plru_next_all[set*FS_PLRU_W+:FS_PLRU_W] = (touch && exec_here) ? plru_next :
-          plru_q[set*FS_PLRU_W+:FS_PLRU_W];
+      valid_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = valid_row;
+      pin_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = pin_row;
+      dirty_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = dirty_row;
+      poison_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = poison_row;
+      plru_next_all[set*FS_PLRU_W+:FS_PLRU_W] = (touch && exec_here) ? plru_next : plru_q[set*FS_PLRU_W+:FS_PLRU_W];
     end
   end
 

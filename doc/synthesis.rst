@@ -31,6 +31,9 @@ Running synthesis
      - Only the synthesis of one unit (also ``rx``, ``eng``, ``mtr`` and ``top`` for the glue)
    * - ``make synth-sta-<unit>``
      - The timing of one unit's netlist again (also ``rx``, ``eng`` and ``mtr``)
+   * - ``make synth-stat-fsc``
+     - The generic gates of every ``kn_fsc`` submodule, from Yosys without ABC and before
+       flattening, in ``build/stat_fsc``
 
 Run ``make -j3 synth`` to let three unit runs go side by side. Each run writes to
 ``build/syn_<unit>`` (``build/syn_top`` for the glue), or below the ``BUILD_DIR`` you give.
@@ -338,6 +341,76 @@ pins. Where it starts in another unit, that unit is named.
    * - ``u_age``
      - +351.3 ps (from ``u_ord``)
      - +1,146.8 ps
+
+Gates of kn_fsc
+---------------
+
+``make synth-stat-fsc`` runs Yosys's generic synthesis without ABC on ``kn_fsc`` with its
+hierarchy kept and prints the gates of each module (``stat`` before flattening, counted
+locally, without the submodules). On the earlier design a run of the same steps was stopped
+after 26 minutes before its fine step had finished. Its coarse step showed where the gates
+went: ``kn_fsc_state`` wrote its 4,096-bit valid, dirty, pin and poison vectors through
+dynamic bit and part selects, which Yosys builds as 22 shifters and 2 indexed reads of the
+whole vector, each expanding to a barrel shifter over 4,096 bits.
+
+Each set of ``kn_fsc_state`` now selects its next state among three rows: the execute stage's
+row and the scrubbed row, each built once for the cycle with every other write that meets the
+same set, and its own row with the deferred install and answer writes applied through shared
+set and way decodes. Reads go through binary mux trees of 511 nodes. The execute stage takes
+its set's state from a register, which is loaded from the tree one cycle ahead with the tag
+stage's set, or kept on the execute stage's own set while its command stays, in both cases
+with that cycle's writes to the set, so the tree is not on the execute stage's paths. The
+line state stays in flops, as the architecture specifies, so ``kn_fsc_state`` is still the
+largest module.
+
+.. list-table:: Generic gates of kn_fsc by module (``make synth-stat-fsc``)
+   :header-rows: 1
+
+   * - Module
+     - Job
+     - Gates
+   * - ``kn_fsc_state``
+     - Valid, dirty, pin and poison flops of 4,096 lines and pseudo-LRU flops of 512 sets
+     - 175,239 (19,968 of them flip-flops)
+   * - ``kn_fsc_fq``
+     - Fetch queue of 8 lines
+     - 19,050
+   * - ``kn_fsc_exec``
+     - Execute stage
+     - 12,639
+   * - ``kn_fsc_poison``
+     - Poison writes and the queue of sets that wait for them
+     - 1,154
+   * - ``kn_fsc_victim``
+     - Victim choice
+     - 124
+   * - ``kn_fsc_answer``
+     - Answer stage and fills
+     - 10,044
+   * - ``kn_fsc_insbuf``
+     - Insert decisions
+     - 4,276
+   * - ``kn_fsc_tag``
+     - Issue and tag stages
+     - 4,765
+   * - ``kn_fsc_wr`` and its two ``kn_fifo``
+     - Miss queue, eviction pipe and write queue
+     - 1,146, 4,294 and 3,083
+   * - ``kn_fsc_ecc``, ``kn_fsc_log``, ``kn_fsc_events`` and four ``kn_fsc_rewrite``
+     - ECC counts, error log and rewrite queues
+     - 9, 1,483, 196 and 1,729, 1,450, 289 and 202
+   * - ``kn_fsc``
+     - Tag row walk, array ports and scrub
+     - 3,887
+   * - ``kn_ram_1r1w`` and three ``kn_ram_sp``
+     - RAM wrappers around the macros
+     - 1,758 and 581, 315 and 112
+   * - ``kn_secded_dec``, ``kn_secded_enc``, ``kn_fsc_line_dec``
+     - One SECDED word, each instance
+     - 346, 161 and 120
+   * - Whole unit
+     -
+     - 264,397
 
 Failing paths
 -------------

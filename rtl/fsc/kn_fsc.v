@@ -146,6 +146,7 @@ module kn_fsc (
   wire a_install;
   wire [KN_FSC_SET_W-1:0] a_set;
   wire [TAG_FIELDS_W-1:0] b_row_raw;
+  wire [KN_FSC_SET_W-1:0] b_set;
   wire c_done;
   wire c_valid_q;
   wire c_first_q;
@@ -418,6 +419,7 @@ module kn_fsc (
       .a_install      (a_install),
       .a_set          (a_set),
       .b_row_raw      (b_row_raw),
+      .b_set          (b_set),
       .c_done         (c_done),
       .c_valid_q      (c_valid_q),
       .c_first_q      (c_first_q),
@@ -833,6 +835,8 @@ module kn_fsc (
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (clear),
+      .next_set         (b_set),
+      .exec_hold        (c_valid_q && !c_done),
       .exec_set         (c_set),
       .exec_way         (act_way),
       .set_valid        (set_valid),

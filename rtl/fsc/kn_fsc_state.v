@@ -3,6 +3,8 @@ module kn_fsc_state (
     clk,
     rst_n,
     clear,
+    next_set,
+    exec_hold,
     exec_set,
     exec_way,
     set_valid,
@@ -50,6 +52,8 @@ module kn_fsc_state (
   input wire clk;
   input wire rst_n;
   input wire clear;
+  input wire [KN_FSC_SET_W-1:0] next_set;
+  input wire exec_hold;
   input wire [KN_FSC_SET_W-1:0] exec_set;
   input wire [KN_FSC_WAY_W-1:0] exec_way;
   output wire [KN_FSC_WAYS-1:0] set_valid;
@@ -95,7 +99,8 @@ module kn_fsc_state (
   reg [LINES-1:0] poison_q;
   reg [KN_FSC_SETS*FS_PLRU_W-1:0] plru_q;
 
-  // Read a set's state through a binary mux tree, the root selected by the set's top bit. Node n
+  // Read a set's state through a binary mux tree, the root selected by the set's top bit. The
+  // execute stage's set is read from the tag stage's set a cycle ahead. Node n
   // of the heap (at n - 1) holds the row of its subtree's selected set, and leaf KN_FSC_SETS + s
   // holds set s. Loops rather than generate blocks keep the simulation model small.
   localparam integer ROW_W = 4 * KN_FSC_WAYS + FS_PLRU_W;
@@ -128,7 +133,7 @@ module kn_fsc_state (
     end
     for (level = KN_FSC_SET_W - 1; level >= 0; level = level - 1) begin
       for (node = 1 << level; node < 2 << level; node = node + 1) begin
-        exec_tree[(node-1)*ROW_W+:ROW_W] = exec_set[KN_FSC_SET_W-1-level] ?
+        exec_tree[(node-1)*ROW_W+:ROW_W] = next_set[KN_FSC_SET_W-1-level] ?
             exec_tree[2*node*ROW_W+:ROW_W] : exec_tree[(2*node-1)*ROW_W+:ROW_W];
         scrub_tree[(node-1)*4*KN_FSC_WAYS+:4*KN_FSC_WAYS] = scrub_set[KN_FSC_SET_W-1-level] ?
             scrub_tree[2*node*4*KN_FSC_WAYS+:4*KN_FSC_WAYS] : scrub_tree[(2*node-1)*4*KN_FSC_WAYS+:4*KN_FSC_WAYS];
@@ -138,7 +143,8 @@ module kn_fsc_state (
     end
   end
 
-  assign {set_plru, set_poison, set_pin, set_dirty, set_valid} = exec_tree[ROW_W-1:0];
+  reg [ROW_W-1:0] exec_row_q;
+  assign {set_plru, set_poison, set_pin, set_dirty, set_valid} = exec_row_q;
   wire [KN_FSC_WAYS-1:0] scrub_pin;
   wire [KN_FSC_WAYS-1:0] scrub_poison_old;
   assign {scrub_poison_old, scrub_pin, scrub_dirty, scrub_valid} = scrub_tree[4*KN_FSC_WAYS-1:0];
@@ -359,6 +365,53 @@ module kn_fsc_state (
       dirty_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = dirty_row;
       poison_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = poison_row;
       plru_next_all[set*FS_PLRU_W+:FS_PLRU_W] = (touch && exec_here) ? plru_next : plru_q[set*FS_PLRU_W+:FS_PLRU_W];
+    end
+  end
+
+  // Keep the execute stage's set state in a register, so the execute stage does not wait for
+  // the mux tree. It takes the tag stage's set as a command moves on, and its own set while
+  // the command stays, each with this cycle's writes to that set.
+  wire next_is_exec = next_set == exec_set;
+  wire next_is_scrub = next_set == scrub_set;
+  wire [KN_FSC_WAYS-1:0] next_pend = (pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == next_set) ? pend_write :
+      {KN_FSC_WAYS{1'b0}};
+  wire [KN_FSC_WAYS-1:0] next_answer = (answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == next_set) ?
+      answer_mark : {KN_FSC_WAYS{1'b0}};
+  wire [FS_PLRU_W-1:0] exec_plru_new = touch ? plru_next : set_plru;
+  wire [ROW_W-1:0] next_read = exec_tree[ROW_W-1:0];
+  reg [ROW_W-1:0] next_row;
+  wire [ROW_W-1:0] stay_row = {exec_plru_new, exec_poison_new, exec_pin_new, exec_dirty_new, exec_valid_new};
+  wire [ROW_W-3*KN_FSC_WAYS-1:0] kept_row = exec_hold ? exec_row_q[ROW_W-1:3*KN_FSC_WAYS] :
+      next_read[ROW_W-1:3*KN_FSC_WAYS];
+
+  always @(*) begin
+    next_row = next_read;
+
+    // Write the state of a deferred install and mark the answer's poison
+    next_row[0+:KN_FSC_WAYS] = (next_read[0+:KN_FSC_WAYS] & ~next_pend) | (pend_live ? next_pend : {KN_FSC_WAYS{1'b0}});
+    next_row[KN_FSC_WAYS+:KN_FSC_WAYS] = (next_read[KN_FSC_WAYS+:KN_FSC_WAYS] & ~next_pend) |
+        (pend_dirty ? next_pend : {KN_FSC_WAYS{1'b0}});
+    next_row[2*KN_FSC_WAYS+:KN_FSC_WAYS] = (next_read[2*KN_FSC_WAYS+:KN_FSC_WAYS] & ~next_pend) |
+        (pend_pin ? next_pend : {KN_FSC_WAYS{1'b0}});
+    next_row[3*KN_FSC_WAYS+:KN_FSC_WAYS] = (next_read[3*KN_FSC_WAYS+:KN_FSC_WAYS] & ~next_pend) |
+        (pend_poison ? next_pend : {KN_FSC_WAYS{1'b0}}) | next_answer;
+
+    // Take the rows built above when the set is the execute stage's or the scrubbed one
+    if (next_is_exec) begin
+      next_row = stay_row;
+    end else if (next_is_scrub) begin
+      next_row[4*KN_FSC_WAYS-1:0] = {scrub_poison_new, scrub_pin_new, scrub_dirty_new, scrub_valid_new};
+    end
+  end
+
+  // Clear leaves the poison and pseudo-LRU bits as they were, as it does in the flops
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_row_q <= {ROW_W{1'b0}};
+    end else if (clear) begin
+      exec_row_q <= {kept_row, {(3 * KN_FSC_WAYS) {1'b0}}};
+    end else begin
+      exec_row_q <= exec_hold ? stay_row : next_row;
     end
   end
 

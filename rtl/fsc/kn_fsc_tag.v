@@ -37,6 +37,7 @@ module kn_fsc_tag (
     a_install,
     a_set,
     b_row_raw,
+    b_set,
     c_done,
     c_valid_q,
     c_first_q,
@@ -101,6 +102,7 @@ module kn_fsc_tag (
   output wire a_install;
   output wire [KN_FSC_SET_W-1:0] a_set;
   output reg [KN_FSC_WAYS*FS_TAG_FIELD_W-1:0] b_row_raw;
+  output wire [KN_FSC_SET_W-1:0] b_set;
   input wire c_done;
   output reg c_valid_q;
   output reg c_first_q;
@@ -197,7 +199,7 @@ module kn_fsc_tag (
   reg [KN_FSC_WAYS-1:0] b_ce;
   reg [KN_FSC_WAYS-1:0] b_ue;
   wire c_accept = !c_valid_q || c_done;
-  wire [KN_FSC_SET_W-1:0] b_set = b_hash_q[KN_HASH_SET_LSB+:KN_FSC_SET_W];
+  assign b_set = b_hash_q[KN_HASH_SET_LSB+:KN_FSC_SET_W];
 
   always @(*) begin
     for (way = 0; way < KN_FSC_WAYS; way = way + 1) begin

@@ -371,7 +371,7 @@ largest module.
      - Gates
    * - ``kn_fsc_state``
      - Valid, dirty, pin and poison flops of 4,096 lines and pseudo-LRU flops of 512 sets
-     - 175,239 (19,968 of them flip-flops)
+     - 175,632 (20,007 of them flip-flops)
    * - ``kn_fsc_fq``
      - Fetch queue of 8 lines
      - 19,050
@@ -401,7 +401,7 @@ largest module.
      - 9, 1,483, 196 and 1,729, 1,450, 289 and 202
    * - ``kn_fsc``
      - Tag row walk, array ports and scrub
-     - 3,887
+     - 3,889
    * - ``kn_ram_1r1w`` and three ``kn_ram_sp``
      - RAM wrappers around the macros
      - 1,758 and 581, 315 and 112
@@ -410,7 +410,15 @@ largest module.
      - 346, 161 and 120
    * - Whole unit
      -
-     - 264,397
+     - 264,792
+
+``make synth-fsc`` on this design reaches technology mapping after about 8 minutes (the
+flow's Yosys steps before ABC, with a peak of about 1.0 GB), against 49 minutes before. ABC's
+speed script had not finished when this guide was written, after 50 minutes of wall time on
+the shared machine, whose load average was between 20 and 35, so ``kn_fsc`` has no netlist,
+no cell count after mapping and no timing yet. A run with the area script (``make synth-fsc
+ABC_AREA=1``) was started beside it. The generic gates above are therefore the only
+measured size of the unit.
 
 Failing paths
 -------------

@@ -414,11 +414,13 @@ largest module.
 
 ``make synth-fsc`` on this design reaches technology mapping after about 8 minutes (the
 flow's Yosys steps before ABC, with a peak of about 1.0 GB), against 49 minutes before. ABC's
-speed script had not finished when this guide was written, after 50 minutes of wall time on
-the shared machine, whose load average was between 20 and 35, so ``kn_fsc`` has no netlist,
-no cell count after mapping and no timing yet. A run with the area script (``make synth-fsc
-ABC_AREA=1``) was started beside it. The generic gates above are therefore the only
-measured size of the unit.
+speed script had not finished when this guide was written, after 64 minutes of wall time and
+59 minutes of CPU time on the shared machine, whose load average was between 20 and 35. A
+run with the area script (``make synth-fsc ABC_AREA=1``), started 37 minutes later, had
+spent 22 CPU minutes in ABC without finishing. ``kn_fsc`` therefore has no netlist, no cell
+count after mapping and no timing, and the unit does not yet meet the rule that its own
+synthesis finishes well within an hour. The generic gates above are the only measured size
+of the unit, and ``kn_fsc_state`` (two thirds of them) is where a further cut must come from.
 
 Failing paths
 -------------

@@ -3,6 +3,8 @@ module kn_fsc_state (
     clk,
     rst_n,
     clear,
+    next_set,
+    exec_hold,
     exec_set,
     exec_way,
     set_valid,
@@ -34,7 +36,6 @@ module kn_fsc_state (
     answer_index,
     scrub_row,
     scrub_row_valid,
-    scrub_set,
     scrub_valid,
     scrub_dirty,
     scrub_bad,
@@ -51,6 +52,8 @@ module kn_fsc_state (
   input wire clk;
   input wire rst_n;
   input wire clear;
+  input wire [KN_FSC_SET_W-1:0] next_set;
+  input wire exec_hold;
   input wire [KN_FSC_SET_W-1:0] exec_set;
   input wire [KN_FSC_WAY_W-1:0] exec_way;
   output wire [KN_FSC_WAYS-1:0] set_valid;
@@ -82,7 +85,6 @@ module kn_fsc_state (
   input wire [FS_LINE_INDEX_W-1:0] answer_index;
   input wire [FS_LINE_INDEX_W-1:0] scrub_row;
   output wire scrub_row_valid;
-  input wire [KN_FSC_SET_W-1:0] scrub_set;
   output wire [KN_FSC_WAYS-1:0] scrub_valid;
   output wire [KN_FSC_WAYS-1:0] scrub_dirty;
   input wire scrub_bad;
@@ -96,17 +98,322 @@ module kn_fsc_state (
   reg [LINES-1:0] pin_q;
   reg [LINES-1:0] poison_q;
   reg [KN_FSC_SETS*FS_PLRU_W-1:0] plru_q;
-  wire [FS_LINE_INDEX_W-1:0] exec_index = {exec_set, exec_way};
 
-  assign set_valid = valid_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign set_dirty = dirty_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign set_pin = pin_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign set_poison = poison_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign set_plru = plru_q[exec_set*FS_PLRU_W+:FS_PLRU_W];
-  assign scrub_row_valid = valid_q[scrub_row];
-  assign scrub_valid = valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign scrub_dirty = dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS];
-  assign scrub_index_valid = valid_q[scrub_index];
+  // Read a set's state through a binary mux tree, the root selected by the set's top bit. The
+  // execute stage's set is read from the tag stage's set a cycle ahead. Node n
+  // of the heap (at n - 1) holds the row of its subtree's selected set, and leaf KN_FSC_SETS + s
+  // holds set s. Loops rather than generate blocks keep the simulation model small.
+  localparam integer ROW_W = 4 * KN_FSC_WAYS + FS_PLRU_W;
+  localparam integer NODES = 2 * KN_FSC_SETS - 1;
+  reg [NODES*ROW_W-1:0] exec_tree;
+  reg [NODES*4*KN_FSC_WAYS-1:0] scrub_tree;
+  reg [NODES*KN_FSC_WAYS-1:0] row_tree;
+  wire [KN_FSC_SET_W-1:0] scrub_row_set = scrub_row[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
+  wire [KN_FSC_SET_W-1:0] scrub_set = scrub_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
+  integer leaf;
+  integer level;
+  integer node;
+
+  always @(*) begin
+    for (leaf = 0; leaf < KN_FSC_SETS; leaf = leaf + 1) begin
+      exec_tree[(KN_FSC_SETS+leaf-1)*ROW_W+:ROW_W] = {
+        plru_q[leaf*FS_PLRU_W+:FS_PLRU_W],
+        poison_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        pin_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        dirty_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS]
+      };
+      scrub_tree[(KN_FSC_SETS+leaf-1)*4*KN_FSC_WAYS+:4*KN_FSC_WAYS] = {
+        poison_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        pin_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        dirty_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
+        valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS]
+      };
+      row_tree[(KN_FSC_SETS+leaf-1)*KN_FSC_WAYS+:KN_FSC_WAYS] = valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS];
+    end
+    for (level = KN_FSC_SET_W - 1; level >= 0; level = level - 1) begin
+      for (node = 1 << level; node < 2 << level; node = node + 1) begin
+        exec_tree[(node-1)*ROW_W+:ROW_W] = next_set[KN_FSC_SET_W-1-level] ?
+            exec_tree[2*node*ROW_W+:ROW_W] : exec_tree[(2*node-1)*ROW_W+:ROW_W];
+        scrub_tree[(node-1)*4*KN_FSC_WAYS+:4*KN_FSC_WAYS] = scrub_set[KN_FSC_SET_W-1-level] ?
+            scrub_tree[2*node*4*KN_FSC_WAYS+:4*KN_FSC_WAYS] : scrub_tree[(2*node-1)*4*KN_FSC_WAYS+:4*KN_FSC_WAYS];
+        row_tree[(node-1)*KN_FSC_WAYS+:KN_FSC_WAYS] = scrub_row_set[KN_FSC_SET_W-1-level] ?
+            row_tree[2*node*KN_FSC_WAYS+:KN_FSC_WAYS] : row_tree[(2*node-1)*KN_FSC_WAYS+:KN_FSC_WAYS];
+      end
+    end
+  end
+
+  reg [ROW_W-1:0] exec_row_q;
+  assign {set_plru, set_poison, set_pin, set_dirty, set_valid} = exec_row_q;
+  wire [KN_FSC_WAYS-1:0] scrub_pin;
+  wire [KN_FSC_WAYS-1:0] scrub_poison_old;
+  assign {scrub_poison_old, scrub_pin, scrub_dirty, scrub_valid} = scrub_tree[4*KN_FSC_WAYS-1:0];
+  wire [KN_FSC_WAYS-1:0] row_valid = row_tree[KN_FSC_WAYS-1:0];
+  assign scrub_row_valid   = row_valid[scrub_row[KN_FSC_WAY_W-1:0]];
+  assign scrub_index_valid = scrub_valid[scrub_index[KN_FSC_WAY_W-1:0]];
+
+  // Decode each writer's set in two halves, so the sets share the partial decodes
+  localparam integer HIGH_W = KN_FSC_SET_W - KN_FSC_SET_W / 2;
+  localparam integer LOW_W = KN_FSC_SET_W / 2;
+  wire [(1<<HIGH_W)-1:0] exec_high = {{((1 << HIGH_W) - 1) {1'b0}}, 1'b1} << exec_set[KN_FSC_SET_W-1:LOW_W];
+  wire [(1<<LOW_W)-1:0] exec_low = {{((1 << LOW_W) - 1) {1'b0}}, 1'b1} << exec_set[LOW_W-1:0];
+  wire [(1<<HIGH_W)-1:0] scrub_high = {{((1 << HIGH_W) - 1) {1'b0}}, 1'b1} << scrub_set[KN_FSC_SET_W-1:LOW_W];
+  wire [(1<<LOW_W)-1:0] scrub_low = {{((1 << LOW_W) - 1) {1'b0}}, 1'b1} << scrub_set[LOW_W-1:0];
+  wire [(1<<HIGH_W)-1:0] pend_high = {{((1 << HIGH_W) - 1) {1'b0}}, 1'b1} <<
+      pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W+LOW_W];
+  wire [(1<<LOW_W)-1:0] pend_low = {{((1 << LOW_W) - 1) {1'b0}}, 1'b1} << pend_index[KN_FSC_WAY_W+:LOW_W];
+  wire [(1<<HIGH_W)-1:0] answer_high = {{((1 << HIGH_W) - 1) {1'b0}}, 1'b1} <<
+      answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W+LOW_W];
+  wire [(1<<LOW_W)-1:0] answer_low = {{((1 << LOW_W) - 1) {1'b0}}, 1'b1} << answer_index[KN_FSC_WAY_W+:LOW_W];
+
+  // Decode the way of each writer once for all sets
+  wire [KN_FSC_WAYS-1:0] exec_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << exec_way;
+  wire [KN_FSC_WAYS-1:0] pend_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << pend_index[KN_FSC_WAY_W-1:0];
+  wire [KN_FSC_WAYS-1:0] answer_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << answer_index[KN_FSC_WAY_W-1:0];
+  wire [KN_FSC_WAYS-1:0] scrub_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << scrub_index[KN_FSC_WAY_W-1:0];
+  wire [KN_FSC_WAYS-1:0] pend_write = pend_go ? pend_ways : {KN_FSC_WAYS{1'b0}};
+  wire [KN_FSC_WAYS-1:0] answer_mark = answer_poison ? answer_ways : {KN_FSC_WAYS{1'b0}};
+  wire [KN_FSC_WAYS-1:0] scrub_mark = scrub_poison ? scrub_ways : {KN_FSC_WAYS{1'b0}};
+
+  // Fold the execute stage's actions into keep and force masks of its set. A bit becomes
+  // (bit & keep) | force, first for the actions before the deferred install write and then
+  // for the install after it, in the order the actions take effect.
+  reg [KN_FSC_WAYS-1:0] valid_keep;
+  reg [KN_FSC_WAYS-1:0] valid_force;
+  reg [KN_FSC_WAYS-1:0] pin_keep;
+  reg [KN_FSC_WAYS-1:0] pin_force;
+  reg [KN_FSC_WAYS-1:0] dirty_keep;
+  reg [KN_FSC_WAYS-1:0] dirty_force;
+  reg [KN_FSC_WAYS-1:0] poison_keep;
+  reg [KN_FSC_WAYS-1:0] poison_force;
+  reg [KN_FSC_WAYS-1:0] install_keep;
+  reg [KN_FSC_WAYS-1:0] valid_install;
+  reg [KN_FSC_WAYS-1:0] pin_install;
+  reg [KN_FSC_WAYS-1:0] dirty_install;
+  reg [KN_FSC_WAYS-1:0] poison_install;
+
+  always @(*) begin
+    valid_keep   = {KN_FSC_WAYS{1'b1}};
+    valid_force  = {KN_FSC_WAYS{1'b0}};
+    pin_keep     = {KN_FSC_WAYS{1'b1}};
+    pin_force    = {KN_FSC_WAYS{1'b0}};
+    dirty_keep   = {KN_FSC_WAYS{1'b1}};
+    dirty_force  = {KN_FSC_WAYS{1'b0}};
+    poison_keep  = {KN_FSC_WAYS{1'b1}};
+    poison_force = {KN_FSC_WAYS{1'b0}};
+
+    // Drop the ways whose tag word is uncorrectable
+    if (tag_bad) begin
+      valid_keep = valid_keep & ~tag_bad_ways;
+      pin_keep   = pin_keep & ~tag_bad_ways;
+      dirty_keep = dirty_keep & ~tag_bad_ways;
+    end
+
+    // Apply the execute stage's action
+    if (pin_set) begin
+      pin_force = pin_force | exec_ways;
+    end
+    if (pin_clear) begin
+      pin_keep  = pin_keep & ~exec_ways;
+      pin_force = pin_force & ~exec_ways;
+    end
+    if (dirty_set) begin
+      dirty_force = dirty_force | exec_ways;
+    end
+    if (poison_clear) begin
+      poison_keep = poison_keep & ~exec_ways;
+    end
+    if (invalidate || evict) begin
+      valid_keep  = valid_keep & ~exec_ways;
+      pin_keep    = pin_keep & ~exec_ways;
+      pin_force   = pin_force & ~exec_ways;
+      dirty_keep  = dirty_keep & ~exec_ways;
+      dirty_force = dirty_force & ~exec_ways;
+    end
+    if (evict) begin
+      poison_keep  = poison_keep & ~exec_ways;
+      poison_force = poison_force & ~exec_ways;
+    end
+
+    install_keep   = install ? ~exec_ways : {KN_FSC_WAYS{1'b1}};
+    valid_install  = install ? exec_ways : {KN_FSC_WAYS{1'b0}};
+    pin_install    = (install && install_pin) ? exec_ways : {KN_FSC_WAYS{1'b0}};
+    dirty_install  = (install && install_dirty) ? exec_ways : {KN_FSC_WAYS{1'b0}};
+    poison_install = (install && install_poison) ? exec_ways : {KN_FSC_WAYS{1'b0}};
+  end
+
+  // Build the next rows of the execute stage's set and of the scrubbed set once, with every
+  // other write of the cycle that meets the same set, in the order the writes take effect
+  wire scrub_is_exec = scrub_set == exec_set;
+  wire pend_is_exec = pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == exec_set;
+  wire answer_is_exec = answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == exec_set;
+  wire pend_is_scrub = pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == scrub_set;
+  wire answer_is_scrub = answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == scrub_set;
+  reg [KN_FSC_WAYS-1:0] exec_valid_new;
+  reg [KN_FSC_WAYS-1:0] exec_pin_new;
+  reg [KN_FSC_WAYS-1:0] exec_dirty_new;
+  reg [KN_FSC_WAYS-1:0] exec_poison_new;
+  reg [KN_FSC_WAYS-1:0] scrub_valid_new;
+  reg [KN_FSC_WAYS-1:0] scrub_pin_new;
+  reg [KN_FSC_WAYS-1:0] scrub_dirty_new;
+  reg [KN_FSC_WAYS-1:0] scrub_poison_new;
+
+  always @(*) begin
+    exec_valid_new  = set_valid;
+    exec_pin_new    = set_pin;
+    exec_dirty_new  = set_dirty;
+    exec_poison_new = set_poison;
+
+    // Drop the ways that a scrub read found with an uncorrectable tag word
+    if (scrub_bad && scrub_is_exec) begin
+      exec_valid_new = exec_valid_new & ~scrub_clear;
+      exec_pin_new   = exec_pin_new & ~scrub_clear;
+      exec_dirty_new = exec_dirty_new & ~scrub_clear;
+    end
+
+    // Apply the execute stage's action up to the install
+    exec_valid_new  = (exec_valid_new & valid_keep) | valid_force;
+    exec_pin_new    = (exec_pin_new & pin_keep) | pin_force;
+    exec_dirty_new  = (exec_dirty_new & dirty_keep) | dirty_force;
+    exec_poison_new = (exec_poison_new & poison_keep) | poison_force;
+
+    // Write the state of a deferred install
+    if (pend_is_exec) begin
+      exec_valid_new  = (exec_valid_new & ~pend_write) | (pend_live ? pend_write : {KN_FSC_WAYS{1'b0}});
+      exec_dirty_new  = (exec_dirty_new & ~pend_write) | (pend_dirty ? pend_write : {KN_FSC_WAYS{1'b0}});
+      exec_pin_new    = (exec_pin_new & ~pend_write) | (pend_pin ? pend_write : {KN_FSC_WAYS{1'b0}});
+      exec_poison_new = (exec_poison_new & ~pend_write) | (pend_poison ? pend_write : {KN_FSC_WAYS{1'b0}});
+    end
+
+    // Install a line
+    exec_valid_new = (exec_valid_new & install_keep) | valid_install;
+    exec_pin_new = (exec_pin_new & install_keep) | pin_install;
+    exec_dirty_new = (exec_dirty_new & install_keep) | dirty_install;
+    exec_poison_new = (exec_poison_new & install_keep) | poison_install;
+
+    // Poison lines whose data row was found uncorrectable
+    exec_poison_new = exec_poison_new | (answer_is_exec ? answer_mark : {KN_FSC_WAYS{1'b0}}) |
+        (scrub_is_exec ? scrub_mark : {KN_FSC_WAYS{1'b0}});
+  end
+
+  always @(*) begin
+    scrub_valid_new  = scrub_valid;
+    scrub_pin_new    = scrub_pin;
+    scrub_dirty_new  = scrub_dirty;
+    scrub_poison_new = scrub_poison_old;
+
+    // Drop the ways that a scrub read found with an uncorrectable tag word
+    if (scrub_bad) begin
+      scrub_valid_new = scrub_valid_new & ~scrub_clear;
+      scrub_pin_new   = scrub_pin_new & ~scrub_clear;
+      scrub_dirty_new = scrub_dirty_new & ~scrub_clear;
+    end
+
+    // Write the state of a deferred install
+    if (pend_is_scrub) begin
+      scrub_valid_new  = (scrub_valid_new & ~pend_write) | (pend_live ? pend_write : {KN_FSC_WAYS{1'b0}});
+      scrub_dirty_new  = (scrub_dirty_new & ~pend_write) | (pend_dirty ? pend_write : {KN_FSC_WAYS{1'b0}});
+      scrub_pin_new    = (scrub_pin_new & ~pend_write) | (pend_pin ? pend_write : {KN_FSC_WAYS{1'b0}});
+      scrub_poison_new = (scrub_poison_new & ~pend_write) | (pend_poison ? pend_write : {KN_FSC_WAYS{1'b0}});
+    end
+
+    // Poison lines whose data row was found uncorrectable
+    scrub_poison_new = scrub_poison_new | (answer_is_scrub ? answer_mark : {KN_FSC_WAYS{1'b0}}) | scrub_mark;
+  end
+
+  // Take each set's next state from the execute stage's row, the scrubbed row, or its own row
+  // with the deferred install and answer writes that meet it
+  reg [LINES-1:0] valid_next;
+  reg [LINES-1:0] pin_next;
+  reg [LINES-1:0] dirty_next;
+  reg [LINES-1:0] poison_next;
+  reg [KN_FSC_SETS*FS_PLRU_W-1:0] plru_next_all;
+  reg exec_here;
+  reg scrub_at;
+  reg [KN_FSC_WAYS-1:0] pend_here;
+  reg [KN_FSC_WAYS-1:0] answer_here;
+  reg [KN_FSC_WAYS-1:0] valid_row;
+  reg [KN_FSC_WAYS-1:0] pin_row;
+  reg [KN_FSC_WAYS-1:0] dirty_row;
+  reg [KN_FSC_WAYS-1:0] poison_row;
+  integer set;
+
+  always @(*) begin
+    for (set = 0; set < KN_FSC_SETS; set = set + 1) begin
+      exec_here = exec_high[set>>LOW_W] && exec_low[set%(1<<LOW_W)];
+      scrub_at = scrub_high[set>>LOW_W] && scrub_low[set%(1<<LOW_W)];
+      pend_here = (pend_high[set>>LOW_W] && pend_low[set%(1<<LOW_W)]) ? pend_write : {KN_FSC_WAYS{1'b0}};
+      answer_here = (answer_high[set>>LOW_W] && answer_low[set%(1<<LOW_W)]) ? answer_mark : {KN_FSC_WAYS{1'b0}};
+      valid_row = (valid_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) | (pend_live ? pend_here : {KN_FSC_WAYS{1'b0}});
+      pin_row = (pin_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) | (pend_pin ? pend_here : {KN_FSC_WAYS{1'b0}});
+      dirty_row = (dirty_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) | (pend_dirty ? pend_here : {KN_FSC_WAYS{1'b0}});
+      poison_row = (poison_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) |
+          (pend_poison ? pend_here : {KN_FSC_WAYS{1'b0}}) | answer_here;
+      if (exec_here) begin
+        valid_row  = exec_valid_new;
+        pin_row    = exec_pin_new;
+        dirty_row  = exec_dirty_new;
+        poison_row = exec_poison_new;
+      end else if (scrub_at) begin
+        valid_row  = scrub_valid_new;
+        pin_row    = scrub_pin_new;
+        dirty_row  = scrub_dirty_new;
+        poison_row = scrub_poison_new;
+      end
+      valid_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = valid_row;
+      pin_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = pin_row;
+      dirty_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = dirty_row;
+      poison_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = poison_row;
+      plru_next_all[set*FS_PLRU_W+:FS_PLRU_W] = (touch && exec_here) ? plru_next : plru_q[set*FS_PLRU_W+:FS_PLRU_W];
+    end
+  end
+
+  // Keep the execute stage's set state in a register, so the execute stage does not wait for
+  // the mux tree. It takes the tag stage's set as a command moves on, and its own set while
+  // the command stays, each with this cycle's writes to that set.
+  wire next_is_exec = next_set == exec_set;
+  wire next_is_scrub = next_set == scrub_set;
+  wire [KN_FSC_WAYS-1:0] next_pend = (pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == next_set) ? pend_write :
+      {KN_FSC_WAYS{1'b0}};
+  wire [KN_FSC_WAYS-1:0] next_answer = (answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == next_set) ?
+      answer_mark : {KN_FSC_WAYS{1'b0}};
+  wire [FS_PLRU_W-1:0] exec_plru_new = touch ? plru_next : set_plru;
+  wire [ROW_W-1:0] next_read = exec_tree[ROW_W-1:0];
+  reg [ROW_W-1:0] next_row;
+  wire [ROW_W-1:0] stay_row = {exec_plru_new, exec_poison_new, exec_pin_new, exec_dirty_new, exec_valid_new};
+  wire [ROW_W-3*KN_FSC_WAYS-1:0] kept_row = exec_hold ? exec_row_q[ROW_W-1:3*KN_FSC_WAYS] :
+      next_read[ROW_W-1:3*KN_FSC_WAYS];
+
+  always @(*) begin
+    next_row = next_read;
+
+    // Write the state of a deferred install and mark the answer's poison
+    next_row[0+:KN_FSC_WAYS] = (next_read[0+:KN_FSC_WAYS] & ~next_pend) | (pend_live ? next_pend : {KN_FSC_WAYS{1'b0}});
+    next_row[KN_FSC_WAYS+:KN_FSC_WAYS] = (next_read[KN_FSC_WAYS+:KN_FSC_WAYS] & ~next_pend) |
+        (pend_dirty ? next_pend : {KN_FSC_WAYS{1'b0}});
+    next_row[2*KN_FSC_WAYS+:KN_FSC_WAYS] = (next_read[2*KN_FSC_WAYS+:KN_FSC_WAYS] & ~next_pend) |
+        (pend_pin ? next_pend : {KN_FSC_WAYS{1'b0}});
+    next_row[3*KN_FSC_WAYS+:KN_FSC_WAYS] = (next_read[3*KN_FSC_WAYS+:KN_FSC_WAYS] & ~next_pend) |
+        (pend_poison ? next_pend : {KN_FSC_WAYS{1'b0}}) | next_answer;
+
+    // Take the rows built above when the set is the execute stage's or the scrubbed one
+    if (next_is_exec) begin
+      next_row = stay_row;
+    end else if (next_is_scrub) begin
+      next_row[4*KN_FSC_WAYS-1:0] = {scrub_poison_new, scrub_pin_new, scrub_dirty_new, scrub_valid_new};
+    end
+  end
+
+  // Clear leaves the poison and pseudo-LRU bits as they were, as it does in the flops
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_row_q <= {ROW_W{1'b0}};
+    end else if (clear) begin
+      exec_row_q <= {kept_row, {(3 * KN_FSC_WAYS) {1'b0}}};
+    end else begin
+      exec_row_q <= exec_hold ? stay_row : next_row;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,65 +427,11 @@ module kn_fsc_state (
       pin_q   <= {LINES{1'b0}};
       dirty_q <= {LINES{1'b0}};
     end else begin
-      // Drop the ways whose tag word is uncorrectable
-      if (tag_bad) begin
-        valid_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= valid_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~tag_bad_ways;
-        pin_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= pin_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~tag_bad_ways;
-        dirty_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= dirty_q[exec_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~tag_bad_ways;
-      end
-      if (scrub_bad) begin
-        valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= valid_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
-        pin_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= pin_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
-        dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] <= dirty_q[scrub_set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~scrub_clear;
-      end
-
-      // Apply the execute stage's action
-      if (touch) begin
-        plru_q[exec_set*FS_PLRU_W+:FS_PLRU_W] <= plru_next;
-      end
-      if (pin_set) begin
-        pin_q[exec_index] <= 1'b1;
-      end
-      if (pin_clear) begin
-        pin_q[exec_index] <= 1'b0;
-      end
-      if (dirty_set) begin
-        dirty_q[exec_index] <= 1'b1;
-      end
-      if (poison_clear) begin
-        poison_q[exec_index] <= 1'b0;
-      end
-      if (invalidate) begin
-        valid_q[exec_index] <= 1'b0;
-        pin_q[exec_index]   <= 1'b0;
-        dirty_q[exec_index] <= 1'b0;
-      end
-      if (evict) begin
-        valid_q[exec_index]  <= 1'b0;
-        pin_q[exec_index]    <= 1'b0;
-        dirty_q[exec_index]  <= 1'b0;
-        poison_q[exec_index] <= 1'b0;
-      end
-      if (pend_go) begin
-        valid_q[pend_index]  <= pend_live;
-        dirty_q[pend_index]  <= pend_dirty;
-        pin_q[pend_index]    <= pend_pin;
-        poison_q[pend_index] <= pend_poison;
-      end
-      if (install) begin
-        valid_q[exec_index]  <= 1'b1;
-        dirty_q[exec_index]  <= install_dirty;
-        pin_q[exec_index]    <= install_pin;
-        poison_q[exec_index] <= install_poison;
-      end
-
-      // Poison lines whose data row was found uncorrectable
-      if (answer_poison) begin
-        poison_q[answer_index] <= 1'b1;
-      end
-      if (scrub_poison) begin
-        poison_q[scrub_index] <= 1'b1;
-      end
+      valid_q  <= valid_next;
+      dirty_q  <= dirty_next;
+      pin_q    <= pin_next;
+      poison_q <= poison_next;
+      plru_q   <= plru_next_all;
     end
   end
 

@@ -17,6 +17,13 @@ ifeq ($(KN_COVERAGE),1)
 KN_VERILATOR_FLAGS += --coverage-line --coverage-user -Wno-fatal
 endif
 
+# Split large functions, so that the registration of the top level's counters is spread over
+# many small functions and files, which the compiler builds in parallel. Without it the
+# coverage model of kn_top spent most of its build in one file.
+ifeq ($(KN_COVERAGE),1)
+KN_VERILATOR_FLAGS += --output-split-cfuncs 500
+endif
+
 .PHONY: coverage coverage-report
 
 # Run the tests with counters, each model writing its counts into the data folder, then report.

@@ -23,7 +23,7 @@ registers, `architecture.rst` the units and the interfaces between them, and
 `design_review.rst` the review findings with the test or run that covers each. Each unit
 has its own guide (`rx.rst`, `fex.rst`, `eng.rst`, `dsp.rst`, `flowstate.rst`, `mtr.rst`,
 `backend.rst`, `control.rst`, `age.rst`, `common.rst`), and `protocol_models.rst` describes the
-model-checked lock-and-bypass protocol. Software sees the block through
+model-checked lock-and-bypass protocol. `coverage.rst` describes the coverage target. Software sees the block through
 `sw/include/kn_regs.h` and loads the parser program from `sw/include/kn_ucode.h`.
 
 ## Status
@@ -37,16 +37,26 @@ and the translated-flow cases, and compares every output with the reference mode
 instructions per packet on that mix).
 Target (c) is met on all-hit traffic and on the target (a) traffic shape but not behind
 bursts of SYNs. Translated flows are built: the dispatcher carries out partner commands, and
-the firewall translates replies from the reply entry. See Known issues for what fails.
+the firewall translates replies from the reply entry.
+
+The flow table never holds two entries of one key: an `insert` retire looks its key up before
+it claims a slot. A DRAM write that fails is repaired from its own write-buffer entry, a
+`relearn` clears the poison of any number of flows, a dirty line whose tag word is lost is
+written back poisoned and never dropped, and the meter journal belongs to one packet. The
+system test checks after every case that no bucket in DRAM holds two entries of one key.
+
+The block does not yet meet 575 MHz. `kn_dsp` fails by 772.5 ps, and `kn_flk` and `kn_fsc`
+have no finished netlist since their changes, so `make synth` has no whole-block figure. See
+Known issues for what fails.
 
 | Unit | Modules | Tests (make target) |
 |---|---|---|
 | Receive and packet buffer | `kn_rx`, `kn_pbuf` | `test-fe`, `test-rx-smoke` |
 | Field extraction engine | `kn_fex` | `test-fe`, `test-fex-smoke` |
-| Flow lookup, flow-state cache, dispatcher | `kn_flk`, `kn_fsc`, `kn_dsp` | `test-fs`, `test-fsc-smoke`, `test-dsp-smoke`, `formal-dsp` (by hand) |
+| Flow lookup, flow-state cache, dispatcher | `kn_flk`, `kn_fsc`, `kn_dsp` | `test-fs`, `test-fsc-smoke`, `test-dsp-smoke`, `formal` (proof `lock`) |
 | Engine cluster | `kn_eng`, `kn_cluster` | `test-eng`, `test-iss`, `test-eng-smoke`, `test-cluster-smoke` |
 | Meter unit | `kn_mtr` | `test-mtr`, `test-mtr-smoke` |
-| Editor, reorder buffer, transmit | `kn_fmo`, `kn_ord`, `kn_tx` | `test-be`, `test-ord-smoke`, `formal-ord` (by hand) |
+| Editor, reorder buffer, transmit | `kn_fmo`, `kn_ord`, `kn_tx` | `test-be`, `test-ord-smoke`, `formal` (proofs `ord4`, `ord8`) |
 | Register file, error manager, host path | `kn_csr`, `kn_err`, `kn_hif` | `test-csr-smoke`, `test-hif-smoke`, `test-regs-header`, `test-sys` (`host_*` cases) |
 | Aging and scrub | `kn_age` | `test-age`, `test-age-period` (outside `make test`), `test-fs` (`age_*` cases), `test-sys` (`age_*`, `scrub_*` cases) |
 | Common modules | `kn_ram_sp`, `kn_ram_1r1w`, `kn_secded_*`, `kn_fifo`, `kn_arb_rr`, `kn_rst_sync` | `test-secded`, `test-ram-flop`, `test-ram-macro`, `test-fifo-arb` |
@@ -75,21 +85,26 @@ Python 3 and the Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-un
 `python3-scapy`, `tshark` and `rumur`. `.ci/run` installs the Debian packages and runs the
 test command:
 
-    make -j$(nproc) lint test elab mutants
+    make -j$(nproc) lint test elab coverage formal mutants
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` in Verilog-2005 mode and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt`, and Icarus Verilog's Verilog-2005 parser on every `.v` file under `rtl/` |
 | `make test` | Every self-checking test, with assertions on, on fixed seeds |
 | `make elab` | Yosys reads every unit top and `kn_top` and fails on a latch, a loop, an undriven or a multiply driven net |
+| `make coverage` | Every test of `make test` again on models built with Verilator's line and user counters, in `build/coverage`, merged with `verilator_coverage` into one report with a row per unit (see `doc/coverage.rst`); fails below 90% of lines or branches for a unit or the whole RTL, on a file of `rtl/kn_top.f` without data, or on a missed cover point of a test plan, unless the gap is listed in `dv/coverage/known_gaps.tsv` |
+| `make coverage-report` | The coverage report again from the data of the last run |
+| `make formal` | SymbiYosys proofs of the lock table (`lock`) and the reorder buffer (`ord4`, `ord8`), all unbounded, one line per proof with its engine, depth and result; a counterexample, an undecided proof or a proof past `FORMAL_TIMEOUT` (600 s) fails it. `make formal-dsp` and `make formal-ord` run one unit's proofs |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv` (see `doc/mutants.rst`) |
 | `make test-sys-targets` | Targets (a), (b), (c) and (d) on the top level (outside CI) |
 | `make test-sys-recovery-targets` | Target (d) alone, one case for each kind of injected error (outside CI) |
 | `make test-age-period` | The aging walk over a full-size table (outside CI) |
 | `make model` | The rumur models (message, pipeline, age-check and partner-command runs) and every variant with one fix off (outside CI) |
-| `make formal-dsp`, `make formal-ord` | SymbiYosys proofs of the lock table and the reorder buffer (outside CI) |
 | `make synth` | Synthesis of the full-size `kn_top` in the OpenROAD flow with the ASAP7 platform, bottom up (each unit in its own run), then slow-corner timing of the linked netlists with the cell count, the macros and each unit's worst path (outside CI); `make synth-sta` times existing netlists again |
 | `make synth-<unit>` | The same for one unit: `fex`, `dsp`, `fsc`, `flk`, `cluster`, `pbuf`, `ord`, `fmo`, `tx`, `csr`, `err`, `hif`, `rx`, `eng`, `mtr` and `age` (outside CI); `doc/synthesis.rst` describes the flow |
+| `make synth-stat-<unit>` | The generic gates of every module of `kn_dsp`, `kn_flk` or `kn_fsc` before flattening, Yosys without ABC (outside CI) |
+| `make pnr` | Layout of every unit of the layout list (`PNR_UNITS` in `mk/pnr.mk`) in the OpenROAD flow with the ASAP7 platform, one at a time, then one row per unit with cells, unrouted nets, router DRC violations and worst setup and hold slack at the slow and fast corners (outside CI); `make pnr-<unit>` lays out and reports one unit, `make pnr-report` prints the rows again |
+| `make gate` | Gate-level checks of the synthesized netlists (outside CI): `gate-xreset` starts the netlists of `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif` and `kn_age` from X in Icarus Verilog and checks that every control output is known during and after reset, and `gate-ord-smoke` runs the back-end smoke test with the `kn_ord` netlist in place of its RTL |
 
 Test cases that fail on the design as it stands are listed in `dv/known_failures.txt`. The
 testbenches report a listed case that fails without failing the target, and fail the

@@ -227,7 +227,25 @@ module kn_flk (
   assign m_axi_arsize  = 3'd6;
   assign m_axi_arburst = 2'b01;
 
-  wire [BUCKET_W-1:0] bucket_mask = ~({BUCKET_W{1'b1}} << cfg_bucket_log2);
+  // Register the table configuration, which software changes only while the block is drained
+  reg [ADDR_W-1:0] bucket_base_q;
+  reg [ADDR_W-1:0] entry_base_q;
+  reg [BUCKET_W-1:0] bucket_mask_q;
+  reg auto_insert_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bucket_base_q <= {ADDR_W{1'b0}};
+      entry_base_q  <= {ADDR_W{1'b0}};
+      bucket_mask_q   <= {BUCKET_W{1'b0}};
+      auto_insert_q <= 1'b0;
+    end else begin
+      bucket_base_q <= cfg_bucket_base[KN_DRAM_ADDR_W-1:6];
+      entry_base_q  <= cfg_entry_base[KN_DRAM_ADDR_W-1:6];
+      bucket_mask_q   <= ~({BUCKET_W{1'b1}} << cfg_bucket_log2);
+      auto_insert_q <= cfg_auto_insert;
+    end
+  end
 
   // Lookups in flight
   reg [7:0] lookups_q;
@@ -300,6 +318,7 @@ module kn_flk (
   wire serve_hit;
   wire [WB_INDEX_W-1:0] serve_index;
   wire serve_error;
+  wire serve_ready;
   wire serve_read;
   wire [KN_LINE_W-1:0] serve_data;
   wire read_issue;
@@ -355,6 +374,7 @@ module kn_flk (
       .serve_hit       (serve_hit),
       .serve_index     (serve_index),
       .serve_error     (serve_error),
+      .serve_ready     (serve_ready),
       .serve_read      (serve_read),
       .serve_data      (serve_data),
       .read_issue      (read_issue),
@@ -665,19 +685,19 @@ module kn_flk (
     if (entry_pop) begin
       p_ctx_q <= entry_out_data[FS_ENTRY_W+:ID_W];
       p_bucket_q <= 1'b0;
-      p_addr_q   <= cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
+      p_addr_q   <= entry_base_q +
           {{(ADDR_W - FS_ENTRY_W) {1'b0}}, entry_out_data[FS_ENTRY_W-1:0]};
     end else if (bucket_pop) begin
       p_ctx_q <= bucket_out_data[BUCKET_W+:ID_W];
       p_bucket_q <= 1'b1;
-      p_addr_q   <= cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+      p_addr_q   <= bucket_base_q +
           {{(ADDR_W - BUCKET_W) {1'b0}}, bucket_out_data[BUCKET_W-1:0]};
     end else if (age_pop) begin
       p_ctx_q <= AGE_ID_BASE | {{(ID_W - AGE_W) {1'b0}}, age_pop_entry};
       p_bucket_q <= !age_pop_kind;
-      p_addr_q <= age_pop_kind ? cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
-          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, age_pop_index} : cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
-          {{(ADDR_W - BUCKET_W) {1'b0}}, age_pop_index[BUCKET_W-1:0] & bucket_mask};
+      p_addr_q <= age_pop_kind ? entry_base_q +
+          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, age_pop_index} : bucket_base_q +
+          {{(ADDR_W - BUCKET_W) {1'b0}}, age_pop_index[BUCKET_W-1:0] & bucket_mask_q};
     end
   end
 
@@ -723,8 +743,7 @@ module kn_flk (
   reg serve_error_q;
   wire ar_free = !m_axi_arvalid || m_axi_arready;
   wire p_serve = p_valid_q && !p_bucket_q && serve_hit;
-  wire serve_port = !(wb_push && wb_push_kind == KIND_LINE);
-  assign serve_read = p_serve && serve_port;
+  assign serve_read = p_serve && serve_ready;
   assign p_read = p_valid_q && !p_serve && ar_free && slot_found;
   assign p_leave = serve_read || p_read;
   assign serve_addr = p_addr_q;
@@ -774,8 +793,8 @@ module kn_flk (
   ) u_return (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_auto_insert  (cfg_auto_insert),
-      .bucket_mask      (bucket_mask),
+      .cfg_auto_insert  (auto_insert_q),
+      .bucket_mask      (bucket_mask_q),
       .ctx_write        (ctx_write),
       .ctx_write_id     (ctx_write_id),
       .ctx_write_miss   (miss_take),
@@ -838,8 +857,28 @@ module kn_flk (
 
   wire [KN_LINE_W-1:0] poison_line = r2_line_q |
       ({{(KN_LINE_W - 1) {1'b0}}, 1'b1} << (FS_HW_LSB + KN_HW_POISON));
-  assign held_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
-      {{(ADDR_W - BUCKET_W) {1'b0}}, r2_bucket_index_q};
+
+  // Form the line addresses of the returning bucket and of its entries a stage ahead of the
+  // write-buffer compare. An entry address is the high part of base + 8 x bucket, or the same
+  // plus one when the slot number carries out of the low three bits.
+  reg [ADDR_W-1:0] r2_bucket_addr_q;
+  reg [ADDR_W-4:0] r2_entry_high_q;
+  reg [ADDR_W-4:0] r2_entry_next_q;
+
+  always @(posedge clk) begin
+    if (r1_valid) begin
+      r2_bucket_addr_q <= bucket_base_q + {{(ADDR_W - BUCKET_W) {1'b0}}, row_bucket};
+      r2_entry_high_q  <= entry_base_q[ADDR_W-1:3] + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket};
+      r2_entry_next_q  <= entry_base_q[ADDR_W-1:3] + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket} +
+          {{(ADDR_W - 4) {1'b0}}, 1'b1};
+    end
+  end
+
+  assign held_addr = r2_bucket_addr_q;
+  wire [3:0] claim_low = {1'b0, entry_base_q[2:0]} + {1'b0, r2_claim_entry[2:0]};
+  wire [3:0] current_low = {1'b0, entry_base_q[2:0]} + {1'b0, r2_current_entry[2:0]};
+  wire [ADDR_W-1:0] r2_claim_addr = {claim_low[3] ? r2_entry_next_q : r2_entry_high_q, claim_low[2:0]};
+  wire [ADDR_W-1:0] r2_current_addr = {current_low[3] ? r2_entry_next_q : r2_entry_high_q, current_low[2:0]};
 
   // Returns wait while the write buffer lacks room for a claim from each return stage, so that
   // claims seldom read their bucket again. They never wait on a buffer whose writes all have
@@ -856,9 +895,9 @@ module kn_flk (
     if (r2_bucket_push) begin
       bucket_push_data_mux = {r2_ctx_q, r2_bucket_index_q};
     end else if (poison_start_q) begin
-      bucket_push_data_mux = {POISON_ID, poison_row_q[KN_LINE_W+:BUCKET_W] & bucket_mask};
+      bucket_push_data_mux = {POISON_ID, poison_row_q[KN_LINE_W+:BUCKET_W] & bucket_mask_q};
     end else begin
-      bucket_push_data_mux = {ctx_write_id, intake_hash[BUCKET_W-1:0] & bucket_mask};
+      bucket_push_data_mux = {ctx_write_id, intake_hash[BUCKET_W-1:0] & bucket_mask_q};
     end
   end
 
@@ -879,7 +918,7 @@ module kn_flk (
     r2_line_q[FS_HW_LSB-1:0]
   };
   wire [BUCKET_W-1:0] wr_bucket = fsc_flk_wr_entry[FS_ENTRY_W-1:3];
-  wire [ADDR_W-1:0] wr_entry_addr = cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
+  wire [ADDR_W-1:0] wr_entry_addr = entry_base_q +
       {{(ADDR_W - FS_ENTRY_W) {1'b0}}, fsc_flk_wr_entry};
 
   always @(*) begin
@@ -894,26 +933,24 @@ module kn_flk (
     wb_push_cover = 1'b0;
     if (poison_line_push) begin
       wb_push = 1'b1;
-      wb_push_addr = cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
-          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, r2_current_entry};
+      wb_push_addr = r2_current_addr;
       wb_push_data = poison_line;
     end else if (r2_wb_push) begin
       wb_push = 1'b1;
-      wb_push_addr = cfg_entry_base[KN_DRAM_ADDR_W-1:6] +
-          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, r2_claim_entry};
+      wb_push_addr = r2_claim_addr;
       wb_push_data = claim_line;
       wb_push_claim = 1'b1;
     end else if (claim_push) begin
       wb_push = 1'b1;
       wb_push_kind = KIND_SLOT;
-      wb_push_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+      wb_push_addr = bucket_base_q +
           {{(ADDR_W - BUCKET_W) {1'b0}}, ready_bucket};
       wb_push_slot = ready_slot;
       wb_push_word = {30'd0, 1'b0, 1'b1, ready_sig};
     end else if (flags_push) begin
       wb_push = 1'b1;
       wb_push_kind = KIND_SLOT;
-      wb_push_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+      wb_push_addr = bucket_base_q +
           {{(ADDR_W - BUCKET_W) {1'b0}}, flags_entry[FS_ENTRY_W-1:3]};
       wb_push_slot = flags_entry[2:0];
       wb_push_word = {24'd0, flags_byte, 32'd0};
@@ -923,13 +960,13 @@ module kn_flk (
       wb_push = 1'b1;
       if (wr_is_delete) begin
         wb_push_kind = KIND_SLOT;
-        wb_push_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+        wb_push_addr = bucket_base_q +
             {{(ADDR_W - BUCKET_W) {1'b0}}, wr_bucket};
       end
     end else if (init_push) begin
       wb_push = 1'b1;
       wb_push_kind = KIND_ZERO;
-      wb_push_addr = cfg_bucket_base[KN_DRAM_ADDR_W-1:6] +
+      wb_push_addr = bucket_base_q +
           {{(ADDR_W - BUCKET_W - 1) {1'b0}}, init_index_q};
     end
   end
@@ -946,7 +983,7 @@ module kn_flk (
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_table_init_start(cfg_table_init_start),
-      .entry_base          (cfg_entry_base[KN_DRAM_ADDR_W-1:6]),
+      .entry_base          (entry_base_q),
       .wb_flag_valid       (wb_flag_valid),
       .wb_flag_index       (wb_flag_index),
       .wb_flag_addr        (wb_flag_addr),
@@ -1075,5 +1112,5 @@ module kn_flk (
 
   wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_hash_q[KN_HASH_SIG_LSB-1:0], intake_hash[KN_HASH_W-1:BUCKET_W],
       cfg_bucket_base[5:0], cfg_entry_base[5:0], m_axi_rlast, fill_in_ready, ins_in_ready, entry_in_ready,
-      fsc_flk_miss_age, done_addr[ADDR_W-1:32], bucket_count_cfg};
+      fsc_flk_miss_age, done_addr[ADDR_W-1:32], bucket_count_cfg, r2_claim_entry[FS_ENTRY_W-1:3]};
 endmodule

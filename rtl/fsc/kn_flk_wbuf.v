@@ -47,6 +47,7 @@ module kn_flk_wbuf #(
     output reg                serve_hit,
     output reg  [INDEX_W-1:0] serve_index,
     output reg                serve_error,
+    output wire               serve_ready,
     input  wire               serve_read,
     output wire [ LINE_W-1:0] serve_data,
     input  wire               read_issue,
@@ -80,6 +81,8 @@ module kn_flk_wbuf #(
   integer                     index_4;
   integer                     index_5;
   integer                     entry_1;
+  integer                     way_1;
+  integer                     way_2;
 
   reg     [      ENTRIES-1:0] valid_q;
   reg     [      ENTRIES-1:0] done_q;
@@ -107,27 +110,84 @@ module kn_flk_wbuf #(
   reg     [      INDEX_W-1:0] free_index;
   reg                         free_found;
   reg     [        INDEX_W:0] used_count;
+  reg     [      ENTRIES-1:0] lower_free;
+  reg     [      ENTRIES-1:0] patch_hit;
+  reg     [      ENTRIES-1:0] held_hit;
+  reg     [      ENTRIES-1:0] serve_match;
+  reg     [      ENTRIES-1:0] flag_view;
+  reg     [      ENTRIES-1:0] flag_lower;
+  reg                         word_hit;
+  reg                         flag_hit;
   genvar slot_index;
 
+  // Stage every push for one cycle, so that no push decision or address sum reaches the entry
+  // compares or the data RAM in the cycle it is formed. The searches below add the staged push
+  // wherever an entry pushed a cycle earlier would have been seen.
+  reg                in_push_q;
+  reg [  KIND_W-1:0] in_kind_q;
+  reg [  ADDR_W-1:0] in_addr_q;
+  reg [   WAY_W-1:0] in_slot_q;
+  reg [  WORD_W-1:0] in_word_q;
+  reg [  LINE_W-1:0] in_data_q;
+  reg                in_claim_q;
+  reg                in_flags_q;
+  reg                in_cover_q;
+  reg [ INDEX_W-1:0] in_cover_index_q;
+  reg                in_kill_q;
+  reg [  ADDR_W-1:0] in_kill_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_push_q <= 1'b0;
+      in_kill_q <= 1'b0;
+    end else begin
+      in_push_q <= push;
+      in_kill_q <= kill;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push) begin
+      in_kind_q        <= push_kind;
+      in_addr_q        <= push_addr;
+      in_slot_q        <= push_slot;
+      in_word_q        <= push_word;
+      in_claim_q       <= push_claim;
+      in_flags_q       <= push_flags;
+      in_cover_q       <= push_cover;
+      in_cover_index_q <= push_cover_index;
+    end
+    if (push && push_kind == KIND_LINE) begin
+      in_data_q <= push_data;
+    end
+    if (kill) begin
+      in_kill_addr_q <= kill_addr;
+    end
+  end
+
   assign free_count = ENTRIES[INDEX_W:0] - used_count;
-  assign empty = ~|valid_q;
-  assign pending = |(valid_q & ~done_q);
+  assign empty = ~|valid_q && !in_push_q;
+  assign pending = |(valid_q & ~done_q) || in_push_q;
 
   // Lowest free entry
   always @(*) begin
-    free_found = 1'b0;
-    free_index = {INDEX_W{1'b0}};
-    for (index_1 = ENTRIES - 1; index_1 >= 0; index_1 = index_1 - 1) begin
-      if (!valid_q[index_1]) begin
-        free_found = 1'b1;
-        free_index = index_1[INDEX_W-1:0];
-      end
+    lower_free = {ENTRIES{1'b0}};
+    for (index_1 = 1; index_1 < ENTRIES; index_1 = index_1 + 1) begin
+      lower_free[index_1] = lower_free[index_1-1] || !valid_q[index_1-1];
     end
-    used_count = {(INDEX_W + 1) {1'b0}};
+    free_found = ~&valid_q;
+    free_index = {INDEX_W{1'b0}};
+    for (index_1 = 0; index_1 < ENTRIES; index_1 = index_1 + 1) begin
+      free_index = free_index |
+          (index_1[INDEX_W-1:0] & {INDEX_W{!valid_q[index_1] && !lower_free[index_1]}});
+    end
+    used_count = {{INDEX_W{1'b0}}, in_push_q};
     for (index_1 = 0; index_1 < ENTRIES; index_1 = index_1 + 1) begin
       used_count = used_count + {{INDEX_W{1'b0}}, valid_q[index_1]};
     end
   end
+
+  wire push_take = in_push_q && free_found;
 
   // Reads that were outstanding while an entry was pending keep it
   always @(*) begin
@@ -137,73 +197,102 @@ module kn_flk_wbuf #(
     end
   end
 
-  // Newest slot words of a bucket line for a returning read
+  // Newest slot words of a bucket line for a returning read. At most one current word and one
+  // current flag write exist per slot, so the hits are merged with OR instead of a priority chain.
   always @(*) begin
+    for (index_2 = 0; index_2 < ENTRIES; index_2 = index_2 + 1) begin
+      patch_hit[index_2] = valid_q[index_2] && !newer_q[index_2] && kind_q[index_2] == KIND_SLOT &&
+          addr_q[index_2] == patch_addr;
+    end
     patch_valid = 8'd0;
     patch_word  = {8 * 64{1'b0}};
     patch_flags = 8'd0;
     patch_flag_byte = {8 * 8{1'b0}};
-    for (index_2 = 0; index_2 < ENTRIES; index_2 = index_2 + 1) begin
-      if (valid_q[index_2] && !newer_q[index_2] && kind_q[index_2] == KIND_SLOT &&
-          !flags_q[index_2] && addr_q[index_2] == patch_addr) begin
-        patch_valid[slot_q[index_2]] = 1'b1;
-        patch_word[slot_q[index_2]*64+:64] = word_q[index_2];
+    for (way_1 = 0; way_1 < WAYS; way_1 = way_1 + 1) begin
+      for (index_2 = 0; index_2 < ENTRIES; index_2 = index_2 + 1) begin
+        word_hit = patch_hit[index_2] && slot_q[index_2] == way_1[WAY_W-1:0] && !flags_q[index_2];
+        flag_hit = patch_hit[index_2] && slot_q[index_2] == way_1[WAY_W-1:0] && flags_q[index_2];
+        patch_valid[way_1] = patch_valid[way_1] | word_hit;
+        patch_word[way_1*64+:64] = patch_word[way_1*64+:64] | (word_q[index_2] & {64{word_hit}});
+        patch_flags[way_1] = patch_flags[way_1] | flag_hit;
+        patch_flag_byte[way_1*8+:8] = patch_flag_byte[way_1*8+:8] |
+            (word_q[index_2][FLAG_LSB+:8] & {8{flag_hit}});
       end
     end
 
-    // A flag write is newer than every full slot word of its slot that is still current
-    for (index_2 = 0; index_2 < ENTRIES; index_2 = index_2 + 1) begin
-      if (valid_q[index_2] && !newer_q[index_2] && kind_q[index_2] == KIND_SLOT &&
-          flags_q[index_2] && addr_q[index_2] == patch_addr) begin
-        patch_flags[slot_q[index_2]] = 1'b1;
-        patch_flag_byte[slot_q[index_2]*8+:8] = word_q[index_2][FLAG_LSB+:8];
+    // Apply the staged push, which replaces what it would mark as older
+    if (push_take && in_addr_q == patch_addr) begin
+      if (in_kind_q != KIND_SLOT) begin
+        patch_valid = 8'd0;
+        patch_flags = 8'd0;
+      end else if (in_flags_q) begin
+        patch_flags[in_slot_q] = 1'b1;
+        patch_flag_byte[in_slot_q*8+:8] = in_word_q[FLAG_LSB+:8];
+      end else begin
+        patch_valid[in_slot_q] = 1'b1;
+        patch_word[in_slot_q*64+:64] = in_word_q;
+        patch_flags[in_slot_q] = 1'b0;
       end
     end
   end
 
   // Slot writes still in flight, which an insert must not claim
   always @(*) begin
-    held_mask = 8'd0;
     for (index_3 = 0; index_3 < ENTRIES; index_3 = index_3 + 1) begin
-      if (valid_q[index_3] && !done_q[index_3] && kind_q[index_3] == KIND_SLOT &&
-          addr_q[index_3] == held_addr) begin
-        held_mask[slot_q[index_3]] = 1'b1;
+      held_hit[index_3] = valid_q[index_3] && !done_q[index_3] && kind_q[index_3] == KIND_SLOT &&
+          addr_q[index_3] == held_addr;
+    end
+    held_mask = 8'd0;
+    for (way_2 = 0; way_2 < WAYS; way_2 = way_2 + 1) begin
+      for (index_3 = 0; index_3 < ENTRIES; index_3 = index_3 + 1) begin
+        held_mask[way_2] = held_mask[way_2] | (held_hit[index_3] && slot_q[index_3] == way_2[WAY_W-1:0]);
       end
     end
+    if (push_take && in_kind_q == KIND_SLOT && in_addr_q == held_addr) begin
+      held_mask[in_slot_q] = 1'b1;
+    end
   end
+
+  // A read of a line that the staged push writes or kills waits one cycle, and is then served
+  // or sent to DRAM as it would have been a cycle later
+  wire serve_wait = (push_take && in_kind_q != KIND_SLOT && in_addr_q == serve_addr) ||
+      (in_kill_q && in_kill_addr_q == serve_addr);
 
   // Newest whole-line write of an entry line
   always @(*) begin
-    serve_hit   = 1'b0;
     serve_index = {INDEX_W{1'b0}};
-    serve_error = 1'b0;
     for (index_4 = 0; index_4 < ENTRIES; index_4 = index_4 + 1) begin
-      if (valid_q[index_4] && !newer_q[index_4] && kind_q[index_4] == KIND_LINE &&
-          addr_q[index_4] == serve_addr) begin
-        serve_hit   = 1'b1;
-        serve_index = index_4[INDEX_W-1:0];
-        serve_error = error_q[index_4];
-      end
+      serve_match[index_4] = valid_q[index_4] && !newer_q[index_4] && kind_q[index_4] == KIND_LINE &&
+          addr_q[index_4] == serve_addr;
+      serve_index = serve_index | (index_4[INDEX_W-1:0] & {INDEX_W{serve_match[index_4]}});
     end
+    serve_error = |(serve_match & error_q);
+    serve_hit = |serve_match || serve_wait;
   end
+
 
   // Failed line writes whose slot still needs its poison flag
   always @(*) begin
-    flag_valid = 1'b0;
+    flag_view = flag_pending_q;
+    if (push_take && in_cover_q) begin
+      flag_view[in_cover_index_q] = 1'b0;
+    end
+    flag_lower = {ENTRIES{1'b0}};
+    for (index_5 = 1; index_5 < ENTRIES; index_5 = index_5 + 1) begin
+      flag_lower[index_5] = flag_lower[index_5-1] || flag_view[index_5-1];
+    end
+    flag_valid = |flag_view;
     flag_index = {INDEX_W{1'b0}};
-    for (index_5 = ENTRIES - 1; index_5 >= 0; index_5 = index_5 - 1) begin
-      if (flag_pending_q[index_5]) begin
-        flag_valid = 1'b1;
-        flag_index = index_5[INDEX_W-1:0];
-      end
+    for (index_5 = 0; index_5 < ENTRIES; index_5 = index_5 + 1) begin
+      flag_index = flag_index |
+          (index_5[INDEX_W-1:0] & {INDEX_W{flag_view[index_5] && !flag_lower[index_5]}});
     end
   end
 
   assign flag_addr  = addr_q[flag_index];
-  assign superseded = newer_q;
+  assign superseded = newer_q | newer_mask | kill_mask;
 
   // Issue and response queues in push order
-  wire               push_take = push && free_found;
   wire               issue_valid;
   wire [INDEX_W-1:0] issue_index;
   wire               issue_pop;
@@ -231,7 +320,7 @@ module kn_flk_wbuf #(
   );
 
   // Data RAM, written at push and read for serving and issue
-  wire ram_write = push_take && push_kind == KIND_LINE;
+  wire ram_write = push_take && in_kind_q == KIND_LINE;
   wire issue_line = issue_valid && kind_q[issue_index] == KIND_LINE;
   wire aw_free = (!m_axi_awvalid || m_axi_awready) && (!m_axi_wvalid || m_axi_wready);
   reg stage_valid_q;
@@ -252,11 +341,12 @@ module kn_flk_wbuf #(
       .rd_en  (issue_read || (serve_read && !ram_write)),
       .wr_en  (ram_write),
       .addr   (ram_write ? free_index : (serve_read ? serve_index : issue_index)),
-      .wr_data(push_data),
+      .wr_data(in_data_q),
       .rd_data(ram_data)
   );
 
   assign serve_data = ram_data;
+  assign serve_ready = !ram_write && !serve_wait;
 
   // Issue stage, then the AW and W registers
   always @(posedge clk or negedge rst_n) begin
@@ -351,13 +441,13 @@ module kn_flk_wbuf #(
     for (entry_1 = 0; entry_1 < ENTRIES; entry_1 = entry_1 + 1) begin
       release_mask[entry_1] = valid_q[entry_1] && done_q[entry_1] && !retained[entry_1] &&
           !cover_wait_q[entry_1] && (!error_q[entry_1] || newer_q[entry_1] || covered_q[entry_1]);
-      newer_mask[entry_1] = push_take && valid_q[entry_1] && addr_q[entry_1] == push_addr &&
-          (push_kind != KIND_SLOT || kind_q[entry_1] != KIND_SLOT ||
-           (slot_q[entry_1] == push_slot && (!push_flags || flags_q[entry_1])));
-      kill_mask[entry_1] = kill && valid_q[entry_1] && kind_q[entry_1] == KIND_LINE &&
-          addr_q[entry_1] == kill_addr;
+      newer_mask[entry_1] = push_take && valid_q[entry_1] && addr_q[entry_1] == in_addr_q &&
+          (in_kind_q != KIND_SLOT || kind_q[entry_1] != KIND_SLOT ||
+           (slot_q[entry_1] == in_slot_q && (!in_flags_q || flags_q[entry_1])));
+      kill_mask[entry_1] = in_kill_q && valid_q[entry_1] && kind_q[entry_1] == KIND_LINE &&
+          addr_q[entry_1] == in_kill_addr_q;
       issue_match[entry_1] = (valid_q[entry_1] && !done_q[entry_1] && addr_q[entry_1] == read_issue_addr) ||
-          (push_take && free_index == entry_1[INDEX_W-1:0] && push_addr == read_issue_addr);
+          (push_take && free_index == entry_1[INDEX_W-1:0] && in_addr_q == read_issue_addr);
     end
   end
 
@@ -398,17 +488,17 @@ module kn_flk_wbuf #(
         cover_wait_q[cover_index_q[bq_index]] <= 1'b0;
         covered_q[cover_index_q[bq_index]] <= !m_axi_bresp[1];
       end
-      if (push_take && push_cover) begin
-        flag_pending_q[push_cover_index] <= 1'b0;
+      if (push_take && in_cover_q) begin
+        flag_pending_q[in_cover_index_q] <= 1'b0;
       end
       if (push_take) begin
         valid_q[free_index] <= 1'b1;
         done_q[free_index]  <= 1'b0;
         error_q[free_index] <= 1'b0;
         newer_q[free_index] <= 1'b0;
-        claim_q[free_index] <= push_claim;
-        flags_q[free_index] <= push_flags;
-        cover_q[free_index] <= push_cover;
+        claim_q[free_index] <= in_claim_q;
+        flags_q[free_index] <= in_flags_q;
+        cover_q[free_index] <= in_cover_q;
         covered_q[free_index] <= 1'b0;
         cover_wait_q[free_index] <= 1'b0;
         flag_pending_q[free_index] <= 1'b0;
@@ -418,11 +508,11 @@ module kn_flk_wbuf #(
 
   always @(posedge clk) begin
     if (push_take) begin
-      kind_q[free_index]        <= push_kind;
-      addr_q[free_index]        <= push_addr;
-      slot_q[free_index]        <= push_slot;
-      word_q[free_index]        <= push_word;
-      cover_index_q[free_index] <= push_cover_index;
+      kind_q[free_index]        <= in_kind_q;
+      addr_q[free_index]        <= in_addr_q;
+      slot_q[free_index]        <= in_slot_q;
+      word_q[free_index]        <= in_word_q;
+      cover_index_q[free_index] <= in_cover_index_q;
     end
   end
 
@@ -453,7 +543,7 @@ module kn_flk_wbuf #(
           mask_q <= issue_match;
         end else if (read_return && read_return_slot == slot_index) begin
           mask_q <= {ENTRIES{1'b0}};
-        end else if (push_take && slot_busy_q[slot_index] && slot_addr_q[slot_index] == push_addr) begin
+        end else if (push_take && slot_busy_q[slot_index] && slot_addr_q[slot_index] == in_addr_q) begin
           mask_q[free_index] <= 1'b1;
         end
       end

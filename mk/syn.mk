@@ -82,3 +82,22 @@ $(addprefix synth-sta-,$(SYN_UNITS) rx eng mtr): synth-sta-%:
 	$(call syn_strip,$*)
 	$(call kn_sta,kn_$*,syn/$*,$(SYN_BUILD)/syn_$*,,$(call syn_sta_netlist,$*) \
 	    $(if $(filter cluster,$*),$(call syn_netlist,eng)))
+
+# Cells of every kn_flk submodule before flattening, from a generic Yosys synthesis without ABC
+SYN_STAT_FLK_FILES = $(filter common/% fsc/kn_flk% fex/kn_fex_hash.v,$(shell sed -n 's/^\([a-z].*\.v\)$$/\1/p' $(RTL_DIR)/kn_top.f)) \
+                     common/kn_ram_sp_macro.v common/kn_ram_1r1w_macro.v
+SYN_STAT_FLK_INCS = $(addprefix -I $(RTL_DIR)/,include common rx fex dsp fsc eng mtr ord ctl age)
+
+.PHONY: synth-stat-flk
+synth-stat-flk:
+	@mkdir -p $(SYN_BUILD)/stat_flk
+	@echo "hierarchical cell count of kn_flk into $(SYN_BUILD)/stat_flk"
+	TMPDIR=/tmp $(YOSYS) -q -l $(SYN_BUILD)/stat_flk/yosys.log -p "\
+	    read_liberty -lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib; \
+	    read_verilog -D KN_SYNTH_MACROS $(SYN_STAT_FLK_INCS) $(addprefix $(RTL_DIR)/,$(SYN_STAT_FLK_FILES)); \
+	    hierarchy -top kn_flk; \
+	    synth -top kn_flk -noabc -run begin:fine; \
+	    tee -o $(SYN_BUILD)/stat_flk/coarse.txt stat; \
+	    synth -top kn_flk -noabc -run fine:check; \
+	    tee -o $(SYN_BUILD)/stat_flk/fine.txt stat"
+	@echo "cells per module in $(SYN_BUILD)/stat_flk/fine.txt"

@@ -30,15 +30,18 @@ module kn_flk_slots #(
   reg [ID_W-1:0] ctx_q[0:SLOTS-1];
   reg [SLOTS-1:0] bucket_q;
 
-  // Lowest free slot
+  // Lowest free slot, encoded from a one-hot pick so that it is not a priority chain
+  reg [SLOTS-1:0] lower_free;
+
   always @(*) begin
-    slot_found = 1'b0;
+    lower_free = {SLOTS{1'b0}};
+    for (index = 1; index < SLOTS; index = index + 1) begin
+      lower_free[index] = lower_free[index-1] || !slot_busy_q[index-1];
+    end
+    slot_found = ~&slot_busy_q;
     free_slot  = {SLOT_W{1'b0}};
-    for (index = SLOTS - 1; index >= 0; index = index - 1) begin
-      if (!slot_busy_q[index]) begin
-        slot_found = 1'b1;
-        free_slot  = index[SLOT_W-1:0];
-      end
+    for (index = 0; index < SLOTS; index = index + 1) begin
+      free_slot = free_slot | (index[SLOT_W-1:0] & {SLOT_W{!slot_busy_q[index] && !lower_free[index]}});
     end
   end
 

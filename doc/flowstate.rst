@@ -337,6 +337,10 @@ longer on chip can still be written through.
 Flow lookup
 -----------
 
+``kn_flk`` registers ``cfg_bucket_base``, ``cfg_entry_base``, ``cfg_bucket_log2`` and
+``cfg_auto_insert``, so a change takes effect one cycle later. You change the table registers
+only while the block is drained.
+
 A miss reads the bucket at ``BUCKET_BASE`` + 64 × (hash & (2^BUCKET_LOG2 − 1)). The
 returning bucket is patched with the newest slot writes of that line in the write buffer,
 and every claim in the pending-insert table whose slot write is not yet queued is shown
@@ -377,7 +381,8 @@ as does a poison write that finds fewer than four free entries beyond those of t
    * - Take
      - Accepts an R beat or a write-buffer line, frees the read slot, reads the context row
    * - Compare
-     - Patches the bucket or compares the key
+     - Patches the bucket or compares the key, and forms the line address of the bucket and the
+       base of its entry addresses for the decide stage
    * - Decide
      - Queues an entry read, a bucket re-read, a claim, a fill or an insert decision
 
@@ -457,6 +462,18 @@ insert entry line, or zero line during table initialization), a slot word writte
 byte strobes, or a slot flag byte (byte 4 of the slot, which holds the valid and poison
 bits) written with a single byte strobe. Writes are issued in the order they were queued,
 all with ``awid`` 0, so writes to one line complete in issue order.
+
+A push waits one cycle in a stage register before it takes an entry, so the push decision
+and its address sums never reach the entry compares or the data RAM address in the same
+cycle. The staged push counts as an entry in every search. It patches a returning bucket,
+keeps its slot from being claimed, counts against the free entries, keeps the buffer from
+reading empty, and replaces older writes of its line in its own cycle. A read of an entry
+line that the staged push writes or deletes waits one cycle at the request stage and is then
+served from the buffer or sent to DRAM. A push that finds the issue queue empty enters the
+issue stage straight from the push stage, with its line taken from the push stage rather than
+the RAM, and a write that completes without error and that no read holds leaves the buffer in
+the cycle of its B response. The push stage therefore adds no cycle to the time a write holds
+an entry, and no cycle to a lookup except the wait above.
 
 These rules hold for every entry:
 

@@ -302,6 +302,7 @@ module kn_flk_wbuf #(
   wire               iq_push_ready;
   wire [  INDEX_W:0] iq_count;
   wire [  INDEX_W:0] bq_count;
+  wire               issue_bypass;
 
   kn_fifo #(
       .WIDTH  (INDEX_W),
@@ -310,7 +311,7 @@ module kn_flk_wbuf #(
   ) u_issue_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (push_take),
+      .in_valid (push_take && !issue_bypass),
       .in_ready (iq_push_ready),
       .in_data  (free_index),
       .out_valid(issue_valid),
@@ -331,6 +332,11 @@ module kn_flk_wbuf #(
   wire stage_free = !stage_valid_q || aw_free;
   wire issue_read = issue_line && stage_free && !ram_write && !serve_read && bq_push_ready;
   assign issue_pop = issue_valid && stage_free && bq_push_ready && (!issue_line || issue_read);
+
+  // A push that finds the issue queue empty and the issue stage free enters the stage at once,
+  // its line taken from the push stage instead of the RAM, so that the push stage adds no cycle
+  // before AW
+  assign issue_bypass = push_take && !issue_valid && stage_free && bq_push_ready;
   wire [511:0] ram_data;
 
   kn_ram_sp #(
@@ -355,7 +361,7 @@ module kn_flk_wbuf #(
       m_axi_awvalid <= 1'b0;
       m_axi_wvalid  <= 1'b0;
     end else begin
-      if (issue_pop) begin
+      if (issue_pop || issue_bypass) begin
         stage_valid_q <= 1'b1;
       end else if (stage_valid_q && aw_free) begin
         stage_valid_q <= 1'b0;
@@ -378,6 +384,9 @@ module kn_flk_wbuf #(
     if (issue_pop) begin
       stage_index_q <= issue_index;
       stage_from_ram_q <= issue_line;
+    end else if (issue_bypass) begin
+      stage_index_q <= free_index;
+      stage_from_ram_q <= 1'b0;
     end
     if (stage_valid_q && aw_free) begin
       m_axi_awaddr <= {addr_q[stage_index_q], 6'd0};
@@ -408,7 +417,9 @@ module kn_flk_wbuf #(
   end
 
   always @(posedge clk) begin
-    if (ram_fresh_q) begin
+    if (issue_bypass) begin
+      ram_data_hold <= in_data_q;
+    end else if (ram_fresh_q) begin
       ram_data_hold <= ram_data;
     end
   end
@@ -420,9 +431,9 @@ module kn_flk_wbuf #(
   ) u_response_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (issue_pop),
+      .in_valid (issue_pop || issue_bypass),
       .in_ready (bq_push_ready),
-      .in_data  (issue_index),
+      .in_data  (issue_bypass ? free_index : issue_index),
       .out_valid(bq_valid),
       .out_ready(m_axi_bvalid),
       .out_data (bq_index),
@@ -432,6 +443,10 @@ module kn_flk_wbuf #(
   assign m_axi_bready = 1'b1;
   assign return_addr  = slot_addr_q[read_return_slot];
   wire b_take = m_axi_bvalid && bq_valid;
+
+  // Release a write that completes without error and that no read holds in the cycle of its B
+  // response, which makes up for the cycle its push spent in the stage
+  wire b_release = b_take && !m_axi_bresp[1] && !retained[bq_index] && !cover_wait_q[bq_index];
   assign done_valid = b_take;
   assign done_error = m_axi_bresp[1];
   assign done_addr = addr_q[bq_index];
@@ -446,7 +461,8 @@ module kn_flk_wbuf #(
            (slot_q[entry_1] == in_slot_q && (!in_flags_q || flags_q[entry_1])));
       kill_mask[entry_1] = in_kill_q && valid_q[entry_1] && kind_q[entry_1] == KIND_LINE &&
           addr_q[entry_1] == in_kill_addr_q;
-      issue_match[entry_1] = (valid_q[entry_1] && !done_q[entry_1] && addr_q[entry_1] == read_issue_addr) ||
+      issue_match[entry_1] = (valid_q[entry_1] && !done_q[entry_1] && addr_q[entry_1] == read_issue_addr &&
+          !(b_release && bq_index == entry_1[INDEX_W-1:0])) ||
           (push_take && free_index == entry_1[INDEX_W-1:0] && in_addr_q == read_issue_addr);
     end
   end
@@ -466,6 +482,9 @@ module kn_flk_wbuf #(
       flag_pending_q <= {ENTRIES{1'b0}};
     end else begin
       valid_q <= valid_q & ~release_mask;
+      if (b_release) begin
+        valid_q[bq_index] <= 1'b0;
+      end
       newer_q <= newer_q | newer_mask | kill_mask;
       if (b_take) begin
         done_q[bq_index]  <= 1'b1;

@@ -31,6 +31,9 @@ Running synthesis
      - Only the synthesis of one unit (also ``rx``, ``eng``, ``mtr`` and ``top`` for the glue)
    * - ``make synth-sta-<unit>``
      - The timing of one unit's netlist again (also ``rx``, ``eng`` and ``mtr``)
+   * - ``make synth-stat-flk``
+     - The cells of every module of ``kn_flk`` before flattening, from a generic Yosys
+       synthesis without ABC, in ``build/stat_flk/fine.txt``
 
 Run ``make -j3 synth`` to let three unit runs go side by side. Each run writes to
 ``build/syn_<unit>`` (``build/syn_top`` for the glue), or below the ``BUILD_DIR`` you give.
@@ -59,8 +62,8 @@ includes ``syn/flow.mk``, which holds the settings common to all of them:
 - every fakeram macro's LEF and Liberty file, the worst and best corners, and the macro halo;
 - a flop-array limit of 10,496 bits instead of the flow's 4,096, for the lock table's hash
   column (256 × 41 bits), which the architecture keeps in flops so that it can be searched
-  every cycle. The fill queue of ``kn_flk`` (8 × 610 bits) and its read slots' line addresses
-  (128 × 34 bits) also pass only because of this limit.
+  every cycle. The read slots' line addresses of ``kn_flk`` (128 × 34 bits) also pass only
+  because of this limit.
 
 The configs of ``kn_rx``, ``kn_eng`` and ``kn_mtr`` list their files and macros themselves.
 ``syn/cluster/config.mk`` makes ``kn_eng`` a black box and ``syn/top/config.mk`` every unit.
@@ -381,3 +384,77 @@ read select of the waiter list to the address pins of ``u_waiter_view``, where a
 
 No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
 whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.
+
+Cells of kn_flk by module
+-------------------------
+
+``make synth-stat-flk`` runs the generic Yosys synthesis without ABC and keeps the hierarchy,
+so it shows where the cells of ``kn_flk`` are before any technology mapping. Its cells are
+Yosys's own gates and flip-flops, not ASAP7 cells, and a RAM macro counts as one cell. The
+table gives the run on the RTL of commit 27d3c2b, before the changes described under "Failing
+paths", and on the present RTL.
+
+.. list-table:: Generic cells of kn_flk (``make synth-stat-flk``)
+   :header-rows: 1
+
+   * - Module
+     - Cells at 27d3c2b
+     - Cells now
+     - Flip-flops now
+   * - ``kn_flk_wbuf`` (without its two queues)
+     - 376,889
+     - 214,114
+     - 22,038
+   * - ``kn_flk_return``
+     - 27,364
+     - 27,364
+     - 7,410
+   * - ``kn_flk_claims``
+     - 7,297
+     - 7,297
+     - 220
+   * - ``kn_fex_hash`` (poison write key)
+     - 6,746
+     - 6,746
+     - 320
+   * - ``kn_flk`` (own logic)
+     - 6,278
+     - 6,425
+     - 900
+   * - ``kn_flk_slots``
+     - 5,940
+     - 6,119
+     - 1,458
+   * - Fill queue (``kn_fifo``, rows in a RAM)
+     - 3,153
+     - 3,153
+     - 1,852
+   * - ``kn_flk_flags``
+     - 2,434
+     - 2,434
+     - 428
+   * - ``kn_flk_wbuf`` issue and response queues
+     - 2,018
+     - 2,018
+     - 808
+   * - ``kn_flk_age`` with its answer queue
+     - 2,342
+     - 2,342
+     - 1,241
+   * - Entry, bucket and insert queues
+     - 1,019
+     - 1,019
+     - 511
+   * - Whole unit, with 50 macros
+     - 441,532
+     - 279,083
+     - 37,186
+
+Before the change, 205,671 of the write buffer's cells were multiplexers. Each of its 64
+entries wrote its slot word into the 512-bit patch result of a returning bucket through a
+priority chain, and the searches for the entry to serve, the lowest free entry and the next
+poison flag were chains of the same kind. These searches now merge one-hot hits with OR gates,
+which leaves 41,301 multiplexers. Most of what remains in the write buffer is the mask of
+entries that each of the 128 read slots holds (128 × 64 flip-flops, their update and the OR
+that collects them), the merge of 64 entries into the eight slot words of a patch, and the
+34-bit address compares of the entries and the read slots. ``kn_flk`` has no SECDED decoder.

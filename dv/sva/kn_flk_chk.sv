@@ -40,8 +40,38 @@ module kn_flk_chk (
     input logic         age_flk_rd_ready,
     input logic         flk_age_rd_valid,
     input logic         flk_age_rd_ready,
-    input logic [511:0] flk_age_rd_line
+    input logic [511:0] flk_age_rd_line,
+    input logic [ 63:0] wb_patch_hit,
+    input logic [ 63:0] wb_serve_match,
+    input logic [ 63:0] wb_flags_q,
+    input logic [  2:0] wb_slot_q     [64]
 );
+
+  // The write buffer merges its search hits with OR, so each must be one-hot
+  logic patch_unique;
+
+  always_comb begin
+    patch_unique = 1'b1;
+    for (int way = 0; way < 8; way++) begin
+      int words;
+      int flags;
+      words = 0;
+      flags = 0;
+      for (int entry = 0; entry < 64; entry++) begin
+        if (wb_patch_hit[entry] && wb_slot_q[entry] == 3'(way)) begin
+          if (wb_flags_q[entry]) flags++;
+          else words++;
+        end
+      end
+      if (words > 1 || flags > 1) patch_unique = 1'b0;
+    end
+  end
+
+  a_wb_patch_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) patch_unique);
+
+  a_wb_serve_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wb_serve_match));
 
   // AXI4 masters hold their requests until accepted
   a_ar_hold :
@@ -173,5 +203,9 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .age_flk_rd_ready(age_flk_rd_ready),
     .flk_age_rd_valid(flk_age_rd_valid),
     .flk_age_rd_ready(flk_age_rd_ready),
-    .flk_age_rd_line(flk_age_rd_line)
+    .flk_age_rd_line(flk_age_rd_line),
+    .wb_patch_hit  (u_wbuf.patch_hit),
+    .wb_serve_match(u_wbuf.serve_match),
+    .wb_flags_q    (u_wbuf.flags_q),
+    .wb_slot_q     (u_wbuf.slot_q)
 );

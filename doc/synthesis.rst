@@ -382,6 +382,28 @@ runs from the read pointer of the partner hold queue (``u_partner.u_hold_queue``
 read select of the waiter list to the address pins of ``u_waiter_view``, where a buffer drives
 24 loads in 327 ps. Its total negative slack is −1,000,758.6 ps.
 
+``kn_flk`` missed 575 MHz in the whole block by 976.9 ps at the write buffer's RAM address
+pins and by 683.9 ps into flip-flops, and alone by 1,385.5 ps and 1,092.4 ps from its
+``cfg_bucket_base`` port. Each of these paths added the bucket base to the bucket index of a
+returning read, compared the sum with the 64 write-buffer entries, picked the slot to claim
+and drove the resulting push into the entry flip-flops and the RAM address, all in one cycle.
+The fixes are in the RTL:
+
+- ``cfg_bucket_base``, ``cfg_entry_base``, ``cfg_bucket_log2`` and ``cfg_auto_insert`` are
+  registered, because software changes them only while the block is drained;
+- the compare stage of the return pipeline forms the bucket's line address and the two
+  possible high parts of its entry addresses, so the decide stage compares a register with the
+  entries and forms a claim's entry address with a three-bit add;
+- the write buffer holds every push in a stage register for one cycle, so no push decision or
+  address sum reaches the entry compares, the read slots' masks or the RAM address in the
+  cycle it is formed, and the staged push takes part in every search of the buffer;
+- the searches of the write buffer and the pick of the lowest free read slot are one-hot
+  merges instead of priority chains.
+
+No stage was added to the lookup pipeline. A push that finds the issue queue empty enters the
+issue stage directly, and a clean write leaves the buffer in the cycle of its B response, so
+writes hold entries no longer than before. ``make test-fs`` passes with these changes.
+
 No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
 whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.
 

@@ -406,9 +406,10 @@ writes hold entries no longer than before. ``make test-fs`` passes with these ch
 
 The changed unit has not been timed yet. ``make synth-flk`` on commit 740b822 (the RTL before
 the issue queue bypass and the early release) reached ABC after 17 minutes and passed it
-220,524 gates, against about 279,000 before, but ABC had not finished after 100 minutes on
-the shared machine, whose load average stayed between 20 and 38. A run with the area script of
-ABC on the present RTL had not finished either. The slack of ``kn_flk`` after these changes,
+220,524 gates, against about 279,000 before, but ABC had not finished after 115 minutes (45
+minutes of CPU time) on the shared machine, whose load average was between 9 and 38. A run
+with the area script of ABC on the present RTL had not finished after 34 minutes in ABC
+either. The slack of ``kn_flk`` after these changes,
 and whether its run now ends within an hour, are therefore not known.
 
 No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the

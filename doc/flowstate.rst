@@ -337,6 +337,10 @@ longer on chip can still be written through.
 Flow lookup
 -----------
 
+``kn_flk`` registers ``cfg_bucket_base``, ``cfg_entry_base``, ``cfg_bucket_log2`` and
+``cfg_auto_insert``, so a change takes effect one cycle later. You change the table registers
+only while the block is drained.
+
 A miss reads the bucket at ``BUCKET_BASE`` + 64 × (hash & (2^BUCKET_LOG2 − 1)). The
 returning bucket is patched with the newest slot writes of that line in the write buffer,
 and every claim in the pending-insert table whose slot write is not yet queued is shown
@@ -382,7 +386,8 @@ as does a poison write that finds fewer than four free entries beyond those of t
    * - Take
      - Accepts an R beat or a write-buffer line, frees the read slot, reads the context row
    * - Compare
-     - Patches the bucket or compares the key
+     - Patches the bucket or compares the key, and forms the line address of the bucket and the
+       base of its entry addresses for the decide stage
    * - Decide
      - Queues an entry read, a bucket re-read, a claim, a fill or an insert decision
 
@@ -463,6 +468,18 @@ byte strobes, or a slot flag byte (byte 4 of the slot, which holds the valid and
 bits) written with a single byte strobe. Writes are issued in the order they were queued,
 all with ``awid`` 0, so writes to one line complete in issue order.
 
+A push waits one cycle in a stage register before it takes an entry, so the push decision
+and its address sums never reach the entry compares or the data RAM address in the same
+cycle. The staged push counts as an entry in every search. It patches a returning bucket,
+keeps its slot from being claimed, counts against the free entries, keeps the buffer from
+reading empty, and replaces older writes of its line in its own cycle. A read of an entry
+line that the staged push writes or deletes waits one cycle at the request stage and is then
+served from the buffer or sent to DRAM. A push that finds the issue queue empty enters the
+issue stage straight from the push stage, with its line taken from the push stage rather than
+the RAM, and a write that completes without error and that no read holds leaves the buffer in
+the cycle of its B response. The push stage therefore adds no cycle to the time a write holds
+an entry, and no cycle to a lookup except the wait above.
+
 These rules hold for every entry:
 
 * An entry stays until its B response has arrived and every read of its line that was
@@ -488,9 +505,12 @@ matches, because the line in DRAM is older than the write that failed. A delete 
 before the flag is queued cancels the flag.
 
 An insert's entry line, a slot word, a flag byte and a zero line of table initialization that
-fail are put back into the issue queue in the first cycle without a push, from the same
-entry and with the same data, behind every write queued before. A retry whose entry a later
-write has replaced meanwhile is dropped instead. A failed insert entry line is therefore not
+fail are put back into the issue queue in the first cycle in which the push stage holds no
+push, from the same entry and with the same data, behind every write queued before. A push
+that enters the issue stage straight from the push stage can therefore pass a retry that is
+still waiting, which is allowed because the push is the newer write, but never one that is
+already back in the queue. A retry whose entry a later write has replaced meanwhile is
+dropped instead. A failed insert entry line is therefore not
 poisoned: lookups go on being served from its entry while it waits. A flag byte queued for
 a slot is also written into any older slot word of that slot that is still in the buffer, so
 a retry of that word cannot undo the flag. A flag write that fails keeps its slot flagged in

@@ -31,6 +31,9 @@ Running synthesis
      - Only the synthesis of one unit (also ``rx``, ``eng``, ``mtr`` and ``top`` for the glue)
    * - ``make synth-sta-<unit>``
      - The timing of one unit's netlist again (also ``rx``, ``eng`` and ``mtr``)
+   * - ``make synth-stat-flk``
+     - The cells of every module of ``kn_flk`` before flattening, from a generic Yosys
+       synthesis without ABC, in ``build/stat_flk/fine.txt``
 
 Run ``make -j3 synth`` to let three unit runs go side by side. Each run writes to
 ``build/syn_<unit>`` (``build/syn_top`` for the glue), or below the ``BUILD_DIR`` you give.
@@ -59,8 +62,8 @@ includes ``syn/flow.mk``, which holds the settings common to all of them:
 - every fakeram macro's LEF and Liberty file, the worst and best corners, and the macro halo;
 - a flop-array limit of 10,496 bits instead of the flow's 4,096, for the lock table's hash
   column (256 × 41 bits), which the architecture keeps in flops so that it can be searched
-  every cycle. The fill queue of ``kn_flk`` (8 × 610 bits) and its read slots' line addresses
-  (128 × 34 bits) also pass only because of this limit.
+  every cycle. The read slots' line addresses of ``kn_flk`` (128 × 34 bits) also pass only
+  because of this limit.
 
 The configs of ``kn_rx``, ``kn_eng`` and ``kn_mtr`` list their files and macros themselves.
 ``syn/cluster/config.mk`` makes ``kn_eng`` a black box and ``syn/top/config.mk`` every unit.
@@ -379,5 +382,111 @@ runs from the read pointer of the partner hold queue (``u_partner.u_hold_queue``
 read select of the waiter list to the address pins of ``u_waiter_view``, where a buffer drives
 24 loads in 327 ps. Its total negative slack is −1,000,758.6 ps.
 
+``kn_flk`` missed 575 MHz in the whole block by 976.9 ps at the write buffer's RAM address
+pins and by 683.9 ps into flip-flops, and alone by 1,385.5 ps and 1,092.4 ps from its
+``cfg_bucket_base`` port. Each of these paths added the bucket base to the bucket index of a
+returning read, compared the sum with the 64 write-buffer entries, picked the slot to claim
+and drove the resulting push into the entry flip-flops and the RAM address, all in one cycle.
+The fixes are in the RTL:
+
+- ``cfg_bucket_base``, ``cfg_entry_base``, ``cfg_bucket_log2`` and ``cfg_auto_insert`` are
+  registered, because software changes them only while the block is drained;
+- the compare stage of the return pipeline forms the bucket's line address and the two
+  possible high parts of its entry addresses, so the decide stage compares a register with the
+  entries and forms a claim's entry address with a three-bit add;
+- the write buffer holds every push in a stage register for one cycle, so no push decision or
+  address sum reaches the entry compares, the read slots' masks or the RAM address in the
+  cycle it is formed, and the staged push takes part in every search of the buffer;
+- the searches of the write buffer and the pick of the lowest free read slot are one-hot
+  merges instead of priority chains.
+
+No stage was added to the lookup pipeline. A push that finds the issue queue empty enters the
+issue stage directly, and a clean write leaves the buffer in the cycle of its B response, so
+writes hold entries no longer than before. ``make test-fs`` passes with these changes.
+
+The changed unit has not been timed yet. ``make synth-flk`` on commit 740b822 (the RTL before
+the issue queue bypass and the early release) reached ABC after 17 minutes and passed it
+220,524 gates, against about 279,000 before, but ABC had not finished after 115 minutes (45
+minutes of CPU time) on the shared machine, whose load average was between 9 and 38. A run
+with the area script of ABC on the RTL of these changes had not finished after 34 minutes in
+ABC either. The slack of ``kn_flk`` after these changes, and whether its run now ends within
+an hour, are therefore not known.
+
 No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
 whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.
+
+Cells of kn_flk by module
+-------------------------
+
+``make synth-stat-flk`` runs the generic Yosys synthesis without ABC and keeps the hierarchy,
+so it shows where the cells of ``kn_flk`` are before any technology mapping. Its cells are
+Yosys's own gates and flip-flops, not ASAP7 cells, and a RAM macro counts as one cell. The
+table gives the run on the RTL of commit 27d3c2b, before the changes described under "Failing
+paths", and on the RTL of those changes alone. The write retries and the 1,024 poison mark
+bits of ``kn_flk_flags`` were merged after that count and add cells to ``kn_flk_wbuf`` and
+``kn_flk_flags`` that the table does not show, because the count has not been run again.
+
+.. list-table:: Generic cells of kn_flk (``make synth-stat-flk``)
+   :header-rows: 1
+
+   * - Module
+     - Cells at 27d3c2b
+     - Cells with the timing fixes
+     - Flip-flops with the timing fixes
+   * - ``kn_flk_wbuf`` (without its two queues)
+     - 376,889
+     - 214,114
+     - 22,038
+   * - ``kn_flk_return``
+     - 27,364
+     - 27,364
+     - 7,410
+   * - ``kn_flk_claims``
+     - 7,297
+     - 7,297
+     - 220
+   * - ``kn_fex_hash`` (poison write key)
+     - 6,746
+     - 6,746
+     - 320
+   * - ``kn_flk`` (own logic)
+     - 6,278
+     - 6,425
+     - 900
+   * - ``kn_flk_slots``
+     - 5,940
+     - 6,119
+     - 1,458
+   * - Fill queue (``kn_fifo``, rows in a RAM)
+     - 3,153
+     - 3,153
+     - 1,852
+   * - ``kn_flk_flags``
+     - 2,434
+     - 2,434
+     - 428
+   * - ``kn_flk_wbuf`` issue and response queues
+     - 2,018
+     - 2,018
+     - 808
+   * - ``kn_flk_age`` with its answer queue
+     - 2,342
+     - 2,342
+     - 1,241
+   * - Entry, bucket and insert queues
+     - 1,019
+     - 1,019
+     - 511
+   * - Whole unit, with 50 macros
+     - 441,532
+     - 279,083
+     - 37,186
+
+Before the change, 205,671 of the write buffer's cells were multiplexers. Each of its 64
+entries wrote its slot word into the 512-bit patch result of a returning bucket through a
+priority chain, and the searches for the entry to serve, the lowest free entry and the next
+poison flag were chains of the same kind. These searches now merge one-hot hits with OR gates,
+which leaves 41,301 multiplexers. Most of what remains in the write buffer is the mask of
+entries that each of the 128 read slots holds (128 × 64 flip-flops, their update and the OR
+that collects them), the merge of 64 entries into the eight slot words of a patch, and the
+34-bit address compares of the entries and the read slots. ``kn_flk`` has no SECDED decoder.

@@ -44,7 +44,14 @@ module kn_flk_chk (
     input logic [ 63:0] wb_patch_hit,
     input logic [ 63:0] wb_serve_match,
     input logic [ 63:0] wb_flags_q,
-    input logic [  2:0] wb_slot_q     [64]
+    input logic [  2:0] wb_slot_q     [64],
+    input logic [ 63:0] wb_valid_q,
+    input logic [ 63:0] wb_done_q,
+    input logic [ 63:0] wb_retry_q,
+    input logic         wb_b_error,
+    input logic         wb_b_release,
+    input logic         wb_requeue,
+    input logic         wb_push_take
 );
 
   // The write buffer merges its search hits with OR, so each must be one-hot
@@ -72,6 +79,16 @@ module kn_flk_chk (
 
   a_wb_serve_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wb_serve_match));
+
+  // A failed write waits for its retry in a pending entry and is never released at its response
+  a_wb_retry_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_retry_q & ~(wb_valid_q & ~wb_done_q)) == '0);
+
+  a_wb_release_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_b_release |-> !wb_b_error);
+
+  a_wb_requeue_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wb_requeue && wb_push_take));
 
   // AXI4 masters hold their requests until accepted
   a_ar_hold :
@@ -207,5 +224,12 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .wb_patch_hit  (u_wbuf.patch_hit),
     .wb_serve_match(u_wbuf.serve_match),
     .wb_flags_q    (u_wbuf.flags_q),
-    .wb_slot_q     (u_wbuf.slot_q)
+    .wb_slot_q     (u_wbuf.slot_q),
+    .wb_valid_q    (u_wbuf.valid_q),
+    .wb_done_q     (u_wbuf.done_q),
+    .wb_retry_q    (u_wbuf.retry_q),
+    .wb_b_error    (m_axi_bresp[1]),
+    .wb_b_release  (u_wbuf.b_release),
+    .wb_requeue    (u_wbuf.requeue),
+    .wb_push_take  (u_wbuf.push_take)
 );

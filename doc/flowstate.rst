@@ -827,14 +827,14 @@ answer must show the marker that the flow's stored line holds, with bytes 41 to 
    * - Figure
      - Value
    * - Checks (``test-fsc-smoke``)
-     - 62,117 passed, 0 failed
+     - 62,202 passed, 0 failed
    * - All-miss lookup rate (``test-fsc-smoke``)
      - 2,000 lookups in 9,077 cycles, 126.7 Mpps at 575 MHz (target 75)
    * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
-     - One lookup per 3.66 cycles, 157.0 Mpps (target 75)
+     - One lookup per 3.67 cycles, 156.6 Mpps (target 75)
    * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173
        cycles (``test-fs``, ``insert_rate``)
-     - One insert per 6.16 cycles, 93.4 Mpps, with 2.00 DRAM writes per insert (a known
+     - One insert per 6.03 cycles, 95.4 Mpps, with 2.00 DRAM writes per insert (a known
        failure against the line rate)
    * - The same with writes answered after 40 cycles (``test-fs``, ``insert_rate_fast_writes``)
      - One insert per 3.86 cycles, the offered line rate
@@ -847,5 +847,5 @@ answer must show the marker that the flow's stored line holds, with bytes 41 to 
      - 0.473 accepted per cycle, no offered command refused, 3.00 issue slots for each SYN
        that misses
    * - Commands at line rate, every packet a new flow (``test-fs``, ``cache_rate_new_100``)
-     - 0.472 accepted per cycle, no offered command refused for an install, 2.37 issue slots
+     - 0.477 accepted per cycle, no offered command refused for an install, 2.38 issue slots
        for each SYN

@@ -809,5 +809,5 @@ Open failures
    * - ``insert_rate``
      - 2,000 SYNs of new flows at line rate, DRAM writes answered after 173 cycles
      - One insert per 3.86 cycles
-     - One insert per 6.16 cycles (93.4 Mpps). Each write holds a write-buffer entry until its
+     - One insert per 6.03 cycles (95.4 Mpps). Each write holds a write-buffer entry until its
        B response, each insert costs 2.00 writes, and the 64 entries are full

@@ -422,9 +422,13 @@ Cells of kn_flk by module
 so it shows where the cells of ``kn_flk`` are before any technology mapping. Its cells are
 Yosys's own gates and flip-flops, not ASAP7 cells, and a RAM macro counts as one cell. The
 table gives the run on the RTL of commit 27d3c2b, before the changes described under "Failing
-paths", and on the RTL of those changes alone. The write retries and the 1,024 poison mark
-bits of ``kn_flk_flags`` were merged after that count and add cells to ``kn_flk_wbuf`` and
-``kn_flk_flags`` that the table does not show, because the count has not been run again.
+paths", and on the RTL of those changes alone. The write retries, the insert over an
+existing entry and the 1,024 poison mark bits were merged after that count. A run of
+``make synth-stat-flk`` on the merged RTL gives 296,057 cells and 38,160 flip-flops for the
+whole unit, 216,058 cells and 22,102 flip-flops for ``kn_flk_wbuf``, 15,830 cells and 1,080
+flip-flops for ``kn_flk_flags``, 28,961 cells and 7,668 flip-flops for ``kn_flk_return`` and
+6,462 cells for the own logic of ``kn_flk``. The other modules are unchanged. The merged RTL
+has not been timed.
 
 .. list-table:: Generic cells of kn_flk (``make synth-stat-flk``)
    :header-rows: 1

@@ -335,6 +335,10 @@ longer on chip can still be written through.
 Flow lookup
 -----------
 
+``kn_flk`` registers ``cfg_bucket_base``, ``cfg_entry_base``, ``cfg_bucket_log2`` and
+``cfg_auto_insert``, so a change takes effect one cycle later. You change the table registers
+only while the block is drained.
+
 A miss reads the bucket at ``BUCKET_BASE`` + 64 × (hash & (2^BUCKET_LOG2 − 1)). The
 returning bucket is patched with the newest slot writes of that line in the write buffer,
 and every claim in the pending-insert table whose slot write is not yet queued is shown
@@ -380,7 +384,8 @@ as does a poison write that finds fewer than four free entries beyond those of t
    * - Take
      - Accepts an R beat or a write-buffer line, frees the read slot, reads the context row
    * - Compare
-     - Patches the bucket or compares the key
+     - Patches the bucket or compares the key, and forms the line address of the bucket and the
+       base of its entry addresses for the decide stage
    * - Decide
      - Queues an entry read, a bucket re-read, a claim, a fill or an insert decision
 
@@ -461,6 +466,18 @@ byte strobes, or a slot flag byte (byte 4 of the slot, which holds the valid and
 bits) written with a single byte strobe. Writes are issued in the order they were queued,
 all with ``awid`` 0, so writes to one line complete in issue order.
 
+A push waits one cycle in a stage register before it takes an entry, so the push decision
+and its address sums never reach the entry compares or the data RAM address in the same
+cycle. The staged push counts as an entry in every search. It patches a returning bucket,
+keeps its slot from being claimed, counts against the free entries, keeps the buffer from
+reading empty, and replaces older writes of its line in its own cycle. A read of an entry
+line that the staged push writes or deletes waits one cycle at the request stage and is then
+served from the buffer or sent to DRAM. A push that finds the issue queue empty enters the
+issue stage straight from the push stage, with its line taken from the push stage rather than
+the RAM, and a write that completes without error and that no read holds leaves the buffer in
+the cycle of its B response. The push stage therefore adds no cycle to the time a write holds
+an entry, and no cycle to a lookup except the wait above.
+
 These rules hold for every entry:
 
 * An entry stays until its B response has arrived and every read of its line that was
@@ -486,9 +503,12 @@ matches, because the line in DRAM is older than the write that failed. A delete 
 before the flag is queued cancels the flag.
 
 An insert's entry line, a slot word, a flag byte and a zero line of table initialization that
-fail are put back into the issue queue in the first cycle without a push, from the same
-entry and with the same data, behind every write queued before. A retry whose entry a later
-write has replaced meanwhile is dropped instead. A failed insert entry line is therefore not
+fail are put back into the issue queue in the first cycle in which the push stage holds no
+push, from the same entry and with the same data, behind every write queued before. A push
+that enters the issue stage straight from the push stage can therefore pass a retry that is
+still waiting, which is allowed because the push is the newer write, but never one that is
+already back in the queue. A retry whose entry a later write has replaced meanwhile is
+dropped instead. A failed insert entry line is therefore not
 poisoned: lookups go on being served from its entry while it waits. A flag byte queued for
 a slot is also written into any older slot word of that slot that is still in the buffer, so
 a retry of that word cannot undo the flag. A flag write that fails keeps its slot flagged in
@@ -812,14 +832,14 @@ stored line holds, with bytes 41 to 43 zero.
    * - Figure
      - Value
    * - Checks (``test-fsc-smoke``)
-     - 62,117 passed, 0 failed
+     - 62,202 passed, 0 failed
    * - All-miss lookup rate (``test-fsc-smoke``)
      - 2,000 lookups in 9,077 cycles, 126.7 Mpps at 575 MHz (target 75)
    * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
-     - One lookup per 3.66 cycles, 157.0 Mpps (target 75)
+     - One lookup per 3.67 cycles, 156.6 Mpps (target 75)
    * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173
        cycles (``test-fs``, ``insert_rate``)
-     - One insert per 6.16 cycles, 93.4 Mpps, with 2.00 DRAM writes per insert (a known
+     - One insert per 6.03 cycles, 95.4 Mpps, with 2.00 DRAM writes per insert (a known
        failure against the line rate)
    * - The same with writes answered after 40 cycles (``test-fs``, ``insert_rate_fast_writes``)
      - One insert per 3.86 cycles, the offered line rate
@@ -832,5 +852,5 @@ stored line holds, with bytes 41 to 43 zero.
      - 0.473 accepted per cycle, no offered command refused, 3.00 issue slots for each SYN
        that misses
    * - Commands at line rate, every packet a new flow (``test-fs``, ``cache_rate_new_100``)
-     - 0.472 accepted per cycle, no offered command refused for an install, 2.37 issue slots
+     - 0.477 accepted per cycle, no offered command refused for an install, 2.38 issue slots
        for each SYN

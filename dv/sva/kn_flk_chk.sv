@@ -40,8 +40,55 @@ module kn_flk_chk (
     input logic         age_flk_rd_ready,
     input logic         flk_age_rd_valid,
     input logic         flk_age_rd_ready,
-    input logic [511:0] flk_age_rd_line
+    input logic [511:0] flk_age_rd_line,
+    input logic [ 63:0] wb_patch_hit,
+    input logic [ 63:0] wb_serve_match,
+    input logic [ 63:0] wb_flags_q,
+    input logic [  2:0] wb_slot_q     [64],
+    input logic [ 63:0] wb_valid_q,
+    input logic [ 63:0] wb_done_q,
+    input logic [ 63:0] wb_retry_q,
+    input logic         wb_b_error,
+    input logic         wb_b_release,
+    input logic         wb_requeue,
+    input logic         wb_push_take
 );
+
+  // The write buffer merges its search hits with OR, so each must be one-hot
+  logic patch_unique;
+
+  always_comb begin
+    patch_unique = 1'b1;
+    for (int way = 0; way < 8; way++) begin
+      int words;
+      int flags;
+      words = 0;
+      flags = 0;
+      for (int entry = 0; entry < 64; entry++) begin
+        if (wb_patch_hit[entry] && wb_slot_q[entry] == 3'(way)) begin
+          if (wb_flags_q[entry]) flags++;
+          else words++;
+        end
+      end
+      if (words > 1 || flags > 1) patch_unique = 1'b0;
+    end
+  end
+
+  a_wb_patch_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) patch_unique);
+
+  a_wb_serve_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wb_serve_match));
+
+  // A failed write waits for its retry in a pending entry and is never released at its response
+  a_wb_retry_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_retry_q & ~(wb_valid_q & ~wb_done_q)) == '0);
+
+  a_wb_release_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_b_release |-> !wb_b_error);
+
+  a_wb_requeue_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wb_requeue && wb_push_take));
 
   // AXI4 masters hold their requests until accepted
   a_ar_hold :
@@ -176,5 +223,16 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .age_flk_rd_ready(age_flk_rd_ready),
     .flk_age_rd_valid(flk_age_rd_valid),
     .flk_age_rd_ready(flk_age_rd_ready),
-    .flk_age_rd_line(flk_age_rd_line)
+    .flk_age_rd_line(flk_age_rd_line),
+    .wb_patch_hit  (u_wbuf.patch_hit),
+    .wb_serve_match(u_wbuf.serve_match),
+    .wb_flags_q    (u_wbuf.flags_q),
+    .wb_slot_q     (u_wbuf.slot_q),
+    .wb_valid_q    (u_wbuf.valid_q),
+    .wb_done_q     (u_wbuf.done_q),
+    .wb_retry_q    (u_wbuf.retry_q),
+    .wb_b_error    (m_axi_bresp[1]),
+    .wb_b_release  (u_wbuf.b_release),
+    .wb_requeue    (u_wbuf.requeue),
+    .wb_push_take  (u_wbuf.push_take)
 );

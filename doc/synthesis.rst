@@ -795,7 +795,7 @@ Layout results
 ~~~~~~~~~~~~~~
 
 No unit has finished the flow, so ``make pnr`` has no row that passes. ``kn_ord`` was run
-twice with ``make pnr-run-ord`` (the flow step of ``make pnr-ord``), on the RTL of this branch, with two threads on the shared machine
+twice with ``make pnr-run-ord`` (the flow step of ``make pnr-ord``), with two threads on the shared machine
 (load average between 13 and 37). The first run gave port delays relative to the ideal clock
 edge, and its hold repair after clock tree synthesis inserted 3,718 buffers, stopped at the
 flow's buffer limit and ended the stage with an error. The worst hold path ran from the
@@ -897,7 +897,7 @@ would have to be built on more than 200 times the cells of ``kn_ord``.
 Results
 ~~~~~~~
 
-The netlists are those of the RTL of this branch, synthesized by ``make gate``.
+The netlists are synthesized from the RTL by ``make gate``.
 
 .. list-table::
    :header-rows: 1

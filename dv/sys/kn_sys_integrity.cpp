@@ -584,14 +584,18 @@ bool write_errors_100(Harness &h, std::string *summary) {
       }
     }
 
-    // Misses that evict the victims, one in four frames, among hits at line rate
+    // Misses that evict the victims, one in four frames, among hits at line rate. Send the hits
+    // with the no-meter TTL, because the counting path of 72 instructions holds a thread for
+    // about 290 cycles, and 64 threads allow a packet only 247 cycles at the line rate.
     const Frames evict = frames_of(pool, victims.mates);
     h.preload(evict);
     Frames mixed;
     size_t next_hot = 0;
     for (const auto &frame : evict) {
       mixed.push_back(frame);
-      for (unsigned k = 0; k < 3; k++) mixed.push_back(pool.frame(hot[next_hot++ % hot.size()], kAck));
+      for (unsigned k = 0; k < 3; k++) {
+        mixed.push_back(with_ttl(pool.frame(hot[next_hot++ % hot.size()], kAck), kTtlNoMeter));
+      }
     }
     h.send(mixed, kLineRate);
     if (!take_write_errors(h, victims.flows, lines)) return;
@@ -604,7 +608,7 @@ bool write_errors_100(Harness &h, std::string *summary) {
     // Hits at line rate again
     Frames hits;
     for (unsigned round = 0; round < 16; round++) {
-      for (unsigned flow : hot) hits.push_back(pool.frame(flow, kAck));
+      for (unsigned flow : hot) hits.push_back(with_ttl(pool.frame(flow, kAck), kTtlNoMeter));
     }
     const size_t first = h.run().board().mac_cycles().size();
     h.send(hits, kLineRate);

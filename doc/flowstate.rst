@@ -15,7 +15,7 @@ of a poison write.
 ``kn_fsc_tag`` (the issue and tag stages and the execute stage's command registers),
 ``kn_fsc_exec`` (the execute stage, with ``kn_fsc_victim`` for the victim choice and
 ``kn_fsc_poison`` for the poison writes of lines with a lost tag word), ``kn_fsc_state`` (the
-line state flops), ``kn_fsc_wr`` (the miss queue, the
+line state, whose flops sit in 64 ``kn_fsc_sets`` groups of 8 sets), ``kn_fsc_wr`` (the miss queue, the
 eviction pipe and the write queue), ``kn_fsc_answer`` (the answer stage, fills and insert
 decisions, with ``kn_fsc_insbuf``), ``kn_fsc_ecc`` (ECC counts, rewrite queues and the error
 log) and ``kn_fsc_fq`` (the fetch queue).

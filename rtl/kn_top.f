@@ -54,6 +54,7 @@ fsc/kn_fsc_rewrite.v
 fsc/kn_fsc_insbuf.v
 fsc/kn_fsc_merge.v
 fsc/kn_fsc_tag.v
+fsc/kn_fsc_sets.v
 fsc/kn_fsc_state.v
 fsc/kn_fsc_wr.v
 fsc/kn_fsc_answer.v

@@ -14,6 +14,7 @@ kn_fsc_rewrite.v
 kn_fsc_insbuf.v
 kn_fsc_merge.v
 kn_fsc_tag.v
+kn_fsc_sets.v
 kn_fsc_state.v
 kn_fsc_wr.v
 kn_fsc_answer.v

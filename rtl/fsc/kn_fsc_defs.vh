@@ -34,6 +34,9 @@ localparam integer FS_LINE_WORDS = KN_LINE_W / FS_WORD_W;
 localparam integer FS_LINE_ROW_W = FS_LINE_WORDS * FS_CODEWORD_W;
 localparam integer FS_PLRU_W = KN_FSC_WAYS - 1;
 
+// Sets of line state in one kn_fsc_sets module
+localparam integer FS_GROUP_SETS = 8;
+
 // Command fields and internal operations
 localparam integer FS_OP_W = 2;
 localparam integer FS_DISP_W = 3;

@@ -47,8 +47,6 @@ module kn_fsc_state (
   `include "kn_defs.vh"
   `include "kn_fsc_defs.vh"
 
-  localparam integer LINES = KN_FSC_SETS * KN_FSC_WAYS;
-
   input wire clk;
   input wire rst_n;
   input wire clear;
@@ -93,18 +91,14 @@ module kn_fsc_state (
   input wire [FS_LINE_INDEX_W-1:0] scrub_index;
   output wire scrub_index_valid;
 
-  reg [LINES-1:0] valid_q;
-  reg [LINES-1:0] dirty_q;
-  reg [LINES-1:0] pin_q;
-  reg [LINES-1:0] poison_q;
-  reg [KN_FSC_SETS*FS_PLRU_W-1:0] plru_q;
-
   // Read a set's state through a binary mux tree, the root selected by the set's top bit. The
   // execute stage's set is read from the tag stage's set a cycle ahead. Node n
   // of the heap (at n - 1) holds the row of its subtree's selected set, and leaf KN_FSC_SETS + s
-  // holds set s. Loops rather than generate blocks keep the simulation model small.
+  // holds set s. The tree is built in loops rather than generate blocks to keep the simulation
+  // model small.
   localparam integer ROW_W = 4 * KN_FSC_WAYS + FS_PLRU_W;
   localparam integer NODES = 2 * KN_FSC_SETS - 1;
+  wire [KN_FSC_SETS*ROW_W-1:0] set_rows;
   reg [NODES*ROW_W-1:0] exec_tree;
   reg [NODES*4*KN_FSC_WAYS-1:0] scrub_tree;
   reg [NODES*KN_FSC_WAYS-1:0] row_tree;
@@ -116,20 +110,9 @@ module kn_fsc_state (
 
   always @(*) begin
     for (leaf = 0; leaf < KN_FSC_SETS; leaf = leaf + 1) begin
-      exec_tree[(KN_FSC_SETS+leaf-1)*ROW_W+:ROW_W] = {
-        plru_q[leaf*FS_PLRU_W+:FS_PLRU_W],
-        poison_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
-        pin_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
-        dirty_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
-        valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS]
-      };
-      scrub_tree[(KN_FSC_SETS+leaf-1)*4*KN_FSC_WAYS+:4*KN_FSC_WAYS] = {
-        poison_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
-        pin_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
-        dirty_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS],
-        valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS]
-      };
-      row_tree[(KN_FSC_SETS+leaf-1)*KN_FSC_WAYS+:KN_FSC_WAYS] = valid_q[leaf*KN_FSC_WAYS+:KN_FSC_WAYS];
+      exec_tree[(KN_FSC_SETS+leaf-1)*ROW_W+:ROW_W] = set_rows[leaf*ROW_W+:ROW_W];
+      scrub_tree[(KN_FSC_SETS+leaf-1)*4*KN_FSC_WAYS+:4*KN_FSC_WAYS] = set_rows[leaf*ROW_W+:4*KN_FSC_WAYS];
+      row_tree[(KN_FSC_SETS+leaf-1)*KN_FSC_WAYS+:KN_FSC_WAYS] = set_rows[leaf*ROW_W+:KN_FSC_WAYS];
     end
     for (level = KN_FSC_SET_W - 1; level >= 0; level = level - 1) begin
       for (node = 1 << level; node < 2 << level; node = node + 1) begin
@@ -281,7 +264,7 @@ module kn_fsc_state (
     if (pend_is_exec) begin
       exec_valid_new  = (exec_valid_new & ~pend_write) | (pend_live ? pend_write : {KN_FSC_WAYS{1'b0}});
       exec_dirty_new  = (exec_dirty_new & ~pend_write) | (pend_dirty ? pend_write : {KN_FSC_WAYS{1'b0}});
-      exec_pin_new    = (exec_pin_new & ~pend_write) | (pend_pin ? pend_write : {KN_FSC_WAYS{1'b0}});
+      exec_pin_new = (exec_pin_new & ~pend_write) | (pend_pin ? pend_write : {KN_FSC_WAYS{1'b0}});
       exec_poison_new = (exec_poison_new & ~pend_write) | (pend_poison ? pend_write : {KN_FSC_WAYS{1'b0}});
     end
 
@@ -313,7 +296,7 @@ module kn_fsc_state (
     if (pend_is_scrub) begin
       scrub_valid_new  = (scrub_valid_new & ~pend_write) | (pend_live ? pend_write : {KN_FSC_WAYS{1'b0}});
       scrub_dirty_new  = (scrub_dirty_new & ~pend_write) | (pend_dirty ? pend_write : {KN_FSC_WAYS{1'b0}});
-      scrub_pin_new    = (scrub_pin_new & ~pend_write) | (pend_pin ? pend_write : {KN_FSC_WAYS{1'b0}});
+      scrub_pin_new = (scrub_pin_new & ~pend_write) | (pend_pin ? pend_write : {KN_FSC_WAYS{1'b0}});
       scrub_poison_new = (scrub_poison_new & ~pend_write) | (pend_poison ? pend_write : {KN_FSC_WAYS{1'b0}});
     end
 
@@ -321,52 +304,56 @@ module kn_fsc_state (
     scrub_poison_new = scrub_poison_new | (answer_is_scrub ? answer_mark : {KN_FSC_WAYS{1'b0}}) | scrub_mark;
   end
 
-  // Take each set's next state from the execute stage's row, the scrubbed row, or its own row
-  // with the deferred install and answer writes that meet it
-  reg [LINES-1:0] valid_next;
-  reg [LINES-1:0] pin_next;
-  reg [LINES-1:0] dirty_next;
-  reg [LINES-1:0] poison_next;
-  reg [KN_FSC_SETS*FS_PLRU_W-1:0] plru_next_all;
-  reg exec_here;
-  reg scrub_at;
-  reg [KN_FSC_WAYS-1:0] pend_here;
-  reg [KN_FSC_WAYS-1:0] answer_here;
-  reg [KN_FSC_WAYS-1:0] valid_row;
-  reg [KN_FSC_WAYS-1:0] pin_row;
-  reg [KN_FSC_WAYS-1:0] dirty_row;
-  reg [KN_FSC_WAYS-1:0] poison_row;
+  // Decode the set of each writer for every set
+  reg [KN_FSC_SETS-1:0] exec_sets;
+  reg [KN_FSC_SETS-1:0] scrub_sets;
+  reg [KN_FSC_SETS-1:0] pend_sets;
+  reg [KN_FSC_SETS-1:0] answer_sets;
   integer set;
 
   always @(*) begin
     for (set = 0; set < KN_FSC_SETS; set = set + 1) begin
-      exec_here = exec_high[set>>LOW_W] && exec_low[set%(1<<LOW_W)];
-      scrub_at = scrub_high[set>>LOW_W] && scrub_low[set%(1<<LOW_W)];
-      pend_here = (pend_high[set>>LOW_W] && pend_low[set%(1<<LOW_W)]) ? pend_write : {KN_FSC_WAYS{1'b0}};
-      answer_here = (answer_high[set>>LOW_W] && answer_low[set%(1<<LOW_W)]) ? answer_mark : {KN_FSC_WAYS{1'b0}};
-      valid_row = (valid_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) | (pend_live ? pend_here : {KN_FSC_WAYS{1'b0}});
-      pin_row = (pin_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) | (pend_pin ? pend_here : {KN_FSC_WAYS{1'b0}});
-      dirty_row = (dirty_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) | (pend_dirty ? pend_here : {KN_FSC_WAYS{1'b0}});
-      poison_row = (poison_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_here) |
-          (pend_poison ? pend_here : {KN_FSC_WAYS{1'b0}}) | answer_here;
-      if (exec_here) begin
-        valid_row  = exec_valid_new;
-        pin_row    = exec_pin_new;
-        dirty_row  = exec_dirty_new;
-        poison_row = exec_poison_new;
-      end else if (scrub_at) begin
-        valid_row  = scrub_valid_new;
-        pin_row    = scrub_pin_new;
-        dirty_row  = scrub_dirty_new;
-        poison_row = scrub_poison_new;
-      end
-      valid_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = valid_row;
-      pin_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = pin_row;
-      dirty_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = dirty_row;
-      poison_next[set*KN_FSC_WAYS+:KN_FSC_WAYS] = poison_row;
-      plru_next_all[set*FS_PLRU_W+:FS_PLRU_W] = (touch && exec_here) ? plru_next : plru_q[set*FS_PLRU_W+:FS_PLRU_W];
+      exec_sets[set]   = exec_high[set>>LOW_W] && exec_low[set%(1<<LOW_W)];
+      scrub_sets[set]  = scrub_high[set>>LOW_W] && scrub_low[set%(1<<LOW_W)];
+      pend_sets[set]   = pend_high[set>>LOW_W] && pend_low[set%(1<<LOW_W)];
+      answer_sets[set] = answer_high[set>>LOW_W] && answer_low[set%(1<<LOW_W)];
     end
   end
+
+  // Keep the sets' state in groups of FS_GROUP_SETS, each its own module, so that synthesis
+  // maps the unit's line state in parts of a few thousand gates
+  localparam integer GROUPS = KN_FSC_SETS / FS_GROUP_SETS;
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      kn_fsc_sets u_sets (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .clear       (clear),
+          .exec_here   (exec_sets[group*FS_GROUP_SETS+:FS_GROUP_SETS]),
+          .scrub_here  (scrub_sets[group*FS_GROUP_SETS+:FS_GROUP_SETS]),
+          .pend_here   (pend_sets[group*FS_GROUP_SETS+:FS_GROUP_SETS]),
+          .answer_here (answer_sets[group*FS_GROUP_SETS+:FS_GROUP_SETS]),
+          .pend_write  (pend_write),
+          .pend_live   (pend_live),
+          .pend_dirty  (pend_dirty),
+          .pend_pin    (pend_pin),
+          .pend_poison (pend_poison),
+          .answer_mark (answer_mark),
+          .exec_valid  (exec_valid_new),
+          .exec_pin    (exec_pin_new),
+          .exec_dirty  (exec_dirty_new),
+          .exec_poison (exec_poison_new),
+          .scrub_valid (scrub_valid_new),
+          .scrub_pin   (scrub_pin_new),
+          .scrub_dirty (scrub_dirty_new),
+          .scrub_poison(scrub_poison_new),
+          .touch       (touch),
+          .plru_next   (plru_next),
+          .rows        (set_rows[group*FS_GROUP_SETS*ROW_W+:FS_GROUP_SETS*ROW_W])
+      );
+    end
+  endgenerate
 
   // Keep the execute stage's set state in a register, so the execute stage does not wait for
   // the mux tree. It takes the tag stage's set as a command moves on, and its own set while
@@ -380,7 +367,9 @@ module kn_fsc_state (
   wire [FS_PLRU_W-1:0] exec_plru_new = touch ? plru_next : set_plru;
   wire [ROW_W-1:0] next_read = exec_tree[ROW_W-1:0];
   reg [ROW_W-1:0] next_row;
-  wire [ROW_W-1:0] stay_row = {exec_plru_new, exec_poison_new, exec_pin_new, exec_dirty_new, exec_valid_new};
+  wire [ROW_W-1:0] stay_row = {
+    exec_plru_new, exec_poison_new, exec_pin_new, exec_dirty_new, exec_valid_new
+  };
   wire [ROW_W-3*KN_FSC_WAYS-1:0] kept_row = exec_hold ? exec_row_q[ROW_W-1:3*KN_FSC_WAYS] :
       next_read[ROW_W-1:3*KN_FSC_WAYS];
 
@@ -400,7 +389,9 @@ module kn_fsc_state (
     if (next_is_exec) begin
       next_row = stay_row;
     end else if (next_is_scrub) begin
-      next_row[4*KN_FSC_WAYS-1:0] = {scrub_poison_new, scrub_pin_new, scrub_dirty_new, scrub_valid_new};
+      next_row[4*KN_FSC_WAYS-1:0] = {
+        scrub_poison_new, scrub_pin_new, scrub_dirty_new, scrub_valid_new
+      };
     end
   end
 
@@ -412,26 +403,6 @@ module kn_fsc_state (
       exec_row_q <= {kept_row, {(3 * KN_FSC_WAYS) {1'b0}}};
     end else begin
       exec_row_q <= exec_hold ? stay_row : next_row;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q  <= {LINES{1'b0}};
-      dirty_q  <= {LINES{1'b0}};
-      pin_q    <= {LINES{1'b0}};
-      poison_q <= {LINES{1'b0}};
-      plru_q   <= {KN_FSC_SETS * FS_PLRU_W{1'b0}};
-    end else if (clear) begin
-      valid_q <= {LINES{1'b0}};
-      pin_q   <= {LINES{1'b0}};
-      dirty_q <= {LINES{1'b0}};
-    end else begin
-      valid_q  <= valid_next;
-      dirty_q  <= dirty_next;
-      pin_q    <= pin_next;
-      poison_q <= poison_next;
-      plru_q   <= plru_next_all;
     end
   end
 

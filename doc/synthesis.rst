@@ -235,6 +235,8 @@ free the machine for the other units. ``kn_fsc`` is the largest of the three, wi
 earlier run. A ``kn_dsp`` run with the area script of ABC (``make synth-netlist-dsp
 ABC_AREA=1``) finished in 21 minutes and is timed in the table above and below. Its figures
 overstate the delays that the speed script would give.
+``kn_fsc`` has since been synthesized alone with its hierarchy kept, as described in
+Synthesis of kn_fsc below, and is not yet part of the whole block's timing.
 
 ``make synth-sta`` on these netlists linked ``kn_top`` with every unit except ``kn_flk`` and
 ``kn_fsc`` and timed it against ``syn/top/constraint.sdc``, in about 8 minutes with about 9 GB of memory. The
@@ -412,15 +414,67 @@ largest module.
      -
      - 264,792
 
-``make synth-fsc`` on this design reaches technology mapping after about 8 minutes (the
-flow's Yosys steps before ABC, with a peak of about 1.0 GB), against 49 minutes before. ABC's
-speed script had not finished when this guide was written, after 64 minutes of wall time and
-59 minutes of CPU time on the shared machine, whose load average was between 20 and 35. A
-run with the area script (``make synth-fsc ABC_AREA=1``), started 37 minutes later, had
-spent 22 CPU minutes in ABC without finishing. ``kn_fsc`` therefore has no netlist, no cell
-count after mapping and no timing, and the unit does not yet meet the rule that its own
-synthesis finishes well within an hour. The generic gates above are the only measured size
-of the unit, and ``kn_fsc_state`` (two thirds of them) is where a further cut must come from.
+This table was measured on commit 53e88e7, before the flops and next-state logic of the sets
+moved into ``kn_fsc_sets``, and ``make synth-stat-fsc`` has not been run again since.
+
+Synthesis of kn_fsc
+-------------------
+
+Flat, ``kn_fsc`` went into ABC as one netlist of about 265,000 gates. The speed script had not
+finished after 59 CPU minutes, nor the area script after 22, so the unit is now synthesized
+with its hierarchy kept. ``kn_fsc_state`` keeps the flops and next-state logic of its sets in
+64 ``kn_fsc_sets`` modules of 8 sets each (``FS_GROUP_SETS``), fed by the shared set decodes and
+the execute and scrub rows, and keeps the read trees itself. ``syn/fsc/config.mk`` sets
+``SYNTH_HIERARCHICAL`` and keeps every module above 1,000 estimated gates, so that ABC maps the
+64 groups, ``kn_fsc_state`` and the larger submodules one at a time.
+
+The slang front end elaborates every instance as its own module (for example
+``kn_fsc_sets$kn_fsc.u_state.g_group[0].u_sets``), so Yosys cannot map a repeated module once
+and copy it. The flow's log shows 224 modules mapped by ABC, among them the 64 groups, the
+SECDED decoders and the RAM wrappers. A module of one set would have meant 512 ABC runs,
+which is why the sets are grouped.
+
+``make synth-fsc`` on commit a9ce8e1 finished in 20 minutes 18 seconds of wall time on the
+shared machine (load average between 14 and 20). The flow's Yosys step took 18 minutes 36
+seconds with a peak of 0.9 GB, and the make target as a whole peaked at 1.8 GB.
+
+.. list-table:: kn_fsc alone (``make synth-fsc``)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 411,232
+   * - Flip-flops
+     - 40,339
+   * - Macros
+     - 122: 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64
+   * - Worst slack into flip-flops
+     - −2,879.0 ps
+   * - Worst slack into macro pins
+     - −1,749.1 ps
+   * - Worst slack to output ports
+     - −793.2 ps
+   * - Total negative slack
+     - −47,656,552 ps
+
+The worst path into flip-flops runs from the data array's read row register through a SECDED
+decoder, whose result is ready after about 910 ps, the answer stage's poison decision and the answer set decode to the
+poison bits of every set. Two nets on it are not buffered, because each leaves
+``kn_fsc_state`` for all 64 groups and ABC does not buffer across a module boundary. A buffer
+drives 515 loads in 876 ps and a NAND2 drives 512 loads in 1,696 ps. Placement's repair would
+buffer both nets, but no figure here comes from a placed design, and about 1,100 ps of logic
+remain ahead of the first of them.
+
+The worst paths into macro pins and to output ports are logic. Both start at the tag array's
+read row register and decode a tag word, which is ready after about 940 ps. The hold of
+``kn_fsc_poison`` then stops the execute stage's command when a dirty way of its set was just
+found with an uncorrectable tag word, and the stall goes on through the issue hold of
+``kn_fsc_tag``. One path ends at the write enables of the stamp array, 2,129 ps after the clock
+and before a gate that drives 40 loads in 1,309 ps, and the other at ``age_fsc_scrub_ready`` at
+2,011 ps against 1,217 ps allowed. ``dsp_fsc_ready`` follows the same path and misses by
+577.5 ps. Closing these paths needs the hold to be decided from registered state, which moves
+the cycle in which a command is held, and this has not been attempted.
 
 Failing paths
 -------------
@@ -462,5 +516,6 @@ runs from the read pointer of the partner hold queue (``u_partner.u_hold_queue``
 read select of the waiter list to the address pins of ``u_waiter_view``, where a buffer drives
 24 loads in 327 ps. Its total negative slack is −1,000,758.6 ps.
 
-No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
-whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.
+No unit other than ``kn_dsp``, ``kn_flk`` and ``kn_fsc`` has a failing path in its own run or
+in the whole block, as far as the whole block could be timed. ``kn_fsc`` has been timed alone
+(see Synthesis of kn_fsc) but not yet in the whole block.

@@ -107,14 +107,16 @@ module kn_fsc_sets (
   end
 
   // Give each set's row in the order the read trees take it
+  integer read_set;
+
   always @(*) begin
-    for (set = 0; set < FS_GROUP_SETS; set = set + 1) begin
-      rows[set*ROW_W+:ROW_W] = {
-        plru_q[set*FS_PLRU_W+:FS_PLRU_W],
-        poison_q[set*KN_FSC_WAYS+:KN_FSC_WAYS],
-        pin_q[set*KN_FSC_WAYS+:KN_FSC_WAYS],
-        dirty_q[set*KN_FSC_WAYS+:KN_FSC_WAYS],
-        valid_q[set*KN_FSC_WAYS+:KN_FSC_WAYS]
+    for (read_set = 0; read_set < FS_GROUP_SETS; read_set = read_set + 1) begin
+      rows[read_set*ROW_W+:ROW_W] = {
+        plru_q[read_set*FS_PLRU_W+:FS_PLRU_W],
+        poison_q[read_set*KN_FSC_WAYS+:KN_FSC_WAYS],
+        pin_q[read_set*KN_FSC_WAYS+:KN_FSC_WAYS],
+        dirty_q[read_set*KN_FSC_WAYS+:KN_FSC_WAYS],
+        valid_q[read_set*KN_FSC_WAYS+:KN_FSC_WAYS]
       };
     end
   end

@@ -116,24 +116,26 @@ target when a listed case passes, so the list stays current.
 |---|---|---|---|
 | Target (a), 210,944 frames of 64 bytes over 10,000 flows, one SYN in 21 frames throughout, one flow in 4 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.953 from the block's counters, 48.4 firmware instructions per packet after the warm-up, hit latency 481 mean and 603 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a`) |
 | Target (a) traffic with one flow in 40 source-translated and one in 3 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.951 (0.956 after the warm-up), 50.3 firmware instructions per packet, hit latency 500 mean and 757 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a_translated`) |
-| Target (a) with aging at interval 1 | 148.8 Mpps out, hit rate 0.953, every output as the model says; 4,213 age checks (71 skipped on a held lock) in 851,004 cycles | line rate kept | `test-sys-targets` (`target_a_aging`) |
+| Target (a) with aging at interval 1 | 148.8 Mpps out, hit rate 0.953, every output as the model says; 4,174 age checks (69 skipped on a held lock) in 851,008 cycles | line rate kept | `test-sys-targets` (`target_a_aging`) |
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps, nothing lost, latency mean 624 and maximum 633 cycles | at least 75 Mpps | `test-sys-targets` (`target_b`) |
 | Target (c), all hits after a warm-up, 80% load | 468 cycles maximum, 280 mean | at most 700 | `test-sys-targets` (`target_c_hits`) |
 | Target (c), target (a) traffic shape, 80% load | 512 cycles maximum, 380 mean | at most 700 | `test-sys-targets` (`target_c_spread`) |
 | Target (c), hits behind bursts of 64 SYNs, 80% load | 911 cycles maximum, 493 mean | at most 700 | `test-sys-targets` (`target_c_mixed`) |
 | Target (d), one error of each kind in all-hit traffic at full line rate (256 flows, 38 firmware instructions per packet) | watchdog 1,106, corrected ECC 2, uncorrected ECC 2, parity 319, DRAM read 0, DRAM write 0 cycles to full rate; 148.0 to 148.4 Mpps and 0.98 of the offered rate before the error | within 2,000 cycles | `test-sys-recovery-targets` |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
-| Flow lookup alone with every lookup missing | one lookup per 3.66 cycles (157.0 Mpps) | 75 Mpps | `test-fs` |
-| Inserts with every packet a SYN of a new flow, DRAM writes answered after 173 cycles | one per 6.16 cycles (93.4 Mpps), 2.00 DRAM writes per insert | line rate | `test-fs` (`insert_rate`) |
+| Flow lookup alone with every lookup missing | one lookup per 3.67 cycles (156.6 Mpps) | 75 Mpps | `test-fs` |
+| Inserts with every packet a SYN of a new flow, DRAM writes answered after 173 cycles | one per 6.03 cycles (95.4 Mpps), 2.00 DRAM writes per insert | line rate | `test-fs` (`insert_rate`) |
 | The same with writes answered after 40 cycles | one per 3.86 cycles (149.0 Mpps) | line rate | `test-fs` (`insert_rate_fast_writes`) |
-| Aging reads beside all-miss lookups | 0.0436 per cycle (0.0447 alone), lookups one per 3.68 cycles | | `test-fs` (`age_read_rate`) |
+| Aging reads beside all-miss lookups | 0.0433 per cycle (0.0447 alone), lookups one per 3.73 cycles | | `test-fs` (`age_read_rate`) |
 | Cache hit rate on the target (a) traffic shape | 0.9520 | at least 0.95 | `test-fs` |
 | Cache commands at line rate, 5% new flows | 0.473 accepted per cycle, none refused, a SYN miss costs 3.00 issue slots | every offered command accepted | `test-fs` |
-| Cache commands at line rate, every packet a new flow | 0.472 accepted per cycle, none refused for installs, a SYN costs 2.37 issue slots | every offered command accepted | `test-fs` |
+| Cache commands at line rate, every packet a new flow | 0.477 accepted per cycle, none refused for installs, a SYN costs 2.38 issue slots | every offered command accepted | `test-fs` |
+| 100 DRAM write errors under line-rate traffic (60 insert entry lines, 20 slot words, 20 evictions) | the block drains with every free count at its reset value, then 2,000 hits at one dispatch per 3.87 cycles | line rate | `test-fs` (`write_errors_free_entries`) |
+| 100 failed write-backs and 50 failed poison flag writes among hits at line rate | every output as the model says, hits at 1.000 of the offered line rate after the errors, `STATUS.DRAINED` and every free count at its reset value | full rate again | `test-sys` (`int_write_errors_100`) |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles mean | one per 2 cycles, under 16 | `test-mtr` |
 | Back end at 64-byte frames | 1.50 cycles per frame | 3.86 (line rate) | `test-be` |
 | Firewall instructions per packet on the engine test traffic | 48.4 | | `test-eng` |
-| Firewall hit paths on one bank each | 43 plain, 53 translated, 61 AF-marked, 71 both; a SYN 57, a translated SYN 94; a FIN 62 plain and 65 translated, a last ACK 58 plain and 63 or 68 translated | | `test-sys` (`nat_model`) |
+| Firewall hit paths on one bank each | 43 plain, 53 translated, 61 AF-marked, 71 both; a SYN 57, a translated SYN 94; a FIN 62 plain and 65 translated; a last ACK 67 plain (the first one, which keeps the entry) or 63 (the other side's, which deletes it), and 63 or 68 translated | | `test-sys` (`nat_model`) |
 | Aging walk of 524,288 buckets at interval 1, against a lookup model that answers each read after 190 cycles | 11.0 ms with about 10,000 valid slots, 30.1 ms with every slot valid | | `test-age-period` |
 | Scrub pass over every SECDED row at the default interval of 256 cycles | 4,194,052 cycles (7.29 ms) | | `test-age` |
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |

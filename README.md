@@ -139,40 +139,57 @@ target when a listed case passes, so the list stays current.
 | Aging walk of 524,288 buckets at interval 1, against a lookup model that answers each read after 190 cycles | 11.0 ms with about 10,000 valid slots, 30.1 ms with every slot valid | | `test-age-period` |
 | Scrub pass over every SECDED row at the default interval of 256 cycles | 4,194,052 cycles (7.29 ms) | | `test-age` |
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
-| Whole block without `kn_fsc`, slow corner, before placement | 2,488,973 cells, 365,475 flops, 336 macros; worst into flops -1,655.4 ps in `kn_dsp` (area script) and into macro pins -976.9 ps in `kn_flk`; every other unit positive, `kn_tx` the lowest at +71.4 ps, and +105.8 ps to the output ports | 0 or more at 1,739 ps | `synth-sta` after the unit runs of `synth` (8.5 minutes, 10.3 GB) |
-| `kn_flk` | 270,814 cells (34,413 flops, 50 macros); in the block -683.9 ps into flops and -976.9 ps into the write buffer's RAM address pins from the bucket index of a returning read; alone, with its configuration inputs constrained as ports, -1,092.4 and -1,385.5 ps from `cfg_bucket_base` | 0 or more at 1,739 ps | `synth-flk` (3 h 03 min, 5.1 GB) |
-| `kn_rx` | 43,017 cells (8,988 flops, 25 macros), +290.8 ps into flops, +585.6 ps into macro pins | 0 or more at 1,739 ps | `synth-rx` |
-| `kn_pbuf` | 38,936 cells (6,469 flops, 63 macros), +167.7 ps into flops, +316.4 ps into macro pins | 0 or more at 1,739 ps | `synth-pbuf` |
-| `kn_fex` | 179,159 cells (36,286 flops), +555.6 ps | 0 or more at 1,739 ps | `synth-fex` |
-| `kn_eng` | 86,220 cells (10,720 flops, 2 macros), +288.6 ps into flops, +522.5 ps into macro pins | 0 or more at 1,739 ps | `synth-eng` |
-| `kn_cluster` with 16 engines | 1,433,988 cells (182,488 flops, 32 macros), +288.6 ps into flops, +348.6 ps into macro pins | 0 or more at 1,739 ps | `synth-cluster` |
-| `kn_mtr` | 24,222 cells (4,443 flops, 68 macros), +287.0 ps into flops, +1,321.7 ps into macro pins | 0 or more at 1,739 ps | `synth-mtr` |
-| `kn_ord` | 11,080 cells (1,991 flops, 6 macros), +844.6 ps | 0 or more at 1,739 ps | `synth-ord` |
-| `kn_fmo` | 91,960 cells (18,652 flops), +634.7 ps | 0 or more at 1,739 ps | `synth-fmo` |
-| `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age` | +687.2, +807.2, +1,004.3, +540.9 and +604.3 ps into flops | 0 or more at 1,739 ps | `synth-tx`, `synth-csr`, `synth-err`, `synth-hif`, `synth-age` |
-| `kn_dsp` with the area script | 246,390 cells (43,764 flops, 75 macros), -1,655.4 ps into flops, -52.7 ps into macro pins | 0 or more at 1,739 ps | `synth-dsp` with `ABC_AREA=1` |
 | Protocol models on 2 threads | Whole target: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails). Added after it: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the added runs |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
-
-The synthesis figures are before placement, with ideal clocks and no wire load, on the
-design before the dispatcher's insert decision slots and the cache's install changes. Each
-unit is synthesized flat in its own run with its own constraints. `make synth` runs them all,
-the cluster with the engine as a black box and the glue of `kn_top` with every unit as a
-black box, and then times the whole block over their netlists. The packet buffer's cell
-array port and its walk link array's write port are registered, which took its macro address
-pins from -417.4 ps to +316.4 ps.
+| Formal proofs | `lock` (k-induction, closes at k = 1), `ord4` and `ord8` (abc pdr), all unbounded and passed | every proof passes | `formal` |
+| Netlists started from X in Icarus Verilog (8 reset cycles, 2,000 after) | `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`: every control output known from the second reset cycle on | control outputs known after reset | `gate-xreset` |
+| Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | the netlist passes one top-level test | `gate-ord-smoke` |
+| `kn_ord` layout, second attempt | clock tree synthesis passed (worst setup +48.1 ps over both corners, no setup or hold violation in the flow's report); global routing failed with congestion (total overflow 595); no routing, DRC or sign-off slack figure | every net routed, no DRC violation, slack 0 or more at WC and BC | `pnr-ord` |
 
 The `test-sys-targets` figures come from one run of that target on the design with the
-dispatcher's insert decision slots, its 128-deep retire queue and the cache's install
-changes, before the packet buffer's array ports were registered (`target_a` alone, run
-again after that change, gave the same figures). That run includes the
-target (d) cases of `make test-sys-recovery-targets`, which gave the same figures as before.
-The recovery test program takes 38 instructions per hit packet, because at 62 it needed more
-thread cycles than the 64 threads have at line rate.
+data-integrity changes, the dispatcher's pick trees and the split cache, before the write
+buffer's push stage and before the cache's line state moved into groups of sets. It includes
+the target (d) cases of `make test-sys-recovery-targets`. The recovery test program takes 38
+instructions per hit packet, because at 62 it needed more thread cycles than the 64 threads
+have at line rate.
 
-The walk period of aging follows from the target (a) aging run: 0.00495 age checks per cycle, so a full table of 4,194,304 entries is walked every 847.2 million cycles (1.47 s). Its
-table holds about a thousand live flows in 16,384 buckets, so the figure for a full table is
-an extrapolation.
+The walk period of aging follows from the target (a) aging run: 0.00490 age checks per cycle,
+so a full table of 4,194,304 entries is walked every 855.1 million cycles (1.49 s). Its table
+holds about a thousand live flows in 16,384 buckets, so the figure for a full table is an
+extrapolation.
+
+### Synthesis
+
+Each unit is synthesized alone with its own constraints in the OpenROAD flow with the ASAP7
+platform (`make synth-<unit>`), and timed at the slow corner before placement, with ideal
+clocks and no wire load, against 1,739 ps. `kn_dsp` and `kn_fsc` keep their hierarchy in
+synthesis, so that ABC maps them in parts, and the others are flat. The figures of `kn_rx`,
+`kn_pbuf`, `kn_fex`, `kn_ord`, `kn_fmo`, `kn_tx`, `kn_err`, `kn_hif` and `kn_age` were taken
+on commit 27d3c2b, whose RTL of these units is the current one, and the rest on the current
+RTL. Run times are those of the flow's Yosys step on a machine shared with other builds.
+
+| Unit | Cells | Flip-flops | Macros | Into flops | Into macro pins | To outputs | Run time | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `kn_rx` | 43,017 | 8,988 | 25 fakeregfile_32x46 | +290.8 ps | +585.6 ps | +492.7 ps | 3 min 29 s | `synth-rx` |
+| `kn_pbuf` | 38,936 | 6,469 | 31 fakeram7_2048x39, 32 fakeregfile_128x64 | +167.7 ps | +316.4 ps | +559.6 ps | 4 min 13 s | `synth-pbuf` |
+| `kn_fex` | 179,159 | 36,286 | none | +555.6 ps | | +729.9 ps | 31 min 11 s | `synth-fex` |
+| `kn_dsp` | 241,777 | 46,459 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | −650.2 ps | −244.2 ps | +455.3 ps | 57 min 31 s | `synth-dsp` |
+| `kn_fsc` | 411,232 | 40,339 | 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64 | −2,879.0 ps | −1,749.1 ps | −793.2 ps | 18 min 36 s | `synth-fsc` |
+| `kn_flk` | no netlist | | | | | | ABC unfinished after 45 CPU minutes | `synth-flk` |
+| `kn_eng` | 86,624 | 10,721 | 2 fakeram7_2048x39 | +396.4 ps | +524.2 ps | +916.5 ps | 19 min 30 s | `synth-eng` |
+| `kn_cluster` with 16 engines | 1,440,713 | 182,505 | 32 fakeram7_2048x39 | +396.4 ps | +350.3 ps | +983.8 ps | 10 min 44 s (glue) | `synth-cluster` |
+| `kn_mtr` | 25,788 | 4,720 | 64 fakeram7_2048x39, 4 fakeram_64x20 | +430.2 ps | +1,283.0 ps | +512.4 ps | 8 min 31 s | `synth-mtr` |
+| `kn_ord` | 11,080 | 1,991 | 6 fakeram7_256x256 | +844.6 ps | +853.2 ps | +916.4 ps | 4 min 19 s | `synth-ord` |
+| `kn_fmo` | 91,960 | 18,652 | none | +634.7 ps | | +452.0 ps | 13 min 35 s | `synth-fmo` |
+| `kn_tx` | 47,873 | 8,993 | none | +687.2 ps | | +441.5 ps | 6 min 13 s | `synth-tx` |
+| `kn_csr` | 15,953 | 2,914 | none | +778.2 ps | | +624.1 ps | 4 min 46 s | `synth-csr` |
+| `kn_err` | 36,978 | 6,906 | none | +1,004.3 ps | | +736.8 ps | 7 min 11 s | `synth-err` |
+| `kn_hif` | 22,116 | 4,372 | 10 fakeregfile_64x64 | +540.9 ps | +619.1 ps | +159.9 ps | 2 min 7 s | `synth-hif` |
+| `kn_age` | 26,399 | 4,795 | 7 fakeregfile_64x64 | +604.3 ps | +1,146.8 ps | +870.3 ps | 7 min 3 s | `synth-age` |
+
+`make synth` does not complete, because `kn_flk` has no netlist. `doc/synthesis.rst` gives the
+failing paths of `kn_dsp` and `kn_fsc` and the gates of `kn_dsp`, `kn_flk` and `kn_fsc` by
+module (`make synth-stat-<unit>`).
 
 ## Known issues
 
@@ -180,22 +197,97 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 - `test-fs insert_rate`: every DRAM write holds a write-buffer entry until its response
   (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer limits
-  inserts to one per 6.16 cycles. A 128-entry buffer reached line rate in a trial build; the
+  inserts to one per 6.03 cycles. A 128-entry buffer reached line rate in a trial build; the
   buffer size is the architecture's.
-- `test-sys-targets target_c_mixed` (911 cycles) and `target_a_bursts` (84.2 Mpps, 5,400
+- `test-sys-targets target_c_mixed` (911 cycles) and `target_a_bursts` (84.3 Mpps, 5,309
   frames dropped): bursts of SYNs arrive faster than `kn_flk` inserts, so the SYNs and the
   hits behind them wait.
 
-Missed targets and weaknesses:
+Timing and layout:
+
+- The block does not meet 575 MHz, and the whole block has not been timed with every unit.
+  `kn_dsp` fails by 650.2 ps into flops and 244.2 ps into the waiter view's RAM pins, from the
+  lock table's allocation check through the lock stage's ready into the pool and the ready
+  list. Registering the lock stage's handshake is the next step and changes the lock
+  latencies. The search for the lowest free context is now a registered pick tree.
+- `kn_fsc` fails by 2,879.0 ps into flops, mostly on two nets that leave `kn_fsc_state` for all
+  64 groups of line state with over 500 loads each, which ABC does not buffer across the kept
+  hierarchy, and by 1,749.1 ps into macro pins and 793.2 ps to its outputs, from the tag word
+  decode through the hold for lost tag words to the execute stage's stall. Its line state is
+  two thirds of its gates.
+- `kn_flk` has no netlist since its write buffer got a push stage, one-hot searches and
+  retries of failed writes: ABC's speed script had not finished after 45 CPU minutes (flat
+  run), and the write buffer alone has 216,058 generic gates (`synth-stat-flk`), most of them
+  in the per-read-slot masks (128 x 64 flops) and the patch merge. So `make synth` does not
+  complete.
+- `make pnr` has no passing layout. After two attempts, the layout of `kn_ord` passed clock
+  tree synthesis (worst setup +48.1 ps over both corners in the flow's report) and failed in
+  global routing with congestion near the die's left edge (total overflow 595). No other unit
+  has been laid out, `kn_tx`, `kn_fmo`, `kn_eng`, `kn_cluster`, `kn_fex`, `kn_dsp`, `kn_flk`
+  and `kn_fsc` exceed 40,000 cells and have no layout config, and the reduced `kn_rx` config
+  has not been run.
+- The netlist test is the back-end smoke test with the `kn_ord` netlist. The whole block's
+  netlist has not been simulated. `gate-xreset` covers six small units, holds inputs at 0 and
+  checks only the control outputs named in `doc/synthesis.rst`. Verilator takes two flop
+  types from `dv/gate/cells`, because it evaluates the platform's table-based flop models in
+  the same step as their loads.
+
+Coverage, formal and CI:
+
+- Verilator's coverage points count `always` blocks, the arms of their decisions and the
+  conditional operators of continuous assignments. Plain continuous assignments, which hold
+  much of the RTL's logic, are not measured, so the coverage figures overstate how much of the
+  data path the tests exercise. The files of continuous assignments only have no point and
+  are listed in `dv/coverage/exclusions.tsv`.
+- 186 of the 207 test plan rows have no cover point yet, each listed in
+  `dv/coverage/known_gaps.tsv`. A cover point counts over the whole test set, not over the
+  row's own case.
+- `make coverage` builds and runs every test of `make test` a second time with counters. The
+  time of `.ci/run` on 2 cores has not been measured.
+- The lock table proof covers `kn_dsp_lock` alone at 2 entries, 4 contexts and 2-bit hashes.
+  The context pool, which has no size parameters, is not proved, and the proof reads internal
+  signal names of `kn_dsp_lock`.
+
+Flow state and data integrity:
 
 - At most four inserts at retire (partner inserts included) wait for their decisions at a
   time, one for each insert line that the cache holds, so a burst of more than four pairs of
   flows that are not on chip holds the dispatcher's retire queue head until a decision
-  returns.
+  returns. A fifth insert retire is written through without being installed.
+- Inserts into one bucket are decided by `kn_flk` in the order their bucket reads return,
+  which can differ from retire order (see "Limitations" in the flow-state guide).
+- An `insert` retire that finds a poisoned entry of its key writes nothing, so that retire's
+  aging class and stamp are not stored.
+- A DRAM write that keeps failing is retried without end and holds its write-buffer entry, so
+  the block does not drain until DRAM accepts it. Every insert into a bucket whose delete
+  keeps failing reads the bucket again until the delete succeeds.
+- A lookup whose bucket read returned before a failed line's poison flag was queued, and whose
+  entry read then waits until that line has left the write buffer (one write round trip),
+  would read the older line as found. No case forces this order.
+- The poison marks of `kn_flk` are 1,024 bits indexed by the low entry index bits, so a mark
+  shared by two entries can cause a flag write that changes nothing.
 - Fills that arrive while misses hold the cache's execute stage can fill the fetch queue,
   because installs are issued only in free cycles, and later fills are then answered without
   being installed. With every packet a SYN of a new flow, 6,893 of 12,000 fills are answered
   so (`test-fs`, `cache_rate_new_100`); their retires write the lines through or install them.
+- Each logged cache error holds the cache's issue for a few cycles while its event queue
+  drains, and while four or more sets with lost tag words of dirty lines wait for their poison
+  writes, no command or scrub read is taken.
+- Every stamp or class write marks a cache line dirty, which writes back more than the rule
+  of "Stamps and aging" needs. Building the rule needs a read of the stamp and class rows
+  before they are written.
+- `kn_dsp` handles one age check at a time (about 370 cycles for a flow that is only in DRAM),
+  which sets the walk's pace in the top level. An age check reads the difference of its
+  current stamp and the flow's stamp as a signed number, so a flow idle for 2^31 stamps or
+  more is never expired.
+- Scrub is off at reset. The cache's tag rows and the meters hold power-up content until
+  table initialization, so software enables scrub after it.
+- A context's last journal write cannot land after the journal row's clear only because
+  retire, context release and a parse lie between them. No assertion checks this.
+  `METER_OPS` counts refused calls as well as charged and journaled ones.
+
+Firmware:
+
 - The firewall's meter index is the source port, so connections whose ports agree in their
   low 14 bits share a meter and their colors depend on arrival order. A poisoned reply entry
   is relearned only by a new SYN from inside.
@@ -204,70 +296,43 @@ Missed targets and weaknesses:
   removed by aging, so a closed translated connection holds two slots for `AGE_TIMEOUT` of
   class 3, and a stray packet in that time is forwarded. In a half-close the closing side
   refreshes its entry only when it acknowledges data, so a pause of the other side longer
-  than that timeout ages the entry out and later ACKs are dropped. In a simultaneous close of
-  an untranslated connection the second last ACK finds no entry and is dropped (no case
-  covers it).
-- `kn_dsp` handles one age check at a time (about 370 cycles for a flow that is only in DRAM),
-  which sets the walk's pace in the top level. An age check reads the difference of its
-  current stamp and the flow's stamp as a signed number, so a flow idle for 2^31 stamps or
-  more is never expired.
-- Scrub is off at reset. The cache's tag rows and the meters hold power-up content until
-  table initialization, so software enables scrub after it.
-- The meter journal is not cleared when a context is given to a new packet, so a reissued
-  packet whose first run made no meter call can be answered from the journal of an earlier
-  packet of the same context with the same 9-bit sequence number. The meter call field is
-  2 bits wide, so calls past the journal's four are charged again on a reissue.
-- `kn_flk` remembers only the last 16 flows answered `POISONED` because of a slot's poison
-  flag; a relearned flow beyond those needs a second `relearn`. A failed insert entry line or
-  poison flag write holds its write-buffer entry until the line is written again.
-- An `insert` retire of a flow that exists in DRAM but is not on chip inserts a second
-  entry, and inserts into one bucket are decided in the order their bucket reads return,
-  which can differ from retire order (see "Limitations" in the flow-state guide).
-- `kn_fsc` writes every dirty line with a bad tag word of a row poisoned, and lines of one
-  more set found meanwhile wait their turn, but a line found while a second set already waits
-  is dropped. It remembers 4 insert retires awaiting their decision, and a
-  fifth is written through without being installed. Each logged cache error holds the
-  cache's issue for a few cycles while its event queue drains.
-- Every stamp or class write marks a cache line dirty, which writes back more than the rule
-  of "Stamps and aging" needs. Building the rule needs a read of the stamp and class rows
-  before they are written.
+  than that timeout ages the entry out and later ACKs are dropped.
+- An untranslated connection that closes the ordinary way keeps its entry in the closing
+  class until aging deletes it, because without the acknowledgment number the firewall cannot
+  tell whether the other side will send a last ACK too. Crossed FINs are covered by
+  `nat_simultaneous_close_plain`.
+
+Testbench and other weaknesses:
+
 - Log entries of the packet buffer, of scrub and of evictions name no packet (log word 1
   reads zero). `FREE_ORDER_SLOTS` counts the reorder slots without a record, so a sequence
   number that receive gave out and whose packet never retired does not lower it.
 - Order across the MAC and inject streams within one flow is not checked at the top level,
   the system test accepts any set of dropped punts that the counters and the log agree with,
   and table initialization is checked on five sampled meters.
-- `kn_flk.v` still has about 1,080 lines (about 360 of logic) because of its port lists. Its
-  read-slot addresses (128 x 34 bits) stay in flops, because every write-buffer push is
-  compared with every outstanding read's line in the same cycle. The lock table's hash
+- `int_journal_reuse` cannot show at the ports that the reissued packet took the earlier
+  packet's context; `test-mtr`'s `journal_context_reuse` checks that rule at the unit.
+  `int_write_errors_100` sends its hits through a firmware path without a meter call, because
+  the counting path of its test program (72 instructions) cannot keep up with line rate.
+- `kn_flk.v` and `kn_fsc.v` have about 1,080 lines each (about 360 of logic) because of their
+  port lists. The read-slot addresses of `kn_flk` (128 x 34 bits) stay in flops, because every
+  write-buffer push is compared with every outstanding read's line. The lock table's hash
   column (256 x 41 bits) is in flops by design, and the synthesis configs raise the flow's
   memory limit for them.
-- `make synth` has no whole-block figure yet: the unit run of `kn_fsc` did not finish (it took
-  49 minutes before technology mapping and sent about 483,000 gates into ABC), so the timing
-  run links the block without it and then fails. Its paths, and the paths between it and the
-  other units, are not timed. The run of `kn_flk` took 3 hours on the design at the start of
-  the latest changes and is not repeated for them.
-- `kn_flk` fails 575 MHz: -976.9 ps into the write buffer's RAM address pins and -683.9 ps into
-  the fill queue's pointer, both from the bucket index of a returning read through the bucket
-  address add and the compare with the write buffer's entries (about 40 gates). The path is
-  not fixed.
-- `kn_dsp` fails 575 MHz in its only finished run, which used ABC's area script: -1,655.4 ps
-  from the context pool's free bits through the search for the lowest free context (a chain
-  of over 100 gates in that mapping) back into the free bits, and -52.7 ps into the address
-  pins of the waiter view's RAM (a buffer driving 24 loads). The speed-script run had not
-  finished after 54 CPU-minutes. The last speed-script figure, +110.3 ps on the design
-  before partner commands, had the same search. The path is not fixed.
-- `make formal-dsp` is a bounded proof to depth 13 at two entries. The partner runs of the
-  protocol models leave out age checks and errors, and the poisoned-flow run leaves out age
-  checks (with them it had not finished after 31 minutes), so no model checks aging classes
-  or age checks together with partner commands. The models keep the marker of a poisoned
-  line intact, so a marker that the error itself changed is not checked.
+- The partner runs of the protocol models leave out age checks and errors, and the
+  poisoned-flow run leaves out age checks (with them it had not finished after 31 minutes), so
+  no model checks aging classes or age checks together with partner commands. The models keep
+  the marker of a poisoned line intact, so a marker that the error itself changed is not
+  checked.
 - Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
   change reset values that are never observed, and their equivalence proofs did not finish.
+  `dv/mutants/prove_equivalent.py` does not follow `dv/mutants/moved.tsv`, so the proof
+  command of M024, whose line moved to `kn_dsp_handoff.v`, reports its line as gone.
 - `dv/fs/kn_fs_cases_partner.cpp` keeps its own copies of the setup helpers that the other
   flow-state case files take from the bench header, and the close cases of
-  `dv/sys/kn_sys_nat.cpp` (`nat_half_close`, `nat_simultaneous_close`, `nat_fin_outside_first`)
-  repeat their opening and per-session checks instead of sharing them.
+  `dv/sys/kn_sys_nat.cpp` (`nat_half_close`, `nat_simultaneous_close`, `nat_fin_outside_first`,
+  `nat_simultaneous_close_plain`) repeat their opening and per-session checks instead of
+  sharing them.
 - The flow-state reference decides an `insert` retire before any `pair` still pending in the
   same bucket, and no case lets the two meet on a bucket with one free slot. It recognizes a
   `pair` that fails on `ALIAS` or `LOOKUP_ERROR` by the dispatcher's `PAIR_FAILED` log entry,
@@ -279,22 +344,15 @@ Missed targets and weaknesses:
   pass without testing the same-bucket hold. Three directed cases of the poisoned-flow model
   run (a `pair` onto a poisoned original-direction entry, a `relearn` with a `pair` onto a
   poisoned reply entry, poison kept through an eviction and read from the write buffer) have
-  no flow-state case of their own.
+  no flow-state case of their own. The flow-state cases of an insert over an existing key
+  store the key in DRAM directly, because no path through `kn_dsp` alone was found that
+  reaches it.
 - The system reference model takes the other slot order of an auto-insert and a retire-time
   insert or `pair` in one bucket only for packets less than 1,024 sequence numbers apart, and
   a model that aging has changed is not replayed, so the aging cases take no slot choice.
-- The performance probe of the system test reads internal signal names of `kn_dsp`, `kn_fsc`
-  and `kn_flk`, so a rename there breaks the system-test build.
-- `fsc_dsp_index` repeats the entry bits of `fsc_dsp_entry` for the answers that carry an
-  index, and `kn_dsp` writes it into bank word 26. `kn_fsc.v` has about 1,400 lines after the
-  install changes and is due for another split.
-- `.ci/run` took 716 s (11.9 minutes, package installation included) on a fresh clone on 8
-  cores while other runs kept the load average at about 17, above the ten-minute aim (lint
-  50 passed, test 27 passed, elab 30 passed, 34 mutant rows with 32 killed and 2 waived). It
-  has not been timed on an idle machine. The flow-state reference's alias search now reads
-  one lock's flows, which took the case `cache_hit_rate_working_set` from about 290 to 23
-  CPU seconds, and the longest tests build and run in sessions of their own.
+- The performance probe of the system test and the lock proof read internal signal names of
+  `kn_dsp`, `kn_fsc` and `kn_flk`, so a rename there breaks their builds.
+- The Verilator model of the cache's line state evaluates all 512 sets every cycle.
 
-Features not built:
-
-- `make pnr`, coverage, and the formal targets in CI.
+Features not built: none of the requirements' features is missing, but release 1.0 is not
+declared, because the block does not meet its clock and `make pnr` has no passing layout.

@@ -252,6 +252,13 @@ flip-flops, 75 macros, −1,655.4 ps into flip-flops, −52.7 ps into macro pins
 ``kn_fsc`` has since been synthesized alone with its hierarchy kept, as described in
 Synthesis of kn_fsc below, and is not yet part of the whole block's timing.
 
+``make synth-dsp`` on commit fe08457, whose ``kn_dsp`` RTL is the current one, gives 241,777
+cells, 46,459 flip-flops and the same 75 macros, −650.2 ps into flip-flops, −244.2 ps into macro
+pins and +455.3 ps to the output ports, with a total negative slack of −742,379.1 ps. Its Yosys
+step took 57 minutes 31 seconds (29 minutes of CPU time) on the loaded machine. Both worst
+paths still start at ``u_lock/last_free_index[4]`` and pass through the lock stage's ready, one
+into ``u_pool/free_count`` and one into the write enable of the partner rows' RAM.
+
 ``make synth-sta`` on these netlists linked ``kn_top`` with every unit except ``kn_flk`` and
 ``kn_fsc`` and timed it against ``syn/top/constraint.sdc``, in about 8 minutes with about 9 GB of memory. The
 timing of the whole block remains incomplete while two units have no netlist, and

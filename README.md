@@ -141,6 +141,7 @@ target when a listed case passes, so the list stays current.
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
 | Protocol models on 2 threads | Whole target: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails). Added after it: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the added runs |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
+| Line and branch coverage of the RTL over the tests of `make test` | lines 99.3% (1,117 of 1,125 points), branches 99.0% (2,688 of 2,716), every unit at least 96.9% of lines and 97.7% of branches; all 31 cover points hit, 21 of 207 test plan rows have one | 90% of lines and branches, each unit and in total | `coverage` |
 | Formal proofs | `lock` (k-induction, closes at k = 1), `ord4` and `ord8` (abc pdr), all unbounded and passed | every proof passes | `formal` |
 | Netlists started from X in Icarus Verilog (8 reset cycles, 2,000 after) | `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`: every control output known from the second reset cycle on | control outputs known after reset | `gate-xreset` |
 | Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | the netlist passes one top-level test | `gate-ord-smoke` |
@@ -187,7 +188,13 @@ RTL. Run times are those of the flow's Yosys step on a machine shared with other
 | `kn_hif` | 22,116 | 4,372 | 10 fakeregfile_64x64 | +540.9 ps | +619.1 ps | +159.9 ps | 2 min 7 s | `synth-hif` |
 | `kn_age` | 26,399 | 4,795 | 7 fakeregfile_64x64 | +604.3 ps | +1,146.8 ps | +870.3 ps | 7 min 3 s | `synth-age` |
 
-`make synth` does not complete, because `kn_flk` has no netlist. `doc/synthesis.rst` gives the
+`make synth` does not complete, because `kn_flk` has no netlist. `make synth-sta` over the
+netlists above, with `kn_flk` missing and the glue of `kn_top` synthesized from the current
+RTL, times the rest of the block: 2,632,988 cells, 374,391 flip-flops and 408 macros, worst
+slack −2,879.0 ps into flops and −1,751.1 ps into macro pins (both in `kn_fsc`), +520.2 ps to
+the output ports, total negative slack −48,875,344 ps. Between units, the paths from the cache's
+tag decode into `kn_age` fail by 876.7 ps, and a path inside `kn_tx` through the punt stream
+fails by 39.5 ps in the block although the unit alone has +687.2 ps. The run took 26 minutes. `doc/synthesis.rst` gives the
 failing paths of `kn_dsp` and `kn_fsc` and the gates of `kn_dsp`, `kn_flk` and `kn_fsc` by
 module (`make synth-stat-<unit>`).
 

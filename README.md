@@ -221,7 +221,8 @@ Timing and layout:
   64 groups of line state with over 500 loads each, which ABC does not buffer across the kept
   hierarchy, and by 1,749.1 ps into macro pins and 793.2 ps to its outputs, from the tag word
   decode through the hold for lost tag words to the execute stage's stall. Its line state is
-  two thirds of its gates.
+  two thirds of its gates. In the block, the same decode fails by 876.7 ps into `kn_age`'s scrub
+  counters, and a path inside `kn_tx` through the punt stream fails by 39.5 ps.
 - `kn_flk` has no netlist since its write buffer got a push stage, one-hot searches and
   retries of failed writes: ABC's speed script had not finished after 45 CPU minutes (flat
   run), and the write buffer alone has 216,058 generic gates (`synth-stat-flk`), most of them
@@ -249,8 +250,12 @@ Coverage, formal and CI:
 - 186 of the 207 test plan rows have no cover point yet, each listed in
   `dv/coverage/known_gaps.tsv`. A cover point counts over the whole test set, not over the
   row's own case.
-- `make coverage` builds and runs every test of `make test` a second time with counters. The
-  time of `.ci/run` on 2 cores has not been measured.
+- `make coverage` builds and runs every test of `make test` a second time with counters.
+  `.ci/run` took 1,498 s (25 minutes, package installation included) on a fresh clone on 8
+  cores while a target run and the block timing ran beside it (lint 50 passed, test 27
+  passed, elab 30 passed, coverage passed, formal 3 passed, 34 mutant rows with 32 killed and
+  2 waived). Its time on 2 cores has not been measured, so it is not shown that it fits the
+  120 minutes of a CI run there.
 - The lock table proof covers `kn_dsp_lock` alone at 2 entries, 4 contexts and 2-bit hashes.
   The context pool, which has no size parameters, is not proved, and the proof reads internal
   signal names of `kn_dsp_lock`.

@@ -120,7 +120,7 @@ target when a listed case passes, so the list stays current.
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps, nothing lost, latency mean 624 and maximum 633 cycles | at least 75 Mpps | `test-sys-targets` (`target_b`) |
 | Target (c), all hits after a warm-up, 80% load | 468 cycles maximum, 280 mean | at most 700 | `test-sys-targets` (`target_c_hits`) |
 | Target (c), target (a) traffic shape, 80% load | 512 cycles maximum, 380 mean | at most 700 | `test-sys-targets` (`target_c_spread`) |
-| Target (c), hits behind bursts of 64 SYNs, 80% load | 911 cycles maximum, 493 mean | at most 700 | `test-sys-targets` (`target_c_mixed`) |
+| Target (c), hits behind bursts of 64 SYNs, 80% load | 869 cycles maximum, 484 mean | at most 700 | `test-sys-targets` (`target_c_mixed`) |
 | Target (d), one error of each kind in all-hit traffic at full line rate (256 flows, 38 firmware instructions per packet) | watchdog 1,106, corrected ECC 2, uncorrected ECC 2, parity 319, DRAM read 0, DRAM write 0 cycles to full rate; 148.0 to 148.4 Mpps and 0.98 of the offered rate before the error | within 2,000 cycles | `test-sys-recovery-targets` |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 3.67 cycles (156.6 Mpps) | 75 Mpps | `test-fs` |
@@ -147,10 +147,8 @@ target when a listed case passes, so the list stays current.
 | Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | the netlist passes one top-level test | `gate-ord-smoke` |
 | `kn_ord` layout, second attempt | clock tree synthesis passed (worst setup +48.1 ps over both corners, no setup or hold violation in the flow's report); global routing failed with congestion (total overflow 595); no routing, DRC or sign-off slack figure | every net routed, no DRC violation, slack 0 or more at WC and BC | `pnr-ord` |
 
-The `test-sys-targets` figures come from one run of that target on the design with the
-data-integrity changes, the dispatcher's pick trees and the split cache, before the write
-buffer's push stage and before the cache's line state moved into groups of sets. It includes
-the target (d) cases of `make test-sys-recovery-targets`. The recovery test program takes 38
+The `test-sys-targets` figures come from one run of that target on the current design. It
+includes the target (d) cases of `make test-sys-recovery-targets`. The recovery test program takes 38
 instructions per hit packet, because at 62 it needed more thread cycles than the 64 threads
 have at line rate.
 
@@ -206,7 +204,7 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer limits
   inserts to one per 6.03 cycles. A 128-entry buffer reached line rate in a trial build; the
   buffer size is the architecture's.
-- `test-sys-targets target_c_mixed` (911 cycles) and `target_a_bursts` (84.3 Mpps, 5,309
+- `test-sys-targets target_c_mixed` (869 cycles) and `target_a_bursts` (84.7 Mpps, 5,086
   frames dropped): bursts of SYNs arrive faster than `kn_flk` inserts, so the SYNs and the
   hits behind them wait.
 

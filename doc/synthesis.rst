@@ -259,6 +259,17 @@ step took 57 minutes 31 seconds (29 minutes of CPU time) on the loaded machine. 
 paths still start at ``u_lock/last_free_index[4]`` and pass through the lock stage's ready, one
 into ``u_pool/free_count`` and one into the write enable of the partner rows' RAM.
 
+A later ``make synth-sta`` linked every unit except ``kn_flk``, with ``kn_dsp`` from commit
+fe08457, ``kn_fsc`` from its hierarchical run, ``kn_csr``, ``kn_mtr``, ``kn_eng``, the cluster
+glue and the ``kn_top`` glue from the current RTL, and the other units from commit 27d3c2b,
+whose RTL of them is the current one. It reports 2,632,988 cells, 374,391 flip-flops and 408
+macros, −2,879.0 ps into flip-flops and −1,751.1 ps into macro pins (both in ``kn_fsc``),
++520.2 ps to the output ports and a total negative slack of −48,875,344 ps, and took 26
+minutes. Besides ``kn_dsp`` and ``kn_fsc``, two units fail in the block: ``kn_age`` by
+876.7 ps, on paths from the cache's tag decode into its scrub counters, and ``kn_tx`` by
+39.5 ps, from the punt length queue's read pointer to the stream's drain flag, which passes
+through ``kn_hif``. ``kn_mtr`` has +92.3 ps, from the table initialization start of ``kn_csr``.
+
 ``make synth-sta`` on these netlists linked ``kn_top`` with every unit except ``kn_flk`` and
 ``kn_fsc`` and timed it against ``syn/top/constraint.sdc``, in about 8 minutes with about 9 GB of memory. The
 timing of the whole block remains incomplete while two units have no netlist, and

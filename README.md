@@ -45,8 +45,8 @@ it claims a slot. A DRAM write that fails is repaired from its own write-buffer 
 written back poisoned and never dropped, and the meter journal belongs to one packet. The
 system test checks after every case that no bucket in DRAM holds two entries of one key.
 
-The block does not yet meet 575 MHz. `kn_dsp` fails by 772.5 ps, and `kn_flk` and `kn_fsc`
-have no finished netlist since their changes, so `make synth` has no whole-block figure. See
+The block does not yet meet 575 MHz. `kn_dsp` fails by 650.2 ps and `kn_fsc` by 2,879.0 ps,
+and `kn_flk` has no netlist since its changes, so `make synth` has no whole-block figure. See
 Known issues for what fails.
 
 | Unit | Modules | Tests (make target) |

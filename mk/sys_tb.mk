@@ -224,3 +224,13 @@ test-sys.build test-sys-targets.build: $(SYS_INTEGRITY_IMAGES)
 $(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_integrity.cpp \
     $(SYS_BUILD)/native/integrity_fw.o
 $(SYS_BUILD)/test_sysmodel: $(SYS_BUILD)/native/integrity_fw.o
+
+# Lock handoff stress cases, on the recovery harness, and their translated-flow traffic
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_lock_stress.cpp $(DV_DIR)/sys/kn_sys_lock_pairs.cpp
+$(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_lock_stress.cpp \
+    $(DV_DIR)/sys/kn_sys_lock_pairs.cpp
+
+$(SYS_CASES)/generated-lock: $(DV_DIR)/tests/cases/sys/gen_lock_traffic.py $(DV_DIR)/tests/cases/sys/gen_nat_traffic.py \
+    $(SYS_GENERATOR)
+	$(SYS_PYTHON) $< $(SYS_CASES) && touch $@
+test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-lock

@@ -162,7 +162,7 @@ Kind running_kind(std::mt19937_64 &random) {
 
 // Release meets arrival: pairs of one flow whose gap is swept one cycle at a time across the
 // whole life of the first packet, so that the second one arrives before, at and after the
-// first one's release. The second pass adds background traffic of other flows.
+// first one's release. The second and third passes add background traffic of other flows.
 bool sweep_release(Harness &h, std::string *summary) {
   const Pool &pool = h.pool();
   constexpr unsigned kFlows = 48;
@@ -185,7 +185,7 @@ bool sweep_release(Harness &h, std::string *summary) {
   CaseRun &run = h.begin(item, opening);
 
   run.after_traffic = [&](CaseRun &) {
-    for (unsigned pass = 0; pass < 2; pass++) {
+    for (unsigned pass = 0; pass < 3; pass++) {
       Schedule schedule;
       unsigned trial = 0;
       for (uint64_t gap = kFirstGap; gap <= kLastGap; gap++, trial++) {
@@ -195,9 +195,10 @@ bool sweep_release(Harness &h, std::string *summary) {
         schedule.push_back({pool.frame(flow, first), start});
         schedule.push_back({pool.frame(flow, running_kind(random)), start + gap});
       }
-      if (pass == 1) {
+      if (pass > 0) {
         const uint64_t span = trial * kTrialSpacing;
-        for (uint64_t offset = 0; offset < span; offset += 4 + random() % 12) {
+        const uint64_t spread = pass == 1 ? 12 : 4;
+        for (uint64_t offset = 0; offset < span; offset += 4 + random() % spread) {
           schedule.push_back({pool.frame(background[random() % kBackground], kAck), offset});
         }
       }

@@ -210,6 +210,38 @@ bool sweep_release(Harness &h, std::string *summary) {
   return h.finish(summary);
 }
 
+// Insert decision meets arrival: the first packet of a new flow is an ACK, which is inserted at
+// retire and releases its lock only once the insert is decided, and a second packet of the
+// flow follows 200 to 1,200 cycles later, the gap growing by one cycle a trial. The range
+// spans the lookup, the thread and the decision, so some second packets arrive in the cycle
+// that the decided insert enters the lock stage.
+bool sweep_insert(Harness &h, std::string *summary) {
+  const Pool &pool = h.pool();
+  constexpr uint64_t kFirstGap = 200;
+  constexpr uint64_t kLastGap = 1200;
+  constexpr uint64_t kTrialSpacing = 150;
+  constexpr unsigned kFirstFlow = 100;
+  std::mt19937_64 random(0x6c6f636b696e7331ull);
+  SysCase item = h.base("lock_sweep_insert");
+  item.bucket_log2 = 12;
+  CaseRun &run = h.begin(item, {pool.frame(kFirstFlow - 1, kSyn)});
+
+  run.after_traffic = [&](CaseRun &) {
+    Schedule schedule;
+    unsigned trial = 0;
+    for (uint64_t gap = kFirstGap; gap <= kLastGap; gap++, trial++) {
+      const unsigned flow = kFirstFlow + trial;
+      const uint64_t start = trial * kTrialSpacing;
+      schedule.push_back({pool.frame(flow, kAck), start});
+      schedule.push_back({pool.frame(flow, running_kind(random)), start + gap});
+    }
+    send_timed(h, schedule, "insert sweep");
+    report_units(h);
+    report_meetings(h, measure_meetings(h), -4, 12, 0);
+  };
+  return h.finish(summary);
+}
+
 // Few flows back to back at line rate among hits of many others, in bursts that the block
 // drains in between. Each hot flow opens in its own way: preloaded in DRAM, by a SYN that is
 // auto-inserted, or by an ACK that is inserted at retire while its followers wait. Only some
@@ -505,6 +537,7 @@ ExtraRun stress_case(const std::string &name, const std::function<bool(Harness &
 
 const ExtraRunAdder adder({
     stress_case("lock_sweep_release", sweep_release),
+    stress_case("lock_sweep_insert", sweep_insert),
     stress_case("lock_back_to_back",
                 [](Harness &h, std::string *summary) { return back_to_back(h, summary, "lock_back_to_back", false); }),
     stress_case("lock_back_to_back_pressure",

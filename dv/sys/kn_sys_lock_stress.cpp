@@ -74,12 +74,12 @@ struct Meetings {
   unsigned unmeasured = 0;
 };
 
-Meetings measure_meetings(Harness &h) {
+Meetings measure_meetings(Harness &h, const std::set<Key> &only = {}) {
   Meetings meetings;
   const PerfProbe &probe = PerfProbe::get();
-  std::map<std::array<uint8_t, 40>, uint64_t> previous;
+  std::map<Key, uint64_t> previous;
   for (const kn::RefPacket &packet : h.model().packets()) {
-    if (!packet.flow_key) continue;
+    if (!packet.flow_key || (!only.empty() && !only.count(packet.key))) continue;
     auto found = previous.find(packet.key);
     if (found != previous.end()) {
       const PacketStages *earlier = probe.stages(found->second);
@@ -206,6 +206,12 @@ bool sweep_release(Harness &h, std::string *summary) {
     }
     report_units(h);
     report_meetings(h, measure_meetings(h), -4, 12, 2);
+
+    // The swept pairs alone skip some values, because a thread issues once in four cycles
+    std::set<Key> swept;
+    for (unsigned flow : flows) swept.insert(pool.flow(flow).key);
+    h.note("the swept flows alone:");
+    report_meetings(h, measure_meetings(h, swept), -4, 12, 0);
   };
   return h.finish(summary);
 }

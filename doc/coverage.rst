@@ -252,8 +252,11 @@ of its decisions ran, not that every term of the data path was exercised.
 Cost
 ----
 
-A coverage run builds and runs every test once more, so ``make test coverage`` does the work of
-``make test`` about twice. The models with counters take longer to compile, mostly in the
+Alone, ``make coverage`` builds and runs every test once more. When one make call asks for both
+(``make test coverage``, as CI does), the tests run only once, on the models with counters, and
+``make test`` and ``make coverage`` both take their verdict from that run. The mutant rows of
+such a call are then built with counters as well, so that they reuse the compiled objects of
+the run from the compiler cache. The models with counters take longer to compile, mostly in the
 construction code that registers every point, and run somewhat slower. The figures below were
 taken on a machine shared with other builds (load average about 30 on 8 cores), so the wall
 times are long and only the ratios are worth carrying over.

@@ -170,12 +170,23 @@ kn_session = $(if $(filter $(1),$(KN_OWN_SESSION_TESTS)),setsid -w)
 KN_SESSION_BUILD_JOBS ?= 4
 kn_session_jobs = $(if $(filter $(1),$(KN_OWN_SESSION_TESTS)),-j$(KN_SESSION_BUILD_JOBS))
 
+# When one make call asks for both test and coverage, the tests run once, on the models with
+# coverage counters, and coverage reports on that run. Running them twice would double the
+# longest part of CI, and the counters change no result.
+KN_TEST_WITH_COVERAGE = $(if $(filter test,$(MAKECMDGOALS)),$(if $(filter coverage,$(MAKECMDGOALS)),1))
+
+ifeq ($(KN_TEST_WITH_COVERAGE),1)
+test:
+	@echo "test: the tests run once, with coverage counters, for both test and coverage"
+	@$(MAKE) --no-print-directory coverage-run
+else
 test:
 	@rm -rf $(BUILD_DIR)/tests && mkdir -p $(BUILD_DIR)/tests
 	@echo "test: $(words $(TEST_TARGETS)) targets"
 	@$(if $(TEST_TARGETS),$(MAKE) --no-print-directory $(addprefix run-test/,$(KN_TEST_ORDER)),true)
 	@echo "test summary:"
 	$(call kn_summary,$(BUILD_DIR)/tests,$(words $(TEST_TARGETS)))
+endif
 
 # A test that shares generated inputs with another test's build starts after that build, because
 # two builds side by side would generate or compile the same files at the same time. It waits
@@ -206,9 +217,12 @@ run-test/%:
 # Planted test bugs for the units listed in $(DV_DIR)/mutants/enabled_units.txt. When the same
 # make also runs the tests, each target's unmodified result is taken from that run instead of a
 # second build of the same model.
+# When the tests run with counters, the rows are built with counters too, so that they reuse the
+# compiled objects of that run from the compiler cache.
 mutants:
-	@$(PYTHON) $(DV_DIR)/mutants/run_mutants.py --build-dir $(BUILD_DIR)/mutants \
-	    $(if $(filter test,$(MAKECMDGOALS)),--baseline-from $(BUILD_DIR)/tests)
+	@$(if $(KN_TEST_WITH_COVERAGE),KN_COVERAGE=1) $(PYTHON) $(DV_DIR)/mutants/run_mutants.py \
+	    --build-dir $(BUILD_DIR)/mutants \
+	    $(if $(filter test,$(MAKECMDGOALS)),--baseline-from $(if $(KN_TEST_WITH_COVERAGE),$(BUILD_DIR)/coverage,$(BUILD_DIR))/tests)
 
 clean:
 	rm -rf $(BUILD_DIR)

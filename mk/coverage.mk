@@ -24,20 +24,35 @@ ifeq ($(KN_COVERAGE),1)
 KN_VERILATOR_FLAGS += --output-split-cfuncs 500
 endif
 
-.PHONY: coverage coverage-report
+.PHONY: coverage coverage-run coverage-report
 
-# Run the tests with counters, each model writing its counts into the data folder, then report.
-# A failing test fails the target after the report, because its counts are incomplete.
-coverage:
-	@rm -rf $(COVERAGE_DATA) && mkdir -p $(COVERAGE_DATA)
+# Run the tests with counters, each model writing its counts into the data folder, and keep the
+# run's verdict for the report
+coverage-run:
+	@rm -rf $(COVERAGE_DATA) $(COVERAGE_BUILD)/run.status && mkdir -p $(COVERAGE_DATA)
 	@echo "coverage: running the tests of make test with coverage counters in $(COVERAGE_BUILD)"
 	@start=$$(date +%s); \
 	KN_COVERAGE_DIR=$(abspath $(COVERAGE_DATA)) $(MAKE) --no-print-directory test \
 	    BUILD_DIR=$(COVERAGE_BUILD) KN_COVERAGE=1; \
 	status=$$?; \
+	echo $$status > $(COVERAGE_BUILD)/run.status; \
 	echo "coverage: tests took $$(( $$(date +%s) - start )) s and $$([ $$status -eq 0 ] && echo passed || echo FAILED)"; \
+	exit $$status
+
+# Report on the run. A failing test fails the target after the report, because its counts are
+# incomplete. With test among the goals the run is the one of make test.
+ifeq ($(KN_TEST_WITH_COVERAGE),1)
+coverage: test
+	@status=0; $(MAKE) --no-print-directory coverage-report || status=1; \
+	if [ "$$(cat $(COVERAGE_BUILD)/run.status 2> /dev/null)" != 0 ]; then \
+	  echo "coverage: the tests with counters did not pass"; status=1; fi; \
+	exit $$status
+else
+coverage:
+	@status=0; $(MAKE) --no-print-directory coverage-run || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
+endif
 
 # Merge and report the data of the last run again, for example after an edit of the gap lists
 coverage-report:

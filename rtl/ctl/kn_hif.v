@@ -96,38 +96,19 @@ module kn_hif #(
   assign hif_ev_code = KN_EV_PUNT_DROP;
   assign hif_ev_unit = KN_UNIT_HIF;
 
-  // Punt admission
-  wire punt_ready;
-  wire [PUNT_COUNT_W-1:0] punt_count;
-  reg in_frame;
-  reg dropping;
+  // Punt input register
+  // A beat that the admission stage cannot take waits here, so tx_hif_tready comes from a flop
+  // instead of from the admission compare, which in the block would close a loop through kn_tx.
+  reg skid_valid;
+  reg [KN_DATA_W-1:0] skid_data;
+  reg [BYTE_W-1:0] skid_last_byte;
+  reg skid_last;
+  reg [KN_TUSER_W-1:0] skid_user;
+  reg [KN_LEN_W-1:0] skid_len;
 
-  localparam integer BEAT_ROUND = KN_KEEP_W - 1;
+  assign tx_hif_tready = rst_n && !skid_valid;
 
-  wire [KN_LEN_W:0] frame_bytes = {1'b0, tx_hif_tlen} + BEAT_ROUND[KN_LEN_W:0];
-  wire [KN_LEN_W:0] frame_beats = frame_bytes >> BYTE_W;
-  wire [PUNT_COUNT_W-1:0] free_beats = PUNT_BEATS[PUNT_COUNT_W-1:0] - punt_count;
-  wire first_beat = !in_frame;
-
-  // A frame longer than the whole queue is admitted into an empty queue and may then
-  // hold off the transmit side until the host drains it.
-  wire admit = (frame_beats <= {{(KN_LEN_W + 1 - PUNT_COUNT_W) {1'b0}}, free_beats}) || (punt_count == {PUNT_COUNT_W{1'b0}});
-  wire drop = dropping || (first_beat && !admit);
-
-  assign tx_hif_tready = rst_n && (drop || punt_ready);
-
-  wire punt_fire = tx_hif_tvalid && tx_hif_tready;
-  wire punt_push = punt_fire && !drop;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_frame <= 1'b0;
-      dropping <= 1'b0;
-    end else if (punt_fire) begin
-      in_frame <= !tx_hif_tlast;
-      dropping <= drop && !tx_hif_tlast;
-    end
-  end
+  wire input_fire = tx_hif_tvalid && tx_hif_tready;
 
   // Byte count of the last beat, from its contiguous tkeep
   wire [KN_KEEP_W-1:0] keep_top = tx_hif_tkeep & ~{1'b0, tx_hif_tkeep[KN_KEEP_W-1:1]};
@@ -140,6 +121,66 @@ module kn_hif #(
       if (keep_top[keep_bit]) begin
         keep_last = keep_last | keep_bit[BYTE_W-1:0];
       end
+    end
+  end
+
+  // Select the waiting beat ahead of the port
+  wire beat_valid = skid_valid || tx_hif_tvalid;
+  wire [KN_DATA_W-1:0] beat_data = skid_valid ? skid_data : tx_hif_tdata;
+  wire [BYTE_W-1:0] beat_last_byte = skid_valid ? skid_last_byte : keep_last;
+  wire beat_last = skid_valid ? skid_last : tx_hif_tlast;
+  wire [KN_TUSER_W-1:0] beat_user = skid_valid ? skid_user : tx_hif_tuser;
+  wire [KN_LEN_W-1:0] beat_len = skid_valid ? skid_len : tx_hif_tlen;
+
+  // Punt admission
+  wire punt_ready;
+  wire [PUNT_COUNT_W-1:0] punt_count;
+  reg in_frame;
+  reg dropping;
+
+  localparam integer BEAT_ROUND = KN_KEEP_W - 1;
+
+  wire [KN_LEN_W:0] frame_bytes = {1'b0, beat_len} + BEAT_ROUND[KN_LEN_W:0];
+  wire [KN_LEN_W:0] frame_beats = frame_bytes >> BYTE_W;
+  wire [PUNT_COUNT_W-1:0] free_beats = PUNT_BEATS[PUNT_COUNT_W-1:0] - punt_count;
+  wire first_beat = !in_frame;
+
+  // A frame longer than the whole queue is admitted into an empty queue and may then
+  // hold off the transmit side until the host drains it.
+  wire admit = (frame_beats <= {{(KN_LEN_W + 1 - PUNT_COUNT_W) {1'b0}}, free_beats}) || (punt_count == {PUNT_COUNT_W{1'b0}});
+  wire drop = dropping || (first_beat && !admit);
+
+  wire punt_fire = beat_valid && (drop || punt_ready);
+  wire punt_push = punt_fire && !drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame <= 1'b0;
+      dropping <= 1'b0;
+    end else if (punt_fire) begin
+      in_frame <= !beat_last;
+      dropping <= drop && !beat_last;
+    end
+  end
+
+  // Hold a port beat that admission did not take
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (skid_valid) begin
+      skid_valid <= !punt_fire;
+    end else begin
+      skid_valid <= input_fire && !punt_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!skid_valid) begin
+      skid_data <= tx_hif_tdata;
+      skid_last_byte <= keep_last;
+      skid_last <= tx_hif_tlast;
+      skid_user <= tx_hif_tuser;
+      skid_len <= tx_hif_tlen;
     end
   end
 
@@ -156,7 +197,7 @@ module kn_hif #(
       .rst_n    (rst_n),
       .in_valid (punt_push),
       .in_ready (punt_ready),
-      .in_data  ({keep_last, tx_hif_tlast, tx_hif_tuser, tx_hif_tdata}),
+      .in_data  ({beat_last_byte, beat_last, beat_user, beat_data}),
       .out_valid(m_host_tvalid),
       .out_ready(m_host_tready),
       .out_data (punt_out),
@@ -181,8 +222,8 @@ module kn_hif #(
       cnt_event[KN_CNT_PUNT_FRAMES] <= m_host_tvalid && m_host_tready && m_host_tlast;
       cnt_event[KN_CNT_PUNT_DROPS] <= punt_fire && first_beat && drop;
       hif_ev_valid <= punt_fire && first_beat && drop;
-      hif_ev_addr <= {{(KN_CTL_EV_WORD_W - KN_LEN_W) {1'b0}}, tx_hif_tlen};
-      hif_ev_syndrome <= {{(KN_CTL_EV_WORD_W - TUSER_KEPT_W) {1'b0}}, tx_hif_tuser[TUSER_KEPT_W-1:0]};
+      hif_ev_addr <= {{(KN_CTL_EV_WORD_W - KN_LEN_W) {1'b0}}, beat_len};
+      hif_ev_syndrome <= {{(KN_CTL_EV_WORD_W - TUSER_KEPT_W) {1'b0}}, beat_user[TUSER_KEPT_W-1:0]};
     end
   end
 

@@ -346,7 +346,7 @@ any read.
    * - ``tx_hif_tvalid``, ``tx_hif_tready``, ``tx_hif_tdata``, ``tx_hif_tkeep``, ``tx_hif_tlast``, ``tx_hif_tuser``
      - out, in, out
      - 1, 1, 512, 64, 1, 64
-     - Punt stream to ``kn_hif``
+     - Punt stream to ``kn_hif``, whose ready comes straight from a flop
    * - ``tx_hif_tlen``
      - out
      - 14

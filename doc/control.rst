@@ -325,6 +325,14 @@ An admitted frame that fits in the free space never holds off transmit. A frame 
 the host is slower than the frame. ``PUNT_FRAMES`` counts each frame whose last beat is
 taken by the host.
 
+``tx_hif_tready`` comes from a flop. A beat that the admission stage cannot take is held in
+a one-beat input register, and ``tx_hif_tready`` is low while that register is full. The
+admission stage decides on the held beat first, so the punt stream keeps one beat per cycle,
+and a long frame that fills the queue is held off one beat later than the queue fills. The
+register keeps the admission compare on ``tx_hif_tlen`` out of the ready that ``kn_tx``
+uses, because in the block that path ran from the length queue of ``kn_tx`` through
+``kn_hif`` and back into the transmit stream.
+
 Injected frames from ``s_host_t*`` pass through a four-beat queue to the second source of
 receive (``s_inj_t*``) with ``tuser`` bits 3:0 set to 15. ``s_host_tready`` stays low while
 the logic is in reset and until ``STATUS.INIT_DONE`` is set. Receive gives MAC beats

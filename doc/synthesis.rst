@@ -908,7 +908,7 @@ first. No other unit of the layout list has been started.
 Netlist checks
 --------------
 
-``make gate`` runs two checks on the synthesized netlists, outside CI. Each netlist comes from
+``make gate`` runs three checks on the synthesized netlists, outside CI. Each netlist comes from
 ``make synth-netlist-<unit>`` in ``build/syn_<unit>``, which is run first when it is missing or
 out of date.
 
@@ -924,8 +924,11 @@ out of date.
    * - ``make gate-ord-smoke``
      - The back-end smoke test of ``make test-ord-smoke`` with the netlist of ``kn_ord`` in
        place of its RTL, in Verilator
+   * - ``make gate-sys``
+     - Cases of the system test on ``kn_top`` with the netlists of ``kn_ord``, ``kn_tx``,
+       ``kn_csr``, ``kn_err``, ``kn_hif`` and ``kn_age`` in place of their RTL, in Verilator
    * - ``make gate``
-     - Both
+     - All three
 
 Reset from X
 ~~~~~~~~~~~~
@@ -962,9 +965,42 @@ platform folder) and the two other flop types that synthesis uses, ``DFFASRHQNx1
 ``DFFHQx4``, from ``dv/gate/cells``, which update with nonblocking assignments. A netlist with any
 other sequential cell fails to build.
 
-The whole block's netlist (about 2.5 million cells, without ``kn_fsc``, which has no netlist)
-has not been simulated. ``kn_fsc`` would have to be synthesized first, and the top-level test
-would have to be built on more than 200 times the cells of ``kn_ord``.
+Netlists in the top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-sys`` builds the system testbench of ``make test-sys`` on ``kn_top`` with the
+netlists of the units in ``GATE_SYS_UNITS`` in place of their RTL, and runs each case of
+``GATE_SYS_CASES`` in its own process. The cases run unchanged, with every check of the system
+test: each output against the reference model, the counters and the error log, the commit
+trace against the ISS and the checkers bound into the units that stay RTL. The target fails if
+any case fails.
+
+Before the build, Yosys reads each netlist with the cell models described above, flattens it
+into one module and writes it to ``build/gate/sys/kn_<unit>_flat.v``. The RAM macros stay as
+instances of the project's fakeram models. Yosys cannot read the UDP tables and conditional
+timing paths of the platform's models, which no combinational cell uses, so the build reads
+copies of the models without them. The flattening is needed because Verilator's inlining time
+grows much faster than the number of cell instances. Run by hand with ``--stats`` on the
+netlists alone, its inlining took 26 s for the 24,713 cells of ``kn_hif`` and 4.4 minutes for
+the 47,873 cells of ``kn_tx``, and a build of ``kn_top`` with the six netlists as cell
+instances was stopped after 20 minutes without having left that step.
+
+These parts of the system testbench stay as they are in ``make test-sys``, or are left out:
+
+* ``kn_cluster``, ``kn_dsp``, ``kn_fsc`` and ``kn_flk`` stay RTL. The commit-trace probe is
+  bound into ``kn_cluster``, and neither ``kn_fsc`` nor ``kn_flk`` has a netlist that
+  Verilator can build in useful time.
+* The checkers bound into the replaced units read their internal signals, so they are left
+  out.
+* The occupancy probe reads internal signals of ``kn_rx``, ``kn_dsp``, ``kn_fsc``, ``kn_flk``
+  and ``kn_ord``, so it is left out as well. It only feeds the reports of the target cases.
+* The netlists have no parameters. ``kn_top`` passes ``kn_tx`` and ``kn_err`` their default
+  values of ``PBUF_RD_LATENCY`` and ``SOURCES``, with which the units are synthesized, so
+  ``dv/gate/kn_gate_sys.vlt`` waives these two overrides and no other.
+
+``GATE_SYS_FILES_<unit>`` also names the RTL files of ``kn_rx``, ``kn_pbuf``, ``kn_mtr``,
+``kn_fmo`` and ``kn_fex``, so you can add these units on the command line, for example
+``make gate-sys GATE_SYS_UNITS="ord tx csr err hif age mtr"``.
 
 Results
 ~~~~~~~
@@ -990,7 +1026,7 @@ The netlists are synthesized from the RTL by ``make gate``.
      - ``kn_err``, 36,978 cells
      - Pass, 3 control outputs
    * - ``gate-xreset``
-     - ``kn_hif``, 22,116 cells
+     - ``kn_hif``, 24,713 cells
      - Pass, 6 control outputs
    * - ``gate-xreset``
      - ``kn_age``, 26,399 cells

@@ -988,8 +988,8 @@ instances was stopped after 20 minutes without having left that step.
 These parts of the system testbench stay as they are in ``make test-sys``, or are left out:
 
 * ``kn_cluster``, ``kn_dsp``, ``kn_fsc`` and ``kn_flk`` stay RTL. The commit-trace probe is
-  bound into ``kn_cluster``, and neither ``kn_fsc`` nor ``kn_flk`` has a netlist that
-  Verilator can build in useful time.
+  bound into ``kn_cluster``, and each of the other three has more cells than the six netlists
+  together.
 * The checkers bound into the replaced units read their internal signals, so they are left
   out.
 * The occupancy probe reads internal signals of ``kn_rx``, ``kn_dsp``, ``kn_fsc``, ``kn_flk``
@@ -997,6 +997,32 @@ These parts of the system testbench stay as they are in ``make test-sys``, or ar
 * The netlists have no parameters. ``kn_top`` passes ``kn_tx`` and ``kn_err`` their default
   values of ``PBUF_RD_LATENCY`` and ``SOURCES``, with which the units are synthesized, so
   ``dv/gate/kn_gate_sys.vlt`` waives these two overrides and no other.
+
+The cases are those of the system test plan with the same names. Together they carry traffic
+from the MAC receive stream to the MAC transmit stream under all three applications, punt and
+inject frames through ``kn_hif``, log errors in ``kn_err``, age and scrub through ``kn_age``,
+and load, initialize and read the block through the registers of ``kn_csr``.
+
+.. list-table:: Cases of ``make gate-sys``
+   :header-rows: 1
+
+   * - Cases
+     - Netlists they exercise most
+   * - ``fwd_clean``, ``fwd_backpressure``, ``malformed``, ``srtcm_clean``, ``srtcm_aware``,
+       ``fw_tcp``
+     - ``kn_ord`` and ``kn_tx`` (reorder, frame output under MAC backpressure, punts)
+   * - ``fw_lookup_error``, ``watchdog_fwd``
+     - ``kn_err`` (DRAM errors and watchdog kills in the log, interrupt, quarantine)
+   * - ``reset_mid_traffic``, ``host_reset_ports``
+     - Every netlist, through a reset in mid-traffic and an access in the first cycle after it
+   * - ``fw_inject``, ``host_punt_full``, ``host_backpressure_full_rate``,
+       ``host_inject_interleaved``, ``host_inject_to_mac``, ``host_inject_malformed``
+     - ``kn_hif`` (punt admission and drops, inject queue) and ``kn_tx``
+   * - ``host_table_init``
+     - ``kn_csr`` (table initialization through the registers)
+   * - ``age_expire``, ``age_tcp_states``, ``age_race``, ``scrub_arrays``
+     - ``kn_age`` (idle flows expired by TCP state, an expiry that meets traffic, and the
+       rewrite of corrected ECC errors in the RAMs of the other units)
 
 ``GATE_SYS_FILES_<unit>`` also names the RTL files of ``kn_rx``, ``kn_pbuf``, ``kn_mtr``,
 ``kn_fmo`` and ``kn_fex``, so you can add these units on the command line, for example
@@ -1020,7 +1046,7 @@ The netlists are synthesized from the RTL by ``make gate``.
      - ``kn_tx``, 47,873 cells
      - Pass, 10 control outputs
    * - ``gate-xreset``
-     - ``kn_csr``, 16,034 cells
+     - ``kn_csr``, 15,953 cells
      - Pass, 20 control outputs
    * - ``gate-xreset``
      - ``kn_err``, 36,978 cells
@@ -1034,6 +1060,18 @@ The netlists are synthesized from the RTL by ``make gate``.
    * - ``gate-ord-smoke``
      - ``kn_ord``, 11,080 cells
      - 53,505 checks passed, 0 failed, in 2.3 s of run time
+   * - ``gate-sys``
+     - ``kn_ord``, ``kn_tx``, ``kn_csr``, ``kn_err``, ``kn_hif`` and ``kn_age``, 162,996 cells
+     - All 21 cases passed, 0 failed
+
+The ``gate-sys`` row comes from two runs of the target on the same build, one with the 17
+cases up to ``host_reset_ports`` (10 minutes 34 seconds) and one with the four aging and scrub
+cases (7 minutes 50 seconds), which were added to the list after the first run. The build took 70 minutes on the
+loaded machine, about 25 of them in Verilator and most of the rest in compiling its 105 MB of
+C++. A build with ``kn_rx``, ``kn_pbuf`` and ``kn_mtr`` added to ``GATE_SYS_UNITS`` was killed
+with signal 9 during Verilator's conversion, on the shared machine with about 10 GB of memory
+free, and has not been repeated. No case has been run with ``kn_fmo`` or ``kn_fex`` as a
+netlist.
 
 Cells of kn_flk by module
 -------------------------

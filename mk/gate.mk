@@ -49,7 +49,10 @@ gate-ord-smoke: $(GATE_BUILD)/ord_smoke/Vkn_ord_smoke_top
 
 # The system test on kn_top with the netlists of these units in place of their RTL
 GATE_SYS_UNITS = ord tx csr err hif age
-GATE_SYS_CASES = fwd_clean fw_tcp srtcm_clean fw_inject host_punt_full host_inject_to_mac host_table_init
+GATE_SYS_CASES = fwd_clean fwd_backpressure malformed srtcm_clean srtcm_aware fw_tcp fw_lookup_error fw_inject \
+    watchdog_fwd reset_mid_traffic host_punt_full host_backpressure_full_rate host_inject_interleaved \
+    host_inject_to_mac host_inject_malformed host_table_init host_reset_ports age_expire age_tcp_states age_race \
+    scrub_arrays
 
 # RTL files of each unit in the list of kn_top, which its netlist replaces
 GATE_SYS_FILES_ord = ord/kn_ord.v

@@ -908,7 +908,7 @@ first. No other unit of the layout list has been started.
 Netlist checks
 --------------
 
-``make gate`` runs two checks on the synthesized netlists, outside CI. Each netlist comes from
+``make gate`` runs three checks on the synthesized netlists, outside CI. Each netlist comes from
 ``make synth-netlist-<unit>`` in ``build/syn_<unit>``, which is run first when it is missing or
 out of date.
 
@@ -924,8 +924,11 @@ out of date.
    * - ``make gate-ord-smoke``
      - The back-end smoke test of ``make test-ord-smoke`` with the netlist of ``kn_ord`` in
        place of its RTL, in Verilator
+   * - ``make gate-sys``
+     - Cases of the system test on ``kn_top`` with the netlists of ``kn_ord``, ``kn_tx``,
+       ``kn_csr``, ``kn_err``, ``kn_hif`` and ``kn_age`` in place of their RTL, in Verilator
    * - ``make gate``
-     - Both
+     - All three
 
 Reset from X
 ~~~~~~~~~~~~
@@ -962,9 +965,68 @@ platform folder) and the two other flop types that synthesis uses, ``DFFASRHQNx1
 ``DFFHQx4``, from ``dv/gate/cells``, which update with nonblocking assignments. A netlist with any
 other sequential cell fails to build.
 
-The whole block's netlist (about 2.5 million cells, without ``kn_fsc``, which has no netlist)
-has not been simulated. ``kn_fsc`` would have to be synthesized first, and the top-level test
-would have to be built on more than 200 times the cells of ``kn_ord``.
+Netlists in the top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-sys`` builds the system testbench of ``make test-sys`` on ``kn_top`` with the
+netlists of the units in ``GATE_SYS_UNITS`` in place of their RTL, and runs each case of
+``GATE_SYS_CASES`` in its own process. The cases run unchanged, with every check of the system
+test: each output against the reference model, the counters and the error log, the commit
+trace against the ISS and the checkers bound into the units that stay RTL. The target fails if
+any case fails.
+
+Before the build, Yosys reads each netlist with the cell models described above, flattens it
+into one module and writes it to ``build/gate/sys/kn_<unit>_flat.v``. The RAM macros stay as
+instances of the project's fakeram models. Yosys cannot read the UDP tables and conditional
+timing paths of the platform's models, which no combinational cell uses, so the build reads
+copies of the models without them. The flattening is needed because Verilator's inlining time
+grows much faster than the number of cell instances. Run by hand with ``--stats`` on the
+netlists alone, its inlining took 26 s for the 24,713 cells of ``kn_hif`` and 4.4 minutes for
+the 47,873 cells of ``kn_tx``, and a build of ``kn_top`` with the six netlists as cell
+instances was stopped after 20 minutes without having left that step.
+
+These parts of the system testbench stay as they are in ``make test-sys``, or are left out:
+
+* ``kn_cluster``, ``kn_dsp``, ``kn_fsc`` and ``kn_flk`` stay RTL. The commit-trace probe is
+  bound into ``kn_cluster``, and each of the other three has more cells than the six netlists
+  together.
+* The checkers bound into the replaced units read their internal signals, so they are left
+  out.
+* The occupancy probe reads internal signals of ``kn_rx``, ``kn_dsp``, ``kn_fsc``, ``kn_flk``
+  and ``kn_ord``, so it is left out as well. It only feeds the reports of the target cases.
+* The netlists have no parameters. ``kn_top`` passes ``kn_tx`` and ``kn_err`` their default
+  values of ``PBUF_RD_LATENCY`` and ``SOURCES``, with which the units are synthesized, so
+  ``dv/gate/kn_gate_sys.vlt`` waives these two overrides and no other.
+
+The cases are those of the system test plan with the same names. Together they carry traffic
+from the MAC receive stream to the MAC transmit stream under all three applications, punt and
+inject frames through ``kn_hif``, log errors in ``kn_err``, age and scrub through ``kn_age``,
+and load, initialize and read the block through the registers of ``kn_csr``.
+
+.. list-table:: Cases of ``make gate-sys``
+   :header-rows: 1
+
+   * - Cases
+     - Netlists they exercise most
+   * - ``fwd_clean``, ``fwd_backpressure``, ``malformed``, ``srtcm_clean``, ``srtcm_aware``,
+       ``fw_tcp``
+     - ``kn_ord`` and ``kn_tx`` (reorder, frame output under MAC backpressure, punts)
+   * - ``fw_lookup_error``, ``watchdog_fwd``
+     - ``kn_err`` (DRAM errors and watchdog kills in the log, interrupt, quarantine)
+   * - ``reset_mid_traffic``, ``host_reset_ports``
+     - Every netlist, through a reset in mid-traffic and an access in the first cycle after it
+   * - ``fw_inject``, ``host_punt_full``, ``host_backpressure_full_rate``,
+       ``host_inject_interleaved``, ``host_inject_to_mac``, ``host_inject_malformed``
+     - ``kn_hif`` (punt admission and drops, inject queue) and ``kn_tx``
+   * - ``host_table_init``
+     - ``kn_csr`` (table initialization through the registers)
+   * - ``age_expire``, ``age_tcp_states``, ``age_race``, ``scrub_arrays``
+     - ``kn_age`` (idle flows expired by TCP state, an expiry that meets traffic, and the
+       rewrite of corrected ECC errors in the RAMs of the other units)
+
+``GATE_SYS_FILES_<unit>`` also names the RTL files of ``kn_rx``, ``kn_pbuf``, ``kn_mtr``,
+``kn_fmo`` and ``kn_fex``, so you can add these units on the command line, for example
+``make gate-sys GATE_SYS_UNITS="ord tx csr err hif age mtr"``.
 
 Results
 ~~~~~~~
@@ -984,13 +1046,13 @@ The netlists are synthesized from the RTL by ``make gate``.
      - ``kn_tx``, 47,873 cells
      - Pass, 10 control outputs
    * - ``gate-xreset``
-     - ``kn_csr``, 16,034 cells
+     - ``kn_csr``, 15,953 cells
      - Pass, 20 control outputs
    * - ``gate-xreset``
      - ``kn_err``, 36,978 cells
      - Pass, 3 control outputs
    * - ``gate-xreset``
-     - ``kn_hif``, 22,116 cells
+     - ``kn_hif``, 24,713 cells
      - Pass, 6 control outputs
    * - ``gate-xreset``
      - ``kn_age``, 26,399 cells
@@ -998,6 +1060,18 @@ The netlists are synthesized from the RTL by ``make gate``.
    * - ``gate-ord-smoke``
      - ``kn_ord``, 11,080 cells
      - 53,505 checks passed, 0 failed, in 2.3 s of run time
+   * - ``gate-sys``
+     - ``kn_ord``, ``kn_tx``, ``kn_csr``, ``kn_err``, ``kn_hif`` and ``kn_age``, 162,996 cells
+     - All 21 cases passed, 0 failed
+
+The ``gate-sys`` row comes from two runs of the target on the same build, one with the 17
+cases up to ``host_reset_ports`` (10 minutes 34 seconds) and one with the four aging and scrub
+cases (7 minutes 50 seconds), which were added to the list after the first run. The build took 70 minutes on the
+loaded machine, about 25 of them in Verilator and most of the rest in compiling its 105 MB of
+C++. A build with ``kn_rx``, ``kn_pbuf`` and ``kn_mtr`` added to ``GATE_SYS_UNITS`` was killed
+with signal 9 during Verilator's conversion, on the shared machine with about 10 GB of memory
+free, and has not been repeated. No case has been run with ``kn_fmo`` or ``kn_fex`` as a
+netlist.
 
 Cells of kn_flk by module
 -------------------------

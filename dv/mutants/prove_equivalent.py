@@ -25,7 +25,7 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.dont_write_bytecode = True
 sys.path.insert(0, HERE)
 
-from run_mutants import COLUMNS, apply_fault, read_rows  # noqa: E402
+from run_mutants import COLUMNS, MOVED_COLUMNS, apply_fault, read_rows  # noqa: E402
 
 MITER = "kn_equiv_miter"
 ENGINES = {"pdr": "abc pdr", "kind": "smtbmc yices"}
@@ -252,6 +252,7 @@ def main():
     parser.add_argument("id", help="mutant row id, e.g. M007")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "equiv"))
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
+    parser.add_argument("--moved", default=os.path.join(HERE, "moved.tsv"))
     parser.add_argument("--engine", choices=sorted(ENGINES), default="pdr")
     parser.add_argument("--timeout", type=int, default=300, help="seconds for the proof")
     args = parser.parse_args()
@@ -260,6 +261,16 @@ def main():
     if len(rows) != 1:
         log(f"{args.id} is not in {args.table}")
         return 2
+
+    # Plant the row where its line moved to, as the mutant runner does
+    if os.path.exists(args.moved):
+        moved = [entry for entry in read_rows(args.moved, MOVED_COLUMNS) if entry["id"] == args.id]
+        if len(moved) > 1:
+            log(f"{args.id} has {len(moved)} rows in {args.moved}, expected at most one")
+            return 2
+        if moved:
+            rows[0] = dict(rows[0], file=moved[0]["file"], line=moved[0]["line"])
+            log(f"{args.id} moved to {moved[0]['file']}:{moved[0]['line']} ({os.path.relpath(args.moved, ROOT)})")
     started = time.time()
     try:
         outcome, note = prove(rows[0], os.path.abspath(args.build_dir), args.engine, args.timeout)

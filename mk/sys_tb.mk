@@ -224,3 +224,7 @@ test-sys.build test-sys-targets.build: $(SYS_INTEGRITY_IMAGES)
 $(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_integrity.cpp \
     $(SYS_BUILD)/native/integrity_fw.o
 $(SYS_BUILD)/test_sysmodel: $(SYS_BUILD)/native/integrity_fw.o
+
+# Both test programs include the shared parts of the flow counter
+$(SYS_BUILD)/native/recovery_fw.o $(SYS_RECOVERY_FW_DIR)/srtcm.elf $(SYS_BUILD)/native/integrity_fw.o \
+    $(SYS_INTEGRITY_FW_DIR)/srtcm.elf: $(DV_DIR)/tests/cases/sys/flow_count_fw.h

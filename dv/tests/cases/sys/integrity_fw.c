@@ -1,26 +1,12 @@
 /* Flow counter firmware for the data-integrity cases */
-#include "kn_fw_util.h"
-
-#ifndef __riscv
-#include <stdio.h>
-#include <stdlib.h>
-#endif
-
-/* State word 0 counts the flow's packets, words 1 to 3 its colors */
-#define RELEARN_COUNT 1000u
-#define AGE_CLASS 2u
+#include "flow_count_fw.h"
 
 /* TTL markers, kept out of the flow key */
-#define TTL_HANG 13u
 #define TTL_NO_METER 9u
 #define TTL_SIX_CALLS 6u
 #define TTL_MARK_FIRST 11u
 #define TTL_MARK_LAST 12u
 #define SIX_CALLS 6u
-
-#define REASON_LOOKUP 3u
-#define REASON_POISONED 5u
-#define REASON_TABLE_FULL 6u
 
 /* State words written with the insert of a LOOKUP_ERROR packet, which must not reach the flow */
 #define LOST_STATE 0xdead0000u
@@ -29,24 +15,11 @@
    a packet that calls the marker there stops with an imem parity error and is reissued */
 #define MARK_VALUE 0x5a5a5000u
 
-static uint32_t flow_meter(void) { return kn_bank[KN_BW_PORTS]; }
-
-/* The length word holds the frame length in bits 13:0 and the EtherType, whose low bits are
-   zero for IPv4, so the pre-color is green */
-static uint32_t meter_operand(void) { return kn_bank[KN_BW_LEN]; }
-
 /* Word 17 is read only with VLAN_PUSH, which this program never sets */
 static __attribute__((noinline)) void mark(void) { kn_bank[KN_BW_VLAN_PUSH] = MARK_VALUE; }
 
 /* Spin until the watchdog kills the thread, holding the flow's lock and its line pinned */
-static void hang(void) {
-#ifdef __riscv
-  for (;;) __asm__ volatile("");
-#else
-  fprintf(stderr, "integrity firmware: a hang packet reached the native build\n");
-  abort();
-#endif
-}
+static void hang(void) { spin_until_killed("integrity firmware"); }
 
 /* Send to the MAC with the count in the first four bytes of the destination MAC, and the
    status and the colors of up to six calls, two bits each, in the last two */
@@ -118,14 +91,3 @@ static uint32_t count_flow(void) {
 }
 
 static void entry_flow(void) { kn_done(count_flow()); }
-
-static void entry_pass(void) { kn_done(kn_pass()); }
-
-static void entry_malformed(void) { kn_done(kn_drop()); }
-
-KN_DISPATCH_TABLE = {
-    entry_pass,       entry_flow,       entry_flow,       entry_pass,
-    entry_pass,       entry_flow,       entry_flow,       entry_pass,
-    entry_pass,       entry_malformed,  entry_pass,       kn_entry_default,
-    kn_entry_default, kn_entry_default, kn_entry_default, kn_entry_default,
-};

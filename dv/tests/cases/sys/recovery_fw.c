@@ -1,32 +1,9 @@
 /* Flow counter firmware for the recovery cases */
-#include "kn_fw_util.h"
-
-#ifndef __riscv
-#include <stdio.h>
-#include <stdlib.h>
-#endif
-
-/* State word 0 counts the flow's packets, words 1 to 3 its colors */
-#define RELEARN_COUNT 1000u
-#define AGE_CLASS 2u
+#include "flow_count_fw.h"
 
 /* TTL markers, kept out of the flow key */
-#define TTL_HANG 13u
 #define TTL_DISCARD 9u
 #define TTL_TWICE 7u
-
-#define REASON_LOOKUP 3u
-#define REASON_POISONED 5u
-#define REASON_TABLE_FULL 6u
-
-/* Meter of the flow: bits 13:0 of the ports word, which the meter instruction takes as
-   its index, so every pool flow has a meter of its own */
-static uint32_t flow_meter(void) { return kn_bank[KN_BW_PORTS]; }
-
-/* Meter operand: the length word holds the frame length in bits 13:0 and the EtherType in
-   bits 31:16. The meter reads bits 17:16 as the pre-color, which is green for IPv4, and the
-   recovery cases configure color-blind meters anyway, so the word is passed as it is. */
-static uint32_t meter_operand(void) { return kn_bank[KN_BW_LEN]; }
 
 /* Scribble over the state words, then spin until the watchdog kills the thread */
 static void hang(void) {
@@ -34,12 +11,7 @@ static void hang(void) {
   kn_bank[KN_BW_STATE + 1] = 0xbad1bad1u;
   kn_bank[KN_BW_STATE + 2] = 0xbad2bad2u;
   kn_bank[KN_BW_STATE + 3] = 0xbad3bad3u;
-#ifdef __riscv
-  for (;;) __asm__ volatile("");
-#else
-  fprintf(stderr, "recovery firmware: a hang packet reached the native build\n");
-  abort();
-#endif
+  spin_until_killed("recovery firmware");
 }
 
 /* Send to the MAC with the count and status the packet saw in the destination MAC */
@@ -95,14 +67,3 @@ static uint32_t count_flow(void) {
 }
 
 static void entry_flow(void) { kn_done(count_flow()); }
-
-static void entry_pass(void) { kn_done(kn_pass()); }
-
-static void entry_malformed(void) { kn_done(kn_drop()); }
-
-KN_DISPATCH_TABLE = {
-    entry_pass,       entry_flow,       entry_flow,       entry_pass,
-    entry_pass,       entry_flow,       entry_flow,       entry_pass,
-    entry_pass,       entry_malformed,  entry_pass,       kn_entry_default,
-    kn_entry_default, kn_entry_default, kn_entry_default, kn_entry_default,
-};

@@ -120,42 +120,52 @@ every request must be answered exactly once.
    * - ``never_written``
      - A request and a read of never-written meters are answered once
      - Pass
-     - none yet
+     - ``kn_mtr_bench.never_written.request_unknown_meter``,
+       ``kn_mtr_bench.never_written.read_unknown_meter``
    * - ``time_edges``
      - Equal, older and much newer timestamps, saturation at full buckets after more than
        2^32 ns, ``dt`` capped at 2^32 - 1 with CIR of 1, the largest timestamp
      - Pass
-     - none yet
+     - ``kn_mtr_bench.time_edges.timestamp_equal``, ``kn_mtr_bench.time_edges.timestamp_older``,
+       ``kn_mtr_bench.time_edges.interval_capped``
    * - ``color_modes``
      - 48 operations with every pre-color in each mode, then the token counts
      - Pass
-     - none yet
+     - ``kn_mtr_bench.color_modes.aware_precolor_3``,
+       ``kn_mtr_bench.color_modes.aware_precolor_yellow``,
+       ``kn_mtr_bench.color_modes.blind_precolor_ignored``
    * - ``same_meter_bursts``
      - 40 bursts of 4 to 63 back-to-back operations on one meter through the bypass, with
        equal and older timestamps and reconfiguration between bursts, and two meters in
        alternation
      - Pass
-     - none yet
+     - ``kn_mtr_bench.same_meter_bursts.same_meter_back_to_back``,
+       ``kn_mtr_bench.same_meter_bursts.timestamp_older``
    * - ``commands_in_flight``
      - 300 rounds of configure or read commands between operations on the same meter
      - Pass
-     - none yet
+     - ``kn_mtr_bench.commands_in_flight.command_meets_request``
    * - ``random_traffic``
      - 200,000 operations on 8 hot and 120 other meters with random rates, bursts, modes,
        byte counts and pre-colors, 35 % of timestamps equal or older, idle gaps up to
        2^34 ns, and 2 % of cycles starting a configure or read command on a hot meter
      - Pass
-     - none yet
+     - ``kn_mtr_bench.random_traffic.same_meter_back_to_back``,
+       ``kn_mtr_bench.random_traffic.timestamp_older``,
+       ``kn_mtr_bench.random_traffic.interval_capped``,
+       ``kn_mtr_bench.random_traffic.command_meets_request``
    * - ``issue_rate_many_meters``, ``issue_rate_one_meter``
      - With a request offered every cycle, at most 2.0 cycles per operation and a mean
        latency under 16 cycles from acceptance
      - Pass (2.000 cycles, 11.0 cycles)
-     - none yet
+     - ``kn_mtr_bench.issue_rate_many_meters.accepted_two_cycles_apart``,
+       ``kn_mtr_bench.issue_rate_one_meter.accepted_two_cycles_apart``,
+       ``kn_mtr_bench.issue_rate_one_meter.same_meter_back_to_back``
    * - ``latency_at_load``
      - Requests offered in one cycle out of four, mean latency under 16 cycles from the
        first cycle a request is offered
      - Pass (11.5 cycles)
-     - none yet
+     - ``kn_mtr_bench.latency_at_load.answer_within_16_cycles``
    * - ``memory_errors``
      - 64 trials over the four codewords: single-bit errors are corrected and counted
        once, double-bit errors in the state restart the meter with full buckets (found
@@ -167,7 +177,7 @@ every request must be answered exactly once.
    * - ``counters``
      - One ``METER_OPS`` pulse for every accepted request
      - Pass
-     - none yet
+     - ``kn_mtr_bench.counters.ops_pulse_with_accept``
    * - ``table_init``
      - Nothing is accepted while initialization runs, a waiting request is served after
        it, and every meter then has the reset configuration
@@ -178,7 +188,8 @@ every request must be answered exactly once.
        reset, a request offered in the first cycle after reset is answered, and a meter
        that was idle keeps its state
      - Pass
-     - none yet
+     - ``kn_mtr_bench.reset_in_traffic.reset_with_request_in_flight``,
+       ``kn_mtr_bench.reset_in_traffic.answer_to_first_cycle_request``
 
 Errors are planted through ``KnRamBackdoor`` in the rows of ``u_rows``, at the bits that
 the unit documentation gives for each codeword. The testbench waits four cycles after the
@@ -214,16 +225,22 @@ host stream.
      - The 39 scapy cases as single outputs, pairs of outputs from one frame, and hardware
        punts sent unmodified
      - Pass
-     - none yet
+     - ``kn_be_bench.directed_edits.second_output_of_pair``,
+       ``kn_be_bench.directed_edits.hardware_punt_out``
    * - ``random_no_backpressure``
      - 3,000 random frames of 60 to 9,216 bytes with 0, 1 or 2 outputs, drops, firmware and
        hardware punts and random edits, records in a window of 8
      - Pass
-     - none yet
+     - ``kn_be_bench.random_no_backpressure.second_output_of_pair``,
+       ``kn_be_bench.random_no_backpressure.hardware_punt_out``,
+       ``kn_be_bench.random_no_backpressure.jumbo_output``,
+       ``kn_be_bench.random_no_backpressure.out_drop_counted``
    * - ``random_backpressure``
      - The same with 60 % ready on both streams and a window of 64
      - Pass
-     - none yet
+     - ``kn_be_bench.random_backpressure.stream_stalled``,
+       ``kn_be_bench.random_backpressure.second_output_of_pair``,
+       ``kn_be_bench.random_backpressure.out_drop_counted``
    * - ``long_stalls``
      - 2,000 frames with ``tready`` low for 100 to 800 cycles at a time on both streams,
        a window of 200
@@ -246,29 +263,33 @@ host stream.
      - 450 frames of 60 bytes (64 with the FCS), records held back and then written at
        once, output at 3.86 cycles per frame or better
      - Pass (1.50 cycles)
-     - none yet
+     - ``kn_be_bench.line_rate_64.frame_back_to_back``
    * - ``line_rate_1518``, ``line_rate_9000``
      - 100 frames of 1,514 and 20 of 9,000 bytes, output at the line rate of their size
        or better
      - Pass (32.0 and 209.1 cycles against 70.8 and 415.1)
-     - none yet
+     - ``kn_be_bench.line_rate_1518.frame_back_to_back``,
+       ``kn_be_bench.line_rate_9000.frame_back_to_back``
    * - ``counters``
      - ``TX_FRAMES``, ``PUNT_FRAMES``, ``TX_ABORTED`` and ``OUT_DROPS`` equal the outputs
        that the model expects, no frame was dropped for lack of cells, and the run reached
        aborted outputs, drops, pairs of outputs and hardware punts
      - Pass
-     - none yet
+     - ``kn_be_bench.any.out_drop_counted``, ``kn_be_bench.any.tx_aborted_counted``,
+       ``kn_be_bench.any.punt_frame_counted``
    * - ``tshark_checksums``
      - tshark finds every IPv4, TCP, UDP, ICMP and ICMPv6 checksum good in the outputs of
        well-formed frames, and finds the planted error in every output of a frame whose
        incoming checksum was wrong
      - Pass (8,622 and 440 frames)
-     - none yet
+     - ``kn_be_bench.tshark_checksums.tshark_good_checksums``,
+       ``kn_be_bench.tshark_checksums.tshark_planted_error``
    * - ``reset_in_traffic``
      - Reset with frames in every stage and both streams stalled, then 100 frames offered
        from the first cycle after reset. Every cell must be free again at the end.
      - Pass
-     - none yet
+     - ``kn_be_bench.reset_in_traffic.reset_in_output_frame``,
+       ``kn_be_bench.reset_in_traffic.reset_with_outputs_pending``
 
 After every case the testbench waits until every expected output has been sent and
 checks that ``pbuf_free_count`` is back to 2,048. The transmitted frames are written to

@@ -176,62 +176,72 @@ Cases
    * - ``clean_traffic``
      - Clean, VLAN, extension, option and padding groups at line rate, 70% output ready
      - Pass
-     - none yet
+     - ``kn_fe_bench.clean_traffic.clean_two_tags``, ``kn_fe_bench.clean_traffic.clean_l4_checked``
    * - ``malformed_codes``
      - Malformed, checksum and beyond groups, default actions
      - Pass
-     - none yet
+     - ``kn_fe_bench.malformed_codes.ipv4_checksum_bad``,
+       ``kn_fe_bench.malformed_codes.l4_checksum_bad``,
+       ``kn_fe_bench.malformed_codes.beyond_window``
    * - ``malformed_actions``
      - The same with random actions and a non-zero seed
      - Pass
-     - none yet
+     - ``kn_fe_bench.malformed_actions.punt_action``,
+       ``kn_fe_bench.malformed_actions.no_flow_action``,
+       ``kn_fe_bench.malformed_actions.drop_action``
    * - ``l4_sum_after_l3_end``
      - The ``trailer`` group: the descriptor sum stops at the L3 end and the L4 checksum
        is checked whatever follows it
      - Pass
-     - none yet
+     - ``kn_fe_bench.l4_sum_after_l3_end.l4_checked_before_trailer``
    * - ``window_and_check_order``
      - The ``window`` group, default actions
      - Pass
-     - none yet
+     - ``kn_fe_bench.window_and_check_order.beyond_window``,
+       ``kn_fe_bench.window_and_check_order.l4_header_malformed``
    * - ``ipv6_fragment_routing``
      - The ``v6frag`` group, default actions
      - Pass
-     - none yet
+     - ``kn_fe_bench.ipv6_fragment_routing.ipv6_routing_l4_checked``,
+       ``kn_fe_bench.ipv6_fragment_routing.ipv6_later_fragment``
    * - ``new_rules_actions``
      - The three groups above with random actions
      - Pass
-     - none yet
+     - ``kn_fe_bench.new_rules_actions.punt_action``,
+       ``kn_fe_bench.new_rules_actions.no_flow_action``
    * - ``no_flow_action``
      - Malformed, window and beyond groups with every action 1, so no key type is shown
      - Pass
-     - none yet
+     - ``kn_fe_bench.no_flow_action.no_flow_action``
    * - ``short_frames``
      - Codes 1, 3, 9, 13 and 18 with ``MIN_FRAME`` 1
      - Pass
-     - none yet
+     - ``kn_fe_bench.short_frames.short_frame_malformed``
    * - ``random_mix_with_inject``
      - 600 mixed frames, one in eight injected, random actions, 80% output ready
      - Pass
-     - none yet
+     - ``kn_fe_bench.random_mix_with_inject.injected_malformed``
    * - ``flow_order``
      - Deep and short frames of one flow back to back and at line rate
      - Pass
-     - none yet
+     - ``kn_fe_bench.flow_order.same_flow_back_to_back``
    * - ``frame_sizes_line_rate``
      - 60, 64, 65, 128, 129 and 9,000-byte frames at line rate, alone and mixed, no drop
      - Pass
-     - none yet
+     - ``kn_fe_bench.frame_sizes_line_rate.jumbo_out``
    * - ``one_write_per_cell``
      - 400 frames of 65 and 129 bytes at line rate while transmit reads are issued every
        cycle. Reads may stall at most once per cell written.
      - Pass (600 stalls for 600 cells)
-     - none yet
+     - ``kn_fe_bench.one_write_per_cell.transmit_read_stall``
    * - ``drop_reasons``
      - MAC error, runt, oversize and disabled drops with both sources, the precedence of
        the reasons, and ``MIN_FRAME`` and ``MAX_FRAME`` at their edges
      - Pass
-     - none yet
+     - ``kn_fe_bench.drop_reasons.drop_mac_error``, ``kn_fe_bench.drop_reasons.drop_runt``,
+       ``kn_fe_bench.drop_reasons.drop_oversize``, ``kn_fe_bench.drop_reasons.drop_disabled``,
+       ``kn_fe_bench.drop_reasons.taken_at_min_frame``,
+       ``kn_fe_bench.drop_reasons.taken_at_max_frame``
    * - ``no_free_cell_and_leak``
      - Frees withheld: exactly 2,048 one-cell frames are taken and the rest dropped as
        ``NO_CELL``. After 300 frames of mixed sizes and drops, the fill is repeated.
@@ -256,23 +266,25 @@ Cases
      - The enable seen at the first beat decides, in both directions, and a whole group
        is dropped while disabled
      - Pass
-     - none yet
+     - ``kn_fe_bench.receive_disabled.drop_disabled``,
+       ``kn_fe_bench.receive_disabled.enable_changed_in_frame``
    * - ``age_now``
      - ``rx_age_now`` is zero after reset and follows bits 51:20 of the timestamp of every
        frame that ends, MAC or injected, good or dropped, older or newer, through idle
        cycles, and is zero again after a second reset
      - Pass
-     - none yet
+     - ``kn_fe_bench.age_now.age_from_dropped_frame``, ``kn_fe_bench.age_now.age_moves_back``
    * - ``reset_mid_frame``
      - Reset while parsed packets wait at a 20% ready output and a 9,000-byte frame is
        arriving, then clean and malformed traffic
      - Pass
-     - none yet
+     - ``kn_fe_bench.reset_mid_frame.reset_in_mac_frame``,
+       ``kn_fe_bench.reset_mid_frame.reset_with_packets_waiting``
    * - ``reset_mid_inject``
      - Reset while a 4,000-byte injected frame is arriving, an injected frame taken in the
        first cycle after initialization, then both sources together
      - Fails, see below
-     - none yet
+     - ``kn_fe_bench.reset_mid_inject.reset_in_injected_frame``
    * - ``ecc_rewrite_race``
      - A one-bit error in a held frame's row is corrected on its transmit read, and a
        burst of one-beat frames into a nearly full buffer writes the freed row before the
@@ -297,11 +309,11 @@ Cases
      - 64-byte TCP frames every 3 cycles: at most 3.0 cycles per packet, no growth in
        latency
      - Pass (3.00)
-     - none yet
+     - ``kn_fe_bench.parser_rate_tcp64.output_within_3_cycles``
    * - ``parser_rate_deepest``
      - 98-byte deepest frames at their line rate of 5.61 cycles
      - Pass (5.63 measured at a 5.61 pace)
-     - none yet
+     - ``kn_fe_bench.parser_rate_deepest.output_within_6_cycles``
 
 Known failures
 --------------

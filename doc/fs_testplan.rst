@@ -115,56 +115,64 @@ from ``make test-fs`` on the design as it stands.
      - One flow: SYN inserted, then six packets that each see the previous write or discard
      - Flow order, DR-1 back-to-back lookups
      - Pass
-     - none yet
+     - ``kn_fs_bench.smoke.dispatch_new``, ``kn_fs_bench.smoke.dispatch_behind_retire``
    * - ``dr1_adjacent_retire``
      - A new packet of a flow reaches the dispatcher from 6 cycles before to 6 cycles after the
        retire that frees the flow's lock, and it and the next packet see the retired line
      - DR-1, model fix DR1
      - Pass
-     - none yet
+     - ``kn_fs_bench.dr1_adjacent_retire.arrival_near_retire``,
+       ``kn_fs_bench.dr1_adjacent_retire.dispatch_behind_retire``
    * - ``dr2_write_discard_read``
      - Write, then a waiter that discards scratch state words or is killed, then a read sees
        the write
      - DR-2 scratch discard, model fix DR2
      - Pass
-     - none yet
+     - ``kn_fs_bench.dr2_write_discard_read.retire_discard``,
+       ``kn_fs_bench.dr2_write_discard_read.retire_killed``
    * - ``dr3_delete_waiters``
      - Delete with a plain waiter (``NOT_FOUND``) and with a SYN waiter (``NEW``), then a hit
      - DR-3, model fixes DR3 and RELOOKUP
      - Pass
-     - none yet
+     - ``kn_fs_bench.dr3_delete_waiters.retire_delete``,
+       ``kn_fs_bench.dr3_delete_waiters.dispatch_not_found``,
+       ``kn_fs_bench.dr3_delete_waiters.dispatch_new``
    * - ``dr4_evicted_reinstall``
      - A dirty line is evicted by twelve flows of its set while the DRAM write takes 3,000
        cycles, the flow comes back, is updated, and later packets see the update
      - DR-4, eviction in flight
      - Pass
-     - none yet
+     - ``kn_fs_bench.dr4_evicted_reinstall.dispatch_hit_entry_write_open``
    * - ``dr4_search_order``
      - Delete with a waiter that is ``NOT_FOUND`` and inserts the flow again, then a lookup
        while the delete's slot write (3,000 cycles) is still open must hit the new line
      - Model fix DR4 (search order)
      - Pass
-     - none yet
+     - ``kn_fs_bench.dr4_search_order.retire_delete``,
+       ``kn_fs_bench.dr4_search_order.dispatch_hit_bucket_write_open``
    * - ``dr4_buffer_by_key``
      - A SYN is auto-inserted and deletes the flow at once with a waiter behind it, while the
        entry write (1,500 cycles) is still open: the waiter is ``NOT_FOUND``, and a stored
        flow of the same bucket still hits
      - Model fix DR4 (write buffer by key), delete during an insert
      - Pass
-     - none yet
+     - ``kn_fs_bench.dr4_buffer_by_key.retire_delete``,
+       ``kn_fs_bench.dr4_buffer_by_key.dispatch_not_found_bucket_write_open``
    * - ``dr7_bucket_inserts``
      - Nine SYNs into one bucket, four times, with 4-cycle writes and up to 473-cycle reads:
        exactly eight ``NEW`` and one ``TABLE_FULL``, distinct slots in DRAM
      - DR-7, model fixes DR7 and CLAIM_VISIBLE
      - Pass
-     - none yet
+     - ``kn_fs_bench.dr7_bucket_inserts.dispatch_new``,
+       ``kn_fs_bench.dr7_bucket_inserts.dispatch_table_full``
    * - ``dr7_delete_read``
      - Delete with a waiter whose bucket read returns after the slot write completes (reads
        400, writes 60 cycles) and before it (reads 100, writes 600): the waiter and a later
        packet are ``NOT_FOUND``
      - Model fix DR7 (unpatched bucket read)
      - Pass
-     - none yet
+     - ``kn_fs_bench.dr7_delete_read.retire_delete``,
+       ``kn_fs_bench.dr7_delete_read.dispatch_not_found``
    * - ``dr9_reissue``
      - A lock owner with two waiters fails with its engine, a waiter that was handed a
        written line fails with its engine, and a new flow's owner without waiters fails. Each
@@ -172,7 +180,8 @@ from ``make test-fs`` on the design as it stands.
        dispatched only after the rerun retires and sees its result.
      - DR-9, DR-2 lost write, model fix DR9
      - Pass
-     - none yet
+     - ``kn_fs_bench.dr9_reissue.retire_engine_failed``,
+       ``kn_fs_bench.dr9_reissue.reissue_offered``, ``kn_fs_bench.dr9_reissue.dispatch_reissued``
    * - ``dr12_pinned_set``
      - Eight flows of one cache set hold their locks, a ninth misses and a tenth inserts, a
        waiter follows, then every flow is read again
@@ -185,26 +194,30 @@ from ``make test-fs`` on the design as it stands.
        waiter hits the inserted line
      - Model fix CLAIM_VISIBLE
      - Pass
-     - none yet
+     - ``kn_fs_bench.claimed_slot_visible.retire_killed``,
+       ``kn_fs_bench.claimed_slot_visible.dispatch_hit_entry_write_open``
    * - ``delete_full_bucket``
      - A full bucket loses a flow to a delete, and a SYN of the bucket reads it while the slot
        write is open (writes 800 cycles) and after it closed (writes 50, reads 400): ``NEW``
        or ``TABLE_FULL``, and the next packet agrees with the DRAM table
      - Model fix DELETE_HOLD, insert into a slot being deleted
      - Pass
-     - none yet
+     - ``kn_fs_bench.delete_full_bucket.retire_delete``,
+       ``kn_fs_bench.delete_full_bucket.dispatch_bucket_write_open``
    * - ``delete_races``
      - A fresh insert deleted before its entry line lands, and a slot freed by a pending delete
        claimed again, with 1,500-cycle writes
      - Model fixes DELETE_CLAIM and DELETE_HOLD
      - Pass
-     - none yet
+     - ``kn_fs_bench.delete_races.retire_delete``,
+       ``kn_fs_bench.delete_races.dispatch_bucket_write_open``
    * - ``insert_retire_order``
      - Two ``NOT_FOUND`` flows of one bucket with one free slot retire ``insert`` 3 cycles
        apart with up to 400 cycles of read jitter, six times: the earlier retire gets the slot
      - Inserts decided in retire order
      - Pass
-     - none yet
+     - ``kn_fs_bench.insert_retire_order.retire_insert``,
+       ``kn_fs_bench.insert_retire_order.count_inserts``
    * - ``full_set_install``
      - Eight stored flows fill one cache set, retire and free their locks, and a second packet
        of each hits. A ninth stored flow of the set misses and retires ``write``. Its next
@@ -212,76 +225,87 @@ from ``make test-fs`` on the design as it stands.
        and the eight flows read again give seven hits and one miss.
      - Victim choice among unpinned ways, install into a full set
      - Pass
-     - none yet
+     - ``kn_fs_bench.full_set_install.install_issued``,
+       ``kn_fs_bench.full_set_install.count_cache_hits``
    * - ``r5_lock_twins``
      - Two flows with equal hash bits 40:0 (solved from the CRC): the twin waiter never gets
        ``HIT`` with the other flow's line, and the first flow's line is unchanged by it
      - R-5, model fix KEY_COMPARE
      - Pass
-     - none yet
+     - ``kn_fs_bench.r5_lock_twins.dispatch_alias``
    * - ``table_full``
      - A SYN into a full bucket gets ``TABLE_FULL``, its insert retire leaves no entry, and after
        a delete the next SYN is inserted
      - Full bucket on insert
      - Pass
-     - none yet
+     - ``kn_fs_bench.table_full.dispatch_table_full``, ``kn_fs_bench.table_full.count_table_full``
    * - ``fault_retire``
      - Two killed packets leave the state as it was and are punted with their fault codes
      - Thread kill
      - Pass
-     - none yet
+     - ``kn_fs_bench.fault_retire.retire_killed``, ``kn_fs_bench.fault_retire.fault_punt_record``
    * - ``lookup_error``
      - SLVERR on a bucket read and on an entry read gives ``LOOKUP_ERROR``, the retire acts as
        discard, and the next packet looks up again
      - DRAM read error
      - Pass
-     - none yet
+     - ``kn_fs_bench.lookup_error.dram_read_slverr``,
+       ``kn_fs_bench.lookup_error.dispatch_lookup_error``
    * - ``malformed_no_flow``
      - Packets without a key, and the no-flow, drop and punt actions, in two configurations
      - Malformed actions, ``NO_FLOW``
      - Pass
-     - none yet
+     - ``kn_fs_bench.malformed_no_flow.dispatch_no_flow``,
+       ``kn_fs_bench.malformed_no_flow.malformed_drop_record``,
+       ``kn_fs_bench.malformed_no_flow.malformed_punt_record``
    * - ``poison_relearn``
      - A poisoned entry gives ``POISONED``, a write keeps the poison, a relearn clears it
      - Poison
      - Pass
-     - none yet
+     - ``kn_fs_bench.poison_relearn.dispatch_poisoned``,
+       ``kn_fs_bench.poison_relearn.retire_relearn``
    * - ``table_init``
      - Flows are inserted, cached dirty and stored, the block drains, and
        ``cfg_table_init_start`` is pulsed. ``flk_init_busy`` must rise and fall, every bucket
        line must then read zero, the old flows are ``NOT_FOUND`` and a new SYN is inserted.
      - Table initialization
      - Pass
-     - none yet
+     - ``kn_fs_bench.table_init.table_init_busy``
    * - ``counters``
      - Counter events step by step (see below)
      - Counters
      - Pass
-     - none yet
+     - ``kn_fs_bench.counters.count_inserts``, ``kn_fs_bench.counters.count_deletes``,
+       ``kn_fs_bench.counters.count_table_full``, ``kn_fs_bench.counters.count_lookup_error``,
+       ``kn_fs_bench.counters.count_axi_errors``
    * - ``random_few_flows``
      - 1,500 packets over 8 flows, random dispositions, 3% kills, delays up to 300 cycles,
        DRAM jitter and stalls on every channel
      - Flow order under load
      - Pass
-     - none yet
+     - ``kn_fs_bench.random_few_flows.retire_killed``,
+       ``kn_fs_bench.random_few_flows.dram_read_reordered``,
+       ``kn_fs_bench.random_few_flows.dispatch_behind_retire``
    * - ``random_many_flows``
      - 12,000 packets over 6,000 flows, more than the cache holds
      - Cache pressure, 512 packets in flight
      - Pass
-     - none yet
+     - ``kn_fs_bench.random_many_flows.sequence_numbers_all_in_flight``,
+       ``kn_fs_bench.random_many_flows.install_issued``
    * - ``reset_mid_traffic``
      - 3,000 packets over 200 flows with a reset in the middle; the reference restarts from the
        DRAM table and traffic continues
      - Reset under traffic
      - Pass
-     - none yet
+     - ``kn_fs_bench.reset_mid_traffic.reset_with_packets_in_flight``
    * - ``perf_all_miss``
      - 6,000 stored flows, one packet each, every lookup missing at 173 cycles; reports lookups
        per cycle, peak outstanding reads and peak open writes, and requires at least one lookup
        per 7.67 cycles (75 Mpps)
      - Target (b)
      - Pass
-     - none yet
+     - ``kn_fs_bench.perf_all_miss.count_cache_misses``,
+       ``kn_fs_bench.perf_all_miss.dispatch_hit``
    * - ``write_error_poison``
      - A dirty line's eviction gets SLVERR. The slot's poison flag is written, the flow then
        reads ``POISONED`` (also after a ``write``), a flow of the same bucket reads ``HIT`` and
@@ -290,7 +314,9 @@ from ``make test-fs`` on the design as it stands.
        written again until it succeeds, with three write errors counted.
      - DR-11, DRAM write error
      - Pass
-     - none yet
+     - ``kn_fs_bench.write_error_poison.dram_write_slverr``,
+       ``kn_fs_bench.write_error_poison.dispatch_poisoned``,
+       ``kn_fs_bench.write_error_poison.retire_relearn``
    * - ``poison_write_lost_tag``
      - A poison write offered on the write channel for a flow stored only in DRAM writes the
        line with its poison bit and the slot's flag, and a flow of the same bucket keeps a
@@ -299,7 +325,9 @@ from ``make test-fs`` on the design as it stands.
        ``relearn``.
      - Uncorrectable tag error of a dirty line
      - Pass
-     - none yet
+     - ``kn_fs_bench.poison_write_lost_tag.poison_write_taken``,
+       ``kn_fs_bench.poison_write_lost_tag.poison_done``,
+       ``kn_fs_bench.poison_write_lost_tag.dispatch_poisoned``
    * - ``age_reads``
      - Aging reads of a bucket and an entry line equal DRAM, an entry read with SLVERR is
        flagged, and, with the write address channel stalled, a bucket read shows a delete
@@ -316,19 +344,21 @@ from ``make test-fs`` on the design as it stands.
        which each lookup channel was refused.
      - Insert rate at line rate
      - Fail
-     - none yet
+     - ``kn_fs_bench.insert_rate.dispatch_new``, ``kn_fs_bench.insert_rate.count_inserts``
    * - ``insert_rate_fast_writes``
      - As ``insert_rate`` with writes answered after 40 cycles, so that the write buffer does
        not limit the rate
      - Insert rate at line rate
      - Pass
-     - none yet
+     - ``kn_fs_bench.insert_rate_fast_writes.dispatch_new``,
+       ``kn_fs_bench.insert_rate_fast_writes.count_inserts``
    * - ``read_error_seq``
      - A bucket read of a stored flow gets SLVERR. The packet is ``LOOKUP_ERROR`` and exactly
        one read error is logged by ``kn_flk``, with the packet's sequence number.
      - Sequence number in the error log
      - Pass
-     - none yet
+     - ``kn_fs_bench.read_error_seq.flk_log_read_error``,
+       ``kn_fs_bench.read_error_seq.dispatch_lookup_error``
    * - ``age_read_rate``
      - 3,000 all-miss lookups of stored flows that discard, once alone and once with 2,000
        aging reads of buckets offered back to back. Every aging answer must equal the bucket in
@@ -337,7 +367,8 @@ from ``make test-fs`` on the design as it stands.
        alone. Reports aging reads per cycle with and without the lookups.
      - Aging read port, lookup rate
      - Pass
-     - none yet
+     - ``kn_fs_bench.age_read_rate.age_reads_overlap``,
+       ``kn_fs_bench.age_read_rate.age_answer_among_dispatches``
    * - ``cache_hit_rate_working_set``
      - Target (a) traffic shape: 10,000 flows of 20 packets (the first 1,024 with 1 to 20), 1,024
        live at a time, each opening with a SYN, one packet every 3.86 cycles in shuffled rounds
@@ -345,14 +376,16 @@ from ``make test-fs`` on the design as it stands.
        the hit rate from ``CACHE_HITS`` and ``CACHE_MISSES`` after it must be at least 0.95.
      - Target (a) hit rate, lines stay in the cache
      - Pass
-     - none yet
+     - ``kn_fs_bench.cache_hit_rate_working_set.count_cache_hits``,
+       ``kn_fs_bench.cache_hit_rate_working_set.dispatch_new``
    * - ``cache_rate_new_5``
      - 12,000 packets at line rate over 256 live flows, 5% of them SYNs of new flows, 40 cycles
        of DRAM latency. Reports commands accepted per cycle and the issue slots that a SYN miss
        costs, and requires that no offered command is refused because of an install.
      - Install rate
      - Pass
-     - none yet
+     - ``kn_fs_bench.cache_rate_new_5.install_issued``,
+       ``kn_fs_bench.cache_rate_new_5.dispatch_new``
    * - ``cache_rate_new_100``
      - As ``cache_rate_new_5`` with every packet a SYN of a new flow
      - Install rate under misses
@@ -364,7 +397,9 @@ from ``make test-fs`` on the design as it stands.
        ``relearn`` clears it, and one ``ECC_UNCORRECTED`` is counted
      - Double-bit error on a dirty line
      - Pass
-     - none yet
+     - ``kn_fs_bench.cache_tag_error_dirty.fsc_log_uncorrected``,
+       ``kn_fs_bench.cache_tag_error_dirty.dispatch_poisoned``,
+       ``kn_fs_bench.cache_tag_error_dirty.retire_relearn``
    * - ``cache_tag_error_three_sets``
      - In each of ten rounds, three flows in three new sets are written dirty and two bits of
        each one's tag word are flipped. Two lookups are sent back to back and a scrub read of
@@ -374,7 +409,9 @@ from ``make test-fs`` on the design as it stands.
        match the reference, and three ``ECC_UNCORRECTED`` are counted in each round.
      - Double-bit errors on dirty lines of several sets, none dropped
      - Pass
-     - none yet
+     - ``kn_fs_bench.cache_tag_error_three_sets.fsc_log_uncorrected``,
+       ``kn_fs_bench.cache_tag_error_three_sets.scrub_read_taken``,
+       ``kn_fs_bench.cache_tag_error_three_sets.dispatch_poisoned``
    * - ``cache_scrub_corrects``
      - One flipped bit in each of the data, stamp, class and tag rows of a cached line, then
        scrub reads of its set while other flows run. Four corrected rows must be counted, none
@@ -382,14 +419,17 @@ from ``make test-fs`` on the design as it stands.
        rewritten.
      - Scrub, rewrite of corrected rows
      - Pass
-     - none yet
+     - ``kn_fs_bench.cache_scrub_corrects.scrub_read_taken``,
+       ``kn_fs_bench.cache_scrub_corrects.fsc_log_corrected``
    * - ``cache_scrub_poisons``
      - Two flipped check bits in a data word of a cached line, found by a scrub read. One
        uncorrectable row is counted, the next packet sees ``POISONED`` and a ``relearn``
        clears it.
      - Scrub of an uncorrectable row
      - Pass
-     - none yet
+     - ``kn_fs_bench.cache_scrub_poisons.scrub_read_taken``,
+       ``kn_fs_bench.cache_scrub_poisons.fsc_log_uncorrected``,
+       ``kn_fs_bench.cache_scrub_poisons.dispatch_poisoned``
    * - ``cache_entry_index_seq``
      - 16 flows in DRAM and 8 new ones (6 opened by a SYN, 2 by an ``insert`` retire), three
        packets each back to back, so that the later packets are handed the line by retire
@@ -401,7 +441,9 @@ from ``make test-fs`` on the design as it stands.
        packet of each flow must send a miss request with its own sequence number and context.
      - Entry index with answers, sequence number with misses
      - Pass
-     - none yet
+     - ``kn_fs_bench.cache_entry_index_seq.dispatch_hit``,
+       ``kn_fs_bench.cache_entry_index_seq.dispatch_new``,
+       ``kn_fs_bench.cache_entry_index_seq.dispatch_behind_retire``
    * - ``cache_log_seq``
      - Single-bit errors in the data, class and tag rows of a cached line, each read by a
        packet's lookup, must be logged with that packet's sequence number and the line index
@@ -410,7 +452,8 @@ from ``make test-fs`` on the design as it stands.
        row rewritten.
      - Log entries of every cache array, rewrite of stamp rows
      - Pass
-     - none yet
+     - ``kn_fs_bench.cache_log_seq.fsc_log_corrected``,
+       ``kn_fs_bench.cache_log_seq.scrub_read_taken``
    * - ``cache_reply_marker``
      - A flow whose DRAM line has the reply marker set is run with ``discard`` packets. Bank
        word 26 must show the marker for an answer from the fill, from the cache array, after
@@ -419,7 +462,7 @@ from ``make test-fs`` on the design as it stands.
        the poison write, with bytes 41 to 43 zero.
      - Reply marker through fill, install, hit, eviction and poison write
      - Pass
-     - none yet
+     - ``kn_fs_bench.cache_reply_marker.dispatch_hit_reply_marker``
    * - ``cache_scrub_rows``
      - A set with all eight ways cached, then single-bit errors in the data row of way 0 and
        the tag word of way 1 (read by one scrub read), in the stamp and class rows of way 3, in
@@ -430,27 +473,29 @@ from ``make test-fs`` on the design as it stands.
        back empty.
      - Scrub of empty ways' tag words, one log event per row, line and tag events in one cycle
      - Pass
-     - none yet
+     - ``kn_fs_bench.cache_scrub_rows.scrub_read_taken``,
+       ``kn_fs_bench.cache_scrub_rows.fsc_log_corrected``,
+       ``kn_fs_bench.cache_scrub_rows.fsc_log_uncorrected``
    * - ``age_expire``
      - A flow on chip, last seen at stamp s with a timeout of 40 in its class, is checked at
        s + 40 and must be kept, then at s + 41 and must expire. Its next packet must see
        ``NOT_FOUND`` and a SYN after that ``NEW``, and DRAM must match the reference.
      - Age check expiry and delete
      - Pass
-     - none yet
+     - ``kn_fs_bench.age_expire.age_kept``, ``kn_fs_bench.age_expire.age_expired``
    * - ``age_keep``
      - A flow on chip is checked within its timeout and with a zero timeout at its own stamp.
        Both must be kept, and the next packet must see ``HIT`` with the stamp, class and
        state of its last retire.
      - Kept check writes nothing
      - Pass
-     - none yet
+     - ``kn_fs_bench.age_keep.age_kept``
    * - ``age_skip_locked``
      - A check of a flow whose packet runs with its lock must be ``SKIPPED`` and leave the
        flow, and the packet retires as usual
      - Lock held
      - Pass
-     - none yet
+     - ``kn_fs_bench.age_skip_locked.age_skipped``
    * - ``age_waiter``
      - A check of a flow only in DRAM is taken, and a packet of the flow follows at once and
        must be dispatched after the check's outcome. The variants are a kept check (the
@@ -458,21 +503,23 @@ from ``make test-fs`` on the design as it stands.
        which must be inserted as ``NEW`` (review case R-4).
      - Packet behind an age check
      - Pass
-     - none yet
+     - ``kn_fs_bench.age_waiter.age_kept``, ``kn_fs_bench.age_waiter.age_expired``,
+       ``kn_fs_bench.age_waiter.dispatch_new``
    * - ``age_dram_only``
      - A flow only in DRAM is checked within and then past its timeout and must be kept and
        then expire, and its next packet sees ``NOT_FOUND``. A key that was never inserted
        must give ``GONE``.
      - Age check through the miss path, unknown key
      - Pass
-     - none yet
+     - ``kn_fs_bench.age_dram_only.age_kept``, ``kn_fs_bench.age_dram_only.age_expired``,
+       ``kn_fs_bench.age_dram_only.age_gone``
    * - ``age_lock_twin``
      - A check of a key that shares the lock hash of a stored flow, once with that flow on
        chip and once with it only in DRAM, must give ``GONE``, and the stored flow's next
        packet must still see ``HIT``
      - ``ALIAS`` answer, no delete
      - Pass
-     - none yet
+     - ``kn_fs_bench.age_lock_twin.age_gone``
    * - ``age_discard_evicted``
      - A flow in a class with a timeout of 40 gets four packets that retire ``discard``, each
        followed by packets of twelve flows of its cache set so that its line is evicted. A
@@ -480,7 +527,8 @@ from ``make test-fs`` on the design as it stands.
        it, although its first stamp is 40 older.
      - Stamp of a discard-only flow survives eviction
      - Pass
-     - none yet
+     - ``kn_fs_bench.age_discard_evicted.retire_discard``,
+       ``kn_fs_bench.age_discard_evicted.age_kept``, ``kn_fs_bench.age_discard_evicted.age_expired``
    * - ``age_in_traffic``
      - Sixteen checks of flows only in DRAM, half of them in a class with a timeout of 40,
        are offered one after another while 600 packets of 20 other flows run. Each check must
@@ -488,7 +536,7 @@ from ``make test-fs`` on the design as it stands.
        answered while packets are still being dispatched.
      - Age checks in the gaps of traffic
      - Pass
-     - none yet
+     - ``kn_fs_bench.age_in_traffic.age_check_among_dispatches``
    * - ``age_newer_stamp``
      - A flow's discard packet retires, and a check whose current stamp is one older than the
        packet's must keep the flow, with the line on chip and again after twelve flows of its
@@ -497,7 +545,7 @@ from ``make test-fs`` on the design as it stands.
      - Flow stamp newer than the check's current stamp (the system case
        ``age_discard_evicted``, whose check waited while the flow's packet arrived)
      - Pass
-     - none yet
+     - ``kn_fs_bench.age_newer_stamp.age_kept``, ``kn_fs_bench.age_newer_stamp.age_expired``
    * - ``partner_pair_empty``
      - A connection's original packet retires ``write`` with a source translation in its first
        result word and a ``pair``. The reply entry must be inserted with the pair's line,
@@ -512,39 +560,42 @@ from ``make test-fs`` on the design as it stands.
        words.
      - Pair replacing a reply entry
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_pair_replace.retire_pair``,
+       ``kn_fs_bench.partner_pair_replace.dispatch_hit_reply_marker``
    * - ``partner_pair_full``
      - A ``pair`` whose partner key's bucket holds eight other flows must fail, be counted once
        in ``PAIR_FAILED`` and logged with the packet's sequence number and the bucket index,
        and a reply must see ``NOT_FOUND``.
      - Pair into a full bucket
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_pair_full.pair_failed_logged``
    * - ``partner_pair_original``
      - A ``pair`` whose partner key is an original-direction entry must fail and leave that
        entry's state and marker.
      - Pair onto an original entry
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_pair_original.pair_failed_logged``
    * - ``partner_unpair``
      - An ``unpair`` of a reply entry from an original flow must delete it, and an ``unpair`` of
        an entry whose marker equals the retiring flow's must keep it, with no failure
        counted.
      - Unpair by marker
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_unpair.retire_unpair``
    * - ``partner_after_record``
      - For four connections, a reply is sent in the cycle after the pairing packet's reorder
        record. It must queue behind the partner command and see ``HIT`` with the pair's line.
      - Partner command ahead of a later reply (review case T-10)
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_after_record.retire_pair``,
+       ``kn_fs_bench.partner_after_record.dispatch_hit_reply_marker``
    * - ``partner_relearn_pair``
      - A poisoned original flow retires ``relearn`` with a ``pair`` over a poisoned reply
        entry. The reply and the original must then see ``HIT``.
      - Relearn carrying a pair (review case T-9)
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_relearn_pair.retire_relearn``,
+       ``kn_fs_bench.partner_relearn_pair.retire_pair``
    * - ``t9_pair_poisoned``
      - A ``pair`` onto a poisoned entry of its partner key, four times: a reply entry only in
        DRAM and an entry without the reply marker only in DRAM, each after an O ``write``, a
@@ -555,7 +606,9 @@ from ``make test-fs`` on the design as it stands.
      - ``pair`` onto a ``POISONED`` partner lookup, whatever marker the lost line held
        (review case T-9)
      - Pass
-     - none yet
+     - ``kn_fs_bench.t9_pair_poisoned.retire_pair``,
+       ``kn_fs_bench.t9_pair_poisoned.dispatch_poisoned``,
+       ``kn_fs_bench.t9_pair_poisoned.dispatch_hit_reply_marker``
    * - ``partner_reissue_kill``
      - A packet with a ``pair`` that is reissued after a parity error must make one command,
        at its second retire. A killed packet whose retire bus still carries the ``done`` bits
@@ -563,7 +616,9 @@ from ``make test-fs`` on the design as it stands.
        bucket index zero.
      - Reissued, killed and result-less packets
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_reissue_kill.reissue_offered``,
+       ``kn_fs_bench.partner_reissue_kill.retire_killed``,
+       ``kn_fs_bench.partner_reissue_kill.pair_failed_logged``
    * - ``partner_lock_table_full``
      - 300 packets of distinct flows with long run times, each retiring with a ``pair`` or an
        ``unpair``, fill all 256 lock entries. The block must drain with every context and
@@ -571,7 +626,7 @@ from ``make test-fs`` on the design as it stands.
        reference.
      - Lock table full with partner commands in flight
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_lock_table_full.free_locks_zero``
    * - ``t8_reply_marker``
      - A flow only in DRAM has the reply marker set in its entry line. Its packets fill it,
        write it and read it from the cache, eight flows of its set push it out to DRAM twice,
@@ -579,20 +634,20 @@ from ``make test-fs`` on the design as it stands.
        the evicted entry line must keep it, and DRAM must match the reference.
      - T-8 (cache, retire line, eviction)
      - Pass
-     - none yet
+     - ``kn_fs_bench.t8_reply_marker.dispatch_hit_reply_marker``
    * - ``t8_reply_marker_pinned``
      - Eight flows hold every way of a set. A reply entry of that set misses, runs from the
        fill, retires ``write`` through the write buffer and hands its line to a waiter. The
        holders then retire and the block drains.
      - T-8 (fetch queue, write-through)
      - Pass
-     - none yet
+     - ``kn_fs_bench.t8_reply_marker_pinned.dispatch_hit_reply_marker``
    * - ``partner_pair_own_full``
      - A SYN with a ``pair`` fills the last free slot of the only bucket, so its ``pair`` must
        fail on the full bucket, and a reply must see ``NOT_FOUND``.
      - Pair into the bucket its own packet filled
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_pair_own_full.pair_failed_logged``
    * - ``partner_pair_race_full``
      - Three SYNs of the only bucket, each with a ``pair``, fill it beside three stored flows,
        so exactly one ``pair`` fails. The SYNs are auto-inserted or inserted at retire, and the
@@ -601,21 +656,23 @@ from ``make test-fs`` on the design as it stands.
        their SYN has left the block and may see ``NOT_FOUND`` or the pair line.
      - Pairs racing into one bucket, replies before the record
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_pair_race_full.pair_failed_logged``
    * - ``insert_full_bucket``
      - With auto-insert off, a ``NOT_FOUND`` packet retires ``insert`` into a bucket that eight
        stored flows fill, with a waiter behind it. The packet, its waiter and a later packet
        must see ``NOT_FOUND``, and DRAM must hold no entry of the key.
      - Insert retire into a full bucket
      - Pass
-     - none yet
+     - ``kn_fs_bench.insert_full_bucket.retire_insert``,
+       ``kn_fs_bench.insert_full_bucket.dispatch_not_found``
    * - ``insert_recent_full_bucket``
      - Ten SYNs fill one bucket one at a time (eight ``NEW``, two ``TABLE_FULL``), then every
        flow sends single packets, so each lookup meets slot words that were written just
        before. The stored flows must hit and the others must be ``NOT_FOUND``.
      - Full bucket with recent inserts
      - Pass
-     - none yet
+     - ``kn_fs_bench.insert_recent_full_bucket.dispatch_table_full``,
+       ``kn_fs_bench.insert_recent_full_bucket.dispatch_not_found``
    * - ``insert_existing_entry``
      - A packet of a key that DRAM does not hold is dispatched ``NOT_FOUND`` and retires
        ``insert`` 600 cycles later, and the bench stores the key in DRAM meanwhile, as
@@ -626,7 +683,8 @@ from ``make test-fs`` on the design as it stands.
        the key must keep the entry it was stored in, and no bucket may hold two entries of it.
      - D-1
      - Pass
-     - none yet
+     - ``kn_fs_bench.insert_existing_entry.retire_insert``,
+       ``kn_fs_bench.insert_existing_entry.dispatch_hit``
    * - ``insert_dram_only``
      - A stored flow is written on chip and pushed out to DRAM, then a packet retires
        ``insert``, which must act as ``write`` on its entry. A second run retires ``insert``
@@ -634,7 +692,8 @@ from ``make test-fs`` on the design as it stands.
        must hit with the expected state and the key must keep its entry.
      - D-1
      - Pass
-     - none yet
+     - ``kn_fs_bench.insert_dram_only.retire_insert``,
+       ``kn_fs_bench.insert_dram_only.dispatch_lookup_error``
    * - ``relearn_many_poisoned``
      - 64 stored flows of distinct cache sets are poisoned and have the poison flag in their
        slot. Each reads ``POISONED`` and retires ``relearn`` while its line is on chip. Rounds
@@ -644,7 +703,8 @@ from ``make test-fs`` on the design as it stands.
        state.
      - D-2
      - Pass
-     - none yet
+     - ``kn_fs_bench.relearn_many_poisoned.retire_relearn``,
+       ``kn_fs_bench.relearn_many_poisoned.dispatch_poisoned``
    * - ``write_errors_free_entries``
      - 1,200 SYNs of new flows in buckets of their own are offered at the line rate, with the
        entry line of 60 inserts and the slot word of 20 more answered SLVERR or DECERR once.
@@ -658,7 +718,9 @@ from ``make test-fs`` on the design as it stands.
        200 flows offered at the line rate must be dispatched at one per 3.94 cycles or better.
      - D-3, DR-11
      - Pass
-     - none yet
+     - ``kn_fs_bench.write_errors_free_entries.dram_write_slverr``,
+       ``kn_fs_bench.write_errors_free_entries.dram_write_decerr``,
+       ``kn_fs_bench.write_errors_free_entries.count_axi_errors``
 
 The reference builds the partner key in its own code (the canonical order of the interface
 specification, hashed by the bench's CRC) from the ``done`` bits, the first result word and
@@ -735,7 +797,8 @@ results are from ``make test-fs``.
        took first.
      - T-10, variants ``no_partner_early`` of both models
      - Pass
-     - none yet
+     - ``kn_fs_bench.t10_reply_same_cycle.retire_pair``,
+       ``kn_fs_bench.t10_reply_same_cycle.dispatch_hit_reply_marker``
    * - ``t6_context_reuse``
      - O and a holder flow's owner run until released, and 254 waiters of the holder take the
        other contexts. A SYN of another flow waits 2,000 cycles for a context, then O retires
@@ -745,7 +808,7 @@ results are from ``make test-fs``.
        reference gives. DRAM matches the reference.
      - T-6, variant ``no_partner_context``
      - Pass
-     - none yet
+     - ``kn_fs_bench.t6_context_reuse.retire_pair``, ``kn_fs_bench.t6_context_reuse.dispatch_new``
    * - ``t2_partner_lock_twin``
      - R's key is a lock twin of O's key (equal hash bits 40:0, solved from the CRC), and a
        second O packet waits behind O. O's first result word rewrites both addresses and
@@ -758,7 +821,8 @@ results are from ``make test-fs``.
        the lock is on chip, and R must see the pair line.
      - T-2, T-5, variants ``no_one_lock`` and ``no_key_compare``
      - Pass. After the ``write`` the ``pair`` failed on ``ALIAS``.
-     - none yet
+     - ``kn_fs_bench.t2_partner_lock_twin.pair_failed_logged``,
+       ``kn_fs_bench.t2_partner_lock_twin.dispatch_alias``
    * - ``partner_meets_reply_traffic``
      - Thirty R packets, one every 25 cycles, each retiring ``write``, while O retires
        ``write`` with a ``pair`` onto R's stale reply entry. O is sent with the fourth R
@@ -770,7 +834,8 @@ results are from ``make test-fs``.
      - T-3, T-4, variant ``no_partner_lock``
      - Pass. Twenty R packets arrived before O's record and all ran ahead of the ``pair``,
        and the first R packet after the record saw the pair line.
-     - none yet
+     - ``kn_fs_bench.partner_meets_reply_traffic.retire_pair``,
+       ``kn_fs_bench.partner_meets_reply_traffic.dispatch_hit_reply_marker``
    * - ``partner_meets_eviction``
      - R's reply line is written dirty and pushed out of the cache by twelve dirty lines of its
        set, with DRAM writes answered after 3,000 cycles. O retires with a ``pair`` while the
@@ -779,7 +844,8 @@ results are from ``make test-fs``.
        marker.
      - T-8, hazard rule 3 for partner commands
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_meets_eviction.retire_pair``,
+       ``kn_fs_bench.partner_meets_eviction.dispatch_hit_reply_marker``
    * - ``partner_age_check``
      - R's stale reply entry is only in DRAM, so the ``pair``'s lookup holds R's lock for two
        reads of 173 cycles. An age check of R is offered in the cycle after O's record. After
@@ -789,7 +855,7 @@ results are from ``make test-fs``.
        next packet is ``NOT_FOUND``.
      - Age checks and partner commands
      - Pass
-     - none yet
+     - ``kn_fs_bench.partner_age_check.age_skipped``, ``kn_fs_bench.partner_age_check.age_expired``
    * - ``partner_random``
      - Sixteen translated connections, 600 packets a few cycles apart, three in four of them
        replies, with run times of 20 to 200 cycles, on three seeds. Originals retire
@@ -801,7 +867,8 @@ results are from ``make test-fs``.
      - T-3, T-4, T-10 under load
      - Pass. On the three seeds 862 replies went ahead of a pending command and 11 behind it,
        and 27 of 375 commands failed.
-     - none yet
+     - ``kn_fs_bench.partner_random.retire_pair``, ``kn_fs_bench.partner_random.retire_unpair``,
+       ``kn_fs_bench.partner_random.pair_failed_logged``
 
 The protocol models' variants ``no_marker_check`` and the ``pair`` onto an original-direction
 entry are covered by ``partner_pair_original`` and ``partner_unpair``.

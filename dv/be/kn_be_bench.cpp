@@ -170,6 +170,8 @@ class BackEndBench {
   }
 
   void assert_reset() {
+    if (monitors_[kMac].in_frame || monitors_[kHost].in_frame) kn_cover("reset_in_output_frame");
+    if (complete_prefix_ < outputs_.size()) kn_cover("reset_with_outputs_pending");
     top_->rst_n = 0;
     top_->cfg_rx_enable = 0;
     top_->s_mac_tvalid = 0;
@@ -236,6 +238,9 @@ class BackEndBench {
   void sample() {
     if (!top_->rst_n) return;
     for (unsigned bit = 0; bit < 32; bit++) counts_[bit] += (top_->cnt_event >> bit) & 1;
+    if ((top_->cnt_event >> kCntOutDrops) & 1) kn_cover("out_drop_counted");
+    if ((top_->cnt_event >> kCntTxAborted) & 1) kn_cover("tx_aborted_counted");
+    if ((top_->cnt_event >> kCntPuntFrames) & 1) kn_cover("punt_frame_counted");
     if (top_->tx_ev_valid) check_abort_event();
 
     // Cell writes give each frame's chain
@@ -508,6 +513,7 @@ class BackEndBench {
       check(same, "stream holds its beat", name);
     }
     monitor.stalled = valid && !ready;
+    if (monitor.stalled) kn_cover("stream_stalled");
     if (monitor.stalled) {
       for (unsigned i = 0; i < 16; i++) monitor.data[i] = data[i];
       monitor.keep = keep;
@@ -517,6 +523,7 @@ class BackEndBench {
     if (!valid || !ready) return;
 
     // Beat taken
+    if (!monitor.in_frame && monitor.frames && monitor.last_beat + 1 == cycle_) kn_cover("frame_back_to_back");
     if (!monitor.in_frame) start_output(stream, user);
     if (stream == kMac && measuring_ && measure_first_ == 0) measure_first_ = cycle_;
     monitor.in_frame = true;
@@ -617,6 +624,9 @@ class BackEndBench {
     std::snprintf(text, sizeof text, "packet %u tuser 0x%016" PRIx64 " reason %u expected %u", output.packet, user, reason,
                   output.expected.reason);
     check(monitor.tuser_steady && !error && (user >> 16) == packet.timestamp, "tuser", text);
+    if (same && packet.results == 2 && packet.outputs_left == 0) kn_cover("second_output_of_pair");
+    if (same && stream == kHost && packet.punt_reason) kn_cover("hardware_punt_out");
+    if (same && monitor.frame.size() >= 9000) kn_cover("jumbo_output");
     if (stream == kMac) check((user & 0xf) == 0 && reason == 0, "MAC tuser port and reason", text);
     else check(reason == output.expected.reason, "punt reason", text);
 
@@ -937,6 +947,7 @@ class BackEndBench {
         start = end;
       }
       const bool right = expect_good ? !bad : bad;
+      if (right) kn_cover(expect_good ? "tshark_good_checksums" : "tshark_planted_error");
       if (!right) {
         wrong++;
         if (first_wrong.empty()) first_wrong = text;
@@ -1054,18 +1065,40 @@ int main(int argc, char** argv) {
     if (arg.rfind("--cases=", 0) == 0) cases = arg.substr(8);
   }
   BackEndBench bench(context.get(), out_dir);
+  KN_COVER_DECLARE("kn_be_bench", {
+      {"directed_edits", "second_output_of_pair", "hardware_punt_out"},
+      {"random_no_backpressure", "second_output_of_pair", "hardware_punt_out", "jumbo_output", "out_drop_counted"},
+      {"random_backpressure", "stream_stalled", "second_output_of_pair", "out_drop_counted"},
+      {"line_rate_64", "frame_back_to_back"},
+      {"line_rate_1518", "frame_back_to_back"},
+      {"line_rate_9000", "frame_back_to_back"},
+      {"any", "out_drop_counted", "tx_aborted_counted", "punt_frame_counted"},
+      {"tshark_checksums", "tshark_good_checksums", "tshark_planted_error"},
+      {"reset_in_traffic", "reset_in_output_frame", "reset_with_outputs_pending"},
+  });
 
   bench.power_on();
+  kn_cover_case("directed_edits");
   bench.directed_cases(cases);
+  kn_cover_case("random_no_backpressure");
   bench.random_traffic("random_no_backpressure", 3000, 0, 0, 8);
+  kn_cover_case("random_backpressure");
   bench.random_traffic("random_backpressure", 3000, 1, 1, 64);
+  kn_cover_case("long_stalls");
   bench.random_traffic("long_stalls", 2000, 2, 2, 200);
+  kn_cover_case("buffer_errors");
   bench.buffer_errors();
+  kn_cover_case("line_rate_64");
   bench.line_rate("line_rate_64", 60, 450);
+  kn_cover_case("line_rate_1518");
   bench.line_rate("line_rate_1518", 1514, 100);
+  kn_cover_case("line_rate_9000");
   bench.line_rate("line_rate_9000", 9000, 20);
+  kn_cover_case("counters");
   bench.check_counters();
+  kn_cover_case("tshark_checksums");
   bench.run_tshark();
+  kn_cover_case("reset_in_traffic");
   bench.reset_in_traffic();
 
   bench.failure_summary();

@@ -1,6 +1,7 @@
 // Coverage data of a testbench run
 #pragma once
 
+#include "kn_cover.h"
 #include "verilated.h"
 
 #if VM_COVERAGE
@@ -29,11 +30,26 @@ inline void kn_coverage_write(VerilatedContext *context) {
   const std::string base = std::string(program).substr(std::string(program).rfind('/') + 1);
   const std::string name = std::string(folder) + "/" + base + "-" + std::to_string(getpid()) + "-" +
                            std::to_string(written++) + ".dat";
-  context->coveragep()->write(name);
+
+  // Add the bench's own cover points beside the model's, then zero them once written. Keep each
+  // count across its insert, because Verilator zeroes a counter when it takes it.
+  VerilatedCovContext *coverage = context->coveragep();
+  KnCover &cover = KnCover::get();
+  const std::string page = "v_user/" + cover.bench();
+  for (auto &entry : cover.points()) {
+    const uint32_t count = entry.second.count;
+    coverage->_inserti(&entry.second.count);
+    coverage->_insertf(entry.second.file.c_str(), entry.second.line);
+    coverage->_insertp("page", page.c_str(), "comment", entry.first.c_str(), "hier",
+                       cover.bench().c_str());
+    entry.second.count = count;
+  }
+  coverage->write(name);
 
   // Forget the written points, because a bench that builds its next model in the same context
   // would otherwise write this model's counters again after it is deleted
   context->coveragep()->clear();
+  for (auto &entry : cover.points()) entry.second.count = 0;
 #else
   (void)context;
 #endif

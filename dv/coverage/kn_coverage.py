@@ -20,6 +20,9 @@ NO_POINTS = "(no points)"
 ARM_COMMENTS = ("case", "elsif", "if", "else")
 NO_POINT = "none yet"
 
+# Sources of the model's own points. A user point of any other file is a testbench cover point.
+HDL_SUFFIXES = (".v", ".sv", ".vh", ".svh")
+
 
 def fail_now(message):
     print(f"coverage: FAIL, {message}")
@@ -182,8 +185,17 @@ def main():
     command = ["verilator_coverage", "--write", merged] + runs
     if subprocess.run(command).returncode != 0:
         fail_now("verilator_coverage could not merge the data")
+    # Annotate the HDL points only, because a testbench point names a C++ source by the path
+    # that its compiler saw, which need not be readable from here
+    hdl_only = os.path.join(args.out, "merged_hdl.dat")
+    with open(merged, errors="replace") as source, open(hdl_only, "w") as target:
+        for line in source:
+            match = re.search(r"\001f\002([^\001']*)", line)
+            if match and not match.group(1).endswith(HDL_SUFFIXES):
+                continue
+            target.write(line)
     annotate = os.path.join(args.out, "annotate")
-    command = ["verilator_coverage", "--annotate", annotate, "--annotate-points", merged]
+    command = ["verilator_coverage", "--annotate", annotate, "--annotate-points", hdl_only]
     if subprocess.run(command, stdout=subprocess.DEVNULL).returncode != 0:
         fail_now("verilator_coverage could not annotate the sources")
     print(f"coverage: annotated sources in {annotate}")
@@ -192,6 +204,7 @@ def main():
     rtl_points = {}
     cover_points = collections.Counter()
     cover_units = {}
+    bench_points = set()
     for point in read_points(merged):
         kind = point.get("t", "")
         if kind == "user":
@@ -199,6 +212,8 @@ def main():
             name = f"{module}.{point.get('o', '')}"
             cover_points[name] += point["count"]
             cover_units[name] = module
+            if not point.get("f", "").endswith(HDL_SUFFIXES):
+                bench_points.add(name)
             continue
         if kind not in RTL_TYPES:
             continue
@@ -295,8 +310,13 @@ def main():
     report.append(f"{'Unit':<10} {'Files':>5} {'Lines':>16} {'Branches':>16} {'Cover points':>13}  Verdict")
     rows = sorted(per_unit.items()) + [("total", total)]
     unit_points = collections.defaultdict(lambda: [0, 0])
+    bench_figures = collections.defaultdict(lambda: [0, 0])
     for name, count in cover_points.items():
         module = cover_units[name]
+        if name in bench_points:
+            bench_figures[module][1] += 1
+            bench_figures[module][0] += 1 if count else 0
+            continue
         stem = module.split("_")
         unit = stem[1] if len(stem) > 2 and stem[0] == "kn" and stem[-1] == "chk" else module
         unit_points[unit][1] += 1
@@ -332,6 +352,15 @@ def main():
                       f"{figures['line'][0]:>6}/{figures['line'][1]:<6}{line:5.1f}% "
                       f"{figures['branch'][0]:>6}/{figures['branch'][1]:<6}{branch:5.1f}% "
                       f"{hit:>6}/{count:<6}  {verdict}")
+
+    # Count the testbench cover points of each bench
+    report.append("")
+    report.append(f"{'Testbench':<16} {'Cover points':>13}")
+    for module, (hit, count) in sorted(bench_figures.items()):
+        report.append(f"{module:<16} {hit:>6}/{count:<6}")
+    hit = sum(figures[0] for figures in bench_figures.values())
+    count = sum(figures[1] for figures in bench_figures.values())
+    report.append(f"{'total':<16} {hit:>6}/{count:<6}")
 
     # Judge the cover points named by the test plans
     plan_lines = []

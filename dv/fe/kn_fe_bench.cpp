@@ -118,6 +118,9 @@ void Bench::clear_state() {
 }
 
 void Bench::reset(unsigned cycles) {
+  if (mac_.active && mac_.beat > 0) kn_cover("reset_in_mac_frame");
+  if (host_.active && host_.beat > 0) kn_cover("reset_in_injected_frame");
+  if (!expected_.empty()) kn_cover("reset_with_packets_waiting");
   clear_state();
   rx_enable = false;
   top_->rst_n = 0;
@@ -390,6 +393,7 @@ void Bench::sample() {
       read_issue_.pop_front();
     } else {
       read_stalls_++;
+      kn_cover("transmit_read_stall");
     }
   }
 
@@ -446,6 +450,7 @@ void Bench::frame_done(Source &source, const FrameSpec &frame) {
     if (!strict_capacity) error("frame " + frame.name + " meets a full buffer outside a capacity test");
     drop = kCntDropNoCell;
   }
+  cover_frame_end(source, frame, drop);
   if (drop >= 0) {
     expected_counters_[drop]++;
     return;
@@ -563,11 +568,75 @@ void Bench::compare_output(const std::shared_ptr<Packet> &packet, bool reissued,
   std::array<uint8_t, kKeyBytes> key{};
   for (unsigned i = 0; i < kFieldWords; i++) words[i] = top_->fex_dsp_fields[i];
   for (unsigned i = 0; i < kKeyBytes; i++) key[i] = uint8_t(top_->fex_dsp_key[i / 4] >> (8 * (i % 4)));
+  if (!reissued) cover_output(*packet, expect);
   const auto mismatches = compare_parse(expect, words, key, top_->fex_dsp_hash);
   for (const auto &mismatch : mismatches) {
     error(name + ": " + mismatch.name + " expected " + hex(mismatch.expected) + " seen " + hex(mismatch.seen) +
           " (code " + malformed_name(expect.code) + ")");
   }
+}
+
+void Bench::cover_frame_end(const Source &source, const FrameSpec &frame, int drop) {
+  const size_t length = frame.data.size();
+  if (drop == kCntDropMacError) kn_cover("drop_mac_error");
+  if (drop == kCntDropRunt) kn_cover("drop_runt");
+  if (drop == kCntDropOversize) kn_cover("drop_oversize");
+  if (drop == kCntDropDisabled) kn_cover("drop_disabled");
+  if (drop < 0 && length == min_frame) kn_cover("taken_at_min_frame");
+  if (drop < 0 && length == max_frame) kn_cover("taken_at_max_frame");
+  if (source.enable_at_first != rx_enable) kn_cover("enable_changed_in_frame");
+
+  // Aging time moved by a dropped frame or moved back
+  const uint32_t age = uint32_t((frame.timestamp & 0xFFFFFFFFFFFFull) >> 20);
+  if (drop >= 0 && age != last_age_) kn_cover("age_from_dropped_frame");
+  if (age < last_age_) kn_cover("age_moves_back");
+  last_age_ = age;
+}
+
+void Bench::cover_output(const Packet &packet, const ParseResult &expect) {
+  const auto &data = packet.frame.data;
+  const unsigned code = expect.code;
+  const bool malformed = code != kMalNone;
+  const unsigned action = malformed ? parse.action(code) : kActionFlow;
+
+  // Header chain and checks
+  if (!malformed && expect.vlan_tags == 2) kn_cover("clean_two_tags");
+  if (!malformed && expect.l4_checksum_checked) kn_cover("clean_l4_checked");
+  if (code == kMalIpv4Csum) kn_cover("ipv4_checksum_bad");
+  if (code == kMalL4Csum) kn_cover("l4_checksum_bad");
+  if (code == kMalBeyondWindow) kn_cover("beyond_window");
+  if (code >= kMalTcpTrunc && code <= kMalIcmpTrunc) kn_cover("l4_header_malformed");
+  if (malformed && action == kActionNoFlow) kn_cover("no_flow_action");
+  if (malformed && action == kActionPunt) kn_cover("punt_action");
+  if (malformed && action == kActionDrop) kn_cover("drop_action");
+  if (malformed && data.size() < 60) kn_cover("short_frame_malformed");
+  if (packet.host) kn_cover("injected_out");
+  if (packet.host && malformed) kn_cover("injected_malformed");
+  if (data.size() >= 9000) kn_cover("jumbo_out");
+
+  // L3 end inside the frame, and the IPv6 chain
+  const size_t l3 = 14 + 4 * size_t(expect.vlan_tags);
+  if (data.size() >= l3 + 40) {
+    const unsigned ethertype = unsigned(data[l3 - 2]) << 8 | data[l3 - 1];
+    size_t end = 0;
+    if (ethertype == 0x0800) end = l3 + (unsigned(data[l3 + 2]) << 8 | data[l3 + 3]);
+    if (ethertype == 0x86DD) end = l3 + 40 + (unsigned(data[l3 + 4]) << 8 | data[l3 + 5]);
+    if (end > l3 && end < data.size() && expect.l4_checksum_checked) kn_cover("l4_checked_before_trailer");
+    if (ethertype == 0x86DD && data[l3 + 6] == 43 && expect.l4_checksum_checked) kn_cover("ipv6_routing_l4_checked");
+    if (ethertype == 0x86DD && data[l3 + 6] == 44 && !malformed && expect.key_type == kKeyNone) {
+      kn_cover("ipv6_later_fragment");
+    }
+  }
+
+  // Same flow back to back, and the output spacing
+  if (expect.key_type != kKeyNone && expect.key == last_out_key_ && data.size() != last_out_length_) {
+    kn_cover("same_flow_back_to_back");
+  }
+  if (last_out_cycle_ && cycle_ - last_out_cycle_ <= 3) kn_cover("output_within_3_cycles");
+  if (last_out_cycle_ && cycle_ - last_out_cycle_ <= 6) kn_cover("output_within_6_cycles");
+  last_out_cycle_ = cycle_;
+  last_out_key_ = expect.key;
+  last_out_length_ = data.size();
 }
 
 void Bench::sample_read_answer() {

@@ -184,6 +184,8 @@ class Bench {
   void frame_done(Source &source, const FrameSpec &frame);
   void sample_output();
   void compare_output(const std::shared_ptr<Packet> &packet, bool reissued, bool buffer_error);
+  void cover_output(const Packet &packet, const ParseResult &expect);
+  void cover_frame_end(const Source &source, const FrameSpec &frame, int drop);
   void sample_read_answer();
   void advance_tx();
   void clear_state();
@@ -194,6 +196,10 @@ class Bench {
   std::mt19937_64 random_;
   std::unique_ptr<KnRamBackdoor> buffer_ram_;
   uint64_t cycle_ = 0;
+  uint64_t last_out_cycle_ = 0;
+  std::array<uint8_t, kKeyBytes> last_out_key_{};
+  size_t last_out_length_ = 0;
+  uint32_t last_age_ = 0;
   uint64_t cycle_limit_ = 2000000;
   unsigned errors_ = 0;
   int next_id_ = 0;

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "kn_fe_bench.h"
+#include "kn_cover.h"
 #include "kn_known.h"
 #include "kn_pcap.h"
 #include "verilated.h"
@@ -722,6 +723,31 @@ int main(int argc, char **argv) {
       {"parser_rate_deepest", case_rate_deep},
   };
 
+  // Declare the cover points, each case with the events that show its situation happened
+  KN_COVER_DECLARE("kn_fe_bench", {
+      {"clean_traffic", "clean_two_tags", "clean_l4_checked"},
+      {"malformed_codes", "ipv4_checksum_bad", "l4_checksum_bad", "beyond_window"},
+      {"malformed_actions", "punt_action", "no_flow_action", "drop_action"},
+      {"l4_sum_after_l3_end", "l4_checked_before_trailer"},
+      {"window_and_check_order", "beyond_window", "l4_header_malformed"},
+      {"ipv6_fragment_routing", "ipv6_routing_l4_checked", "ipv6_later_fragment"},
+      {"new_rules_actions", "punt_action", "no_flow_action"},
+      {"no_flow_action", "no_flow_action"},
+      {"short_frames", "short_frame_malformed"},
+      {"random_mix_with_inject", "injected_malformed"},
+      {"flow_order", "same_flow_back_to_back"},
+      {"frame_sizes_line_rate", "jumbo_out"},
+      {"one_write_per_cell", "transmit_read_stall"},
+      {"drop_reasons", "drop_mac_error", "drop_runt", "drop_oversize", "drop_disabled", "taken_at_min_frame",
+       "taken_at_max_frame"},
+      {"receive_disabled", "drop_disabled", "enable_changed_in_frame"},
+      {"age_now", "age_from_dropped_frame", "age_moves_back"},
+      {"reset_mid_frame", "reset_in_mac_frame", "reset_with_packets_waiting"},
+      {"reset_mid_inject", "reset_in_injected_frame"},
+      {"parser_rate_tcp64", "output_within_3_cycles"},
+      {"parser_rate_deepest", "output_within_6_cycles"},
+  });
+
   int passed = 0;
   int failed = 0;
   int known = 0;
@@ -730,6 +756,7 @@ int main(int argc, char **argv) {
     if (!only.empty() && only != test.name) continue;
     std::printf("case %s\n", test.name);
     std::fflush(stdout);
+    kn_cover_case(test.name);
     Bench bench(context.get(), seed++);
     bench.reset();
     if (std::string(test.name) != "first_cycle_after_init") bring_up(bench);

@@ -6,6 +6,7 @@
 #include <cstring>
 
 #include "Vkn_fs_tb.h"
+#include "kn_cover.h"
 #include "verilated.h"
 
 namespace kn {
@@ -34,6 +35,9 @@ constexpr uint32_t kFlkCounters = 1u << 8 | 1u << 9 | 1u << 10 | 1u << 11 | 1u <
 constexpr unsigned kPairFailedCounter = 29;
 constexpr uint32_t kDspCounters = 1u << kPairFailedCounter;
 constexpr unsigned kEvPairFailed = 9;
+constexpr unsigned kEvReadError = 4;
+constexpr unsigned kEvWriteError = 5;
+constexpr unsigned kEvPoisonWrite = 10;
 constexpr uint32_t kIndexMask = 0x3FFFFFu << 8;
 
 template <typename Wide>
@@ -179,6 +183,7 @@ void FsBench::start(const BenchConfig &config) {
 }
 
 void FsBench::reset_in_traffic(unsigned cycles) {
+  if (ref_->pending()) kn_cover("reset_with_packets_in_flight");
   std::printf("    reset for %u cycles with %u packets in flight\n", cycles, ref_->pending());
   top_->rst_n = 0;
   clear_inputs();
@@ -480,6 +485,7 @@ void FsBench::on_dispatch_beat() {
   if (packet.awaiting_reissue) {
     // Compare the rerun with the first run, which must differ only in the reissue bit
     packet.awaiting_reissue = false;
+    kn_cover("dispatch_reissued");
     expect(thread.bank[0] & kReissueBit, name + "reissue dispatched without bank word 0 bit 28");
     unsigned differ = 32;
     for (unsigned i = 0; i < 32 && differ == 32; i++) {
@@ -515,6 +521,7 @@ void FsBench::on_dispatch_beat() {
     expect(mismatch.empty(), mismatch);
     const std::string index_error = ref_->check_index(packet.id, status, index);
     expect(index_error.empty(), index_error);
+    cover_dispatch(packet, status, index);
     packet.plan = policy_(packet, random_);
   }
   packet.dispatched = true;
@@ -576,10 +583,12 @@ void FsBench::on_ord_record() {
 
   const unsigned reason = top_->dsp_ord_punt_reason;
   if (packet.malformed_action == 2) {
+    kn_cover("malformed_drop_record");
     expect(top_->dsp_ord_results == 0 && reason == 0, name + "malformed drop must leave no output");
     return;
   }
   if (packet.malformed_action == 3) {
+    kn_cover("malformed_punt_record");
     expect(reason == 0xC0 + packet.frame.parse.code, name + "malformed punt reason " + std::to_string(reason));
     return;
   }
@@ -589,6 +598,7 @@ void FsBench::on_ord_record() {
   }
   const Plan &plan = packet.plan;
   if (plan.fault) {
+    kn_cover("fault_punt_record");
     expect(reason == 0x80 + plan.fault, name + "fault punt reason " + std::to_string(reason));
     return;
   }
@@ -616,10 +626,48 @@ void FsBench::on_reissue_offer() {
       if (queued.first == packet.id) fail("packet " + std::to_string(packet.id) + " offered for reissue twice");
     }
     reissues_.push_back({packet.id, cycle_ + kReissueDelay});
+    kn_cover("reissue_offered");
     last_progress_ = cycle_;
     return;
   }
   fail("reissue offered for context " + std::to_string(context) + " whose packet did not fail");
+}
+
+// Count the cover events of a first dispatch: its status, the flow's last retire, and DRAM
+// writes still open on its bucket or entry line
+void FsBench::cover_dispatch(const BenchPacket &packet, unsigned status, uint32_t index) {
+  static const char *const names[8] = {"hit", "new", "not_found", "table_full",
+                                       "lookup_error", "poisoned", "alias", "no_flow"};
+  const std::string name = names[status & 7];
+  kn_cover("dispatch_" + name);
+  if (packet.bank[26] & kHwReply) kn_cover("dispatch_" + name + "_reply_marker");
+  const FsPacket &flow = packet.frame.packet;
+  if (!flow.flow_key) return;
+  const uint64_t bucket = ref_->bucket_address(ref_->bucket_of(flow.hash));
+  if (dram_->write_open(bucket)) {
+    kn_cover("dispatch_bucket_write_open");
+    kn_cover("dispatch_" + name + "_bucket_write_open");
+  }
+  if ((status == kHit || status == kNew || status == kPoisoned) && dram_->write_open(ref_->entry_address(index))) {
+    kn_cover("dispatch_" + name + "_entry_write_open");
+  }
+  const auto retired = last_retire_by_key_.find(flow.key);
+  if (retired == last_retire_by_key_.end()) return;
+  if (cycle_ - retired->second <= 16) kn_cover("dispatch_behind_retire");
+  const uint64_t arrival = packet.arrive_cycle;
+  if (arrival + 6 >= retired->second && arrival <= retired->second + 6) kn_cover("arrival_near_retire");
+}
+
+// Count the cover events of a retire, by the disposition and partner command it carried
+void FsBench::cover_retire(const BenchPacket &packet) {
+  static const char *const names[5] = {"write", "discard", "insert", "delete", "relearn"};
+  const Plan &plan = packet.plan;
+  if (plan.fault == kFaultParity) kn_cover("retire_engine_failed");
+  else if (plan.fault) kn_cover("retire_killed");
+  else if (plan.disposition < 5) kn_cover(std::string("retire_") + names[plan.disposition]);
+  if (!plan.fault && plan.partner == kPartnerPair) kn_cover("retire_pair");
+  if (!plan.fault && plan.partner == kPartnerUnpair) kn_cover("retire_unpair");
+  if (packet.frame.packet.flow_key) last_retire_by_key_[packet.frame.packet.key] = cycle_;
 }
 
 void FsBench::sample() {
@@ -628,8 +676,11 @@ void FsBench::sample() {
   poison_done_ += top_->flk_fsc_poison_done;
   age_taken_ = top_->age_flk_rd_valid && top_->age_flk_rd_ready;
   age_answered_ = top_->flk_age_rd_valid && top_->flk_age_rd_ready;
+  if (poison_taken_) kn_cover("poison_write_taken");
+  if (top_->flk_fsc_poison_done) kn_cover("poison_done");
   if (age_taken_) {
     if (age_streaming_ && !age_stream_.empty()) age_stream_.pop_front();
+    if (age_reads_open_) kn_cover("age_reads_overlap");
     age_reads_open_++;
     age_reads_peak_ = std::max(age_reads_peak_, age_reads_open_);
   }
@@ -641,6 +692,8 @@ void FsBench::sample() {
     if (age_reads_open_) age_reads_open_--;
     for (unsigned i = 0; i < 16; i++) put32(age_line_.data() + 4 * i, top_->flk_age_rd_line[i]);
     age_error_ = top_->flk_age_rd_error;
+    if (age_error_) kn_cover("age_read_error");
+    if (dispatch_log_.size() && cycle_ - dispatch_log_.back() < 16) kn_cover("age_answer_among_dispatches");
   }
 
   // Age check taken, then its outcome
@@ -658,6 +711,9 @@ void FsBench::sample() {
       expect(unsigned(age_result_) < 4 && (age_allowed_ >> age_result_ & 1),
              "age check outcome expected " + allowed + " seen " + age_name(unsigned(age_result_)));
       ref_->age_outcome(unsigned(age_result_));
+      static const char *const age_events[4] = {"age_kept", "age_expired", "age_skipped", "age_gone"};
+      if (unsigned(age_result_) < 4) kn_cover(age_events[age_result_]);
+      if (dispatch_log_.size() && cycle_ - dispatch_log_.back() < 16) kn_cover("age_check_among_dispatches");
       last_progress_ = cycle_;
     }
   }
@@ -670,12 +726,32 @@ void FsBench::sample() {
   // Reorder buffer first, because a context may come back in the cycle of its record
   if (top_->dsp_ord_valid) on_ord_record();
 
-  if (top_->ev_flk_valid) flk_log_.push_back({unsigned(top_->ev_flk_code), unsigned(top_->ev_flk_seq)});
+  if (top_->ev_fsc_valid) kn_cover(top_->ev_fsc_code == 0 ? "fsc_log_corrected" : "fsc_log_uncorrected");
+  if (top_->ev_flk_valid) {
+    flk_log_.push_back({unsigned(top_->ev_flk_code), unsigned(top_->ev_flk_seq)});
+    if (top_->ev_flk_code == kEvReadError) kn_cover("flk_log_read_error");
+    if (top_->ev_flk_code == kEvWriteError) kn_cover("flk_log_write_error");
+    if (top_->ev_flk_code == kEvPoisonWrite) kn_cover("flk_log_poison_write");
+  }
 
   // Count events, each on the unit that owns the counter
   const uint32_t fsc = top_->cnt_fsc;
   const uint32_t flk = top_->cnt_flk;
   const uint32_t dsp = top_->cnt_dsp;
+  static const struct {
+    unsigned bit;
+    const char *event;
+  } counted[] = {{8, "count_table_full"},   {9, "count_lookup_error"},   {10, "count_inserts"},
+                 {11, "count_deletes"},     {12, "count_cache_hits"},    {13, "count_cache_misses"},
+                 {20, "count_ecc_corrected"}, {21, "count_ecc_uncorrected"}, {23, "count_axi_errors"}};
+  if (fsc | flk | dsp) {
+    for (const auto &item : counted) {
+      if ((fsc | flk | dsp) >> item.bit & 1) kn_cover(item.event);
+    }
+  }
+  if (top_->dsp_free_locks == 0) kn_cover("free_locks_zero");
+  if (seq_issued_ - seq_released_ == 512) kn_cover("sequence_numbers_all_in_flight");
+  if (top_->fsc_scrub_valid && top_->fsc_scrub_ready) kn_cover("scrub_read_taken");
   for (unsigned bit = 0; bit < 32; bit++) {
     fsc_events_[bit] += fsc >> bit & 1;
     flk_events_[bit] += flk >> bit & 1;
@@ -697,6 +773,7 @@ void FsBench::sample() {
   // Failed pairs are logged with the retiring packet's sequence number and the bucket index
   if (top_->ev_dsp_valid) {
     dsp_logs_++;
+    kn_cover("pair_failed_logged");
     const unsigned seq = top_->ev_dsp_seq;
     const uint32_t bucket = top_->ev_dsp_addr;
     bool matched = false;
@@ -747,6 +824,7 @@ void FsBench::sample() {
   issue_.taken += top_->fsc_cmd_valid && top_->fsc_cmd_ready;
   issue_.refused += top_->fsc_cmd_valid && !top_->fsc_cmd_ready;
   issue_.refused_install += top_->fsc_cmd_valid && !top_->fsc_cmd_ready && (top_->fsc_issue_install || top_->fsc_issue_held);
+  if (top_->fsc_issue_install) kn_cover("install_issued");
   issue_.install += top_->fsc_issue_install;
   issue_.held += top_->fsc_issue_held;
   if (top_->fsc_scrub_valid && top_->fsc_scrub_ready && !scrub_rows_.empty()) scrub_rows_.pop_front();
@@ -778,6 +856,7 @@ void FsBench::sample() {
     seq_issued_++;
     peak_in_flight_ = std::max(peak_in_flight_, seq_issued_ - seq_released_);
     ref_->arrive(packet.frame.packet, cycle_);
+    packet.arrive_cycle = cycle_;
     last_progress_ = cycle_;
   }
   if (top_->dsp_fex_rei_valid) on_reissue_offer();
@@ -811,6 +890,7 @@ void FsBench::sample() {
         packet.retired = true;
         packet.retire_cycle = cycle_;
       }
+      cover_retire(packet);
       last_progress_ = cycle_;
       retire_beat_ = 1;
     } else {
@@ -1035,6 +1115,7 @@ bool FsBench::table_init(uint64_t limit) {
   const bool ended = run_until(
       [&] {
         last_progress_ = cycle_;
+        if (top_->flk_init_busy && !busy_seen) kn_cover("table_init_busy");
         busy_seen = busy_seen || top_->flk_init_busy;
         return busy_seen && !top_->flk_init_busy;
       },

@@ -63,6 +63,7 @@ struct BenchPacket {
   unsigned seq = 0;
   unsigned context = 0;
   uint64_t sent_cycle = 0;
+  uint64_t arrive_cycle = 0;
   uint64_t dispatch_cycle = 0;
   bool dispatched = false;
   bool retired = false;
@@ -247,6 +248,8 @@ class FsBench {
   void drive();
   void sample();
   void on_dispatch_beat();
+  void cover_dispatch(const BenchPacket &packet, unsigned status, uint32_t index);
+  void cover_retire(const BenchPacket &packet);
   void on_ord_record();
   void on_reissue_offer();
   void start_retire();
@@ -328,6 +331,7 @@ class FsBench {
 
   unsigned dispatched_ = 0;
   std::vector<uint64_t> dispatch_log_;
+  std::map<Key, uint64_t> last_retire_by_key_;
   uint64_t writes_open_ = 0;
   uint64_t peak_reads_ = 0;
   uint64_t peak_writes_ = 0;

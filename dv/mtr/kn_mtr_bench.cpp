@@ -101,6 +101,12 @@ class MeterBench {
 
   // Reset
   void reset(unsigned cycles = 8) {
+    for (const auto& pending : threads_) {
+      if (pending.busy) {
+        kn_cover("reset_with_request_in_flight");
+        break;
+      }
+    }
     top_->rst_n = 0;
     clear_inputs();
     for (unsigned i = 0; i < cycles; i++) {
@@ -113,6 +119,7 @@ class MeterBench {
     command_valid_ = false;
     answers_.clear();
     top_->rst_n = 1;
+    reset_end_ = cycle_;
   }
 
   void power_on() {
@@ -169,6 +176,7 @@ class MeterBench {
     if (top_->cl_mtr_valid && top_->cl_mtr_ready) {
       Pending& pending = threads_[request_.thread];
       check(!pending.busy, "request from a busy thread");
+      cover_request();
       pending.busy = true;
       pending.index = request_.index;
       pending.accepted = cycle_;
@@ -188,6 +196,7 @@ class MeterBench {
 
     // Command accepted
     if (top_->csr_mtr_valid && top_->csr_mtr_ready) {
+      cover_command();
       Expectation answer;
       answer.command = command_;
       answer.accepted = cycle_;
@@ -227,6 +236,8 @@ class MeterBench {
         if (pending.color_known) check(top_->mtr_cl_color == pending.expected, "color", text);
         colors_[std::min<unsigned>(top_->mtr_cl_color, 3)]++;
         last_color_ = top_->mtr_cl_color;
+        if (cycle_ - pending.presented < 16) kn_cover("answer_within_16_cycles");
+        if (pending.presented == reset_end_) kn_cover("answer_to_first_cycle_request");
         latency_accept_ += cycle_ - pending.accepted;
         latency_present_ += cycle_ - pending.presented;
         latency_count_++;
@@ -261,6 +272,7 @@ class MeterBench {
     }
 
     // Counters
+    if (top_->mtr_cnt_ops && top_->cl_mtr_valid && top_->cl_mtr_ready) kn_cover("ops_pulse_with_accept");
     ops_counted_ += top_->mtr_cnt_ops;
     refused_counted_ += top_->mtr_cnt_refused;
     corrected_counted_ += top_->mtr_cnt_corrected;
@@ -276,6 +288,34 @@ class MeterBench {
       std::snprintf(text, sizeof text, "meter %u sequence %u expected %u", row, unsigned(top_->mtr_err_seq),
                     expected);
       check(top_->mtr_err_seq == expected, "error event sequence number", text);
+    }
+  }
+
+  // Cover events of an accepted request, from the model's state before it
+  void cover_request() {
+    const kn::MeterState& meter = model_.state(request_.index);
+    if (!meter.known && !meter.lost) kn_cover("request_unknown_meter");
+    if (meter.known && request_.timestamp == meter.last) kn_cover("timestamp_equal");
+    if (meter.known && request_.timestamp < meter.last) kn_cover("timestamp_older");
+    if (meter.known && request_.timestamp > meter.last && request_.timestamp - meter.last > 0xFFFFFFFFull) {
+      kn_cover("interval_capped");
+    }
+    if (meter.known && meter.aware && request_.color == 3) kn_cover("aware_precolor_3");
+    if (meter.known && meter.aware && request_.color == 1) kn_cover("aware_precolor_yellow");
+    if (meter.known && !meter.aware && request_.color != 0) kn_cover("blind_precolor_ignored");
+    if (accepted_ops_ && request_.index == last_index_ && cycle_ - last_accept_ <= 2) kn_cover("same_meter_back_to_back");
+    if (accepted_ops_ && cycle_ - last_accept_ == 2) kn_cover("accepted_two_cycles_apart");
+    last_index_ = request_.index;
+  }
+
+  // Cover events of an accepted command
+  void cover_command() {
+    if (!command_.write && !model_.state(command_.index).known) kn_cover("read_unknown_meter");
+    for (const auto& pending : threads_) {
+      if (pending.busy && pending.index == command_.index) {
+        kn_cover("command_meets_request");
+        break;
+      }
     }
   }
 
@@ -1284,6 +1324,8 @@ class MeterBench {
   uint64_t latency_present_ = 0;
   uint64_t latency_count_ = 0;
   unsigned colors_[4] = {0, 0, 0, 0};
+  uint64_t reset_end_ = 0;
+  unsigned last_index_ = 0;
   unsigned passed_ = 0;
   unsigned failed_ = 0;
 };
@@ -1295,27 +1337,60 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   context->randReset(2);
   MeterBench bench(context.get());
+  KN_COVER_DECLARE("kn_mtr_bench", {
+      {"never_written", "request_unknown_meter", "read_unknown_meter"},
+      {"time_edges", "timestamp_equal", "timestamp_older", "interval_capped"},
+      {"color_modes", "aware_precolor_3", "aware_precolor_yellow", "blind_precolor_ignored"},
+      {"same_meter_bursts", "same_meter_back_to_back", "timestamp_older"},
+      {"commands_in_flight", "command_meets_request"},
+      {"random_traffic", "same_meter_back_to_back", "timestamp_older", "interval_capped", "command_meets_request"},
+      {"issue_rate_many_meters", "accepted_two_cycles_apart"},
+      {"issue_rate_one_meter", "accepted_two_cycles_apart", "same_meter_back_to_back"},
+      {"latency_at_load", "answer_within_16_cycles"},
+      {"counters", "ops_pulse_with_accept"},
+      {"reset_in_traffic", "reset_with_request_in_flight", "answer_to_first_cycle_request"},
+  });
 
   bench.power_on();
+  kn_cover_case("never_written");
   bench.never_written();
+  kn_cover_case("time_edges");
   bench.time_edges();
+  kn_cover_case("color_modes");
   bench.color_modes();
+  kn_cover_case("same_meter_bursts");
   bench.same_meter_bursts();
+  kn_cover_case("commands_in_flight");
   bench.commands_in_flight();
+  kn_cover_case("random_traffic");
   bench.random_traffic("random_traffic", 200000, 8, 120, 70, 20);
+  kn_cover_case("journal_directed");
   bench.journal_directed();
+  kn_cover_case("journal_context_reuse");
   bench.journal_context_reuse();
+  kn_cover_case("journal_six_calls");
   bench.journal_six_calls();
+  kn_cover_case("journal_random");
   bench.journal_random();
+  kn_cover_case("issue_rate_many_meters");
   bench.issue_rate("issue_rate_many_meters", false);
+  kn_cover_case("issue_rate_one_meter");
   bench.issue_rate("issue_rate_one_meter", true);
+  kn_cover_case("latency_at_load");
   bench.latency_at_load();
+  kn_cover_case("memory_errors");
   bench.memory_errors();
+  kn_cover_case("scrub_errors");
   bench.scrub_errors();
+  kn_cover_case("ecc_burst");
   bench.ecc_burst();
+  kn_cover_case("scrub_in_traffic");
   bench.scrub_in_traffic();
+  kn_cover_case("counters");
   bench.counters();
+  kn_cover_case("table_init");
   bench.table_init();
+  kn_cover_case("reset_in_traffic");
   bench.reset_in_traffic();
 
   std::printf("%" PRIu64 " cycles\n", bench.cycle());

@@ -4,6 +4,8 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "../common/kn_cover.h"
+
 namespace kn {
 namespace sys {
 
@@ -19,6 +21,25 @@ std::vector<const RefOutput *> outputs_to(const std::vector<RefOutput> &outputs,
     if (output.dest == dest) selected.push_back(&output);
   }
   return selected;
+}
+
+const char *const kStatusNames[8] = {"hit", "new", "not_found", "table_full",
+                                     "lookup_error", "poisoned", "alias", "no_flow"};
+
+// Count the cover events of an output that matched the model
+void cover_output(const RefPacket *packet, const RefOutput &output, unsigned dest, bool aborted, unsigned index) {
+  if (aborted) kn_cover("aborted_output");
+  if (index == 1) kn_cover("second_output");
+  if (dest == kDestHost) {
+    kn_cover("punt_reason_" + std::to_string(output.reason));
+    if (output.reason >= 0xC0) kn_cover("punt_malformed");
+  }
+  if (packet == nullptr) return;
+  if (packet->status < 8 && packet->outcome == Outcome::kFirmware) {
+    kn_cover(std::string("output_status_") + kStatusNames[packet->status]);
+  }
+  if (packet->injected) kn_cover("injected_output");
+  for (unsigned color : packet->colors) kn_cover("output_meter_color_" + std::to_string(color));
 }
 
 }  // namespace
@@ -75,6 +96,13 @@ std::vector<Scoreboard::Expected> Scoreboard::expected_of(const RefPacket &packe
 
 void Scoreboard::expect(const RefPacket &packet, uint64_t ingress_cycle) {
   if (packet.owner) model_ = packet.owner;
+  if (packet.outcome == Outcome::kRxDrop) kn_cover("model_rx_drop");
+  if (packet.outcome == Outcome::kMalformedDrop) kn_cover("model_malformed_drop");
+  if (packet.outcome == Outcome::kHardwarePunt) kn_cover("model_hardware_punt");
+  if (packet.outputs.size() == 2) kn_cover("model_two_outputs");
+  if (packet.outcome == Outcome::kFirmware && packet.outputs.empty() && packet.status < 8) {
+    kn_cover(std::string("model_firmware_drop_") + kStatusNames[packet.status]);
+  }
   for (unsigned dest : {kDestMac, kDestHost}) {
     std::deque<Expected> &queue = dest == kDestMac ? mac_ : host_;
     for (const Expected &expected : expected_of(packet, dest, ingress_cycle)) queue.push_back(expected);
@@ -133,6 +161,7 @@ bool Scoreboard::take_slot_choice(const Expected &pending, const SentFrame &fram
     std::printf("  slot order of bucket %u taken the other way:%s\n", choice.bucket, moves.c_str());
     model_->adopt(std::move(*other));
     slot_choices_taken_++;
+    kn_cover("slot_choice_taken");
     refresh();
     return true;
   }
@@ -226,6 +255,12 @@ void Scoreboard::match(std::deque<Expected> &queue, const SentFrame &frame, unsi
   const Expected expected = queue.front();
   queue.pop_front();
   check(true, "");
+  const RefPacket *packet = nullptr;
+  if (model_ && expected.packet < model_->packets().size() &&
+      model_->packets()[expected.packet].index == expected.packet) {
+    packet = &model_->packets()[expected.packet];
+  }
+  cover_output(packet, expected.candidates[choice], dest, expected.aborted, expected.output);
   if (!expected.model_sends || choice != 0) order_free_resolved_++;
   if (dest == kDestMac) {
     mac_latency_.add(frame.first_cycle - expected.ingress_cycle);
@@ -294,6 +329,12 @@ void Scoreboard::finish(const RefModel &model, const FinalState &state) {
                   state.counters[item.index], static_cast<unsigned long long>(item.want));
     check(state.counters[item.index] == uint32_t(item.want), text);
   }
+
+  // Count the counters that the block raised, and its log
+  for (unsigned n = 0; n < kCounters; n++) {
+    if (state.counters[n]) kn_cover(std::string("counter_") + counter_name(n));
+  }
+  if (state.log_count) kn_cover("error_log_entries");
 
   // Nothing left in flight, and no error logged by a clean run
   check(state.drained, "STATUS.DRAINED is clear at the end");

@@ -595,6 +595,7 @@ bool age_discard_evicted(Harness &h, std::string *summary) {
     watch.on_entry = [&](uint32_t entry, uint64_t) {
       visits += witness_entry >= 0 && entry == uint32_t(witness_entry);
       flow_reads += flow_entry >= 0 && entry == uint32_t(flow_entry);
+      if (witness_entry >= 0 && entry == uint32_t(witness_entry)) kn_cover("walk_visits_flow_bucket");
     };
 
     // One discard-only packet of the flow, then one packet of each set-mate, every 8 stamps.
@@ -708,6 +709,7 @@ bool age_race(Harness &h, std::string *summary) {
           }
           const bool expired = out.bytes[kEchoStatus] != kStatusHit;
           order[index] = expired ? 1 : 0;
+          kn_cover(expired ? "check_before_packet" : "packet_before_check");
           c.aging().resolve(h.model(), packet, expired);
         }
       }
@@ -798,6 +800,7 @@ bool age_disable(Harness &h, std::string *summary) {
     h.write(KN_REG_CTRL, KN_BIT(KN_CTRL_AUTO_INSERT) | KN_BIT(KN_CTRL_TABLE_INIT));
     const uint32_t after = h.read(KN_REG_STATUS);
     if (!(after & kAgeBusy)) h.note("AGE_BUSY fell around the refused write, so the refusal is not decisive");
+    if (after & kAgeBusy) kn_cover("table_init_refused_while_age_busy");
     bool started = false;
     for (unsigned i = 0; i < 50; i++) started |= (h.read(KN_REG_STATUS) & KN_BIT(KN_STATUS_TABLE_INIT_BUSY)) != 0;
     if (started) h.fail("table initialization started while an age check was in flight");

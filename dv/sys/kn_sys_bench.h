@@ -22,6 +22,20 @@
 namespace kn {
 namespace systb {
 
+// Count an error log entry read from the block as a cover event, named by its unit and code
+inline void cover_log_entry(uint32_t word0) {
+  static const char *const units[] = {"rx", "pbuf", "fex", "dsp", "fsc", "flk", "eng", "mtr",
+                                      "fmo", "ord", "tx", "hif", "age"};
+  static const char *const codes[] = {"ecc_corrected", "ecc_uncorrected", "parity", "thread_fault",
+                                      "read_error", "write_error", "table_full", "punt_drop",
+                                      "tx_abort", "pair_failed", "poison_write"};
+  const unsigned unit = (word0 >> KN_LOG_UNIT_LSB) & 0xf;
+  const unsigned code = (word0 >> KN_LOG_CODE_LSB) & 0x1f;
+  if (unit < sizeof units / sizeof units[0] && code < sizeof codes / sizeof codes[0]) {
+    kn_cover(std::string("log_") + units[unit] + "_" + codes[code]);
+  }
+}
+
 using kn::sys::Beat;
 using kn::sys::SentFrame;
 using kn::sys::SysCase;
@@ -111,6 +125,7 @@ class Bench : public kn::sys::RegisterPort {
 
   // Reset in mid-traffic drops every frame in flight at the ports
   void assert_reset() {
+    if (!mac_source_.idle() || mac_sink_.in_frame() || !dram_.idle()) kn_cover("reset_in_traffic");
     top_->rst_n = 0;
     in_reset_ = true;
     init_done_ = false;

@@ -1,6 +1,8 @@
 // Port models for the system testbench
 #include "kn_sys_models.h"
 
+#include "../common/kn_cover.h"
+
 #include <algorithm>
 
 namespace kn {
@@ -161,6 +163,7 @@ void StreamSink::clock(const Beat &beat, uint64_t cycle) {
   // A beat that was offered must stay unchanged until it is taken
   if (waiting_ && !same_beat(beat, held_)) error(cycle, "beat changed or withdrawn before tready");
   waiting_ = beat.valid && !ready_;
+  if (waiting_) kn_cover(name_ == "MAC" ? "mac_stall" : "host_stall");
   held_ = beat;
   if (!beat.valid || !ready_) return;
 
@@ -337,6 +340,10 @@ void DramModel::clock(const AxiRequest &request, uint64_t cycle) {
     Read read;
     read.id = request.ar_id;
     read.address = request.ar_addr & kLineMask;
+    bool open_write = false;
+    for (const Write &write : writes_) open_write = open_write || write.address == read.address;
+    for (const Address &address : aw_queue_) open_write = open_write || address.address == read.address;
+    if (open_write) kn_cover("read_meets_open_write");
     read.due = cycle + config_.read_latency + delay();
     read.order = ++order_;
     read.resp = pick_response(config_.read_errors, config_.read_error_rate, read.address);
@@ -385,9 +392,13 @@ void DramModel::clock(const AxiRequest &request, uint64_t cycle) {
   // Read data
   if (response_.r_valid && request.r_ready) {
     const Read read = reads_[r_index_];
-    if (read.order < last_read_order_) reordered_++;
+    if (read.order < last_read_order_) {
+      reordered_++;
+      kn_cover("dram_read_reordered");
+    }
     last_read_order_ = std::max(last_read_order_, read.order);
     if (read.resp != kRespOkay) {
+      kn_cover(read.resp == kRespDecerr ? "dram_read_decerr" : "dram_read_slverr");
       error_responses_++;
       error_events_.push_back({cycle, read.address, false, read.resp});
     }
@@ -405,6 +416,7 @@ void DramModel::clock(const AxiRequest &request, uint64_t cycle) {
       }
     }
     if (write.resp != kRespOkay) {
+      kn_cover(write.resp == kRespDecerr ? "dram_write_decerr" : "dram_write_slverr");
       error_responses_++;
       error_events_.push_back({cycle, write.address, true, write.resp});
     }

@@ -225,6 +225,17 @@ class DramModel {
   uint64_t reads() const { return read_count_; }
   uint64_t writes() const { return write_count_; }
   uint64_t error_responses() const { return error_responses_; }
+
+  // A write of this 64-byte line has its address taken and its response not yet given
+  bool write_open(uint64_t line) const {
+    for (const Write &write : writes_) {
+      if (write.address == line) return true;
+    }
+    for (const Address &address : aw_queue_) {
+      if (address.address == line) return true;
+    }
+    return false;
+  }
   uint64_t reordered_reads() const { return reordered_; }
   uint64_t reads_after_writes() const { return reads_after_writes_; }
   const std::vector<std::string> &errors() const { return errors_; }

@@ -292,6 +292,7 @@ class NatCase {
     for (uint32_t i = 0; i < count; i++) {
       LogEntry entry;
       for (unsigned w = 0; w < 4; w++) entry.word[w] = read(KN_LOG_DATA_REG(w));
+    kn::systb::cover_log_entry(entry.word[0]);
       write(KN_REG_LOG_POP, 1);
       entries.push_back(entry);
     }
@@ -463,6 +464,7 @@ class NatCase {
       const std::vector<uint8_t> *translated = mac_output(syn);
       const std::vector<uint8_t> *output = mac_output(frame);
       if (!output || !translated) continue;
+      if (step.reply_to >= 0 && endpoint(*output, false) == endpoint(original, true)) kn_cover("reply_translated_back");
       if (step.reply_to >= 0) {
         if (endpoint(*output, false) != endpoint(original, true)) {
           fail(name + ": reply sent to " + endpoint_text(endpoint(*output, false)) + ", not to the session's " +

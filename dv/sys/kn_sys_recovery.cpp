@@ -257,6 +257,7 @@ std::vector<LogEntry> Harness::pop_log() {
   for (uint32_t i = 0; i < count; i++) {
     LogEntry entry;
     for (unsigned w = 0; w < 4; w++) entry.word[w] = read(KN_LOG_DATA_REG(w));
+    kn::systb::cover_log_entry(entry.word[0]);
     write(KN_REG_LOG_POP, 1);
     entries.push_back(entry);
   }

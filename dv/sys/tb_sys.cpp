@@ -77,6 +77,67 @@ bool reset_case(VerilatedContext *context, const Options &options, std::string *
   return failures == 0;
 }
 
+// Each case with the events at the ports, in the scoreboard or in the port models that show
+// its situation happened
+void declare_cover_points() {
+  KN_COVER_DECLARE("kn_sys_bench", {
+      {"fwd_clean", "punt_reason_1", "punt_reason_2"},
+      {"fwd_backpressure", "mac_stall", "host_stall", "dram_read_reordered"},
+      {"srtcm_aware", "output_meter_color_1", "output_meter_color_2"},
+      {"fw_tcp", "output_status_new", "counter_DELETES"},
+      {"fw_tcp_backpressure", "mac_stall", "output_status_new"},
+      {"fw_lookup_error", "dram_read_slverr", "punt_reason_3"},
+      {"fw_inject", "injected_output", "counter_INJECT_FRAMES"},
+      {"watchdog_fwd", "punt_reason_129", "counter_THREAD_FAULTS"},
+      {"malformed", "punt_malformed", "model_malformed_drop", "counter_RX_DROP_RUNT", "counter_RX_DROP_OVERSIZE"},
+      {"table_full", "model_firmware_drop_table_full", "counter_TABLE_FULL"},
+      {"reset_mid_traffic", "reset_in_traffic"},
+      {"rec_watchdog_dirty", "punt_reason_129", "log_eng_thread_fault"},
+      {"rec_data_uncorrectable", "punt_reason_5", "log_fsc_ecc_uncorrected"},
+      {"rec_data_uncorrectable_key", "punt_reason_5", "log_fsc_ecc_uncorrected"},
+      {"rec_tag_uncorrectable", "punt_reason_5", "log_fsc_ecc_uncorrected"},
+      {"rec_full_pool_reissue", "log_eng_parity"},
+      {"rec_pinned_set", "punt_reason_129", "output_status_new"},
+      {"rec_dram_read_error", "dram_read_slverr", "dram_read_decerr", "log_flk_read_error", "punt_reason_3"},
+      {"rec_dram_write_error", "dram_write_slverr", "log_flk_write_error", "punt_reason_5"},
+      {"rec_ecc_pbuf", "log_pbuf_ecc_corrected"},
+      {"rec_ecc_cache", "log_fsc_ecc_corrected"},
+      {"rec_ecc_meter", "log_mtr_ecc_corrected"},
+      {"rec_pbuf_uncorrectable", "aborted_output", "counter_TX_ABORTED"},
+      {"rec_random_mix", "punt_reason_129", "dram_read_slverr", "dram_read_decerr"},
+      {"rec_evict_in_flight", "read_meets_open_write"},
+      {"rec_bucket_full", "output_status_table_full"},
+      {"rec_two_outputs_backpressure", "second_output", "mac_stall"},
+      {"nat_sessions", "reply_translated_back", "counter_DELETES"},
+      {"nat_full_bucket", "log_dsp_pair_failed", "counter_TABLE_FULL"},
+      {"nat_full_bucket_min", "slot_choice_taken", "reply_translated_back"},
+      {"nat_poisoned_reply", "log_fsc_ecc_uncorrected", "output_status_poisoned", "reply_translated_back"},
+      {"nat_fin_outside_first", "counter_AGED", "reply_translated_back"},
+      {"nat_half_close", "reply_translated_back", "model_firmware_drop_not_found"},
+      {"nat_simultaneous_close", "reply_translated_back", "output_status_hit"},
+      {"nat_simultaneous_close_plain", "counter_DELETES", "output_status_hit"},
+      {"nat_reuse", "reply_translated_back", "counter_DELETES"},
+      {"nat_watchdog", "punt_reason_129", "reply_translated_back"},
+      {"nat_parity", "log_eng_parity", "reply_translated_back"},
+      {"int_insert_evicted", "output_status_hit"},
+      {"int_insert_lookup_error", "dram_read_slverr", "punt_reason_3"},
+      {"int_insert_full_bucket", "output_status_table_full"},
+      {"int_insert_pinned", "punt_reason_129"},
+      {"int_journal_reuse", "log_eng_parity"},
+      {"int_meter_six_calls", "output_meter_color_3", "log_eng_parity"},
+      {"int_tag_three_sets", "punt_reason_5", "log_fsc_ecc_uncorrected"},
+      {"int_tag_three_sets_scrub", "punt_reason_5", "log_fsc_ecc_uncorrected"},
+      {"int_relearn_64", "dram_write_slverr", "punt_reason_5"},
+      {"int_write_errors_100", "dram_write_slverr", "punt_reason_5"},
+      {"age_tcp_states", "counter_AGED", "model_firmware_drop_not_found"},
+      {"age_discard_evicted", "walk_visits_flow_bucket"},
+      {"age_race", "check_before_packet", "packet_before_check"},
+      {"age_disable", "table_init_refused_while_age_busy"},
+      {"scrub_fresh", "log_pbuf_ecc_corrected", "log_fsc_ecc_corrected", "log_mtr_ecc_corrected"},
+      {"scrub_cache_rows", "log_fsc_ecc_corrected"},
+  });
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -92,6 +153,7 @@ int main(int argc, char **argv) {
     else if (arg == "--print-limit" && i + 1 < argc) options.print_limit = unsigned(std::stoul(argv[++i]));
     else if (arg == "--load" && i + 1 < argc) options.load = std::stod(argv[++i]);
   }
+  declare_cover_points();
   std::string mkdir = "mkdir -p " + options.out;
   if (std::system(mkdir.c_str()) != 0) return 2;
   const std::string target_name = options.targets ? "test-sys-targets" : "test-sys";
@@ -128,7 +190,14 @@ int main(int argc, char **argv) {
   unsigned known = 0;
   std::vector<std::string> lines;
   std::vector<std::function<bool(std::string *)>> bodies;
-  for (const auto &run : runs) bodies.push_back(run.second);
+  for (const auto &run : runs) {
+    const std::string name = run.first;
+    const auto body = run.second;
+    bodies.push_back([name, body](std::string *summary) {
+      kn_cover_case(name);
+      return body(summary);
+    });
+  }
   std::vector<std::string> summaries;
   const std::vector<bool> results = run_isolated_all(bodies, &summaries);
   for (size_t index = 0; index < runs.size(); index++) {

@@ -26,8 +26,9 @@ folder named by ``KN_COVERAGE_DIR``, named after the program, the process and a 
 the system test runs each case in a process of its own. A build without counters skips the call.
 
 ``dv/coverage/kn_coverage.py`` then merges the data files with ``verilator_coverage --write``,
-annotates the sources with ``verilator_coverage --annotate``, and reads the merged file into the
-report. It takes the list of RTL files from ``rtl/kn_top.f`` and the units from the folder and
+annotates the HDL sources with ``verilator_coverage --annotate``, and reads the merged file into
+the report. The testbench points are left out of the annotation, because each names its C++
+source by the path that its compiler saw. It takes the list of RTL files from ``rtl/kn_top.f`` and the units from the folder and
 module names, so a file that is added or split needs no change here.
 
 .. list-table::
@@ -42,7 +43,8 @@ module names, so a file that is added or split needs no change here.
      - The report again from the data of the last run, for example after an edit of the
        known gaps
    * - ``build/coverage/report.txt``
-     - The unit table, the test plan rows and every cover point, as printed by the target
+     - The unit table, the table of testbench points, the test plan rows and every cover point,
+       as printed by the target
    * - ``build/coverage/uncovered.txt``
      - Every point that no test reaches, one per line, as ``file:line: kind comment``
    * - ``build/coverage/annotate/``
@@ -121,7 +123,7 @@ its name, the measured figure and the reason:
      - A unit row or ``total``
      - The row is below 90% of lines or branches
    * - ``point``
-     - A cover point, as ``checker.label``
+     - A cover point, as ``checker.label`` or ``testbench.case.event``
      - No test hits the point
    * - ``row``
      - A test plan row, as ``plan:case``, or ``plan:target:case`` when the title of the row's
@@ -134,17 +136,46 @@ so the list stays current.
 Cover points
 ------------
 
-Each case table of the test plans has a ``Cover point`` column. A cover point is a labelled
-``cover property`` in a bound checker under ``dv/sva``, named as the checker module and the
-label (``kn_rx_chk.c_alloc_refused``). Verilator counts it with ``--coverage-user``, and it is
-hit when its property held in at least one cycle of any test. The column reads ``none yet`` for
-a row without a point, and such a row must be listed as a known gap of kind ``row``. The report
-lists every row and every point with its count. Cover points that no row names are listed as
-well.
+Each case table of the test plans has a ``Cover point`` column, which names one or more cover
+points of the row. A point is one of two kinds:
 
-A point is counted over the whole ``make test`` set, not over the case in whose row it stands.
-It shows that the situation of the row was reached somewhere, and the case's own checks show
-that it was handled.
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Name
+     - Counted
+   * - Bound checker point
+     - The checker module and the label of a ``cover property`` under ``dv/sva``
+       (``kn_rx_chk.c_alloc_refused``)
+     - By Verilator with ``--coverage-user``, in every cycle in which the property holds, in any
+       test
+   * - Testbench point
+     - The testbench, the case and the event (``kn_fs_bench.table_full.dispatch_table_full``)
+     - By the C++ testbench, for every time it sees the event while that case runs
+
+A bound checker point shows that the row's situation was reached somewhere in ``make test``. It
+suits a situation that only the inside of a unit shows. A testbench point counts an event that
+the testbench observes at the ports of the block under test, in its port models (the DRAM and
+stream models of the system testbench) or in its reference model and scoreboard, for example a
+dispatch with the status ``TABLE_FULL``, an error log entry read back from the block, a DRAM
+read accepted while a write of the same line is open, or an output that the scoreboard matched
+to a packet that the model punts with reason 3. It is counted only while the case of its name
+runs, so it shows that the row's own case reached its situation. The case ``any`` counts the
+event in every case of the testbench, for a row that checks what the whole run reached (the
+back-end ``counters`` case).
+
+A testbench declares all its points, case by case, before its first case runs, with
+``KN_COVER_DECLARE`` (``dv/common/kn_cover.h``), and counts an event with ``kn_cover``. An event
+that no case declares is ignored. ``kn_coverage_write`` adds the declared points to the data file
+of the model beside the model's own points, so a point that was never seen is written with a
+count of zero and the report shows it as missed. A build without counters writes nothing, and
+the counting then costs a map lookup per event.
+
+The column reads ``none yet`` for a row without a point, and such a row must be listed as a
+known gap of kind ``row`` with its reason. The report lists every row and every point with its
+count, and the cover points that no row names. A named point that is never hit fails the
+target unless it is listed as a known gap of kind ``point``.
 
 Results
 -------

@@ -624,7 +624,9 @@ class BackEndBench {
     std::snprintf(text, sizeof text, "packet %u tuser 0x%016" PRIx64 " reason %u expected %u", output.packet, user, reason,
                   output.expected.reason);
     check(monitor.tuser_steady && !error && (user >> 16) == packet.timestamp, "tuser", text);
-    if (same && packet.results == 2 && packet.outputs_left == 0) kn_cover("second_output_of_pair");
+    const bool pair = (index > 0 && outputs_[index - 1].packet == output.packet) ||
+                      (index + 1 < outputs_.size() && outputs_[index + 1].packet == output.packet);
+    if (same && pair && packet.outputs_left == 0) kn_cover("second_output_of_pair");
     if (same && stream == kHost && packet.punt_reason) kn_cover("hardware_punt_out");
     if (same && monitor.frame.size() >= 9000) kn_cover("jumbo_output");
     if (stream == kMac) check((user & 0xf) == 0 && reason == 0, "MAC tuser port and reason", text);

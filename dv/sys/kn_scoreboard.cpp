@@ -40,6 +40,9 @@ void cover_output(const RefPacket *packet, const RefOutput &output, unsigned des
   }
   if (packet->injected) kn_cover("injected_output");
   for (unsigned color : packet->colors) kn_cover("output_meter_color_" + std::to_string(color));
+  for (const MeterRequest &request : packet->meter_requests) {
+    if (request.color) kn_cover("output_precolored_meter_call");
+  }
 }
 
 }  // namespace

@@ -83,7 +83,7 @@ void declare_cover_points() {
   KN_COVER_DECLARE("kn_sys_bench", {
       {"fwd_clean", "punt_reason_1", "punt_reason_2"},
       {"fwd_backpressure", "mac_stall", "host_stall", "dram_read_reordered"},
-      {"srtcm_aware", "output_meter_color_1", "output_meter_color_2"},
+      {"srtcm_aware", "output_meter_color_1", "output_precolored_meter_call"},
       {"fw_tcp", "output_status_new", "counter_DELETES"},
       {"fw_tcp_backpressure", "mac_stall", "output_status_new"},
       {"fw_lookup_error", "dram_read_slverr", "punt_reason_3"},

@@ -24,6 +24,11 @@ ifeq ($(KN_COVERAGE),1)
 KN_VERILATOR_FLAGS += --output-split-cfuncs 500
 endif
 
+# The models with counters run slower than the plain ones, so the time limit of each test is
+# raised for the coverage run. Under a loaded machine the system test with counters ran past
+# the plain limit of make test.
+COVERAGE_TEST_TIMEOUT ?= 7200
+
 .PHONY: coverage coverage-report
 
 # Run the tests with counters, each model writing its counts into the data folder, then report.
@@ -33,7 +38,7 @@ coverage:
 	@echo "coverage: running the tests of make test with coverage counters in $(COVERAGE_BUILD)"
 	@start=$$(date +%s); \
 	KN_COVERAGE_DIR=$(abspath $(COVERAGE_DATA)) $(MAKE) --no-print-directory test \
-	    BUILD_DIR=$(COVERAGE_BUILD) KN_COVERAGE=1; \
+	    BUILD_DIR=$(COVERAGE_BUILD) KN_COVERAGE=1 KN_TEST_TIMEOUT=$(COVERAGE_TEST_TIMEOUT); \
 	status=$$?; \
 	echo "coverage: tests took $$(( $$(date +%s) - start )) s and $$([ $$status -eq 0 ] && echo passed || echo FAILED)"; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \

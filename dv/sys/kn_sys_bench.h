@@ -22,7 +22,8 @@
 namespace kn {
 namespace systb {
 
-// Count an error log entry read from the block as a cover event, named by its unit and code
+// Count an error log entry read from the block as two cover events, one named by its code and
+// one by its unit and code
 inline void cover_log_entry(uint32_t word0) {
   static const char *const units[] = {"rx", "pbuf", "fex", "dsp", "fsc", "flk", "eng", "mtr",
                                       "fmo", "ord", "tx", "hif", "age"};
@@ -31,8 +32,9 @@ inline void cover_log_entry(uint32_t word0) {
                                       "tx_abort", "pair_failed", "poison_write"};
   const unsigned unit = (word0 >> KN_LOG_UNIT_LSB) & 0xf;
   const unsigned code = (word0 >> KN_LOG_CODE_LSB) & 0x1f;
-  if (unit < sizeof units / sizeof units[0] && code < sizeof codes / sizeof codes[0]) {
-    kn_cover(std::string("log_") + units[unit] + "_" + codes[code]);
+  if (code < sizeof codes / sizeof codes[0]) {
+    kn_cover(std::string("log_") + codes[code]);
+    if (unit < sizeof units / sizeof units[0]) kn_cover(std::string("log_") + units[unit] + "_" + codes[code]);
   }
 }
 

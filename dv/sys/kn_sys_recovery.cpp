@@ -1198,6 +1198,20 @@ bool evict_in_flight(Harness &h, std::string *summary) {
   item.dram_stall = 0.3;
   const Frames frames = frames_of(pool, list);
   CaseRun &run = h.begin(item, frames);
+
+  // Count F's packets that enter while a write of F's entry line is open at the DRAM port
+  const auto base_sent = h.bench().on_sent;
+  h.bench().on_sent = [&h, &pool, f, base_sent](const SentFrame &sent, bool injected) {
+    kn::RefModel::Key key{};
+    uint64_t hash = 0;
+    if (h.model().key_of(sent.bytes, &key, &hash) && key == pool.flow(f).key) {
+      const int entry = h.model().find_entry(key);
+      if (entry >= 0 && h.bench().dram().write_open(h.model().entry_address(uint32_t(entry)))) {
+        kn_cover("flow_packet_meets_write_back");
+      }
+    }
+    if (base_sent) base_sent(sent, injected);
+  };
   kn::sys::LineBytes preloaded{};
   run.after_traffic = [&](CaseRun &) {
     // The case only means something if F's line was written back at least once

@@ -24,8 +24,8 @@ ifeq ($(KN_COVERAGE),1)
 KN_VERILATOR_FLAGS += --output-split-cfuncs 500
 endif
 
-# The models with counters run slower than the plain ones, so the time limit of each test is
-# raised for the coverage run. Under a loaded machine the system test with counters ran past
+# Raise the time limit of each test for the coverage run, because the models with counters
+# run slower than the plain ones. On a loaded machine the system test with counters ran past
 # the plain limit of make test.
 COVERAGE_TEST_TIMEOUT ?= 7200
 

@@ -110,7 +110,8 @@ Equivalence proofs
 
 A survivor must get a new test that kills it, or be proved equivalent to the original RTL.
 ``dv/mutants/prove_equivalent.py <id>`` applies the row's fault to a copy of the tree under
-``build/equiv/<id>/`` and renames the mutated module. A generated miter drives the original and
+``build/equiv/<id>/``, at the file and line of ``dv/mutants/moved.tsv`` for a moved row, and
+renames the mutated module. A generated miter drives the original and
 the mutated module with the same inputs, assumes ``rst_n`` low in the first cycle and asserts
 every output equal in every cycle. SymbiYosys proves the miter with ``abc pdr``. The script
 exits with 0 for a proof, 1 for a counterexample and 2 when the proof is undecided, and it
@@ -120,7 +121,10 @@ Note that the proof compares the module's own outputs at its default parameters.
 changes an output which the next unit ignores (a select read only together with its write
 enable, for example) is not equivalent at this boundary and needs a test instead. Storage without
 reset starts with independent values in the two copies, which keeps the proof sound but can make
-it too hard for ``abc pdr`` within the time limit.
+it too hard for ``abc pdr`` within the time limit. An output that such storage drives can also
+differ in the reset cycle, so the proof then ends in a counterexample that the fault did not
+cause. M024 on ``kn_dsp_handoff`` is such a case: ``hand_b_data`` differs in cycle 0 with
+``rst_n`` low.
 
 A proved row is listed in ``dv/mutants/equivalent.tsv`` with the method, the proof command and a
 one-line reason. ``make mutants`` re-runs that command for every listed row that survives its

@@ -121,10 +121,10 @@ Note that the proof compares the module's own outputs at its default parameters.
 changes an output which the next unit ignores (a select read only together with its write
 enable, for example) is not equivalent at this boundary and needs a test instead. Storage without
 reset starts with independent values in the two copies, which keeps the proof sound but can make
-it too hard for ``abc pdr`` within the time limit. An output that such storage drives can also
-differ in the reset cycle, so the proof then ends in a counterexample that the fault did not
-cause. M024 on ``kn_dsp_handoff`` is such a case: ``hand_b_data`` differs in cycle 0 with
-``rst_n`` low.
+it too hard for ``abc pdr`` within the time limit. Because every output is compared in every
+cycle, a data output can also differ while its valid is low, and the proof then ends in a
+counterexample that no consumer would see. M024 on ``kn_dsp_handoff`` ends that way:
+``hand_b_data`` differs in cycle 0, with ``rst_n`` low and ``b_hand`` low in both copies.
 
 A proved row is listed in ``dv/mutants/equivalent.tsv`` with the method, the proof command and a
 one-line reason. ``make mutants`` re-runs that command for every listed row that survives its

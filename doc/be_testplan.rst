@@ -177,7 +177,7 @@ every request must be answered exactly once.
    * - ``counters``
      - One ``METER_OPS`` pulse for every accepted request
      - Pass
-     - ``kn_mtr_bench.counters.ops_pulse``
+     - ``kn_mtr_bench.any.ops_pulse``, ``kn_mtr_bench.any.refused_pulse``
    * - ``table_init``
      - Nothing is accepted while initialization runs, a waiting request is served after
        it, and every meter then has the reset configuration

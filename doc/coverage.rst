@@ -163,7 +163,7 @@ read accepted while a write of the same line is open, or an output that the scor
 to a packet that the model punts with reason 3. It is counted only while the case of its name
 runs, so it shows that the row's own case reached its situation. The case ``any`` counts the
 event in every case of the testbench, for a row that checks what the whole run reached (the
-back-end ``counters`` case).
+``counters`` cases of the meter and back-end testbenches).
 
 A testbench declares all its points, case by case, before its first case runs, with
 ``KN_COVER_DECLARE`` (``dv/common/kn_cover.h``), and counts an event with ``kn_cover``. An event

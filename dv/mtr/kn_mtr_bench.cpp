@@ -273,6 +273,7 @@ class MeterBench {
 
     // Counters
     if (top_->mtr_cnt_ops) kn_cover("ops_pulse");
+    if (top_->mtr_cnt_refused) kn_cover("refused_pulse");
     ops_counted_ += top_->mtr_cnt_ops;
     refused_counted_ += top_->mtr_cnt_refused;
     corrected_counted_ += top_->mtr_cnt_corrected;
@@ -1347,7 +1348,7 @@ int main(int argc, char** argv) {
       {"issue_rate_many_meters", "accepted_two_cycles_apart"},
       {"issue_rate_one_meter", "accepted_two_cycles_apart", "same_meter_back_to_back"},
       {"latency_at_load", "answer_within_16_cycles"},
-      {"counters", "ops_pulse"},
+      {"any", "ops_pulse", "refused_pulse"},
       {"reset_in_traffic", "reset_with_request_in_flight", "answer_to_first_cycle_request"},
   });
 

@@ -180,13 +180,17 @@ target unless it is listed as a known gap of kind ``point``.
 Results
 -------
 
-The figures come from one run of ``make coverage`` at ``-j2``, in which all 27 tests passed in
-4,200 s (70 minutes) on the shared machine described below, and from ``make coverage-report`` on
-the data of that run after ``kn_top.v`` was listed as a file without points (the run's own
-report failed on that file alone). Every unit is above 90% of its lines
-and branches, so no unit is listed as a known gap. ``kn_top.v`` holds only instances and
-continuous assignments, so its row ``top`` has no point. The 34 points that no test reaches are
-in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp_dispatch.v``.
+The figures come from one run of ``make coverage`` at ``-j2`` (``KN_SYS_JOBS=2``) on the shared
+machine described below, completed by hand where noted, and from ``make coverage-report`` on its
+data. The tests took 3,529 s. Of the 27 tests, 26 passed in the run. The system test was stopped
+after 28 of its 68 cases had passed, because at its rate on the loaded machine it would not have
+finished in time, and its other 40 cases were run one at a time with ``--case`` on the same model
+with counters, two at a time, into the same data folder. All 40 passed. ``test-mtr`` was then
+run once more with counters after a change to its cover points, and its earlier data was removed.
+
+Every unit is above 90% of its lines and branches, so no unit is listed as a known gap.
+``kn_top.v`` holds only instances and continuous assignments, so it has no row. The 31 points
+that no test reaches are in ``build/coverage/uncovered.txt``, 6 of them in ``kn_dsp_dispatch.v``.
 
 .. list-table::
    :header-rows: 1
@@ -194,7 +198,7 @@ in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp
    * - Unit
      - Lines
      - Branches
-     - Cover points hit
+     - Bound checker points hit
    * - ``age``
      - 100.0% (21 of 21)
      - 100.0% (54 of 54)
@@ -212,12 +216,12 @@ in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp
      - 99.3% (266 of 268)
      - 0 of 0
    * - ``dsp``
-     - 98.5% (129 of 131)
-     - 97.7% (385 of 394)
+     - 98.4% (127 of 129)
+     - 97.7% (387 of 396)
      - 1 of 1
    * - ``eng``
      - 99.2% (130 of 131)
-     - 98.5% (259 of 263)
+     - 98.5% (257 of 261)
      - 2 of 2
    * - ``err``
      - 100.0% (11 of 11)
@@ -228,24 +232,24 @@ in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp
      - 99.2% (252 of 254)
      - 2 of 2
    * - ``flk``
-     - 100.0% (120 of 120)
-     - 99.2% (258 of 260)
+     - 100.0% (141 of 141)
+     - 98.6% (278 of 282)
      - 1 of 1
    * - ``fmo``
      - 100.0% (53 of 53)
      - 100.0% (128 of 128)
      - 1 of 1
    * - ``fsc``
-     - 98.5% (128 of 130)
-     - 97.5% (357 of 366)
+     - 100.0% (156 of 156)
+     - 99.0% (407 of 411)
      - 2 of 2
    * - ``hif``
      - 100.0% (5 of 5)
      - 100.0% (9 of 9)
      - 0 of 0
    * - ``mtr``
-     - 100.0% (73 of 73)
-     - 100.0% (110 of 110)
+     - 100.0% (77 of 77)
+     - 100.0% (120 of 120)
      - 3 of 3
    * - ``ord``
      - 100.0% (3 of 3)
@@ -259,21 +263,60 @@ in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp
      - 100.0% (28 of 28)
      - 98.4% (127 of 129)
      - 5 of 5
+   * - ``top``
+     - 100.0% (0 of 0)
+     - 100.0% (0 of 0)
+     - 0 of 0
    * - ``tx``
      - 100.0% (17 of 17)
      - 100.0% (70 of 70)
      - 2 of 2
    * - Total
-     - 99.1% (1,066 of 1,076)
-     - 98.8% (2,608 of 2,639)
+     - 99.3% (1,117 of 1,125)
+     - 99.0% (2,688 of 2,716)
      - 31 of 31
 
-The exclusions remove 140 points, all in the two headers of constant functions, and 14 files
-have no point because they hold only continuous assignments (13 SECDED encoders, decoders and
-their wiring, and ``kn_top.v``). Of the 191 rows of the test plans, 21 name a cover point, and
-all 24 points they name were hit. The other 170 rows are listed as known gaps: 7 test the
-reference models alone, 8 run outside ``make test``, and 155 have no cover point written yet.
-The bound checkers hold 31 cover points, and every one was hit.
+The testbench points are counted per testbench:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Testbench points hit
+   * - ``kn_be_bench``
+     - 19 of 19
+   * - ``kn_fe_bench``
+     - 36 of 36
+   * - ``kn_fs_bench``
+     - 159 of 160
+   * - ``kn_mtr_bench``
+     - 23 of 23
+   * - ``kn_sys_bench``
+     - 102 of 103
+   * - Total
+     - 339 of 341
+
+Of the 207 rows of the test plans, 190 name a cover point. The other 17 are listed as known
+gaps: 8 test the reference models alone (the model tests of ``test-models-be`` and
+``nat_model``), 8 run outside ``make test`` (the target cases), and one, ``rec_scrub_fresh``,
+needs a bound checker point, because its situation is inside the block. The bound checkers hold
+31 points, and every one was hit. Of the 341 testbench points, 339 were hit. The two that were
+missed are listed as known gaps, because the rows that name them claim a situation that their
+cases never reach:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Row claims
+     - Seen
+   * - ``test-fs`` ``random_many_flows``
+     - 512 packets in flight
+     - At most 266 sequence numbers in flight
+   * - ``test-sys`` ``rec_evict_in_flight``
+     - A packet of the flow about when its eviction's write is in flight
+     - None of the flow's three packets entered while a write of its entry line was open at the
+       DRAM port. A line that still waits in the write buffer is not visible at the ports.
 
 These figures are high because most decisions of the RTL are continuous assignments, which the
 figures see only through their conditional operators, and because the points are counted per

@@ -26,8 +26,9 @@ folder named by ``KN_COVERAGE_DIR``, named after the program, the process and a 
 the system test runs each case in a process of its own. A build without counters skips the call.
 
 ``dv/coverage/kn_coverage.py`` then merges the data files with ``verilator_coverage --write``,
-annotates the sources with ``verilator_coverage --annotate``, and reads the merged file into the
-report. It takes the list of RTL files from ``rtl/kn_top.f`` and the units from the folder and
+annotates the HDL sources with ``verilator_coverage --annotate``, and reads the merged file into
+the report. The testbench points are left out of the annotation, because each names its C++
+source by the path that its compiler saw. It takes the list of RTL files from ``rtl/kn_top.f`` and the units from the folder and
 module names, so a file that is added or split needs no change here.
 
 .. list-table::
@@ -42,7 +43,8 @@ module names, so a file that is added or split needs no change here.
      - The report again from the data of the last run, for example after an edit of the
        known gaps
    * - ``build/coverage/report.txt``
-     - The unit table, the test plan rows and every cover point, as printed by the target
+     - The unit table, the table of testbench points, the test plan rows and every cover point,
+       as printed by the target
    * - ``build/coverage/uncovered.txt``
      - Every point that no test reaches, one per line, as ``file:line: kind comment``
    * - ``build/coverage/annotate/``
@@ -121,7 +123,7 @@ its name, the measured figure and the reason:
      - A unit row or ``total``
      - The row is below 90% of lines or branches
    * - ``point``
-     - A cover point, as ``checker.label``
+     - A cover point, as ``checker.label`` or ``testbench.case.event``
      - No test hits the point
    * - ``row``
      - A test plan row, as ``plan:case``, or ``plan:target:case`` when the title of the row's
@@ -134,28 +136,61 @@ so the list stays current.
 Cover points
 ------------
 
-Each case table of the test plans has a ``Cover point`` column. A cover point is a labelled
-``cover property`` in a bound checker under ``dv/sva``, named as the checker module and the
-label (``kn_rx_chk.c_alloc_refused``). Verilator counts it with ``--coverage-user``, and it is
-hit when its property held in at least one cycle of any test. The column reads ``none yet`` for
-a row without a point, and such a row must be listed as a known gap of kind ``row``. The report
-lists every row and every point with its count. Cover points that no row names are listed as
-well.
+Each case table of the test plans has a ``Cover point`` column, which names one or more cover
+points of the row. A point is one of two kinds:
 
-A point is counted over the whole ``make test`` set, not over the case in whose row it stands.
-It shows that the situation of the row was reached somewhere, and the case's own checks show
-that it was handled.
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Name
+     - Counted
+   * - Bound checker point
+     - The checker module and the label of a ``cover property`` under ``dv/sva``
+       (``kn_rx_chk.c_alloc_refused``)
+     - By Verilator with ``--coverage-user``, in every cycle in which the property holds, in any
+       test
+   * - Testbench point
+     - The testbench, the case and the event (``kn_fs_bench.table_full.dispatch_table_full``)
+     - By the C++ testbench, for every time it sees the event while that case runs
+
+A bound checker point shows that the row's situation was reached somewhere in ``make test``. It
+suits a situation that only the inside of a unit shows. A testbench point counts an event that
+the testbench observes at the ports of the block under test, in its port models (the DRAM and
+stream models of the system testbench) or in its reference model and scoreboard, for example a
+dispatch with the status ``TABLE_FULL``, an error log entry read back from the block, a DRAM
+read accepted while a write of the same line is open, or an output that the scoreboard matched
+to a packet that the model punts with reason 3. It is counted only while the case of its name
+runs, so it shows that the row's own case reached its situation. The case ``any`` counts the
+event in every case of the testbench, for a row that checks what the whole run reached (the
+``counters`` cases of the meter and back-end testbenches).
+
+A testbench declares all its points, case by case, before its first case runs, with
+``KN_COVER_DECLARE`` (``dv/common/kn_cover.h``), and counts an event with ``kn_cover``. An event
+that no case declares is ignored. ``kn_coverage_write`` adds the declared points to the data file
+of the model beside the model's own points, so a point that was never seen is written with a
+count of zero and the report shows it as missed. A build without counters writes nothing, and
+the counting then costs a map lookup per event.
+
+The column reads ``none yet`` for a row without a point, and such a row must be listed as a
+known gap of kind ``row`` with its reason. The report lists every row and every point with its
+count, and the cover points that no row names. A named point that is never hit fails the
+target unless it is listed as a known gap of kind ``point``.
 
 Results
 -------
 
-The figures come from one run of ``make coverage`` at ``-j2``, in which all 27 tests passed in
-4,200 s (70 minutes) on the shared machine described below, and from ``make coverage-report`` on
-the data of that run after ``kn_top.v`` was listed as a file without points (the run's own
-report failed on that file alone). Every unit is above 90% of its lines
-and branches, so no unit is listed as a known gap. ``kn_top.v`` holds only instances and
-continuous assignments, so its row ``top`` has no point. The 34 points that no test reaches are
-in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp_dispatch.v``.
+The figures come from one run of ``make coverage`` at ``-j2`` (``KN_SYS_JOBS=2``) on the shared
+machine described below, completed by hand where noted, and from ``make coverage-report`` on its
+data. The tests took 3,529 s. Of the 27 tests, 26 passed in the run. The system test was stopped
+after 28 of its 68 cases had passed, because at its rate on the loaded machine it would not have
+finished in time, and its other 40 cases were run one at a time with ``--case`` on the same model
+with counters, two at a time, into the same data folder. All 40 passed. ``test-mtr`` was then
+run once more with counters after a change to its cover points, and its earlier data was removed.
+
+Every unit is above 90% of its lines and branches, so no unit is listed as a known gap.
+``kn_top.v`` holds only instances and continuous assignments, so it has no row. The 31 points
+that no test reaches are in ``build/coverage/uncovered.txt``, 6 of them in ``kn_dsp_dispatch.v``.
 
 .. list-table::
    :header-rows: 1
@@ -163,7 +198,7 @@ in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp
    * - Unit
      - Lines
      - Branches
-     - Cover points hit
+     - Bound checker points hit
    * - ``age``
      - 100.0% (21 of 21)
      - 100.0% (54 of 54)
@@ -181,12 +216,12 @@ in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp
      - 99.3% (266 of 268)
      - 0 of 0
    * - ``dsp``
-     - 98.5% (129 of 131)
-     - 97.7% (385 of 394)
+     - 98.4% (127 of 129)
+     - 97.7% (387 of 396)
      - 1 of 1
    * - ``eng``
      - 99.2% (130 of 131)
-     - 98.5% (259 of 263)
+     - 98.5% (257 of 261)
      - 2 of 2
    * - ``err``
      - 100.0% (11 of 11)
@@ -197,24 +232,24 @@ in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp
      - 99.2% (252 of 254)
      - 2 of 2
    * - ``flk``
-     - 100.0% (120 of 120)
-     - 99.2% (258 of 260)
+     - 100.0% (141 of 141)
+     - 98.6% (278 of 282)
      - 1 of 1
    * - ``fmo``
      - 100.0% (53 of 53)
      - 100.0% (128 of 128)
      - 1 of 1
    * - ``fsc``
-     - 98.5% (128 of 130)
-     - 97.5% (357 of 366)
+     - 100.0% (156 of 156)
+     - 99.0% (407 of 411)
      - 2 of 2
    * - ``hif``
      - 100.0% (5 of 5)
      - 100.0% (9 of 9)
      - 0 of 0
    * - ``mtr``
-     - 100.0% (73 of 73)
-     - 100.0% (110 of 110)
+     - 100.0% (77 of 77)
+     - 100.0% (120 of 120)
      - 3 of 3
    * - ``ord``
      - 100.0% (3 of 3)
@@ -228,21 +263,60 @@ in ``build/coverage/uncovered.txt``, 7 of them in ``kn_fsc.v`` and 6 in ``kn_dsp
      - 100.0% (28 of 28)
      - 98.4% (127 of 129)
      - 5 of 5
+   * - ``top``
+     - 100.0% (0 of 0)
+     - 100.0% (0 of 0)
+     - 0 of 0
    * - ``tx``
      - 100.0% (17 of 17)
      - 100.0% (70 of 70)
      - 2 of 2
    * - Total
-     - 99.1% (1,066 of 1,076)
-     - 98.8% (2,608 of 2,639)
+     - 99.3% (1,117 of 1,125)
+     - 99.0% (2,688 of 2,716)
      - 31 of 31
 
-The exclusions remove 140 points, all in the two headers of constant functions, and 14 files
-have no point because they hold only continuous assignments (13 SECDED encoders, decoders and
-their wiring, and ``kn_top.v``). Of the 191 rows of the test plans, 21 name a cover point, and
-all 24 points they name were hit. The other 170 rows are listed as known gaps: 7 test the
-reference models alone, 8 run outside ``make test``, and 155 have no cover point written yet.
-The bound checkers hold 31 cover points, and every one was hit.
+The testbench points are counted per testbench:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Testbench points hit
+   * - ``kn_be_bench``
+     - 19 of 19
+   * - ``kn_fe_bench``
+     - 36 of 36
+   * - ``kn_fs_bench``
+     - 159 of 160
+   * - ``kn_mtr_bench``
+     - 23 of 23
+   * - ``kn_sys_bench``
+     - 102 of 103
+   * - Total
+     - 339 of 341
+
+Of the 207 rows of the test plans, 190 name a cover point. The other 17 are listed as known
+gaps: 8 test the reference models alone (the model tests of ``test-models-be`` and
+``nat_model``), 8 run outside ``make test`` (the target cases), and one, ``rec_scrub_fresh``,
+needs a bound checker point, because its situation is inside the block. The bound checkers hold
+31 points, and every one was hit. Of the 341 testbench points, 339 were hit. The two that were
+missed are listed as known gaps, because the rows that name them claim a situation that their
+cases never reach:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Row claims
+     - Seen
+   * - ``test-fs`` ``random_many_flows``
+     - 512 packets in flight
+     - At most 266 sequence numbers in flight
+   * - ``test-sys`` ``rec_evict_in_flight``
+     - A packet of the flow about when its eviction's write is in flight
+     - None of the flow's three packets entered while a write of its entry line was open at the
+       DRAM port. A line that still waits in the write buffer is not visible at the ports.
 
 These figures are high because most decisions of the RTL are continuous assignments, which the
 figures see only through their conditional operators, and because the points are counted per

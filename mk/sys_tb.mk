@@ -234,3 +234,7 @@ $(SYS_CASES)/generated-lock: $(DV_DIR)/tests/cases/sys/gen_lock_traffic.py $(DV_
     $(SYS_GENERATOR)
 	$(SYS_PYTHON) $< $(SYS_CASES) && touch $@
 test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-lock
+
+# Both test programs include the shared parts of the flow counter
+$(SYS_BUILD)/native/recovery_fw.o $(SYS_RECOVERY_FW_DIR)/srtcm.elf $(SYS_BUILD)/native/integrity_fw.o \
+    $(SYS_INTEGRITY_FW_DIR)/srtcm.elf: $(DV_DIR)/tests/cases/sys/flow_count_fw.h

@@ -631,8 +631,9 @@ check waits behind it as behind any packet.
      - Meaning
    * - ``valid``, ``ready``
      - 1
-     - One scrub read. The unit raises ``ready`` only in a cycle in which the array's port
-       would otherwise be idle.
+     - One scrub read. The packet buffer and the meter unit raise ``ready`` only in a cycle
+       in which the array's port would otherwise be idle. The cache takes one read into a
+       buffer and does it in such a cycle later, with ``ready`` low until then.
    * - ``row``
      - 12, 12, 14
      - Packet buffer: cell rows 0 to 2,047, then link rows 2,048 to 4,095. Cache: line

@@ -97,7 +97,8 @@ stalls.
      - Searches the fetch queue and the tag row, takes the action of the command, writes the
        line state, and reads or writes the data, stamp and class arrays
    * - Answer
-     - Corrects the data line, compares the key and drives ``fsc_dsp_*``
+     - Corrects the data line, compares the key and drives ``fsc_dsp_*``. An uncorrectable
+       data line sets the line's poison bit in the next cycle.
 
 A lookup that hits is answered four cycles after the cycle in which ``dsp_fsc_valid`` and
 ``dsp_fsc_ready`` are both high. A command that misses leaves the execute stage as a miss
@@ -566,7 +567,9 @@ Errors
 The tag word of a way holds its entry index, so a dirty line whose tag word is uncorrectable
 cannot be written back by index. The cache holds the command that found the error in the
 execute stage, and every command of that set behind it, from the tag error until
-``flk_fsc_poison_done``. In the first cycle in which the three arrays are idle and the write
+``flk_fsc_poison_done``. A command in the execute stage whose set has its tag row checked by a
+scrub read in that cycle is held for the cycle, whatever the check finds, so that the hold
+never waits for the decode of the tag word. In the first cycle in which the three arrays are idle and the write
 queue has room, it reads the line's data, stamp and class and sends the line, with its poison
 bit set, on the write channel as ``FS_WR_POISON``. ``kn_flk`` takes the key from the line,
 finds the entry and writes it poisoned (see "Recovery, aging and scrub channels" in the
@@ -577,7 +580,7 @@ uncorrectable is never dropped. Sets found by a scrub read or a command while th
 on wait their turn in a queue of eight sets, in the order they were found (a command's set
 ahead of a scrub read's set found in the same cycle), and the commands of every waiting set
 wait as well. While four or more sets wait, the issue stage takes no command or install and
-no scrub read is taken, because the reads already in flight (the commands in the tag and
+no scrub read is done, because the reads already in flight (the commands in the tag and
 execute stages and one scrub read) can find three more sets. Every such tag row is counted in
 ``ECC_UNCORRECTED`` and logged as described below, and each of its dirty lines reaches DRAM
 poisoned, so the next packet of each of these flows is answered ``POISONED`` until a
@@ -588,17 +591,19 @@ row each per cycle: the tag row of a command, the tag row of a scrub read, and t
 and class rows. Each row read with at least one corrected or uncorrectable word counts once.
 Each backlog raises its event once per cycle until it is empty, so every report is counted.
 When a backlog holds 32 or more reports, or the error-log queue below holds an event, the
-issue stage takes no command or install and no scrub read is taken. A backlog passes 31 by at
+issue stage takes no command or install and no scrub read is done. A backlog passes 31 by at
 most 4 (five reports in one cycle less the one raised), and the reads already in flight then add at most 17 (four for the command in the tag
 stage, three each for the execute stage, the answer or eviction read and the poison read, and
 four for a scrub read), so a backlog stays below 53 and its 6-bit counter never overflows,
 which ``kn_fsc_chk`` asserts.
 
-Scrub reads arrive on ``age_fsc_scrub_*``. The cache raises ``age_fsc_scrub_ready`` only in a
-cycle in which the execute stage, the deferred install write and the poison read leave the
-data, stamp and class arrays idle, and, for a row whose low three bits are zero, no command,
-install or tag write uses the tag array either. A scrub read then reads the line's data, stamp
-and class rows, and the set's tag row when the low three bits are zero. The data, stamp and
+Scrub reads arrive on ``age_fsc_scrub_*``. The cache takes one read into a buffer of one
+entry, and raises ``age_fsc_scrub_ready`` while the buffer is empty, so the ready comes from
+flops. The buffered read is done in the first cycle in which the execute stage, the deferred
+install write and the poison read leave the data, stamp and class arrays idle, and, for a row
+whose low three bits are zero, no command, install or tag write uses the tag array either.
+The cache therefore takes at most one scrub read every two cycles. A scrub read reads the
+line's data, stamp and class rows, and the set's tag row when the low three bits are zero. The data, stamp and
 class rows of a valid line are corrected, counted, logged and queued for rewrite as a demand
 read's would be. The data, stamp and class rows of an empty way hold no line and are not
 checked. The tag row is checked in every way, whether or not the way holds a line. An uncorrectable data row poisons the line unless the line
@@ -610,7 +615,7 @@ it clean.
 Because scrub checks the tag words of empty ways, the cache writes every tag row empty at table
 initialization, one set per cycle (512 cycles). You must therefore run table initialization
 before you enable scrub, or the power-up content of the tag rows is reported. The issue stage
-takes no command or install and no scrub read is taken during the walk, and an install's tag
+takes no command or install and no scrub read is done during the walk, and an install's tag
 write in flight takes the port ahead of it.
 
 Each of the tag, data, stamp and class arrays has a rewrite queue of two rows. A queued row is written
@@ -636,7 +641,7 @@ and an age check.
 The reports of one cycle (up to five rows) take one slot of an eight-slot log queue, and the
 queue sends one event per cycle, the line's rows first, then the command's tag row, then the
 scrub's tag row. While the queue holds a slot, the issue stage takes no command or install
-and no scrub read is taken. A slot is taken only in a cycle with a report, and the reads
+and no scrub read is done. A slot is taken only in a cycle with a report, and the reads
 already in flight when the first slot is taken report in at most six more cycles (two for the
 command in the tag stage, its tag row and then its line, and one each for the execute stage,
 the answer or eviction read, the poison read and a scrub read). The queue therefore holds at

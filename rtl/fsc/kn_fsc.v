@@ -139,7 +139,6 @@ module kn_fsc (
   wire clear = cfg_table_init_start;
 
   // Issue and tag stages
-  wire active;
   wire a_issue;
   wire a_install;
   wire [KN_FSC_SET_W-1:0] a_set;
@@ -185,7 +184,20 @@ module kn_fsc (
   wire [FS_TAG_ROW_W-1:0] tag_fix_row;
   wire tag_fix_go;
   wire scrub_tag_go;
-  wire [KN_FSC_SET_W-1:0] scrub_tag_set = age_fsc_scrub_row[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
+
+  // Take a scrub read into a buffer of one entry, so that the ready toward the aging unit
+  // comes from flops. The read leaves the buffer in the first cycle that the arrays allow.
+  reg scrub_wait_q;
+  reg [FS_LINE_INDEX_W-1:0] scrub_row_q;
+  wire active;
+  assign age_fsc_scrub_ready = active && !scrub_wait_q;
+  wire scrub_take = age_fsc_scrub_valid && age_fsc_scrub_ready;
+  wire [KN_FSC_SET_W-1:0] scrub_tag_set = scrub_row_q[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
+
+  // Scrub read stage
+  reg scrub1_live_q;
+  reg scrub1_tag_q;
+  reg [FS_LINE_INDEX_W-1:0] scrub1_index_q;
 
   // Empty every tag row at table initialization. Scrub checks the tag words of empty ways too,
   // so power-up content would otherwise be reported.
@@ -545,6 +557,7 @@ module kn_fsc (
       .fq_stamp           (fq_stamp),
       .install_busy       (install_busy),
       .miss_room          (miss_room),
+      .scrub_check        (scrub1_tag_q),
       .scrub_poison_ways  (scrub_poison_ways),
       .scrub_set          (scrub_set),
       .set_dirty          (set_dirty),
@@ -629,17 +642,28 @@ module kn_fsc (
 
   // Scrub reads take the arrays only in cycles that nothing else uses them, and the tag row
   // only when no command, install or tag write uses the tag ports
-  wire scrub_wants_tag = age_fsc_scrub_row[KN_FSC_WAY_W-1:0] == {KN_FSC_WAY_W{1'b0}};
-  assign age_fsc_scrub_ready = active && !clear && !tag_init_q && !ecc_throttle && !poison_full && !c_array_busy &&
-      !pend_go &&
-      !poison_go && (!scrub_wants_tag || (!a_issue && !c_tag_write));
-  wire scrub_go = age_fsc_scrub_valid && age_fsc_scrub_ready;
+  wire scrub_wants_tag = scrub_row_q[KN_FSC_WAY_W-1:0] == {KN_FSC_WAY_W{1'b0}};
+  wire scrub_go = scrub_wait_q && !clear && !tag_init_q && !ecc_throttle && !poison_full && !c_array_busy &&
+      !pend_go && !poison_go && (!scrub_wants_tag || (!a_issue && !c_tag_write));
   assign scrub_tag_go = scrub_go && scrub_wants_tag;
   assign tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write && !tag_init_q && !scrub_tag_go;
   wire scrub_row_valid;
-  reg scrub1_live_q;
-  reg scrub1_tag_q;
-  reg [FS_LINE_INDEX_W-1:0] scrub1_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_wait_q <= 1'b0;
+    end else if (scrub_take) begin
+      scrub_wait_q <= 1'b1;
+    end else if (scrub_go) begin
+      scrub_wait_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scrub_take) begin
+      scrub_row_q <= age_fsc_scrub_row;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -654,14 +678,14 @@ module kn_fsc (
 
   always @(posedge clk) begin
     if (scrub_go) begin
-      scrub1_index_q <= age_fsc_scrub_row;
+      scrub1_index_q <= scrub_row_q;
     end
   end
 
   // Data, stamp and class arrays
   wire [FS_LINE_INDEX_W-1:0] line_index = {c_set, act_way};
   wire [FS_LINE_INDEX_W-1:0] array_index = pend_go ? pend_index_q :
-      (poison_go ? {poison_set_q, poison_way} : (scrub_go ? age_fsc_scrub_row : line_index));
+      (poison_go ? {poison_set_q, poison_way} : (scrub_go ? scrub_row_q : line_index));
   wire [FS_LINE_ROW_W-1:0] data_wr_row;
   wire [FS_LINE_ROW_W-1:0] data_rd_row;
   wire [STAMP_ROW_W-1:0] stamp_rd_row;
@@ -864,7 +888,7 @@ module kn_fsc (
       .pend_poison      (fq_pend_poison),
       .answer_poison    (d_data_ue),
       .answer_index     (d_index_q),
-      .scrub_row        (age_fsc_scrub_row),
+      .scrub_row        (scrub_row_q),
       .scrub_row_valid  (scrub_row_valid),
       .scrub_valid      (scrub_valid),
       .scrub_dirty      (scrub_dirty),

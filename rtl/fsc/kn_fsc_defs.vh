@@ -36,6 +36,7 @@ localparam integer FS_PLRU_W = KN_FSC_WAYS - 1;
 
 // Sets of line state in one kn_fsc_sets module
 localparam integer FS_GROUP_SETS = 8;
+localparam integer FS_GROUP_SET_W = 3;
 
 // Command fields and internal operations
 localparam integer FS_OP_W = 2;

@@ -35,6 +35,7 @@ module kn_fsc_exec (
     fq_stamp,
     install_busy,
     miss_room,
+    scrub_check,
     scrub_poison_ways,
     scrub_set,
     set_dirty,
@@ -162,6 +163,7 @@ module kn_fsc_exec (
   input wire [KN_STAMP_W-1:0] fq_stamp;
   input wire install_busy;
   input wire miss_room;
+  input wire scrub_check;
   input wire [KN_FSC_WAYS-1:0] scrub_poison_ways;
   input wire [KN_FSC_SET_W-1:0] scrub_set;
   input wire [KN_FSC_WAYS-1:0] set_dirty;
@@ -329,6 +331,7 @@ module kn_fsc_exec (
       .demand_found(c_first_q && |poison_ways),
       .demand_set  (c_set),
       .demand_ways (poison_ways),
+      .scrub_check (scrub_check),
       .scrub_ways  (scrub_poison_ways),
       .scrub_set   (scrub_set),
       .exec_set    (c_set),

@@ -6,6 +6,7 @@ module kn_fsc_poison (
     demand_found,
     demand_set,
     demand_ways,
+    scrub_check,
     scrub_ways,
     scrub_set,
     exec_set,
@@ -33,6 +34,7 @@ module kn_fsc_poison (
   input wire demand_found;
   input wire [KN_FSC_SET_W-1:0] demand_set;
   input wire [KN_FSC_WAYS-1:0] demand_ways;
+  input wire scrub_check;
   input wire [KN_FSC_WAYS-1:0] scrub_ways;
   input wire [KN_FSC_SET_W-1:0] scrub_set;
   input wire [KN_FSC_SET_W-1:0] exec_set;
@@ -169,14 +171,16 @@ module kn_fsc_poison (
     end
   end
 
-  // Hold the execute stage's command while its set has poison writes found or pending
+  // Hold the execute stage's command while its set has poison writes found or pending. A
+  // command of the set that a scrub read checks is held for that cycle whatever the scrub
+  // finds, so the hold never waits for the tag word's decode.
   always @(*) begin
     for (slot_1 = 0; slot_1 < WAIT_DEPTH; slot_1 = slot_1 + 1) begin
       wait_match[slot_1] = wait_valid_q[slot_1] && wait_set_q[slot_1] == exec_set;
     end
   end
 
-  assign hold = (first_valid && exec_set == first_set) || (second_valid && exec_set == scrub_set) ||
+  assign hold = (demand_found && exec_set == demand_set) || (scrub_check && exec_set == scrub_set) ||
       (busy_q && exec_set == set) || |wait_match;
 
   // Hold the issue of commands and scrub reads while the queue has less room than the reads in

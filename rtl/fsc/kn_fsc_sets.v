@@ -7,8 +7,8 @@ module kn_fsc_sets (
     scrub_here,
     pend_here,
     answer_here,
-    pend_write,
-    pend_live,
+    pend_ways,
+    pend_valid,
     pend_dirty,
     pend_pin,
     pend_poison,
@@ -31,6 +31,7 @@ module kn_fsc_sets (
   localparam integer ROW_W = 4 * KN_FSC_WAYS + FS_PLRU_W;
   localparam integer LINES = FS_GROUP_SETS * KN_FSC_WAYS;
 
+  // Every row input is zero unless its writer's set lies in this group
   input wire clk;
   input wire rst_n;
   input wire clear;
@@ -38,11 +39,11 @@ module kn_fsc_sets (
   input wire [FS_GROUP_SETS-1:0] scrub_here;
   input wire [FS_GROUP_SETS-1:0] pend_here;
   input wire [FS_GROUP_SETS-1:0] answer_here;
-  input wire [KN_FSC_WAYS-1:0] pend_write;
-  input wire pend_live;
-  input wire pend_dirty;
-  input wire pend_pin;
-  input wire pend_poison;
+  input wire [KN_FSC_WAYS-1:0] pend_ways;
+  input wire [KN_FSC_WAYS-1:0] pend_valid;
+  input wire [KN_FSC_WAYS-1:0] pend_dirty;
+  input wire [KN_FSC_WAYS-1:0] pend_pin;
+  input wire [KN_FSC_WAYS-1:0] pend_poison;
   input wire [KN_FSC_WAYS-1:0] answer_mark;
   input wire [KN_FSC_WAYS-1:0] exec_valid;
   input wire [KN_FSC_WAYS-1:0] exec_pin;
@@ -63,14 +64,14 @@ module kn_fsc_sets (
   reg [FS_GROUP_SETS*FS_PLRU_W-1:0] plru_q;
 
   // Take each set's next state from the execute stage's row, the scrubbed row, or its own row
-  // with the deferred install and answer writes that meet it
+  // with the answer's poison mark and then the deferred install write
   reg [LINES-1:0] valid_next;
   reg [LINES-1:0] pin_next;
   reg [LINES-1:0] dirty_next;
   reg [LINES-1:0] poison_next;
   reg [FS_GROUP_SETS*FS_PLRU_W-1:0] plru_next_all;
-  reg [KN_FSC_WAYS-1:0] pend_ways;
-  reg [KN_FSC_WAYS-1:0] answer_ways;
+  reg [KN_FSC_WAYS-1:0] own_pend;
+  reg [KN_FSC_WAYS-1:0] own_mark;
   reg [KN_FSC_WAYS-1:0] valid_row;
   reg [KN_FSC_WAYS-1:0] pin_row;
   reg [KN_FSC_WAYS-1:0] dirty_row;
@@ -79,13 +80,12 @@ module kn_fsc_sets (
 
   always @(*) begin
     for (set = 0; set < FS_GROUP_SETS; set = set + 1) begin
-      pend_ways = pend_here[set] ? pend_write : {KN_FSC_WAYS{1'b0}};
-      answer_ways = answer_here[set] ? answer_mark : {KN_FSC_WAYS{1'b0}};
-      valid_row = (valid_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_ways) | (pend_live ? pend_ways : {KN_FSC_WAYS{1'b0}});
-      pin_row = (pin_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_ways) | (pend_pin ? pend_ways : {KN_FSC_WAYS{1'b0}});
-      dirty_row = (dirty_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_ways) | (pend_dirty ? pend_ways : {KN_FSC_WAYS{1'b0}});
-      poison_row = (poison_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~pend_ways) |
-          (pend_poison ? pend_ways : {KN_FSC_WAYS{1'b0}}) | answer_ways;
+      own_pend = pend_here[set] ? pend_ways : {KN_FSC_WAYS{1'b0}};
+      own_mark = answer_here[set] ? answer_mark : {KN_FSC_WAYS{1'b0}};
+      valid_row = (valid_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~own_pend) | (own_pend & pend_valid);
+      pin_row = (pin_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~own_pend) | (own_pend & pend_pin);
+      dirty_row = (dirty_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] & ~own_pend) | (own_pend & pend_dirty);
+      poison_row = ((poison_q[set*KN_FSC_WAYS+:KN_FSC_WAYS] | own_mark) & ~own_pend) | (own_pend & pend_poison);
       if (exec_here[set]) begin
         valid_row  = exec_valid;
         pin_row    = exec_pin;

@@ -126,8 +126,35 @@ module kn_fsc_state (
     end
   end
 
+  // Mark the poison of an answer's uncorrectable data row a cycle after the read is decoded,
+  // ahead of that cycle's writes, to keep the SECDED decoder off the paths into the line state.
+  // The execute stage sees the mark through its row register in the meantime.
+  reg mark_q;
+  reg [FS_LINE_INDEX_W-1:0] mark_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q <= 1'b0;
+    end else begin
+      mark_q <= answer_poison && !clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (answer_poison) begin
+      mark_index_q <= answer_index;
+    end
+  end
+
+  wire [KN_FSC_SET_W-1:0] mark_set = mark_index_q[FS_LINE_INDEX_W-1:KN_FSC_WAY_W];
+  wire [KN_FSC_WAYS-1:0] mark_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << mark_index_q[KN_FSC_WAY_W-1:0];
+  wire [KN_FSC_WAYS-1:0] answer_mark = mark_q ? mark_ways : {KN_FSC_WAYS{1'b0}};
+  wire mark_is_exec = mark_set == exec_set;
+
   reg [ROW_W-1:0] exec_row_q;
-  assign {set_plru, set_poison, set_pin, set_dirty, set_valid} = exec_row_q;
+  wire [KN_FSC_WAYS-1:0] row_poison = exec_row_q[3*KN_FSC_WAYS+:KN_FSC_WAYS];
+  assign {set_plru, set_pin, set_dirty, set_valid} = {exec_row_q[ROW_W-1:4*KN_FSC_WAYS], exec_row_q[3*KN_FSC_WAYS-1:0]};
+  assign set_poison = row_poison | (mark_is_exec ? answer_mark : {KN_FSC_WAYS{1'b0}});
   wire [KN_FSC_WAYS-1:0] scrub_pin;
   wire [KN_FSC_WAYS-1:0] scrub_poison_old;
   assign {scrub_poison_old, scrub_pin, scrub_dirty, scrub_valid} = scrub_tree[4*KN_FSC_WAYS-1:0];
@@ -146,16 +173,14 @@ module kn_fsc_state (
       pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W+LOW_W];
   wire [(1<<LOW_W)-1:0] pend_low = {{((1 << LOW_W) - 1) {1'b0}}, 1'b1} << pend_index[KN_FSC_WAY_W+:LOW_W];
   wire [(1<<HIGH_W)-1:0] answer_high = {{((1 << HIGH_W) - 1) {1'b0}}, 1'b1} <<
-      answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W+LOW_W];
-  wire [(1<<LOW_W)-1:0] answer_low = {{((1 << LOW_W) - 1) {1'b0}}, 1'b1} << answer_index[KN_FSC_WAY_W+:LOW_W];
+      mark_index_q[FS_LINE_INDEX_W-1:KN_FSC_WAY_W+LOW_W];
+  wire [(1<<LOW_W)-1:0] answer_low = {{((1 << LOW_W) - 1) {1'b0}}, 1'b1} << mark_index_q[KN_FSC_WAY_W+:LOW_W];
 
   // Decode the way of each writer once for all sets
   wire [KN_FSC_WAYS-1:0] exec_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << exec_way;
   wire [KN_FSC_WAYS-1:0] pend_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << pend_index[KN_FSC_WAY_W-1:0];
-  wire [KN_FSC_WAYS-1:0] answer_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << answer_index[KN_FSC_WAY_W-1:0];
   wire [KN_FSC_WAYS-1:0] scrub_ways = {{(KN_FSC_WAYS - 1) {1'b0}}, 1'b1} << scrub_index[KN_FSC_WAY_W-1:0];
   wire [KN_FSC_WAYS-1:0] pend_write = pend_go ? pend_ways : {KN_FSC_WAYS{1'b0}};
-  wire [KN_FSC_WAYS-1:0] answer_mark = answer_poison ? answer_ways : {KN_FSC_WAYS{1'b0}};
   wire [KN_FSC_WAYS-1:0] scrub_mark = scrub_poison ? scrub_ways : {KN_FSC_WAYS{1'b0}};
 
   // Fold the execute stage's actions into keep and force masks of its set. A bit becomes
@@ -229,9 +254,8 @@ module kn_fsc_state (
   // other write of the cycle that meets the same set, in the order the writes take effect
   wire scrub_is_exec = scrub_set == exec_set;
   wire pend_is_exec = pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == exec_set;
-  wire answer_is_exec = answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == exec_set;
   wire pend_is_scrub = pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == scrub_set;
-  wire answer_is_scrub = answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == scrub_set;
+  wire mark_is_scrub = mark_set == scrub_set;
   reg [KN_FSC_WAYS-1:0] exec_valid_new;
   reg [KN_FSC_WAYS-1:0] exec_pin_new;
   reg [KN_FSC_WAYS-1:0] exec_dirty_new;
@@ -274,16 +298,15 @@ module kn_fsc_state (
     exec_dirty_new = (exec_dirty_new & install_keep) | dirty_install;
     exec_poison_new = (exec_poison_new & install_keep) | poison_install;
 
-    // Poison lines whose data row was found uncorrectable
-    exec_poison_new = exec_poison_new | (answer_is_exec ? answer_mark : {KN_FSC_WAYS{1'b0}}) |
-        (scrub_is_exec ? scrub_mark : {KN_FSC_WAYS{1'b0}});
+    // Poison lines whose data row a scrub read found uncorrectable
+    exec_poison_new = exec_poison_new | (scrub_is_exec ? scrub_mark : {KN_FSC_WAYS{1'b0}});
   end
 
   always @(*) begin
     scrub_valid_new  = scrub_valid;
     scrub_pin_new    = scrub_pin;
     scrub_dirty_new  = scrub_dirty;
-    scrub_poison_new = scrub_poison_old;
+    scrub_poison_new = scrub_poison_old | (mark_is_scrub ? answer_mark : {KN_FSC_WAYS{1'b0}});
 
     // Drop the ways that a scrub read found with an uncorrectable tag word
     if (scrub_bad) begin
@@ -300,8 +323,8 @@ module kn_fsc_state (
       scrub_poison_new = (scrub_poison_new & ~pend_write) | (pend_poison ? pend_write : {KN_FSC_WAYS{1'b0}});
     end
 
-    // Poison lines whose data row was found uncorrectable
-    scrub_poison_new = scrub_poison_new | (answer_is_scrub ? answer_mark : {KN_FSC_WAYS{1'b0}}) | scrub_mark;
+    // Poison lines whose data row the scrub read found uncorrectable
+    scrub_poison_new = scrub_poison_new | scrub_mark;
   end
 
   // Decode the set of each writer for every set
@@ -323,9 +346,22 @@ module kn_fsc_state (
   // Keep the sets' state in groups of FS_GROUP_SETS, each its own module, so that synthesis
   // maps the unit's line state in parts of a few thousand gates
   localparam integer GROUPS = KN_FSC_SETS / FS_GROUP_SETS;
+  wire [GROUPS-1:0] exec_groups = {{(GROUPS - 1) {1'b0}}, 1'b1} << exec_set[KN_FSC_SET_W-1:FS_GROUP_SET_W];
+  wire [GROUPS-1:0] scrub_groups = {{(GROUPS - 1) {1'b0}}, 1'b1} << scrub_set[KN_FSC_SET_W-1:FS_GROUP_SET_W];
+  wire [GROUPS-1:0] pend_groups = {{(GROUPS - 1) {1'b0}}, 1'b1} <<
+      pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W+FS_GROUP_SET_W];
+  wire [GROUPS-1:0] mark_groups = {{(GROUPS - 1) {1'b0}}, 1'b1} << mark_set[KN_FSC_SET_W-1:FS_GROUP_SET_W];
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      // Give each group its own copy of every row that is sent to all groups, zero unless the
+      // writer's set lies in the group. A shared net would drive over 500 loads across the
+      // module boundaries, where synthesis cannot buffer it.
+      wire exec_in = exec_groups[group];
+      wire scrub_in = scrub_groups[group];
+      wire [KN_FSC_WAYS-1:0] pend_in = pend_groups[group] ? pend_write : {KN_FSC_WAYS{1'b0}};
+      wire [KN_FSC_WAYS-1:0] mark_in = mark_groups[group] ? answer_mark : {KN_FSC_WAYS{1'b0}};
+
       kn_fsc_sets u_sets (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -334,22 +370,22 @@ module kn_fsc_state (
           .scrub_here  (scrub_sets[group*FS_GROUP_SETS+:FS_GROUP_SETS]),
           .pend_here   (pend_sets[group*FS_GROUP_SETS+:FS_GROUP_SETS]),
           .answer_here (answer_sets[group*FS_GROUP_SETS+:FS_GROUP_SETS]),
-          .pend_write  (pend_write),
-          .pend_live   (pend_live),
-          .pend_dirty  (pend_dirty),
-          .pend_pin    (pend_pin),
-          .pend_poison (pend_poison),
-          .answer_mark (answer_mark),
-          .exec_valid  (exec_valid_new),
-          .exec_pin    (exec_pin_new),
-          .exec_dirty  (exec_dirty_new),
-          .exec_poison (exec_poison_new),
-          .scrub_valid (scrub_valid_new),
-          .scrub_pin   (scrub_pin_new),
-          .scrub_dirty (scrub_dirty_new),
-          .scrub_poison(scrub_poison_new),
-          .touch       (touch),
-          .plru_next   (plru_next),
+          .pend_ways   (pend_in),
+          .pend_valid  (pend_live ? pend_in : {KN_FSC_WAYS{1'b0}}),
+          .pend_dirty  (pend_dirty ? pend_in : {KN_FSC_WAYS{1'b0}}),
+          .pend_pin    (pend_pin ? pend_in : {KN_FSC_WAYS{1'b0}}),
+          .pend_poison (pend_poison ? pend_in : {KN_FSC_WAYS{1'b0}}),
+          .answer_mark (mark_in),
+          .exec_valid  (exec_in ? exec_valid_new : {KN_FSC_WAYS{1'b0}}),
+          .exec_pin    (exec_in ? exec_pin_new : {KN_FSC_WAYS{1'b0}}),
+          .exec_dirty  (exec_in ? exec_dirty_new : {KN_FSC_WAYS{1'b0}}),
+          .exec_poison (exec_in ? exec_poison_new : {KN_FSC_WAYS{1'b0}}),
+          .scrub_valid (scrub_in ? scrub_valid_new : {KN_FSC_WAYS{1'b0}}),
+          .scrub_pin   (scrub_in ? scrub_pin_new : {KN_FSC_WAYS{1'b0}}),
+          .scrub_dirty (scrub_in ? scrub_dirty_new : {KN_FSC_WAYS{1'b0}}),
+          .scrub_poison(scrub_in ? scrub_poison_new : {KN_FSC_WAYS{1'b0}}),
+          .touch       (exec_in && touch),
+          .plru_next   (exec_in ? plru_next : {FS_PLRU_W{1'b0}}),
           .rows        (set_rows[group*FS_GROUP_SETS*ROW_W+:FS_GROUP_SETS*ROW_W])
       );
     end
@@ -362,8 +398,7 @@ module kn_fsc_state (
   wire next_is_scrub = next_set == scrub_set;
   wire [KN_FSC_WAYS-1:0] next_pend = (pend_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == next_set) ? pend_write :
       {KN_FSC_WAYS{1'b0}};
-  wire [KN_FSC_WAYS-1:0] next_answer = (answer_index[FS_LINE_INDEX_W-1:KN_FSC_WAY_W] == next_set) ?
-      answer_mark : {KN_FSC_WAYS{1'b0}};
+  wire [KN_FSC_WAYS-1:0] next_answer = (mark_set == next_set) ? answer_mark : {KN_FSC_WAYS{1'b0}};
   wire [FS_PLRU_W-1:0] exec_plru_new = touch ? plru_next : set_plru;
   wire [ROW_W-1:0] next_read = exec_tree[ROW_W-1:0];
   reg [ROW_W-1:0] next_row;
@@ -376,14 +411,14 @@ module kn_fsc_state (
   always @(*) begin
     next_row = next_read;
 
-    // Write the state of a deferred install and mark the answer's poison
+    // Mark the answer's poison and write the state of a deferred install
     next_row[0+:KN_FSC_WAYS] = (next_read[0+:KN_FSC_WAYS] & ~next_pend) | (pend_live ? next_pend : {KN_FSC_WAYS{1'b0}});
     next_row[KN_FSC_WAYS+:KN_FSC_WAYS] = (next_read[KN_FSC_WAYS+:KN_FSC_WAYS] & ~next_pend) |
         (pend_dirty ? next_pend : {KN_FSC_WAYS{1'b0}});
     next_row[2*KN_FSC_WAYS+:KN_FSC_WAYS] = (next_read[2*KN_FSC_WAYS+:KN_FSC_WAYS] & ~next_pend) |
         (pend_pin ? next_pend : {KN_FSC_WAYS{1'b0}});
-    next_row[3*KN_FSC_WAYS+:KN_FSC_WAYS] = (next_read[3*KN_FSC_WAYS+:KN_FSC_WAYS] & ~next_pend) |
-        (pend_poison ? next_pend : {KN_FSC_WAYS{1'b0}}) | next_answer;
+    next_row[3*KN_FSC_WAYS+:KN_FSC_WAYS] = ((next_read[3*KN_FSC_WAYS+:KN_FSC_WAYS] | next_answer) & ~next_pend) |
+        (pend_poison ? next_pend : {KN_FSC_WAYS{1'b0}});
 
     // Take the rows built above when the set is the execute stage's or the scrubbed one
     if (next_is_exec) begin

@@ -63,6 +63,8 @@ fsc/kn_fsc_wr.v
 fsc/kn_fsc_answer.v
 fsc/kn_fsc_log.v
 fsc/kn_fsc_ecc.v
+fsc/kn_fsc_ram.v
+fsc/kn_fsc_tag_ram.v
 fsc/kn_fsc.v
 fsc/kn_flk_wbuf.v
 fsc/kn_flk_flags.v

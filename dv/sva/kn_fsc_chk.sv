@@ -25,6 +25,13 @@ module kn_fsc_chk (
     input logic       scrub_tag_go,
     input logic       data_rd,
     input logic       data_wr,
+    input logic       data_fix_go,
+    input logic [11:0] data_fix_index,
+    input logic [11:0] array_index,
+    input logic       tag_fix_go,
+    input logic [8:0] tag_fix_set,
+    input logic       c_tag_write,
+    input logic [8:0] c_set,
     input logic       c_valid_q,
     input logic       c_first_q,
     input logic       fq_full,
@@ -88,6 +95,16 @@ module kn_fsc_chk (
   a_scrub_tag_port :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_tag_go |-> !a_issue);
 
+  // A rewrite never puts back a row that the pipeline wrote in the cycle before, whose
+  // cancel the queue applies a cycle late
+  a_data_rewrite_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_fix_go && $past(data_wr || pend_go) |-> data_fix_index != $past(array_index));
+
+  a_tag_rewrite_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_fix_go && $past(c_tag_write) |-> tag_fix_set != $past(c_set));
+
   a_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) c_first_q |-> c_valid_q);
 
@@ -138,6 +155,13 @@ bind kn_fsc kn_fsc_chk u_kn_fsc_chk (
     .scrub_tag_go      (scrub_tag_go),
     .data_rd           (data_rd),
     .data_wr           (data_wr),
+    .data_fix_go       (data_fix_go),
+    .data_fix_index    (data_fix_index),
+    .array_index       (array_index),
+    .tag_fix_go        (tag_fix_go),
+    .tag_fix_set       (tag_fix_set),
+    .c_tag_write       (c_tag_write),
+    .c_set             (c_set),
     .c_valid_q         (c_valid_q),
     .c_first_q         (c_first_q),
     .fq_full           (fq_full),

@@ -20,6 +20,8 @@ kn_fsc_wr.v
 kn_fsc_answer.v
 kn_fsc_log.v
 kn_fsc_ecc.v
+kn_fsc_ram.v
+kn_fsc_tag_ram.v
 kn_fsc.v
 ../fex/kn_fex_hash.v
 kn_flk_wbuf.v

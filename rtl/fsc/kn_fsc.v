@@ -227,7 +227,7 @@ module kn_fsc (
   );
 
   // Install writes use their own port, so the issue stage never waits for them
-  kn_ram_1r1w #(
+  kn_fsc_tag_ram #(
       .WIDTH(FS_TAG_ROW_W),
       .DEPTH(KN_FSC_SETS)
   ) u_tags (
@@ -382,7 +382,8 @@ module kn_fsc (
       .entry_line        (fq_line),
       .entry_stamp       (fq_stamp),
       .entry_class       (fq_class),
-      .read_index        (fq_read_index)
+      .read_install      (is_install),
+      .install_index     (c_fq_index_q)
   );
 
   // Issue and tag stages
@@ -717,7 +718,7 @@ module kn_fsc (
       .row (data_wr_row)
   );
 
-  kn_ram_sp #(
+  kn_fsc_ram #(
       .WIDTH(FS_LINE_ROW_W),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_data (
@@ -742,7 +743,7 @@ module kn_fsc (
   assign stamp_wr_row = {stamp_check, stamp_wr_value};
   assign class_wr_row = {class_check, class_wr_value};
 
-  kn_ram_sp #(
+  kn_fsc_ram #(
       .WIDTH(STAMP_ROW_W),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_stamps (
@@ -754,7 +755,7 @@ module kn_fsc (
       .rd_data(stamp_rd_row)
   );
 
-  kn_ram_sp #(
+  kn_fsc_ram #(
       .WIDTH(CLASS_ROW_W),
       .DEPTH(KN_FSC_SETS * KN_FSC_WAYS)
   ) u_classes (

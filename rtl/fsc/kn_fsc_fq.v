@@ -62,7 +62,8 @@ module kn_fsc_fq #(
     output wire [ LINE_W-1:0] entry_line,
     output wire [STAMP_W-1:0] entry_stamp,
     output wire [CLASS_W-1:0] entry_class,
-    input  wire [INDEX_W-1:0] read_index
+    input  wire               read_install,
+    input  wire [INDEX_W-1:0] install_index
 );
   reg [DEPTH-1:0] live_q;
   reg [DEPTH-1:0] pin_q;
@@ -95,28 +96,76 @@ module kn_fsc_fq #(
   assign pend_stamp = stamp_q[pend_index];
   assign pend_class = class_q[pend_index];
 
-  // Read port for the entry in the execute stage
-  assign entry_live = live_q[read_index];
-  assign entry_pin = pin_q[read_index];
-  assign entry_dirty = dirty_q[read_index];
-  assign entry_poison = poison_q[read_index];
-  assign entry_hash = hash_q[read_index];
-  assign entry_entry = entry_q[read_index];
-  assign entry_line = line_q[read_index];
-  assign entry_stamp = stamp_q[read_index];
-  assign entry_class = class_q[read_index];
-
   // Search every live entry by lock identity
+  reg [DEPTH-1:0] match;
+  reg [DEPTH-1:0] hit_select;
+  reg above;
+
   always @(*) begin
     hit = 1'b0;
     hit_index = {INDEX_W{1'b0}};
     for (index = 0; index < DEPTH; index = index + 1) begin
-      if (live_q[index] && hash_q[index] == search_hash) begin
+      match[index] = live_q[index] && hash_q[index] == search_hash;
+      if (match[index]) begin
         hit = 1'b1;
         hit_index = index[INDEX_W-1:0];
       end
     end
+
+    // Keep the highest entry that matches, as the index does
+    above = 1'b0;
+    for (index = DEPTH - 1; index >= 0; index = index - 1) begin
+      hit_select[index] = match[index] && !above;
+      above = above || match[index];
+    end
   end
+
+  // Read the execute stage's entry, its own for an install and the hit otherwise, through a
+  // one-hot select, so that the read does not wait for the hit's index
+  wire [DEPTH-1:0] read_select = read_install ? {{(DEPTH - 1) {1'b0}}, 1'b1} << install_index : hit_select;
+  reg read_live;
+  reg read_pin;
+  reg read_dirty;
+  reg read_poison;
+  reg [HASH_W-1:0] read_hash;
+  reg [ENTRY_W-1:0] read_entry;
+  reg [LINE_W-1:0] read_line;
+  reg [STAMP_W-1:0] read_stamp;
+  reg [CLASS_W-1:0] read_class;
+  integer read_slot;
+
+  always @(*) begin
+    read_live   = 1'b0;
+    read_pin    = 1'b0;
+    read_dirty  = 1'b0;
+    read_poison = 1'b0;
+    read_hash   = {HASH_W{1'b0}};
+    read_entry  = {ENTRY_W{1'b0}};
+    read_line   = {LINE_W{1'b0}};
+    read_stamp  = {STAMP_W{1'b0}};
+    read_class  = {CLASS_W{1'b0}};
+    for (read_slot = 0; read_slot < DEPTH; read_slot = read_slot + 1) begin
+      read_live   = read_live || (read_select[read_slot] && live_q[read_slot]);
+      read_pin    = read_pin || (read_select[read_slot] && pin_q[read_slot]);
+      read_dirty  = read_dirty || (read_select[read_slot] && dirty_q[read_slot]);
+      read_poison = read_poison || (read_select[read_slot] && poison_q[read_slot]);
+      read_hash   = read_hash | ({HASH_W{read_select[read_slot]}} & hash_q[read_slot]);
+      read_entry  = read_entry | ({ENTRY_W{read_select[read_slot]}} & entry_q[read_slot]);
+      read_line   = read_line | ({LINE_W{read_select[read_slot]}} & line_q[read_slot]);
+      read_stamp  = read_stamp | ({STAMP_W{read_select[read_slot]}} & stamp_q[read_slot]);
+      read_class  = read_class | ({CLASS_W{read_select[read_slot]}} & class_q[read_slot]);
+    end
+  end
+
+  assign entry_live   = read_live;
+  assign entry_pin    = read_pin;
+  assign entry_dirty  = read_dirty;
+  assign entry_poison = read_poison;
+  assign entry_hash   = read_hash;
+  assign entry_entry  = read_entry;
+  assign entry_line   = read_line;
+  assign entry_stamp  = read_stamp;
+  assign entry_class  = read_class;
 
   // Pointers
   always @(posedge clk or negedge rst_n) begin

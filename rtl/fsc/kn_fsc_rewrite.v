@@ -24,12 +24,33 @@ module kn_fsc_rewrite #(
   reg [INDEX_W-1:0] index[0:DEPTH-1];
   reg [DATA_W-1:0] data[0:DEPTH-1];
 
-  // Pick the lowest used slot to issue and the lowest free slot to fill
+  // Register the array's writes. A write makes the corrected copy of its row stale, also when
+  // it comes in the cycle of the push, so the slot is dropped in the next cycle and is not
+  // issued in that cycle. This keeps the write off the paths into the queue's data.
+  reg write_q;
+  reg [INDEX_W-1:0] write_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write) begin
+      write_index_q <= write_index;
+    end
+  end
+
+  // Pick the lowest live slot to issue and the lowest free slot to fill
   reg [$clog2(DEPTH)-1:0] head;
   reg [$clog2(DEPTH)-1:0] free_slot;
   reg free_any;
   reg pending;
   reg [DEPTH-1:0] cancel;
+  wire [DEPTH-1:0] live = used & ~cancel;
 
   always @(*) begin
     head = {$clog2(DEPTH) {1'b0}};
@@ -38,20 +59,19 @@ module kn_fsc_rewrite #(
     pending = 1'b0;
     cancel = {DEPTH{1'b0}};
     for (slot = DEPTH - 1; slot >= 0; slot = slot - 1) begin
-      if (write && index[slot] == write_index) cancel[slot] = 1'b1;
-      if (used[slot]) head = slot[$clog2(DEPTH)-1:0];
+      if (write_q && index[slot] == write_index_q) cancel[slot] = 1'b1;
+      if (used[slot] && !cancel[slot]) head = slot[$clog2(DEPTH)-1:0];
       if (!used[slot]) free_slot = slot[$clog2(DEPTH)-1:0];
       if (!used[slot]) free_any = 1'b1;
       if (used[slot] && index[slot] == push_index) pending = 1'b1;
     end
   end
 
-  assign out_valid = |used;
+  assign out_valid = |live;
   assign out_index = index[head];
   assign out_data  = data[head];
 
-  // A write to the row in the cycle of the push makes the corrected copy stale, so it is not queued
-  wire fill = push && free_any && !pending && !(write && write_index == push_index);
+  wire fill = push && free_any && !pending;
 
   wire [DEPTH-1:0] taken = {{(DEPTH - 1) {1'b0}}, out_valid && out_take} << head;
   wire [DEPTH-1:0] filled = {{(DEPTH - 1) {1'b0}}, fill} << free_slot;

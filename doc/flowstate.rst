@@ -18,7 +18,11 @@ of a poison write.
 line state, whose flops sit in 64 ``kn_fsc_sets`` groups of 8 sets), ``kn_fsc_wr`` (the miss queue, the
 eviction pipe and the write queue), ``kn_fsc_answer`` (the answer stage, fills and insert
 decisions, with ``kn_fsc_insbuf``), ``kn_fsc_ecc`` (ECC counts, rewrite queues and the error
-log) and ``kn_fsc_fq`` (the fetch queue).
+log) and ``kn_fsc_fq`` (the fetch queue). The data, stamp and class arrays sit behind
+``kn_fsc_ram`` and the tag array behind ``kn_fsc_tag_ram``. In synthesis each splits its array
+into banks of one macro row, and every bank has its own enables, address and data, so that no
+control net drives the pins of every macro of an array. In simulation each keeps one array of
+flops, as the RAM wrappers do.
 
 Cache organization
 ------------------
@@ -107,7 +111,7 @@ the miss channel, so the commands and installs behind them go on. The execute st
 when a miss finds the miss queue full or a write finds the write queue without room, and never
 for an install.
 
-The tag array is a ``kn_ram_1r1w`` with one read and one write port, so the tag write of an
+The tag array has one read and one write port, so the tag write of an
 install never holds the issue stage. A read in the cycle of a write to the same set returns
 the old row, and the tag stage uses the row that was written instead.
 
@@ -621,7 +625,9 @@ write in flight takes the port ahead of it.
 Each of the tag, data, stamp and class arrays has a rewrite queue of two rows. A queued row is written
 back only in a cycle in which the pipeline leaves that array's port idle. Every write to a
 queued row cancels its rewrite, and a row written in the cycle it would be queued is not
-queued, because the corrected copy would otherwise put the older value back. A tag row is
+queued, because the corrected copy would otherwise put the older value back. The queue
+applies both rules from the registered write in the next cycle, and it does not write the row
+back in that cycle. A tag row is
 not queued when any of its ways has an uncorrectable error. Table initialization empties
 both queues. A row that finds its queue full is corrected again by its next read.
 

@@ -269,6 +269,8 @@ minutes. Besides ``kn_dsp`` and ``kn_fsc``, two units fail in the block: ``kn_ag
 876.7 ps, on paths from the cache's tag decode into its scrub counters, and ``kn_tx`` by
 39.5 ps, from the punt length queue's read pointer to the stream's drain flag, which passes
 through ``kn_hif``. ``kn_mtr`` has +92.3 ps, from the table initialization start of ``kn_csr``.
+The cache's ``age_fsc_scrub_ready`` now comes from flops (see Synthesis of kn_fsc), and the
+whole block has not been timed again since.
 
 ``make synth-sta`` on these netlists linked ``kn_top`` with every unit except ``kn_flk`` and
 ``kn_fsc`` and timed it against ``syn/top/constraint.sdc``, in about 8 minutes with about 9 GB of memory. The
@@ -533,7 +535,8 @@ largest module.
      - 264,792
 
 This table was measured on commit 53e88e7, before the flops and next-state logic of the sets
-moved into ``kn_fsc_sets``, and ``make synth-stat-fsc`` has not been run again since.
+moved into ``kn_fsc_sets`` and before the arrays were split into banks, and ``make
+synth-stat-fsc`` has not been run again since.
 
 Synthesis of kn_fsc
 -------------------
@@ -542,9 +545,23 @@ Flat, ``kn_fsc`` went into ABC as one netlist of about 265,000 gates. The speed 
 finished after 59 CPU minutes, nor the area script after 22, so the unit is now synthesized
 with its hierarchy kept. ``kn_fsc_state`` keeps the flops and next-state logic of its sets in
 64 ``kn_fsc_sets`` modules of 8 sets each (``FS_GROUP_SETS``), fed by the shared set decodes and
-the execute and scrub rows, and keeps the read trees itself. ``syn/fsc/config.mk`` sets
-``SYNTH_HIERARCHICAL`` and keeps every module above 1,000 estimated gates, so that ABC maps the
-64 groups, ``kn_fsc_state`` and the larger submodules one at a time.
+the execute, scrub, deferred install and poison rows, and keeps the read trees itself.
+``syn/fsc/config.mk`` sets ``SYNTH_HIERARCHICAL`` and keeps every module above 1,000 estimated
+gates, so that ABC maps the 64 groups, ``kn_fsc_state`` and the larger submodules one at a
+time.
+
+ABC buffers a net only inside the module that it maps, so a net that leaves a module for many
+loads elsewhere is driven by one small gate. Two rules follow for ``kn_fsc``:
+
+* Every row that ``kn_fsc_state`` sends to all groups reaches each group as a copy of its own,
+  gated with the group's select, so that each copy drives the 8 sets of one group. ABC then
+  builds the buffer tree of the shared row inside ``kn_fsc_state``. With one shared net, a
+  NAND2 drove 512 loads in 1,696 ps.
+* Each cache array is split into banks of one macro row (``kn_fsc_ram`` and
+  ``kn_fsc_tag_ram``), and every bank has its own enables, address and data, gated with the
+  bank's select. The RAM wrappers share the write enable and the address of an array among
+  all its tiles, and ABC sizes the gate that drives a macro pin for a single load. Before the
+  split, an AO21x1 drove the write enables of all 40 stamp macros in 1,309 ps.
 
 The slang front end elaborates every instance as its own module (for example
 ``kn_fsc_sets$kn_fsc.u_state.g_group[0].u_sets``), so Yosys cannot map a repeated module once
@@ -552,47 +569,88 @@ and copy it. The flow's log shows 224 modules mapped by ABC, among them the 64 g
 SECDED decoders and the RAM wrappers. A module of one set would have meant 512 ABC runs,
 which is why the sets are grouped.
 
-``make synth-fsc`` on commit a9ce8e1 finished in 20 minutes 18 seconds of wall time on the
-shared machine (load average between 14 and 20). The flow's Yosys step took 18 minutes 36
-seconds with a peak of 0.9 GB, and the make target as a whole peaked at 1.8 GB.
+The table gives ``make synth-fsc`` on three commits: 8665258 (the design before the changes in
+this section), d7cbbb0 (line state copies, the registered poison mark, the scrub buffer and
+the scrub hold) and 40d34b4 (the banked arrays, the rewrite cancel and the fetch queue read).
+Run times are those of the flow's Yosys step on the shared machine, whose load average was
+near 30 during these runs. Each Yosys step peaked at 0.9 GB.
 
 .. list-table:: kn_fsc alone (``make synth-fsc``)
    :header-rows: 1
 
    * - Figure
-     - Value
+     - 8665258
+     - d7cbbb0
+     - 40d34b4
    * - Cells
-     - 411,232
+     - 410,695
+     - 406,183
+     - 409,456
    * - Flip-flops
-     - 40,339
+     - 40,317
+     - 40,343
+     - 40,392
    * - Macros
-     - 122: 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64
+     - 122
+     - 122
+     - 122
    * - Worst slack into flip-flops
-     - −2,879.0 ps
+     - −2,879.5 ps
+     - −243.5 ps
+     - −107.3 ps
    * - Worst slack into macro pins
-     - −1,749.1 ps
+     - −1,749.3 ps
+     - −1,156.4 ps
+     - −334.5 ps
    * - Worst slack to output ports
-     - −793.2 ps
+     - −793.4 ps
+     - +147.2 ps
+     - +90.3 ps
    * - Total negative slack
-     - −47,656,552 ps
+     - −47,803,200 ps
+     - −1,046,864 ps
+     - −640,285 ps
+   * - Yosys run time
+     - 29 min 52 s
+     - 33 min 47 s
+     - 35 min 48 s
 
-The worst path into flip-flops runs from the data array's read row register through a SECDED
-decoder, whose result is ready after about 910 ps, the answer stage's poison decision and the answer set decode to the
-poison bits of every set. Two nets on it are not buffered, because each leaves
-``kn_fsc_state`` for all 64 groups and ABC does not buffer across a module boundary. A buffer
-drives 515 loads in 876 ps and a NAND2 drives 512 loads in 1,696 ps. Placement's repair would
-buffer both nets, but no figure here comes from a placed design, and about 1,100 ps of logic
-remain ahead of the first of them.
+The macros are 30 fakeram7_2048x39 (data), 56 fakeram_512x8 (40 stamp and 16 class) and 36
+fakeregfile_128x64 (tags) in every run.
 
-The worst paths into macro pins and to output ports are logic. Both start at the tag array's
-read row register and decode a tag word, which is ready after about 940 ps. The hold of
-``kn_fsc_poison`` then stops the execute stage's command when a dirty way of its set was just
-found with an uncorrectable tag word, and the stall goes on through the issue hold of
-``kn_fsc_tag``. One path ends at the write enables of the stamp array, 2,129 ps after the clock
-and before a gate that drives 40 loads in 1,309 ps, and the other at ``age_fsc_scrub_ready`` at
-2,011 ps against 1,217 ps allowed. ``dsp_fsc_ready`` follows the same path and misses by
-577.5 ps. Closing these paths needs the hold to be decided from registered state, which moves
-the cycle in which a command is held, and this has not been attempted.
+On commit 8665258 the worst path into flip-flops ran from the data array's read row register
+through a SECDED decoder (ready after about 910 ps), the answer stage's poison decision and
+the shared poison row into the poison bits of every set. The worst paths into macro pins and
+to the outputs decoded a scrub read's tag word (ready after about 940 ps), went through the
+hold of ``kn_fsc_poison`` into the execute stage's stall, and ended at the stamp array's write
+enables, at ``age_fsc_scrub_ready`` and at ``dsp_fsc_ready``. The design changes below remove
+both decoders from these paths. None of them changes the rate or the latency of a command.
+
+* An uncorrectable data line sets the line's poison bit one cycle after the answer stage
+  decodes it, ahead of that cycle's writes. The execute stage's row register shows the mark
+  in the meantime.
+* A command in the execute stage whose set has its tag row checked by a scrub read is held for
+  that cycle, whatever the check finds, so the hold is decided from registers.
+* Scrub reads wait in a buffer of one entry, and ``age_fsc_scrub_ready`` is low while the
+  buffer holds a read. The ready therefore comes from flops, which the whole block needs
+  because the same decode reached the scrub counters of ``kn_age`` through it.
+* A rewrite queue drops a row one cycle after the pipeline writes it, from the registered
+  write, and does not issue the row in that cycle. The write no longer reaches the queue's
+  data capture, which missed by 243.5 ps on commit d7cbbb0.
+* The fetch queue gives the execute stage's entry through a one-hot select of the hit or the
+  install's own entry, without encoding the hit first.
+
+On commit 40d34b4 the unit still misses 575 MHz by 107.3 ps into flip-flops and by 334.5 ps
+into macro pins, and meets it at the outputs with +90.3 ps (``dsp_fsc_ready``). All three worst
+paths start at the execute stage's context register. The answer stage reads the context's
+``LOOKUP_ERROR`` flag out of 256 flags, which takes about 430 ps, and the flag decides the
+retire's disposition and through it the execute stage's stall. From the stall, the path into
+flip-flops goes through the deferred install write into the poison bits of the line state
+(1,835 ps), and the path into macro pins goes through the issue of the next command, the scrub
+read's claim of the tag port and the rewrite queue's claim of the data array's port to the
+data array's address (2,024 ps, of which the last gate drives the 15 macros of one bank in
+275 ps). Reading the flag in the tag stage, one cycle ahead and with that cycle's flag writes,
+would take about 400 ps off all three paths. It has not been built.
 
 Failing paths
 -------------

@@ -645,12 +645,23 @@ into macro pins, and meets it at the outputs with +90.3 ps (``dsp_fsc_ready``). 
 paths start at the execute stage's context register. The answer stage reads the context's
 ``LOOKUP_ERROR`` flag out of 256 flags, which takes about 430 ps, and the flag decides the
 retire's disposition and through it the execute stage's stall. From the stall, the path into
-flip-flops goes through the deferred install write into the poison bits of the line state
-(1,835 ps), and the path into macro pins goes through the issue of the next command, the scrub
-read's claim of the tag port and the rewrite queue's claim of the data array's port to the
-data array's address (2,024 ps, of which the last gate drives the 15 macros of one bank in
-275 ps). Reading the flag in the tag stage, one cycle ahead and with that cycle's flag writes,
-would take about 400 ps off all three paths. It has not been built.
+flip-flops goes through the deferred install write's claim of the arrays into the poison bits
+of the line state (1,835 ps). The path into macro pins goes through the issue of the next
+command, the scrub read's claim of the tag port and the rewrite queue's claim of the data
+array's port to the data array's address (2,024 ps, of which the last gate drives the 15 macros of one bank in
+275 ps).
+
+A version that reads the flag in the tag stage, one cycle ahead and with that cycle's flag
+writes, was synthesized with ``make synth-fsc`` and passed ``make test-fsc-smoke`` and ``make
+test-fs``, but was not kept. The paths through the flag went away, and the fetch queue's
+search of the execute stage's hash then led into the same endpoints. It gave −193.3 ps into
+flip-flops, −294.5 ps into macro pins and +148.7 ps to the outputs, with a total negative
+slack of −869,062 ps, so it was worse into flip-flops than commit 40d34b4. In both runs the
+worst paths into flip-flops pass the deferred install write's claim of the arrays
+(``pend_go``), whose net selects the write data of all 576 data bits and goes through five
+buffer levels (about 250 ps), and then the scrub read's check that its line is not written in
+the same cycle, into the poison bits of the line state. Deciding that claim from registered
+state is the next step.
 
 Failing paths
 -------------

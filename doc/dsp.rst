@@ -36,7 +36,7 @@ modules:
      - Age checks
    * - ``kn_dsp_pool``
      - Context pool, per-context flags and free counts
-   * - ``kn_dsp_pick``
+   * - ``kn_pick`` (common)
      - Priority pick over a flag vector, built as a tree
 
 ``kn_dsp_partner`` uses the parser's hash module ``kn_fex_hash``, which the file list names.

@@ -440,7 +440,8 @@ then. A read error of an aging read is not logged. It is answered with ``flk_age
      - Intake of misses and the write channel, the request stage, the queues between the
        stages, the write-buffer push order, table initialization and events
    * - ``kn_flk_slots``
-     - Read slots, the AR register and ``flk_free_slots``
+     - Read slots, the AR register and ``flk_free_slots``, with the lowest free slot picked by
+       the common pick tree ``kn_pick``
    * - ``kn_flk_return``
      - The compare and decide stages of the return pipeline and the per-context lookup state
    * - ``kn_flk_claims``
@@ -448,14 +449,19 @@ then. A read error of an aging read is not logged. It is answered with ``flk_age
    * - ``kn_flk_age``
      - The aging read ring and its answer RAM
    * - ``kn_flk_wbuf``
-     - The write buffer, its issue and response queues and the reads each entry must wait for
+     - The write buffer, its issue and response queues and the count of outstanding reads of
+       each entry's line, with ``kn_pick`` for the free, flag and retry entries
+   * - ``kn_flk_count``
+     - Population count tree for the used entries and the readers of a pushed line
+   * - ``kn_flk_mux``
+     - Multiplexer tree that reads one entry's slot word or flag byte for a patch
    * - ``kn_flk_flags``
      - Slot poison flags and the answer of a poison write
 
 The fill queue (8 rows of 610 bits) keeps its rows in a RAM behind the RAM wrapper. The line
-addresses of the read slots (128 × 34 bits) stay in flops, because every write-buffer push is
-compared with the line of every outstanding read in the same cycle to keep rule 4 of the hazard
-rules, and a RAM cannot be searched that way.
+addresses of the read slots (128 × 34 bits) stay in flops, because every write-buffer push
+counts the outstanding reads of its line in one cycle to keep rule 4 of the hazard rules, and
+a RAM cannot be searched that way.
 
 Write buffer
 ------------
@@ -478,10 +484,18 @@ the RAM, and a write that completes without error and that no read holds leaves 
 the cycle of its B response. The push stage therefore adds no cycle to the time a write holds
 an entry, and no cycle to a lookup except the wait above.
 
+Every entry counts the outstanding reads of its line. A read that is issued adds one to every
+entry of its line, and a read that returns takes one off them. A pushed entry starts with the
+number of busy read slots that hold its line, found by comparing the staged push with every
+slot. Every entry of a line therefore carries the same count, and no read has to remember which
+entries it holds. The count of a returned read is taken off one cycle after the R beat, but the
+entry is released as if it had already been taken off, so a read holds its entries exactly
+until its return.
+
 These rules hold for every entry:
 
-* An entry stays until its B response has arrived and every read of its line that was
-  outstanding at any time while it was in the buffer has returned.
+* An entry stays until its B response has arrived and no read of its line is outstanding. A
+  read issued after the B response also holds the entry.
 * A returning bucket read is patched with the newest slot word of each slot in the buffer.
 * No read is issued to an entry line with a whole-line write in the buffer.
 * A returning bucket read takes the newest flag byte of each slot in the buffer over the

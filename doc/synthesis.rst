@@ -402,7 +402,7 @@ of it) with the design at commit fe08457.
      - Context pool, per-context flags, free counts
      - 32,443
      - 28,504
-   * - ``kn_dsp_pick``, two instances
+   * - ``kn_pick``, two instances
      - Lowest and highest free context
      -
      - 757, 502
@@ -635,7 +635,7 @@ to the address pins of ``u_waiter_view``, where a buffer drove 24 loads in 327 p
 negative slack was −1,000,758.6 ps.
 
 The pool now picks the lowest and the highest free context with two trees of 8 levels
-(``kn_dsp_pick``) and registers the picks, so a free bit is cleared from a registered index,
+(``kn_pick``) and registers the picks, so a free bit is cleared from a registered index,
 and the release check of a partner command is registered as well. With these changes (commit
 f52b5a1, speed script) the ten worst paths into flip-flops end at the registered picks. The
 worst (−772.5 ps, arrival 2,478.3 ps) starts at ``u_lock/last_free_index[4]``, reaches the

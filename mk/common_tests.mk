@@ -15,6 +15,7 @@ COMMON_TOPS += kn_secded_enc:$(RTL_DIR)/common/common.f
 COMMON_TOPS += kn_secded_dec:$(RTL_DIR)/common/common.f
 COMMON_TOPS += kn_fifo:$(RTL_DIR)/common/common.f
 COMMON_TOPS += kn_arb_rr:$(RTL_DIR)/common/common.f
+COMMON_TOPS += kn_pick:$(RTL_DIR)/common/common.f
 COMMON_TOPS += kn_rst_sync:$(RTL_DIR)/common/common.f
 COMMON_TOPS += kn_ram_sp:$(RTL_DIR)/common/lint/kn_ram_sp_macros.f
 COMMON_TOPS += kn_ram_sp:$(RTL_DIR)/common/lint/kn_ram_sp_macro_row.f

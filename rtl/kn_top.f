@@ -15,6 +15,7 @@ common/kn_secded_enc.v
 common/kn_secded_dec.v
 common/kn_fifo.v
 common/kn_arb_rr.v
+common/kn_pick.v
 common/kn_rst_sync.v
 rx/kn_rx_sum.v
 rx/kn_rx.v
@@ -38,7 +39,6 @@ dsp/kn_dsp_retire.v
 dsp/kn_dsp_dispatch.v
 dsp/kn_dsp_partner.v
 dsp/kn_dsp_age.v
-dsp/kn_dsp_pick.v
 dsp/kn_dsp_pool.v
 dsp/kn_dsp_insert.v
 dsp/kn_dsp_entry.v
@@ -64,6 +64,8 @@ fsc/kn_fsc_answer.v
 fsc/kn_fsc_log.v
 fsc/kn_fsc_ecc.v
 fsc/kn_fsc.v
+fsc/kn_flk_count.v
+fsc/kn_flk_mux.v
 fsc/kn_flk_wbuf.v
 fsc/kn_flk_flags.v
 fsc/kn_flk_age.v

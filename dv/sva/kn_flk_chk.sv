@@ -51,10 +51,16 @@ module kn_flk_chk (
     input logic         wb_b_error,
     input logic         wb_b_release,
     input logic         wb_requeue,
-    input logic         wb_push_take
+    input logic         wb_push_take,
+    input logic [ 33:0] wb_addr_q     [64],
+    input logic [  7:0] wb_readers_q  [64],
+    input logic [127:0] wb_slot_busy_q,
+    input logic [ 33:0] wb_slot_addr_q[128],
+    input logic         wb_return_q,
+    input logic [ 33:0] wb_return_addr_q
 );
 
-  // The write buffer merges its search hits with OR, so each must be one-hot
+  // The write buffer encodes its search hits into entry indices, so each must be one-hot
   logic patch_unique;
 
   always_comb begin
@@ -76,6 +82,26 @@ module kn_flk_chk (
 
   a_wb_patch_unique :
   assert property (@(posedge clk) disable iff (!rst_n) patch_unique);
+
+  // Every entry counts the busy read slots of its line, and a read returned in the cycle before
+  logic readers_exact;
+
+  always_comb begin
+    readers_exact = 1'b1;
+    for (int entry = 0; entry < 64; entry++) begin
+      if (wb_valid_q[entry]) begin
+        int readers;
+        readers = wb_return_q && wb_return_addr_q == wb_addr_q[entry] ? 1 : 0;
+        for (int slot = 0; slot < 128; slot++) begin
+          if (wb_slot_busy_q[slot] && wb_slot_addr_q[slot] == wb_addr_q[entry]) readers++;
+        end
+        if (readers != int'(wb_readers_q[entry])) readers_exact = 1'b0;
+      end
+    end
+  end
+
+  a_wb_readers_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) readers_exact);
 
   a_wb_serve_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wb_serve_match));
@@ -234,5 +260,11 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .wb_b_error    (m_axi_bresp[1]),
     .wb_b_release  (u_wbuf.b_release),
     .wb_requeue    (u_wbuf.requeue),
-    .wb_push_take  (u_wbuf.push_take)
+    .wb_push_take  (u_wbuf.push_take),
+    .wb_addr_q     (u_wbuf.addr_q),
+    .wb_readers_q  (u_wbuf.readers_q),
+    .wb_slot_busy_q(u_wbuf.slot_busy_q),
+    .wb_slot_addr_q(u_wbuf.slot_addr_q),
+    .wb_return_q   (u_wbuf.return_q),
+    .wb_return_addr_q(u_wbuf.return_addr_q)
 );

@@ -116,7 +116,7 @@ module kn_dsp_pool (
   wire [KN_CTX_W-1:0] pick_lowest;
   wire [KN_CTX_W-1:0] pick_highest;
 
-  kn_dsp_pick #(
+  kn_pick #(
       .WIDTH  (KN_CTXS),
       .INDEX_W(KN_CTX_W),
       .HIGHEST(0)
@@ -126,7 +126,7 @@ module kn_dsp_pool (
       .index(pick_lowest)
   );
 
-  kn_dsp_pick #(
+  kn_pick #(
       .WIDTH  (KN_CTXS),
       .INDEX_W(KN_CTX_W),
       .HIGHEST(1)

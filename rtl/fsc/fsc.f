@@ -22,6 +22,8 @@ kn_fsc_log.v
 kn_fsc_ecc.v
 kn_fsc.v
 ../fex/kn_fex_hash.v
+kn_flk_count.v
+kn_flk_mux.v
 kn_flk_wbuf.v
 kn_flk_flags.v
 kn_flk_age.v

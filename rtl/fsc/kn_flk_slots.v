@@ -12,8 +12,8 @@ module kn_flk_slots #(
     input  wire [  ID_W-1:0] issue_ctx,
     input  wire              issue_bucket,
     input  wire [ADDR_W-1:0] issue_addr,
-    output reg               slot_found,
-    output reg  [SLOT_W-1:0] free_slot,
+    output wire              slot_found,
+    output wire [SLOT_W-1:0] free_slot,
     output reg  [SLOTS-1:0]  slot_busy_q,
     output reg  [COUNT_W-1:0] free_count,
     input  wire              take,
@@ -25,25 +25,19 @@ module kn_flk_slots #(
     output reg  [SLOT_W-1:0] m_axi_arid,
     output reg  [ADDR_W+5:0] m_axi_araddr
 );
-  integer index;
-
   reg [ID_W-1:0] ctx_q[0:SLOTS-1];
   reg [SLOTS-1:0] bucket_q;
 
-  // Lowest free slot, encoded from a one-hot pick so that it is not a priority chain
-  reg [SLOTS-1:0] lower_free;
-
-  always @(*) begin
-    lower_free = {SLOTS{1'b0}};
-    for (index = 1; index < SLOTS; index = index + 1) begin
-      lower_free[index] = lower_free[index-1] || !slot_busy_q[index-1];
-    end
-    slot_found = ~&slot_busy_q;
-    free_slot  = {SLOT_W{1'b0}};
-    for (index = 0; index < SLOTS; index = index + 1) begin
-      free_slot = free_slot | (index[SLOT_W-1:0] & {SLOT_W{!slot_busy_q[index] && !lower_free[index]}});
-    end
-  end
+  // Pick the lowest free slot
+  kn_pick #(
+      .WIDTH  (SLOTS),
+      .INDEX_W(SLOT_W),
+      .HIGHEST(0)
+  ) u_free_pick (
+      .flags(~slot_busy_q),
+      .found(slot_found),
+      .index(free_slot)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

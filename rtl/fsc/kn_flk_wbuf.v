@@ -27,8 +27,8 @@ module kn_flk_wbuf #(
     input  wire [INDEX_W-1:0] push_cover_index,
     input  wire               kill,
     input  wire [ ADDR_W-1:0] kill_addr,
-    output reg                flag_valid,
-    output reg  [INDEX_W-1:0] flag_index,
+    output wire               flag_valid,
+    output wire [INDEX_W-1:0] flag_index,
     output wire [ ADDR_W-1:0] flag_addr,
     input  wire               flag_drop,
     input  wire [INDEX_W-1:0] flag_drop_index,
@@ -74,17 +74,15 @@ module kn_flk_wbuf #(
   localparam [1:0] KIND_SLOT = 2'd1;
   localparam [1:0] KIND_ZERO = 2'd2;
   localparam integer FLAG_LSB = 32;
-  integer                     index_1;
-  integer                     slot_1;
+  localparam integer READERS_W = SLOT_W + 1;
   integer                     index_2;
   integer                     index_3;
   integer                     index_4;
-  integer                     index_5;
   integer                     entry_1;
   integer                     way_1;
   integer                     way_2;
   integer                     merge_1;
-  integer                     retry_1;
+  integer                     reader_1;
 
   reg     [      ENTRIES-1:0] valid_q;
   reg     [      ENTRIES-1:0] done_q;
@@ -106,23 +104,33 @@ module kn_flk_wbuf #(
   reg     [             63:0] word_q       [0:ENTRIES-1];
   reg     [        SLOTS-1:0] slot_busy_q;
   reg     [       ADDR_W-1:0] slot_addr_q  [  0:SLOTS-1];
-  wire    [SLOTS*ENTRIES-1:0] slot_mask;
+  reg     [    READERS_W-1:0] readers_q    [0:ENTRIES-1];
   reg     [      ENTRIES-1:0] release_mask;
   reg     [      ENTRIES-1:0] newer_mask;
-  reg     [      ENTRIES-1:0] issue_match;
+  reg     [      ENTRIES-1:0] issue_hit;
+  reg     [      ENTRIES-1:0] return_hit;
   reg     [      ENTRIES-1:0] retained;
-  reg     [      INDEX_W-1:0] free_index;
-  reg                         free_found;
-  reg     [        INDEX_W:0] used_count;
-  reg     [      ENTRIES-1:0] lower_free;
+  reg     [        SLOTS-1:0] push_readers;
+  reg                         return_q;
+  reg     [       ADDR_W-1:0] return_addr_q;
+  wire    [      INDEX_W-1:0] free_index;
+  wire                        free_found;
+  wire    [        INDEX_W:0] valid_count;
+  wire    [        INDEX_W:0] used_count;
   reg     [      ENTRIES-1:0] patch_hit;
   reg     [      ENTRIES-1:0] held_hit;
   reg     [      ENTRIES-1:0] serve_match;
   reg     [      ENTRIES-1:0] flag_view;
-  reg     [      ENTRIES-1:0] flag_lower;
   reg                         word_hit;
   reg                         flag_hit;
-  genvar slot_index;
+  reg     [         WAYS-1:0] word_found;
+  reg     [ WAYS*INDEX_W-1:0] word_index;
+  reg     [         WAYS-1:0] flag_found;
+  reg     [ WAYS*INDEX_W-1:0] flag_byte_index;
+  wire    [ENTRIES*WORD_W-1:0] entry_words;
+  wire    [ENTRIES*FLAG_W-1:0] entry_flag_bytes;
+  wire    [  WAYS*WORD_W-1:0] found_words;
+  wire    [  WAYS*FLAG_W-1:0] found_flag_bytes;
 
   // Stage every push for one cycle, so that no push decision or address sum reaches the entry
   // compares or the data RAM in the cycle it is formed. The searches below add the staged push
@@ -173,56 +181,93 @@ module kn_flk_wbuf #(
   assign empty = ~|valid_q && !in_push_q;
   assign pending = |(valid_q & ~done_q) || in_push_q;
 
-  // Lowest free entry
-  always @(*) begin
-    lower_free = {ENTRIES{1'b0}};
-    for (index_1 = 1; index_1 < ENTRIES; index_1 = index_1 + 1) begin
-      lower_free[index_1] = lower_free[index_1-1] || !valid_q[index_1-1];
-    end
-    free_found = ~&valid_q;
-    free_index = {INDEX_W{1'b0}};
-    for (index_1 = 0; index_1 < ENTRIES; index_1 = index_1 + 1) begin
-      free_index = free_index |
-          (index_1[INDEX_W-1:0] & {INDEX_W{!valid_q[index_1] && !lower_free[index_1]}});
-    end
-    used_count = {{INDEX_W{1'b0}}, in_push_q};
-    for (index_1 = 0; index_1 < ENTRIES; index_1 = index_1 + 1) begin
-      used_count = used_count + {{INDEX_W{1'b0}}, valid_q[index_1]};
-    end
-  end
+  // Pick the lowest free entry
+  kn_pick #(
+      .WIDTH  (ENTRIES),
+      .INDEX_W(INDEX_W),
+      .HIGHEST(0)
+  ) u_free_pick (
+      .flags(~valid_q),
+      .found(free_found),
+      .index(free_index)
+  );
+
+  // Count used entries
+  kn_flk_count #(
+      .WIDTH  (ENTRIES),
+      .COUNT_W(INDEX_W + 1)
+  ) u_used_count (
+      .flags(valid_q),
+      .count(valid_count)
+  );
+
+  assign used_count = valid_count + {{INDEX_W{1'b0}}, in_push_q};
 
   wire push_take = in_push_q && free_found;
 
-  // Reads that were outstanding while an entry was pending keep it
-  always @(*) begin
-    retained = {ENTRIES{1'b0}};
-    for (slot_1 = 0; slot_1 < SLOTS; slot_1 = slot_1 + 1) begin
-      retained = retained | slot_mask[slot_1*ENTRIES+:ENTRIES];
-    end
-  end
-
-  // Newest slot words of a bucket line for a returning read. At most one current word and one
-  // current flag write exist per slot, so the hits are merged with OR instead of a priority chain.
+  // Newest slot words and flag bytes of a bucket line for a returning read. At most one current
+  // word and one current flag write exist per slot, so each slot encodes its hits into an entry
+  // index and reads that entry through a mux tree.
   always @(*) begin
     for (index_2 = 0; index_2 < ENTRIES; index_2 = index_2 + 1) begin
       patch_hit[index_2] = valid_q[index_2] && !newer_q[index_2] && kind_q[index_2] == KIND_SLOT &&
           addr_q[index_2] == patch_addr;
     end
-    patch_valid = 8'd0;
-    patch_word  = {8 * 64{1'b0}};
-    patch_flags = 8'd0;
-    patch_flag_byte = {8 * 8{1'b0}};
+    word_found = {WAYS{1'b0}};
+    word_index = {WAYS * INDEX_W{1'b0}};
+    flag_found = {WAYS{1'b0}};
+    flag_byte_index = {WAYS * INDEX_W{1'b0}};
     for (way_1 = 0; way_1 < WAYS; way_1 = way_1 + 1) begin
       for (index_2 = 0; index_2 < ENTRIES; index_2 = index_2 + 1) begin
         word_hit = patch_hit[index_2] && slot_q[index_2] == way_1[WAY_W-1:0] && !flags_q[index_2];
         flag_hit = patch_hit[index_2] && slot_q[index_2] == way_1[WAY_W-1:0] && flags_q[index_2];
-        patch_valid[way_1] = patch_valid[way_1] | word_hit;
-        patch_word[way_1*64+:64] = patch_word[way_1*64+:64] | (word_q[index_2] & {64{word_hit}});
-        patch_flags[way_1] = patch_flags[way_1] | flag_hit;
-        patch_flag_byte[way_1*8+:8] = patch_flag_byte[way_1*8+:8] |
-            (word_q[index_2][FLAG_LSB+:8] & {8{flag_hit}});
+        word_found[way_1] = word_found[way_1] | word_hit;
+        word_index[way_1*INDEX_W+:INDEX_W] = word_index[way_1*INDEX_W+:INDEX_W] |
+            (index_2[INDEX_W-1:0] & {INDEX_W{word_hit}});
+        flag_found[way_1] = flag_found[way_1] | flag_hit;
+        flag_byte_index[way_1*INDEX_W+:INDEX_W] = flag_byte_index[way_1*INDEX_W+:INDEX_W] |
+            (index_2[INDEX_W-1:0] & {INDEX_W{flag_hit}});
       end
     end
+  end
+
+  genvar entry_index;
+  genvar way_index;
+
+  generate
+    for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin : g_entry_word
+      assign entry_words[entry_index*WORD_W+:WORD_W] = word_q[entry_index];
+      assign entry_flag_bytes[entry_index*FLAG_W+:FLAG_W] = word_q[entry_index][FLAG_LSB+:FLAG_W];
+    end
+
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin : g_patch_way
+      kn_flk_mux #(
+          .WIDTH  (WORD_W),
+          .INPUTS (ENTRIES),
+          .INDEX_W(INDEX_W)
+      ) u_word_mux (
+          .data (entry_words),
+          .index(word_index[way_index*INDEX_W+:INDEX_W]),
+          .out  (found_words[way_index*WORD_W+:WORD_W])
+      );
+
+      kn_flk_mux #(
+          .WIDTH  (FLAG_W),
+          .INPUTS (ENTRIES),
+          .INDEX_W(INDEX_W)
+      ) u_flag_mux (
+          .data (entry_flag_bytes),
+          .index(flag_byte_index[way_index*INDEX_W+:INDEX_W]),
+          .out  (found_flag_bytes[way_index*FLAG_W+:FLAG_W])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    patch_valid = word_found;
+    patch_word = found_words;
+    patch_flags = flag_found;
+    patch_flag_byte = found_flag_bytes;
 
     // Apply the staged push, which replaces what it would mark as older
     if (push_take && in_addr_q == patch_addr) begin
@@ -281,38 +326,34 @@ module kn_flk_wbuf #(
     if (push_take && in_cover_q) begin
       flag_view[in_cover_index_q] = 1'b0;
     end
-    flag_lower = {ENTRIES{1'b0}};
-    for (index_5 = 1; index_5 < ENTRIES; index_5 = index_5 + 1) begin
-      flag_lower[index_5] = flag_lower[index_5-1] || flag_view[index_5-1];
-    end
-    flag_valid = |flag_view;
-    flag_index = {INDEX_W{1'b0}};
-    for (index_5 = 0; index_5 < ENTRIES; index_5 = index_5 + 1) begin
-      flag_index = flag_index |
-          (index_5[INDEX_W-1:0] & {INDEX_W{flag_view[index_5] && !flag_lower[index_5]}});
-    end
   end
+
+  kn_pick #(
+      .WIDTH  (ENTRIES),
+      .INDEX_W(INDEX_W),
+      .HIGHEST(0)
+  ) u_flag_pick (
+      .flags(flag_view),
+      .found(flag_valid),
+      .index(flag_index)
+  );
 
   assign flag_addr  = addr_q[flag_index];
   assign superseded = newer_q | newer_mask | kill_mask;
 
-  // Failed writes to issue again, lowest first from a one-hot pick
-  reg               retry_found;
-  reg [INDEX_W-1:0] retry_index;
-  reg [ENTRIES-1:0] retry_lower;
+  // Pick the lowest failed write to issue again
+  wire               retry_found;
+  wire [INDEX_W-1:0] retry_index;
 
-  always @(*) begin
-    retry_lower = {ENTRIES{1'b0}};
-    for (retry_1 = 1; retry_1 < ENTRIES; retry_1 = retry_1 + 1) begin
-      retry_lower[retry_1] = retry_lower[retry_1-1] || retry_q[retry_1-1];
-    end
-    retry_found = |retry_q;
-    retry_index = {INDEX_W{1'b0}};
-    for (retry_1 = 0; retry_1 < ENTRIES; retry_1 = retry_1 + 1) begin
-      retry_index = retry_index |
-          (retry_1[INDEX_W-1:0] & {INDEX_W{retry_q[retry_1] && !retry_lower[retry_1]}});
-    end
-  end
+  kn_pick #(
+      .WIDTH  (ENTRIES),
+      .INDEX_W(INDEX_W),
+      .HIGHEST(0)
+  ) u_retry_pick (
+      .flags(retry_q),
+      .found(retry_found),
+      .index(retry_index)
+  );
 
   // Issue and response queues in push order. A retry takes the issue queue only in a cycle
   // without a staged push, bypassing or not, and a retry that a newer write has replaced
@@ -495,9 +536,10 @@ module kn_flk_wbuf #(
       merge_mask[entry_1] = push_take && in_kind_q == KIND_SLOT && in_flags_q && valid_q[entry_1] &&
           !newer_q[entry_1] && kind_q[entry_1] == KIND_SLOT && !flags_q[entry_1] &&
           addr_q[entry_1] == in_addr_q && slot_q[entry_1] == in_slot_q;
-      issue_match[entry_1] = (valid_q[entry_1] && !done_q[entry_1] && addr_q[entry_1] == read_issue_addr &&
-          !(b_release && bq_index == entry_1[INDEX_W-1:0])) ||
-          (push_take && free_index == entry_1[INDEX_W-1:0] && in_addr_q == read_issue_addr);
+      issue_hit[entry_1] = read_issue && valid_q[entry_1] && addr_q[entry_1] == read_issue_addr;
+      return_hit[entry_1] = return_q && valid_q[entry_1] && addr_q[entry_1] == return_addr_q;
+      retained[entry_1] = |readers_q[entry_1][READERS_W-1:1] ||
+          (readers_q[entry_1][0] && !return_hit[entry_1]);
     end
   end
 
@@ -605,29 +647,63 @@ module kn_flk_wbuf #(
     end
   end
 
-  generate
-    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
-      reg [ENTRIES-1:0] mask_q;
-
-      assign slot_mask[slot_index*ENTRIES+:ENTRIES] = mask_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          mask_q <= {ENTRIES{1'b0}};
-        end else if (read_issue && read_issue_slot == slot_index) begin
-          mask_q <= issue_match;
-        end else if (read_return && read_return_slot == slot_index) begin
-          mask_q <= {ENTRIES{1'b0}};
-        end else if (push_take && slot_busy_q[slot_index] && slot_addr_q[slot_index] == in_addr_q) begin
-          mask_q[free_index] <= 1'b1;
-        end
-      end
-    end
-  endgenerate
-
   always @(posedge clk) begin
     if (read_issue) begin
       slot_addr_q[read_issue_slot] <= read_issue_addr;
+    end
+  end
+
+  // Hold the line of a returned read for one cycle, in which its entries count it off
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_q <= 1'b0;
+    end else begin
+      return_q <= read_return;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_return) begin
+      return_addr_q <= return_addr;
+    end
+  end
+
+  // Count the outstanding reads of each entry's line. Every entry of one line carries the same
+  // count, so no read needs to remember its entries. A pushed entry starts with the busy read
+  // slots of its line, and a returned read is counted off one cycle late, which retained
+  // already allows for.
+  always @(*) begin
+    for (reader_1 = 0; reader_1 < SLOTS; reader_1 = reader_1 + 1) begin
+      push_readers[reader_1] = slot_busy_q[reader_1] && slot_addr_q[reader_1] == in_addr_q;
+    end
+  end
+
+  wire [READERS_W-1:0] push_reader_count;
+
+  kn_flk_count #(
+      .WIDTH  (SLOTS),
+      .COUNT_W(READERS_W)
+  ) u_reader_count (
+      .flags(push_readers),
+      .count(push_reader_count)
+  );
+
+  wire push_issue = read_issue && read_issue_addr == in_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (reader_1 = 0; reader_1 < ENTRIES; reader_1 = reader_1 + 1) begin
+        readers_q[reader_1] <= {READERS_W{1'b0}};
+      end
+    end else begin
+      for (reader_1 = 0; reader_1 < ENTRIES; reader_1 = reader_1 + 1) begin
+        if (push_take && free_index == reader_1[INDEX_W-1:0]) begin
+          readers_q[reader_1] <= push_reader_count + {{SLOT_W{1'b0}}, push_issue};
+        end else if (issue_hit[reader_1] != return_hit[reader_1]) begin
+          readers_q[reader_1] <= issue_hit[reader_1] ? readers_q[reader_1] + 1'b1 :
+              readers_q[reader_1] - 1'b1;
+        end
+      end
     end
   end
 

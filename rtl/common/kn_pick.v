@@ -1,5 +1,5 @@
 // Priority pick tree
-module kn_dsp_pick #(
+module kn_pick #(
     parameter integer WIDTH   = 256,
     parameter integer INDEX_W = 8,
     parameter integer HIGHEST = 0

@@ -82,6 +82,7 @@ module kn_flk_wbuf #(
   integer                     way_1;
   integer                     way_2;
   integer                     merge_1;
+  integer                     slot_1;
   integer                     reader_1;
 
   reg     [      ENTRIES-1:0] valid_q;
@@ -673,8 +674,8 @@ module kn_flk_wbuf #(
   // slots of its line, and a returned read is counted off one cycle late, which retained
   // already allows for.
   always @(*) begin
-    for (reader_1 = 0; reader_1 < SLOTS; reader_1 = reader_1 + 1) begin
-      push_readers[reader_1] = slot_busy_q[reader_1] && slot_addr_q[reader_1] == in_addr_q;
+    for (slot_1 = 0; slot_1 < SLOTS; slot_1 = slot_1 + 1) begin
+      push_readers[slot_1] = slot_busy_q[slot_1] && slot_addr_q[slot_1] == in_addr_q;
     end
   end
 

@@ -455,6 +455,8 @@ then. A read error of an aging read is not logged. It is answered with ``flk_age
      - Population count tree for the used entries and the readers of a pushed line
    * - ``kn_flk_mux``
      - Multiplexer tree that reads one entry's slot word or flag byte for a patch
+   * - ``kn_flk_match``
+     - Compare of one line address with the lines of every entry or read slot
    * - ``kn_flk_flags``
      - Slot poison flags and the answer of a poison write
 
@@ -483,6 +485,10 @@ issue stage straight from the push stage, with its line taken from the push stag
 the RAM, and a write that completes without error and that no read holds leaves the buffer in
 the cycle of its B response. The push stage therefore adds no cycle to the time a write holds
 an entry, and no cycle to a lookup except the wait above.
+
+The entry of the next push is picked one cycle ahead, and the count of free entries that the
+admission checks read is formed from the valid bits of the cycle before. Both take a push off
+at once, and an entry that leaves the buffer counts as free one cycle later.
 
 Every entry counts the outstanding reads of its line. A read that is issued adds one to every
 entry of its line, and a read that returns takes one off them. A pushed entry starts with the
@@ -850,7 +856,7 @@ stored line holds, with bytes 41 to 43 zero.
    * - All-miss lookup rate (``test-fsc-smoke``)
      - 2,000 lookups in 9,077 cycles, 126.7 Mpps at 575 MHz (target 75)
    * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
-     - One lookup per 3.67 cycles, 156.6 Mpps (target 75)
+     - One lookup per 3.66 cycles, 156.9 Mpps (target 75)
    * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173
        cycles (``test-fs``, ``insert_rate``)
      - One insert per 6.03 cycles, 95.4 Mpps, with 2.00 DRAM writes per insert (a known
@@ -858,8 +864,8 @@ stored line holds, with bytes 41 to 43 zero.
    * - The same with writes answered after 40 cycles (``test-fs``, ``insert_rate_fast_writes``)
      - One insert per 3.86 cycles, the offered line rate
    * - Aging reads of buckets beside all-miss lookups (``test-fs``, ``age_read_rate``)
-     - 0.0433 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.73 cycles
-       each against 3.75 without aging reads
+     - 0.0434 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.72 cycles
+       each against 3.70 without aging reads
    * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)
      - 0.9520 over 189,216 packets with 8,976 SYNs (target 0.95)
    * - Commands at line rate, 5% new flows (``test-fs``, ``cache_rate_new_5``)

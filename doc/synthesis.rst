@@ -70,6 +70,10 @@ The configs of ``kn_rx``, ``kn_eng`` and ``kn_mtr`` list their files and macros 
 25,000 NAND2 equivalents, so that the largest modules of ``kn_dsp`` are mapped by ABC one at
 a time, because ABC's speed script was still mapping the flat netlist (about 150,000 gates)
 after 54 minutes of CPU time. The kept modules stay as modules in the netlist.
+``syn/flk/config.mk`` does the same for ``kn_flk`` with a minimum kept size of 1,000, which
+keeps the write buffer, its eight patch word trees, the return pipeline and the other large
+submodules, because ABC's speed script had not finished the flat unit after 45 minutes of CPU
+time.
 ``syn/cluster/config.mk`` makes ``kn_eng`` a black box and ``syn/top/config.mk`` every unit.
 
 Each ``syn/<unit>/constraint.sdc`` creates ``core_clock`` on ``clk`` at 1,739 ps, gives every
@@ -594,6 +598,72 @@ and before a gate that drives 40 loads in 1,309 ps, and the other at ``age_fsc_s
 577.5 ps. Closing these paths needs the hold to be decided from registered state, which moves
 the cycle in which a command is held, and this has not been attempted.
 
+Synthesis of kn_flk
+-------------------
+
+``kn_flk`` is synthesized with its hierarchy kept, as ``syn/flk/config.mk`` sets. The write
+buffer, its eight patch word trees (``kn_flk_mux``), its address compares (``kn_flk_match``),
+the return pipeline, the flag unit and the other submodules above 1,000 estimated gates are
+mapped by ABC one at a time. The flat unit had not left ABC's speed script after 45 minutes of
+CPU time.
+
+Two changes took most of the write buffer's logic away. The buffer kept a mask of its 64
+entries for each of the 128 read slots (8,192 flip-flops with their update and the OR that
+collected them). Every entry now counts the outstanding reads of its line in 8 bits, as the
+section Write buffer of Flow-state cache and flow lookup describes. A returning bucket took
+the newest word of each slot as an OR over all 64 entries. Each slot now encodes the index of
+the one entry that holds its newest word and reads that entry through a multiplexer tree.
+
+The first run of ``make synth-flk`` was made on commit a56c931. Its Yosys step took 58 minutes
+51 seconds of wall time and 30 minutes of CPU time with a peak of 0.9 GB on the shared machine
+(load average between 24 and 29), and 27 of those minutes were ABC, most of them spent on the
+write buffer.
+
+.. list-table:: kn_flk alone (``make synth-flk``, commit a56c931)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 296,644
+   * - Flip-flops
+     - 30,511
+   * - Macros
+     - 50: 19 fakeram7_64x28, 5 fakeram_256x128, 26 fakeregfile_32x46
+   * - Worst slack into flip-flops
+     - −959.0 ps
+   * - Worst slack into macro pins
+     - −395.3 ps
+   * - Worst slack to output ports
+     - −833.4 ps
+   * - Total negative slack
+     - −1,581,153.8 ps
+
+All three worst paths start at an entry's valid bit and pass the write buffer's free count,
+which was a population count of the 64 valid bits in the same cycle and was ready after about
+1,220 ps. They go on through the room checks of the decide stage and the push choice of the
+flag unit. The flop path ends in the push stage's line address after the bucket address add
+of the chosen flag write, the macro path at the write enable of the context rows, and the
+port path at ``fsc_flk_wr_ready``. OpenSTA was run by hand on the same netlist with the free
+count declared false, to find the paths behind these. The staged push's line address reached
+more than 200 compare inputs through a chain of nine buffers (570 ps) before the compare with
+the decide stage's bucket. The data RAM's address pins missed by 289.6 ps after the pick of
+the free entry, whose index nets drove 25 and 19 loads unbuffered, because ABC does not
+buffer them. The return stage's context flags missed by 238.7 ps behind the same choices,
+and the read count of a pushed entry by 10.4 ps, through the compare of its line with the
+128 read slots and a population count.
+
+The RTL was changed as follows for the second run:
+
+- the free count is formed from a register of the free entries in the cycle before, less the
+  entry taken in that cycle and the staged push, so it never exceeds the free entries;
+- the entry of the next push is picked one cycle ahead and registered;
+- the compares of the entries' and the read slots' lines are modules of their own
+  (``kn_flk_match``), so the staged push's line address has a few loads in the write buffer;
+- both possible flag write addresses are added before the push choice, and the write channel's
+  ready and the other push choices take the flag unit's request without its push room;
+- the push stage loads its fields in every cycle instead of waiting for the push decision.
+
 Failing paths
 -------------
 
@@ -684,13 +754,10 @@ No stage was added to the lookup pipeline. A push that finds the issue queue emp
 issue stage directly, and a clean write leaves the buffer in the cycle of its B response, so
 writes hold entries no longer than before. ``make test-fs`` passes with these changes.
 
-The changed unit has not been timed yet. ``make synth-flk`` on commit 740b822 (the RTL before
-the issue queue bypass and the early release) reached ABC after 17 minutes and passed it
-220,524 gates, against about 279,000 before, but ABC had not finished after 115 minutes (45
-minutes of CPU time) on the shared machine, whose load average was between 9 and 38. A run
-with the area script of ABC on the RTL of these changes had not finished after 34 minutes in
-ABC either. The slack of ``kn_flk`` after these changes, and whether its run now ends within
-an hour, are therefore not known.
+``make synth-flk`` on commit 740b822 (the RTL before the issue queue bypass and the early
+release) passed ABC 220,524 gates, against about 279,000 before, but ABC had not finished after
+115 minutes (45 minutes of CPU time). The unit is now synthesized with its hierarchy kept, and
+its slack is given under Synthesis of kn_flk above.
 
 No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
 whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.

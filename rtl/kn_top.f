@@ -66,6 +66,7 @@ fsc/kn_fsc_ecc.v
 fsc/kn_fsc.v
 fsc/kn_flk_count.v
 fsc/kn_flk_mux.v
+fsc/kn_flk_match.v
 fsc/kn_flk_wbuf.v
 fsc/kn_flk_flags.v
 fsc/kn_flk_age.v

@@ -52,6 +52,8 @@ module kn_flk_chk (
     input logic         wb_b_release,
     input logic         wb_requeue,
     input logic         wb_push_take,
+    input logic         wb_in_push_q,
+    input logic         wb_free_found,
     input logic [ 33:0] wb_addr_q     [64],
     input logic [  7:0] wb_readers_q  [64],
     input logic [127:0] wb_slot_busy_q,
@@ -87,16 +89,14 @@ module kn_flk_chk (
   logic readers_exact;
 
   always_comb begin
+    int readers;
     readers_exact = 1'b1;
     for (int entry = 0; entry < 64; entry++) begin
-      if (wb_valid_q[entry]) begin
-        int readers;
-        readers = wb_return_q && wb_return_addr_q == wb_addr_q[entry] ? 1 : 0;
-        for (int slot = 0; slot < 128; slot++) begin
-          if (wb_slot_busy_q[slot] && wb_slot_addr_q[slot] == wb_addr_q[entry]) readers++;
-        end
-        if (readers != int'(wb_readers_q[entry])) readers_exact = 1'b0;
+      readers = wb_return_q && wb_return_addr_q == wb_addr_q[entry] ? 1 : 0;
+      for (int slot = 0; slot < 128; slot++) begin
+        if (wb_slot_busy_q[slot] && wb_slot_addr_q[slot] == wb_addr_q[entry]) readers++;
       end
+      if (wb_valid_q[entry] && readers != int'(wb_readers_q[entry])) readers_exact = 1'b0;
     end
   end
 
@@ -112,6 +112,10 @@ module kn_flk_chk (
 
   a_wb_release_clean :
   assert property (@(posedge clk) disable iff (!rst_n) wb_b_release |-> !wb_b_error);
+
+  // The entry of a staged push is picked a cycle ahead and must be there
+  a_wb_push_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_in_push_q |-> wb_free_found);
 
   a_wb_requeue_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(wb_requeue && wb_push_take));
@@ -261,6 +265,8 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .wb_b_release  (u_wbuf.b_release),
     .wb_requeue    (u_wbuf.requeue),
     .wb_push_take  (u_wbuf.push_take),
+    .wb_in_push_q  (u_wbuf.in_push_q),
+    .wb_free_found (u_wbuf.free_found),
     .wb_addr_q     (u_wbuf.addr_q),
     .wb_readers_q  (u_wbuf.readers_q),
     .wb_slot_busy_q(u_wbuf.slot_busy_q),

@@ -24,6 +24,7 @@ kn_fsc.v
 ../fex/kn_fex_hash.v
 kn_flk_count.v
 kn_flk_mux.v
+kn_flk_match.v
 kn_flk_wbuf.v
 kn_flk_flags.v
 kn_flk_age.v

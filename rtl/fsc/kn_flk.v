@@ -301,7 +301,9 @@ module kn_flk (
   wire wb_flag_drop;
   wire [WB_INDEX_W-1:0] flags_cover_index;
   wire flags_busy;
-  wire [FS_ENTRY_W-1:0] flags_entry;
+  wire [2:0] flags_slot;
+  wire [BUCKET_W-1:0] fix_bucket;
+  wire [BUCKET_W-1:0] flag_bucket;
   wire [7:0] flags_byte;
   wire flags_cover;
   wire [KN_WBUF_ENTRIES-1:0] wb_superseded;
@@ -541,8 +543,8 @@ module kn_flk (
   wire intake_open = active_q && !init_busy_q && !r0_take && !r2_bucket_push && !poison_start_q &&
       !(r2_valid_q && r2_poison_id);
   wire fix_pending;
-  wire flags_push;
-  wire wb_open = !r2_wb_push && !claim_push && !fix_pending && !flags_push && wb_free > WB_INTAKE_ROOM[WB_INDEX_W:0];
+  wire flags_want;
+  wire wb_open = !r2_wb_push && !claim_push && !fix_pending && !flags_want && wb_free > WB_INTAKE_ROOM[WB_INDEX_W:0];
   reg wr_room;
 
   always @(*) begin
@@ -912,7 +914,7 @@ module kn_flk (
   assign r2_wb_push = r2_claim || r2_overwrite || poison_line_push;
   assign claim_push = !r2_wb_push && ready_found;
   wire intake_wb_push = wr_take && (fsc_flk_wr_kind == FS_WR_LINE || wr_is_delete);
-  assign init_push = init_walk_q && !r2_wb_push && !claim_push && !flags_push &&
+  assign init_push = init_walk_q && !r2_wb_push && !claim_push && !flags_want &&
       wb_free > WB_INTAKE_ROOM[WB_INDEX_W:0];
   wire [KN_LINE_W-1:0] claim_line = {
     r2_line_q[KN_LINE_W-1:FS_HW_LSB+8],
@@ -922,6 +924,12 @@ module kn_flk (
   wire [BUCKET_W-1:0] wr_bucket = fsc_flk_wr_entry[FS_ENTRY_W-1:3];
   wire [ADDR_W-1:0] wr_entry_addr = entry_base_q +
       {{(ADDR_W - FS_ENTRY_W) {1'b0}}, fsc_flk_wr_entry};
+
+  // Add both flag addresses ahead of the push choice, which waits for the decide stage
+  wire [ADDR_W-1:0] fix_bucket_addr = bucket_base_q +
+      {{(ADDR_W - BUCKET_W) {1'b0}}, fix_bucket};
+  wire [ADDR_W-1:0] flag_bucket_addr = bucket_base_q +
+      {{(ADDR_W - BUCKET_W) {1'b0}}, flag_bucket};
 
   always @(*) begin
     wb_push = 1'b0;
@@ -949,12 +957,11 @@ module kn_flk (
           {{(ADDR_W - BUCKET_W) {1'b0}}, ready_bucket};
       wb_push_slot = ready_slot;
       wb_push_word = {30'd0, 1'b0, 1'b1, ready_sig};
-    end else if (flags_push) begin
+    end else if (flags_want) begin
       wb_push = 1'b1;
       wb_push_kind = KIND_SLOT;
-      wb_push_addr = bucket_base_q +
-          {{(ADDR_W - BUCKET_W) {1'b0}}, flags_entry[FS_ENTRY_W-1:3]};
-      wb_push_slot = flags_entry[2:0];
+      wb_push_addr = flags_cover ? flag_bucket_addr : fix_bucket_addr;
+      wb_push_slot = flags_slot;
       wb_push_word = {24'd0, flags_byte, 32'd0};
       wb_push_flags = 1'b1;
       wb_push_cover = flags_cover;
@@ -1006,8 +1013,10 @@ module kn_flk (
       .poison_done         (flk_fsc_poison_done),
       .busy                (flags_busy),
       .fix_pending         (fix_pending),
-      .flags_push          (flags_push),
-      .flags_entry         (flags_entry),
+      .flags_want          (flags_want),
+      .flags_slot          (flags_slot),
+      .fix_bucket          (fix_bucket),
+      .flag_bucket         (flag_bucket),
       .flags_byte          (flags_byte),
       .flags_cover         (flags_cover),
       .flags_cover_index   (flags_cover_index)

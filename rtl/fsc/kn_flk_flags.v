@@ -32,8 +32,10 @@ module kn_flk_flags #(
     output reg                poison_done,
     output wire               busy,
     output wire               fix_pending,
-    output wire               flags_push,
-    output wire [ENTRY_W-1:0] flags_entry,
+    output wire               flags_want,
+    output wire [        2:0] flags_slot,
+    output wire [ENTRY_W-4:0] fix_bucket,
+    output wire [ENTRY_W-4:0] flag_bucket,
     output wire [ FLAG_W-1:0] flags_byte,
     output wire               flags_cover,
     output reg  [INDEX_W-1:0] flags_cover_index
@@ -143,11 +145,15 @@ module kn_flk_flags #(
     end
   end
 
-  // A fix pushes before a staged flag, and only a staged flag releases a failed line
-  assign flags_push = fix_push || flag_push;
-  assign flags_entry = fix_push ? fix_entry_q : flag_entry_q;
-  assign flags_byte = fix_push ? fix_byte_q : FLAG_POISON;
-  assign flags_cover = !fix_push;
+  // A fix pushes before a staged flag, and only a staged flag releases a failed line. The push
+  // fields are selected by the pending fix alone, so they need not wait for the push room.
+  assign flags_want = (fix_pending_q || (flag_valid_q && !flag_stale)) && !claims_waiting &&
+      wb_free > 3;
+  assign flags_slot = fix_pending_q ? fix_entry_q[2:0] : flag_entry_q[2:0];
+  assign fix_bucket = fix_entry_q[ENTRY_W-1:3];
+  assign flag_bucket = flag_entry_q[ENTRY_W-1:3];
+  assign flags_byte = fix_pending_q ? fix_byte_q : FLAG_POISON;
+  assign flags_cover = !fix_pending_q;
   assign fix_pending = fix_pending_q;
   assign busy = flag_valid_q || fix_pending_q;
 

@@ -82,7 +82,6 @@ module kn_flk_wbuf #(
   integer                     way_1;
   integer                     way_2;
   integer                     merge_1;
-  integer                     slot_1;
   integer                     reader_1;
 
   reg     [      ENTRIES-1:0] valid_q;
@@ -111,13 +110,17 @@ module kn_flk_wbuf #(
   reg     [      ENTRIES-1:0] issue_hit;
   reg     [      ENTRIES-1:0] return_hit;
   reg     [      ENTRIES-1:0] retained;
-  reg     [        SLOTS-1:0] push_readers;
+  wire    [ SLOTS*ADDR_W-1:0] slot_addrs;
+  wire    [        SLOTS-1:0] reader_line;
   reg                         return_q;
   reg     [       ADDR_W-1:0] return_addr_q;
-  wire    [      INDEX_W-1:0] free_index;
-  wire                        free_found;
+  reg     [      INDEX_W-1:0] free_index;
+  reg                         free_found;
+  wire    [      INDEX_W-1:0] next_free_index;
+  wire                        next_free_found;
   wire    [        INDEX_W:0] valid_count;
-  wire    [        INDEX_W:0] used_count;
+  reg     [        INDEX_W:0] free_q;
+  reg                         took_q;
   reg     [      ENTRIES-1:0] patch_hit;
   reg     [      ENTRIES-1:0] held_hit;
   reg     [      ENTRIES-1:0] serve_match;
@@ -159,41 +162,134 @@ module kn_flk_wbuf #(
     end
   end
 
+  // Load the stage fields in every cycle. They are read only with in_push_q or in_kill_q set,
+  // and a load enable would wait for the push decision, which comes late in the cycle.
   always @(posedge clk) begin
-    if (push) begin
-      in_kind_q        <= push_kind;
-      in_addr_q        <= push_addr;
-      in_slot_q        <= push_slot;
-      in_word_q        <= push_word;
-      in_claim_q       <= push_claim;
-      in_flags_q       <= push_flags;
-      in_cover_q       <= push_cover;
-      in_cover_index_q <= push_cover_index;
-    end
-    if (push && push_kind == KIND_LINE) begin
-      in_data_q <= push_data;
-    end
-    if (kill) begin
-      in_kill_addr_q <= kill_addr;
-    end
+    in_kind_q        <= push_kind;
+    in_addr_q        <= push_addr;
+    in_slot_q        <= push_slot;
+    in_word_q        <= push_word;
+    in_data_q        <= push_data;
+    in_claim_q       <= push_claim;
+    in_flags_q       <= push_flags;
+    in_cover_q       <= push_cover;
+    in_cover_index_q <= push_cover_index;
+    in_kill_addr_q   <= kill_addr;
   end
 
-  assign free_count = ENTRIES[INDEX_W:0] - used_count;
+  // Compare the entry lines with every address that searches the buffer
+  wire [ENTRIES*ADDR_W-1:0] entry_addrs;
+  wire [       ENTRIES-1:0] patch_line;
+  wire [       ENTRIES-1:0] held_line;
+  wire [       ENTRIES-1:0] serve_line;
+  wire [       ENTRIES-1:0] push_line;
+  wire [       ENTRIES-1:0] kill_line;
+  wire [       ENTRIES-1:0] read_line;
+  wire [       ENTRIES-1:0] return_line;
+  genvar entry_index;
+
+  generate
+    for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin : g_entry_addr
+      assign entry_addrs[entry_index*ADDR_W+:ADDR_W] = addr_q[entry_index];
+    end
+  endgenerate
+
+  kn_flk_match #(
+      .ENTRIES(ENTRIES),
+      .ADDR_W (ADDR_W)
+  ) u_patch_match (
+      .entry_addrs(entry_addrs),
+      .addr       (patch_addr),
+      .match      (patch_line)
+  );
+
+  kn_flk_match #(
+      .ENTRIES(ENTRIES),
+      .ADDR_W (ADDR_W)
+  ) u_held_match (
+      .entry_addrs(entry_addrs),
+      .addr       (held_addr),
+      .match      (held_line)
+  );
+
+  kn_flk_match #(
+      .ENTRIES(ENTRIES),
+      .ADDR_W (ADDR_W)
+  ) u_serve_match (
+      .entry_addrs(entry_addrs),
+      .addr       (serve_addr),
+      .match      (serve_line)
+  );
+
+  kn_flk_match #(
+      .ENTRIES(ENTRIES),
+      .ADDR_W (ADDR_W)
+  ) u_push_match (
+      .entry_addrs(entry_addrs),
+      .addr       (in_addr_q),
+      .match      (push_line)
+  );
+
+  kn_flk_match #(
+      .ENTRIES(ENTRIES),
+      .ADDR_W (ADDR_W)
+  ) u_kill_match (
+      .entry_addrs(entry_addrs),
+      .addr       (in_kill_addr_q),
+      .match      (kill_line)
+  );
+
+  kn_flk_match #(
+      .ENTRIES(ENTRIES),
+      .ADDR_W (ADDR_W)
+  ) u_read_match (
+      .entry_addrs(entry_addrs),
+      .addr       (read_issue_addr),
+      .match      (read_line)
+  );
+
+  kn_flk_match #(
+      .ENTRIES(ENTRIES),
+      .ADDR_W (ADDR_W)
+  ) u_return_match (
+      .entry_addrs(entry_addrs),
+      .addr       (return_addr_q),
+      .match      (return_line)
+  );
+
   assign empty = ~|valid_q && !in_push_q;
   assign pending = |(valid_q & ~done_q) || in_push_q;
 
-  // Pick the lowest free entry
+  // Pick the entry of the next push a cycle ahead, the lowest that is free now and not taken in
+  // this cycle, so that the entry index leaves a register. An entry released in this cycle can be
+  // picked from the next cycle on. The free count lags the releases by the same cycle, so a
+  // staged push always finds its entry.
+  wire push_take = in_push_q && free_found;
+  wire [ENTRIES-1:0] taken = {{(ENTRIES - 1) {1'b0}}, push_take} << free_index;
+
   kn_pick #(
       .WIDTH  (ENTRIES),
       .INDEX_W(INDEX_W),
       .HIGHEST(0)
   ) u_free_pick (
-      .flags(~valid_q),
-      .found(free_found),
-      .index(free_index)
+      .flags(~valid_q & ~taken),
+      .found(next_free_found),
+      .index(next_free_index)
   );
 
-  // Count used entries
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_found <= 1'b1;
+      free_index <= {INDEX_W{1'b0}};
+    end else begin
+      free_found <= next_free_found;
+      free_index <= next_free_index;
+    end
+  end
+
+  // Count the free entries from the valid bits of the cycle before, so that the count leaves a
+  // register. An entry taken in that cycle and the staged push are taken off at once, and a
+  // released entry shows as free one cycle late, so the count never exceeds the free entries.
   kn_flk_count #(
       .WIDTH  (ENTRIES),
       .COUNT_W(INDEX_W + 1)
@@ -202,9 +298,17 @@ module kn_flk_wbuf #(
       .count(valid_count)
   );
 
-  assign used_count = valid_count + {{INDEX_W{1'b0}}, in_push_q};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= ENTRIES[INDEX_W:0];
+      took_q <= 1'b0;
+    end else begin
+      free_q <= ENTRIES[INDEX_W:0] - valid_count;
+      took_q <= push_take;
+    end
+  end
 
-  wire push_take = in_push_q && free_found;
+  assign free_count = free_q - {{INDEX_W{1'b0}}, took_q} - {{INDEX_W{1'b0}}, in_push_q};
 
   // Newest slot words and flag bytes of a bucket line for a returning read. At most one current
   // word and one current flag write exist per slot, so each slot encodes its hits into an entry
@@ -212,7 +316,7 @@ module kn_flk_wbuf #(
   always @(*) begin
     for (index_2 = 0; index_2 < ENTRIES; index_2 = index_2 + 1) begin
       patch_hit[index_2] = valid_q[index_2] && !newer_q[index_2] && kind_q[index_2] == KIND_SLOT &&
-          addr_q[index_2] == patch_addr;
+          patch_line[index_2];
     end
     word_found = {WAYS{1'b0}};
     word_index = {WAYS * INDEX_W{1'b0}};
@@ -232,7 +336,6 @@ module kn_flk_wbuf #(
     end
   end
 
-  genvar entry_index;
   genvar way_index;
 
   generate
@@ -290,7 +393,7 @@ module kn_flk_wbuf #(
   always @(*) begin
     for (index_3 = 0; index_3 < ENTRIES; index_3 = index_3 + 1) begin
       held_hit[index_3] = valid_q[index_3] && !done_q[index_3] && kind_q[index_3] == KIND_SLOT &&
-          addr_q[index_3] == held_addr;
+          held_line[index_3];
     end
     held_mask = 8'd0;
     for (way_2 = 0; way_2 < WAYS; way_2 = way_2 + 1) begin
@@ -313,7 +416,7 @@ module kn_flk_wbuf #(
     serve_index = {INDEX_W{1'b0}};
     for (index_4 = 0; index_4 < ENTRIES; index_4 = index_4 + 1) begin
       serve_match[index_4] = valid_q[index_4] && !newer_q[index_4] && kind_q[index_4] == KIND_LINE &&
-          addr_q[index_4] == serve_addr;
+          serve_line[index_4];
       serve_index = serve_index | (index_4[INDEX_W-1:0] & {INDEX_W{serve_match[index_4]}});
     end
     serve_error = |(serve_match & error_q);
@@ -529,16 +632,16 @@ module kn_flk_wbuf #(
     for (entry_1 = 0; entry_1 < ENTRIES; entry_1 = entry_1 + 1) begin
       release_mask[entry_1] = valid_q[entry_1] && done_q[entry_1] && !retained[entry_1] &&
           !cover_wait_q[entry_1] && (!error_q[entry_1] || newer_q[entry_1] || covered_q[entry_1]);
-      newer_mask[entry_1] = push_take && valid_q[entry_1] && addr_q[entry_1] == in_addr_q &&
+      newer_mask[entry_1] = push_take && valid_q[entry_1] && push_line[entry_1] &&
           (in_kind_q != KIND_SLOT || kind_q[entry_1] != KIND_SLOT ||
            (slot_q[entry_1] == in_slot_q && (!in_flags_q || flags_q[entry_1])));
       kill_mask[entry_1] = in_kill_q && valid_q[entry_1] && kind_q[entry_1] == KIND_LINE &&
-          addr_q[entry_1] == in_kill_addr_q;
+          kill_line[entry_1];
       merge_mask[entry_1] = push_take && in_kind_q == KIND_SLOT && in_flags_q && valid_q[entry_1] &&
           !newer_q[entry_1] && kind_q[entry_1] == KIND_SLOT && !flags_q[entry_1] &&
-          addr_q[entry_1] == in_addr_q && slot_q[entry_1] == in_slot_q;
-      issue_hit[entry_1] = read_issue && valid_q[entry_1] && addr_q[entry_1] == read_issue_addr;
-      return_hit[entry_1] = return_q && valid_q[entry_1] && addr_q[entry_1] == return_addr_q;
+          push_line[entry_1] && slot_q[entry_1] == in_slot_q;
+      issue_hit[entry_1] = read_issue && valid_q[entry_1] && read_line[entry_1];
+      return_hit[entry_1] = return_q && valid_q[entry_1] && return_line[entry_1];
       retained[entry_1] = |readers_q[entry_1][READERS_W-1:1] ||
           (readers_q[entry_1][0] && !return_hit[entry_1]);
     end
@@ -673,11 +776,24 @@ module kn_flk_wbuf #(
   // count, so no read needs to remember its entries. A pushed entry starts with the busy read
   // slots of its line, and a returned read is counted off one cycle late, which retained
   // already allows for.
-  always @(*) begin
-    for (slot_1 = 0; slot_1 < SLOTS; slot_1 = slot_1 + 1) begin
-      push_readers[slot_1] = slot_busy_q[slot_1] && slot_addr_q[slot_1] == in_addr_q;
+  genvar slot_index;
+
+  generate
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot_addr
+      assign slot_addrs[slot_index*ADDR_W+:ADDR_W] = slot_addr_q[slot_index];
     end
-  end
+  endgenerate
+
+  kn_flk_match #(
+      .ENTRIES(SLOTS),
+      .ADDR_W (ADDR_W)
+  ) u_reader_match (
+      .entry_addrs(slot_addrs),
+      .addr       (in_addr_q),
+      .match      (reader_line)
+  );
+
+  wire [SLOTS-1:0] push_readers = slot_busy_q & reader_line;
 
   wire [READERS_W-1:0] push_reader_count;
 

@@ -859,7 +859,7 @@ stored line holds, with bytes 41 to 43 zero.
      - One lookup per 3.66 cycles, 156.9 Mpps (target 75)
    * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173
        cycles (``test-fs``, ``insert_rate``)
-     - One insert per 6.03 cycles, 95.4 Mpps, with 2.00 DRAM writes per insert (a known
+     - One insert per 5.99 cycles, 95.9 Mpps, with 2.00 DRAM writes per insert (a known
        failure against the line rate)
    * - The same with writes answered after 40 cycles (``test-fs``, ``insert_rate_fast_writes``)
      - One insert per 3.86 cycles, the offered line rate

@@ -254,7 +254,8 @@ still use the netlist of that earlier design from ABC's area script (246,390 cel
 flip-flops, 75 macros, −1,655.4 ps into flip-flops, −52.7 ps into macro pins, 21 minutes
 42 seconds), whose figures overstate the delays that the speed script would give.
 ``kn_fsc`` has since been synthesized alone with its hierarchy kept, as described in
-Synthesis of kn_fsc below, and is not yet part of the whole block's timing.
+Synthesis of kn_fsc below, and is not yet part of the whole block's timing. ``kn_flk`` has
+since been synthesized in the same way, as described in Synthesis of kn_flk below.
 
 ``make synth-dsp`` on commit fe08457, whose ``kn_dsp`` RTL is the current one, gives 241,777
 cells, 46,459 flip-flops and the same 75 macros, −650.2 ps into flip-flops, −244.2 ps into macro
@@ -664,6 +665,42 @@ The RTL was changed as follows for the second run:
   ready and the other push choices take the flag unit's request without its push room;
 - the push stage loads its fields in every cycle instead of waiting for the push decision.
 
+The second run, on commit 7f65136, took 27 minutes 37 seconds of wall time and 19 minutes of
+CPU time in its Yosys step with a peak of 0.9 GB (load average about 18 to 21), of which ABC
+took 16 minutes.
+
+.. list-table:: kn_flk alone (``make synth-flk``, commit 7f65136)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 296,977
+   * - Flip-flops
+     - 30,526
+   * - Macros
+     - 50: 19 fakeram7_64x28, 5 fakeram_256x128, 26 fakeregfile_32x46
+   * - Worst slack into flip-flops
+     - −70.2 ps
+   * - Worst slack into macro pins
+     - −48.0 ps
+   * - Worst slack to output ports
+     - −143.6 ps
+   * - Total negative slack
+     - −14,522.8 ps
+
+The worst path into flip-flops and the worst path to an output port share their start. The
+decide stage's bucket address (``held_addr``) is compared with the 64 entries, the hits of
+slot writes still in flight are merged into the held slots (730 ps), and the decide stage
+chooses between a claim and a re-read of the bucket (1,123 ps). The flop path ends at the
+bucket re-read queue at 1,801 ps, and the port path at ``fsc_flk_wr_ready`` at 1,361 ps
+against 1,217 ps allowed, because a write from the write channel waits for the claim's push.
+Closing them needs the held slots to be registered, which means comparing the address that the
+compare stage forms one cycle earlier and adding the writes of that cycle, and this has not
+been done. The macro path starts at the push stage's valid bit and ends at the data RAM's
+address pins. It passes a net of 25 loads and the address nets of 19 RAM tiles, which ABC
+left unbuffered at about 640 ps each, so placement's repair is expected to close it.
+
 Failing paths
 -------------
 
@@ -747,8 +784,8 @@ The fixes are in the RTL:
 - the write buffer holds every push in a stage register for one cycle, so no push decision or
   address sum reaches the entry compares, the read slots' masks or the RAM address in the
   cycle it is formed, and the staged push takes part in every search of the buffer;
-- the searches of the write buffer and the pick of the lowest free read slot are one-hot
-  merges instead of priority chains.
+- the searches of the write buffer are one-hot merges instead of priority chains, and its
+  picks and the pick of the lowest free read slot are trees (``kn_pick``).
 
 No stage was added to the lookup pipeline. A push that finds the issue queue empty enters the
 issue stage directly, and a clean write leaves the buffer in the cycle of its B response, so
@@ -1072,30 +1109,45 @@ Cells of kn_flk by module
 ``make synth-stat-flk`` runs the generic Yosys synthesis without ABC and keeps the hierarchy,
 so it shows where the cells of ``kn_flk`` are before any technology mapping. Its cells are
 Yosys's own gates and flip-flops, not ASAP7 cells, and a RAM macro counts as one cell. The
-table gives the run on the RTL of commit 27d3c2b, before the changes described under "Failing
-paths", and on the RTL of those changes alone. The write retries, the insert over an
-existing entry and the 1,024 poison mark bits came after that count. A run of
-``make synth-stat-flk`` on the RTL with them gives 296,057 cells and 38,160 flip-flops for the
-whole unit, 216,058 cells and 22,102 flip-flops for ``kn_flk_wbuf``, 15,830 cells and 1,080
-flip-flops for ``kn_flk_flags``, 28,961 cells and 7,668 flip-flops for ``kn_flk_return`` and
-6,462 cells for the own logic of ``kn_flk``. The other modules are unchanged. This RTL
-has not been timed.
+table compares the RTL with the 1,024 poison mark bits and the write retries, before the
+changes described under Synthesis of kn_flk, with the RTL of commit 7f65136. Rows of
+submodules that several instances share give the sum of the instances.
 
 .. list-table:: Generic cells of kn_flk (``make synth-stat-flk``)
    :header-rows: 1
 
    * - Module
-     - Cells at 27d3c2b
-     - Cells with the timing fixes
-     - Flip-flops with the timing fixes
-   * - ``kn_flk_wbuf`` (without its two queues)
-     - 376,889
-     - 214,114
-     - 22,038
+     - Cells before
+     - Cells at 7f65136
+     - Flip-flops at 7f65136
+   * - ``kn_flk_wbuf`` (own logic)
+     - 214,040
+     - 63,386
+     - 14,472
+   * - ``kn_flk_mux``, 8 patch word and 8 flag byte trees
+     -
+     - 36,288
+     - 0
+   * - ``kn_flk_match``, 7 entry compares and the read slot compare
+     -
+     - 39,168
+     - 0
+   * - ``kn_flk_count`` and ``kn_pick`` of the write buffer
+     -
+     - 1,786
+     - 0
+   * - ``kn_flk_wbuf`` issue and response queues
+     - 2,018
+     - 2,018
+     - 808
    * - ``kn_flk_return``
-     - 27,364
-     - 27,364
-     - 7,410
+     - 28,961
+     - 28,961
+     - 7,668
+   * - ``kn_flk_flags``
+     - 15,830
+     - 15,812
+     - 1,080
    * - ``kn_flk_claims``
      - 7,297
      - 7,297
@@ -1105,25 +1157,17 @@ has not been timed.
      - 6,746
      - 320
    * - ``kn_flk`` (own logic)
-     - 6,278
-     - 6,425
+     - 6,462
+     - 6,481
      - 900
-   * - ``kn_flk_slots``
-     - 5,940
+   * - ``kn_flk_slots`` with its ``kn_pick``
      - 6,119
+     - 5,545
      - 1,458
    * - Fill queue (``kn_fifo``, rows in a RAM)
      - 3,153
      - 3,153
      - 1,852
-   * - ``kn_flk_flags``
-     - 2,434
-     - 2,434
-     - 428
-   * - ``kn_flk_wbuf`` issue and response queues
-     - 2,018
-     - 2,018
-     - 808
    * - ``kn_flk_age`` with its answer queue
      - 2,342
      - 2,342
@@ -1133,17 +1177,13 @@ has not been timed.
      - 1,019
      - 511
    * - Whole unit, with 50 macros
-     - 441,532
-     - 279,083
-     - 37,186
+     - 296,057
+     - 220,054
+     - 30,530
 
-Before the change, 205,671 of the write buffer's cells were multiplexers. Each of its 64
-entries wrote its slot word into the 512-bit patch result of a returning bucket through a
-priority chain, and the searches for the entry to serve, the lowest free entry and the next
-poison flag were chains of the same kind. These searches now merge one-hot hits with OR gates,
-which leaves 41,301 multiplexers. Most of what remains in the write buffer is the mask of
-entries that each of the 128 read slots holds (128 × 64 flip-flops, their update and the OR
-that collects them), the merge of 64 entries into the eight slot words of a patch, and the
-34-bit address compares of the entries and the read slots. ``kn_flk`` has no SECDED decoder.
-``kn_fsc`` has since been synthesized alone with its hierarchy kept, as described in
-Synthesis of kn_fsc below, and is not yet part of the whole block's timing.
+The write buffer fell from 216,058 to 142,647 cells with its submodules, and from 22,102 to
+15,280 flip-flops. The mask of entries held by each read slot is gone, and the 64-entry OR of
+the patch is replaced by a multiplexer tree of 63 nodes per bit. What remains is mostly the
+flops of the entries' lines, slot words and the read slots' lines with their write decodes,
+and the 34-bit compares of the entries with the seven addresses that search the buffer and of
+the read slots with the staged push. ``kn_flk`` has no SECDED decoder.

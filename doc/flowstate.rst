@@ -445,7 +445,8 @@ then. A read error of an aging read is not logged. It is answered with ``flk_age
      - Intake of misses and the write channel, the request stage, the queues between the
        stages, the write-buffer push order, table initialization and events
    * - ``kn_flk_slots``
-     - Read slots, the AR register and ``flk_free_slots``
+     - Read slots, the AR register and ``flk_free_slots``, with the lowest free slot picked by
+       the common pick tree ``kn_pick``
    * - ``kn_flk_return``
      - The compare and decide stages of the return pipeline and the per-context lookup state
    * - ``kn_flk_claims``
@@ -453,14 +454,21 @@ then. A read error of an aging read is not logged. It is answered with ``flk_age
    * - ``kn_flk_age``
      - The aging read ring and its answer RAM
    * - ``kn_flk_wbuf``
-     - The write buffer, its issue and response queues and the reads each entry must wait for
+     - The write buffer, its issue and response queues and the count of outstanding reads of
+       each entry's line, with ``kn_pick`` for the free, flag and retry entries
+   * - ``kn_flk_count``
+     - Population count tree for the used entries and the readers of a pushed line
+   * - ``kn_flk_mux``
+     - Multiplexer tree that reads one entry's slot word or flag byte for a patch
+   * - ``kn_flk_match``
+     - Compare of one line address with the lines of every entry or read slot
    * - ``kn_flk_flags``
      - Slot poison flags and the answer of a poison write
 
 The fill queue (8 rows of 610 bits) keeps its rows in a RAM behind the RAM wrapper. The line
-addresses of the read slots (128 × 34 bits) stay in flops, because every write-buffer push is
-compared with the line of every outstanding read in the same cycle to keep rule 4 of the hazard
-rules, and a RAM cannot be searched that way.
+addresses of the read slots (128 × 34 bits) stay in flops, because every write-buffer push
+counts the outstanding reads of its line in one cycle to keep rule 4 of the hazard rules, and
+a RAM cannot be searched that way.
 
 Write buffer
 ------------
@@ -483,10 +491,22 @@ the RAM, and a write that completes without error and that no read holds leaves 
 the cycle of its B response. The push stage therefore adds no cycle to the time a write holds
 an entry, and no cycle to a lookup except the wait above.
 
+The entry of the next push is picked one cycle ahead, and the count of free entries that the
+admission checks read is formed from the valid bits of the cycle before. Both take a push off
+at once, and an entry that leaves the buffer counts as free one cycle later.
+
+Every entry counts the outstanding reads of its line. A read that is issued adds one to every
+entry of its line, and a read that returns takes one off them. A pushed entry starts with the
+number of busy read slots that hold its line, found by comparing the staged push with every
+slot. Every entry of a line therefore carries the same count, and no read has to remember which
+entries it holds. The count of a returned read is taken off one cycle after the R beat, but the
+entry is released as if it had already been taken off, so a read holds its entries exactly
+until its return.
+
 These rules hold for every entry:
 
-* An entry stays until its B response has arrived and every read of its line that was
-  outstanding at any time while it was in the buffer has returned.
+* An entry stays until its B response has arrived and no read of its line is outstanding. A
+  read issued after the B response also holds the entry.
 * A returning bucket read is patched with the newest slot word of each slot in the buffer.
 * No read is issued to an entry line with a whole-line write in the buffer.
 * A returning bucket read takes the newest flag byte of each slot in the buffer over the
@@ -847,16 +867,16 @@ stored line holds, with bytes 41 to 43 zero.
    * - All-miss lookup rate (``test-fsc-smoke``)
      - 2,000 lookups in 9,077 cycles, 126.7 Mpps at 575 MHz (target 75)
    * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
-     - One lookup per 3.67 cycles, 156.6 Mpps (target 75)
+     - One lookup per 3.66 cycles, 156.9 Mpps (target 75)
    * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173
        cycles (``test-fs``, ``insert_rate``)
-     - One insert per 6.03 cycles, 95.4 Mpps, with 2.00 DRAM writes per insert (a known
+     - One insert per 5.99 cycles, 95.9 Mpps, with 2.00 DRAM writes per insert (a known
        failure against the line rate)
    * - The same with writes answered after 40 cycles (``test-fs``, ``insert_rate_fast_writes``)
      - One insert per 3.86 cycles, the offered line rate
    * - Aging reads of buckets beside all-miss lookups (``test-fs``, ``age_read_rate``)
-     - 0.0433 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.73 cycles
-       each against 3.75 without aging reads
+     - 0.0434 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.72 cycles
+       each against 3.70 without aging reads
    * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)
      - 0.9520 over 189,216 packets with 8,976 SYNs (target 0.95)
    * - Commands at line rate, 5% new flows (``test-fs``, ``cache_rate_new_5``)

@@ -70,6 +70,10 @@ The configs of ``kn_rx``, ``kn_eng`` and ``kn_mtr`` list their files and macros 
 25,000 NAND2 equivalents, so that the largest modules of ``kn_dsp`` are mapped by ABC one at
 a time, because ABC's speed script was still mapping the flat netlist (about 150,000 gates)
 after 54 minutes of CPU time. The kept modules stay as modules in the netlist.
+``syn/flk/config.mk`` does the same for ``kn_flk`` with a minimum kept size of 1,000, which
+keeps the write buffer, its eight patch word trees, the return pipeline and the other large
+submodules, because ABC's speed script had not finished the flat unit after 45 minutes of CPU
+time.
 ``syn/cluster/config.mk`` makes ``kn_eng`` a black box and ``syn/top/config.mk`` every unit.
 
 Each ``syn/<unit>/constraint.sdc`` creates ``core_clock`` on ``clk`` at 1,739 ps, gives every
@@ -250,7 +254,8 @@ still use the netlist of that earlier design from ABC's area script (246,390 cel
 flip-flops, 75 macros, −1,655.4 ps into flip-flops, −52.7 ps into macro pins, 21 minutes
 42 seconds), whose figures overstate the delays that the speed script would give.
 ``kn_fsc`` has since been synthesized alone with its hierarchy kept, as described in
-Synthesis of kn_fsc below, and is not yet part of the whole block's timing.
+Synthesis of kn_fsc below, and is not yet part of the whole block's timing. ``kn_flk`` has
+since been synthesized in the same way, as described in Synthesis of kn_flk below.
 
 ``make synth-dsp`` on commit fe08457, whose ``kn_dsp`` RTL is the current one, gives 241,777
 cells, 46,459 flip-flops and the same 75 macros, −650.2 ps into flip-flops, −244.2 ps into macro
@@ -404,7 +409,7 @@ of it) with the design at commit fe08457.
      - Context pool, per-context flags, free counts
      - 32,443
      - 28,504
-   * - ``kn_dsp_pick``, two instances
+   * - ``kn_pick``, two instances
      - Lowest and highest free context
      -
      - 757, 502
@@ -663,6 +668,108 @@ buffer levels (about 250 ps), and then the scrub read's check that its line is n
 the same cycle, into the poison bits of the line state. Deciding that claim from registered
 state is the next step.
 
+Synthesis of kn_flk
+-------------------
+
+``kn_flk`` is synthesized with its hierarchy kept, as ``syn/flk/config.mk`` sets. The write
+buffer, its eight patch word trees (``kn_flk_mux``), its address compares (``kn_flk_match``),
+the return pipeline, the flag unit and the other submodules above 1,000 estimated gates are
+mapped by ABC one at a time. The flat unit had not left ABC's speed script after 45 minutes of
+CPU time.
+
+Two changes took most of the write buffer's logic away. The buffer kept a mask of its 64
+entries for each of the 128 read slots (8,192 flip-flops with their update and the OR that
+collected them). Every entry now counts the outstanding reads of its line in 8 bits, as the
+section Write buffer of Flow-state cache and flow lookup describes. A returning bucket took
+the newest word of each slot as an OR over all 64 entries. Each slot now encodes the index of
+the one entry that holds its newest word and reads that entry through a multiplexer tree.
+
+The first run of ``make synth-flk`` was made on commit a56c931. Its Yosys step took 58 minutes
+51 seconds of wall time and 30 minutes of CPU time with a peak of 0.9 GB on the shared machine
+(load average between 24 and 29), and 27 of those minutes were ABC, most of them spent on the
+write buffer.
+
+.. list-table:: kn_flk alone (``make synth-flk``, commit a56c931)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 296,644
+   * - Flip-flops
+     - 30,511
+   * - Macros
+     - 50: 19 fakeram7_64x28, 5 fakeram_256x128, 26 fakeregfile_32x46
+   * - Worst slack into flip-flops
+     - −959.0 ps
+   * - Worst slack into macro pins
+     - −395.3 ps
+   * - Worst slack to output ports
+     - −833.4 ps
+   * - Total negative slack
+     - −1,581,153.8 ps
+
+All three worst paths start at an entry's valid bit and pass the write buffer's free count,
+which was a population count of the 64 valid bits in the same cycle and was ready after about
+1,220 ps. They go on through the room checks of the decide stage and the push choice of the
+flag unit. The flop path ends in the push stage's line address after the bucket address add
+of the chosen flag write, the macro path at the write enable of the context rows, and the
+port path at ``fsc_flk_wr_ready``. OpenSTA was run by hand on the same netlist with the free
+count declared false, to find the paths behind these. The staged push's line address reached
+more than 200 compare inputs through a chain of nine buffers (570 ps) before the compare with
+the decide stage's bucket. The data RAM's address pins missed by 289.6 ps after the pick of
+the free entry, whose index nets drove 25 and 19 loads unbuffered, because ABC does not
+buffer them. The return stage's context flags missed by 238.7 ps behind the same choices,
+and the read count of a pushed entry by 10.4 ps, through the compare of its line with the
+128 read slots and a population count.
+
+The RTL was changed as follows for the second run:
+
+- the free count is formed from a register of the free entries in the cycle before, less the
+  entry taken in that cycle and the staged push, so it never exceeds the free entries;
+- the entry of the next push is picked one cycle ahead and registered;
+- the compares of the entries' and the read slots' lines are modules of their own
+  (``kn_flk_match``), so the staged push's line address has a few loads in the write buffer;
+- both possible flag write addresses are added before the push choice, and the write channel's
+  ready and the other push choices take the flag unit's request without its push room;
+- the push stage loads its fields in every cycle instead of waiting for the push decision.
+
+The second run, on commit 7f65136, took 27 minutes 37 seconds of wall time and 19 minutes of
+CPU time in its Yosys step with a peak of 0.9 GB (load average about 18 to 21), of which ABC
+took 16 minutes.
+
+.. list-table:: kn_flk alone (``make synth-flk``, commit 7f65136)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 296,977
+   * - Flip-flops
+     - 30,526
+   * - Macros
+     - 50: 19 fakeram7_64x28, 5 fakeram_256x128, 26 fakeregfile_32x46
+   * - Worst slack into flip-flops
+     - −70.2 ps
+   * - Worst slack into macro pins
+     - −48.0 ps
+   * - Worst slack to output ports
+     - −143.6 ps
+   * - Total negative slack
+     - −14,522.8 ps
+
+The worst path into flip-flops and the worst path to an output port share their start. The
+decide stage's bucket address (``held_addr``) is compared with the 64 entries, the hits of
+slot writes still in flight are merged into the held slots (730 ps), and the decide stage
+chooses between a claim and a re-read of the bucket (1,123 ps). The flop path ends at the
+bucket re-read queue at 1,801 ps, and the port path at ``fsc_flk_wr_ready`` at 1,361 ps
+against 1,217 ps allowed, because a write from the write channel waits for the claim's push.
+Closing them needs the held slots to be registered, which means comparing the address that the
+compare stage forms one cycle earlier and adding the writes of that cycle, and this has not
+been done. The macro path starts at the push stage's valid bit and ends at the data RAM's
+address pins. It passes a net of 25 loads and the address nets of 19 RAM tiles, which ABC
+left unbuffered at about 640 ps each, so placement's repair is expected to close it.
+
 Failing paths
 -------------
 
@@ -704,7 +811,7 @@ to the address pins of ``u_waiter_view``, where a buffer drove 24 loads in 327 p
 negative slack was −1,000,758.6 ps.
 
 The pool now picks the lowest and the highest free context with two trees of 8 levels
-(``kn_dsp_pick``) and registers the picks, so a free bit is cleared from a registered index,
+(``kn_pick``) and registers the picks, so a free bit is cleared from a registered index,
 and the release check of a partner command is registered as well. With these changes (commit
 f52b5a1, speed script) the ten worst paths into flip-flops end at the registered picks. The
 worst (−772.5 ps, arrival 2,478.3 ps) starts at ``u_lock/last_free_index[4]``, reaches the
@@ -746,20 +853,17 @@ The fixes are in the RTL:
 - the write buffer holds every push in a stage register for one cycle, so no push decision or
   address sum reaches the entry compares, the read slots' masks or the RAM address in the
   cycle it is formed, and the staged push takes part in every search of the buffer;
-- the searches of the write buffer and the pick of the lowest free read slot are one-hot
-  merges instead of priority chains.
+- the searches of the write buffer are one-hot merges instead of priority chains, and its
+  picks and the pick of the lowest free read slot are trees (``kn_pick``).
 
 No stage was added to the lookup pipeline. A push that finds the issue queue empty enters the
 issue stage directly, and a clean write leaves the buffer in the cycle of its B response, so
 writes hold entries no longer than before. ``make test-fs`` passes with these changes.
 
-The changed unit has not been timed yet. ``make synth-flk`` on commit 740b822 (the RTL before
-the issue queue bypass and the early release) reached ABC after 17 minutes and passed it
-220,524 gates, against about 279,000 before, but ABC had not finished after 115 minutes (45
-minutes of CPU time) on the shared machine, whose load average was between 9 and 38. A run
-with the area script of ABC on the RTL of these changes had not finished after 34 minutes in
-ABC either. The slack of ``kn_flk`` after these changes, and whether its run now ends within
-an hour, are therefore not known.
+``make synth-flk`` on commit 740b822 (the RTL before the issue queue bypass and the early
+release) passed ABC 220,524 gates, against about 279,000 before, but ABC had not finished after
+115 minutes (45 minutes of CPU time). The unit is now synthesized with its hierarchy kept, and
+its slack is given under Synthesis of kn_flk above.
 
 No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
 whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.
@@ -1148,30 +1252,45 @@ Cells of kn_flk by module
 ``make synth-stat-flk`` runs the generic Yosys synthesis without ABC and keeps the hierarchy,
 so it shows where the cells of ``kn_flk`` are before any technology mapping. Its cells are
 Yosys's own gates and flip-flops, not ASAP7 cells, and a RAM macro counts as one cell. The
-table gives the run on the RTL of commit 27d3c2b, before the changes described under "Failing
-paths", and on the RTL of those changes alone. The write retries, the insert over an
-existing entry and the 1,024 poison mark bits came after that count. A run of
-``make synth-stat-flk`` on the RTL with them gives 296,057 cells and 38,160 flip-flops for the
-whole unit, 216,058 cells and 22,102 flip-flops for ``kn_flk_wbuf``, 15,830 cells and 1,080
-flip-flops for ``kn_flk_flags``, 28,961 cells and 7,668 flip-flops for ``kn_flk_return`` and
-6,462 cells for the own logic of ``kn_flk``. The other modules are unchanged. This RTL
-has not been timed.
+table compares the RTL with the 1,024 poison mark bits and the write retries, before the
+changes described under Synthesis of kn_flk, with the RTL of commit 7f65136. Rows of
+submodules that several instances share give the sum of the instances.
 
 .. list-table:: Generic cells of kn_flk (``make synth-stat-flk``)
    :header-rows: 1
 
    * - Module
-     - Cells at 27d3c2b
-     - Cells with the timing fixes
-     - Flip-flops with the timing fixes
-   * - ``kn_flk_wbuf`` (without its two queues)
-     - 376,889
-     - 214,114
-     - 22,038
+     - Cells before
+     - Cells at 7f65136
+     - Flip-flops at 7f65136
+   * - ``kn_flk_wbuf`` (own logic)
+     - 214,040
+     - 63,386
+     - 14,472
+   * - ``kn_flk_mux``, 8 patch word and 8 flag byte trees
+     -
+     - 36,288
+     - 0
+   * - ``kn_flk_match``, 7 entry compares and the read slot compare
+     -
+     - 39,168
+     - 0
+   * - ``kn_flk_count`` and ``kn_pick`` of the write buffer
+     -
+     - 1,786
+     - 0
+   * - ``kn_flk_wbuf`` issue and response queues
+     - 2,018
+     - 2,018
+     - 808
    * - ``kn_flk_return``
-     - 27,364
-     - 27,364
-     - 7,410
+     - 28,961
+     - 28,961
+     - 7,668
+   * - ``kn_flk_flags``
+     - 15,830
+     - 15,812
+     - 1,080
    * - ``kn_flk_claims``
      - 7,297
      - 7,297
@@ -1181,25 +1300,17 @@ has not been timed.
      - 6,746
      - 320
    * - ``kn_flk`` (own logic)
-     - 6,278
-     - 6,425
+     - 6,462
+     - 6,481
      - 900
-   * - ``kn_flk_slots``
-     - 5,940
+   * - ``kn_flk_slots`` with its ``kn_pick``
      - 6,119
+     - 5,545
      - 1,458
    * - Fill queue (``kn_fifo``, rows in a RAM)
      - 3,153
      - 3,153
      - 1,852
-   * - ``kn_flk_flags``
-     - 2,434
-     - 2,434
-     - 428
-   * - ``kn_flk_wbuf`` issue and response queues
-     - 2,018
-     - 2,018
-     - 808
    * - ``kn_flk_age`` with its answer queue
      - 2,342
      - 2,342
@@ -1209,17 +1320,13 @@ has not been timed.
      - 1,019
      - 511
    * - Whole unit, with 50 macros
-     - 441,532
-     - 279,083
-     - 37,186
+     - 296,057
+     - 220,054
+     - 30,530
 
-Before the change, 205,671 of the write buffer's cells were multiplexers. Each of its 64
-entries wrote its slot word into the 512-bit patch result of a returning bucket through a
-priority chain, and the searches for the entry to serve, the lowest free entry and the next
-poison flag were chains of the same kind. These searches now merge one-hot hits with OR gates,
-which leaves 41,301 multiplexers. Most of what remains in the write buffer is the mask of
-entries that each of the 128 read slots holds (128 × 64 flip-flops, their update and the OR
-that collects them), the merge of 64 entries into the eight slot words of a patch, and the
-34-bit address compares of the entries and the read slots. ``kn_flk`` has no SECDED decoder.
-``kn_fsc`` has since been synthesized alone with its hierarchy kept, as described in
-Synthesis of kn_fsc below, and is not yet part of the whole block's timing.
+The write buffer fell from 216,058 to 142,647 cells with its submodules, and from 22,102 to
+15,280 flip-flops. The mask of entries held by each read slot is gone, and the 64-entry OR of
+the patch is replaced by a multiplexer tree of 63 nodes per bit. What remains is mostly the
+flops of the entries' lines, slot words and the read slots' lines with their write decodes,
+and the 34-bit compares of the entries with the seven addresses that search the buffer and of
+the read slots with the staged push. ``kn_flk`` has no SECDED decoder.

@@ -185,7 +185,7 @@ module kn_dsp_lock_chk #(
     flow_holders = 0;
     answer_late = 1'b0;
     for (int c = 0; c < CTXS; c++) begin
-      if (answer_wait[c] > 3'd1) answer_late = 1'b1;
+      if (answer_wait[c] > 3'd2) answer_late = 1'b1;
       if (state[c] == OWNER || state[c] == RELEASING) holders++;
       if ((state[c] == OWNER || state[c] == RELEASING) && flow[c] == res_hash) flow_holders++;
       if (c != int'(res_ctx) && flow[c] == res_hash) begin
@@ -260,9 +260,11 @@ module kn_dsp_lock_chk #(
       res_valid && res_kind == 2'd3 |-> state[res_ctx] == RELEASING && state[res_waiter] == WAITING
       && flow[res_waiter] == res_hash && oldest);
 
-  // Every lock is freed with its last holder
+  // Every lock is freed with its last holder. An allocation or a free in the result stage is in
+  // the table already.
   a_no_leak :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(used) == holders);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(used) == holders + int'(res_valid && res_kind == 2'd0) - int'(res_valid && res_kind == 2'd2));
 
   // At most one owner of the result's lock, and a pass leaves the waiter as the only one
   a_one_owner :
@@ -286,7 +288,7 @@ module kn_dsp_lock_chk #(
     end
   end
 
-  // Every operation, a release included, waits at most one cycle of res_ready high
+  // Every operation, a release included, waits at most two cycles of res_ready high
   a_answer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !answer_late);
 

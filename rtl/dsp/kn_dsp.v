@@ -686,8 +686,8 @@ module kn_dsp (
 
   assign lock_arrive_ready = lock_op_ready && !release_go && !pair_go && !age_held;
 
-  // Read the head waiter's key while its release is searched, and compare it at the update.
-  // A waiter of another key unpins the retiring line and looks its own state up.
+  // Read the head waiter's key while its release is in the update stage, and compare it in the
+  // result stage. A waiter of another key unpins the retiring line and looks its own state up.
   reg peek_loaded;
   reg [KN_DSP_D_W-1:0] waiter_view;
 

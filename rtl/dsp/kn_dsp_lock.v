@@ -37,7 +37,6 @@ module kn_dsp_lock #(
 
   integer i;
   integer j;
-  integer k;
 
   // Table and waiter links
   reg [LOCKS-1:0] entry_valid;
@@ -64,13 +63,21 @@ module kn_dsp_lock #(
   reg [LOCKS-1:0] s2_match;
   reg s2_same;
 
+  // Result stage
+  reg s3_valid;
+  reg [1:0] s3_kind;
+  reg [CTX_W-1:0] s3_ctx;
+  reg [CTX_W-1:0] s3_waiter;
+  reg [HASH_W-1:0] s3_hash;
+  reg [LOCK_W-1:0] s3_lock;
+  reg [PAYLOAD_W-1:0] s3_payload;
+
   // Effects of the previous update, for the bypass
   reg last_alloc;
   reg [LOCK_W-1:0] last_alloc_index;
   reg last_free;
   reg [LOCK_W-1:0] last_free_index;
 
-  reg free_any;
   reg [LOCK_W-1:0] free_index;
 
   // Compare every entry with the searching hash
@@ -128,10 +135,12 @@ module kn_dsp_lock #(
     end
   end
 
-  // Handshakes
-  assign res_valid = s2_valid && (!need_alloc || free_any);
-  wire s2_done = res_valid && res_ready;
-  wire s2_free = !s2_valid || s2_done;
+  // Handshakes. The update stage never waits for a free entry, because arrivals are admitted
+  // only while one is left for each of them, so the ready path does not see the table's match.
+  assign res_valid = s3_valid;
+  wire s3_free = !s3_valid || res_ready;
+  wire s2_done = s2_valid && s3_free;
+  wire s2_free = !s2_valid || s3_free;
   wire s1_move = s1_valid && s2_free;
 
   // Keep one entry per arrival in flight, so an allocation never finds the table full
@@ -141,12 +150,14 @@ module kn_dsp_lock #(
   assign op_ready = (!s1_valid || s2_free) && (op_release || room);
   wire op_fire = op_valid && op_ready;
 
-  assign res_kind = kind;
-  assign res_ctx = s2_ctx;
-  assign res_waiter = next_waiter[s2_ctx];
-  assign res_hash = s2_hash;
-  assign res_lock = need_alloc ? free_index : hit_index;
-  assign res_payload = s2_payload;
+  assign res_kind = s3_kind;
+  assign res_ctx = s3_ctx;
+  assign res_waiter = s3_waiter;
+  assign res_hash = s3_hash;
+  assign res_lock = s3_lock;
+  assign res_payload = s3_payload;
+
+  wire [CTX_W-1:0] s2_waiter = next_waiter[s2_ctx];
 
   wire do_alloc = s2_done && kind == RES_ALLOC;
   // A probe that meets a held lock is answered JOIN but never queued
@@ -154,16 +165,18 @@ module kn_dsp_lock #(
   wire do_free = s2_done && kind == RES_FREE;
   wire do_pass = s2_done && kind == RES_PASS;
 
-  // Name the head waiter of a release one stage early, so the caller can read its key
-  assign peek_valid  = s1_valid && s1_release;
-  assign peek_waiter = (do_join && hit_tail == s1_ctx) ? s2_ctx : next_waiter[s1_ctx];
-  assign peek_move   = s1_move && s1_release;
+  // Name the head waiter of a release in the update stage, so the caller can read its key for
+  // the result stage. Joins are made in the update stage only, so the link is final there.
+  assign peek_valid  = s2_valid && s2_release;
+  assign peek_waiter = s2_waiter;
+  assign peek_move   = s2_done && s2_release;
 
   // Pipeline registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
       s2_same <= 1'b0;
       s2_match <= {LOCKS{1'b0}};
       last_alloc <= 1'b0;
@@ -190,6 +203,12 @@ module kn_dsp_lock #(
         s2_same  <= 1'b0;
       end
 
+      if (s2_done) begin
+        s3_valid <= 1'b1;
+      end else if (res_ready) begin
+        s3_valid <= 1'b0;
+      end
+
       last_alloc <= do_alloc;
       last_alloc_index <= free_index;
       last_free <= do_free;
@@ -211,6 +230,14 @@ module kn_dsp_lock #(
       s2_ctx <= s1_ctx;
       s2_hash <= s1_hash;
       s2_payload <= s1_payload;
+    end
+    if (s2_done) begin
+      s3_kind <= kind;
+      s3_ctx <= s2_ctx;
+      s3_waiter <= s2_waiter;
+      s3_hash <= s2_hash;
+      s3_lock <= need_alloc ? free_index : hit_index;
+      s3_payload <= s2_payload;
     end
   end
 
@@ -245,36 +272,49 @@ module kn_dsp_lock #(
       next_waiter[hit_tail] <= s2_ctx;
     end
     if (do_pass) begin
-      entry_head[hit_index] <= next_waiter[s2_ctx];
+      entry_head[hit_index] <= s2_waiter;
     end
   end
 
-  // Pick a free entry for the next cycle, skipping the one allocated now
-  reg [LOCKS-1:0] taken;
+  // Lowest clear flag, as a tree of LOCK_W levels
+  localparam PICK_N = 1 << LOCK_W;
 
-  always @(*) begin
-    taken = entry_valid;
-    if (do_alloc) begin
-      taken[free_index] = 1'b1;
+  function [LOCK_W-1:0] lowest_clear;
+    input [LOCKS-1:0] flags;
+    reg [PICK_N-1:0] found;
+    reg [PICK_N*LOCK_W-1:0] index;
+    integer level;
+    integer node;
+    begin
+      found = {PICK_N{1'b0}};
+      found[LOCKS-1:0] = ~flags;
+      index = {(PICK_N * LOCK_W) {1'b0}};
+      for (level = 0; level < LOCK_W; level = level + 1) begin
+        for (node = 0; node < (PICK_N >> (level + 1)); node = node + 1) begin
+          if (found[2*node]) begin
+            index[node*LOCK_W+:LOCK_W] = index[2*node*LOCK_W+:LOCK_W];
+          end else begin
+            index[node*LOCK_W+:LOCK_W] = index[(2*node+1)*LOCK_W+:LOCK_W];
+            index[node*LOCK_W+level] = 1'b1;
+          end
+          found[node] = found[2*node] || found[2*node+1];
+        end
+      end
+      lowest_clear = index[LOCK_W-1:0];
     end
-  end
+  endfunction
 
-  reg [LOCK_W-1:0] lowest_free;
-
-  always @(*) begin
-    lowest_free = {LOCK_W{1'b0}};
-    for (k = LOCKS - 1; k >= 0; k = k - 1) begin
-      if (!taken[k]) lowest_free = k[LOCK_W-1:0];
-    end
-  end
+  // Pick a free entry for the next cycle, skipping the one allocated now. Both picks are formed
+  // from registers, and the allocation only selects between them.
+  wire [LOCKS-1:0] alloc_mask = {{(LOCKS - 1) {1'b0}}, 1'b1} << free_index;
+  wire [LOCK_W-1:0] pick_kept = lowest_clear(entry_valid);
+  wire [LOCK_W-1:0] pick_after = lowest_clear(entry_valid | alloc_mask);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_any   <= 1'b0;
       free_index <= {LOCK_W{1'b0}};
     end else begin
-      free_any   <= !(&taken);
-      free_index <= lowest_free;
+      free_index <= do_alloc ? pick_after : pick_kept;
     end
   end
 

@@ -19,7 +19,7 @@ module kn_dsp_lock_formal (
   localparam [1:0] RES_PASS = 2'd3;
 
   // Result within this many cycles of res_ready high after the operation is taken
-  localparam [2:0] ANSWER_BOUND = 3'd1;
+  localparam [2:0] ANSWER_BOUND = 3'd2;
 
   // Context states of the reference
   localparam [2:0] IDLE = 3'd0;
@@ -34,12 +34,8 @@ module kn_dsp_lock_formal (
   // Hold reset in the first cycle only
   reg rst_n = 1'b0;
 
-  // The free pick starts one cycle after reset
-  reg settled = 1'b0;
-
   always @(posedge clk) begin
     rst_n <= 1'b1;
-    settled <= rst_n;
   end
 
   wire op_ready;
@@ -186,6 +182,9 @@ module kn_dsp_lock_formal (
     for (i = 0; i < CTXS; i = i + 1) begin
       if (state[i] == OWNER || state[i] == RELEASING) holders = holders + 1'b1;
     end
+    // An allocation or a free in the result stage is in the table already
+    if (res_valid && res_kind == RES_ALLOC) holders = holders + 1'b1;
+    if (res_valid && res_kind == RES_FREE) holders = holders - 1'b1;
     if (rst_n) begin
       assert (used == holders);
     end
@@ -206,6 +205,9 @@ module kn_dsp_lock_formal (
   reg [CTXS-1:0] on_chain;
   reg chain_ends;
   reg pipeline_has;
+  reg pick_open;
+  reg [CTXS-1:0] queued;
+  reg [CTXS-1:0] heads;
   reg [LOCKS:0] arrivals_in_flight;
 
   always @(*) begin
@@ -221,11 +223,21 @@ module kn_dsp_lock_formal (
         assert (flow[u_lock.s2_ctx] == u_lock.s2_hash);
         assert (u_lock.s2_release ? !u_lock.s2_probe : probing[u_lock.s2_ctx] == u_lock.s2_probe);
       end
+      if (res_valid) begin
+        assert (state[res_ctx] == (res_kind == RES_FREE || res_kind == RES_PASS ? RELEASING : ARRIVING));
+      end
       if (u_lock.s1_valid && u_lock.s2_valid) begin
         assert (u_lock.s1_ctx != u_lock.s2_ctx);
       end
+      if (u_lock.s1_valid && res_valid) begin
+        assert (u_lock.s1_ctx != res_ctx);
+      end
+      if (u_lock.s2_valid && res_valid) begin
+        assert (u_lock.s2_ctx != res_ctx);
+      end
       for (i = 0; i < CTXS; i = i + 1) begin
-        pipeline_has = (u_lock.s1_valid && u_lock.s1_ctx == i) || (u_lock.s2_valid && u_lock.s2_ctx == i);
+        pipeline_has = (u_lock.s1_valid && u_lock.s1_ctx == i) || (u_lock.s2_valid && u_lock.s2_ctx == i)
+            || (res_valid && res_ctx == i);
         assert ((state[i] == ARRIVING || state[i] == RELEASING) == pipeline_has);
       end
 
@@ -244,12 +256,10 @@ module kn_dsp_lock_formal (
 
       // Free entry bookkeeping. The free pick lags a freed entry by one cycle, which the
       // arrival count above covers, so an allocation never waits for an entry.
-      if (settled) begin
-        assert (u_lock.free_any == !(&(u_lock.entry_valid | (u_lock.last_free << u_lock.last_free_index))));
-      end
-      if (u_lock.free_any) assert (!u_lock.entry_valid[u_lock.free_index]);
-      if (u_lock.free_any && u_lock.last_free) assert (u_lock.free_index != u_lock.last_free_index);
-      if (u_lock.s2_valid && u_lock.need_alloc) assert (u_lock.free_any);
+      pick_open = !(&(u_lock.entry_valid | (u_lock.last_free << u_lock.last_free_index)));
+      if (pick_open) assert (!u_lock.entry_valid[u_lock.free_index]);
+      if (pick_open && u_lock.last_free) assert (u_lock.free_index != u_lock.last_free_index);
+      if (u_lock.s2_valid && u_lock.need_alloc) assert (pick_open);
       if (u_lock.last_free) assert (!u_lock.entry_valid[u_lock.last_free_index]);
       if (u_lock.last_alloc) assert (u_lock.entry_valid[u_lock.last_alloc_index]);
       if (u_lock.entry_valid[0] && u_lock.entry_valid[1]) begin
@@ -260,6 +270,12 @@ module kn_dsp_lock_formal (
 
   // Walk each entry's waiter chain from its owner to its tail
   always @(*) begin
+    // Waiters, with a join in the result stage that is on its chain already
+    for (i = 0; i < CTXS; i = i + 1) begin
+      queued[i] = state[i] == WAITING
+          || (res_valid && res_kind == RES_JOIN && !probing[i] && res_ctx == i);
+    end
+    heads = {CTXS{1'b0}};
     on_chain = {CTXS{1'b0}};
     for (i = 0; i < CTXS; i = i + 1) position[i] = 3'd0;
     for (i = 0; i < LOCKS; i = i + 1) begin
@@ -267,15 +283,18 @@ module kn_dsp_lock_formal (
         head = u_lock.entry_head[i];
         walk = head;
         chain_ends = head == u_lock.entry_tail[i];
+        heads[head] = 1'b1;
         if (rst_n) begin
-          assert (state[head] == OWNER || state[head] == RELEASING);
+          assert (state[head] == OWNER || state[head] == RELEASING
+                  || (res_valid && res_kind == RES_ALLOC && head == res_ctx)
+                  || (res_valid && res_kind == RES_PASS && head == res_waiter));
           assert (flow[head] == u_lock.entry_hash[i]);
         end
         for (j = 1; j < CTXS; j = j + 1) begin
           if (!chain_ends) begin
             walk = u_lock.next_waiter[walk];
             if (rst_n) begin
-              assert (state[walk] == WAITING);
+              assert (queued[walk]);
               assert (flow[walk] == u_lock.entry_hash[i]);
               assert (!on_chain[walk]);
             end
@@ -294,22 +313,34 @@ module kn_dsp_lock_formal (
   always @(*) begin
     if (rst_n) begin
       for (i = 0; i < CTXS; i = i + 1) begin
-        // Every waiter is on its lock's chain and every holder heads an entry
-        if (state[i] == WAITING) assert (on_chain[i]);
-        if (state[i] == OWNER || state[i] == RELEASING) begin
-          assert ((u_lock.entry_valid[0] && u_lock.entry_head[0] == i)
-                  || (u_lock.entry_valid[1] && u_lock.entry_head[1] == i));
+        // Every waiter is on its lock's chain and every holder heads an entry, except where
+        // the result stage has moved the head already
+        if (queued[i] && !(res_valid && res_kind == RES_PASS && res_waiter == i)) assert (on_chain[i]);
+        if ((state[i] == OWNER || state[i] == RELEASING)
+            && !(res_valid && (res_kind == RES_FREE || res_kind == RES_PASS) && res_ctx == i)) begin
+          assert (heads[i]);
         end
+      end
+      if (res_valid && res_kind == RES_ALLOC) assert (heads[res_ctx]);
+      if (res_valid && res_kind == RES_PASS) assert (heads[res_waiter] && !on_chain[res_waiter]);
+      if (res_valid && (res_kind == RES_FREE || res_kind == RES_PASS)) begin
+        assert (!heads[res_ctx] && !on_chain[res_ctx]);
       end
 
       // The watched pair's chain order follows its arrival order
-      if (first_older && state[watch_first] == WAITING && state[watch_second] == WAITING
+      if (first_older && queued[watch_first] && queued[watch_second]
           && flow[watch_first] == flow[watch_second]) begin
         assert (position[watch_first] < position[watch_second]);
       end
       if (first_older && state[watch_first] == ARRIVING) begin
-        assert (u_lock.s2_valid && u_lock.s2_ctx == watch_first);
-        assert (u_lock.s1_valid && u_lock.s1_ctx == watch_second && state[watch_second] == ARRIVING);
+        assert (state[watch_second] == ARRIVING);
+        if (res_valid && res_ctx == watch_first) begin
+          assert ((u_lock.s2_valid && u_lock.s2_ctx == watch_second)
+                  || (u_lock.s1_valid && u_lock.s1_ctx == watch_second));
+        end else begin
+          assert (u_lock.s2_valid && u_lock.s2_ctx == watch_first);
+          assert (u_lock.s1_valid && u_lock.s1_ctx == watch_second);
+        end
       end
       // The watched operation's wait so far, by stage
       if (!(state[watch_first] == ARRIVING || state[watch_first] == RELEASING)) begin
@@ -317,6 +348,9 @@ module kn_dsp_lock_formal (
       end
       if (u_lock.s1_valid && u_lock.s1_ctx == watch_first) begin
         assert (answer_wait == 3'd0);
+      end
+      if (u_lock.s2_valid && u_lock.s2_ctx == watch_first) begin
+        assert (answer_wait <= 3'd1);
       end
     end
   end

@@ -219,10 +219,18 @@ Lock stage
 ----------
 
 The lock table is a CAM in flops. An entry holds the lock hash (flow-hash bits 40:0) and the
-head and tail of the flow's list, whose head is the owner. Operations pass through two
-stages. The first compares the hash with all 256 entries. The second corrects that match for
-the update of the previous cycle (an entry just freed is dropped, and an entry just
-allocated for the same hash is taken), reads the matching entry, and writes it back.
+head and tail of the flow's list, whose head is the owner. Operations pass through three
+stages, one operation per cycle. The first compares the hash with all 256 entries. The second
+corrects that match for the update of the previous cycle (an entry just freed is dropped, and
+an entry just allocated for the same hash is taken), reads the matching entry, and writes it
+back. The third holds the result in registers until the unit takes it. The table is updated
+when an operation leaves the second stage, so the result stage never holds an operation whose
+table change is still to come.
+
+The result stage keeps the table's match out of every handshake. The unit's ready for a result
+depends only on the registered result and its own queues, and the lock stage's ready for a new
+operation depends on that ready and the stage valid bits, so the parser entry, the retire
+queue, the partner commands and the age checks that wait for it never see the CAM.
 
 .. list-table::
    :header-rows: 1
@@ -244,15 +252,18 @@ allocated for the same hash is taken), reads the matching entry, and writes it b
      - Retire command, then the handoff below
 
 A release enters the stage ahead of a new packet. Arrivals are held back while every entry is
-either valid or claimed by an arrival in the stage, so a full table stalls new lookups and
-never a release. Because the pool and the table both have 256 entries, the stall cannot occur
-with a full pool.
+either valid or claimed by an arrival in the first two stages, so a full table stalls new
+lookups and never a release. Because the pool and the table both have 256 entries, the stall
+cannot occur with a full pool. For the same reason an arrival that needs a new entry always
+finds one in the second stage, and it never waits there for the free pick. The free pick is a
+register, formed one cycle ahead from the valid bits both with and without the entry that the
+second stage allocates, and the allocation only selects one of the two.
 
 Handoff
 -------
 
-While a release is in the first stage, the head waiter's key is read from the waiter view,
-and the second stage compares it with the retiring packet's key. The outcome depends on the
+While a release is in the second stage, the head waiter's key is read from the waiter view,
+and the result stage compares it with the retiring packet's key. The outcome depends on the
 retiring packet's status, its disposition after the rules in the table below, and that
 comparison.
 
@@ -476,7 +487,7 @@ Latencies
      - Cycles
    * - Packet taken from the parser
      - Lookup command offered to the cache
-     - 4
+     - 5
    * - Lookup answer
      - Beat 0 on the dispatch bus, with a free thread and an empty ready list
      - 4
@@ -485,10 +496,10 @@ Latencies
      - 2
    * - Beat 1 of the retire bus
      - Retire command offered to the cache, with an idle lock stage
-     - About 8
+     - About 9
    * - Beat 1 of the retire bus
      - Head waiter on the ready list after a direct handoff
-     - About 10
+     - About 11
 
 The dispatch bus carries one packet every three cycles.
 
@@ -531,30 +542,36 @@ proved properties are:
   a waiting context of the same hash;
 * arrival order: a pass never names a waiter while another waiter of the hash that arrived
   before it is still waiting (checked for a free pair of contexts held for the whole run);
-* progress: every taken operation, a release included, waits at most one cycle in which
+* progress: every taken operation, a release included, waits at most two cycles in which
   ``res_ready`` is high and is answered in the next such cycle, so a released lock is handed
-  on or freed in the second cycle with ``res_ready`` high after the release is taken.
-  A bound of zero fails.
+  on or freed in the third cycle with ``res_ready`` high after the release is taken.
+  A bound of one fails.
 
 To close the induction the harness also proves invariants that tie the table to the
 reference: each pipeline stage holds the context that is arriving or releasing, the update
 stage's corrected match is the set of valid entries of its hash, valid entries hold
 distinct hashes, each entry's waiter chain runs from its owner through its waiters in
-arrival order to its tail, and the free pick lags a freed entry by one cycle only. An
-arrival that needs the freed entry is taken after the free and reaches the update stage two
-cycles later, so an allocation never waits for the free pick.
+arrival order to its tail, and the free pick names a free entry other than the one freed in
+the last cycle whenever there is one. The reference changes when a result is taken, so these
+invariants count the result stage's allocation, join, free or pass as made in the table
+already. An arrival that needs the freed entry is taken after the free and reaches the update
+stage two cycles later, so an allocation never waits for the free pick, and the update stage
+takes no free-entry check.
 
 The proof leaves out the context pool (``kn_dsp_pool`` has no size parameters), the ready
 list, the cache commands and the way ``kn_dsp`` routes results, as well as the peek outputs
 and the payload. Nothing above 2 entries and 4 contexts is proved. In simulation the checker
 ``kn_dsp_lock_chk`` holds the same properties at full size for every context: the result
 checks, ``a_one_owner``, ``a_pass_alone``, ``a_pass_oldest`` (arrival counters stand for the
-watched pair), ``a_no_leak`` and ``a_answer_bound``. The proof failed on each of four copies
-with a planted fault: the stale-match bypass of a free removed, the lock passed to the newest
-waiter, every result held for a cycle after a free, and the free pick held for two cycles
-after a free. A bounded run of the harness found a counterexample for each: at step 7 on a
-join without a holder, at step 9 on the waiter chain invariants, and at step 8 on the
-progress property for the last two, with the invariants left out.
+watched pair), ``a_no_leak`` and ``a_answer_bound``.
+
+The proof fails on each of six copies with a planted fault: the stale-match bypass of a free
+removed, the lock passed to the newest waiter, the update stage held for a cycle after a
+free, the free pick held for a cycle after a free, the free pick not skipping the entry that
+is allocated, and the result stage keeping a stale waiter for some passes. A bounded run of
+the harness to depth 14 found a counterexample for each, at steps 4 to 9. With the invariants
+left out, it found one at step 9 on a join without a holder for the first, and at step 10 on
+the progress property for the third.
 
 The bound checkers are ``kn_dsp_chk`` for the ports and queues, ``kn_dsp_lock_chk`` for
 the lock table and ``kn_dsp_insert_chk`` for the decision slots (a slot is taken only when

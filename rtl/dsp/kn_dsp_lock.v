@@ -61,7 +61,6 @@ module kn_dsp_lock #(
   reg [HASH_W-1:0] s2_hash;
   reg [PAYLOAD_W-1:0] s2_payload;
   reg [LOCKS-1:0] s2_match;
-  reg s2_same;
 
   // Result stage
   reg s3_valid;
@@ -72,13 +71,8 @@ module kn_dsp_lock #(
   reg [LOCK_W-1:0] s3_lock;
   reg [PAYLOAD_W-1:0] s3_payload;
 
-  // Effects of the previous update, for the bypass
-  reg last_alloc;
-  reg [LOCK_W-1:0] last_alloc_index;
-  reg last_free;
-  reg [LOCK_W-1:0] last_free_index;
-
   reg [LOCK_W-1:0] free_index;
+  wire [LOCKS-1:0] alloc_mask = {{(LOCKS - 1) {1'b0}}, 1'b1} << free_index;
 
   // Compare every entry with the searching hash
   reg [LOCKS-1:0] s1_match;
@@ -91,20 +85,6 @@ module kn_dsp_lock #(
 
   wire s1_same = s2_valid && (s2_hash == s1_hash);
 
-  // Correct the stale match with the update of the previous cycle
-  reg [LOCKS-1:0] match;
-
-  always @(*) begin
-    match = s2_match;
-    if (last_free) begin
-      match[last_free_index] = 1'b0;
-    end
-    if (s2_same && last_alloc) begin
-      match = {LOCKS{1'b0}};
-      match[last_alloc_index] = 1'b1;
-    end
-  end
-
   // Read the matching entry
   reg [ CTX_W-1:0] hit_head;
   reg [ CTX_W-1:0] hit_tail;
@@ -115,13 +95,13 @@ module kn_dsp_lock #(
     hit_tail  = {CTX_W{1'b0}};
     hit_index = {LOCK_W{1'b0}};
     for (j = 0; j < LOCKS; j = j + 1) begin
-      hit_head  = hit_head | ({CTX_W{match[j]}} & entry_head[j]);
-      hit_tail  = hit_tail | ({CTX_W{match[j]}} & entry_tail[j]);
-      hit_index = hit_index | ({LOCK_W{match[j]}} & j[LOCK_W-1:0]);
+      hit_head  = hit_head | ({CTX_W{s2_match[j]}} & entry_head[j]);
+      hit_tail  = hit_tail | ({CTX_W{s2_match[j]}} & entry_tail[j]);
+      hit_index = hit_index | ({LOCK_W{s2_match[j]}} & j[LOCK_W-1:0]);
     end
   end
 
-  wire hit = |match;
+  wire hit = |s2_match;
   wire last_waiter = hit_head == hit_tail;
   wire need_alloc = !s2_release && !hit;
 
@@ -177,12 +157,7 @@ module kn_dsp_lock #(
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
       s3_valid <= 1'b0;
-      s2_same <= 1'b0;
       s2_match <= {LOCKS{1'b0}};
-      last_alloc <= 1'b0;
-      last_free <= 1'b0;
-      last_alloc_index <= {LOCK_W{1'b0}};
-      last_free_index <= {LOCK_W{1'b0}};
     end else begin
       if (op_fire) begin
         s1_valid <= 1'b1;
@@ -190,17 +165,17 @@ module kn_dsp_lock #(
         s1_valid <= 1'b0;
       end
 
+      // The search does not see the update made in the same cycle, so correct its match as it
+      // is registered. A stalled update stage changes nothing in the table.
       if (s1_move) begin
         s2_valid <= 1'b1;
-        s2_match <= s1_match;
-        s2_same  <= s1_same;
+        if (s1_same && do_alloc) begin
+          s2_match <= alloc_mask;
+        end else begin
+          s2_match <= s1_match & ~(s2_match & {LOCKS{do_free}});
+        end
       end else if (s2_done) begin
         s2_valid <= 1'b0;
-        s2_same  <= 1'b0;
-      end else begin
-        // Hold the corrected match while stalled, because the bypass looks back one cycle only
-        s2_match <= match;
-        s2_same  <= 1'b0;
       end
 
       if (s2_done) begin
@@ -208,11 +183,6 @@ module kn_dsp_lock #(
       end else if (res_ready) begin
         s3_valid <= 1'b0;
       end
-
-      last_alloc <= do_alloc;
-      last_alloc_index <= free_index;
-      last_free <= do_free;
-      last_free_index <= hit_index;
     end
   end
 
@@ -251,7 +221,7 @@ module kn_dsp_lock #(
         entry_valid[free_index] <= 1'b1;
       end
       if (do_free) begin
-        entry_valid[hit_index] <= 1'b0;
+        entry_valid <= entry_valid & ~s2_match;
       end
       if (do_alloc) begin
         used <= used + 1'b1;
@@ -306,7 +276,6 @@ module kn_dsp_lock #(
 
   // Pick a free entry for the next cycle, skipping the one allocated now. Both picks are formed
   // from registers, and the allocation only selects between them.
-  wire [LOCKS-1:0] alloc_mask = {{(LOCKS - 1) {1'b0}}, 1'b1} << free_index;
   wire [LOCK_W-1:0] pick_kept = lowest_clear(entry_valid);
   wire [LOCK_W-1:0] pick_after = lowest_clear(entry_valid | alloc_mask);
 

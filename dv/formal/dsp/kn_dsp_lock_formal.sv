@@ -197,6 +197,15 @@ module kn_dsp_lock_formal (
     end
   end
 
+  // Entry freed in the last cycle
+  reg last_free = 1'b0;
+  reg last_free_index = 1'b0;
+
+  always @(posedge clk) begin
+    last_free <= rst_n && u_lock.do_free;
+    last_free_index <= u_lock.hit_index;
+  end
+
   // Invariants that tie the table and its pipeline to the reference. They are proved with the
   // properties above and let the unbounded engines close the induction.
   reg [1:0] head;
@@ -243,25 +252,24 @@ module kn_dsp_lock_formal (
 
       // Arrivals in flight never outnumber the free entries, counting an entry freed in the
       // last cycle as taken
-      arrivals_in_flight = used + u_lock.last_free + (u_lock.s1_valid && !u_lock.s1_release)
+      arrivals_in_flight = used + last_free + (u_lock.s1_valid && !u_lock.s1_release)
           + (u_lock.s2_valid && !u_lock.s2_release);
       assert (arrivals_in_flight <= LOCKS);
 
       // The corrected match of the update stage is the set of entries of its flow
       if (u_lock.s2_valid) begin
         for (i = 0; i < LOCKS; i = i + 1) begin
-          assert (u_lock.match[i] == (u_lock.entry_valid[i] && u_lock.entry_hash[i] == u_lock.s2_hash));
+          assert (u_lock.s2_match[i] == (u_lock.entry_valid[i] && u_lock.entry_hash[i] == u_lock.s2_hash));
         end
       end
 
       // Free entry bookkeeping. The free pick lags a freed entry by one cycle, which the
       // arrival count above covers, so an allocation never waits for an entry.
-      pick_open = !(&(u_lock.entry_valid | (u_lock.last_free << u_lock.last_free_index)));
+      pick_open = !(&(u_lock.entry_valid | (last_free << last_free_index)));
       if (pick_open) assert (!u_lock.entry_valid[u_lock.free_index]);
-      if (pick_open && u_lock.last_free) assert (u_lock.free_index != u_lock.last_free_index);
+      if (pick_open && last_free) assert (u_lock.free_index != last_free_index);
       if (u_lock.s2_valid && u_lock.need_alloc) assert (pick_open);
-      if (u_lock.last_free) assert (!u_lock.entry_valid[u_lock.last_free_index]);
-      if (u_lock.last_alloc) assert (u_lock.entry_valid[u_lock.last_alloc_index]);
+      if (last_free) assert (!u_lock.entry_valid[last_free_index]);
       if (u_lock.entry_valid[0] && u_lock.entry_valid[1]) begin
         assert (u_lock.entry_hash[0] != u_lock.entry_hash[1]);
       end

@@ -220,12 +220,13 @@ Lock stage
 
 The lock table is a CAM in flops. An entry holds the lock hash (flow-hash bits 40:0) and the
 head and tail of the flow's list, whose head is the owner. Operations pass through three
-stages, one operation per cycle. The first compares the hash with all 256 entries. The second
-corrects that match for the update of the previous cycle (an entry just freed is dropped, and
-an entry just allocated for the same hash is taken), reads the matching entry, and writes it
-back. The third holds the result in registers until the unit takes it. The table is updated
-when an operation leaves the second stage, so the result stage never holds an operation whose
-table change is still to come.
+stages, one operation per cycle. The first compares the hash with all 256 entries. Its match
+is registered with the update that the second stage makes in the same cycle already applied
+(an entry just freed is dropped, and an entry just allocated for the same hash is taken). The
+second stage reads the matching entry through that registered match and writes it back, and
+the table is updated when the operation leaves it. The third holds the result in registers
+until the unit takes it, so the result stage never holds an operation whose table change is
+still to come.
 
 The result stage keeps the table's match out of every handshake. The unit's ready for a result
 depends only on the registered result and its own queues, and the lock stage's ready for a new

@@ -566,13 +566,14 @@ and the payload. Nothing above 2 entries and 4 contexts is proved. In simulation
 checks, ``a_one_owner``, ``a_pass_alone``, ``a_pass_oldest`` (arrival counters stand for the
 watched pair), ``a_no_leak`` and ``a_answer_bound``.
 
-The proof fails on each of six copies with a planted fault: the stale-match bypass of a free
-removed, the lock passed to the newest waiter, the update stage held for a cycle after a
-free, the free pick held for a cycle after a free, the free pick not skipping the entry that
-is allocated, and the result stage keeping a stale waiter for some passes. A bounded run of
-the harness to depth 14 found a counterexample for each, at steps 4 to 9. With the invariants
-left out, it found one at step 9 on a join without a holder for the first, and at step 10 on
-the progress property for the third.
+The proof fails on each of seven copies with a planted fault: the correction of the
+registered match for a free removed, the same for an allocation, the lock passed to the newest
+waiter, the update stage held for a cycle while a free waits in the result stage, the free
+pick held in that cycle, the free pick not skipping the entry that is allocated, and the
+result stage keeping a stale waiter for some passes. k-induction leaves each undecided, which
+fails the target, and a bounded run of the harness to depth 14 found a counterexample for
+each, at steps 4 to 9. With the invariants left out, the bounded run found one at step 9 on a
+join without a holder for the first, and at step 10 on the progress property for the fourth.
 
 The bound checkers are ``kn_dsp_chk`` for the ports and queues, ``kn_dsp_lock_chk`` for
 the lock table and ``kn_dsp_insert_chk`` for the decision slots (a slot is taken only when

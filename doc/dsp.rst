@@ -231,7 +231,9 @@ still to come.
 The result stage keeps the table's match out of every handshake. The unit's ready for a result
 depends only on the registered result and its own queues, and the lock stage's ready for a new
 operation depends on that ready and the stage valid bits, so the parser entry, the retire
-queue, the partner commands and the age checks that wait for it never see the CAM.
+queue, the partner commands and the age checks that wait for it never see the CAM. Without
+the result stage the unit missed 575 MHz by 650.2 ps on these paths. The synthesis guide gives
+the figures under "Failing paths".
 
 .. list-table::
    :header-rows: 1

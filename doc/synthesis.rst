@@ -138,14 +138,14 @@ whose load average was between 8 and 35 during these runs.
      - +167.7 ps
      - +316.4 ps
      - 3 min 31 s, 0.3 GB
-   * - ``kn_dsp`` (commit f52b5a1, see below)
-     - 242,799
-     - 46,458
+   * - ``kn_dsp`` (commit 2770169, see below)
+     - 239,531
+     - 47,154
      - 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64,
        25 fakeregfile_64x64
-     - −772.5 ps
-     - −319.1 ps
-     - 36 min 4 s, 0.7 GB
+     - +159.3 ps
+     - +67.3 ps
+     - 55 min 10 s, 0.6 GB
    * - ``kn_fex``
      - 179,159
      - 36,286
@@ -238,26 +238,16 @@ had taken 49 minutes on the loaded machine. The ``kn_fsc`` run was stopped to fr
 for the other units. ``kn_fsc`` is the larger of the two, with about 483,000 gates into ABC in
 an earlier run.
 
-The ``kn_dsp`` row comes from ``make synth-dsp`` with the speed script on commit f52b5a1,
-synthesized hierarchically as ``syn/dsp/config.mk`` sets. The whole target took 37 minutes
-(2,222 s), of which the flow's Yosys step took 36 minutes and 31 minutes of CPU time, in a
-session of its own on the loaded machine. The worst path to an output port has +450.0 ps and
-the total negative slack is −1,965,648.1 ps. A flat run of the first of these changes (commit
-7b6a79d) was still in ABC after 23 minutes, with 4.4 minutes of CPU time on the loaded
-machine, when it was stopped, and a flat run of the design before had been in ABC for 54
-minutes of CPU time (147,000 gates into ABC) when it was stopped. The whole-block tables below
-still use the netlist of that earlier design from ABC's area script (246,390 cells, 43,764
-flip-flops, 75 macros, −1,655.4 ps into flip-flops, −52.7 ps into macro pins, 21 minutes
-42 seconds), whose figures overstate the delays that the speed script would give.
-``kn_fsc`` has since been synthesized alone with its hierarchy kept, as described in
+The ``kn_dsp`` row comes from ``make synth-dsp`` with the speed script on commit 2770169,
+synthesized hierarchically as ``syn/dsp/config.mk`` sets. The flow's Yosys step took 55 minutes
+(26 minutes of CPU time, 23 of them in ABC) on the loaded machine, whose load average was
+about 30. The worst path to an output port has +425.8 ps, and the total negative slack is
+zero. The unit's earlier runs, which failed, are described under Failing paths. The
+whole-block tables below still use the netlist of an earlier design from ABC's area script
+(246,390 cells, 43,764 flip-flops, 75 macros, −1,655.4 ps into flip-flops, −52.7 ps into macro
+pins, 21 minutes 42 seconds), whose figures overstate the delays that the speed script would
+give. ``kn_fsc`` has since been synthesized alone with its hierarchy kept, as described in
 Synthesis of kn_fsc below, and is not yet part of the whole block's timing.
-
-``make synth-dsp`` on commit fe08457, whose ``kn_dsp`` RTL is the current one, gives 241,777
-cells, 46,459 flip-flops and the same 75 macros, −650.2 ps into flip-flops, −244.2 ps into macro
-pins and +455.3 ps to the output ports, with a total negative slack of −742,379.1 ps. Its Yosys
-step took 57 minutes 31 seconds (29 minutes of CPU time) on the loaded machine. Both worst
-paths still start at ``u_lock/last_free_index[4]`` and pass through the lock stage's ready, one
-into ``u_pool/free_count`` and one into the write enable of the partner rows' RAM.
 
 A later ``make synth-sta`` linked every unit except ``kn_flk``, with ``kn_dsp`` from commit
 fe08457, ``kn_fsc`` from its hierarchical run, ``kn_csr``, ``kn_mtr``, ``kn_eng``, the cluster
@@ -637,30 +627,55 @@ negative slack was −1,000,758.6 ps.
 The pool now picks the lowest and the highest free context with two trees of 8 levels
 (``kn_dsp_pick``) and registers the picks, so a free bit is cleared from a registered index,
 and the release check of a partner command is registered as well. With these changes (commit
-f52b5a1, speed script) the ten worst paths into flip-flops end at the registered picks. The
-worst (−772.5 ps, arrival 2,478.3 ps) starts at ``u_lock/last_free_index[4]``, reaches the
+f52b5a1, speed script) the ten worst paths into flip-flops ended at the registered picks. The
+worst (−772.5 ps, arrival 2,478.3 ps) started at ``u_lock/last_free_index[4]``, reached the
 lock stage's ready at about 1,515 ps through the table's allocation check and the result
-handshake, and then runs through the age check's take and the mask of the taken context into
-the pick tree of ``u_pool/lowest_free[1]``. The worst macro path (−319.1 ps) starts at the same
-flop and ends at the write data pins of ``u_waiter_view``, whose data and address were
+handshake, and then ran through the age check's take and the mask of the taken context into
+the pick tree of ``u_pool/lowest_free[1]``. The worst macro path (−319.1 ps) started at the
+same flop and ended at the write data pins of ``u_waiter_view``, whose data and address were
 selected by a partner command's entry, which waited for the same ready.
 
-Commit fe08457 takes both paths off the lock stage's ready. The picks read the free bits
+Commit fe08457 took both paths off the lock stage's ready. The picks read the free bits
 alone, and nothing is taken from the pool in the cycle after a take, so no mask is needed. A
 partner command that is ready to enter claims the waiter view's port before the lock stage
-accepts it, so only the array's write enable waits for the ready. That design has not been
-synthesized, so its slack is not known.
+accepts it, so only the array's write enable waits for the ready. ``make synth-dsp`` on that
+commit gave 241,777 cells and 46,459 flip-flops, −650.2 ps into flip-flops, −244.2 ps into
+macro pins and a total negative slack of −742,379.1 ps, in 57 minutes 31 seconds. Both worst
+paths still started at ``u_lock/last_free_index[4]`` and passed through the lock stage's
+ready, one into ``u_pool/free_count`` and one into the write enable of the partner rows' RAM.
 
-The lock stage's ready and its result handshake arrive late in the cycle (the ready at about
-1,515 ps in the worst path), and much of the unit waits for them, so many more endpoints fail
-in that run. OpenSTA's ``report_check_types -max_delay -violators``, run by hand on the netlist
-of ``make synth-dsp``, lists 13,060 failing endpoints. The worst groups are the pool's flags
-(``ctx_free`` and ``partner``, 256 each, down to −548.6 ps) and free count, the lock stage's
-first-stage registers (down to −496.1 ps), the ready list links (2,048 endpoints, down to
-−380.9 ps), the waiter view's pins (−319.1 ps) and the reorder record registers (down to
-−245.6 ps). The lock table's entry fields and the command queue fail by less than 130 ps. These
-paths need the lock stage's handshake to be registered, which changes the stage's timing and
-is not done. The load of the waiter view's address is left to placement's repair.
+The lock stage's ready and its result handshake arrived late in the cycle (the ready at about
+1,515 ps), and much of the unit waited for them. OpenSTA's
+``report_check_types -max_delay -violators``, run by hand on that netlist, listed 13,060
+failing endpoints. The worst groups were the pool's flags (``ctx_free`` and ``partner``, 256
+each, down to −548.6 ps) and free count, the lock stage's first-stage registers (down to
+−496.1 ps), the ready list links (2,048 endpoints, down to −380.9 ps), the waiter view's pins
+(−319.1 ps) and the reorder record registers (down to −245.6 ps). The lock table's entry
+fields and the command queue failed by less than 130 ps.
+
+Commit 2770169 closes these paths in ``kn_dsp_lock``, as the lock stage section of the
+dispatcher guide describes:
+
+- a third stage registers every result, so the unit's ready for a result depends only on
+  that register and its own queues, and the lock stage's ready for a new operation only on
+  that ready and the stage valid bits;
+- the update stage no longer waits for a free entry, because the admission count of arrivals
+  already guarantees one (the lock proof checks this), which removes the table's allocation
+  check from the handshake;
+- the search's match is corrected for the update of the same cycle as it is registered, so
+  the update stage starts from a register instead of decoding the last freed and allocated
+  entries;
+- the free pick is formed from registers both with and without the entry being allocated,
+  by two trees of 8 levels, and the allocation only selects between them.
+
+Every lock operation takes one cycle more, at the same rate of one per cycle. ``make
+synth-dsp`` on this commit meets 575 MHz with +159.3 ps into flip-flops and +67.3 ps into
+macro pins, and no endpoint fails. The worst path into flip-flops runs from the read pointer
+of the partner hold queue (``u_partner.u_hold_queue``) through the head's context decode to
+``u_pool/partner``, where an inverter drives 30 loads in 637 ps (arrival 1,564.2 ps). The
+worst macro path runs from the ``cl_dsp_failed`` port, with its 30% input budget, to the chip
+enable of ``u_fields``. The inverter's load is left to placement's repair, as is the load of
+the waiter view's address.
 
 ``kn_flk`` missed 575 MHz in the whole block by 976.9 ps at the write buffer's RAM address
 pins and by 683.9 ps into flip-flops, and alone by 1,385.5 ps and 1,092.4 ps from its
@@ -692,8 +707,9 @@ with the area script of ABC on the RTL of these changes had not finished after 3
 ABC either. The slack of ``kn_flk`` after these changes, and whether its run now ends within
 an hour, are therefore not known.
 
-No unit other than ``kn_dsp`` and ``kn_flk`` has a failing path in its own run or in the
-whole block, as far as the whole block could be timed. ``kn_fsc`` has not been timed.
+``kn_dsp`` has no failing path in its own run since commit 2770169. Of the other units,
+``kn_fsc`` fails in its own run, ``kn_flk`` was last timed before the fixes above, and in the
+whole block ``kn_age`` and ``kn_tx`` fail as well, as described under Results.
 
 Layout
 ------

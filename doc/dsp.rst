@@ -232,7 +232,7 @@ The result stage keeps the table's match out of every handshake. The unit's read
 depends only on the registered result and its own queues, and the lock stage's ready for a new
 operation depends on that ready and the stage valid bits, so the parser entry, the retire
 queue, the partner commands and the age checks that wait for it never see the CAM. Without
-the result stage the unit missed 575 MHz by 650.2 ps on these paths. The synthesis guide gives
+the result stage the unit missed 575 MHz on these paths. The synthesis guide gives
 the figures under "Failing paths".
 
 .. list-table::

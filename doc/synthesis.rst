@@ -675,7 +675,10 @@ of the partner hold queue (``u_partner.u_hold_queue``) through the head's contex
 ``u_pool/partner``, where an inverter drives 30 loads in 637 ps (arrival 1,564.2 ps). The
 worst macro path runs from the ``cl_dsp_failed`` port, with its 30% input budget, to the chip
 enable of ``u_fields``. The inverter's load is left to placement's repair, as is the load of
-the waiter view's address.
+the waiter view's address. ``syn/sta.tcl``, run by hand on the same netlist with ``KN_STA_UNITS``
+naming the dispatcher's module instances, gives +272.5 ps into the flip-flops of ``u_lock``
+(91,050 cells, 19,314 flip-flops), on a path from the ``cl_dsp_failed`` port with its input
+budget to the first stage's payload, and +159.3 ps into those of ``u_pool``.
 
 ``kn_flk`` missed 575 MHz in the whole block by 976.9 ps at the write buffer's RAM address
 pins and by 683.9 ps into flip-flops, and alone by 1,385.5 ps and 1,092.4 ps from its

@@ -37,7 +37,6 @@ module kn_dsp_lock #(
 
   integer i;
   integer j;
-  integer k;
 
   // Table and waiter links
   reg [LOCKS-1:0] entry_valid;
@@ -62,16 +61,18 @@ module kn_dsp_lock #(
   reg [HASH_W-1:0] s2_hash;
   reg [PAYLOAD_W-1:0] s2_payload;
   reg [LOCKS-1:0] s2_match;
-  reg s2_same;
 
-  // Effects of the previous update, for the bypass
-  reg last_alloc;
-  reg [LOCK_W-1:0] last_alloc_index;
-  reg last_free;
-  reg [LOCK_W-1:0] last_free_index;
+  // Result stage
+  reg s3_valid;
+  reg [1:0] s3_kind;
+  reg [CTX_W-1:0] s3_ctx;
+  reg [CTX_W-1:0] s3_waiter;
+  reg [HASH_W-1:0] s3_hash;
+  reg [LOCK_W-1:0] s3_lock;
+  reg [PAYLOAD_W-1:0] s3_payload;
 
-  reg free_any;
   reg [LOCK_W-1:0] free_index;
+  wire [LOCKS-1:0] alloc_mask = {{(LOCKS - 1) {1'b0}}, 1'b1} << free_index;
 
   // Compare every entry with the searching hash
   reg [LOCKS-1:0] s1_match;
@@ -84,20 +85,6 @@ module kn_dsp_lock #(
 
   wire s1_same = s2_valid && (s2_hash == s1_hash);
 
-  // Correct the stale match with the update of the previous cycle
-  reg [LOCKS-1:0] match;
-
-  always @(*) begin
-    match = s2_match;
-    if (last_free) begin
-      match[last_free_index] = 1'b0;
-    end
-    if (s2_same && last_alloc) begin
-      match = {LOCKS{1'b0}};
-      match[last_alloc_index] = 1'b1;
-    end
-  end
-
   // Read the matching entry
   reg [ CTX_W-1:0] hit_head;
   reg [ CTX_W-1:0] hit_tail;
@@ -108,13 +95,13 @@ module kn_dsp_lock #(
     hit_tail  = {CTX_W{1'b0}};
     hit_index = {LOCK_W{1'b0}};
     for (j = 0; j < LOCKS; j = j + 1) begin
-      hit_head  = hit_head | ({CTX_W{match[j]}} & entry_head[j]);
-      hit_tail  = hit_tail | ({CTX_W{match[j]}} & entry_tail[j]);
-      hit_index = hit_index | ({LOCK_W{match[j]}} & j[LOCK_W-1:0]);
+      hit_head  = hit_head | ({CTX_W{s2_match[j]}} & entry_head[j]);
+      hit_tail  = hit_tail | ({CTX_W{s2_match[j]}} & entry_tail[j]);
+      hit_index = hit_index | ({LOCK_W{s2_match[j]}} & j[LOCK_W-1:0]);
     end
   end
 
-  wire hit = |match;
+  wire hit = |s2_match;
   wire last_waiter = hit_head == hit_tail;
   wire need_alloc = !s2_release && !hit;
 
@@ -128,10 +115,12 @@ module kn_dsp_lock #(
     end
   end
 
-  // Handshakes
-  assign res_valid = s2_valid && (!need_alloc || free_any);
-  wire s2_done = res_valid && res_ready;
-  wire s2_free = !s2_valid || s2_done;
+  // Handshakes. The update stage never waits for a free entry, because arrivals are admitted
+  // only while one is left for each of them, so the ready path does not see the table's match.
+  assign res_valid = s3_valid;
+  wire s3_free = !s3_valid || res_ready;
+  wire s2_done = s2_valid && s3_free;
+  wire s2_free = !s2_valid || s3_free;
   wire s1_move = s1_valid && s2_free;
 
   // Keep one entry per arrival in flight, so an allocation never finds the table full
@@ -141,12 +130,14 @@ module kn_dsp_lock #(
   assign op_ready = (!s1_valid || s2_free) && (op_release || room);
   wire op_fire = op_valid && op_ready;
 
-  assign res_kind = kind;
-  assign res_ctx = s2_ctx;
-  assign res_waiter = next_waiter[s2_ctx];
-  assign res_hash = s2_hash;
-  assign res_lock = need_alloc ? free_index : hit_index;
-  assign res_payload = s2_payload;
+  assign res_kind = s3_kind;
+  assign res_ctx = s3_ctx;
+  assign res_waiter = s3_waiter;
+  assign res_hash = s3_hash;
+  assign res_lock = s3_lock;
+  assign res_payload = s3_payload;
+
+  wire [CTX_W-1:0] s2_waiter = next_waiter[s2_ctx];
 
   wire do_alloc = s2_done && kind == RES_ALLOC;
   // A probe that meets a held lock is answered JOIN but never queued
@@ -154,22 +145,19 @@ module kn_dsp_lock #(
   wire do_free = s2_done && kind == RES_FREE;
   wire do_pass = s2_done && kind == RES_PASS;
 
-  // Name the head waiter of a release one stage early, so the caller can read its key
-  assign peek_valid  = s1_valid && s1_release;
-  assign peek_waiter = (do_join && hit_tail == s1_ctx) ? s2_ctx : next_waiter[s1_ctx];
-  assign peek_move   = s1_move && s1_release;
+  // Name the head waiter of a release in the update stage, so the caller can read its key for
+  // the result stage. Joins are made in the update stage only, so the link is final there.
+  assign peek_valid  = s2_valid && s2_release;
+  assign peek_waiter = s2_waiter;
+  assign peek_move   = s2_done && s2_release;
 
   // Pipeline registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
-      s2_same <= 1'b0;
+      s3_valid <= 1'b0;
       s2_match <= {LOCKS{1'b0}};
-      last_alloc <= 1'b0;
-      last_free <= 1'b0;
-      last_alloc_index <= {LOCK_W{1'b0}};
-      last_free_index <= {LOCK_W{1'b0}};
     end else begin
       if (op_fire) begin
         s1_valid <= 1'b1;
@@ -177,23 +165,24 @@ module kn_dsp_lock #(
         s1_valid <= 1'b0;
       end
 
+      // The search does not see the update made in the same cycle, so correct its match as it
+      // is registered. A stalled update stage changes nothing in the table.
       if (s1_move) begin
         s2_valid <= 1'b1;
-        s2_match <= s1_match;
-        s2_same  <= s1_same;
+        if (s1_same && do_alloc) begin
+          s2_match <= alloc_mask;
+        end else begin
+          s2_match <= s1_match & ~(s2_match & {LOCKS{do_free}});
+        end
       end else if (s2_done) begin
         s2_valid <= 1'b0;
-        s2_same  <= 1'b0;
-      end else begin
-        // Hold the corrected match while stalled, because the bypass looks back one cycle only
-        s2_match <= match;
-        s2_same  <= 1'b0;
       end
 
-      last_alloc <= do_alloc;
-      last_alloc_index <= free_index;
-      last_free <= do_free;
-      last_free_index <= hit_index;
+      if (s2_done) begin
+        s3_valid <= 1'b1;
+      end else if (res_ready) begin
+        s3_valid <= 1'b0;
+      end
     end
   end
 
@@ -212,6 +201,14 @@ module kn_dsp_lock #(
       s2_hash <= s1_hash;
       s2_payload <= s1_payload;
     end
+    if (s2_done) begin
+      s3_kind <= kind;
+      s3_ctx <= s2_ctx;
+      s3_waiter <= s2_waiter;
+      s3_hash <= s2_hash;
+      s3_lock <= need_alloc ? free_index : hit_index;
+      s3_payload <= s2_payload;
+    end
   end
 
   // Table update
@@ -224,7 +221,7 @@ module kn_dsp_lock #(
         entry_valid[free_index] <= 1'b1;
       end
       if (do_free) begin
-        entry_valid[hit_index] <= 1'b0;
+        entry_valid <= entry_valid & ~s2_match;
       end
       if (do_alloc) begin
         used <= used + 1'b1;
@@ -245,36 +242,48 @@ module kn_dsp_lock #(
       next_waiter[hit_tail] <= s2_ctx;
     end
     if (do_pass) begin
-      entry_head[hit_index] <= next_waiter[s2_ctx];
+      entry_head[hit_index] <= s2_waiter;
     end
   end
 
-  // Pick a free entry for the next cycle, skipping the one allocated now
-  reg [LOCKS-1:0] taken;
+  // Lowest clear flag, as a tree of LOCK_W levels
+  localparam PICK_N = 1 << LOCK_W;
 
-  always @(*) begin
-    taken = entry_valid;
-    if (do_alloc) begin
-      taken[free_index] = 1'b1;
+  function [LOCK_W-1:0] lowest_clear;
+    input [LOCKS-1:0] flags;
+    reg [PICK_N-1:0] found;
+    reg [PICK_N*LOCK_W-1:0] index;
+    integer level;
+    integer node;
+    begin
+      found = {PICK_N{1'b0}};
+      found[LOCKS-1:0] = ~flags;
+      index = {(PICK_N * LOCK_W) {1'b0}};
+      for (level = 0; level < LOCK_W; level = level + 1) begin
+        for (node = 0; node < (PICK_N >> (level + 1)); node = node + 1) begin
+          if (found[2*node]) begin
+            index[node*LOCK_W+:LOCK_W] = index[2*node*LOCK_W+:LOCK_W];
+          end else begin
+            index[node*LOCK_W+:LOCK_W] = index[(2*node+1)*LOCK_W+:LOCK_W];
+            index[node*LOCK_W+level] = 1'b1;
+          end
+          found[node] = found[2*node] || found[2*node+1];
+        end
+      end
+      lowest_clear = index[LOCK_W-1:0];
     end
-  end
+  endfunction
 
-  reg [LOCK_W-1:0] lowest_free;
-
-  always @(*) begin
-    lowest_free = {LOCK_W{1'b0}};
-    for (k = LOCKS - 1; k >= 0; k = k - 1) begin
-      if (!taken[k]) lowest_free = k[LOCK_W-1:0];
-    end
-  end
+  // Pick a free entry for the next cycle, skipping the one allocated now. Both picks are formed
+  // from registers, and the allocation only selects between them.
+  wire [LOCK_W-1:0] pick_kept = lowest_clear(entry_valid);
+  wire [LOCK_W-1:0] pick_after = lowest_clear(entry_valid | alloc_mask);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_any   <= 1'b0;
       free_index <= {LOCK_W{1'b0}};
     end else begin
-      free_any   <= !(&taken);
-      free_index <= lowest_free;
+      free_index <= do_alloc ? pick_after : pick_kept;
     end
   end
 

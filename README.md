@@ -92,7 +92,7 @@ test command:
 | `make lint` | Verilator `-Wall` in Verilog-2005 mode and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt`, and Icarus Verilog's Verilog-2005 parser on every `.v` file under `rtl/` |
 | `make test` | Every self-checking test, with assertions on, on fixed seeds |
 | `make elab` | Yosys reads every unit top and `kn_top` and fails on a latch, a loop, an undriven or a multiply driven net |
-| `make coverage` | Every test of `make test` again on models built with Verilator's line and user counters, in `build/coverage`, merged with `verilator_coverage` into one report with a row per unit (see `doc/coverage.rst`); fails below 90% of lines or branches for a unit or the whole RTL, on a file of `rtl/kn_top.f` without data, or on a missed cover point of a test plan, unless the gap is listed in `dv/coverage/known_gaps.tsv` |
+| `make coverage` | Every test of `make test` again on models built with Verilator's line and user counters, in `build/coverage`, merged with `verilator_coverage` into one report with a row per unit (see `doc/coverage.rst`). With `test` in the same make call, as in CI, the tests run only once, with the counters, and both targets take their verdict from that run; fails below 90% of lines or branches for a unit or the whole RTL, on a file of `rtl/kn_top.f` without data, or on a missed cover point of a test plan, unless the gap is listed in `dv/coverage/known_gaps.tsv` |
 | `make coverage-report` | The coverage report again from the data of the last run |
 | `make formal` | SymbiYosys proofs of the lock table (`lock`) and the reorder buffer (`ord4`, `ord8`), all unbounded, one line per proof with its engine, depth and result; a counterexample, an undecided proof or a proof past `FORMAL_TIMEOUT` (600 s) fails it. `make formal-dsp` and `make formal-ord` run one unit's proofs |
 | `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv` (see `doc/mutants.rst`) |
@@ -104,7 +104,7 @@ test command:
 | `make synth-<unit>` | The same for one unit: `fex`, `dsp`, `fsc`, `flk`, `cluster`, `pbuf`, `ord`, `fmo`, `tx`, `csr`, `err`, `hif`, `rx`, `eng`, `mtr` and `age` (outside CI); `doc/synthesis.rst` describes the flow |
 | `make synth-stat-<unit>` | The generic gates of every module of `kn_dsp`, `kn_flk` or `kn_fsc` before flattening, Yosys without ABC (outside CI) |
 | `make pnr` | Layout of every unit of the layout list (`PNR_UNITS` in `mk/pnr.mk`) in the OpenROAD flow with the ASAP7 platform, one at a time, then one row per unit with cells, unrouted nets, router DRC violations and worst setup and hold slack at the slow and fast corners (outside CI); `make pnr-<unit>` lays out and reports one unit, `make pnr-report` prints the rows again |
-| `make gate` | Gate-level checks of the synthesized netlists (outside CI): `gate-xreset` starts the netlists of `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif` and `kn_age` from X in Icarus Verilog and checks that every control output is known during and after reset, and `gate-ord-smoke` runs the back-end smoke test with the `kn_ord` netlist in place of its RTL |
+| `make gate` | Gate-level checks of the synthesized netlists (outside CI): `gate-xreset` starts the netlists of `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif` and `kn_age` from X in Icarus Verilog and checks that every control output is known during and after reset, `gate-ord-smoke` runs the back-end smoke test with the `kn_ord` netlist in place of its RTL, and `gate-sys` runs 21 system cases on `kn_top` with the netlists of `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif` and `kn_age` in place of their RTL |
 
 Test cases that fail on the design as it stands are listed in `dv/known_failures.txt`. The
 testbenches report a listed case that fails without failing the target, and fail the
@@ -123,10 +123,10 @@ target when a listed case passes, so the list stays current.
 | Target (c), hits behind bursts of 64 SYNs, 80% load | 869 cycles maximum, 484 mean | at most 700 | `test-sys-targets` (`target_c_mixed`) |
 | Target (d), one error of each kind in all-hit traffic at full line rate (256 flows, 38 firmware instructions per packet) | watchdog 1,106, corrected ECC 2, uncorrected ECC 2, parity 319, DRAM read 0, DRAM write 0 cycles to full rate; 148.0 to 148.4 Mpps and 0.98 of the offered rate before the error | within 2,000 cycles | `test-sys-recovery-targets` |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
-| Flow lookup alone with every lookup missing | one lookup per 3.67 cycles (156.6 Mpps) | 75 Mpps | `test-fs` |
-| Inserts with every packet a SYN of a new flow, DRAM writes answered after 173 cycles | one per 6.03 cycles (95.4 Mpps), 2.00 DRAM writes per insert | line rate | `test-fs` (`insert_rate`) |
+| Flow lookup alone with every lookup missing | one lookup per 3.66 cycles (156.9 Mpps) | 75 Mpps | `test-fs` |
+| Inserts with every packet a SYN of a new flow, DRAM writes answered after 173 cycles | one per 5.99 cycles (95.9 Mpps), 2.00 DRAM writes per insert | line rate | `test-fs` (`insert_rate`) |
 | The same with writes answered after 40 cycles | one per 3.86 cycles (149.0 Mpps) | line rate | `test-fs` (`insert_rate_fast_writes`) |
-| Aging reads beside all-miss lookups | 0.0433 per cycle (0.0447 alone), lookups one per 3.73 cycles | | `test-fs` (`age_read_rate`) |
+| Aging reads beside all-miss lookups | 0.0434 per cycle (0.0447 alone), lookups one per 3.72 cycles | | `test-fs` (`age_read_rate`) |
 | Cache hit rate on the target (a) traffic shape | 0.9520 | at least 0.95 | `test-fs` |
 | Cache commands at line rate, 5% new flows | 0.473 accepted per cycle, none refused, a SYN miss costs 3.00 issue slots | every offered command accepted | `test-fs` |
 | Cache commands at line rate, every packet a new flow | 0.477 accepted per cycle, none refused for installs, a SYN costs 2.38 issue slots | every offered command accepted | `test-fs` |
@@ -141,10 +141,11 @@ target when a listed case passes, so the list stays current.
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
 | Protocol models on 2 threads | Whole target: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails). Added after it: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the added runs |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
-| Line and branch coverage of the RTL over the tests of `make test` | lines 99.3% (1,117 of 1,125 points), branches 99.0% (2,688 of 2,716), every unit at least 96.9% of lines and 97.7% of branches; all 31 cover points hit, 21 of 207 test plan rows have one | 90% of lines and branches, each unit and in total | `coverage` |
+| Line and branch coverage of the RTL over the tests of `make test` | lines 99.3% (1,117 of 1,125 points), branches 99.0% (2,688 of 2,716), every unit at least 96.9% of lines and 97.7% of branches; 31 of 31 bound checker cover points and 339 of 341 testbench cover points hit, 190 of 207 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
 | Formal proofs | `lock` (k-induction, closes at k = 1), `ord4` and `ord8` (abc pdr), all unbounded and passed | every proof passes | `formal` |
 | Netlists started from X in Icarus Verilog (8 reset cycles, 2,000 after) | `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`: every control output known from the second reset cycle on | control outputs known after reset | `gate-xreset` |
-| Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | the netlist passes one top-level test | `gate-ord-smoke` |
+| Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | | `gate-ord-smoke` |
+| System test on `kn_top` with six unit netlists (`kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`, 162,996 cells) in place of their RTL | 21 system cases (forwarding, marking, firewall, host punt and inject, register reset, aging and scrub) pass against the reference model, in two runs of 17 and 4 cases | the netlist passes one top-level test | `gate-sys` |
 | `kn_ord` layout, second attempt | clock tree synthesis passed (worst setup +48.1 ps over both corners, no setup or hold violation in the flow's report); global routing failed with congestion (total overflow 595); no routing, DRC or sign-off slack figure | every net routed, no DRC violation, slack 0 or more at WC and BC | `pnr-ord` |
 
 The `test-sys-targets` figures come from one run of that target on the current design. It
@@ -232,8 +233,11 @@ Timing and layout:
   has been laid out, `kn_tx`, `kn_fmo`, `kn_eng`, `kn_cluster`, `kn_fex`, `kn_dsp`, `kn_flk`
   and `kn_fsc` exceed 40,000 cells and have no layout config, and the reduced `kn_rx` config
   has not been run.
-- The netlist test is the back-end smoke test with the `kn_ord` netlist. The whole block's
-  netlist has not been simulated. `gate-xreset` covers six small units, holds inputs at 0 and
+- The top-level netlist test (`gate-sys`) replaces only six units by their netlists. A build
+  that also replaced `kn_rx`, `kn_pbuf` and `kn_mtr` ran out of memory in Verilator, and no case
+  has run with the netlists of `kn_fmo`, `kn_fex`, `kn_cluster`, `kn_dsp`, `kn_fsc` or `kn_flk`.
+  The bound checkers of the six replaced units and the occupancy probe are left out of that
+  build. `gate-xreset` covers six small units, holds inputs at 0 and
   checks only the control outputs named in `doc/synthesis.rst`. Verilator takes two flop
   types from `dv/gate/cells`, because it evaluates the platform's table-based flop models in
   the same step as their loads.
@@ -245,9 +249,16 @@ Coverage, formal and CI:
   much of the RTL's logic, are not measured, so the coverage figures overstate how much of the
   data path the tests exercise. The files of continuous assignments only have no point and
   are listed in `dv/coverage/exclusions.tsv`.
-- 186 of the 207 test plan rows have no cover point yet, each listed in
-  `dv/coverage/known_gaps.tsv`. A cover point counts over the whole test set, not over the
-  row's own case.
+- 17 of the 207 test plan rows have no cover point, each listed with its reason in
+  `dv/coverage/known_gaps.tsv`: 8 test the reference models alone, 8 are target cases outside
+  `make test`, and `rec_scrub_fresh` happens only inside `kn_age` and needs a cover property in
+  its bound checker. A testbench cover point counts its event only while its own case runs.
+- Two testbench cover points stay at zero, because their cases never reach the situation that
+  their rows name, and both are listed in `dv/coverage/known_gaps.tsv`: `test-fs`
+  `random_many_flows` never has more than 266 sequence numbers in flight, although its row names
+  512 packets in flight, and `test-sys` `rec_evict_in_flight` never sends a packet of its flow
+  while that flow's entry-line write is open at the DRAM port, so that case does not show the
+  eviction-in-flight corner case.
 - `make coverage` builds and runs every test of `make test` a second time with counters.
   `.ci/run` took 1,498 s (25 minutes, package installation included) on a fresh clone on 8
   cores while a target run and the block timing ran beside it (lint 50 passed, test 27
@@ -335,9 +346,15 @@ Testbench and other weaknesses:
   the marker of a poisoned line intact, so a marker that the error itself changed is not
   checked.
 - Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
-  change reset values that are never observed, and their equivalence proofs did not finish.
-  `dv/mutants/prove_equivalent.py` does not follow `dv/mutants/moved.tsv`, so the proof
-  command of M024, whose line moved to `kn_dsp_handoff.v`, reports its line as gone.
+  change reset values that are never observed. The equivalence check of M007 did not finish,
+  and that of M024 (`dv/mutants/prove_equivalent.py`, which now follows `dv/mutants/moved.tsv`
+  to `kn_dsp_handoff.v`) reports a difference only on a data output in the reset cycle, while
+  its valid is low in both copies, so neither proof settles its mutant.
+- The lock handoff cases of `make test-sys` (`lock_*`) fill the lock table with distinct flows.
+  Two keys that share the lock hash also share a cache line and end in `ALIAS`, which the
+  reference model leaves undecided, so lock sharing between keys is not pressed. The system
+  reference model follows only one SYN auto-insert overtaking a run of inserts at retire in a
+  bucket, so these cases keep to one late SYN per bucket.
 - `dv/fs/kn_fs_cases_partner.cpp` keeps its own copies of the setup helpers that the other
   flow-state case files take from the bench header, and the close cases of
   `dv/sys/kn_sys_nat.cpp` (`nat_half_close`, `nat_simultaneous_close`, `nat_fin_outside_first`,

@@ -41,12 +41,15 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Layout settings, which synthesis does not read
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.5
 
-# Layout settings, which synthesis does not read
+# Keep the platform's 10 um halo around every macro, because a fakeram has all its pins on one
+# edge under its M1 to M4 blockage and they need room to leave it
+export MACRO_PLACE_HALO = 10 10
+
 export POST_FLOORPLAN_TCL = $(abspath $(KN_SYN_DIR)/../pnr_constraints.tcl)
 export POST_FINAL_REPORT_TCL = $(abspath $(KN_SYN_DIR)/../pnr_signoff.tcl)

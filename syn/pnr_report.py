@@ -11,6 +11,7 @@ VIOLATIONS = re.compile(r"Number of violations = (\d+)\.?$")
 SIGNOFF_LINES = {
     "nets": re.compile(r"^nets (\d+) unrouted (\d+)$"),
     "cells": re.compile(r"^cells (\d+)$"),
+    "die": re.compile(r"^die ([0-9.]+) ([0-9.]+) utilization ([0-9.]+)$"),
     "corner": re.compile(r"^corner (\w+) setup (-?[0-9.]+) hold (-?[0-9.]+)$"),
     "reset": re.compile(r"^reset (\w+) (recovery|removal) (-?[0-9.]+|none)$"),
 }
@@ -85,6 +86,9 @@ def read_signoff(report_dir):
             figures["unrouted"] = int(match.group(2))
         elif key == "cells":
             figures["cells"] = int(match.group(1))
+        elif key == "die":
+            figures["die"] = f"{float(match.group(1)):.0f}x{float(match.group(2)):.0f}"
+            figures["utilization"] = float(match.group(3))
         elif key == "corner":
             figures["corner"][match.group(1)] = (float(match.group(2)), float(match.group(3)))
         else:
@@ -95,8 +99,8 @@ def read_signoff(report_dir):
         for check in ("recovery", "removal"):
             if (corner, check) not in figures["reset"]:
                 raise Unparsed(f"no reset {check} line of corner {corner}")
-    if "nets" not in figures or "cells" not in figures:
-        raise Unparsed("no net or cell count")
+    if "nets" not in figures or "cells" not in figures or "die" not in figures:
+        raise Unparsed("no net count, cell count or die size")
     return figures
 
 
@@ -124,7 +128,8 @@ def unit_row(build, unit):
             if figures["reset"][(corner, check)] == "none":
                 failures.append(f"reset not timed ({corner} {check})")
 
-    cells = [f"kn_{unit}", f"{figures['cells']:,}", f"{figures['nets']:,}", str(figures["unrouted"]), str(drc)]
+    cells = [f"kn_{unit}", f"{figures['cells']:,}", figures["die"], f"{figures['utilization']:.0f}%",
+             f"{figures['nets']:,}", str(figures["unrouted"]), str(drc)]
     for corner in CORNERS:
         cells += [f"{value:+.1f}" for value in figures["corner"][corner]]
     cells += [f"{elapsed / 60:.0f} min", f"{peak / 1048576:.1f} GB"]
@@ -137,9 +142,9 @@ def main():
         return 2
     build = Path(sys.argv[1])
     units = sys.argv[2:]
-    header = ["unit", "cells", "nets", "unrouted", "DRC", "WC setup", "WC hold", "BC setup", "BC hold",
-              "run time", "peak memory"]
-    widths = [10, 9, 9, 8, 5, 9, 9, 9, 9, 9, 11]
+    header = ["unit", "cells", "die (um)", "util", "nets", "unrouted", "DRC", "WC setup", "WC hold",
+              "BC setup", "BC hold", "run time", "peak memory"]
+    widths = [10, 9, 9, 5, 9, 8, 5, 9, 9, 9, 9, 9, 11]
     print("  ".join(f"{name:>{width}}" for name, width in zip(header, widths)) + "  result")
     status = 0
     for unit in units:

@@ -23,6 +23,21 @@ foreach net [$block getNets] {
 puts $report "nets $signal_nets unrouted $unrouted_nets"
 puts $report "cells [llength [get_cells *]]"
 
+# Give the die size and the share of the core that cells and macros take, fillers left out
+set microns [$block getDbUnitsPerMicron]
+set die [$block getDieArea]
+set core [$block getCoreArea]
+set used 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {![$master isFiller]} {
+    set used [expr {$used + double([$master getWidth]) * [$master getHeight]}]
+  }
+}
+set core_area [expr {double([$core dx]) * [$core dy]}]
+puts $report [format "die %.1f %.1f utilization %.1f" [expr {double([$die dx]) / $microns}] \
+  [expr {double([$die dy]) / $microns}] [expr {100.0 * $used / $core_area}]]
+
 # Give the worst setup and hold slack of each corner, recovery and removal included
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -corner $corner -max]

@@ -718,6 +718,47 @@ hooks:
 The flow writes the constraints again after each stage, so a change to a layout config, an SDC
 or the first script is seen only after you remove ``build/pnr_<unit>``.
 
+Floorplan
+~~~~~~~~~
+
+The core is sized from the cell and macro area at 30% utilization, and placement aims at a
+density of 0.5. Every macro keeps the platform's halo of 10 µm, because a fakeram has all its
+pins on one edge under a blockage of M1 to M4, and they need room to leave it. The halo is not
+counted in the utilization, so the layout config of a unit with macros lowers the utilization
+until the macros with their halos take no more than about half of the core:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Macros
+     - Area with halos
+     - Utilization
+   * - ``kn_ord``
+     - 6 fakeram7_256x256
+     - 33,200 µm²
+     - 20%
+   * - ``kn_hif``
+     - 10 fakeregfile_64x64
+     - 13,600 µm²
+     - 18%
+   * - ``kn_age``
+     - 7 fakeregfile_64x64
+     - 9,500 µm²
+     - 22%
+   * - ``kn_mtr``
+     - 64 fakeram7_2048x39, 4 fakeram_64x20
+     - 485,000 µm²
+     - 22%
+   * - ``kn_pbuf``
+     - 31 fakeram7_2048x39, 32 fakeregfile_128x64
+     - 282,000 µm²
+     - 22%
+   * - ``kn_rx``
+     - 25 fakeregfile_32x46
+     - 23,900 µm²
+     - 12%
+
 Constraints after the floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -753,6 +794,9 @@ writes ``reports/asap7/kn_<unit>/base/6_kn_signoff.rpt``:
      - Signal nets with two or more pins, and those of them without any wire
    * - ``cells N``
      - Instances in the final design, fillers and tap cells included
+   * - ``die W H utilization U``
+     - Die width and height in µm, and the share of the core in % that cells and macros take
+       without the fillers
    * - ``corner C setup S hold H``
      - Worst setup and hold slack in ps at corner ``WC`` or ``BC``, recovery and removal
        checks included
@@ -866,17 +910,47 @@ submodules in the proposed splits have not been measured, and no config or SDC e
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit has finished the flow, so ``make pnr`` has no row that passes. ``kn_ord`` was run
-twice with ``make pnr-run-ord`` (the flow step of ``make pnr-ord``), with two threads on the shared machine
-(load average between 13 and 37). The first run gave port delays relative to the ideal clock
-edge, and its hold repair after clock tree synthesis inserted 3,718 buffers, stopped at the
-flow's buffer limit and ended the stage with an error. The worst hold path ran from the
-``dsp_ord_edit`` port straight to the write data pins of the slot array's macros, whose clock
-arrives 380 to 530 ps after the ideal edge. The second run took the constraints of
-``syn/pnr_constraints.tcl`` above and kept the placement of the first run, whose constraints
-were the same while the clock was ideal.
+No unit has passed the flow yet, so ``make pnr`` has no passing row. The runs below were made one
+at a time with ``make pnr-<unit> PNR_CORES=3`` on the shared machine, whose load average was
+between 23 and 31 during them, so each stage got about a third of a core per thread.
 
-.. list-table:: ``kn_ord`` (``make pnr-ord``)
+.. list-table:: ``kn_csr`` (``make pnr-csr``, commit 3af4f27)
+   :header-rows: 1
+
+   * - Stage
+     - Result
+   * - Synthesis
+     - 15,953 cells (2,380 µm²), 1 minute 11 s
+   * - Floorplan
+     - 91 µm square die at 32% utilization with tap cells, 2 minutes 8 s
+   * - Placement
+     - 11 minutes 34 s, peak memory 0.7 GB
+   * - Clock tree synthesis
+     - 611 hold buffers, no setup violation, 3 minutes 12 s
+   * - Global routing
+     - No overflow (13.5% usage, 123,510 µm of wire), no setup or hold violation with the
+       global-route parasitics at a worst setup slack of +291.6 ps, 29 minutes with a peak of
+       0.9 GB. The reset's recovery and removal checks are in the stage report. Most of the
+       time went to pin access
+   * - Detailed routing
+     - Pin access took about 20 minutes again. The first of the router's iterations had reached
+       70% with 1,515 violations after 62 minutes
+   * - Final report
+     - Not reached when this was written
+
+``kn_err``, ``kn_hif``, ``kn_age``, ``kn_mtr``, ``kn_pbuf`` and ``kn_rx`` have not been laid out.
+The ``kn_csr`` run took the time planned for them.
+
+An earlier design was laid out as ``kn_ord`` twice with ``make pnr-run-ord`` (the flow step of
+``make pnr-ord``) and two threads, with a macro halo of 2 µm and 30% utilization. The first run
+gave port delays relative to the ideal clock edge, and its hold repair after clock tree
+synthesis inserted 3,718 buffers, stopped at the flow's buffer limit and ended the stage with
+an error. The worst hold path ran from the ``dsp_ord_edit`` port straight to the write data
+pins of the slot array's macros, whose clock arrives 380 to 530 ps after the ideal edge. The
+second run took the constraints of ``syn/pnr_constraints.tcl`` above and kept the placement of
+the first run, whose constraints were the same while the clock was ideal.
+
+.. list-table:: ``kn_ord`` (``make pnr-ord``, halo of 2 µm)
    :header-rows: 1
 
    * - Stage
@@ -899,11 +973,11 @@ were the same while the clock was ideal.
    * - Detailed routing, final report
      - Not reached
 
-The stages up to clock tree synthesis took 61 minutes, and global routing another 48 minutes. A third attempt was not made. Its candidates are a wider macro halo than the
-2 µm of ``syn/flow.mk`` (the platform's default is 10 µm) and a lower placement density, which
-would leave more routing room near the edge. After the first run ``make pnr`` went on to
-``kn_csr`` and was stopped in its global placement, so that the second ``kn_ord`` run could go
-first. No other unit of the layout list has been started.
+The second run's stages up to clock tree synthesis took 61 minutes, and global routing another
+48 minutes. The fakeram macros block M1 to M4 and have all their pins on one edge, which a 2 µm
+halo leaves little room. Every macro now keeps the platform's 10 µm halo, and the core of
+``kn_ord`` is sized for it (see "Floorplan" above), but ``kn_ord`` has not been laid out with
+these settings, so it is not known whether they remove the congestion.
 
 Netlist checks
 --------------

@@ -933,10 +933,13 @@ between 23 and 31 during them, so each stage got about a third of a core per thr
        0.9 GB. The reset's recovery and removal checks are in the stage report. Most of the
        time went to pin access
    * - Detailed routing
-     - Pin access took about 20 minutes again. The first of the router's iterations had reached
-       70% with 1,515 violations after 62 minutes
+     - Pin access took about 20 minutes again. The router's first iteration took 81 minutes and
+       left 4,474 violations (wire length 96,145 µm, 187,065 vias, peak 6.9 GB), most of them
+       end-of-line keep-out, recheck and short violations on M2 and M3. The run was still in
+       the second iteration when this was written, so whether the later iterations clear the
+       violations is not known
    * - Final report
-     - Not reached when this was written
+     - Not reached when this was written, so no sign-off slack exists for the routed design
 
 ``kn_err``, ``kn_hif``, ``kn_age``, ``kn_mtr``, ``kn_pbuf`` and ``kn_rx`` have not been laid out.
 The ``kn_csr`` run took the time planned for them.

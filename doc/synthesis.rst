@@ -910,7 +910,8 @@ submodules in the proposed splits have not been measured, and no config or SDC e
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit has passed the flow yet, so ``make pnr`` has no passing row. The runs below were made one
+No unit has passed the flow yet, so ``make pnr`` has no passing row. ``kn_csr`` is the only unit
+that has been routed. The runs below were made one
 at a time with ``make pnr-<unit> PNR_CORES=3`` on the shared machine, whose load average was
 between 23 and 31 during them, so each stage got about a third of a core per thread.
 
@@ -933,13 +934,48 @@ between 23 and 31 during them, so each stage got about a third of a core per thr
        0.9 GB. The reset's recovery and removal checks are in the stage report. Most of the
        time went to pin access
    * - Detailed routing
-     - Pin access took about 20 minutes again. The router's first iteration took 81 minutes and
-       left 4,474 violations (wire length 96,145 µm, 187,065 vias, peak 6.9 GB), most of them
-       end-of-line keep-out, recheck and short violations on M2 and M3. The run was still in
-       the second iteration when this was written, so whether the later iterations clear the
-       violations is not known
+     - Every net routed and no violation after four iterations (4,474, 354, 140, 0) in 2 hours
+       16 minutes with a peak of 7.4 GB, of which the first iteration took 81 minutes
    * - Final report
-     - Not reached when this was written, so no sign-off slack exists for the routed design
+     - Worst setup slack +345.6 ps at WC and +546.7 ps at BC, worst hold slack +2.2 ps at WC and
+       −2.7 ps at BC. The reset is timed at both corners (recovery +345.6 ps and +796.6 ps,
+       removal +8.4 ps and +2.3 ps)
+
+``make pnr-csr`` prints this row and fails the unit on its hold slack at BC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Die
+     - Utilization
+     - Nets
+     - Unrouted
+     - DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Run time
+     - Peak memory
+   * - ``kn_csr``
+     - 58,959
+     - 91 × 91 µm
+     - 35%
+     - 22,018
+     - 0
+     - 0
+     - +345.6 ps
+     - +2.2 ps
+     - +546.7 ps
+     - −2.7 ps
+     - 186 min
+     - 7.4 GB
+
+The cell count includes fillers and tap cells. The failing hold path runs from the input port
+``flk_cnt_event[24]`` to the counter event flop ``u_cnt.events_q[184]`` at BC. ``kn_csr`` has
+had one attempt, and no second attempt has been made.
 
 ``kn_err``, ``kn_hif``, ``kn_age``, ``kn_mtr``, ``kn_pbuf`` and ``kn_rx`` have not been laid out.
 The ``kn_csr`` run took the time planned for them.

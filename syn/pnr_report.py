@@ -7,7 +7,7 @@ from pathlib import Path
 
 STAGE_LOGS = ["1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report"]
 ELAPSED = re.compile(r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec\. .*Peak memory: (\d+)KB\.$")
-VIOLATIONS = re.compile(r"Number of violations = (\d+)\.?$")
+VIOLATIONS = re.compile(r"Number of violations = (\d+)\.?$", re.MULTILINE)
 SIGNOFF_LINES = {
     "nets": re.compile(r"^nets (\d+) unrouted (\d+)$"),
     "cells": re.compile(r"^cells (\d+)$"),

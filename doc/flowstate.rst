@@ -556,7 +556,9 @@ Table initialization
 --------------------
 
 ``cfg_table_init_start`` starts the walk. The cache clears every valid, dirty and pin bit
-and its fetch queue in that cycle, without write-back. ``kn_flk`` queues a zero line for
+and its fetch queue in the next cycle, without write-back, and starts its tag walk then. Each
+module of the cache registers the pulse itself, so that no single net reaches every flop of
+the line state. ``kn_flk`` queues a zero line for
 every bucket and holds ``flk_init_busy`` high until the last of them has completed. You must
 start initialization only when the block has drained, because neither unit checks it.
 

@@ -137,6 +137,7 @@ module kn_fsc (
   integer way_3;
   genvar way_index;
   wire clear = cfg_table_init_start;
+  reg clear_q;
 
   // Issue and tag stages
   wire a_issue;
@@ -210,7 +211,7 @@ module kn_fsc (
     if (!rst_n) begin
       tag_init_q     <= 1'b0;
       tag_init_set_q <= {KN_FSC_SET_W{1'b0}};
-    end else if (clear) begin
+    end else if (clear_q) begin
       tag_init_q     <= 1'b1;
       tag_init_set_q <= {KN_FSC_SET_W{1'b0}};
     end else if (tag_init_go) begin
@@ -644,7 +645,7 @@ module kn_fsc (
   // Scrub reads take the arrays only in cycles that nothing else uses them, and the tag row
   // only when no command, install or tag write uses the tag ports
   wire scrub_wants_tag = scrub_row_q[KN_FSC_WAY_W-1:0] == {KN_FSC_WAY_W{1'b0}};
-  wire scrub_go = scrub_wait_q && !clear && !tag_init_q && !ecc_throttle && !poison_full && !c_array_busy &&
+  wire scrub_go = scrub_wait_q && !clear_q && !tag_init_q && !ecc_throttle && !poison_full && !c_array_busy &&
       !pend_go && !poison_go && (!scrub_wants_tag || (!a_issue && !c_tag_write));
   assign scrub_tag_go = scrub_go && scrub_wants_tag;
   assign tag_fix_go = tag_fix_valid && !a_issue && !c_tag_write && !tag_init_q && !scrub_tag_go;
@@ -1101,4 +1102,17 @@ module kn_fsc (
   );
 
   wire unused_inputs = |{c_hash_q[KN_HASH_W-1:KN_LOCK_HASH_W], tag_rd_syndrome, fq_tail_index, fq_count, ecc_overflow, poison_overflow, a_install};
+
+  // Register the table-init clear in every module of the cache, so that the one pulse from the
+  // register file drives a few flops instead of the whole cache through unbuffered nets. Every
+  // part takes it one cycle after the start, which is safe because initialization starts only
+  // while the block is drained.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
+
 endmodule

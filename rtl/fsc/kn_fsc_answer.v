@@ -82,6 +82,7 @@ module kn_fsc_answer (
   input wire rst_n;
   input wire active;
   input wire clear;
+  reg clear_q;
   input wire answer;
   input wire [FS_OP_W-1:0] answer_op;
   input wire [SRC_W-1:0] answer_src;
@@ -247,7 +248,7 @@ module kn_fsc_answer (
   // A fill that finds the fetch queue full is answered and not installed, like one that finds
   // its set pinned. Waiting for room would stall the read returns behind evictions that wait for
   // those same reads.
-  assign flk_fsc_fill_ready = active && !d_valid_q && !clear;
+  assign flk_fsc_fill_ready = active && !d_valid_q && !clear_q;
   assign fill_take = flk_fsc_fill_valid && flk_fsc_fill_ready;
   assign flk_fsc_ins_ready = active && !d_valid_q && !flk_fsc_fill_valid;
   wire ins_take = flk_fsc_ins_valid && flk_fsc_ins_ready;
@@ -272,7 +273,7 @@ module kn_fsc_answer (
   ) u_insbuf (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear         (clear),
+      .clear         (clear_q),
       .capture       (ins_capture),
       .capture_ctx   (exec_ctx),
       .capture_hash  (ins_capture_hash),
@@ -336,5 +337,14 @@ module kn_fsc_answer (
   end
 
   wire unused_fill_hash = |flk_fsc_fill_hash[KN_HASH_W-1:KN_LOCK_HASH_W];
+
+  // Register the table-init clear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
 
 endmodule

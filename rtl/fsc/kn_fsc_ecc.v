@@ -72,6 +72,7 @@ module kn_fsc_ecc (
   input wire clk;
   input wire rst_n;
   input wire clear;
+  reg clear_q;
   input wire hit;
   input wire miss;
   input wire tag_ce;
@@ -168,7 +169,7 @@ module kn_fsc_ecc (
   ) u_tag_fix (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush      (clear),
+      .flush      (clear_q),
       .push       (tag_fix_push),
       .push_index (tag_fix_push_set),
       .push_data  (tag_fix_push_fields),
@@ -202,7 +203,7 @@ module kn_fsc_ecc (
   ) u_data_fix (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush      (clear),
+      .flush      (clear_q),
       .push       (data_ce && !data_ue),
       .push_index (line_index),
       .push_data  (read_line),
@@ -228,7 +229,7 @@ module kn_fsc_ecc (
   ) u_stamp_fix (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush      (clear),
+      .flush      (clear_q),
       .push       (stamp_ce),
       .push_index (line_index),
       .push_data  (read_stamp),
@@ -254,7 +255,7 @@ module kn_fsc_ecc (
   ) u_class_fix (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush      (clear),
+      .flush      (clear_q),
       .push       (class_ce),
       .push_index (line_index),
       .push_data  (read_class),
@@ -303,5 +304,14 @@ module kn_fsc_ecc (
   // Hold new reads while events wait, so that the reads in flight always fit the queue
   assign throttle = count_throttle || log_busy;
   assign overflow = count_overflow || log_overflow;
+
+  // Register the table-init clear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
 
 endmodule

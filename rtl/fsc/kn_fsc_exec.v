@@ -145,6 +145,7 @@ module kn_fsc_exec (
   input wire c_unlock_q;
   input wire c_valid_q;
   input wire clear;
+  reg clear_q;
   input wire ev1_valid_q;
   input wire exec_error;
   input wire flk_fsc_poison_done;
@@ -327,7 +328,7 @@ module kn_fsc_exec (
   kn_fsc_poison u_poison (
       .clk         (clk),
       .rst_n       (rst_n),
-      .clear       (clear),
+      .clear       (clear_q),
       .demand_found(c_first_q && |poison_ways),
       .demand_set  (c_set),
       .demand_ways (poison_ways),
@@ -597,13 +598,13 @@ module kn_fsc_exec (
   // line until then.
   assign c_array_busy = data_rd || data_wr || stamp_rd || stamp_wr || class_rd || class_wr;
   wire c_pend_update = fq_update && fq_read_index == pend_fq_index_q;
-  assign pend_go   = pend_q && !c_array_busy && !c_pend_update && !ev1_valid_q && !clear;
-  assign poison_go = poison_read_q && !c_array_busy && !pend_go && wr_space && !clear;
+  assign pend_go   = pend_q && !c_array_busy && !c_pend_update && !ev1_valid_q && !clear_q;
+  assign poison_go = poison_read_q && !c_array_busy && !pend_go && wr_space && !clear_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q <= 1'b0;
-    end else if (clear) begin
+    end else if (clear_q) begin
       pend_q <= 1'b0;
     end else if (evict_start) begin
       pend_q <= 1'b1;
@@ -631,4 +632,14 @@ module kn_fsc_exec (
   end
 
   wire unused_hash = |fq_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W];
+
+  // Register the table-init clear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
+
 endmodule

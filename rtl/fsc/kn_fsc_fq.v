@@ -65,6 +65,8 @@ module kn_fsc_fq #(
     input  wire               read_install,
     input  wire [INDEX_W-1:0] install_index
 );
+
+  reg clear_q;
   reg [DEPTH-1:0] live_q;
   reg [DEPTH-1:0] pin_q;
   reg [DEPTH-1:0] dirty_q;
@@ -173,7 +175,7 @@ module kn_fsc_fq #(
       head_q  <= {INDEX_W{1'b0}};
       tail_q  <= {INDEX_W{1'b0}};
       count_q <= {(INDEX_W + 1) {1'b0}};
-    end else if (clear) begin
+    end else if (clear_q) begin
       head_q  <= {INDEX_W{1'b0}};
       tail_q  <= {INDEX_W{1'b0}};
       count_q <= {(INDEX_W + 1) {1'b0}};
@@ -199,7 +201,7 @@ module kn_fsc_fq #(
       pin_q    <= {DEPTH{1'b0}};
       dirty_q  <= {DEPTH{1'b0}};
       poison_q <= {DEPTH{1'b0}};
-    end else if (clear) begin
+    end else if (clear_q) begin
       live_q <= {DEPTH{1'b0}};
       pin_q  <= {DEPTH{1'b0}};
     end else begin
@@ -253,4 +255,14 @@ module kn_fsc_fq #(
       class_q[tail_q] <= push_class;
     end
   end
+
+  // Register the table-init clear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
+
 endmodule

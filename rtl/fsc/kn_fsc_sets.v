@@ -35,6 +35,7 @@ module kn_fsc_sets (
   input wire clk;
   input wire rst_n;
   input wire clear;
+  reg clear_q;
   input wire [FS_GROUP_SETS-1:0] exec_here;
   input wire [FS_GROUP_SETS-1:0] scrub_here;
   input wire [FS_GROUP_SETS-1:0] pend_here;
@@ -129,7 +130,7 @@ module kn_fsc_sets (
       pin_q    <= {LINES{1'b0}};
       poison_q <= {LINES{1'b0}};
       plru_q   <= {FS_GROUP_SETS * FS_PLRU_W{1'b0}};
-    end else if (clear) begin
+    end else if (clear_q) begin
       valid_q <= {LINES{1'b0}};
       pin_q   <= {LINES{1'b0}};
       dirty_q <= {LINES{1'b0}};
@@ -139,6 +140,15 @@ module kn_fsc_sets (
       pin_q    <= pin_next;
       poison_q <= poison_next;
       plru_q   <= plru_next_all;
+    end
+  end
+
+  // Register the table-init clear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
     end
   end
 

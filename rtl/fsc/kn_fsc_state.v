@@ -50,6 +50,7 @@ module kn_fsc_state (
   input wire clk;
   input wire rst_n;
   input wire clear;
+  reg clear_q;
   input wire [KN_FSC_SET_W-1:0] next_set;
   input wire exec_hold;
   input wire [KN_FSC_SET_W-1:0] exec_set;
@@ -136,7 +137,7 @@ module kn_fsc_state (
     if (!rst_n) begin
       mark_q <= 1'b0;
     end else begin
-      mark_q <= answer_poison && !clear;
+      mark_q <= answer_poison && !clear_q;
     end
   end
 
@@ -434,10 +435,19 @@ module kn_fsc_state (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exec_row_q <= {ROW_W{1'b0}};
-    end else if (clear) begin
+    end else if (clear_q) begin
       exec_row_q <= {kept_row, {(3 * KN_FSC_WAYS) {1'b0}}};
     end else begin
       exec_row_q <= exec_hold ? stay_row : next_row;
+    end
+  end
+
+  // Register the table-init clear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
     end
   end
 

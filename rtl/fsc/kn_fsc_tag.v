@@ -68,6 +68,7 @@ module kn_fsc_tag (
   input wire clk;
   input wire rst_n;
   input wire clear;
+  reg clear_q;
   input wire dsp_fsc_valid;
   output wire dsp_fsc_ready;
   input wire [FS_OP_W-1:0] dsp_fsc_op;
@@ -180,7 +181,7 @@ module kn_fsc_tag (
   // commands have overtaken takes the next slot, so a steady command stream cannot starve it.
   assign a_install = install_pending && (install_overdue || !dsp_fsc_valid);
   assign install_busy = install_busy_q;
-  wire a_open = active && a_free && !throttle && !clear;
+  wire a_open = active && a_free && !throttle && !clear_q;
   assign a_issue = a_open && (a_install || dsp_fsc_valid);
   assign dsp_fsc_ready = a_open && !a_install;
   assign a_set = a_install ? fq_head_hash[KN_HASH_SET_LSB+:KN_FSC_SET_W] :
@@ -275,7 +276,7 @@ module kn_fsc_tag (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       install_busy_q <= 1'b0;
-    end else if (clear) begin
+    end else if (clear_q) begin
       install_busy_q <= 1'b0;
     end else if (a_issue && a_install) begin
       install_busy_q <= 1'b1;
@@ -288,7 +289,7 @@ module kn_fsc_tag (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       install_wait_q <= {INSTALL_WAIT_W{1'b0}};
-    end else if (clear || !install_pending || (a_issue && a_install)) begin
+    end else if (clear_q || !install_pending || (a_issue && a_install)) begin
       install_wait_q <= {INSTALL_WAIT_W{1'b0}};
     end else if (a_issue && !install_overdue) begin
       install_wait_q <= install_wait_q + 1'b1;
@@ -329,6 +330,15 @@ module kn_fsc_tag (
       c_row_q      <= b_row;
       c_ce_q       <= b_ce;
       c_ue_q       <= b_ue;
+    end
+  end
+
+  // Register the table-init clear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
     end
   end
 

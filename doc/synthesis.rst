@@ -110,13 +110,14 @@ Layout below.
 Results
 -------
 
-``make synth`` has not finished on this machine, because the run of ``kn_fsc`` did not finish
-in the time available, and that of ``kn_flk`` only late (see below). The unit runs below were made with ``make synth-netlist-<unit>`` (the step of ``make synth``
-that builds one netlist) and timed with ``make synth-sta-<unit>``, each against its own SDC, on
-the design at commit 511affc, whose RTL differs from main's (commit f162428) only in
-``kn_pbuf``. Slack is the worst setup slack at the slow corner against
-1,739 ps. Run time and peak memory are those of the flow's Yosys step on the shared machine,
-whose load average was between 8 and 35 during these runs.
+The unit runs below were made with ``make synth-<unit>`` or with ``make synth-netlist-<unit>``
+(the step of ``make synth`` that builds one netlist) and timed each against its own SDC. The
+rows of ``kn_dsp``, ``kn_fsc``, ``kn_flk`` and ``kn_hif`` come from the current RTL. The other
+rows were taken on an earlier commit whose RTL of these units is the current one, and their
+netlists made again from the current RTL for the whole block below have the same cell counts.
+Slack is the worst setup slack at the slow corner against 1,739 ps. Run time and peak memory
+are those of the flow's Yosys step on the shared machine, whose load average was between 8
+and 35 during these runs.
 
 .. list-table:: Unit runs
    :header-rows: 1
@@ -150,6 +151,20 @@ whose load average was between 8 and 35 during these runs.
      - +159.3 ps
      - +67.3 ps
      - 55 min 10 s, 0.6 GB
+   * - ``kn_fsc`` (see Synthesis of kn_fsc)
+     - 413,712
+     - 40,463
+     - 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64
+     - −298.1 ps
+     - −325.3 ps
+     - 18 min 33 s, 0.9 GB
+   * - ``kn_flk`` (see Synthesis of kn_flk)
+     - 296,977
+     - 30,526
+     - 19 fakeram7_64x28, 5 fakeram_256x128, 26 fakeregfile_32x46
+     - −70.2 ps
+     - −48.0 ps
+     - 27 min 37 s, 0.9 GB
    * - ``kn_fex``
      - 179,159
      - 36,286
@@ -214,12 +229,12 @@ whose load average was between 8 and 35 during these runs.
      -
      - 1 min 10 s, 0.2 GB
    * - ``kn_hif``
-     - 22,116
-     - 4,372
+     - 24,713
+     - 4,970
      - 10 fakeregfile_64x64
-     - +540.9 ps
-     - +619.1 ps
-     - 42 s, 0.2 GB
+     - +474.5 ps
+     - +546.5 ps
+     - 39 s, 0.2 GB
    * - ``kn_age``
      - 26,399
      - 4,795
@@ -235,93 +250,52 @@ whose load average was between 8 and 35 during these runs.
      -
      - 5 s, 0.2 GB
 
-``kn_flk`` and ``kn_fsc`` have no netlist of this design yet. Their flat runs with the speed
-script of ABC were still in technology mapping after more than 76 minutes of CPU time for
-``kn_flk`` (279,000 gates) and 13 minutes for ``kn_fsc``, whose Yosys steps before ABC alone
-had taken 49 minutes on the loaded machine. The ``kn_fsc`` run was stopped to free the machine
-for the other units. ``kn_fsc`` is the larger of the two, with about 483,000 gates into ABC in
-an earlier run.
-
 The ``kn_dsp`` row comes from ``make synth-dsp`` with the speed script on commit 2770169,
 synthesized hierarchically as ``syn/dsp/config.mk`` sets. The flow's Yosys step took 55 minutes
-(26 minutes of CPU time, 23 of them in ABC) on the loaded machine, whose load average was
-about 30. The worst path to an output port has +425.8 ps, and the total negative slack is
-zero. The unit's earlier runs, which failed, are described under Failing paths. The
-whole-block tables below still use the netlist of an earlier design from ABC's area script
-(246,390 cells, 43,764 flip-flops, 75 macros, −1,655.4 ps into flip-flops, −52.7 ps into macro
-pins, 21 minutes 42 seconds), whose figures overstate the delays that the speed script would
-give. ``kn_fsc`` has since been synthesized alone with its hierarchy kept, as described in
-Synthesis of kn_fsc below, and is not yet part of the whole block's timing. ``kn_flk`` has since been synthesized in the
-same way, as described in Synthesis of kn_flk below.
+(26 minutes of CPU time, 23 of them in ABC) on the loaded machine. The worst path to an output
+port has +425.8 ps, and the total negative slack is zero. Its netlist was made before the pick
+tree moved from ``rtl/dsp`` to ``rtl/common`` as ``kn_pick``, with the same logic under the
+new name. The unit's earlier runs, which failed, are described under Failing paths.
 
-A later ``make synth-sta`` linked every unit except ``kn_flk``, with ``kn_dsp`` from commit
-fe08457, ``kn_fsc`` from its hierarchical run, ``kn_csr``, ``kn_mtr``, ``kn_eng``, the cluster
-glue and the ``kn_top`` glue from the current RTL, and the other units from commit 27d3c2b,
-whose RTL of them is the current one. It reports 2,632,988 cells, 374,391 flip-flops and 408
-macros, −2,879.0 ps into flip-flops and −1,751.1 ps into macro pins (both in ``kn_fsc``),
-+520.2 ps to the output ports and a total negative slack of −48,875,344 ps, and took 26
-minutes. Besides ``kn_dsp`` and ``kn_fsc``, two units fail in the block: ``kn_age`` by
-876.7 ps, on paths from the cache's tag decode into its scrub counters, and ``kn_tx`` by
-39.5 ps, from the punt length queue's read pointer to the stream's drain flag, which passes
-through ``kn_hif``. ``kn_mtr`` has +92.3 ps, from the table initialization start of ``kn_csr``.
-The cache's ``age_fsc_scrub_ready`` now comes from flops (see Synthesis of kn_fsc), and the
-whole block has not been timed again since.
+Whole block
+~~~~~~~~~~~
 
-``make synth-sta`` on these netlists linked ``kn_top`` with every unit except ``kn_flk`` and
-``kn_fsc`` and timed it against ``syn/top/constraint.sdc``, in about 8 minutes with about 9 GB of memory. The
-timing of the whole block remains incomplete while two units have no netlist, and
-``make synth-sta`` ends with an error until they do.
+``make synth-sta`` linked ``kn_top`` with the netlists of every unit, each made from the
+current RTL (``kn_dsp``, ``kn_fsc``, ``kn_flk`` and ``kn_hif`` by their ``make synth-<unit>``
+runs above, the others by ``make synth-netlist-<unit>``, and the glue of ``kn_top``), and timed
+it against ``syn/top/constraint.sdc`` in 18 minutes on the shared machine. ``make synth`` was
+not run as one command from scratch, because its longest unit run alone takes about an hour
+(``kn_dsp``), so the unit netlists were made by separate runs side by side.
 
-.. list-table:: Whole block without kn_flk and kn_fsc (``make synth-sta``)
+.. list-table:: Whole block (``make synth-sta``)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 2,218,160
+     - 2,932,795
    * - Flip-flops
-     - 331,062
+     - 406,334
    * - Macros
-     - 286: 127 fakeram7_2048x39, 10 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64,
-       4 fakeram_64x20, 50 fakeregfile_128x64, 25 fakeregfile_32x46, 54 fakeregfile_64x64
+     - 458: 157 fakeram7_2048x39, 10 fakeram7_256x256, 19 fakeram7_64x28, 12 fakeram_256x128,
+       9 fakeram_256x64, 56 fakeram_512x8, 4 fakeram_64x20, 98 fakeregfile_128x64,
+       51 fakeregfile_32x46, 42 fakeregfile_64x64
    * - Worst slack into flip-flops
-     - −1,655.4 ps, inside ``u_dsp`` (context pool)
+     - −298.1 ps, inside ``u_fsc`` (tag stage command register to the line state's poison bits)
    * - Worst slack into macro pins
-     - −52.7 ps, inside ``u_dsp`` (waiter view address)
+     - −325.3 ps, inside ``u_fsc`` (tag stage hash register to the data array's address)
    * - Worst slack to output ports
-     - +650.2 ps (``s_axil_awvalid`` to ``s_axil_arready``)
+     - +481.8 ps (``u_rx`` initialization flag to ``s_host_tready``)
    * - Total negative slack
-     - −800,177.2 ps, all of it at endpoints in ``u_dsp``
+     - −1,392,168 ps
 
-The ``kn_flk`` run finished later, after 3 hours and 3 minutes with a peak of 5.1 GB, on the
-RTL of commit f162428. It has 270,814 cells, 34,413 flip-flops and 50 macros. ``make
-synth-sta`` with it (8.5 minutes, 10.3 GB) gives the whole block without ``kn_fsc``.
-
-.. list-table:: Whole block without kn_fsc (``make synth-sta``)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 2,488,973
-   * - Flip-flops
-     - 365,475
-   * - Macros
-     - 336
-   * - Worst slack into flip-flops
-     - −1,655.4 ps, inside ``u_dsp`` (context pool); −683.9 ps inside ``u_flk``
-   * - Worst slack into macro pins
-     - −976.9 ps, inside ``u_flk`` (write buffer RAM address)
-   * - Worst slack to output ports
-     - +105.8 ps (``u_flk`` write buffer to ``m_axi_rready``)
-   * - Total negative slack
-     - −7,866,455.5 ps
-
-Both ``kn_flk`` paths start at the bucket index of a returning read and run through the
-bucket address add and the compare with the write buffer's entries, about 40 gates. Alone,
-with its configuration inputs constrained as ports, the unit shows −1,092.4 ps into
-flip-flops and −1,385.5 ps into macro pins from ``cfg_bucket_base``. ``kn_tx`` has the
-smallest positive slack in the block, +71.4 ps.
+A first timing of the same netlists, with ``kn_fsc`` from commit 40d34b4, failed by 714.9 ps
+into flip-flops and 793.6 ps into macro pins on paths that all started at
+``cfg_table_init_start`` in ``kn_csr``. That one flop drove every group of the cache's line
+state and every data bank across the kept hierarchy, and an INVx1 inside ``kn_fsc`` drove 96
+loads in 1,050 ps. The same pulse reached ``kn_flk`` with −138.8 ps. Every module of the cache
+now registers the pulse itself, so the flop in ``kn_csr`` drives a few loads per module, and
+these paths are gone in the run above.
 
 Inside the whole block each unit's flip-flops see their real neighbours instead of the 30%
 port budgets. The table gives the worst path into each unit instance's flip-flops and macro
@@ -342,15 +316,21 @@ pins. Where it starts in another unit, that unit is named.
    * - ``u_fex``
      - +555.6 ps
      -
-   * - ``u_dsp`` (area script)
-     - −1,655.4 ps
-     - −52.7 ps
+   * - ``u_dsp``
+     - +159.3 ps
+     - +411.7 ps (from ``u_csr``)
+   * - ``u_fsc``
+     - −298.1 ps
+     - −325.3 ps
+   * - ``u_flk``
+     - −70.3 ps
+     - −48.0 ps
    * - ``u_cluster``
-     - +288.6 ps
-     - +647.6 ps
+     - +396.4 ps
+     - +621.6 ps
    * - ``u_mtr``
-     - +287.0 ps
-     - +1,321.7 ps
+     - +430.2 ps
+     - +1,283.0 ps
    * - ``u_ord``
      - +985.7 ps (from ``u_dsp``)
      - +991.4 ps (from ``u_dsp``)
@@ -358,20 +338,25 @@ pins. Where it starts in another unit, that unit is named.
      - +672.1 ps
      -
    * - ``u_tx``
-     - +175.2 ps (through ``u_hif`` and back)
+     - +351.8 ps (from ``u_hif``)
      -
    * - ``u_csr``
-     - +817.7 ps
+     - +780.2 ps
      -
    * - ``u_err``
      - +1,069.7 ps
      -
    * - ``u_hif``
-     - +750.1 ps (from ``u_tx``)
-     - +828.3 ps (from ``u_tx``)
+     - +669.3 ps (from ``u_rx``)
+     - +782.4 ps (from ``u_tx``)
    * - ``u_age``
      - +351.3 ps (from ``u_ord``)
      - +1,146.8 ps
+
+The path through the punt stream that failed in ``u_tx`` by 39.5 ps in an earlier timing of
+the block is cut in ``kn_hif``, which now drives ``tx_hif_tready`` from a flop, and the path
+from the cache's tag decode into the scrub counters of ``u_age`` (−876.7 ps then) is cut by
+the cache's scrub buffer.
 
 Gates of kn_dsp by module
 -------------------------
@@ -657,6 +642,17 @@ worst paths into flip-flops pass the deferred install write's claim of the array
 buffer levels (about 250 ps), and then the scrub read's check that its line is not written in
 the same cycle, into the poison bits of the line state. Deciding that claim from registered
 state is the next step.
+
+Commit b1470c9 registers the table-initialization clear inside every module of the cache,
+because in the whole block the one pulse from ``kn_csr`` reached every group of line state and
+every data bank through unbuffered nets (see Whole block below). In the unit run, whose inputs
+are ideal drivers, the change only moved ABC's mapping. ``make synth-fsc`` on it gives 413,712
+cells, 40,463 flip-flops and 122 macros, −298.1 ps into flip-flops, −325.3 ps into macro pins
+and −21.4 ps to the outputs (``dsp_fsc_ready``), with a total negative slack of −1,377,771 ps,
+in 18 minutes 33 seconds. Its worst path into flip-flops starts at the tag stage's command
+register and runs through the execute stage's stall and the deferred install write's claim
+into the poison bits (1,998 ps). This is the netlist of the current RTL, and the one that the
+whole-block timing uses.
 
 Synthesis of kn_flk
 -------------------
@@ -1080,18 +1076,18 @@ The cell counts are those of the synthesis table above.
      - No size parameter. Proposed split: ``kn_fex_loop``, ``kn_fex_post`` and the queues of
        ``kn_fex``
    * - ``kn_dsp``
-     - 246,390
+     - 239,531
      - Not in the list
      - No size parameter. Proposed split: ``kn_dsp_lock``, ``kn_dsp_pool``,
        ``kn_dsp_dispatch``, ``kn_dsp_retire``, ``kn_dsp_insert``, ``kn_dsp_partner`` and
        ``kn_dsp_age``
    * - ``kn_flk``
-     - 270,814
+     - 296,977
      - Not in the list
      - No size parameter. Proposed split: ``kn_flk_wbuf``, ``kn_flk_slots``,
        ``kn_flk_return``, ``kn_flk_claims``, ``kn_flk_flags``, ``kn_flk_age`` and the hash
    * - ``kn_fsc``
-     - no netlist
+     - 413,712
      - Not in the list
      - No size parameter. Proposed split: ``kn_fsc_tag``, ``kn_fsc_state``, ``kn_fsc_fq``,
        ``kn_fsc_wr``, ``kn_fsc_answer`` and the line coders

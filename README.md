@@ -45,9 +45,10 @@ it claims a slot. A DRAM write that fails is repaired from its own write-buffer 
 written back poisoned and never dropped, and the meter journal belongs to one packet. The
 system test checks after every case that no bucket in DRAM holds two entries of one key.
 
-The block does not yet meet 575 MHz. `kn_dsp` fails by 650.2 ps and `kn_fsc` by 2,879.0 ps,
-and `kn_flk` has no netlist since its changes, so `make synth` has no whole-block figure. See
-Known issues for what fails.
+The block does not yet meet 575 MHz. The whole block, timed over the netlists of every unit,
+fails by 298.1 ps into flip-flops and 325.3 ps into macro pins, all in `kn_fsc` and `kn_flk`.
+Every other unit, `kn_dsp` among them, meets the clock alone and in the block. See Known
+issues for what fails.
 
 | Unit | Modules | Tests (make target) |
 |---|---|---|
@@ -146,6 +147,7 @@ target when a listed case passes, so the list stays current.
 | Netlists started from X in Icarus Verilog (8 reset cycles, 2,000 after) | `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`: every control output known from the second reset cycle on | control outputs known after reset | `gate-xreset` |
 | Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | | `gate-ord-smoke` |
 | System test on `kn_top` with six unit netlists (`kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`, 162,996 cells) in place of their RTL | 21 system cases (forwarding, marking, firewall, host punt and inject, register reset, aging and scrub) pass against the reference model, in two runs of 17 and 4 cases | the netlist passes one top-level test | `gate-sys` |
+| `kn_csr` layout (15,953 cells, 91 x 91 µm die, 35% utilization, 3 router threads) | every net routed (22,018), 0 router DRC violations after four iterations, setup +345.6 ps at WC and +546.7 ps at BC, hold +2.2 ps at WC and −2.7 ps at BC (from input `flk_cnt_event[24]` to a counter flop), reset recovery and removal positive at both corners; 186 minutes, 7.4 GB | every net routed, no DRC violation, slack 0 or more at WC and BC | `pnr-csr` |
 | `kn_ord` layout, second attempt | clock tree synthesis passed (worst setup +48.1 ps over both corners, no setup or hold violation in the flow's report); global routing failed with congestion (total overflow 595); no routing, DRC or sign-off slack figure | every net routed, no DRC violation, slack 0 or more at WC and BC | `pnr-ord` |
 
 The `test-sys-targets` figures come from one run of that target on the current design. It
@@ -162,20 +164,21 @@ extrapolation.
 
 Each unit is synthesized alone with its own constraints in the OpenROAD flow with the ASAP7
 platform (`make synth-<unit>`), and timed at the slow corner before placement, with ideal
-clocks and no wire load, against 1,739 ps. `kn_dsp` and `kn_fsc` keep their hierarchy in
-synthesis, so that ABC maps them in parts, and the others are flat. The figures of `kn_rx`,
-`kn_pbuf`, `kn_fex`, `kn_ord`, `kn_fmo`, `kn_tx`, `kn_err`, `kn_hif` and `kn_age` were taken
-on commit 27d3c2b, whose RTL of these units is the current one, and the rest on the current
-RTL. Run times are those of the flow's Yosys step on a machine shared with other builds.
+clocks and no wire load, against 1,739 ps. `kn_dsp`, `kn_fsc` and `kn_flk` keep their
+hierarchy in synthesis, so that ABC maps them in parts, and the others are flat. The rows of
+`kn_dsp`, `kn_fsc`, `kn_flk` and `kn_hif` were taken on the current RTL. The other rows were
+taken on commit 27d3c2b, whose RTL of these units is the current one, and their netlists made
+again from the current RTL give the same cell counts. Run times are those of the flow's Yosys
+step on a machine shared with other builds.
 
 | Unit | Cells | Flip-flops | Macros | Into flops | Into macro pins | To outputs | Run time | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `kn_rx` | 43,017 | 8,988 | 25 fakeregfile_32x46 | +290.8 ps | +585.6 ps | +492.7 ps | 3 min 29 s | `synth-rx` |
 | `kn_pbuf` | 38,936 | 6,469 | 31 fakeram7_2048x39, 32 fakeregfile_128x64 | +167.7 ps | +316.4 ps | +559.6 ps | 4 min 13 s | `synth-pbuf` |
 | `kn_fex` | 179,159 | 36,286 | none | +555.6 ps | | +729.9 ps | 31 min 11 s | `synth-fex` |
-| `kn_dsp` | 241,777 | 46,459 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | −650.2 ps | −244.2 ps | +455.3 ps | 57 min 31 s | `synth-dsp` |
-| `kn_fsc` | 411,232 | 40,339 | 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64 | −2,879.0 ps | −1,749.1 ps | −793.2 ps | 18 min 36 s | `synth-fsc` |
-| `kn_flk` | no netlist | | | | | | ABC unfinished after 45 CPU minutes | `synth-flk` |
+| `kn_dsp` | 239,531 | 47,154 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | +159.3 ps | +67.3 ps | +425.8 ps | 55 min 10 s | `synth-dsp` |
+| `kn_fsc` | 413,712 | 40,463 | 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64 | −298.1 ps | −325.3 ps | −21.4 ps | 18 min 33 s | `synth-fsc` |
+| `kn_flk` | 296,977 | 30,526 | 19 fakeram7_64x28, 5 fakeram_256x128, 26 fakeregfile_32x46 | −70.2 ps | −48.0 ps | −143.6 ps | 27 min 37 s | `synth-flk` |
 | `kn_eng` | 86,624 | 10,721 | 2 fakeram7_2048x39 | +396.4 ps | +524.2 ps | +916.5 ps | 19 min 30 s | `synth-eng` |
 | `kn_cluster` with 16 engines | 1,440,713 | 182,505 | 32 fakeram7_2048x39 | +396.4 ps | +350.3 ps | +983.8 ps | 10 min 44 s (glue) | `synth-cluster` |
 | `kn_mtr` | 25,788 | 4,720 | 64 fakeram7_2048x39, 4 fakeram_64x20 | +430.2 ps | +1,283.0 ps | +512.4 ps | 8 min 31 s | `synth-mtr` |
@@ -184,18 +187,22 @@ RTL. Run times are those of the flow's Yosys step on a machine shared with other
 | `kn_tx` | 47,873 | 8,993 | none | +687.2 ps | | +441.5 ps | 6 min 13 s | `synth-tx` |
 | `kn_csr` | 15,953 | 2,914 | none | +778.2 ps | | +624.1 ps | 4 min 46 s | `synth-csr` |
 | `kn_err` | 36,978 | 6,906 | none | +1,004.3 ps | | +736.8 ps | 7 min 11 s | `synth-err` |
-| `kn_hif` | 22,116 | 4,372 | 10 fakeregfile_64x64 | +540.9 ps | +619.1 ps | +159.9 ps | 2 min 7 s | `synth-hif` |
+| `kn_hif` | 24,713 | 4,970 | 10 fakeregfile_64x64 | +474.5 ps | +546.5 ps | +626.1 ps | 39 s | `synth-hif` |
 | `kn_age` | 26,399 | 4,795 | 7 fakeregfile_64x64 | +604.3 ps | +1,146.8 ps | +870.3 ps | 7 min 3 s | `synth-age` |
 
-`make synth` does not complete, because `kn_flk` has no netlist. `make synth-sta` over the
-netlists above, with `kn_flk` missing and the glue of `kn_top` synthesized from the current
-RTL, times the rest of the block: 2,632,988 cells, 374,391 flip-flops and 408 macros, worst
-slack −2,879.0 ps into flops and −1,751.1 ps into macro pins (both in `kn_fsc`), +520.2 ps to
-the output ports, total negative slack −48,875,344 ps. Between units, the paths from the cache's
-tag decode into `kn_age` fail by 876.7 ps, and a path inside `kn_tx` through the punt stream
-fails by 39.5 ps in the block although the unit alone has +687.2 ps. The run took 26 minutes. `doc/synthesis.rst` gives the
-failing paths of `kn_dsp` and `kn_fsc` and the gates of `kn_dsp`, `kn_flk` and `kn_fsc` by
-module (`make synth-stat-<unit>`).
+`make synth-sta` times the whole block over the netlists of every unit in the table above and
+the glue of `kn_top`, each made from the current RTL: 2,932,795 cells, 406,334 flip-flops and
+458 macros, worst slack −298.1 ps into flops and −325.3 ps into macro pins (both in `kn_fsc`),
++481.8 ps to the output ports, total negative slack −1,392,168 ps. Only `kn_fsc` and `kn_flk`
+(−70.3 ps into flops, −48.0 ps into macro pins) have failing paths in the block, and every
+other unit has at least +159.3 ps into flops (`kn_dsp`). The paths between units that failed
+before are cut in the RTL: `kn_hif` drives the punt stream's ready from a flop (`kn_tx` now
++351.8 ps in the block), the cache's `age_fsc_scrub_ready` comes from flops (`kn_age` +351.3 ps),
+and every module of the cache registers the table-initialization pulse, which in a first
+timing of the block had failed by 714.9 ps into flops and 793.6 ps into macro pins from
+`kn_csr`'s one flop through unbuffered nets. The timing run took 18 minutes on the shared
+machine. `doc/synthesis.rst` gives the failing paths and the gates of `kn_dsp`, `kn_flk` and
+`kn_fsc` by module (`make synth-stat-<unit>`).
 
 ## Known issues
 
@@ -211,28 +218,37 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 Timing and layout:
 
-- The block does not meet 575 MHz, and the whole block has not been timed with every unit.
-  `kn_dsp` fails by 650.2 ps into flops and 244.2 ps into the waiter view's RAM pins, from the
-  lock table's allocation check through the lock stage's ready into the pool and the ready
-  list. Registering the lock stage's handshake is the next step and changes the lock
-  latencies. The search for the lowest free context is now a registered pick tree.
-- `kn_fsc` fails by 2,879.0 ps into flops, mostly on two nets that leave `kn_fsc_state` for all
-  64 groups of line state with over 500 loads each, which ABC does not buffer across the kept
-  hierarchy, and by 1,749.1 ps into macro pins and 793.2 ps to its outputs, from the tag word
-  decode through the hold for lost tag words to the execute stage's stall. Its line state is
-  two thirds of its gates. In the block, the same decode fails by 876.7 ps into `kn_age`'s scrub
-  counters, and a path inside `kn_tx` through the punt stream fails by 39.5 ps.
-- `kn_flk` has no netlist since its write buffer got a push stage, one-hot searches and
-  retries of failed writes: ABC's speed script had not finished after 45 CPU minutes (flat
-  run), and the write buffer alone has 216,058 generic gates (`synth-stat-flk`), most of them
-  in the per-read-slot masks (128 x 64 flops) and the patch merge. So `make synth` does not
-  complete.
-- `make pnr` has no passing layout. After two attempts, the layout of `kn_ord` passed clock
-  tree synthesis (worst setup +48.1 ps over both corners in the flow's report) and failed in
-  global routing with congestion near the die's left edge (total overflow 595). No other unit
-  has been laid out, `kn_tx`, `kn_fmo`, `kn_eng`, `kn_cluster`, `kn_fex`, `kn_dsp`, `kn_flk`
-  and `kn_fsc` exceed 40,000 cells and have no layout config, and the reduced `kn_rx` config
-  has not been run.
+- The block does not meet 575 MHz. In `make synth-sta` over the netlists of the current RTL it
+  fails by 298.1 ps into flops and 325.3 ps into macro pins, all of it in `kn_fsc` and
+  `kn_flk`.
+- `kn_fsc` fails in its own run by 298.1 ps into flops, 325.3 ps into macro pins and 21.4 ps at
+  `dsp_fsc_ready` (`synth-fsc`). Its best run, before the table-initialization pulse was
+  registered in each module, gave −107.3 ps, −334.5 ps and +90.3 ps, so the change moved ABC's
+  mapping by about 190 ps into flops. Its paths run from the execute stage's context and the
+  tag stage's command registers through the execute stage's stall and the deferred install
+  write's claim of the arrays (`pend_go`, whose net selects the write data of all 576 data
+  bits) into the line state's poison bits, and through the scrub and rewrite port claims into
+  the data array's address. Two attempts were made this round. Deciding that claim from
+  registered state is the next step.
+- `kn_flk` fails in its own run by 70.2 ps into flops and 143.6 ps at `fsc_flk_wr_ready`
+  (`synth-flk`), after two attempts, on paths from the decide stage's bucket address through
+  the write buffer's held-slot compare, because the held slots are not registered. It also
+  misses by 48.0 ps at the write buffer's data RAM address pins, through nets that synthesis
+  leaves unbuffered inside a kept module.
+- `make synth` was not run as one command from scratch. The whole-block figures come from
+  `make synth-sta` over netlists that the unit targets made from the current RTL. The
+  `kn_dsp` netlist was made before its pick tree was moved to `rtl/common` as `kn_pick`, whose
+  logic is the same.
+- `make pnr` has no passing layout. `kn_csr`, in its one attempt, routed every net with no
+  DRC violation and missed hold at the fast corner by 2.7 ps on a path from the input
+  `flk_cnt_event[24]` to a counter flop. After two attempts with a macro halo of 2 µm, the
+  layout of `kn_ord` failed in global routing with congestion near the die's left edge (total
+  overflow 595). The layout settings now keep the platform's halo of 10 µm and lower the core
+  utilization of the units with macros, but no unit with macros has been laid out with them.
+  `kn_err`, `kn_hif`, `kn_age`, `kn_mtr`, `kn_pbuf` and the reduced `kn_rx` have not been laid
+  out, because a layout took about three hours on the shared machine. `kn_tx`, `kn_fmo`,
+  `kn_eng`, `kn_cluster`, `kn_fex`, `kn_dsp`, `kn_flk` and `kn_fsc` exceed 40,000 cells and
+  have no layout config.
 - The top-level netlist test (`gate-sys`) replaces only six units by their netlists. A build
   that also replaced `kn_rx`, `kn_pbuf` and `kn_mtr` ran out of memory in Verilator, and no case
   has run with the netlists of `kn_fmo`, `kn_fex`, `kn_cluster`, `kn_dsp`, `kn_fsc` or `kn_flk`.

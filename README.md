@@ -142,7 +142,7 @@ target when a listed case passes, so the list stays current.
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
 | Protocol models on 2 threads | Whole target: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails). Added after it: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the added runs |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
-| Line and branch coverage of the RTL over the tests of `make test` | lines 99.3% (1,117 of 1,125 points), branches 99.0% (2,688 of 2,716), every unit at least 96.9% of lines and 97.7% of branches; 31 of 31 bound checker cover points and 339 of 341 testbench cover points hit, 190 of 207 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
+| Line and branch coverage of the RTL over the tests of `make test` | lines 99.2% (1,131 of 1,140 points), branches 98.9% (2,754 of 2,784), every unit at least 90.0% of lines and 91.7% of branches (`kn_hif`), every other unit at least 96.9% and 97.7%; 31 of 31 bound checker cover points and 339 of 341 testbench cover points hit, 190 of 207 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
 | Formal proofs | `lock` (k-induction, closes at k = 1), `ord4` and `ord8` (abc pdr), all unbounded and passed | every proof passes | `formal` |
 | Netlists started from X in Icarus Verilog (8 reset cycles, 2,000 after) | `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`: every control output known from the second reset cycle on | control outputs known after reset | `gate-xreset` |
 | Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | | `gate-ord-smoke` |
@@ -275,12 +275,22 @@ Coverage, formal and CI:
   512 packets in flight, and `test-sys` `rec_evict_in_flight` never sends a packet of its flow
   while that flow's entry-line write is open at the DRAM port, so that case does not show the
   eviction-in-flight corner case.
-- `make coverage` builds and runs every test of `make test` a second time with counters.
-  `.ci/run` took 1,498 s (25 minutes, package installation included) on a fresh clone on 8
-  cores while a target run and the block timing ran beside it (lint 50 passed, test 27
-  passed, elab 30 passed, coverage passed, formal 3 passed, 34 mutant rows with 32 killed and
-  2 waived). Its time on 2 cores has not been measured, so it is not shown that it fits the
-  120 minutes of a CI run there.
+- `kn_hif` has 90.0% of its line points and 91.7% of its branch points covered, at the
+  limit of the coverage target, since its punt input register was added. Its uncovered points
+  are listed in `build/coverage/uncovered.txt` after a coverage run.
+- The final `.ci/run` on 6 cores (taskset, a fresh clone, HOME unset, beside a 2-core CI run, a
+  target run and the block timing) took 2,099 s (35 minutes) and gave lint 51 passed, test 27
+  passed (one run with coverage counters), elab 31 passed, formal 3 passed and 34 mutant rows
+  with 32 killed and 2 waived, but failed in the coverage report: the exclusion list still
+  named `kn_fsc_ecc.v`, which now has points, and not the two new files of continuous
+  assignments of `kn_flk`. The list was corrected, and `make coverage-report` on the data of
+  that run passes. CI2_RESULT
+- A 2-core run of `.ci/run` (taskset to two cores) on the tree before the test and coverage
+  runs were shared did not pass: the system test was stopped by the test time limit of
+  1,800 s in the test run and again in the coverage run, on a machine loaded with about 30
+  other jobs, and the run took 6,992 s (117 minutes) before it stopped, without formal or
+  mutants. Since then a call with both `test` and `coverage` runs the tests once, and the
+  coverage run has a time limit of 7,200 s per test.
 - The lock table proof covers `kn_dsp_lock` alone at 2 entries, 4 contexts and 2-bit hashes.
   The context pool, which has no size parameters, is not proved, and the proof reads internal
   signal names of `kn_dsp_lock`.

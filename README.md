@@ -44,6 +44,9 @@ it claims a slot. A DRAM write that fails is repaired from its own write-buffer 
 `relearn` clears the poison of any number of flows, a dirty line whose tag word is lost is
 written back poisoned and never dropped, and the meter journal belongs to one packet. The
 system test checks after every case that no bucket in DRAM holds two entries of one key.
+Its lock handoff cases (`lock_*`) sweep a flow's next packet across its lock release and its
+insert decision, and run aging at interval 1, inserts on shared buckets, a nearly full lock
+table (248 of 256 entries) and partner commands met by replies.
 
 The block does not yet meet 575 MHz. The whole block, timed over the netlists of every unit,
 fails by 298.1 ps into flip-flops and 325.3 ps into macro pins, all in `kn_fsc` and `kn_flk`.

@@ -180,17 +180,16 @@ target unless it is listed as a known gap of kind ``point``.
 Results
 -------
 
-The figures come from one run of ``make coverage`` at ``-j2`` (``KN_SYS_JOBS=2``) on the shared
-machine described below, completed by hand where noted, and from ``make coverage-report`` on its
-data. The tests took 3,529 s. Of the 27 tests, 26 passed in the run. The system test was stopped
-after 28 of its 68 cases had passed, because at its rate on the loaded machine it would not have
-finished in time, and its other 40 cases were run one at a time with ``--case`` on the same model
-with counters, two at a time, into the same data folder. All 40 passed. ``test-mtr`` was then
-run once more with counters after a change to its cover points, and its earlier data was removed.
+The figures come from the coverage run of the final ``.ci/run`` (``make test coverage``, one
+run of every test with counters, all 27 passing) and from ``make coverage-report`` on its
+data after the exclusion list was corrected. An earlier run at ``-j2`` on the shared machine,
+before the flow lookup and cache changes of this round, gave 99.3% of lines (1,117 of 1,125)
+and 99.0% of branches (2,688 of 2,716).
 
-Every unit is above 90% of its lines and branches, so no unit is listed as a known gap.
-``kn_top.v`` holds only instances and continuous assignments, so it has no row. The 31 points
-that no test reaches are in ``build/coverage/uncovered.txt``, 6 of them in ``kn_dsp_dispatch.v``.
+Every unit is at or above 90% of its lines and branches, so no unit is listed as a known gap.
+``kn_hif`` is at the limit with 90.0% of its lines (9 of 10) since its punt input register
+was added. ``kn_top.v`` holds only instances and continuous assignments, so it has no points.
+The points that no test reaches are in ``build/coverage/uncovered.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -209,15 +208,15 @@ that no test reaches are in ``build/coverage/uncovered.txt``, 6 of them in ``kn_
      - 0 of 0
    * - ``common``
      - 100.0% (28 of 28)
-     - 100.0% (58 of 58)
+     - 100.0% (62 of 62)
      - 0 of 0
    * - ``csr``
      - 99.2% (122 of 123)
      - 99.3% (266 of 268)
      - 0 of 0
    * - ``dsp``
-     - 98.4% (127 of 129)
-     - 97.7% (387 of 396)
+     - 98.4% (125 of 127)
+     - 97.7% (384 of 393)
      - 1 of 1
    * - ``eng``
      - 99.2% (130 of 131)
@@ -232,20 +231,20 @@ that no test reaches are in ``build/coverage/uncovered.txt``, 6 of them in ``kn_
      - 99.2% (252 of 254)
      - 2 of 2
    * - ``flk``
-     - 100.0% (141 of 141)
-     - 98.6% (278 of 282)
+     - 100.0% (132 of 132)
+     - 98.6% (286 of 290)
      - 1 of 1
    * - ``fmo``
      - 100.0% (53 of 53)
      - 100.0% (128 of 128)
      - 1 of 1
    * - ``fsc``
-     - 100.0% (156 of 156)
-     - 99.0% (407 of 411)
+     - 100.0% (177 of 177)
+     - 99.1% (451 of 455)
      - 2 of 2
    * - ``hif``
-     - 100.0% (5 of 5)
-     - 100.0% (9 of 9)
+     - 90.0% (9 of 10)
+     - 91.7% (22 of 24)
      - 0 of 0
    * - ``mtr``
      - 100.0% (77 of 77)
@@ -272,8 +271,8 @@ that no test reaches are in ``build/coverage/uncovered.txt``, 6 of them in ``kn_
      - 100.0% (70 of 70)
      - 2 of 2
    * - Total
-     - 99.3% (1,117 of 1,125)
-     - 99.0% (2,688 of 2,716)
+     - 99.2% (1,131 of 1,140)
+     - 98.9% (2,754 of 2,784)
      - 31 of 31
 
 The testbench points are counted per testbench:

@@ -118,14 +118,14 @@ target when a listed case passes, so the list stays current.
 
 | Figure | Result | Requirement | Make target |
 |---|---|---|---|
-| Target (a), 210,944 frames of 64 bytes over 10,000 flows, one SYN in 21 frames throughout, one flow in 4 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.953 from the block's counters, 48.4 firmware instructions per packet after the warm-up, hit latency 481 mean and 603 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a`) |
-| Target (a) traffic with one flow in 40 source-translated and one in 3 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.951 (0.956 after the warm-up), 50.3 firmware instructions per packet, hit latency 500 mean and 757 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a_translated`) |
-| Target (a) with aging at interval 1 | 148.8 Mpps out, hit rate 0.953, every output as the model says; 4,174 age checks (69 skipped on a held lock) in 851,008 cycles | line rate kept | `test-sys-targets` (`target_a_aging`) |
-| Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps, nothing lost, latency mean 624 and maximum 633 cycles | at least 75 Mpps | `test-sys-targets` (`target_b`) |
-| Target (c), all hits after a warm-up, 80% load | 468 cycles maximum, 280 mean | at most 700 | `test-sys-targets` (`target_c_hits`) |
-| Target (c), target (a) traffic shape, 80% load | 512 cycles maximum, 380 mean | at most 700 | `test-sys-targets` (`target_c_spread`) |
-| Target (c), hits behind bursts of 64 SYNs, 80% load | 869 cycles maximum, 484 mean | at most 700 | `test-sys-targets` (`target_c_mixed`) |
-| Target (d), one error of each kind in all-hit traffic at full line rate (256 flows, 38 firmware instructions per packet) | watchdog 1,106, corrected ECC 2, uncorrected ECC 2, parity 319, DRAM read 0, DRAM write 0 cycles to full rate; 148.0 to 148.4 Mpps and 0.98 of the offered rate before the error | within 2,000 cycles | `test-sys-recovery-targets` |
+| Target (a), 210,944 frames of 64 bytes over 10,000 flows, one SYN in 21 frames throughout, one flow in 4 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.953 from the block's counters, 48.4 firmware instructions per packet after the warm-up, hit latency 482 mean and 605 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a`) |
+| Target (a) traffic with one flow in 40 source-translated and one in 3 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.951 (0.956 after the warm-up), 50.3 firmware instructions per packet, hit latency 501 mean and 763 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a_translated`) |
+| Target (a) with aging at interval 1 | 148.8 Mpps out, hit rate 0.953, every output as the model says; 4,183 age checks (62 skipped on a held lock) in 851,006 cycles | line rate kept | `test-sys-targets` (`target_a_aging`) |
+| Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps, nothing lost, latency mean 626 and maximum 632 cycles | at least 75 Mpps | `test-sys-targets` (`target_b`) |
+| Target (c), all hits after a warm-up, 80% load | 470 cycles maximum, 280 mean | at most 700 | `test-sys-targets` (`target_c_hits`) |
+| Target (c), target (a) traffic shape, 80% load | 515 cycles maximum, 381 mean | at most 700 | `test-sys-targets` (`target_c_spread`) |
+| Target (c), hits behind bursts of 64 SYNs, 80% load | 849 cycles maximum, 486 mean | at most 700 | `test-sys-targets` (`target_c_mixed`) |
+| Target (d), one error of each kind in all-hit traffic at full line rate (256 flows, 38 firmware instructions per packet) | watchdog 1,109, corrected ECC 0, uncorrected ECC 0, parity 319, DRAM read 1, DRAM write 0 cycles to full rate; 148.0 to 148.4 Mpps and 0.98 of the offered rate before the error | within 2,000 cycles | `test-sys-recovery-targets` |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 3.66 cycles (156.9 Mpps) | 75 Mpps | `test-fs` |
 | Inserts with every packet a SYN of a new flow, DRAM writes answered after 173 cycles | one per 5.99 cycles (95.9 Mpps), 2.00 DRAM writes per insert | line rate | `test-fs` (`insert_rate`) |
@@ -158,8 +158,8 @@ includes the target (d) cases of `make test-sys-recovery-targets`. The recovery 
 instructions per hit packet, because at 62 it needed more thread cycles than the 64 threads
 have at line rate.
 
-The walk period of aging follows from the target (a) aging run: 0.00490 age checks per cycle,
-so a full table of 4,194,304 entries is walked every 855.1 million cycles (1.49 s). Its table
+The walk period of aging follows from the target (a) aging run: 0.00492 age checks per cycle,
+so a full table of 4,194,304 entries is walked every 853.3 million cycles (1.48 s). Its table
 holds about a thousand live flows in 16,384 buckets, so the figure for a full table is an
 extrapolation.
 
@@ -213,11 +213,12 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 - `test-fs insert_rate`: every DRAM write holds a write-buffer entry until its response
   (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer limits
-  inserts to one per 6.03 cycles. A 128-entry buffer reached line rate in a trial build; the
+  inserts to one per 5.99 cycles. A 128-entry buffer reached line rate in a trial build; the
   buffer size is the architecture's.
-- `test-sys-targets target_c_mixed` (869 cycles) and `target_a_bursts` (84.7 Mpps, 5,086
+- `test-sys-targets target_c_mixed` (849 cycles) and `target_a_bursts` (83.2 Mpps, 5,117
   frames dropped): bursts of SYNs arrive faster than `kn_flk` inserts, so the SYNs and the
-  hits behind them wait.
+  hits behind them wait. `target_a_bursts` gave 84.7 Mpps and 5,086 drops before this round's
+  lock stage and write-buffer changes.
 
 Timing and layout:
 

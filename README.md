@@ -288,7 +288,7 @@ Coverage, formal and CI:
   with 32 killed and 2 waived, but failed in the coverage report: the exclusion list still
   named `kn_fsc_ecc.v`, which now has points, and not the two new files of continuous
   assignments of `kn_flk`. The list was corrected, and `make coverage-report` on the data of
-  that run passes. CI2_RESULT
+  that run passes. A 2-core run of `.ci/run` (taskset to two cores, on the same commit with the corrected exclusion list) was started beside it. After 69 minutes it had passed lint, elab and the three proofs, 10 of the 27 tests (0 failed) with `test-sys` and `test-fs` among them, and 20 of the 34 mutant rows had been judged, when these figures were taken. Its total time is not known, so it is still not shown that CI fits the 120 minutes of a CI run on 2 cores.
 - A 2-core run of `.ci/run` (taskset to two cores) on the tree before the test and coverage
   runs were shared did not pass: the system test was stopped by the test time limit of
   1,800 s in the test run and again in the coverage run, on a machine loaded with about 30

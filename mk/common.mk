@@ -222,7 +222,7 @@ run-test/%:
 mutants:
 	@$(if $(KN_TEST_WITH_COVERAGE),KN_COVERAGE=1) $(PYTHON) $(DV_DIR)/mutants/run_mutants.py \
 	    --build-dir $(BUILD_DIR)/mutants \
-	    $(if $(filter test,$(MAKECMDGOALS)),--baseline-from $(if $(KN_TEST_WITH_COVERAGE),$(BUILD_DIR)/coverage,$(BUILD_DIR))/tests)
+	    $(if $(filter test,$(MAKECMDGOALS)),--baseline-from $(if $(KN_TEST_WITH_COVERAGE),$(COVERAGE_BUILD),$(BUILD_DIR))/tests)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -26,11 +26,12 @@ initializes its internal tables. You bring it up as follows:
    engine by engine, and write the 16 ``DISPATCH`` entries.
 4. Write ``SEED_LO``, ``SEED_HI``, the table bases and ``BUCKET_LOG2``, configure the meters
    through the meter window, and set ``MAL_ACTION``, ``MIN_FRAME``, ``MAX_FRAME`` and the
-   aging and scrub registers (``AGE_CTRL``, ``AGE_TIMEOUT``, ``SCRUB_CTRL``).
-5. If the DRAM table is not already clear, write ``CTRL`` with ``TABLE_INIT`` set and wait
-   until ``STATUS.TABLE_INIT_BUSY`` is clear or interrupt cause 5 is set.
-6. Clear the ``QUARANTINE`` bits of the engines you want in service.
-7. Write ``CTRL`` with ``RX_ENABLE`` set.
+   aging registers (``AGE_CTRL``, ``AGE_TIMEOUT``).
+5. Write ``CTRL`` with ``TABLE_INIT`` set, also when the DRAM table is already clear, and
+   wait until ``STATUS.TABLE_INIT_BUSY`` is clear or interrupt cause 5 is set.
+6. Write ``SCRUB_CTRL``.
+7. Clear the ``QUARANTINE`` bits of the engines you want in service.
+8. Write ``CTRL`` with ``RX_ENABLE`` set.
 
 Register access
 ---------------

@@ -109,7 +109,9 @@ The store holds 64 words of 32 bits. A packet starts at word 0. Each instruction
 header operation, and the hardware for that operation checks the header, records its
 fields and computes a selector from its next-protocol field. The next instruction is
 ``BASE + selector``, unless the selector's bit in ``STOP`` is set, in which case the packet
-ends with the class of this instruction. A malformed header also ends the packet.
+ends with the class of this instruction. A malformed header also ends the packet, except
+a header whose only failure is the IPv4 header checksum (code 6): the parse goes on, the
+packet keeps code 6 and has no flow key.
 
 .. list-table:: Instruction format
    :header-rows: 1
@@ -176,7 +178,8 @@ ends with the class of this instruction. A malformed header also ends the packet
 The ``ETH`` operation always reads offset 0 and consumes up to two VLAN tags (TPID 0x8100
 or 0x88A8). ``EXT`` reads the extension header whose type is the previous next header,
 and a third extension header is malformed. Values 10 to 15 act as ``END``. A packet is
-ended after eight instructions, so a faulty program cannot hold a slot.
+ended after eight instructions with the class of its eighth instruction, so a faulty
+program cannot hold a slot.
 
 Program
 ~~~~~~~

@@ -25,8 +25,14 @@ output is low, every ``tvalid``, ``awvalid``, ``wvalid``, ``arvalid``, ``bvalid`
 ``rvalid`` output is low, and ``irq`` is low. No port accepts a transfer while the logic
 behind it is in reset.
 
-When reset ends the block initializes its free cell list, cache tags, lock table and
-reorder buffer by itself. This takes at most 4,096 cycles and is reported by
+The DRAM controller, the AXI4-Lite master and the partners of the four streams must be in
+reset whenever ``rst_n`` is low (AXI4, AXI4-Lite and AXI4-Stream each have one ARESETn for
+both ends). A reset of the block alone, with a transfer outstanding at a partner that stays
+out of reset, is not supported.
+
+When reset ends the block initializes its free cell list, cache valid bits, lock table and
+reorder buffer by itself. The cache's tag rows and the meters keep their power-up content
+until table initialization. This takes at most 4,096 cycles and is reported by
 ``STATUS.INIT_DONE``. The receive and inject streams keep ``tready`` low until
 initialization is done. The AXI4-Lite slave serves accesses from the first cycle after
 reset ends, including during initialization.
@@ -38,7 +44,7 @@ table registers. You bring the block up in this order:
 1. Wait for ``STATUS.INIT_DONE``.
 2. Load the microcode, the imem and dmem of the engines, and the dispatch table.
 3. Set the table bases, bucket count, hash seed and meter configuration, and run table
-   initialization if the DRAM table is not already cleared.
+   initialization, also when the DRAM table is already clear.
 4. Release the engines by clearing their ``QUARANTINE`` bits.
 5. Set ``CTRL.RX_ENABLE``.
 
@@ -501,7 +507,8 @@ cycle, the bit stays set.
 The error log holds 32 entries of four words. A new event while the log is full is lost
 and sets cause bit 6. Word 0 holds the event code (bits 4:0), the unit (bits 11:8), the
 engine (bits 19:16) and the thread (bits 21:20). Word 1 holds the sequence number (bits
-8:0) or zero. Word 2 holds the address or row and word 3 the syndrome or extra data.
+8:0) or zero. Word 2 holds the address or row and word 3 the syndrome or extra data. For
+codes 4 and 5 word 2 is the line address of the failed transfer (byte address bits 37:6).
 
 .. list-table:: Error log event codes
    :header-rows: 1
@@ -521,7 +528,7 @@ engine (bits 19:16) and the thread (bits 21:20). Word 1 holds the sequence numbe
    * - 5
      - DRAM write error
    * - 6
-     - Insert into a full bucket
+     - Not used. A full bucket is counted in ``TABLE_FULL`` and not logged.
    * - 7
      - Punt dropped because the punt queue was full
    * - 8
@@ -725,7 +732,7 @@ Other values are integers.
 
 Fields that the packet does not have are zero. Words 16 to 31 are the flow's 64-byte
 entry line as described under Flow table. Word 27 holds the last-seen stamp as it was
-before this packet's lookup, so firmware can see how long the flow was idle. For status ``NOT_FOUND``, ``TABLE_FULL``,
+before this packet's lookup (zero for ``NEW``), so firmware can see how long the flow was idle. For status ``NOT_FOUND``, ``TABLE_FULL``,
 ``LOOKUP_ERROR`` and ``NO_FLOW`` the key is the packet's own and words 26 to 31 are zero.
 
 .. list-table:: Bank at retire
@@ -966,8 +973,9 @@ slot's eight bytes as zero with byte strobes and leaves the entry line as it was
 
 When ``CTRL.AUTO_INSERT`` is set and the packet is a TCP segment with SYN set and ACK clear,
 a flow that is not found is inserted in the lowest free slot of its bucket, with zero state,
-and the packet is dispatched with status ``NEW``. A bucket with no free slot gives
-``TABLE_FULL``. A ``done`` with the ``insert`` disposition inserts in the same way at retire.
+and the packet is dispatched with status ``NEW``. A change of ``AUTO_INSERT`` applies to
+lookups that are decided after it. Whether a SYN that is in flight at the change is inserted
+is free. A bucket with no free slot gives ``TABLE_FULL``. A ``done`` with the ``insert`` disposition inserts in the same way at retire.
 
 An ``insert`` retire first searches its bucket for the key as a lookup does: the entry line of
 every valid slot whose signature matches is read and its key compared. When an entry of the key

@@ -31,9 +31,9 @@ both ends). A reset of the block alone, with a transfer outstanding at a partner
 out of reset, is not supported.
 
 When reset ends the block initializes its free cell list, cache valid bits, lock table and
-reorder buffer by itself. The cache's tag rows and the meters keep their power-up content
-until table initialization. This takes at most 4,096 cycles and is reported by
-``STATUS.INIT_DONE``. The receive and inject streams keep ``tready`` low until
+reorder buffer by itself. This takes at most 4,096 cycles and is reported by
+``STATUS.INIT_DONE``. The cache's tag rows and the meters keep their power-up content until
+table initialization. The receive and inject streams keep ``tready`` low until
 initialization is done. The AXI4-Lite slave serves accesses from the first cycle after
 reset ends, including during initialization.
 

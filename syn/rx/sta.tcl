@@ -10,7 +10,7 @@ read_verilog $::env(KN_STA_NETLIST)
 link_design kn_rx
 read_sdc $::env(KN_STA_SDC)
 
-# Report flop-to-flop paths apart, because port paths carry the assumed 30% input delay
+# Report flop-to-flop paths apart, because port paths carry the assumed input delay
 set flops [get_cells -hierarchical -filter "ref_name =~ DFF*"]
 set clocks [get_pins -of_objects $flops -filter "direction == input && name == CLK"]
 set inputs [get_pins -of_objects $flops -filter "direction == input && name == D"]

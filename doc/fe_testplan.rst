@@ -144,8 +144,9 @@ Testbench
 The C++ bench (``dv/fe/kn_fe_bench.cpp``) drives the wrapper ``kn_fe_tb`` one clock at a
 time. It computes each frame's fate when its last beat is taken: receive disabled at the
 first beat, MAC error, runt, oversize and, in the capacity cases only, no free cell or no
-sequence number. Good frames take the next sequence number in the order of their last
-beats across both sources. The bench then checks the following for every packet:
+sequence number. A frame is oversize when the length of the beats before any of its beats,
+or its whole length at the last beat, is above the ``MAX_FRAME`` of that beat. Good frames
+take the next sequence number in the order of their last beats across both sources. The bench then checks the following for every packet:
 
 * New packets leave the parser in sequence order, with a context that the parser holds.
 * The descriptor carries the sequence number, length, port (15 for injected frames),
@@ -268,6 +269,19 @@ Cases
      - Pass
      - ``kn_fe_bench.receive_disabled.drop_disabled``,
        ``kn_fe_bench.receive_disabled.enable_changed_in_frame``
+   * - ``max_frame_changed_in_frame``
+     - A 3,000-byte frame from either source is held for 12 cycles after beat 20, and
+       ``MAX_FRAME`` is written halfway through the hold. It is raised from 1,000 to 9,216
+       after the frame passed 1,000, lowered from 9,216 to 2,000, or lowered to 1,000 and
+       raised again after beat 30. Every such frame is dropped as oversize, and the free
+       count is 2,048 after each one. A 3,000-byte frame under a steady 9,216 then goes
+       through whole.
+     - Pass
+     - ``kn_fe_bench.max_frame_changed_in_frame.raised_after_oversize``,
+       ``kn_fe_bench.max_frame_changed_in_frame.raised_after_injected_oversize``,
+       ``kn_fe_bench.max_frame_changed_in_frame.lowered_in_frame``,
+       ``kn_fe_bench.max_frame_changed_in_frame.lowered_in_injected_frame``,
+       ``kn_rx_chk.c_over_kept``
    * - ``age_now``
      - ``rx_age_now`` is zero after reset and follows bits 51:20 of the timestamp of every
        frame that ends, MAC or injected, good or dropped, older or newer, through idle

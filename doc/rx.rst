@@ -63,7 +63,8 @@ the same counters.
      - ``RX_DROP_RUNT``
    * - 4
      - Oversize
-     - Length above ``cfg_max_frame``, or above 16,383 whatever ``cfg_max_frame`` says
+     - Length above ``cfg_max_frame`` at a beat or at the end, or above 16,383 whatever
+       ``cfg_max_frame`` says
      - ``RX_DROP_OVERSIZE``
    * - 5
      - No cell
@@ -74,11 +75,13 @@ the same counters.
 
 A good frame from the MAC raises ``RX_FRAMES`` and a good injected frame raises
 ``INJECT_FRAMES``. Both limits are registered inside ``kn_rx``, so a change takes effect
-one cycle later. ``cfg_min_frame`` is compared when the frame ends and ``cfg_max_frame`` on
-every beat. A frame that is disabled at its first beat stores no cell. A frame stops
-storing cells once its length has passed the maximum, and one that finds no free cell
-stores nothing more. The cells that a dropped frame did store are freed through the free
-port of ``kn_pbuf`` and the frame never gets a sequence number.
+one cycle later. ``cfg_min_frame`` is compared when the frame ends. ``cfg_max_frame`` is
+compared on every beat with the length of the beats before it, and when the frame ends with
+its whole length. A frame that is disabled at its first beat stores no cell. A frame stops
+storing cells once a comparison finds it longer than the maximum, and it is dropped as
+oversize even if ``cfg_max_frame`` is raised before its last beat. A frame that finds no
+free cell stores nothing more. The cells that a dropped frame did store are freed through
+the free port of ``kn_pbuf`` and the frame never gets a sequence number.
 
 Sequence numbers are 9 bits and are given to good frames of both sources in the order of
 their last beats. A frame that ends while 512 are in flight is dropped, so you must pulse

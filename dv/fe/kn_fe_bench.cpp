@@ -310,6 +310,10 @@ void Bench::drive_source(Source &source) {
     }
   }
 
+  // Wait between beats while held, but never take back a beat already offered
+  const bool hold = source.host ? hold_inject : hold_mac;
+  if (hold && !source.offered) return;
+
   const FrameSpec &frame = source.queue.front();
   const size_t offset = size_t(source.beat) * kBeatBytes;
   const size_t bytes = std::min<size_t>(kBeatBytes, frame.data.size() - offset);
@@ -333,6 +337,7 @@ void Bench::drive_source(Source &source) {
     top_->s_mac_tuser = user;
   }
   valid = 1;
+  source.offered = true;
 }
 
 // Record every transfer made at this clock edge
@@ -417,10 +422,19 @@ void Bench::sample_source(Source &source) {
   const bool valid = source.host ? top_->s_inj_tvalid : top_->s_mac_tvalid;
   const bool ready = source.host ? top_->s_inj_tready : top_->s_mac_tready;
   if (!valid || !ready) return;
-  if (source.beat == 0) source.enable_at_first = rx_enable;
+  source.offered = false;
+  if (source.beat == 0) {
+    source.enable_at_first = rx_enable;
+    source.max_at_first = max_frame;
+    source.over = false;
+  }
   source.beats_accepted++;
   const FrameSpec &frame = source.queue.front();
   const size_t end = size_t(source.beat + 1) * kBeatBytes;
+
+  // Compare the length before this beat, and the whole length at the last beat, with the maximum
+  const size_t before = size_t(source.beat) * kBeatBytes;
+  if (before > max_frame || (end >= frame.data.size() && frame.data.size() > max_frame)) source.over = true;
   if (end < frame.data.size()) {
     source.beat++;
     return;
@@ -444,7 +458,7 @@ void Bench::frame_done(Source &source, const FrameSpec &frame) {
     drop = kCntDropMacError;
   } else if (length < min_frame) {
     drop = kCntDropRunt;
-  } else if (length > max_frame) {
+  } else if (source.over) {
     drop = kCntDropOversize;
   } else if (cells > kCells - cells_held_ || seqs_in_flight_ >= kSeqSlots) {
     if (!strict_capacity) error("frame " + frame.name + " meets a full buffer outside a capacity test");
@@ -585,6 +599,14 @@ void Bench::cover_frame_end(const Source &source, const FrameSpec &frame, int dr
   if (drop < 0 && length == min_frame) kn_cover("taken_at_min_frame");
   if (drop < 0 && length == max_frame) kn_cover("taken_at_max_frame");
   if (source.enable_at_first != rx_enable) kn_cover("enable_changed_in_frame");
+
+  // Oversize by a maximum that changed before the last beat
+  if (drop == kCntDropOversize && length <= max_frame) {
+    kn_cover(source.host ? "raised_after_injected_oversize" : "raised_after_oversize");
+  }
+  if (drop == kCntDropOversize && length <= source.max_at_first) {
+    kn_cover(source.host ? "lowered_in_injected_frame" : "lowered_in_frame");
+  }
 
   // Aging time moved by a dropped frame or moved back
   const uint32_t age = uint32_t((frame.timestamp & 0xFFFFFFFFFFFFull) >> 20);

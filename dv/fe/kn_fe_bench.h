@@ -82,6 +82,9 @@ struct Source {
   uint64_t idle_until = 0;
   uint64_t beats_accepted = 0;
   uint64_t frames_done = 0;
+  bool offered = false;
+  bool over = false;
+  unsigned max_at_first = 0;
 };
 
 struct BufferEvent {
@@ -120,6 +123,10 @@ class Bench {
   bool read_cells = true;
   bool strict_capacity = false;
 
+  // Sources wait between two beats while held
+  bool hold_mac = false;
+  bool hold_inject = false;
+
   // Reset, initialization and microcode
   void reset(unsigned cycles = 8);
   bool wait_init(uint64_t limit = 20000);
@@ -143,6 +150,7 @@ class Bench {
   void check_counters();
   void expect_counter(unsigned index, uint64_t count) { expected_counters_[index] += count; }
   uint64_t counter(unsigned index) const { return seen_counters_[index]; }
+  uint64_t expected_counter(unsigned index) const { return expected_counters_[index]; }
   uint64_t cycle() const { return cycle_; }
   uint32_t age_now() const;
   bool init_done() const;

@@ -419,6 +419,75 @@ void case_rx_disabled(Bench &bench) {
   run_group(bench, "clean", 1.0);
 }
 
+// MAX_FRAME written while a 3,000-byte frame waits between two of its beats. The writes fall
+// in the middle of a 12-cycle hold, so the limit in force at every beat is plain.
+void case_max_frame_in_frame(Bench &bench) {
+  struct Write {
+    unsigned after_beat;
+    unsigned limit;
+  };
+  struct Step {
+    const char *name;
+    bool host;
+    unsigned limit_at_first;
+    std::vector<Write> writes;
+  };
+  const std::vector<Step> steps = {
+      {"raised_after_oversize", false, 1000, {{20, 9216}}},
+      {"raised_after_injected_oversize", true, 1000, {{20, 9216}}},
+      {"lowered_under_frame", false, 9216, {{20, 2000}}},
+      {"lowered_under_injected_frame", true, 9216, {{20, 2000}}},
+      {"lowered_under_received_then_raised", false, 9216, {{20, 1000}, {30, 9216}}},
+      {"lowered_under_received_then_raised_injected", true, 9216, {{20, 1000}, {30, 9216}}},
+  };
+  auto beats = [&](bool host) { return host ? bench.host_beats() : bench.mac_beats(); };
+  auto hold = [&](bool host, bool on) { (host ? bench.hold_inject : bench.hold_mac) = on; };
+
+  unsigned seed = 8200;
+  for (const Step &step : steps) {
+    bench.max_frame = step.limit_at_first;
+    bench.run(8);
+    auto frames_taken = [&] { return bench.counter(kCntRxFrames) + bench.counter(kCntInjectFrames); };
+    auto model_taken = [&] { return bench.expected_counter(kCntRxFrames) + bench.expected_counter(kCntInjectFrames); };
+    const uint64_t oversize_before = bench.counter(kCntDropOversize);
+    const uint64_t model_oversize_before = bench.expected_counter(kCntDropOversize);
+    const uint64_t taken_before = frames_taken();
+    const uint64_t model_taken_before = model_taken();
+    const uint64_t start = beats(step.host);
+    bench.send(make_frame(std::string("max_") + step.name, 3000, seed++), step.host);
+
+    // Hold the frame after the chosen beat and write the new limit halfway through the hold
+    std::string trace = "MAX_FRAME " + std::to_string(step.limit_at_first);
+    for (const Write &write : step.writes) {
+      if (!bench.run_until([&] { return beats(step.host) >= start + write.after_beat; }, 20000)) {
+        bench.error(std::string(step.name) + ": beat " + std::to_string(write.after_beat) + " never came");
+      }
+      hold(step.host, true);
+      bench.run(6);
+      bench.max_frame = write.limit;
+      bench.run(6);
+      hold(step.host, false);
+      trace += ", " + std::to_string(write.limit) + " after beat " + std::to_string(write.after_beat);
+    }
+    bench.drain();
+    std::printf("  %s (%s): %llu oversize drops (model %llu), %llu frames taken (model %llu), %u cells free\n",
+                step.name, trace.c_str(), (unsigned long long)(bench.counter(kCntDropOversize) - oversize_before),
+                (unsigned long long)(bench.expected_counter(kCntDropOversize) - model_oversize_before),
+                (unsigned long long)(frames_taken() - taken_before),
+                (unsigned long long)(model_taken() - model_taken_before), bench.free_count());
+    bench.check_counters();
+    if (bench.free_count() != kCells) {
+      bench.error(std::string(step.name) + ": " + std::to_string(bench.free_count()) + " cells free after the drain");
+    }
+  }
+
+  // A frame under a steady limit still goes through whole
+  bench.max_frame = 9216;
+  bench.run(8);
+  bench.send(make_frame("max_steady_after_changes", 3000, seed++));
+  finish(bench);
+}
+
 void bring_up(Bench &bench);
 
 // Aging time: bits 51:20 of the newest frame's ingress timestamp, dropped frames included
@@ -712,6 +781,7 @@ int main(int argc, char **argv) {
       {"ecc_correct_detect", case_ecc},
       {"reissue", case_reissue},
       {"receive_disabled", case_rx_disabled},
+      {"max_frame_changed_in_frame", case_max_frame_in_frame},
       {"age_now", case_age_now},
       {"reset_mid_frame", case_reset_mid_frame},
       {"reset_mid_inject", case_reset_mid_inject},
@@ -741,6 +811,8 @@ int main(int argc, char **argv) {
       {"drop_reasons", "drop_mac_error", "drop_runt", "drop_oversize", "drop_disabled", "taken_at_min_frame",
        "taken_at_max_frame"},
       {"receive_disabled", "drop_disabled", "enable_changed_in_frame"},
+      {"max_frame_changed_in_frame", "raised_after_oversize", "raised_after_injected_oversize", "lowered_in_frame",
+       "lowered_in_injected_frame"},
       {"age_now", "age_from_dropped_frame", "age_moves_back"},
       {"reset_mid_frame", "reset_in_mac_frame", "reset_with_packets_waiting"},
       {"reset_mid_inject", "reset_in_injected_frame"},

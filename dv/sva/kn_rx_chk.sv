@@ -36,8 +36,29 @@ module kn_rx_chk #(
     input logic [   4:0] reserve_count,
     input logic [   4:0] queue_count,
     input logic [   4:0] sum_count,
-    input logic          end_valid
+    input logic          end_valid,
+    input logic          beat_valid,
+    input logic          beat_source,
+    input logic          beat_first,
+    input logic          storing,
+    input logic [   1:0] ctx_over,
+    input logic [  31:0] ctx_len,
+    input logic [  15:0] max_frame,
+    input logic          end_source,
+    input logic [  15:0] end_len,
+    input logic [   7:0] end_cells
 );
+
+  // Track whether every beat of each source's frame was stored
+  logic [1:0] stored_whole;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_whole <= 2'b00;
+    end else if (beat_valid) begin
+      stored_whole[beat_source] <= storing & (beat_first | stored_whole[beat_source]);
+    end
+  end
 
   // Receive readiness
   a_mac_ready_after_init :
@@ -112,6 +133,13 @@ module kn_rx_chk #(
   a_good_only_at_end :
   assert property (@(posedge clk) disable iff (!rst_n) good |-> end_valid);
 
+  // A frame that stopped storing is never handed on, and one that is holds all its cells
+  a_good_stored_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) good |-> stored_whole[end_source]);
+
+  a_good_cells :
+  assert property (@(posedge clk) disable iff (!rst_n) good |-> 17'(end_cells) == (17'(end_len) + 17'd127) >> 7);
+
   // Cells are taken only after initialization
   a_alloc_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) rx_pbuf_alloc_ready || rx_pbuf_wr_valid |-> rx_init_done);
@@ -125,6 +153,11 @@ module kn_rx_chk #(
   // Both sources offer a beat
   c_both_sources :
   cover property (@(posedge clk) disable iff (!rst_n) s_mac_tvalid && s_inj_tvalid);
+
+  // Oversize kept after MAX_FRAME was raised past the frame's length
+  c_over_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_first && ctx_over[beat_source] &&
+      ctx_len[beat_source*16+:16] <= max_frame);
 
   // Every sequence number in flight
   c_sequence_full :
@@ -175,5 +208,15 @@ bind kn_rx kn_rx_chk #(
     .reserve_count      (5'(reserve_count)),
     .queue_count        (5'(queue_count)),
     .sum_count          (5'(sum_count)),
-    .end_valid          (end_valid)
+    .end_valid          (end_valid),
+    .beat_valid         (beat_valid),
+    .beat_source        (beat_source),
+    .beat_first         (beat_first),
+    .storing            (storing),
+    .ctx_over           (ctx_over),
+    .ctx_len            (ctx_len),
+    .max_frame          (max_frame),
+    .end_source         (end_source),
+    .end_len            (end_len),
+    .end_cells          (end_cells)
 );

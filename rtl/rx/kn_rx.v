@@ -105,6 +105,7 @@ module kn_rx #(
   reg  [             1:0] ctx_second;
   reg  [             1:0] ctx_enable;
   reg  [             1:0] ctx_store;
+  reg  [             1:0] ctx_over;
   reg  [             1:0] ctx_no_cell;
   reg  [             1:0] ctx_has_cell;
   reg  [        2*16-1:0] ctx_len;
@@ -120,6 +121,7 @@ module kn_rx #(
   reg                     end_source;
   reg  [            15:0] end_len;
   reg                     end_enable;
+  reg                     end_over_kept;
   reg                     end_error;
   reg                     end_no_cell;
   reg                     end_token;
@@ -196,10 +198,10 @@ module kn_rx #(
   wire [15:0] len_prev = first ? 16'd0 : ctx_len[source*16+:16];
   wire [16:0] len_sum = {1'b0, len_prev} + {10'd0, beat_bytes};
   wire [15:0] len_new = len_sum[16] ? 16'hFFFF : len_sum[15:0];
-  // Compare the stored length, so the add and the compare fall in different cycles. The length
-  // saturates, so a frame once over stays over, and the beat that crosses MAX_FRAME may still
-  // fill one more cell.
-  wire over_prev = ~first & (ctx_len[source*16+:16] > max_frame);
+  // Compare the stored length, so the add and the compare fall in different cycles. The beat
+  // that crosses MAX_FRAME may still fill one more cell. Keep the decision with the frame, so a
+  // write that raises MAX_FRAME in mid-frame never resumes storing.
+  wire over_prev = ~first & (ctx_over[source] | (ctx_len[source*16+:16] > max_frame));
   wire reserve_ok = reserve_count < DROP_DEPTH[RESERVE_W-1:0];
   wire enable_frame = first ? beat_enable : ctx_enable[source];
   wire store_frame = first ? (beat_enable & reserve_ok) : ctx_store[source];
@@ -256,6 +258,7 @@ module kn_rx #(
     if (!rst_n) begin
       ctx_enable <= 2'b00;
       ctx_store <= 2'b00;
+      ctx_over <= 2'b00;
       ctx_no_cell <= 2'b00;
       ctx_has_cell <= 2'b00;
       ctx_len <= {(2 * 16) {1'b0}};
@@ -265,6 +268,7 @@ module kn_rx #(
     end else if (beat_valid) begin
       ctx_enable[source] <= enable_frame;
       ctx_store[source] <= store_frame;
+      ctx_over[source] <= over_prev;
       ctx_no_cell[source] <= no_cell_new;
       ctx_has_cell[source] <= has_cell_new;
       ctx_len[source*16+:16] <= len_new;
@@ -295,6 +299,7 @@ module kn_rx #(
       end_source <= 1'b0;
       end_len <= 16'd0;
       end_enable <= 1'b0;
+      end_over_kept <= 1'b0;
       end_error <= 1'b0;
       end_no_cell <= 1'b0;
       end_token <= 1'b0;
@@ -308,6 +313,7 @@ module kn_rx #(
         end_source <= source;
         end_len <= len_new;
         end_enable <= enable_frame;
+        end_over_kept <= over_prev;
         end_error <= beat_user[KN_TU_ERROR];
         end_no_cell <= no_cell_new;
         end_token <= store_frame;
@@ -322,7 +328,7 @@ module kn_rx #(
   // Decide the frame's outcome
   wire queue_ready;
   wire seq_ok = in_flight < KN_SEQ_SLOTS[KN_SEQ_W:0];
-  wire end_over = end_len > max_frame;
+  wire end_over = end_over_kept | (end_len > max_frame);
   wire drop_disabled = ~end_enable;
   wire drop_error = end_enable & end_error;
   wire drop_runt = end_enable & ~end_error & (end_len < min_frame);

@@ -238,3 +238,25 @@ test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-lock
 # Both test programs include the shared parts of the flow counter
 $(SYS_BUILD)/native/recovery_fw.o $(SYS_RECOVERY_FW_DIR)/srtcm.elf $(SYS_BUILD)/native/integrity_fw.o \
     $(SYS_INTEGRITY_FW_DIR)/srtcm.elf: $(DV_DIR)/tests/cases/sys/flow_count_fw.h
+
+# Receive limit and parser field cases, their test program and their traffic
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_frames.cpp
+SYS_OBJECTS += $(SYS_BUILD)/native/frames_fw.o
+SYS_FRAMES_FW = $(DV_DIR)/tests/cases/sys/frames_fw.c
+SYS_FRAMES_IMAGES = $(addprefix $(BUILD_DIR)/fw/frames/frames,.imem.bin .dmem.bin .dispatch.bin)
+
+$(SYS_BUILD)/native/frames_fw.o: $(SYS_FRAMES_FW) $(wildcard fw/include/*.h)
+	@mkdir -p $(@D)
+	$(CC) -std=c11 -O2 -Wall -Wextra -Werror -Ifw/include -Dkn_dispatch_table=kn_dispatch_frames -c $< -o $@
+
+$(BUILD_DIR)/fw/frames/frames.elf: $(SYS_FRAMES_FW) fw/crt0.S fw/kn_fw.ld $(wildcard fw/include/*.h)
+	@mkdir -p $(@D)
+	$(FW_CC) $(FW_CFLAGS) $(FW_LDFLAGS) fw/crt0.S $< -o $@.$$$$ && mv -f $@.$$$$ $@
+
+$(SYS_CASES)/generated-frames: $(DV_DIR)/tests/cases/sys/gen_frames_traffic.py $(SYS_GENERATOR)
+	@mkdir -p $(@D)
+	$(SYS_PYTHON) $< $(SYS_CASES) && touch $@
+
+test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-frames $(SYS_FRAMES_IMAGES)
+$(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_frames.cpp $(SYS_BUILD)/native/frames_fw.o
+$(SYS_BUILD)/test_sysmodel: $(SYS_BUILD)/native/frames_fw.o

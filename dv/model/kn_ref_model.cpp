@@ -1,6 +1,7 @@
 // System reference model
 #include "kn_ref_model.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -51,6 +52,9 @@ constexpr unsigned kInfoDirection = 1u << 20;
 constexpr uint8_t kTcpSyn = 0x02;
 constexpr uint8_t kTcpAck = 0x10;
 
+constexpr size_t kBeatBytes = 64;
+constexpr size_t kFrameLengthLimit = 16383;
+
 const char *const kCounterNames[kCounters] = {
     "RX_FRAMES",      "RX_DROP_MAC_ERROR", "RX_DROP_NO_CELL", "RX_DROP_RUNT",
     "RX_DROP_OVERSIZE", "RX_DROP_DISABLED", "INJECT_FRAMES",  "MALFORMED",
@@ -85,6 +89,55 @@ const kn_entry_fn *dispatch_table(App app) {
       return kn_dispatch_srtcm;
     default:
       return kn_dispatch_firewall;
+  }
+}
+
+// Fields of the headers that passed their checks before a malformed one. The parser model
+// leaves every field but the descriptor's open once a header fails, and the parser guide
+// ("Fields and key") records the fields of every header that passed, so they are put back
+// here. Codes 6 and 19 keep the parser model's words, because every header was parsed, and
+// code 21 has no header to trust.
+void record_passed_headers(const std::vector<uint8_t> &frame, const ParseResult &parsed, uint32_t *words) {
+  const unsigned code = parsed.code;
+  if (code == kMalL2Trunc || code == kMalVlanDepth || code == kMalIpv4Csum || code == kMalL4Csum ||
+      code == kMalBufferError) {
+    return;
+  }
+  auto byte = [&](size_t offset) -> uint32_t { return offset < frame.size() ? frame[offset] : 0; };
+  auto be16 = [&](size_t offset) { return byte(offset) << 8 | byte(offset + 1); };
+
+  // Ethernet and VLAN tags
+  const unsigned tags = parsed.vlan_tags;
+  const size_t l3 = 14 + 4 * tags;
+  const uint32_t ether_type = be16(l3 - 2);
+  words[0] = (words[0] & ~(3u << 24)) | tags << 24;
+  words[1] = (words[1] & 0xffffu) | ether_type << 16;
+  if (tags > 0) words[3] = (words[3] & 0xffffu) | be16(14) << 16;
+  if (tags > 1) words[4] = (words[4] & ~0xffffu) | be16(18);
+  words[5] = (words[5] & ~(0xffu << 16)) | uint32_t(l3) << 16;
+
+  // IPv4 or IPv6 header, which the parser model records only when it passed
+  if (parsed.l3_offset != l3) return;
+  if (ether_type == 0x0800) {
+    const unsigned ihl = byte(l3) & 0xf;
+    const uint32_t flags = be16(l3 + 6);
+    if (ihl > 5) words[0] |= 1u << 26;
+    if (flags & 0x3fff) words[0] |= 1u << 27;
+    words[4] = (words[4] & 0xffffu) | byte(l3 + 8) << 16 | byte(l3 + 1) << 24;
+    words[8] = get32(frame.data() + l3 + 12);
+    words[12] = get32(frame.data() + l3 + 16);
+  } else if (ether_type == 0x86DD) {
+    const uint32_t traffic_class = (be16(l3) >> 4) & 0xff;
+    words[4] = (words[4] & 0xffffu) | byte(l3 + 7) << 16 | traffic_class << 24;
+    for (unsigned i = 0; i < 4; i++) {
+      words[8 + i] = get32(frame.data() + l3 + 8 + 4 * i);
+      words[12 + i] = get32(frame.data() + l3 + 24 + 4 * i);
+    }
+  }
+
+  // Protocol and L4 offset once the whole IP header chain passed
+  if (parsed.header_chain_passed) {
+    words[5] = (words[5] & 0x00ffff00u) | (parsed.protocol & 0xffu) | (parsed.l4_offset & 0xffu) << 24;
   }
 }
 
@@ -126,7 +179,21 @@ bool tuser_error(uint64_t tuser) { return (tuser >> 4) & 1; }
 unsigned tuser_reason(uint64_t tuser) { return (tuser >> 8) & 0xff; }
 uint64_t tuser_timestamp(uint64_t tuser) { return tuser >> 16; }
 
-RefModel::RefModel(const RefConfig &config) : config_(config), initial_config_(config) {}
+RefModel::RefModel(const RefConfig &config) : config_(config), initial_config_(config) {
+  frame_max_.fill(config.max_frame);
+}
+
+void RefModel::change_max_frame(unsigned value, size_t mac_bytes, size_t inject_bytes) {
+  journal_.push_back([value, mac_bytes, inject_bytes](RefModel &model) {
+    model.change_max_frame(value, mac_bytes, inject_bytes);
+  });
+  config_.max_frame = value;
+  const size_t bytes[2] = {mac_bytes, inject_bytes};
+  for (unsigned source = 0; source < 2; source++) {
+    if (bytes[source] == 0) frame_max_[source] = value;
+    else max_changes_[source].push_back({bytes[source], value});
+  }
+}
 
 void RefModel::configure_meter(unsigned index, const MeterConfig &meter) {
   journal_.push_back([index, meter](RefModel &model) { model.configure_meter(index, meter); });
@@ -185,13 +252,27 @@ const RefPacket &RefModel::receive(const std::vector<uint8_t> &frame, uint64_t t
   packet.tuser = tuser;
   packet.timestamp = tuser_timestamp(tuser);
 
-  // Receive drops, first reason in specification order
+  // Oversize: the bytes received by any beat passed the MAX_FRAME of that beat, or the frame
+  // is longer than 16,383 bytes whatever MAX_FRAME says
   const size_t length = frame.size();
+  const unsigned source = injected ? 1 : 0;
+  bool oversize = length > kFrameLengthLimit;
+  unsigned limit = frame_max_[source];
+  size_t change = 0;
+  for (size_t start = 0; start < length; start += kBeatBytes) {
+    const auto &changes = max_changes_[source];
+    for (; change < changes.size() && changes[change].first <= start; change++) limit = changes[change].second;
+    if (std::min(start + kBeatBytes, length) > limit) oversize = true;
+  }
+  max_changes_[source].clear();
+  frame_max_[source] = config_.max_frame;
+
+  // Receive drops, first reason in specification order
   int drop = -1;
   if (!config_.rx_enable) drop = kCntRxDropDisabled;
   else if (tuser_error(tuser)) drop = kCntRxDropMacError;
   else if (length < config_.min_frame) drop = kCntRxDropRunt;
-  else if (length > config_.max_frame) drop = kCntRxDropOversize;
+  else if (oversize) drop = kCntRxDropOversize;
   if (drop >= 0) {
     packet.outcome = Outcome::kRxDrop;
     packet.rx_counter = drop;
@@ -230,6 +311,8 @@ const RefPacket &RefModel::receive(const std::vector<uint8_t> &frame, uint64_t t
 
   // Flow lookup
   for (unsigned i = 0; i < kFieldWords; i++) packet.bank[i] = parsed.words[i];
+  if (parsed.code != kMalNone) record_passed_headers(frame, parsed, packet.bank);
+  if (config_.program_rule) config_.program_rule(packet);
   packet.flow_key = parsed.flow_key;
   packet.key = parsed.key;
   packet.hash = parsed.hash;

@@ -88,6 +88,10 @@ struct RefConfig {
   // Carry out the partner commands of done (the specification's translated flows); without
   // it their bits act as zero
   bool partner_commands = true;
+
+  // A parser program other than the standard one: changes the class and bank words 0 to 15
+  // that the standard program gives a packet
+  std::function<void(RefPacket &)> program_rule;
 };
 
 struct MeterConfig {
@@ -197,6 +201,11 @@ class RefModel {
 
   // Process one received or injected frame, in the order of sequence assignment
   const RefPacket &receive(const std::vector<uint8_t> &frame, uint64_t tuser, bool injected);
+
+  // A new MAX_FRAME takes effect on each stream after the given bytes of the frame it is
+  // receiving (0 between frames), and a frame whose length passed the limit in force at any
+  // of its beats is oversize
+  void change_max_frame(unsigned value, size_t mac_bytes, size_t inject_bytes);
 
   // Bucket line that the lookup of a frame reads first, or 0 when it has no flow key
   uint64_t bucket_line_of(const std::vector<uint8_t> &frame) const;
@@ -329,6 +338,10 @@ class RefModel {
   std::map<unsigned, std::set<std::string>> meter_users_;
   unsigned next_seq_ = 0;
   std::set<Key> failing_lookups_;
+
+  // MAX_FRAME at the first beat of each stream's frame, and the changes within it
+  std::array<unsigned, 2> frame_max_{};
+  std::array<std::vector<std::pair<size_t, unsigned>>, 2> max_changes_;
   std::set<uint32_t> loose_slot_poison_;
 
   // Inputs in order, for a replay with other slot choices, and the choices themselves. A model

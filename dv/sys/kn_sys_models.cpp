@@ -82,6 +82,7 @@ void StreamSource::push(const Frame &frame, uint64_t not_before) {
 void StreamSource::clear() {
   pending_.clear();
   active_ = false;
+  waiting_ = false;
   beat_ = Beat();
 }
 
@@ -100,6 +101,7 @@ void StreamSource::prepare(uint64_t cycle) {
 
   beat_ = Beat();
   if (!active_) return;
+  if (hold && !waiting_ && hold(frames_sent_, offset_)) return;
   const size_t remaining = current_.bytes.size() - offset_;
   const size_t count = std::min<size_t>(remaining, kBeatBytes);
   beat_.valid = true;
@@ -111,6 +113,7 @@ void StreamSource::prepare(uint64_t cycle) {
 }
 
 bool StreamSource::clock(bool ready, uint64_t cycle, SentFrame *sent) {
+  waiting_ = beat_.valid && !ready;
   if (!beat_.valid) return false;
   if (!ready) {
     stall_cycles_++;

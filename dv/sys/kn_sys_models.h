@@ -73,7 +73,14 @@ class StreamSource {
   bool clock(bool ready, uint64_t cycle, SentFrame *sent);
 
   bool idle() const { return pending_.empty() && !active_; }
+  bool active() const { return active_; }
+  size_t offset() const { return active_ ? offset_ : 0; }
   size_t queued() const { return pending_.size() + (active_ ? 1 : 0); }
+
+  // Keep tvalid low before the next beat while this returns true. It is asked with the number
+  // of the frame (frames sent before it) and its bytes accepted so far, and never while a beat
+  // waits for tready, because a presented beat must stay valid.
+  std::function<bool(uint64_t frame, size_t offset)> hold;
   uint64_t stall_cycles() const { return stall_cycles_; }
   uint64_t frames_sent() const { return frames_sent_; }
 
@@ -90,6 +97,7 @@ class StreamSource {
   uint64_t first_cycle_ = 0;
   size_t offset_ = 0;
   Beat beat_;
+  bool waiting_ = false;
   uint64_t stall_cycles_ = 0;
   uint64_t frames_sent_ = 0;
 

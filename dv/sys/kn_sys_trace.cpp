@@ -100,6 +100,7 @@ void TraceChecker::dispatch(unsigned index, unsigned beat, const uint32_t *words
   iss.release();
   iss.set_watchdog(watchdog);
   iss.dispatch(slot.words, entry);
+  if (on_dispatch) on_dispatch(index, slot.words);
 }
 
 void TraceChecker::commit(unsigned index, const Commit &seen) {

@@ -5,6 +5,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -38,6 +39,9 @@ class TraceChecker {
   uint64_t stopped() const { return stopped_; }
   const std::vector<std::string> &mismatches() const { return mismatches_; }
   unsigned running() const;
+
+  // Called with the whole bank of every dispatch, for cases that check the bank itself
+  std::function<void(unsigned thread, const uint32_t *words)> on_dispatch;
 
  private:
   struct Slot {

@@ -288,7 +288,7 @@ class FrameCase {
     for (const auto &fault : model_->check_invariants()) fail("model: " + fault);
     if (model_->uncertain_packets()) fail(std::to_string(model_->uncertain_packets()) + " packets the model cannot decide");
 
-    // Receive counters, printed for the record, and every cell back on the free list
+    // Print the receive counters and check that every cell is back on the free list
     const auto &want = model_->counters();
     note("RX_FRAMES " + std::to_string(state.counters[kn::kCntRxFrames]) + " (model " +
          std::to_string(want[kn::kCntRxFrames]) + "), INJECT_FRAMES " + std::to_string(state.counters[kn::kCntInjectFrames]) +
@@ -341,8 +341,8 @@ class FrameCase {
     const unsigned before = limit_;
     const bool raise = value > before;
 
-    // The beat that decides: the last beat when lowering, the first beat past the old limit
-    // when raising
+    // Find the beat that decides: the last beat when lowering, the first beat past the old
+    // limit when raising
     const size_t deciding = raise ? (before / kn::sys::kBeatBytes) * kn::sys::kBeatBytes : ((frame.size() - 1) / 64) * 64;
     const uint32_t frames_before = counter(kn::kCntRxFrames);
     const uint32_t oversize_before = counter(kn::kCntRxDropOversize);
@@ -366,7 +366,7 @@ class FrameCase {
     bench_.on_tick = nullptr;
     defer_ = false;
 
-    // Exactly one of the two outcomes, and the one that the timing requires when it does
+    // Require exactly one of the two outcomes, and the one that the timing requires when it does
     const uint32_t frames = counter(kn::kCntRxFrames) - frames_before;
     const uint32_t oversize = counter(kn::kCntRxDropOversize) - oversize_before;
     const bool sent = frames == 1 && oversize == 0;
@@ -389,7 +389,7 @@ class FrameCase {
     }
     kn_cover(sent ? "race_sent" : "race_dropped");
 
-    // The model takes the outcome that was seen
+    // Give the model the outcome that was seen
     if (deferred_.size() != 1) {
       fail("race: " + std::to_string(deferred_.size()) + " frames ended, expected 1");
       return;
@@ -449,7 +449,7 @@ bool limit_raised(const Options &options, int argc, char **argv, std::string *su
     std::vector<Item> items = plain(ordinary);
     append(&items, plain({edges[0], edges[1]}));
 
-    // Idle cycles between some beats, and the write after beat 20 (1,280 bytes)
+    // Pause between some beats, and write the new limit after beat 20 (1,280 bytes)
     Item big{longs[0], {}};
     big.stops.push_back({320, 3, nullptr});
     big.stops.push_back({704, 1, nullptr});
@@ -457,7 +457,7 @@ bool limit_raised(const Options &options, int argc, char **argv, std::string *su
     big.stops.push_back({2048, 2, nullptr});
     items.push_back(big);
 
-    // Ordinary frames and the edges of the new limit
+    // Send ordinary frames and the edges of the new limit
     append(&items, plain(ordinary));
     append(&items, plain(edges));
     run.play(items, injected);
@@ -481,26 +481,26 @@ bool limit_lowered(const Options &options, int argc, char **argv, std::string *s
   if (run.bring_up(FrameCase::table(kLargeLimit))) {
     std::vector<Item> items = plain(ordinary);
 
-    // Lowered past the length at 1,280 bytes, raised again at 1,408
+    // Lower the limit past the length at 1,280 bytes, raise it again at 1,408
     Item passed{longs[0], {}};
     passed.stops.push_back({1280, 0, [&]() { run.write_limit(kSmallLimit); }});
     passed.stops.push_back({1408, 0, [&]() { run.write_limit(kLargeLimit); }});
     items.push_back(passed);
     append(&items, plain(ordinary));
 
-    // Lowered at 320 bytes, kept for the edge frames of the new limit
+    // Lower it at 320 bytes and keep it for the edge frames
     Item before{longs[1], {}};
     before.stops.push_back({320, 0, [&]() { run.write_limit(kSmallLimit); }});
     items.push_back(before);
     append(&items, plain({edges[0], edges[1], ordinary[0]}));
 
-    // Raised between frames, then lowered after the last beat of a 3,000-byte frame
+    // Raise it between frames, then lower it after the last beat of a 3,000-byte frame
     items.push_back({longs[2], {{0, 0, [&]() { run.write_limit(kLargeLimit); }}}});
     items.push_back({longs[0], {}});
     items.push_back({ordinary[1], {{0, 0, [&]() { run.write_limit(kSmallLimit); }}}});
     append(&items, plain({edges[4], longs[1]}));
 
-    // Back to 9,216 for the edges of the reset limit
+    // Go back to 9,216 for the edges of the reset limit
     std::vector<Item> last = plain(edges);
     last[0].stops.push_back({0, 0, [&]() { run.write_limit(kLargeLimit); }});
     append(&items, last);
@@ -604,14 +604,14 @@ bool ucode_eth_again(const Options &options, int argc, char **argv, std::string 
     run.load_program(program);
     run.play(plain(frames), false, 0.3);
 
-    // The L4 offset of a packet without a known L4 header is left to the parser model
+    // Leave out the L4 offset, which the parser model leaves open without a known L4 header
     run.compare_banks({kClassSecondEth}, 0x00ffffffu);
     run.finish();
   }
   return run.done(summary);
 }
 
-// Cover points of the cases above, declared beside those of the other case files
+// Cover points, declared beside those of the other case files
 struct FrameCover {
   FrameCover() {
     KN_COVER_DECLARE("kn_sys_bench", {

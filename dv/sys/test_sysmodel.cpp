@@ -14,6 +14,7 @@
 
 extern "C" {
 extern const kn_entry_fn kn_dispatch_integrity[16];
+extern const kn_entry_fn kn_dispatch_frames[16];
 }
 
 using kn::Line;
@@ -315,6 +316,74 @@ void test_meter() {
   const uint32_t *words = &last.retire.bank[28];
   check(words[1] == 2 && words[2] == 3 && words[3] == 1, "state counts 2 green, 3 yellow and 1 red");
   check(model.counters()[kn::kCntMeterOps] == 6, "six meter operations");
+}
+
+// MAX_FRAME changes within a frame, and the fields of headers that passed before a failed one
+void test_receive_limits(const std::string &directory) {
+  std::printf("receive limits and fields after a failed header\n");
+  const auto longs = load_frames(directory + "/frames_long.pcap");
+  const auto ext = load_frames(directory + "/frames_ext.pcap");
+  if (longs.size() < 3 || ext.size() < 3) {
+    check(false, "frames_long.pcap or frames_ext.pcap missing");
+    return;
+  }
+  const std::vector<uint8_t> &big = longs[0];
+  auto oversize = [](const RefPacket &packet) {
+    return packet.outcome == kn::Outcome::kRxDrop && packet.rx_counter == kn::kCntRxDropOversize;
+  };
+  RefConfig config;
+  config.entries = kn_dispatch_frames;
+
+  // Raised after the length passed the old limit, or lowered past the length and raised again
+  config.max_frame = 1000;
+  RefModel raised(config);
+  raised.change_max_frame(9216, 1280, 0);
+  check(oversize(raised.receive(big, 0, false)), "a frame past 1,000 before the raise is oversize");
+  check(!oversize(raised.receive(big, 0, false)), "the next frame meets the raised limit");
+  config.max_frame = 9216;
+  RefModel lowered(config);
+  lowered.change_max_frame(1000, 1280, 0);
+  lowered.change_max_frame(9216, 1408, 0);
+  check(oversize(lowered.receive(big, 0, false)), "a frame past a lowered limit for two beats is oversize");
+
+  // Lowered before the length passed it, on the inject stream only
+  RefModel inject(config);
+  inject.change_max_frame(1000, 0, 320);
+  check(oversize(inject.receive(longs[2], 0, false)), "a 1,500-byte MAC frame after the change meets 1,000");
+  check(oversize(inject.receive(big, 0, true)), "an injected frame lowered at 320 bytes is oversize");
+  std::vector<uint8_t> exact(big.begin(), big.begin() + 1000);
+  check(!oversize(inject.receive(exact, 0, false)), "a 1,000-byte frame passes a limit of 1,000");
+
+  // Longer than 16,383 bytes whatever MAX_FRAME says
+  config.max_frame = 65535;
+  RefModel huge(config);
+  std::vector<uint8_t> longest = big;
+  longest.resize(16384, 0x5a);
+  check(oversize(huge.receive(longest, 0, false)), "a 16,384-byte frame is oversize at a MAX_FRAME of 65,535");
+  longest.resize(16383);
+  check(!oversize(huge.receive(longest, 0, false)), "a 16,383-byte frame is not");
+
+  // Code 12 keeps the Ethernet and IPv6 fields and has no protocol or L4 offset
+  config.max_frame = 9216;
+  config.malformed_actions = kn::sys::malformed_action(12, 1);
+  RefModel fields(config);
+  const std::vector<uint8_t> &frame = ext[0];
+  const RefPacket &packet = fields.receive(frame, 0, false);
+  check(packet.code == 12 && packet.packet_class == 9 && packet.status == 7, "three extension headers give code 12");
+  bool addresses = true;
+  for (unsigned i = 0; i < 8; i++) {
+    const size_t at = 22 + 4 * i;
+    const uint32_t word = frame[at] | frame[at + 1] << 8 | frame[at + 2] << 16 | uint32_t(frame[at + 3]) << 24;
+    addresses = addresses && packet.bank[8 + i] == word;
+  }
+  check(addresses, "code 12 keeps the IPv6 addresses in bank words 8 to 15");
+  const uint32_t traffic_class = (be16(frame, 14) >> 4) & 0xff;
+  check(packet.bank[4] == (uint32_t(frame[21]) << 16 | traffic_class << 24), "code 12 keeps the hop limit and traffic class");
+  check(packet.bank[5] == 14u << 16, "code 12 has an L3 offset of 14, no protocol and no L4 offset");
+  check(packet.bank[1] >> 16 == 0x86dd, "code 12 keeps the EtherType");
+  const RefPacket &control = fields.receive(ext[2], 0, false);
+  check(control.code == 0 && control.packet_class == 5 && (control.bank[5] >> 24) == 70 && (control.bank[5] & 0xff) == 6,
+        "two extension headers give class 5, protocol 6 and an L4 offset of 70");
 }
 
 // Failing bucket reads end the lookup, and the firewall punts with reason 3
@@ -740,6 +809,7 @@ int main(int argc, char **argv) {
   test_flow_table(directory);
   test_invariants(directory);
   test_recovery_hooks(directory);
+  test_receive_limits(directory);
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -301,8 +302,9 @@ class FrameCase {
   }
 
   // Compare bank words 0 to 15 of every dispatch that the probe saw with the model's bank of
-  // the packet with the same ingress timestamp, for packets of the given classes
-  void compare_banks(const std::vector<unsigned> &classes, uint32_t word5_mask) {
+  // the packet with the same ingress timestamp, for packets of the given classes, leaving out
+  // the bits that the parser model leaves open
+  void compare_banks(const std::vector<unsigned> &classes, const std::map<unsigned, uint32_t> &open = {}) {
     unsigned compared = 0;
     for (const kn::RefPacket &packet : model_->packets()) {
       if (packet.outcome != kn::Outcome::kFirmware) continue;
@@ -322,7 +324,8 @@ class FrameCase {
       if (((seen->words[0] >> 8) & 0xff) == kCodeExtDepth) kn_cover("dispatch_ext_depth");
       if (((seen->words[0] >> 4) & 0xf) == kClassSecondEth) kn_cover("dispatch_class_12");
       for (unsigned w = 0; w < 16; w++) {
-        const uint32_t mask = w == 5 ? word5_mask : 0xffffffffu;
+        const auto left = open.find(w);
+        const uint32_t mask = left == open.end() ? 0xffffffffu : ~left->second;
         if ((seen->words[w] & mask) != (packet.bank[w] & mask)) {
           fail(name + " bank word " + std::to_string(w) + " is " + hex(seen->words[w] & mask) + ", expected " +
                hex(packet.bank[w] & mask));
@@ -556,7 +559,7 @@ bool ext_fields(const Options &options, int argc, char **argv, std::string *summ
   if (run.bring_up(config)) {
     run.route_class(kClassIpv6Tcp, kEntryFields);
     run.play(plain(frames), false, 0.3);
-    run.compare_banks({kClassMalformed, kClassIpv6Tcp}, 0xffffffffu);
+    run.compare_banks({kClassMalformed, kClassIpv6Tcp});
     run.finish();
   }
   return run.done(summary);
@@ -576,7 +579,8 @@ bool ucode_icmp(const Options &options, int argc, char **argv, std::string *summ
     run.load_program(program);
     run.route_class(kClassIpv4Icmp, kEntryFields);
     run.play(plain(frames), false, 0.3);
-    run.compare_banks({kClassIpv4Icmp, kClassMalformed}, 0xffffffffu);
+    // Leave out bits 31:16 of word 6, which an echo leaves open
+    run.compare_banks({kClassIpv4Icmp, kClassMalformed}, {{6, 0xffff0000u}});
     run.finish();
   }
   return run.done(summary);
@@ -605,7 +609,7 @@ bool ucode_eth_again(const Options &options, int argc, char **argv, std::string 
     run.play(plain(frames), false, 0.3);
 
     // Leave out the L4 offset, which the parser model leaves open without a known L4 header
-    run.compare_banks({kClassSecondEth}, 0x00ffffffu);
+    run.compare_banks({kClassSecondEth}, {{5, 0xff000000u}});
     run.finish();
   }
   return run.done(summary);

@@ -15,9 +15,9 @@ static uint32_t digest(unsigned first, unsigned count) {
 }
 
 /* Send the frame to the MAC with parse fields written over both MAC addresses. The
-   destination holds a digest of the addresses, the hop limit and the traffic class; the
-   source holds the class, VLAN count, key type, code, EtherType, protocol and the offset
-   byte that the caller picks from bank word 5. */
+   destination holds a mix of the addresses, then the TTL and TOS. The source holds the class,
+   VLAN count, key type, code, EtherType, protocol and the offset byte that the caller picks
+   from bank word 5. */
 static uint32_t show_fields(unsigned offset_lsb) {
   uint32_t info = kn_info();
   uint32_t l3 = kn_bank[KN_BW_L3];

@@ -342,6 +342,7 @@ class RefModel {
   // MAX_FRAME at the first beat of each stream's frame, and the changes within it
   std::array<unsigned, 2> frame_max_{};
   std::array<std::vector<std::pair<size_t, unsigned>>, 2> max_changes_;
+
   std::set<uint32_t> loose_slot_poison_;
 
   // Inputs in order, for a replay with other slot choices, and the choices themselves. A model

@@ -81,6 +81,7 @@ class StreamSource {
   // of the frame (frames sent before it) and its bytes accepted so far, and never while a beat
   // waits for tready, because a presented beat must stay valid.
   std::function<bool(uint64_t frame, size_t offset)> hold;
+
   uint64_t stall_cycles() const { return stall_cycles_; }
   uint64_t frames_sent() const { return frames_sent_; }
 

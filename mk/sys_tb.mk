@@ -238,3 +238,11 @@ test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-lock
 # Both test programs include the shared parts of the flow counter
 $(SYS_BUILD)/native/recovery_fw.o $(SYS_RECOVERY_FW_DIR)/srtcm.elf $(SYS_BUILD)/native/integrity_fw.o \
     $(SYS_INTEGRITY_FW_DIR)/srtcm.elf: $(DV_DIR)/tests/cases/sys/flow_count_fw.h
+
+# DRAM slave cases, on the recovery harness, and their pool of further flows
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_dram.cpp
+$(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_dram.cpp
+
+$(SYS_CASES)/generated-dram: $(DV_DIR)/tests/cases/sys/gen_dram_traffic.py $(SYS_RECOVERY_GENERATOR)
+	$(SYS_PYTHON) $< $(SYS_CASES) && touch $@
+test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-dram

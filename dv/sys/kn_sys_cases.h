@@ -52,6 +52,10 @@ struct SysCase {
   // Frames from this index on start this many cycles later
   unsigned pause_before = 0;
   uint64_t pause_cycles = 0;
+
+  // Table bases other than the model's defaults, when not zero
+  uint64_t bucket_base = 0;
+  uint64_t entry_base = 0;
 };
 
 inline bool ipv4_source_is(const std::vector<uint8_t> &frame, const std::string &address) {
@@ -70,6 +74,8 @@ inline RefConfig case_config(const SysCase &item, const std::vector<std::vector<
   config.auto_insert = item.auto_insert;
   config.malformed_actions = item.malformed_actions;
   config.watchdog_kills_all = item.watchdog == 1;
+  if (item.bucket_base) config.bucket_base = item.bucket_base;
+  if (item.entry_base) config.entry_base = item.entry_base;
   const RefModel scratch(config);
   for (const auto &frame : frames) {
     for (const auto &source : item.error_sources) {

@@ -271,16 +271,22 @@ void DramModel::check_address(uint64_t cycle, const char *channel, uint64_t addr
 void DramModel::prepare(uint64_t cycle) {
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
   response_.ar_ready = !(config_.ar_stall > 0.0 && uniform(random_) < config_.ar_stall);
+  if (config_.accept_reads && reads_.size() >= config_.accept_reads) response_.ar_ready = false;
   response_.aw_ready = !(config_.aw_stall > 0.0 && uniform(random_) < config_.aw_stall);
   response_.w_ready = !(config_.w_stall > 0.0 && uniform(random_) < config_.w_stall);
 
-  // Choose a due read among all IDs at random
+  // Choose a due read among all IDs, at random unless an order is set
   if (r_index_ < 0) {
     std::vector<int> due;
     for (size_t i = 0; i < reads_.size(); i++) {
       if (reads_[i].due <= cycle) due.push_back(int(i));
     }
-    if (!due.empty()) r_index_ = due[random_() % due.size()];
+    auto older = [this](int a, int b) { return reads_[a].order < reads_[b].order; };
+    if (!due.empty()) {
+      if (config_.read_order == ReadOrder::kOldest) r_index_ = *std::min_element(due.begin(), due.end(), older);
+      else if (config_.read_order == ReadOrder::kYoungest) r_index_ = *std::max_element(due.begin(), due.end(), older);
+      else r_index_ = due[random_() % due.size()];
+    }
   }
   response_.r_valid = r_index_ >= 0;
   if (r_index_ >= 0) {
@@ -326,6 +332,10 @@ void DramModel::clock(const AxiRequest &request, uint64_t cycle) {
     error(cycle, "W changed before wready");
   }
   ar_waiting_ = request.ar_valid && !response_.ar_ready;
+  if (ar_waiting_ && config_.accept_reads && reads_.size() >= config_.accept_reads) {
+    kn_cover("dram_read_held_at_limit");
+    if (response_.r_valid && !request.r_ready) r_held_behind_ar_++;
+  }
   aw_waiting_ = request.aw_valid && !response_.aw_ready;
   w_waiting_ = request.w_valid && !response_.w_ready;
   previous_ = request;
@@ -384,6 +394,18 @@ void DramModel::clock(const AxiRequest &request, uint64_t cycle) {
     write.order = ++order_;
     write.resp = pick_response(config_.write_errors, config_.write_error_rate, write.address);
     if (write.resp == kRespOkay) write.resp = pick_next(config_.write_errors_next, write.address);
+    write.line_writes = ++line_writes_[write.address];
+    if (config_.refuse_new_entry_lines && write.resp == kRespOkay) {
+      bool behind = false;
+      for (const Write &pending : writes_) behind = behind || (pending.address == write.address && pending.resp != kRespOkay);
+      if (entry && write.line_writes == 1) {
+        write.resp = kRespDecerr;
+        kn_cover("dram_entry_line_first_write_refused");
+      } else if (behind) {
+        write.resp = kRespDecerr;
+        kn_cover("dram_write_behind_refused_write");
+      }
+    }
     if (write.resp == kRespOkay) write_line(write.address, data.data, data.strobe);
     writes_.push_back(write);
     write_count_++;
@@ -418,7 +440,7 @@ void DramModel::clock(const AxiRequest &request, uint64_t cycle) {
     if (write.resp != kRespOkay) {
       kn_cover(write.resp == kRespDecerr ? "dram_write_decerr" : "dram_write_slverr");
       error_responses_++;
-      error_events_.push_back({cycle, write.address, true, write.resp});
+      error_events_.push_back({cycle, write.address, true, write.resp, write.line_writes});
     }
     writes_.erase(writes_.begin() + b_index_);
     b_index_ = -1;

@@ -178,6 +178,9 @@ constexpr unsigned kRespOkay = 0;
 constexpr unsigned kRespSlverr = 2;
 constexpr unsigned kRespDecerr = 3;
 
+// Order in which due reads are answered
+enum class ReadOrder { kAny, kOldest, kYoungest };
+
 struct DramConfig {
   unsigned read_latency = 173;
   unsigned write_latency = 173;
@@ -201,6 +204,15 @@ struct DramConfig {
   // Table regions, for the strobe rule of entry lines
   uint64_t entry_base = 0;
   uint64_t entry_bytes = 0;
+
+  // Reads held at once (0 for no limit). arready stays low while this many have been
+  // accepted and not yet answered.
+  unsigned accept_reads = 0;
+  ReadOrder read_order = ReadOrder::kAny;
+
+  // DECERR on the first write of each entry line, and on every write of a line while a
+  // refused write of that line is still unanswered
+  bool refuse_new_entry_lines = false;
 };
 
 // AXI4 slave in front of a sparse byte-addressed memory. Reads take their data when they are
@@ -237,6 +249,10 @@ class DramModel {
     return false;
   }
   uint64_t reordered_reads() const { return reordered_; }
+
+  // Cycles in which a read answer waited for rready while a read address waited at the
+  // acceptance limit
+  uint64_t r_held_behind_ar() const { return r_held_behind_ar_; }
   uint64_t reads_after_writes() const { return reads_after_writes_; }
   const std::vector<std::string> &errors() const { return errors_; }
 
@@ -246,6 +262,9 @@ class DramModel {
     uint64_t address = 0;
     bool write = false;
     unsigned resp = 0;
+
+    // Writes of the line accepted up to and including this one
+    unsigned line_writes = 0;
   };
   const std::vector<ErrorEvent> &error_events() const { return error_events_; }
 
@@ -264,6 +283,7 @@ class DramModel {
     uint64_t due = 0;
     uint64_t order = 0;
     unsigned resp = kRespOkay;
+    unsigned line_writes = 0;
   };
   struct Address {
     unsigned id = 0;
@@ -303,10 +323,12 @@ class DramModel {
   uint64_t write_count_ = 0;
   uint64_t error_responses_ = 0;
   uint64_t reordered_ = 0;
+  uint64_t r_held_behind_ar_ = 0;
   uint64_t reads_after_writes_ = 0;
   uint64_t last_read_order_ = 0;
   std::vector<std::string> errors_;
   std::vector<ErrorEvent> error_events_;
+  std::unordered_map<uint64_t, unsigned> line_writes_;
   unsigned pick_next(std::map<uint64_t, std::deque<unsigned>> &table, uint64_t address);
 
   // Aging cases: called with the address and cycle of every read the model takes

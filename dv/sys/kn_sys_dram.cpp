@@ -1,0 +1,461 @@
+// DRAM slave cases of the system test
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+
+#include "kn_regs.h"
+#include "kn_sys_recovery.h"
+
+namespace kn {
+namespace systb {
+namespace recovery {
+namespace {
+
+using kn::sys::ReadOrder;
+
+constexpr unsigned kRespSlverr = kn::sys::kRespSlverr;
+constexpr uint64_t kSlotValid = uint64_t{1} << 32;
+constexpr uint64_t kSlotPoison = uint64_t{1} << 33;
+constexpr unsigned kSlaveReadLatency = 20;
+
+// A flow of the recovery pools or of the DRAM pool, with its SYN and ACK
+struct PoolFlow {
+  std::vector<uint8_t> syn;
+  std::vector<uint8_t> ack;
+  Key key{};
+  uint64_t hash = 0;
+  unsigned set() const { return unsigned(hash & (kSets - 1)); }
+  uint32_t bucket(unsigned log2) const { return uint32_t(hash) & ((1u << log2) - 1); }
+  uint32_t signature() const { return uint32_t(hash >> 32); }
+};
+
+using FlowList = std::vector<const PoolFlow *>;
+
+// Every flow of the recovery pools, then those of the DRAM pool
+bool load_flows(const Harness &h, const Options &options, std::vector<PoolFlow> *flows, std::string *summary) {
+  const Pool &pool = h.pool();
+  for (unsigned index = 0; index < pool.flows(); index++) {
+    PoolFlow flow;
+    flow.syn = pool.frame(index, kSyn);
+    flow.ack = pool.frame(index, kAck);
+    flow.key = pool.flow(index).key;
+    flow.hash = pool.flow(index).hash;
+    flows->push_back(flow);
+  }
+
+  std::string error;
+  const Frames extra = read_frames(options.cases + "/dram_pool.pcap", &error);
+  if (extra.empty() || extra.size() % 2 != 0) {
+    *summary = error.empty() ? "dram_pool.pcap holds no whole set of flows" : error;
+    std::printf("  FAIL %s\n", summary->c_str());
+    return false;
+  }
+  const kn::RefModel scratch(kn::sys::case_config(SysCase(), {}));
+  for (size_t i = 0; i < extra.size(); i += 2) {
+    PoolFlow flow;
+    flow.syn = extra[i];
+    flow.ack = extra[i + 1];
+    if (!scratch.key_of(flow.ack, &flow.key, &flow.hash)) {
+      *summary = "DRAM pool flow " + std::to_string(i / 2) + " has no flow key";
+      std::printf("  FAIL %s\n", summary->c_str());
+      return false;
+    }
+    flows->push_back(flow);
+  }
+  return true;
+}
+
+// Flows with buckets of their own, taken in pool order from those that pass the filter
+FlowList distinct_buckets(const std::vector<PoolFlow> &flows, unsigned log2, size_t count,
+                          std::set<uint32_t> *used, const std::function<bool(const PoolFlow &)> &filter) {
+  FlowList chosen;
+  for (const PoolFlow &flow : flows) {
+    if (chosen.size() == count) break;
+    if (!filter(flow) || used->count(flow.bucket(log2))) continue;
+    used->insert(flow.bucket(log2));
+    chosen.push_back(&flow);
+  }
+  return chosen;
+}
+
+Frames syns_of(const FlowList &flows) {
+  Frames frames;
+  for (const PoolFlow *flow : flows) frames.push_back(flow->syn);
+  return frames;
+}
+
+Frames acks_of(const FlowList &flows) {
+  Frames frames;
+  for (const PoolFlow *flow : flows) frames.push_back(flow->ack);
+  return frames;
+}
+
+// Print what the DRAM slave saw of the reads, and check its own limits
+void check_reads(Harness &h, unsigned accept, ReadOrder order) {
+  const kn::sys::DramModel &dram = h.bench().dram();
+  h.note(std::to_string(dram.reads()) + (dram.reads() == 1 ? " read" : " reads") + ", at most " + std::to_string(dram.max_outstanding_reads()) +
+         " held at once, " + std::to_string(dram.reordered_reads()) + " answered out of order, " +
+         std::to_string(dram.r_held_behind_ar()) + " cycles with an answer waiting for rready behind a waiting read address");
+  if (dram.max_outstanding_reads() > accept) {
+    h.fail("the DRAM slave held " + std::to_string(dram.max_outstanding_reads()) + " reads, more than its " +
+           std::to_string(accept));
+  }
+  if (order == ReadOrder::kYoungest && dram.reordered_reads() == 0) h.fail("no read was answered out of order");
+}
+
+// Set the slave's read acceptance and order for a case, before it runs
+void limit_reads(Harness &h, unsigned accept, ReadOrder order) {
+  kn::sys::DramConfig &config = h.bench().dram().config();
+  config.read_latency = kSlaveReadLatency;
+  config.accept_reads = accept;
+  config.read_order = order;
+  h.note("DRAM slave accepts " + std::to_string(accept) + (accept == 1 ? " read" : " reads") + " at a time, answered " +
+         (order == ReadOrder::kOldest ? "in order" : order == ReadOrder::kYoungest ? "youngest due first" : "in any order") +
+         " after " + std::to_string(kSlaveReadLatency) + " cycles");
+}
+
+// A slave that holds few reads keeps arready low until it has answered one, and AXI4 lets it
+// wait for rready meanwhile, so the master must not hold rready low while its read address
+// waits. 16 ACKs of flows that are not on chip arrive back to back, so the block has more
+// reads to issue than the slave takes. Every lookup must end NOT_FOUND and the block drain.
+bool few_reads(Harness &h, const Options &options, std::string *summary, const std::string &name, unsigned accept,
+               ReadOrder order, unsigned jitter) {
+  std::vector<PoolFlow> flows;
+  if (!load_flows(h, options, &flows, summary)) return false;
+  constexpr unsigned kLog2 = 10;
+  std::set<uint32_t> used;
+  const FlowList chosen = distinct_buckets(flows, kLog2, 16, &used, [](const PoolFlow &) { return true; });
+
+  SysCase item = h.base(name);
+  item.bucket_log2 = kLog2;
+  item.load = 1.0;
+  item.dram_jitter = jitter;
+  h.begin(item, acks_of(chosen));
+  limit_reads(h, accept, order);
+  h.run().after_traffic = [&, accept, order](CaseRun &) { check_reads(h, accept, order); };
+  return h.finish(summary);
+}
+
+// The same slave under 200 flows of twelve cache sets, half of them preloaded. The first
+// ACK of each flow hits in DRAM or misses and is inserted at retire, and the second misses on
+// chip for most flows, because each set holds more flows than ways, and hits in DRAM. The
+// second round is offered at half the line rate, because the counting path of the recovery
+// firmware holds a thread longer than 64 threads allow at the full rate, and receive would
+// drop frames that the model cannot predict.
+bool few_reads_heavy(Harness &h, const Options &options, std::string *summary, const std::string &name,
+                     unsigned accept, ReadOrder order, unsigned jitter) {
+  std::vector<PoolFlow> flows;
+  if (!load_flows(h, options, &flows, summary)) return false;
+
+  // 16,384 buckets, so the tables are not initialized and the preload stays in DRAM
+  constexpr unsigned kLog2 = 14;
+  constexpr unsigned kSetsUsed = 12;
+  constexpr unsigned kPerSet = 17;
+  std::set<uint32_t> used;
+  FlowList chosen;
+  for (unsigned set = 0; set < kSetsUsed; set++) {
+    const unsigned target = 37 * set + 5;
+    const FlowList part = distinct_buckets(flows, kLog2, kPerSet, &used,
+                                           [target](const PoolFlow &flow) { return flow.set() == target; });
+    if (part.size() < kPerSet) {
+      *summary = "cache set " + std::to_string(target) + " has " + std::to_string(part.size()) +
+                 " pool flows with buckets of their own";
+      std::printf("  FAIL %s\n", summary->c_str());
+      return false;
+    }
+    chosen.insert(chosen.end(), part.begin(), part.end());
+  }
+  chosen.resize(200);
+  FlowList preloaded;
+  for (size_t i = 0; i < chosen.size(); i += 2) preloaded.push_back(chosen[i]);
+
+  SysCase item = h.base(name);
+  item.bucket_log2 = kLog2;
+  item.load = 1.0;
+  item.dram_jitter = jitter;
+  h.begin(item, acks_of(chosen));
+  limit_reads(h, accept, order);
+  h.preload(acks_of(preloaded));
+  h.note(std::to_string(preloaded.size()) + " of " + std::to_string(chosen.size()) + " flows preloaded");
+  h.run().after_traffic = [&, accept, order](CaseRun &) {
+    h.send(acks_of(chosen), 0.5);
+    check_reads(h, accept, order);
+  };
+  return h.finish(summary);
+}
+
+// Wait until DRAM has answered every transfer
+void settle_writes(Harness &h) {
+  for (unsigned i = 0; i < 40000 && !h.bench().dram().idle(); i++) h.bench().tick();
+  if (!h.bench().dram().idle()) h.fail("DRAM transfers still open 40,000 cycles after the traffic");
+}
+
+// Refused entry-line writes of inserted flows. DRAM answers DECERR to the first write of each
+// entry line, which is the insert's own, and to every write of a line while a refused write
+// of it is unanswered, which catches a write-back of a flow evicted soon after its insert.
+// The failed insert write is written again and the flow is not poisoned. A failed write-back
+// poisons the flow, unless a later write of the line was queued before its response, in which
+// case it is dropped. That queueing is not seen at the ports, so a flow with a refused
+// write-back may read either HIT or POISONED, while a flow whose only refused write was its
+// insert's must read HIT. A poisoned flow has its slot's poison flag written, so the case
+// takes the outcome from the flag in DRAM, fails a flag the refused writes do not allow, and
+// gives the model the poison of the others. A flow never reads NOT_FOUND, and every bucket
+// holds exactly one valid slot with each flow's signature.
+//
+// A flow's line is dirty only after its retire, well over 100 cycles after its insert's write,
+// so the write-back of an evicted flow meets that write only when both wait in the write
+// buffer. The held variant keeps awready and wready low from the first SYN for hold cycles, and
+// the writes then reach DRAM back to back, each write-back behind its flow's insert.
+bool refused_entry_lines(Harness &h, const Options &options, std::string *summary, const std::string &name,
+                         uint64_t hold) {
+  std::vector<PoolFlow> flows;
+  if (!load_flows(h, options, &flows, summary)) return false;
+
+  // Flows of one cache set with buckets of their own: 20 targets, 12 that evict them and 8
+  // preloaded ones that push the last lines out at the end
+  constexpr unsigned kLog2 = 16;
+  constexpr unsigned kTargets = 20;
+  constexpr unsigned kOthers = 12;
+  constexpr unsigned kSweepers = 8;
+  std::map<unsigned, std::set<uint32_t>> set_buckets;
+  for (const PoolFlow &flow : flows) set_buckets[flow.set()].insert(flow.bucket(kLog2));
+  unsigned set = 0;
+  for (const auto &[index, buckets] : set_buckets) {
+    if (buckets.size() > set_buckets[set].size()) set = index;
+  }
+  std::set<uint32_t> used;
+  const FlowList group = distinct_buckets(flows, kLog2, kTargets + kOthers + kSweepers, &used,
+                                          [set](const PoolFlow &flow) { return flow.set() == set; });
+  if (group.size() < kTargets + kOthers + kSweepers) {
+    *summary = "cache set " + std::to_string(set) + " has " + std::to_string(group.size()) +
+               " pool flows with buckets of their own";
+    std::printf("  FAIL %s\n", summary->c_str());
+    return false;
+  }
+  const FlowList targets(group.begin(), group.begin() + kTargets);
+  const FlowList others(group.begin() + kTargets, group.begin() + kTargets + kOthers);
+  const FlowList sweepers(group.begin() + kTargets + kOthers, group.end());
+  FlowList inserted = targets;
+  inserted.insert(inserted.end(), others.begin(), others.end());
+
+  SysCase item = h.base(name);
+  item.bucket_log2 = kLog2;
+  item.load = 1.0;
+  h.begin(item, syns_of(targets));
+  kn::sys::DramConfig &config = h.bench().dram().config();
+  config.write_latency = 100;
+  config.refuse_new_entry_lines = true;
+  h.note("cache set " + std::to_string(set) + ", DRAM writes answered after 100 cycles, DECERR on new entry lines");
+
+  // Hold the write channels from the first SYN on
+  uint64_t opens = 0;
+  bool released = hold == 0;
+  h.on_tick = [&, hold]() {
+    if (released || h.bench().mac_source().frames_sent() == 0) return;
+    if (!opens) {
+      opens = h.bench().cycle() + hold;
+      h.note("awready and wready held low for " + std::to_string(hold) + " cycles");
+    }
+    released = h.bench().cycle() >= opens;
+    config.aw_stall = config.w_stall = released ? 0.0 : 1.0;
+  };
+
+  // Exactly one valid slot of the flow's signature in its bucket, or -1
+  auto slot_of = [&](const PoolFlow &flow, const std::string &when) {
+    const kn::sys::LineBytes line = h.bench().dram().read_line(h.model().bucket_address(flow.bucket(kLog2)));
+    int way = -1;
+    unsigned found = 0;
+    for (unsigned w = 0; w < 8; w++) {
+      uint64_t value = 0;
+      for (unsigned b = 0; b < 8; b++) value |= uint64_t(line[8 * w + b]) << (8 * b);
+      if ((value & kSlotValid) && uint32_t(value) == flow.signature()) {
+        way = int(w);
+        found++;
+      }
+    }
+    if (found != 1) {
+      h.fail(when + ": bucket " + std::to_string(flow.bucket(kLog2)) + " holds " + std::to_string(found) +
+             " valid slots with the signature of one flow");
+      return -1;
+    }
+    return way;
+  };
+
+  h.run().after_traffic = [&](CaseRun &) {
+    h.send(syns_of(others), 1.0);
+    settle_writes(h);
+    h.bench().wait(5000);
+
+    // Refused writes of each entry line, by the line's write count
+    std::map<uint64_t, std::set<unsigned>> refused;
+    for (const auto &event : h.bench().dram().error_events()) {
+      if (event.write) refused[event.address].insert(event.line_writes);
+    }
+    unsigned write_backs = 0;
+    unsigned poisoned = 0;
+    for (const PoolFlow *flow : inserted) {
+      const int way = slot_of(*flow, "after the inserts");
+      if (way < 0) continue;
+      const uint32_t entry = flow->bucket(kLog2) * 8 + unsigned(way);
+      if (int(entry) != h.model().find_entry(flow->key)) {
+        h.fail("flow of bucket " + std::to_string(flow->bucket(kLog2)) + " took slot " + std::to_string(way) +
+               ", not the lowest free one");
+      }
+      const std::set<unsigned> &counts = refused[h.model().entry_address(entry)];
+      if (!counts.count(1)) {
+        h.fail("the first write of the entry line of bucket " + std::to_string(flow->bucket(kLog2)) + " was not refused");
+      }
+      const bool write_back = !counts.empty() && *counts.rbegin() > 1;
+      const kn::sys::LineBytes line = h.bench().dram().read_line(h.model().bucket_address(flow->bucket(kLog2)));
+      const bool flag = line[8 * way + 4] & (kSlotPoison >> 32);
+      write_backs += write_back;
+      if (flag && !write_back) {
+        h.fail("the flow of bucket " + std::to_string(flow->bucket(kLog2)) +
+               " has its poison flag set, but only its insert's write of the entry line was refused");
+      }
+      if (flag) {
+        h.model().poison(flow->key, true);
+        poisoned++;
+      }
+    }
+    h.note(std::to_string(inserted.size()) + " flows inserted, " + std::to_string(write_backs) +
+           " with a refused write after the insert's, " + std::to_string(poisoned) + " poisoned");
+
+    // Later packets of each flow, a second SYN and one more ACK
+    Frames later = acks_of(inserted);
+    const Frames again = syns_of(inserted);
+    later.insert(later.end(), again.begin(), again.end());
+    const Frames last = acks_of(inserted);
+    later.insert(later.end(), last.begin(), last.end());
+    h.send(later, 0.5);
+
+    // Push the last lines of the set out, so that DRAM holds every flow's newest line
+    h.preload(acks_of(sweepers));
+    h.send(acks_of(sweepers), 0.5);
+    settle_writes(h);
+    for (const PoolFlow *flow : inserted) slot_of(*flow, "at the end");
+  };
+  return h.finish(summary);
+}
+
+// Word 2 of a DRAM error's log entry is the line address of the failed transfer, byte address
+// bits 37:6. The tables sit above 4 GB with address bits 39 and 38 set, so every bit of the
+// word is seen and the two bits above it must be left out.
+bool log_line_address(Harness &h, const Options &options, std::string *summary, bool write) {
+  std::vector<PoolFlow> flows;
+  if (!load_flows(h, options, &flows, summary)) return false;
+  constexpr unsigned kLog2 = 10;
+  std::set<uint32_t> used;
+  const FlowList chosen = distinct_buckets(flows, kLog2, 1, &used, [](const PoolFlow &) { return true; });
+
+  SysCase item = h.base(write ? "dram_log_write_line" : "dram_log_read_line");
+  item.bucket_log2 = kLog2;
+  item.bucket_base = 0xE480000000ull;
+  item.entry_base = 0xDB00000000ull;
+  const PoolFlow &flow = *chosen[0];
+  h.begin(item, {write ? flow.syn : flow.ack});
+
+  // A zeroed table, so the insert takes slot 0
+  uint64_t line = 0;
+  kn::sys::DramConfig &config = h.bench().dram().config();
+  if (write) {
+    line = h.model().entry_address(flow.bucket(kLog2) * 8);
+    config.write_errors_next[line].push_back(kRespSlverr);
+  } else {
+    line = h.model().bucket_address(flow.bucket(kLog2));
+    config.read_errors_next[line].push_back(kRespSlverr);
+    h.model().fail_next_lookup(flow.key);
+  }
+  char text[96];
+  std::snprintf(text, sizeof text, "SLVERR on the next %s of line 0x%010llx", write ? "write" : "read",
+                static_cast<unsigned long long>(line));
+  h.note(text);
+
+  h.run().after_traffic = [&, write, line](CaseRun &) {
+    h.send({flow.ack}, 0.3);
+    const auto &events = h.bench().dram().error_events();
+    if (events.size() != 1 || events[0].write != write || events[0].address != line) {
+      h.fail(std::to_string(events.size()) + " DRAM error responses taken, expected one on the chosen line");
+      return;
+    }
+    const uint32_t want = uint32_t(events[0].address >> 6);
+    const auto log = h.pop_log();
+    unsigned entries = 0;
+    for (const LogEntry &entry : log) {
+      if (entry.code() != (write ? KN_EV_AXI_WR_ERR : KN_EV_AXI_RD_ERR)) {
+        h.fail("unexpected log entry code " + std::to_string(entry.code()));
+        continue;
+      }
+      entries++;
+      std::snprintf(text, sizeof text, "code %u entry, word 2 0x%08x, line address bits 37:6 0x%08x", entry.code(),
+                    entry.word[2], want);
+      h.note(text);
+      if (entry.word[2] != want) h.fail(std::string("word 2 differs: ") + text);
+    }
+    if (entries != 1) h.fail(std::to_string(entries) + " DRAM error entries logged, expected 1");
+  };
+  return h.finish(summary);
+}
+
+ExtraRun dram_case(const std::string &name, const std::function<bool(Harness &, const Options &, std::string *)> &body) {
+  return {name, false, [body](const Options &options, int argc, char **argv, std::string *summary) {
+            Harness h(options, argc, argv);
+            if (!h.load_pool(summary)) return false;
+            return body(h, options, summary);
+          }};
+}
+
+ExtraRun reads_case(const std::string &name, unsigned accept, ReadOrder order, unsigned jitter, bool heavy) {
+  return dram_case(name, [=](Harness &h, const Options &options, std::string *summary) {
+    return heavy ? few_reads_heavy(h, options, summary, name, accept, order, jitter)
+                 : few_reads(h, options, summary, name, accept, order, jitter);
+  });
+}
+
+const ExtraRunAdder adder({
+    reads_case("dram_reads_one", 1, ReadOrder::kOldest, 0, false),
+    reads_case("dram_reads_four_in_order", 4, ReadOrder::kOldest, 0, false),
+    reads_case("dram_reads_four_reordered", 4, ReadOrder::kYoungest, 40, false),
+    reads_case("dram_reads_one_heavy", 1, ReadOrder::kOldest, 0, true),
+    reads_case("dram_reads_four_heavy", 4, ReadOrder::kYoungest, 40, true),
+    dram_case("dram_refused_entry_lines",
+              [](Harness &h, const Options &options, std::string *summary) {
+                return refused_entry_lines(h, options, summary, "dram_refused_entry_lines", 0);
+              }),
+    dram_case("dram_refused_entry_lines_held",
+              [](Harness &h, const Options &options, std::string *summary) {
+                return refused_entry_lines(h, options, summary, "dram_refused_entry_lines_held", 1200);
+              }),
+    dram_case("dram_log_read_line",
+              [](Harness &h, const Options &options, std::string *summary) {
+                return log_line_address(h, options, summary, false);
+              }),
+    dram_case("dram_log_write_line",
+              [](Harness &h, const Options &options, std::string *summary) {
+                return log_line_address(h, options, summary, true);
+              }),
+});
+
+// Cover points of the cases above
+const struct CoverPoints {
+  CoverPoints() {
+    KN_COVER_DECLARE("kn_sys_bench", {
+        {"dram_reads_one", "dram_read_held_at_limit", "output_status_not_found"},
+        {"dram_reads_four_in_order", "dram_read_held_at_limit", "output_status_not_found"},
+        {"dram_reads_four_reordered", "dram_read_held_at_limit", "dram_read_reordered"},
+        {"dram_reads_one_heavy", "dram_read_held_at_limit", "output_status_hit"},
+        {"dram_reads_four_heavy", "dram_read_held_at_limit", "dram_read_reordered", "output_status_hit"},
+        {"dram_refused_entry_lines", "dram_entry_line_first_write_refused"},
+        {"dram_refused_entry_lines_held", "dram_entry_line_first_write_refused", "dram_write_behind_refused_write",
+         "output_status_poisoned"},
+        {"dram_log_read_line", "dram_read_slverr", "log_read_error"},
+        {"dram_log_write_line", "dram_write_slverr", "log_write_error"},
+    });
+  }
+} cover_points;
+
+}  // namespace
+}  // namespace recovery
+}  // namespace systb
+}  // namespace kn

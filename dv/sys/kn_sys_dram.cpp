@@ -321,6 +321,7 @@ bool refused_entry_lines(Harness &h, const Options &options, std::string *summar
     }
     h.note(std::to_string(inserted.size()) + " flows inserted, " + std::to_string(write_backs) +
            " with a refused write after the insert's, " + std::to_string(poisoned) + " poisoned");
+    if (hold && !write_backs) h.fail("no write of a line met its insert's refused write, so the case missed its situation");
 
     // Later packets of each flow, a second SYN and one more ACK
     Frames later = acks_of(inserted);

@@ -260,3 +260,11 @@ $(SYS_CASES)/generated-frames: $(DV_DIR)/tests/cases/sys/gen_frames_traffic.py $
 test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-frames $(SYS_FRAMES_IMAGES)
 $(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_frames.cpp $(SYS_BUILD)/native/frames_fw.o
 $(SYS_BUILD)/test_sysmodel: $(SYS_BUILD)/native/frames_fw.o
+
+# DRAM slave cases, on the recovery harness, and their pool of further flows
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_dram.cpp
+$(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_dram.cpp
+
+$(SYS_CASES)/generated-dram: $(DV_DIR)/tests/cases/sys/gen_dram_traffic.py $(SYS_RECOVERY_GENERATOR)
+	$(SYS_PYTHON) $< $(SYS_CASES) && touch $@
+test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-dram

@@ -328,28 +328,3 @@ Cases
      - 98-byte deepest frames at their line rate of 5.61 cycles
      - Pass (5.63 measured at a 5.61 pace)
      - ``kn_fe_bench.parser_rate_deepest.output_within_6_cycles``
-
-Known failures
---------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Input
-     - Expected
-     - Seen
-   * - ``inject_source`` and ``reset_mid_inject``: clean frames from the MAC at line rate
-       with the ``ipv4`` group injected back to back, 60% output ready
-     - Every frame delivered (the bench models no descriptor-queue drop)
-     - The injected ``v4_fragment_last`` is dropped as ``NO_CELL``, so the later sequence
-       numbers are one lower
-   * - ``ecc_rewrite_race``, burst started in the cycle after the read: 10 one-beat frames
-       into a buffer with 9 free cells
-     - Every burst frame delivered, the freed row taken by one of them
-     - ``dr8_0_new_8`` is dropped as ``NO_CELL`` and ``dr8_0_new_9`` takes the freed row.
-       Its cell reads back intact.
-
-The bench does not model the descriptor queue, so it cannot tell a drop that the
-specification allows (8 frames queued) from a fault. Both failures stay until the bench
-follows ``rx_fex_valid`` and ``rx_fex_ready``.

@@ -76,12 +76,19 @@ submodules, because ABC's speed script had not finished the flat unit after 45 m
 time.
 ``syn/cluster/config.mk`` makes ``kn_eng`` a black box and ``syn/top/config.mk`` every unit.
 
-Each ``syn/<unit>/constraint.sdc`` creates ``core_clock`` on ``clk`` at 1,739 ps, gives every
-input and output port a maximum delay of 30% of the period and a minimum delay of 0, and
-declares the asynchronous reset a false path. The SDC of ``kn_top`` also excludes the
-synchronized reset net (``rst_n_sync``), which is not buffered before placement either and
-reaches every unit. In the whole-block timing these budgets apply
-only to the ports of ``kn_top``, and a path between two units is timed from flop to flop.
+Each ``syn/<unit>/constraint.sdc`` creates ``core_clock`` on ``clk`` at 1,739 ps and declares
+the asynchronous reset a false path. Every input port gets a maximum delay of 40% of the period
+(695.6 ps) and every output port a maximum output delay of 60% (1,043.4 ps), both with a
+minimum of 0. A unit must therefore deliver each output within 40% of the period, and the
+unit that receives it has the other 60%, so the budgets of two connected ports add up to the
+period and a unit timed or laid out alone also covers its share of every path between units.
+The split gives the receiving side the larger share because most unit outputs leave a flop
+after a few gates. A path that runs through a unit from an input port to an output port
+combinationally has no share of its own under this split, so it fails its unit run by its own
+delay (see Results). The SDC of ``kn_top`` gives the block's own ports 30% of the period each
+and also excludes the synchronized reset net (``rst_n_sync``), which is not buffered before
+placement either and reaches every unit. In the whole-block timing the unit budgets do not
+apply, and a path between two units is timed from flop to flop.
 
 Timing report
 -------------
@@ -297,8 +304,8 @@ loads in 1,050 ps. The same pulse reached ``kn_flk`` with −138.8 ps. Every mod
 now registers the pulse itself, so the flop in ``kn_csr`` drives a few loads per module, and
 these paths are gone in the run above.
 
-Inside the whole block each unit's flip-flops see their real neighbours instead of the 30%
-port budgets. The table gives the worst path into each unit instance's flip-flops and macro
+Inside the whole block each unit's flip-flops see their real neighbours instead of the port
+budgets. The table gives the worst path into each unit instance's flip-flops and macro
 pins. Where it starts in another unit, that unit is named.
 
 .. list-table:: Unit instances in the whole block (``make synth-sta``)
@@ -845,8 +852,8 @@ synth-dsp`` on this commit meets 575 MHz with +159.3 ps into flip-flops and +67.
 macro pins, and no endpoint fails. The worst path into flip-flops runs from the read pointer
 of the partner hold queue (``u_partner.u_hold_queue``) through the head's context decode to
 ``u_pool/partner``, where an inverter drives 30 loads in 637 ps (arrival 1,564.2 ps). The
-worst macro path runs from the ``cl_dsp_failed`` port, with its 30% input budget, to the chip
-enable of ``u_fields``. The inverter's load is left to placement's repair, as is the load of
+worst macro path runs from the ``cl_dsp_failed`` port, with the 30% input budget of that run,
+to the chip enable of ``u_fields``. The inverter's load is left to placement's repair, as is the load of
 the waiter view's address. ``syn/sta.tcl``, run by hand on the same netlist with ``KN_STA_UNITS``
 naming the dispatcher's module instances, gives +272.5 ps into the flip-flops of ``u_lock``
 (91,050 cells, 19,314 flip-flops), on a path from the ``cl_dsp_failed`` port with its input
@@ -958,8 +965,8 @@ final report repair and check the recovery and removal of every flop with an asy
 reset. The constraints that the floorplan writes (``2_1_floorplan.sdc``) and all later ones
 carry no exception.
 
-The same script gives every input and output port its delays again, a maximum of 30% of the
-period and a minimum of 0 as in the unit's SDC, but relative to the clock at the clock pin of
+The same script gives every input and output port its delays again, a maximum of 40% of the
+period for inputs and 60% for outputs and a minimum of 0 as in the unit's SDC, but relative to the clock at the clock pin of
 one flop of the unit (``-reference_pin``) instead of the ideal clock edge. A unit's neighbours
 launch and capture through clock trees like its own, so their data leaves at about the same
 insertion delay. Relative to the ideal edge, every input would instead need a hold fix as long

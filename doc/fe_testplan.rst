@@ -82,6 +82,9 @@ is never zero.
      - An atomic IPv6 fragment (checked), a first fragment with a bad checksum (not
        checked), later fragments, and a Routing header whose pseudo-header must use the
        destination of the IPv6 header
+   * - ``extfail``
+     - Codes 12, 13 and 20 found in an extension header behind a good IPv6 header, with
+       and without two tags
    * - ``order``
      - An IPv6 frame with two extension headers followed by a short frame of the same flow
    * - ``rate_tcp64``, ``rate_deep``
@@ -108,10 +111,13 @@ otherwise. Bytes past the frame's end read as zero, as they do on the stream.
 The model returns a care mask with each word. Where the specification leaves a field open,
 the mask clears it and the field is not compared:
 
-* For a packet whose parse stopped at a malformed header, only the status, code, port,
-  reissue bit, length, timestamp and key type are compared, and the class when the action
-  dispatches the packet. Every field and the key are compared for ``L4_CSUM``, because the
-  whole header chain was parsed.
+* For ``IPV4_CSUM`` and ``BUFFER_ERROR``, only the status, code, port, reissue bit, length,
+  timestamp and key type are compared, and the class when the action dispatches the packet.
+* For every other code, every field is compared. The fields of the headers that passed
+  their checks hold their values and the rest are zero, so the IPv6 addresses stay when an
+  extension header fails. The class is compared only when the action dispatches the packet.
+  Every field and the key are compared for ``L4_CSUM``, because the whole header chain was
+  parsed.
 * A packet whose IPv4 header, IPv6 header or extension header is malformed has no key, so
   its key type and direction bit must be zero when its action is 0 or 1.
 * A packet whose L4 header is malformed after the IP chain passed has a key when its
@@ -121,8 +127,7 @@ the mask clears it and the field is not compared:
 * Non-first fragments and frames without an IP header must show key type 0.
 * The key, hash, key type and direction bit are not compared for malformed packets whose
   L4 header failed and whose action is not 0.
-* The L3 offset is not compared for frames without an IP header, the L4 offset not for
-  packets without TCP, UDP or ICMP, and the destination port of word 6 not for ICMP echo.
+* The destination port of word 6 is not compared for ICMP echo.
 
 The model follows these readings of the specification:
 
@@ -137,6 +142,9 @@ The model follows these readings of the specification:
 * An IPv6 packet is fragmented when it has a Fragment header with M set or a non-zero
   offset, and it is a non-first fragment when the offset is non-zero.
 * ``BUFFER_ERROR`` replaces every other code.
+* The L3 offset is recorded for every frame whose Ethernet header passed, and the protocol
+  and L4 offset for every packet whose IP header chain passed, including non-first
+  fragments and protocols that the program does not parse further.
 
 Testbench
 ---------
@@ -213,6 +221,12 @@ Cases
      - Malformed, window and beyond groups with every action 1, so no key type is shown
      - Pass
      - ``kn_fe_bench.no_flow_action.no_flow_action``
+   * - ``ext_header_failed_fields``
+     - The ``extfail`` group with the actions of codes 12, 13 and 20 at 1, then at 0.
+       Words 4 and 8 to 15 hold the IPv6 header's fields, and the protocol, the L4 offset
+       and the key type are zero.
+     - Pass
+     - ``kn_fe_bench.ext_header_failed_fields.ipv6_ext_failed``
    * - ``short_frames``
      - Codes 1, 3, 9, 13 and 18 with ``MIN_FRAME`` 1
      - Pass

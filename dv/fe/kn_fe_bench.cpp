@@ -606,6 +606,10 @@ void Bench::cover_output(const Packet &packet, const ParseResult &expect) {
   if (code == kMalL4Csum) kn_cover("l4_checksum_bad");
   if (code == kMalBeyondWindow) kn_cover("beyond_window");
   if (code >= kMalTcpTrunc && code <= kMalIcmpTrunc) kn_cover("l4_header_malformed");
+  if ((code == kMalIpv6ExtDepth || code == kMalIpv6ExtTrunc || code == kMalBeyondWindow) &&
+      !expect.header_chain_passed && expect.words[1] >> 16 == 0x86DD) {
+    kn_cover("ipv6_ext_failed");
+  }
   if (malformed && action == kActionNoFlow) kn_cover("no_flow_action");
   if (malformed && action == kActionPunt) kn_cover("punt_action");
   if (malformed && action == kActionDrop) kn_cover("drop_action");

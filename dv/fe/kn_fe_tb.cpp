@@ -118,6 +118,16 @@ void case_no_flow_action(Bench &bench) {
   for (const char *group : {"malformed", "window", "beyond"}) run_group(bench, group, 0.7);
 }
 
+// A failed extension header keeps the IPv6 header's fields, without and with a flow
+void case_ext_header_failed(Bench &bench) {
+  for (unsigned code : {kMalIpv6ExtDepth, kMalIpv6ExtTrunc, kMalBeyondWindow}) {
+    bench.parse.set_action(code, kActionNoFlow);
+  }
+  run_group(bench, "extfail", 0.7);
+  bench.parse.malformed_actions = 0;
+  run_group(bench, "extfail", 1.0);
+}
+
 void case_short(Bench &bench) {
   bench.min_frame = 1;
   run_group(bench, "short", 0.8);
@@ -701,6 +711,7 @@ int main(int argc, char **argv) {
       {"ipv6_fragment_routing", case_v6frag},
       {"new_rules_actions", case_new_rules_actions},
       {"no_flow_action", case_no_flow_action},
+      {"ext_header_failed_fields", case_ext_header_failed},
       {"short_frames", case_short},
       {"random_mix_with_inject", case_mix},
       {"flow_order", case_flow_order},
@@ -733,6 +744,7 @@ int main(int argc, char **argv) {
       {"ipv6_fragment_routing", "ipv6_routing_l4_checked", "ipv6_later_fragment"},
       {"new_rules_actions", "punt_action", "no_flow_action"},
       {"no_flow_action", "no_flow_action"},
+      {"ext_header_failed_fields", "ipv6_ext_failed"},
       {"short_frames", "short_frame_malformed"},
       {"random_mix_with_inject", "injected_malformed"},
       {"flow_order", "same_flow_back_to_back"},

@@ -234,6 +234,64 @@ void test_window_rules() {
         "IPV6_VERSION with action 0 has key type 0");
 }
 
+// Fields of the headers that passed stay when a later header fails
+void test_failed_header_fields() {
+  std::printf("fields: headers before a failed header\n");
+  kn::FrameInfo info;
+  info.port = 5;
+  kn::ParseConfig config;
+  config.set_action(kn::kMalIpv6ExtDepth, kn::kActionNoFlow);
+
+  // IPv6 with Hop-by-Hop, Destination Options and Routing headers of 8 bytes each, then TCP
+  auto six = from_hex(
+      "02000000000202000000000186dd"
+      "6b800000002c0011"
+      "20010db8000000000000000000000001"
+      "20010db8ffff00000000000000000009"
+      "3c00010400000000"
+      "2b00010400000000"
+      "0600000000000000"
+      "9c40005012345678000000005002200000000000");
+  auto result = kn::parse_frame(six, info, config);
+  const uint32_t six_words[16] = {
+      (9u << 4) | (12u << 8) | (5u << 16),
+      98u | (0x86DDu << 16),
+      0, 0,
+      (17u << 16) | (0xB8u << 24),
+      14u << 16,
+      0, 0,
+      0xB80D0120u, 0, 0, 0x01000000u,
+      0xB80D0120u, 0x0000FFFFu, 0, 0x09000000u};
+  check(result.code == kn::kMalIpv6ExtDepth, "three extension headers give IPV6_EXT_DEPTH");
+  for (unsigned i = 0; i < 16; i++) {
+    check(result.words[i] == six_words[i] && result.care[i] == 0xFFFFFFFFu,
+          std::string("IPV6_EXT_DEPTH ") + kn::field_name(i) + " " + hex(result.words[i]) + " care " +
+              hex(result.care[i]));
+  }
+
+  // IPv4 and a TCP data offset of 4: the IPv4 fields, protocol and L4 offset stay
+  auto four = from_hex(
+      "020000000002020000000001080045280028000100004006a8f50a000001c0a807099c40005012345678"
+      "0000000040022000b8f30000");
+  four.resize(60, 0xA5);
+  result = kn::parse_frame(four, kn::FrameInfo(), kn::ParseConfig());
+  const uint32_t four_words[16] = {
+      (9u << 4) | (15u << 8) | (1u << 21),
+      60u | (0x0800u << 16),
+      0, 0,
+      (64u << 16) | (0x28u << 24),
+      6u | (14u << 16) | (34u << 24),
+      0, 0,
+      0x0100000Au, 0, 0, 0,
+      0x0907A8C0u, 0, 0, 0};
+  check(result.code == kn::kMalTcpOffset, "TCP data offset 4 gives TCP_OFFSET");
+  for (unsigned i = 0; i < 16; i++) {
+    check(result.words[i] == four_words[i] && result.care[i] == 0xFFFFFFFFu,
+          std::string("TCP_OFFSET ") + kn::field_name(i) + " " + hex(result.words[i]) + " care " +
+              hex(result.care[i]));
+  }
+}
+
 void test_cases(const std::string &directory, const std::string &group, const kn::ParseConfig &config) {
   std::vector<kn::PcapRecord> records;
   std::vector<kn::CaseExpectation> cases;
@@ -288,12 +346,13 @@ int main(int argc, char **argv) {
   test_actions();
   test_frame_sum();
   test_window_rules();
+  test_failed_header_fields();
 
   kn::ParseConfig config;
   config.seed = 0x5EED5EED12345678ull;
   for (const char *group : {"clean", "vlan", "ipv6ext", "ipv4", "malformed", "checksum", "padding",
                             "short", "beyond", "order", "rate_tcp64", "rate_deep", "mix", "trailer",
-                            "window", "v6frag"}) {
+                            "window", "v6frag", "extfail"}) {
     test_cases(directory, group, config);
   }
 

@@ -269,7 +269,7 @@ static Expect model(const Bytes& f, uint64_t seed, uint64_t actions, uint8_t por
   int code = 0, cls = 0, vlans = 0, l3type = 0, l3off = 0, l4off = 0, proto = 0;
   int outer = 0, inner = 0, etype = 0, tos = 0, ttl = 0, l4info = 0;
   bool l2ok = false, v4hdr = false, v4frag = false, nonfirst = false, fragmented = false;
-  bool options = false, l4ok = false, csum_check = false;
+  bool options = false, l4ok = false, csum_check = false, chain_ok = false;
   int ihl = 0, l3end = 0, sport = 0, dport = 0, kport_a = 0, kport_b = 0;
   uint32_t seq = 0;
   uint8_t src[16] = {0}, dst[16] = {0};
@@ -314,6 +314,7 @@ static Expect model(const Bytes& f, uint64_t seed, uint64_t actions, uint8_t por
     }
     if (code == 0) {
       l3type = 1;
+      chain_ok = true;
       tos = at(o + 1);
       ttl = at(o + 8);
       proto = at(o + 9);
@@ -369,7 +370,7 @@ static Expect model(const Bytes& f, uint64_t seed, uint64_t actions, uint8_t por
         p += el;
         exts++;
       }
-      if (code) l3type = 0;
+      chain_ok = code == 0;
       l4off = p;
       if (code == 0 && !nonfirst) l4kind = proto == 6 ? 6 : proto == 17 ? 17 : proto == 58 ? 58 : 0;
     }
@@ -439,7 +440,7 @@ static Expect model(const Bytes& f, uint64_t seed, uint64_t actions, uint8_t por
 
   // Key, never for a malformed IP header, which includes a bad IPv4 header checksum
   int action = (actions >> (2 * code)) & 3;
-  bool has_key = l3type && !nonfirst && code != 6 && (code == 0 || action == 0);
+  bool has_key = chain_ok && !nonfirst && code != 6 && (code == 0 || action == 0);
   bool swap = false;
   if (has_key) {
     uint8_t a[18], b[18];
@@ -468,8 +469,8 @@ static Expect model(const Bytes& f, uint64_t seed, uint64_t actions, uint8_t por
   e.w[2] = (uint32_t)ts;
   e.w[3] = (uint32_t)((ts >> 32) & 0xFFFF) | (outer << 16);
   e.w[4] = inner | (ttl << 16) | (tos << 24);
-  e.w[5] = (l3type ? proto : 0) | ((l4ok ? l4info : 0) << 8) | ((l2ok ? l3off : 0) << 16) |
-           ((l3type ? l4off & 0xFF : 0) << 24);
+  e.w[5] = (chain_ok ? proto : 0) | ((l4ok ? l4info : 0) << 8) | ((l2ok ? l3off : 0) << 16) |
+           ((chain_ok ? l4off & 0xFF : 0) << 24);
   e.w[6] = l4ok ? (sport | (dport << 16)) : 0;
   e.w[7] = (l4ok && proto == 6) ? seq : 0;
   int addr_at = l3type == 1 ? 12 : 0, addr_len = l3type == 1 ? 4 : l3type == 2 ? 16 : 0;

@@ -46,8 +46,6 @@ constexpr uint32_t kCareKeyType = 3u << kInfoKeyTypeLsb;
 constexpr uint32_t kCareReissued = 1u << kInfoReissued;
 constexpr uint32_t kCareLength = 0x00003FFF;
 constexpr uint32_t kCareTsHigh = 0x0000FFFF;
-constexpr uint32_t kCareL3Offset = 0x00FF0000;
-constexpr uint32_t kCareL4Offset = 0xFF000000;
 constexpr uint32_t kCareDstPort = 0xFFFF0000;
 
 bool is_tpid(uint16_t type) { return type == kTpidQ || type == kTpidAd; }
@@ -104,6 +102,7 @@ class Parser {
   uint8_t dst_addr_[16]{};
   unsigned src_port_ = 0;
   unsigned dst_port_ = 0;
+  bool l2_passed_ = false;
   bool is_ip_ = false;
   bool non_first_fragment_ = false;
   bool l4_known_ = false;
@@ -121,6 +120,7 @@ ParseResult Parser::run() {
     fail(kMalBufferError);
   } else if (parse_l2()) {
     const size_t l3 = 14 + 4 * result_.vlan_tags;
+    result_.l3_offset = unsigned(l3);
     if (ether_type_ == kEtherIpv4) {
       parse_ipv4(l3);
     } else if (ether_type_ == kEtherIpv6) {
@@ -152,6 +152,7 @@ bool Parser::parse_l2() {
     tags++;
   }
 
+  l2_passed_ = true;
   result_.vlan_tags = tags;
   ether_type_ = type;
   result_.words[0] |= tags << kInfoVlansLsb;
@@ -191,6 +192,7 @@ bool Parser::parse_ipv4(size_t l3) {
   if (ihl > 5) result_.words[0] |= 1u << kInfoOptions;
   if (more_fragments || fragment_offset) result_.words[0] |= 1u << kInfoFragment;
   result_.header_chain_passed = true;
+  result_.l4_offset = unsigned(l3 + header);
 
   if (fragment_offset) {
     non_first_fragment_ = true;
@@ -246,6 +248,7 @@ bool Parser::parse_ipv6(size_t l3) {
 
   result_.protocol = next;
   result_.header_chain_passed = true;
+  result_.l4_offset = unsigned(offset);
   if (non_first_fragment_) {
     result_.packet_class = kClassIpv6Other;
     return true;
@@ -367,24 +370,20 @@ void Parser::finish() {
   const unsigned action = config_.action(code);
   const bool keyed = is_ip_ && result_.header_chain_passed && !non_first_fragment_;
 
-  // Fields of a well-formed packet
-  if (is_ip_) {
-    words[5] |= (result_.protocol & 0xFF) | (result_.l3_offset & 0xFF) << 16;
-    if (l4_known_) {
-      words[5] |= (result_.l4_offset & 0xFF) << 24;
-      words[6] = (src_port_ & 0xFFFF) | (echo_ ? 0 : (dst_port_ & 0xFFFF) << 16);
-    } else {
-      care[5] &= ~kCareL4Offset;
-    }
-    if (echo_) care[6] &= ~kCareDstPort;
-    if (keyed) {
-      result_.key_type = ether_type_ == kEtherIpv6 ? kKeyIpv6 : kKeyIpv4;
-      build_key();
-      result_.key_care = true;
-      result_.hash_care = true;
-    }
-  } else {
-    care[5] &= ~kCareL3Offset;
+  // Offsets and protocol as far as the header chain passed
+  if (l2_passed_) words[5] |= (result_.l3_offset & 0xFF) << 16;
+  if (result_.header_chain_passed) {
+    words[5] |= (result_.protocol & 0xFF) | (result_.l4_offset & 0xFF) << 24;
+  }
+
+  // Ports and key
+  if (l4_known_) words[6] = (src_port_ & 0xFFFF) | (echo_ ? 0 : (dst_port_ & 0xFFFF) << 16);
+  if (echo_) care[6] &= ~kCareDstPort;
+  if (keyed) {
+    result_.key_type = ether_type_ == kEtherIpv6 ? kKeyIpv6 : kKeyIpv4;
+    build_key();
+    result_.key_care = true;
+    result_.hash_care = true;
   }
 
   if (code == kMalNone) {
@@ -399,34 +398,39 @@ void Parser::finish() {
       result_.key_care = false;
       result_.hash_care = false;
     }
-  } else {
-    // A parse that stopped early pins only the descriptor fields, the code and the key type.
-    const bool l4_failed = keyed && code != kMalBufferError;
+  } else if (code == kMalIpv4Csum || code == kMalBufferError) {
+    // These pin only the descriptor fields, the code and the key type.
     result_.packet_class = kClassMalformed;
     result_.hash_care = false;
+    result_.flow_key = false;
+    result_.key_type = kKeyNone;
+    result_.direction = false;
+    result_.key_care = false;
     care.fill(0);
     care[0] = kCareStatus | kCareCode | kCarePort | kCareReissued;
     if (action < kActionDrop) care[0] |= kCareClass;
+    if (code != kMalBufferError && action < kActionDrop) care[0] |= kCareKeyType | kCareDirection;
     care[1] = kCareLength;
     care[2] = 0xFFFFFFFFu;
     care[3] = kCareTsHigh;
-
-    if (l4_failed && action == kActionFlow) {
+  } else {
+    // A header failed its own checks. The fields of the headers before it were recorded
+    // and every later field is zero, so all words are compared.
+    result_.packet_class = kClassMalformed;
+    result_.hash_care = false;
+    if (action >= kActionDrop) care[0] &= ~kCareClass;
+    if (keyed && action == kActionFlow) {
       // The L4 header failed after the IP chain passed, so the key keeps its addresses
       // and protocol. Its ports are left open because the header that holds them failed.
       result_.flow_key = true;
-      result_.key_care = true;
       for (unsigned i = 32; i < 36; i++) result_.key_mask[i] = 0;
-      care[0] |= kCareKeyType;
-      if (std::memcmp(src_addr_, dst_addr_, 16) != 0) care[0] |= kCareDirection;
+      if (std::memcmp(src_addr_, dst_addr_, 16) == 0) care[0] &= ~kCareDirection;
     } else {
       result_.flow_key = false;
       result_.key_type = kKeyNone;
       result_.direction = false;
       result_.key_care = false;
-      if (!l4_failed && code != kMalBufferError && action < kActionDrop) {
-        care[0] |= kCareKeyType | kCareDirection;
-      }
+      if (keyed || action >= kActionDrop) care[0] &= ~(kCareKeyType | kCareDirection);
     }
   }
 

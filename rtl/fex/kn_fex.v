@@ -220,6 +220,7 @@ module kn_fex (
   wire [KN_FEX_TCI_W-1:0] done_inner_tci;
   wire [KN_FEX_ETYPE_W-1:0] done_ethertype;
   wire [KN_FEX_L3_TYPE_W-1:0] done_l3_type;
+  wire done_chain_ok;
   wire done_v4_header;
   wire [KN_FEX_IHL_W-1:0] done_ihl;
   wire [KN_FEX_BYTE_W-1:0] done_tos;
@@ -263,6 +264,7 @@ module kn_fex (
       .done_inner_tci  (done_inner_tci),
       .done_ethertype  (done_ethertype),
       .done_l3_type    (done_l3_type),
+      .done_chain_ok   (done_chain_ok),
       .done_v4_header  (done_v4_header),
       .done_ihl        (done_ihl),
       .done_tos        (done_tos),
@@ -311,6 +313,7 @@ module kn_fex (
       .done_inner_tci  (done_inner_tci),
       .done_ethertype  (done_ethertype),
       .done_l3_type    (done_l3_type),
+      .done_chain_ok   (done_chain_ok),
       .done_v4_header  (done_v4_header),
       .done_ihl        (done_ihl),
       .done_tos        (done_tos),

@@ -20,6 +20,7 @@ module kn_fex_loop (
     done_inner_tci,
     done_ethertype,
     done_l3_type,
+    done_chain_ok,
     done_v4_header,
     done_ihl,
     done_tos,
@@ -71,6 +72,7 @@ module kn_fex_loop (
   output reg [KN_FEX_TCI_W-1:0] done_inner_tci;
   output reg [KN_FEX_ETYPE_W-1:0] done_ethertype;
   output reg [KN_FEX_L3_TYPE_W-1:0] done_l3_type;
+  output reg done_chain_ok;
   output reg done_v4_header;
   output reg [KN_FEX_IHL_W-1:0] done_ihl;
   output reg [KN_FEX_BYTE_W-1:0] done_tos;
@@ -111,6 +113,7 @@ module kn_fex_loop (
   reg [KN_FEX_TCI_W-1:0] slot_inner_tci[0:KN_FEX_SLOTS-1];
   reg [KN_FEX_ETYPE_W-1:0] slot_ethertype[0:KN_FEX_SLOTS-1];
   reg [KN_FEX_L3_TYPE_W-1:0] slot_l3_type[0:KN_FEX_SLOTS-1];
+  reg slot_chain_ok[0:KN_FEX_SLOTS-1];
   reg slot_v4_header[0:KN_FEX_SLOTS-1];
   reg [KN_FEX_IHL_W-1:0] slot_ihl[0:KN_FEX_SLOTS-1];
   reg [KN_FEX_BYTE_W-1:0] slot_tos[0:KN_FEX_SLOTS-1];
@@ -306,6 +309,7 @@ module kn_fex_loop (
   wire [KN_FEX_TCI_W-1:0] n_inner_tci;
   wire [KN_FEX_ETYPE_W-1:0] n_ethertype;
   wire [KN_FEX_L3_TYPE_W-1:0] n_l3_type;
+  wire n_chain_ok;
   wire n_v4_header;
   wire [KN_FEX_IHL_W-1:0] n_ihl;
   wire [KN_FEX_BYTE_W-1:0] n_tos;
@@ -350,6 +354,7 @@ module kn_fex_loop (
       .slot_inner_tci  (slot_inner_tci[d_slot]),
       .slot_ethertype  (slot_ethertype[d_slot]),
       .slot_l3_type    (slot_l3_type[d_slot]),
+      .slot_chain_ok   (slot_chain_ok[d_slot]),
       .slot_v4_header  (slot_v4_header[d_slot]),
       .slot_ihl        (slot_ihl[d_slot]),
       .slot_tos        (slot_tos[d_slot]),
@@ -368,6 +373,7 @@ module kn_fex_loop (
       .new_inner_tci   (n_inner_tci),
       .new_ethertype   (n_ethertype),
       .new_l3_type     (n_l3_type),
+      .new_chain_ok    (n_chain_ok),
       .new_v4_header   (n_v4_header),
       .new_ihl         (n_ihl),
       .new_tos         (n_tos),
@@ -429,6 +435,7 @@ module kn_fex_loop (
       slot_inner_tci[d_slot] <= n_inner_tci;
       slot_ethertype[d_slot] <= n_ethertype;
       slot_l3_type[d_slot] <= n_l3_type;
+      slot_chain_ok[d_slot] <= n_chain_ok;
       slot_v4_header[d_slot] <= n_v4_header;
       slot_ihl[d_slot] <= n_ihl;
       slot_tos[d_slot] <= n_tos;
@@ -451,6 +458,7 @@ module kn_fex_loop (
       slot_inner_tci[w_slot] <= 16'd0;
       slot_ethertype[w_slot] <= 16'd0;
       slot_l3_type[w_slot] <= KN_KEY_NONE;
+      slot_chain_ok[w_slot] <= 1'b0;
       slot_v4_header[w_slot] <= 1'b0;
       slot_ihl[w_slot] <= 4'd0;
       slot_tos[w_slot] <= 8'd0;
@@ -486,6 +494,7 @@ module kn_fex_loop (
       done_inner_tci <= n_inner_tci;
       done_ethertype <= n_ethertype;
       done_l3_type <= n_l3_type;
+      done_chain_ok <= n_chain_ok;
       done_v4_header <= n_v4_header;
       done_ihl <= n_ihl;
       done_tos <= n_tos;

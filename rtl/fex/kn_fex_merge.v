@@ -20,6 +20,7 @@ module kn_fex_merge (
     slot_inner_tci,
     slot_ethertype,
     slot_l3_type,
+    slot_chain_ok,
     slot_v4_header,
     slot_ihl,
     slot_tos,
@@ -38,6 +39,7 @@ module kn_fex_merge (
     new_inner_tci,
     new_ethertype,
     new_l3_type,
+    new_chain_ok,
     new_v4_header,
     new_ihl,
     new_tos,
@@ -85,6 +87,7 @@ module kn_fex_merge (
   input wire [KN_FEX_TCI_W-1:0] slot_inner_tci;
   input wire [KN_FEX_ETYPE_W-1:0] slot_ethertype;
   input wire [KN_FEX_L3_TYPE_W-1:0] slot_l3_type;
+  input wire slot_chain_ok;
   input wire slot_v4_header;
   input wire [KN_FEX_IHL_W-1:0] slot_ihl;
   input wire [KN_FEX_BYTE_W-1:0] slot_tos;
@@ -103,6 +106,7 @@ module kn_fex_merge (
   output reg [KN_FEX_TCI_W-1:0] new_inner_tci;
   output reg [KN_FEX_ETYPE_W-1:0] new_ethertype;
   output reg [KN_FEX_L3_TYPE_W-1:0] new_l3_type;
+  output reg new_chain_ok;
   output reg new_v4_header;
   output reg [KN_FEX_IHL_W-1:0] new_ihl;
   output reg [KN_FEX_BYTE_W-1:0] new_tos;
@@ -147,6 +151,7 @@ module kn_fex_merge (
     new_inner_tci = slot_inner_tci;
     new_ethertype = slot_ethertype;
     new_l3_type = slot_l3_type;
+    new_chain_ok = slot_chain_ok;
     new_v4_header = slot_v4_header;
     new_ihl = slot_ihl;
     new_tos = slot_tos;
@@ -189,6 +194,7 @@ module kn_fex_merge (
         new_ihl = x[0][3:0];
         if (d_pass) begin
           new_l3_type = KN_KEY_IPV4;
+          new_chain_ok = 1'b1;
           new_tos = x[1];
           new_ttl = x[8];
           new_proto = x[9];
@@ -201,6 +207,7 @@ module kn_fex_merge (
       KN_FEX_OP_IPV6: begin
         if (d_pass) begin
           new_l3_type = KN_KEY_IPV6;
+          new_chain_ok = 1'b1;
           new_tos = {x[0][3:0], x[1][7:4]};
           new_ttl = x[7];
           new_proto = x[6];
@@ -216,8 +223,8 @@ module kn_fex_merge (
           new_nonfirst = slot_nonfirst || d_ext_nonfirst;
           new_l4_off = d_next_offset;
         end else begin
-          new_l3_type = KN_KEY_NONE;
-          new_l4_off  = 8'd0;
+          new_chain_ok = 1'b0;
+          new_l4_off   = 8'd0;
         end
       end
       default: ;

@@ -15,6 +15,7 @@ module kn_fex_post (
     done_inner_tci,
     done_ethertype,
     done_l3_type,
+    done_chain_ok,
     done_v4_header,
     done_ihl,
     done_tos,
@@ -52,7 +53,7 @@ module kn_fex_post (
   localparam integer META_W = KN_FEX_META_W;
   localparam integer FIELDS_W = 16 * 32;
   localparam integer WORDS_W = 15 * 32;
-  localparam integer CARRY_W = META_W + 18;
+  localparam integer CARRY_W = META_W + 19;
 
   input wire clk;
   input wire rst_n;
@@ -69,6 +70,7 @@ module kn_fex_post (
   input wire [KN_FEX_TCI_W-1:0] done_inner_tci;
   input wire [KN_FEX_ETYPE_W-1:0] done_ethertype;
   input wire [KN_FEX_L3_TYPE_W-1:0] done_l3_type;
+  input wire done_chain_ok;
   input wire done_v4_header;
   input wire [KN_FEX_IHL_W-1:0] done_ihl;
   input wire [KN_FEX_BYTE_W-1:0] done_tos;
@@ -151,7 +153,7 @@ module kn_fex_post (
   wire e1_port_key = done_l4_ok && done_key_ports;
   wire [15:0] e1_key_src_port = (e1_port_key || e1_echo_key) ? done_src_port : 16'd0;
   wire [15:0] e1_key_dst_port = e1_port_key ? done_dst_port : (e1_echo_key ? done_src_port : 16'd0);
-  wire e1_ip = done_l3_type != KN_KEY_NONE;
+  wire e1_ip = done_chain_ok;
   wire e1_l4_check = done_l4_ok && done_l4_csum && !done_v4_fragment && !done_v6_fragment &&
       !(done_is_udp && done_udp_zero);
 
@@ -184,6 +186,7 @@ module kn_fex_post (
     done_ihl > 4'd5,
     done_v4_fragment,
     done_l3_type,
+    done_chain_ok,
     done_nonfirst,
     done_v4_header,
     e1_l4_check
@@ -491,12 +494,13 @@ module kn_fex_post (
   wire e8_options;
   wire e8_v4_fragment;
   wire [1:0] e8_l3_type;
+  wire e8_chain_ok;
   wire e8_nonfirst;
   wire e8_v4_header;
   wire e8_l4_check;
 
   assign {e8_meta, e8_loop_code, e8_loop_class, e8_vlans, e8_options, e8_v4_fragment, e8_l3_type,
-          e8_nonfirst, e8_v4_header, e8_l4_check} = e8_carry;
+          e8_chain_ok, e8_nonfirst, e8_v4_header, e8_l4_check} = e8_carry;
 
   wire e8_l4_bad = e8_l4_check && (e8_l4_sum != 16'hFFFF) && (e8_l4_sum != 16'h0000);
   reg [KN_MAL_W-1:0] e8_code;
@@ -520,7 +524,7 @@ module kn_fex_post (
   end
 
   wire [1:0] e8_action = cfg_mal_action[{e8_code, 1'b0}+:2];
-  wire e8_has_key = (e8_l3_type != KN_KEY_NONE) && !e8_nonfirst &&
+  wire e8_has_key = e8_chain_ok && !e8_nonfirst &&
       (e8_code != KN_MAL_IPV4_CSUM) && ((e8_code == KN_MAL_NONE) || (e8_action == KN_MACT_FLOW));
   wire [KN_DESC_W-1:0] e8_desc = e8_meta[KN_FEX_META_DESC_LSB+:KN_DESC_W];
   wire [31:0] e8_info;

@@ -526,6 +526,28 @@ def v6frag_cases():
     return cases
 
 
+# Extension headers that fail after the IPv6 header passed
+def ext_fail_cases():
+    v6 = lambda **kw: IPv6(src=V6_LOW, dst=V6_HIGH, tc=0xB8, hlim=17, **kw)
+    tags = ((0x88A8, 12), (0x8100, 13))
+    three = l2() / v6() / hop_by_hop(8) / dest_opts(8) / IPv6ExtHdrRouting() / tcp()
+    three_tagged = l2(tags) / IPv6(src=V6_HIGH, dst=V6_LOW, tc=0x04, hlim=200) / hop_by_hop(8) / dest_opts(8) / IPv6ExtHdrRouting() / tcp()
+    three_frag = l2() / v6() / IPv6ExtHdrRouting() / dest_opts(8) / IPv6ExtHdrFragment(m=1) / UDP()
+    cut = bytearray(pad(bytes(l2() / v6() / hop_by_hop(8) / tcp()), 100))
+    cut[55] = 7
+    cut_tagged = bytearray(pad(bytes(l2(tags) / v6() / hop_by_hop(8) / dest_opts(8) / tcp()), 110))
+    cut_tagged[71] = 9
+    return [
+        bad("ext_three_tcp", frame_of(three), "IPV6_EXT_DEPTH"),
+        bad("ext_three_tcp_vlan2", frame_of(three_tagged), "IPV6_EXT_DEPTH"),
+        bad("ext_three_fragment_udp", frame_of(three_frag), "IPV6_EXT_DEPTH"),
+        bad("ext_cut_by_frame", bytes(cut), "IPV6_EXT_TRUNC"),
+        bad("ext_second_cut_vlan2", bytes(cut_tagged), "IPV6_EXT_TRUNC"),
+        bad("ext_second_past_window", frame_of(l2() / v6() / hop_by_hop(40) / dest_opts(40) / tcp(), 200), "BEYOND_WINDOW", key=0),
+        bad("ext_second_past_window_vlan2", frame_of(l2(tags) / v6() / hop_by_hop(64) / dest_opts(8) / tcp(), 200), "BEYOND_WINDOW", key=0),
+    ]
+
+
 # Flow order pairs: a deep header then a short frame of one flow
 def order_cases():
     cases = []
@@ -599,6 +621,7 @@ def main():
         "trailer": trailer_cases(),
         "window": window_cases(),
         "v6frag": v6frag_cases(),
+        "extfail": ext_fail_cases(),
         "order": order_cases(),
         "rate_tcp64": rate_cases(),
         "rate_deep": deep_rate_cases(),

@@ -85,6 +85,10 @@ is never zero.
    * - ``extfail``
      - Codes 12, 13 and 20 found in an extension header behind a good IPv6 header, with
        and without two tags
+   * - ``icmpsum``
+     - ICMP echo requests, replies and an unreachable over IPv4 behind 0, 1 and 2 tags,
+       with options, a trailer and a bad checksum, and ICMPv6 echo with a good and a bad
+       checksum
    * - ``order``
      - An IPv6 frame with two extension headers followed by a short frame of the same flow
    * - ``rate_tcp64``, ``rate_deep``
@@ -227,6 +231,12 @@ Cases
        and the key type are zero.
      - Pass
      - ``kn_fe_bench.ext_header_failed_fields.ipv6_ext_failed``
+   * - ``icmp_csum_flag_ipv4``
+     - The ``icmpsum`` group with ``CSUM`` also set in the ``KN_UC_IPV4_ICMP`` word. Every
+       ICMP packet over IPv4 gets code 0 and class 3 whatever its checksum, and a bad
+       ICMPv6 checksum still gives ``L4_CSUM``.
+     - Pass
+     - ``kn_fe_bench.icmp_csum_flag_ipv4.ipv4_icmp_out``
    * - ``short_frames``
      - Codes 1, 3, 9, 13 and 18 with ``MIN_FRAME`` 1
      - Pass

@@ -391,7 +391,8 @@ plus the pseudo-header. Receive ends the frame sum at the L3 end of an IP frame,
 Ethernet padding and any other bytes after the L3 end never reach the check, and it
 applies to every unfragmented packet whatever its length. It is skipped for fragments
 (IPv4 MF or offset, or an IPv6 Fragment header with M or an offset), for a UDP checksum
-of zero, and for ICMP over IPv4.
+of zero, and for the ``ICMP`` operation (ICMP over IPv4) even when its ``CSUM`` bit is
+set.
 The IPv6 pseudo-header uses the destination address of the IPv6 header even when a
 Routing header is present.
 

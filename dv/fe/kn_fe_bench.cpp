@@ -135,10 +135,14 @@ bool Bench::wait_init(uint64_t limit) {
 }
 
 void Bench::load_microcode() {
+  load_program(std::vector<uint32_t>(kn_ucode_program, kn_ucode_program + KN_UC_PROGRAM_LEN));
+}
+
+void Bench::load_program(const std::vector<uint32_t> &program) {
   for (unsigned address = 0; address < kUcodeWords; address++) {
     top_->csr_ucode_we = 1;
     top_->csr_ucode_addr = address;
-    top_->csr_ucode_wdata = address < KN_UC_PROGRAM_LEN ? kn_ucode_program[address] : 0;
+    top_->csr_ucode_wdata = address < program.size() ? program[address] : 0;
     step();
   }
   top_->csr_ucode_we = 0;
@@ -146,7 +150,7 @@ void Bench::load_microcode() {
 
   // Read the store back through the same port
   for (unsigned address = 0; address < kUcodeWords; address++) {
-    const uint32_t expected = address < KN_UC_PROGRAM_LEN ? kn_ucode_program[address] : 0;
+    const uint32_t expected = address < program.size() ? program[address] : 0;
     top_->csr_ucode_re = 1;
     top_->csr_ucode_addr = address;
     step();
@@ -610,6 +614,7 @@ void Bench::cover_output(const Packet &packet, const ParseResult &expect) {
       !expect.header_chain_passed && expect.words[1] >> 16 == 0x86DD) {
     kn_cover("ipv6_ext_failed");
   }
+  if (!malformed && expect.packet_class == kClassIpv4Icmp) kn_cover("ipv4_icmp_out");
   if (malformed && action == kActionNoFlow) kn_cover("no_flow_action");
   if (malformed && action == kActionPunt) kn_cover("punt_action");
   if (malformed && action == kActionDrop) kn_cover("drop_action");

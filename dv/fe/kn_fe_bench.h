@@ -124,6 +124,7 @@ class Bench {
   void reset(unsigned cycles = 8);
   bool wait_init(uint64_t limit = 20000);
   void load_microcode();
+  void load_program(const std::vector<uint32_t> &program);
 
   // Traffic
   void send(const FrameSpec &frame, bool host = false);

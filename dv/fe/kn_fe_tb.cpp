@@ -12,6 +12,7 @@
 #include "kn_cover.h"
 #include "kn_known.h"
 #include "kn_pcap.h"
+#include "kn_ucode.h"
 #include "verilated.h"
 
 using namespace kn;
@@ -126,6 +127,28 @@ void case_ext_header_failed(Bench &bench) {
   run_group(bench, "extfail", 0.7);
   bench.parse.malformed_actions = 0;
   run_group(bench, "extfail", 1.0);
+}
+
+std::vector<uint32_t> standard_program() {
+  return std::vector<uint32_t>(kn_ucode_program, kn_ucode_program + KN_UC_PROGRAM_LEN);
+}
+
+// Load a program with receive disabled, as software must
+void load_case_program(Bench &bench, const std::vector<uint32_t> &program) {
+  bench.rx_enable = false;
+  bench.run(8);
+  bench.load_program(program);
+  bench.rx_enable = true;
+  bench.run(4);
+}
+
+// CSUM on the ICMP instruction changes nothing, because ICMP over IPv4 is never checked
+void case_icmp_csum_flag(Bench &bench) {
+  auto program = standard_program();
+  program[KN_UC_IPV4_ICMP] |= KN_UC_CSUM;
+  std::printf("  word %u is 0x%08x\n", unsigned(KN_UC_IPV4_ICMP), program[KN_UC_IPV4_ICMP]);
+  load_case_program(bench, program);
+  run_group(bench, "icmpsum", 0.8);
 }
 
 void case_short(Bench &bench) {
@@ -712,6 +735,7 @@ int main(int argc, char **argv) {
       {"new_rules_actions", case_new_rules_actions},
       {"no_flow_action", case_no_flow_action},
       {"ext_header_failed_fields", case_ext_header_failed},
+      {"icmp_csum_flag_ipv4", case_icmp_csum_flag},
       {"short_frames", case_short},
       {"random_mix_with_inject", case_mix},
       {"flow_order", case_flow_order},
@@ -745,6 +769,7 @@ int main(int argc, char **argv) {
       {"new_rules_actions", "punt_action", "no_flow_action"},
       {"no_flow_action", "no_flow_action"},
       {"ext_header_failed_fields", "ipv6_ext_failed"},
+      {"icmp_csum_flag_ipv4", "ipv4_icmp_out"},
       {"short_frames", "short_frame_malformed"},
       {"random_mix_with_inject", "injected_malformed"},
       {"flow_order", "same_flow_back_to_back"},

@@ -548,6 +548,27 @@ def ext_fail_cases():
     ]
 
 
+# ICMP over IPv4 with correct and bad checksums, and ICMPv6 beside it
+def icmp_sum_cases():
+    v4 = lambda **kw: IP(src=V4_LOW, dst=V4_HIGH, **kw)
+    back = lambda **kw: IP(src=V4_HIGH, dst=V4_LOW, **kw)
+    options = [IPOption_NOP()] * 7 + [IPOption_EOL()]
+    v6 = IPv6(src=V6_LOW, dst=V6_HIGH)
+    return [
+        clean("icmp_echo_request", l2() / v4() / ICMP(type=8, id=0x4242, seq=1), "v4icmp"),
+        clean("icmp_echo_reply", l2() / back() / ICMP(type=0, id=0x4242, seq=1), "v4icmp"),
+        clean("icmp_echo_request_56", l2() / v4() / ICMP(type=8, id=0x0101, seq=7) / Raw(bytes(range(56))), "v4icmp", size=0),
+        clean("icmp_echo_reply_odd", l2() / back() / ICMP(type=0, id=0xFFFE, seq=9) / Raw(b"odd-payload-13"[:13]), "v4icmp"),
+        clean("icmp_echo_request_vlan", l2(((0x8100, 40),)) / v4() / ICMP(type=8, id=0x7B3C, seq=2) / Raw(b"v" * 18), "v4icmp", 1),
+        clean("icmp_echo_reply_options_vlan2", l2(((0x88A8, 41), (0x8100, 42))) / back(options=options) / ICMP(type=0, id=0x0BAD, seq=3) / Raw(b"w" * 24), "v4icmp", 2),
+        clean("icmp_unreachable", l2() / v4() / ICMP(type=3, code=3) / Raw(b"\0" * 28), "v4icmp"),
+        clean("icmp_echo_request_trailer", l2() / v4() / ICMP(type=8, id=0x5151, seq=4) / Raw(b"t" * 40), "v4icmp", size=0, trailer=120),
+        clean("icmp_echo_bad_sum", l2() / v4() / ICMP(type=8, id=7, chksum=0x1234), "v4icmp"),
+        clean("icmp6_echo_request", l2() / v6 / ICMPv6EchoRequest(id=0x1111, seq=3), "v6icmp"),
+        bad("icmp6_echo_bad_sum", frame_of(l2() / v6 / ICMPv6EchoRequest(id=1, cksum=0x0BAD)), "L4_CSUM"),
+    ]
+
+
 # Flow order pairs: a deep header then a short frame of one flow
 def order_cases():
     cases = []
@@ -622,6 +643,7 @@ def main():
         "window": window_cases(),
         "v6frag": v6frag_cases(),
         "extfail": ext_fail_cases(),
+        "icmpsum": icmp_sum_cases(),
         "order": order_cases(),
         "rate_tcp64": rate_cases(),
         "rate_deep": deep_rate_cases(),

@@ -89,6 +89,10 @@ is never zero.
      - ICMP echo requests, replies and an unreachable over IPv4 behind 0, 1 and 2 tags,
        with options, a trailer and a bad checksum, and ICMPv6 echo with a good and a bad
        checksum
+   * - ``ethagain``
+     - IPv4 with GRE and ESP behind 0, 1 and 2 tags, a middle and a last fragment whose
+       payloads hold TPIDs, and IPv4 TCP, IPv6 and ARP frames that the changed program
+       handles as the standard one does
    * - ``order``
      - An IPv6 frame with two extension headers followed by a short frame of the same flow
    * - ``rate_tcp64``, ``rate_deep``
@@ -237,6 +241,13 @@ Cases
        ICMPv6 checksum still gives ``L4_CSUM``.
      - Pass
      - ``kn_fe_bench.icmp_csum_flag_ipv4.ipv4_icmp_out``
+   * - ``eth_instruction_again``
+     - The ``ethagain`` group with a program whose IPv4 selector 3 jumps to an ``ETH``
+       word with every ``STOP`` bit set and class 12. Those packets get class 12 and the
+       Ethernet fields of byte 0 (the EtherType is also taken from the frame bytes), and
+       the rest get the standard program's results.
+     - Pass
+     - ``kn_fe_bench.eth_instruction_again.class_12_out``
    * - ``short_frames``
      - Codes 1, 3, 9, 13 and 18 with ``MIN_FRAME`` 1
      - Pass

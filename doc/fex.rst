@@ -311,8 +311,9 @@ Pipeline and latency
      - Read the slot's state. Select 32 bytes at the 8-byte boundary below the header
        offset. Read the microcode word.
    * - B
-     - Shift by the low three bits of the offset to a 24-byte window. Compute the bytes left
-       in the frame, in the L3 payload and in the 128-byte window.
+     - Shift by the low three bits of the offset to a 24-byte window, or take bytes 0 to 23
+       for ``ETH``. Compute the bytes left in the frame, in the L3 payload and in the
+       128-byte window.
    * - C
      - Decode the header, run its checks and compute the selector and next offset.
    * - D

@@ -475,6 +475,7 @@ void Bench::frame_done(Source &source, const FrameSpec &frame) {
   info.port = source.host ? kHostPort : frame.port;
   info.timestamp = frame.timestamp;
   packet->expect = parse_frame(frame.data, info, parse);
+  if (adjust_expect) adjust_expect(frame, packet->expect);
   expected_counters_[source.host ? kCntInjectFrames : kCntRxFrames]++;
   if (packet->expect.code != kMalNone) expected_counters_[kCntMalformed]++;
   expected_.push_back(packet);
@@ -545,6 +546,7 @@ void Bench::compare_output(const std::shared_ptr<Packet> &packet, bool reissued,
     info.reissued = true;
     info.buffer_error = buffer_error;
     expect = parse_frame(packet->frame.data, info, parse);
+    if (adjust_expect) adjust_expect(packet->frame, expect);
   }
   if (!!top_->fex_dsp_reissue != reissued) error(name + ": reissue flag " + std::to_string(top_->fex_dsp_reissue));
 
@@ -615,6 +617,7 @@ void Bench::cover_output(const Packet &packet, const ParseResult &expect) {
     kn_cover("ipv6_ext_failed");
   }
   if (!malformed && expect.packet_class == kClassIpv4Icmp) kn_cover("ipv4_icmp_out");
+  if (expect.packet_class == 12) kn_cover("class_12_out");
   if (malformed && action == kActionNoFlow) kn_cover("no_flow_action");
   if (malformed && action == kActionPunt) kn_cover("punt_action");
   if (malformed && action == kActionDrop) kn_cover("drop_action");

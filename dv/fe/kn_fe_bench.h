@@ -126,6 +126,9 @@ class Bench {
   void load_microcode();
   void load_program(const std::vector<uint32_t> &program);
 
+  // Changes a case makes to the model's result for a program other than the standard one
+  std::function<void(const FrameSpec &, ParseResult &)> adjust_expect;
+
   // Traffic
   void send(const FrameSpec &frame, bool host = false);
   void reissue(const std::shared_ptr<Packet> &packet, bool buffer_error);

@@ -151,6 +151,39 @@ void case_icmp_csum_flag(Bench &bench) {
   run_group(bench, "icmpsum", 0.8);
 }
 
+// An ETH instruction reached from IPv4 reads the Ethernet header at byte 0 again
+void case_eth_again(Bench &bench) {
+  constexpr unsigned kClassEthAgain = 12;
+  auto program = standard_program();
+  program[KN_UC_IPV4] &= ~(KN_UC_STOP(KN_UC_SEL_L3_OTHER) << KN_UC_STOP_LSB);
+  program[KN_UC_IPV4_OTHER] = KN_UC_INSN(KN_UC_OP_ETH, 0, 0xFF, kClassEthAgain, 0);
+  std::printf("  word %u is 0x%08x, word %u is 0x%08x\n", unsigned(KN_UC_IPV4), program[KN_UC_IPV4],
+              unsigned(KN_UC_IPV4_OTHER), program[KN_UC_IPV4_OTHER]);
+  load_case_program(bench, program);
+
+  // The packet ends at the ETH instruction with its class, and the fields stay as recorded
+  bench.adjust_expect = [&bench](const FrameSpec &frame, ParseResult &expect) {
+    if (expect.code != kMalNone || expect.packet_class != kClassIpv4Other) return;
+    expect.packet_class = kClassEthAgain;
+    expect.words[0] = (expect.words[0] & ~0xF0u) | kClassEthAgain << 4;
+
+    // Take the EtherType after the tags from the frame bytes as well
+    const auto &data = frame.data;
+    size_t at = 12;
+    for (unsigned tags = 0; tags < 2 && data.size() > at + 1; tags++) {
+      const unsigned type = unsigned(data[at]) << 8 | data[at + 1];
+      if (type != 0x8100 && type != 0x88A8) break;
+      at += 4;
+    }
+    const unsigned ethertype = data.size() > at + 1 ? unsigned(data[at]) << 8 | data[at + 1] : 0;
+    if (expect.words[1] >> 16 != ethertype) {
+      bench.error(frame.name + ": model EtherType " + std::to_string(expect.words[1] >> 16) + ", frame bytes " +
+                  std::to_string(ethertype));
+    }
+  };
+  run_group(bench, "ethagain", 0.8);
+}
+
 void case_short(Bench &bench) {
   bench.min_frame = 1;
   run_group(bench, "short", 0.8);
@@ -736,6 +769,7 @@ int main(int argc, char **argv) {
       {"no_flow_action", case_no_flow_action},
       {"ext_header_failed_fields", case_ext_header_failed},
       {"icmp_csum_flag_ipv4", case_icmp_csum_flag},
+      {"eth_instruction_again", case_eth_again},
       {"short_frames", case_short},
       {"random_mix_with_inject", case_mix},
       {"flow_order", case_flow_order},
@@ -770,6 +804,7 @@ int main(int argc, char **argv) {
       {"no_flow_action", "no_flow_action"},
       {"ext_header_failed_fields", "ipv6_ext_failed"},
       {"icmp_csum_flag_ipv4", "ipv4_icmp_out"},
+      {"eth_instruction_again", "class_12_out"},
       {"short_frames", "short_frame_malformed"},
       {"random_mix_with_inject", "injected_malformed"},
       {"flow_order", "same_flow_back_to_back"},

@@ -184,6 +184,10 @@ module kn_fex_loop (
   wire [KN_LEN_W-1:0] b_frame_len = slot_meta[b_slot][KN_DESC_LEN_LSB+:KN_LEN_W];
   wire [KN_FEX_END_W-1:0] b_l3_end = slot_l3_end[b_slot];
 
+  // Read the ETH operation's window and room at byte 0, whatever the slot's offset
+  wire b_from_start = b_instr[KN_FEX_UC_OP_LSB+:KN_FEX_OP_W] == KN_FEX_OP_ETH;
+  wire [WIN_BYTES*8-1:0] b_start_window = slot_hdr[b_slot][WIN_BYTES*8-1:0];
+
   reg c_valid;
   reg [KN_FEX_SLOT_W-1:0] c_slot;
   reg [KN_FEX_OFFSET_W-1:0] c_offset;
@@ -202,13 +206,21 @@ module kn_fex_loop (
   end
 
   always @(posedge clk) begin
-    c_slot <= b_slot;
-    c_offset <= b_offset;
-    c_window <= b_window_full[WIN_BYTES*8-1:0];
+    c_slot  <= b_slot;
     c_instr <= b_instr;
-    c_avail <= (b_frame_len > {6'd0, b_offset}) ? b_frame_len - {6'd0, b_offset} : {KN_LEN_W{1'b0}};
-    c_l3_room <= (b_l3_end > {9'd0, b_offset}) ? b_l3_end - {9'd0, b_offset} : 17'd0;
-    c_room <= 9'd128 - {1'b0, b_offset};
+    if (b_from_start) begin
+      c_offset <= 8'd0;
+      c_window <= b_start_window;
+      c_avail <= b_frame_len;
+      c_l3_room <= b_l3_end;
+      c_room <= 9'd128;
+    end else begin
+      c_offset <= b_offset;
+      c_window <= b_window_full[WIN_BYTES*8-1:0];
+      c_avail <= (b_frame_len > {6'd0, b_offset}) ? b_frame_len - {6'd0, b_offset} : {KN_LEN_W{1'b0}};
+      c_l3_room <= (b_l3_end > {9'd0, b_offset}) ? b_l3_end - {9'd0, b_offset} : 17'd0;
+      c_room <= 9'd128 - {1'b0, b_offset};
+    end
   end
 
   // Stage C: header decode and checks

@@ -569,6 +569,22 @@ def icmp_sum_cases():
     ]
 
 
+# IPv4 packets that the standard program ends at its other-protocol word
+def eth_again_cases():
+    v4 = lambda **kw: IP(src=V4_LOW, dst=V4_HIGH, **kw)
+    options = [IPOption_NOP()] * 11 + [IPOption_EOL()]
+    return [
+        clean("eth_again_gre", l2() / v4(proto=47) / Raw(b"\0\0\x08\0" + b"g" * 20), "v4other"),
+        clean("eth_again_gre_vlan", l2(((0x8100, 77),)) / v4(proto=47) / Raw(b"\0\0\x86\xdd" + b"{<" * 12), "v4other", 1),
+        clean("eth_again_esp_options_vlan2", l2(((0x88A8, 5), (0x8100, 6))) / v4(proto=50, options=options) / Raw(b"\x81\x00" * 16), "v4other", 2),
+        clean("eth_again_fragment_middle", l2() / v4(flags="MF", frag=5, id=9, proto=6) / Raw(b"\x88\xa8" * 12), "v4other", key=0),
+        clean("eth_again_fragment_last", l2() / v4(frag=8, id=9, proto=17) / Raw(b"l" * 8), "v4other", key=0),
+        clean("eth_again_tcp", l2() / v4() / tcp(), "v4tcp"),
+        clean("eth_again_v6_no_next", l2() / IPv6(src=V6_LOW, dst=V6_HIGH, nh=59), "v6other"),
+        clean("eth_again_arp", l2() / ARP(psrc=V4_LOW, pdst=V4_HIGH), "arp"),
+    ]
+
+
 # Flow order pairs: a deep header then a short frame of one flow
 def order_cases():
     cases = []
@@ -644,6 +660,7 @@ def main():
         "v6frag": v6frag_cases(),
         "extfail": ext_fail_cases(),
         "icmpsum": icmp_sum_cases(),
+        "ethagain": eth_again_cases(),
         "order": order_cases(),
         "rate_tcp64": rate_cases(),
         "rate_deep": deep_rate_cases(),

@@ -29,7 +29,10 @@ module kn_fex_chk #(
     input logic               ctx_held_valid,
     input logic [        7:0] ctx_held,
     input logic [ENTRIES-1:0] entry_busy,
-    input logic [        3:0] slot_busy
+    input logic [        3:0] slot_busy,
+    input logic               done_valid,
+    input logic               done_chain_ok,
+    input logic [        1:0] done_l3_type
 );
 
   logic rx_take;
@@ -154,6 +157,10 @@ module kn_fex_chk #(
       entry_busy
   )) <= packets_inside);
 
+  // A header chain that passed starts with an IP header that passed
+  a_chain_has_l3 :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid && done_chain_ok |-> done_l3_type != 2'd0);
+
   // Reissue taken
   c_reissue_taken :
   cover property (@(posedge clk) disable iff (!rst_n) dsp_fex_rei_valid && dsp_fex_rei_ready);
@@ -194,5 +201,8 @@ bind kn_fex kn_fex_chk #(
     .ctx_held_valid   (ctx_held_valid),
     .ctx_held         (ctx_held),
     .entry_busy       (entry_busy),
-    .slot_busy        (u_loop.slot_busy)
+    .slot_busy        (u_loop.slot_busy),
+    .done_valid       (u_loop.done_valid),
+    .done_chain_ok    (u_loop.done_chain_ok),
+    .done_l3_type     (u_loop.done_l3_type)
 );

@@ -229,25 +229,6 @@ Cases
      - Malformed, window and beyond groups with every action 1, so no key type is shown
      - Pass
      - ``kn_fe_bench.no_flow_action.no_flow_action``
-   * - ``ext_header_failed_fields``
-     - The ``extfail`` group with the actions of codes 12, 13 and 20 at 1, then at 0.
-       Words 4 and 8 to 15 hold the IPv6 header's fields, and the protocol, the L4 offset
-       and the key type are zero.
-     - Pass
-     - ``kn_fe_bench.ext_header_failed_fields.ipv6_ext_failed``
-   * - ``icmp_csum_flag_ipv4``
-     - The ``icmpsum`` group with ``CSUM`` also set in the ``KN_UC_IPV4_ICMP`` word. Every
-       ICMP packet over IPv4 gets code 0 and class 3 whatever its checksum, and a bad
-       ICMPv6 checksum still gives ``L4_CSUM``.
-     - Pass
-     - ``kn_fe_bench.icmp_csum_flag_ipv4.ipv4_icmp_out``
-   * - ``eth_instruction_again``
-     - The ``ethagain`` group with a program whose IPv4 selector 3 jumps to an ``ETH``
-       word with every ``STOP`` bit set and class 12. Those packets get class 12 and the
-       Ethernet fields of byte 0 (the EtherType is also taken from the frame bytes), and
-       the rest get the standard program's results.
-     - Pass
-     - ``kn_fe_bench.eth_instruction_again.class_12_out``
    * - ``short_frames``
      - Codes 1, 3, 9, 13 and 18 with ``MIN_FRAME`` 1
      - Pass
@@ -349,6 +330,25 @@ Cases
      - 98-byte deepest frames at their line rate of 5.61 cycles
      - Pass (5.63 measured at a 5.61 pace)
      - ``kn_fe_bench.parser_rate_deepest.output_within_6_cycles``
+   * - ``ext_header_failed_fields``
+     - The ``extfail`` group with the actions of codes 12, 13 and 20 at 1, then at 0.
+       Words 4 and 8 to 15 hold the IPv6 header's fields, and the protocol, the L4 offset
+       and the key type are zero.
+     - Pass
+     - ``kn_fe_bench.ext_header_failed_fields.ipv6_ext_failed``
+   * - ``icmp_csum_flag_ipv4``
+     - The ``icmpsum`` group with ``CSUM`` also set in the ``KN_UC_IPV4_ICMP`` word. Every
+       ICMP packet over IPv4 gets code 0 and class 3 whatever its checksum, and a bad
+       ICMPv6 checksum still gives ``L4_CSUM``.
+     - Pass
+     - ``kn_fe_bench.icmp_csum_flag_ipv4.ipv4_icmp_out``
+   * - ``eth_instruction_again``
+     - The ``ethagain`` group with a program whose IPv4 selector 3 jumps to an ``ETH``
+       word with every ``STOP`` bit set and class 12. Those packets get class 12 and the
+       Ethernet fields of byte 0 (the EtherType is also taken from the frame bytes), and
+       the rest get the standard program's results.
+     - Pass
+     - ``kn_fe_bench.eth_instruction_again.class_12_out``
 
 Known failures
 --------------

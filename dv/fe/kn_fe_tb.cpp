@@ -767,9 +767,6 @@ int main(int argc, char **argv) {
       {"ipv6_fragment_routing", case_v6frag},
       {"new_rules_actions", case_new_rules_actions},
       {"no_flow_action", case_no_flow_action},
-      {"ext_header_failed_fields", case_ext_header_failed},
-      {"icmp_csum_flag_ipv4", case_icmp_csum_flag},
-      {"eth_instruction_again", case_eth_again},
       {"short_frames", case_short},
       {"random_mix_with_inject", case_mix},
       {"flow_order", case_flow_order},
@@ -790,6 +787,9 @@ int main(int argc, char **argv) {
       {"context_wait", case_context_wait},
       {"parser_rate_tcp64", case_rate_tcp64},
       {"parser_rate_deepest", case_rate_deep},
+      {"ext_header_failed_fields", case_ext_header_failed},
+      {"icmp_csum_flag_ipv4", case_icmp_csum_flag},
+      {"eth_instruction_again", case_eth_again},
   };
 
   // Declare the cover points, each case with the events that show its situation happened

@@ -142,8 +142,7 @@ module kn_fex_merge (
   wire d_is_l4 = (d_op == KN_FEX_OP_TCP) || (d_op == KN_FEX_OP_UDP) || (d_op == KN_FEX_OP_ICMP) ||
       (d_op == KN_FEX_OP_ICMP6);
 
-  // Start from the slot's results and the instruction's flags. The checksum of ICMP over
-  // IPv4 has no pseudo-header, so the ICMP operation ignores CSUM.
+  // Start from the slot's results and the instruction's flags
   always @* begin
     new_class = slot_class;
     new_l2_ok = slot_l2_ok;
@@ -165,6 +164,7 @@ module kn_fex_merge (
     new_ext_count = slot_ext_count;
     new_l4_off = slot_l4_off;
     new_l4_ok = 1'b0;
+    // Ignore CSUM on the ICMP operation, whose checksum has no pseudo-header
     new_l4_csum = d_instr[KN_FEX_UC_CSUM] && (d_op != KN_FEX_OP_ICMP);
     new_key_ports = d_instr[KN_FEX_UC_PORTS];
     new_echo_rule = d_instr[KN_FEX_UC_ECHO];

@@ -85,6 +85,9 @@ is never zero.
    * - ``extfail``
      - Codes 12, 13 and 20 found in an extension header behind a good IPv6 header, with
        and without two tags
+   * - ``ext4fail``
+     - IPv4 headers with options, MF and two tags, followed by extension headers that are
+       cut by the frame or end past the window, and an IPv4 TCP frame
    * - ``icmpsum``
      - ICMP echo requests, replies and an unreachable over IPv4 behind 0, 1 and 2 tags,
        with options, a trailer and a bad checksum, and ICMPv6 echo with a good and a bad
@@ -349,6 +352,13 @@ Cases
        the rest get the standard program's results.
      - Pass
      - ``kn_fe_bench.eth_instruction_again.class_12_out``
+   * - ``ext_after_ipv4_fields``
+     - The ``ext4fail`` group with a program whose IPv4 selector 3 jumps to a copy of the
+       ``KN_UC_IPV6_EXT`` word. The bench takes each code from the frame bytes in the
+       guide's check order. Words 4 and 8 to 15 and the options and fragment bits hold the
+       IPv4 header's fields, and the protocol, the L4 offset, the key and the hash are zero.
+     - Pass
+     - ``kn_fe_bench.ext_after_ipv4_fields.ipv4_ext_failed``
 
 Known failures
 --------------

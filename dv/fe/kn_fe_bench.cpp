@@ -616,6 +616,10 @@ void Bench::cover_output(const Packet &packet, const ParseResult &expect) {
       !expect.header_chain_passed && expect.words[1] >> 16 == 0x86DD) {
     kn_cover("ipv6_ext_failed");
   }
+  if ((code == kMalIpv6ExtTrunc || code == kMalBeyondWindow) && expect.words[1] >> 16 == 0x0800 &&
+      expect.words[8] != 0) {
+    kn_cover("ipv4_ext_failed");
+  }
   if (!malformed && expect.packet_class == kClassIpv4Icmp) kn_cover("ipv4_icmp_out");
   if (expect.packet_class == 12) kn_cover("class_12_out");
   if (malformed && action == kActionNoFlow) kn_cover("no_flow_action");

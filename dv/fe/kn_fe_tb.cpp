@@ -184,6 +184,61 @@ void case_eth_again(Bench &bench) {
   run_group(bench, "ethagain", 0.8);
 }
 
+// A program that sends IPv4's other protocols to EXT keeps the IPv4 fields when that EXT fails
+void case_ext_after_ipv4(Bench &bench) {
+  auto program = standard_program();
+  program[KN_UC_IPV4] &= ~(KN_UC_STOP(KN_UC_SEL_L3_OTHER) << KN_UC_STOP_LSB);
+  program[KN_UC_IPV4_OTHER] = program[KN_UC_IPV6_EXT];
+  std::printf("  word %u is 0x%08x, word %u is 0x%08x\n", unsigned(KN_UC_IPV4), program[KN_UC_IPV4],
+              unsigned(KN_UC_IPV4_OTHER), program[KN_UC_IPV4_OTHER]);
+  load_case_program(bench, program);
+  bench.min_frame = 1;
+
+  // Take the code of the extension header from the frame bytes in the guide's check order
+  bench.adjust_expect = [&bench](const FrameSpec &frame, ParseResult &expect) {
+    if (expect.code != kMalNone || expect.packet_class != kClassIpv4Other) return;
+    const auto &data = frame.data;
+    const unsigned protocol = expect.words[5] & 0xFF;
+    const size_t l4 = expect.words[5] >> 24;
+    if (protocol != 0 && protocol != 43 && protocol != 44 && protocol != 60) {
+      bench.error(frame.name + ": protocol " + std::to_string(protocol) + " is not an extension header");
+      return;
+    }
+    const size_t left = data.size() > l4 ? data.size() - l4 : 0;
+    const size_t room = l4 < kHeaderWindow ? kHeaderWindow - l4 : 0;
+    const size_t length = protocol == 44 ? 8 : left >= 2 ? 8 * (size_t(data[l4 + 1]) + 1) : 0;
+    unsigned code = kMalNone;
+    if (left < 2) {
+      code = kMalIpv6ExtTrunc;
+    } else if (room < 2) {
+      code = kMalBeyondWindow;
+    } else if (left < length) {
+      code = kMalIpv6ExtTrunc;
+    } else if (room < length) {
+      code = kMalBeyondWindow;
+    } else {
+      bench.error(frame.name + ": the extension header passes, so the case does not test it");
+      return;
+    }
+
+    // Keep every IPv4 field, clear the protocol and L4 offset, and drop the key
+    expect.code = code;
+    expect.packet_class = kClassMalformed;
+    expect.words[0] &= ~(0xFFF0u | 1u << 20 | 3u << 21);
+    expect.words[0] |= kClassMalformed << 4 | code << 8;
+    expect.words[5] &= 0x00FF0000u;
+    expect.key_type = kKeyNone;
+    expect.flow_key = false;
+    expect.direction = false;
+    expect.key.fill(0);
+    expect.key_mask = ParseResult::full_key_mask();
+    expect.key_care = true;
+    expect.hash = 0;
+    expect.hash_care = true;
+  };
+  run_group(bench, "ext4fail", 0.8);
+}
+
 void case_short(Bench &bench) {
   bench.min_frame = 1;
   run_group(bench, "short", 0.8);
@@ -790,6 +845,7 @@ int main(int argc, char **argv) {
       {"ext_header_failed_fields", case_ext_header_failed},
       {"icmp_csum_flag_ipv4", case_icmp_csum_flag},
       {"eth_instruction_again", case_eth_again},
+      {"ext_after_ipv4_fields", case_ext_after_ipv4},
   };
 
   // Declare the cover points, each case with the events that show its situation happened
@@ -805,6 +861,7 @@ int main(int argc, char **argv) {
       {"ext_header_failed_fields", "ipv6_ext_failed"},
       {"icmp_csum_flag_ipv4", "ipv4_icmp_out"},
       {"eth_instruction_again", "class_12_out"},
+      {"ext_after_ipv4_fields", "ipv4_ext_failed"},
       {"short_frames", "short_frame_malformed"},
       {"random_mix_with_inject", "injected_malformed"},
       {"flow_order", "same_flow_back_to_back"},

@@ -352,7 +352,8 @@ int main(int argc, char **argv) {
   config.seed = 0x5EED5EED12345678ull;
   for (const char *group : {"clean", "vlan", "ipv6ext", "ipv4", "malformed", "checksum", "padding",
                             "short", "beyond", "order", "rate_tcp64", "rate_deep", "mix", "trailer",
-                            "window", "v6frag", "extfail", "icmpsum", "ethagain"}) {
+                            "window", "v6frag", "extfail", "ext4fail", "icmpsum",
+                            "ethagain"}) {
     test_cases(directory, group, config);
   }
 

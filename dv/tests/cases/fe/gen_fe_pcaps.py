@@ -548,6 +548,21 @@ def ext_fail_cases():
     ]
 
 
+# IPv4 followed by extension headers that fail, for a program that sends IPv4 on to EXT
+def ext_after_ipv4_cases():
+    v4 = lambda **kw: IP(src=V4_LOW, dst=V4_HIGH, ttl=33, tos=0x48, **kw)
+    one_word = [IPOption_NOP()] * 3 + [IPOption_EOL()]
+    ten_words = [IPOption_NOP()] * 39 + [IPOption_EOL()]
+    tags = ((0x88A8, 21), (0x8100, 22))
+    return [
+        clean("ext4_hbh_cut_options_fragment", l2() / v4(proto=0, flags="MF", options=one_word) / Raw(b"\x06\x07" + b"h" * 6), "v4other"),
+        clean("ext4_dest_past_window_vlan2", l2(tags) / v4(proto=60, options=ten_words) / Raw(b"\x06\x07" + b"d" * 100), "v4other", 2),
+        clean("ext4_routing_one_byte_left", l2() / v4(proto=43) / Raw(b"\x06"), "v4other", size=0),
+        clean("ext4_fragment_header_cut", l2() / v4(proto=44) / Raw(b"\x06\x00\x00\x01"), "v4other", size=0),
+        clean("ext4_control_tcp", l2() / v4() / tcp(), "v4tcp"),
+    ]
+
+
 # ICMP over IPv4 with correct and bad checksums, and ICMPv6 beside it
 def icmp_sum_cases():
     v4 = lambda **kw: IP(src=V4_LOW, dst=V4_HIGH, **kw)
@@ -659,6 +674,7 @@ def main():
         "window": window_cases(),
         "v6frag": v6frag_cases(),
         "extfail": ext_fail_cases(),
+        "ext4fail": ext_after_ipv4_cases(),
         "icmpsum": icmp_sum_cases(),
         "ethagain": eth_again_cases(),
         "order": order_cases(),

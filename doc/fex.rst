@@ -435,10 +435,10 @@ ideal clocks, and the asynchronous reset is not timed before placement.
    * - Figure
      - Value
    * - Cells
-     - About 179,000
+     - 180,247, of which 36,298 are flip-flops
    * - Cell area
-     - 26,615 µm²
+     - 26,686 µm²
    * - Worst setup slack at 1,739 ps
-     - +467 ps (an L4 checksum adder stage)
+     - +533.9 ps (an L4 checksum adder stage)
    * - Minimum period
-     - 1,272 ps
+     - 1,205 ps

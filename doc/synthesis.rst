@@ -112,11 +112,13 @@ Results
 
 The unit runs below were made with ``make synth-<unit>`` or with ``make synth-netlist-<unit>``
 (the step of ``make synth`` that builds one netlist) and timed each against its own SDC. The
-rows of ``kn_dsp``, ``kn_fsc``, ``kn_flk`` and ``kn_hif`` come from the current RTL. The other
-rows were taken on an earlier commit whose RTL of these units is the current one, and their
-netlists made again from the current RTL for the whole block below have the same cell counts.
+rows of ``kn_dsp``, ``kn_fsc``, ``kn_flk``, ``kn_hif`` and ``kn_fex`` come from the current RTL.
+The other rows were taken on an earlier commit whose RTL of these units is the current one, and
+their netlists made again from the current RTL for the whole block below have the same cell
+counts. The whole block below was timed with the ``kn_fex`` netlist from before its last RTL
+change (179,159 cells).
 Slack is the worst setup slack at the slow corner against 1,739 ps. Run time and peak memory
-are those of the flow's Yosys step on the shared machine, whose load average was between 8
+are those of the flow's Yosys step on the shared machine, whose load average was between 6
 and 35 during these runs.
 
 .. list-table:: Unit runs
@@ -166,12 +168,12 @@ and 35 during these runs.
      - −48.0 ps
      - 27 min 37 s, 0.9 GB
    * - ``kn_fex``
-     - 179,159
-     - 36,286
+     - 180,247
+     - 36,298
      - none
-     - +555.6 ps
+     - +533.9 ps
      -
-     - 11 min 57 s, 0.6 GB
+     - 4 min 15 s, 0.6 GB
    * - ``kn_eng``
      - 86,220
      - 10,720

@@ -169,16 +169,16 @@ Each unit is synthesized alone with its own constraints in the OpenROAD flow wit
 platform (`make synth-<unit>`), and timed at the slow corner before placement, with ideal
 clocks and no wire load, against 1,739 ps. `kn_dsp`, `kn_fsc` and `kn_flk` keep their
 hierarchy in synthesis, so that ABC maps them in parts, and the others are flat. The rows of
-`kn_dsp`, `kn_fsc`, `kn_flk` and `kn_hif` were taken on the current RTL. The other rows were
-taken on commit 27d3c2b, whose RTL of these units is the current one, and their netlists made
-again from the current RTL give the same cell counts. Run times are those of the flow's Yosys
-step on a machine shared with other builds.
+`kn_dsp`, `kn_fsc`, `kn_flk`, `kn_hif` and `kn_fex` were taken on the current RTL. The other
+rows were taken on commit 27d3c2b, whose RTL of these units is the current one, and their
+netlists made again from the current RTL give the same cell counts. Run times are those of the
+flow's Yosys step on a machine shared with other builds.
 
 | Unit | Cells | Flip-flops | Macros | Into flops | Into macro pins | To outputs | Run time | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `kn_rx` | 43,017 | 8,988 | 25 fakeregfile_32x46 | +290.8 ps | +585.6 ps | +492.7 ps | 3 min 29 s | `synth-rx` |
 | `kn_pbuf` | 38,936 | 6,469 | 31 fakeram7_2048x39, 32 fakeregfile_128x64 | +167.7 ps | +316.4 ps | +559.6 ps | 4 min 13 s | `synth-pbuf` |
-| `kn_fex` | 179,159 | 36,286 | none | +555.6 ps | | +729.9 ps | 31 min 11 s | `synth-fex` |
+| `kn_fex` | 180,247 | 36,298 | none | +533.9 ps | | +761.5 ps | 4 min 15 s | `synth-fex` |
 | `kn_dsp` | 239,531 | 47,154 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | +159.3 ps | +67.3 ps | +425.8 ps | 55 min 10 s | `synth-dsp` |
 | `kn_fsc` | 413,712 | 40,463 | 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64 | −298.1 ps | −325.3 ps | −21.4 ps | 18 min 33 s | `synth-fsc` |
 | `kn_flk` | 296,977 | 30,526 | 19 fakeram7_64x28, 5 fakeram_256x128, 26 fakeregfile_32x46 | −70.2 ps | −48.0 ps | −143.6 ps | 27 min 37 s | `synth-flk` |
@@ -194,9 +194,10 @@ step on a machine shared with other builds.
 | `kn_age` | 26,399 | 4,795 | 7 fakeregfile_64x64 | +604.3 ps | +1,146.8 ps | +870.3 ps | 7 min 3 s | `synth-age` |
 
 `make synth-sta` times the whole block over the netlists of every unit in the table above and
-the glue of `kn_top`, each made from the current RTL: 2,932,795 cells, 406,334 flip-flops and
-458 macros, worst slack −298.1 ps into flops and −325.3 ps into macro pins (both in `kn_fsc`),
-+481.8 ps to the output ports, total negative slack −1,392,168 ps. Only `kn_fsc` and `kn_flk`
+the glue of `kn_top`, each made from the current RTL except that of `kn_fex`, which predates
+its last RTL change (179,159 cells): 2,932,795 cells, 406,334 flip-flops and 458 macros, worst
+slack −298.1 ps into flops and −325.3 ps into macro pins (both in `kn_fsc`), +481.8 ps to the
+output ports, total negative slack −1,392,168 ps. Only `kn_fsc` and `kn_flk`
 (−70.3 ps into flops, −48.0 ps into macro pins) have failing paths in the block, and every
 other unit has at least +159.3 ps into flops (`kn_dsp`). The paths between units that failed
 before are cut in the RTL: `kn_hif` drives the punt stream's ready from a flop (`kn_tx` now

@@ -82,6 +82,20 @@ is never zero.
      - An atomic IPv6 fragment (checked), a first fragment with a bad checksum (not
        checked), later fragments, and a Routing header whose pseudo-header must use the
        destination of the IPv6 header
+   * - ``extfail``
+     - Codes 12, 13 and 20 found in an extension header behind a good IPv6 header, with
+       and without two tags
+   * - ``ext4fail``
+     - IPv4 headers with options, MF and two tags, followed by extension headers that are
+       cut by the frame or end past the window, and an IPv4 TCP frame
+   * - ``icmpsum``
+     - ICMP echo requests, replies and an unreachable over IPv4 behind 0, 1 and 2 tags,
+       with options, a trailer and a bad checksum, and ICMPv6 echo with a good and a bad
+       checksum
+   * - ``ethagain``
+     - IPv4 with GRE and ESP behind 0, 1 and 2 tags, a middle and a last fragment whose
+       payloads hold TPIDs, and IPv4 TCP, IPv6 and ARP frames that the changed program
+       handles as the standard one does
    * - ``order``
      - An IPv6 frame with two extension headers followed by a short frame of the same flow
    * - ``rate_tcp64``, ``rate_deep``
@@ -108,10 +122,13 @@ otherwise. Bytes past the frame's end read as zero, as they do on the stream.
 The model returns a care mask with each word. Where the specification leaves a field open,
 the mask clears it and the field is not compared:
 
-* For a packet whose parse stopped at a malformed header, only the status, code, port,
-  reissue bit, length, timestamp and key type are compared, and the class when the action
-  dispatches the packet. Every field and the key are compared for ``L4_CSUM``, because the
-  whole header chain was parsed.
+* For ``IPV4_CSUM`` and ``BUFFER_ERROR``, only the status, code, port, reissue bit, length,
+  timestamp and key type are compared, and the class when the action dispatches the packet.
+* For every other code, every field is compared. The fields of the headers that passed
+  their checks hold their values and the rest are zero, so the IPv6 addresses stay when an
+  extension header fails. The class is compared only when the action dispatches the packet.
+  Every field and the key are compared for ``L4_CSUM``, because the whole header chain was
+  parsed.
 * A packet whose IPv4 header, IPv6 header or extension header is malformed has no key, so
   its key type and direction bit must be zero when its action is 0 or 1.
 * A packet whose L4 header is malformed after the IP chain passed has a key when its
@@ -121,8 +138,7 @@ the mask clears it and the field is not compared:
 * Non-first fragments and frames without an IP header must show key type 0.
 * The key, hash, key type and direction bit are not compared for malformed packets whose
   L4 header failed and whose action is not 0.
-* The L3 offset is not compared for frames without an IP header, the L4 offset not for
-  packets without TCP, UDP or ICMP, and the destination port of word 6 not for ICMP echo.
+* The destination port of word 6 is not compared for ICMP echo.
 
 The model follows these readings of the specification:
 
@@ -137,6 +153,9 @@ The model follows these readings of the specification:
 * An IPv6 packet is fragmented when it has a Fragment header with M set or a non-zero
   offset, and it is a non-first fragment when the offset is non-zero.
 * ``BUFFER_ERROR`` replaces every other code.
+* The L3 offset is recorded for every frame whose Ethernet header passed, and the protocol
+  and L4 offset for every packet whose IP header chain passed, including non-first
+  fragments and protocols that the program does not parse further.
 
 Testbench
 ---------
@@ -297,14 +316,14 @@ Cases
    * - ``reset_mid_inject``
      - Reset while a 4,000-byte injected frame is arriving, an injected frame taken in the
        first cycle after initialization, then both sources together
-     - Fails, see below
+     - Pass
      - ``kn_fe_bench.reset_mid_inject.reset_in_injected_frame``
    * - ``ecc_rewrite_race``
      - A one-bit error in a held frame's row is corrected on its transmit read, and a
        burst of one-beat frames into a nearly full buffer writes the freed row before the
        queued rewrite can land. The new frame's cell must read back intact. Repeated with
        the burst started 0 to 6 cycles after the read.
-     - Fails, see below
+     - Pass
      - ``kn_pbuf_chk.c_fix_cancel``
    * - ``first_cycle_after_init``
      - The microcode is loaded during initialization and a frame is presented in the first
@@ -313,7 +332,7 @@ Cases
      - ``kn_rx_chk.c_beat_at_init_done``
    * - ``inject_source``
      - MAC and injected frames back to back at once
-     - Fails, see below
+     - Pass
      - ``kn_rx_chk.c_both_sources``
    * - ``context_wait``
      - Contexts withheld for 18 cycles in every 78 at line rate, no drop
@@ -328,3 +347,29 @@ Cases
      - 98-byte deepest frames at their line rate of 5.61 cycles
      - Pass (5.63 measured at a 5.61 pace)
      - ``kn_fe_bench.parser_rate_deepest.output_within_6_cycles``
+   * - ``ext_header_failed_fields``
+     - The ``extfail`` group with the actions of codes 12, 13 and 20 at 1, then at 0.
+       Words 4 and 8 to 15 hold the IPv6 header's fields, and the protocol, the L4 offset
+       and the key type are zero.
+     - Pass
+     - ``kn_fe_bench.ext_header_failed_fields.ipv6_ext_failed``
+   * - ``icmp_csum_flag_ipv4``
+     - The ``icmpsum`` group with ``CSUM`` also set in the ``KN_UC_IPV4_ICMP`` word. Every
+       ICMP packet over IPv4 gets code 0 and class 3 whatever its checksum, and a bad
+       ICMPv6 checksum still gives ``L4_CSUM``.
+     - Pass
+     - ``kn_fe_bench.icmp_csum_flag_ipv4.ipv4_icmp_out``
+   * - ``eth_instruction_again``
+     - The ``ethagain`` group with a program whose IPv4 selector 3 jumps to an ``ETH``
+       word with every ``STOP`` bit set and class 12. Those packets get class 12 and the
+       Ethernet fields of byte 0 (the EtherType is also taken from the frame bytes), and
+       the rest get the standard program's results.
+     - Pass
+     - ``kn_fe_bench.eth_instruction_again.class_12_out``
+   * - ``ext_after_ipv4_fields``
+     - The ``ext4fail`` group with a program whose IPv4 selector 3 jumps to a copy of the
+       ``KN_UC_IPV6_EXT`` word. The bench takes each code from the frame bytes in the
+       guide's check order. Words 4 and 8 to 15 and the options and fragment bits hold the
+       IPv4 header's fields, and the protocol, the L4 offset, the key and the hash are zero.
+     - Pass
+     - ``kn_fe_bench.ext_after_ipv4_fields.ipv4_ext_failed``

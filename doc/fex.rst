@@ -314,8 +314,9 @@ Pipeline and latency
      - Read the slot's state. Select 32 bytes at the 8-byte boundary below the header
        offset. Read the microcode word.
    * - B
-     - Shift by the low three bits of the offset to a 24-byte window. Compute the bytes left
-       in the frame, in the L3 payload and in the 128-byte window.
+     - Shift by the low three bits of the offset to a 24-byte window, or take bytes 0 to 23
+       for ``ETH``. Compute the bytes left in the frame, in the L3 payload and in the
+       128-byte window.
    * - C
      - Decode the header, run its checks and compute the selector and next offset.
    * - D
@@ -394,7 +395,8 @@ plus the pseudo-header. Receive ends the frame sum at the L3 end of an IP frame,
 Ethernet padding and any other bytes after the L3 end never reach the check, and it
 applies to every unfragmented packet whatever its length. It is skipped for fragments
 (IPv4 MF or offset, or an IPv6 Fragment header with M or an offset), for a UDP checksum
-of zero, and for ICMP over IPv4.
+of zero, and for the ``ICMP`` operation (ICMP over IPv4) even when its ``CSUM`` bit is
+set.
 The IPv6 pseudo-header uses the destination address of the IPv6 header even when a
 Routing header is present.
 
@@ -436,10 +438,10 @@ ideal clocks, and the asynchronous reset is not timed before placement.
    * - Figure
      - Value
    * - Cells
-     - About 179,000
+     - 180,247, of which 36,298 are flip-flops
    * - Cell area
-     - 26,615 µm²
+     - 26,686 µm²
    * - Worst setup slack at 1,739 ps
-     - +467 ps (an L4 checksum adder stage)
+     - +533.9 ps (an L4 checksum adder stage)
    * - Minimum period
-     - 1,272 ps
+     - 1,205 ps

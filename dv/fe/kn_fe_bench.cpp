@@ -135,10 +135,14 @@ bool Bench::wait_init(uint64_t limit) {
 }
 
 void Bench::load_microcode() {
+  load_program(std::vector<uint32_t>(kn_ucode_program, kn_ucode_program + KN_UC_PROGRAM_LEN));
+}
+
+void Bench::load_program(const std::vector<uint32_t> &program) {
   for (unsigned address = 0; address < kUcodeWords; address++) {
     top_->csr_ucode_we = 1;
     top_->csr_ucode_addr = address;
-    top_->csr_ucode_wdata = address < KN_UC_PROGRAM_LEN ? kn_ucode_program[address] : 0;
+    top_->csr_ucode_wdata = address < program.size() ? program[address] : 0;
     step();
   }
   top_->csr_ucode_we = 0;
@@ -146,7 +150,7 @@ void Bench::load_microcode() {
 
   // Read the store back through the same port
   for (unsigned address = 0; address < kUcodeWords; address++) {
-    const uint32_t expected = address < KN_UC_PROGRAM_LEN ? kn_ucode_program[address] : 0;
+    const uint32_t expected = address < program.size() ? program[address] : 0;
     top_->csr_ucode_re = 1;
     top_->csr_ucode_addr = address;
     step();
@@ -485,6 +489,7 @@ void Bench::frame_done(Source &source, const FrameSpec &frame) {
   info.port = source.host ? kHostPort : frame.port;
   info.timestamp = frame.timestamp;
   packet->expect = parse_frame(frame.data, info, parse);
+  if (adjust_expect) adjust_expect(frame, packet->expect);
   expected_counters_[source.host ? kCntInjectFrames : kCntRxFrames]++;
   if (packet->expect.code != kMalNone) expected_counters_[kCntMalformed]++;
   expected_.push_back(packet);
@@ -555,6 +560,7 @@ void Bench::compare_output(const std::shared_ptr<Packet> &packet, bool reissued,
     info.reissued = true;
     info.buffer_error = buffer_error;
     expect = parse_frame(packet->frame.data, info, parse);
+    if (adjust_expect) adjust_expect(packet->frame, expect);
   }
   if (!!top_->fex_dsp_reissue != reissued) error(name + ": reissue flag " + std::to_string(top_->fex_dsp_reissue));
 
@@ -628,6 +634,16 @@ void Bench::cover_output(const Packet &packet, const ParseResult &expect) {
   if (code == kMalL4Csum) kn_cover("l4_checksum_bad");
   if (code == kMalBeyondWindow) kn_cover("beyond_window");
   if (code >= kMalTcpTrunc && code <= kMalIcmpTrunc) kn_cover("l4_header_malformed");
+  if ((code == kMalIpv6ExtDepth || code == kMalIpv6ExtTrunc || code == kMalBeyondWindow) &&
+      !expect.header_chain_passed && expect.words[1] >> 16 == 0x86DD) {
+    kn_cover("ipv6_ext_failed");
+  }
+  if ((code == kMalIpv6ExtTrunc || code == kMalBeyondWindow) && expect.words[1] >> 16 == 0x0800 &&
+      expect.words[8] != 0) {
+    kn_cover("ipv4_ext_failed");
+  }
+  if (!malformed && expect.packet_class == kClassIpv4Icmp) kn_cover("ipv4_icmp_out");
+  if (expect.packet_class == 12) kn_cover("class_12_out");
   if (malformed && action == kActionNoFlow) kn_cover("no_flow_action");
   if (malformed && action == kActionPunt) kn_cover("punt_action");
   if (malformed && action == kActionDrop) kn_cover("drop_action");

@@ -131,6 +131,10 @@ class Bench {
   void reset(unsigned cycles = 8);
   bool wait_init(uint64_t limit = 20000);
   void load_microcode();
+  void load_program(const std::vector<uint32_t> &program);
+
+  // Changes a case makes to the model's result for a program other than the standard one
+  std::function<void(const FrameSpec &, ParseResult &)> adjust_expect;
 
   // Traffic
   void send(const FrameSpec &frame, bool host = false);

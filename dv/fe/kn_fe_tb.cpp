@@ -12,6 +12,7 @@
 #include "kn_cover.h"
 #include "kn_known.h"
 #include "kn_pcap.h"
+#include "kn_ucode.h"
 #include "verilated.h"
 
 using namespace kn;
@@ -116,6 +117,126 @@ void case_new_rules_actions(Bench &bench) {
 void case_no_flow_action(Bench &bench) {
   for (unsigned code = 1; code < 32; code++) bench.parse.set_action(code, kActionNoFlow);
   for (const char *group : {"malformed", "window", "beyond"}) run_group(bench, group, 0.7);
+}
+
+// A failed extension header keeps the IPv6 header's fields, without and with a flow
+void case_ext_header_failed(Bench &bench) {
+  for (unsigned code : {kMalIpv6ExtDepth, kMalIpv6ExtTrunc, kMalBeyondWindow}) {
+    bench.parse.set_action(code, kActionNoFlow);
+  }
+  run_group(bench, "extfail", 0.7);
+  bench.parse.malformed_actions = 0;
+  run_group(bench, "extfail", 1.0);
+}
+
+std::vector<uint32_t> standard_program() {
+  return std::vector<uint32_t>(kn_ucode_program, kn_ucode_program + KN_UC_PROGRAM_LEN);
+}
+
+// Load a program with receive disabled, as software must
+void load_case_program(Bench &bench, const std::vector<uint32_t> &program) {
+  bench.rx_enable = false;
+  bench.run(8);
+  bench.load_program(program);
+  bench.rx_enable = true;
+  bench.run(4);
+}
+
+// CSUM on the ICMP instruction changes nothing, because ICMP over IPv4 is never checked
+void case_icmp_csum_flag(Bench &bench) {
+  auto program = standard_program();
+  program[KN_UC_IPV4_ICMP] |= KN_UC_CSUM;
+  std::printf("  word %u is 0x%08x\n", unsigned(KN_UC_IPV4_ICMP), program[KN_UC_IPV4_ICMP]);
+  load_case_program(bench, program);
+  run_group(bench, "icmpsum", 0.8);
+}
+
+// An ETH instruction reached from IPv4 reads the Ethernet header at byte 0 again
+void case_eth_again(Bench &bench) {
+  constexpr unsigned kClassEthAgain = 12;
+  auto program = standard_program();
+  program[KN_UC_IPV4] &= ~(KN_UC_STOP(KN_UC_SEL_L3_OTHER) << KN_UC_STOP_LSB);
+  program[KN_UC_IPV4_OTHER] = KN_UC_INSN(KN_UC_OP_ETH, 0, 0xFF, kClassEthAgain, 0);
+  std::printf("  word %u is 0x%08x, word %u is 0x%08x\n", unsigned(KN_UC_IPV4), program[KN_UC_IPV4],
+              unsigned(KN_UC_IPV4_OTHER), program[KN_UC_IPV4_OTHER]);
+  load_case_program(bench, program);
+
+  // The packet ends at the ETH instruction with its class, and the fields stay as recorded
+  bench.adjust_expect = [&bench](const FrameSpec &frame, ParseResult &expect) {
+    if (expect.code != kMalNone || expect.packet_class != kClassIpv4Other) return;
+    expect.packet_class = kClassEthAgain;
+    expect.words[0] = (expect.words[0] & ~0xF0u) | kClassEthAgain << 4;
+
+    // Take the EtherType after the tags from the frame bytes as well
+    const auto &data = frame.data;
+    size_t at = 12;
+    for (unsigned tags = 0; tags < 2 && data.size() > at + 1; tags++) {
+      const unsigned type = unsigned(data[at]) << 8 | data[at + 1];
+      if (type != 0x8100 && type != 0x88A8) break;
+      at += 4;
+    }
+    const unsigned ethertype = data.size() > at + 1 ? unsigned(data[at]) << 8 | data[at + 1] : 0;
+    if (expect.words[1] >> 16 != ethertype) {
+      bench.error(frame.name + ": model EtherType " + std::to_string(expect.words[1] >> 16) + ", frame bytes " +
+                  std::to_string(ethertype));
+    }
+  };
+  run_group(bench, "ethagain", 0.8);
+}
+
+// A program that sends IPv4's other protocols to EXT keeps the IPv4 fields when that EXT fails
+void case_ext_after_ipv4(Bench &bench) {
+  auto program = standard_program();
+  program[KN_UC_IPV4] &= ~(KN_UC_STOP(KN_UC_SEL_L3_OTHER) << KN_UC_STOP_LSB);
+  program[KN_UC_IPV4_OTHER] = program[KN_UC_IPV6_EXT];
+  std::printf("  word %u is 0x%08x, word %u is 0x%08x\n", unsigned(KN_UC_IPV4), program[KN_UC_IPV4],
+              unsigned(KN_UC_IPV4_OTHER), program[KN_UC_IPV4_OTHER]);
+  load_case_program(bench, program);
+  bench.min_frame = 1;
+
+  // Take the code of the extension header from the frame bytes in the guide's check order
+  bench.adjust_expect = [&bench](const FrameSpec &frame, ParseResult &expect) {
+    if (expect.code != kMalNone || expect.packet_class != kClassIpv4Other) return;
+    const auto &data = frame.data;
+    const unsigned protocol = expect.words[5] & 0xFF;
+    const size_t l4 = expect.words[5] >> 24;
+    if (protocol != 0 && protocol != 43 && protocol != 44 && protocol != 60) {
+      bench.error(frame.name + ": protocol " + std::to_string(protocol) + " is not an extension header");
+      return;
+    }
+    const size_t left = data.size() > l4 ? data.size() - l4 : 0;
+    const size_t room = l4 < kHeaderWindow ? kHeaderWindow - l4 : 0;
+    const size_t length = protocol == 44 ? 8 : left >= 2 ? 8 * (size_t(data[l4 + 1]) + 1) : 0;
+    unsigned code = kMalNone;
+    if (left < 2) {
+      code = kMalIpv6ExtTrunc;
+    } else if (room < 2) {
+      code = kMalBeyondWindow;
+    } else if (left < length) {
+      code = kMalIpv6ExtTrunc;
+    } else if (room < length) {
+      code = kMalBeyondWindow;
+    } else {
+      bench.error(frame.name + ": the extension header passes, so the case does not test it");
+      return;
+    }
+
+    // Keep every IPv4 field, clear the protocol and L4 offset, and drop the key
+    expect.code = code;
+    expect.packet_class = kClassMalformed;
+    expect.words[0] &= ~(0xFFF0u | 1u << 20 | 3u << 21);
+    expect.words[0] |= kClassMalformed << 4 | code << 8;
+    expect.words[5] &= 0x00FF0000u;
+    expect.key_type = kKeyNone;
+    expect.flow_key = false;
+    expect.direction = false;
+    expect.key.fill(0);
+    expect.key_mask = ParseResult::full_key_mask();
+    expect.key_care = true;
+    expect.hash = 0;
+    expect.hash_care = true;
+  };
+  run_group(bench, "ext4fail", 0.8);
 }
 
 void case_short(Bench &bench) {
@@ -791,6 +912,10 @@ int main(int argc, char **argv) {
       {"context_wait", case_context_wait},
       {"parser_rate_tcp64", case_rate_tcp64},
       {"parser_rate_deepest", case_rate_deep},
+      {"ext_header_failed_fields", case_ext_header_failed},
+      {"icmp_csum_flag_ipv4", case_icmp_csum_flag},
+      {"eth_instruction_again", case_eth_again},
+      {"ext_after_ipv4_fields", case_ext_after_ipv4},
   };
 
   // Declare the cover points, each case with the events that show its situation happened
@@ -803,6 +928,10 @@ int main(int argc, char **argv) {
       {"ipv6_fragment_routing", "ipv6_routing_l4_checked", "ipv6_later_fragment"},
       {"new_rules_actions", "punt_action", "no_flow_action"},
       {"no_flow_action", "no_flow_action"},
+      {"ext_header_failed_fields", "ipv6_ext_failed"},
+      {"icmp_csum_flag_ipv4", "ipv4_icmp_out"},
+      {"eth_instruction_again", "class_12_out"},
+      {"ext_after_ipv4_fields", "ipv4_ext_failed"},
       {"short_frames", "short_frame_malformed"},
       {"random_mix_with_inject", "injected_malformed"},
       {"flow_order", "same_flow_back_to_back"},

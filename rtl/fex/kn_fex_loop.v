@@ -20,6 +20,7 @@ module kn_fex_loop (
     done_inner_tci,
     done_ethertype,
     done_l3_type,
+    done_chain_ok,
     done_v4_header,
     done_ihl,
     done_tos,
@@ -71,6 +72,7 @@ module kn_fex_loop (
   output reg [KN_FEX_TCI_W-1:0] done_inner_tci;
   output reg [KN_FEX_ETYPE_W-1:0] done_ethertype;
   output reg [KN_FEX_L3_TYPE_W-1:0] done_l3_type;
+  output reg done_chain_ok;
   output reg done_v4_header;
   output reg [KN_FEX_IHL_W-1:0] done_ihl;
   output reg [KN_FEX_BYTE_W-1:0] done_tos;
@@ -111,6 +113,7 @@ module kn_fex_loop (
   reg [KN_FEX_TCI_W-1:0] slot_inner_tci[0:KN_FEX_SLOTS-1];
   reg [KN_FEX_ETYPE_W-1:0] slot_ethertype[0:KN_FEX_SLOTS-1];
   reg [KN_FEX_L3_TYPE_W-1:0] slot_l3_type[0:KN_FEX_SLOTS-1];
+  reg slot_chain_ok[0:KN_FEX_SLOTS-1];
   reg slot_v4_header[0:KN_FEX_SLOTS-1];
   reg [KN_FEX_IHL_W-1:0] slot_ihl[0:KN_FEX_SLOTS-1];
   reg [KN_FEX_BYTE_W-1:0] slot_tos[0:KN_FEX_SLOTS-1];
@@ -181,6 +184,10 @@ module kn_fex_loop (
   wire [KN_LEN_W-1:0] b_frame_len = slot_meta[b_slot][KN_DESC_LEN_LSB+:KN_LEN_W];
   wire [KN_FEX_END_W-1:0] b_l3_end = slot_l3_end[b_slot];
 
+  // Read the ETH operation's window and room at byte 0, whatever the slot's offset
+  wire b_from_start = b_instr[KN_FEX_UC_OP_LSB+:KN_FEX_OP_W] == KN_FEX_OP_ETH;
+  wire [WIN_BYTES*8-1:0] b_start_window = slot_hdr[b_slot][WIN_BYTES*8-1:0];
+
   reg c_valid;
   reg [KN_FEX_SLOT_W-1:0] c_slot;
   reg [KN_FEX_OFFSET_W-1:0] c_offset;
@@ -199,13 +206,21 @@ module kn_fex_loop (
   end
 
   always @(posedge clk) begin
-    c_slot <= b_slot;
-    c_offset <= b_offset;
-    c_window <= b_window_full[WIN_BYTES*8-1:0];
+    c_slot  <= b_slot;
     c_instr <= b_instr;
-    c_avail <= (b_frame_len > {6'd0, b_offset}) ? b_frame_len - {6'd0, b_offset} : {KN_LEN_W{1'b0}};
-    c_l3_room <= (b_l3_end > {9'd0, b_offset}) ? b_l3_end - {9'd0, b_offset} : 17'd0;
-    c_room <= 9'd128 - {1'b0, b_offset};
+    if (b_from_start) begin
+      c_offset <= 8'd0;
+      c_window <= b_start_window;
+      c_avail <= b_frame_len;
+      c_l3_room <= b_l3_end;
+      c_room <= 9'd128;
+    end else begin
+      c_offset <= b_offset;
+      c_window <= b_window_full[WIN_BYTES*8-1:0];
+      c_avail <= (b_frame_len > {6'd0, b_offset}) ? b_frame_len - {6'd0, b_offset} : {KN_LEN_W{1'b0}};
+      c_l3_room <= (b_l3_end > {9'd0, b_offset}) ? b_l3_end - {9'd0, b_offset} : 17'd0;
+      c_room <= 9'd128 - {1'b0, b_offset};
+    end
   end
 
   // Stage C: header decode and checks
@@ -306,6 +321,7 @@ module kn_fex_loop (
   wire [KN_FEX_TCI_W-1:0] n_inner_tci;
   wire [KN_FEX_ETYPE_W-1:0] n_ethertype;
   wire [KN_FEX_L3_TYPE_W-1:0] n_l3_type;
+  wire n_chain_ok;
   wire n_v4_header;
   wire [KN_FEX_IHL_W-1:0] n_ihl;
   wire [KN_FEX_BYTE_W-1:0] n_tos;
@@ -350,6 +366,7 @@ module kn_fex_loop (
       .slot_inner_tci  (slot_inner_tci[d_slot]),
       .slot_ethertype  (slot_ethertype[d_slot]),
       .slot_l3_type    (slot_l3_type[d_slot]),
+      .slot_chain_ok   (slot_chain_ok[d_slot]),
       .slot_v4_header  (slot_v4_header[d_slot]),
       .slot_ihl        (slot_ihl[d_slot]),
       .slot_tos        (slot_tos[d_slot]),
@@ -368,6 +385,7 @@ module kn_fex_loop (
       .new_inner_tci   (n_inner_tci),
       .new_ethertype   (n_ethertype),
       .new_l3_type     (n_l3_type),
+      .new_chain_ok    (n_chain_ok),
       .new_v4_header   (n_v4_header),
       .new_ihl         (n_ihl),
       .new_tos         (n_tos),
@@ -429,6 +447,7 @@ module kn_fex_loop (
       slot_inner_tci[d_slot] <= n_inner_tci;
       slot_ethertype[d_slot] <= n_ethertype;
       slot_l3_type[d_slot] <= n_l3_type;
+      slot_chain_ok[d_slot] <= n_chain_ok;
       slot_v4_header[d_slot] <= n_v4_header;
       slot_ihl[d_slot] <= n_ihl;
       slot_tos[d_slot] <= n_tos;
@@ -451,6 +470,7 @@ module kn_fex_loop (
       slot_inner_tci[w_slot] <= 16'd0;
       slot_ethertype[w_slot] <= 16'd0;
       slot_l3_type[w_slot] <= KN_KEY_NONE;
+      slot_chain_ok[w_slot] <= 1'b0;
       slot_v4_header[w_slot] <= 1'b0;
       slot_ihl[w_slot] <= 4'd0;
       slot_tos[w_slot] <= 8'd0;
@@ -486,6 +506,7 @@ module kn_fex_loop (
       done_inner_tci <= n_inner_tci;
       done_ethertype <= n_ethertype;
       done_l3_type <= n_l3_type;
+      done_chain_ok <= n_chain_ok;
       done_v4_header <= n_v4_header;
       done_ihl <= n_ihl;
       done_tos <= n_tos;

@@ -526,6 +526,80 @@ def v6frag_cases():
     return cases
 
 
+# Extension headers that fail after the IPv6 header passed
+def ext_fail_cases():
+    v6 = lambda **kw: IPv6(src=V6_LOW, dst=V6_HIGH, tc=0xB8, hlim=17, **kw)
+    tags = ((0x88A8, 12), (0x8100, 13))
+    three = l2() / v6() / hop_by_hop(8) / dest_opts(8) / IPv6ExtHdrRouting() / tcp()
+    three_tagged = l2(tags) / IPv6(src=V6_HIGH, dst=V6_LOW, tc=0x04, hlim=200) / hop_by_hop(8) / dest_opts(8) / IPv6ExtHdrRouting() / tcp()
+    three_frag = l2() / v6() / IPv6ExtHdrRouting() / dest_opts(8) / IPv6ExtHdrFragment(m=1) / UDP()
+    cut = bytearray(pad(bytes(l2() / v6() / hop_by_hop(8) / tcp()), 100))
+    cut[55] = 7
+    cut_tagged = bytearray(pad(bytes(l2(tags) / v6() / hop_by_hop(8) / dest_opts(8) / tcp()), 110))
+    cut_tagged[71] = 9
+    return [
+        bad("ext_three_tcp", frame_of(three), "IPV6_EXT_DEPTH"),
+        bad("ext_three_tcp_vlan2", frame_of(three_tagged), "IPV6_EXT_DEPTH"),
+        bad("ext_three_fragment_udp", frame_of(three_frag), "IPV6_EXT_DEPTH"),
+        bad("ext_cut_by_frame", bytes(cut), "IPV6_EXT_TRUNC"),
+        bad("ext_second_cut_vlan2", bytes(cut_tagged), "IPV6_EXT_TRUNC"),
+        bad("ext_second_past_window", frame_of(l2() / v6() / hop_by_hop(40) / dest_opts(40) / tcp(), 200), "BEYOND_WINDOW", key=0),
+        bad("ext_second_past_window_vlan2", frame_of(l2(tags) / v6() / hop_by_hop(64) / dest_opts(8) / tcp(), 200), "BEYOND_WINDOW", key=0),
+    ]
+
+
+# IPv4 followed by extension headers that fail, for a program that sends IPv4 on to EXT
+def ext_after_ipv4_cases():
+    v4 = lambda **kw: IP(src=V4_LOW, dst=V4_HIGH, ttl=33, tos=0x48, **kw)
+    one_word = [IPOption_NOP()] * 3 + [IPOption_EOL()]
+    ten_words = [IPOption_NOP()] * 39 + [IPOption_EOL()]
+    tags = ((0x88A8, 21), (0x8100, 22))
+    return [
+        clean("ext4_hbh_cut_options_fragment", l2() / v4(proto=0, flags="MF", options=one_word) / Raw(b"\x06\x07" + b"h" * 6), "v4other"),
+        clean("ext4_dest_past_window_vlan2", l2(tags) / v4(proto=60, options=ten_words) / Raw(b"\x06\x07" + b"d" * 100), "v4other", 2),
+        clean("ext4_routing_one_byte_left", l2() / v4(proto=43) / Raw(b"\x06"), "v4other", size=0),
+        clean("ext4_fragment_header_cut", l2() / v4(proto=44) / Raw(b"\x06\x00\x00\x01"), "v4other", size=0),
+        clean("ext4_control_tcp", l2() / v4() / tcp(), "v4tcp"),
+    ]
+
+
+# ICMP over IPv4 with correct and bad checksums, and ICMPv6 beside it
+def icmp_sum_cases():
+    v4 = lambda **kw: IP(src=V4_LOW, dst=V4_HIGH, **kw)
+    back = lambda **kw: IP(src=V4_HIGH, dst=V4_LOW, **kw)
+    options = [IPOption_NOP()] * 7 + [IPOption_EOL()]
+    v6 = IPv6(src=V6_LOW, dst=V6_HIGH)
+    return [
+        clean("icmp_echo_request", l2() / v4() / ICMP(type=8, id=0x4242, seq=1), "v4icmp"),
+        clean("icmp_echo_reply", l2() / back() / ICMP(type=0, id=0x4242, seq=1), "v4icmp"),
+        clean("icmp_echo_request_56", l2() / v4() / ICMP(type=8, id=0x0101, seq=7) / Raw(bytes(range(56))), "v4icmp", size=0),
+        clean("icmp_echo_reply_odd", l2() / back() / ICMP(type=0, id=0xFFFE, seq=9) / Raw(b"odd-payload-13"[:13]), "v4icmp"),
+        clean("icmp_echo_request_vlan", l2(((0x8100, 40),)) / v4() / ICMP(type=8, id=0x7B3C, seq=2) / Raw(b"v" * 18), "v4icmp", 1),
+        clean("icmp_echo_reply_options_vlan2", l2(((0x88A8, 41), (0x8100, 42))) / back(options=options) / ICMP(type=0, id=0x0BAD, seq=3) / Raw(b"w" * 24), "v4icmp", 2),
+        clean("icmp_unreachable", l2() / v4() / ICMP(type=3, code=3) / Raw(b"\0" * 28), "v4icmp"),
+        clean("icmp_echo_request_trailer", l2() / v4() / ICMP(type=8, id=0x5151, seq=4) / Raw(b"t" * 40), "v4icmp", size=0, trailer=120),
+        clean("icmp_echo_bad_sum", l2() / v4() / ICMP(type=8, id=7, chksum=0x1234), "v4icmp"),
+        clean("icmp6_echo_request", l2() / v6 / ICMPv6EchoRequest(id=0x1111, seq=3), "v6icmp"),
+        bad("icmp6_echo_bad_sum", frame_of(l2() / v6 / ICMPv6EchoRequest(id=1, cksum=0x0BAD)), "L4_CSUM"),
+    ]
+
+
+# IPv4 packets that the standard program ends at its other-protocol word
+def eth_again_cases():
+    v4 = lambda **kw: IP(src=V4_LOW, dst=V4_HIGH, **kw)
+    options = [IPOption_NOP()] * 11 + [IPOption_EOL()]
+    return [
+        clean("eth_again_gre", l2() / v4(proto=47) / Raw(b"\0\0\x08\0" + b"g" * 20), "v4other"),
+        clean("eth_again_gre_vlan", l2(((0x8100, 77),)) / v4(proto=47) / Raw(b"\0\0\x86\xdd" + b"{<" * 12), "v4other", 1),
+        clean("eth_again_esp_options_vlan2", l2(((0x88A8, 5), (0x8100, 6))) / v4(proto=50, options=options) / Raw(b"\x81\x00" * 16), "v4other", 2),
+        clean("eth_again_fragment_middle", l2() / v4(flags="MF", frag=5, id=9, proto=6) / Raw(b"\x88\xa8" * 12), "v4other", key=0),
+        clean("eth_again_fragment_last", l2() / v4(frag=8, id=9, proto=17) / Raw(b"l" * 8), "v4other", key=0),
+        clean("eth_again_tcp", l2() / v4() / tcp(), "v4tcp"),
+        clean("eth_again_v6_no_next", l2() / IPv6(src=V6_LOW, dst=V6_HIGH, nh=59), "v6other"),
+        clean("eth_again_arp", l2() / ARP(psrc=V4_LOW, pdst=V4_HIGH), "arp"),
+    ]
+
+
 # Flow order pairs: a deep header then a short frame of one flow
 def order_cases():
     cases = []
@@ -599,6 +673,10 @@ def main():
         "trailer": trailer_cases(),
         "window": window_cases(),
         "v6frag": v6frag_cases(),
+        "extfail": ext_fail_cases(),
+        "ext4fail": ext_after_ipv4_cases(),
+        "icmpsum": icmp_sum_cases(),
+        "ethagain": eth_again_cases(),
         "order": order_cases(),
         "rate_tcp64": rate_cases(),
         "rate_deep": deep_rate_cases(),

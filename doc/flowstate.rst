@@ -394,14 +394,24 @@ as does a poison write that finds fewer than four free entries beyond those of t
    * - Decide
      - Queues an entry read, a bucket re-read, a claim, a fill or an insert decision
 
-A read beat is taken only when every queue behind the pipeline has room for the three
-stages, so the pipeline never stalls once a beat is in. While a write in the buffer still
-waits for its B response, a read beat is also taken only when the buffer has room for a claim
-from each of the three stages (six entries beyond those of the open claims), so claims seldom
-read their bucket again. A buffer whose writes all have their B responses never holds back a
-read beat, because its entries may wait for that very read. Reads use ``arid`` equal to the
-read slot, and the lowest free slot is taken. ``flk_free_slots`` counts the free read slots
-(128 at rest) and changes in the cycle after a slot is taken or freed.
+The request stage issues reads in this order: the entry reads and bucket re-reads that the
+decide stage queued, then the bucket reads of new misses, insert retires and poison writes,
+then aging reads. The entry reads and re-reads wait in the return request queue, which has a
+row for every read slot. A lookup has at most one read request at a time, and at most 117
+lookups are in flight (the limit below and a poison write's lookup), so this queue always has
+room for the request of every read that can return. The bucket reads of new lookups wait in a
+queue of four entries.
+
+A read beat is taken only when the fill and insert queues have room for whatever the three
+stages can push, so the pipeline never stalls once a beat is in. AXI4 lets a slave hold
+``arready`` low until it sees an R beat taken, so ``m_axi_rready`` never waits on a queue that
+only the AR channel empties. While a write in the buffer still waits for its B response, a read
+beat is also taken only when the buffer has room for a claim from each of the three stages (six
+entries beyond those of the open claims), so claims seldom read their bucket again. A buffer
+whose writes all have their B responses never holds back a read beat, because its entries may
+wait for that very read. Reads use ``arid`` equal to the read slot, and the lowest free slot is
+taken. ``flk_free_slots`` counts the free read slots (128 at rest) and changes in the cycle
+after a slot is taken or freed.
 
 A poison write (``FS_WR_POISON`` on the write channel) carries a dirty line whose cache tag
 was lost. ``kn_flk`` takes one at a time, hashes the key in the line with ``cfg_seed`` in
@@ -427,8 +437,8 @@ answers in request order.
 
 At most 116 lookups and inserts are in flight in ``kn_flk``, 12 fewer than the read slots.
 Each one holds at most one slot, so an entry read always finds a free slot. The poison write
-and the eight aging reads fit in the other 12. Without the limit, 128 bucket reads can hold
-every slot while their returns wait for room in the entry read queue, and the lookup stops.
+and the eight aging reads fit in the other 12. The same limit keeps the return request queue
+from filling.
 
 A DRAM read error is logged with the sequence number that came with the miss
 (``fsc_flk_miss_seq``), which ``kn_flk`` keeps in the lookup's context row beside its hash
@@ -689,9 +699,10 @@ The following parts of the specification are not built yet:
   and a bucket whose delete keeps failing is read again by every insert into it until the
   delete succeeds.
 * A lookup whose bucket read returned before a failed line's poison flag was queued, and
-  whose entry read waits in the entry read queue until the failed line has left the buffer,
-  would read the older line from DRAM as found. The line stays for a whole write round trip
-  of its flag, far longer than an entry read waits, and no case forces this order.
+  whose entry read waits in the return request queue until the failed line has left the
+  buffer, would read the older line from DRAM as found. The line stays for a whole write round
+  trip of its flag, far longer than an entry read waits unless DRAM is slow to take reads,
+  and no case forces this order.
 * A retire write of a line that is not on chip is installed only over an empty way or a clean
   victim, and is otherwise written through. An ``insert`` retire is installed when its decision
   returns, as described under "Fetch queue".

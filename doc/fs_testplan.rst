@@ -5,7 +5,9 @@ The flow-state testbench runs ``kn_dsp``, ``kn_fsc`` and ``kn_flk`` together on 
 connected by name over the flow-state path. The C++ bench plays every neighbour of the three
 units: the parser, the cluster of 64 threads, the reorder buffer, ``kn_csr`` (the ``cfg_*``
 inputs) and the DRAM, through the AXI4 slave model of the system testbench with its latency,
-out-of-order returns, backpressure and error injection.
+out-of-order returns, backpressure and error injection. A case can also limit the reads that the
+DRAM holds at once, so that ``arready`` stays low while it holds that many, or until it has
+answered all of them.
 
 The parser stand-in takes a free context only when it has a packet queued, and never holds
 more contexts than queued packets, so a drained block has every context in its pool. It gives
@@ -721,6 +723,35 @@ from ``make test-fs`` on the design as it stands.
      - ``kn_fs_bench.write_errors_free_entries.dram_write_slverr``,
        ``kn_fs_bench.write_errors_free_entries.dram_write_decerr``,
        ``kn_fs_bench.write_errors_free_entries.count_axi_errors``
+   * - ``dram_one_read``
+     - The DRAM takes one read at a time and holds ``arready`` low until that read's R beat is
+       taken, answering after 20 cycles, on a zeroed table of 1,024 buckets with auto-insert.
+       16 ACKs of new flows arrive back to back at the line rate and must all be ``NOT_FOUND``,
+       with 256 free contexts and locks and 128 free read slots afterwards. Then 48 stored
+       flows (entry reads), 16 SYNs of new flows (claims) and 16 new flows that retire
+       ``insert`` (bucket re-reads) are offered at the line rate, and every packet, the drain
+       and the DRAM table are checked.
+     - Read data taken while ``arready`` is low
+     - Pass
+     - ``kn_fs_bench.dram_one_read.read_taken_ar_held``,
+       ``kn_fs_bench.dram_one_read.dispatch_not_found``,
+       ``kn_fs_bench.dram_one_read.dispatch_new``
+   * - ``dram_four_reads``
+     - As ``dram_one_read`` with a DRAM that takes four reads at once, once answering in order
+       and once with 60 cycles of jitter, out of order
+     - Read data taken while ``arready`` is low
+     - Pass
+     - ``kn_fs_bench.dram_four_reads.read_taken_ar_held``,
+       ``kn_fs_bench.dram_four_reads.dram_read_reordered``
+   * - ``dram_batch_reads``
+     - The DRAM takes 64 reads, then holds ``arready`` low until it has answered every one of
+       them (300 cycles and up to 40 of jitter). 200 stored flows and 50 SYNs of new flows are
+       offered at the line rate, so the returning bucket reads queue their entry reads while
+       AR is closed. Every packet, the drain and the DRAM table are checked.
+     - Return request queue with AR closed
+     - Pass
+     - ``kn_fs_bench.dram_batch_reads.read_taken_ar_held``,
+       ``kn_flk_read_chk.c_requests_deep``
 
 The reference builds the partner key in its own code (the canonical order of the interface
 specification, hashed by the bench's CRC) from the ``done`` bits, the first result word and

@@ -180,6 +180,7 @@ void FsBench::start(const BenchConfig &config) {
   top_->rst_n = 1;
   cycle_ = 0;
   last_progress_ = 0;
+  read_queue_full_ = false;
 }
 
 void FsBench::reset_in_traffic(unsigned cycles) {
@@ -909,7 +910,13 @@ void FsBench::step() {
   top_->m_axi_bvalid = response.b_valid;
   top_->m_axi_bid = response.b_id;
   top_->m_axi_bresp = response.b_resp;
-  top_->m_axi_arready = response.ar_ready;
+  const size_t reads_open = dram_->outstanding_reads();
+  if (config_.dram_read_queue && reads_open >= config_.dram_read_queue) {
+    read_queue_full_ = true;
+  } else if (!config_.dram_read_batch || reads_open == 0) {
+    read_queue_full_ = false;
+  }
+  top_->m_axi_arready = response.ar_ready && !read_queue_full_;
   top_->m_axi_rvalid = response.r_valid;
   top_->m_axi_rid = response.r_id;
   for (unsigned i = 0; i < 16; i++) top_->m_axi_rdata[i] = get32(response.r_data.data() + 4 * i);
@@ -932,13 +939,14 @@ void FsBench::step() {
   request.w_strb = top_->m_axi_wstrb;
   request.w_last = top_->m_axi_wlast;
   request.b_ready = top_->m_axi_bready;
-  request.ar_valid = top_->m_axi_arvalid;
+  request.ar_valid = top_->m_axi_arvalid && !read_queue_full_;
   request.ar_id = top_->m_axi_arid;
   request.ar_addr = top_->m_axi_araddr;
   request.ar_len = top_->m_axi_arlen;
   request.ar_size = top_->m_axi_arsize;
   request.ar_burst = top_->m_axi_arburst;
   request.r_ready = top_->m_axi_rready;
+  if (read_queue_full_ && top_->m_axi_arvalid && response.r_valid && request.r_ready) kn_cover("read_taken_ar_held");
   if (request.aw_valid && response.aw_ready) writes_open_++;
   if (response.b_valid && request.b_ready && writes_open_) writes_open_--;
   sample();

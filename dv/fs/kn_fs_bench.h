@@ -94,6 +94,11 @@ struct BenchConfig {
   uint64_t cycle_limit = 400000;
   uint64_t stall_limit = 20000;
   uint64_t seed = 1;
+
+  // Reads the DRAM takes at once, holding arready low while it holds that many (0: no limit),
+  // and with dram_read_batch until it has answered all of them
+  unsigned dram_read_queue = 0;
+  bool dram_read_batch = false;
 };
 
 using Policy = std::function<Plan(const BenchPacket &packet, std::mt19937_64 &random)>;
@@ -266,6 +271,7 @@ class FsBench {
   std::function<void()> monitor_;
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
+  bool read_queue_full_ = false;
 
   std::map<uint64_t, BenchPacket> packets_;
   std::map<uint64_t, uint64_t> by_timestamp_;

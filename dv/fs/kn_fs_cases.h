@@ -22,6 +22,7 @@ std::vector<NamedCase> with_age_cases(std::vector<NamedCase> cases);
 std::vector<NamedCase> with_race_cases(std::vector<NamedCase> cases);
 std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases);
 std::vector<NamedCase> with_partner_race_cases(std::vector<NamedCase> cases);
+std::vector<NamedCase> with_dram_cases(std::vector<NamedCase> cases);
 const std::vector<NamedCase> &all_cases();
 
 }  // namespace fs

@@ -107,6 +107,9 @@ int main(int argc, char **argv) {
       {"partner_meets_eviction", "retire_pair", "dispatch_hit_reply_marker"},
       {"partner_age_check", "age_skipped", "age_expired"},
       {"partner_random", "retire_pair", "retire_unpair", "pair_failed_logged"},
+      {"dram_one_read", "read_taken_ar_held", "dispatch_not_found", "dispatch_new"},
+      {"dram_four_reads", "read_taken_ar_held", "dispatch_not_found", "dram_read_reordered"},
+      {"dram_batch_reads", "read_taken_ar_held", "dispatch_hit"},
   });
 
   // Run each case on a fresh reset and count it by its own errors

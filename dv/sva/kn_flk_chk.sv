@@ -274,3 +274,81 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .wb_return_q   (u_wbuf.return_q),
     .wb_return_addr_q(u_wbuf.return_addr_q)
 );
+
+// The read return checker shares this file with the unit checker
+/* verilator lint_off DECLFILENAME */
+
+// Read returns and the return request queue
+module kn_flk_read_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       m_axi_arvalid,
+    input logic       m_axi_arready,
+    input logic       m_axi_rvalid,
+    input logic       m_axi_rready,
+    input logic       active_q,
+    input logic       serve_q,
+    input logic       claim_admit,
+    input logic [3:0] fill_count,
+    input logic [2:0] ins_count,
+    input logic       entry_push,
+    input logic       r2_bucket_push,
+    input logic       req_push,
+    input logic       req_pop,
+    input logic [7:0] req_count_q,
+    input logic [7:0] lookups_q
+);
+
+  // Each return queues at most one read request
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !(entry_push && r2_bucket_push));
+
+  // Every queued request belongs to its own lookup, and 116 lookups and a poison write's lookup
+  // leave rows free
+  a_request_per_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) req_count_q <= lookups_q);
+
+  a_lookup_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) lookups_q <= 8'd117);
+
+  a_request_room :
+  assert property (@(posedge clk) disable iff (!rst_n) req_push |-> req_count_q < 8'd128);
+
+  a_request_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) req_pop |-> req_count_q != 8'd0);
+
+  // Read data never waits for the AR channel: only the queues that kn_fsc empties, the write
+  // buffer's room and a served entry line hold it
+  a_read_data_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && active_q && !serve_q && claim_admit && fill_count <= 4'd5 && ins_count <= 3'd1 |->
+          m_axi_rready);
+
+  c_read_taken_ar_closed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && m_axi_arvalid && !m_axi_arready);
+
+  c_requests_deep :
+  cover property (@(posedge clk) disable iff (!rst_n) req_count_q >= 8'd16 && m_axi_arvalid && !m_axi_arready);
+
+endmodule
+
+bind kn_flk kn_flk_read_chk u_kn_flk_read_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .active_q      (active_q),
+    .serve_q       (serve_q),
+    .claim_admit   (claim_admit),
+    .fill_count    (fill_count),
+    .ins_count     (ins_count),
+    .entry_push    (entry_push),
+    .r2_bucket_push(r2_bucket_push),
+    .req_push      (req_push),
+    .req_pop       (req_pop),
+    .req_count_q   (req_count_q),
+    .lookups_q     (lookups_q)
+);

@@ -204,6 +204,9 @@ module kn_flk (
   localparam AGE_ANSWER_W = KN_LINE_W + 1;
   localparam ENTRY_REQ_W = ID_W + FS_ENTRY_W;
   localparam BUCKET_REQ_W = ID_W + BUCKET_W;
+  localparam REQ_W = ID_W + 1 + FS_ENTRY_W;
+  localparam REQ_DEPTH = KN_READ_SLOTS;
+  localparam REQ_PTR_W = $clog2(REQ_DEPTH);
   localparam [1:0] KIND_LINE = 2'd0;
   localparam [1:0] KIND_SLOT = 2'd1;
   localparam [1:0] KIND_ZERO = 2'd2;
@@ -418,10 +421,11 @@ module kn_flk (
   wire entry_push;
   wire [ENTRY_REQ_W-1:0] entry_push_data;
   wire entry_in_ready;
-  wire [3:0] entry_count;
-  wire entry_out_valid;
-  wire entry_pop;
-  wire [ENTRY_REQ_W-1:0] entry_out_data;
+  wire req_push;
+  wire [REQ_W-1:0] req_push_data;
+  wire req_out_valid;
+  wire req_pop;
+  wire [REQ_W-1:0] req_out_data;
   wire bucket_push;
   wire [BUCKET_REQ_W-1:0] bucket_push_data;
   wire bucket_in_ready;
@@ -468,22 +472,43 @@ module kn_flk (
 
   assign {flk_fsc_ins_ctx, flk_fsc_ins_ok, flk_fsc_ins_entry} = ins_out_data;
 
-  kn_fifo #(
-      .WIDTH  (ENTRY_REQ_W),
-      .DEPTH  (8),
-      .USE_RAM(0)
-  ) u_entry_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (entry_push),
-      .in_ready (entry_in_ready),
-      .in_data  (entry_push_data),
-      .out_valid(entry_out_valid),
-      .out_ready(entry_pop),
-      .out_data (entry_out_data),
-      .count    (entry_count)
-  );
+  // Return request queue, entry reads and bucket re-reads
+  // A lookup has at most one read request at a time, and at most 117 lookups are in flight, so a
+  // row per read slot leaves room for the request of every read that can return. The tail row is
+  // free unless the queue is full, so it is written in every cycle and the late push decision
+  // reaches only the pointer and the count.
+  reg [REQ_W-1:0] req_rows[0:REQ_DEPTH-1];
+  reg [REQ_PTR_W-1:0] req_wr_ptr_q;
+  reg [REQ_PTR_W-1:0] req_rd_ptr_q;
+  reg [REQ_PTR_W:0] req_count_q;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_wr_ptr_q <= {REQ_PTR_W{1'b0}};
+      req_rd_ptr_q <= {REQ_PTR_W{1'b0}};
+      req_count_q  <= {(REQ_PTR_W + 1) {1'b0}};
+    end else begin
+      if (req_push) begin
+        req_wr_ptr_q <= req_wr_ptr_q + 1'b1;
+      end
+      if (req_pop) begin
+        req_rd_ptr_q <= req_rd_ptr_q + 1'b1;
+      end
+      if (req_push != req_pop) begin
+        req_count_q <= req_push ? req_count_q + 1'b1 : req_count_q - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    req_rows[req_wr_ptr_q] <= req_push_data;
+  end
+
+  assign entry_in_ready = req_count_q != REQ_DEPTH[REQ_PTR_W:0];
+  assign req_out_valid = req_count_q != {(REQ_PTR_W + 1) {1'b0}};
+  assign req_out_data = req_rows[req_rd_ptr_q];
+
+  // Bucket reads of new lookups
   kn_fifo #(
       .WIDTH  (BUCKET_REQ_W),
       .DEPTH  (4),
@@ -540,7 +565,8 @@ module kn_flk (
   wire wr_is_poison = fsc_flk_wr_kind == FS_WR_POISON;
   wire lookup_room = lookups_q < LOOKUP_LIMIT[7:0];
   wire r2_poison_id = r2_ctx_q == POISON_ID;
-  wire intake_open = active_q && !init_busy_q && !r0_take && !r2_bucket_push && !poison_start_q &&
+  // Intake writes a context row, so it waits only for the row read of a lookup's return
+  wire intake_open = active_q && !init_busy_q && !ctx_read && !poison_start_q &&
       !(r2_valid_q && r2_poison_id);
   wire fix_pending;
   wire flags_want;
@@ -622,19 +648,25 @@ module kn_flk (
     end
   end
 
-  // Read requests, entry reads first
+  // Read requests, return requests first
   reg p_valid_q;
   reg [ID_W-1:0] p_ctx_q;
   reg p_bucket_q;
   reg [ADDR_W-1:0] p_addr_q;
   wire p_leave;
   wire p_load = !p_valid_q || p_leave;
-  assign entry_pop  = p_load && entry_out_valid;
-  assign bucket_pop = p_load && !entry_out_valid && bucket_out_valid;
+  assign req_pop    = p_load && req_out_valid;
+  assign bucket_pop = p_load && !req_out_valid && bucket_out_valid;
+  wire [ID_W-1:0] req_ctx = req_out_data[FS_ENTRY_W+1+:ID_W];
+  wire req_bucket = req_out_data[FS_ENTRY_W];
+  wire [ADDR_W-1:0] req_bucket_addr = bucket_base_q +
+      {{(ADDR_W - BUCKET_W) {1'b0}}, req_out_data[BUCKET_W-1:0]};
+  wire [ADDR_W-1:0] req_entry_addr = entry_base_q +
+      {{(ADDR_W - FS_ENTRY_W) {1'b0}}, req_out_data[FS_ENTRY_W-1:0]};
 
   // Aging reads, in request order
   wire age_waiting;
-  wire age_pop = p_load && !entry_out_valid && !bucket_out_valid && age_waiting;
+  wire age_pop = p_load && !req_out_valid && !bucket_out_valid && age_waiting;
   wire [AGE_W-1:0] age_pop_entry;
   wire age_pop_kind;
   wire [FS_ENTRY_W-1:0] age_pop_index;
@@ -680,16 +712,15 @@ module kn_flk (
     if (!rst_n) begin
       p_valid_q <= 1'b0;
     end else if (p_load) begin
-      p_valid_q <= entry_out_valid || bucket_out_valid || age_waiting;
+      p_valid_q <= req_out_valid || bucket_out_valid || age_waiting;
     end
   end
 
   always @(posedge clk) begin
-    if (entry_pop) begin
-      p_ctx_q <= entry_out_data[FS_ENTRY_W+:ID_W];
-      p_bucket_q <= 1'b0;
-      p_addr_q   <= entry_base_q +
-          {{(ADDR_W - FS_ENTRY_W) {1'b0}}, entry_out_data[FS_ENTRY_W-1:0]};
+    if (req_pop) begin
+      p_ctx_q <= req_ctx;
+      p_bucket_q <= req_bucket;
+      p_addr_q   <= req_bucket ? req_bucket_addr : req_entry_addr;
     end else if (bucket_pop) begin
       p_ctx_q <= bucket_out_data[BUCKET_W+:ID_W];
       p_bucket_q <= 1'b1;
@@ -769,9 +800,10 @@ module kn_flk (
     end
   end
 
-  // Return pipeline admission leaves room for everything the three stages can push
-  wire queue_room = fill_count <= 4'd5 && entry_count <= 4'd5 && ins_count <= 3'd1 &&
-      bucket_count <= 3'd1;
+  // Return pipeline admission leaves room for everything the three stages can push into the
+  // queues that kn_fsc empties. No read beat waits for the AR channel, because a slave may hold
+  // arready low until it sees an R beat taken.
+  wire queue_room = fill_count <= 4'd5 && ins_count <= 3'd1;
   wire claim_admit;
   wire admit = queue_room && claim_admit;
   assign m_axi_rready = active_q && admit && !serve_q;
@@ -890,15 +922,19 @@ module kn_flk (
   assign claim_admit = !wb_pending ||
       wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + CLAIM_RESERVE[WB_INDEX_W:0];
 
-  // Bucket reads: re-reads, then a poison write's lookup, then intake
-  assign poison_push = poison_start_q && !r2_bucket_push && bucket_in_ready;
-  assign bucket_push = r2_bucket_push || poison_push || intake_bucket_push;
+  // Return requests, an entry read or a bucket re-read
+  wire [FS_ENTRY_W-1:0] req_push_index = entry_push ? entry_push_data[FS_ENTRY_W-1:0] :
+      {{(FS_ENTRY_W - BUCKET_W) {1'b0}}, r2_bucket_index_q};
+  assign req_push = entry_push || r2_bucket_push;
+  assign req_push_data = {r2_ctx_q, !entry_push, req_push_index};
+
+  // Bucket reads of new lookups, a poison write's lookup first
+  assign poison_push = poison_start_q && bucket_in_ready;
+  assign bucket_push = poison_push || intake_bucket_push;
   reg [BUCKET_REQ_W-1:0] bucket_push_data_mux;
 
   always @(*) begin
-    if (r2_bucket_push) begin
-      bucket_push_data_mux = {r2_ctx_q, r2_bucket_index_q};
-    end else if (poison_start_q) begin
+    if (poison_start_q) begin
       bucket_push_data_mux = {POISON_ID, poison_row_q[KN_LINE_W+:BUCKET_W] & bucket_mask_q};
     end else begin
       bucket_push_data_mux = {ctx_write_id, intake_hash[BUCKET_W-1:0] & bucket_mask_q};
@@ -1123,5 +1159,6 @@ module kn_flk (
 
   wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_hash_q[KN_HASH_SIG_LSB-1:0], intake_hash[KN_HASH_W-1:BUCKET_W],
       cfg_bucket_base[5:0], cfg_entry_base[5:0], m_axi_rlast, fill_in_ready, ins_in_ready, entry_in_ready,
-      fsc_flk_miss_age, done_addr[ADDR_W-1:32], bucket_count_cfg, r2_claim_entry[FS_ENTRY_W-1:3]};
+      fsc_flk_miss_age, done_addr[ADDR_W-1:32], bucket_count_cfg, r2_claim_entry[FS_ENTRY_W-1:3],
+      bucket_count, entry_push_data[ENTRY_REQ_W-1:FS_ENTRY_W]};
 endmodule

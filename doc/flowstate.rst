@@ -445,6 +445,8 @@ A DRAM read error is logged with the sequence number that came with the miss
 and key. Read errors of an ``insert`` retire and of a poison write's lookup, and every write
 error, are logged with sequence number zero, because ``kn_flk`` does not know the packet
 then. A read error of an aging read is not logged. It is answered with ``flk_age_rd_error``.
+Word 2 of a read or write error entry is the line address of the failed transfer (byte
+address bits 37:6), both for bucket and for entry reads.
 
 .. list-table:: Modules of ``kn_flk``
    :header-rows: 1

@@ -752,6 +752,15 @@ from ``make test-fs`` on the design as it stands.
      - Pass
      - ``kn_fs_bench.dram_batch_reads.read_taken_ar_held``,
        ``kn_flk_read_chk.c_requests_deep``
+   * - ``dram_error_log_address``
+     - With the table above 4 GiB (buckets at 0x5AC0000000, entries at 0xB123400000), a bucket
+       read and an entry read are answered SLVERR and the slot word of an insert fails once.
+       Word 2 of each code 4 and code 5 entry of ``kn_flk`` must be bits 37:6 of the address
+       that the DRAM model took the error response for.
+     - Address in the error log
+     - Pass
+     - ``kn_fs_bench.dram_error_log_address.flk_log_read_error``,
+       ``kn_fs_bench.dram_error_log_address.flk_log_write_error``
 
 The reference builds the partner key in its own code (the canonical order of the interface
 specification, hashed by the bench's CRC) from the ``done`` bits, the first result word and

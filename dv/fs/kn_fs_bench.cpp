@@ -729,7 +729,7 @@ void FsBench::sample() {
 
   if (top_->ev_fsc_valid) kn_cover(top_->ev_fsc_code == 0 ? "fsc_log_corrected" : "fsc_log_uncorrected");
   if (top_->ev_flk_valid) {
-    flk_log_.push_back({unsigned(top_->ev_flk_code), unsigned(top_->ev_flk_seq)});
+    flk_log_.push_back({unsigned(top_->ev_flk_code), unsigned(top_->ev_flk_seq), uint32_t(top_->ev_flk_addr)});
     if (top_->ev_flk_code == kEvReadError) kn_cover("flk_log_read_error");
     if (top_->ev_flk_code == kEvWriteError) kn_cover("flk_log_write_error");
     if (top_->ev_flk_code == kEvPoisonWrite) kn_cover("flk_log_poison_write");

@@ -227,10 +227,11 @@ class FsBench {
   void scrub(unsigned row) { scrub_rows_.push_back(row); }
   bool scrubs_pending() const { return !scrub_rows_.empty(); }
 
-  // Error-log events of kn_flk: code and sequence number
+  // Error-log events of kn_flk: code, sequence number and address word
   struct LogEntry {
     unsigned code;
     unsigned seq;
+    uint32_t address;
   };
   const std::vector<LogEntry> &flk_log() const { return flk_log_; }
 

@@ -11,6 +11,9 @@ namespace fs {
 
 namespace {
 
+constexpr unsigned kEventReadError = 4;
+constexpr unsigned kEventWriteError = 5;
+
 // Cycles between 64-byte frames at 100 Gb/s and 575 MHz
 constexpr double kLineRateCycles = 3.86;
 
@@ -140,12 +143,91 @@ void case_dram_batch_reads(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// Compare each logged DRAM error with the error response the DRAM gave, in order, by kind
+void check_error_log(FsBench &bench, unsigned reads, unsigned writes) {
+  std::vector<uint64_t> read_lines;
+  std::vector<uint64_t> write_lines;
+  for (const auto &event : bench.dram().error_events()) (event.write ? write_lines : read_lines).push_back(event.address);
+  bench.expect(read_lines.size() == reads && write_lines.size() == writes,
+               std::to_string(read_lines.size()) + " read and " + std::to_string(write_lines.size()) +
+                   " write error responses taken");
+  size_t read_index = 0;
+  size_t write_index = 0;
+  for (const FsBench::LogEntry &entry : bench.flk_log()) {
+    if (entry.code != kEventReadError && entry.code != kEventWriteError) continue;
+    const bool write = entry.code == kEventWriteError;
+    std::vector<uint64_t> &lines = write ? write_lines : read_lines;
+    size_t &index = write ? write_index : read_index;
+    if (index >= lines.size()) {
+      bench.fail(std::string(write ? "write" : "read") + " error logged without an error response");
+      continue;
+    }
+    const uint32_t expected = uint32_t(lines[index] >> 6);
+    char text[160];
+    std::snprintf(text, sizeof text, "code %u entry: word 2 0x%08x, line address of the failed %s at 0x%010llx is 0x%08x",
+                  entry.code, entry.address, write ? "write" : "read", (unsigned long long)lines[index], expected);
+    std::printf("    %s\n", text);
+    bench.expect(entry.address == expected, text);
+    index++;
+  }
+  bench.expect(read_index == reads && write_index == writes,
+               std::to_string(read_index) + " read and " + std::to_string(write_index) + " write errors logged");
+}
+
+// Word 2 of a DRAM error entry holds the line address of the failed transfer. The table sits
+// above 4 GiB, so the address bits above bit 37 must be dropped.
+void case_dram_error_log_address(FsBench &bench) {
+  BenchConfig config = bench_config(62);
+  config.table.bucket_log2 = 10;
+  config.table.bucket_base = 0x5AC0000000ull;
+  config.table.entry_base = 0xB123400000ull;
+  bench.start(config);
+  PacketPlans plans(discard_plan(650));
+  plans.install(bench);
+  const uint64_t seed = bench.ref().config().seed;
+  const uint32_t state[4] = {6, 5, 0, 1};
+
+  // Bucket read of a flow that is not on chip
+  const FlowSpec missing = numbered_flow(650000);
+  const uint64_t missing_bucket = bench.ref().bucket_address(bench.ref().bucket_of(hash_of(missing, seed)));
+  bench.set_read_error(missing_bucket, true);
+  const uint64_t p0 = bench.send(missing, kTcpAck);
+  if (!bench.drain()) return;
+  bench.set_read_error(missing_bucket, false);
+  check_status(bench, p0, kLookupError, "bucket read with SLVERR");
+
+  // Entry read of a stored flow
+  const FlowSpec stored = numbered_flow(650001);
+  bench.preload(stored, state, 1, false);
+  const int entry = entry_of(bench, stored);
+  bench.expect(entry >= 0, "stored flow has its entry");
+  if (entry < 0) return;
+  const uint64_t entry_line = bench.ref().entry_address(uint32_t(entry));
+  bench.set_read_error(entry_line, true);
+  const uint64_t p1 = bench.send(stored, kTcpAck);
+  if (!bench.drain()) return;
+  bench.set_read_error(entry_line, false);
+  check_status(bench, p1, kLookupError, "entry read with SLVERR");
+
+  // Slot word of an insert, which fails once and is written again
+  const FlowSpec fresh = numbered_flow(650002);
+  const uint64_t fresh_bucket = bench.ref().bucket_address(bench.ref().bucket_of(hash_of(fresh, seed)));
+  bench.dram().config().write_errors_next[fresh_bucket] = {sys::kRespSlverr};
+  const uint64_t p2 = bench.send(fresh, kTcpSyn);
+  if (!bench.drain()) return;
+  check_status(bench, p2, kNew, "SYN whose slot word write fails once");
+
+  check_error_log(bench, 2, 1);
+  bench.finish_checks(true);
+}
+
 }  // namespace
 
 std::vector<NamedCase> with_dram_cases(std::vector<NamedCase> cases) {
   cases.push_back({"dram_one_read", case_dram_one_read});
   cases.push_back({"dram_four_reads", case_dram_four_reads});
   cases.push_back({"dram_batch_reads", case_dram_batch_reads});
+  cases.push_back({"dram_error_log_address", case_dram_error_log_address});
   return cases;
 }
 

@@ -110,6 +110,7 @@ int main(int argc, char **argv) {
       {"dram_one_read", "read_taken_ar_held", "dispatch_not_found", "dispatch_new"},
       {"dram_four_reads", "read_taken_ar_held", "dispatch_not_found", "dram_read_reordered"},
       {"dram_batch_reads", "read_taken_ar_held", "dispatch_hit"},
+      {"dram_error_log_address", "flk_log_read_error", "flk_log_write_error"},
   });
 
   // Run each case on a fresh reset and count it by its own errors

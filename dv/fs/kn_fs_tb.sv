@@ -128,6 +128,7 @@ module kn_fs_tb (
     output wire ev_flk_valid,
     output wire [4:0] ev_flk_code,
     output wire [8:0] ev_flk_seq,
+    output wire [31:0] ev_flk_addr,
     output wire [7:0] flk_free_slots,
     output wire flk_miss_stall,
     output wire flk_fill_stall,
@@ -214,7 +215,6 @@ module kn_fs_tb (
   wire [ENTRY_W-1:0] flk_fsc_ins_entry;
   wire [31:0] ev_fsc_addr;
   wire [31:0] ev_fsc_syndrome;
-  wire [31:0] ev_flk_addr;
   wire [31:0] ev_flk_syndrome;
 
   // Partner commands and sequence numbers between the dispatcher and the cache

@@ -273,6 +273,7 @@ module kn_flk (
   wire [KN_HASH_W-1:0] r2_hash_q;
   wire [BUCKET_W-1:0] r2_bucket_index_q;
   wire [KN_SEQ_W-1:0] r2_seq_q;
+  wire [ADDR_W-1:0] r2_addr_q;
   wire r2_found;
   wire r2_insert;
   wire r2_auto_insert;
@@ -870,6 +871,7 @@ module kn_flk (
       .r2_hash_q        (r2_hash_q),
       .r2_bucket_index_q(r2_bucket_index_q),
       .r2_seq_q         (r2_seq_q),
+      .r2_addr_q        (r2_addr_q),
       .r2_found         (r2_found),
       .r2_insert        (r2_insert),
       .r2_auto_insert   (r2_auto_insert),
@@ -1141,10 +1143,11 @@ module kn_flk (
     end
   end
 
+  // Log the line address of a failed transfer, byte address bits 37:6
   always @(posedge clk) begin
     if (read_error) begin
       ev_code <= KN_EV_AXI_RD_ERR;
-      ev_addr <= {r2_ctx_q[KN_CTX_W-1:0], 24'd0};
+      ev_addr <= r2_addr_q[31:0];
       ev_syndrome <= 32'd0;
       ev_seq <= r2_seq_q;
     end else begin
@@ -1160,5 +1163,5 @@ module kn_flk (
   wire unused = |{m_axi_bid, m_axi_rresp[0], serve_index, r2_hash_q[KN_HASH_SIG_LSB-1:0], intake_hash[KN_HASH_W-1:BUCKET_W],
       cfg_bucket_base[5:0], cfg_entry_base[5:0], m_axi_rlast, fill_in_ready, ins_in_ready, entry_in_ready,
       fsc_flk_miss_age, done_addr[ADDR_W-1:32], bucket_count_cfg, r2_claim_entry[FS_ENTRY_W-1:3],
-      bucket_count, entry_push_data[ENTRY_REQ_W-1:FS_ENTRY_W]};
+      r2_addr_q[ADDR_W-1:32], bucket_count, entry_push_data[ENTRY_REQ_W-1:FS_ENTRY_W]};
 endmodule

@@ -49,6 +49,7 @@ module kn_flk_return #(
     r2_hash_q,
     r2_bucket_index_q,
     r2_seq_q,
+    r2_addr_q,
     r2_found,
     r2_insert,
     r2_auto_insert,
@@ -131,6 +132,7 @@ module kn_flk_return #(
   output reg [KN_HASH_W-1:0] r2_hash_q;
   output reg [BUCKET_W-1:0] r2_bucket_index_q;
   output reg [KN_SEQ_W-1:0] r2_seq_q;
+  output reg [ADDR_W-1:0] r2_addr_q;
   output wire r2_found;
   output wire r2_insert;
   output wire r2_auto_insert;
@@ -315,6 +317,7 @@ module kn_flk_return #(
       r2_hash_q         <= row_hash;
       r2_bucket_index_q <= row_bucket;
       r2_seq_q          <= row_seq;
+      r2_addr_q         <= r1_addr_q;
     end
   end
 

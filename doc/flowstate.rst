@@ -511,15 +511,16 @@ These rules hold for every entry:
 * No read is issued to an entry line with a whole-line write in the buffer.
 * A returning bucket read takes the newest flag byte of each slot in the buffer over the
   slot word.
-* A whole-line write of an existing entry whose write returned an error stays, and lines
-  served from it are marked poisoned, until a later write of the same line replaces it or
-  the response of its slot's poison flag write arrives.
+* A whole-line write of an existing entry without a claim whose write returned an error
+  stays, and lines served from it are marked poisoned, until a later write of the same line
+  replaces it or the response of its slot's poison flag write arrives.
 * Every other write that returned an error is issued again from its own entry and stays
   pending until a retry succeeds or a later write of the same bytes replaces it.
 
 A whole-line write of an existing entry (an eviction, a write-through, a poison write or an
-``insert`` over an existing entry) that returns SLVERR or DECERR, and that no later write of
-the line has replaced, queues the flag byte of its slot with the valid and poison bits set.
+``insert`` over an existing entry) that returns SLVERR or DECERR, that carries no claim (see
+below), and that no later write of the line has replaced, queues the flag byte of its slot
+with the valid and poison bits set.
 The flag is queued only while no claim waits for its slot word, so the slot word of an
 insert never lands after the flag of its own entry line. The failed entry leaves the buffer
 when the response of that flag write arrives, whatever it is. From then on a lookup that
@@ -538,6 +539,15 @@ poisoned: lookups go on being served from its entry while it waits. A flag byte 
 a slot is also written into any older slot word of that slot that is still in the buffer, so
 a retry of that word cannot undo the flag. A flag write that fails keeps its slot flagged in
 every patched bucket read while it is retried.
+
+Each entry of an insert line carries a claim bit. A whole-line write that is pushed while an
+insert line of the same entry is in the buffer without a successful response takes the claim
+over, so it is retried as the insert line would be and never flagged. Such a write is common
+when the fill of a new flow finds its set pinned, because the flow's retire then writes its
+line through a few cycles behind the insert line (with the same bytes after a ``discard`` or a
+killed thread). When such a write and the insert line both fail, the insert line is dropped
+as replaced while DRAM may never have held the key, and a poison flag would leave the slot
+valid over a line without it. The claim passes along any number of later writes of the line.
 
 A lookup answer of ``POISONED`` always has the poison bit set in the hardware byte of its
 line, so the cache and the dispatcher keep the flow poisoned until a ``relearn`` retire.

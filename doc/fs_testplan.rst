@@ -721,6 +721,22 @@ from ``make test-fs`` on the design as it stands.
      - ``kn_fs_bench.write_errors_free_entries.dram_write_slverr``,
        ``kn_fs_bench.write_errors_free_entries.dram_write_decerr``,
        ``kn_fs_bench.write_errors_free_entries.count_axi_errors``
+   * - ``insert_write_refused_twice``
+     - DRAM answers writes after 100 cycles and refuses with DECERR the first write of every
+       entry line, and every write of a line while a refused write of that line is
+       unanswered. Eight SYNs of new flows hold the ways of one cache set, and twelve more
+       SYNs of that set are auto-inserted, so their retires write their lines through while
+       the insert lines are unanswered. Three threads are killed, three retire ``write``,
+       three are followed at once by a packet that retires ``write`` (three writes of the
+       line) and three by one that retires ``delete``. Runs with 4,096 and 65,536 buckets.
+       ``AXI_ERRORS`` must count every refusal, each group must have a line refused more than
+       once (three times for the chained writes), and the write buffer must empty. A later
+       SYN of every flow must read ``HIT`` with its state (``NEW`` after the delete), and no
+       bucket may hold two slots of one key.
+     - DRAM write error, D-3
+     - Pass
+     - ``kn_fs_bench.insert_write_refused_twice.entry_write_refused_again``,
+       ``kn_fs_bench.insert_write_refused_twice.dispatch_hit``
 
 The reference builds the partner key in its own code (the canonical order of the interface
 specification, hashed by the bench's CRC) from the ``done`` bits, the first result word and

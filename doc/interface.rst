@@ -1270,7 +1270,8 @@ queued before it, so writes to one line still reach DRAM in order.
        The flow reads as ``POISONED`` from the failed response on, until a line of the flow
        with the poison bit clear reaches DRAM (a ``relearn`` line written back or through).
      - At the response of that flag write, whatever the response
-   * - Entry line of an inserted flow
+   * - Entry line of an inserted flow, or any later write of that line queued while the
+       insert's write has not yet succeeded
      - The line is written again from the same entry. The flow is not poisoned, and lookups
        are served from the pending line meanwhile.
      - At the first successful response
@@ -1278,6 +1279,11 @@ queued before it, so writes to one line still reach DRAM in order.
      - The write is written again from the same entry, with any poison flag of the same slot
        that was queued after it.
      - At the first successful response
+
+The later writes of the second row are write-throughs, evictions and poison writes of the new
+flow's line. They are written again, not flagged, because DRAM may hold no line with the flow's
+key until the insert's write succeeds, and a poison flag would leave the slot valid over a line
+without it.
 
 A write is written again as often as DRAM refuses it. While it keeps failing it holds one
 write-buffer entry, its flow or slot is seen as that pending write describes, and

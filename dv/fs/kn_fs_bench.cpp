@@ -152,6 +152,8 @@ void FsBench::start(const BenchConfig &config) {
   dispatched_ = 0;
   dispatch_log_.clear();
   writes_open_ = peak_reads_ = peak_writes_ = 0;
+  entry_lines_written_.clear();
+  refused_open_.clear();
   policy_ = [](const BenchPacket &, std::mt19937_64 &) { return Plan(); };
   monitor_ = nullptr;
 
@@ -946,9 +948,15 @@ void FsBench::step() {
   top_->clk = 1;
   top_->eval();
   context_->timeInc(1);
+  if (config_.refuse_entry_writes && request.aw_valid && response.aw_ready) refuse_entry_write(request);
   const size_t errors_before = dram_->errors().size();
+  const size_t events_before = dram_->error_events().size();
   dram_->clock(request, cycle_);
   for (size_t i = errors_before; i < dram_->errors().size(); i++) fail(dram_->errors()[i]);
+  for (size_t i = events_before; i < dram_->error_events().size(); i++) {
+    const auto open = refused_open_.find(dram_->error_events()[i].address);
+    if (dram_->error_events()[i].write && open != refused_open_.end() && open->second) open->second--;
+  }
   peak_reads_ = std::max<uint64_t>(peak_reads_, dram_->outstanding_reads());
 
   // Free read slots against the reads the DRAM holds and the one waiting on AR
@@ -961,6 +969,19 @@ void FsBench::step() {
   checks_++;
   peak_writes_ = std::max(peak_writes_, writes_open_);
   cycle_++;
+}
+
+// Arm a DECERR for an entry line write whose address DRAM takes in this cycle. The model takes
+// the armed response when it joins the address with its data, in address order.
+void FsBench::refuse_entry_write(const sys::AxiRequest &request) {
+  const uint64_t line = request.aw_addr & ~63ull;
+  if (line < config_.dram.entry_base || line >= config_.dram.entry_base + config_.dram.entry_bytes) return;
+  const bool first = entry_lines_written_.insert(line).second;
+  if (!first && refused_open_[line]) kn_cover("entry_write_refused_again");
+  if (first || refused_open_[line]) {
+    dram_->config().write_errors_next[line].push_back(sys::kRespDecerr);
+    refused_open_[line]++;
+  }
 }
 
 bool FsBench::quiet() const {

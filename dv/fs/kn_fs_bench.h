@@ -94,6 +94,10 @@ struct BenchConfig {
   uint64_t cycle_limit = 400000;
   uint64_t stall_limit = 20000;
   uint64_t seed = 1;
+
+  // DRAM answers DECERR to the first write of each entry line, and to every write of a line
+  // while a refused write of that line is still unanswered
+  bool refuse_entry_writes = false;
 };
 
 using Policy = std::function<Plan(const BenchPacket &packet, std::mt19937_64 &random)>;
@@ -253,6 +257,7 @@ class FsBench {
   void on_ord_record();
   void on_reissue_offer();
   void start_retire();
+  void refuse_entry_write(const sys::AxiRequest &request);
   void clear_inputs();
   bool quiet() const;
 
@@ -333,6 +338,8 @@ class FsBench {
   std::vector<uint64_t> dispatch_log_;
   std::map<Key, uint64_t> last_retire_by_key_;
   uint64_t writes_open_ = 0;
+  std::set<uint64_t> entry_lines_written_;
+  std::map<uint64_t, unsigned> refused_open_;
   uint64_t peak_reads_ = 0;
   uint64_t peak_writes_ = 0;
   unsigned errors_ = 0;

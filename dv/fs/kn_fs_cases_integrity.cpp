@@ -1,6 +1,7 @@
 // Flow-table integrity test cases
 #include <algorithm>
 #include <cstdio>
+#include <map>
 #include <set>
 #include <string>
 #include <vector>
@@ -395,6 +396,119 @@ void case_write_errors_free_entries(FsBench &bench) {
   bench.finish_checks(true);
 }
 
+// SYNs of 20 new flows in one cache set, with DRAM refusing the first write of every entry line
+// and every write of a line while a refused write of it is unanswered. Eight flows hold the
+// set's ways, so the lines of the other twelve are written through at their retires, while
+// their insert lines are still unanswered. Three of them are killed (their dispatched line is
+// written through), three retire write, three are followed at once by a packet that retires
+// write (a chain of three writes), and three by a packet that retires delete. A later SYN of
+// each flow must read HIT with its state, or NEW after the delete, and no bucket may hold two
+// slots of one key.
+void case_insert_write_refused_twice(FsBench &bench) {
+  enum Group { kKilled, kWritten, kChained, kDeleted };
+  static const char *const group_names[4] = {"killed", "written", "chained", "deleted"};
+  const unsigned log2_sizes[2] = {12, 16};
+  for (unsigned run = 0; run < 2; run++) {
+    std::printf("    %u buckets, entry writes answered after 100 cycles\n", 1u << log2_sizes[run]);
+    BenchConfig config = integrity_config();
+    config.table.bucket_log2 = log2_sizes[run];
+    config.dram.write_latency = 100;
+    config.refuse_entry_writes = true;
+    bench.start(config);
+    PacketPlans plans(state_plan(5, 30, kDiscard, 0));
+    plans.install(bench);
+    const uint64_t seed = bench.ref().config().seed;
+    const unsigned errors_before = bench.events()[kCounterAxiErrors];
+
+    // Hold every way of the set with eight flows
+    const FlowSpec anchor = numbered_flow(91000 + 100 * run);
+    std::vector<FlowSpec> flows = same_bits(anchor, seed, kSetMask, 19, 92000 + 5000 * run);
+    flows.insert(flows.begin(), anchor);
+    std::vector<uint64_t> holders;
+    for (unsigned i = 0; i < 8; i++) {
+      const uint64_t id = bench.send(flows[i], kTcpSyn);
+      plans.by_id[id] = state_plan(800 + i, 1000000000u, kWrite, 1);
+      holders.push_back(id);
+    }
+    if (!bench.run_until([&] { return bench.dispatched_count() >= 8; }, 20000)) return;
+
+    // Send the other twelve SYNs 40 cycles apart, with a second packet right behind some
+    std::vector<uint64_t> first;
+    std::vector<uint64_t> follow;
+    for (unsigned i = 8; i < flows.size(); i++) {
+      const unsigned group = (i - 8) % 4;
+      const uint64_t at = bench.cycle() + 20 + 40 * (i - 8);
+      const uint64_t id = bench.send(flows[i], kTcpSyn, at);
+      Plan plan = state_plan(800 + i, 20, kWrite, 1);
+      plan.fault = group == kKilled ? 1 : 0;
+      plans.by_id[id] = plan;
+      first.push_back(id);
+      if (group == kChained || group == kDeleted) {
+        const uint64_t next = bench.send(flows[i], kTcpAck, at + 1);
+        plans.by_id[next] = state_plan(850 + i, 20, group == kDeleted ? kDelete : kWrite, 1);
+        follow.push_back(next);
+      }
+    }
+    if (!bench.run_until([&] { return bench.retired(first.back()) && bench.retired(follow.back()); }, 40000)) return;
+    for (uint64_t id : holders) bench.retire_now(id);
+    if (!bench.drain()) return;
+    for (uint64_t id : holders) check_status(bench, id, kNew, "SYN of a flow that holds a way");
+    for (uint64_t id : first) check_status(bench, id, kNew, "SYN into the held set");
+    for (uint64_t id : follow) check_status(bench, id, kHit, "packet right behind a SYN");
+
+    // Count the refusals, and the lines of each group refused behind an earlier refusal
+    std::map<uint64_t, unsigned> refusals;
+    for (const auto &event : bench.dram().error_events()) {
+      if (event.write) refusals[event.address]++;
+    }
+    unsigned refused = 0;
+    for (const auto &line : refusals) refused += line.second;
+    unsigned again[4] = {};
+    unsigned most[4] = {};
+    for (unsigned i = 8; i < flows.size(); i++) {
+      const unsigned group = (i - 8) % 4;
+      const unsigned entry = bench.packet(first[i - 8]).bank[26] >> 8 & 0x3fffff;
+      const unsigned count = refusals[bench.ref().entry_address(entry)];
+      again[group] += count > 1;
+      most[group] = std::max(most[group], count);
+    }
+    const unsigned errors = bench.events()[kCounterAxiErrors] - errors_before;
+    std::printf("    %u entry line writes refused\n", refused);
+    for (unsigned group = 0; group < 4; group++) {
+      std::printf("    %s: %u of 3 lines refused more than once, at most %u times\n", group_names[group],
+                  again[group], most[group]);
+    }
+    bench.expect(errors == refused, std::to_string(errors) + " write errors counted for " + std::to_string(refused) +
+                                        " refusals");
+    bench.expect(again[kKilled] > 0 && again[kWritten] > 0 && again[kDeleted] > 0 && most[kChained] > 2,
+                 "a group's line writes were not refused behind its insert line, so the case proves nothing");
+    bench.expect(bench.top()->flk_idle, "write buffer empty after the refusals");
+
+    // A SYN of every flow must find it with its state and insert nothing, or insert it again
+    // after the delete
+    std::vector<uint64_t> second;
+    for (unsigned i = 0; i < flows.size(); i++) {
+      const uint64_t id = bench.send(flows[i], kTcpSyn);
+      plans.by_id[id] = state_plan(900 + i, 20, kDiscard, 1);
+      second.push_back(id);
+    }
+    if (!bench.drain()) return;
+    unsigned found = 0;
+    for (unsigned i = 0; i < flows.size(); i++) {
+      const int group = i < 8 ? -1 : int((i - 8) % 4);
+      const unsigned want = group == kDeleted ? kNew : kHit;
+      const BenchPacket &packet = bench.packet(second[i]);
+      bench.expect(packet.status == want, "second SYN of flow " + std::to_string(i) + " expected " +
+                                              status_name(want) + " seen " + status_name(packet.status));
+      const uint32_t tag = group == kChained ? 850 + i : 800 + i;
+      if (packet.status == want && (group == kKilled || group == kDeleted || state_is(bench, second[i], tag))) found++;
+    }
+    std::printf("    %u of %zu flows read as expected\n", found, flows.size());
+    bench.expect(found == flows.size(), std::to_string(found) + " flows read as expected");
+    bench.finish_checks(true);
+  }
+}
+
 }  // namespace
 
 std::vector<NamedCase> with_integrity_cases(std::vector<NamedCase> cases) {
@@ -402,6 +516,7 @@ std::vector<NamedCase> with_integrity_cases(std::vector<NamedCase> cases) {
   cases.push_back({"insert_dram_only", case_insert_dram_only});
   cases.push_back({"relearn_many_poisoned", case_relearn_many_poisoned});
   cases.push_back({"write_errors_free_entries", case_write_errors_free_entries});
+  cases.push_back({"insert_write_refused_twice", case_insert_write_refused_twice});
   return cases;
 }
 

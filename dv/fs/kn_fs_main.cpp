@@ -100,6 +100,7 @@ int main(int argc, char **argv) {
       {"insert_dram_only", "retire_insert", "dispatch_lookup_error"},
       {"relearn_many_poisoned", "retire_relearn", "dispatch_poisoned"},
       {"write_errors_free_entries", "dram_write_slverr", "dram_write_decerr", "count_axi_errors"},
+      {"insert_write_refused_twice", "entry_write_refused_again", "dispatch_hit"},
       {"t10_reply_same_cycle", "retire_pair", "dispatch_hit_reply_marker"},
       {"t6_context_reuse", "retire_pair", "dispatch_new"},
       {"t2_partner_lock_twin", "pair_failed_logged", "dispatch_alias"},

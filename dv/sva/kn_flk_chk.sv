@@ -274,3 +274,70 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .wb_return_q   (u_wbuf.return_q),
     .wb_return_addr_q(u_wbuf.return_addr_q)
 );
+
+/* verilator lint_off DECLFILENAME */
+
+// Write buffer claims
+module kn_flk_wbuf_chk #(
+    parameter int ENTRIES = 64,
+    parameter int ADDR_W  = 34
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [ENTRIES-1:0] valid_q,
+    input logic [ENTRIES-1:0] done_q,
+    input logic [ENTRIES-1:0] error_q,
+    input logic [ENTRIES-1:0] newer_q,
+    input logic [ENTRIES-1:0] claim_q,
+    input logic [        1:0] kind_q    [ENTRIES],
+    input logic [ ADDR_W-1:0] addr_q    [ENTRIES],
+    input logic               push_take,
+    input logic               in_claim_q,
+    input logic               push_claim_taken
+);
+  localparam logic [1:0] KIND_LINE = 2'd0;
+
+  // The newest write of an entry line carries the claim of every older insert line of it
+  // whose write has not succeeded
+  logic claim_kept;
+
+  always_comb begin
+    claim_kept = 1'b1;
+    for (int older = 0; older < ENTRIES; older++) begin
+      if (valid_q[older] && claim_q[older] && !(done_q[older] && !error_q[older])) begin
+        for (int newest = 0; newest < ENTRIES; newest++) begin
+          if (valid_q[newest] && !newer_q[newest] && kind_q[newest] == KIND_LINE &&
+              addr_q[newest] == addr_q[older] && !claim_q[newest]) begin
+            claim_kept = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_wb_claim_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_kept);
+
+  // A line write takes over the claim of an insert line that has not yet succeeded
+  c_wb_claim_taken_over :
+  cover property (@(posedge clk) disable iff (!rst_n) push_take && push_claim_taken && !in_claim_q);
+
+endmodule
+
+bind kn_flk_wbuf kn_flk_wbuf_chk #(
+    .ENTRIES(ENTRIES),
+    .ADDR_W (ADDR_W)
+) u_kn_flk_wbuf_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .valid_q         (valid_q),
+    .done_q          (done_q),
+    .error_q         (error_q),
+    .newer_q         (newer_q),
+    .claim_q         (claim_q),
+    .kind_q          (kind_q),
+    .addr_q          (addr_q),
+    .push_take       (push_take),
+    .in_claim_q      (in_claim_q),
+    .push_claim_taken(push_claim_taken)
+);

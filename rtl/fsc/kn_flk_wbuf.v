@@ -627,7 +627,9 @@ module kn_flk_wbuf #(
   assign done_error = m_axi_bresp[1];
   assign done_addr = addr_q[bq_index];
 
-  // Entries to release, and entries that a new write replaces
+  // Entries to release, entries that a new write replaces, and open claims of its line
+  reg [ENTRIES-1:0] claim_mask;
+
   always @(*) begin
     for (entry_1 = 0; entry_1 < ENTRIES; entry_1 = entry_1 + 1) begin
       release_mask[entry_1] = valid_q[entry_1] && done_q[entry_1] && !retained[entry_1] &&
@@ -637,6 +639,8 @@ module kn_flk_wbuf #(
            (slot_q[entry_1] == in_slot_q && (!in_flags_q || flags_q[entry_1])));
       kill_mask[entry_1] = in_kill_q && valid_q[entry_1] && kind_q[entry_1] == KIND_LINE &&
           kill_line[entry_1];
+      claim_mask[entry_1] = valid_q[entry_1] && claim_q[entry_1] && push_line[entry_1] &&
+          !(done_q[entry_1] && !error_q[entry_1]);
       merge_mask[entry_1] = push_take && in_kind_q == KIND_SLOT && in_flags_q && valid_q[entry_1] &&
           !newer_q[entry_1] && kind_q[entry_1] == KIND_SLOT && !flags_q[entry_1] &&
           push_line[entry_1] && slot_q[entry_1] == in_slot_q;
@@ -646,6 +650,11 @@ module kn_flk_wbuf #(
           (readers_q[entry_1][0] && !return_hit[entry_1]);
     end
   end
+
+  // A line write that replaces an insert line whose write has not yet succeeded takes over its
+  // claim. DRAM may not hold the key yet, so a poison flag in place of a retry would leave the
+  // slot pointing at a line without it.
+  wire push_claim_taken = in_claim_q || (in_kind_q == KIND_LINE && |claim_mask);
 
   // Entry state
   always @(posedge clk or negedge rst_n) begin
@@ -710,7 +719,7 @@ module kn_flk_wbuf #(
         done_q[free_index]  <= 1'b0;
         error_q[free_index] <= 1'b0;
         newer_q[free_index] <= 1'b0;
-        claim_q[free_index] <= in_claim_q;
+        claim_q[free_index] <= push_claim_taken;
         retry_q[free_index] <= 1'b0;
         flags_q[free_index] <= in_flags_q;
         cover_q[free_index] <= in_cover_q;

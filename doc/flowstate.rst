@@ -544,10 +544,11 @@ Each entry of an insert line carries a claim bit. A whole-line write that is pus
 insert line of the same entry is in the buffer without a successful response takes the claim
 over, so it is retried as the insert line would be and never flagged. Such a write is common
 when the fill of a new flow finds its set pinned, because the flow's retire then writes its
-line through a few cycles behind the insert line (with the same bytes after a ``discard`` or a
-killed thread). When such a write and the insert line both fail, the insert line is dropped
-as replaced while DRAM may never have held the key, and a poison flag would leave the slot
-valid over a line without it. The claim passes along any number of later writes of the line.
+line through a few cycles behind the insert line (the dispatched line itself after a
+``discard`` or a killed thread). When such a write and the insert line both fail, the insert
+line is dropped as replaced while DRAM may never have held the key, and a poison flag would
+leave the slot valid over a line without it. The claim passes along any number of later
+writes of the line.
 
 A lookup answer of ``POISONED`` always has the poison bit set in the hardware byte of its
 line, so the cache and the dispatcher keep the flow poisoned until a ``relearn`` retire.

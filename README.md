@@ -225,9 +225,6 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   the read address channel any more and the block drains, but only about a third of the
   packets reach a thread and the rest leave no output, so the outputs, meters and flow table
   differ from the model. The cause is not yet found.
-- `test-sys dram_refused_entry_lines_held`: a flow whose write-back was refused behind its
-  insert's refused entry-line write reads `NOT_FOUND` instead of `POISONED`, and is inserted a
-  second time.
 
 Timing and layout:
 

@@ -139,12 +139,13 @@ bool few_reads(Harness &h, const Options &options, std::string *summary, const s
 
 // The same slave under 200 flows of twelve cache sets, half of them preloaded. The first
 // ACK of each flow hits in DRAM or misses and is inserted at retire, and the second misses on
-// chip for most flows, because each set holds more flows than ways, and hits in DRAM. The
-// second round is offered at half the line rate, because the counting path of the recovery
-// firmware holds a thread longer than 64 threads allow at the full rate, and receive would
-// drop frames that the model cannot predict.
+// chip for most flows, because each set holds more flows than ways, and hits in DRAM. A lookup
+// takes about two reads and the slave answers at most accept reads per 21 cycles, so both
+// rounds are offered below that rate (load and second_load). Faster traffic holds the parser
+// back, and receive then drops frames as NO_CELL, which the model cannot predict, so the case
+// fails on any such drop.
 bool few_reads_heavy(Harness &h, const Options &options, std::string *summary, const std::string &name,
-                     unsigned accept, ReadOrder order, unsigned jitter) {
+                     unsigned accept, ReadOrder order, unsigned jitter, double load, double second_load) {
   std::vector<PoolFlow> flows;
   if (!load_flows(h, options, &flows, summary)) return false;
 
@@ -172,15 +173,17 @@ bool few_reads_heavy(Harness &h, const Options &options, std::string *summary, c
 
   SysCase item = h.base(name);
   item.bucket_log2 = kLog2;
-  item.load = 1.0;
+  item.load = load;
   item.dram_jitter = jitter;
   h.begin(item, acks_of(chosen));
   limit_reads(h, accept, order);
   h.preload(acks_of(preloaded));
   h.note(std::to_string(preloaded.size()) + " of " + std::to_string(chosen.size()) + " flows preloaded");
-  h.run().after_traffic = [&, accept, order](CaseRun &) {
-    h.send(acks_of(chosen), 0.5);
+  h.run().after_traffic = [&, accept, order, second_load](CaseRun &) {
+    h.send(acks_of(chosen), second_load);
     check_reads(h, accept, order);
+    const uint32_t drops = h.read(KN_COUNTER_REG(kn::kCntRxDropNoCell));
+    if (drops) h.fail("receive dropped " + std::to_string(drops) + " frames as NO_CELL");
   };
   return h.finish(summary);
 }
@@ -407,19 +410,25 @@ ExtraRun dram_case(const std::string &name, const std::function<bool(Harness &, 
           }};
 }
 
-ExtraRun reads_case(const std::string &name, unsigned accept, ReadOrder order, unsigned jitter, bool heavy) {
+ExtraRun reads_case(const std::string &name, unsigned accept, ReadOrder order, unsigned jitter) {
   return dram_case(name, [=](Harness &h, const Options &options, std::string *summary) {
-    return heavy ? few_reads_heavy(h, options, summary, name, accept, order, jitter)
-                 : few_reads(h, options, summary, name, accept, order, jitter);
+    return few_reads(h, options, summary, name, accept, order, jitter);
+  });
+}
+
+ExtraRun heavy_case(const std::string &name, unsigned accept, ReadOrder order, unsigned jitter, double load,
+                    double second_load) {
+  return dram_case(name, [=](Harness &h, const Options &options, std::string *summary) {
+    return few_reads_heavy(h, options, summary, name, accept, order, jitter, load, second_load);
   });
 }
 
 const ExtraRunAdder adder({
-    reads_case("dram_reads_one", 1, ReadOrder::kOldest, 0, false),
-    reads_case("dram_reads_four_in_order", 4, ReadOrder::kOldest, 0, false),
-    reads_case("dram_reads_four_reordered", 4, ReadOrder::kYoungest, 40, false),
-    reads_case("dram_reads_one_heavy", 1, ReadOrder::kOldest, 0, true),
-    reads_case("dram_reads_four_heavy", 4, ReadOrder::kYoungest, 40, true),
+    reads_case("dram_reads_one", 1, ReadOrder::kOldest, 0),
+    reads_case("dram_reads_four_in_order", 4, ReadOrder::kOldest, 0),
+    reads_case("dram_reads_four_reordered", 4, ReadOrder::kYoungest, 40),
+    heavy_case("dram_reads_one_heavy", 1, ReadOrder::kOldest, 0, 0.08, 0.05),
+    heavy_case("dram_reads_four_heavy", 4, ReadOrder::kYoungest, 40, 0.15, 0.10),
     dram_case("dram_refused_entry_lines",
               [](Harness &h, const Options &options, std::string *summary) {
                 return refused_entry_lines(h, options, summary, "dram_refused_entry_lines", 0);

@@ -220,12 +220,6 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   frames dropped): bursts of SYNs arrive faster than `kn_flk` inserts, so the SYNs and the
   hits behind them wait. `target_a_bursts` gave 84.7 Mpps and 5,086 drops before this round's
   lock stage and write-buffer changes.
-- `test-sys dram_reads_one_heavy` and `dram_reads_four_heavy`: with a DRAM slave that holds
-  one or four reads at a time and 200 ACKs of distinct flows at line rate, no read waits for
-  the read address channel any more and the block drains, but only about a third of the
-  packets reach a thread and the rest leave no output, so the outputs, meters and flow table
-  differ from the model. The cause is not yet found.
-
 Timing and layout:
 
 - The block does not meet 575 MHz. In `make synth-sta` over the netlists of the current RTL it

@@ -394,6 +394,26 @@ as does a poison write that finds fewer than four free entries beyond those of t
    * - Decide
      - Queues an entry read, a bucket re-read, a claim, a fill or an insert decision
 
+Each miss and each ``insert`` retire writes the context row of its context in the cycle after
+``kn_flk`` takes it. The row holds the flow hash, the sequence number of the miss, and the
+line (the retire's line, or for a miss the key with the valid bit and the packet's stamp). The
+take stage reads the row of a returning lookup by the context that its read slot names, at the
+earliest a few cycles after the write. The 256 rows of 585 bits sit in a RAM with one read
+and one write port, so a row read never holds back intake, and ``fsc_flk_miss_ready`` and
+``fsc_flk_wr_ready`` do not depend on the R channel. The two ports cannot meet on one row,
+because a context is either being taken in or has a lookup in flight. ``kn_flk_ctx_chk``
+asserts that intake takes only a context without a lookup, that a return reads only the row
+of a context with one, and that a read and a write of one row never fall in the same cycle.
+
+Intake takes one transfer per cycle, a write ahead of a miss. It is closed during table
+initialization, while a poison write's bucket read waits for the bucket read queue, and while
+the decide stage holds a poison write's lookup. A write also waits while a slot's flag byte is
+still to follow its line write into the write buffer. A miss, an ``insert`` retire and a poison
+write need a lookup below the limit given below, a miss and an ``insert`` need room in the
+bucket read queue, and a poison write waits until the previous one has ended. A line write or a
+delete needs more than eight free write-buffer entries, in a cycle in which the decide stage, a
+claim's slot word and the flag writes do not push.
+
 The request stage issues reads in this order: the entry reads and bucket re-reads that the
 decide stage queued, then the bucket reads of new misses, insert retires and poison writes,
 then aging reads. The entry reads and re-reads wait in the return request queue, which has a
@@ -878,25 +898,25 @@ stored line holds, with bytes 41 to 43 zero.
    * - Figure
      - Value
    * - Checks (``test-fsc-smoke``)
-     - 62,202 passed, 0 failed
+     - 55,227 passed, 0 failed
    * - All-miss lookup rate (``test-fsc-smoke``)
-     - 2,000 lookups in 9,077 cycles, 126.7 Mpps at 575 MHz (target 75)
+     - 2,000 lookups in 6,733 cycles, 170.8 Mpps at 575 MHz (target 75)
    * - All-miss lookup rate (``test-fs``, ``perf_all_miss``)
-     - One lookup per 3.66 cycles, 156.9 Mpps (target 75)
+     - One lookup per 3.22 cycles, 178.5 Mpps (target 75)
    * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173
        cycles (``test-fs``, ``insert_rate``)
-     - One insert per 5.99 cycles, 95.9 Mpps, with 2.00 DRAM writes per insert (a known
+     - One insert per 6.08 cycles, 94.7 Mpps, with 2.00 DRAM writes per insert (a known
        failure against the line rate)
    * - The same with writes answered after 40 cycles (``test-fs``, ``insert_rate_fast_writes``)
      - One insert per 3.86 cycles, the offered line rate
    * - Aging reads of buckets beside all-miss lookups (``test-fs``, ``age_read_rate``)
-     - 0.0434 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.72 cycles
-       each against 3.70 without aging reads
+     - 0.0442 per cycle beside the lookups and 0.0447 alone, with the lookups at 3.16 cycles
+       each, as without aging reads
    * - Hit rate on the target (a) traffic shape (``test-fs``, ``cache_hit_rate_working_set``)
-     - 0.9520 over 189,216 packets with 8,976 SYNs (target 0.95)
+     - 0.9521 over 189,216 packets with 8,976 SYNs (target 0.95)
    * - Commands at line rate, 5% new flows (``test-fs``, ``cache_rate_new_5``)
      - 0.473 accepted per cycle, no offered command refused, 3.00 issue slots for each SYN
        that misses
    * - Commands at line rate, every packet a new flow (``test-fs``, ``cache_rate_new_100``)
-     - 0.477 accepted per cycle, no offered command refused for an install, 2.38 issue slots
+     - 0.513 accepted per cycle, no offered command refused for an install, 2.43 issue slots
        for each SYN

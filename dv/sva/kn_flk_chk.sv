@@ -352,3 +352,75 @@ bind kn_flk kn_flk_read_chk u_kn_flk_read_chk (
     .req_count_q   (req_count_q),
     .lookups_q     (lookups_q)
 );
+
+// Context rows
+module kn_flk_ctx_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ctx_write,
+    input logic [7:0] ctx_write_index,
+    input logic       row_write,
+    input logic [7:0] row_write_index,
+    input logic       ctx_read,
+    input logic [7:0] ctx_read_index,
+    input logic [8:0] r0_ctx,
+    input logic       fill_push,
+    input logic       ins_push,
+    input logic [8:0] r2_ctx_q
+);
+
+  // Track the contexts with a lookup in flight, from intake to fill or insert decision
+  logic [255:0] busy_q;
+  wire end_ctx = (fill_push || ins_push) && !r2_ctx_q[8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      if (end_ctx) busy_q[r2_ctx_q[7:0]] <= 1'b0;
+      if (ctx_write) busy_q[ctx_write_index] <= 1'b1;
+    end
+  end
+
+  // Intake takes only a context without a lookup, and a return reads only one with a lookup
+  a_ctx_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_write |-> !busy_q[ctx_write_index]);
+
+  a_ctx_read_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_read |-> busy_q[ctx_read_index]);
+
+  a_ctx_read_index :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_read |-> !r0_ctx[8] && ctx_read_index == r0_ctx[7:0]);
+
+  a_ctx_end_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) end_ctx |-> busy_q[r2_ctx_q[7:0]]);
+
+  // The row write lands a cycle after intake, and the RAM's ports never meet on one row
+  a_ctx_write_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_write |=> row_write && row_write_index == $past(ctx_write_index));
+
+  a_ctx_rows_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(row_write && ctx_read && row_write_index == ctx_read_index));
+
+  // Intake and a return in one cycle
+  c_ctx_write_read :
+  cover property (@(posedge clk) disable iff (!rst_n) ctx_write && ctx_read);
+
+endmodule
+
+bind kn_flk kn_flk_ctx_chk u_kn_flk_ctx_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctx_write      (ctx_write),
+    .ctx_write_index(ctx_write_index),
+    .row_write      (row_write_q),
+    .row_write_index(row_write_index_q),
+    .ctx_read       (ctx_read),
+    .ctx_read_index (ctx_read_index),
+    .r0_ctx         (r0_ctx),
+    .fill_push      (fill_push),
+    .ins_push       (ins_push),
+    .r2_ctx_q       (r2_ctx_q)
+);

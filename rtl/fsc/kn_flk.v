@@ -527,6 +527,9 @@ module kn_flk (
   );
 
   // Context rows, written at intake and read at every return
+  // Give the rows a read port of their own, so that intake never waits for a return and
+  // m_axi_rid reaches only the read address. The ports never meet on one row, because a context
+  // is either being taken in or has a lookup in flight.
   wire ctx_write;
   wire [KN_CTX_W-1:0] ctx_write_index;
   wire [CTX_ROW_W-1:0] ctx_write_row;
@@ -534,15 +537,37 @@ module kn_flk (
   wire [KN_CTX_W-1:0] ctx_read_index;
   wire [CTX_ROW_W-1:0] ctx_row;
 
-  kn_ram_sp #(
+  // Write the row a cycle after intake, so that the intake handshake never drives the address
+  // and enable nets of every RAM tile. The first return of a lookup comes several cycles later.
+  // The row registers load in every cycle, because the taken row is known from the write
+  // channel's valid alone.
+  reg row_write_q;
+  reg [KN_CTX_W-1:0] row_write_index_q;
+  reg [CTX_ROW_W-1:0] row_write_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_write_q <= 1'b0;
+    end else begin
+      row_write_q <= ctx_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    row_write_index_q <= ctx_write_index;
+    row_write_data_q  <= ctx_write_row;
+  end
+
+  kn_ram_1r1w #(
       .WIDTH(CTX_ROW_W),
       .DEPTH(KN_CTXS)
   ) u_ctx_rows (
       .clk    (clk),
+      .wr_en  (row_write_q),
+      .wr_addr(row_write_index_q),
+      .wr_data(row_write_data_q),
       .rd_en  (ctx_read),
-      .wr_en  (ctx_write && !ctx_read),
-      .addr   (ctx_read ? ctx_read_index : ctx_write_index),
-      .wr_data(ctx_write_row),
+      .rd_addr(ctx_read_index),
       .rd_data(ctx_row)
   );
 
@@ -566,8 +591,7 @@ module kn_flk (
   wire wr_is_poison = fsc_flk_wr_kind == FS_WR_POISON;
   wire lookup_room = lookups_q < LOOKUP_LIMIT[7:0];
   wire r2_poison_id = r2_ctx_q == POISON_ID;
-  // Intake writes a context row, so it waits only for the row read of a lookup's return
-  wire intake_open = active_q && !init_busy_q && !ctx_read && !poison_start_q &&
+  wire intake_open = active_q && !init_busy_q && !poison_start_q &&
       !(r2_valid_q && r2_poison_id);
   wire fix_pending;
   wire flags_want;
@@ -630,10 +654,12 @@ module kn_flk (
   assign miss_line[KN_LINE_W-1:FS_STAMP_LSB+KN_STAMP_W] = {(KN_LINE_W - FS_STAMP_LSB - KN_STAMP_W) {1'b0}};
 
   assign ctx_write = (wr_take && wr_is_insert) || miss_take;
-  assign ctx_write_index = miss_take ? fsc_flk_miss_ctx : fsc_flk_wr_ctx;
-  assign ctx_write_row = miss_take ? {fsc_flk_miss_seq, fsc_flk_miss_hash, miss_line} :
-      {{KN_SEQ_W{1'b0}}, fsc_flk_wr_hash, fsc_flk_wr_line};
-  wire [KN_HASH_W-1:0] intake_hash = miss_take ? fsc_flk_miss_hash : fsc_flk_wr_hash;
+  // Select the taken fields by the write channel's valid, because a miss is taken only without
+  // a waiting write
+  assign ctx_write_index = fsc_flk_wr_valid ? fsc_flk_wr_ctx : fsc_flk_miss_ctx;
+  assign ctx_write_row = fsc_flk_wr_valid ? {{KN_SEQ_W{1'b0}}, fsc_flk_wr_hash, fsc_flk_wr_line} :
+      {fsc_flk_miss_seq, fsc_flk_miss_hash, miss_line};
+  wire [KN_HASH_W-1:0] intake_hash = fsc_flk_wr_valid ? fsc_flk_wr_hash : fsc_flk_miss_hash;
   wire intake_bucket_push = ctx_write;
   wire [ID_W-1:0] ctx_write_id = {1'b0, ctx_write_index};
 
@@ -818,8 +844,12 @@ module kn_flk (
   wire r1_valid;
   wire [BUCKET_W-1:0] row_bucket;
   wire [CLAIM_W:0] claims_open = CLAIMS[CLAIM_W:0] - claims_free;
-  assign ctx_read = r0_take && !r0_ctx[KN_CTX_W];
-  assign ctx_read_index = r0_ctx[KN_CTX_W-1:0];
+
+  // Select the row read apart from r0_ctx, so that the address load of every RAM tile stays off
+  // the return stage's registers. The two selects agree whenever a row is read.
+  wire [ID_W-1:0] row_read_ctx = axi_take ? slot_ctx : serve_ctx_q;
+  assign ctx_read = r0_take && !row_read_ctx[KN_CTX_W];
+  assign ctx_read_index = row_read_ctx[KN_CTX_W-1:0];
 
   kn_flk_return #(
       .ENTRY_W   (FS_ENTRY_W),

@@ -441,7 +441,9 @@ ideal clocks, and the asynchronous reset is not timed before placement.
      - 180,247, of which 36,298 are flip-flops
    * - Cell area
      - 26,686 µm²
-   * - Worst setup slack at 1,739 ps
+   * - Worst setup slack at 1,739 ps into flip-flops
      - +533.9 ps (an L4 checksum adder stage)
+   * - Worst setup slack to outputs, with the 60% output budget
+     - +239.8 ps (``rx_fex_ready``)
    * - Minimum period
      - 1,205 ps

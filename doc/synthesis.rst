@@ -117,16 +117,12 @@ Layout below.
 Results
 -------
 
-The unit runs below were made with ``make synth-<unit>`` or with ``make synth-netlist-<unit>``
-(the step of ``make synth`` that builds one netlist) and timed each against its own SDC. The
-rows of ``kn_dsp``, ``kn_fsc``, ``kn_flk``, ``kn_hif`` and ``kn_fex`` come from the current RTL.
-The other rows were taken on an earlier commit whose RTL of these units is the current one, and
-their netlists made again from the current RTL for the whole block below have the same cell
-counts. The whole block below was timed with the ``kn_fex`` netlist from before its last RTL
-change (179,159 cells).
-Slack is the worst setup slack at the slow corner against 1,739 ps. Run time and peak memory
-are those of the flow's Yosys step on the shared machine, whose load average was between 6
-and 35 during these runs.
+The unit netlists below were made by one run of ``make -j3 synth`` from scratch, which took
+30 minutes, and the netlists of ``kn_rx``, ``kn_fex`` and ``kn_flk`` again by ``make
+synth-netlist-<unit>`` after their last RTL changes. Each is timed against its own SDC with the
+split port budgets by ``make synth-sta-<unit>``. Slack is the worst setup slack at the slow
+corner against 1,739 ps. Run time and peak memory are those of the flow's Yosys step, with up
+to three runs side by side and other builds on the machine.
 
 .. list-table:: Unit runs
    :header-rows: 1
@@ -137,144 +133,205 @@ and 35 during these runs.
      - Macros
      - Slack into flip-flops
      - Slack into macro pins
+     - Slack to outputs
      - Run time, peak memory
    * - ``kn_rx``
-     - 43,017
-     - 8,988
+     - 42,799
+     - 8,991
      - 25 fakeregfile_32x46
-     - +290.8 ps
-     - +585.6 ps
-     - 3 min 49 s, 0.8 GB
+     - +126.7 ps
+     - +496.4 ps
+     - −241.5 ps
+     - 1 min 14 s, 0.8 GB
    * - ``kn_pbuf``
      - 38,936
      - 6,469
      - 31 fakeram7_2048x39, 32 fakeregfile_128x64
      - +167.7 ps
      - +316.4 ps
-     - 3 min 31 s, 0.3 GB
-   * - ``kn_dsp`` (commit 2770169, see below)
+     - −136.0 ps
+     - 1 min 32 s, 0.3 GB
+   * - ``kn_dsp``
      - 239,531
      - 47,154
      - 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64,
        25 fakeregfile_64x64
-     - +159.3 ps
-     - +67.3 ps
-     - 55 min 10 s, 0.6 GB
+     - +72.7 ps
+     - −106.6 ps
+     - −269.8 ps
+     - 18 min 57 s, 0.7 GB
    * - ``kn_fsc`` (see Synthesis of kn_fsc)
      - 413,712
      - 40,463
      - 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64
      - −298.1 ps
      - −325.3 ps
-     - 18 min 33 s, 0.9 GB
+     - −543.1 ps
+     - 11 min 38 s, 0.9 GB
    * - ``kn_flk`` (see Synthesis of kn_flk)
-     - 296,977
-     - 30,526
-     - 19 fakeram7_64x28, 5 fakeram_256x128, 26 fakeregfile_32x46
-     - −70.2 ps
-     - −48.0 ps
-     - 27 min 37 s, 0.9 GB
+     - 317,917
+     - 35,015
+     - 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46
+     - −108.5 ps
+     - −433.7 ps
+     - −469.6 ps
+     - 16 min 1 s, 0.9 GB
    * - ``kn_fex``
      - 180,247
      - 36,298
      - none
      - +533.9 ps
-     -
-     - 4 min 15 s, 0.6 GB
+     - -
+     - +239.8 ps
+     - 4 min 6 s, 0.6 GB
    * - ``kn_eng``
-     - 86,220
-     - 10,720
+     - 86,624
+     - 10,721
      - 2 fakeram7_2048x39
-     - +288.6 ps
-     - +522.5 ps
-     - 15 min 7 s, 0.3 GB
+     - +239.9 ps
+     - +176.4 ps
+     - +220.9 ps
+     - 2 min 22 s, 0.3 GB
    * - ``kn_cluster`` with its 16 engines
-     - 1,433,988
-     - 182,488
+     - 1,440,713
+     - 182,505
      - 32 fakeram7_2048x39
-     - +288.6 ps
-     - +348.6 ps
-     - 1 min 55 s, 0.2 GB (glue only)
+     - +239.9 ps
+     - +176.4 ps
+     - +462.1 ps
+     - 1 min 15 s, 0.3 GB (glue only)
    * - ``kn_mtr``
-     - 24,222
-     - 4,443
+     - 25,788
+     - 4,720
      - 64 fakeram7_2048x39, 4 fakeram_64x20
-     - +287.0 ps
-     - +1,321.7 ps
-     - 2 min 4 s, 0.2 GB
+     - +427.0 ps
+     - +1,283.0 ps
+     - −183.2 ps
+     - 1 min 35 s, 0.2 GB
    * - ``kn_ord``
      - 11,080
      - 1,991
      - 6 fakeram7_256x256
-     - +844.6 ps
-     - +853.2 ps
-     - 51 s, 0.2 GB
+     - +670.7 ps
+     - +679.3 ps
+     - +394.7 ps
+     - 15 s, 0.2 GB
    * - ``kn_fmo``
      - 91,960
      - 18,652
      - none
-     - +634.7 ps
-     -
-     - 9 min 14 s, 0.4 GB
+     - +460.8 ps
+     - -
+     - −243.6 ps
+     - 1 min 49 s, 0.4 GB
    * - ``kn_tx``
      - 47,873
      - 8,993
      - none
-     - +687.2 ps
-     -
-     - 1 min 27 s, 0.2 GB
+     - +513.3 ps
+     - -
+     - −254.1 ps
+     - 56 s, 0.2 GB
    * - ``kn_csr``
-     - 16,034
-     - 2,913
+     - 15,953
+     - 2,914
      - none
-     - +807.2 ps
-     -
-     - 1 min 30 s, 0.2 GB
+     - +604.3 ps
+     - -
+     - −71.5 ps
+     - 1 min 19 s, 0.2 GB
    * - ``kn_err``
      - 36,978
      - 6,906
      - none
-     - +1,004.3 ps
-     -
-     - 1 min 10 s, 0.2 GB
+     - +830.4 ps
+     - -
+     - +215.1 ps
+     - 1 min 1 s, 0.2 GB
    * - ``kn_hif``
      - 24,713
      - 4,970
      - 10 fakeregfile_64x64
-     - +474.5 ps
-     - +546.5 ps
-     - 39 s, 0.2 GB
+     - +300.6 ps
+     - +372.6 ps
+     - −69.5 ps
+     - 19 s, 0.2 GB
    * - ``kn_age``
      - 26,399
      - 4,795
      - 7 fakeregfile_64x64
-     - +604.3 ps
+     - +430.4 ps
      - +1,146.8 ps
-     - 1 min 46 s, 0.2 GB
+     - +348.6 ps
+     - 1 min 0 s, 0.2 GB
    * - ``kn_top`` glue
      - 21
      - 2
      - none
      -
      -
-     - 5 s, 0.2 GB
+     -
+     - 4 s, 0.2 GB
 
-The ``kn_dsp`` row comes from ``make synth-dsp`` with the speed script on commit 2770169,
-synthesized hierarchically as ``syn/dsp/config.mk`` sets. The flow's Yosys step took 55 minutes
-(26 minutes of CPU time, 23 of them in ABC) on the loaded machine. The worst path to an output
-port has +425.8 ps, and the total negative slack is zero. Its netlist was made before the pick
-tree moved from ``rtl/dsp`` to ``rtl/common`` as ``kn_pick``, with the same logic under the
-new name. The unit's earlier runs, which failed, are described under Failing paths.
+Ten units miss the clock at their ports, and most of them only there. A path from an input port
+to an output port of the same unit gets no share of the period under the split budgets, so it
+fails by its own delay. These paths are the valid-to-ready and valid-to-data dependencies of
+the interfaces between units:
+
+.. list-table:: Paths from an input to an output port
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Slack
+   * - ``kn_rx``
+     - ``pbuf_rx_alloc_valid`` to ``rx_pbuf_wr_next``
+     - −241.5 ps
+   * - ``kn_pbuf``
+     - ``tx_pbuf_rd_valid`` to ``age_pbuf_scrub_ready``
+     - −136.0 ps
+   * - ``kn_dsp``
+     - ``cl_dsp_failed`` to ``dsp_cl_valid``
+     - −269.8 ps
+   * - ``kn_flk``
+     - ``fsc_flk_wr_kind`` to ``fsc_flk_wr_ready``
+     - −144.2 ps
+   * - ``kn_mtr``
+     - ``csr_mtr_valid`` to ``cl_mtr_ready``
+     - −183.2 ps
+   * - ``kn_fmo``
+     - ``ord_fmo_punt_reason`` to ``fmo_tx_rd_valid``
+     - −243.6 ps
+   * - ``kn_tx``
+     - ``pbuf_tx_rd_valid`` to ``tx_pbuf_rd_cell``
+     - −254.1 ps
+   * - ``kn_csr``
+     - ``s_axil_awvalid`` to ``s_axil_arready``
+     - −71.5 ps
+   * - ``kn_hif``
+     - ``init_done`` to ``s_host_tready``
+     - −69.5 ps
+
+``kn_fsc`` and ``kn_flk`` also fail from flops to outputs (``dsp_fsc_ready`` −543.1 ps from the tag
+stage's hash register, ``fsc_flk_wr_ready`` −469.6 ps from ``held_addr``). ``kn_dsp`` fails by
+106.6 ps from the ``cl_dsp_failed`` port to the chip enable of ``u_fields``, and ``kn_flk`` by
+72.2 ps from ``m_axi_rid`` to the read address of its context rows, a net that one AO21x1 drives
+to all 20 tiles unbuffered. In the whole-block timing
+every one of these paths between units passes, because there it is timed from flop to flop
+through both units. Before the split, every port had 30% of the period. The engine was then
+timed with 20% and gave +396.4 ps into flip-flops, +524.2 ps into macro pins and +916.5 ps to
+outputs. With 30% it gives +396.4 ps, +350.3 ps and +742.6 ps, and with the split +239.9 ps,
++176.4 ps and +220.9 ps, so it meets the clock under every budget.
 
 Whole block
 ~~~~~~~~~~~
 
-``make synth-sta`` linked ``kn_top`` with the netlists of every unit, each made from the
-current RTL (``kn_dsp``, ``kn_fsc``, ``kn_flk`` and ``kn_hif`` by their ``make synth-<unit>``
-runs above, the others by ``make synth-netlist-<unit>``, and the glue of ``kn_top``), and timed
-it against ``syn/top/constraint.sdc`` in 18 minutes on the shared machine. ``make synth`` was
-not run as one command from scratch, because its longest unit run alone takes about an hour
-(``kn_dsp``), so the unit netlists were made by separate runs side by side.
+``make -j3 synth`` built every unit netlist and the glue of ``kn_top`` from scratch in one run
+of 30 minutes and timed the block at its end. The figures below come from ``make synth-sta``
+over the same netlists, after those of ``kn_rx``, ``kn_fex`` and ``kn_flk`` were made again
+from their current RTL. The timing run took about 7 minutes. In the block the unit budgets do
+not apply, so every path between two units is timed from flop to flop, and the ports of
+``kn_top`` have 30% of the period each.
 
 .. list-table:: Whole block (``make synth-sta``)
    :header-rows: 1
@@ -282,21 +339,21 @@ not run as one command from scratch, because its longest unit run alone takes ab
    * - Figure
      - Value
    * - Cells
-     - 2,932,795
+     - 2,954,605
    * - Flip-flops
-     - 406,334
+     - 410,838
    * - Macros
-     - 458: 157 fakeram7_2048x39, 10 fakeram7_256x256, 19 fakeram7_64x28, 12 fakeram_256x128,
-       9 fakeram_256x64, 56 fakeram_512x8, 4 fakeram_64x20, 98 fakeregfile_128x64,
+     - 473: 157 fakeram7_2048x39, 10 fakeram7_256x256, 19 fakeram7_64x28, 7 fakeram_256x128,
+       9 fakeram_256x64, 56 fakeram_512x8, 4 fakeram_64x20, 118 fakeregfile_128x64,
        51 fakeregfile_32x46, 42 fakeregfile_64x64
    * - Worst slack into flip-flops
      - −298.1 ps, inside ``u_fsc`` (tag stage command register to the line state's poison bits)
    * - Worst slack into macro pins
-     - −325.3 ps, inside ``u_fsc`` (tag stage hash register to the data array's address)
+     - −433.7 ps, inside ``u_flk`` (write buffer push stage to its data RAM's address)
    * - Worst slack to output ports
-     - +481.8 ps (``u_rx`` initialization flag to ``s_host_tready``)
+     - +481.6 ps (``u_rx`` initialization flag to ``s_host_tready``)
    * - Total negative slack
-     - −1,392,168 ps
+     - −1,455,958 ps
 
 A first timing of the same netlists, with ``kn_fsc`` from commit 40d34b4, failed by 714.9 ps
 into flip-flops and 793.6 ps into macro pins on paths that all started at
@@ -317,13 +374,13 @@ pins. Where it starts in another unit, that unit is named.
      - Slack into flip-flops
      - Slack into macro pins
    * - ``u_rx``
-     - +290.8 ps (from the ``s_mac_tkeep`` port)
-     - +585.6 ps
+     - +300.6 ps (from the ``s_mac_tkeep`` port)
+     - +496.4 ps
    * - ``u_pbuf``
      - +167.7 ps
      - +316.4 ps
    * - ``u_fex``
-     - +555.6 ps
+     - +533.9 ps
      -
    * - ``u_dsp``
      - +159.3 ps
@@ -332,8 +389,8 @@ pins. Where it starts in another unit, that unit is named.
      - −298.1 ps
      - −325.3 ps
    * - ``u_flk``
-     - −70.3 ps
-     - −48.0 ps
+     - −108.5 ps
+     - −433.7 ps
    * - ``u_cluster``
      - +396.4 ps
      - +621.6 ps
@@ -347,7 +404,7 @@ pins. Where it starts in another unit, that unit is named.
      - +672.1 ps
      -
    * - ``u_tx``
-     - +351.8 ps (from ``u_hif``)
+     - +351.6 ps (from ``u_hif``)
      -
    * - ``u_csr``
      - +780.2 ps
@@ -356,7 +413,7 @@ pins. Where it starts in another unit, that unit is named.
      - +1,069.7 ps
      -
    * - ``u_hif``
-     - +669.3 ps (from ``u_rx``)
+     - +669.1 ps (from ``u_rx``)
      - +782.4 ps (from ``u_tx``)
    * - ``u_age``
      - +351.3 ps (from ``u_ord``)
@@ -765,6 +822,36 @@ been done. The macro path starts at the push stage's valid bit and ends at the d
 address pins. It passes a net of 25 loads and the address nets of 19 RAM tiles, which ABC
 left unbuffered at about 640 ps each, so placement's repair is expected to close it.
 
+The current RTL adds a queue of read requests with a row per read slot, so that read data
+never waits for the read address channel, and keeps the context rows in a one-read one-write
+RAM (20 fakeregfile_128x64), so that intake never waits for a return. ``make
+synth-netlist-flk`` and ``make synth-sta-flk`` on it, with the split port budgets, give the
+figures below. The Yosys step took 16 minutes with other builds on the machine.
+
+.. list-table:: kn_flk alone on the current RTL
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 317,917
+   * - Flip-flops
+     - 35,015
+   * - Macros
+     - 65: 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46
+   * - Worst slack into flip-flops
+     - −108.5 ps
+   * - Worst slack into macro pins
+     - −433.7 ps
+   * - Worst slack to output ports
+     - −469.6 ps
+
+The two worst paths start at the push stage's valid bit (``u_wbuf/in_push_q``). On the way to
+the data RAM's address pins, an INVx1 drives 23 loads in 643 ps and an AO21x1 the address of
+19 tiles in 627 ps, both unbuffered, and the path into flip-flops ends in the response queue
+after the first of these nets. The worst output path is the one from ``held_addr`` to
+``fsc_flk_wr_ready`` above, now against the 60% output budget.
+
 Failing paths
 -------------
 
@@ -1080,7 +1167,7 @@ The cell counts are those of the synthesis table above.
        ``HDR_DEPTH`` of 1 to measure its count, and otherwise a split into ``kn_fmo_edit`` and
        the rest of ``kn_fmo``
    * - ``kn_fex``
-     - 179,159
+     - 180,247
      - Not in the list
      - No size parameter. Proposed split: ``kn_fex_loop``, ``kn_fex_post`` and the queues of
        ``kn_fex``
@@ -1091,7 +1178,7 @@ The cell counts are those of the synthesis table above.
        ``kn_dsp_dispatch``, ``kn_dsp_retire``, ``kn_dsp_insert``, ``kn_dsp_partner`` and
        ``kn_dsp_age``
    * - ``kn_flk``
-     - 296,977
+     - 317,917
      - Not in the list
      - No size parameter. Proposed split: ``kn_flk_wbuf``, ``kn_flk_slots``,
        ``kn_flk_return``, ``kn_flk_claims``, ``kn_flk_flags``, ``kn_flk_age`` and the hash
@@ -1108,37 +1195,27 @@ Layout results
 ~~~~~~~~~~~~~~
 
 No unit has passed the flow yet, so ``make pnr`` has no passing row. ``kn_csr`` is the only unit
-that has been routed. The runs below were made one
-at a time with ``make pnr-<unit> PNR_CORES=3`` on the shared machine, whose load average was
-between 23 and 31 during them, so each stage got about a third of a core per thread.
+that has been routed. Its layout with the split port budgets was made with ``make pnr-csr
+PNR_CORES=3`` in 38 minutes with a peak of 7.3 GB, beside other builds.
 
-.. list-table:: ``kn_csr`` (``make pnr-csr``, commit 3af4f27)
+.. list-table:: ``kn_csr`` (``make pnr-csr``)
    :header-rows: 1
 
    * - Stage
      - Result
-   * - Synthesis
-     - 15,953 cells (2,380 µm²), 1 minute 11 s
    * - Floorplan
-     - 91 µm square die at 32% utilization with tap cells, 2 minutes 8 s
-   * - Placement
-     - 11 minutes 34 s, peak memory 0.7 GB
+     - 91 µm square die, 35% utilization with tap cells
    * - Clock tree synthesis
-     - 611 hold buffers, no setup violation, 3 minutes 12 s
-   * - Global routing
-     - No overflow (13.5% usage, 123,510 µm of wire), no setup or hold violation with the
-       global-route parasitics at a worst setup slack of +291.6 ps, 29 minutes with a peak of
-       0.9 GB. The reset's recovery and removal checks are in the stage report. Most of the
-       time went to pin access
+     - 655 hold buffers
    * - Detailed routing
-     - Every net routed and no violation after four iterations (4,474, 354, 140, 0) in 2 hours
-       16 minutes with a peak of 7.4 GB, of which the first iteration took 81 minutes
+     - Every net routed (22,068) and no violation after five iterations (4,497, 318, 127, 14,
+       0)
    * - Final report
-     - Worst setup slack +345.6 ps at WC and +546.7 ps at BC, worst hold slack +2.2 ps at WC and
-       −2.7 ps at BC. The reset is timed at both corners (recovery +345.6 ps and +796.6 ps,
-       removal +8.4 ps and +2.3 ps)
+     - Worst setup slack −154.7 ps at WC and −77.3 ps at BC, on three paths, worst hold slack
+       +5.4 ps at WC and +0.6 ps at BC. The reset is timed at both corners (recovery +260.9 ps
+       and +669.2 ps, removal +71.2 ps and +29.1 ps)
 
-``make pnr-csr`` prints this row and fails the unit on its hold slack at BC:
+``make pnr-csr`` prints this row and fails the unit on its setup slack:
 
 .. list-table::
    :header-rows: 1
@@ -1157,25 +1234,27 @@ between 23 and 31 during them, so each stage got about a third of a core per thr
      - Run time
      - Peak memory
    * - ``kn_csr``
-     - 58,959
+     - 58,942
      - 91 × 91 µm
      - 35%
-     - 22,018
+     - 22,068
      - 0
      - 0
-     - +345.6 ps
-     - +2.2 ps
-     - +546.7 ps
-     - −2.7 ps
-     - 186 min
-     - 7.4 GB
+     - −154.7 ps
+     - +5.4 ps
+     - −77.3 ps
+     - +0.6 ps
+     - 38 min
+     - 7.3 GB
 
-The cell count includes fillers and tap cells. The failing hold path runs from the input port
-``flk_cnt_event[24]`` to the counter event flop ``u_cnt.events_q[184]`` at BC. ``kn_csr`` has
-had one attempt, and no second attempt has been made.
+The cell count includes fillers and tap cells. The three failing paths run from ``rst_n`` to
+the AXI4-Lite ready outputs (``s_axil_arready`` among them), which the unit holds low while its
+logic is in reset. Such a path from an input to an output port has no share of the period
+under the split budgets (see Configuration), so it fails by its own delay of 154.7 ps after
+routing. This is the unit's second attempt. The first, with 30% port budgets, met setup
+(+345.6 ps at WC) and missed hold at BC by 2.7 ps from the input ``flk_cnt_event[24]``.
 
 ``kn_err``, ``kn_hif``, ``kn_age``, ``kn_mtr``, ``kn_pbuf`` and ``kn_rx`` have not been laid out.
-The ``kn_csr`` run took the time planned for them.
 
 An earlier design was laid out as ``kn_ord`` twice with ``make pnr-run-ord`` (the flow step of
 ``make pnr-ord``) and two threads, with a macro halo of 2 µm and 30% utilization. The first run

@@ -49,9 +49,11 @@ insert decision, and run aging at interval 1, inserts on shared buckets, a nearl
 table (248 of 256 entries) and partner commands met by replies.
 
 The block does not yet meet 575 MHz. The whole block, timed over the netlists of every unit,
-fails by 298.1 ps into flip-flops and 325.3 ps into macro pins, all in `kn_fsc` and `kn_flk`.
-Every other unit, `kn_dsp` among them, meets the clock alone and in the block. See Known
-issues for what fails.
+fails by 298.1 ps into flip-flops and 433.7 ps into macro pins, all inside `kn_fsc` and
+`kn_flk`, and every path between units passes. Timed alone, with port budgets that split the
+period between a driving unit (40%) and the receiving one (60%), ten units fail at their ports,
+most of them on paths that run from an input to an output port. See Known issues for what
+fails.
 
 | Unit | Modules | Tests (make target) |
 |---|---|---|
@@ -118,22 +120,22 @@ target when a listed case passes, so the list stays current.
 
 | Figure | Result | Requirement | Make target |
 |---|---|---|---|
-| Target (a), 210,944 frames of 64 bytes over 10,000 flows, one SYN in 21 frames throughout, one flow in 4 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.953 from the block's counters, 48.4 firmware instructions per packet after the warm-up, hit latency 482 mean and 605 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a`) |
-| Target (a) traffic with one flow in 40 source-translated and one in 3 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.951 (0.956 after the warm-up), 50.3 firmware instructions per packet, hit latency 501 mean and 763 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a_translated`) |
-| Target (a) with aging at interval 1 | 148.8 Mpps out, hit rate 0.953, every output as the model says; 4,183 age checks (62 skipped on a held lock) in 851,006 cycles | line rate kept | `test-sys-targets` (`target_a_aging`) |
-| Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps, nothing lost, latency mean 626 and maximum 632 cycles | at least 75 Mpps | `test-sys-targets` (`target_b`) |
+| Target (a), 210,944 frames of 64 bytes over 10,000 flows, one SYN in 21 frames throughout, one flow in 4 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.953 from the block's counters, 48.4 firmware instructions per packet after the warm-up, hit latency 482 mean and 599 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a`) |
+| Target (a) traffic with one flow in 40 source-translated and one in 3 AF-marked | 148.8 Mpps out, no receive drop, every output as the model says, hit rate 0.951 (0.956 after the warm-up), 50.3 firmware instructions per packet, hit latency 501 mean and 756 maximum cycles | 148.8 Mpps, 95% hits, 48 instructions | `test-sys-targets` (`target_a_translated`) |
+| Target (a) with aging at interval 1 | 148.8 Mpps out, hit rate 0.953, every output as the model says; 4,190 age checks (53 skipped on a held lock) in 851,005 cycles | line rate kept | `test-sys-targets` (`target_a_aging`) |
+| Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps, nothing lost, latency mean 625 and maximum 631 cycles | at least 75 Mpps | `test-sys-targets` (`target_b`) |
 | Target (c), all hits after a warm-up, 80% load | 470 cycles maximum, 280 mean | at most 700 | `test-sys-targets` (`target_c_hits`) |
 | Target (c), target (a) traffic shape, 80% load | 515 cycles maximum, 381 mean | at most 700 | `test-sys-targets` (`target_c_spread`) |
 | Target (c), hits behind bursts of 64 SYNs, 80% load | 849 cycles maximum, 486 mean | at most 700 | `test-sys-targets` (`target_c_mixed`) |
 | Target (d), one error of each kind in all-hit traffic at full line rate (256 flows, 38 firmware instructions per packet) | watchdog 1,109, corrected ECC 0, uncorrected ECC 0, parity 319, DRAM read 1, DRAM write 0 cycles to full rate; 148.0 to 148.4 Mpps and 0.98 of the offered rate before the error | within 2,000 cycles | `test-sys-recovery-targets` |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
-| Flow lookup alone with every lookup missing | one lookup per 3.66 cycles (156.9 Mpps) | 75 Mpps | `test-fs` |
-| Inserts with every packet a SYN of a new flow, DRAM writes answered after 173 cycles | one per 5.99 cycles (95.9 Mpps), 2.00 DRAM writes per insert | line rate | `test-fs` (`insert_rate`) |
+| Flow lookup alone with every lookup missing | one lookup per 3.22 cycles (178.5 Mpps) | 75 Mpps | `test-fs` |
+| Inserts with every packet a SYN of a new flow, DRAM writes answered after 173 cycles | one per 6.08 cycles (94.7 Mpps), 2.00 DRAM writes per insert | line rate | `test-fs` (`insert_rate`) |
 | The same with writes answered after 40 cycles | one per 3.86 cycles (149.0 Mpps) | line rate | `test-fs` (`insert_rate_fast_writes`) |
-| Aging reads beside all-miss lookups | 0.0434 per cycle (0.0447 alone), lookups one per 3.72 cycles | | `test-fs` (`age_read_rate`) |
-| Cache hit rate on the target (a) traffic shape | 0.9520 | at least 0.95 | `test-fs` |
+| Aging reads beside all-miss lookups | 0.0442 per cycle (0.0447 alone), lookups one per 3.16 cycles, as alone | | `test-fs` (`age_read_rate`) |
+| Cache hit rate on the target (a) traffic shape | 0.9521 | at least 0.95 | `test-fs` |
 | Cache commands at line rate, 5% new flows | 0.473 accepted per cycle, none refused, a SYN miss costs 3.00 issue slots | every offered command accepted | `test-fs` |
-| Cache commands at line rate, every packet a new flow | 0.477 accepted per cycle, none refused for installs, a SYN costs 2.38 issue slots | every offered command accepted | `test-fs` |
+| Cache commands at line rate, every packet a new flow | 0.513 accepted per cycle, none refused for installs, a SYN costs 2.43 issue slots | every offered command accepted | `test-fs` |
 | 100 DRAM write errors under line-rate traffic (60 insert entry lines, 20 slot words, 20 evictions) | the block drains with every free count at its reset value, then 2,000 hits at one dispatch per 3.87 cycles | line rate | `test-fs` (`write_errors_free_entries`) |
 | 100 failed write-backs and 50 failed poison flag writes among hits at line rate | every output as the model says, hits at 1.000 of the offered line rate after the errors, `STATUS.DRAINED` and every free count at its reset value | full rate again | `test-sys` (`int_write_errors_100`) |
 | Meter rate and latency | one operation per 2.000 cycles, 11 cycles mean | one per 2 cycles, under 16 | `test-mtr` |
@@ -145,12 +147,12 @@ target when a listed case passes, so the list stays current.
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
 | Protocol models on 2 threads | Whole target: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails). Added after it: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the added runs |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
-| Line and branch coverage of the RTL over the tests of `make test` | lines 99.2% (1,131 of 1,140 points), branches 98.9% (2,754 of 2,784), every unit at least 90.0% of lines and 91.7% of branches (`kn_hif`), every other unit at least 96.9% and 97.7%; 31 of 31 bound checker cover points and 339 of 341 testbench cover points hit, 190 of 207 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
+| Line and branch coverage of the RTL over the tests of `make test` | lines 99.2% (1,132 of 1,141 points), branches 99.0% (2,774 of 2,803), every unit at least 90.0% of lines and 91.7% of branches (`kn_hif`), every other unit at least 96.9% and 97.7%; 36 of 36 bound checker cover points and 393 of 396 testbench cover points hit, 217 of 234 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
 | Formal proofs | `lock` (k-induction, closes at k = 1), `ord4` and `ord8` (abc pdr), all unbounded and passed | every proof passes | `formal` |
 | Netlists started from X in Icarus Verilog (8 reset cycles, 2,000 after) | `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`: every control output known from the second reset cycle on | control outputs known after reset | `gate-xreset` |
 | Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | | `gate-ord-smoke` |
 | System test on `kn_top` with six unit netlists (`kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`, 162,996 cells) in place of their RTL | 21 system cases (forwarding, marking, firewall, host punt and inject, register reset, aging and scrub) pass against the reference model, in two runs of 17 and 4 cases | the netlist passes one top-level test | `gate-sys` |
-| `kn_csr` layout (15,953 cells, 91 x 91 µm die, 35% utilization, 3 router threads) | every net routed (22,018), 0 router DRC violations after four iterations, setup +345.6 ps at WC and +546.7 ps at BC, hold +2.2 ps at WC and −2.7 ps at BC (from input `flk_cnt_event[24]` to a counter flop), reset recovery and removal positive at both corners; 186 minutes, 7.4 GB | every net routed, no DRC violation, slack 0 or more at WC and BC | `pnr-csr` |
+| `kn_csr` layout with the split port budgets (15,953 cells, 91 x 91 µm die, 35% utilization, 3 router threads) | every net routed (22,068), 0 router DRC violations after five iterations, setup −154.7 ps at WC and −77.3 ps at BC on three paths from `rst_n` to the AXI4-Lite ready outputs, hold +5.4 ps at WC and +0.6 ps at BC, reset recovery and removal positive at both corners; 38 minutes, 7.3 GB | every net routed, no DRC violation, slack 0 or more at WC and BC | `pnr-csr` |
 | `kn_ord` layout, second attempt | clock tree synthesis passed (worst setup +48.1 ps over both corners, no setup or hold violation in the flow's report); global routing failed with congestion (total overflow 595); no routing, DRC or sign-off slack figure | every net routed, no DRC violation, slack 0 or more at WC and BC | `pnr-ord` |
 
 The `test-sys-targets` figures come from one run of that target on the current design. It
@@ -165,48 +167,44 @@ extrapolation.
 
 ### Synthesis
 
-Each unit is synthesized alone with its own constraints in the OpenROAD flow with the ASAP7
-platform (`make synth-<unit>`), and timed at the slow corner before placement, with ideal
-clocks and no wire load, against 1,739 ps. `kn_dsp`, `kn_fsc` and `kn_flk` keep their
-hierarchy in synthesis, so that ABC maps them in parts, and the others are flat. The rows of
-`kn_dsp`, `kn_fsc`, `kn_flk`, `kn_hif` and `kn_fex` were taken on the current RTL. The other
-rows were taken on commit 27d3c2b, whose RTL of these units is the current one, and their
-netlists made again from the current RTL give the same cell counts. Run times are those of the
-flow's Yosys step on a machine shared with other builds.
+`make -j3 synth` builds every unit netlist in the OpenROAD flow with the ASAP7 platform and
+the glue of `kn_top`, and times the linked block at the slow corner before placement, with
+ideal clocks and no wire load, against 1,739 ps. It ran from scratch in 30 minutes. The
+netlists of `kn_rx`, `kn_fex` and `kn_flk` were then made again from their current RTL
+(`make synth-netlist-<unit>`). Each unit is timed alone against its own constraints
+(`make synth-sta-<unit>`), whose port budgets split the period: every input may arrive at 40%
+of the period and every output must leave by 40%, so that the receiving unit has the other
+60%. `kn_dsp`, `kn_fsc` and `kn_flk` keep their hierarchy in synthesis, so that ABC maps them
+in parts, and the others are flat. Run times are those of the flow's Yosys step, with up to
+three runs side by side and other builds on the machine.
 
 | Unit | Cells | Flip-flops | Macros | Into flops | Into macro pins | To outputs | Run time | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `kn_rx` | 43,017 | 8,988 | 25 fakeregfile_32x46 | +290.8 ps | +585.6 ps | +492.7 ps | 3 min 29 s | `synth-rx` |
-| `kn_pbuf` | 38,936 | 6,469 | 31 fakeram7_2048x39, 32 fakeregfile_128x64 | +167.7 ps | +316.4 ps | +559.6 ps | 4 min 13 s | `synth-pbuf` |
-| `kn_fex` | 180,247 | 36,298 | none | +533.9 ps | | +761.5 ps | 4 min 15 s | `synth-fex` |
-| `kn_dsp` | 239,531 | 47,154 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | +159.3 ps | +67.3 ps | +425.8 ps | 55 min 10 s | `synth-dsp` |
-| `kn_fsc` | 413,712 | 40,463 | 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64 | −298.1 ps | −325.3 ps | −21.4 ps | 18 min 33 s | `synth-fsc` |
-| `kn_flk` | 296,977 | 30,526 | 19 fakeram7_64x28, 5 fakeram_256x128, 26 fakeregfile_32x46 | −70.2 ps | −48.0 ps | −143.6 ps | 27 min 37 s | `synth-flk` |
-| `kn_eng` | 86,624 | 10,721 | 2 fakeram7_2048x39 | +396.4 ps | +524.2 ps | +916.5 ps | 19 min 30 s | `synth-eng` |
-| `kn_cluster` with 16 engines | 1,440,713 | 182,505 | 32 fakeram7_2048x39 | +396.4 ps | +350.3 ps | +983.8 ps | 10 min 44 s (glue) | `synth-cluster` |
-| `kn_mtr` | 25,788 | 4,720 | 64 fakeram7_2048x39, 4 fakeram_64x20 | +430.2 ps | +1,283.0 ps | +512.4 ps | 8 min 31 s | `synth-mtr` |
-| `kn_ord` | 11,080 | 1,991 | 6 fakeram7_256x256 | +844.6 ps | +853.2 ps | +916.4 ps | 4 min 19 s | `synth-ord` |
-| `kn_fmo` | 91,960 | 18,652 | none | +634.7 ps | | +452.0 ps | 13 min 35 s | `synth-fmo` |
-| `kn_tx` | 47,873 | 8,993 | none | +687.2 ps | | +441.5 ps | 6 min 13 s | `synth-tx` |
-| `kn_csr` | 15,953 | 2,914 | none | +778.2 ps | | +624.1 ps | 4 min 46 s | `synth-csr` |
-| `kn_err` | 36,978 | 6,906 | none | +1,004.3 ps | | +736.8 ps | 7 min 11 s | `synth-err` |
-| `kn_hif` | 24,713 | 4,970 | 10 fakeregfile_64x64 | +474.5 ps | +546.5 ps | +626.1 ps | 39 s | `synth-hif` |
-| `kn_age` | 26,399 | 4,795 | 7 fakeregfile_64x64 | +604.3 ps | +1,146.8 ps | +870.3 ps | 7 min 3 s | `synth-age` |
+| `kn_rx` | 42,799 | 8,991 | 25 fakeregfile_32x46 | +126.7 ps | +496.4 ps | −241.5 ps | 1 min 14 s | `synth-sta-rx` |
+| `kn_pbuf` | 38,936 | 6,469 | 31 fakeram7_2048x39, 32 fakeregfile_128x64 | +167.7 ps | +316.4 ps | −136.0 ps | 1 min 32 s | `synth-sta-pbuf` |
+| `kn_fex` | 180,247 | 36,298 | none | +533.9 ps |  | +239.8 ps | 4 min 6 s | `synth-sta-fex` |
+| `kn_dsp` | 239,531 | 47,154 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | +72.7 ps | −106.6 ps | −269.8 ps | 18 min 57 s | `synth-sta-dsp` |
+| `kn_fsc` | 413,712 | 40,463 | 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64 | −298.1 ps | −325.3 ps | −543.1 ps | 11 min 38 s | `synth-sta-fsc` |
+| `kn_flk` | 317,917 | 35,015 | 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46 | −108.5 ps | −433.7 ps | −469.6 ps | 16 min 1 s | `synth-sta-flk` |
+| `kn_eng` | 86,624 | 10,721 | 2 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +220.9 ps | 2 min 22 s | `synth-sta-eng` |
+| `kn_cluster` with 16 engines | 1,440,713 | 182,505 | 32 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +462.1 ps | 1 min 15 s (glue) | `synth-sta-cluster` |
+| `kn_mtr` | 25,788 | 4,720 | 64 fakeram7_2048x39, 4 fakeram_64x20 | +427.0 ps | +1,283.0 ps | −183.2 ps | 1 min 35 s | `synth-sta-mtr` |
+| `kn_ord` | 11,080 | 1,991 | 6 fakeram7_256x256 | +670.7 ps | +679.3 ps | +394.7 ps | 15 s | `synth-sta-ord` |
+| `kn_fmo` | 91,960 | 18,652 | none | +460.8 ps |  | −243.6 ps | 1 min 49 s | `synth-sta-fmo` |
+| `kn_tx` | 47,873 | 8,993 | none | +513.3 ps |  | −254.1 ps | 56 s | `synth-sta-tx` |
+| `kn_csr` | 15,953 | 2,914 | none | +604.3 ps |  | −71.5 ps | 1 min 19 s | `synth-sta-csr` |
+| `kn_err` | 36,978 | 6,906 | none | +830.4 ps |  | +215.1 ps | 1 min 1 s | `synth-sta-err` |
+| `kn_hif` | 24,713 | 4,970 | 10 fakeregfile_64x64 | +300.6 ps | +372.6 ps | −69.5 ps | 19 s | `synth-sta-hif` |
+| `kn_age` | 26,399 | 4,795 | 7 fakeregfile_64x64 | +430.4 ps | +1,146.8 ps | +348.6 ps | 1 min 0 s | `synth-sta-age` |
 
-`make synth-sta` times the whole block over the netlists of every unit in the table above and
-the glue of `kn_top`, each made from the current RTL except that of `kn_fex`, which predates
-its last RTL change (179,159 cells): 2,932,795 cells, 406,334 flip-flops and 458 macros, worst
-slack −298.1 ps into flops and −325.3 ps into macro pins (both in `kn_fsc`), +481.8 ps to the
-output ports, total negative slack −1,392,168 ps. Only `kn_fsc` and `kn_flk`
-(−70.3 ps into flops, −48.0 ps into macro pins) have failing paths in the block, and every
-other unit has at least +159.3 ps into flops (`kn_dsp`). The paths between units that failed
-before are cut in the RTL: `kn_hif` drives the punt stream's ready from a flop (`kn_tx` now
-+351.8 ps in the block), the cache's `age_fsc_scrub_ready` comes from flops (`kn_age` +351.3 ps),
-and every module of the cache registers the table-initialization pulse, which in a first
-timing of the block had failed by 714.9 ps into flops and 793.6 ps into macro pins from
-`kn_csr`'s one flop through unbuffered nets. The timing run took 18 minutes on the shared
-machine. `doc/synthesis.rst` gives the failing paths and the gates of `kn_dsp`, `kn_flk` and
-`kn_fsc` by module (`make synth-stat-<unit>`).
+`make synth-sta` times the whole block over these netlists and the glue of `kn_top`: 2,954,605
+cells, 410,838 flip-flops and 473 macros, worst slack −298.1 ps into flops (in `kn_fsc`) and
+−433.7 ps into macro pins (in `kn_flk`), +481.6 ps to the output ports, total negative slack
+−1,455,958 ps. Only `kn_fsc` and `kn_flk` (−108.5 ps into flops) have failing paths in the
+block, all inside the unit, and every other unit has at least +159.3 ps into flops (`kn_dsp`).
+The timing run took about 7 minutes. `doc/synthesis.rst` gives the failing paths, the paths
+from an input to an output port of each unit, and the gates of `kn_dsp`, `kn_flk` and `kn_fsc`
+by module (`make synth-stat-<unit>`).
 
 ## Known issues
 
@@ -214,45 +212,50 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 - `test-fs insert_rate`: every DRAM write holds a write-buffer entry until its response
   (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer limits
-  inserts to one per 5.99 cycles. A 128-entry buffer reached line rate in a trial build; the
+  inserts to one per 6.08 cycles. A 128-entry buffer reached line rate in a trial build; the
   buffer size is the architecture's.
-- `test-sys-targets target_c_mixed` (849 cycles) and `target_a_bursts` (83.2 Mpps, 5,117
+- `test-sys-targets target_c_mixed` (849 cycles) and `target_a_bursts` (85.5 Mpps, 5,123
   frames dropped): bursts of SYNs arrive faster than `kn_flk` inserts, so the SYNs and the
-  hits behind them wait. `target_a_bursts` gave 84.7 Mpps and 5,086 drops before this round's
-  lock stage and write-buffer changes.
+  hits behind them wait.
+
 Timing and layout:
 
 - The block does not meet 575 MHz. In `make synth-sta` over the netlists of the current RTL it
-  fails by 298.1 ps into flops and 325.3 ps into macro pins, all of it in `kn_fsc` and
+  fails by 298.1 ps into flops and 433.7 ps into macro pins, all of it inside `kn_fsc` and
   `kn_flk`.
-- `kn_fsc` fails in its own run by 298.1 ps into flops, 325.3 ps into macro pins and 21.4 ps at
-  `dsp_fsc_ready` (`synth-fsc`). Its best run, before the table-initialization pulse was
-  registered in each module, gave −107.3 ps, −334.5 ps and +90.3 ps, so the change moved ABC's
-  mapping by about 190 ps into flops. Its paths run from the execute stage's context and the
-  tag stage's command registers through the execute stage's stall and the deferred install
-  write's claim of the arrays (`pend_go`, whose net selects the write data of all 576 data
-  bits) into the line state's poison bits, and through the scrub and rewrite port claims into
-  the data array's address. Two attempts were made this round. Deciding that claim from
-  registered state is the next step.
-- `kn_flk` fails in its own run by 70.2 ps into flops and 143.6 ps at `fsc_flk_wr_ready`
-  (`synth-flk`), after two attempts, on paths from the decide stage's bucket address through
-  the write buffer's held-slot compare, because the held slots are not registered. It also
-  misses by 48.0 ps at the write buffer's data RAM address pins, through nets that synthesis
-  leaves unbuffered inside a kept module.
-- `make synth` was not run as one command from scratch. The whole-block figures come from
-  `make synth-sta` over netlists that the unit targets made from the current RTL. The
-  `kn_dsp` netlist was made before its pick tree was moved to `rtl/common` as `kn_pick`, whose
-  logic is the same.
-- `make pnr` has no passing layout. `kn_csr`, in its one attempt, routed every net with no
-  DRC violation and missed hold at the fast corner by 2.7 ps on a path from the input
-  `flk_cnt_event[24]` to a counter flop. After two attempts with a macro halo of 2 µm, the
+- Timed alone with the split port budgets, ten units fail at their ports (`synth-sta-<unit>`).
+  Nine have a path from an input port to an output port (a ready or valid that depends on the
+  other side's valid), which gets no share of the period under the split and fails by its own
+  delay: `kn_dsp` −269.8 ps, `kn_tx` −254.1 ps, `kn_fmo` −243.6 ps, `kn_rx` −241.5 ps, `kn_mtr`
+  −183.2 ps, `kn_flk` −144.2 ps, `kn_pbuf` −136.0 ps, `kn_csr` −71.5 ps and `kn_hif` −69.5 ps.
+  `kn_dsp` also misses by 106.6 ps from its `cl_dsp_failed` input to a RAM's chip enable, and
+  `kn_fsc` (−543.1 ps) and `kn_flk` (−469.6 ps) miss from flops to their ready outputs. Every
+  one of these paths passes in the whole block, where it is timed from flop to flop. Registering
+  these outputs, or budgets per port for the paths through a unit, would close them. Before the
+  split every port had 30% of the period, and the engine's ports 20%.
+- `kn_fsc` fails in its own run by 298.1 ps into flops and 325.3 ps into macro pins
+  (`synth-sta-fsc`). Its paths run from the execute stage's context and the tag stage's command
+  registers through the execute stage's stall and the deferred install write's claim of the
+  arrays (`pend_go`, whose net selects the write data of all 576 data bits) into the line
+  state's poison bits, and through the scrub and rewrite port claims into the data array's
+  address. Deciding that claim from registered state is the next step.
+- `kn_flk` fails in its own run by 108.5 ps into flops and 433.7 ps into macro pins
+  (`synth-sta-flk`), on paths from the write buffer's push stage through two nets that
+  synthesis leaves unbuffered inside a kept module (643 ps and 627 ps), and by 72.2 ps from
+  `m_axi_rid` to the read address of its context rows, which one gate drives to all 20 tiles.
+  Its output path from the decide stage's bucket address through the write buffer's held-slot
+  compare to `fsc_flk_wr_ready` needs the held slots to be registered.
+- `make pnr` has no passing layout. `kn_csr`, in its second attempt and the first with the
+  split port budgets, routed every net with no DRC violation and met hold at both corners, but
+  missed setup by 154.7 ps at WC and 77.3 ps at BC on three paths from `rst_n` to its AXI4-Lite
+  ready outputs, which it holds low in reset. Its first attempt, with 30% port budgets, met
+  setup and missed hold at BC by 2.7 ps. After two attempts with a macro halo of 2 µm, the
   layout of `kn_ord` failed in global routing with congestion near the die's left edge (total
   overflow 595). The layout settings now keep the platform's halo of 10 µm and lower the core
   utilization of the units with macros, but no unit with macros has been laid out with them.
   `kn_err`, `kn_hif`, `kn_age`, `kn_mtr`, `kn_pbuf` and the reduced `kn_rx` have not been laid
-  out, because a layout took about three hours on the shared machine. `kn_tx`, `kn_fmo`,
-  `kn_eng`, `kn_cluster`, `kn_fex`, `kn_dsp`, `kn_flk` and `kn_fsc` exceed 40,000 cells and
-  have no layout config.
+  out. `kn_tx`, `kn_fmo`, `kn_eng`, `kn_cluster`, `kn_fex`, `kn_dsp`, `kn_flk` and `kn_fsc`
+  exceed 40,000 cells and have no layout config.
 - The top-level netlist test (`gate-sys`) replaces only six units by their netlists. A build
   that also replaced `kn_rx`, `kn_pbuf` and `kn_mtr` ran out of memory in Verilator, and no case
   has run with the netlists of `kn_fmo`, `kn_fex`, `kn_cluster`, `kn_dsp`, `kn_fsc` or `kn_flk`.
@@ -282,19 +285,13 @@ Coverage, formal and CI:
 - `kn_hif` has 90.0% of its line points and 91.7% of its branch points covered, at the
   limit of the coverage target, since its punt input register was added. Its uncovered points
   are listed in `build/coverage/uncovered.txt` after a coverage run.
-- The final `.ci/run` on 6 cores (taskset, a fresh clone, HOME unset, beside a 2-core CI run, a
-  target run and the block timing) took 2,099 s (35 minutes) and gave lint 51 passed, test 27
-  passed (one run with coverage counters), elab 31 passed, formal 3 passed and 34 mutant rows
-  with 32 killed and 2 waived, but failed in the coverage report: the exclusion list still
-  named `kn_fsc_ecc.v`, which now has points, and not the two new files of continuous
-  assignments of `kn_flk`. The list was corrected, and `make coverage-report` on the data of
-  that run passes. A 2-core run of `.ci/run` (taskset to two cores, on the same commit with the corrected exclusion list) was started beside it. After 69 minutes it had passed lint, elab and the three proofs, 10 of the 27 tests (0 failed) with `test-sys` and `test-fs` among them, and 20 of the 34 mutant rows had been judged, when these figures were taken. Its total time is not known, so it is still not shown that CI fits the 120 minutes of a CI run on 2 cores.
-- A 2-core run of `.ci/run` (taskset to two cores) on the tree before the test and coverage
-  runs were shared did not pass: the system test was stopped by the test time limit of
-  1,800 s in the test run and again in the coverage run, on a machine loaded with about 30
-  other jobs, and the run took 6,992 s (117 minutes) before it stopped, without formal or
-  mutants. Since then a call with both `test` and `coverage` runs the tests once, and the
-  coverage run has a time limit of 7,200 s per test.
+- `.ci/run` on a fresh clone of the current design (8 cores, HOME unset, beside a target run
+  and synthesis) passed in about 16 minutes: lint 51 passed, test 27 passed (one run with
+  coverage counters), elab 31 passed, coverage passed, formal 3 passed and 34 mutant rows with
+  32 killed and 2 waived. Its time on 2 cores has not been measured on this design. A 2-core
+  run (taskset) on an earlier tree had passed lint, elab, the three proofs and 10 of the 27
+  tests after 69 minutes, with nothing failed, and its total time is not known, so it is not
+  shown that CI fits the 120 minutes of a CI run on 2 cores.
 - The lock table proof covers `kn_dsp_lock` alone at 2 entries, 4 contexts and 2-bit hashes.
   The context pool, which has no size parameters, is not proved, and the proof reads internal
   signal names of `kn_dsp_lock`.
@@ -317,6 +314,16 @@ Flow state and data integrity:
   would read the older line as found. No case forces this order.
 - The poison marks of `kn_flk` are 1,024 bits indexed by the low entry index bits, so a mark
   shared by two entries can cause a flag write that changes nothing.
+- With a DRAM slave that takes few reads at once, `kn_flk` takes a new miss only while its
+  four-entry queue of new bucket reads has room, not up to its limit of lookups in flight, so a
+  burst holds the parser back with under a third of the contexts in use and receive drops
+  frames as `NO_CELL`. At line rate, 200 ACKs of distinct flows lost 223 of 400 frames with a
+  one-read slave and 124 with a four-read slave. The heavy DRAM slave cases therefore offer
+  their traffic below the slave's read rate.
+- A line write that takes over the claim of an unanswered insert line keeps it, so it is
+  written again after a failure even when the insert line's own write then succeeds.
+- When a DRAM read error and a DRAM write error are reported in the same cycle, `kn_flk` logs
+  only the read error.
 - Fills that arrive while misses hold the cache's execute stage can fill the fetch queue,
   because installs are issued only in free cycles, and later fills are then answered without
   being installed. With every packet a SYN of a new flow, 6,893 of 12,000 fills are answered
@@ -355,6 +362,14 @@ Firmware:
 
 Testbench and other weaknesses:
 
+- A parser program that goes on after an L4 instruction loses that header's fields and its
+  checksum request at the next instruction. The standard program never does this.
+- The parser model compares only the descriptor words of packets with code 6 or 21, and it
+  ends the parse at code 6, where the parser goes on as "Microcode" in the parser guide says.
+- A `MAX_FRAME` write that takes effect between the beat that passes the old limit and the
+  next beat lets a frame be stored whole and taken when its length fits the new limit. The
+  cases keep their writes away from a frame's last beat, so a write within about two cycles
+  of it is not tested.
 - Log entries of the packet buffer, of scrub and of evictions name no packet (log word 1
   reads zero). `FREE_ORDER_SLOTS` counts the reorder slots without a record, so a sequence
   number that receive gave out and whose packet never retired does not lower it.

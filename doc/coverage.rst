@@ -180,11 +180,8 @@ target unless it is listed as a known gap of kind ``point``.
 Results
 -------
 
-The figures come from the coverage run of the final ``.ci/run`` (``make test coverage``, one
-run of every test with counters, all 27 passing) and from ``make coverage-report`` on its
-data after the exclusion list was corrected. An earlier run at ``-j2`` on the shared machine,
-before the flow lookup and cache changes of this round, gave 99.3% of lines (1,117 of 1,125)
-and 99.0% of branches (2,688 of 2,716).
+The figures come from the coverage run of ``.ci/run`` on the current design (``make test
+coverage``, one run of every test with counters, all 27 passing).
 
 Every unit is at or above 90% of its lines and branches, so no unit is listed as a known gap.
 ``kn_hif`` is at the limit with 90.0% of its lines (9 of 10) since its punt input register
@@ -228,19 +225,19 @@ The points that no test reaches are in ``build/coverage/uncovered.txt``.
      - 1 of 1
    * - ``fex``
      - 96.9% (127 of 131)
-     - 99.2% (252 of 254)
+     - 99.2% (254 of 256)
      - 2 of 2
    * - ``flk``
-     - 100.0% (132 of 132)
-     - 98.6% (286 of 290)
-     - 1 of 1
+     - 100.0% (133 of 133)
+     - 98.7% (303 of 307)
+     - 5 of 5
    * - ``fmo``
      - 100.0% (53 of 53)
      - 100.0% (128 of 128)
      - 1 of 1
    * - ``fsc``
      - 100.0% (177 of 177)
-     - 99.1% (451 of 455)
+     - 99.3% (452 of 455)
      - 2 of 2
    * - ``hif``
      - 90.0% (9 of 10)
@@ -261,7 +258,7 @@ The points that no test reaches are in ``build/coverage/uncovered.txt``.
    * - ``rx``
      - 100.0% (28 of 28)
      - 98.4% (127 of 129)
-     - 5 of 5
+     - 6 of 6
    * - ``top``
      - 100.0% (0 of 0)
      - 100.0% (0 of 0)
@@ -271,9 +268,9 @@ The points that no test reaches are in ``build/coverage/uncovered.txt``.
      - 100.0% (70 of 70)
      - 2 of 2
    * - Total
-     - 99.2% (1,131 of 1,140)
-     - 98.9% (2,754 of 2,784)
-     - 31 of 31
+     - 99.2% (1,132 of 1,141)
+     - 99.0% (2,774 of 2,803)
+     - 36 of 36
 
 The testbench points are counted per testbench:
 
@@ -285,21 +282,21 @@ The testbench points are counted per testbench:
    * - ``kn_be_bench``
      - 19 of 19
    * - ``kn_fe_bench``
-     - 36 of 36
+     - 44 of 44
    * - ``kn_fs_bench``
-     - 159 of 160
+     - 171 of 172
    * - ``kn_mtr_bench``
      - 23 of 23
    * - ``kn_sys_bench``
-     - 102 of 103
+     - 136 of 138
    * - Total
-     - 339 of 341
+     - 393 of 396
 
-Of the 207 rows of the test plans, 190 name a cover point. The other 17 are listed as known
+Of the 234 rows of the test plans, 217 name a cover point. The other 17 are listed as known
 gaps: 8 test the reference models alone (the model tests of ``test-models-be`` and
 ``nat_model``), 8 run outside ``make test`` (the target cases), and one, ``rec_scrub_fresh``,
 needs a bound checker point, because its situation is inside the block. The bound checkers hold
-31 points, and every one was hit. Of the 341 testbench points, 339 were hit. The two that were
+36 points, and every one was hit. Of the 396 testbench points, 393 were hit. The three that were
 missed are listed as known gaps, because the rows that name them claim a situation that their
 cases never reach:
 
@@ -312,6 +309,10 @@ cases never reach:
    * - ``test-fs`` ``random_many_flows``
      - 512 packets in flight
      - At most 266 sequence numbers in flight
+   * - ``test-sys`` ``dram_refused_entry_lines_held``
+     - A flow that reads ``POISONED`` after a refused write-back
+     - Every refused write-back took over its insert line's claim and was written again, so
+       every flow read ``HIT``, the other outcome that the specification allows
    * - ``test-sys`` ``rec_evict_in_flight``
      - A packet of the flow about when its eviction's write is in flight
      - None of the flow's three packets entered while a write of its entry line was open at the

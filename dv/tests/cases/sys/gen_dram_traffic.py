@@ -10,19 +10,10 @@ import os
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from gen_recovery_traffic import FLOWS, MATES, TTL_NORMAL, flow_frame, write_pcap  # noqa: E402
+from gen_recovery_traffic import FLOWS, MATES, syn_ack_pool, write_pcap  # noqa: E402
 
 FIRST = FLOWS + MATES
 COUNT = 16384
-
-
-def dram_pool():
-    """SYN and ACK of each flow."""
-    frames = []
-    for index in range(FIRST, FIRST + COUNT):
-        frames.append(flow_frame(index, "S", TTL_NORMAL))
-        frames.append(flow_frame(index, "A", TTL_NORMAL))
-    return frames
 
 
 def main():
@@ -31,7 +22,7 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     print("DRAM slave frame pool:")
-    write_pcap(os.path.join(args.out, "dram_pool.pcap"), dram_pool())
+    write_pcap(os.path.join(args.out, "dram_pool.pcap"), syn_ack_pool(FIRST, COUNT))
     return 0
 
 

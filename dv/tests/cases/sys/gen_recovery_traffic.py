@@ -69,13 +69,18 @@ def flow_pool():
     return frames
 
 
-def mate_pool():
-    """SYN and ACK of further flows."""
+def syn_ack_pool(first, count):
+    """SYN and ACK of each flow from first on."""
     frames = []
-    for index in range(FLOWS, FLOWS + MATES):
+    for index in range(first, first + count):
         frames.append(flow_frame(index, "S", TTL_NORMAL))
         frames.append(flow_frame(index, "A", TTL_NORMAL))
     return frames
+
+
+def mate_pool():
+    """SYN and ACK of further flows."""
+    return syn_ack_pool(FLOWS, MATES)
 
 
 def main():

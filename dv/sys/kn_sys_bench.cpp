@@ -36,6 +36,27 @@ std::vector<std::vector<uint8_t>> read_frames(const std::string &path, std::stri
   return frames;
 }
 
+OwnBenchCase::OwnBenchCase(VerilatedContext *context, const Options &options, const std::string &name)
+    : options_(options), name_(name), bench_(context) {
+  std::printf("case %s\n", name.c_str());
+}
+
+void OwnBenchCase::fail(const std::string &text) {
+  failures_++;
+  if (failures_ <= options_.print_limit) std::printf("  FAIL %s\n", text.c_str());
+}
+
+void OwnBenchCase::note(const std::string &text) {
+  std::printf("  cycle %llu: %s\n", static_cast<unsigned long long>(bench_.cycle()), text.c_str());
+}
+
+std::vector<std::vector<uint8_t>> OwnBenchCase::frames(const std::string &pcap) {
+  std::string error;
+  auto loaded = read_frames(options_.cases + "/" + pcap, &error);
+  if (loaded.empty()) fail("no frames in " + pcap + " " + error);
+  return loaded;
+}
+
 // Offered load from the command line, to find where a target stops holding
 SysCase load_override(SysCase item, const Options &options) {
   if (options.load > 0.0) item.load = options.load;

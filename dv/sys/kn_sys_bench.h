@@ -321,6 +321,24 @@ class Bench : public kn::sys::RegisterPort {
 
 std::vector<std::vector<uint8_t>> read_frames(const std::string &path, std::string *error);
 
+// A case on a bench of its own, with its failure count, progress notes and frame pools
+class OwnBenchCase {
+ public:
+  OwnBenchCase(VerilatedContext *context, const Options &options, const std::string &name);
+
+  Bench &bench() { return bench_; }
+  unsigned failures() const { return failures_; }
+  void fail(const std::string &text);
+  void note(const std::string &text);
+  std::vector<std::vector<uint8_t>> frames(const std::string &pcap);
+
+ protected:
+  const Options &options_;
+  std::string name_;
+  Bench bench_;
+  unsigned failures_ = 0;
+};
+
 // Offered load from the command line, to find where a target stops holding
 SysCase load_override(SysCase item, const Options &options);
 

@@ -64,11 +64,10 @@ struct Bank {
 
 // One case on its own bench: the test program, one model and scoreboard, and the checks of a
 // case run against the reference model
-class FrameCase {
+class FrameCase : public OwnBenchCase {
  public:
   FrameCase(VerilatedContext *context, const Options &options, const std::string &name)
-      : options_(options), name_(name), bench_(context) {
-    std::printf("case %s\n", name.c_str());
+      : OwnBenchCase(context, options, name) {
     entries_.fill(nullptr);
     for (unsigned k = 0; k < entries_.size(); k++) entries_[k] = kn_dispatch_frames[k];
     trace_checker().on_dispatch = [this](unsigned, const uint32_t *words) {
@@ -80,24 +79,7 @@ class FrameCase {
 
   ~FrameCase() { trace_checker().on_dispatch = nullptr; }
 
-  Bench &bench() { return bench_; }
   kn::RefModel &model() { return *model_; }
-
-  void fail(const std::string &text) {
-    failures_++;
-    if (failures_ <= options_.print_limit) std::printf("  FAIL %s\n", text.c_str());
-  }
-
-  void note(const std::string &text) {
-    std::printf("  cycle %llu: %s\n", static_cast<unsigned long long>(bench_.cycle()), text.c_str());
-  }
-
-  std::vector<std::vector<uint8_t>> frames(const std::string &pcap) {
-    std::string error;
-    auto loaded = read_frames(options_.cases + "/" + pcap, &error);
-    if (loaded.empty()) fail("no frames in " + pcap + " " + error);
-    return loaded;
-  }
 
   static kn::RefConfig table(unsigned max_frame) {
     kn::RefConfig config;
@@ -413,9 +395,6 @@ class FrameCase {
   }
 
  private:
-  const Options &options_;
-  std::string name_;
-  Bench bench_;
   kn::Image image_;
   std::array<kn_entry_fn, 16> entries_{};
   std::unique_ptr<kn::RefModel> model_;
@@ -424,7 +403,6 @@ class FrameCase {
   std::vector<Bank> banks_;
   std::vector<std::pair<SentFrame, bool>> deferred_;
   bool defer_ = false;
-  unsigned failures_ = 0;
   unsigned limit_ = kLargeLimit;
   uint64_t last_output_ = 0;
 };

@@ -32,31 +32,10 @@ struct Phase {
 
 // A case on its own bench: bring-up, traffic on both input streams, and the checks of a
 // case run against the reference model
-class HostCase {
+class HostCase : public OwnBenchCase {
  public:
   HostCase(VerilatedContext *context, const Options &options, const std::string &name)
-      : options_(options), name_(name), bench_(context) {
-    std::printf("case %s\n", name.c_str());
-  }
-
-  Bench &bench() { return bench_; }
-  unsigned failures() const { return failures_; }
-
-  void fail(const std::string &text) {
-    failures_++;
-    if (failures_ <= options_.print_limit) std::printf("  FAIL %s\n", text.c_str());
-  }
-
-  void note(const std::string &text) {
-    std::printf("  cycle %llu: %s\n", static_cast<unsigned long long>(bench_.cycle()), text.c_str());
-  }
-
-  std::vector<std::vector<uint8_t>> frames(const std::string &pcap) {
-    std::string error;
-    auto loaded = read_frames(options_.cases + "/" + pcap, &error);
-    if (loaded.empty()) fail("no frames in " + pcap + " " + error);
-    return loaded;
-  }
+      : OwnBenchCase(context, options, name) {}
 
   static kn::RefConfig table(kn::App app) {
     kn::RefConfig config;
@@ -226,11 +205,7 @@ class HostCase {
   }
 
  private:
-  const Options &options_;
-  std::string name_;
-  Bench bench_;
   kn::Image image_;
-  unsigned failures_ = 0;
   uint64_t last_output_ = 0;
   bool pcaps_open_ = false;
 };

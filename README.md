@@ -400,8 +400,6 @@ Testbench and other weaknesses:
   reference model leaves undecided, so lock sharing between keys is not pressed. The system
   reference model follows only one SYN auto-insert overtaking a run of inserts at retire in a
   bucket, so these cases keep to one late SYN per bucket.
-- The frame case class of `dv/sys/kn_sys_frames.cpp` repeats the failure, note and frame
-  loading helpers of the host case class in `dv/sys/kn_sys_host.cpp` instead of sharing them.
 - `dv/fs/kn_fs_cases_partner.cpp` keeps its own copies of the setup helpers that the other
   flow-state case files take from the bench header, and the close cases of
   `dv/sys/kn_sys_nat.cpp` (`nat_half_close`, `nat_simultaneous_close`, `nat_fin_outside_first`,

@@ -312,7 +312,9 @@ cases never reach:
    * - ``test-sys`` ``dram_refused_entry_lines_held``
      - A flow that reads ``POISONED`` after a refused write-back
      - Every refused write-back took over its insert line's claim and was written again, so
-       every flow read ``HIT``, the other outcome that the specification allows
+       every flow read ``HIT``. Under the interface specification's table of DRAM write errors
+       this is the only outcome, because a refused insert line and a later write of that line
+       queued before the insert's write succeeds never poison the flow.
    * - ``test-sys`` ``rec_evict_in_flight``
      - A packet of the flow about when its eviction's write is in flight
      - None of the flow's three packets entered while a write of its entry line was open at the

@@ -175,6 +175,7 @@
 #define KN_EV_THREAD_FAULT 3u
 #define KN_EV_AXI_RD_ERR 4u
 #define KN_EV_AXI_WR_ERR 5u
+/* Not used. A full bucket is counted in TABLE_FULL and not logged. */
 #define KN_EV_TABLE_FULL 6u
 #define KN_EV_PUNT_DROP 7u
 #define KN_EV_TX_ABORT 8u

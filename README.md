@@ -272,16 +272,20 @@ Coverage, formal and CI:
   much of the RTL's logic, are not measured, so the coverage figures overstate how much of the
   data path the tests exercise. The files of continuous assignments only have no point and
   are listed in `dv/coverage/exclusions.tsv`.
-- 17 of the 207 test plan rows have no cover point, each listed with its reason in
+- 17 of the 234 test plan rows have no cover point, each listed with its reason in
   `dv/coverage/known_gaps.tsv`: 8 test the reference models alone, 8 are target cases outside
   `make test`, and `rec_scrub_fresh` happens only inside `kn_age` and needs a cover property in
   its bound checker. A testbench cover point counts its event only while its own case runs.
-- Two testbench cover points stay at zero, because their cases never reach the situation that
-  their rows name, and both are listed in `dv/coverage/known_gaps.tsv`: `test-fs`
-  `random_many_flows` never has more than 266 sequence numbers in flight, although its row names
-  512 packets in flight, and `test-sys` `rec_evict_in_flight` never sends a packet of its flow
-  while that flow's entry-line write is open at the DRAM port, so that case does not show the
-  eviction-in-flight corner case.
+- Three of the 396 testbench cover points are never hit, because their cases never reach the
+  situation that their rows name, and all three are listed in `dv/coverage/known_gaps.tsv`:
+  `test-fs` `random_many_flows` never has more than 266 sequence numbers in flight, although
+  its row names 512 packets in flight, `test-sys` `rec_evict_in_flight` never sends a packet of
+  its flow while that flow's entry-line write is open at the DRAM port, so that case does not
+  show the eviction-in-flight corner case, and `test-sys` `dram_refused_entry_lines_held` never
+  has an output with status `POISONED` (`output_status_poisoned`). Under the interface
+  specification's table of DRAM write errors, a refused insert line and a later write of that
+  line queued before the insert's write succeeds never poison the flow, so `HIT` is the only
+  outcome of that case.
 - `kn_hif` has 90.0% of its line points and 91.7% of its branch points covered, at the
   limit of the coverage target, since its punt input register was added. Its uncovered points
   are listed in `build/coverage/uncovered.txt` after a coverage run.

@@ -96,6 +96,16 @@ is never zero.
      - IPv4 with GRE and ESP behind 0, 1 and 2 tags, a middle and a last fragment whose
        payloads hold TPIDs, and IPv4 TCP, IPv6 and ARP frames that the changed program
        handles as the standard one does
+   * - ``l4end_v4``
+     - 94-byte IPv4 TCP SYNs and ACKs with 40 bytes of payload of flows that differ only in
+       their ports, in both directions, with right and wrong checksums, TCP behind 1 and 2 tags
+       and options, a first fragment with a wrong checksum, UDP and ICMP echo of several flows
+       with right, zero and wrong checksums, the codes 6, 14, 15 and 17, and GRE, a middle
+       fragment, ARP and IPv6 TCP, which no L4 word of IPv4 handles
+   * - ``l4end_v6``
+     - The same for IPv6, with TCP behind one and two extension headers and two tags, UDP
+       behind a Routing header, ICMPv6 echo and neighbor solicitation, a first and a later
+       fragment, no next header and IPv4 TCP
    * - ``order``
      - An IPv6 frame with two extension headers followed by a short frame of the same flow
    * - ``rate_tcp64``, ``rate_deep``
@@ -373,3 +383,97 @@ Cases
        IPv4 header's fields, and the protocol, the L4 offset, the key and the hash are zero.
      - Pass
      - ``kn_fe_bench.ext_after_ipv4_fields.ipv4_ext_failed``
+   * - ``tcp_then_end_class_13``
+     - The ``l4end_v4`` group with the ``KN_UC_IPV4_TCP`` word changed to ``BASE`` 20 and
+       ``STOP`` 0, and word 20 an ``END`` of class 13, first with default actions, then with
+       random actions, ``L4_CSUM`` at action 1 and a seed. A packet that the standard
+       program gives class 1 gets class 13, and every other result (the TCP fields, the key
+       ports, the hash and ``L4_CSUM`` with class 9 for a wrong checksum) is the standard
+       program's.
+     - Fail
+     - ``kn_fe_bench.tcp_then_end_class_13.end_after_tcp``,
+       ``kn_fe_bench.tcp_then_end_class_13.end_after_tcp_syn``,
+       ``kn_fe_bench.tcp_then_end_class_13.l4_checksum_bad``
+   * - ``ipv4_l4_then_end``
+     - As ``tcp_then_end_class_13`` with the IPv4 TCP, UDP and ICMP words going on to
+       ``END`` words of classes 13, 14 and 15. The UDP word has every ``STOP`` bit set but
+       bit 0, which must not stop it. An echo keeps its identifier in both key ports.
+     - Fail
+     - ``kn_fe_bench.ipv4_l4_then_end.end_after_tcp``,
+       ``kn_fe_bench.ipv4_l4_then_end.end_after_udp``,
+       ``kn_fe_bench.ipv4_l4_then_end.end_after_icmp_echo``,
+       ``kn_fe_bench.ipv4_l4_then_end.l4_checksum_bad``
+   * - ``ipv6_l4_then_end``
+     - The ``l4end_v6`` group in the same way, with the IPv6 TCP, UDP and ICMPv6 words going
+       on to ``END`` words of classes 13, 14 and 15. The ``EXT`` word shares their jump
+       table, so packets with extension headers go on as well.
+     - Fail
+     - ``kn_fe_bench.ipv6_l4_then_end.end_after_tcp``,
+       ``kn_fe_bench.ipv6_l4_then_end.end_after_udp``,
+       ``kn_fe_bench.ipv6_l4_then_end.end_after_icmp6_echo``,
+       ``kn_fe_bench.ipv6_l4_then_end.l4_checksum_bad``
+   * - ``l4_then_reserved_op``
+     - Both groups with the six L4 words going on to words of operations 10 to 15, which act
+       as ``END``, with classes 13, 14 and 15. Their ``BASE`` points back at the L4 word.
+     - Fail
+     - ``kn_fe_bench.l4_then_reserved_op.end_after_tcp``,
+       ``kn_fe_bench.l4_then_reserved_op.end_after_udp``,
+       ``kn_fe_bench.l4_then_reserved_op.end_after_icmp_echo``,
+       ``kn_fe_bench.l4_then_reserved_op.end_after_icmp6_echo``
+   * - ``l4_then_end_reissue``
+     - Both groups with the six L4 words going on to ``END`` words, held at transmit, then
+       every packet reissued while the IPv6 group arrives again. Reissues give the results
+       of new packets.
+     - Fail
+     - ``kn_fe_bench.l4_then_end_reissue.reissue_end_after_l4``
+
+Failing cases
+-------------
+
+These cases fail on the current design and are listed in ``dv/known_failures.txt``. In every
+one, an L4 instruction that goes on to an ``END`` word (or to an operation that acts as
+``END``) loses the results of its header, although the parser guide ("Fields and key")
+makes them depend only on the header's own checks. The class of the ``END`` word is right.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Input
+     - Expected
+     - Seen
+   * - ``tcp_then_end_class_13``
+     - ``l4end_v4/tcp_syn_40001``: 94-byte SYN, 10.0.0.1 port 40001 to 192.168.7.9 port 80
+     - Word 5 0x220e0206, word 6 0x00509c41, word 7 0x000445c7, key bytes 32 to 35
+       9c 41 00 50, class 13
+     - Word 5 0x220e0006, words 6 and 7 zero, key bytes 32 to 35 zero, class 13. With seed
+       0, every TCP flow of the group has the hash 0x2e50748ed6083577 of the zero-port key.
+   * - ``tcp_then_end_class_13``
+     - ``l4end_v4/tcp_syn_bad_sum_40005``: the same SYN from port 40005 with its checksum's
+       high byte changed
+     - Code 19 and class 9 (word 0 0x002a1390), the TCP fields and the ports in the key
+     - Code 0 and class 13 (word 0 0x002a00d0), the TCP fields and key ports zero. The
+       malformed counter misses all 4 wrong TCP checksums of the pass.
+   * - ``ipv4_l4_then_end``
+     - ``udp_5353`` and ``icmp_echo_request_4242``
+     - Word 6 0x003514e9 and key ports 14 e9 00 35; word 5 0x220e0801, word 6 0x00004242
+       and key ports 42 42 42 42
+     - Word 6 and the key ports zero, and the ICMP type zero in word 5. ``udp_bad_sum`` gets
+       code 0 and class 14.
+   * - ``ipv6_l4_then_end``
+     - ``tcp_syn_1234``, ``udp_546``, ``icmp6_echo_request_1111`` and the five frames with a
+       wrong TCP, UDP or ICMPv6 checksum
+     - The TCP fields, the ports or identifier in word 6 and the key, and code 19 with
+       class 9 for the wrong checksums
+     - Words 6 and 7, the TCP flags, the ICMPv6 type and the key ports zero, and code 0
+       with classes 13, 14 and 15 for the wrong checksums
+   * - ``l4_then_reserved_op``
+     - Both groups, jump targets of operations 10 to 15
+     - As ``ipv4_l4_then_end`` and ``ipv6_l4_then_end``
+     - The same failures, 360 errors
+   * - ``l4_then_end_reissue``
+     - Both groups, then 61 reissues
+     - The same results for new and reissued packets
+     - The same failures, on 51 of the 61 reissues as well. The other 10 have no L4 result
+       to lose: they end at a malformed L4 header, never reach an L4 word, or have code 6,
+       whose fields are not compared.

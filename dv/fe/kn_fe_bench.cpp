@@ -589,6 +589,10 @@ void Bench::compare_output(const std::shared_ptr<Packet> &packet, bool reissued,
   for (unsigned i = 0; i < kFieldWords; i++) words[i] = top_->fex_dsp_fields[i];
   for (unsigned i = 0; i < kKeyBytes; i++) key[i] = uint8_t(top_->fex_dsp_key[i / 4] >> (8 * (i % 4)));
   if (!reissued) cover_output(*packet, expect);
+  if (reissued && expect.code == kMalNone && expect.packet_class >= 11 && expect.packet_class <= 15 &&
+      expect.l4_checksum_checked) {
+    kn_cover("reissue_end_after_l4");
+  }
   const auto mismatches = compare_parse(expect, words, key, top_->fex_dsp_hash);
   for (const auto &mismatch : mismatches) {
     error(name + ": " + mismatch.name + " expected " + hex(mismatch.expected) + " seen " + hex(mismatch.seen) +
@@ -644,6 +648,20 @@ void Bench::cover_output(const Packet &packet, const ParseResult &expect) {
   }
   if (!malformed && expect.packet_class == kClassIpv4Icmp) kn_cover("ipv4_icmp_out");
   if (expect.packet_class == 12) kn_cover("class_12_out");
+
+  // Classes 11 to 15 come only from changed programs, so a keyed L4 packet with one went on
+  // after its L4 header
+  const unsigned protocol = expect.words[5] & 0xFF;
+  const unsigned l4_type = (expect.words[5] >> 8) & 0xFF;
+  if (!malformed && expect.packet_class >= 11 && expect.packet_class <= 15 && expect.key_type != kKeyNone) {
+    if (protocol == 6 && expect.l4_checksum_checked) kn_cover("end_after_tcp");
+    if (protocol == 6 && expect.l4_checksum_checked && (l4_type & 0x12) == 0x02) kn_cover("end_after_tcp_syn");
+    if (protocol == 17 && expect.l4_checksum_checked) kn_cover("end_after_udp");
+    if (protocol == 1 && (l4_type == 0 || l4_type == 8)) kn_cover("end_after_icmp_echo");
+    if (protocol == 58 && (l4_type == 128 || l4_type == 129) && expect.l4_checksum_checked) {
+      kn_cover("end_after_icmp6_echo");
+    }
+  }
   if (malformed && action == kActionNoFlow) kn_cover("no_flow_action");
   if (malformed && action == kActionPunt) kn_cover("punt_action");
   if (malformed && action == kActionDrop) kn_cover("drop_action");

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <set>
@@ -237,6 +238,112 @@ void case_ext_after_ipv4(Bench &bench) {
     expect.hash_care = true;
   };
   run_group(bench, "ext4fail", 0.8);
+}
+
+// An L4 word that goes on to an END word of its own
+struct EndAfterL4 {
+  unsigned word;
+  unsigned end_word;
+  unsigned end_class;
+  unsigned stop;
+  unsigned end_op = KN_UC_OP_END;
+  unsigned end_base = 0;
+};
+
+// Load the standard program with each L4 word jumping to its END word. A packet that the
+// standard program ends at that L4 word with code 0 takes the END word's class, and every other
+// result stays as the standard program gives it, because END reads no header.
+void load_end_after_l4(Bench &bench, const std::vector<EndAfterL4> &redirects) {
+  auto program = standard_program();
+  program.resize(kUcodeWords, 0);
+  std::map<unsigned, unsigned> classes;
+  for (const auto &redirect : redirects) {
+    const uint32_t word = program[redirect.word];
+    const uint32_t kept = word & ~(0x3Fu << KN_UC_BASE_LSB) & ~(0xFFu << KN_UC_STOP_LSB);
+    program[redirect.word] = kept | redirect.end_word << KN_UC_BASE_LSB | redirect.stop << KN_UC_STOP_LSB;
+    program[redirect.end_word] = KN_UC_INSN(redirect.end_op, redirect.end_base, 0, redirect.end_class, 0);
+    classes[(word >> KN_UC_CLASS_LSB) & 0xF] = redirect.end_class;
+    std::printf("  word %u is 0x%08x, word %u is 0x%08x\n", redirect.word, program[redirect.word],
+                redirect.end_word, program[redirect.end_word]);
+  }
+  load_case_program(bench, program);
+
+  bench.adjust_expect = [classes](const FrameSpec &, ParseResult &expect) {
+    if (expect.code != kMalNone) return;
+    const auto found = classes.find(expect.packet_class);
+    if (found == classes.end()) return;
+    expect.packet_class = found->second;
+    expect.words[0] = (expect.words[0] & ~0xF0u) | found->second << 4;
+  };
+}
+
+// Run a group with default actions, then with random actions and a seed
+void run_end_after_l4(Bench &bench, const std::string &group, unsigned action_seed) {
+  run_group(bench, group, 0.8);
+  std::mt19937 random(action_seed);
+  for (unsigned code = 1; code < 32; code++) bench.parse.set_action(code, random() & 3);
+  bench.parse.set_action(kMalL4Csum, kActionNoFlow);
+  bench.parse.seed = 0x00C0FFEE5EED0001ull + action_seed;
+  run_group(bench, group, 0.6);
+}
+
+// The IPv4 TCP word goes on to an END word of class 13
+void case_tcp_then_end(Bench &bench) {
+  load_end_after_l4(bench, {{KN_UC_IPV4_TCP, 20, 13, 0}});
+  run_end_after_l4(bench, "l4end_v4", 41);
+}
+
+// The IPv4 TCP, UDP and ICMP words go on to END words of classes 13 to 15. The UDP word has
+// every STOP bit set but that of selector 0, which is the only one an L4 header gives.
+void case_ipv4_l4_then_end(Bench &bench) {
+  load_end_after_l4(bench, {{KN_UC_IPV4_TCP, 20, 13, 0}, {KN_UC_IPV4_UDP, 21, 14, 0xFE}, {KN_UC_IPV4_ICMP, 22, 15, 0}});
+  run_end_after_l4(bench, "l4end_v4", 43);
+}
+
+// The IPv6 TCP, UDP and ICMPv6 words go on to END words of classes 13 to 15
+void case_ipv6_l4_then_end(Bench &bench) {
+  load_end_after_l4(bench, {{KN_UC_IPV6_TCP, 23, 13, 0}, {KN_UC_IPV6_UDP, 24, 14, 0}, {KN_UC_IPV6_ICMP, 25, 15, 0}});
+  run_end_after_l4(bench, "l4end_v6", 47);
+}
+
+// Operation values 10 to 15 act as END after every L4 word of both jump tables. Their BASE
+// points back at the L4 word, so a word that did not end the packet would loop to the
+// eight-instruction limit.
+void case_l4_then_reserved_op(Bench &bench) {
+  load_end_after_l4(bench, {{KN_UC_IPV4_TCP, 20, 13, 0, 10, KN_UC_IPV4_TCP},
+                            {KN_UC_IPV4_UDP, 21, 14, 0, 11, KN_UC_IPV4_UDP},
+                            {KN_UC_IPV4_ICMP, 22, 15, 0, 12, KN_UC_IPV4_ICMP},
+                            {KN_UC_IPV6_TCP, 23, 13, 0, 13, KN_UC_IPV6_TCP},
+                            {KN_UC_IPV6_UDP, 24, 14, 0, 14, KN_UC_IPV6_UDP},
+                            {KN_UC_IPV6_ICMP, 25, 15, 0, 15, KN_UC_IPV6_ICMP}});
+  run_group(bench, "l4end_v4", 0.8);
+  run_group(bench, "l4end_v6", 0.8);
+}
+
+// Every L4 word goes on to an END word, and the held packets of both groups are reissued while
+// new IPv6 frames arrive
+void case_l4_then_end_reissue(Bench &bench) {
+  load_end_after_l4(bench, {{KN_UC_IPV4_TCP, 20, 13, 0},
+                            {KN_UC_IPV4_UDP, 21, 14, 0},
+                            {KN_UC_IPV4_ICMP, 22, 15, 0},
+                            {KN_UC_IPV6_TCP, 23, 11, 0},
+                            {KN_UC_IPV6_UDP, 24, 12, 0},
+                            {KN_UC_IPV6_ICMP, 25, 13, 0}});
+  bench.hold_tx = true;
+  send_all(bench, load_group(bench, "l4end_v4"), Pace::kLine);
+  send_all(bench, load_group(bench, "l4end_v6"), Pace::kLine);
+  bench.drain();
+  const auto held = bench.held_packets();
+  std::printf("  reissuing %zu packets while new frames arrive\n", held.size());
+  for (const auto &packet : held) {
+    bench.reissue(packet, false);
+    if (packet->expect.code != kMalNone) bench.expect_counter(kCntMalformed, 1);
+  }
+  send_all(bench, load_group(bench, "l4end_v6"), Pace::kLine);
+  bench.out_ready_probability = 0.7;
+  bench.run(100);
+  bench.hold_tx = false;
+  finish(bench);
 }
 
 void case_short(Bench &bench) {
@@ -916,6 +1023,11 @@ int main(int argc, char **argv) {
       {"icmp_csum_flag_ipv4", case_icmp_csum_flag},
       {"eth_instruction_again", case_eth_again},
       {"ext_after_ipv4_fields", case_ext_after_ipv4},
+      {"tcp_then_end_class_13", case_tcp_then_end},
+      {"ipv4_l4_then_end", case_ipv4_l4_then_end},
+      {"ipv6_l4_then_end", case_ipv6_l4_then_end},
+      {"l4_then_reserved_op", case_l4_then_reserved_op},
+      {"l4_then_end_reissue", case_l4_then_end_reissue},
   };
 
   // Declare the cover points, each case with the events that show its situation happened
@@ -932,6 +1044,11 @@ int main(int argc, char **argv) {
       {"icmp_csum_flag_ipv4", "ipv4_icmp_out"},
       {"eth_instruction_again", "class_12_out"},
       {"ext_after_ipv4_fields", "ipv4_ext_failed"},
+      {"tcp_then_end_class_13", "end_after_tcp_syn", "end_after_tcp", "l4_checksum_bad"},
+      {"ipv4_l4_then_end", "end_after_tcp", "end_after_udp", "end_after_icmp_echo", "l4_checksum_bad"},
+      {"ipv6_l4_then_end", "end_after_tcp", "end_after_udp", "end_after_icmp6_echo", "l4_checksum_bad"},
+      {"l4_then_reserved_op", "end_after_tcp", "end_after_udp", "end_after_icmp_echo", "end_after_icmp6_echo"},
+      {"l4_then_end_reissue", "reissue_end_after_l4"},
       {"short_frames", "short_frame_malformed"},
       {"random_mix_with_inject", "injected_malformed"},
       {"flow_order", "same_flow_back_to_back"},

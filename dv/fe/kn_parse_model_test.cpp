@@ -353,7 +353,7 @@ int main(int argc, char **argv) {
   for (const char *group : {"clean", "vlan", "ipv6ext", "ipv4", "malformed", "checksum", "padding",
                             "short", "beyond", "order", "rate_tcp64", "rate_deep", "mix", "trailer",
                             "window", "v6frag", "extfail", "ext4fail", "icmpsum",
-                            "ethagain"}) {
+                            "ethagain", "l4end_v4", "l4end_v6"}) {
     test_cases(directory, group, config);
   }
 

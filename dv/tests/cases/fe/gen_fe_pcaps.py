@@ -600,6 +600,92 @@ def eth_again_cases():
     ]
 
 
+def with_bad_l4_sum(packet, l4, offset):
+    """Frame bytes with one byte of a correct L4 checksum changed."""
+    data = bytearray(bytes(packet))
+    data[l4 + offset] ^= 0x5A
+    return bytes(data)
+
+
+# IPv4 traffic for programs whose L4 words go on to an END word: 94-byte TCP frames of new
+# flows that differ only in their ports, right and wrong checksums, and the other classes
+def l4_end_v4_cases():
+    v4 = lambda **kw: IP(src=V4_LOW, dst=V4_HIGH, **kw)
+    back = lambda **kw: IP(src=V4_HIGH, dst=V4_LOW, **kw)
+    payload = Raw(bytes((7 * i + 3) & 0xFF for i in range(40)))
+    options = [IPOption_NOP()] * 7 + [IPOption_EOL()]
+    tags = ((0x88A8, 31), (0x8100, 32))
+    cases = []
+    for sport in (40001, 40002, 40003, 40004):
+        cases.append(clean(f"tcp_syn_{sport}", l2() / v4() / tcp(sport, 80, "S", sport * 7) / payload, "v4tcp", size=0))
+        cases.append(clean(f"tcp_ack_{sport}", l2() / v4() / tcp(sport, 80, "A", sport * 11) / payload, "v4tcp", size=0))
+    cases += [
+        clean("tcp_syn_40001_8080", l2() / v4() / tcp(40001, 8080, "S", 5) / payload, "v4tcp", size=0),
+        clean("tcp_ack_reverse_40001", l2() / back() / tcp(80, 40001, "A", 9) / payload, "v4tcp", size=0),
+        bad("tcp_syn_bad_sum_40005", with_bad_l4_sum(l2() / v4() / tcp(40005, 80, "S", 1) / payload, 34, 16), "L4_CSUM"),
+        bad("tcp_ack_bad_sum_40006", with_bad_l4_sum(l2() / v4() / tcp(40006, 80, "A", 2) / payload, 34, 17), "L4_CSUM"),
+        bad("tcp_syn_bad_sum_40001", with_bad_l4_sum(l2() / v4() / tcp(40001, 80, "S", 3) / payload, 34, 17), "L4_CSUM"),
+        clean("tcp_syn_vlan1", l2(((0x8100, 30),)) / v4() / tcp(40007, 80, "S") / payload, "v4tcp", 1, size=0),
+        clean("tcp_ack_vlan2_options", l2(tags) / back(options=options) / tcp(443, 40008, "A") / payload, "v4tcp", 2, size=0),
+        bad("tcp_ack_bad_sum_vlan2", with_bad_l4_sum(l2(tags) / v4() / tcp(40009, 443, "A") / payload, 22 + 20, 16), "L4_CSUM"),
+        clean("tcp_first_fragment_bad_sum", l2() / v4(flags="MF", id=4) / tcp(40010, 80, "S", chksum=0x0BAD) / Raw(b"f" * 16), "v4tcp"),
+        bad("tcp_offset_4", frame_of(l2() / v4() / tcp(40011, 80, "S", dataofs=4) / payload), "TCP_OFFSET"),
+        bad("tcp_cut_by_ip_length", with_ipv4_checksum(frame_of(l2() / v4(len=30) / tcp(40012, 80)), 14), "TCP_TRUNC"),
+        bad("tcp_bad_header_sum", frame_of(l2() / v4(chksum=3) / tcp(40013, 80) / payload), "IPV4_CSUM"),
+        clean("udp_5353", l2() / v4() / UDP(sport=5353, dport=53) / Raw(b"q" * 24), "v4udp"),
+        clean("udp_5354", l2() / v4() / UDP(sport=5354, dport=53) / Raw(b"q" * 24), "v4udp"),
+        clean("udp_reverse_5353", l2() / back() / UDP(sport=53, dport=5353) / Raw(b"a" * 40), "v4udp", size=0),
+        clean("udp_zero_sum", l2() / v4() / UDP(sport=7000, dport=7001, chksum=0) / Raw(b"z" * 12), "v4udp"),
+        bad("udp_bad_sum", with_bad_l4_sum(l2() / v4() / UDP(sport=5355, dport=53) / Raw(b"q" * 24), 34, 6), "L4_CSUM"),
+        bad("udp_length_3", frame_of(l2() / v4() / UDP(sport=5356, dport=53, len=3)), "UDP_LEN"),
+        clean("icmp_echo_request_4242", l2() / v4() / ICMP(type=8, id=0x4242, seq=1) / Raw(b"p" * 32), "v4icmp", size=0),
+        clean("icmp_echo_reply_4242", l2() / back() / ICMP(type=0, id=0x4242, seq=1) / Raw(b"p" * 32), "v4icmp", size=0),
+        clean("icmp_echo_request_4243", l2() / v4() / ICMP(type=8, id=0x4243, seq=1) / Raw(b"p" * 32), "v4icmp", size=0),
+        clean("icmp_echo_bad_sum", l2() / v4() / ICMP(type=8, id=0x4244, chksum=0x1234), "v4icmp"),
+        clean("icmp_unreachable", l2() / v4() / ICMP(type=3, code=3) / Raw(b"\0" * 28), "v4icmp"),
+        clean("gre", l2() / v4(proto=47) / Raw(b"\0\0\x08\0" + b"g" * 20), "v4other"),
+        clean("fragment_middle", l2() / v4(flags="MF", frag=5, id=9, proto=6) / Raw(b"m" * 24), "v4other", key=0),
+        clean("arp", l2() / ARP(psrc=V4_LOW, pdst=V4_HIGH), "arp"),
+        clean("v6_tcp", l2() / IPv6(src=V6_LOW, dst=V6_HIGH) / tcp(1234, 443, "S"), "v6tcp"),
+    ]
+    return cases
+
+
+# The same for IPv6, with extension headers in front of the L4 header
+def l4_end_v6_cases():
+    v6 = lambda: IPv6(src=V6_LOW, dst=V6_HIGH, tc=0x28, hlim=60)
+    back = lambda: IPv6(src=V6_HIGH, dst=V6_LOW)
+    payload = Raw(bytes((5 * i + 1) & 0xFF for i in range(40)))
+    tags = ((0x88A8, 41), (0x8100, 42))
+    cases = []
+    for sport in (1234, 1235, 1236):
+        cases.append(clean(f"tcp_syn_{sport}", l2() / v6() / tcp(sport, 443, "S", sport * 3) / payload, "v6tcp", size=0))
+        cases.append(clean(f"tcp_ack_{sport}", l2() / v6() / tcp(sport, 443, "A", sport * 5) / payload, "v6tcp", size=0))
+    cases += [
+        clean("tcp_ack_reverse_1234", l2() / back() / tcp(443, 1234, "A") / payload, "v6tcp", size=0),
+        bad("tcp_syn_bad_sum", with_bad_l4_sum(l2() / v6() / tcp(1237, 443, "S") / payload, 54, 16), "L4_CSUM"),
+        bad("tcp_ack_bad_sum", with_bad_l4_sum(l2() / v6() / tcp(1238, 443, "A") / payload, 54, 17), "L4_CSUM"),
+        clean("tcp_syn_hbh_dest", l2() / v6() / hop_by_hop(8) / dest_opts(16) / tcp(1239, 443, "S") / payload, "v6tcp", size=0),
+        clean("tcp_ack_vlan2_hbh_dest", l2(tags) / v6() / hop_by_hop(8) / dest_opts(8) / tcp(1240, 443, "A"), "v6tcp", 2),
+        bad("tcp_bad_sum_hbh", with_bad_l4_sum(l2() / v6() / hop_by_hop(8) / tcp(1241, 443, "S") / payload, 62, 16), "L4_CSUM"),
+        clean("tcp_first_fragment_bad_sum", l2() / v6() / IPv6ExtHdrFragment(offset=0, m=1, id=6) / tcp(1242, 443, chksum=0x0BAD) / Raw(b"f" * 16), "v6tcp"),
+        clean("fragment_later", l2() / v6() / IPv6ExtHdrFragment(offset=20, m=0, id=6, nh=6) / Raw(b"f" * 24), "v6other", key=0),
+        bad("tcp_offset_4", frame_of(l2() / v6() / tcp(1243, 443, "S", dataofs=4) / payload), "TCP_OFFSET"),
+        clean("udp_546", l2() / v6() / UDP(sport=546, dport=547) / Raw(b"u" * 24), "v6udp"),
+        clean("udp_548", l2() / v6() / UDP(sport=548, dport=547) / Raw(b"u" * 24), "v6udp"),
+        clean("udp_routing", l2() / v6() / IPv6ExtHdrRouting() / UDP(sport=549, dport=547) / Raw(b"r" * 8), "v6udp"),
+        bad("udp_bad_sum", with_bad_l4_sum(l2() / v6() / UDP(sport=550, dport=547) / Raw(b"u" * 24), 54, 7), "L4_CSUM"),
+        clean("icmp6_echo_request_1111", l2() / v6() / ICMPv6EchoRequest(id=0x1111, seq=3) / Raw(b"e" * 16), "v6icmp"),
+        clean("icmp6_echo_reply_1111", l2() / back() / ICMPv6EchoReply(id=0x1111, seq=3) / Raw(b"e" * 16), "v6icmp"),
+        clean("icmp6_echo_request_2222", l2() / v6() / hop_by_hop(8) / ICMPv6EchoRequest(id=0x2222, seq=4), "v6icmp"),
+        bad("icmp6_echo_bad_sum", with_bad_l4_sum(l2() / v6() / ICMPv6EchoRequest(id=0x3333, seq=5), 54, 2), "L4_CSUM"),
+        clean("icmp6_neighbor_solicit", l2() / v6() / ICMPv6ND_NS(tgt=V6_HIGH), "v6icmp"),
+        clean("no_next_header", l2() / IPv6(src=V6_LOW, dst=V6_HIGH, nh=59), "v6other"),
+        clean("v4_tcp", l2() / IP(src=V4_LOW, dst=V4_HIGH) / tcp(40001, 80, "S"), "v4tcp"),
+    ]
+    return cases
+
+
 # Flow order pairs: a deep header then a short frame of one flow
 def order_cases():
     cases = []
@@ -677,6 +763,8 @@ def main():
         "ext4fail": ext_after_ipv4_cases(),
         "icmpsum": icmp_sum_cases(),
         "ethagain": eth_again_cases(),
+        "l4end_v4": l4_end_v4_cases(),
+        "l4end_v6": l4_end_v6_cases(),
         "order": order_cases(),
         "rate_tcp64": rate_cases(),
         "rate_deep": deep_rate_cases(),

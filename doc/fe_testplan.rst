@@ -426,14 +426,24 @@ Cases
        of new packets.
      - Fail
      - ``kn_fe_bench.l4_then_end_reissue.reissue_end_after_l4``
+   * - ``l4_then_eth_again``
+     - Both groups with the six L4 words going on to ``ETH`` words that stop on every
+       selector, with classes 13, 14 and 15. ``ETH`` reads byte 0 again and finds the
+       fields it found first, so only the class differs from the standard program.
+     - Fail
+     - ``kn_fe_bench.l4_then_eth_again.end_after_tcp``,
+       ``kn_fe_bench.l4_then_eth_again.end_after_udp``,
+       ``kn_fe_bench.l4_then_eth_again.end_after_icmp_echo``,
+       ``kn_fe_bench.l4_then_eth_again.end_after_icmp6_echo``
 
 Failing cases
 -------------
 
 These cases fail on the current design and are listed in ``dv/known_failures.txt``. In every
-one, an L4 instruction that goes on to an ``END`` word (or to an operation that acts as
-``END``) loses the results of its header, although the parser guide ("Fields and key")
-makes them depend only on the header's own checks. The class of the ``END`` word is right.
+one, an L4 instruction that goes on to another word (``END``, an operation that acts as
+``END``, or ``ETH``) loses the results of its header, although the parser guide ("Fields and
+key") makes them depend only on the header's own checks. The class of the word that ends the
+packet is right.
 
 .. list-table::
    :header-rows: 1
@@ -469,6 +479,10 @@ makes them depend only on the header's own checks. The class of the ``END`` word
        with classes 13, 14 and 15 for the wrong checksums
    * - ``l4_then_reserved_op``
      - Both groups, jump targets of operations 10 to 15
+     - As ``ipv4_l4_then_end`` and ``ipv6_l4_then_end``
+     - The same failures, 360 errors
+   * - ``l4_then_eth_again``
+     - Both groups, jump targets of ``ETH``
      - As ``ipv4_l4_then_end`` and ``ipv6_l4_then_end``
      - The same failures, 360 errors
    * - ``l4_then_end_reissue``

@@ -240,7 +240,7 @@ void case_ext_after_ipv4(Bench &bench) {
   run_group(bench, "ext4fail", 0.8);
 }
 
-// An L4 word that goes on to an END word of its own
+// An L4 word that goes on to a word of its own
 struct EndAfterL4 {
   unsigned word;
   unsigned end_word;
@@ -250,10 +250,11 @@ struct EndAfterL4 {
   unsigned end_base = 0;
 };
 
-// Load the standard program with each L4 word jumping to its END word. A packet that the
-// standard program ends at that L4 word with code 0 takes the END word's class, and every other
-// result stays as the standard program gives it, because END reads no header.
-void load_end_after_l4(Bench &bench, const std::vector<EndAfterL4> &redirects) {
+// Load the standard program with each L4 word jumping to a word that ends the packet. A packet
+// that the standard program ends at that L4 word with code 0 takes the class of the word it
+// jumps to, and every other result stays as the standard program gives it, because that word
+// records nothing new.
+void load_end_after_l4(Bench &bench, const std::vector<EndAfterL4> &redirects, unsigned end_stop = 0) {
   auto program = standard_program();
   program.resize(kUcodeWords, 0);
   std::map<unsigned, unsigned> classes;
@@ -261,7 +262,7 @@ void load_end_after_l4(Bench &bench, const std::vector<EndAfterL4> &redirects) {
     const uint32_t word = program[redirect.word];
     const uint32_t kept = word & ~(0x3Fu << KN_UC_BASE_LSB) & ~(0xFFu << KN_UC_STOP_LSB);
     program[redirect.word] = kept | redirect.end_word << KN_UC_BASE_LSB | redirect.stop << KN_UC_STOP_LSB;
-    program[redirect.end_word] = KN_UC_INSN(redirect.end_op, redirect.end_base, 0, redirect.end_class, 0);
+    program[redirect.end_word] = KN_UC_INSN(redirect.end_op, redirect.end_base, end_stop, redirect.end_class, 0);
     classes[(word >> KN_UC_CLASS_LSB) & 0xF] = redirect.end_class;
     std::printf("  word %u is 0x%08x, word %u is 0x%08x\n", redirect.word, program[redirect.word],
                 redirect.end_word, program[redirect.end_word]);
@@ -344,6 +345,20 @@ void case_l4_then_end_reissue(Bench &bench) {
   bench.run(100);
   bench.hold_tx = false;
   finish(bench);
+}
+
+// The six L4 words go on to ETH words that stop on every selector. ETH reads byte 0 again and
+// passes with the fields it found the first time, so only the class changes.
+void case_l4_then_eth_again(Bench &bench) {
+  load_end_after_l4(bench, {{KN_UC_IPV4_TCP, 20, 13, 0, KN_UC_OP_ETH},
+                            {KN_UC_IPV4_UDP, 21, 14, 0, KN_UC_OP_ETH},
+                            {KN_UC_IPV4_ICMP, 22, 15, 0, KN_UC_OP_ETH},
+                            {KN_UC_IPV6_TCP, 23, 13, 0, KN_UC_OP_ETH},
+                            {KN_UC_IPV6_UDP, 24, 14, 0, KN_UC_OP_ETH},
+                            {KN_UC_IPV6_ICMP, 25, 15, 0, KN_UC_OP_ETH}},
+                    0xFF);
+  run_group(bench, "l4end_v4", 0.8);
+  run_group(bench, "l4end_v6", 0.8);
 }
 
 void case_short(Bench &bench) {
@@ -1028,6 +1043,7 @@ int main(int argc, char **argv) {
       {"ipv6_l4_then_end", case_ipv6_l4_then_end},
       {"l4_then_reserved_op", case_l4_then_reserved_op},
       {"l4_then_end_reissue", case_l4_then_end_reissue},
+      {"l4_then_eth_again", case_l4_then_eth_again},
   };
 
   // Declare the cover points, each case with the events that show its situation happened
@@ -1049,6 +1065,7 @@ int main(int argc, char **argv) {
       {"ipv6_l4_then_end", "end_after_tcp", "end_after_udp", "end_after_icmp6_echo", "l4_checksum_bad"},
       {"l4_then_reserved_op", "end_after_tcp", "end_after_udp", "end_after_icmp_echo", "end_after_icmp6_echo"},
       {"l4_then_end_reissue", "reissue_end_after_l4"},
+      {"l4_then_eth_again", "end_after_tcp", "end_after_udp", "end_after_icmp_echo", "end_after_icmp6_echo"},
       {"short_frames", "short_frame_malformed"},
       {"random_mix_with_inject", "injected_malformed"},
       {"flow_order", "same_flow_back_to_back"},

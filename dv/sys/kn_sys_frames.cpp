@@ -5,6 +5,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -32,18 +33,40 @@ constexpr unsigned kLargeLimit = KN_MAX_FRAME_RESET;
 constexpr unsigned kSettle = 8;
 
 // Entries of the test program, by the class whose table slot holds them
+constexpr unsigned kEntryPass = 0;
 constexpr unsigned kEntryFields = 9;
 
 constexpr unsigned kClassIpv4Icmp = 3;
 constexpr unsigned kClassIpv6Tcp = 5;
 constexpr unsigned kClassMalformed = 9;
 constexpr unsigned kClassSecondEth = 12;
+constexpr unsigned kClassTcpEnd = 13;
 constexpr unsigned kCodeExtDepth = 12;
+constexpr unsigned kCodeL4Csum = 19;
+constexpr unsigned kStatusNew = 1;
+constexpr uint32_t kEntryIndexMask = (1u << 22) - 1;
+
+// Word of the program that follows the IPv4 TCP word in frames_ucode_tcp_end
+constexpr unsigned kWordTcpEnd = 20;
 
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
   return text;
+}
+
+unsigned get16(const std::vector<uint8_t> &frame, size_t offset) { return frame[offset] << 8 | frame[offset + 1]; }
+
+// Whether the TCP checksum of an untagged IPv4 frame is right, from the frame alone
+bool tcp_checksum_good(const std::vector<uint8_t> &frame) {
+  const size_t l3 = 14;
+  const size_t l4 = l3 + 4 * (frame[l3] & 0xf);
+  const size_t end = l3 + get16(frame, l3 + 2);
+  uint32_t sum = 6 + uint32_t(end - l4);
+  for (size_t i = l3 + 12; i < l3 + 20; i += 2) sum += get16(frame, i);
+  for (size_t i = l4; i < end; i += 2) sum += i + 1 < end ? get16(frame, i) : frame[i] << 8;
+  while (sum >> 16) sum = (sum & 0xffff) + (sum >> 16);
+  return sum == 0xffff;
 }
 
 // A pause of one stream at a byte offset of its frame, with an action taken while no beat moves
@@ -59,7 +82,7 @@ struct Item {
 };
 
 struct Bank {
-  std::array<uint32_t, 16> words{};
+  std::array<uint32_t, 32> words{};
 };
 
 // One case on its own bench: the test program, one model and scoreboard, and the checks of a
@@ -72,7 +95,7 @@ class FrameCase : public OwnBenchCase {
     for (unsigned k = 0; k < entries_.size(); k++) entries_[k] = kn_dispatch_frames[k];
     trace_checker().on_dispatch = [this](unsigned, const uint32_t *words) {
       Bank bank;
-      std::copy(words, words + 16, bank.words.begin());
+      std::copy(words, words + bank.words.size(), bank.words.begin());
       banks_.push_back(bank);
     };
   }
@@ -283,19 +306,26 @@ class FrameCase : public OwnBenchCase {
     note(std::to_string(board_.checks()) + " scoreboard checks, FREE_CELLS " + std::to_string(cells));
   }
 
-  // Compare bank words 0 to 15 of every dispatch that the probe saw with the model's bank of
-  // the packet with the same ingress timestamp, for packets of the given classes, leaving out
-  // the bits that the parser model leaves open
-  void compare_banks(const std::vector<unsigned> &classes, const std::map<unsigned, uint32_t> &open = {}) {
+  // The bank of the dispatch that the probe saw with the packet's ingress timestamp
+  const Bank *seen_bank(const kn::RefPacket &packet) const {
+    const Bank *seen = nullptr;
+    for (const Bank &bank : banks_) {
+      if (bank.words[2] == packet.bank[2] && (bank.words[3] & 0xffff) == (packet.bank[3] & 0xffff)) seen = &bank;
+    }
+    return seen;
+  }
+
+  // Compare bank words 0 to words - 1 of every dispatch that the probe saw with the model's
+  // bank of the packet with the same ingress timestamp, for packets of the given classes,
+  // leaving out the bits that the parser model leaves open
+  void compare_banks(const std::vector<unsigned> &classes, const std::map<unsigned, uint32_t> &open = {},
+                     unsigned words = 16) {
     unsigned compared = 0;
     for (const kn::RefPacket &packet : model_->packets()) {
       if (packet.outcome != kn::Outcome::kFirmware) continue;
       const unsigned packet_class = (packet.bank[0] >> 4) & 0xf;
       if (std::find(classes.begin(), classes.end(), packet_class) == classes.end()) continue;
-      const Bank *seen = nullptr;
-      for (const Bank &bank : banks_) {
-        if (bank.words[2] == packet.bank[2] && (bank.words[3] & 0xffff) == (packet.bank[3] & 0xffff)) seen = &bank;
-      }
+      const Bank *seen = seen_bank(packet);
       const std::string name = "packet " + std::to_string(packet.index);
       if (!seen) {
         fail(name + ": no dispatch with its timestamp seen by the probe");
@@ -305,7 +335,8 @@ class FrameCase : public OwnBenchCase {
       kn_cover("bank_compared");
       if (((seen->words[0] >> 8) & 0xff) == kCodeExtDepth) kn_cover("dispatch_ext_depth");
       if (((seen->words[0] >> 4) & 0xf) == kClassSecondEth) kn_cover("dispatch_class_12");
-      for (unsigned w = 0; w < 16; w++) {
+      if (((seen->words[0] >> 4) & 0xf) == kClassTcpEnd) kn_cover("dispatch_class_13");
+      for (unsigned w = 0; w < words; w++) {
         const auto left = open.find(w);
         const uint32_t mask = left == open.end() ? 0xffffffffu : ~left->second;
         if ((seen->words[w] & mask) != (packet.bank[w] & mask)) {
@@ -314,8 +345,41 @@ class FrameCase : public OwnBenchCase {
         }
       }
     }
-    note(std::to_string(compared) + " dispatched banks compared with the model");
+    note(std::to_string(compared) + " dispatched banks compared with the model, words 0 to " + std::to_string(words - 1));
     if (compared == 0) fail("no dispatched bank compared");
+  }
+
+  // Compare the flow table in DRAM with the model's, and require at most one valid entry of
+  // a key in every bucket whatever the model says
+  void check_table() {
+    const auto mismatches = model_->compare_table([&](uint64_t address) {
+      const kn::sys::LineBytes bytes = bench_.dram().read_line(address);
+      kn::Line line;
+      std::copy(bytes.begin(), bytes.end(), line.begin());
+      return line;
+    });
+    for (const auto &mismatch : mismatches) fail("flow table: " + mismatch);
+    unsigned valid = 0;
+    unsigned duplicates = 0;
+    for (uint32_t bucket = 0; bucket < model_->buckets(); bucket++) {
+      const kn::sys::LineBytes slots = bench_.dram().read_line(model_->bucket_address(bucket));
+      std::vector<std::array<uint8_t, 40>> keys;
+      for (unsigned way = 0; way < 8; way++) {
+        if (!(slots[8 * way + 4] & 1)) continue;
+        const kn::sys::LineBytes entry = bench_.dram().read_line(model_->entry_address(bucket * 8 + way));
+        std::array<uint8_t, 40> key;
+        std::copy(entry.begin(), entry.begin() + 40, key.begin());
+        if (std::find(keys.begin(), keys.end(), key) != keys.end()) {
+          fail("flow table: bucket " + std::to_string(bucket) + " slot " + std::to_string(way) +
+               " holds a second valid entry of one key");
+          duplicates++;
+        }
+        keys.push_back(key);
+        valid++;
+      }
+    }
+    note(std::to_string(mismatches.size()) + " flow table lines differ from the model, " + std::to_string(valid) +
+         " valid slots in DRAM, " + std::to_string(duplicates) + " of them a second entry of a key");
   }
 
   // One frame whose MAX_FRAME write races its beats. The write starts once start_offset bytes
@@ -593,6 +657,106 @@ bool ucode_eth_again(const Options &options, int argc, char **argv, std::string 
   return run.done(summary);
 }
 
+// The standard program with its IPv4 TCP word going on to an END with class 13 at word 20.
+// Only the class of a packet with code 0 may differ from the standard program: the TCP fields,
+// the ports in the key, the checksum check and the insert of a SYN stay those of the TCP header.
+// The flows of each address pair differ only in one port, so a key without ports would put
+// them on one entry.
+bool ucode_tcp_end(const Options &options, int argc, char **argv, std::string *summary) {
+  auto context = make_context(argc, argv);
+  FrameCase run(context.get(), options, "frames_ucode_tcp_end");
+  const auto frames = run.frames("frames_tcp_end.pcap");
+  if (frames.empty()) return run.done(summary);
+  kn::RefConfig config = FrameCase::table(kLargeLimit);
+  config.program_rule = [](kn::RefPacket &packet) {
+    if (packet.packet_class != KN_UC_CLASS_IPV4_TCP) return;
+    packet.packet_class = kClassTcpEnd;
+    packet.bank[0] = (packet.bank[0] & ~0xf0u) | kClassTcpEnd << 4;
+  };
+  if (!run.bring_up(config)) return run.done(summary);
+
+  // Load the program and forward every packet
+  std::vector<uint32_t> program(kn_ucode_program, kn_ucode_program + KN_UC_PROGRAM_LEN);
+  program.resize(kWordTcpEnd + 1, 0);
+  program[KN_UC_IPV4_TCP] =
+      KN_UC_INSN(KN_UC_OP_TCP, kWordTcpEnd, 0, KN_UC_CLASS_IPV4_TCP, KN_UC_CSUM | KN_UC_PORTS);
+  program[kWordTcpEnd] = KN_UC_INSN(KN_UC_OP_END, 0, 0, kClassTcpEnd, 0);
+  run.load_program(program);
+  run.route_class(kClassTcpEnd, kEntryPass);
+  run.route_class(kClassMalformed, kEntryPass);
+  const uint32_t inserts_before = run.counter(KN_CNT_INSERTS);
+  run.play(plain(frames), false, 0.3);
+  run.compare_banks({kClassTcpEnd, kClassMalformed}, {}, 26);
+
+  // Check class, code, TCP fields and the insert of every SYN of a new flow from the frame
+  kn::RefModel &model = run.model();
+  kn::sys::DramModel &dram = run.bench().dram();
+  std::set<std::vector<uint8_t>> flows;
+  std::set<uint32_t> entries;
+  unsigned syns = 0;
+  unsigned wrong = 0;
+  for (const kn::RefPacket &packet : model.packets()) {
+    const Bank *seen = run.seen_bank(packet);
+    if (!seen) continue;
+    const std::vector<uint8_t> &frame = packet.frame;
+    const bool first = flows.insert(std::vector<uint8_t>(frame.begin() + 26, frame.begin() + 38)).second;
+    const bool good = tcp_checksum_good(frame);
+    const bool syn = (frame[47] & 0x12) == 0x02;
+    const uint32_t info = seen->words[0];
+    const std::string name = "packet " + std::to_string(packet.index) + (syn ? " (SYN" : " (ACK") +
+                             (good ? ")" : ", wrong checksum)");
+    const unsigned want_class = good ? kClassTcpEnd : kClassMalformed;
+    const unsigned want_code = good ? 0 : kCodeL4Csum;
+    if (((info >> 4) & 0xf) != want_class || ((info >> 8) & 0xff) != want_code) {
+      run.fail(name + " has class " + std::to_string((info >> 4) & 0xf) + " and code " +
+               std::to_string((info >> 8) & 0xff) + ", expected " + std::to_string(want_class) + " and " +
+               std::to_string(want_code));
+    }
+    wrong += !good;
+    const uint32_t ports = get16(frame, 34) | get16(frame, 36) << 16;
+    const uint32_t sequence = get16(frame, 38) << 16 | get16(frame, 40);
+    if (((seen->words[5] >> 8) & 0xff) != frame[47] || seen->words[6] != ports || seen->words[7] != sequence) {
+      run.fail(name + " has TCP flags " + hex((seen->words[5] >> 8) & 0xff) + ", ports " + hex(seen->words[6]) +
+               " and sequence " + hex(seen->words[7]) + ", expected " + hex(frame[47]) + ", " + hex(ports) + " and " +
+               hex(sequence));
+    }
+    if (!first || !syn) continue;
+
+    // A SYN of a new flow is inserted into its own entry
+    syns++;
+    if ((info & 0xf) != kStatusNew) {
+      run.fail(name + " of a new flow is dispatched with status " + std::to_string(info & 0xf) + ", expected " +
+               std::to_string(kStatusNew) + " (NEW)");
+      continue;
+    }
+    const uint32_t entry = (seen->words[26] >> 8) & kEntryIndexMask;
+    const uint32_t bucket = uint32_t(packet.hash) & (model.buckets() - 1);
+    if (!entries.insert(entry).second) run.fail(name + " is inserted at entry " + std::to_string(entry) + " of another flow");
+    if (entry / 8 != bucket) {
+      run.fail(name + " is inserted at entry " + std::to_string(entry) + ", outside its bucket " + std::to_string(bucket));
+    }
+    const kn::sys::LineBytes line = dram.read_line(model.entry_address(entry));
+    if (!std::equal(packet.key.begin(), packet.key.end(), line.begin())) {
+      run.fail(name + ": entry " + std::to_string(entry) + " in DRAM does not hold the flow's key");
+    }
+    const kn::sys::LineBytes slots = dram.read_line(model.bucket_address(entry / 8));
+    uint64_t slot = 0;
+    for (unsigned b = 0; b < 8; b++) slot |= uint64_t(slots[8 * (entry % 8) + b]) << (8 * b);
+    if (!(slot >> 32 & 1) || uint32_t(slot) != uint32_t(packet.hash >> 32)) {
+      run.fail(name + ": the slot of entry " + std::to_string(entry) + " reads " + hex(slot) +
+               ", expected valid with signature " + hex(uint32_t(packet.hash >> 32)));
+    }
+  }
+  const uint32_t inserts = run.counter(KN_CNT_INSERTS) - inserts_before;
+  run.note(std::to_string(syns) + " SYNs of new flows on " + std::to_string(entries.size()) + " entries, " +
+           std::to_string(wrong) + " frames with a wrong checksum, INSERTS " + std::to_string(inserts));
+  if (inserts != syns) run.fail("INSERTS grew by " + std::to_string(inserts) + ", expected " + std::to_string(syns));
+  if (syns == 0 || wrong == 0) run.fail("the traffic holds no SYN of a new flow or no wrong checksum");
+  run.finish();
+  run.check_table();
+  return run.done(summary);
+}
+
 // Cover points, declared beside those of the other case files
 struct FrameCover {
   FrameCover() {
@@ -605,6 +769,7 @@ struct FrameCover {
         {"frames_ext_fields", "dispatch_ext_depth", "bank_compared"},
         {"frames_ucode_icmp_csum", "program_loaded", "bank_compared"},
         {"frames_ucode_eth_again", "program_loaded", "dispatch_class_12"},
+        {"frames_ucode_tcp_end", "program_loaded", "dispatch_class_13"},
     });
   }
 };
@@ -632,6 +797,7 @@ const ExtraRunAdder frame_runs({
     {"frames_ext_fields", false, ext_fields},
     {"frames_ucode_icmp_csum", false, ucode_icmp},
     {"frames_ucode_eth_again", false, ucode_eth_again},
+    {"frames_ucode_tcp_end", false, ucode_tcp_end},
 });
 
 }  // namespace

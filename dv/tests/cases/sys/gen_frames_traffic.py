@@ -105,6 +105,39 @@ def gre():
     ]
 
 
+def tcp_end():
+    """IPv4 TCP of new flows, 94 bytes each, with SYNs, ACKs and wrong checksums. The flows of each
+    address pair differ only in one port."""
+    flows = []
+    for index, sport in enumerate([50000, 50001, 50002]):
+        flows.append(("10.40.0.1", "10.41.0.1", sport, 443, ["S", "A", "A!", "A"], index))
+    for index, dport in enumerate([80, 8080, 8443]):
+        flows.append(("10.40.0.2", "10.41.0.2", 51000, dport, ["S", "A!", "A", "A"], 3 + index))
+    for index, sport in enumerate([52000, 52001]):
+        flows.append(("10.40.0.3", "10.41.0.3", sport, 22, ["S!", "A", "A!"], 6 + index))
+    for index, sport in enumerate([53000, 53001]):
+        flows.append(("10.40.0.4", "10.41.0.4", sport, 25, ["A", "A!"], 8 + index))
+
+    # Take the flows in turns, so that flows that differ only in a port follow each other
+    frames = []
+    for turn in range(max(len(flow[4]) for flow in flows)):
+        for src, dst, sport, dport, steps, seed in flows:
+            if turn >= len(steps):
+                continue
+            flags = 0x02 if steps[turn][0] == "S" else 0x10
+            seq = 0x01000000 * (seed + 1) + 40 * turn
+            packet = ether() / IP(src=src, dst=dst) / TCP(sport=sport, dport=dport, flags=flags, seq=seq) / \
+                Raw(pattern(40, seed + turn))
+            frame = bytearray(frame_bytes(packet))
+            assert len(frame) == 94
+
+            # Change one byte of the TCP checksum
+            if steps[turn].endswith("!"):
+                frame[50 + turn % 2] ^= 0x5A
+            frames.append(bytes(frame))
+    return frames
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out", help="output folder")
@@ -112,7 +145,8 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     print(f"writing receive limit and parser field traffic to {args.out}")
     for name, builder in [("frames_long", long_frames), ("frames_ordinary", ordinary), ("frames_edges", edges),
-                          ("frames_ext", extensions), ("frames_icmp", icmp_echo), ("frames_gre", gre)]:
+                          ("frames_ext", extensions), ("frames_icmp", icmp_echo), ("frames_gre", gre),
+                          ("frames_tcp_end", tcp_end)]:
         write_pcap(os.path.join(args.out, name + ".pcap"), builder())
     return 0
 

@@ -181,6 +181,12 @@ and a third extension header is malformed. Values 10 to 15 act as ``END``. A pac
 ended after eight instructions with the class of its eighth instruction, so a faulty
 program cannot hold a slot.
 
+An L4 operation leaves the header offset where it was, so an instruction after it reads
+the same bytes. A program can go on after an L4 header, for example to an ``END`` that
+gives the packet its own class. Once an L4 header has passed, each later instruction runs
+its own checks and sets the class but records nothing, so the fields, the key and the L4
+checksum stay those of the headers up to that L4 header.
+
 Program
 ~~~~~~~
 
@@ -438,12 +444,12 @@ ideal clocks, and the asynchronous reset is not timed before placement.
    * - Figure
      - Value
    * - Cells
-     - 180,247, of which 36,298 are flip-flops
+     - 182,103, of which 36,621 are flip-flops
    * - Cell area
-     - 26,686 µm²
+     - 26,952 µm²
    * - Worst setup slack at 1,739 ps into flip-flops
-     - +533.9 ps (an L4 checksum adder stage)
+     - +497.4 ps (an L4 checksum adder stage)
    * - Worst setup slack to outputs, with the 60% output budget
-     - +239.8 ps (``rx_fex_ready``)
+     - +248.7 ps (``rx_fex_ready``)
    * - Minimum period
-     - 1,205 ps
+     - 1,242 ps

@@ -3,7 +3,8 @@ module kn_fex_chk #(
     parameter int PBUF_RD_LATENCY = 3,
     parameter int DESC_W = 103,
     parameter int SEQ_LSB = 77,
-    parameter int ENTRIES = 16
+    parameter int ENTRIES = 16,
+    parameter int KEPT_W = 126
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -32,7 +33,11 @@ module kn_fex_chk #(
     input logic [        3:0] slot_busy,
     input logic               done_valid,
     input logic               done_chain_ok,
-    input logic [        1:0] done_l3_type
+    input logic [        1:0] done_l3_type,
+    input logic               step_valid,
+    input logic               step_l4_ok,
+    input logic [ KEPT_W-1:0] step_slot_kept,
+    input logic [ KEPT_W-1:0] step_next_kept
 );
 
   logic rx_take;
@@ -161,6 +166,11 @@ module kn_fex_chk #(
   a_chain_has_l3 :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid && done_chain_ok |-> done_l3_type != 2'd0);
 
+  // An instruction after an L4 header that passed changes none of the slot's results
+  a_l4_results_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid && step_l4_ok |-> step_next_kept == step_slot_kept);
+
   // Reissue taken
   c_reissue_taken :
   cover property (@(posedge clk) disable iff (!rst_n) dsp_fex_rei_valid && dsp_fex_rei_ready);
@@ -204,5 +214,57 @@ bind kn_fex kn_fex_chk #(
     .slot_busy        (u_loop.slot_busy),
     .done_valid       (u_loop.done_valid),
     .done_chain_ok    (u_loop.done_chain_ok),
-    .done_l3_type     (u_loop.done_l3_type)
+    .done_l3_type     (u_loop.done_l3_type),
+    .step_valid       (u_loop.d_valid),
+    .step_l4_ok       (u_loop.slot_l4_ok[u_loop.d_slot]),
+    .step_slot_kept   ({
+      u_loop.slot_l2_ok[u_loop.d_slot],
+      u_loop.slot_vlans[u_loop.d_slot],
+      u_loop.slot_l3_type[u_loop.d_slot],
+      u_loop.slot_chain_ok[u_loop.d_slot],
+      u_loop.slot_v4_header[u_loop.d_slot],
+      u_loop.slot_ihl[u_loop.d_slot],
+      u_loop.slot_proto[u_loop.d_slot],
+      u_loop.slot_v4_fragment[u_loop.d_slot],
+      u_loop.slot_v6_fragment[u_loop.d_slot],
+      u_loop.slot_nonfirst[u_loop.d_slot],
+      u_loop.slot_l3_end[u_loop.d_slot],
+      u_loop.slot_l4_off[u_loop.d_slot],
+      u_loop.slot_l4_ok[u_loop.d_slot],
+      u_loop.slot_l4_csum[u_loop.d_slot],
+      u_loop.slot_key_ports[u_loop.d_slot],
+      u_loop.slot_echo_rule[u_loop.d_slot],
+      u_loop.slot_is_echo[u_loop.d_slot],
+      u_loop.slot_is_udp[u_loop.d_slot],
+      u_loop.slot_udp_zero[u_loop.d_slot],
+      u_loop.slot_src_port[u_loop.d_slot],
+      u_loop.slot_dst_port[u_loop.d_slot],
+      u_loop.slot_tcp_seq[u_loop.d_slot],
+      u_loop.slot_l4_info[u_loop.d_slot]
+    }),
+    .step_next_kept   ({
+      u_loop.n_l2_ok,
+      u_loop.n_vlans,
+      u_loop.n_l3_type,
+      u_loop.n_chain_ok,
+      u_loop.n_v4_header,
+      u_loop.n_ihl,
+      u_loop.n_proto,
+      u_loop.n_v4_fragment,
+      u_loop.n_v6_fragment,
+      u_loop.n_nonfirst,
+      u_loop.n_l3_end,
+      u_loop.n_l4_off,
+      u_loop.n_l4_ok,
+      u_loop.n_l4_csum,
+      u_loop.n_key_ports,
+      u_loop.n_echo_rule,
+      u_loop.n_is_echo,
+      u_loop.n_is_udp,
+      u_loop.n_udp_zero,
+      u_loop.n_src_port,
+      u_loop.n_dst_port,
+      u_loop.n_tcp_seq,
+      u_loop.n_l4_info
+    })
 );

@@ -125,6 +125,17 @@ module kn_fex_loop (
   reg [KN_FEX_END_W-1:0] slot_l3_end[0:KN_FEX_SLOTS-1];
   reg [KN_FEX_EXT_COUNT_W-1:0] slot_ext_count[0:KN_FEX_SLOTS-1];
   reg [KN_FEX_OFFSET_W-1:0] slot_l4_off[0:KN_FEX_SLOTS-1];
+  reg slot_l4_ok[0:KN_FEX_SLOTS-1];
+  reg slot_l4_csum[0:KN_FEX_SLOTS-1];
+  reg slot_key_ports[0:KN_FEX_SLOTS-1];
+  reg slot_echo_rule[0:KN_FEX_SLOTS-1];
+  reg slot_is_echo[0:KN_FEX_SLOTS-1];
+  reg slot_is_udp[0:KN_FEX_SLOTS-1];
+  reg slot_udp_zero[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_PORT_W-1:0] slot_src_port[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_PORT_W-1:0] slot_dst_port[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_SEQ_W-1:0] slot_tcp_seq[0:KN_FEX_SLOTS-1];
+  reg [KN_FEX_BYTE_W-1:0] slot_l4_info[0:KN_FEX_SLOTS-1];
 
   // Stage A: coarse byte selection
   reg [KN_FEX_SLOT_W-1:0] phase;
@@ -378,6 +389,17 @@ module kn_fex_loop (
       .slot_l3_end     (slot_l3_end[d_slot]),
       .slot_ext_count  (slot_ext_count[d_slot]),
       .slot_l4_off     (slot_l4_off[d_slot]),
+      .slot_l4_ok      (slot_l4_ok[d_slot]),
+      .slot_l4_csum    (slot_l4_csum[d_slot]),
+      .slot_key_ports  (slot_key_ports[d_slot]),
+      .slot_echo_rule  (slot_echo_rule[d_slot]),
+      .slot_is_echo    (slot_is_echo[d_slot]),
+      .slot_is_udp     (slot_is_udp[d_slot]),
+      .slot_udp_zero   (slot_udp_zero[d_slot]),
+      .slot_src_port   (slot_src_port[d_slot]),
+      .slot_dst_port   (slot_dst_port[d_slot]),
+      .slot_tcp_seq    (slot_tcp_seq[d_slot]),
+      .slot_l4_info    (slot_l4_info[d_slot]),
       .new_class       (n_class),
       .new_l2_ok       (n_l2_ok),
       .new_vlans       (n_vlans),
@@ -437,7 +459,8 @@ module kn_fex_loop (
     end
   end
 
-  // Parse results, cleared when a packet is installed
+  // Parse results, cleared when a packet is installed. The L4 results behind slot_l4_ok are
+  // read only while it is set, so they are left as they are.
   always @(posedge clk) begin
     if (d_valid) begin
       slot_class[d_slot] <= n_class;
@@ -459,6 +482,17 @@ module kn_fex_loop (
       slot_l3_end[d_slot] <= n_l3_end;
       slot_ext_count[d_slot] <= n_ext_count;
       slot_l4_off[d_slot] <= n_l4_off;
+      slot_l4_ok[d_slot] <= n_l4_ok;
+      slot_l4_csum[d_slot] <= n_l4_csum;
+      slot_key_ports[d_slot] <= n_key_ports;
+      slot_echo_rule[d_slot] <= n_echo_rule;
+      slot_is_echo[d_slot] <= n_is_echo;
+      slot_is_udp[d_slot] <= n_is_udp;
+      slot_udp_zero[d_slot] <= n_udp_zero;
+      slot_src_port[d_slot] <= n_src_port;
+      slot_dst_port[d_slot] <= n_dst_port;
+      slot_tcp_seq[d_slot] <= n_tcp_seq;
+      slot_l4_info[d_slot] <= n_l4_info;
     end
     if (install_valid && install_ready) begin
       slot_hdr[w_slot] <= install_hdr;
@@ -482,6 +516,7 @@ module kn_fex_loop (
       slot_l3_end[w_slot] <= 17'd0;
       slot_ext_count[w_slot] <= 2'd0;
       slot_l4_off[w_slot] <= 8'd0;
+      slot_l4_ok[w_slot] <= 1'b0;
     end
   end
 

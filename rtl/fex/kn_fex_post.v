@@ -53,7 +53,7 @@ module kn_fex_post (
   localparam integer META_W = KN_FEX_META_W;
   localparam integer FIELDS_W = 16 * 32;
   localparam integer WORDS_W = 15 * 32;
-  localparam integer CARRY_W = META_W + 19;
+  localparam integer CARRY_W = META_W + 20;
 
   input wire clk;
   input wire rst_n;
@@ -189,6 +189,7 @@ module kn_fex_post (
     done_chain_ok,
     done_nonfirst,
     done_v4_header,
+    done_l4_ok,
     e1_l4_check
   };
 
@@ -497,27 +498,32 @@ module kn_fex_post (
   wire e8_chain_ok;
   wire e8_nonfirst;
   wire e8_v4_header;
+  wire e8_l4_ok;
   wire e8_l4_check;
 
   assign {e8_meta, e8_loop_code, e8_loop_class, e8_vlans, e8_options, e8_v4_fragment, e8_l3_type,
-          e8_chain_ok, e8_nonfirst, e8_v4_header, e8_l4_check} = e8_carry;
+          e8_chain_ok, e8_nonfirst, e8_v4_header, e8_l4_ok, e8_l4_check} = e8_carry;
 
   wire e8_l4_bad = e8_l4_check && (e8_l4_sum != 16'hFFFF) && (e8_l4_sum != 16'h0000);
+  wire e8_early_code = (e8_loop_code != KN_MAL_NONE) && !e8_l4_ok;
   reg [KN_MAL_W-1:0] e8_code;
 
   // The IPv4 checksum ranks after the IHL check and ahead of every later check, so it can
-  // replace a loop code from the length checks onward.
+  // replace a loop code from the length checks onward. A loop code raised after an L4 header
+  // that passed ranks after that header's checksum.
   always @* begin
     if (e8_meta[KN_FEX_META_BUFERR]) begin
       e8_code = KN_MAL_BUFFER_ERROR;
-    end else if ((e8_loop_code != KN_MAL_NONE) && (e8_loop_code < KN_MAL_IPV4_CSUM)) begin
+    end else if (e8_early_code && (e8_loop_code < KN_MAL_IPV4_CSUM)) begin
       e8_code = e8_loop_code;
     end else if (e8_v4_header && e8_v4_bad) begin
       e8_code = KN_MAL_IPV4_CSUM;
-    end else if (e8_loop_code != KN_MAL_NONE) begin
+    end else if (e8_early_code) begin
       e8_code = e8_loop_code;
     end else if (e8_l4_bad) begin
       e8_code = KN_MAL_L4_CSUM;
+    end else if (e8_loop_code != KN_MAL_NONE) begin
+      e8_code = e8_loop_code;
     end else begin
       e8_code = KN_MAL_NONE;
     end

@@ -92,6 +92,10 @@ module kn_dsp_entry (
   localparam integer MAL_ACTION_W = 2;
   localparam integer KEY_TYPE_W = 2;
   localparam integer FLAGS_W = 8;
+  localparam integer PROTO_W = 8;
+  localparam [PROTO_W-1:0] PROTO_TCP = 8'd6;
+  localparam integer FLAG_SYN = 1;
+  localparam integer FLAG_ACK = 4;
 
   localparam [ACT_W-1:0] ACT_LOCK = 2'd0;
   localparam [ACT_W-1:0] ACT_READY = 2'd1;
@@ -109,10 +113,12 @@ module kn_dsp_entry (
   wire [MAL_ACTION_W-1:0] in_action = in_code == KN_MAL_NONE ? KN_MACT_FLOW :
       cfg_mal_action[in_code*MAL_ACTION_W+:MAL_ACTION_W];
   wire [KEY_TYPE_W-1:0] in_key_type = in_word0[KN_INFO_KEY_TYPE_LSB+:KEY_TYPE_W];
-  wire [KN_CLASS_W-1:0] in_class = in_word0[KN_INFO_CLASS_LSB+:KN_CLASS_W];
+  wire [PROTO_W-1:0] in_proto = in_word5[KN_L4W_PROTO_LSB+:PROTO_W];
   wire [FLAGS_W-1:0] in_flags = in_word5[KN_L4W_FLAGS_LSB+:FLAGS_W];
-  wire in_tcp = in_class == KN_CLASS_IPV4_TCP || in_class == KN_CLASS_IPV6_TCP;
-  wire in_syn = cfg_auto_insert && in_tcp && in_flags[1] && !in_flags[4];
+
+  // Tell a SYN by its protocol and flags, because the class is the program's choice. The flags
+  // are zero unless the TCP header passed.
+  wire in_syn = cfg_auto_insert && (in_proto == PROTO_TCP) && in_flags[FLAG_SYN] && !in_flags[FLAG_ACK];
   assign in_owner = fex_dsp_reissue && owner[fex_dsp_ctx];
   assign in_ended = !in_owner && (in_action == KN_MACT_DROP || in_action == KN_MACT_PUNT);
   assign in_no_flow = !in_owner && !in_ended && (in_key_type == KN_KEY_NONE ||

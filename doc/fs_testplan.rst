@@ -28,6 +28,13 @@ alone with ``build/fs/obj/Vkn_fs_tb --case=NAME``. The testbench reads the proje
 known-failure list with ``--known``, so a listed case that fails does not fail the target,
 and a listed case that passes does.
 
+The insert-rate cases (``insert_rate``, ``insert_rate_stated`` and ``insert_rate_fast_writes``)
+send the bench's numbered flows 700,000 to 701,999. The rate depends on where these flows fall
+in the table and the cache, so you can measure it over another flow set by giving the first flow
+number with ``--flow-base=N``, for example ``build/fs/obj/Vkn_fs_tb --case=insert_rate_stated
+--flow-base=3000000``. The option changes only these three cases. ``make test-fs`` runs without
+it, so it is a measurement aid and not part of the test.
+
 Reference
 ---------
 
@@ -347,6 +354,16 @@ from ``make test-fs`` on the design as it stands.
      - Insert rate at line rate
      - Fail
      - ``kn_fs_bench.insert_rate.dispatch_new``, ``kn_fs_bench.insert_rate.count_inserts``
+   * - ``insert_rate_stated``
+     - The traffic and checks of ``insert_rate`` in a run of its own, with the middle 80%
+       dispatched at one insert per 5.99 cycles at most, compared at the two decimals that the
+       bench prints. The figure of 5.99 cycles is a rate that the design has already reached,
+       kept as a floor against regressions, and not a requirement. The line rate stays the
+       target of ``insert_rate``.
+     - Insert rate kept at the floor
+     - Fail
+     - ``kn_fs_bench.insert_rate_stated.dispatch_new``,
+       ``kn_fs_bench.insert_rate_stated.count_inserts``
    * - ``insert_rate_fast_writes``
      - As ``insert_rate`` with writes answered after 40 cycles, so that the write buffer does
        not limit the rate
@@ -1026,5 +1043,10 @@ Open failures
    * - ``insert_rate``
      - 2,000 SYNs of new flows at line rate, DRAM writes answered after 173 cycles
      - One insert per 3.86 cycles
-     - One insert per 6.03 cycles (95.4 Mpps). Each write holds a write-buffer entry until its
+     - One insert per 6.08 cycles (94.7 Mpps). Each write holds a write-buffer entry until its
        B response, each insert costs 2.00 writes, and the 64 entries are full
+   * - ``insert_rate_stated``
+     - As ``insert_rate``
+     - One insert per 5.99 cycles or fewer
+     - One insert per 6.08 cycles, and 5.95 to 6.20 (mean 6.11) over the twelve flow sets that
+       start at 1,000,000, 2,000,000 and so on to 12,000,000

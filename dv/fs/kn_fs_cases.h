@@ -2,6 +2,7 @@
 #ifndef KN_FS_CASES_H
 #define KN_FS_CASES_H
 
+#include <cstdint>
 #include <vector>
 
 #include "kn_fs_bench.h"
@@ -24,6 +25,9 @@ std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases);
 std::vector<NamedCase> with_partner_race_cases(std::vector<NamedCase> cases);
 std::vector<NamedCase> with_dram_cases(std::vector<NamedCase> cases);
 const std::vector<NamedCase> &all_cases();
+
+// First flow number of the insert-rate cases, so that they can run over another flow set
+void set_insert_flow_base(uint32_t base);
 
 }  // namespace fs
 }  // namespace kn

@@ -19,6 +19,14 @@ constexpr uint64_t kSetMask = 0x1ff;
 // Cycles between 64-byte frames at 100 Gb/s and 575 MHz
 constexpr double kLineRateCycles = 3.86;
 
+// Slowest insert rate allowed at 173-cycle writes, in cycles per insert. It is a rate that the
+// design has already reached, kept as a floor against regressions, and not a requirement. The
+// comparison is at the two decimals of the printed figure.
+constexpr double kStatedInsertCycles = 5.99;
+
+// First flow number of the insert-rate traffic
+uint32_t insert_flow_base = 700000;
+
 BenchConfig lookup_config() { return bench_config(23); }
 
 // A retire whose aging class follows its tag
@@ -245,8 +253,9 @@ void case_age_reads(FsBench &bench) {
 }
 
 // Inserts at line rate: every packet is the SYN of a new flow, and each is auto-inserted. The
-// rate is taken over the middle 80% of the dispatches and must keep up with the offered rate.
-void insert_rate(FsBench &bench, unsigned write_latency) {
+// rate is taken over the middle 80% of the dispatches. Returns the cycles per insert, or zero
+// when the run did not measure it.
+double insert_rate(FsBench &bench, unsigned write_latency) {
   BenchConfig config = lookup_config();
   config.table.bucket_log2 = 16;
   config.dram.write_latency = write_latency;
@@ -262,11 +271,11 @@ void insert_rate(FsBench &bench, unsigned write_latency) {
   const uint64_t start = bench.cycle() + 10;
   std::vector<uint64_t> ids;
   for (unsigned f = 0; f < flows; f++) {
-    ids.push_back(bench.send(numbered_flow(700000 + f), kTcpSyn, start + uint64_t(f * kLineRateCycles)));
+    ids.push_back(bench.send(numbered_flow(insert_flow_base + f), kTcpSyn, start + uint64_t(f * kLineRateCycles)));
   }
-  std::printf("    %u SYNs of new flows, one per %.2f cycles, writes answered after %u cycles\n", flows,
-              kLineRateCycles, write_latency);
-  if (!bench.drain(2000000)) return;
+  std::printf("    %u SYNs of new flows from flow %u, one per %.2f cycles, writes answered after %u cycles\n",
+              flows, insert_flow_base, kLineRateCycles, write_latency);
+  if (!bench.drain(2000000)) return 0.0;
   bench.finish_checks(true);
   unsigned answered_new = 0;
   for (uint64_t id : ids) answered_new += bench.packet(id).dispatched && bench.packet(id).status == kNew;
@@ -274,7 +283,7 @@ void insert_rate(FsBench &bench, unsigned write_latency) {
   bench.expect(answered_new == flows, std::to_string(answered_new) + " of " + std::to_string(flows) + " SYNs answered NEW");
   bench.expect(inserts == flows, std::to_string(inserts) + " inserts counted");
   const auto &cycles = bench.dispatch_cycles();
-  if (cycles.size() < flows) return;
+  if (cycles.size() < flows) return 0.0;
   const uint64_t from = cycles[flows / 10];
   const uint64_t to = cycles[flows - flows / 10];
   const double per_insert = double(to - from) / double(flows - 2 * (flows / 10));
@@ -288,15 +297,35 @@ void insert_rate(FsBench &bench, unsigned write_latency) {
               (unsigned long long)(stalls.miss - stalls_before.miss), (unsigned long long)(stalls.fill - stalls_before.fill),
               (unsigned long long)(stalls.write - stalls_before.write),
               (unsigned long long)(stalls.read_data - stalls_before.read_data));
+  return per_insert;
+}
+
+// Require the line rate of inserts
+void line_rate_inserts(FsBench &bench, unsigned write_latency) {
+  const double per_insert = insert_rate(bench, write_latency);
+  if (per_insert == 0.0) return;
   bench.expect(per_insert <= kLineRateCycles + 0.1,
                "inserts fall behind the line rate: one per " + std::to_string(per_insert) + " cycles");
 }
 
 // At the specification's DRAM latency for writes as well as reads
-void case_insert_rate(FsBench &bench) { insert_rate(bench, 173); }
+void case_insert_rate(FsBench &bench) { line_rate_inserts(bench, 173); }
 
 // With writes answered early, so that the write buffer does not limit the rate
-void case_insert_rate_fast_writes(FsBench &bench) { insert_rate(bench, 40); }
+void case_insert_rate_fast_writes(FsBench &bench) { line_rate_inserts(bench, 40); }
+
+// The traffic of insert_rate, run again on its own and held to the regression floor. It fails
+// when the run measured no rate.
+void case_insert_rate_stated(FsBench &bench) {
+  const double per_insert = insert_rate(bench, 173);
+  bench.expect(per_insert > 0.0, "no insert rate measured");
+  if (per_insert == 0.0) return;
+  std::printf("    floor one insert per %.2f cycles\n", kStatedInsertCycles);
+  char text[96];
+  std::snprintf(text, sizeof text, "inserts slower than the floor: one per %.2f cycles against %.2f", per_insert,
+                kStatedInsertCycles);
+  bench.expect(per_insert < kStatedInsertCycles + 0.005, text);
+}
 
 // A DRAM read error is logged with the sequence number of the lookup's packet
 void case_read_error_seq(FsBench &bench) {
@@ -459,11 +488,14 @@ void case_insert_recent_full_bucket(FsBench &bench) {
 
 }  // namespace
 
+void set_insert_flow_base(uint32_t base) { insert_flow_base = base; }
+
 std::vector<NamedCase> with_lookup_cases(std::vector<NamedCase> cases) {
   cases.push_back({"write_error_poison", case_write_error});
   cases.push_back({"poison_write_lost_tag", case_poison_write});
   cases.push_back({"age_reads", case_age_reads});
   cases.push_back({"insert_rate", case_insert_rate});
+  cases.push_back({"insert_rate_stated", case_insert_rate_stated});
   cases.push_back({"insert_rate_fast_writes", case_insert_rate_fast_writes});
   cases.push_back({"read_error_seq", case_read_error_seq});
   cases.push_back({"age_read_rate", case_age_read_rate});

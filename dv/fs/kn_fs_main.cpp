@@ -1,6 +1,7 @@
 // Flow-state testbench main
 #include "kn_known.h"
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <memory>
 #include <string>
@@ -17,6 +18,18 @@ int main(int argc, char **argv) {
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "--case=", 7) == 0) only = argv[i] + 7;
     if (std::strncmp(argv[i], "--known=", 8) == 0) known_list = argv[i] + 8;
+
+    // Move the insert-rate traffic to another flow set
+    if (std::strncmp(argv[i], "--flow-base=", 12) == 0) {
+      char *end = nullptr;
+      const unsigned long base = std::strtoul(argv[i] + 12, &end, 0);
+      if (end == argv[i] + 12 || *end != '\0' || base > 0xfffff000ul) {
+        std::fprintf(stderr, "bad flow base: %s\n", argv[i] + 12);
+        return 1;
+      }
+      kn::fs::set_insert_flow_base(uint32_t(base));
+      std::printf("insert-rate flows numbered from %lu\n", base);
+    }
   }
 
   auto context = std::make_unique<VerilatedContext>();
@@ -59,6 +72,7 @@ int main(int argc, char **argv) {
       {"write_error_poison", "dram_write_slverr", "dispatch_poisoned", "retire_relearn"},
       {"poison_write_lost_tag", "poison_write_taken", "poison_done", "dispatch_poisoned"},
       {"insert_rate", "dispatch_new", "count_inserts"},
+      {"insert_rate_stated", "dispatch_new", "count_inserts"},
       {"insert_rate_fast_writes", "dispatch_new", "count_inserts"},
       {"read_error_seq", "flk_log_read_error", "dispatch_lookup_error"},
       {"age_read_rate", "age_reads_overlap", "age_answer_among_dispatches"},

@@ -426,8 +426,9 @@ A read beat is taken only when the fill and insert queues have room for whatever
 stages can push, so the pipeline never stalls once a beat is in. AXI4 lets a slave hold
 ``arready`` low until it sees an R beat taken, so ``m_axi_rready`` never waits on a queue that
 only the AR channel empties. While a write in the buffer still waits for its B response, a read
-beat is also taken only when the buffer has room for a claim from each of the three stages (six
-entries beyond those of the open claims), so claims seldom read their bucket again. A buffer
+beat is also taken only when the buffer has room for a claim from the new beat and from every
+beat in the two later stages (two entries each beyond those of the open claims), so claims
+seldom read their bucket again. A buffer
 whose writes all have their B responses never holds back a read beat, because its entries may
 wait for that very read. Reads use ``arid`` equal to the read slot, and the lowest free slot is
 taken. ``flk_free_slots`` counts the free read slots (128 at rest) and changes in the cycle
@@ -916,7 +917,7 @@ stored line holds, with bytes 41 to 43 zero.
      - One lookup per 3.22 cycles, 178.5 Mpps (target 75)
    * - Inserts with every packet a SYN of a new flow at line rate, writes answered after 173
        cycles (``test-fs``, ``insert_rate``)
-     - One insert per 6.08 cycles, 94.7 Mpps, with 2.00 DRAM writes per insert (a known
+     - One insert per 5.79 cycles, 99.4 Mpps, with 2.00 DRAM writes per insert (a known
        failure against the line rate)
    * - The same with writes answered after 40 cycles (``test-fs``, ``insert_rate_fast_writes``)
      - One insert per 3.86 cycles, the offered line rate

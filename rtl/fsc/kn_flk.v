@@ -190,7 +190,6 @@ module kn_flk (
   localparam MARK_W = 10;
   localparam LOOKUP_LIMIT = KN_READ_SLOTS - 12;
   localparam CLAIM_W = 2;
-  localparam CLAIM_RESERVE = 6;
   localparam BUCKET_W = KN_BUCKET_LOG2_MAX;
   localparam ROW_W = KN_HASH_W + KN_LINE_W;
   localparam CTX_ROW_W = KN_SEQ_W + ROW_W;
@@ -948,11 +947,16 @@ module kn_flk (
   wire [ADDR_W-1:0] r2_claim_addr = {claim_low[3] ? r2_entry_next_q : r2_entry_high_q, claim_low[2:0]};
   wire [ADDR_W-1:0] r2_current_addr = {current_low[3] ? r2_entry_next_q : r2_entry_high_q, current_low[2:0]};
 
-  // Returns wait while the write buffer lacks room for a claim from each return stage, so that
-  // claims seldom read their bucket again. They never wait on a buffer whose writes all have
-  // their B responses, because its entries may be held for a read that waits behind them.
+  // Returns wait while the write buffer lacks room for a claim from the new beat and from each
+  // beat already in the two later stages, so that claims seldom read their bucket again. Only
+  // the stages that hold a beat are counted, because a fixed reserve for all three leaves
+  // entries idle behind every burst of B responses. Returns never wait on a buffer whose writes
+  // all have their B responses, because its entries may be held for a read that waits behind
+  // them.
+  wire [1:0] stages_busy = {1'b0, r1_valid} + {1'b0, r2_valid_q};
+  wire [WB_INDEX_W:0] stages_room = {{(WB_INDEX_W - 2) {1'b0}}, stages_busy, 1'b0};
   assign claim_admit = !wb_pending ||
-      wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + CLAIM_RESERVE[WB_INDEX_W:0];
+      wb_free > {{(WB_INDEX_W - CLAIM_W) {1'b0}}, claims_open} + stages_room + 1'b1;
 
   // Return requests, an entry read or a bucket re-read
   wire [FS_ENTRY_W-1:0] req_push_index = entry_push ? entry_push_data[FS_ENTRY_W-1:0] :

@@ -169,13 +169,13 @@ to three runs side by side and other builds on the machine.
      - −543.1 ps
      - 11 min 38 s, 0.9 GB
    * - ``kn_flk`` (see Synthesis of kn_flk)
-     - 317,917
-     - 35,015
+     - 317,633
+     - 35,017
      - 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46
-     - −108.5 ps
-     - −433.7 ps
-     - −469.6 ps
-     - 16 min 1 s, 0.9 GB
+     - −16.6 ps
+     - −91.7 ps
+     - −523.6 ps
+     - 10 min 53 s, 0.9 GB
    * - ``kn_fex``
      - 180,247
      - 36,298
@@ -313,9 +313,9 @@ the interfaces between units:
      - −69.5 ps
 
 ``kn_fsc`` and ``kn_flk`` also fail from flops to outputs (``dsp_fsc_ready`` −543.1 ps from the tag
-stage's hash register, ``fsc_flk_wr_ready`` −469.6 ps from ``held_addr``). ``kn_dsp`` fails by
+stage's hash register, ``fsc_flk_wr_ready`` −523.6 ps from ``held_addr``). ``kn_dsp`` fails by
 106.6 ps from the ``cl_dsp_failed`` port to the chip enable of ``u_fields``, and ``kn_flk`` by
-72.2 ps from ``m_axi_rid`` to the read address of its context rows, a net that one AO21x1 drives
+91.7 ps from ``m_axi_rid`` to the read address of its context rows, a net that one AO21x1 drives
 to all 20 tiles unbuffered. In the whole-block timing
 every one of these paths between units passes, because there it is timed from flop to flop
 through both units. Before the split, every port had 30% of the period. The engine was then
@@ -824,33 +824,35 @@ left unbuffered at about 640 ps each, so placement's repair is expected to close
 
 The current RTL adds a queue of read requests with a row per read slot, so that read data
 never waits for the read address channel, and keeps the context rows in a one-read one-write
-RAM (20 fakeregfile_128x64), so that intake never waits for a return. ``make
-synth-netlist-flk`` and ``make synth-sta-flk`` on it, with the split port budgets, give the
-figures below. The Yosys step took 16 minutes with other builds on the machine.
+RAM (20 fakeregfile_128x64), so that intake never waits for a return. The write buffer makes
+the serve choice for its data RAM itself, and the RAM's write enable and the push's claim on
+the RAM port come from flops of their own. ``make synth-flk`` on it, with the split port
+budgets, gives the figures below.
 
-.. list-table:: kn_flk alone on the current RTL
+.. list-table:: kn_flk alone on the current RTL (``make synth-flk``)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 317,917
+     - 317,633
    * - Flip-flops
-     - 35,015
+     - 35,017
    * - Macros
      - 65: 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46
    * - Worst slack into flip-flops
-     - −108.5 ps
+     - −16.6 ps
    * - Worst slack into macro pins
-     - −433.7 ps
+     - −91.7 ps
    * - Worst slack to output ports
-     - −469.6 ps
+     - −523.6 ps
 
-The two worst paths start at the push stage's valid bit (``u_wbuf/in_push_q``). On the way to
-the data RAM's address pins, an INVx1 drives 23 loads in 643 ps and an AO21x1 the address of
-19 tiles in 627 ps, both unbuffered, and the path into flip-flops ends in the response queue
-after the first of these nets. The worst output path is the one from ``held_addr`` to
-``fsc_flk_wr_ready`` above, now against the 60% output budget.
+The worst path into flip-flops runs from the return stage's ``r1_ctx_q`` to ``r2_match_q``.
+The worst path into macro pins starts at the ``m_axi_rid`` port with the 40% input budget,
+passes the context lookup of the read slots and ends at the read address of the context rows,
+where one AO21x1 drives all 20 tiles unbuffered in 659 ps. The write buffer's data RAM has
++60.3 ps at its chip enable and more at its address. The worst output path is the one from
+``held_addr`` to ``fsc_flk_wr_ready`` above, against the 60% output budget.
 
 Failing paths
 -------------

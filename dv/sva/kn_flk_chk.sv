@@ -53,6 +53,9 @@ module kn_flk_chk (
     input logic         wb_requeue,
     input logic         wb_push_take,
     input logic         wb_in_push_q,
+    input logic         wb_in_write_q,
+    input logic         wb_in_whole_q,
+    input logic [  1:0] wb_in_kind_q,
     input logic         wb_free_found,
     input logic [ 33:0] wb_addr_q     [64],
     input logic [  7:0] wb_readers_q  [64],
@@ -116,6 +119,14 @@ module kn_flk_chk (
   // The entry of a staged push is picked a cycle ahead and must be there
   a_wb_push_entry :
   assert property (@(posedge clk) disable iff (!rst_n) wb_in_push_q |-> wb_free_found);
+
+  // The data RAM's write enable and port choice come from flops of their own, which must agree
+  // with the staged push
+  a_wb_stage_write :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_in_write_q == (wb_in_push_q && wb_in_kind_q == 2'd0));
+
+  a_wb_stage_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_in_whole_q == (wb_in_push_q && wb_in_kind_q != 2'd1));
 
   a_wb_requeue_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(wb_requeue && wb_push_take));
@@ -266,6 +277,9 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .wb_requeue    (u_wbuf.requeue),
     .wb_push_take  (u_wbuf.push_take),
     .wb_in_push_q  (u_wbuf.in_push_q),
+    .wb_in_write_q (u_wbuf.in_write_q),
+    .wb_in_whole_q (u_wbuf.in_whole_q),
+    .wb_in_kind_q  (u_wbuf.in_kind_q),
     .wb_free_found (u_wbuf.free_found),
     .wb_addr_q     (u_wbuf.addr_q),
     .wb_readers_q  (u_wbuf.readers_q),

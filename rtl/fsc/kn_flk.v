@@ -325,7 +325,7 @@ module kn_flk (
   wire serve_hit;
   wire [WB_INDEX_W-1:0] serve_index;
   wire serve_error;
-  wire serve_ready;
+  wire serve_request;
   wire serve_read;
   wire [KN_LINE_W-1:0] serve_data;
   wire read_issue;
@@ -381,7 +381,7 @@ module kn_flk (
       .serve_hit       (serve_hit),
       .serve_index     (serve_index),
       .serve_error     (serve_error),
-      .serve_ready     (serve_ready),
+      .serve_request   (serve_request),
       .serve_read      (serve_read),
       .serve_data      (serve_data),
       .read_issue      (read_issue),
@@ -803,8 +803,8 @@ module kn_flk (
   reg [ID_W-1:0] serve_ctx_q;
   reg serve_error_q;
   wire ar_free = !m_axi_arvalid || m_axi_arready;
-  wire p_serve = p_valid_q && !p_bucket_q && serve_hit;
-  assign serve_read = p_serve && serve_ready;
+  assign serve_request = p_valid_q && !p_bucket_q;
+  wire p_serve = serve_request && serve_hit;
   assign p_read = p_valid_q && !p_serve && ar_free && slot_found;
   assign p_leave = serve_read || p_read;
   assign serve_addr = p_addr_q;

@@ -47,8 +47,8 @@ module kn_flk_wbuf #(
     output reg                serve_hit,
     output reg  [INDEX_W-1:0] serve_index,
     output reg                serve_error,
-    output wire               serve_ready,
-    input  wire               serve_read,
+    input  wire               serve_request,
+    output wire               serve_read,
     output wire [ LINE_W-1:0] serve_data,
     input  wire               read_issue,
     input  wire [ SLOT_W-1:0] read_issue_slot,
@@ -140,6 +140,8 @@ module kn_flk_wbuf #(
   // compares or the data RAM in the cycle it is formed. The searches below add the staged push
   // wherever an entry pushed a cycle earlier would have been seen.
   reg                in_push_q;
+  reg                in_write_q;
+  reg                in_whole_q;
   reg [  KIND_W-1:0] in_kind_q;
   reg [  ADDR_W-1:0] in_addr_q;
   reg [   WAY_W-1:0] in_slot_q;
@@ -152,13 +154,20 @@ module kn_flk_wbuf #(
   reg                in_kill_q;
   reg [  ADDR_W-1:0] in_kill_addr_q;
 
+  // Stage the RAM write enable and the whole-line push in flops of their own. ABC leaves the
+  // nets to the 19 RAM tiles unbuffered, so the write enable must not also feed the serve and
+  // issue choices, and these must not wait for the wide load of in_push_q.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_push_q <= 1'b0;
-      in_kill_q <= 1'b0;
+      in_push_q  <= 1'b0;
+      in_write_q <= 1'b0;
+      in_whole_q <= 1'b0;
+      in_kill_q  <= 1'b0;
     end else begin
-      in_push_q <= push;
-      in_kill_q <= kill;
+      in_push_q  <= push;
+      in_write_q <= push && push_kind == KIND_LINE;
+      in_whole_q <= push && push_kind != KIND_SLOT;
+      in_kill_q  <= kill;
     end
   end
 
@@ -408,7 +417,7 @@ module kn_flk_wbuf #(
 
   // A read of a line that the staged push writes or kills waits one cycle, and is then served
   // or sent to DRAM as it would have been a cycle later
-  wire serve_wait = (push_take && in_kind_q != KIND_SLOT && in_addr_q == serve_addr) ||
+  wire serve_wait = (in_whole_q && free_found && in_addr_q == serve_addr) ||
       (in_kill_q && in_kill_addr_q == serve_addr);
 
   // Newest whole-line write of an entry line
@@ -494,7 +503,14 @@ module kn_flk_wbuf #(
   );
 
   // Data RAM, written at push and read for serving and issue
-  wire ram_write = push_take && in_kind_q == KIND_LINE;
+  wire ram_write = in_write_q && free_found;
+
+  // Give the RAM port to a staged line push, then to a read that the buffer serves, then to the
+  // issue stage. The push's claim on the port equals ram_write but is formed from other flops,
+  // so that the choices stay off the write enable net. The serve choice is made here rather than
+  // at the request stage, because the RAM address waits for it.
+  wire port_write = in_whole_q && in_kind_q == KIND_LINE && free_found;
+  assign serve_read = serve_request && |serve_match && !port_write && !serve_wait;
   wire issue_line = issue_valid && kind_q[issue_index] == KIND_LINE;
   wire aw_free = (!m_axi_awvalid || m_axi_awready) && (!m_axi_wvalid || m_axi_wready);
   reg stage_valid_q;
@@ -503,7 +519,7 @@ module kn_flk_wbuf #(
   reg [511:0] ram_data_hold;
   reg ram_fresh_q;
   wire stage_free = !stage_valid_q || aw_free;
-  wire issue_read = issue_line && stage_free && !ram_write && !serve_read && bq_push_ready;
+  wire issue_read = issue_line && stage_free && !port_write && !serve_read && bq_push_ready;
   assign issue_pop = issue_valid && stage_free && bq_push_ready && (!issue_line || issue_read);
 
   // A push that finds the issue queue empty and the issue stage free enters the stage at once,
@@ -517,15 +533,14 @@ module kn_flk_wbuf #(
       .DEPTH(ENTRIES)
   ) u_data (
       .clk    (clk),
-      .rd_en  (issue_read || (serve_read && !ram_write)),
+      .rd_en  (issue_read || serve_read),
       .wr_en  (ram_write),
-      .addr   (ram_write ? free_index : (serve_read ? serve_index : issue_index)),
+      .addr   (port_write ? free_index : (serve_read ? serve_index : issue_index)),
       .wr_data(in_data_q),
       .rd_data(ram_data)
   );
 
   assign serve_data = ram_data;
-  assign serve_ready = !ram_write && !serve_wait;
 
   // Issue stage, then the AW and W registers
   always @(posedge clk or negedge rst_n) begin

@@ -224,8 +224,8 @@ The points that no test reaches are in ``build/coverage/uncovered.txt``.
      - 100.0% (17 of 17)
      - 1 of 1
    * - ``fex``
-     - 96.9% (127 of 131)
-     - 99.2% (254 of 256)
+     - 97.0% (128 of 132)
+     - 99.2% (257 of 259)
      - 2 of 2
    * - ``flk``
      - 100.0% (133 of 133)
@@ -268,8 +268,8 @@ The points that no test reaches are in ``build/coverage/uncovered.txt``.
      - 100.0% (70 of 70)
      - 2 of 2
    * - Total
-     - 99.2% (1,132 of 1,141)
-     - 99.0% (2,774 of 2,803)
+     - 99.2% (1,133 of 1,142)
+     - 99.0% (2,777 of 2,806)
      - 36 of 36
 
 The testbench points are counted per testbench:
@@ -282,21 +282,21 @@ The testbench points are counted per testbench:
    * - ``kn_be_bench``
      - 19 of 19
    * - ``kn_fe_bench``
-     - 44 of 44
+     - 64 of 64
    * - ``kn_fs_bench``
-     - 171 of 172
+     - 173 of 174
    * - ``kn_mtr_bench``
      - 23 of 23
    * - ``kn_sys_bench``
-     - 136 of 138
+     - 138 of 140
    * - Total
-     - 393 of 396
+     - 417 of 420
 
-Of the 234 rows of the test plans, 217 name a cover point. The other 17 are listed as known
+Of the 242 rows of the test plans, 225 name a cover point. The other 17 are listed as known
 gaps: 8 test the reference models alone (the model tests of ``test-models-be`` and
 ``nat_model``), 8 run outside ``make test`` (the target cases), and one, ``rec_scrub_fresh``,
 needs a bound checker point, because its situation is inside the block. The bound checkers hold
-36 points, and every one was hit. Of the 396 testbench points, 393 were hit. The three that were
+36 points, and every one was hit. Of the 420 testbench points, 417 were hit. The three that were
 missed are listed as known gaps, because the rows that name them claim a situation that their
 cases never reach:
 

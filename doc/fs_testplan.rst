@@ -1043,10 +1043,5 @@ Open failures
    * - ``insert_rate``
      - 2,000 SYNs of new flows at line rate, DRAM writes answered after 173 cycles
      - One insert per 3.86 cycles
-     - One insert per 6.08 cycles (94.7 Mpps). Each write holds a write-buffer entry until its
+     - One insert per 5.79 cycles (99.4 Mpps). Each write holds a write-buffer entry until its
        B response, each insert costs 2.00 writes, and the 64 entries are full
-   * - ``insert_rate_stated``
-     - As ``insert_rate``
-     - One insert per 5.99 cycles or fewer
-     - One insert per 6.08 cycles, and 5.95 to 6.20 (mean 6.11) over the twelve flow sets that
-       start at 1,000,000, 2,000,000 and so on to 12,000,000

@@ -152,13 +152,13 @@ to three runs side by side and other builds on the machine.
      - −136.0 ps
      - 1 min 32 s, 0.3 GB
    * - ``kn_dsp``
-     - 239,531
+     - 238,791
      - 47,154
      - 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64,
        25 fakeregfile_64x64
-     - +72.7 ps
-     - −106.6 ps
-     - −269.8 ps
+     - −7.0 ps
+     - −81.6 ps
+     - −246.5 ps
      - 18 min 57 s, 0.7 GB
    * - ``kn_fsc`` (see Synthesis of kn_fsc)
      - 413,712
@@ -169,20 +169,20 @@ to three runs side by side and other builds on the machine.
      - −543.1 ps
      - 11 min 38 s, 0.9 GB
    * - ``kn_flk`` (see Synthesis of kn_flk)
-     - 317,633
+     - 318,541
      - 35,017
      - 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46
-     - −16.6 ps
+     - −15.3 ps
      - −91.7 ps
-     - −523.6 ps
+     - −519.1 ps
      - 10 min 53 s, 0.9 GB
    * - ``kn_fex``
-     - 180,247
-     - 36,298
+     - 182,103
+     - 36,621
      - none
-     - +533.9 ps
+     - +497.4 ps
      - -
-     - +239.8 ps
+     - +248.7 ps
      - 4 min 6 s, 0.6 GB
    * - ``kn_eng``
      - 86,624
@@ -313,8 +313,8 @@ the interfaces between units:
      - −69.5 ps
 
 ``kn_fsc`` and ``kn_flk`` also fail from flops to outputs (``dsp_fsc_ready`` −543.1 ps from the tag
-stage's hash register, ``fsc_flk_wr_ready`` −523.6 ps from ``held_addr``). ``kn_dsp`` fails by
-106.6 ps from the ``cl_dsp_failed`` port to the chip enable of ``u_fields``, and ``kn_flk`` by
+stage's hash register, ``fsc_flk_wr_ready`` −519.1 ps from ``held_addr``). ``kn_dsp`` fails by
+81.6 ps from the ``cl_dsp_failed`` port to the chip enable of ``u_fields``, and ``kn_flk`` by
 91.7 ps from ``m_axi_rid`` to the read address of its context rows, a net that one AO21x1 drives
 to all 20 tiles unbuffered. In the whole-block timing
 every one of these paths between units passes, because there it is timed from flop to flop
@@ -339,9 +339,9 @@ not apply, so every path between two units is timed from flop to flop, and the p
    * - Figure
      - Value
    * - Cells
-     - 2,954,605
+     - 2,956,345
    * - Flip-flops
-     - 410,838
+     - 411,163
    * - Macros
      - 473: 157 fakeram7_2048x39, 10 fakeram7_256x256, 19 fakeram7_64x28, 7 fakeram_256x128,
        9 fakeram_256x64, 56 fakeram_512x8, 4 fakeram_64x20, 118 fakeregfile_128x64,
@@ -349,11 +349,11 @@ not apply, so every path between two units is timed from flop to flop, and the p
    * - Worst slack into flip-flops
      - −298.1 ps, inside ``u_fsc`` (tag stage command register to the line state's poison bits)
    * - Worst slack into macro pins
-     - −433.7 ps, inside ``u_flk`` (write buffer push stage to its data RAM's address)
+     - −325.3 ps, inside ``u_fsc`` (tag stage hash register to a data bank's address)
    * - Worst slack to output ports
-     - +481.6 ps (``u_rx`` initialization flag to ``s_host_tready``)
+     - +389.8 ps (``u_flk`` claim flag to ``m_axi_rready``)
    * - Total negative slack
-     - −1,455,958 ps
+     - −1,377,767 ps
 
 A first timing of the same netlists, with ``kn_fsc`` from commit 40d34b4, failed by 714.9 ps
 into flip-flops and 793.6 ps into macro pins on paths that all started at
@@ -380,17 +380,17 @@ pins. Where it starts in another unit, that unit is named.
      - +167.7 ps
      - +316.4 ps
    * - ``u_fex``
-     - +533.9 ps
+     - +497.4 ps
      -
    * - ``u_dsp``
-     - +159.3 ps
-     - +411.7 ps (from ``u_csr``)
+     - +159.0 ps
+     - +416.1 ps
    * - ``u_fsc``
      - −298.1 ps
      - −325.3 ps
    * - ``u_flk``
-     - −108.5 ps
-     - −433.7 ps
+     - −15.3 ps
+     - +55.1 ps
    * - ``u_cluster``
      - +396.4 ps
      - +621.6 ps
@@ -835,19 +835,19 @@ budgets, gives the figures below.
    * - Figure
      - Value
    * - Cells
-     - 317,633
+     - 318,541
    * - Flip-flops
      - 35,017
    * - Macros
      - 65: 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46
    * - Worst slack into flip-flops
-     - −16.6 ps
+     - −15.3 ps
    * - Worst slack into macro pins
      - −91.7 ps
    * - Worst slack to output ports
-     - −523.6 ps
+     - −519.1 ps
 
-The worst path into flip-flops runs from the return stage's ``r1_ctx_q`` to ``r2_match_q``.
+The worst path into flip-flops runs from the return stage's ``patch_addr`` to ``r2_match_q``.
 The worst path into macro pins starts at the ``m_axi_rid`` port with the 40% input budget,
 passes the context lookup of the read slots and ends at the read address of the context rows,
 where one AO21x1 drives all 20 tiles unbuffered in 659 ps. The write buffer's data RAM has

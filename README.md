@@ -130,7 +130,7 @@ target when a listed case passes, so the list stays current.
 | Target (d), one error of each kind in all-hit traffic at full line rate (256 flows, 38 firmware instructions per packet) | watchdog 1,109, corrected ECC 0, uncorrected ECC 0, parity 319, DRAM read 1, DRAM write 0 cycles to full rate; 148.0 to 148.4 Mpps and 0.98 of the offered rate before the error | within 2,000 cycles | `test-sys-recovery-targets` |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 3.22 cycles (178.5 Mpps) | 75 Mpps | `test-fs` |
-| Inserts with every packet a SYN of a new flow, DRAM writes answered after 173 cycles | one per 6.08 cycles (94.7 Mpps), 2.00 DRAM writes per insert | line rate | `test-fs` (`insert_rate`) |
+| Inserts with every packet a SYN of a new flow, DRAM writes answered after 173 cycles | one per 5.79 cycles (99.4 Mpps), 2.00 DRAM writes per insert | line rate | `test-fs` (`insert_rate`, `insert_rate_stated`) |
 | The same with writes answered after 40 cycles | one per 3.86 cycles (149.0 Mpps) | line rate | `test-fs` (`insert_rate_fast_writes`) |
 | Aging reads beside all-miss lookups | 0.0442 per cycle (0.0447 alone), lookups one per 3.16 cycles, as alone | | `test-fs` (`age_read_rate`) |
 | Cache hit rate on the target (a) traffic shape | 0.9521 | at least 0.95 | `test-fs` |
@@ -147,7 +147,7 @@ target when a listed case passes, so the list stays current.
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
 | Protocol models on 2 threads | Whole target: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails). Added after it: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the added runs |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
-| Line and branch coverage of the RTL over the tests of `make test` | lines 99.2% (1,132 of 1,141 points), branches 99.0% (2,774 of 2,803), every unit at least 90.0% of lines and 91.7% of branches (`kn_hif`), every other unit at least 96.9% and 97.7%; 36 of 36 bound checker cover points and 393 of 396 testbench cover points hit, 217 of 234 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
+| Line and branch coverage of the RTL over the tests of `make test` | lines 99.2% (1,133 of 1,142 points), branches 99.0% (2,777 of 2,806), every unit at least 90.0% of lines and 91.7% of branches (`kn_hif`), every other unit at least 97.0% and 97.7%; 36 of 36 bound checker cover points and 417 of 420 testbench cover points hit, 225 of 242 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
 | Formal proofs | `lock` (k-induction, closes at k = 1), `ord4` and `ord8` (abc pdr), all unbounded and passed | every proof passes | `formal` |
 | Netlists started from X in Icarus Verilog (8 reset cycles, 2,000 after) | `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`: every control output known from the second reset cycle on | control outputs known after reset | `gate-xreset` |
 | Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | | `gate-ord-smoke` |
@@ -182,10 +182,10 @@ three runs side by side and other builds on the machine.
 |---|---|---|---|---|---|---|---|---|
 | `kn_rx` | 42,799 | 8,991 | 25 fakeregfile_32x46 | +126.7 ps | +496.4 ps | −241.5 ps | 1 min 14 s | `synth-sta-rx` |
 | `kn_pbuf` | 38,936 | 6,469 | 31 fakeram7_2048x39, 32 fakeregfile_128x64 | +167.7 ps | +316.4 ps | −136.0 ps | 1 min 32 s | `synth-sta-pbuf` |
-| `kn_fex` | 180,247 | 36,298 | none | +533.9 ps |  | +239.8 ps | 4 min 6 s | `synth-sta-fex` |
-| `kn_dsp` | 239,531 | 47,154 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | +72.7 ps | −106.6 ps | −269.8 ps | 18 min 57 s | `synth-sta-dsp` |
+| `kn_fex` | 182,103 | 36,621 | none | +497.4 ps |  | +248.7 ps | 4 min 6 s | `synth-sta-fex` |
+| `kn_dsp` | 238,791 | 47,154 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | −7.0 ps | −81.6 ps | −246.5 ps | 18 min 57 s | `synth-sta-dsp` |
 | `kn_fsc` | 413,712 | 40,463 | 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64 | −298.1 ps | −325.3 ps | −543.1 ps | 11 min 38 s | `synth-sta-fsc` |
-| `kn_flk` | 317,917 | 35,015 | 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46 | −108.5 ps | −433.7 ps | −469.6 ps | 16 min 1 s | `synth-sta-flk` |
+| `kn_flk` | 318,541 | 35,017 | 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46 | −15.3 ps | −91.7 ps | −519.1 ps | 16 min 1 s | `synth-sta-flk` |
 | `kn_eng` | 86,624 | 10,721 | 2 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +220.9 ps | 2 min 22 s | `synth-sta-eng` |
 | `kn_cluster` with 16 engines | 1,440,713 | 182,505 | 32 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +462.1 ps | 1 min 15 s (glue) | `synth-sta-cluster` |
 | `kn_mtr` | 25,788 | 4,720 | 64 fakeram7_2048x39, 4 fakeram_64x20 | +427.0 ps | +1,283.0 ps | −183.2 ps | 1 min 35 s | `synth-sta-mtr` |
@@ -197,11 +197,12 @@ three runs side by side and other builds on the machine.
 | `kn_hif` | 24,713 | 4,970 | 10 fakeregfile_64x64 | +300.6 ps | +372.6 ps | −69.5 ps | 19 s | `synth-sta-hif` |
 | `kn_age` | 26,399 | 4,795 | 7 fakeregfile_64x64 | +430.4 ps | +1,146.8 ps | +348.6 ps | 1 min 0 s | `synth-sta-age` |
 
-`make synth-sta` times the whole block over these netlists and the glue of `kn_top`: 2,954,605
-cells, 410,838 flip-flops and 473 macros, worst slack −298.1 ps into flops (in `kn_fsc`) and
-−433.7 ps into macro pins (in `kn_flk`), +481.6 ps to the output ports, total negative slack
-−1,455,958 ps. Only `kn_fsc` and `kn_flk` (−108.5 ps into flops) have failing paths in the
-block, all inside the unit, and every other unit has at least +159.3 ps into flops (`kn_dsp`).
+`make synth-sta` times the whole block over these netlists and the glue of `kn_top`: 2,956,345
+cells, 411,163 flip-flops and 473 macros, worst slack −298.1 ps into flops and −325.3 ps into
+macro pins (both in `kn_fsc`), +389.8 ps to the output ports, total negative slack
+−1,377,767 ps. Only `kn_fsc` and `kn_flk` (−15.3 ps into flops, +55.1 ps into macro pins) have
+failing paths in the block, all inside the unit, and every other unit has at least +159.0 ps
+into flops (`kn_dsp`).
 The timing run took about 7 minutes. `doc/synthesis.rst` gives the failing paths, the paths
 from an input to an output port of each unit, and the gates of `kn_dsp`, `kn_flk` and `kn_fsc`
 by module (`make synth-stat-<unit>`).
@@ -212,24 +213,28 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 - `test-fs insert_rate`: every DRAM write holds a write-buffer entry until its response
   (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer limits
-  inserts to one per 6.08 cycles. A 128-entry buffer reached line rate in a trial build; the
+  inserts to one per 5.79 cycles. A 128-entry buffer reached line rate in a trial build; the
   buffer size is the architecture's.
 - `test-sys-targets target_c_mixed` (849 cycles) and `target_a_bursts` (85.5 Mpps, 5,123
   frames dropped): bursts of SYNs arrive faster than `kn_flk` inserts, so the SYNs and the
   hits behind them wait.
 
+- The target figures of `test-sys-targets` in the measured results were taken before
+  auto-insert was decided from the protocol and flags and before the read admission of
+  `kn_flk` was changed, and that target run was not repeated on this design.
+
 Timing and layout:
 
 - The block does not meet 575 MHz. In `make synth-sta` over the netlists of the current RTL it
-  fails by 298.1 ps into flops and 433.7 ps into macro pins, all of it inside `kn_fsc` and
+  fails by 298.1 ps into flops and 325.3 ps into macro pins, all of it inside `kn_fsc` and
   `kn_flk`.
 - Timed alone with the split port budgets, ten units fail at their ports (`synth-sta-<unit>`).
   Nine have a path from an input port to an output port (a ready or valid that depends on the
   other side's valid), which gets no share of the period under the split and fails by its own
-  delay: `kn_dsp` −269.8 ps, `kn_tx` −254.1 ps, `kn_fmo` −243.6 ps, `kn_rx` −241.5 ps, `kn_mtr`
+  delay: `kn_dsp` −246.5 ps, `kn_tx` −254.1 ps, `kn_fmo` −243.6 ps, `kn_rx` −241.5 ps, `kn_mtr`
   −183.2 ps, `kn_flk` −144.2 ps, `kn_pbuf` −136.0 ps, `kn_csr` −71.5 ps and `kn_hif` −69.5 ps.
-  `kn_dsp` also misses by 106.6 ps from its `cl_dsp_failed` input to a RAM's chip enable, and
-  `kn_fsc` (−543.1 ps) and `kn_flk` (−469.6 ps) miss from flops to their ready outputs. Every
+  `kn_dsp` also misses by 81.6 ps from its `cl_dsp_failed` input to a RAM's chip enable, and
+  `kn_fsc` (−543.1 ps) and `kn_flk` (−519.1 ps) miss from flops to their ready outputs. Every
   one of these paths passes in the whole block, where it is timed from flop to flop. Registering
   these outputs, or budgets per port for the paths through a unit, would close them. Before the
   split every port had 30% of the period, and the engine's ports 20%.
@@ -239,10 +244,17 @@ Timing and layout:
   arrays (`pend_go`, whose net selects the write data of all 576 data bits) into the line
   state's poison bits, and through the scrub and rewrite port claims into the data array's
   address. Deciding that claim from registered state is the next step.
-- `kn_flk` fails in its own run by 108.5 ps into flops and 433.7 ps into macro pins
-  (`synth-sta-flk`), on paths from the write buffer's push stage through two nets that
-  synthesis leaves unbuffered inside a kept module (643 ps and 627 ps), and by 72.2 ps from
-  `m_axi_rid` to the read address of its context rows, which one gate drives to all 20 tiles.
+- `kn_flk` fails in its own run by 15.3 ps into flops, from the return stage's patch address
+  to its match flags, and by 91.7 ps into macro pins from `m_axi_rid` under the 40% input
+  budget to the read address of its context rows, which one gate drives unbuffered to all 20
+  tiles (`synth-sta-flk`). The stated figure before is −48.0 ps into macro pins, so this is a
+  miss. In the whole block that path passes and `kn_flk` has +55.1 ps into macro pins.
+  Splitting the rows into two halves with a read select each is the next step; it was written
+  but not timed or tested, so it is not in the design.
+- `kn_dsp` fails in its own run by 7.0 ps into flops from its `fsc_dsp_ctx` input to the ready
+  list (`synth-sta-dsp`), where it had +72.7 ps before auto-insert was decided from the
+  protocol and flags. The changed logic is not on that path, and in the whole block `kn_dsp`
+  has +159.0 ps into flops.
   Its output path from the decide stage's bucket address through the write buffer's held-slot
   compare to `fsc_flk_wr_ready` needs the held slots to be registered.
 - `make pnr` has no passing layout. `kn_csr`, in its second attempt and the first with the
@@ -272,11 +284,11 @@ Coverage, formal and CI:
   much of the RTL's logic, are not measured, so the coverage figures overstate how much of the
   data path the tests exercise. The files of continuous assignments only have no point and
   are listed in `dv/coverage/exclusions.tsv`.
-- 17 of the 234 test plan rows have no cover point, each listed with its reason in
+- 17 of the 242 test plan rows have no cover point, each listed with its reason in
   `dv/coverage/known_gaps.tsv`: 8 test the reference models alone, 8 are target cases outside
   `make test`, and `rec_scrub_fresh` happens only inside `kn_age` and needs a cover property in
   its bound checker. A testbench cover point counts its event only while its own case runs.
-- Three of the 396 testbench cover points are never hit, because their cases never reach the
+- Three of the 420 testbench cover points are never hit, because their cases never reach the
   situation that their rows name, and all three are listed in `dv/coverage/known_gaps.tsv`:
   `test-fs` `random_many_flows` never has more than 266 sequence numbers in flight, although
   its row names 512 packets in flight, `test-sys` `rec_evict_in_flight` never sends a packet of
@@ -289,8 +301,8 @@ Coverage, formal and CI:
 - `kn_hif` has 90.0% of its line points and 91.7% of its branch points covered, at the
   limit of the coverage target, since its punt input register was added. Its uncovered points
   are listed in `build/coverage/uncovered.txt` after a coverage run.
-- `.ci/run` on a fresh clone of the current design (8 cores, HOME unset, beside a target run
-  and synthesis) passed in about 16 minutes: lint 51 passed, test 27 passed (one run with
+- `.ci/run` on a fresh clone of the current design (8 cores, HOME unset, beside synthesis)
+  passed: lint 51 passed, test 27 passed (one run with
   coverage counters), elab 31 passed, coverage passed, formal 3 passed and 34 mutant rows with
   32 killed and 2 waived. Its time on 2 cores has not been measured on this design. A 2-core
   run (taskset) on an earlier tree had passed lint, elab, the three proofs and 10 of the 27
@@ -366,8 +378,6 @@ Firmware:
 
 Testbench and other weaknesses:
 
-- A parser program that goes on after an L4 instruction loses that header's fields and its
-  checksum request at the next instruction. The standard program never does this.
 - The parser model compares only the descriptor words of packets with code 6 or 21, and it
   ends the parse at code 6, where the parser goes on as "Microcode" in the parser guide says.
 - A `MAX_FRAME` write that takes effect between the beat that passes the old limit and the

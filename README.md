@@ -378,6 +378,19 @@ Firmware:
 
 Testbench and other weaknesses:
 
+- The flow-state cases bound the all-miss lookup rate only at 7.67 cycles, and `age_read_rate`
+  compares lookups only with themselves with and without aging reads, so a return of the
+  all-miss rate towards one per 3.64 cycles would fail no case. `insert_rate_stated` holds
+  inserts to one per 5.99 cycles on one flow set; over twelve flow sets (`--flow-base`) the
+  rate is 5.78 to 6.05 cycles, mean 5.89, because the DRAM model's random return order leaves
+  some lookups waiting for thousands of cycles and the bench's in-order sequence numbers then
+  empty the block for about 500 cycles.
+- A write of `kn_fsc` waits until the write buffer of `kn_flk` has more than 8 free entries,
+  and misses wait behind it. Under sustained inserts such a write waited up to about 690
+  cycles, and the new read admission keeps the buffer fuller, so that wait can grow. No case
+  measures it.
+- `nat_full_bucket` accepts log entries of code 6, which the interface specification says is
+  never logged.
 - The parser model compares only the descriptor words of packets with code 6 or 21, and it
   ends the parse at code 6, where the parser goes on as "Microcode" in the parser guide says.
 - A `MAX_FRAME` write that takes effect between the beat that passes the old limit and the

@@ -267,28 +267,36 @@ void CaseRun::final_checks() {
   if (compared) std::printf("  %u meters read back\n", compared);
 }
 
-// No bucket in DRAM may hold two valid entries of one key, whatever the model says
-void CaseRun::check_duplicate_keys() {
-  unsigned valid = 0;
-  unsigned duplicates = 0;
-  for (uint32_t bucket = 0; bucket < model_.buckets(); bucket++) {
-    const kn::sys::LineBytes slots = bench_.dram().read_line(model_.bucket_address(bucket));
+DuplicateScan scan_duplicate_keys(kn::sys::DramModel &dram, const kn::RefModel &model,
+                                  const std::function<void(const std::string &)> &fail) {
+  DuplicateScan scan;
+  for (uint32_t bucket = 0; bucket < model.buckets(); bucket++) {
+    const kn::sys::LineBytes slots = dram.read_line(model.bucket_address(bucket));
     std::vector<std::array<uint8_t, 40>> keys;
     for (unsigned way = 0; way < 8; way++) {
       if (!(slots[8 * way + 4] & 1)) continue;
-      const kn::sys::LineBytes entry = bench_.dram().read_line(model_.entry_address(bucket * 8 + way));
+      const kn::sys::LineBytes entry = dram.read_line(model.entry_address(bucket * 8 + way));
       std::array<uint8_t, 40> key;
       std::copy(entry.begin(), entry.begin() + 40, key.begin());
       if (std::find(keys.begin(), keys.end(), key) != keys.end()) {
         fail("flow table: bucket " + std::to_string(bucket) + " slot " + std::to_string(way) +
              " holds a second valid entry of one key");
-        duplicates++;
+        scan.duplicates++;
       }
       keys.push_back(key);
-      valid++;
+      scan.valid++;
     }
   }
-  if (valid) std::printf("  %u valid slots in DRAM, %u of them a second entry of a key\n", valid, duplicates);
+  return scan;
+}
+
+// No bucket in DRAM may hold two valid entries of one key, whatever the model says
+void CaseRun::check_duplicate_keys() {
+  const DuplicateScan scan =
+      scan_duplicate_keys(bench_.dram(), model_, [this](const std::string &text) { fail(text); });
+  if (scan.valid) {
+    std::printf("  %u valid slots in DRAM, %u of them a second entry of a key\n", scan.valid, scan.duplicates);
+  }
 }
 
 void CaseRun::measure(std::string *summary) {

@@ -321,6 +321,16 @@ class Bench : public kn::sys::RegisterPort {
 
 std::vector<std::vector<uint8_t>> read_frames(const std::string &path, std::string *error);
 
+// Valid slots in DRAM and how many of them are a second entry of a key in their bucket
+struct DuplicateScan {
+  unsigned valid = 0;
+  unsigned duplicates = 0;
+};
+
+// Report every bucket in DRAM that holds two valid entries of one key, whatever the model says
+DuplicateScan scan_duplicate_keys(kn::sys::DramModel &dram, const kn::RefModel &model,
+                                  const std::function<void(const std::string &)> &fail);
+
 // A case on a bench of its own, with its failure count, progress notes and frame pools
 class OwnBenchCase {
  public:

@@ -359,27 +359,10 @@ class FrameCase : public OwnBenchCase {
       return line;
     });
     for (const auto &mismatch : mismatches) fail("flow table: " + mismatch);
-    unsigned valid = 0;
-    unsigned duplicates = 0;
-    for (uint32_t bucket = 0; bucket < model_->buckets(); bucket++) {
-      const kn::sys::LineBytes slots = bench_.dram().read_line(model_->bucket_address(bucket));
-      std::vector<std::array<uint8_t, 40>> keys;
-      for (unsigned way = 0; way < 8; way++) {
-        if (!(slots[8 * way + 4] & 1)) continue;
-        const kn::sys::LineBytes entry = bench_.dram().read_line(model_->entry_address(bucket * 8 + way));
-        std::array<uint8_t, 40> key;
-        std::copy(entry.begin(), entry.begin() + 40, key.begin());
-        if (std::find(keys.begin(), keys.end(), key) != keys.end()) {
-          fail("flow table: bucket " + std::to_string(bucket) + " slot " + std::to_string(way) +
-               " holds a second valid entry of one key");
-          duplicates++;
-        }
-        keys.push_back(key);
-        valid++;
-      }
-    }
-    note(std::to_string(mismatches.size()) + " flow table lines differ from the model, " + std::to_string(valid) +
-         " valid slots in DRAM, " + std::to_string(duplicates) + " of them a second entry of a key");
+    const DuplicateScan scan =
+        scan_duplicate_keys(bench_.dram(), *model_, [this](const std::string &text) { fail(text); });
+    note(std::to_string(mismatches.size()) + " flow table lines differ from the model, " + std::to_string(scan.valid) +
+         " valid slots in DRAM, " + std::to_string(scan.duplicates) + " of them a second entry of a key");
   }
 
   // One frame whose MAX_FRAME write races its beats. The write starts once start_offset bytes

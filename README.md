@@ -391,8 +391,6 @@ Testbench and other weaknesses:
   measures it.
 - `nat_full_bucket` accepts log entries of code 6, which the interface specification says is
   never logged.
-- `frames_ucode_tcp_end` checks for duplicate keys in DRAM with its own copy of the system
-  bench's check, because the frame cases do not run through the main case runner.
 - The bound checker's `a_wb_stage_write` on the write buffer's staged line and zero pushes has
   not run in a case that initializes the table, so its zero-line half is untried.
 - The parser model compares only the descriptor words of packets with code 6 or 21, and it

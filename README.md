@@ -49,8 +49,8 @@ insert decision, and run aging at interval 1, inserts on shared buckets, a nearl
 table (248 of 256 entries) and partner commands met by replies.
 
 The block does not yet meet 575 MHz. The whole block, timed over the netlists of every unit,
-fails by 298.1 ps into flip-flops and 433.7 ps into macro pins, all inside `kn_fsc` and
-`kn_flk`, and every path between units passes. Timed alone, with port budgets that split the
+fails by 298.1 ps into flip-flops and 325.3 ps into macro pins (both in `kn_fsc`), with every
+failing path inside `kn_fsc` or `kn_flk`, and every path between units passes. Timed alone, with port budgets that split the
 period between a driving unit (40%) and the receiving one (60%), ten units fail at their ports,
 most of them on paths that run from an input to an output port. See Known issues for what
 fails.
@@ -255,8 +255,6 @@ Timing and layout:
   list (`synth-sta-dsp`), where it had +72.7 ps before auto-insert was decided from the
   protocol and flags. The changed logic is not on that path, and in the whole block `kn_dsp`
   has +159.0 ps into flops.
-  Its output path from the decide stage's bucket address through the write buffer's held-slot
-  compare to `fsc_flk_wr_ready` needs the held slots to be registered.
 - `make pnr` has no passing layout. `kn_csr`, in its second attempt and the first with the
   split port budgets, routed every net with no DRC violation and met hold at both corners, but
   missed setup by 154.7 ps at WC and 77.3 ps at BC on three paths from `rst_n` to its AXI4-Lite

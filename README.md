@@ -50,10 +50,10 @@ table (248 of 256 entries) and partner commands met by replies.
 
 The block does not yet meet 575 MHz. The whole block, timed over the netlists of every unit,
 fails by 298.1 ps into flip-flops and 325.3 ps into macro pins (both in `kn_fsc`), with every
-failing path inside `kn_fsc` or `kn_flk`, and every path between units passes. Timed alone, with port budgets that split the
-period between a driving unit (40%) and the receiving one (60%), ten units fail at their ports,
-most of them on paths that run from an input to an output port. See Known issues for what
-fails.
+failing path inside `kn_fsc` or `kn_flk`, and every path between units passes. Timed alone,
+with port budgets that split the period between a driving unit (40%) and the receiving one
+(60%), ten units fail at their ports, most of them on paths that run from an input to an output
+port. See Known issues for what fails.
 
 | Unit | Modules | Tests (make target) |
 |---|---|---|

@@ -193,6 +193,7 @@ module kn_flk (
   localparam BUCKET_W = KN_BUCKET_LOG2_MAX;
   localparam ROW_W = KN_HASH_W + KN_LINE_W;
   localparam CTX_ROW_W = KN_SEQ_W + ROW_W;
+  localparam CTX_ROW_LOW_W = 320;
   localparam FILL_W = KN_CTX_W + KN_STATUS_W + FS_ENTRY_W + KN_HASH_W + KN_LINE_W;
   localparam INS_W = KN_CTX_W + 1 + FS_ENTRY_W;
   localparam ID_W = KN_CTX_W + 1;
@@ -534,6 +535,8 @@ module kn_flk (
   wire [CTX_ROW_W-1:0] ctx_write_row;
   wire ctx_read;
   wire [KN_CTX_W-1:0] ctx_read_index;
+  wire ctx_read_high;
+  wire [KN_CTX_W-1:0] ctx_read_index_high;
   wire [CTX_ROW_W-1:0] ctx_row;
 
   // Write the row a cycle after intake, so that the intake handshake never drives the address
@@ -557,17 +560,32 @@ module kn_flk (
     row_write_data_q  <= ctx_write_row;
   end
 
+  // Split the rows into two RAMs of whole tiles, so that each read address net drives half the
+  // tiles
   kn_ram_1r1w #(
-      .WIDTH(CTX_ROW_W),
+      .WIDTH(CTX_ROW_LOW_W),
       .DEPTH(KN_CTXS)
-  ) u_ctx_rows (
+  ) u_ctx_rows_low (
       .clk    (clk),
       .wr_en  (row_write_q),
       .wr_addr(row_write_index_q),
-      .wr_data(row_write_data_q),
+      .wr_data(row_write_data_q[CTX_ROW_LOW_W-1:0]),
       .rd_en  (ctx_read),
       .rd_addr(ctx_read_index),
-      .rd_data(ctx_row)
+      .rd_data(ctx_row[CTX_ROW_LOW_W-1:0])
+  );
+
+  kn_ram_1r1w #(
+      .WIDTH(CTX_ROW_W - CTX_ROW_LOW_W),
+      .DEPTH(KN_CTXS)
+  ) u_ctx_rows_high (
+      .clk    (clk),
+      .wr_en  (row_write_q),
+      .wr_addr(row_write_index_q),
+      .wr_data(row_write_data_q[CTX_ROW_W-1:CTX_ROW_LOW_W]),
+      .rd_en  (ctx_read_high),
+      .rd_addr(ctx_read_index_high),
+      .rd_data(ctx_row[CTX_ROW_W-1:CTX_ROW_LOW_W])
   );
 
   // Table initialization
@@ -849,6 +867,13 @@ module kn_flk (
   wire [ID_W-1:0] row_read_ctx = axi_take ? slot_ctx : serve_ctx_q;
   assign ctx_read = r0_take && !row_read_ctx[KN_CTX_W];
   assign ctx_read_index = row_read_ctx[KN_CTX_W-1:0];
+
+  // Select the high half's row on m_axi_rready instead of axi_take, so that synthesis cannot
+  // merge the two address nets back into one. Both pick the same context whenever r0_take is
+  // asserted, because m_axi_rready is low while serve_q is asserted.
+  wire [ID_W-1:0] row_read_ctx_high = m_axi_rready ? slot_ctx : serve_ctx_q;
+  assign ctx_read_high = r0_take && !row_read_ctx_high[KN_CTX_W];
+  assign ctx_read_index_high = row_read_ctx_high[KN_CTX_W-1:0];
 
   kn_flk_return #(
       .ENTRY_W   (FS_ENTRY_W),

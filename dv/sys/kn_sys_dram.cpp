@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <memory>
 #include <set>
 
 #include "kn_regs.h"
@@ -402,6 +403,215 @@ bool log_line_address(Harness &h, const Options &options, std::string *summary, 
   return h.finish(summary);
 }
 
+// Slave and traffic of a read-channel case
+struct ReadShape {
+  unsigned accept = 0;
+  ReadOrder order = ReadOrder::kAny;
+  unsigned latency = kSlaveReadLatency;
+  unsigned jitter = 0;
+  unsigned write_latency = 173;
+
+  // Answer reads only at multiples of this many cycles, every read accepted before then at once
+  unsigned release_period = 0;
+  double load = 1.0;
+  double second_load = 1.0;
+
+  // Offer the second ACK of each flow right behind the first round instead of after the drain
+  bool back_to_back = false;
+
+  // Every flow preloaded, and the sets taking turns one flow each, so that in the second round
+  // each flow is looked up soon after a set-mate evicts it
+  bool evict = false;
+  unsigned flows = 200;
+
+  // Least of each that the case must reach, or it missed its situation
+  unsigned min_batch = 0;
+  unsigned min_outstanding = 0;
+  unsigned min_run = 0;
+  unsigned min_served = 0;
+  bool reordered = false;
+};
+
+// What the R and AR channels saw, sampled after every clock edge
+struct ReadWatch {
+  uint64_t taken = 0;
+  unsigned run = 0;
+  unsigned longest_run = 0;
+  uint64_t offered_not_taken = 0;
+  unsigned stall = 0;
+  unsigned longest_stall = 0;
+  uint64_t largest_batch = 0;
+  bool ar_valid = false;
+  unsigned ar_id = 0;
+  uint64_t ar_addr = 0;
+  std::map<uint64_t, unsigned> line_reads;
+  unsigned entry_reads_behind_writes = 0;
+};
+
+// Flows of twelve cache sets as in few_reads_heavy with a slave of the given shape, and every
+// output, the table in DRAM and the drained counts checked as in every case. A lookup of a
+// preloaded flow reads its bucket and then takes its entry line from DRAM or, while the write
+// buffer holds a write of that line, from the buffer, so the bucket reads of those flows less
+// their entry reads count the lines served from the buffer. The buffer keeps a line until its
+// B response and issues no read of it meanwhile, so a read of an entry line that first appears
+// on AR while DRAM holds an unanswered write of that line fails the case.
+bool shaped_reads(Harness &h, const Options &options, std::string *summary, const std::string &name,
+                  const ReadShape &shape) {
+  std::vector<PoolFlow> flows;
+  if (!load_flows(h, options, &flows, summary)) return false;
+
+  // Pick 17 flows of each of twelve cache sets, each in a bucket of its own
+  constexpr unsigned kLog2 = 14;
+  constexpr unsigned kSetsUsed = 12;
+  constexpr unsigned kPerSet = 17;
+  std::set<uint32_t> used;
+  FlowList chosen;
+  for (unsigned set = 0; set < kSetsUsed; set++) {
+    const unsigned target = 37 * set + 5;
+    const FlowList part = distinct_buckets(flows, kLog2, kPerSet, &used,
+                                           [target](const PoolFlow &flow) { return flow.set() == target; });
+    if (part.size() < kPerSet) {
+      *summary = "cache set " + std::to_string(target) + " has " + std::to_string(part.size()) +
+                 " pool flows with buckets of their own";
+      std::printf("  FAIL %s\n", summary->c_str());
+      return false;
+    }
+    chosen.insert(chosen.end(), part.begin(), part.end());
+  }
+  FlowList preloaded;
+  if (shape.evict) {
+    FlowList turns;
+    for (unsigned k = 0; k < kPerSet; k++) {
+      for (unsigned set = 0; set < kSetsUsed; set++) turns.push_back(chosen[set * kPerSet + k]);
+    }
+    turns.resize(std::min<size_t>(shape.flows, turns.size()));
+    chosen = turns;
+    preloaded = chosen;
+  } else {
+    chosen.resize(shape.flows);
+    for (size_t i = 0; i < chosen.size(); i += 2) preloaded.push_back(chosen[i]);
+  }
+  Frames first = acks_of(chosen);
+  if (shape.back_to_back) {
+    const Frames again = acks_of(chosen);
+    first.insert(first.end(), again.begin(), again.end());
+  }
+
+  // Start the traffic
+  SysCase item = h.base(name);
+  item.bucket_log2 = kLog2;
+  item.load = shape.load;
+  item.dram_jitter = shape.jitter;
+  h.begin(item, first);
+  kn::sys::DramModel &dram = h.bench().dram();
+  kn::sys::DramConfig &config = dram.config();
+  config.read_latency = shape.latency;
+  config.accept_reads = shape.accept;
+  config.read_order = shape.order;
+  config.write_latency = shape.write_latency;
+  std::string slave = "DRAM slave holds ";
+  slave += shape.accept ? "at most " + std::to_string(shape.accept) : std::string("any number of");
+  slave += " reads, answered ";
+  slave += shape.order == ReadOrder::kOldest ? "in order" : shape.order == ReadOrder::kYoungest ? "youngest due first" : "in any order";
+  if (shape.release_period) slave += " in batches every " + std::to_string(shape.release_period) + " cycles";
+  else if (shape.latency == 0 && shape.jitter == 0) slave += " in the cycle after their address";
+  else slave += " after " + std::to_string(shape.latency) + " to " + std::to_string(shape.latency + shape.jitter) + " cycles";
+  slave += ", writes answered after " + std::to_string(shape.write_latency) + (shape.write_latency == 1 ? " cycle" : " cycles");
+  h.note(slave);
+  h.preload(acks_of(preloaded));
+  h.note(std::to_string(preloaded.size()) + " of " + std::to_string(chosen.size()) + " flows preloaded");
+
+  // Watch both read channels after every edge
+  auto watch = std::make_shared<ReadWatch>();
+  const uint64_t entry_base = h.model().entry_address(0);
+  const uint64_t entry_end = entry_base + uint64_t(h.model().buckets()) * 8 * 64;
+  h.on_tick = [&h, &dram, &config, watch, shape, entry_base, entry_end]() {
+    ReadWatch &seen = *watch;
+    const uint64_t now = h.bench().cycle();
+
+    // Make every read accepted before the next multiple of the period due at that multiple
+    if (shape.release_period) {
+      if (now % shape.release_period == 0) seen.largest_batch = std::max<uint64_t>(seen.largest_batch, dram.outstanding_reads());
+      config.read_latency = unsigned(shape.release_period - now % shape.release_period);
+    }
+
+    // Count R beats taken and offered in the cycle just ended
+    const uint64_t taken = dram.reads() - dram.outstanding_reads();
+    const bool take = taken != seen.taken;
+    seen.taken = taken;
+    seen.run = take ? seen.run + 1 : 0;
+    seen.longest_run = std::max(seen.longest_run, seen.run);
+    const bool waiting = dram.response().r_valid && !take;
+    seen.offered_not_taken += waiting;
+    seen.stall = waiting ? seen.stall + 1 : 0;
+    seen.longest_stall = std::max(seen.longest_stall, seen.stall);
+
+    // Check each new read address against the open writes of its lines
+    const Vkn_top &top = h.bench().top();
+    const bool valid = top.m_axi_arvalid;
+    const unsigned id = top.m_axi_arid;
+    const uint64_t address = top.m_axi_araddr;
+    const bool fresh = valid && (!seen.ar_valid || id != seen.ar_id || address != seen.ar_addr);
+    seen.ar_valid = valid;
+    seen.ar_id = id;
+    seen.ar_addr = address;
+    if (!fresh) return;
+    if (address >= entry_base && address < entry_end && dram.write_open(address)) {
+      if (seen.entry_reads_behind_writes++ < 5) {
+        char text[120];
+        std::snprintf(text, sizeof text, "read of entry line 0x%010llx issued while DRAM holds its unanswered write",
+                      static_cast<unsigned long long>(address));
+        h.fail(text);
+      }
+    }
+    seen.line_reads[address]++;
+  };
+
+  h.run().after_traffic = [&h, &dram, &chosen, &preloaded, watch, shape](CaseRun &) {
+    if (!shape.back_to_back) h.send(acks_of(chosen), shape.second_load);
+    settle_writes(h);
+    check_reads(h, shape.accept ? shape.accept : 128, shape.order);
+
+    // Count the entry lines of preloaded flows served from the write buffer
+    ReadWatch &seen = *watch;
+    unsigned bucket_reads = 0;
+    unsigned served = 0;
+    for (const PoolFlow *flow : preloaded) {
+      const int entry = h.model().find_entry(flow->key);
+      if (entry < 0) continue;
+      const unsigned buckets = seen.line_reads[h.model().bucket_address(flow->bucket(kLog2))];
+      const unsigned entries = seen.line_reads[h.model().entry_address(uint32_t(entry))];
+      bucket_reads += buckets;
+      served += buckets > entries ? buckets - entries : 0;
+    }
+
+    // Report and check what the case reached
+    h.note(std::to_string(seen.taken) + " R beats taken, longest run " + std::to_string(seen.longest_run) +
+           " in consecutive cycles, " + std::to_string(seen.offered_not_taken) + " cycles with rvalid and no take, longest " +
+           std::to_string(seen.longest_stall) + (shape.release_period ? ", largest batch " + std::to_string(seen.largest_batch) : "") +
+           ", " + std::to_string(served) + " of " + std::to_string(bucket_reads) +
+           " lookups of preloaded flows in DRAM served their entry line from the write buffer");
+    if (seen.largest_batch < shape.min_batch) {
+      h.fail("largest batch of reads due at once " + std::to_string(seen.largest_batch) + ", below " + std::to_string(shape.min_batch));
+    }
+    if (dram.max_outstanding_reads() < shape.min_outstanding) {
+      h.fail("at most " + std::to_string(dram.max_outstanding_reads()) + " reads held at once, below " +
+             std::to_string(shape.min_outstanding));
+    }
+    if (seen.longest_run < shape.min_run) {
+      h.fail("longest run of R beats taken in consecutive cycles " + std::to_string(seen.longest_run) + ", below " +
+             std::to_string(shape.min_run));
+    }
+    if (served < shape.min_served) {
+      h.fail(std::to_string(served) + " entry lines served from the write buffer, below " + std::to_string(shape.min_served));
+    }
+    if (shape.reordered && dram.reordered_reads() == 0) h.fail("no read was answered out of order");
+    const uint32_t drops = h.read(KN_COUNTER_REG(kn::kCntRxDropNoCell));
+    if (drops) h.fail("receive dropped " + std::to_string(drops) + " frames as NO_CELL");
+  };
+  return h.finish(summary);
+}
+
 ExtraRun dram_case(const std::string &name, const std::function<bool(Harness &, const Options &, std::string *)> &body) {
   return {name, false, [body](const Options &options, int argc, char **argv, std::string *summary) {
             Harness h(options, argc, argv);
@@ -423,12 +633,60 @@ ExtraRun heavy_case(const std::string &name, unsigned accept, ReadOrder order, u
   });
 }
 
+ExtraRun shaped_case(const std::string &name, const ReadShape &shape) {
+  return dram_case(name, [=](Harness &h, const Options &options, std::string *summary) {
+    return shaped_reads(h, options, summary, name, shape);
+  });
+}
+
+// Slaves of the read-channel cases
+ReadShape batched_shape() {
+  ReadShape shape;
+  shape.release_period = 512;
+  shape.write_latency = 800;
+  shape.evict = true;
+  shape.load = shape.second_load = 0.3;
+  shape.min_batch = 48;
+  shape.min_run = 32;
+  shape.min_served = 10;
+  shape.reordered = true;
+  return shape;
+}
+
+ReadShape zero_latency_shape(unsigned accept, ReadOrder order, double load) {
+  ReadShape shape;
+  shape.accept = accept;
+  shape.order = order;
+  shape.latency = 0;
+  shape.write_latency = 1;
+  shape.load = shape.second_load = load;
+  shape.back_to_back = true;
+  return shape;
+}
+
+ReadShape held_full_shape() {
+  ReadShape shape;
+  shape.accept = 112;
+  shape.latency = 400;
+  shape.jitter = 400;
+  shape.write_latency = 200;
+  shape.evict = true;
+  shape.flows = 144;
+  shape.min_outstanding = 112;
+  shape.reordered = true;
+  return shape;
+}
+
 const ExtraRunAdder adder({
     reads_case("dram_reads_one", 1, ReadOrder::kOldest, 0),
     reads_case("dram_reads_four_in_order", 4, ReadOrder::kOldest, 0),
     reads_case("dram_reads_four_reordered", 4, ReadOrder::kYoungest, 40),
     heavy_case("dram_reads_one_heavy", 1, ReadOrder::kOldest, 0, 0.08, 0.05),
     heavy_case("dram_reads_four_heavy", 4, ReadOrder::kYoungest, 40, 0.15, 0.10),
+    shaped_case("dram_reads_batched", batched_shape()),
+    shaped_case("dram_reads_zero_latency", zero_latency_shape(0, ReadOrder::kAny, 1.0)),
+    shaped_case("dram_reads_one_zero_latency", zero_latency_shape(1, ReadOrder::kOldest, 0.3)),
+    shaped_case("dram_reads_held_full", held_full_shape()),
     dram_case("dram_refused_entry_lines",
               [](Harness &h, const Options &options, std::string *summary) {
                 return refused_entry_lines(h, options, summary, "dram_refused_entry_lines", 0);
@@ -456,6 +714,10 @@ const struct CoverPoints {
         {"dram_reads_four_reordered", "dram_read_held_at_limit", "dram_read_reordered"},
         {"dram_reads_one_heavy", "dram_read_held_at_limit", "output_status_hit"},
         {"dram_reads_four_heavy", "dram_read_held_at_limit", "dram_read_reordered", "output_status_hit"},
+        {"dram_reads_batched", "dram_read_reordered", "output_status_hit"},
+        {"dram_reads_zero_latency", "output_status_hit", "output_status_not_found"},
+        {"dram_reads_one_zero_latency", "dram_read_held_at_limit", "output_status_not_found"},
+        {"dram_reads_held_full", "dram_read_held_at_limit", "dram_read_reordered", "output_status_hit"},
         {"dram_refused_entry_lines", "dram_entry_line_first_write_refused"},
         {"dram_refused_entry_lines_held", "dram_entry_line_first_write_refused", "dram_write_behind_refused_write",
          "output_status_poisoned"},

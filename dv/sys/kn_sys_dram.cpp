@@ -424,6 +424,12 @@ struct ReadShape {
   bool evict = false;
   unsigned flows = 200;
 
+  // Transmit backpressure, and a reset of the block and the slave while the first batch of
+  // answers streams in, before any packet has retired
+  double mac_stall = 0.0;
+  unsigned mac_burst = 0;
+  bool reset_in_burst = false;
+
   // Least of each that the case must reach, or it missed its situation
   unsigned min_batch = 0;
   unsigned min_outstanding = 0;
@@ -435,6 +441,7 @@ struct ReadShape {
 // What the R and AR channels saw, sampled after every clock edge
 struct ReadWatch {
   uint64_t taken = 0;
+  uint64_t beats = 0;
   unsigned run = 0;
   unsigned longest_run = 0;
   uint64_t offered_not_taken = 0;
@@ -447,6 +454,64 @@ struct ReadWatch {
   std::map<uint64_t, unsigned> line_reads;
   unsigned entry_reads_behind_writes = 0;
 };
+
+// Bring the block up, offer the frames and reset the block and the slave after the first
+// answers of a batch have been taken, while more of the batch wait. No packet has retired by
+// then, so DRAM has taken no write and still agrees with the model. Then check the register
+// port in the first cycles after reset.
+bool reset_in_burst(Harness &h, const Frames &frames, ReadWatch &seen) {
+  Bench &bench = h.bench();
+  kn::sys::BringUpConfig config;
+  config.image = h.image();
+  config.table = h.model().config();
+  config.table_init = h.model().buckets() <= 4096;
+  std::string error;
+  auto progress = [&h](const std::string &text) { h.note(text); };
+  if (!kn::sys::bring_up(bench, config, progress, &error)) {
+    h.fail("bring-up before the reset: " + error);
+    return false;
+  }
+  const auto starts = kn::sys::pace(frames, 1.0, bench.cycle() + 16);
+  for (size_t i = 0; i < frames.size(); i++) bench.mac_source().push({frames[i], 0, false}, starts[i]);
+
+  // Wait for a batch, then for some of its answers to be taken
+  kn::sys::DramModel &dram = bench.dram();
+  const uint64_t limit = bench.cycle() + 20000;
+  uint64_t taken_at_batch = 0;
+  bool batch = false;
+  while (bench.cycle() < limit) {
+    bench.tick();
+    const uint64_t taken = dram.reads() - dram.outstanding_reads();
+    if (!batch && dram.response().r_valid && dram.outstanding_reads() >= 16) {
+      batch = true;
+      taken_at_batch = taken;
+    }
+    if (batch && taken >= taken_at_batch + 4 && dram.response().r_valid) break;
+  }
+  if (bench.cycle() >= limit) {
+    h.fail("no batch of 16 answers streamed in before the reset");
+    return false;
+  }
+  h.note("reset with " + std::to_string(bench.mac_source().frames_sent()) + " frames sent and " +
+         std::to_string(dram.outstanding_reads()) + " reads unanswered");
+  if (dram.writes()) h.fail(std::to_string(dram.writes()) + " DRAM writes before the reset, so the model no longer holds");
+  bench.assert_reset();
+  bench.wait(kResetCycles);
+  bench.release_reset();
+  seen = ReadWatch();
+  seen.taken = dram.reads();
+
+  // The register port answers in the first cycles after reset, with receive disabled again
+  bench.wait(3);
+  bench.start_read(KN_REG_ID);
+  for (unsigned i = 0; i < 50 && bench.axil_busy(); i++) bench.tick();
+  if (bench.axil_busy() || bench.axil_data() != KN_ID_VALUE) h.fail("ID read in the first cycles after reset");
+  uint32_t control = 0;
+  bench.read(KN_REG_CTRL, &control);
+  if (control & KN_BIT(KN_CTRL_RX_ENABLE)) h.fail("RX_ENABLE set after reset");
+  kn_cover("reset_in_traffic");
+  return true;
+}
 
 // Flows of twelve cache sets as in few_reads_heavy with a slave of the given shape, and every
 // output, the table in DRAM and the drained counts checked as in every case. A lookup of a
@@ -502,6 +567,8 @@ bool shaped_reads(Harness &h, const Options &options, std::string *summary, cons
   item.bucket_log2 = kLog2;
   item.load = shape.load;
   item.dram_jitter = shape.jitter;
+  item.mac_stall = shape.mac_stall;
+  item.mac_burst = shape.mac_burst;
   h.begin(item, first);
   kn::sys::DramModel &dram = h.bench().dram();
   kn::sys::DramConfig &config = dram.config();
@@ -539,6 +606,7 @@ bool shaped_reads(Harness &h, const Options &options, std::string *summary, cons
     const uint64_t taken = dram.reads() - dram.outstanding_reads();
     const bool take = taken != seen.taken;
     seen.taken = taken;
+    seen.beats += take;
     seen.run = take ? seen.run + 1 : 0;
     seen.longest_run = std::max(seen.longest_run, seen.run);
     const bool waiting = dram.response().r_valid && !take;
@@ -567,6 +635,8 @@ bool shaped_reads(Harness &h, const Options &options, std::string *summary, cons
     seen.line_reads[address]++;
   };
 
+  if (shape.reset_in_burst && !reset_in_burst(h, first, *watch)) return h.finish(summary);
+
   h.run().after_traffic = [&h, &dram, &chosen, &preloaded, watch, shape](CaseRun &) {
     if (!shape.back_to_back) h.send(acks_of(chosen), shape.second_load);
     settle_writes(h);
@@ -586,7 +656,7 @@ bool shaped_reads(Harness &h, const Options &options, std::string *summary, cons
     }
 
     // Report and check what the case reached
-    h.note(std::to_string(seen.taken) + " R beats taken, longest run " + std::to_string(seen.longest_run) +
+    h.note(std::to_string(seen.beats) + " R beats taken, longest run " + std::to_string(seen.longest_run) +
            " in consecutive cycles, " + std::to_string(seen.offered_not_taken) + " cycles with rvalid and no take, longest " +
            std::to_string(seen.longest_stall) + (shape.release_period ? ", largest batch " + std::to_string(seen.largest_batch) : "") +
            ", " + std::to_string(served) + " of " + std::to_string(bucket_reads) +
@@ -653,6 +723,19 @@ ReadShape batched_shape() {
   return shape;
 }
 
+ReadShape batched_reset_shape() {
+  ReadShape shape = batched_shape();
+  shape.reset_in_burst = true;
+  return shape;
+}
+
+ReadShape batched_backpressure_shape() {
+  ReadShape shape = batched_shape();
+  shape.mac_stall = 0.5;
+  shape.mac_burst = 50;
+  return shape;
+}
+
 ReadShape zero_latency_shape(unsigned accept, ReadOrder order, double load) {
   ReadShape shape;
   shape.accept = accept;
@@ -684,6 +767,8 @@ const ExtraRunAdder adder({
     heavy_case("dram_reads_one_heavy", 1, ReadOrder::kOldest, 0, 0.08, 0.05),
     heavy_case("dram_reads_four_heavy", 4, ReadOrder::kYoungest, 40, 0.15, 0.10),
     shaped_case("dram_reads_batched", batched_shape()),
+    shaped_case("dram_reads_batched_reset", batched_reset_shape()),
+    shaped_case("dram_reads_batched_backpressure", batched_backpressure_shape()),
     shaped_case("dram_reads_zero_latency", zero_latency_shape(0, ReadOrder::kAny, 1.0)),
     shaped_case("dram_reads_one_zero_latency", zero_latency_shape(1, ReadOrder::kOldest, 0.3)),
     shaped_case("dram_reads_held_full", held_full_shape()),
@@ -715,6 +800,8 @@ const struct CoverPoints {
         {"dram_reads_one_heavy", "dram_read_held_at_limit", "output_status_hit"},
         {"dram_reads_four_heavy", "dram_read_held_at_limit", "dram_read_reordered", "output_status_hit"},
         {"dram_reads_batched", "dram_read_reordered", "output_status_hit"},
+        {"dram_reads_batched_reset", "reset_in_traffic", "dram_read_reordered", "output_status_hit"},
+        {"dram_reads_batched_backpressure", "mac_stall", "dram_read_reordered", "output_status_hit"},
         {"dram_reads_zero_latency", "output_status_hit", "output_status_not_found"},
         {"dram_reads_one_zero_latency", "dram_read_held_at_limit", "output_status_not_found"},
         {"dram_reads_held_full", "dram_read_held_at_limit", "dram_read_reordered", "output_status_hit"},

@@ -430,6 +430,10 @@ struct ReadShape {
   unsigned mac_burst = 0;
   bool reset_in_burst = false;
 
+  // First lookups of this many flows spread over the traffic that take SLVERR or DECERR,
+  // alternately on the bucket read and on the entry read
+  unsigned read_errors = 0;
+
   // Least of each that the case must reach, or it missed its situation
   unsigned min_batch = 0;
   unsigned min_outstanding = 0;
@@ -588,6 +592,18 @@ bool shaped_reads(Harness &h, const Options &options, std::string *summary, cons
   h.preload(acks_of(preloaded));
   h.note(std::to_string(preloaded.size()) + " of " + std::to_string(chosen.size()) + " flows preloaded");
 
+  // Fail the first lookup of every eighth preloaded flow
+  std::set<const PoolFlow *> failing;
+  for (unsigned i = 0; i < shape.read_errors && 8 * i + 3 < preloaded.size(); i++) {
+    const PoolFlow &flow = *preloaded[8 * i + 3];
+    failing.insert(&flow);
+    const int entry = h.model().find_entry(flow.key);
+    const uint64_t line = i % 2 == 0 || entry < 0 ? h.model().bucket_address(flow.bucket(kLog2))
+                                                  : h.model().entry_address(uint32_t(entry));
+    config.read_errors_next[line].push_back(i % 4 < 2 ? kRespSlverr : kn::sys::kRespDecerr);
+    h.model().fail_next_lookup(flow.key);
+  }
+
   // Watch both read channels after every edge
   auto watch = std::make_shared<ReadWatch>();
   const uint64_t entry_base = h.model().entry_address(0);
@@ -637,7 +653,7 @@ bool shaped_reads(Harness &h, const Options &options, std::string *summary, cons
 
   if (shape.reset_in_burst && !reset_in_burst(h, first, *watch)) return h.finish(summary);
 
-  h.run().after_traffic = [&h, &dram, &chosen, &preloaded, watch, shape](CaseRun &) {
+  h.run().after_traffic = [&h, &dram, &chosen, &preloaded, &failing, watch, shape](CaseRun &) {
     if (!shape.back_to_back) h.send(acks_of(chosen), shape.second_load);
     settle_writes(h);
     check_reads(h, shape.accept ? shape.accept : 128, shape.order);
@@ -648,7 +664,7 @@ bool shaped_reads(Harness &h, const Options &options, std::string *summary, cons
     unsigned served = 0;
     for (const PoolFlow *flow : preloaded) {
       const int entry = h.model().find_entry(flow->key);
-      if (entry < 0) continue;
+      if (entry < 0 || failing.count(flow)) continue;
       const unsigned buckets = seen.line_reads[h.model().bucket_address(flow->bucket(kLog2))];
       const unsigned entries = seen.line_reads[h.model().entry_address(uint32_t(entry))];
       bucket_reads += buckets;
@@ -676,6 +692,18 @@ bool shaped_reads(Harness &h, const Options &options, std::string *summary, cons
       h.fail(std::to_string(served) + " entry lines served from the write buffer, below " + std::to_string(shape.min_served));
     }
     if (shape.reordered && dram.reordered_reads() == 0) h.fail("no read was answered out of order");
+
+    // Each failed read is logged once
+    if (shape.read_errors) {
+      unsigned logged = 0;
+      for (const LogEntry &entry : h.pop_log()) logged += entry.code() == KN_EV_AXI_RD_ERR;
+      const size_t taken = dram.error_events().size();
+      h.note(std::to_string(taken) + " read errors taken, " + std::to_string(logged) + " logged");
+      if (taken != shape.read_errors || logged != shape.read_errors) {
+        h.fail(std::to_string(taken) + " read errors taken and " + std::to_string(logged) + " logged, expected " +
+               std::to_string(shape.read_errors));
+      }
+    }
     const uint32_t drops = h.read(KN_COUNTER_REG(kn::kCntRxDropNoCell));
     if (drops) h.fail("receive dropped " + std::to_string(drops) + " frames as NO_CELL");
   };
@@ -736,6 +764,12 @@ ReadShape batched_backpressure_shape() {
   return shape;
 }
 
+ReadShape batched_errors_shape() {
+  ReadShape shape = batched_shape();
+  shape.read_errors = 16;
+  return shape;
+}
+
 ReadShape zero_latency_shape(unsigned accept, ReadOrder order, double load) {
   ReadShape shape;
   shape.accept = accept;
@@ -769,6 +803,7 @@ const ExtraRunAdder adder({
     shaped_case("dram_reads_batched", batched_shape()),
     shaped_case("dram_reads_batched_reset", batched_reset_shape()),
     shaped_case("dram_reads_batched_backpressure", batched_backpressure_shape()),
+    shaped_case("dram_reads_batched_errors", batched_errors_shape()),
     shaped_case("dram_reads_zero_latency", zero_latency_shape(0, ReadOrder::kAny, 1.0)),
     shaped_case("dram_reads_one_zero_latency", zero_latency_shape(1, ReadOrder::kOldest, 0.3)),
     shaped_case("dram_reads_held_full", held_full_shape()),
@@ -802,6 +837,7 @@ const struct CoverPoints {
         {"dram_reads_batched", "dram_read_reordered", "output_status_hit"},
         {"dram_reads_batched_reset", "reset_in_traffic", "dram_read_reordered", "output_status_hit"},
         {"dram_reads_batched_backpressure", "mac_stall", "dram_read_reordered", "output_status_hit"},
+        {"dram_reads_batched_errors", "dram_read_slverr", "dram_read_decerr", "log_read_error", "punt_reason_3"},
         {"dram_reads_zero_latency", "output_status_hit", "output_status_not_found"},
         {"dram_reads_one_zero_latency", "dram_read_held_at_limit", "output_status_not_found"},
         {"dram_reads_held_full", "dram_read_held_at_limit", "dram_read_reordered", "output_status_hit"},

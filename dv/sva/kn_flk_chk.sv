@@ -442,6 +442,8 @@ module kn_flk_ctx_chk (
     input logic [7:0] row_write_index,
     input logic       ctx_read,
     input logic [7:0] ctx_read_index,
+    input logic       ctx_read_high,
+    input logic [7:0] ctx_read_index_high,
     input logic [8:0] r0_ctx,
     input logic       fill_push,
     input logic       ins_push,
@@ -471,6 +473,11 @@ module kn_flk_ctx_chk (
   a_ctx_read_index :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_read |-> !r0_ctx[8] && ctx_read_index == r0_ctx[7:0]);
 
+  // Both halves of the rows read the same row in the same cycle
+  a_ctx_read_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_read_high == ctx_read && (!ctx_read || ctx_read_index_high == ctx_read_index));
+
   a_ctx_end_busy :
   assert property (@(posedge clk) disable iff (!rst_n) end_ctx |-> busy_q[r2_ctx_q[7:0]]);
 
@@ -498,6 +505,8 @@ bind kn_flk kn_flk_ctx_chk u_kn_flk_ctx_chk (
     .row_write_index(row_write_index_q),
     .ctx_read       (ctx_read),
     .ctx_read_index (ctx_read_index),
+    .ctx_read_high  (ctx_read_high),
+    .ctx_read_index_high(ctx_read_index_high),
     .r0_ctx         (r0_ctx),
     .fill_push      (fill_push),
     .ins_push       (ins_push),

@@ -432,6 +432,74 @@ bind kn_flk_wbuf kn_flk_wbuf_chk #(
     .push_claim_taken(push_claim_taken)
 );
 
+// Held slots of the decide stage
+module kn_flk_held_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        r2_valid_q,
+    input logic        r2_bucket_q,
+    input logic [33:0] bucket_base_q,
+    input logic [18:0] r2_bucket_index_q,
+    input logic [ 7:0] held_mask,
+    input logic [63:0] wb_valid_q,
+    input logic [63:0] wb_done_q,
+    input logic [ 1:0] wb_kind_q      [64],
+    input logic [33:0] wb_addr_q      [64],
+    input logic [ 2:0] wb_slot_q      [64],
+    input logic        wb_push_take,
+    input logic [ 1:0] wb_in_kind_q,
+    input logic [33:0] wb_in_addr_q,
+    input logic [ 2:0] wb_in_slot_q
+);
+  localparam logic [1:0] KIND_SLOT = 2'd1;
+
+  // The registered mask of a returned bucket lists exactly the slot writes of its line that are
+  // in flight in the decide cycle, the staged push included
+  logic [33:0] bucket_addr;
+  logic [ 7:0] held_expected;
+
+  always_comb begin
+    bucket_addr   = bucket_base_q + 34'(r2_bucket_index_q);
+    held_expected = '0;
+    for (int entry = 0; entry < 64; entry++) begin
+      if (wb_valid_q[entry] && !wb_done_q[entry] && wb_kind_q[entry] == KIND_SLOT &&
+          wb_addr_q[entry] == bucket_addr) begin
+        held_expected[wb_slot_q[entry]] = 1'b1;
+      end
+    end
+    if (wb_push_take && wb_in_kind_q == KIND_SLOT && wb_in_addr_q == bucket_addr) begin
+      held_expected[wb_in_slot_q] = 1'b1;
+    end
+  end
+
+  a_held_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r2_valid_q && r2_bucket_q |-> held_mask == held_expected);
+
+  c_held_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) r2_valid_q && r2_bucket_q && held_mask != '0);
+
+endmodule
+
+bind kn_flk kn_flk_held_chk u_kn_flk_held_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .r2_valid_q       (r2_valid_q),
+    .r2_bucket_q      (u_return.r2_bucket_q),
+    .bucket_base_q    (bucket_base_q),
+    .r2_bucket_index_q(r2_bucket_index_q),
+    .held_mask        (held_mask),
+    .wb_valid_q       (u_wbuf.valid_q),
+    .wb_done_q        (u_wbuf.done_q),
+    .wb_kind_q        (u_wbuf.kind_q),
+    .wb_addr_q        (u_wbuf.addr_q),
+    .wb_slot_q        (u_wbuf.slot_q),
+    .wb_push_take     (u_wbuf.push_take),
+    .wb_in_kind_q     (u_wbuf.in_kind_q),
+    .wb_in_addr_q     (u_wbuf.in_addr_q),
+    .wb_in_slot_q     (u_wbuf.in_slot_q)
+);
+
 // Context rows
 module kn_flk_ctx_chk (
     input logic       clk,

@@ -318,7 +318,6 @@ module kn_flk (
   wire [ADDR_W-1:0] patch_addr;
   wire [7:0] patch_valid;
   wire [8*64-1:0] patch_word;
-  wire [ADDR_W-1:0] held_addr;
   wire [7:0] held_mask;
   wire [ADDR_W-1:0] serve_addr;
   wire serve_hit;
@@ -374,7 +373,6 @@ module kn_flk (
       .patch_word      (patch_word),
       .patch_flags     (patch_flags),
       .patch_flag_byte (patch_flag_byte),
-      .held_addr       (held_addr),
       .held_mask       (held_mask),
       .serve_addr      (serve_addr),
       .serve_hit       (serve_hit),
@@ -925,23 +923,20 @@ module kn_flk (
   wire [KN_LINE_W-1:0] poison_line = r2_line_q |
       ({{(KN_LINE_W - 1) {1'b0}}, 1'b1} << (FS_HW_LSB + KN_HW_POISON));
 
-  // Form the line addresses of the returning bucket and of its entries a stage ahead of the
-  // write-buffer compare. An entry address is the high part of base + 8 x bucket, or the same
-  // plus one when the slot number carries out of the low three bits.
-  reg [ADDR_W-1:0] r2_bucket_addr_q;
+  // Form the line addresses of the returning bucket's entries a stage ahead of the write-buffer
+  // push. An entry address is the high part of base + 8 x bucket, or the same plus one when the
+  // slot number carries out of the low three bits.
   reg [ADDR_W-4:0] r2_entry_high_q;
   reg [ADDR_W-4:0] r2_entry_next_q;
 
   always @(posedge clk) begin
     if (r1_valid) begin
-      r2_bucket_addr_q <= bucket_base_q + {{(ADDR_W - BUCKET_W) {1'b0}}, row_bucket};
       r2_entry_high_q  <= entry_base_q[ADDR_W-1:3] + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket};
       r2_entry_next_q  <= entry_base_q[ADDR_W-1:3] + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket} +
           {{(ADDR_W - 4) {1'b0}}, 1'b1};
     end
   end
 
-  assign held_addr = r2_bucket_addr_q;
   wire [3:0] claim_low = {1'b0, entry_base_q[2:0]} + {1'b0, r2_claim_entry[2:0]};
   wire [3:0] current_low = {1'b0, entry_base_q[2:0]} + {1'b0, r2_current_entry[2:0]};
   wire [ADDR_W-1:0] r2_claim_addr = {claim_low[3] ? r2_entry_next_q : r2_entry_high_q, claim_low[2:0]};

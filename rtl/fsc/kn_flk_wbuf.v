@@ -41,7 +41,6 @@ module kn_flk_wbuf #(
     output reg  [WAYS*WORD_W-1:0] patch_word,
     output reg  [   WAYS-1:0] patch_flags,
     output reg  [WAYS*FLAG_W-1:0] patch_flag_byte,
-    input  wire [ ADDR_W-1:0] held_addr,
     output reg  [   WAYS-1:0] held_mask,
     input  wire [ ADDR_W-1:0] serve_addr,
     output reg                serve_hit,
@@ -189,7 +188,6 @@ module kn_flk_wbuf #(
   // Compare the entry lines with every address that searches the buffer
   wire [ENTRIES*ADDR_W-1:0] entry_addrs;
   wire [       ENTRIES-1:0] patch_line;
-  wire [       ENTRIES-1:0] held_line;
   wire [       ENTRIES-1:0] serve_line;
   wire [       ENTRIES-1:0] push_line;
   wire [       ENTRIES-1:0] kill_line;
@@ -210,15 +208,6 @@ module kn_flk_wbuf #(
       .entry_addrs(entry_addrs),
       .addr       (patch_addr),
       .match      (patch_line)
-  );
-
-  kn_flk_match #(
-      .ENTRIES(ENTRIES),
-      .ADDR_W (ADDR_W)
-  ) u_held_match (
-      .entry_addrs(entry_addrs),
-      .addr       (held_addr),
-      .match      (held_line)
   );
 
   kn_flk_match #(
@@ -395,23 +384,6 @@ module kn_flk_wbuf #(
         patch_word[in_slot_q*64+:64] = in_word_q;
         patch_flags[in_slot_q] = 1'b0;
       end
-    end
-  end
-
-  // Slot writes still in flight, which an insert must not claim
-  always @(*) begin
-    for (index_3 = 0; index_3 < ENTRIES; index_3 = index_3 + 1) begin
-      held_hit[index_3] = valid_q[index_3] && !done_q[index_3] && kind_q[index_3] == KIND_SLOT &&
-          held_line[index_3];
-    end
-    held_mask = 8'd0;
-    for (way_2 = 0; way_2 < WAYS; way_2 = way_2 + 1) begin
-      for (index_3 = 0; index_3 < ENTRIES; index_3 = index_3 + 1) begin
-        held_mask[way_2] = held_mask[way_2] | (held_hit[index_3] && slot_q[index_3] == way_2[WAY_W-1:0]);
-      end
-    end
-    if (push_take && in_kind_q == KIND_SLOT && in_addr_q == held_addr) begin
-      held_mask[in_slot_q] = 1'b1;
     end
   end
 
@@ -641,6 +613,57 @@ module kn_flk_wbuf #(
   assign done_valid = b_take;
   assign done_error = m_axi_bresp[1];
   assign done_addr = addr_q[bq_index];
+
+  // Slot writes still in flight, which an insert must not claim. The mask serves the decide
+  // stage, which holds a returned bucket two cycles after its read is taken, and is registered
+  // a cycle ahead from the entry state of the next cycle, so that it reaches the insert choice
+  // from a flop. Only the push staged in the decide cycle is added behind the register.
+  reg [ENTRIES-1:0] done_set;
+  reg [   WAYS-1:0] held_next;
+  reg [   WAYS-1:0] held_q;
+  reg [ ADDR_W-1:0] held_addr_q;
+
+  always @(*) begin
+    done_set = {ENTRIES{1'b0}};
+    if (b_take && !retry_error) begin
+      done_set[bq_index] = 1'b1;
+    end
+    if (retry_drop) begin
+      done_set[retry_index] = 1'b1;
+    end
+    for (index_3 = 0; index_3 < ENTRIES; index_3 = index_3 + 1) begin
+      held_hit[index_3] = valid_q[index_3] && !done_q[index_3] && !done_set[index_3] &&
+          kind_q[index_3] == KIND_SLOT && return_line[index_3];
+    end
+    held_next = {WAYS{1'b0}};
+    for (way_2 = 0; way_2 < WAYS; way_2 = way_2 + 1) begin
+      for (index_3 = 0; index_3 < ENTRIES; index_3 = index_3 + 1) begin
+        held_next[way_2] = held_next[way_2] | (held_hit[index_3] && slot_q[index_3] == way_2[WAY_W-1:0]);
+      end
+    end
+    if (push_take && in_kind_q == KIND_SLOT && in_addr_q == return_addr_q) begin
+      held_next[in_slot_q] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= {WAYS{1'b0}};
+    end else begin
+      held_q <= held_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    held_addr_q <= return_addr_q;
+  end
+
+  always @(*) begin
+    held_mask = held_q;
+    if (push_take && in_kind_q == KIND_SLOT && in_addr_q == held_addr_q) begin
+      held_mask[in_slot_q] = 1'b1;
+    end
+  end
 
   // Entries to release, entries that a new write replaces, and open claims of its line
   reg [ENTRIES-1:0] claim_mask;

@@ -432,7 +432,7 @@ bind kn_flk_wbuf kn_flk_wbuf_chk #(
     .push_claim_taken(push_claim_taken)
 );
 
-// Held slots of the decide stage
+// Held slots of the decide stage and intake pushes
 module kn_flk_held_chk (
     input logic        clk,
     input logic        rst_n,
@@ -449,7 +449,11 @@ module kn_flk_held_chk (
     input logic        wb_push_take,
     input logic [ 1:0] wb_in_kind_q,
     input logic [33:0] wb_in_addr_q,
-    input logic [ 2:0] wb_in_slot_q
+    input logic [ 2:0] wb_in_slot_q,
+    input logic        intake_wb_push,
+    input logic        r2_wb_push,
+    input logic        claim_push,
+    input logic        flags_want
 );
   localparam logic [1:0] KIND_SLOT = 2'd1;
 
@@ -479,6 +483,10 @@ module kn_flk_held_chk (
   c_held_slot :
   cover property (@(posedge clk) disable iff (!rst_n) r2_valid_q && r2_bucket_q && held_mask != '0);
 
+  // A line or delete is taken only in a cycle in which no earlier push source claims the port
+  a_intake_push_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_wb_push |-> !r2_wb_push && !claim_push && !flags_want);
+
 endmodule
 
 bind kn_flk kn_flk_held_chk u_kn_flk_held_chk (
@@ -497,7 +505,11 @@ bind kn_flk kn_flk_held_chk u_kn_flk_held_chk (
     .wb_push_take     (u_wbuf.push_take),
     .wb_in_kind_q     (u_wbuf.in_kind_q),
     .wb_in_addr_q     (u_wbuf.in_addr_q),
-    .wb_in_slot_q     (u_wbuf.in_slot_q)
+    .wb_in_slot_q     (u_wbuf.in_slot_q),
+    .intake_wb_push   (intake_wb_push),
+    .r2_wb_push       (r2_wb_push),
+    .claim_push       (claim_push),
+    .flags_want       (flags_want)
 );
 
 // Context rows

@@ -592,28 +592,23 @@ module kn_flk (
       !(r2_valid_q && r2_poison_id);
   wire fix_pending;
   wire flags_want;
-  wire wb_open = !ready_found && !fix_pending && !flags_want && wb_free > WB_INTAKE_ROOM[WB_INDEX_W:0];
+  // Keep a push of the decide stage, which is decided late, apart from the push choice and its
+  // wide load, and let it refuse only a line or a delete. A found poison write is counted even
+  // while it waits for room, because the buffer is then closed to intake anyway.
+  wire r2_push_late = r2_claim || r2_overwrite || (r2_found && r2_poison_id);
+  wire wb_open = !ready_found && !fix_pending && !flags_want && wb_free > WB_INTAKE_ROOM[WB_INDEX_W:0] &&
+      !r2_push_late;
   reg wr_room;
-  reg wr_to_wb;
 
   always @(*) begin
-    wr_to_wb = 1'b0;
     case (fsc_flk_wr_kind)
       FS_WR_INSERT: wr_room = bucket_in_ready && lookup_room && !fix_pending;
       FS_WR_POISON: wr_room = !poison_busy && lookup_room && !fix_pending;
-      default: begin
-        wr_room  = wb_open;
-        wr_to_wb = 1'b1;
-      end
+      default: wr_room = wb_open;
     endcase
   end
 
-  // Refuse a line or a delete for a push of the decide stage only at the last gates, because
-  // that push is decided late. A found poison write is counted even while it waits for room,
-  // which costs nothing because the buffer is then closed to intake anyway, and keeps this term
-  // apart from the push choice and its wide load.
-  wire r2_push_late = r2_claim || r2_overwrite || (r2_found && r2_poison_id);
-  assign fsc_flk_wr_ready = intake_open && wr_room && !(wr_to_wb && r2_push_late);
+  assign fsc_flk_wr_ready = intake_open && wr_room;
   wire wr_take = fsc_flk_wr_valid && fsc_flk_wr_ready;
   assign fsc_flk_miss_ready = intake_open && !fsc_flk_wr_valid && bucket_in_ready && lookup_room;
   wire miss_take = fsc_flk_miss_valid && fsc_flk_miss_ready;

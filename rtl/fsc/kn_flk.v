@@ -319,7 +319,6 @@ module kn_flk (
   wire [ADDR_W-1:0] patch_addr;
   wire [7:0] patch_valid;
   wire [8*64-1:0] patch_word;
-  wire [ADDR_W-1:0] held_addr;
   wire [7:0] held_mask;
   wire [ADDR_W-1:0] serve_addr;
   wire serve_hit;
@@ -375,7 +374,6 @@ module kn_flk (
       .patch_word      (patch_word),
       .patch_flags     (patch_flags),
       .patch_flag_byte (patch_flag_byte),
-      .held_addr       (held_addr),
       .held_mask       (held_mask),
       .serve_addr      (serve_addr),
       .serve_hit       (serve_hit),
@@ -612,7 +610,12 @@ module kn_flk (
       !(r2_valid_q && r2_poison_id);
   wire fix_pending;
   wire flags_want;
-  wire wb_open = !r2_wb_push && !claim_push && !fix_pending && !flags_want && wb_free > WB_INTAKE_ROOM[WB_INDEX_W:0];
+  // Keep a push of the decide stage, which is decided late, apart from the push choice and its
+  // wide load, and let it refuse only a line or a delete. A found poison write is counted even
+  // while it waits for room, because the buffer is then closed to intake anyway.
+  wire r2_push_late = r2_claim || r2_overwrite || (r2_found && r2_poison_id);
+  wire wb_open = !ready_found && !fix_pending && !flags_want && wb_free > WB_INTAKE_ROOM[WB_INDEX_W:0] &&
+      !r2_push_late;
   reg wr_room;
 
   always @(*) begin
@@ -950,23 +953,20 @@ module kn_flk (
   wire [KN_LINE_W-1:0] poison_line = r2_line_q |
       ({{(KN_LINE_W - 1) {1'b0}}, 1'b1} << (FS_HW_LSB + KN_HW_POISON));
 
-  // Form the line addresses of the returning bucket and of its entries a stage ahead of the
-  // write-buffer compare. An entry address is the high part of base + 8 x bucket, or the same
-  // plus one when the slot number carries out of the low three bits.
-  reg [ADDR_W-1:0] r2_bucket_addr_q;
+  // Form the line addresses of the returning bucket's entries a stage ahead of the write-buffer
+  // push. An entry address is the high part of base + 8 x bucket, or the same plus one when the
+  // slot number carries out of the low three bits.
   reg [ADDR_W-4:0] r2_entry_high_q;
   reg [ADDR_W-4:0] r2_entry_next_q;
 
   always @(posedge clk) begin
     if (r1_valid) begin
-      r2_bucket_addr_q <= bucket_base_q + {{(ADDR_W - BUCKET_W) {1'b0}}, row_bucket};
       r2_entry_high_q  <= entry_base_q[ADDR_W-1:3] + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket};
       r2_entry_next_q  <= entry_base_q[ADDR_W-1:3] + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket} +
           {{(ADDR_W - 4) {1'b0}}, 1'b1};
     end
   end
 
-  assign held_addr = r2_bucket_addr_q;
   wire [3:0] claim_low = {1'b0, entry_base_q[2:0]} + {1'b0, r2_claim_entry[2:0]};
   wire [3:0] current_low = {1'b0, entry_base_q[2:0]} + {1'b0, r2_current_entry[2:0]};
   wire [ADDR_W-1:0] r2_claim_addr = {claim_low[3] ? r2_entry_next_q : r2_entry_high_q, claim_low[2:0]};

@@ -79,6 +79,19 @@ worst_path "flop inputs" $flop_inputs
 worst_path "macro inputs" $macro_inputs
 worst_path "output ports" [all_outputs]
 
+# Print the worst path from an input port to an output port, which a unit's budgets leave no time
+set io_path [find_timing_paths -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] \
+  -group_path_count 1]
+if {[llength $io_path] == 0} {
+  puts [format "worst %-28s no paths" "input to output ports"]
+} else {
+  set io_path [lindex $io_path 0]
+  puts [format "worst %-28s slack %8.1f ps  from %s  to %s" "input to output ports" \
+    [get_property $io_path slack] \
+    [get_full_name [get_property $io_path startpoint]] \
+    [get_full_name [get_property $io_path endpoint]]]
+}
+
 # Report each unit's cells, flops and macro inputs apart
 foreach unit $units {
   if {![get_property [get_cells $unit] is_hierarchical]} {

@@ -118,9 +118,9 @@ Results
 -------
 
 The unit netlists below were made by one run of ``make -j3 synth`` from scratch, which took
-30 minutes, and the netlists of ``kn_rx``, ``kn_fex`` and ``kn_flk`` again by ``make
-synth-netlist-<unit>`` after their last RTL changes. Each is timed against its own SDC with the
-split port budgets by ``make synth-sta-<unit>``. Slack is the worst setup slack at the slow
+28 minutes, and the netlist of ``kn_flk`` again by ``make synth-flk`` after its last RTL
+changes. Each is timed against its own SDC with the split port budgets by ``make
+synth-sta-<unit>``. Slack is the worst setup slack at the slow
 corner against 1,739 ps. Run time and peak memory are those of the flow's Yosys step, with up
 to three runs side by side and other builds on the machine.
 
@@ -142,7 +142,7 @@ to three runs side by side and other builds on the machine.
      - +126.7 ps
      - +496.4 ps
      - −241.5 ps
-     - 1 min 14 s, 0.8 GB
+     - 2 min 35 s, 0.8 GB
    * - ``kn_pbuf``
      - 38,936
      - 6,469
@@ -150,7 +150,7 @@ to three runs side by side and other builds on the machine.
      - +167.7 ps
      - +316.4 ps
      - −136.0 ps
-     - 1 min 32 s, 0.3 GB
+     - 1 min 44 s, 0.3 GB
    * - ``kn_dsp``
      - 238,791
      - 47,154
@@ -159,7 +159,7 @@ to three runs side by side and other builds on the machine.
      - −7.0 ps
      - −81.6 ps
      - −246.5 ps
-     - 18 min 57 s, 0.7 GB
+     - 18 min 26 s, 0.7 GB
    * - ``kn_fsc`` (see Synthesis of kn_fsc)
      - 413,712
      - 40,463
@@ -167,15 +167,15 @@ to three runs side by side and other builds on the machine.
      - −298.1 ps
      - −325.3 ps
      - −543.1 ps
-     - 11 min 38 s, 0.9 GB
+     - 9 min 55 s, 0.9 GB
    * - ``kn_flk`` (see Synthesis of kn_flk)
-     - 318,541
-     - 35,017
+     - 313,946
+     - 35,026
      - 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46
-     - −15.3 ps
-     - −91.7 ps
-     - −519.1 ps
-     - 10 min 53 s, 0.9 GB
+     - +63.6 ps
+     - +60.3 ps
+     - −361.6 ps
+     - 8 min 1 s, 0.9 GB
    * - ``kn_fex``
      - 182,103
      - 36,621
@@ -183,7 +183,7 @@ to three runs side by side and other builds on the machine.
      - +497.4 ps
      - -
      - +248.7 ps
-     - 4 min 6 s, 0.6 GB
+     - 8 min 44 s, 0.6 GB
    * - ``kn_eng``
      - 86,624
      - 10,721
@@ -191,7 +191,7 @@ to three runs side by side and other builds on the machine.
      - +239.9 ps
      - +176.4 ps
      - +220.9 ps
-     - 2 min 22 s, 0.3 GB
+     - 2 min 4 s, 0.3 GB
    * - ``kn_cluster`` with its 16 engines
      - 1,440,713
      - 182,505
@@ -199,7 +199,7 @@ to three runs side by side and other builds on the machine.
      - +239.9 ps
      - +176.4 ps
      - +462.1 ps
-     - 1 min 15 s, 0.3 GB (glue only)
+     - 1 min 12 s, 0.3 GB (glue only)
    * - ``kn_mtr``
      - 25,788
      - 4,720
@@ -207,7 +207,7 @@ to three runs side by side and other builds on the machine.
      - +427.0 ps
      - +1,283.0 ps
      - −183.2 ps
-     - 1 min 35 s, 0.2 GB
+     - 3 min 14 s, 0.2 GB
    * - ``kn_ord``
      - 11,080
      - 1,991
@@ -215,7 +215,7 @@ to three runs side by side and other builds on the machine.
      - +670.7 ps
      - +679.3 ps
      - +394.7 ps
-     - 15 s, 0.2 GB
+     - 39 s, 0.2 GB
    * - ``kn_fmo``
      - 91,960
      - 18,652
@@ -223,7 +223,7 @@ to three runs side by side and other builds on the machine.
      - +460.8 ps
      - -
      - −243.6 ps
-     - 1 min 49 s, 0.4 GB
+     - 1 min 50 s, 0.4 GB
    * - ``kn_tx``
      - 47,873
      - 8,993
@@ -231,7 +231,7 @@ to three runs side by side and other builds on the machine.
      - +513.3 ps
      - -
      - −254.1 ps
-     - 56 s, 0.2 GB
+     - 1 min 0 s, 0.2 GB
    * - ``kn_csr``
      - 15,953
      - 2,914
@@ -239,7 +239,7 @@ to three runs side by side and other builds on the machine.
      - +604.3 ps
      - -
      - −71.5 ps
-     - 1 min 19 s, 0.2 GB
+     - 48 s, 0.2 GB
    * - ``kn_err``
      - 36,978
      - 6,906
@@ -247,7 +247,7 @@ to three runs side by side and other builds on the machine.
      - +830.4 ps
      - -
      - +215.1 ps
-     - 1 min 1 s, 0.2 GB
+     - 1 min 29 s, 0.2 GB
    * - ``kn_hif``
      - 24,713
      - 4,970
@@ -255,7 +255,7 @@ to three runs side by side and other builds on the machine.
      - +300.6 ps
      - +372.6 ps
      - −69.5 ps
-     - 19 s, 0.2 GB
+     - 35 s, 0.2 GB
    * - ``kn_age``
      - 26,399
      - 4,795
@@ -263,7 +263,7 @@ to three runs side by side and other builds on the machine.
      - +430.4 ps
      - +1,146.8 ps
      - +348.6 ps
-     - 1 min 0 s, 0.2 GB
+     - 1 min 43 s, 0.2 GB
    * - ``kn_top`` glue
      - 21
      - 2
@@ -271,12 +271,13 @@ to three runs side by side and other builds on the machine.
      -
      -
      -
-     - 4 s, 0.2 GB
+     - 6 s, 0.2 GB
 
 Ten units miss the clock at their ports, and most of them only there. A path from an input port
 to an output port of the same unit gets no share of the period under the split budgets, so it
 fails by its own delay. These paths are the valid-to-ready and valid-to-data dependencies of
-the interfaces between units:
+the interfaces between units. ``make synth-sta-<unit>`` prints the worst of them as its line
+for input to output ports:
 
 .. list-table:: Paths from an input to an output port
    :header-rows: 1
@@ -292,10 +293,13 @@ the interfaces between units:
      - −136.0 ps
    * - ``kn_dsp``
      - ``cl_dsp_failed`` to ``dsp_cl_valid``
-     - −269.8 ps
+     - −246.5 ps
+   * - ``kn_fsc``
+     - ``dsp_fsc_valid`` to ``dsp_fsc_ready``
+     - −124.3 ps
    * - ``kn_flk``
      - ``fsc_flk_wr_kind`` to ``fsc_flk_wr_ready``
-     - −144.2 ps
+     - −178.8 ps
    * - ``kn_mtr``
      - ``csr_mtr_valid`` to ``cl_mtr_ready``
      - −183.2 ps
@@ -313,10 +317,9 @@ the interfaces between units:
      - −69.5 ps
 
 ``kn_fsc`` and ``kn_flk`` also fail from flops to outputs (``dsp_fsc_ready`` −543.1 ps from the tag
-stage's hash register, ``fsc_flk_wr_ready`` −519.1 ps from ``held_addr``). ``kn_dsp`` fails by
-81.6 ps from the ``cl_dsp_failed`` port to the chip enable of ``u_fields``, and ``kn_flk`` by
-91.7 ps from ``m_axi_rid`` to the read address of its context rows, a net that one AO21x1 drives
-to all 20 tiles unbuffered. In the whole-block timing
+stage's hash register, ``fsc_flk_wr_ready`` −361.6 ps from the decide stage's context
+register). ``kn_dsp`` fails by 81.6 ps from the ``cl_dsp_failed`` port to the chip enable of
+``u_fields``. In the whole-block timing
 every one of these paths between units passes, because there it is timed from flop to flop
 through both units. Before the split, every port had 30% of the period. The engine was then
 timed with 20% and gave +396.4 ps into flip-flops, +524.2 ps into macro pins and +916.5 ps to
@@ -327,9 +330,8 @@ Whole block
 ~~~~~~~~~~~
 
 ``make -j3 synth`` built every unit netlist and the glue of ``kn_top`` from scratch in one run
-of 30 minutes and timed the block at its end. The figures below come from ``make synth-sta``
-over the same netlists, after those of ``kn_rx``, ``kn_fex`` and ``kn_flk`` were made again
-from their current RTL. The timing run took about 7 minutes. In the block the unit budgets do
+of 28 minutes and timed the block at its end. The figures below come from ``make synth-sta``
+over the same netlists, after that of ``kn_flk`` was made again from its current RTL. The timing run took about 7 minutes. In the block the unit budgets do
 not apply, so every path between two units is timed from flop to flop, and the ports of
 ``kn_top`` have 30% of the period each.
 
@@ -339,9 +341,9 @@ not apply, so every path between two units is timed from flop to flop, and the p
    * - Figure
      - Value
    * - Cells
-     - 2,956,345
+     - 2,951,750
    * - Flip-flops
-     - 411,163
+     - 411,172
    * - Macros
      - 473: 157 fakeram7_2048x39, 10 fakeram7_256x256, 19 fakeram7_64x28, 7 fakeram_256x128,
        9 fakeram_256x64, 56 fakeram_512x8, 4 fakeram_64x20, 118 fakeregfile_128x64,
@@ -351,9 +353,9 @@ not apply, so every path between two units is timed from flop to flop, and the p
    * - Worst slack into macro pins
      - −325.3 ps, inside ``u_fsc`` (tag stage hash register to a data bank's address)
    * - Worst slack to output ports
-     - +389.8 ps (``u_flk`` claim flag to ``m_axi_rready``)
+     - +348.7 ps (``u_flk`` claim flag to ``m_axi_rready``)
    * - Total negative slack
-     - −1,377,767 ps
+     - −1,377,751 ps
 
 A first timing of the same netlists, with ``kn_fsc`` from commit 40d34b4, failed by 714.9 ps
 into flip-flops and 793.6 ps into macro pins on paths that all started at
@@ -389,8 +391,8 @@ pins. Where it starts in another unit, that unit is named.
      - −298.1 ps
      - −325.3 ps
    * - ``u_flk``
-     - −15.3 ps
-     - +55.1 ps
+     - +63.6 ps
+     - +60.3 ps
    * - ``u_cluster``
      - +396.4 ps
      - +621.6 ps
@@ -404,7 +406,7 @@ pins. Where it starts in another unit, that unit is named.
      - +672.1 ps
      -
    * - ``u_tx``
-     - +351.6 ps (from ``u_hif``)
+     - +351.5 ps (from ``u_hif``)
      -
    * - ``u_csr``
      - +780.2 ps
@@ -413,7 +415,7 @@ pins. Where it starts in another unit, that unit is named.
      - +1,069.7 ps
      -
    * - ``u_hif``
-     - +669.1 ps (from ``u_rx``)
+     - +669.0 ps (from ``u_rx``)
      - +782.4 ps (from ``u_tx``)
    * - ``u_age``
      - +351.3 ps (from ``u_ord``)
@@ -729,105 +731,29 @@ the return pipeline, the flag unit and the other submodules above 1,000 estimate
 mapped by ABC one at a time. The flat unit had not left ABC's speed script after 45 minutes of
 CPU time.
 
-Two changes took most of the write buffer's logic away. The buffer kept a mask of its 64
-entries for each of the 128 read slots (8,192 flip-flops with their update and the OR that
-collected them). Every entry now counts the outstanding reads of its line in 8 bits, as the
-section Write buffer of Flow-state cache and flow lookup describes. A returning bucket took
-the newest word of each slot as an OR over all 64 entries. Each slot now encodes the index of
-the one entry that holds its newest word and reads that entry through a multiplexer tree.
+Several parts of the RTL are written for timing:
 
-The first run of ``make synth-flk`` was made on commit a56c931. Its Yosys step took 58 minutes
-51 seconds of wall time and 30 minutes of CPU time with a peak of 0.9 GB on the shared machine
-(load average between 24 and 29), and 27 of those minutes were ABC, most of them spent on the
-write buffer.
-
-.. list-table:: kn_flk alone (``make synth-flk``, commit a56c931)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 296,644
-   * - Flip-flops
-     - 30,511
-   * - Macros
-     - 50: 19 fakeram7_64x28, 5 fakeram_256x128, 26 fakeregfile_32x46
-   * - Worst slack into flip-flops
-     - −959.0 ps
-   * - Worst slack into macro pins
-     - −395.3 ps
-   * - Worst slack to output ports
-     - −833.4 ps
-   * - Total negative slack
-     - −1,581,153.8 ps
-
-All three worst paths start at an entry's valid bit and pass the write buffer's free count,
-which was a population count of the 64 valid bits in the same cycle and was ready after about
-1,220 ps. They go on through the room checks of the decide stage and the push choice of the
-flag unit. The flop path ends in the push stage's line address after the bucket address add
-of the chosen flag write, the macro path at the write enable of the context rows, and the
-port path at ``fsc_flk_wr_ready``. OpenSTA was run by hand on the same netlist with the free
-count declared false, to find the paths behind these. The staged push's line address reached
-more than 200 compare inputs through a chain of nine buffers (570 ps) before the compare with
-the decide stage's bucket. The data RAM's address pins missed by 289.6 ps after the pick of
-the free entry, whose index nets drove 25 and 19 loads unbuffered, because ABC does not
-buffer them. The return stage's context flags missed by 238.7 ps behind the same choices,
-and the read count of a pushed entry by 10.4 ps, through the compare of its line with the
-128 read slots and a population count.
-
-The RTL was changed as follows for the second run:
-
-- the free count is formed from a register of the free entries in the cycle before, less the
-  entry taken in that cycle and the staged push, so it never exceeds the free entries;
-- the entry of the next push is picked one cycle ahead and registered;
-- the compares of the entries' and the read slots' lines are modules of their own
-  (``kn_flk_match``), so the staged push's line address has a few loads in the write buffer;
-- both possible flag write addresses are added before the push choice, and the write channel's
-  ready and the other push choices take the flag unit's request without its push room;
-- the push stage loads its fields in every cycle instead of waiting for the push decision.
-
-The second run, on commit 7f65136, took 27 minutes 37 seconds of wall time and 19 minutes of
-CPU time in its Yosys step with a peak of 0.9 GB (load average about 18 to 21), of which ABC
-took 16 minutes.
-
-.. list-table:: kn_flk alone (``make synth-flk``, commit 7f65136)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 296,977
-   * - Flip-flops
-     - 30,526
-   * - Macros
-     - 50: 19 fakeram7_64x28, 5 fakeram_256x128, 26 fakeregfile_32x46
-   * - Worst slack into flip-flops
-     - −70.2 ps
-   * - Worst slack into macro pins
-     - −48.0 ps
-   * - Worst slack to output ports
-     - −143.6 ps
-   * - Total negative slack
-     - −14,522.8 ps
-
-The worst path into flip-flops and the worst path to an output port share their start. The
-decide stage's bucket address (``held_addr``) is compared with the 64 entries, the hits of
-slot writes still in flight are merged into the held slots (730 ps), and the decide stage
-chooses between a claim and a re-read of the bucket (1,123 ps). The flop path ends at the
-bucket re-read queue at 1,801 ps, and the port path at ``fsc_flk_wr_ready`` at 1,361 ps
-against 1,217 ps allowed, because a write from the write channel waits for the claim's push.
-Closing them needs the held slots to be registered, which means comparing the address that the
-compare stage forms one cycle earlier and adding the writes of that cycle, and this has not
-been done. The macro path starts at the push stage's valid bit and ends at the data RAM's
-address pins. It passes a net of 25 loads and the address nets of 19 RAM tiles, which ABC
-left unbuffered at about 640 ps each, so placement's repair is expected to close it.
-
-The current RTL adds a queue of read requests with a row per read slot, so that read data
-never waits for the read address channel, and keeps the context rows in a one-read one-write
-RAM (20 fakeregfile_128x64), so that intake never waits for a return. The write buffer makes
-the serve choice for its data RAM itself, and the RAM's write enable and the push's claim on
-the RAM port come from flops of their own. ``make synth-flk`` on it, with the split port
-budgets, gives the figures below.
+- ``cfg_bucket_base``, ``cfg_entry_base``, ``cfg_bucket_log2`` and ``cfg_auto_insert`` are
+  registered, because software changes them only while the block is drained;
+- the compare stage of the return pipeline forms the two possible high parts of the
+  bucket's entry addresses, so the decide stage forms a claim's entry address with a
+  three-bit add;
+- the searches of the write buffer are one-hot merges, and its picks and the pick of the
+  lowest free read slot are trees (``kn_pick``);
+- every entry of the write buffer counts the outstanding reads of its line in 8 bits, and each
+  slot of a returning bucket reads the one entry that holds its newest word through a
+  multiplexer tree;
+- the free count of the write buffer and the entry of the next push are formed a cycle ahead,
+  and every push waits one cycle in a stage register, so no push decision reaches the entry
+  compares or the data RAM's address in the cycle it is formed;
+- the write buffer makes the serve choice for its data RAM itself, and the RAM's write enable
+  and the push's claim on the RAM port come from flops of their own;
+- the held slots of the decide stage are registered a cycle ahead from the entries' state of
+  the next cycle, and only the push staged in the decide cycle is added behind the register;
+- the context rows are two one-read one-write RAMs of 320 and 265 bits (10 fakeregfile_128x64
+  each), each with its own read select. One gate driving the read address of all 20 tiles took
+  659 ps from the ``m_axi_rid`` port. The two selects are written differently so that
+  synthesis keeps two nets.
 
 .. list-table:: kn_flk alone on the current RTL (``make synth-flk``)
    :header-rows: 1
@@ -835,24 +761,29 @@ budgets, gives the figures below.
    * - Figure
      - Value
    * - Cells
-     - 318,541
+     - 313,946
    * - Flip-flops
-     - 35,017
+     - 35,026
    * - Macros
      - 65: 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46
    * - Worst slack into flip-flops
-     - −15.3 ps
+     - +63.6 ps
    * - Worst slack into macro pins
-     - −91.7 ps
+     - +60.3 ps
    * - Worst slack to output ports
-     - −519.1 ps
+     - −361.6 ps
+   * - Worst slack from an input to an output port
+     - −178.8 ps
+   * - Total negative slack
+     - −650.0 ps
 
-The worst path into flip-flops runs from the return stage's ``patch_addr`` to ``r2_match_q``.
-The worst path into macro pins starts at the ``m_axi_rid`` port with the 40% input budget,
-passes the context lookup of the read slots and ends at the read address of the context rows,
-where one AO21x1 drives all 20 tiles unbuffered in 659 ps. The write buffer's data RAM has
-+60.3 ps at its chip enable and more at its address. The worst output path is the one from
-``held_addr`` to ``fsc_flk_wr_ready`` above, against the 60% output budget.
+The Yosys step took 8 minutes 1 second. The worst path into flip-flops runs from the return
+stage's context register to its match flags, and the worst path into macro pins from the write
+buffer's free flag to the chip enable of its data RAM. The context rows' read addresses are no
+longer among the worst paths. The worst output path starts at the decide stage's context
+register and passes the per-context flags of the return stage and the claim choice to
+``fsc_flk_wr_ready``. ``m_axi_rready`` misses by 173.0 ps from the claim flags. Both fail only
+under the 40% output budget and pass in the whole block.
 
 Failing paths
 -------------
@@ -950,36 +881,7 @@ naming the dispatcher's module instances, gives +272.5 ps into the flip-flops of
 (91,050 cells, 19,314 flip-flops), on a path from the ``cl_dsp_failed`` port with its input
 budget to the first stage's payload, and +159.3 ps into those of ``u_pool``.
 
-``kn_flk`` missed 575 MHz in the whole block by 976.9 ps at the write buffer's RAM address
-pins and by 683.9 ps into flip-flops, and alone by 1,385.5 ps and 1,092.4 ps from its
-``cfg_bucket_base`` port. Each of these paths added the bucket base to the bucket index of a
-returning read, compared the sum with the 64 write-buffer entries, picked the slot to claim
-and drove the resulting push into the entry flip-flops and the RAM address, all in one cycle.
-The fixes are in the RTL:
-
-- ``cfg_bucket_base``, ``cfg_entry_base``, ``cfg_bucket_log2`` and ``cfg_auto_insert`` are
-  registered, because software changes them only while the block is drained;
-- the compare stage of the return pipeline forms the bucket's line address and the two
-  possible high parts of its entry addresses, so the decide stage compares a register with the
-  entries and forms a claim's entry address with a three-bit add;
-- the write buffer holds every push in a stage register for one cycle, so no push decision or
-  address sum reaches the entry compares, the read slots' masks or the RAM address in the
-  cycle it is formed, and the staged push takes part in every search of the buffer;
-- the searches of the write buffer are one-hot merges instead of priority chains, and its
-  picks and the pick of the lowest free read slot are trees (``kn_pick``).
-
-No stage was added to the lookup pipeline. A push that finds the issue queue empty enters the
-issue stage directly, and a clean write leaves the buffer in the cycle of its B response, so
-writes hold entries no longer than before. ``make test-fs`` passes with these changes.
-
-``make synth-flk`` on commit 740b822 (the RTL before the issue queue bypass and the early
-release) passed ABC 220,524 gates, against about 279,000 before, but ABC had not finished after
-115 minutes (45 minutes of CPU time). The unit is now synthesized with its hierarchy kept, and
-its slack is given under Synthesis of kn_flk above.
-
-``kn_dsp`` has no failing path in its own run since commit 2770169. Of the other units,
-``kn_fsc`` fails in its own run, ``kn_flk`` was last timed before the fixes above, and in the
-whole block ``kn_age`` and ``kn_tx`` fail as well, as described under Results.
+The units and paths that fail on the current RTL are given under Results.
 
 Layout
 ------

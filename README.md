@@ -49,11 +49,11 @@ insert decision, and run aging at interval 1, inserts on shared buckets, a nearl
 table (248 of 256 entries) and partner commands met by replies.
 
 The block does not yet meet 575 MHz. The whole block, timed over the netlists of every unit,
-fails by 298.1 ps into flip-flops and 325.3 ps into macro pins (both in `kn_fsc`), with every
-failing path inside `kn_fsc` or `kn_flk`, and every path between units passes. Timed alone,
-with port budgets that split the period between a driving unit (40%) and the receiving one
-(60%), ten units fail at their ports, most of them on paths that run from an input to an output
-port. See Known issues for what fails.
+fails by 298.1 ps into flip-flops and 325.3 ps into macro pins, with every failing path inside
+`kn_fsc`, and every path between units passes. Timed alone, with port budgets that split the
+period between a driving unit (40%) and the receiving one (60%), ten units fail at their ports,
+most of them on paths that run from an input to an output port. See Known issues for what
+fails.
 
 | Unit | Modules | Tests (make target) |
 |---|---|---|
@@ -169,9 +169,8 @@ extrapolation.
 
 `make -j3 synth` builds every unit netlist in the OpenROAD flow with the ASAP7 platform and
 the glue of `kn_top`, and times the linked block at the slow corner before placement, with
-ideal clocks and no wire load, against 1,739 ps. It ran from scratch in 30 minutes. The
-netlists of `kn_rx`, `kn_fex` and `kn_flk` were then made again from their current RTL
-(`make synth-netlist-<unit>`). Each unit is timed alone against its own constraints
+ideal clocks and no wire load, against 1,739 ps. It ran from scratch in 28 minutes. The
+netlist of `kn_flk` was then made again from its current RTL (`make synth-flk`). Each unit is timed alone against its own constraints
 (`make synth-sta-<unit>`), whose port budgets split the period: every input may arrive at 40%
 of the period and every output must leave by 40%, so that the receiving unit has the other
 60%. `kn_dsp`, `kn_fsc` and `kn_flk` keep their hierarchy in synthesis, so that ABC maps them
@@ -180,29 +179,29 @@ three runs side by side and other builds on the machine.
 
 | Unit | Cells | Flip-flops | Macros | Into flops | Into macro pins | To outputs | Run time | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `kn_rx` | 42,799 | 8,991 | 25 fakeregfile_32x46 | +126.7 ps | +496.4 ps | −241.5 ps | 1 min 14 s | `synth-sta-rx` |
-| `kn_pbuf` | 38,936 | 6,469 | 31 fakeram7_2048x39, 32 fakeregfile_128x64 | +167.7 ps | +316.4 ps | −136.0 ps | 1 min 32 s | `synth-sta-pbuf` |
-| `kn_fex` | 182,103 | 36,621 | none | +497.4 ps |  | +248.7 ps | 4 min 6 s | `synth-sta-fex` |
-| `kn_dsp` | 238,791 | 47,154 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | −7.0 ps | −81.6 ps | −246.5 ps | 18 min 57 s | `synth-sta-dsp` |
-| `kn_fsc` | 413,712 | 40,463 | 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64 | −298.1 ps | −325.3 ps | −543.1 ps | 11 min 38 s | `synth-sta-fsc` |
-| `kn_flk` | 318,541 | 35,017 | 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46 | −15.3 ps | −91.7 ps | −519.1 ps | 16 min 1 s | `synth-sta-flk` |
-| `kn_eng` | 86,624 | 10,721 | 2 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +220.9 ps | 2 min 22 s | `synth-sta-eng` |
-| `kn_cluster` with 16 engines | 1,440,713 | 182,505 | 32 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +462.1 ps | 1 min 15 s (glue) | `synth-sta-cluster` |
-| `kn_mtr` | 25,788 | 4,720 | 64 fakeram7_2048x39, 4 fakeram_64x20 | +427.0 ps | +1,283.0 ps | −183.2 ps | 1 min 35 s | `synth-sta-mtr` |
-| `kn_ord` | 11,080 | 1,991 | 6 fakeram7_256x256 | +670.7 ps | +679.3 ps | +394.7 ps | 15 s | `synth-sta-ord` |
-| `kn_fmo` | 91,960 | 18,652 | none | +460.8 ps |  | −243.6 ps | 1 min 49 s | `synth-sta-fmo` |
-| `kn_tx` | 47,873 | 8,993 | none | +513.3 ps |  | −254.1 ps | 56 s | `synth-sta-tx` |
-| `kn_csr` | 15,953 | 2,914 | none | +604.3 ps |  | −71.5 ps | 1 min 19 s | `synth-sta-csr` |
-| `kn_err` | 36,978 | 6,906 | none | +830.4 ps |  | +215.1 ps | 1 min 1 s | `synth-sta-err` |
-| `kn_hif` | 24,713 | 4,970 | 10 fakeregfile_64x64 | +300.6 ps | +372.6 ps | −69.5 ps | 19 s | `synth-sta-hif` |
-| `kn_age` | 26,399 | 4,795 | 7 fakeregfile_64x64 | +430.4 ps | +1,146.8 ps | +348.6 ps | 1 min 0 s | `synth-sta-age` |
+| `kn_rx` | 42,799 | 8,991 | 25 fakeregfile_32x46 | +126.7 ps | +496.4 ps | −241.5 ps | 2 min 35 s | `synth-sta-rx` |
+| `kn_pbuf` | 38,936 | 6,469 | 31 fakeram7_2048x39, 32 fakeregfile_128x64 | +167.7 ps | +316.4 ps | −136.0 ps | 1 min 44 s | `synth-sta-pbuf` |
+| `kn_fex` | 182,103 | 36,621 | none | +497.4 ps |  | +248.7 ps | 8 min 44 s | `synth-sta-fex` |
+| `kn_dsp` | 238,791 | 47,154 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | −7.0 ps | −81.6 ps | −246.5 ps | 18 min 26 s | `synth-sta-dsp` |
+| `kn_fsc` | 413,712 | 40,463 | 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64 | −298.1 ps | −325.3 ps | −543.1 ps | 9 min 55 s | `synth-sta-fsc` |
+| `kn_flk` | 313,946 | 35,026 | 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46 | +63.6 ps | +60.3 ps | −361.6 ps | 8 min 1 s | `synth-sta-flk` |
+| `kn_eng` | 86,624 | 10,721 | 2 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +220.9 ps | 2 min 4 s | `synth-sta-eng` |
+| `kn_cluster` with 16 engines | 1,440,713 | 182,505 | 32 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +462.1 ps | 1 min 12 s (glue) | `synth-sta-cluster` |
+| `kn_mtr` | 25,788 | 4,720 | 64 fakeram7_2048x39, 4 fakeram_64x20 | +427.0 ps | +1,283.0 ps | −183.2 ps | 3 min 14 s | `synth-sta-mtr` |
+| `kn_ord` | 11,080 | 1,991 | 6 fakeram7_256x256 | +670.7 ps | +679.3 ps | +394.7 ps | 39 s | `synth-sta-ord` |
+| `kn_fmo` | 91,960 | 18,652 | none | +460.8 ps |  | −243.6 ps | 1 min 50 s | `synth-sta-fmo` |
+| `kn_tx` | 47,873 | 8,993 | none | +513.3 ps |  | −254.1 ps | 1 min 0 s | `synth-sta-tx` |
+| `kn_csr` | 15,953 | 2,914 | none | +604.3 ps |  | −71.5 ps | 48 s | `synth-sta-csr` |
+| `kn_err` | 36,978 | 6,906 | none | +830.4 ps |  | +215.1 ps | 1 min 29 s | `synth-sta-err` |
+| `kn_hif` | 24,713 | 4,970 | 10 fakeregfile_64x64 | +300.6 ps | +372.6 ps | −69.5 ps | 35 s | `synth-sta-hif` |
+| `kn_age` | 26,399 | 4,795 | 7 fakeregfile_64x64 | +430.4 ps | +1,146.8 ps | +348.6 ps | 1 min 43 s | `synth-sta-age` |
 
-`make synth-sta` times the whole block over these netlists and the glue of `kn_top`: 2,956,345
-cells, 411,163 flip-flops and 473 macros, worst slack −298.1 ps into flops and −325.3 ps into
-macro pins (both in `kn_fsc`), +389.8 ps to the output ports, total negative slack
-−1,377,767 ps. Only `kn_fsc` and `kn_flk` (−15.3 ps into flops, +55.1 ps into macro pins) have
-failing paths in the block, all inside the unit, and every other unit has at least +159.0 ps
-into flops (`kn_dsp`).
+`make synth-sta` times the whole block over these netlists and the glue of `kn_top`: 2,951,750
+cells, 411,172 flip-flops and 473 macros, worst slack −298.1 ps into flops and −325.3 ps into
+macro pins (both in `kn_fsc`), +348.7 ps to the output ports, total negative slack
+−1,377,751 ps. Only `kn_fsc` has failing paths in the block, all inside the unit. `kn_flk` has
++63.6 ps into flops and +60.3 ps into macro pins there, and every other unit has at least
++159.0 ps into flops (`kn_dsp`).
 The timing run took about 7 minutes. `doc/synthesis.rst` gives the failing paths, the paths
 from an input to an output port of each unit, and the gates of `kn_dsp`, `kn_flk` and `kn_fsc`
 by module (`make synth-stat-<unit>`).
@@ -226,15 +225,15 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 Timing and layout:
 
 - The block does not meet 575 MHz. In `make synth-sta` over the netlists of the current RTL it
-  fails by 298.1 ps into flops and 325.3 ps into macro pins, all of it inside `kn_fsc` and
-  `kn_flk`.
+  fails by 298.1 ps into flops and 325.3 ps into macro pins, all of it inside `kn_fsc`.
 - Timed alone with the split port budgets, ten units fail at their ports (`synth-sta-<unit>`).
-  Nine have a path from an input port to an output port (a ready or valid that depends on the
+  Each has a path from an input port to an output port (a ready or valid that depends on the
   other side's valid), which gets no share of the period under the split and fails by its own
-  delay: `kn_dsp` −246.5 ps, `kn_tx` −254.1 ps, `kn_fmo` −243.6 ps, `kn_rx` −241.5 ps, `kn_mtr`
-  −183.2 ps, `kn_flk` −144.2 ps, `kn_pbuf` −136.0 ps, `kn_csr` −71.5 ps and `kn_hif` −69.5 ps.
-  `kn_dsp` also misses by 81.6 ps from its `cl_dsp_failed` input to a RAM's chip enable, and
-  `kn_fsc` (−543.1 ps) and `kn_flk` (−519.1 ps) miss from flops to their ready outputs. Every
+  delay: `kn_tx` −254.1 ps, `kn_dsp` −246.5 ps, `kn_fmo` −243.6 ps, `kn_rx` −241.5 ps, `kn_mtr`
+  −183.2 ps, `kn_flk` −178.8 ps, `kn_pbuf` −136.0 ps, `kn_fsc` −124.3 ps, `kn_csr` −71.5 ps and
+  `kn_hif` −69.5 ps. `kn_dsp` also misses by 81.6 ps from its `cl_dsp_failed` input to a RAM's
+  chip enable, and `kn_fsc` (−543.1 ps) and `kn_flk` (−361.6 ps) miss from flops to their ready
+  outputs. Every
   one of these paths passes in the whole block, where it is timed from flop to flop. Registering
   these outputs, or budgets per port for the paths through a unit, would close them. Before the
   split every port had 30% of the period, and the engine's ports 20%.
@@ -244,13 +243,6 @@ Timing and layout:
   arrays (`pend_go`, whose net selects the write data of all 576 data bits) into the line
   state's poison bits, and through the scrub and rewrite port claims into the data array's
   address. Deciding that claim from registered state is the next step.
-- `kn_flk` fails in its own run by 15.3 ps into flops, from the return stage's patch address
-  to its match flags, and by 91.7 ps into macro pins from `m_axi_rid` under the 40% input
-  budget to the read address of its context rows, which one gate drives unbuffered to all 20
-  tiles (`synth-sta-flk`). The stated figure before is −48.0 ps into macro pins, so this is a
-  miss. In the whole block that path passes and `kn_flk` has +55.1 ps into macro pins.
-  Splitting the rows into two halves with a read select each is the next step; it was written
-  but not timed or tested, so it is not in the design.
 - `kn_dsp` fails in its own run by 7.0 ps into flops from its `fsc_dsp_ctx` input to the ready
   list (`synth-sta-dsp`), where it had +72.7 ps before auto-insert was decided from the
   protocol and flags. The changed logic is not on that path, and in the whole block `kn_dsp`

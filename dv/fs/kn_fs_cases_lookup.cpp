@@ -19,10 +19,14 @@ constexpr uint64_t kSetMask = 0x1ff;
 // Cycles between 64-byte frames at 100 Gb/s and 575 MHz
 constexpr double kLineRateCycles = 3.86;
 
-// Slowest insert rate allowed at 173-cycle writes, in cycles per insert. It is a rate that the
-// design has already reached, kept as a floor against regressions, and not a requirement. The
-// comparison is at the two decimals of the printed figure.
+// Regression floors, each a figure that the design has already reached and not a requirement.
+// A rate in cycles may not be above its floor, a rate per cycle not below it, each compared at
+// the decimals of the printed figure.
 constexpr double kStatedInsertCycles = 5.99;
+constexpr double kStatedFastInsertCycles = 3.86;
+constexpr double kStatedAgeLookupCycles = 3.72;
+constexpr double kStatedAgeReadsBeside = 0.0434;
+constexpr double kStatedAgeReadsAlone = 0.0447;
 
 // First flow number of the insert-rate traffic
 uint32_t insert_flow_base = 700000;
@@ -300,22 +304,28 @@ double insert_rate(FsBench &bench, unsigned write_latency) {
   return per_insert;
 }
 
-// Require the line rate of inserts
-void line_rate_inserts(FsBench &bench, unsigned write_latency) {
+// Require the line rate of inserts and the floor of the write latency. Both messages give both
+// figures, so that a floor miss stands out from the listed line-rate miss.
+void line_rate_inserts(FsBench &bench, unsigned write_latency, double floor) {
   const double per_insert = insert_rate(bench, write_latency);
+  bench.expect(per_insert > 0.0, "no insert rate measured");
   if (per_insert == 0.0) return;
-  bench.expect(per_insert <= kLineRateCycles + 0.1,
-               "inserts fall behind the line rate: one per " + std::to_string(per_insert) + " cycles");
+  std::printf("    line rate one insert per %.2f cycles, floor one per %.2f\n", kLineRateCycles, floor);
+  char text[128];
+  std::snprintf(text, sizeof text, "one insert per %.2f cycles against the line rate's %.2f and the floor's %.2f",
+                per_insert, kLineRateCycles, floor);
+  bench.expect(per_insert <= kLineRateCycles + 0.1, std::string("inserts fall behind the line rate: ") + text);
+  bench.expect(per_insert < floor + 0.005, std::string("inserts slower than the floor: ") + text);
 }
 
 // At the specification's DRAM latency for writes as well as reads
-void case_insert_rate(FsBench &bench) { line_rate_inserts(bench, 173); }
+void case_insert_rate(FsBench &bench) { line_rate_inserts(bench, 173, kStatedInsertCycles); }
 
 // With writes answered early, so that the write buffer does not limit the rate
-void case_insert_rate_fast_writes(FsBench &bench) { line_rate_inserts(bench, 40); }
+void case_insert_rate_fast_writes(FsBench &bench) { line_rate_inserts(bench, 40, kStatedFastInsertCycles); }
 
-// The traffic of insert_rate, run again on its own and held to the regression floor. It fails
-// when the run measured no rate.
+// The traffic of insert_rate, run again on its own and held to the floor only, because
+// insert_rate is listed for its line rate
 void case_insert_rate_stated(FsBench &bench) {
   const double per_insert = insert_rate(bench, 173);
   bench.expect(per_insert > 0.0, "no insert rate measured");
@@ -361,7 +371,8 @@ void case_read_error_seq(FsBench &bench) {
 
 // Aging reads of buckets offered back to back beside all-miss lookups of stored flows. Every
 // packet discards, so no bucket changes and each answer must equal the bucket in DRAM. The
-// lookups must run as fast as they do without aging reads.
+// lookups must run as fast as they do without aging reads, and the lookups beside aging reads
+// and the aging reads themselves must keep their floors.
 void case_age_read_rate(FsBench &bench) {
   const unsigned flows = 3000;
   const unsigned reads = 2000;
@@ -414,10 +425,28 @@ void case_age_read_rate(FsBench &bench) {
                 with_traffic, during, alone, bench.age_reads_open_peak());
     bench.expect(bench.age_reads_open_peak() > 1, "aging reads served one at a time");
     bench.expect(during > 0, "no aging read answered while lookups ran");
+
+    // Hold the aging reads to their floors
+    std::printf("    floors: aging reads %.4f per cycle beside the lookups, %.4f alone\n", kStatedAgeReadsBeside,
+                kStatedAgeReadsAlone);
+    char text[128];
+    std::snprintf(text, sizeof text, "aging reads beside the lookups below the floor: %.4f per cycle against %.4f",
+                  with_traffic, kStatedAgeReadsBeside);
+    bench.expect(with_traffic > kStatedAgeReadsBeside - 0.00005, text);
+    std::snprintf(text, sizeof text, "aging reads alone below the floor: %.4f per cycle against %.4f", alone,
+                  kStatedAgeReadsAlone);
+    bench.expect(alone > kStatedAgeReadsAlone - 0.00005, text);
   }
   bench.expect(per_lookup[1] <= per_lookup[0] * 1.01,
                "lookups slowed by aging reads: one per " + std::to_string(per_lookup[1]) + " cycles against " +
                    std::to_string(per_lookup[0]));
+
+  // Hold the lookups beside aging reads to their floor
+  std::printf("    floor: one lookup per %.2f cycles beside aging reads\n", kStatedAgeLookupCycles);
+  char text[128];
+  std::snprintf(text, sizeof text, "lookups beside aging reads slower than the floor: one per %.2f cycles against %.2f",
+                per_lookup[1], kStatedAgeLookupCycles);
+  bench.expect(per_lookup[1] > 0.0 && per_lookup[1] < kStatedAgeLookupCycles + 0.005, text);
 }
 
 // An insert retire into a full bucket, without auto-insert, then the next packet of the key

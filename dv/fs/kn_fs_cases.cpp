@@ -514,6 +514,14 @@ void case_perf_miss(FsBench &bench) {
               per_packet, 575.0 / per_packet, (unsigned long long)bench.peak_reads(),
               (unsigned long long)bench.peak_writes());
   bench.expect(per_packet <= 7.67, "all-miss rate below 75 Mpps");
+
+  // Hold the rate to the one reached before kn_flk took read data ahead of the read address
+  // channel. It is a regression floor, not a requirement.
+  const double floor_cycles = 3.64;
+  std::printf("    floor: one lookup per %.2f cycles\n", floor_cycles);
+  bench.expect(per_packet < floor_cycles + 0.005, "all-miss lookups slower than the floor: one per " +
+                                                      std::to_string(per_packet) + " cycles against " +
+                                                      std::to_string(floor_cycles));
 }
 
 // DR-9 and the lost write of DR-2: an engine fails under a lock owner or under a waiter

@@ -1,6 +1,7 @@
 // Flow-state testbench
 #include "kn_fs_bench.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -152,6 +153,8 @@ void FsBench::start(const BenchConfig &config) {
   dispatched_ = 0;
   dispatch_log_.clear();
   writes_open_ = peak_reads_ = peak_writes_ = 0;
+  read_issued_ = {};
+  longest_read_wait_ = 0;
   entry_lines_written_.clear();
   refused_open_.clear();
   policy_ = [](const BenchPacket &, std::mt19937_64 &) { return Plan(); };
@@ -343,6 +346,7 @@ void FsBench::drive() {
   // Parser side: take a free context only for a queued packet, present the oldest one
   top_->dsp_fex_ctx_ready = collect_contexts_ || contexts_.size() < std::min<size_t>(2, queue_.size());
   const bool seq_free = seq_issued_ - seq_released_ < 512;
+  if (!seq_free && !queue_.empty() && packets_[queue_.front()].sent_cycle <= cycle_) stalls_.sequence++;
   top_->fex_dsp_reissue = 0;
   if (!presenting_ && !reissues_.empty() && reissues_.front().second <= cycle_) {
     const BenchPacket &packet = packets_[reissues_.front().first];
@@ -950,6 +954,10 @@ void FsBench::step() {
   request.r_ready = top_->m_axi_rready;
   if (read_queue_full_ && top_->m_axi_arvalid && response.r_valid && request.r_ready) kn_cover("read_taken_ar_held");
   if (request.aw_valid && response.aw_ready) writes_open_++;
+  if (request.ar_valid && response.ar_ready) read_issued_[request.ar_id % kReadSlots] = cycle_;
+  if (response.r_valid && request.r_ready) {
+    longest_read_wait_ = std::max(longest_read_wait_, cycle_ - read_issued_[response.r_id % kReadSlots]);
+  }
   if (response.b_valid && request.b_ready && writes_open_) writes_open_--;
   sample();
 

@@ -218,14 +218,19 @@ class FsBench {
   };
   Issue issue() const { return issue_; }
 
-  // Cycles in which a lookup channel or the R channel was refused
+  // Cycles in which a lookup channel or the R channel was refused, and cycles in which a
+  // packet was due but every sequence number was in flight
   struct Stalls {
     uint64_t miss = 0;
     uint64_t fill = 0;
     uint64_t write = 0;
     uint64_t read_data = 0;
+    uint64_t sequence = 0;
   };
   Stalls stalls() const { return stalls_; }
+
+  // Most cycles from the AR handshake of a read to the handshake of its R beat
+  uint64_t longest_read_wait() const { return longest_read_wait_; }
 
   // Scrub reads of cache lines, offered in order on age_fsc_scrub_*
   void scrub(unsigned row) { scrub_rows_.push_back(row); }
@@ -348,6 +353,8 @@ class FsBench {
   std::set<uint64_t> entry_lines_written_;
   std::map<uint64_t, unsigned> refused_open_;
   uint64_t peak_reads_ = 0;
+  std::array<uint64_t, kReadSlots> read_issued_{};
+  uint64_t longest_read_wait_ = 0;
   uint64_t peak_writes_ = 0;
   unsigned errors_ = 0;
   unsigned printed_ = 0;

@@ -301,6 +301,10 @@ double insert_rate(FsBench &bench, unsigned write_latency) {
               (unsigned long long)(stalls.miss - stalls_before.miss), (unsigned long long)(stalls.fill - stalls_before.fill),
               (unsigned long long)(stalls.write - stalls_before.write),
               (unsigned long long)(stalls.read_data - stalls_before.read_data));
+  std::printf("    longest read wait %llu cycles, %llu cycles with a packet due and every sequence number in "
+              "flight\n",
+              (unsigned long long)bench.longest_read_wait(),
+              (unsigned long long)(stalls.sequence - stalls_before.sequence));
   return per_insert;
 }
 

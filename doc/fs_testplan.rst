@@ -310,7 +310,7 @@ from ``make test-fs`` on the design as it stands.
    * - ``perf_all_miss``
      - 6,000 stored flows, one packet each, every lookup missing at 173 cycles; reports lookups
        per cycle, peak outstanding reads and peak open writes, and requires at least one lookup
-       per 7.67 cycles (75 Mpps)
+       per 7.67 cycles (75 Mpps) and, as a regression floor, one per 3.64 cycles
      - Target (b)
      - Pass
      - ``kn_fs_bench.perf_all_miss.count_cache_misses``,
@@ -349,8 +349,9 @@ from ``make test-fs`` on the design as it stands.
      - 2,000 SYNs of new flows, one every 3.86 cycles, each auto-inserted, DRAM reads and
        writes answered after 173 cycles. Every SYN must be answered ``NEW``, the DRAM table must
        match the reference, and the middle 80% must be dispatched at the line rate (one per
-       3.96 cycles at most). Reports the insert rate, the writes per insert and the cycles in
-       which each lookup channel was refused.
+       3.96 cycles at most) and at the floor of ``insert_rate_stated``. Reports the insert rate,
+       the writes per insert, the cycles in which each lookup channel was refused, the longest
+       wait of a DRAM read and the cycles in which a due packet waited for a sequence number.
      - Insert rate at line rate
      - Fail
      - ``kn_fs_bench.insert_rate.dispatch_new``, ``kn_fs_bench.insert_rate.count_inserts``
@@ -361,12 +362,12 @@ from ``make test-fs`` on the design as it stands.
        kept as a floor against regressions, and not a requirement. The line rate stays the
        target of ``insert_rate``.
      - Insert rate kept at the floor
-     - Fail
+     - Pass
      - ``kn_fs_bench.insert_rate_stated.dispatch_new``,
        ``kn_fs_bench.insert_rate_stated.count_inserts``
    * - ``insert_rate_fast_writes``
      - As ``insert_rate`` with writes answered after 40 cycles, so that the write buffer does
-       not limit the rate
+       not limit the rate, and with one insert per 3.86 cycles at most as its floor
      - Insert rate at line rate
      - Pass
      - ``kn_fs_bench.insert_rate_fast_writes.dispatch_new``,
@@ -383,7 +384,9 @@ from ``make test-fs`` on the design as it stands.
        aging reads of buckets offered back to back. Every aging answer must equal the bucket in
        DRAM in request order, more than one aging read must be open at once, some must be
        answered while the lookups run, and the lookups must run within 1% of their rate
-       alone. Reports aging reads per cycle with and without the lookups.
+       alone. Regression floors: lookups beside aging reads at one per 3.72 cycles, aging reads
+       at 0.0434 per cycle beside the lookups and 0.0447 alone. Reports aging reads per cycle
+       with and without the lookups.
      - Aging read port, lookup rate
      - Pass
      - ``kn_fs_bench.age_read_rate.age_reads_overlap``,

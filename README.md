@@ -368,17 +368,19 @@ Firmware:
 
 Testbench and other weaknesses:
 
-- The flow-state cases bound the all-miss lookup rate only at 7.67 cycles, and `age_read_rate`
-  compares lookups only with themselves with and without aging reads, so a return of the
-  all-miss rate towards one per 3.64 cycles would fail no case. `insert_rate_stated` holds
-  inserts to one per 5.99 cycles on one flow set; over twelve flow sets (`--flow-base`) the
-  rate is 5.78 to 6.05 cycles, mean 5.89, because the DRAM model's random return order leaves
-  some lookups waiting for thousands of cycles and the bench's in-order sequence numbers then
-  empty the block for about 500 cycles.
-- A write of `kn_fsc` waits until the write buffer of `kn_flk` has more than 8 free entries,
-  and misses wait behind it. Under sustained inserts such a write waited up to about 690
-  cycles, and the new read admission keeps the buffer fuller, so that wait can grow. No case
-  measures it.
+- `insert_rate_stated` holds inserts to one per 5.99 cycles on one flow set only. Over the
+  twelve flow sets 1,000,000 to 12,000,000 (`--flow-base`) the rate is 5.78 to 6.05 cycles,
+  mean 5.89, and two sets are slower than 5.99. Between stalls the block takes 32 inserts per
+  about 181 cycles (5.66), the limit of 64 write-buffer entries at two 173-cycle writes per
+  insert. Two stalls spread the figure. A write of `kn_fsc` waits until the write buffer has
+  more than 8 free entries, with misses behind it, and under these inserts it is refused for
+  500 to 700 cycles at a time. A bucket read that the DRAM model's random return order leaves
+  waiting for 3,093 to 3,540 cycles fills all 512 sequence numbers and holds back due packets
+  for 485 to 1,486 cycles per run. The bench's window of sequence numbers is the
+  specification's, and the DRAM model's return order is one the interface specification
+  allows, so the real block would see the same. The 181-cycle steps and the refusals of the
+  write come from a probe of the bench that is not in the project, and the other figures from
+  `test-fs` (`insert_rate_stated --flow-base=N`). No case bounds the wait of a `kn_fsc` write.
 - `nat_full_bucket` accepts log entries of code 6, which the interface specification says is
   never logged.
 - The bound checker's `a_wb_stage_write` on the write buffer's staged line and zero pushes has

@@ -389,8 +389,8 @@ as does a poison write that finds fewer than four free entries beyond those of t
    * - Take
      - Accepts an R beat or a write-buffer line, frees the read slot, reads the context row
    * - Compare
-     - Patches the bucket or compares the key, and forms the line address of the bucket and the
-       base of its entry addresses for the decide stage
+     - Patches the bucket or compares the key, and forms the base of the bucket's entry
+       addresses for the decide stage
    * - Decide
      - Queues an entry read, a bucket re-read, a claim, a fill or an insert decision
 
@@ -398,12 +398,14 @@ Each miss and each ``insert`` retire writes the context row of its context in th
 ``kn_flk`` takes it. The row holds the flow hash, the sequence number of the miss, and the
 line (the retire's line, or for a miss the key with the valid bit and the packet's stamp). The
 take stage reads the row of a returning lookup by the context that its read slot names, at the
-earliest a few cycles after the write. The 256 rows of 585 bits sit in a RAM with one read
-and one write port, so a row read never holds back intake, and ``fsc_flk_miss_ready`` and
+earliest a few cycles after the write. The 256 rows of 585 bits sit in two RAMs of 320 and
+265 bits, each with one read and one write port and a read select of its own, so a row read
+never holds back intake, and ``fsc_flk_miss_ready`` and
 ``fsc_flk_wr_ready`` do not depend on the R channel. The two ports cannot meet on one row,
 because a context is either being taken in or has a lookup in flight. ``kn_flk_ctx_chk``
 asserts that intake takes only a context without a lookup, that a return reads only the row
-of a context with one, and that a read and a write of one row never fall in the same cycle.
+of a context with one, that both RAMs read the same row, and that a read and a write of one
+row never fall in the same cycle.
 
 Intake takes one transfer per cycle, a write ahead of a miss. It is closed during table
 initialization, while a poison write's bucket read waits for the bucket read queue, and while

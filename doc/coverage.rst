@@ -228,9 +228,9 @@ The points that no test reaches are in ``build/coverage/uncovered.txt``.
      - 99.2% (257 of 259)
      - 2 of 2
    * - ``flk``
-     - 100.0% (133 of 133)
-     - 98.7% (303 of 307)
-     - 5 of 5
+     - 100.0% (136 of 136)
+     - 98.7% (313 of 317)
+     - 6 of 6
    * - ``fmo``
      - 100.0% (53 of 53)
      - 100.0% (128 of 128)
@@ -268,9 +268,9 @@ The points that no test reaches are in ``build/coverage/uncovered.txt``.
      - 100.0% (70 of 70)
      - 2 of 2
    * - Total
-     - 99.2% (1,133 of 1,142)
-     - 99.0% (2,777 of 2,806)
-     - 36 of 36
+     - 99.2% (1,136 of 1,145)
+     - 99.0% (2,787 of 2,816)
+     - 37 of 37
 
 The testbench points are counted per testbench:
 
@@ -288,15 +288,15 @@ The testbench points are counted per testbench:
    * - ``kn_mtr_bench``
      - 23 of 23
    * - ``kn_sys_bench``
-     - 138 of 140
+     - 157 of 159
    * - Total
-     - 417 of 420
+     - 436 of 439
 
-Of the 242 rows of the test plans, 225 name a cover point. The other 17 are listed as known
+Of the 249 rows of the test plans, 232 name a cover point. The other 17 are listed as known
 gaps: 8 test the reference models alone (the model tests of ``test-models-be`` and
 ``nat_model``), 8 run outside ``make test`` (the target cases), and one, ``rec_scrub_fresh``,
 needs a bound checker point, because its situation is inside the block. The bound checkers hold
-36 points, and every one was hit. Of the 420 testbench points, 417 were hit. The three that were
+37 points, and every one was hit. Of the 439 testbench points, 436 were hit. The three that were
 missed are listed as known gaps, because the rows that name them claim a situation that their
 cases never reach:
 

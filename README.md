@@ -126,7 +126,7 @@ target when a listed case passes, so the list stays current.
 | Target (b), every lookup missing, 300 ns DRAM | 75.9 Mpps, nothing lost, latency mean 625 and maximum 631 cycles | at least 75 Mpps | `test-sys-targets` (`target_b`) |
 | Target (c), all hits after a warm-up, 80% load | 470 cycles maximum, 280 mean | at most 700 | `test-sys-targets` (`target_c_hits`) |
 | Target (c), target (a) traffic shape, 80% load | 515 cycles maximum, 381 mean | at most 700 | `test-sys-targets` (`target_c_spread`) |
-| Target (c), hits behind bursts of 64 SYNs, 80% load | 849 cycles maximum, 486 mean | at most 700 | `test-sys-targets` (`target_c_mixed`) |
+| Target (c), hits behind bursts of 64 SYNs, 80% load | 782 cycles maximum, 463 mean | at most 700 | `test-sys-targets` (`target_c_mixed`) |
 | Target (d), one error of each kind in all-hit traffic at full line rate (256 flows, 38 firmware instructions per packet) | watchdog 1,109, corrected ECC 0, uncorrected ECC 0, parity 319, DRAM read 1, DRAM write 0 cycles to full rate; 148.0 to 148.4 Mpps and 0.98 of the offered rate before the error | within 2,000 cycles | `test-sys-recovery-targets` |
 | Parser rate, Ethernet, IPv4, TCP at 64 bytes | 3.00 cycles per packet | one per 3 cycles | `test-fe` |
 | Flow lookup alone with every lookup missing | one lookup per 3.22 cycles (178.5 Mpps) | 75 Mpps | `test-fs` |
@@ -147,7 +147,7 @@ target when a listed case passes, so the list stays current.
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
 | Protocol models on 2 threads | Whole target: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails). Added after it: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the added runs |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
-| Line and branch coverage of the RTL over the tests of `make test` | lines 99.2% (1,133 of 1,142 points), branches 99.0% (2,777 of 2,806), every unit at least 90.0% of lines and 91.7% of branches (`kn_hif`), every other unit at least 97.0% and 97.7%; 36 of 36 bound checker cover points and 417 of 420 testbench cover points hit, 225 of 242 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
+| Line and branch coverage of the RTL over the tests of `make test` | lines 99.2% (1,136 of 1,145 points), branches 99.0% (2,787 of 2,816), every unit at least 90.0% of lines and 91.7% of branches (`kn_hif`), every other unit at least 97.0% and 97.7%; 37 of 37 bound checker cover points and 436 of 439 testbench cover points hit, 232 of 249 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
 | Formal proofs | `lock` (k-induction, closes at k = 1), `ord4` and `ord8` (abc pdr), all unbounded and passed | every proof passes | `formal` |
 | Netlists started from X in Icarus Verilog (8 reset cycles, 2,000 after) | `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`: every control output known from the second reset cycle on | control outputs known after reset | `gate-xreset` |
 | Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | | `gate-ord-smoke` |
@@ -214,13 +214,9 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
   (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer limits
   inserts to one per 5.79 cycles. A 128-entry buffer reached line rate in a trial build; the
   buffer size is the architecture's.
-- `test-sys-targets target_c_mixed` (849 cycles) and `target_a_bursts` (85.5 Mpps, 5,123
+- `test-sys-targets target_c_mixed` (782 cycles) and `target_a_bursts` (86.1 Mpps, 4,975
   frames dropped): bursts of SYNs arrive faster than `kn_flk` inserts, so the SYNs and the
   hits behind them wait.
-
-- The target figures of `test-sys-targets` in the measured results were taken before
-  auto-insert was decided from the protocol and flags and before the read admission of
-  `kn_flk` was changed, and that target run was not repeated on this design.
 
 Timing and layout:
 
@@ -274,11 +270,11 @@ Coverage, formal and CI:
   much of the RTL's logic, are not measured, so the coverage figures overstate how much of the
   data path the tests exercise. The files of continuous assignments only have no point and
   are listed in `dv/coverage/exclusions.tsv`.
-- 17 of the 242 test plan rows have no cover point, each listed with its reason in
+- 17 of the 249 test plan rows have no cover point, each listed with its reason in
   `dv/coverage/known_gaps.tsv`: 8 test the reference models alone, 8 are target cases outside
   `make test`, and `rec_scrub_fresh` happens only inside `kn_age` and needs a cover property in
   its bound checker. A testbench cover point counts its event only while its own case runs.
-- Three of the 420 testbench cover points are never hit, because their cases never reach the
+- Three of the 439 testbench cover points are never hit, because their cases never reach the
   situation that their rows name, and all three are listed in `dv/coverage/known_gaps.tsv`:
   `test-fs` `random_many_flows` never has more than 266 sequence numbers in flight, although
   its row names 512 packets in flight, `test-sys` `rec_evict_in_flight` never sends a packet of
@@ -291,10 +287,9 @@ Coverage, formal and CI:
 - `kn_hif` has 90.0% of its line points and 91.7% of its branch points covered, at the
   limit of the coverage target, since its punt input register was added. Its uncovered points
   are listed in `build/coverage/uncovered.txt` after a coverage run.
-- `.ci/run` on a fresh clone of the current design (8 cores, HOME unset, beside synthesis)
-  passed: lint 51 passed, test 27 passed (one run with
-  coverage counters), elab 31 passed, coverage passed, formal 3 passed and 34 mutant rows with
-  32 killed and 2 waived. Its time on 2 cores has not been measured on this design. A 2-core
+- `.ci/run` on a fresh clone of the current design (8 cores, HOME unset, beside a target run)
+  passed in 19 minutes: lint 51 passed, test 27 passed (one run with coverage counters), elab
+  31 passed, coverage passed, formal 3 passed and 34 mutant rows with 32 killed and 2 waived. Its time on 2 cores has not been measured on this design. A 2-core
   run (taskset) on an earlier tree had passed lint, elab, the three proofs and 10 of the 27
   tests after 69 minutes, with nothing failed, and its total time is not known, so it is not
   shown that CI fits the 120 minutes of a CI run on 2 cores.

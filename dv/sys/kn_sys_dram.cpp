@@ -138,6 +138,27 @@ bool few_reads(Harness &h, const Options &options, std::string *summary, const s
   return h.finish(summary);
 }
 
+// Pick 17 flows of each of twelve cache sets, each flow in a bucket of its own
+constexpr unsigned kSetsUsed = 12;
+constexpr unsigned kPerSet = 17;
+
+bool set_flows(const std::vector<PoolFlow> &flows, unsigned log2, FlowList *chosen, std::string *summary) {
+  std::set<uint32_t> used;
+  for (unsigned set = 0; set < kSetsUsed; set++) {
+    const unsigned target = 37 * set + 5;
+    const FlowList part = distinct_buckets(flows, log2, kPerSet, &used,
+                                           [target](const PoolFlow &flow) { return flow.set() == target; });
+    if (part.size() < kPerSet) {
+      *summary = "cache set " + std::to_string(target) + " has " + std::to_string(part.size()) +
+                 " pool flows with buckets of their own";
+      std::printf("  FAIL %s\n", summary->c_str());
+      return false;
+    }
+    chosen->insert(chosen->end(), part.begin(), part.end());
+  }
+  return true;
+}
+
 // The same slave under 200 flows of twelve cache sets, half of them preloaded. The first
 // ACK of each flow hits in DRAM or misses and is inserted at retire, and the second misses on
 // chip for most flows, because each set holds more flows than ways, and hits in DRAM. A lookup
@@ -152,22 +173,8 @@ bool few_reads_heavy(Harness &h, const Options &options, std::string *summary, c
 
   // 16,384 buckets, so the tables are not initialized and the preload stays in DRAM
   constexpr unsigned kLog2 = 14;
-  constexpr unsigned kSetsUsed = 12;
-  constexpr unsigned kPerSet = 17;
-  std::set<uint32_t> used;
   FlowList chosen;
-  for (unsigned set = 0; set < kSetsUsed; set++) {
-    const unsigned target = 37 * set + 5;
-    const FlowList part = distinct_buckets(flows, kLog2, kPerSet, &used,
-                                           [target](const PoolFlow &flow) { return flow.set() == target; });
-    if (part.size() < kPerSet) {
-      *summary = "cache set " + std::to_string(target) + " has " + std::to_string(part.size()) +
-                 " pool flows with buckets of their own";
-      std::printf("  FAIL %s\n", summary->c_str());
-      return false;
-    }
-    chosen.insert(chosen.end(), part.begin(), part.end());
-  }
+  if (!set_flows(flows, kLog2, &chosen, summary)) return false;
   chosen.resize(200);
   FlowList preloaded;
   for (size_t i = 0; i < chosen.size(); i += 2) preloaded.push_back(chosen[i]);
@@ -531,22 +538,8 @@ bool shaped_reads(Harness &h, const Options &options, std::string *summary, cons
 
   // Pick 17 flows of each of twelve cache sets, each in a bucket of its own
   constexpr unsigned kLog2 = 14;
-  constexpr unsigned kSetsUsed = 12;
-  constexpr unsigned kPerSet = 17;
-  std::set<uint32_t> used;
   FlowList chosen;
-  for (unsigned set = 0; set < kSetsUsed; set++) {
-    const unsigned target = 37 * set + 5;
-    const FlowList part = distinct_buckets(flows, kLog2, kPerSet, &used,
-                                           [target](const PoolFlow &flow) { return flow.set() == target; });
-    if (part.size() < kPerSet) {
-      *summary = "cache set " + std::to_string(target) + " has " + std::to_string(part.size()) +
-                 " pool flows with buckets of their own";
-      std::printf("  FAIL %s\n", summary->c_str());
-      return false;
-    }
-    chosen.insert(chosen.end(), part.begin(), part.end());
-  }
+  if (!set_flows(flows, kLog2, &chosen, summary)) return false;
   FlowList preloaded;
   if (shape.evict) {
     FlowList turns;

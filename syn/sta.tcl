@@ -54,22 +54,26 @@ foreach macro $macros {
 }
 puts [join [lsort $macro_lines] "\n"]
 
+# Print the first of a list of paths as one line, or the given text when there is none
+proc print_path {label paths none} {
+  if {[llength $paths] == 0} {
+    puts [format "worst %-28s %s" $label $none]
+    return
+  }
+  set path [lindex $paths 0]
+  puts [format "worst %-28s slack %8.1f ps  from %s  to %s" $label \
+    [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+
 # Print the worst path into a set of data pins as one line
 proc worst_path {label pins} {
   if {[llength $pins] == 0} {
     puts [format "worst %-28s no endpoints" $label]
     return
   }
-  set path [find_timing_paths -path_delay max -to $pins -group_path_count 1]
-  if {[llength $path] == 0} {
-    puts [format "worst %-28s unconstrained" $label]
-    return
-  }
-  set path [lindex $path 0]
-  puts [format "worst %-28s slack %8.1f ps  from %s  to %s" $label \
-    [get_property $path slack] \
-    [get_full_name [get_property $path startpoint]] \
-    [get_full_name [get_property $path endpoint]]]
+  print_path $label [find_timing_paths -path_delay max -to $pins -group_path_count 1] unconstrained
 }
 
 # Time data pins only, because resets are not buffered before placement
@@ -80,17 +84,8 @@ worst_path "macro inputs" $macro_inputs
 worst_path "output ports" [all_outputs]
 
 # Print the worst path from an input port to an output port, which a unit's budgets leave no time
-set io_path [find_timing_paths -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] \
-  -group_path_count 1]
-if {[llength $io_path] == 0} {
-  puts [format "worst %-28s no paths" "input to output ports"]
-} else {
-  set io_path [lindex $io_path 0]
-  puts [format "worst %-28s slack %8.1f ps  from %s  to %s" "input to output ports" \
-    [get_property $io_path slack] \
-    [get_full_name [get_property $io_path startpoint]] \
-    [get_full_name [get_property $io_path endpoint]]]
-}
+print_path "input to output ports" [find_timing_paths -path_delay max -from [all_inputs -no_clocks] \
+  -to [all_outputs] -group_path_count 1] "no paths"
 
 # Report each unit's cells, flops and macro inputs apart
 foreach unit $units {

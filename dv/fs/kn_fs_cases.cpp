@@ -516,12 +516,8 @@ void case_perf_miss(FsBench &bench) {
   bench.expect(per_packet <= 7.67, "all-miss rate below 75 Mpps");
 
   // Hold the rate to the one reached before kn_flk took read data ahead of the read address
-  // channel. It is a regression floor, not a requirement.
-  const double floor_cycles = 3.64;
-  std::printf("    floor: one lookup per %.2f cycles\n", floor_cycles);
-  bench.expect(per_packet < floor_cycles + 0.005, "all-miss lookups slower than the floor: one per " +
-                                                      std::to_string(per_packet) + " cycles against " +
-                                                      std::to_string(floor_cycles));
+  // channel
+  expect_cycles_floor(bench, "all-miss lookup", per_packet, 3.64);
 }
 
 // DR-9 and the lost write of DR-2: an engine fails under a lock owner or under a waiter
@@ -962,6 +958,21 @@ void case_full_set_install(FsBench &bench) {
 }
 
 }  // namespace
+
+void expect_cycles_floor(FsBench &bench, const std::string &item, double cycles, double floor) {
+  std::printf("    floor: one %s per %.2f cycles\n", item.c_str(), floor);
+  char text[160];
+  std::snprintf(text, sizeof text, "slower than the floor: one %s per %.2f cycles against %.2f", item.c_str(), cycles,
+                floor);
+  bench.expect(cycles > 0.0 && cycles < floor + 0.005, text);
+}
+
+void expect_rate_floor(FsBench &bench, const std::string &item, double per_cycle, double floor) {
+  std::printf("    floor: %s %.4f per cycle\n", item.c_str(), floor);
+  char text[160];
+  std::snprintf(text, sizeof text, "below the floor: %s %.4f per cycle against %.4f", item.c_str(), per_cycle, floor);
+  bench.expect(per_cycle > floor - 0.00005, text);
+}
 
 const std::vector<NamedCase> &all_cases() {
   static std::vector<NamedCase> cases = with_lookup_cases({

@@ -19,9 +19,7 @@ constexpr uint64_t kSetMask = 0x1ff;
 // Cycles between 64-byte frames at 100 Gb/s and 575 MHz
 constexpr double kLineRateCycles = 3.86;
 
-// Regression floors, each a figure that the design has already reached and not a requirement.
-// A rate in cycles may not be above its floor, a rate per cycle not below it, each compared at
-// the decimals of the printed figure.
+// Regression floors (expect_cycles_floor, expect_rate_floor)
 constexpr double kStatedInsertCycles = 5.99;
 constexpr double kStatedFastInsertCycles = 3.86;
 constexpr double kStatedAgeLookupCycles = 3.72;
@@ -308,18 +306,17 @@ double insert_rate(FsBench &bench, unsigned write_latency) {
   return per_insert;
 }
 
-// Require the line rate of inserts and the floor of the write latency. Both messages give both
-// figures, so that a floor miss stands out from the listed line-rate miss.
+// Require the line rate of inserts and the floor of the write latency, each with a message of
+// its own, so that a floor miss stands out from the listed line-rate miss
 void line_rate_inserts(FsBench &bench, unsigned write_latency, double floor) {
   const double per_insert = insert_rate(bench, write_latency);
   bench.expect(per_insert > 0.0, "no insert rate measured");
   if (per_insert == 0.0) return;
-  std::printf("    line rate one insert per %.2f cycles, floor one per %.2f\n", kLineRateCycles, floor);
   char text[128];
-  std::snprintf(text, sizeof text, "one insert per %.2f cycles against the line rate's %.2f and the floor's %.2f",
-                per_insert, kLineRateCycles, floor);
-  bench.expect(per_insert <= kLineRateCycles + 0.1, std::string("inserts fall behind the line rate: ") + text);
-  bench.expect(per_insert < floor + 0.005, std::string("inserts slower than the floor: ") + text);
+  std::snprintf(text, sizeof text, "inserts fall behind the line rate: one per %.2f cycles against %.2f", per_insert,
+                kLineRateCycles);
+  bench.expect(per_insert <= kLineRateCycles + 0.1, text);
+  expect_cycles_floor(bench, "insert", per_insert, floor);
 }
 
 // At the specification's DRAM latency for writes as well as reads
@@ -334,11 +331,7 @@ void case_insert_rate_stated(FsBench &bench) {
   const double per_insert = insert_rate(bench, 173);
   bench.expect(per_insert > 0.0, "no insert rate measured");
   if (per_insert == 0.0) return;
-  std::printf("    floor one insert per %.2f cycles\n", kStatedInsertCycles);
-  char text[96];
-  std::snprintf(text, sizeof text, "inserts slower than the floor: one per %.2f cycles against %.2f", per_insert,
-                kStatedInsertCycles);
-  bench.expect(per_insert < kStatedInsertCycles + 0.005, text);
+  expect_cycles_floor(bench, "insert", per_insert, kStatedInsertCycles);
 }
 
 // A DRAM read error is logged with the sequence number of the lookup's packet
@@ -431,26 +424,15 @@ void case_age_read_rate(FsBench &bench) {
     bench.expect(during > 0, "no aging read answered while lookups ran");
 
     // Hold the aging reads to their floors
-    std::printf("    floors: aging reads %.4f per cycle beside the lookups, %.4f alone\n", kStatedAgeReadsBeside,
-                kStatedAgeReadsAlone);
-    char text[128];
-    std::snprintf(text, sizeof text, "aging reads beside the lookups below the floor: %.4f per cycle against %.4f",
-                  with_traffic, kStatedAgeReadsBeside);
-    bench.expect(with_traffic > kStatedAgeReadsBeside - 0.00005, text);
-    std::snprintf(text, sizeof text, "aging reads alone below the floor: %.4f per cycle against %.4f", alone,
-                  kStatedAgeReadsAlone);
-    bench.expect(alone > kStatedAgeReadsAlone - 0.00005, text);
+    expect_rate_floor(bench, "aging reads beside the lookups", with_traffic, kStatedAgeReadsBeside);
+    expect_rate_floor(bench, "aging reads alone", alone, kStatedAgeReadsAlone);
   }
   bench.expect(per_lookup[1] <= per_lookup[0] * 1.01,
                "lookups slowed by aging reads: one per " + std::to_string(per_lookup[1]) + " cycles against " +
                    std::to_string(per_lookup[0]));
 
   // Hold the lookups beside aging reads to their floor
-  std::printf("    floor: one lookup per %.2f cycles beside aging reads\n", kStatedAgeLookupCycles);
-  char text[128];
-  std::snprintf(text, sizeof text, "lookups beside aging reads slower than the floor: one per %.2f cycles against %.2f",
-                per_lookup[1], kStatedAgeLookupCycles);
-  bench.expect(per_lookup[1] > 0.0 && per_lookup[1] < kStatedAgeLookupCycles + 0.005, text);
+  expect_cycles_floor(bench, "lookup beside aging reads", per_lookup[1], kStatedAgeLookupCycles);
 }
 
 // An insert retire into a full bucket, without auto-insert, then the next packet of the key

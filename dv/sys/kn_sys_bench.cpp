@@ -290,6 +290,19 @@ DuplicateScan scan_duplicate_keys(kn::sys::DramModel &dram, const kn::RefModel &
   return scan;
 }
 
+void check_after_reset(Bench &bench, const std::function<void(const std::string &)> &fail) {
+  bench.wait(3);
+  bench.start_read(KN_REG_ID);
+  for (unsigned i = 0; i < 50 && bench.axil_busy(); i++) bench.tick();
+  if (bench.axil_busy() || bench.axil_data() != KN_ID_VALUE) fail("ID read in the first cycle after reset");
+  uint32_t control = 0;
+  uint32_t quarantine = 0;
+  bench.read(KN_REG_CTRL, &control);
+  bench.read(KN_REG_QUARANTINE, &quarantine);
+  if (control & KN_BIT(KN_CTRL_RX_ENABLE)) fail("RX_ENABLE set after reset");
+  if (quarantine != KN_QUARANTINE_RESET) fail("QUARANTINE not all ones after reset");
+}
+
 // No bucket in DRAM may hold two valid entries of one key, whatever the model says
 void CaseRun::check_duplicate_keys() {
   const DuplicateScan scan =

@@ -321,6 +321,10 @@ class Bench : public kn::sys::RegisterPort {
 
 std::vector<std::vector<uint8_t>> read_frames(const std::string &path, std::string *error);
 
+// Check the register port three cycles after rst_n rises: the ID answers at once, receive is
+// disabled and every engine is quarantined
+void check_after_reset(Bench &bench, const std::function<void(const std::string &)> &fail);
+
 // Valid slots in DRAM and how many of them are a second entry of a key in their bucket
 struct DuplicateScan {
   unsigned valid = 0;

@@ -512,14 +512,9 @@ bool reset_in_burst(Harness &h, const Frames &frames, ReadWatch &seen) {
   seen = ReadWatch();
   seen.taken = dram.reads();
 
-  // The register port answers in the first cycles after reset, with receive disabled again
-  bench.wait(3);
-  bench.start_read(KN_REG_ID);
-  for (unsigned i = 0; i < 50 && bench.axil_busy(); i++) bench.tick();
-  if (bench.axil_busy() || bench.axil_data() != KN_ID_VALUE) h.fail("ID read in the first cycles after reset");
-  uint32_t control = 0;
-  bench.read(KN_REG_CTRL, &control);
-  if (control & KN_BIT(KN_CTRL_RX_ENABLE)) h.fail("RX_ENABLE set after reset");
+  // The register port answers right after reset, with receive disabled and every engine
+  // quarantined again
+  check_after_reset(bench, [&h](const std::string &text) { h.fail(text); });
   kn_cover("reset_in_traffic");
   return true;
 }

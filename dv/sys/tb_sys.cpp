@@ -54,20 +54,10 @@ bool reset_case(VerilatedContext *context, const Options &options, std::string *
   bench.assert_reset();
   bench.wait(kResetCycles);
 
-  // The AXI4-Lite slave serves a read presented in the first cycle after reset ends
+  // The register port answers right after reset, with receive disabled and every engine
+  // quarantined again
   bench.release_reset();
-  bench.wait(3);
-  bench.start_read(KN_REG_ID);
-  for (unsigned i = 0; i < 50 && bench.axil_busy(); i++) bench.tick();
-  if (bench.axil_busy() || bench.axil_data() != KN_ID_VALUE) failure("ID read in the first cycle after reset");
-
-  // Receive disabled and every engine quarantined again
-  uint32_t control = 0;
-  uint32_t quarantine = 0;
-  bench.read(KN_REG_CTRL, &control);
-  bench.read(KN_REG_QUARANTINE, &quarantine);
-  if (control & KN_BIT(KN_CTRL_RX_ENABLE)) failure("RX_ENABLE set after reset");
-  if (quarantine != KN_QUARANTINE_RESET) failure("QUARANTINE not all ones after reset");
+  check_after_reset(bench, failure);
   for (const auto &message : bench.reset_errors()) failure(message);
 
   // A clean run on the same block must pass in full

@@ -68,12 +68,11 @@ includes ``syn/flow.mk``, which holds the settings common to all of them:
 The configs of ``kn_rx``, ``kn_eng`` and ``kn_mtr`` list their files and macros themselves.
 ``syn/dsp/config.mk`` turns on the flow's hierarchical synthesis with a minimum kept size of
 25,000 NAND2 equivalents, so that the largest modules of ``kn_dsp`` are mapped by ABC one at
-a time, because ABC's speed script was still mapping the flat netlist (about 150,000 gates)
-after 54 minutes of CPU time. The kept modules stay as modules in the netlist.
+a time, because ABC's speed script does not finish the flat netlist (about 150,000 gates) in
+practical time. The kept modules stay as modules in the netlist.
 ``syn/flk/config.mk`` does the same for ``kn_flk`` with a minimum kept size of 1,000, which
 keeps the write buffer, its eight patch word trees, the return pipeline and the other large
-submodules, because ABC's speed script had not finished the flat unit after 45 minutes of CPU
-time.
+submodules, for the same reason.
 ``syn/cluster/config.mk`` makes ``kn_eng`` a black box and ``syn/top/config.mk`` every unit.
 
 Each ``syn/<unit>/constraint.sdc`` creates ``core_clock`` on ``clk`` at 1,739 ps and declares
@@ -117,9 +116,9 @@ Layout below.
 Results
 -------
 
-The unit netlists below were made by one run of ``make -j3 synth`` from scratch, which took
-28 minutes, and the netlist of ``kn_flk`` again by ``make synth-flk`` after its last RTL
-changes. Each is timed against its own SDC with the split port budgets by ``make
+The unit netlists below were built by one run of ``make -j3 synth`` from scratch in 28
+minutes, except that of ``kn_flk``, which comes from ``make synth-flk`` on the current RTL.
+Each is timed against its own SDC with the split port budgets by ``make
 synth-sta-<unit>``. Slack is the worst setup slack at the slow
 corner against 1,739 ps. Run time and peak memory are those of the flow's Yosys step, with up
 to three runs side by side and other builds on the machine.
@@ -321,17 +320,13 @@ stage's hash register, ``fsc_flk_wr_ready`` −361.6 ps from the decide stage's 
 register). ``kn_dsp`` fails by 81.6 ps from the ``cl_dsp_failed`` port to the chip enable of
 ``u_fields``. In the whole-block timing
 every one of these paths between units passes, because there it is timed from flop to flop
-through both units. Before the split, every port had 30% of the period. The engine was then
-timed with 20% and gave +396.4 ps into flip-flops, +524.2 ps into macro pins and +916.5 ps to
-outputs. With 30% it gives +396.4 ps, +350.3 ps and +742.6 ps, and with the split +239.9 ps,
-+176.4 ps and +220.9 ps, so it meets the clock under every budget.
+through both units.
 
 Whole block
 ~~~~~~~~~~~
 
-``make -j3 synth`` built every unit netlist and the glue of ``kn_top`` from scratch in one run
-of 28 minutes and timed the block at its end. The figures below come from ``make synth-sta``
-over the same netlists, after that of ``kn_flk`` was made again from its current RTL. The timing run took about 7 minutes. In the block the unit budgets do
+The figures below come from ``make synth-sta`` over the unit netlists of Results and the glue
+of ``kn_top``. The timing run took about 7 minutes. In the block the unit budgets do
 not apply, so every path between two units is timed from flop to flop, and the ports of
 ``kn_top`` have 30% of the period each.
 
@@ -356,14 +351,6 @@ not apply, so every path between two units is timed from flop to flop, and the p
      - +348.7 ps (``u_flk`` claim flag to ``m_axi_rready``)
    * - Total negative slack
      - −1,377,751 ps
-
-A first timing of the same netlists, with ``kn_fsc`` from commit 40d34b4, failed by 714.9 ps
-into flip-flops and 793.6 ps into macro pins on paths that all started at
-``cfg_table_init_start`` in ``kn_csr``. That one flop drove every group of the cache's line
-state and every data bank across the kept hierarchy, and an INVx1 inside ``kn_fsc`` drove 96
-loads in 1,050 ps. The same pulse reached ``kn_flk`` with −138.8 ps. Every module of the cache
-now registers the pulse itself, so the flop in ``kn_csr`` drives a few loads per module, and
-these paths are gone in the run above.
 
 Inside the whole block each unit's flip-flops see their real neighbours instead of the port
 budgets. The table gives the worst path into each unit instance's flip-flops and macro
@@ -421,10 +408,9 @@ pins. Where it starts in another unit, that unit is named.
      - +351.3 ps (from ``u_ord``)
      - +1,146.8 ps
 
-The path through the punt stream that failed in ``u_tx`` by 39.5 ps in an earlier timing of
-the block is cut in ``kn_hif``, which now drives ``tx_hif_tready`` from a flop, and the path
-from the cache's tag decode into the scrub counters of ``u_age`` (−876.7 ps then) is cut by
-the cache's scrub buffer.
+``kn_hif`` drives ``tx_hif_tready`` from a flop, which keeps the punt stream's path into
+``u_tx`` short, and the cache's scrub buffer keeps its tag decode off the scrub counters of
+``u_age``.
 
 Gates of kn_dsp by module
 -------------------------
@@ -433,78 +419,62 @@ Gates of kn_dsp by module
 ``synth`` without ABC and without flattening up to its ``check`` step, and prints the cells of
 each module without those of its submodules (the full statistics are in ``build/stat_dsp``).
 The counts are generic gates and flip-flops before technology mapping, so they show where the
-logic sits, not the mapped cells. Give ``RTL_DIR`` to count another tree. The table compares
-the design before the timing fix (commit 27d3c2b, counted with ``RTL_DIR`` set to a checkout
-of it) with the design at commit fe08457.
+logic sits, not the mapped cells. Give ``RTL_DIR`` to count another tree. The counts do not
+include the lock table's result stage or the auto-insert decision from the protocol and flags,
+because ``make synth-stat-dsp`` has not been run on the current RTL.
 
 .. list-table:: Generic cells of kn_dsp by module (``make synth-stat-dsp``)
    :header-rows: 1
 
    * - Module
      - Contents
-     - Before
-     - After
+     - Cells
    * - ``kn_dsp_lock``
      - Lock table, a 256-entry CAM
      - 63,355
-     - 63,355
    * - ``kn_dsp_pool``
      - Context pool, per-context flags, free counts
-     - 32,443
      - 28,504
    * - ``kn_pick``, two instances
      - Lowest and highest free context
-     -
      - 757, 502
    * - ``kn_dsp``
      - Array and queue glue, lock stage glue, cache commands
-     - 17,312
      - 9,791
    * - ``kn_dsp_handoff``
      - Handoff to the head waiter, ready list
-     - in ``kn_dsp``
      - 5,801
    * - ``kn_dsp_entry``
      - Entry from the parser
-     - in ``kn_dsp``
      - 1,434
    * - ``kn_fex_hash``
      - Partner key hash
      - 6,746
-     - 6,746
    * - ``kn_dsp_partner``
      - Partner commands, with its row array glue (565)
      - 6,311
-     - 6,311
    * - ``kn_dsp_dispatch``
      - Thread assignment with its arbiter (1,464), bank load
-     - 6,792
      - 6,816
    * - ``kn_dsp_insert``
      - Insert decision slots
      - 5,122
-     - 5,122
    * - ``kn_dsp_retire``
      - Retire bus, reorder records
      - 3,525
-     - 3,525
    * - ``kn_dsp_age``
      - Age checks
-     - 1,990
      - 1,990
    * - ``kn_fifo``, six instances
      - Command queue (666 × 4) 4,700, partner hold queue (895 × 64) 4,652, retire queue
        (768 × 128) 4,039, handoff queue (1,090 × 2) 3,290, partner key queue (384 × 64)
        2,097, reissue queue (111 × 8) 1,730
      - 20,508
-     - 20,508
    * - RAM wrappers
      - 75 macro instances, one cell each, and 4 gates
      - 79
-     - 79
    * - Total
      -
-     - 164,183
      - 161,241
 
 The lock table's hash compare and the pool's per-context flags hold more than half of the
@@ -517,21 +487,19 @@ Gates of kn_fsc
 
 ``make synth-stat-fsc`` runs Yosys's generic synthesis without ABC on ``kn_fsc`` with its
 hierarchy kept and prints the gates of each module (``stat`` before flattening, counted
-locally, without the submodules). On the earlier design a run of the same steps was stopped
-after 26 minutes before its fine step had finished. Its coarse step showed where the gates
-went: ``kn_fsc_state`` wrote its 4,096-bit valid, dirty, pin and poison vectors through
-dynamic bit and part selects, which Yosys builds as 22 shifters and 2 indexed reads of the
-whole vector, each expanding to a barrel shifter over 4,096 bits.
+locally, without the submodules). ``kn_fsc_state`` does not write its 4,096-bit valid, dirty,
+pin and poison vectors through dynamic bit and part selects, because Yosys builds each such
+select as a barrel shifter over the whole vector.
 
-Each set of ``kn_fsc_state`` now selects its next state among three rows: the execute stage's
+Each set of ``kn_fsc_state`` selects its next state among three rows: the execute stage's
 row and the scrubbed row, each built once for the cycle with every other write that meets the
 same set, and its own row with the deferred install and answer writes applied through shared
 set and way decodes. Reads go through binary mux trees of 511 nodes. The execute stage takes
 its set's state from a register, which is loaded from the tree one cycle ahead with the tag
 stage's set, or kept on the execute stage's own set while its command stays, in both cases
 with that cycle's writes to the set, so the tree is not on the execute stage's paths. The
-line state stays in flops, as the architecture specifies, so ``kn_fsc_state`` is still the
-largest module.
+line state stays in flops, as the architecture specifies, so ``kn_fsc_state`` is the largest
+module.
 
 .. list-table:: Generic gates of kn_fsc by module (``make synth-stat-fsc``)
    :header-rows: 1
@@ -582,16 +550,84 @@ largest module.
      -
      - 264,792
 
-This table was measured on commit 53e88e7, before the flops and next-state logic of the sets
-moved into ``kn_fsc_sets`` and before the arrays were split into banks, and ``make
-synth-stat-fsc`` has not been run again since.
+The table does not show the ``kn_fsc_sets`` groups or the banked arrays of the current RTL,
+because ``make synth-stat-fsc`` has not been run on it.
+
+Gates of kn_flk by module
+-------------------------
+
+``make synth-stat-flk`` runs the generic Yosys synthesis without ABC and keeps the hierarchy,
+so it shows where the cells of ``kn_flk`` are before any technology mapping. Its cells are
+Yosys's own gates and flip-flops, not ASAP7 cells, and a RAM macro counts as one cell. Rows of
+submodules that several instances share give the sum of the instances. The counts do not
+include the registered held slots, the write buffer's own serve choice or the split context
+rows described under Synthesis of kn_flk, because ``make synth-stat-flk`` has not been run on
+the current RTL.
+
+.. list-table:: Generic cells of kn_flk (``make synth-stat-flk``)
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flip-flops
+   * - ``kn_flk_wbuf`` (own logic)
+     - 63,386
+     - 14,472
+   * - ``kn_flk_mux``, 8 patch word and 8 flag byte trees
+     - 36,288
+     - 0
+   * - ``kn_flk_match``, 7 entry compares and the read slot compare
+     - 39,168
+     - 0
+   * - ``kn_flk_count`` and ``kn_pick`` of the write buffer
+     - 1,786
+     - 0
+   * - ``kn_flk_wbuf`` issue and response queues
+     - 2,018
+     - 808
+   * - ``kn_flk_return``
+     - 28,961
+     - 7,668
+   * - ``kn_flk_flags``
+     - 15,812
+     - 1,080
+   * - ``kn_flk_claims``
+     - 7,297
+     - 220
+   * - ``kn_fex_hash`` (poison write key)
+     - 6,746
+     - 320
+   * - ``kn_flk`` (own logic)
+     - 6,481
+     - 900
+   * - ``kn_flk_slots`` with its ``kn_pick``
+     - 5,545
+     - 1,458
+   * - Fill queue (``kn_fifo``, rows in a RAM)
+     - 3,153
+     - 1,852
+   * - ``kn_flk_age`` with its answer queue
+     - 2,342
+     - 1,241
+   * - Entry, bucket and insert queues
+     - 1,019
+     - 511
+   * - Whole unit, with 50 macros
+     - 220,054
+     - 30,530
+
+The write buffer has 142,647 cells with its submodules, 15,280 of them flip-flops. Each read
+slot has no mask of the entries it holds, and the patch is a multiplexer tree of 63 nodes per
+bit. The cells are mostly the flops of the entries' lines, slot words and the read slots' lines with their write decodes,
+and the 34-bit compares of the entries with the seven addresses that search the buffer and of
+the read slots with the staged push. ``kn_flk`` has no SECDED decoder.
 
 Synthesis of kn_fsc
 -------------------
 
-Flat, ``kn_fsc`` went into ABC as one netlist of about 265,000 gates. The speed script had not
-finished after 59 CPU minutes, nor the area script after 22, so the unit is now synthesized
-with its hierarchy kept. ``kn_fsc_state`` keeps the flops and next-state logic of its sets in
+Flat, ``kn_fsc`` reaches ABC as one netlist of about 265,000 gates, which neither the speed
+nor the area script finishes in practical time, so the unit is synthesized with its hierarchy
+kept. ``kn_fsc_state`` keeps the flops and next-state logic of its sets in
 64 ``kn_fsc_sets`` modules of 8 sets each (``FS_GROUP_SETS``), fed by the shared set decodes and
 the execute, scrub, deferred install and poison rows, and keeps the read trees itself.
 ``syn/fsc/config.mk`` sets ``SYNTH_HIERARCHICAL`` and keeps every module above 1,000 estimated
@@ -599,17 +635,20 @@ gates, so that ABC maps the 64 groups, ``kn_fsc_state`` and the larger submodule
 time.
 
 ABC buffers a net only inside the module that it maps, so a net that leaves a module for many
-loads elsewhere is driven by one small gate. Two rules follow for ``kn_fsc``:
+loads elsewhere is driven by one small gate. Three rules follow for ``kn_fsc``:
 
 * Every row that ``kn_fsc_state`` sends to all groups reaches each group as a copy of its own,
   gated with the group's select, so that each copy drives the 8 sets of one group. ABC then
-  builds the buffer tree of the shared row inside ``kn_fsc_state``. With one shared net, a
-  NAND2 drove 512 loads in 1,696 ps.
+  builds the buffer tree of the shared row inside ``kn_fsc_state``. One shared net would leave
+  a single gate driving all 512 sets.
 * Each cache array is split into banks of one macro row (``kn_fsc_ram`` and
   ``kn_fsc_tag_ram``), and every bank has its own enables, address and data, gated with the
   bank's select. The RAM wrappers share the write enable and the address of an array among
-  all its tiles, and ABC sizes the gate that drives a macro pin for a single load. Before the
-  split, an AO21x1 drove the write enables of all 40 stamp macros in 1,309 ps.
+  all its tiles, and ABC sizes the gate that drives a macro pin for a single load, so one
+  gate would otherwise drive the write enables of all 40 stamp macros.
+* Every module of the cache registers the table-initialization pulse from ``kn_csr`` itself,
+  so that the flop in ``kn_csr`` drives a few loads per module instead of every group of the
+  line state and every data bank across the kept hierarchy.
 
 The slang front end elaborates every instance as its own module (for example
 ``kn_fsc_sets$kn_fsc.u_state.g_group[0].u_sets``), so Yosys cannot map a repeated module once
@@ -617,62 +656,13 @@ and copy it. The flow's log shows 224 modules mapped by ABC, among them the 64 g
 SECDED decoders and the RAM wrappers. A module of one set would have meant 512 ABC runs,
 which is why the sets are grouped.
 
-The table gives ``make synth-fsc`` on three commits: 8665258 (the design before the changes in
-this section), d7cbbb0 (line state copies, the registered poison mark, the scrub buffer and
-the scrub hold) and 40d34b4 (the banked arrays, the rewrite cancel and the fetch queue read).
-Run times are those of the flow's Yosys step on the shared machine, whose load average was
-near 30 during these runs. Each Yosys step peaked at 0.9 GB.
+The macros of ``kn_fsc`` are 30 fakeram7_2048x39 (data), 56 fakeram_512x8 (40 stamp and 16
+class) and 36 fakeregfile_128x64 (tags).
 
-.. list-table:: kn_fsc alone (``make synth-fsc``)
-   :header-rows: 1
-
-   * - Figure
-     - 8665258
-     - d7cbbb0
-     - 40d34b4
-   * - Cells
-     - 410,695
-     - 406,183
-     - 409,456
-   * - Flip-flops
-     - 40,317
-     - 40,343
-     - 40,392
-   * - Macros
-     - 122
-     - 122
-     - 122
-   * - Worst slack into flip-flops
-     - −2,879.5 ps
-     - −243.5 ps
-     - −107.3 ps
-   * - Worst slack into macro pins
-     - −1,749.3 ps
-     - −1,156.4 ps
-     - −334.5 ps
-   * - Worst slack to output ports
-     - −793.4 ps
-     - +147.2 ps
-     - +90.3 ps
-   * - Total negative slack
-     - −47,803,200 ps
-     - −1,046,864 ps
-     - −640,285 ps
-   * - Yosys run time
-     - 29 min 52 s
-     - 33 min 47 s
-     - 35 min 48 s
-
-The macros are 30 fakeram7_2048x39 (data), 56 fakeram_512x8 (40 stamp and 16 class) and 36
-fakeregfile_128x64 (tags) in every run.
-
-On commit 8665258 the worst path into flip-flops ran from the data array's read row register
-through a SECDED decoder (ready after about 910 ps), the answer stage's poison decision and
-the shared poison row into the poison bits of every set. The worst paths into macro pins and
-to the outputs decoded a scrub read's tag word (ready after about 940 ps), went through the
-hold of ``kn_fsc_poison`` into the execute stage's stall, and ended at the stamp array's write
-enables, at ``age_fsc_scrub_ready`` and at ``dsp_fsc_ready``. The design changes below remove
-both decoders from these paths. None of them changes the rate or the latency of a command.
+A SECDED decode of a data line or of a scrub read's tag word takes much of the period, so the
+following rules keep both decoders off the paths into the line state, the stamp array's write
+enables, ``age_fsc_scrub_ready`` and ``dsp_fsc_ready``. None of them changes the rate or the
+latency of a command.
 
 * An uncorrectable data line sets the line's poison bit one cycle after the answer stage
   decodes it, ahead of that cycle's writes. The execute stage's row register shows the mark
@@ -681,46 +671,19 @@ both decoders from these paths. None of them changes the rate or the latency of 
   that cycle, whatever the check finds, so the hold is decided from registers.
 * Scrub reads wait in a buffer of one entry, and ``age_fsc_scrub_ready`` is low while the
   buffer holds a read. The ready therefore comes from flops, which the whole block needs
-  because the same decode reached the scrub counters of ``kn_age`` through it.
+  because the same decode would otherwise reach the scrub counters of ``kn_age``.
 * A rewrite queue drops a row one cycle after the pipeline writes it, from the registered
-  write, and does not issue the row in that cycle. The write no longer reaches the queue's
-  data capture, which missed by 243.5 ps on commit d7cbbb0.
+  write, and does not issue the row in that cycle, so the write does not reach the queue's
+  data capture.
 * The fetch queue gives the execute stage's entry through a one-hot select of the hit or the
   install's own entry, without encoding the hit first.
 
-On commit 40d34b4 the unit still misses 575 MHz by 107.3 ps into flip-flops and by 334.5 ps
-into macro pins, and meets it at the outputs with +90.3 ps (``dsp_fsc_ready``). All three worst
-paths start at the execute stage's context register. The answer stage reads the context's
-``LOOKUP_ERROR`` flag out of 256 flags, which takes about 430 ps, and the flag decides the
-retire's disposition and through it the execute stage's stall. From the stall, the path into
-flip-flops goes through the deferred install write's claim of the arrays into the poison bits
-of the line state (1,835 ps). The path into macro pins goes through the issue of the next
-command, the scrub read's claim of the tag port and the rewrite queue's claim of the data
-array's port to the data array's address (2,024 ps, of which the last gate drives the 15 macros of one bank in
-275 ps).
-
-A version that reads the flag in the tag stage, one cycle ahead and with that cycle's flag
-writes, was synthesized with ``make synth-fsc`` and passed ``make test-fsc-smoke`` and ``make
-test-fs``, but was not kept. The paths through the flag went away, and the fetch queue's
-search of the execute stage's hash then led into the same endpoints. It gave −193.3 ps into
-flip-flops, −294.5 ps into macro pins and +148.7 ps to the outputs, with a total negative
-slack of −869,062 ps, so it was worse into flip-flops than commit 40d34b4. In both runs the
-worst paths into flip-flops pass the deferred install write's claim of the arrays
-(``pend_go``), whose net selects the write data of all 576 data bits and goes through five
-buffer levels (about 250 ps), and then the scrub read's check that its line is not written in
-the same cycle, into the poison bits of the line state. Deciding that claim from registered
-state is the next step.
-
-Commit b1470c9 registers the table-initialization clear inside every module of the cache,
-because in the whole block the one pulse from ``kn_csr`` reached every group of line state and
-every data bank through unbuffered nets (see Whole block below). In the unit run, whose inputs
-are ideal drivers, the change only moved ABC's mapping. ``make synth-fsc`` on it gives 413,712
-cells, 40,463 flip-flops and 122 macros, −298.1 ps into flip-flops, −325.3 ps into macro pins
-and −21.4 ps to the outputs (``dsp_fsc_ready``), with a total negative slack of −1,377,771 ps,
-in 18 minutes 33 seconds. Its worst path into flip-flops starts at the tag stage's command
-register and runs through the execute stage's stall and the deferred install write's claim
-into the poison bits (1,998 ps). This is the netlist of the current RTL, and the one that the
-whole-block timing uses.
+The worst path into flip-flops (1,998 ps) starts at the tag stage's command register and runs
+through the execute stage's stall and the deferred install write's claim of the arrays
+(``pend_go``), whose net selects the write data of all 576 data bits, into the poison bits of
+the line state. The worst path into macro pins starts at the tag stage's hash register and
+runs through the scrub and rewrite port claims to a data bank's address. Deciding that claim
+from registered state is the next step.
 
 Synthesis of kn_flk
 -------------------
@@ -728,8 +691,7 @@ Synthesis of kn_flk
 ``kn_flk`` is synthesized with its hierarchy kept, as ``syn/flk/config.mk`` sets. The write
 buffer, its eight patch word trees (``kn_flk_mux``), its address compares (``kn_flk_match``),
 the return pipeline, the flag unit and the other submodules above 1,000 estimated gates are
-mapped by ABC one at a time. The flat unit had not left ABC's speed script after 45 minutes of
-CPU time.
+mapped by ABC one at a time (see Configuration).
 
 Several parts of the RTL are written for timing:
 
@@ -751,135 +713,67 @@ Several parts of the RTL are written for timing:
 - the held slots of the decide stage are registered a cycle ahead from the entries' state of
   the next cycle, and only the push staged in the decide cycle is added behind the register;
 - the context rows are two one-read one-write RAMs of 320 and 265 bits (10 fakeregfile_128x64
-  each), each with its own read select. One gate driving the read address of all 20 tiles took
-  659 ps from the ``m_axi_rid`` port. The two selects are written differently so that
-  synthesis keeps two nets.
+  each), each with its own read select, because one gate driving the read address of all 20
+  tiles is too slow from the ``m_axi_rid`` port. The two selects are written differently so
+  that synthesis keeps two nets.
 
-.. list-table:: kn_flk alone on the current RTL (``make synth-flk``)
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 313,946
-   * - Flip-flops
-     - 35,026
-   * - Macros
-     - 65: 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46
-   * - Worst slack into flip-flops
-     - +63.6 ps
-   * - Worst slack into macro pins
-     - +60.3 ps
-   * - Worst slack to output ports
-     - −361.6 ps
-   * - Worst slack from an input to an output port
-     - −178.8 ps
-   * - Total negative slack
-     - −650.0 ps
-
-The Yosys step took 8 minutes 1 second. The worst path into flip-flops runs from the return
-stage's context register to its match flags, and the worst path into macro pins from the write
-buffer's free flag to the chip enable of its data RAM. The context rows' read addresses are no
-longer among the worst paths. The worst output path starts at the decide stage's context
-register and passes the per-context flags of the return stage and the claim choice to
+``make synth-flk`` gives the figures of the ``kn_flk`` row under Results, with a total
+negative slack of −650.0 ps. The worst path into flip-flops runs from the return stage's
+context register to its match flags, and the worst path into macro pins from the write
+buffer's free flag to the chip enable of its data RAM. The worst output path starts at the
+decide stage's context register and passes the per-context flags of the return stage and the claim choice to
 ``fsc_flk_wr_ready``. ``m_axi_rready`` misses by 173.0 ps from the claim flags. Both fail only
 under the 40% output budget and pass in the whole block.
 
-Failing paths
--------------
+Synthesis of kn_pbuf
+--------------------
 
-``kn_pbuf`` missed 575 MHz by 417.4 ps at its macro pins in ``make synth-pbuf`` on the design
-of main (commit f162428). The worst path ran from the initialization flag through the write
-arbitration of ``kn_pbuf_cells`` and the link write select of ``kn_pbuf_free`` to the write
-address of the 16 walk link tiles, and its last two gates drove 40 and 16 loads (555 ps and
-1,222 ps). 344 address pins of the three arrays failed, and a transmit read request from its
-port also missed by 46.3 ps through the gate that drives the address of all 31 cell array
-tiles.
+The cell array port (enables, address, row and link) of ``kn_pbuf_cells`` and the write port of
+the walk link array in ``kn_pbuf_free`` are registered, so these pins are driven from flops
+with no logic between. A gate that drives the address of every tile of an array (16 walk link
+tiles, 31 cell array tiles) leaves no time for the write arbitration in front of it. The arrays
+work one cycle behind the arbitration. The read row is decoded straight from the array output instead
+of from a register, so a read answers 3 cycles after it is accepted, and one read or write is
+accepted per cycle. A walk link lands one cycle after its cell is written, which is before a
+walk can read it, and a link scrub is accepted from one cycle after ``pbuf_init_done``. The
+stale check of a corrected walk link compares the write of the read's cycle, and a registered
+write landing in it, one cycle later against the registered read row. The walk selects its
+read address without the link's error check, because the walk loop (link array, decode, next
+read address) is the unit's longest path, and its worst path into flip-flops runs from the
+link array's read data to the registered read row.
 
-The cell array port (enables, address, row and link) of ``kn_pbuf_cells`` and the write port
-of the walk link array in ``kn_pbuf_free`` are now registered, so these pins are driven from
-flops with no logic between. The arbitration is unchanged and the arrays work one cycle behind it. The read
-row is decoded straight from the array output instead of from a register, so a read still
-answers 3 cycles after it is accepted, and one read or write is still accepted per cycle. A
-walk link lands one cycle after its cell is written, which is still before a walk can read
-it, and a link scrub is accepted from one cycle after ``pbuf_init_done``. The stale check of
-a corrected walk link compares the write of the read's cycle, and a registered write landing
-in it, one cycle later against the registered read row, and the walk selects its read address
-without the link's error check, because the walk loop (link array, decode, next read address)
-is now the unit's longest path. ``make test-rx-smoke`` (16 passed) and ``make test-fe``
-(28 passed) pass on the changed unit.
+The stale check keeps a copy of the link write, which is taken only in read cycles. Yosys
+would otherwise merge it with the cell array's write enable flop, which takes the same input,
+and the merged flop would drive all 32 tiles as well as ``walk_fix_row``.
 
-After the change the unit gives +167.7 ps into flip-flops, on the walk loop from the link
-array's read data to the registered read row, and +316.4 ps into macro pins, alone and in the
-whole block. One step before, Yosys had merged the copy of the link write that the stale check
-keeps with the cell array's write enable flop, because both took the same input, so the copy
-drove all 32 tiles and the path from it to ``walk_fix_row`` missed by 8.9 ps. The copy is now
-taken only in read cycles, which keeps the two flops apart.
+Synthesis of kn_dsp
+-------------------
 
-Before the changes below, the worst path of ``kn_dsp`` (area script, −1,655.4 ps, arrival
-3,356.9 ps) started at ``u_pool.ctx_free[255]`` and ended at ``u_pool.ctx_free[216]``. The
-lowest free context was found by a loop over the 256 free bits, which mapped to a chain of
-more than 100 AOI21 and OAI21 gates, and the bit of the found context was cleared in the same
-cycle. Its worst macro path (−52.7 ps) ran from the read pointer of the partner hold queue
-(``u_partner.u_hold_queue``) through the read of the release flag of the queue head's context
-to the address pins of ``u_waiter_view``, where a buffer drove 24 loads in 327 ps. Its total
-negative slack was −1,000,758.6 ps.
+The context pool picks the lowest and the highest free context with two trees of 8 levels
+(``kn_pick``) and registers the picks, so a free bit is cleared from a registered index. The
+picks read the free bits alone, and nothing is taken from the pool in the cycle after a take,
+so no mask is needed. The release check of a partner command is registered as well. A partner
+command that is ready to enter claims the waiter view's port before the lock stage accepts it,
+so only the array's write enable waits for the lock stage's ready.
 
-The pool now picks the lowest and the highest free context with two trees of 8 levels
-(``kn_pick``) and registers the picks, so a free bit is cleared from a registered index,
-and the release check of a partner command is registered as well. With these changes (commit
-f52b5a1, speed script) the ten worst paths into flip-flops ended at the registered picks. The
-worst (−772.5 ps, arrival 2,478.3 ps) started at ``u_lock/last_free_index[4]``, reached the
-lock stage's ready at about 1,515 ps through the table's allocation check and the result
-handshake, and then ran through the age check's take and the mask of the taken context into
-the pick tree of ``u_pool/lowest_free[1]``. The worst macro path (−319.1 ps) started at the
-same flop and ended at the write data pins of ``u_waiter_view``, whose data and address were
-selected by a partner command's entry, which waited for the same ready.
-
-Commit fe08457 took both paths off the lock stage's ready. The picks read the free bits
-alone, and nothing is taken from the pool in the cycle after a take, so no mask is needed. A
-partner command that is ready to enter claims the waiter view's port before the lock stage
-accepts it, so only the array's write enable waits for the ready. ``make synth-dsp`` on that
-commit gave 241,777 cells and 46,459 flip-flops, −650.2 ps into flip-flops, −244.2 ps into
-macro pins and a total negative slack of −742,379.1 ps, in 57 minutes 31 seconds. Both worst
-paths still started at ``u_lock/last_free_index[4]`` and passed through the lock stage's
-ready, one into ``u_pool/free_count`` and one into the write enable of the partner rows' RAM.
-
-The lock stage's ready and its result handshake arrived late in the cycle (the ready at about
-1,515 ps), and much of the unit waited for them. OpenSTA's
-``report_check_types -max_delay -violators``, run by hand on that netlist, listed 13,060
-failing endpoints. The worst groups were the pool's flags (``ctx_free`` and ``partner``, 256
-each, down to −548.6 ps) and free count, the lock stage's first-stage registers (down to
-−496.1 ps), the ready list links (2,048 endpoints, down to −380.9 ps), the waiter view's pins
-(−319.1 ps) and the reorder record registers (down to −245.6 ps). The lock table's entry
-fields and the command queue failed by less than 130 ps.
-
-Commit 2770169 closes these paths in ``kn_dsp_lock``, as the lock stage section of the
+``kn_dsp_lock`` keeps its ready off the late table logic, as the lock stage section of the
 dispatcher guide describes:
 
 - a third stage registers every result, so the unit's ready for a result depends only on
   that register and its own queues, and the lock stage's ready for a new operation only on
   that ready and the stage valid bits;
-- the update stage no longer waits for a free entry, because the admission count of arrivals
-  already guarantees one (the lock proof checks this), which removes the table's allocation
-  check from the handshake;
+- the update stage does not wait for a free entry, because the admission count of arrivals
+  already guarantees one (the lock proof checks this), which keeps the table's allocation
+  check out of the handshake;
 - the search's match is corrected for the update of the same cycle as it is registered, so
   the update stage starts from a register instead of decoding the last freed and allocated
   entries;
 - the free pick is formed from registers both with and without the entry being allocated,
   by two trees of 8 levels, and the allocation only selects between them.
 
-Every lock operation takes one cycle more, at the same rate of one per cycle. ``make
-synth-dsp`` on this commit meets 575 MHz with +159.3 ps into flip-flops and +67.3 ps into
-macro pins, and no endpoint fails. The worst path into flip-flops runs from the read pointer
-of the partner hold queue (``u_partner.u_hold_queue``) through the head's context decode to
-``u_pool/partner``, where an inverter drives 30 loads in 637 ps (arrival 1,564.2 ps). The
-worst macro path runs from the ``cl_dsp_failed`` port, with the 30% input budget of that run,
-to the chip enable of ``u_fields``. The inverter's load is left to placement's repair, as is the load of
-the waiter view's address. ``syn/sta.tcl``, run by hand on the same netlist with ``KN_STA_UNITS``
-naming the dispatcher's module instances, gives +272.5 ps into the flip-flops of ``u_lock``
-(91,050 cells, 19,314 flip-flops), on a path from the ``cl_dsp_failed`` port with its input
-budget to the first stage's payload, and +159.3 ps into those of ``u_pool``.
+The result stage adds one cycle to every lock operation, at the same rate of one per cycle.
+The load of the partner hold queue's head decode on ``u_pool/partner`` and that of the waiter
+view's address are left to placement's repair.
 
 The units and paths that fail on the current RTL are given under Results.
 
@@ -963,9 +857,9 @@ period for inputs and 60% for outputs and a minimum of 0 as in the unit's SDC, b
 one flop of the unit (``-reference_pin``) instead of the ideal clock edge. A unit's neighbours
 launch and capture through clock trees like its own, so their data leaves at about the same
 insertion delay. Relative to the ideal edge, every input would instead need a hold fix as long
-as the whole insertion delay. On ``kn_ord`` this was 380 to 530 ps, and the hold repair after
-clock tree synthesis stopped at the flow's buffer limit. Before clock tree synthesis the clock
-is ideal, so the delays there are the same as in synthesis.
+as the whole insertion delay, which at the clock pins of the macros is several hundred
+picoseconds, and the hold repair after clock tree synthesis would stop at the flow's buffer
+limit. Before clock tree synthesis the clock is ideal, so the delays there are the same as in synthesis.
 
 Sign-off figures
 ~~~~~~~~~~~~~~~~
@@ -1009,85 +903,68 @@ through its top-level parameters, or as its submodules. Only ``kn_rx`` (``DESC_D
 ``DROP_DEPTH``), ``kn_fmo`` (``HDR_DEPTH``), ``kn_ord`` (``SEQ_W``), ``kn_err`` (``QUEUE_DEPTH``)
 and ``kn_hif`` (``PUNT_BEATS``, ``INJECT_BEATS``) have size parameters at their top level. Every
 other unit takes its sizes from the shared localparam include files, so it can only be split.
-The cell counts are those of the synthesis table above.
+The cell counts are those of the unit runs under Results.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells
      - Layout
      - Reason
    * - ``kn_ord``
-     - 11,080
      - Whole
      - Under 40,000 cells
    * - ``kn_csr``
-     - 16,034
      - Whole
      - Under 40,000 cells
    * - ``kn_hif``
-     - 22,116
      - Whole
      - Under 40,000 cells
    * - ``kn_mtr``
-     - 24,222
      - Whole
      - Under 40,000 cells
    * - ``kn_age``
-     - 26,399
      - Whole
      - Under 40,000 cells
    * - ``kn_err``
-     - 36,978
      - Whole
      - Under 40,000 cells
    * - ``kn_pbuf``
-     - 38,936
      - Whole
      - Under 40,000 cells
    * - ``kn_rx``
-     - 43,017
      - ``DESC_DEPTH`` and ``DROP_DEPTH`` of 4 instead of 8
      - Its only size parameters. The 512-bit datapath keeps its width, so the count at this
        size must be read from its layout
    * - ``kn_tx``
-     - 47,873
      - Not in the list
      - No size parameter. Proposed split: ``kn_tx_stream`` alone and the rest of ``kn_tx``
    * - ``kn_eng``
-     - 86,220
      - Not in the list
      - No size parameter. Proposed split: ``kn_eng_threads``, ``kn_eng_memory``,
        ``kn_eng_alu``, ``kn_eng_mul`` and ``kn_eng_decode``
    * - ``kn_cluster``
-     - 1,433,988
      - Not in the list
      - Sixteen instances of ``kn_eng`` and their arbiters, so it follows the engine's split
    * - ``kn_fmo``
-     - 91,960
      - Not in the list
      - ``HDR_DEPTH`` (4) sizes only its three header queues in flops. Proposed: a run at
        ``HDR_DEPTH`` of 1 to measure its count, and otherwise a split into ``kn_fmo_edit`` and
        the rest of ``kn_fmo``
    * - ``kn_fex``
-     - 180,247
      - Not in the list
      - No size parameter. Proposed split: ``kn_fex_loop``, ``kn_fex_post`` and the queues of
        ``kn_fex``
    * - ``kn_dsp``
-     - 239,531
      - Not in the list
      - No size parameter. Proposed split: ``kn_dsp_lock``, ``kn_dsp_pool``,
        ``kn_dsp_dispatch``, ``kn_dsp_retire``, ``kn_dsp_insert``, ``kn_dsp_partner`` and
        ``kn_dsp_age``
    * - ``kn_flk``
-     - 317,917
      - Not in the list
      - No size parameter. Proposed split: ``kn_flk_wbuf``, ``kn_flk_slots``,
        ``kn_flk_return``, ``kn_flk_claims``, ``kn_flk_flags``, ``kn_flk_age`` and the hash
    * - ``kn_fsc``
-     - 413,712
      - Not in the list
      - No size parameter. Proposed split: ``kn_fsc_tag``, ``kn_fsc_state``, ``kn_fsc_fq``,
        ``kn_fsc_wr``, ``kn_fsc_answer`` and the line coders
@@ -1098,9 +975,8 @@ submodules in the proposed splits have not been measured, and no config or SDC e
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit has passed the flow yet, so ``make pnr`` has no passing row. ``kn_csr`` is the only unit
-that has been routed. Its layout with the split port budgets was made with ``make pnr-csr
-PNR_CORES=3`` in 38 minutes with a peak of 7.3 GB, beside other builds.
+No unit passes the flow, so ``make pnr`` has no passing row. ``kn_csr`` is the only unit that
+has been routed. Its layout was made with ``make pnr-csr PNR_CORES=3`` beside other builds.
 
 .. list-table:: ``kn_csr`` (``make pnr-csr``)
    :header-rows: 1
@@ -1155,48 +1031,10 @@ The cell count includes fillers and tap cells. The three failing paths run from 
 the AXI4-Lite ready outputs (``s_axil_arready`` among them), which the unit holds low while its
 logic is in reset. Such a path from an input to an output port has no share of the period
 under the split budgets (see Configuration), so it fails by its own delay of 154.7 ps after
-routing. This is the unit's second attempt. The first, with 30% port budgets, met setup
-(+345.6 ps at WC) and missed hold at BC by 2.7 ps from the input ``flk_cnt_event[24]``.
+routing.
 
-``kn_err``, ``kn_hif``, ``kn_age``, ``kn_mtr``, ``kn_pbuf`` and ``kn_rx`` have not been laid out.
-
-An earlier design was laid out as ``kn_ord`` twice with ``make pnr-run-ord`` (the flow step of
-``make pnr-ord``) and two threads, with a macro halo of 2 µm and 30% utilization. The first run
-gave port delays relative to the ideal clock edge, and its hold repair after clock tree
-synthesis inserted 3,718 buffers, stopped at the flow's buffer limit and ended the stage with
-an error. The worst hold path ran from the ``dsp_ord_edit`` port straight to the write data
-pins of the slot array's macros, whose clock arrives 380 to 530 ps after the ideal edge. The
-second run took the constraints of ``syn/pnr_constraints.tcl`` above and kept the placement of
-the first run, whose constraints were the same while the clock was ideal.
-
-.. list-table:: ``kn_ord`` (``make pnr-ord``, halo of 2 µm)
-   :header-rows: 1
-
-   * - Stage
-     - Result
-   * - Synthesis
-     - 11,080 cells, 37 s
-   * - Floorplan and macro placement
-     - 6 fakeram7_256x256 on a 249 µm square die at 30% utilization. The macro placer took
-       25 minutes
-   * - Placement
-     - Global placement 23 minutes, peak memory 0.9 GB
-   * - Clock tree synthesis
-     - 3,276 hold buffers. The flow's own report after the stage gives a worst setup slack of
-       +48.1 ps over both corners, with no setup or hold violation
-   * - Global routing
-     - Failed after 30 extra iterations with congestion: a total overflow of 595, 478 of it on
-       M6, at a total usage of 13%, in 48 minutes with a peak of 1.2 GB. The 554 congested
-       regions of the flow's report all lie within 25 µm of the die's left edge, between 125
-       and 250 µm in height
-   * - Detailed routing, final report
-     - Not reached
-
-The second run's stages up to clock tree synthesis took 61 minutes, and global routing another
-48 minutes. The fakeram macros block M1 to M4 and have all their pins on one edge, which a 2 µm
-halo leaves little room. Every macro now keeps the platform's 10 µm halo, and the core of
-``kn_ord`` is sized for it (see "Floorplan" above), but ``kn_ord`` has not been laid out with
-these settings, so it is not known whether they remove the congestion.
+``kn_ord``, ``kn_err``, ``kn_hif``, ``kn_age``, ``kn_mtr``, ``kn_pbuf`` and ``kn_rx`` have not
+been laid out with the settings above.
 
 Netlist checks
 --------------
@@ -1250,9 +1088,8 @@ against the edit model. The checker bound into ``kn_ord`` reads internal signals
 it is left out. The other bound checkers stay in.
 
 Verilator evaluates the platform's table-based flop models in the same step as the logic they
-drive, so a flop fed directly from another flop took the new value instead of the old one. On
-``kn_ord`` this showed as 4,056 wrong free-slot counts, while Icarus Verilog ran the same
-netlist in step with the RTL. The Verilator build therefore takes the combinational cells from the
+drive, so a flop fed directly from another flop would take the new value instead of the old
+one. Icarus Verilog runs the same netlists in step with the RTL. The Verilator build therefore takes the combinational cells from the
 platform's models, the ``DFFHQN`` flops from the flow's own Verilator models (``dff.v`` of the
 platform folder) and the two other flop types that synthesis uses, ``DFFASRHQNx1`` and
 ``DFFHQx4``, from ``dv/gate/cells``, which update with nonblocking assignments. A netlist with any
@@ -1274,9 +1111,9 @@ instances of the project's fakeram models. Yosys cannot read the UDP tables and 
 timing paths of the platform's models, which no combinational cell uses, so the build reads
 copies of the models without them. The flattening is needed because Verilator's inlining time
 grows much faster than the number of cell instances. Run by hand with ``--stats`` on the
-netlists alone, its inlining took 26 s for the 24,713 cells of ``kn_hif`` and 4.4 minutes for
+netlists alone, its inlining takes 26 s for the 24,713 cells of ``kn_hif`` and 4.4 minutes for
 the 47,873 cells of ``kn_tx``, and a build of ``kn_top`` with the six netlists as cell
-instances was stopped after 20 minutes without having left that step.
+instances does not leave that step in 20 minutes.
 
 These parts of the system testbench stay as they are in ``make test-sys``, or are left out:
 
@@ -1359,94 +1196,8 @@ The netlists are synthesized from the RTL by ``make gate``.
 
 The ``gate-sys`` row comes from two runs of the target on the same build, one with the 17
 cases up to ``host_reset_ports`` (10 minutes 34 seconds) and one with the four aging and scrub
-cases (7 minutes 50 seconds), which were added to the list after the first run. The build took 70 minutes on the
-loaded machine, about 25 of them in Verilator and most of the rest in compiling its 105 MB of
+cases (7 minutes 50 seconds). The build took 70 minutes on the loaded machine, about 25 of them in Verilator and most of the rest in compiling its 105 MB of
 C++. A build with ``kn_rx``, ``kn_pbuf`` and ``kn_mtr`` added to ``GATE_SYS_UNITS`` was killed
 with signal 9 during Verilator's conversion, on the shared machine with about 10 GB of memory
 free, and has not been repeated. No case has been run with ``kn_fmo`` or ``kn_fex`` as a
 netlist.
-
-Cells of kn_flk by module
--------------------------
-
-``make synth-stat-flk`` runs the generic Yosys synthesis without ABC and keeps the hierarchy,
-so it shows where the cells of ``kn_flk`` are before any technology mapping. Its cells are
-Yosys's own gates and flip-flops, not ASAP7 cells, and a RAM macro counts as one cell. The
-table compares the RTL with the 1,024 poison mark bits and the write retries, before the
-changes described under Synthesis of kn_flk, with the RTL of commit 7f65136. Rows of
-submodules that several instances share give the sum of the instances.
-
-.. list-table:: Generic cells of kn_flk (``make synth-stat-flk``)
-   :header-rows: 1
-
-   * - Module
-     - Cells before
-     - Cells at 7f65136
-     - Flip-flops at 7f65136
-   * - ``kn_flk_wbuf`` (own logic)
-     - 214,040
-     - 63,386
-     - 14,472
-   * - ``kn_flk_mux``, 8 patch word and 8 flag byte trees
-     -
-     - 36,288
-     - 0
-   * - ``kn_flk_match``, 7 entry compares and the read slot compare
-     -
-     - 39,168
-     - 0
-   * - ``kn_flk_count`` and ``kn_pick`` of the write buffer
-     -
-     - 1,786
-     - 0
-   * - ``kn_flk_wbuf`` issue and response queues
-     - 2,018
-     - 2,018
-     - 808
-   * - ``kn_flk_return``
-     - 28,961
-     - 28,961
-     - 7,668
-   * - ``kn_flk_flags``
-     - 15,830
-     - 15,812
-     - 1,080
-   * - ``kn_flk_claims``
-     - 7,297
-     - 7,297
-     - 220
-   * - ``kn_fex_hash`` (poison write key)
-     - 6,746
-     - 6,746
-     - 320
-   * - ``kn_flk`` (own logic)
-     - 6,462
-     - 6,481
-     - 900
-   * - ``kn_flk_slots`` with its ``kn_pick``
-     - 6,119
-     - 5,545
-     - 1,458
-   * - Fill queue (``kn_fifo``, rows in a RAM)
-     - 3,153
-     - 3,153
-     - 1,852
-   * - ``kn_flk_age`` with its answer queue
-     - 2,342
-     - 2,342
-     - 1,241
-   * - Entry, bucket and insert queues
-     - 1,019
-     - 1,019
-     - 511
-   * - Whole unit, with 50 macros
-     - 296,057
-     - 220,054
-     - 30,530
-
-The write buffer fell from 216,058 to 142,647 cells with its submodules, and from 22,102 to
-15,280 flip-flops. The mask of entries held by each read slot is gone, and the 64-entry OR of
-the patch is replaced by a multiplexer tree of 63 nodes per bit. What remains is mostly the
-flops of the entries' lines, slot words and the read slots' lines with their write decodes,
-and the 34-bit compares of the entries with the seven addresses that search the buffer and of
-the read slots with the staged push. ``kn_flk`` has no SECDED decoder.

@@ -48,12 +48,10 @@ Its lock handoff cases (`lock_*`) sweep a flow's next packet across its lock rel
 insert decision, and run aging at interval 1, inserts on shared buckets, a nearly full lock
 table (248 of 256 entries) and partner commands met by replies.
 
-The block does not yet meet 575 MHz. The whole block, timed over the netlists of every unit,
-fails by 298.1 ps into flip-flops and 325.3 ps into macro pins, with every failing path inside
-`kn_fsc`, and every path between units passes. Timed alone, with port budgets that split the
-period between a driving unit (40%) and the receiving one (60%), ten units fail at their ports,
-most of them on paths that run from an input to an output port. See Known issues for what
-fails.
+The block does not yet meet 575 MHz. Every failing path of the whole block lies inside
+`kn_fsc`, and every path between units passes. Timed alone, ten units fail at their ports,
+most of them on paths that run from an input to an output port. Synthesis gives the figures
+and Known issues says what fails.
 
 | Unit | Modules | Tests (make target) |
 |---|---|---|
@@ -145,7 +143,7 @@ target when a listed case passes, so the list stays current.
 | Aging walk of 524,288 buckets at interval 1, against a lookup model that answers each read after 190 cycles | 11.0 ms with about 10,000 valid slots, 30.1 ms with every slot valid | | `test-age-period` |
 | Scrub pass over every SECDED row at the default interval of 256 cycles | 4,194,052 cycles (7.29 ms) | | `test-age` |
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
-| Protocol models on 2 threads | Whole target: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails). Added after it: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the added runs |
+| Protocol models on 2 threads | Whole target: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails). Run alone: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the runs run alone |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
 | Line and branch coverage of the RTL over the tests of `make test` | lines 99.2% (1,136 of 1,145 points), branches 99.0% (2,787 of 2,816), every unit at least 90.0% of lines and 91.7% of branches (`kn_hif`), every other unit at least 97.0% and 97.7%; 37 of 37 bound checker cover points and 436 of 439 testbench cover points hit, 232 of 249 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
 | Formal proofs | `lock` (k-induction, closes at k = 1), `ord4` and `ord8` (abc pdr), all unbounded and passed | every proof passes | `formal` |
@@ -153,12 +151,11 @@ target when a listed case passes, so the list stays current.
 | Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | | `gate-ord-smoke` |
 | System test on `kn_top` with six unit netlists (`kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`, 162,996 cells) in place of their RTL | 21 system cases (forwarding, marking, firewall, host punt and inject, register reset, aging and scrub) pass against the reference model, in two runs of 17 and 4 cases | the netlist passes one top-level test | `gate-sys` |
 | `kn_csr` layout with the split port budgets (15,953 cells, 91 x 91 µm die, 35% utilization, 3 router threads) | every net routed (22,068), 0 router DRC violations after five iterations, setup −154.7 ps at WC and −77.3 ps at BC on three paths from `rst_n` to the AXI4-Lite ready outputs, hold +5.4 ps at WC and +0.6 ps at BC, reset recovery and removal positive at both corners; 38 minutes, 7.3 GB | every net routed, no DRC violation, slack 0 or more at WC and BC | `pnr-csr` |
-| `kn_ord` layout, second attempt | clock tree synthesis passed (worst setup +48.1 ps over both corners, no setup or hold violation in the flow's report); global routing failed with congestion (total overflow 595); no routing, DRC or sign-off slack figure | every net routed, no DRC violation, slack 0 or more at WC and BC | `pnr-ord` |
 
 The `test-sys-targets` figures come from one run of that target on the current design. It
-includes the target (d) cases of `make test-sys-recovery-targets`. The recovery test program takes 38
-instructions per hit packet, because at 62 it needed more thread cycles than the 64 threads
-have at line rate.
+includes the target (d) cases of `make test-sys-recovery-targets`. The recovery test program
+takes 38 instructions per hit packet, so that its thread cycles fit in what the 64 threads have
+at line rate.
 
 The walk period of aging follows from the target (a) aging run: 0.00492 age checks per cycle,
 so a full table of 4,194,304 entries is walked every 853.3 million cycles (1.48 s). Its table
@@ -169,8 +166,9 @@ extrapolation.
 
 `make -j3 synth` builds every unit netlist in the OpenROAD flow with the ASAP7 platform and
 the glue of `kn_top`, and times the linked block at the slow corner before placement, with
-ideal clocks and no wire load, against 1,739 ps. It ran from scratch in 28 minutes. The
-netlist of `kn_flk` was then made again from its current RTL (`make synth-flk`). Each unit is timed alone against its own constraints
+ideal clocks and no wire load, against 1,739 ps. It ran from scratch in 28 minutes, and the
+netlist of `kn_flk` below comes from `make synth-flk` on the current RTL. Each unit is timed
+alone against its own constraints
 (`make synth-sta-<unit>`), whose port budgets split the period: every input may arrive at 40%
 of the period and every output must leave by 40%, so that the receiving unit has the other
 60%. `kn_dsp`, `kn_fsc` and `kn_flk` keep their hierarchy in synthesis, so that ABC maps them
@@ -212,16 +210,19 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 - `test-fs insert_rate`: every DRAM write holds a write-buffer entry until its response
   (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer limits
-  inserts to one per 5.79 cycles. A 128-entry buffer reached line rate in a trial build; the
-  buffer size is the architecture's.
+  inserts to one per 5.79 cycles. The buffer size is the architecture's.
 - `test-sys-targets target_c_mixed` (782 cycles) and `target_a_bursts` (86.1 Mpps, 4,975
   frames dropped): bursts of SYNs arrive faster than `kn_flk` inserts, so the SYNs and the
   hits behind them wait.
 
 Timing and layout:
 
-- The block does not meet 575 MHz. In `make synth-sta` over the netlists of the current RTL it
-  fails by 298.1 ps into flops and 325.3 ps into macro pins, all of it inside `kn_fsc`.
+- The block does not meet 575 MHz, because `kn_fsc` fails inside the unit, alone and in the
+  whole block (`synth-sta-fsc`, `synth-sta`). Its paths run from the execute stage's context
+  and the tag stage's command registers through the execute stage's stall and the deferred
+  install write's claim of the arrays (`pend_go`, whose net selects the write data of all 576
+  data bits) into the line state's poison bits, and through the scrub and rewrite port claims
+  into the data array's address. Deciding that claim from registered state is the next step.
 - Timed alone with the split port budgets, ten units fail at their ports (`synth-sta-<unit>`).
   Each has a path from an input port to an output port (a ready or valid that depends on the
   other side's valid), which gets no share of the period under the split and fails by its own
@@ -229,39 +230,25 @@ Timing and layout:
   −183.2 ps, `kn_flk` −178.8 ps, `kn_pbuf` −136.0 ps, `kn_fsc` −124.3 ps, `kn_csr` −71.5 ps and
   `kn_hif` −69.5 ps. `kn_dsp` also misses by 81.6 ps from its `cl_dsp_failed` input to a RAM's
   chip enable, and `kn_fsc` (−543.1 ps) and `kn_flk` (−361.6 ps) miss from flops to their ready
-  outputs. Every
-  one of these paths passes in the whole block, where it is timed from flop to flop. Registering
-  these outputs, or budgets per port for the paths through a unit, would close them. Before the
-  split every port had 30% of the period, and the engine's ports 20%.
-- `kn_fsc` fails in its own run by 298.1 ps into flops and 325.3 ps into macro pins
-  (`synth-sta-fsc`). Its paths run from the execute stage's context and the tag stage's command
-  registers through the execute stage's stall and the deferred install write's claim of the
-  arrays (`pend_go`, whose net selects the write data of all 576 data bits) into the line
-  state's poison bits, and through the scrub and rewrite port claims into the data array's
-  address. Deciding that claim from registered state is the next step.
+  outputs. Every one of these paths passes in the whole block, where it is timed from flop to
+  flop. Registering these outputs, or budgets per port for the paths through a unit, would
+  close them.
 - `kn_dsp` fails in its own run by 7.0 ps into flops from its `fsc_dsp_ctx` input to the ready
-  list (`synth-sta-dsp`), where it had +72.7 ps before auto-insert was decided from the
-  protocol and flags. The changed logic is not on that path, and in the whole block `kn_dsp`
-  has +159.0 ps into flops.
-- `make pnr` has no passing layout. `kn_csr`, in its second attempt and the first with the
-  split port budgets, routed every net with no DRC violation and met hold at both corners, but
-  missed setup by 154.7 ps at WC and 77.3 ps at BC on three paths from `rst_n` to its AXI4-Lite
-  ready outputs, which it holds low in reset. Its first attempt, with 30% port budgets, met
-  setup and missed hold at BC by 2.7 ps. After two attempts with a macro halo of 2 µm, the
-  layout of `kn_ord` failed in global routing with congestion near the die's left edge (total
-  overflow 595). The layout settings now keep the platform's halo of 10 µm and lower the core
-  utilization of the units with macros, but no unit with macros has been laid out with them.
-  `kn_err`, `kn_hif`, `kn_age`, `kn_mtr`, `kn_pbuf` and the reduced `kn_rx` have not been laid
-  out. `kn_tx`, `kn_fmo`, `kn_eng`, `kn_cluster`, `kn_fex`, `kn_dsp`, `kn_flk` and `kn_fsc`
-  exceed 40,000 cells and have no layout config.
+  list (`synth-sta-dsp`). In the whole block `kn_dsp` has +159.0 ps into flops.
+- `make pnr` has no passing layout. `kn_csr` routed every net with no DRC violation and met
+  hold at both corners, but missed setup by 154.7 ps at WC and 77.3 ps at BC on three paths
+  from `rst_n` to its AXI4-Lite ready outputs, which it holds low in reset. `kn_ord`, `kn_err`,
+  `kn_hif`, `kn_age`, `kn_mtr`, `kn_pbuf` and the reduced `kn_rx` have not been laid out with
+  the current floorplan settings (the platform's macro halo of 10 µm and a lower core
+  utilization for the units with macros). `kn_tx`, `kn_fmo`, `kn_eng`, `kn_cluster`, `kn_fex`,
+  `kn_dsp`, `kn_flk` and `kn_fsc` exceed 40,000 cells and have no layout config.
 - The top-level netlist test (`gate-sys`) replaces only six units by their netlists. A build
   that also replaced `kn_rx`, `kn_pbuf` and `kn_mtr` ran out of memory in Verilator, and no case
   has run with the netlists of `kn_fmo`, `kn_fex`, `kn_cluster`, `kn_dsp`, `kn_fsc` or `kn_flk`.
   The bound checkers of the six replaced units and the occupancy probe are left out of that
-  build. `gate-xreset` covers six small units, holds inputs at 0 and
-  checks only the control outputs named in `doc/synthesis.rst`. Verilator takes two flop
-  types from `dv/gate/cells`, because it evaluates the platform's table-based flop models in
-  the same step as their loads.
+  build. `gate-xreset` covers six small units, holds inputs at 0 and checks only the control
+  outputs named in `doc/synthesis.rst`. Verilator takes two flop types from `dv/gate/cells`,
+  because it evaluates the platform's table-based flop models in the same step as their loads.
 
 Coverage, formal and CI:
 
@@ -285,14 +272,13 @@ Coverage, formal and CI:
   line queued before the insert's write succeeds never poison the flow, so `HIT` is the only
   outcome of that case.
 - `kn_hif` has 90.0% of its line points and 91.7% of its branch points covered, at the
-  limit of the coverage target, since its punt input register was added. Its uncovered points
+  limit of the coverage target. Its uncovered points
   are listed in `build/coverage/uncovered.txt` after a coverage run.
 - `.ci/run` on a fresh clone of the current design (8 cores, HOME unset, beside a target run)
   passed in 19 minutes: lint 51 passed, test 27 passed (one run with coverage counters), elab
-  31 passed, coverage passed, formal 3 passed and 34 mutant rows with 32 killed and 2 waived. Its time on 2 cores has not been measured on this design. A 2-core
-  run (taskset) on an earlier tree had passed lint, elab, the three proofs and 10 of the 27
-  tests after 69 minutes, with nothing failed, and its total time is not known, so it is not
-  shown that CI fits the 120 minutes of a CI run on 2 cores.
+  31 passed, coverage passed, formal 3 passed and 34 mutant rows with 32 killed and 2 waived.
+  Its time on 2 cores has not been measured, so it is not shown that CI fits the 120 minutes
+  of a CI run on 2 cores.
 - The lock table proof covers `kn_dsp_lock` alone at 2 entries, 4 contexts and 2-bit hashes.
   The context pool, which has no size parameters, is not proved, and the proof reads internal
   signal names of `kn_dsp_lock`.
@@ -402,13 +388,13 @@ Testbench and other weaknesses:
   column (256 x 41 bits) is in flops by design, and the synthesis configs raise the flow's
   memory limit for them.
 - The partner runs of the protocol models leave out age checks and errors, and the
-  poisoned-flow run leaves out age checks (with them it had not finished after 31 minutes), so
+  poisoned-flow run leaves out age checks (with them it runs far past five minutes), so
   no model checks aging classes or age checks together with partner commands. The models keep
   the marker of a poisoned line intact, so a marker that the error itself changed is not
   checked.
 - Two mutants are waived, each with its reason in `dv/mutants/waivers.tsv`: M007 and M024
   change reset values that are never observed. The equivalence check of M007 did not finish,
-  and that of M024 (`dv/mutants/prove_equivalent.py`, which now follows `dv/mutants/moved.tsv`
+  and that of M024 (`dv/mutants/prove_equivalent.py`, which follows `dv/mutants/moved.tsv`
   to `kn_dsp_handoff.v`) reports a difference only on a data output in the reset cycle, while
   its valid is low in both copies, so neither proof settles its mutant.
 - The lock handoff cases of `make test-sys` (`lock_*`) fill the lock table with distinct flows.

@@ -331,7 +331,7 @@ a one-beat input register, and ``tx_hif_tready`` is low while that register is f
 admission stage decides on the held beat first, so the punt stream keeps one beat per cycle,
 and a long frame that fills the queue is held off one beat later than the queue fills. The
 register keeps the admission compare on ``tx_hif_tlen`` out of the ready that ``kn_tx``
-uses, because in the block that path ran from the length queue of ``kn_tx`` through
+uses, because in the block that path would run from the length queue of ``kn_tx`` through
 ``kn_hif`` and back into the transmit stream.
 
 Injected frames from ``s_host_t*`` pass through a four-beat queue to the second source of

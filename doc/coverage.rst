@@ -184,8 +184,7 @@ The figures come from the coverage run of ``.ci/run`` on the current design (``m
 coverage``, one run of every test with counters, all 27 passing).
 
 Every unit is at or above 90% of its lines and branches, so no unit is listed as a known gap.
-``kn_hif`` is at the limit with 90.0% of its lines (9 of 10) since its punt input register
-was added. ``kn_top.v`` holds only instances and continuous assignments, so it has no points.
+``kn_hif`` is at the limit with 90.0% of its lines (9 of 10). ``kn_top.v`` holds only instances and continuous assignments, so it has no points.
 The points that no test reaches are in ``build/coverage/uncovered.txt``.
 
 .. list-table::
@@ -355,7 +354,3 @@ times are long and only the ratios are worth carrying over.
    * - ``test-sys`` case ``fw_tcp``, processor time
      - 7.6 s and 9.8 s
      - 12.1 s twice
-   * - ``test-sys`` build, wall time at ``-j2``
-     - 11.8 minutes
-     - 44.5 minutes, with some objects taken from the compiler cache of an interrupted run.
-       The one file of construction code of ``kn_top`` took about 40 minutes of it.

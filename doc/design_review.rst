@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported the faults
 they could show. A second reading of the plan added the cases R-1 to R-6, the protocol models found M-1 to M-3, and the review of the translated-flow rules added T-1 to T-10, and the insert decisions of the dispatcher T-11. D-1 to D-3 are faults of the flow table that were found after its RTL was written. Each row gives the
-failing case, its severity, the fix that the architecture and this specification now carry,
+failing case, its severity, the fix that the architecture and this specification carry,
 and the test or run that covers it. "No test yet" means that the unit is not built and the
 case is in its test plan.
 
@@ -101,12 +101,12 @@ case is in its test plan.
      - The cluster's capacity was overstated, and a hung thread stopped all output with no set limit.
      - Serious
      - The rate table states the cluster's capacity. The watchdog limit resets to 256 instructions.
-     - ``make test-eng`` (watchdog limits). Target (d): ``make test-sys-recovery-targets``, one case for each kind of error in all-hit traffic at full line rate. Every kind is back at full rate within 1,106 cycles, and the watchdog kill is the slowest. The six cases are listed as known failures only because the dispatcher's and flow lookup's free counts are not connected yet.
+     - ``make test-eng`` (watchdog limits). Target (d): ``make test-sys-recovery-targets``, one case for each kind of error in all-hit traffic at full line rate. Every kind is back at full rate within 1,109 cycles, and the watchdog kill is the slowest.
    * - DR-18
      - Uniform traffic over 10,000 flows cannot reach 95% hits.
      - Serious
      - The target (a) traffic is shaped and the hit rate is measured.
-     - Not measured yet: the target (a) traffic generator exists (``make sys-cases-large``) but the run has not passed.
+     - ``make test-sys-targets`` case ``target_a`` (hit rate 0.953 from the block's counters).
    * - DR-19
      - Writing one beat per cycle into one-port 1,024-bit rows needs four accesses for a 65-byte frame.
      - Minor
@@ -116,7 +116,7 @@ case is in its test plan.
      - A 16-entry write buffer caps target (b) near 50 Mpps.
      - Minor
      - The write buffer has 64 entries.
-     - ``make test-fs`` case ``perf_all_miss`` (one lookup per 4.91 cycles). Write-buffer occupancy is not reported yet.
+     - ``make test-fs`` case ``perf_all_miss`` (one lookup per 3.22 cycles). Write-buffer occupancy is not reported yet.
    * - DR-21
      - Meter waits of up to 30 cycles when many engines call at once.
      - Minor
@@ -126,7 +126,7 @@ case is in its test plan.
      - A hit released behind a two-read miss comes close to the 700-cycle latency limit.
      - Minor
      - Target (c) is measured on all-hit traffic and on hits behind misses.
-     - Not met: ``make test-sys-targets`` measured a hit latency of 915 cycles behind bursts of SYNs against 700 (``target_c_mixed``).
+     - Not met: ``make test-sys-targets`` measured a hit latency of 782 cycles behind bursts of SYNs against 700 (``target_c_mixed``).
    * - R-1
      - A reply to a translated connection (source NAT) has a key that no canonical ordering maps to the original flow, so it finds no state and the firewall cannot pass it.
      - Serious

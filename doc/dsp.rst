@@ -231,9 +231,8 @@ still to come.
 The result stage keeps the table's match out of every handshake. The unit's ready for a result
 depends only on the registered result and its own queues, and the lock stage's ready for a new
 operation depends on that ready and the stage valid bits, so the parser entry, the retire
-queue, the partner commands and the age checks that wait for it never see the CAM. Without
-the result stage the unit missed 575 MHz on these paths. The synthesis guide gives
-the figures under "Failing paths".
+queue, the partner commands and the age checks that wait for it never see the CAM. The
+synthesis guide describes these paths under "Synthesis of kn_dsp".
 
 .. list-table::
    :header-rows: 1
@@ -346,7 +345,7 @@ A packet is dispatched only while the running threads plus the entries of the 12
 retire queue, the partner commands that wait for the lock stage (and an age check that has
 yet to push its release) are fewer than 126, so a retire never finds that queue full. The
 queue is twice the thread count so that this room never holds a packet back while a thread
-is free, which a 64-deep queue did for two of the 64 threads.
+is free, which a 64-deep queue would do for two of the 64 threads.
 
 Age checks
 ----------

@@ -359,18 +359,5 @@ Synthesis
 ---------
 
 ``make synth-eng`` synthesizes one engine with the ASAP7 library and the fakeram macros and
-then times the netlist at the slow corner with ideal clocks and no wire load. The cluster
-itself has not been synthesized.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure (``make synth-eng``)
-     - Value
-   * - Cells
-     - 86,220, of which 10,720 are flip-flops and 2 are fakeram7_2048x39 macros
-   * - Area
-     - 17,499 µm², of which the two macros take 6,710 µm²
-   * - Worst path
-     - 1,431 ps against 1,739 ps (289 ps slack), from the source register's valid bit in E
-       through a 16 × 16 partial product
+then times the netlist at the slow corner with ideal clocks and no wire load. The synthesis
+guide gives the figures of the engine and of the cluster under Results.

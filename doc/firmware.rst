@@ -350,9 +350,8 @@ Cold paths
 The opening and closing paths are kept in one out-of-line function that ends the packet
 itself (``KN_ENDS_PACKET`` in ``kn_fw.h``), so that the hit path calls nothing and saves no
 registers. Run on the instruction-set simulator with one bank each, a hit of an established,
-untranslated connection without AF marking takes 43 instructions (49 with the firewall before
-reply entries were added), a hit of a translated one 53 (54 before), a hit with AF marking 61
-(69 before), and a hit with both 71. A SYN takes 57, and one that opens a translated connection
+untranslated connection without AF marking takes 43 instructions, a hit of a translated one
+53, a hit with AF marking 61, and a hit with both 71. A SYN takes 57, and one that opens a translated connection
 94. Without AF marking, the cold paths of a closing connection take these counts.
 
 .. list-table:: Closing paths without AF marking
@@ -414,8 +413,7 @@ The budget is 48 instructions per packet on average. The counts below were measu
 project's instruction-set simulator on the representative traffic that ``make test-iss``
 generates (4,000 packets per application, fixed seed), and on the engine RTL by ``make
 test-eng`` (600 packets per application, another seed, four threads, random meter latency and
-retire backpressure). Both were run again after the last ACKs of untranslated connections
-changed, and the firewall's figures stayed the same.
+retire backpressure).
 
 .. list-table::
    :header-rows: 1
@@ -444,7 +442,7 @@ instructions when it pairs) and ends with a FIN or an RST on the cold path, so i
 its hit path and, on the engine testbench's traffic, just above the budget of 48. Target (a) is
 nearly all hits and has no FIN. Its traffic marks one flow in 4 with an AF class, so that the
 firewall averages 48.4 instructions a packet after the warm-up (``target_a`` of ``make
-test-sys-targets``, measured before the close paths changed, which that traffic never takes).
+test-sys-targets``).
 
 Verification
 ------------

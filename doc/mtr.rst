@@ -429,27 +429,6 @@ Synthesis
 
 ``make synth-mtr`` synthesizes ``kn_mtr`` alone in the reference flow with the configuration
 in ``syn/mtr`` and then times the netlist at the slow corner with ideal clocks. The build goes
-to ``build/mtr/syn``. Placement has not been run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Result (``make synth-mtr``)
-     - Value
-   * - Standard cells and macros
-     - 24,325 instances, 64 of them fakeram7_2048x39 and 4 fakeram_64x20
-   * - Worst path into a flop
-     - +332.8 ps slack (stage 5 partial product)
-   * - Worst path from a row read
-     - +520.9 ps slack (macro output through the SECDED check)
-   * - Worst path into a macro pin
-     - +1,321.7 ps slack (``ce_in`` of a row macro, from the bank's enable registers)
-   * - Setup slack over all paths
-     - none negative
-   * - Hold at the input ports
-     - -17.4 ps, because the ports have no minimum input delay before placement
-
-Each bank has its own address and enable registers, so no net drives more than the eight
-macros of a bank. The figures are before placement, with ideal clocks and no wire load.
-They were taken before the journal's 256 valid bits and the refused calls were added, and
-``make synth-mtr`` has not been run since.
+to ``build/mtr/syn``. Each bank has its own address and enable registers, so no net drives
+more than the eight macros of a bank. The synthesis guide gives the unit's figures under
+Results.

@@ -331,17 +331,17 @@ What the models check
        poisoned, the reference's version and marker.
 
 Every rule either advances a packet, drains a queue or, in the pipeline model, is an idle
-cycle, so the models have no cycles of states other than idle ones. A rumur ``liveness``
-property was tried on the message model and dropped, because proving it took far longer than
-the five minutes allowed.
+cycle, so the models have no cycles of states other than idle ones. The models have no rumur
+``liveness`` property, because proving one on the message model takes far longer than the five
+minutes allowed.
 
 Results
 -------
 
 The runs below were measured with ``make model`` on an eight-core machine that was running
-other builds at the same time.
+other builds at the same time, so their check times depend on the load.
 
-.. list-table::
+.. list-table:: Message models
    :header-rows: 1
 
    * - Model
@@ -359,20 +359,10 @@ other builds at the same time.
      - 8,421,568
      - 81 s
      - No error
-   * - ``kn_pipeline``
-     - 212,862
-     - 1,023,322
-     - 2 s
-     - No error
    * - ``kn_protocol_partner``
      - 1,167,370
      - 3,397,320
      - 107 s
-     - No error
-   * - ``kn_pipeline_partner``
-     - 740,059
-     - 4,185,435
-     - 61 s
      - No error
    * - ``kn_protocol_poison``
      - 2,024,046
@@ -380,38 +370,23 @@ other builds at the same time.
      - 64 s
      - No error
 
-The whole target, with the 21 verifiers generated and compiled, took 5 minutes 15 seconds and
-reported 21 passed, 0 failed. After the age checks were added it reported 25 passed, 0 failed,
-but on a machine with a load average near 30 it took 33 minutes, of which ``kn_protocol``
-took 664 s for the same 12,843,807 states and ``kn_pipeline`` 10 s. The age-check run and
-its variants are the only new work, so the 145 s above is the figure to expect on an idle
-machine. Every variant stopped within 10 seconds. With state packing on
-(rumur's default) the message model took 230 to 340 seconds, depending on the load, so the
-script turns packing off. Its state vector is 774 bits.
-
-The partner runs were measured with ``make model`` and ``KN_MODELS`` set to each of them, on
-two threads at a load average between 15 and 30. Their figures are from that load, so they
-are far above what an idle machine gives (``kn_pipeline`` took 137 s on one thread at the
-same load against 2 s idle). ``kn_protocol_partner`` reported 9 passed, 0 failed, and
-``kn_pipeline_partner`` 2 passed, 0 failed. The partner constants are off in
-``kn_protocol`` and ``kn_pipeline``, which rumur run by hand on the changed models still
-explored in exactly the state counts above (12,843,807 states in 3,178 s on two threads, and
-212,862 in 137 s on one). ``kn_protocol_age``, run the same way, explored its 2,516,659 states
-in 98 s on two threads with no error. The whole ``make model`` target was not run again at
-that load, because generating and compiling one verifier of the message model took about
-13 minutes.
+At a load average near 30 ``kn_protocol`` takes 664 s for the same states. With state packing
+on (rumur's default) the message model takes 230 to 340 seconds, depending on the load, so
+the script turns packing off. Its state vector is 774 bits. The partner and poison constants
+are off in ``kn_protocol``. With the poison constants in the model, ``kn_protocol``,
+``kn_protocol_age`` and ``kn_protocol_partner`` explore exactly the same states as above.
 
 ``kn_protocol_poison`` was measured with ``make model`` and ``KN_MODELS=kn_protocol_poison``
 on two threads (``KN_MODEL_THREADS=2``). It reported 4 passed, 0 failed, and took 64 s at a
 load average near 7 and 312 s at a load average between 20 and 25. Its three variants
 stopped within 9 seconds and 81,000 states.
 
-The whole target was run once more with ``KN_MODEL_THREADS=2`` and ``KN_MODEL_JOBS=1``, on
-the models as they were before ``kn_protocol_poison`` was added. It reported 36 passed,
-0 failed after 134 minutes, of which generating and compiling the 36 verifiers took 120
-minutes at a load average between 10 and 36. The checks ran at a load average near 10.
+The whole target was run with ``KN_MODEL_THREADS=2`` and ``KN_MODEL_JOBS=1`` without
+``kn_protocol_poison`` and with the pipeline model without insert decisions. It reported 36
+passed, 0 failed after 134 minutes, of which generating and compiling the 36 verifiers took
+120 minutes at a load average between 10 and 36. The checks ran at a load average near 10.
 
-.. list-table:: Whole target on two threads
+.. list-table:: Message models in the whole target on two threads
    :header-rows: 1
 
    * - Model
@@ -426,30 +401,17 @@ minutes at a load average between 10 and 36. The checks ran at a load average ne
    * - ``kn_protocol_partner``
      - 1,167,370
      - 40 s
-   * - ``kn_pipeline``
-     - 212,862
-     - 10 s
-   * - ``kn_pipeline_partner``
-     - 740,059
-     - 38 s
 
 Every variant stopped within 64 seconds. ``kn_protocol_no_dr12`` needed the most states
 (1,897,741), and the others fewer than 620,000. The first violation depends on the thread
 count, so ``kn_protocol_no_delete_claim`` stopped at the invariant "one entry per key", not
-at the violation given in the table below. While the verifiers were being
-compiled, each was also run by hand from the build folder as soon as it was built, at a
-load average between 10 and 35, with the same outcomes (``kn_protocol`` took 2,803 s then).
-After the poison constants were added, rumur run by hand on the changed model explored
-exactly the same states in ``kn_protocol`` (960 s on two threads), ``kn_protocol_age`` and
-``kn_protocol_partner`` with no error.
+at the violation given in the table below.
 
-Insert decisions were added to the pipeline model after the runs above, so their figures for
-``kn_pipeline`` and ``kn_pipeline_partner`` belong to the model without them. The four
-pipeline runs were measured again with ``make model``, ``KN_MODEL_THREADS=2`` and
+The four pipeline runs were measured with ``make model``, ``KN_MODEL_THREADS=2`` and
 ``KN_MODELS="kn_pipeline kn_pipeline_slots kn_pipeline_partner kn_pipeline_partner_slots"``,
 at a load average that rose from 4 to 17 during the run. The target reported 14 passed,
 0 failed after 16 minutes, of which generating and compiling the 14 verifiers took about
-four. The message model runs were not repeated, because the message model did not change.
+four.
 
 .. list-table:: Pipeline runs with insert decisions, on two threads
    :header-rows: 1
@@ -807,16 +769,16 @@ What the models leave out
   the message model, the counting and logging of a failed ``pair``, and a packet that emits
   no result word. Poison, and with it a ``relearn`` that carries a ``pair`` (design review
   row T-9), is only in ``kn_protocol_poison``. A fourth flow of the partner key's bucket is
-  not modelled either, so a full bucket is only the third flow's slot beside flow A's. With each packet free to be of either
-  flow and one error per run, the partner message model had passed 6,800,000 states after
-  nine minutes with its search still growing, so it was cut to this size. With age checks and
-  one error per run added back to the cut model (and channels of 10 messages, which they
-  need), it passed 8,800,000 states in six and a half minutes on two threads with its queue
-  still growing, so the partner run leaves age checks out as well. ``kn_protocol_poison``
-  with age checks (one check per run, channels of 10 messages) was stopped after 31 minutes
-  on two threads at a load average near 35, with 11,170,000 states explored and 560,000
-  still queued. That is far past the five minutes allowed even on an idle machine, so it
-  leaves them out too. Neither the aging class of a reply entry nor an
+  not modelled either, so a full bucket is only the third flow's slot beside flow A's. With
+  each packet free to be of either flow and one error per run, the partner message model
+  passes 6,800,000 states in nine minutes with its search still growing, so it is cut to this
+  size. With age checks and one error per run in the cut model (and channels of 10 messages,
+  which they need), it passes 8,800,000 states in six and a half minutes on two threads with
+  its queue still growing, so the partner run leaves age checks out as well.
+  ``kn_protocol_poison`` with age checks (one check per run, channels of 10 messages) has
+  11,170,000 states explored and 560,000 still queued after 31 minutes on two threads at a
+  load average near 35. That is far past the five minutes allowed even on an idle machine, so
+  it leaves them out too. Neither the aging class of a reply entry nor an
   age check racing a partner command is therefore checked by a model.
 
 Directed tests

@@ -147,9 +147,9 @@ before then.
 
 The cell array's port (enables, address, row and link) and the walk link array's write port
 are registered, so both arrays work one cycle behind the arbitration that chooses their
-access. This keeps every macro address pin behind a flop for 575 MHz. A read still answers
-in 3 cycles, because the read row is decoded straight from the array output, and one access
-is still accepted per cycle.
+access. This keeps every macro address pin behind a flop for 575 MHz. A read answers in 3
+cycles, because the read row is decoded straight from the array output, and one access is
+accepted per cycle.
 
 Reads
 ~~~~~
@@ -481,18 +481,6 @@ Synthesis
 ---------
 
 ``make synth-rx`` runs the reference flow's synthesis on ``kn_rx`` alone for ASAP7 and then
-reports the slow-corner flop-to-flop paths with OpenSTA. The descriptor queue maps to 25
+times the netlist at the slow corner with OpenSTA. The descriptor queue maps to 25
 ``fakeregfile_32x46`` macros. Clocks are ideal and the asynchronous reset is not timed
-before placement.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - About 42,800
-   * - Cell area
-     - 8,374 µm²
-   * - Worst setup slack at 1,739 ps, ports included
-     - +15 ps (frame length through the drop decision into the drop queue)
+before placement. The synthesis guide gives the unit's figures under Results.

@@ -32,9 +32,8 @@ Every unit of the architecture is written, passes its own tests and is connected
 level `kn_top`. The system test runs frames end to end through `kn_top` with the three
 applications, the host path and control cases, the recovery cases, the aging and scrub cases
 and the translated-flow cases, and compares every output with the reference model. Targets
-(b) and (d) are met. Target (a) is met on the firewall with DiffServ marking on one flow in 4
-(48.4 instructions per packet), and also when one flow in 40 is source-translated (50.3
-instructions per packet on that mix).
+(b) and (d) are met. Target (a) is met on the firewall with DiffServ marking on one flow in 4,
+and also when one flow in 40 is source-translated.
 Target (c) is met on all-hit traffic and on the target (a) traffic shape but not behind
 bursts of SYNs. Translated flows are built: the dispatcher carries out partner commands, and
 the firewall translates replies from the reply entry.
@@ -143,7 +142,7 @@ target when a listed case passes, so the list stays current.
 | Aging walk of 524,288 buckets at interval 1, against a lookup model that answers each read after 190 cycles | 11.0 ms with about 10,000 valid slots, 30.1 ms with every slot valid | | `test-age-period` |
 | Scrub pass over every SECDED row at the default interval of 256 cycles | 4,194,052 cycles (7.29 ms) | | `test-age` |
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
-| Protocol models on 2 threads | Whole target: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner runs 1,167,370 and 740,059, pipeline model 212,862, and each of the 31 variants with a fix off fails). Run alone: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the runs run alone |
+| Protocol models on 2 threads | Whole target without the poisoned-flow run and with the pipeline model without insert decisions: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner message run 1,167,370, and each of the 31 variants with a fix off fails). Run alone: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the runs run alone |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
 | Line and branch coverage of the RTL over the tests of `make test` | lines 99.2% (1,136 of 1,145 points), branches 99.0% (2,787 of 2,816), every unit at least 90.0% of lines and 91.7% of branches (`kn_hif`), every other unit at least 97.0% and 97.7%; 37 of 37 bound checker cover points and 436 of 439 testbench cover points hit, 232 of 249 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
 | Formal proofs | `lock` (k-induction, closes at k = 1), `ord4` and `ord8` (abc pdr), all unbounded and passed | every proof passes | `formal` |
@@ -211,7 +210,7 @@ Failing test cases (each is also a line of `dv/known_failures.txt`):
 - `test-fs insert_rate`: every DRAM write holds a write-buffer entry until its response
   (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer limits
   inserts to one per 5.79 cycles. The buffer size is the architecture's.
-- `test-sys-targets target_c_mixed` (782 cycles) and `target_a_bursts` (86.1 Mpps, 4,975
+- `test-sys-targets target_c_mixed` and `target_a_bursts` (86.1 Mpps, 4,975
   frames dropped): bursts of SYNs arrive faster than `kn_flk` inserts, so the SYNs and the
   hits behind them wait.
 

@@ -118,9 +118,8 @@ Results
 
 The unit netlists below were built by one run of ``make -j3 synth`` from scratch in 28
 minutes, except that of ``kn_flk``, which comes from ``make synth-flk`` on the current RTL.
-Each is timed against its own SDC with the split port budgets by ``make
-synth-sta-<unit>``. Slack is the worst setup slack at the slow
-corner against 1,739 ps. Run time and peak memory are those of the flow's Yosys step, with up
+Each is timed against its own SDC with the split port budgets by ``make synth-sta-<unit>``.
+Slack is the worst setup slack at the slow corner against 1,739 ps. Run time and peak memory are those of the flow's Yosys step, with up
 to three runs side by side and other builds on the machine.
 
 .. list-table:: Unit runs
@@ -318,17 +317,16 @@ for input to output ports:
 ``kn_fsc`` and ``kn_flk`` also fail from flops to outputs (``dsp_fsc_ready`` −543.1 ps from the tag
 stage's hash register, ``fsc_flk_wr_ready`` −361.6 ps from the decide stage's context
 register). ``kn_dsp`` fails by 81.6 ps from the ``cl_dsp_failed`` port to the chip enable of
-``u_fields``. In the whole-block timing
-every one of these paths between units passes, because there it is timed from flop to flop
-through both units.
+``u_fields``. In the whole-block timing every one of these paths between units passes,
+because there it is timed from flop to flop through both units.
 
 Whole block
 ~~~~~~~~~~~
 
 The figures below come from ``make synth-sta`` over the unit netlists of Results and the glue
-of ``kn_top``. The timing run took about 7 minutes. In the block the unit budgets do
-not apply, so every path between two units is timed from flop to flop, and the ports of
-``kn_top`` have 30% of the period each.
+of ``kn_top``. The timing run took about 7 minutes. In the block the unit budgets do not
+apply, so every path between two units is timed from flop to flop, and the ports of ``kn_top``
+have 30% of the period each.
 
 .. list-table:: Whole block (``make synth-sta``)
    :header-rows: 1
@@ -853,13 +851,14 @@ reset. The constraints that the floorplan writes (``2_1_floorplan.sdc``) and all
 carry no exception.
 
 The same script gives every input and output port its delays again, a maximum of 40% of the
-period for inputs and 60% for outputs and a minimum of 0 as in the unit's SDC, but relative to the clock at the clock pin of
-one flop of the unit (``-reference_pin``) instead of the ideal clock edge. A unit's neighbours
-launch and capture through clock trees like its own, so their data leaves at about the same
-insertion delay. Relative to the ideal edge, every input would instead need a hold fix as long
-as the whole insertion delay, which at the clock pins of the macros is several hundred
-picoseconds, and the hold repair after clock tree synthesis would stop at the flow's buffer
-limit. Before clock tree synthesis the clock is ideal, so the delays there are the same as in synthesis.
+period for inputs and 60% for outputs and a minimum of 0 as in the unit's SDC, but relative to
+the clock at the clock pin of one flop of the unit (``-reference_pin``) instead of the ideal
+clock edge. A unit's neighbours launch and capture through clock trees like its own, so their
+data leaves at about the same insertion delay. Relative to the ideal edge, every input would
+instead need a hold fix as long as the whole insertion delay, which at the clock pins of the
+macros is several hundred picoseconds, and the hold repair after clock tree synthesis would
+stop at the flow's buffer limit. Before clock tree synthesis the clock is ideal, so the delays
+there are the same as in synthesis.
 
 Sign-off figures
 ~~~~~~~~~~~~~~~~
@@ -976,7 +975,7 @@ Layout results
 ~~~~~~~~~~~~~~
 
 No unit passes the flow, so ``make pnr`` has no passing row. ``kn_csr`` is the only unit that
-has been routed. Its layout was made with ``make pnr-csr PNR_CORES=3`` beside other builds.
+has been routed. It was laid out with ``make pnr-csr PNR_CORES=3`` beside other builds.
 
 .. list-table:: ``kn_csr`` (``make pnr-csr``)
    :header-rows: 1
@@ -1034,7 +1033,7 @@ under the split budgets (see Configuration), so it fails by its own delay of 154
 routing.
 
 ``kn_ord``, ``kn_err``, ``kn_hif``, ``kn_age``, ``kn_mtr``, ``kn_pbuf`` and ``kn_rx`` have not
-been laid out with the settings above.
+been laid out on the current design.
 
 Netlist checks
 --------------

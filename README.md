@@ -47,10 +47,8 @@ Its lock handoff cases (`lock_*`) sweep a flow's next packet across its lock rel
 insert decision, and run aging at interval 1, inserts on shared buckets, a nearly full lock
 table (248 of 256 entries) and partner commands met by replies.
 
-The block does not yet meet 575 MHz. Every failing path of the whole block lies inside
-`kn_fsc`, and every path between units passes. Timed alone, ten units fail at their ports,
-most of them on paths that run from an input to an output port. Synthesis gives the figures
-and Known issues says what fails.
+The block does not yet meet 575 MHz. Synthesis below gives the figures, and Known issues says
+what fails.
 
 | Unit | Modules | Tests (make target) |
 |---|---|---|

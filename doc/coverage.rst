@@ -184,7 +184,8 @@ The figures come from the coverage run of ``.ci/run`` on the current design (``m
 coverage``, one run of every test with counters, all 27 passing).
 
 Every unit is at or above 90% of its lines and branches, so no unit is listed as a known gap.
-``kn_hif`` is at the limit with 90.0% of its lines (9 of 10). ``kn_top.v`` holds only instances and continuous assignments, so it has no points.
+``kn_hif`` is at the limit with 90.0% of its lines (9 of 10). ``kn_top.v`` holds only
+instances and continuous assignments, so it has no points.
 The points that no test reaches are in ``build/coverage/uncovered.txt``.
 
 .. list-table::

@@ -3,10 +3,11 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported the faults
-they could show. A second reading of the plan added the cases R-1 to R-6, the protocol models found M-1 to M-3, and the review of the translated-flow rules added T-1 to T-10, and the insert decisions of the dispatcher T-11. D-1 to D-3 are faults of the flow table that were found after its RTL was written. Each row gives the
-failing case, its severity, the fix that the architecture and this specification carry,
-and the test or run that covers it. "No test yet" means that the unit is not built and the
-case is in its test plan.
+they could show. A second reading of the plan added the cases R-1 to R-6, the protocol
+models found M-1 to M-3, and the review of the translated-flow rules added T-1 to T-10, and
+the insert decisions of the dispatcher T-11. D-1 to D-3 are faults of the flow table that
+were found after its RTL was written. Each row gives the failing case, its severity, the fix
+that the architecture and this specification carry, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1

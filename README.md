@@ -165,10 +165,9 @@ extrapolation.
 the glue of `kn_top`, and times the linked block at the slow corner before placement, with
 ideal clocks and no wire load, against 1,739 ps. It ran from scratch in 28 minutes, and the
 netlist of `kn_flk` below comes from `make synth-flk` on the current RTL. Each unit is timed
-alone against its own constraints
-(`make synth-sta-<unit>`), whose port budgets split the period: every input may arrive at 40%
-of the period and every output must leave by 40%, so that the receiving unit has the other
-60%. `kn_dsp`, `kn_fsc` and `kn_flk` keep their hierarchy in synthesis, so that ABC maps them
+alone against its own constraints (`make synth-sta-<unit>`), whose port budgets split the
+period: every input may arrive at 40% of the period and every output must leave by 40%, so
+that the receiving unit has the other 60%. `kn_dsp`, `kn_fsc` and `kn_flk` keep their hierarchy in synthesis, so that ABC maps them
 in parts, and the others are flat. Run times are those of the flow's Yosys step, with up to
 three runs side by side and other builds on the machine.
 
@@ -206,8 +205,8 @@ by module (`make synth-stat-<unit>`).
 Failing test cases (each is also a line of `dv/known_failures.txt`):
 
 - `test-fs insert_rate`: every DRAM write holds a write-buffer entry until its response
-  (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer limits
-  inserts to one per 5.79 cycles. The buffer size is the architecture's.
+  (about 175 cycles), and an insert needs 2.00 writes, so the 64-entry write buffer holds
+  inserts below line rate. The buffer size is the architecture's.
 - `test-sys-targets target_c_mixed` and `target_a_bursts` (86.1 Mpps, 4,975
   frames dropped): bursts of SYNs arrive faster than `kn_flk` inserts, so the SYNs and the
   hits behind them wait.

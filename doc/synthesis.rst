@@ -314,9 +314,8 @@ for input to output ports:
      - ``init_done`` to ``s_host_tready``
      - −69.5 ps
 
-``kn_fsc`` and ``kn_flk`` also fail from flops to outputs (``dsp_fsc_ready`` −543.1 ps from the tag
-stage's hash register, ``fsc_flk_wr_ready`` −361.6 ps from the decide stage's context
-register). ``kn_dsp`` fails by 81.6 ps from the ``cl_dsp_failed`` port to the chip enable of
+The worst output paths of ``kn_fsc`` and ``kn_flk`` start at flops (``dsp_fsc_ready`` from the
+tag stage's hash register, ``fsc_flk_wr_ready`` from the decide stage's context register). ``kn_dsp`` fails by 81.6 ps from the ``cl_dsp_failed`` port to the chip enable of
 ``u_fields``. In the whole-block timing every one of these paths between units passes,
 because there it is timed from flop to flop through both units.
 

@@ -219,16 +219,15 @@ Timing and layout:
   install write's claim of the arrays (`pend_go`, whose net selects the write data of all 576
   data bits) into the line state's poison bits, and through the scrub and rewrite port claims
   into the data array's address. Deciding that claim from registered state is the next step.
-- Timed alone with the split port budgets, ten units fail at their ports (`synth-sta-<unit>`).
-  Each has a path from an input port to an output port (a ready or valid that depends on the
-  other side's valid), which gets no share of the period under the split and fails by its own
-  delay: `kn_tx` −254.1 ps, `kn_dsp` −246.5 ps, `kn_fmo` −243.6 ps, `kn_rx` −241.5 ps, `kn_mtr`
-  −183.2 ps, `kn_flk` −178.8 ps, `kn_pbuf` −136.0 ps, `kn_fsc` −124.3 ps, `kn_csr` −71.5 ps and
-  `kn_hif` −69.5 ps. `kn_dsp` also misses by 81.6 ps from its `cl_dsp_failed` input to a RAM's
-  chip enable, and `kn_fsc` (−543.1 ps) and `kn_flk` (−361.6 ps) miss from flops to their ready
-  outputs. Every one of these paths passes in the whole block, where it is timed from flop to
-  flop. Registering these outputs, or budgets per port for the paths through a unit, would
-  close them.
+- Timed alone with the split port budgets, ten units fail at their outputs (`synth-sta-<unit>`,
+  with the figures under Synthesis): `kn_tx`, `kn_dsp`, `kn_fmo`, `kn_rx`, `kn_mtr`, `kn_flk`,
+  `kn_pbuf`, `kn_fsc`, `kn_csr` and `kn_hif`. Each has a path from an input port to an output
+  port (a ready or valid that depends on the other side's valid), which gets no share of the
+  period under the split and fails by its own delay. `kn_dsp` also misses by 81.6 ps from its
+  `cl_dsp_failed` input to a RAM's chip enable, and the worst output paths of `kn_fsc` and
+  `kn_flk` run from flops to their ready outputs. Every one of these paths passes in the whole
+  block, where it is timed from flop to flop. Registering these outputs, or budgets per port
+  for the paths through a unit, would close them.
 - `kn_dsp` fails in its own run by 7.0 ps into flops from its `fsc_dsp_ctx` input to the ready
   list (`synth-sta-dsp`). In the whole block `kn_dsp` has +159.0 ps into flops.
 - `make pnr` has no passing layout. `kn_csr` routed every net with no DRC violation and met

@@ -315,7 +315,7 @@ for input to output ports:
      - −69.5 ps
 
 The worst output paths of ``kn_fsc`` and ``kn_flk`` start at flops (``dsp_fsc_ready`` from the
-tag stage's hash register, ``fsc_flk_wr_ready`` from the decide stage's context register). ``kn_dsp`` fails by 81.6 ps from the ``cl_dsp_failed`` port to the chip enable of
+tag stage's hash register, ``fsc_flk_wr_ready`` from the decide stage's context register). ``kn_dsp`` fails into macro pins from the ``cl_dsp_failed`` port to the chip enable of
 ``u_fields``. In the whole-block timing every one of these paths between units passes,
 because there it is timed from flop to flop through both units.
 

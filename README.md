@@ -223,13 +223,13 @@ Timing and layout:
   with the figures under Synthesis): `kn_tx`, `kn_dsp`, `kn_fmo`, `kn_rx`, `kn_mtr`, `kn_flk`,
   `kn_pbuf`, `kn_fsc`, `kn_csr` and `kn_hif`. Each has a path from an input port to an output
   port (a ready or valid that depends on the other side's valid), which gets no share of the
-  period under the split and fails by its own delay. `kn_dsp` also misses by 81.6 ps from its
+  period under the split and fails by its own delay. `kn_dsp` also misses from its
   `cl_dsp_failed` input to a RAM's chip enable, and the worst output paths of `kn_fsc` and
   `kn_flk` run from flops to their ready outputs. Every one of these paths passes in the whole
   block, where it is timed from flop to flop. Registering these outputs, or budgets per port
   for the paths through a unit, would close them.
-- `kn_dsp` fails in its own run by 7.0 ps into flops from its `fsc_dsp_ctx` input to the ready
-  list (`synth-sta-dsp`). In the whole block `kn_dsp` has +159.0 ps into flops.
+- `kn_dsp` fails in its own run into flops, on a path from its `fsc_dsp_ctx` input to the
+  ready list (`synth-sta-dsp`), and passes in the whole block.
 - `make pnr` has no passing layout. `kn_csr` routed every net with no DRC violation and met
   hold at both corners, but missed setup by 154.7 ps at WC and 77.3 ps at BC on three paths
   from `rst_n` to its AXI4-Lite ready outputs, which it holds low in reset. `kn_ord`, `kn_err`,

@@ -14,6 +14,7 @@ FS_TB_SOURCES = $(DV_DIR)/fs/kn_fs_main.cpp $(DV_DIR)/fs/kn_fs_bench.cpp $(DV_DI
                 $(DV_DIR)/fs/kn_fs_cases_partner_races.cpp \
                 $(DV_DIR)/fs/kn_fs_cases_integrity.cpp \
                 $(DV_DIR)/fs/kn_fs_cases_dram.cpp \
+                $(DV_DIR)/fs/kn_fs_cases_writes.cpp \
                 $(DV_DIR)/sys/kn_sys_models.cpp $(FS_REF_SOURCES)
 FS_TB_HEADERS = $(DV_DIR)/fs/kn_fs_bench.h $(DV_DIR)/fs/kn_fs_cases.h $(DV_DIR)/sys/kn_sys_models.h $(FS_REF_HEADERS)
 FS_RTL = $(wildcard $(RTL_DIR)/dsp/*.v $(RTL_DIR)/dsp/*.vh $(RTL_DIR)/dsp/*.f $(RTL_DIR)/fsc/*.v \

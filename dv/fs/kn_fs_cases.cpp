@@ -1013,6 +1013,7 @@ const std::vector<NamedCase> &all_cases() {
     cases = with_partner_race_cases(cases);
     cases = with_integrity_cases(cases);
     cases = with_dram_cases(cases);
+    cases = with_write_cases(cases);
     return true;
   }();
   (void)joined;

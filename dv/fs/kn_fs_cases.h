@@ -25,6 +25,7 @@ std::vector<NamedCase> with_race_cases(std::vector<NamedCase> cases);
 std::vector<NamedCase> with_partner_cases(std::vector<NamedCase> cases);
 std::vector<NamedCase> with_partner_race_cases(std::vector<NamedCase> cases);
 std::vector<NamedCase> with_dram_cases(std::vector<NamedCase> cases);
+std::vector<NamedCase> with_write_cases(std::vector<NamedCase> cases);
 const std::vector<NamedCase> &all_cases();
 
 // First flow number of the insert-rate cases, so that they can run over another flow set

@@ -126,6 +126,10 @@ int main(int argc, char **argv) {
       {"dram_four_reads", "read_taken_ar_held", "dispatch_not_found", "dram_read_reordered"},
       {"dram_batch_reads", "read_taken_ar_held", "dispatch_hit"},
       {"dram_error_log_address", "flk_log_read_error", "flk_log_write_error"},
+      {"writes_held_responses", "line_write_taken_after_refusal", "delete_write_taken_after_refusal",
+       "insert_write_taken_after_refusal", "poison_write_taken_after_refusal", "miss_beside_write"},
+      {"writes_after_reset", "poison_write_taken", "poison_write_offered_in_init"},
+      {"poison_races_lookup", "scrub_before_lookup", "lookup_before_scrub", "lookup_near_scrub", "poison_done"},
   });
 
   // Run each case on a fresh reset and count it by its own errors

@@ -133,6 +133,9 @@ module kn_fs_tb (
     output wire flk_miss_stall,
     output wire flk_fill_stall,
     output wire flk_write_stall,
+    output wire flk_write_taken,
+    output wire [1:0] flk_write_kind,
+    output wire [21:0] flk_write_entry,
     output wire flk_init_busy,
     output wire flk_idle,
     output wire fsc_cmd_valid,
@@ -491,6 +494,9 @@ module kn_fs_tb (
   assign flk_miss_stall = fsc_flk_miss_valid && !fsc_flk_miss_ready;
   assign flk_fill_stall = flk_fsc_fill_valid && !flk_fsc_fill_ready;
   assign flk_write_stall = fsc_flk_wr_valid && !fsc_flk_wr_ready;
+  assign flk_write_taken = fsc_flk_wr_valid && fsc_flk_wr_ready;
+  assign flk_write_kind = fsc_flk_wr_kind;
+  assign flk_write_entry = fsc_flk_wr_entry;
 
   // Cache issue stage as the rate cases count it
   assign fsc_cmd_valid = dsp_fsc_valid;

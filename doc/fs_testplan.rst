@@ -949,6 +949,95 @@ results are from ``make test-fs``.
 The protocol models' variants ``no_marker_check`` and the ``pair`` onto an original-direction
 entry are covered by ``partner_pair_original`` and ``partner_unpair``.
 
+Write channel
+-------------
+
+The cases below load the write channel from the cache to ``kn_flk`` with every kind of write
+(line write, insert, delete and poison write) while misses are offered beside them. The bench
+top passes the channel's handshake, kind and entry out to the bench, which also watches the
+miss channel and the AXI write channels. In every cycle of these cases the bench checks that:
+
+* no miss is taken in a cycle in which a write is offered to ``kn_flk``, whether the write is
+  taken or refused;
+* no line write or delete is taken while 56 or more writes are open on AXI, because each of
+  them holds a write-buffer entry until its B response and the transfer needs more than eight
+  free entries.
+
+Each case also checks every dispatch against the reference, drains, and compares the DRAM table
+with the reference. The cache sends its own writes only when packets retire, so the cases that
+start at the end of a reset queue their packets for the first cycle after it and offer the poison
+write from that cycle. The specification states no rate for the write channel, so these cases
+measure none, and the insert-rate cases keep their floors. The results are from ``make test-fs``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Input
+     - Expected
+     - Covers
+     - Result
+     - Cover point
+   * - ``writes_held_responses``
+     - Three runs. DRAM answers writes after 1,500 cycles (800 in the second run). 32 stored
+       flows in four cache sets are written dirty, and then 48 more flows of those sets retire
+       ``write`` (evictions), 8 of the dirty flows retire ``delete``, 24 new flows are
+       ``NOT_FOUND`` and retire ``insert``, and 24 SYNs of new flows are auto-inserted, all
+       shuffled at the line rate. The bench offers 4 poison writes of stored flows (8 back to
+       back in the second run) during the traffic. In the third run DRAM also answers reads
+       after 2,000 cycles, no poison write is offered, and the insert retires' packets are sent
+       1,500 cycles ahead of the rest, which has 96 more stored flows, so the retires meet
+       misses at the lookup limit.
+     - Line writes and deletes are refused and then taken in the first two runs, and inserts
+       in the third. Every line write reaches AXI exactly once and in the order of the channel
+       (an entry that an insert claimed also carries the claim's line), every delete writes its
+       slot once, every insert writes its entry line and slot once, and every poison write
+       stores its line and the slot's flag byte once. Every flow then reads its newest state,
+       the poisoned flows ``POISONED``.
+     - Write channel against a full write buffer and the lookup limit
+     - Pass. The first run refused line writes in 2,052 cycles and deletes in 181, and held 64
+       writes open at most. The third run refused inserts in 14 cycles.
+     - ``kn_fs_bench.writes_held_responses.line_write_taken_after_refusal``,
+       ``kn_fs_bench.writes_held_responses.delete_write_taken_after_refusal``,
+       ``kn_fs_bench.writes_held_responses.insert_write_taken_after_refusal``,
+       ``kn_fs_bench.writes_held_responses.poison_write_taken_after_refusal``,
+       ``kn_fs_bench.writes_held_responses.miss_beside_write``
+   * - ``writes_after_reset``
+     - A poison write is held valid through 8 cycles of reset and offered again from the first
+       cycle after it, beside twelve flows of its cache set that retire ``write``, a stored flow
+       that retires ``delete`` and a new flow that retires ``insert``. Then DRAM answers writes
+       after 1,500 cycles, 40 SYNs of one cache set run until a line write is refused, and the
+       block is reset with the write buffer full, followed by a poison write and the SYNs' flows
+       from the first cycle. Last, a poison write of a stored key is offered from the first
+       cycle in which ``flk_init_busy`` is high.
+     - No poison write is taken in reset or while ``flk_init_busy`` is high. After each reset
+       the poison write is taken and stored with its flag, the flow reads ``POISONED``, and every
+       line write, insert and delete lands as the reference gives. The poison write offered
+       during table initialization finds no entry, and the walk's zero lines are the only
+       writes.
+     - Reset and table initialization on the write channel
+     - Pass. Each poison write offered from the first cycle after a reset was taken one cycle
+       later, and the one offered during table initialization in the first cycle after it.
+     - ``kn_fs_bench.writes_after_reset.poison_write_taken``,
+       ``kn_fs_bench.writes_after_reset.poison_write_offered_in_init``
+   * - ``poison_races_lookup``
+     - Fourteen rounds, each on a new cache set. A stored flow is written dirty beside a clean
+       flow of its set, two bits of its tag word are flipped, and a scrub read of the set is
+       offered while two packets of the flow and one of its set mate are sent from 40 cycles
+       before to 8 cycles after it, so the flow's lookup reaches the cache from 35 cycles before
+       the scrub read to 13 cycles after it.
+     - Exactly one poison write is sent in each round and its line reaches AXI once with the
+       poison bit, followed by the flag byte. The flow's first packet is ``POISONED`` with the
+       written state and retires ``relearn``, its second packet hits the relearned line, the set
+       mate hits, and the tag row is counted once in ``ECC_UNCORRECTED`` for each read that
+       found it (one or two).
+     - Poison write racing a lookup of the same key
+     - Pass
+     - ``kn_fs_bench.poison_races_lookup.scrub_before_lookup``,
+       ``kn_fs_bench.poison_races_lookup.lookup_before_scrub``,
+       ``kn_fs_bench.poison_races_lookup.lookup_near_scrub``,
+       ``kn_fs_bench.poison_races_lookup.poison_done``
+
 Counters
 --------
 

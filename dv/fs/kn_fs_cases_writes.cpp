@@ -25,7 +25,7 @@ constexpr unsigned kKindPoison = 3;
 constexpr unsigned kCounterUncorrected = 21;
 constexpr uint64_t kSetMask = 0x1ff;
 
-// Write-buffer entries, and the free entries a line write or a delete needs beyond eight
+// Write-buffer entries, and the free entries that a line write or a delete must exceed
 constexpr unsigned kBufferEntries = 64;
 constexpr unsigned kWriteRoom = 8;
 
@@ -207,7 +207,7 @@ struct WritePlans : PacketPlans {
   WritePlans() : PacketPlans(state_plan(9, 30, kDiscard, 1)) {}
 };
 
-// Flows numbered from start whose buckets no flow in used has, each added to used
+// Flows numbered from start in buckets that are not yet used, each added to used
 std::vector<FlowSpec> fresh_buckets(FsBench &bench, uint32_t start, unsigned count, std::set<uint32_t> &used) {
   const uint64_t seed = bench.ref().config().seed;
   std::vector<FlowSpec> flows;
@@ -218,7 +218,8 @@ std::vector<FlowSpec> fresh_buckets(FsBench &bench, uint32_t start, unsigned cou
   return flows;
 }
 
-// The line a cache would send for a dirty flow whose tag was lost: new state and the poison bit
+// The line a cache would send for a dirty flow whose tag was lost, with new state and the
+// poison bit
 Line poisoned_line(FsBench &bench, const FlowSpec &flow, uint32_t tag) {
   Line line = bench.ref().newest(key_of(flow));
   for (unsigned i = 0; i < 4; i++) put32(line.data() + kLineState + 4 * i, tag * 16 + i);
@@ -244,10 +245,9 @@ void report(const WriteWatch &watch) {
 
 // Every write kind beside misses while DRAM holds its write responses back for 1,500 cycles
 // (800 in the second run, with the poison writes back to back), so that the write buffer fills
-// and the channel is refused. In the third run the insert retires meet 200 misses of slow reads
-// at the lookup limit. Each line write and delete must
-// reach AXI exactly once and line writes in channel order, and each insert and poison write
-// must write its entry line and slot exactly once.
+// and the channel is refused. In the third run the insert retires meet a wave of slow misses at
+// the lookup limit. Each line write and delete must reach AXI exactly once, line writes in
+// channel order, and each insert and poison write must write its entry line and slot once.
 void held_responses_run(FsBench &bench, unsigned variant) {
   BenchConfig config = bench_config(71 + variant);
   config.dram.write_latency = variant == 1 ? 800 : 1500;
@@ -259,7 +259,7 @@ void held_responses_run(FsBench &bench, unsigned variant) {
   const uint64_t seed = config.table.seed;
   std::set<uint32_t> buckets;
 
-  // Pick 20 stored flows in each of four cache sets, whose buckets no other flow uses
+  // Pick 20 stored flows in each of four cache sets, and the other flows in buckets of their own
   std::vector<FlowSpec> dirty;
   std::vector<FlowSpec> pushers;
   for (unsigned set = 0; set < 4; set++) {
@@ -355,7 +355,7 @@ void held_responses_run(FsBench &bench, unsigned variant) {
                                                                std::to_string(watch.taken(kKindInsert)));
   bench.expect(watch.taken(kKindPoison) == poisoned.size(), "one transfer for each poison write");
 
-  // Entries that an insert or a SYN claimed also carry the insert's line
+  // Find the entries that inserts and SYNs claimed, which also carry the claim's line
   std::set<uint32_t> claimed;
   for (const FlowSpec &flow : inserted) {
     const int entry = entry_of(bench, flow);
@@ -366,7 +366,7 @@ void held_responses_run(FsBench &bench, unsigned variant) {
     if (entry >= 0) claimed.insert(uint32_t(entry));
   }
 
-  // Each line write reaches AXI once, and in channel order
+  // Check that each line write reaches AXI once and in channel order
   std::map<uint32_t, unsigned> line_writes;
   std::vector<uint32_t> channel_order;
   for (const Transfer &transfer : watch.transfers) {
@@ -392,14 +392,14 @@ void held_responses_run(FsBench &bench, unsigned variant) {
   bench.expect(axi_order == channel_order, "line writes issued in channel order (" + std::to_string(axi_order.size()) +
                                                " on AXI, " + std::to_string(channel_order.size()) + " taken)");
 
-  // Each delete writes its slot once
+  // Check the slot write of each delete
   for (const Transfer &transfer : watch.transfers) {
     if (transfer.kind != kKindDelete) continue;
     const unsigned seen = watch.slot_writes(transfer.entry, 0xff);
     bench.expect(seen == 1, "delete of entry " + std::to_string(transfer.entry) + " written " + std::to_string(seen) + " times");
   }
 
-  // Each insert retire and each poison write lands once
+  // Check the writes of each insert and poison write
   for (const FlowSpec &flow : inserted) {
     const int entry = entry_of(bench, flow);
     bench.expect(entry >= 0, "inserted flow stored");
@@ -419,7 +419,7 @@ void held_responses_run(FsBench &bench, unsigned variant) {
   }
   bench.finish_checks(true);
 
-  // Every flow reads its newest state
+  // Read every flow again
   std::vector<uint64_t> after;
   for (const FlowSpec &flow : pushers) after.push_back(bench.send(flow, kTcpAck));
   for (const FlowSpec &flow : dirty) after.push_back(bench.send(flow, kTcpAck));
@@ -590,7 +590,7 @@ void case_writes_after_reset(FsBench &bench) {
   bench.expect(nonzero == 0, "every bucket zero after table initialization");
   bench.ref() = FsRef(config.table);
 
-  // The table works again from the first packets
+  // Run packets on the empty table
   const uint64_t syn = bench.send(opener, kTcpSyn);
   const uint64_t again = bench.send(fresh, kTcpAck);
   plans.by_id[syn] = state_plan(760, 20, kWrite, 1);

@@ -1002,6 +1002,23 @@ measure none, and the insert-rate cases keep their floors. The results are from 
        ``kn_fs_bench.writes_held_responses.insert_write_taken_after_refusal``,
        ``kn_fs_bench.writes_held_responses.poison_write_taken_after_refusal``,
        ``kn_fs_bench.writes_held_responses.miss_beside_write``
+   * - ``writes_beside_refused_miss``
+     - DRAM takes no read address for 1,000 cycles, so the bucket read queue fills and eight
+       misses sent then wait, few enough that the cache's miss queue never fills. Meanwhile
+       eight flows hold every way of one cache set, a ninth flow of the set runs from its fill
+       and retires ``write``, eight cached flows retire ``delete``, eight ``NOT_FOUND`` flows
+       retire ``insert``, and a poison write is offered 100 cycles before the reads are let go.
+     - Each kind is offered in a cycle in which a miss waits, and no miss is taken then. The
+       inserts are refused until the reads are let go. The ninth flow's line is written through,
+       every delete writes its slot once, every insert its entry line and slot once, the poison
+       write its line and flag byte once, and every flow then reads as the reference gives.
+     - Every write kind beside a waiting miss
+     - Pass. Inserts were refused in 397 cycles beside the waiting miss.
+     - ``kn_fs_bench.writes_beside_refused_miss.line_write_beside_miss``,
+       ``kn_fs_bench.writes_beside_refused_miss.insert_write_beside_miss``,
+       ``kn_fs_bench.writes_beside_refused_miss.delete_write_beside_miss``,
+       ``kn_fs_bench.writes_beside_refused_miss.poison_write_beside_miss``,
+       ``kn_fs_bench.writes_beside_refused_miss.insert_write_taken_after_refusal``
    * - ``writes_after_reset``
      - A poison write is held valid through 8 cycles of reset and offered again from the first
        cycle after it, beside twelve flows of its cache set that retire ``write``, a stored flow

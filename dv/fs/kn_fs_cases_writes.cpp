@@ -34,6 +34,11 @@ constexpr unsigned kWriteRoom = 8;
 constexpr unsigned kWaveReadLatency = 2000;
 constexpr uint64_t kWaveDelay = 1500;
 
+// Cycle after the start at which DRAM stops taking read addresses, and for how long
+constexpr uint64_t kHoldStart = 600;
+constexpr uint64_t kHoldCycles = 1000;
+constexpr unsigned kHeldMisses = 8;
+
 // Poison writes of each run. The third has none, because a poison write waiting at the channel
 // holds back every miss.
 constexpr unsigned kPoisonWrites[3] = {4, 8, 0};
@@ -89,6 +94,7 @@ class WriteWatch {
   unsigned taken_after_refusal[4] = {};
   unsigned misses_beside_writes = 0;
   unsigned miss_offered_beside_write = 0;
+  unsigned beside_miss[4] = {};
   unsigned full_cycles = 0;
   unsigned open_peak = 0;
 
@@ -133,8 +139,11 @@ class WriteWatch {
       }
     }
     if ((cache_write || poison_valid) && miss_valid) {
+      const unsigned kind = cache_write ? unsigned(top->flk_write_kind) : kKindPoison;
       miss_offered_beside_write++;
+      beside_miss[kind]++;
       kn_cover("miss_beside_write");
+      kn_cover(std::string(kKindNames[kind]) + "_write_beside_miss");
     }
 
     // Count refusals and takes of each kind
@@ -207,13 +216,17 @@ struct WritePlans : PacketPlans {
   WritePlans() : PacketPlans(state_plan(9, 30, kDiscard, 1)) {}
 };
 
-// Flows numbered from start in buckets that are not yet used, each added to used
-std::vector<FlowSpec> fresh_buckets(FsBench &bench, uint32_t start, unsigned count, std::set<uint32_t> &used) {
+// Flows numbered from start in buckets that are not yet used, each added to used, and outside
+// one cache set when avoid_set is given
+std::vector<FlowSpec> fresh_buckets(FsBench &bench, uint32_t start, unsigned count, std::set<uint32_t> &used,
+                                    int avoid_set = -1) {
   const uint64_t seed = bench.ref().config().seed;
   std::vector<FlowSpec> flows;
   for (uint32_t n = start; flows.size() < count; n++) {
     const FlowSpec flow = numbered_flow(n);
-    if (used.insert(bench.ref().bucket_of(hash_of(flow, seed))).second) flows.push_back(flow);
+    const uint64_t hash = hash_of(flow, seed);
+    if (int(hash & kSetMask) == avoid_set) continue;
+    if (used.insert(bench.ref().bucket_of(hash)).second) flows.push_back(flow);
   }
   return flows;
 }
@@ -240,7 +253,9 @@ void report(const WriteWatch &watch) {
   std::printf("    taken after a refusal: %u, %u, %u, %u; %u cycles with the buffer near full, %u writes open at most\n",
               watch.taken_after_refusal[0], watch.taken_after_refusal[1], watch.taken_after_refusal[2],
               watch.taken_after_refusal[3], watch.full_cycles, watch.open_peak);
-  std::printf("    %u cycles with a miss and a write offered together\n", watch.miss_offered_beside_write);
+  std::printf("    %u cycles with a miss and a write offered together (%u line, %u insert, %u delete, %u poison)\n",
+              watch.miss_offered_beside_write, watch.beside_miss[0], watch.beside_miss[1], watch.beside_miss[2],
+              watch.beside_miss[3]);
 }
 
 // Every write kind beside misses while DRAM holds its write responses back for 1,500 cycles
@@ -432,6 +447,128 @@ void held_responses_run(FsBench &bench, unsigned variant) {
 
 void case_writes_held_responses(FsBench &bench) {
   for (unsigned variant = 0; variant < 3; variant++) held_responses_run(bench, variant);
+}
+
+// Every write kind offered while a miss waits at the channel. DRAM takes no read address for
+// 1,000 cycles, so the bucket read queue fills and kn_flk refuses misses and inserts. Meanwhile
+// a flow of a pinned set writes its line through, cached flows retire delete, NOT_FOUND flows
+// retire insert, and a poison write is offered. Few misses are sent, so that the cache's miss
+// queue never fills and holds its retires back. Each write must land once.
+void case_writes_beside_refused_miss(FsBench &bench) {
+  BenchConfig config = bench_config(74);
+  bench.start(config);
+  WritePlans plans;
+  plans.install(bench);
+  const uint64_t seed = config.table.seed;
+  std::set<uint32_t> buckets;
+
+  // Pick nine stored flows of one cache set, and the rest outside it
+  const FlowSpec anchor = numbered_flow(870000);
+  const int pinned_set = int(hash_of(anchor, seed) & kSetMask);
+  const std::vector<FlowSpec> set_flows = same_bits(anchor, seed, kSetMask, 9, 871000);
+  for (const FlowSpec &flow : set_flows) buckets.insert(bench.ref().bucket_of(hash_of(flow, seed)));
+  const std::vector<FlowSpec> holders(set_flows.begin(), set_flows.begin() + 8);
+  const FlowSpec through = set_flows[8];
+  const std::vector<FlowSpec> doomed = fresh_buckets(bench, 872000, 8, buckets, pinned_set);
+  const std::vector<FlowSpec> inserted = fresh_buckets(bench, 873000, 8, buckets, pinned_set);
+  const std::vector<FlowSpec> waiting = fresh_buckets(bench, 874000, kHeldMisses, buckets, pinned_set);
+  const std::vector<FlowSpec> poisoned = fresh_buckets(bench, 875000, 1, buckets, pinned_set);
+  const uint32_t state[4] = {3, 1, 4, 1};
+  for (const FlowSpec &flow : set_flows) bench.preload(flow, state, 1, false);
+  for (const FlowSpec &flow : doomed) bench.preload(flow, state, 2, false);
+  for (const FlowSpec &flow : waiting) bench.preload(flow, state, 3, false);
+  for (const FlowSpec &flow : poisoned) bench.preload(flow, state, 4, false);
+
+  // Cache the flows that will retire delete
+  for (size_t i = 0; i < doomed.size(); i++) plans.by_id[bench.send(doomed[i], kTcpAck)] = state_plan(900 + uint32_t(i), 20, kWrite, 2);
+  if (!bench.drain()) return;
+
+  // Pin the set, and time the retires to fall while reads are held
+  WriteWatch watch(bench);
+  const uint64_t start = bench.cycle();
+  std::vector<uint64_t> holder_ids;
+  for (size_t i = 0; i < holders.size(); i++) {
+    holder_ids.push_back(bench.send(holders[i], kTcpAck, start));
+    plans.by_id[holder_ids.back()] = state_plan(910 + uint32_t(i), 3000, kWrite, 1);
+  }
+  const uint64_t through_id = bench.send(through, kTcpAck, start + 40);
+  plans.by_id[through_id] = state_plan(920, 700, kWrite, 1);
+  for (size_t i = 0; i < doomed.size(); i++) {
+    plans.by_id[bench.send(doomed[i], kTcpAck, start + 60 + 4 * i)] = state_plan(930 + uint32_t(i), 1100, kDelete, 2);
+  }
+  for (size_t i = 0; i < inserted.size(); i++) {
+    plans.by_id[bench.send(inserted[i], kTcpAck, start + 100 + 4 * i)] = state_plan(940 + uint32_t(i), 900, kInsert, 3);
+  }
+
+  // Hold read addresses and send misses behind them
+  while (bench.cycle() < start + kHoldStart) bench.step();
+  bench.dram().config().ar_stall = 1.0;
+  for (size_t i = 0; i < waiting.size(); i++) {
+    const uint64_t id = bench.send(waiting[i], kTcpAck, start + kHoldStart + 10 + uint64_t(double(i) * kLineRateCycles));
+    plans.by_id[id] = state_plan(950 + uint32_t(i), 40, kDiscard, 3);
+  }
+  while (bench.cycle() < start + kHoldStart + kHoldCycles - 100) bench.step();
+
+  // Offer the poison write last, because once taken it closes intake until its bucket read leaves
+  const Line poison_line = poisoned_line(bench, poisoned[0], 990);
+  offer_poison(bench, poison_line);
+  while (bench.cycle() < start + 20000) {
+    if (bench.cycle() == start + kHoldStart + kHoldCycles) bench.dram().config().ar_stall = 0.0;
+    bench.step();
+    if (watch.taken(kKindPoison)) bench.top()->tb_poison_valid = 0;
+    if (watch.taken(kKindPoison) && bench.cycle() > start + kHoldStart + kHoldCycles) break;
+  }
+  bench.top()->tb_poison_valid = 0;
+  bench.expect(watch.taken(kKindPoison) == 1, "poison write taken");
+  if (!bench.drain()) return;
+  bench.ref().replace_line(key_of(poisoned[0]), poison_line);
+  report(watch);
+  check_status(bench, through_id, kHit, "flow of the pinned set");
+
+  // Every kind must have met a waiting miss
+  for (unsigned kind = 0; kind < 4; kind++) {
+    bench.expect(watch.beside_miss[kind] > 0, std::string(kKindNames[kind]) + " write offered beside a miss");
+  }
+
+  // Check that each write landed once
+  std::map<uint32_t, unsigned> line_writes;
+  for (const Transfer &transfer : watch.transfers) {
+    if (transfer.kind == kKindLine) line_writes[transfer.entry]++;
+    if (transfer.kind != kKindDelete) continue;
+    const unsigned seen = watch.slot_writes(transfer.entry, 0xff);
+    bench.expect(seen == 1, "delete of entry " + std::to_string(transfer.entry) + " written " + std::to_string(seen) + " times");
+  }
+  for (const auto &item : line_writes) {
+    const unsigned seen = watch.entry_writes(item.first);
+    bench.expect(seen == item.second, "entry " + std::to_string(item.first) + ": " + std::to_string(item.second) +
+                                          " line writes taken, " + std::to_string(seen) + " written");
+  }
+  const int through_entry = entry_of(bench, through);
+  bench.expect(through_entry >= 0 && line_writes.count(uint32_t(through_entry)), "pinned set's flow written through");
+  for (const FlowSpec &flow : inserted) {
+    const int entry = entry_of(bench, flow);
+    bench.expect(entry >= 0, "inserted flow stored");
+    if (entry < 0) continue;
+    bench.expect(watch.entry_writes(uint32_t(entry)) == 1 && watch.slot_writes(uint32_t(entry), 0xff) == 1,
+                 "insert of entry " + std::to_string(entry) + " written once");
+  }
+  const int poisoned_entry = entry_of(bench, poisoned[0]);
+  bench.expect(poisoned_entry >= 0, "poisoned flow still stored");
+  if (poisoned_entry >= 0) {
+    bench.expect(watch.entry_writes(uint32_t(poisoned_entry)) == 1, "poison line written once");
+    bench.expect(watch.slot_writes(uint32_t(poisoned_entry), 0x10) == 1, "poison flag written once");
+  }
+  bench.finish_checks(true);
+
+  // Read every flow again
+  std::vector<uint64_t> after;
+  for (const FlowSpec &flow : set_flows) after.push_back(bench.send(flow, kTcpAck));
+  for (const FlowSpec &flow : doomed) after.push_back(bench.send(flow, kTcpAck));
+  for (const FlowSpec &flow : inserted) after.push_back(bench.send(flow, kTcpAck));
+  const uint64_t poisoned_after = bench.send(poisoned[0], kTcpAck);
+  if (!bench.drain()) return;
+  check_status(bench, poisoned_after, kPoisoned, "poisoned flow");
+  bench.finish_checks(true);
 }
 
 // A poison write offered through a reset and in the first cycle after it, the cache's writes
@@ -699,6 +836,7 @@ void case_poison_races_lookup(FsBench &bench) {
 
 std::vector<NamedCase> with_write_cases(std::vector<NamedCase> cases) {
   cases.push_back({"writes_held_responses", case_writes_held_responses});
+  cases.push_back({"writes_beside_refused_miss", case_writes_beside_refused_miss});
   cases.push_back({"writes_after_reset", case_writes_after_reset});
   cases.push_back({"poison_races_lookup", case_poison_races_lookup});
   return cases;

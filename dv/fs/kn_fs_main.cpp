@@ -128,6 +128,8 @@ int main(int argc, char **argv) {
       {"dram_error_log_address", "flk_log_read_error", "flk_log_write_error"},
       {"writes_held_responses", "line_write_taken_after_refusal", "delete_write_taken_after_refusal",
        "insert_write_taken_after_refusal", "poison_write_taken_after_refusal", "miss_beside_write"},
+      {"writes_beside_refused_miss", "line_write_beside_miss", "insert_write_beside_miss", "delete_write_beside_miss",
+       "poison_write_beside_miss", "insert_write_taken_after_refusal"},
       {"writes_after_reset", "poison_write_taken", "poison_write_offered_in_init"},
       {"poison_races_lookup", "scrub_before_lookup", "lookup_before_scrub", "lookup_near_scrub", "poison_done"},
   });

@@ -268,3 +268,11 @@ $(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_dr
 $(SYS_CASES)/generated-dram: $(DV_DIR)/tests/cases/sys/gen_dram_traffic.py $(SYS_RECOVERY_GENERATOR)
 	$(SYS_PYTHON) $< $(SYS_CASES) && touch $@
 test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-dram
+
+# Auto-insert and ready-list cases, on the recovery harness, and their traffic
+SYS_TB_SOURCES += $(DV_DIR)/sys/kn_sys_dispatch.cpp
+$(SYS_BUILD)/obj_top/Vkn_top $(SYS_BUILD)/shell/Vkn_top: $(DV_DIR)/sys/kn_sys_dispatch.cpp
+
+$(SYS_CASES)/generated-dispatch: $(DV_DIR)/tests/cases/sys/gen_dispatch_traffic.py $(SYS_GENERATOR)
+	$(SYS_PYTHON) $< $(SYS_CASES) && touch $@
+test-sys.build test-sysmodel.build: $(SYS_CASES)/generated-dispatch

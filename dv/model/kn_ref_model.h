@@ -275,6 +275,12 @@ class RefModel {
   }
   bool partner_key_of(const RefPacket &packet, Key *key, uint64_t *hash) const;
 
+  // CTRL.AUTO_INSERT written between packets
+  void set_auto_insert(bool on) {
+    journal_.push_back([on](RefModel &model) { model.set_auto_insert(on); });
+    config_.auto_insert = on;
+  }
+
   void loosen_slot_poison(const Key &key) {
     journal_.push_back([key](RefModel &model) { model.loosen_slot_poison(key); });
     const int entry = find_entry(key);

@@ -55,6 +55,7 @@ void PerfProbe::sample(unsigned unit, uint64_t occupancy, bool held) {
 }
 
 void PerfProbe::event(unsigned kind, unsigned seq, unsigned ctx) {
+  if (watch) watch(kind, seq, ctx);
   const uint64_t cycle = now();
   if (kind != kEvRetired) seq &= 511;
   ctx &= 255;

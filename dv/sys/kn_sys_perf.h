@@ -4,6 +4,7 @@
 
 #include <array>
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -37,6 +38,9 @@ class PerfProbe {
 
   void sample(unsigned unit, uint64_t occupancy, bool held);
   void event(unsigned kind, unsigned seq, unsigned ctx);
+
+  // Called with every stage event, for checks of a case family
+  std::function<void(unsigned kind, unsigned seq, unsigned ctx)> watch;
 
   // Units between the first frame in and the last frame out
   const std::array<PerfUnit, kPerfUnits> &units() const { return at_last_out_; }

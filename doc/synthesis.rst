@@ -1031,8 +1031,11 @@ logic is in reset. Such a path from an input to an output port has no share of t
 under the split budgets (see Configuration), so it fails by its own delay of 154.7 ps after
 routing.
 
-``kn_ord``, ``kn_err``, ``kn_hif``, ``kn_age``, ``kn_mtr``, ``kn_pbuf`` and ``kn_rx`` have not
-been laid out on the current design.
+``kn_ord`` with a macro halo of 2 µm passes clock tree synthesis (worst setup +48.1 ps over
+both corners) and fails in global routing with congestion near the die's left edge (total
+overflow 595, ``make pnr-ord``, the better of two attempts). It has not been laid out with the
+platform's halo of 10 µm that the settings keep. ``kn_err``, ``kn_hif``, ``kn_age``,
+``kn_mtr``, ``kn_pbuf`` and ``kn_rx`` have not been laid out on the current design.
 
 Netlist checks
 --------------

@@ -232,10 +232,12 @@ Timing and layout:
   ready list (`synth-sta-dsp`), and passes in the whole block.
 - `make pnr` has no passing layout. `kn_csr` routed every net with no DRC violation and met
   hold at both corners, but missed setup by 154.7 ps at WC and 77.3 ps at BC on three paths
-  from `rst_n` to its AXI4-Lite ready outputs, which it holds low in reset. `kn_ord`, `kn_err`,
-  `kn_hif`, `kn_age`, `kn_mtr`, `kn_pbuf` and the reduced `kn_rx` have not been laid out with
-  the current floorplan settings (the platform's macro halo of 10 µm and a lower core
-  utilization for the units with macros). `kn_tx`, `kn_fmo`, `kn_eng`, `kn_cluster`, `kn_fex`,
+  from `rst_n` to its AXI4-Lite ready outputs, which it holds low in reset. The layout of
+  `kn_ord` with a macro halo of 2 µm fails in global routing with congestion near the die's
+  left edge (total overflow 595, `pnr-ord`, the better of two attempts). The layout settings
+  keep the platform's halo of 10 µm and a lower core utilization for the units with macros,
+  and no unit with macros has been laid out with them. `kn_err`, `kn_hif`, `kn_age`, `kn_mtr`,
+  `kn_pbuf` and the reduced `kn_rx` have not been laid out. `kn_tx`, `kn_fmo`, `kn_eng`, `kn_cluster`, `kn_fex`,
   `kn_dsp`, `kn_flk` and `kn_fsc` exceed 40,000 cells and have no layout config.
 - The top-level netlist test (`gate-sys`) replaces only six units by their netlists. A build
   that also replaced `kn_rx`, `kn_pbuf` and `kn_mtr` ran out of memory in Verilator, and no case

@@ -75,6 +75,7 @@ fsc/kn_flk_age.v
 fsc/kn_flk_slots.v
 fsc/kn_flk_claims.v
 fsc/kn_flk_return.v
+fsc/kn_flk_ready.v
 fsc/kn_flk.v
 eng/kn_eng_decode.v
 eng/kn_eng_alu.v

@@ -512,6 +512,96 @@ bind kn_flk kn_flk_held_chk u_kn_flk_held_chk (
     .flags_want       (flags_want)
 );
 
+// Intake readiness
+module kn_flk_intake_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       wr_valid,
+    input logic       wr_ready,
+    input logic [1:0] wr_kind,
+    input logic       miss_ready,
+    input logic       wr_take,
+    input logic       active_q,
+    input logic       init_busy_q,
+    input logic       poison_start_q,
+    input logic       r2_valid_q,
+    input logic [8:0] r2_ctx_q,
+    input logic [7:0] lookups_q,
+    input logic       bucket_in_ready,
+    input logic       poison_busy,
+    input logic       fix_pending,
+    input logic [6:0] wb_free,
+    input logic       r2_wb_push,
+    input logic       claim_push,
+    input logic       flags_want
+);
+  localparam logic [1:0] WR_LINE = 2'd0;
+  localparam logic [1:0] WR_INSERT = 2'd1;
+  localparam logic [1:0] WR_DELETE = 2'd2;
+  localparam logic [8:0] POISON_LOOKUP = 9'd256;
+  localparam int LOOKUP_LIMIT = 116;
+
+  // Rebuild both ready ports from the intake rules of the flow lookup
+  logic intake_open;
+  logic lookup_room;
+  logic wr_expected;
+  logic miss_expected;
+
+  always_comb begin
+    intake_open = active_q && !init_busy_q && !poison_start_q &&
+        !(r2_valid_q && r2_ctx_q == POISON_LOOKUP);
+    lookup_room = int'(lookups_q) < LOOKUP_LIMIT;
+    if (wr_kind == WR_LINE || wr_kind == WR_DELETE) begin
+      wr_expected = int'(wb_free) > 8 && !r2_wb_push && !claim_push && !flags_want;
+    end else if (wr_kind == WR_INSERT) begin
+      wr_expected = lookup_room && bucket_in_ready;
+    end else begin
+      wr_expected = lookup_room && !poison_busy;
+    end
+    wr_expected   = wr_expected && intake_open && !fix_pending;
+    miss_expected = intake_open && !wr_valid && lookup_room && bucket_in_ready;
+  end
+
+  a_wr_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ready == wr_expected);
+
+  a_miss_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_ready == miss_expected);
+
+  // The unit takes a write exactly when the port shows the handshake
+  a_wr_take_port :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_take == (wr_valid && wr_ready));
+
+  // A line write offered while the decide stage pushes
+  c_line_held_by_decide :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && wr_kind == WR_LINE && intake_open && r2_wb_push && !wr_ready);
+
+endmodule
+
+bind kn_flk kn_flk_intake_chk u_kn_flk_intake_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .wr_valid       (fsc_flk_wr_valid),
+    .wr_ready       (fsc_flk_wr_ready),
+    .wr_kind        (fsc_flk_wr_kind),
+    .miss_ready     (fsc_flk_miss_ready),
+    .wr_take        (wr_take),
+    .active_q       (active_q),
+    .init_busy_q    (init_busy_q),
+    .poison_start_q (poison_start_q),
+    .r2_valid_q     (r2_valid_q),
+    .r2_ctx_q       (r2_ctx_q),
+    .lookups_q      (lookups_q),
+    .bucket_in_ready(bucket_in_ready),
+    .poison_busy    (poison_busy),
+    .fix_pending    (fix_pending),
+    .wb_free        (wb_free),
+    .r2_wb_push     (r2_wb_push),
+    .claim_push     (claim_push),
+    .flags_want     (flags_want)
+);
+
 // Context rows
 module kn_flk_ctx_chk (
     input logic       clk,

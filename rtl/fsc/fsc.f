@@ -33,4 +33,5 @@ kn_flk_age.v
 kn_flk_slots.v
 kn_flk_claims.v
 kn_flk_return.v
+kn_flk_ready.v
 kn_flk.v

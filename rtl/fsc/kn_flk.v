@@ -611,25 +611,43 @@ module kn_flk (
   wire fix_pending;
   wire flags_want;
   // Keep a push of the decide stage, which is decided late, apart from the push choice and its
-  // wide load, and let it refuse only a line or a delete. A found poison write is counted even
-  // while it waits for room, because the buffer is then closed to intake anyway.
-  wire r2_push_late = r2_claim || r2_overwrite || (r2_found && r2_poison_id);
+  // wide load, and let it refuse only a line or a delete. A found poison write needs no term here,
+  // because intake is closed while the decide stage holds it.
+  wire r2_push_late = r2_claim || r2_overwrite;
   wire wb_open = !ready_found && !fix_pending && !flags_want && wb_free > WB_INTAKE_ROOM[WB_INDEX_W:0] &&
       !r2_push_late;
+
+  // Form the readiness of each write kind without the kind
+  wire line_ready = intake_open && wb_open;
+  wire insert_ready = intake_open && bucket_in_ready && lookup_room && !fix_pending;
+  wire poison_ready = intake_open && !poison_busy && lookup_room && !fix_pending;
+  wire miss_open = intake_open && bucket_in_ready && lookup_room;
+
+  // Drive the ready ports from a module of their own, and take transfers with a copy of its
+  // select, so that no internal load sits on the port paths
+  kn_flk_ready u_ready (
+      .wr_valid    (fsc_flk_wr_valid),
+      .wr_kind     (fsc_flk_wr_kind),
+      .line_ready  (line_ready),
+      .insert_ready(insert_ready),
+      .poison_ready(poison_ready),
+      .miss_open   (miss_open),
+      .wr_ready    (fsc_flk_wr_ready),
+      .miss_ready  (fsc_flk_miss_ready)
+  );
+
   reg wr_room;
 
   always @(*) begin
     case (fsc_flk_wr_kind)
-      FS_WR_INSERT: wr_room = bucket_in_ready && lookup_room && !fix_pending;
-      FS_WR_POISON: wr_room = !poison_busy && lookup_room && !fix_pending;
-      default: wr_room = wb_open;
+      FS_WR_INSERT: wr_room = insert_ready;
+      FS_WR_POISON: wr_room = poison_ready;
+      default: wr_room = line_ready;
     endcase
   end
 
-  assign fsc_flk_wr_ready = intake_open && wr_room;
-  wire wr_take = fsc_flk_wr_valid && fsc_flk_wr_ready;
-  assign fsc_flk_miss_ready = intake_open && !fsc_flk_wr_valid && bucket_in_ready && lookup_room;
-  wire miss_take = fsc_flk_miss_valid && fsc_flk_miss_ready;
+  wire wr_take = fsc_flk_wr_valid && wr_room;
+  wire miss_take = fsc_flk_miss_valid && miss_open && !fsc_flk_wr_valid;
 
   // Hash the key of a poison write, then look it up like a miss under its own lookup slot
   wire poison_take = wr_take && wr_is_poison;

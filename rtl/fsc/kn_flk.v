@@ -233,6 +233,7 @@ module kn_flk (
   // Register the table configuration, which software changes only while the block is drained
   reg [ADDR_W-1:0] bucket_base_q;
   reg [ADDR_W-1:0] entry_base_q;
+  reg [ADDR_W-4:0] entry_next_base_q;
   reg [BUCKET_W-1:0] bucket_mask_q;
   reg auto_insert_q;
 
@@ -240,11 +241,13 @@ module kn_flk (
     if (!rst_n) begin
       bucket_base_q <= {ADDR_W{1'b0}};
       entry_base_q  <= {ADDR_W{1'b0}};
+      entry_next_base_q <= {{(ADDR_W - 4) {1'b0}}, 1'b1};
       bucket_mask_q   <= {BUCKET_W{1'b0}};
       auto_insert_q <= 1'b0;
     end else begin
       bucket_base_q <= cfg_bucket_base[KN_DRAM_ADDR_W-1:6];
       entry_base_q  <= cfg_entry_base[KN_DRAM_ADDR_W-1:6];
+      entry_next_base_q <= cfg_entry_base[KN_DRAM_ADDR_W-1:9] + 1'b1;
       bucket_mask_q   <= ~({BUCKET_W{1'b1}} << cfg_bucket_log2);
       auto_insert_q <= cfg_auto_insert;
     end
@@ -973,15 +976,15 @@ module kn_flk (
 
   // Form the line addresses of the returning bucket's entries a stage ahead of the write-buffer
   // push. An entry address is the high part of base + 8 x bucket, or the same plus one when the
-  // slot number carries out of the low three bits.
+  // slot number carries out of the low three bits. The plus one is added to the registered base,
+  // so that it does not follow the bucket add, which starts late from the context row.
   reg [ADDR_W-4:0] r2_entry_high_q;
   reg [ADDR_W-4:0] r2_entry_next_q;
 
   always @(posedge clk) begin
     if (r1_valid) begin
       r2_entry_high_q  <= entry_base_q[ADDR_W-1:3] + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket};
-      r2_entry_next_q  <= entry_base_q[ADDR_W-1:3] + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket} +
-          {{(ADDR_W - 4) {1'b0}}, 1'b1};
+      r2_entry_next_q  <= entry_next_base_q + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket};
     end
   end
 

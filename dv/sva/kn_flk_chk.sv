@@ -36,6 +36,9 @@ module kn_flk_chk (
     input logic         age_answer_in_ready,
     input logic [  3:0] age_count_q,
     input logic [  3:0] age_waiting_q,
+    input logic         age_answer_write,
+    input logic [  2:0] age_answer_entry,
+    input logic [  2:0] r1_age_entry,
     input logic         age_flk_rd_valid,
     input logic         age_flk_rd_ready,
     input logic         flk_age_rd_valid,
@@ -213,6 +216,10 @@ module kn_flk_chk (
   a_age_ring :
   assert property (@(posedge clk) disable iff (!rst_n) age_count_q <= 4'd8 && age_waiting_q <= age_count_q);
 
+  // The answer RAM's write address is a copy of the return stage's age entry
+  a_age_answer_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) age_answer_write |-> age_answer_entry == r1_age_entry);
+
   a_age_answer_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       flk_age_rd_valid && !flk_age_rd_ready |=> flk_age_rd_valid && $stable(flk_age_rd_line));
@@ -260,6 +267,9 @@ bind kn_flk kn_flk_chk u_kn_flk_chk (
     .age_answer_in_ready(u_age.answer_in_ready),
     .age_count_q   (u_age.count_q),
     .age_waiting_q (u_age.waiting_q),
+    .age_answer_write(age_answer_write),
+    .age_answer_entry(age_answer_entry_q),
+    .r1_age_entry  (r1_age_entry),
     .age_flk_rd_valid(age_flk_rd_valid),
     .age_flk_rd_ready(age_flk_rd_ready),
     .flk_age_rd_valid(flk_age_rd_valid),

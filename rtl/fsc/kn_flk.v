@@ -740,6 +740,7 @@ module kn_flk (
   wire [FS_ENTRY_W-1:0] age_pop_index;
   wire [AGE_W-1:0] r1_age_entry;
   wire [FS_ENTRY_W-1:0] r1_age_index;
+  reg [AGE_W-1:0] age_answer_entry_q;
   wire age_answer_write;
   wire [AGE_ANSWER_W-1:0] age_answer_data;
   wire [AGE_ANSWER_W-1:0] age_answer_out;
@@ -766,7 +767,7 @@ module kn_flk (
       .look_entry       (r1_age_entry),
       .look_index       (r1_age_index),
       .answer_write     (age_answer_write),
-      .answer_entry     (r1_age_entry),
+      .answer_entry     (age_answer_entry_q),
       .answer_data      (age_answer_data),
       .flk_age_rd_valid (flk_age_rd_valid),
       .flk_age_rd_ready (flk_age_rd_ready),
@@ -882,6 +883,16 @@ module kn_flk (
 
   // Return pipeline
   wire [ID_W-1:0] r0_ctx = serve_q ? serve_ctx_q : slot_ctx;
+
+  // Load the answer RAM's write address in a register of its own, beside the return stage's age
+  // entry. The address pins of its twelve tiles would otherwise load the age entry that selects
+  // the looked-up index on the way to the bucket compare.
+  always @(posedge clk) begin
+    if (r0_take) begin
+      age_answer_entry_q <= r0_ctx[AGE_W-1:0];
+    end
+  end
+
   wire r1_valid;
   wire [BUCKET_W-1:0] row_bucket;
   wire [CLAIM_W:0] claims_open = CLAIMS[CLAIM_W:0] - claims_free;

@@ -233,6 +233,7 @@ module kn_flk (
   // Register the table configuration, which software changes only while the block is drained
   reg [ADDR_W-1:0] bucket_base_q;
   reg [ADDR_W-1:0] entry_base_q;
+  reg [ADDR_W-4:0] entry_next_base_q;
   reg [BUCKET_W-1:0] bucket_mask_q;
   reg auto_insert_q;
 
@@ -240,11 +241,13 @@ module kn_flk (
     if (!rst_n) begin
       bucket_base_q <= {ADDR_W{1'b0}};
       entry_base_q  <= {ADDR_W{1'b0}};
+      entry_next_base_q <= {{(ADDR_W - 4) {1'b0}}, 1'b1};
       bucket_mask_q   <= {BUCKET_W{1'b0}};
       auto_insert_q <= 1'b0;
     end else begin
       bucket_base_q <= cfg_bucket_base[KN_DRAM_ADDR_W-1:6];
       entry_base_q  <= cfg_entry_base[KN_DRAM_ADDR_W-1:6];
+      entry_next_base_q <= cfg_entry_base[KN_DRAM_ADDR_W-1:9] + 1'b1;
       bucket_mask_q   <= ~({BUCKET_W{1'b1}} << cfg_bucket_log2);
       auto_insert_q <= cfg_auto_insert;
     end
@@ -611,25 +614,43 @@ module kn_flk (
   wire fix_pending;
   wire flags_want;
   // Keep a push of the decide stage, which is decided late, apart from the push choice and its
-  // wide load, and let it refuse only a line or a delete. A found poison write is counted even
-  // while it waits for room, because the buffer is then closed to intake anyway.
-  wire r2_push_late = r2_claim || r2_overwrite || (r2_found && r2_poison_id);
+  // wide load, and let it refuse only a line or a delete. A found poison write needs no term here,
+  // because intake is closed while the decide stage holds it.
+  wire r2_push_late = r2_claim || r2_overwrite;
   wire wb_open = !ready_found && !fix_pending && !flags_want && wb_free > WB_INTAKE_ROOM[WB_INDEX_W:0] &&
       !r2_push_late;
+
+  // Form the readiness of each write kind without the kind
+  wire line_ready = intake_open && wb_open;
+  wire insert_ready = intake_open && bucket_in_ready && lookup_room && !fix_pending;
+  wire poison_ready = intake_open && !poison_busy && lookup_room && !fix_pending;
+  wire miss_open = intake_open && bucket_in_ready && lookup_room;
+
+  // Drive the ready ports from a module of their own, and take transfers with a copy of its
+  // select, so that no internal load sits on the port paths
+  kn_flk_ready u_ready (
+      .wr_valid    (fsc_flk_wr_valid),
+      .wr_kind     (fsc_flk_wr_kind),
+      .line_ready  (line_ready),
+      .insert_ready(insert_ready),
+      .poison_ready(poison_ready),
+      .miss_open   (miss_open),
+      .wr_ready    (fsc_flk_wr_ready),
+      .miss_ready  (fsc_flk_miss_ready)
+  );
+
   reg wr_room;
 
   always @(*) begin
     case (fsc_flk_wr_kind)
-      FS_WR_INSERT: wr_room = bucket_in_ready && lookup_room && !fix_pending;
-      FS_WR_POISON: wr_room = !poison_busy && lookup_room && !fix_pending;
-      default: wr_room = wb_open;
+      FS_WR_INSERT: wr_room = insert_ready;
+      FS_WR_POISON: wr_room = poison_ready;
+      default: wr_room = line_ready;
     endcase
   end
 
-  assign fsc_flk_wr_ready = intake_open && wr_room;
-  wire wr_take = fsc_flk_wr_valid && fsc_flk_wr_ready;
-  assign fsc_flk_miss_ready = intake_open && !fsc_flk_wr_valid && bucket_in_ready && lookup_room;
-  wire miss_take = fsc_flk_miss_valid && fsc_flk_miss_ready;
+  wire wr_take = fsc_flk_wr_valid && wr_room;
+  wire miss_take = fsc_flk_miss_valid && miss_open && !fsc_flk_wr_valid;
 
   // Hash the key of a poison write, then look it up like a miss under its own lookup slot
   wire poison_take = wr_take && wr_is_poison;
@@ -719,6 +740,7 @@ module kn_flk (
   wire [FS_ENTRY_W-1:0] age_pop_index;
   wire [AGE_W-1:0] r1_age_entry;
   wire [FS_ENTRY_W-1:0] r1_age_index;
+  reg [AGE_W-1:0] age_answer_entry_q;
   wire age_answer_write;
   wire [AGE_ANSWER_W-1:0] age_answer_data;
   wire [AGE_ANSWER_W-1:0] age_answer_out;
@@ -745,7 +767,7 @@ module kn_flk (
       .look_entry       (r1_age_entry),
       .look_index       (r1_age_index),
       .answer_write     (age_answer_write),
-      .answer_entry     (r1_age_entry),
+      .answer_entry     (age_answer_entry_q),
       .answer_data      (age_answer_data),
       .flk_age_rd_valid (flk_age_rd_valid),
       .flk_age_rd_ready (flk_age_rd_ready),
@@ -861,6 +883,16 @@ module kn_flk (
 
   // Return pipeline
   wire [ID_W-1:0] r0_ctx = serve_q ? serve_ctx_q : slot_ctx;
+
+  // Load the answer RAM's write address in a register of its own, beside the return stage's age
+  // entry. The address pins of its twelve tiles would otherwise load the age entry that selects
+  // the looked-up index on the way to the bucket compare.
+  always @(posedge clk) begin
+    if (r0_take) begin
+      age_answer_entry_q <= r0_ctx[AGE_W-1:0];
+    end
+  end
+
   wire r1_valid;
   wire [BUCKET_W-1:0] row_bucket;
   wire [CLAIM_W:0] claims_open = CLAIMS[CLAIM_W:0] - claims_free;
@@ -955,15 +987,15 @@ module kn_flk (
 
   // Form the line addresses of the returning bucket's entries a stage ahead of the write-buffer
   // push. An entry address is the high part of base + 8 x bucket, or the same plus one when the
-  // slot number carries out of the low three bits.
+  // slot number carries out of the low three bits. The plus one is added to the registered base,
+  // so that it does not follow the bucket add, which starts late from the context row.
   reg [ADDR_W-4:0] r2_entry_high_q;
   reg [ADDR_W-4:0] r2_entry_next_q;
 
   always @(posedge clk) begin
     if (r1_valid) begin
       r2_entry_high_q  <= entry_base_q[ADDR_W-1:3] + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket};
-      r2_entry_next_q  <= entry_base_q[ADDR_W-1:3] + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket} +
-          {{(ADDR_W - 4) {1'b0}}, 1'b1};
+      r2_entry_next_q  <= entry_next_base_q + {{(ADDR_W - 3 - BUCKET_W) {1'b0}}, row_bucket};
     end
   end
 

@@ -129,7 +129,6 @@ module kn_dsp_handoff (
     hand_view[KN_KEY_W-1:0]
   };
 
-  wire hand_ready_push = b_hand;
   wire decide_done = (hand_direct && b_hand) || hand_lookup;
 
   assign hand_pop = hand_valid && (hand_state == H_EMPTY);
@@ -159,11 +158,27 @@ module kn_dsp_handoff (
 
   assign ready_pop = dispatch_pop || pair_pop;
 
+  // Keep a copy of hand_direct for the ready list. The line array's write enable is
+  // answer || hand_direct and sits behind a kept RAM module, whose macro pins the mapper does
+  // not see, so the link rows must not share a gate with it.
+  reg hand_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_due <= 1'b0;
+    end else if (hand_pop) begin
+      hand_due <= hand_head[KN_DSP_PAY_MODE_LSB+:KN_DSP_MODE_W] == KN_DSP_MODE_DIRECT;
+    end else begin
+      hand_due <= hand_due && answer;
+    end
+  end
+
   // Answers push first, then handoffs, then the parser side
-  assign ready_entry_grant = !answer && !hand_ready_push;
-  wire entry_ready_push = entry_ready_valid && ready_entry_grant;
-  assign ready_push = answer || hand_ready_push || entry_ready_push;
-  assign ready_push_ctx = answer ? answer_ctx : (hand_ready_push ? hand_waiter : entry_ctx);
+  assign ready_entry_grant = !answer && !hand_due;
+  wire held_push = hand_due || entry_ready_valid;
+  wire [KN_CTX_W-1:0] held_ctx = hand_due ? hand_w : entry_ctx;
+  assign ready_push = answer || held_push;
+  assign ready_push_ctx = answer ? answer_ctx : held_ctx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

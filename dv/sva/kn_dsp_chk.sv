@@ -42,7 +42,9 @@ module kn_dsp_chk (
     input logic         offer_load,
     input logic [  7:0] offer_pick,
     input logic         age_take,
-    input logic [  7:0] age_pick
+    input logic [  7:0] age_pick,
+    input logic         hand_due,
+    input logic         hand_direct
 );
 
   // Cache commands hold until taken
@@ -86,6 +88,10 @@ module kn_dsp_chk (
   // The ready list never holds more than the pool
   a_ready_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ready_count <= 9'd256);
+
+  // The ready list's copy of the handoff's direct state never differs from it
+  a_hand_due :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_due == hand_direct);
 
   // Drained only with at most the offered and the parser's idle context out of the pool
   a_drained :
@@ -422,5 +428,7 @@ bind kn_dsp kn_dsp_chk u_kn_dsp_chk (
     .offer_load       (offer_load),
     .offer_pick       (u_pool.lowest_free),
     .age_take         (age_take),
-    .age_pick         (age_free_ctx)
+    .age_pick         (age_free_ctx),
+    .hand_due         (u_handoff.hand_due),
+    .hand_direct      (u_handoff.hand_direct)
 );

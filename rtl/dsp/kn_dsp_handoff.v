@@ -98,14 +98,19 @@ module kn_dsp_handoff (
   wire [KN_STATUS_W-1:0] hand_status = hand_payload[KN_DSP_PAY_HSTATUS_LSB+:KN_STATUS_W];
   wire [KN_DSP_ENTRY_W-1:0] hand_entry = hand_payload[KN_DSP_PAY_ENTRY_LSB+:KN_DSP_ENTRY_W];
 
+  // Keep the direct decision in a second register (hand_due) for everything but the line write.
+  // The line array's write enable (answer || hand_direct) drives nine macro pins inside a kept
+  // RAM module, which ABC takes for one light load, so no other logic may share its gate.
+  reg hand_due;
+
   wire deciding = hand_state == H_DECIDE;
   wire hand_direct = deciding && hand_mode == KN_DSP_MODE_DIRECT;
   wire hand_relookup = deciding && !hand_direct;
 
   // Line writes and ready pushes wait for answers from the cache
   assign b_hand = hand_direct && !answer;
-  assign b_rd_grant = b_rd_req && !answer && !b_hand;
-  assign pair_b_grant = pair_b_req && !answer && !b_hand && !b_rd_req;
+  assign b_rd_grant = b_rd_req && !answer && !hand_due;
+  assign pair_b_grant = pair_b_req && !answer && !hand_due && !b_rd_req;
   assign hand_waiter = hand_w;
   assign hand_b_data = {hand_entry, hand_status, hand_line};
 
@@ -129,7 +134,7 @@ module kn_dsp_handoff (
     hand_view[KN_KEY_W-1:0]
   };
 
-  wire decide_done = (hand_direct && b_hand) || hand_lookup;
+  wire decide_done = (hand_due && !answer) || hand_lookup;
 
   assign hand_pop = hand_valid && (hand_state == H_EMPTY);
 
@@ -141,6 +146,16 @@ module kn_dsp_handoff (
         H_EMPTY: if (hand_pop) hand_state <= H_DECIDE;
         default: if (decide_done) hand_state <= H_EMPTY;
       endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_due <= 1'b0;
+    end else if (hand_pop) begin
+      hand_due <= hand_head[KN_DSP_PAY_MODE_LSB+:KN_DSP_MODE_W] == KN_DSP_MODE_DIRECT;
+    end else begin
+      hand_due <= hand_due && answer;
     end
   end
 
@@ -157,21 +172,6 @@ module kn_dsp_handoff (
   reg [KN_CTX_W-1:0] ready_tail;
 
   assign ready_pop = dispatch_pop || pair_pop;
-
-  // Keep a copy of hand_direct for the ready list. The line array's write enable is
-  // answer || hand_direct and sits behind a kept RAM module, whose macro pins the mapper does
-  // not see, so the link rows must not share a gate with it.
-  reg hand_due;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hand_due <= 1'b0;
-    end else if (hand_pop) begin
-      hand_due <= hand_head[KN_DSP_PAY_MODE_LSB+:KN_DSP_MODE_W] == KN_DSP_MODE_DIRECT;
-    end else begin
-      hand_due <= hand_due && answer;
-    end
-  end
 
   // Answers push first, then handoffs, then the parser side
   assign ready_entry_grant = !answer && !hand_due;

@@ -44,7 +44,9 @@ module kn_dsp_chk (
     input logic         age_take,
     input logic [  7:0] age_pick,
     input logic         hand_due,
-    input logic         hand_direct
+    input logic         hand_direct,
+    input logic         entry_need_a,
+    input logic         entry_write_a
 );
 
   // Cache commands hold until taken
@@ -92,6 +94,10 @@ module kn_dsp_chk (
   // The ready list's copy of the handoff's direct state never differs from it
   a_hand_due :
   assert property (@(posedge clk) disable iff (!rst_n) hand_due == hand_direct);
+
+  // The fields array's own write flag never differs from the entry's
+  a_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write_a == entry_need_a);
 
   // Drained only with at most the offered and the parser's idle context out of the pool
   a_drained :
@@ -430,5 +436,7 @@ bind kn_dsp kn_dsp_chk u_kn_dsp_chk (
     .age_take         (age_take),
     .age_pick         (age_free_ctx),
     .hand_due         (u_handoff.hand_due),
-    .hand_direct      (u_handoff.hand_direct)
+    .hand_direct      (u_handoff.hand_direct),
+    .entry_need_a     (u_entry.entry_need_a),
+    .entry_write_a    (u_entry.entry_write_a)
 );

@@ -103,6 +103,7 @@ module kn_dsp_entry (
 
   reg [ACT_W-1:0] entry_action;
   reg entry_need_a;
+  reg entry_write_a;
   reg entry_need_c;
   reg entry_need_d;
   wire entry_done;
@@ -134,18 +135,21 @@ module kn_dsp_entry (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_valid  <= 1'b0;
-      entry_need_a <= 1'b0;
-      entry_need_c <= 1'b0;
-      entry_need_d <= 1'b0;
+      entry_valid   <= 1'b0;
+      entry_need_a  <= 1'b0;
+      entry_write_a <= 1'b0;
+      entry_need_c  <= 1'b0;
+      entry_need_d  <= 1'b0;
     end else begin
       if (entry_take) begin
-        entry_valid  <= 1'b1;
-        entry_need_a <= !in_ended;
-        entry_need_c <= !in_ended && !in_owner;
-        entry_need_d <= !in_ended && !in_owner && !in_no_flow;
+        entry_valid   <= 1'b1;
+        entry_need_a  <= !in_ended;
+        entry_write_a <= !in_ended;
+        entry_need_c  <= !in_ended && !in_owner;
+        entry_need_d  <= !in_ended && !in_owner && !in_no_flow;
       end else begin
-        if (a_wr_en) entry_need_a <= 1'b0;
+        if (entry_valid && !a_rd_en) entry_need_a <= 1'b0;
+        entry_write_a <= entry_need_a && entry_valid && a_rd_en;
         if (c_wr_en) entry_need_c <= 1'b0;
         if (d_wr_en) entry_need_d <= 1'b0;
         if (entry_done) entry_valid <= 1'b0;
@@ -184,11 +188,13 @@ module kn_dsp_entry (
     end
   end
 
-  // Write each array when its port is free
-  assign a_wr_en = entry_valid && entry_need_a && !a_rd_en;
+  // Write each array when its port is free. The fields array's enable drives seven macro pins
+  // inside a kept RAM module, which ABC takes for one light load, so it reads a register of its
+  // own (entry_write_a, equal to entry_need_a) and no other logic can share its gate.
+  assign a_wr_en = entry_valid && entry_write_a && !a_rd_en;
   assign c_wr_en = entry_valid && entry_need_c && !c_rd_en;
   assign d_wr_en = entry_valid && entry_need_d && !d_rd_en && !pair_claim;
-  wire entry_written = (!entry_need_a || a_wr_en) && (!entry_need_c || c_wr_en) &&
+  wire entry_written = (!entry_need_a || !a_rd_en) && (!entry_need_c || c_wr_en) &&
                        (!entry_need_d || d_wr_en);
 
   // Hand the packet on to the lock stage, the ready list or the record port

@@ -46,7 +46,10 @@ module kn_dsp_chk (
     input logic         hand_due,
     input logic         hand_direct,
     input logic         entry_need_a,
-    input logic         entry_write_a
+    input logic         entry_write_a,
+    input logic         pair_mark,
+    input logic [  7:0] pair_mark_ctx,
+    input logic [  7:0] ready_head
 );
 
   // Cache commands hold until taken
@@ -129,6 +132,11 @@ module kn_dsp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pair_enter |=> dsp_ord_valid);
   a_pair_retire_room :
   assert property (@(posedge clk) disable iff (!rst_n) pair_rel_push |-> rel_push_any);
+
+  // A partner flag is never read at the head of the ready list while its mark is pending
+  a_pair_mark_unread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_mark && ready_count != 0 |-> ready_head != pair_mark_ctx);
 
   // Nothing is accepted in reset or in the first cycle after it
   a_reset_ready :
@@ -438,5 +446,8 @@ bind kn_dsp kn_dsp_chk u_kn_dsp_chk (
     .hand_due         (u_handoff.hand_due),
     .hand_direct      (u_handoff.hand_direct),
     .entry_need_a     (u_entry.entry_need_a),
-    .entry_write_a    (u_entry.entry_write_a)
+    .entry_write_a    (u_entry.entry_write_a),
+    .pair_mark        (pair_mark),
+    .pair_mark_ctx    (pair_mark_ctx),
+    .ready_head       (ready_head)
 );

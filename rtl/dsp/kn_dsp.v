@@ -952,6 +952,27 @@ module kn_dsp (
   wire res_keep = res_payload[KN_DSP_PAY_KEEP];
   wire keep_due = rel_push && rel_push_data[KN_DSP_REL_PAY_LSB+KN_DSP_PAY_KEEP];
 
+  // Mark a partner command's context in the pool a cycle after it enters. The pool decodes the
+  // context into 256 flags behind a kept module boundary, which ABC takes for one light load, so
+  // the decode starts from a register. The flag is read only at the head of the ready list,
+  // which the context reaches through the lock stage several cycles later.
+  reg pair_mark;
+  reg [KN_CTX_W-1:0] pair_mark_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_mark <= 1'b0;
+    end else begin
+      pair_mark <= pair_enter;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pair_enter) begin
+      pair_mark_ctx <= pair_enter_ctx;
+    end
+  end
+
   kn_dsp_pool u_pool (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -972,8 +993,8 @@ module kn_dsp (
       .rel_ctx          (rel_ctx),
       .keep_due         (keep_due),
       .keep_ctx         (rel_push_data[KN_DSP_REL_CTX_LSB+:KN_CTX_W]),
-      .pair_enter       (pair_enter),
-      .pair_enter_ctx   (pair_enter_ctx),
+      .pair_enter       (pair_mark),
+      .pair_enter_ctx   (pair_mark_ctx),
       .res_fire         (res_fire),
       .res_kind         (res_kind),
       .res_ctx          (res_ctx),

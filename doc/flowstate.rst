@@ -8,8 +8,8 @@ bucket slots through a 64-entry write buffer. The two units talk over four chann
 are described below, and ``kn_flk`` is the only master on the AXI4 DRAM port.
 
 ``kn_flk`` instantiates ``kn_flk_wbuf`` (the write buffer), ``kn_flk_flags`` (slot poison
-flags and the answer of a poison write) and the parser's ``kn_fex_hash``, which hashes the key
-of a poison write.
+flags and the answer of a poison write), ``kn_flk_ready`` (the two intake ready ports) and the
+parser's ``kn_fex_hash``, which hashes the key of a poison write.
 
 ``kn_fsc`` holds the tag, data, stamp and class arrays and the fetch queue. It instantiates
 ``kn_fsc_tag`` (the issue and tag stages and the execute stage's command registers),
@@ -416,6 +416,12 @@ bucket read queue, and a poison write waits until the previous one has ended. A 
 delete needs more than eight free write-buffer entries, in a cycle in which the decide stage, a
 claim's slot word and the flag writes do not push.
 
+``fsc_flk_wr_ready`` is formed from one readiness per write kind, each complete without the
+kind, and ``fsc_flk_wr_kind`` selects among them in ``kn_flk_ready``. ``fsc_flk_wr_valid``
+reaches ``fsc_flk_miss_ready`` through one gate there. ``kn_flk_intake_chk`` rebuilds both
+ready ports from the rules above and asserts in every cycle that they match, and that a write
+is taken exactly on the port's handshake.
+
 The request stage issues reads in this order: the entry reads and bucket re-reads that the
 decide stage queued, then the bucket reads of new misses, insert retires and poison writes,
 then aging reads. The entry reads and re-reads wait in the return request queue, which has a
@@ -499,6 +505,8 @@ address bits 37:6), both for bucket and for entry reads.
      - Compare of one line address with the lines of every entry or read slot
    * - ``kn_flk_flags``
      - Slot poison flags and the answer of a poison write
+   * - ``kn_flk_ready``
+     - The select of ``fsc_flk_wr_ready`` by write kind and the gate of ``fsc_flk_miss_ready``
 
 The fill queue (8 rows of 610 bits) keeps its rows in a RAM behind the RAM wrapper. The line
 addresses of the read slots (128 × 34 bits) stay in flops, because every write-buffer push

@@ -116,11 +116,10 @@ Layout below.
 Results
 -------
 
-The unit netlists below were built by one run of ``make -j3 synth`` from scratch in 28
-minutes, except that of ``kn_flk``, which comes from ``make synth-flk`` on the current RTL.
-Each is timed against its own SDC with the split port budgets by ``make synth-sta-<unit>``.
-Slack is the worst setup slack at the slow corner against 1,739 ps. Run time and peak memory are those of the flow's Yosys step, with up
-to three runs side by side and other builds on the machine.
+The unit netlists below were built by ``make -j4 synth``, which ran from scratch in 15
+minutes on 8 cores. Each is timed against its own SDC with the split port budgets by ``make
+synth-sta-<unit>``. Slack is the worst setup slack at the slow corner against 1,739 ps. Run
+time and peak memory are those of the flow's Yosys step, with up to four runs side by side.
 
 .. list-table:: Unit runs
    :header-rows: 1
@@ -140,7 +139,7 @@ to three runs side by side and other builds on the machine.
      - +126.7 ps
      - +496.4 ps
      - −241.5 ps
-     - 2 min 35 s, 0.8 GB
+     - 46 s, 0.8 GB
    * - ``kn_pbuf``
      - 38,936
      - 6,469
@@ -148,16 +147,16 @@ to three runs side by side and other builds on the machine.
      - +167.7 ps
      - +316.4 ps
      - −136.0 ps
-     - 1 min 44 s, 0.3 GB
+     - 1 min 5 s, 0.3 GB
    * - ``kn_dsp``
-     - 238,791
-     - 47,154
+     - 238,041
+     - 47,165
      - 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64,
        25 fakeregfile_64x64
-     - −7.0 ps
-     - −81.6 ps
-     - −246.5 ps
-     - 18 min 26 s, 0.7 GB
+     - +120.2 ps
+     - −55.2 ps
+     - −246.4 ps
+     - 9 min 50 s, 0.7 GB
    * - ``kn_fsc`` (see Synthesis of kn_fsc)
      - 413,712
      - 40,463
@@ -165,15 +164,15 @@ to three runs side by side and other builds on the machine.
      - −298.1 ps
      - −325.3 ps
      - −543.1 ps
-     - 9 min 55 s, 0.9 GB
+     - 6 min 44 s, 0.9 GB
    * - ``kn_flk`` (see Synthesis of kn_flk)
-     - 313,946
-     - 35,026
+     - 316,363
+     - 35,060
      - 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46
-     - +63.6 ps
-     - +60.3 ps
-     - −361.6 ps
-     - 8 min 1 s, 0.9 GB
+     - +80.3 ps
+     - +66.6 ps
+     - −327.2 ps
+     - 7 min 4 s, 0.9 GB
    * - ``kn_fex``
      - 182,103
      - 36,621
@@ -181,7 +180,7 @@ to three runs side by side and other builds on the machine.
      - +497.4 ps
      - -
      - +248.7 ps
-     - 8 min 44 s, 0.6 GB
+     - 3 min 5 s, 0.6 GB
    * - ``kn_eng``
      - 86,624
      - 10,721
@@ -189,7 +188,7 @@ to three runs side by side and other builds on the machine.
      - +239.9 ps
      - +176.4 ps
      - +220.9 ps
-     - 2 min 4 s, 0.3 GB
+     - 2 min 9 s, 0.3 GB
    * - ``kn_cluster`` with its 16 engines
      - 1,440,713
      - 182,505
@@ -197,7 +196,7 @@ to three runs side by side and other builds on the machine.
      - +239.9 ps
      - +176.4 ps
      - +462.1 ps
-     - 1 min 12 s, 0.3 GB (glue only)
+     - 52 s, 0.3 GB (glue only)
    * - ``kn_mtr``
      - 25,788
      - 4,720
@@ -205,7 +204,7 @@ to three runs side by side and other builds on the machine.
      - +427.0 ps
      - +1,283.0 ps
      - −183.2 ps
-     - 3 min 14 s, 0.2 GB
+     - 48 s, 0.2 GB
    * - ``kn_ord``
      - 11,080
      - 1,991
@@ -213,7 +212,7 @@ to three runs side by side and other builds on the machine.
      - +670.7 ps
      - +679.3 ps
      - +394.7 ps
-     - 39 s, 0.2 GB
+     - 15 s, 0.2 GB
    * - ``kn_fmo``
      - 91,960
      - 18,652
@@ -221,7 +220,7 @@ to three runs side by side and other builds on the machine.
      - +460.8 ps
      - -
      - −243.6 ps
-     - 1 min 50 s, 0.4 GB
+     - 1 min 0 s, 0.4 GB
    * - ``kn_tx``
      - 47,873
      - 8,993
@@ -229,7 +228,7 @@ to three runs side by side and other builds on the machine.
      - +513.3 ps
      - -
      - −254.1 ps
-     - 1 min 0 s, 0.2 GB
+     - 27 s, 0.2 GB
    * - ``kn_csr``
      - 15,953
      - 2,914
@@ -237,7 +236,7 @@ to three runs side by side and other builds on the machine.
      - +604.3 ps
      - -
      - −71.5 ps
-     - 48 s, 0.2 GB
+     - 22 s, 0.2 GB
    * - ``kn_err``
      - 36,978
      - 6,906
@@ -245,7 +244,7 @@ to three runs side by side and other builds on the machine.
      - +830.4 ps
      - -
      - +215.1 ps
-     - 1 min 29 s, 0.2 GB
+     - 27 s, 0.2 GB
    * - ``kn_hif``
      - 24,713
      - 4,970
@@ -253,7 +252,7 @@ to three runs side by side and other builds on the machine.
      - +300.6 ps
      - +372.6 ps
      - −69.5 ps
-     - 35 s, 0.2 GB
+     - 8 s, 0.2 GB
    * - ``kn_age``
      - 26,399
      - 4,795
@@ -261,7 +260,7 @@ to three runs side by side and other builds on the machine.
      - +430.4 ps
      - +1,146.8 ps
      - +348.6 ps
-     - 1 min 43 s, 0.2 GB
+     - 36 s, 0.2 GB
    * - ``kn_top`` glue
      - 21
      - 2
@@ -290,14 +289,14 @@ for input to output ports:
      - ``tx_pbuf_rd_valid`` to ``age_pbuf_scrub_ready``
      - −136.0 ps
    * - ``kn_dsp``
-     - ``cl_dsp_failed`` to ``dsp_cl_valid``
-     - −246.5 ps
+     - ``cfg_quarantine`` to ``dsp_cl_valid``
+     - −246.4 ps
    * - ``kn_fsc``
      - ``dsp_fsc_valid`` to ``dsp_fsc_ready``
      - −124.3 ps
    * - ``kn_flk``
      - ``fsc_flk_wr_kind`` to ``fsc_flk_wr_ready``
-     - −178.8 ps
+     - −78.6 ps
    * - ``kn_mtr``
      - ``csr_mtr_valid`` to ``cl_mtr_ready``
      - −183.2 ps
@@ -323,7 +322,7 @@ Whole block
 ~~~~~~~~~~~
 
 The figures below come from ``make synth-sta`` over the unit netlists of Results and the glue
-of ``kn_top``. The timing run took about 7 minutes. In the block the unit budgets do not
+of ``kn_top``. The timing run took about 5 minutes. In the block the unit budgets do not
 apply, so every path between two units is timed from flop to flop, and the ports of ``kn_top``
 have 30% of the period each.
 
@@ -333,9 +332,9 @@ have 30% of the period each.
    * - Figure
      - Value
    * - Cells
-     - 2,951,750
+     - 2,953,417
    * - Flip-flops
-     - 411,172
+     - 411,217
    * - Macros
      - 473: 157 fakeram7_2048x39, 10 fakeram7_256x256, 19 fakeram7_64x28, 7 fakeram_256x128,
        9 fakeram_256x64, 56 fakeram_512x8, 4 fakeram_64x20, 118 fakeregfile_128x64,
@@ -345,7 +344,7 @@ have 30% of the period each.
    * - Worst slack into macro pins
      - −325.3 ps, inside ``u_fsc`` (tag stage hash register to a data bank's address)
    * - Worst slack to output ports
-     - +348.7 ps (``u_flk`` claim flag to ``m_axi_rready``)
+     - +416.6 ps (``u_flk`` claim flag to ``m_axi_rready``)
    * - Total negative slack
      - −1,377,751 ps
 
@@ -369,14 +368,14 @@ pins. Where it starts in another unit, that unit is named.
      - +497.4 ps
      -
    * - ``u_dsp``
-     - +159.0 ps
-     - +416.1 ps
+     - +321.1 ps
+     - +456.0 ps
    * - ``u_fsc``
      - −298.1 ps
      - −325.3 ps
    * - ``u_flk``
-     - +63.6 ps
-     - +60.3 ps
+     - +80.3 ps
+     - +66.6 ps
    * - ``u_cluster``
      - +396.4 ps
      - +621.6 ps
@@ -390,7 +389,7 @@ pins. Where it starts in another unit, that unit is named.
      - +672.1 ps
      -
    * - ``u_tx``
-     - +351.5 ps (from ``u_hif``)
+     - +351.0 ps (from ``u_hif``)
      -
    * - ``u_csr``
      - +780.2 ps
@@ -399,7 +398,7 @@ pins. Where it starts in another unit, that unit is named.
      - +1,069.7 ps
      -
    * - ``u_hif``
-     - +669.0 ps (from ``u_rx``)
+     - +668.6 ps (from ``u_rx``)
      - +782.4 ps (from ``u_tx``)
    * - ``u_age``
      - +351.3 ps (from ``u_ord``)
@@ -696,7 +695,15 @@ Several parts of the RTL are written for timing:
   registered, because software changes them only while the block is drained;
 - the compare stage of the return pipeline forms the two possible high parts of the
   bucket's entry addresses, so the decide stage forms a claim's entry address with a
-  three-bit add;
+  three-bit add. The second high part adds the bucket to a registered base plus one;
+- the aging answer RAM's write address has a register of its own beside the return stage's
+  age entry, so the address pins of its 12 tiles do not load the index look-up that starts
+  the bucket compare;
+- the write channel's kind selects among readiness terms that are complete without it, in
+  ``kn_flk_ready``, which carries the ``keep_hierarchy`` attribute. ABC times every input as
+  arriving with the clock, so in the flat unit it would put the select in front of the decide
+  stage's late push. The unit takes transfers with its own copy of the select, so the port
+  gates drive only the ports;
 - the searches of the write buffer are one-hot merges, and its picks and the pick of the
   lowest free read slot are trees (``kn_pick``);
 - every entry of the write buffer counts the outstanding reads of its line in 8 bits, and each
@@ -715,11 +722,12 @@ Several parts of the RTL are written for timing:
   that synthesis keeps two nets.
 
 ``make synth-flk`` gives the figures of the ``kn_flk`` row under Results, with a total
-negative slack of −650.0 ps. The worst path into flip-flops runs from the return stage's
-context register to its match flags, and the worst path into macro pins from the write
-buffer's free flag to the chip enable of its data RAM. The worst output path starts at the
-decide stage's context register and passes the per-context flags of the return stage and the claim choice to
-``fsc_flk_wr_ready``. ``m_axi_rready`` misses by 173.0 ps from the claim flags. Both fail only
+negative slack of −462.6 ps. The worst path into flip-flops runs from the return stage's patch
+address through the write buffer's patch compare and word tree to the match flags, and the
+worst path into macro pins from the write buffer's free flag to the chip enable of its data
+RAM. The worst output path starts at the decide stage's context register and passes the
+per-context flags of the return stage to the line readiness that ``kn_flk_ready`` selects for
+``fsc_flk_wr_ready``. ``m_axi_rready`` misses by 105.1 ps from the claim flags. Both fail only
 under the 40% output budget and pass in the whole block.
 
 Synthesis of kn_pbuf
@@ -769,8 +777,22 @@ dispatcher guide describes:
   by two trees of 8 levels, and the allocation only selects between them.
 
 The result stage adds one cycle to every lock operation, at the same rate of one per cycle.
-The load of the partner hold queue's head decode on ``u_pool/partner`` and that of the waiter
-view's address are left to placement's repair.
+The load of the waiter view's address is left to placement's repair.
+
+ABC maps the parent of a kept module without its contents and takes each input of the module
+for one load of 3.9 fF. The line array's write enable drives nine ``we_in`` pins of
+fakeram_256x64 (5 fF each) inside its kept RAM module, and the fields array's write enable
+seven. When ABC shares such an enable's gate with other logic, the gate is sized for the light
+load and becomes slow on every path through it. Each of the two enables therefore reads a
+register of its own that holds the same value as the state it copies: ``hand_due`` beside the
+handoff's direct decision (only the line write reads ``hand_direct``, and the ready list, the
+line read grants and the end of the decision read ``hand_due``), and ``entry_write_a`` beside
+``entry_need_a``. The dispatcher checker asserts that each pair is equal in every cycle. For
+the same reason the pool marks a partner command's context in its 256 partner flags a cycle
+after the command enters, from registers (``pair_mark``, ``pair_mark_ctx``), and not from the
+hold queue's head. The flag is read only at the head of the ready list, which the context
+reaches through the lock stage later, and the checker asserts that it is never read there
+while its mark is pending.
 
 The units and paths that fail on the current RTL are given under Results.
 

@@ -161,42 +161,41 @@ extrapolation.
 
 ### Synthesis
 
-`make -j3 synth` builds every unit netlist in the OpenROAD flow with the ASAP7 platform and
+`make -j4 synth` builds every unit netlist in the OpenROAD flow with the ASAP7 platform and
 the glue of `kn_top`, and times the linked block at the slow corner before placement, with
-ideal clocks and no wire load, against 1,739 ps. It ran from scratch in 28 minutes, and the
-netlist of `kn_flk` below comes from `make synth-flk` on the current RTL. Each unit is timed
-alone against its own constraints (`make synth-sta-<unit>`), whose port budgets split the
-period: every input may arrive at 40% of the period and every output must leave by 40%, so
-that the receiving unit has the other 60%. `kn_dsp`, `kn_fsc` and `kn_flk` keep their hierarchy in synthesis, so that ABC maps them
-in parts, and the others are flat. Run times are those of the flow's Yosys step, with up to
-three runs side by side and other builds on the machine.
+ideal clocks and no wire load, against 1,739 ps. It ran from scratch in 15 minutes on 8 cores.
+Each unit is timed alone against its own constraints (`make synth-sta-<unit>`), whose port
+budgets split the period: every input may arrive at 40% of the period and every output must
+leave by 40%, so that the receiving unit has the other 60%. `kn_dsp`, `kn_fsc` and `kn_flk`
+keep their hierarchy in synthesis, so that ABC maps them in parts, and the others are flat.
+Run times are those of the flow's Yosys step, with up to four runs side by side.
 
 | Unit | Cells | Flip-flops | Macros | Into flops | Into macro pins | To outputs | Run time | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `kn_rx` | 42,799 | 8,991 | 25 fakeregfile_32x46 | +126.7 ps | +496.4 ps | −241.5 ps | 2 min 35 s | `synth-sta-rx` |
-| `kn_pbuf` | 38,936 | 6,469 | 31 fakeram7_2048x39, 32 fakeregfile_128x64 | +167.7 ps | +316.4 ps | −136.0 ps | 1 min 44 s | `synth-sta-pbuf` |
-| `kn_fex` | 182,103 | 36,621 | none | +497.4 ps |  | +248.7 ps | 8 min 44 s | `synth-sta-fex` |
-| `kn_dsp` | 238,791 | 47,154 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | −7.0 ps | −81.6 ps | −246.5 ps | 18 min 26 s | `synth-sta-dsp` |
-| `kn_fsc` | 413,712 | 40,463 | 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64 | −298.1 ps | −325.3 ps | −543.1 ps | 9 min 55 s | `synth-sta-fsc` |
-| `kn_flk` | 313,946 | 35,026 | 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46 | +63.6 ps | +60.3 ps | −361.6 ps | 8 min 1 s | `synth-sta-flk` |
-| `kn_eng` | 86,624 | 10,721 | 2 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +220.9 ps | 2 min 4 s | `synth-sta-eng` |
-| `kn_cluster` with 16 engines | 1,440,713 | 182,505 | 32 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +462.1 ps | 1 min 12 s (glue) | `synth-sta-cluster` |
-| `kn_mtr` | 25,788 | 4,720 | 64 fakeram7_2048x39, 4 fakeram_64x20 | +427.0 ps | +1,283.0 ps | −183.2 ps | 3 min 14 s | `synth-sta-mtr` |
-| `kn_ord` | 11,080 | 1,991 | 6 fakeram7_256x256 | +670.7 ps | +679.3 ps | +394.7 ps | 39 s | `synth-sta-ord` |
-| `kn_fmo` | 91,960 | 18,652 | none | +460.8 ps |  | −243.6 ps | 1 min 50 s | `synth-sta-fmo` |
-| `kn_tx` | 47,873 | 8,993 | none | +513.3 ps |  | −254.1 ps | 1 min 0 s | `synth-sta-tx` |
-| `kn_csr` | 15,953 | 2,914 | none | +604.3 ps |  | −71.5 ps | 48 s | `synth-sta-csr` |
-| `kn_err` | 36,978 | 6,906 | none | +830.4 ps |  | +215.1 ps | 1 min 29 s | `synth-sta-err` |
-| `kn_hif` | 24,713 | 4,970 | 10 fakeregfile_64x64 | +300.6 ps | +372.6 ps | −69.5 ps | 35 s | `synth-sta-hif` |
-| `kn_age` | 26,399 | 4,795 | 7 fakeregfile_64x64 | +430.4 ps | +1,146.8 ps | +348.6 ps | 1 min 43 s | `synth-sta-age` |
+| `kn_rx` | 42,799 | 8,991 | 25 fakeregfile_32x46 | +126.7 ps | +496.4 ps | −241.5 ps | 46 s | `synth-sta-rx` |
+| `kn_pbuf` | 38,936 | 6,469 | 31 fakeram7_2048x39, 32 fakeregfile_128x64 | +167.7 ps | +316.4 ps | −136.0 ps | 1 min 5 s | `synth-sta-pbuf` |
+| `kn_fex` | 182,103 | 36,621 | none | +497.4 ps |  | +248.7 ps | 3 min 5 s | `synth-sta-fex` |
+| `kn_dsp` | 238,041 | 47,165 | 4 fakeram7_256x256, 7 fakeram_256x128, 9 fakeram_256x64, 30 fakeregfile_128x64, 25 fakeregfile_64x64 | +120.2 ps | −55.2 ps | −246.4 ps | 9 min 50 s | `synth-sta-dsp` |
+| `kn_fsc` | 413,712 | 40,463 | 30 fakeram7_2048x39, 56 fakeram_512x8, 36 fakeregfile_128x64 | −298.1 ps | −325.3 ps | −543.1 ps | 6 min 44 s | `synth-sta-fsc` |
+| `kn_flk` | 316,363 | 35,060 | 19 fakeram7_64x28, 20 fakeregfile_128x64, 26 fakeregfile_32x46 | +80.3 ps | +66.6 ps | −327.2 ps | 7 min 4 s | `synth-sta-flk` |
+| `kn_eng` | 86,624 | 10,721 | 2 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +220.9 ps | 2 min 9 s | `synth-sta-eng` |
+| `kn_cluster` with 16 engines | 1,440,713 | 182,505 | 32 fakeram7_2048x39 | +239.9 ps | +176.4 ps | +462.1 ps | 52 s (glue) | `synth-sta-cluster` |
+| `kn_mtr` | 25,788 | 4,720 | 64 fakeram7_2048x39, 4 fakeram_64x20 | +427.0 ps | +1,283.0 ps | −183.2 ps | 48 s | `synth-sta-mtr` |
+| `kn_ord` | 11,080 | 1,991 | 6 fakeram7_256x256 | +670.7 ps | +679.3 ps | +394.7 ps | 15 s | `synth-sta-ord` |
+| `kn_fmo` | 91,960 | 18,652 | none | +460.8 ps |  | −243.6 ps | 1 min 0 s | `synth-sta-fmo` |
+| `kn_tx` | 47,873 | 8,993 | none | +513.3 ps |  | −254.1 ps | 27 s | `synth-sta-tx` |
+| `kn_csr` | 15,953 | 2,914 | none | +604.3 ps |  | −71.5 ps | 22 s | `synth-sta-csr` |
+| `kn_err` | 36,978 | 6,906 | none | +830.4 ps |  | +215.1 ps | 27 s | `synth-sta-err` |
+| `kn_hif` | 24,713 | 4,970 | 10 fakeregfile_64x64 | +300.6 ps | +372.6 ps | −69.5 ps | 8 s | `synth-sta-hif` |
+| `kn_age` | 26,399 | 4,795 | 7 fakeregfile_64x64 | +430.4 ps | +1,146.8 ps | +348.6 ps | 36 s | `synth-sta-age` |
 
-`make synth-sta` times the whole block over these netlists and the glue of `kn_top`: 2,951,750
-cells, 411,172 flip-flops and 473 macros, worst slack −298.1 ps into flops and −325.3 ps into
-macro pins (both in `kn_fsc`), +348.7 ps to the output ports, total negative slack
+`make synth-sta` times the whole block over these netlists and the glue of `kn_top`: 2,953,417
+cells, 411,217 flip-flops and 473 macros, worst slack −298.1 ps into flops and −325.3 ps into
+macro pins (both in `kn_fsc`), +416.6 ps to the output ports, total negative slack
 −1,377,751 ps. Only `kn_fsc` has failing paths in the block, all inside the unit. `kn_flk` has
-+63.6 ps into flops and +60.3 ps into macro pins there, and every other unit has at least
-+159.0 ps into flops (`kn_dsp`).
-The timing run took about 7 minutes. `doc/synthesis.rst` gives the failing paths, the paths
++80.3 ps into flops and +66.6 ps into macro pins there, and every other unit has at least
++167.7 ps into flops (`kn_pbuf`).
+The timing run took about 5 minutes. `doc/synthesis.rst` gives the failing paths, the paths
 from an input to an output port of each unit, and the gates of `kn_dsp`, `kn_flk` and `kn_fsc`
 by module (`make synth-stat-<unit>`).
 
@@ -228,8 +227,6 @@ Timing and layout:
   `kn_flk` run from flops to their ready outputs. Every one of these paths passes in the whole
   block, where it is timed from flop to flop. Registering these outputs, or budgets per port
   for the paths through a unit, would close them.
-- `kn_dsp` fails in its own run into flops, on a path from its `fsc_dsp_ctx` input to the
-  ready list (`synth-sta-dsp`), and passes in the whole block.
 - `make pnr` has no passing layout. `kn_csr` routed every net with no DRC violation and met
   hold at both corners, but missed setup by 154.7 ps at WC and 77.3 ps at BC on three paths
   from `rst_n` to its AXI4-Lite ready outputs, which it holds low in reset. The layout of

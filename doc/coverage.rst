@@ -212,8 +212,8 @@ The points that no test reaches are in ``build/coverage/uncovered.txt``.
      - 99.3% (266 of 268)
      - 0 of 0
    * - ``dsp``
-     - 98.4% (125 of 127)
-     - 97.7% (384 of 393)
+     - 98.5% (131 of 133)
+     - 97.8% (391 of 400)
      - 1 of 1
    * - ``eng``
      - 99.2% (130 of 131)
@@ -228,9 +228,9 @@ The points that no test reaches are in ``build/coverage/uncovered.txt``.
      - 99.2% (257 of 259)
      - 2 of 2
    * - ``flk``
-     - 100.0% (136 of 136)
-     - 98.7% (313 of 317)
-     - 6 of 6
+     - 100.0% (141 of 141)
+     - 98.8% (318 of 322)
+     - 7 of 7
    * - ``fmo``
      - 100.0% (53 of 53)
      - 100.0% (128 of 128)
@@ -268,9 +268,9 @@ The points that no test reaches are in ``build/coverage/uncovered.txt``.
      - 100.0% (70 of 70)
      - 2 of 2
    * - Total
-     - 99.2% (1,136 of 1,145)
-     - 99.0% (2,787 of 2,816)
-     - 37 of 37
+     - 99.2% (1,147 of 1,156)
+     - 99.0% (2,799 of 2,828)
+     - 38 of 38
 
 The testbench points are counted per testbench:
 
@@ -284,19 +284,19 @@ The testbench points are counted per testbench:
    * - ``kn_fe_bench``
      - 64 of 64
    * - ``kn_fs_bench``
-     - 173 of 174
+     - 189 of 190
    * - ``kn_mtr_bench``
      - 23 of 23
    * - ``kn_sys_bench``
-     - 157 of 159
+     - 190 of 192
    * - Total
-     - 436 of 439
+     - 485 of 488
 
-Of the 249 rows of the test plans, 232 name a cover point. The other 17 are listed as known
+Of the 265 rows of the test plans, 248 name a cover point. The other 17 are listed as known
 gaps: 8 test the reference models alone (the model tests of ``test-models-be`` and
 ``nat_model``), 8 run outside ``make test`` (the target cases), and one, ``rec_scrub_fresh``,
 needs a bound checker point, because its situation is inside the block. The bound checkers hold
-37 points, and every one was hit. Of the 439 testbench points, 436 were hit. The three that were
+38 points, and every one was hit. Of the 488 testbench points, 485 were hit. The three that were
 missed are listed as known gaps, because the rows that name them claim a situation that their
 cases never reach:
 

@@ -142,7 +142,7 @@ target when a listed case passes, so the list stays current.
 | Scrub pass at interval 1 on the top level | about 32,770 cycles | | `test-sys` (`scrub_arrays`) |
 | Protocol models on 2 threads | Whole target without the poisoned-flow run and with the pipeline model without insert decisions: 36 runs passed, 0 failed (message model 12,843,807 states in 547 s, age-check run 2,516,659, partner message run 1,167,370, and each of the 31 variants with a fix off fails). Run alone: the poisoned-flow run, 2,024,046 states, its 3 variants failing (4 passed); the pipeline model with insert decisions, 704,908 states, with decision slots 737,258, the partner pipeline runs 2,409,067 and 2,571,143, and the variants without the same-bucket hold failing (14 passed) | every fix holds, every variant fails | `model`, and `model` with `KN_MODELS` naming the runs run alone |
 | Planted test bugs (34 rows, four of them in `kn_age`) | 32 killed, 2 waived (M007 and M024, with their reasons in `dv/mutants/waivers.tsv`) | at most two waived | `mutants` |
-| Line and branch coverage of the RTL over the tests of `make test` | lines 99.2% (1,136 of 1,145 points), branches 99.0% (2,787 of 2,816), every unit at least 90.0% of lines and 91.7% of branches (`kn_hif`), every other unit at least 97.0% and 97.7%; 37 of 37 bound checker cover points and 436 of 439 testbench cover points hit, 232 of 249 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
+| Line and branch coverage of the RTL over the tests of `make test` | lines 99.2% (1,147 of 1,156 points), branches 99.0% (2,799 of 2,828), every unit at least 90.0% of lines and 91.7% of branches (`kn_hif`), every other unit at least 97.0% and 97.8%; 38 of 38 bound checker cover points and 485 of 488 testbench cover points hit, 248 of 265 test plan rows with a cover point | 90% of lines and branches, each unit and in total | `coverage` |
 | Formal proofs | `lock` (k-induction, closes at k = 1), `ord4` and `ord8` (abc pdr), all unbounded and passed | every proof passes | `formal` |
 | Netlists started from X in Icarus Verilog (8 reset cycles, 2,000 after) | `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif`, `kn_age`: every control output known from the second reset cycle on | control outputs known after reset | `gate-xreset` |
 | Back-end smoke test with the synthesized `kn_ord` | 53,505 checks passed, 0 failed | | `gate-ord-smoke` |
@@ -227,6 +227,16 @@ Timing and layout:
   `kn_flk` run from flops to their ready outputs. Every one of these paths passes in the whole
   block, where it is timed from flop to flop. Registering these outputs, or budgets per port
   for the paths through a unit, would close them.
+- In the whole block (`synth-sta`), `u_tx` has +351.0 ps and `u_hif` +668.6 ps into flops,
+  0.5 ps and 0.4 ps less than with the netlists of `kn_dsp` and `kn_flk` before their
+  registered RAM enables, partner mark and kept ready select. Both paths pass a gate of
+  `kn_hif` that ANDs a ready with `rst_n`. The reset net is not buffered before placement,
+  so its slew grows with every reset flop that the two units add, and the timer carries that
+  slew through the gate. The paths themselves are unchanged.
+- The slack of `kn_dsp` and `kn_flk` timed alone moves by tens of picoseconds with any edit
+  inside the unit, because ABC maps each kept part of the flattened unit anew. Over runs of
+  `synth-flk` on equivalent versions of `kn_flk` that are not in the tree, the slack into flops
+  ranged from −32.5 ps to +80.3 ps.
 - `make pnr` has no passing layout. `kn_csr` routed every net with no DRC violation and met
   hold at both corners, but missed setup by 154.7 ps at WC and 77.3 ps at BC on three paths
   from `rst_n` to its AXI4-Lite ready outputs, which it holds low in reset. The layout of
@@ -251,11 +261,11 @@ Coverage, formal and CI:
   much of the RTL's logic, are not measured, so the coverage figures overstate how much of the
   data path the tests exercise. The files of continuous assignments only have no point and
   are listed in `dv/coverage/exclusions.tsv`.
-- 17 of the 249 test plan rows have no cover point, each listed with its reason in
+- 17 of the 265 test plan rows have no cover point, each listed with its reason in
   `dv/coverage/known_gaps.tsv`: 8 test the reference models alone, 8 are target cases outside
   `make test`, and `rec_scrub_fresh` happens only inside `kn_age` and needs a cover property in
   its bound checker. A testbench cover point counts its event only while its own case runs.
-- Three of the 439 testbench cover points are never hit, because their cases never reach the
+- Three of the 488 testbench cover points are never hit, because their cases never reach the
   situation that their rows name, and all three are listed in `dv/coverage/known_gaps.tsv`:
   `test-fs` `random_many_flows` never has more than 266 sequence numbers in flight, although
   its row names 512 packets in flight, `test-sys` `rec_evict_in_flight` never sends a packet of
@@ -269,7 +279,7 @@ Coverage, formal and CI:
   limit of the coverage target. Its uncovered points
   are listed in `build/coverage/uncovered.txt` after a coverage run.
 - `.ci/run` on a fresh clone of the current design (8 cores, HOME unset, beside a target run)
-  passed in 19 minutes: lint 51 passed, test 27 passed (one run with coverage counters), elab
+  passed in 14 minutes: lint 51 passed, test 27 passed (one run with coverage counters), elab
   31 passed, coverage passed, formal 3 passed and 34 mutant rows with 32 killed and 2 waived.
   Its time on 2 cores has not been measured, so it is not shown that CI fits the 120 minutes
   of a CI run on 2 cores.
@@ -356,6 +366,10 @@ Testbench and other weaknesses:
   allows, so the real block would see the same. The 181-cycle steps and the refusals of the
   write come from a probe of the bench that is not in the project, and the other figures from
   `test-fs` (`insert_rate_stated --flow-base=N`). No case bounds the wait of a `kn_fsc` write.
+- A poison write that waits at the write channel holds every miss behind it, as the flow-state
+  guide specifies. In a trial of `writes_held_responses` with reads answered after 2,000
+  cycles, one waited 27,792 cycles for a lookup below the limit, with misses held all that
+  time. The committed case leaves poison writes out of that run, and no case bounds the wait.
 - `nat_full_bucket` accepts log entries of code 6, which the interface specification says is
   never logged.
 - The bound checker's `a_wb_stage_write` on the write buffer's staged line and zero pushes has

@@ -19,13 +19,13 @@ endif
 
 # Split large functions, so that the registration of the top level's counters is spread over
 # many small functions and files, which the compiler builds in parallel. Without it the
-# coverage model of kn_top spent most of its build in one file.
+# coverage model of kn_top spends most of its build in one file.
 ifeq ($(KN_COVERAGE),1)
 KN_VERILATOR_FLAGS += --output-split-cfuncs 500
 endif
 
 # Raise the time limit of each test for the coverage run, because the models with counters
-# run slower than the plain ones. On a loaded machine the system test with counters ran past
+# run slower than the plain ones. On a loaded machine the system test with counters can run past
 # the plain limit of make test.
 COVERAGE_TEST_TIMEOUT ?= 7200
 

@@ -93,16 +93,16 @@ test command:
 | `make lint` | Verilator `-Wall` in Verilog-2005 mode and slang on every unit top and `kn_top`, waivers in `rtl/lint_waivers.vlt`, and Icarus Verilog's Verilog-2005 parser on every `.v` file under `rtl/` |
 | `make test` | Every self-checking test, with assertions on, on fixed seeds |
 | `make elab` | Yosys reads every unit top and `kn_top` and fails on a latch, a loop, an undriven or a multiply driven net |
-| `make coverage` | Every test of `make test` again on models built with Verilator's line and user counters, in `build/coverage`, merged with `verilator_coverage` into one report with a row per unit (see `doc/coverage.rst`). With `test` in the same make call, as in CI, the tests run only once, with the counters, and both targets take their verdict from that run; fails below 90% of lines or branches for a unit or the whole RTL, on a file of `rtl/kn_top.f` without data, or on a missed cover point of a test plan, unless the gap is listed in `dv/coverage/known_gaps.tsv` |
+| `make coverage` | Every test of `make test` again on models built with Verilator's line and user counters, in `build/coverage`, merged with `verilator_coverage` into one report with a row per unit (see the coverage guide). With `test` in the same make call, as in CI, the tests run only once, with the counters, and both targets take their verdict from that run; fails below 90% of lines or branches for a unit or the whole RTL, on a file of `rtl/kn_top.f` without data, or on a missed cover point of a test plan, unless the gap is listed in `dv/coverage/known_gaps.tsv` |
 | `make coverage-report` | The coverage report again from the data of the last run |
 | `make formal` | SymbiYosys proofs of the lock table (`lock`) and the reorder buffer (`ord4`, `ord8`), all unbounded, one line per proof with its engine, depth and result; a counterexample, an undecided proof or a proof past `FORMAL_TIMEOUT` (600 s) fails it. `make formal-dsp` and `make formal-ord` run one unit's proofs |
-| `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv` (see `doc/mutants.rst`) |
+| `make mutants` | The planted test bugs of `dv/mutants/mutants.tsv` (see the mutants guide) |
 | `make test-sys-targets` | Targets (a), (b), (c) and (d) on the top level (outside CI) |
 | `make test-sys-recovery-targets` | Target (d) alone, one case for each kind of injected error (outside CI) |
 | `make test-age-period` | The aging walk over a full-size table (outside CI) |
 | `make model` | The rumur models (message, pipeline, age-check and partner-command runs) and every variant with one fix off (outside CI) |
 | `make synth` | Synthesis of the full-size `kn_top` in the OpenROAD flow with the ASAP7 platform, bottom up (each unit in its own run), then slow-corner timing of the linked netlists with the cell count, the macros and each unit's worst path (outside CI); `make synth-sta` times existing netlists again |
-| `make synth-<unit>` | The same for one unit: `fex`, `dsp`, `fsc`, `flk`, `cluster`, `pbuf`, `ord`, `fmo`, `tx`, `csr`, `err`, `hif`, `rx`, `eng`, `mtr` and `age` (outside CI); `doc/synthesis.rst` describes the flow |
+| `make synth-<unit>` | The same for one unit: `fex`, `dsp`, `fsc`, `flk`, `cluster`, `pbuf`, `ord`, `fmo`, `tx`, `csr`, `err`, `hif`, `rx`, `eng`, `mtr` and `age` (outside CI); the synthesis guide describes the flow |
 | `make synth-stat-<unit>` | The generic gates of every module of `kn_dsp`, `kn_flk` or `kn_fsc` before flattening, Yosys without ABC (outside CI) |
 | `make pnr` | Layout of every unit of the layout list (`PNR_UNITS` in `mk/pnr.mk`) in the OpenROAD flow with the ASAP7 platform, one at a time, then one row per unit with cells, unrouted nets, router DRC violations and worst setup and hold slack at the slow and fast corners (outside CI); `make pnr-<unit>` lays out and reports one unit, `make pnr-report` prints the rows again |
 | `make gate` | Gate-level checks of the synthesized netlists (outside CI): `gate-xreset` starts the netlists of `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif` and `kn_age` from X in Icarus Verilog and checks that every control output is known during and after reset, `gate-ord-smoke` runs the back-end smoke test with the `kn_ord` netlist in place of its RTL, and `gate-sys` runs 21 system cases on `kn_top` with the netlists of `kn_ord`, `kn_tx`, `kn_csr`, `kn_err`, `kn_hif` and `kn_age` in place of their RTL |
@@ -195,7 +195,7 @@ macro pins (both in `kn_fsc`), +416.6 ps to the output ports, total negative sla
 −1,377,751 ps. Only `kn_fsc` has failing paths in the block, all inside the unit. `kn_flk` has
 +80.3 ps into flops and +66.6 ps into macro pins there, and every other unit has at least
 +167.7 ps into flops (`kn_pbuf`).
-The timing run took about 5 minutes. `doc/synthesis.rst` gives the failing paths, the paths
+The timing run took about 5 minutes. The synthesis guide gives the failing paths, the paths
 from an input to an output port of each unit, and the gates of `kn_dsp`, `kn_flk` and `kn_fsc`
 by module (`make synth-stat-<unit>`).
 
@@ -251,7 +251,7 @@ Timing and layout:
   has run with the netlists of `kn_fmo`, `kn_fex`, `kn_cluster`, `kn_dsp`, `kn_fsc` or `kn_flk`.
   The bound checkers of the six replaced units and the occupancy probe are left out of that
   build. `gate-xreset` covers six small units, holds inputs at 0 and checks only the control
-  outputs named in `doc/synthesis.rst`. Verilator takes two flop types from `dv/gate/cells`,
+  outputs named in the synthesis guide. Verilator takes two flop types from `dv/gate/cells`,
   because it evaluates the platform's table-based flop models in the same step as their loads.
 
 Coverage, formal and CI:

@@ -149,6 +149,9 @@ module kn_dsp_entry (
         entry_need_d  <= !in_ended && !in_owner && !in_no_flow;
       end else begin
         if (entry_valid && !a_rd_en) entry_need_a <= 1'b0;
+
+        // Form the copy's next state differently from entry_need_a's, because synthesis merges
+        // two flops with the same inputs and the copy would be lost
         entry_write_a <= entry_need_a && entry_valid && a_rd_en;
         if (c_wr_en) entry_need_c <= 1'b0;
         if (d_wr_en) entry_need_d <= 1'b0;

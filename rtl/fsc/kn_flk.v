@@ -886,7 +886,8 @@ module kn_flk (
 
   // Load the answer RAM's write address in a register of its own, beside the return stage's age
   // entry. The address pins of its twelve tiles would otherwise load the age entry that selects
-  // the looked-up index on the way to the bucket compare.
+  // the looked-up index on the way to the bucket compare. The copy survives synthesis only
+  // because the return stage's register sits in a module that is kept whole.
   always @(posedge clk) begin
     if (r0_take) begin
       age_answer_entry_q <= r0_ctx[AGE_W-1:0];
